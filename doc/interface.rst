@@ -1,0 +1,367 @@
+Interface specification
+=======================
+
+Triangulum-VPC is seen from outside through one clock, one reset, a 128-bit AXI4 master, a
+64-bit AXI4 slave and interrupt lines. This document gives everything a testbench needs to
+check the block from those ports and from the programs its harts run. The internal unit
+boundaries are in ``units.rst``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - WINDOW_BASE
+     - 0x1000_0000
+     - SoC address of the 1 MiB cluster window, 1 MiB aligned
+   * - ENABLE_VECTOR
+     - 1
+     - Vector units present
+   * - ENABLE_SECDED
+     - 1
+     - SECDED check bits written and checked
+   * - ENABLE_PMP
+     - 1
+     - 8-region PMP present
+   * - S_AXI_ID_W
+     - 4
+     - ID width of the slave port
+   * - AGE_LIMIT
+     - 40
+     - Bulk starvation limit of banks and links, at least 40
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - clk
+     - in
+     - 1
+     - The single clock, 333 MHz
+   * - rst_n
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released through a two-stage synchronizer
+   * - irq_external
+     - in
+     - 16
+     - Machine external interrupt level, one per hart (hart h on bit h)
+   * - irq_host_dma
+     - out
+     - 2
+     - DMA channel interrupt to the host, one per channel
+   * - irq_host_err
+     - out
+     - 1
+     - Error interrupt to the host (ERR_STATUS and ERR_IRQ_EN)
+   * - m_axi_aw*, m_axi_w*, m_axi_b*, m_axi_ar*, m_axi_r*
+     - 
+     - 
+     - AXI4 master, 32-bit address, 128-bit data, 4-bit ID
+   * - s_axi_aw*, s_axi_w*, s_axi_b*, s_axi_ar*, s_axi_r*
+     - 
+     - 
+     - AXI4 slave, 32-bit address, 64-bit data, S_AXI_ID_W-bit ID
+
+Both AXI ports carry the AXI4 signals ``id``, ``addr``, ``len``, ``size``, ``burst``, ``lock``,
+``cache``, ``prot``, ``valid`` and ``ready`` on AW and AR; ``data``, ``strb``, ``last``,
+``valid`` and ``ready`` on W; ``id``, ``resp``, ``valid`` and ``ready`` on B; and ``id``,
+``data``, ``resp``, ``last``, ``valid`` and ``ready`` on R. QoS, region and user signals are
+not present.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window offset
+     - Size
+     - Contents
+   * - 0x0_0000
+     - 512 KiB
+     - Scratchpad
+   * - 0x8_0000
+     - 4 KiB
+     - tri_ctrl registers
+   * - 0x8_1000
+     - 4 KiB
+     - tri_sync registers
+   * - 0x8_2000
+     - 4 KiB
+     - tri_dma registers
+   * - 0x8_3000
+     - 52 KiB
+     - Reserved inside the register block
+   * - 0x9_0000
+     - 448 KiB
+     - Reserved
+
+Harts see the window at WINDOW_BASE. The slave port decodes address bits [19:0] as the window
+offset and ignores the upper bits, since the SoC interconnect only routes window addresses to
+it.
+
+Everything outside the window is external memory for instruction fetch. A hart fetches every
+address outside the window through its tile cache and the AXI master, and a fetch inside the
+window is an instruction access fault. Hart data accesses outside the window, in the reserved
+ranges, and AMO, LR or SC accesses to the register block raise a precise access fault.
+
+Scratchpad bank mapping
+-----------------------
+
+The scratchpad word index is ``w = offset[18:2]``. Outside the 2D regions the bank is
+``w[4:0]`` and the row inside the bank is ``w[16:5]``. Bank b is in tile ``b / 8``.
+
+Inside region r, enabled with pitch ``2^k`` bytes (k from 4 to 14), the bank is
+``w[4:0] ^ w[rs+4:rs]`` with ``rs = k - 2``, and the row is unchanged. A region matches an
+offset when the region is enabled and ``base <= offset[18:7] < limit``. Regions are checked in
+index order and the first match wins. A region whose k is outside 4 to 14 never matches.
+
+Changing a region register while accesses to the affected words are in flight or stored in the
+scratchpad is a software error. Words written under the old mapping are read back from
+whichever bank the new mapping names, so their values are undefined until rewritten. A region
+change takes effect for all requesters in the same cycle, two cycles after the register write
+is accepted.
+
+Registers
+---------
+
+All registers are 32 bits wide and word aligned. A sub-word write updates only the enabled
+bytes. Reads of reserved offsets inside a register block return 0, and writes to them are
+ignored. Offsets from 0x8_3000 to 0x8_FFFF return an error response to a hart (a bus error
+interrupt) and DECERR on the slave port.
+
+tri_ctrl (0x8_0000)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5452_4931
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - build
+     - [0] vector, [1] SECDED, [2] PMP, [7:4] tiles (4), [11:8] cores per tile (4),
+       [19:12] banks (32)
+   * - 0x008
+     - FETCH_EN
+     - RW
+     - 0
+     - Bit h enables hart h. A hart starts fetching at its BOOT_ADDR the first time its bit
+       is seen set. Clearing the bit later has no effect on a running hart
+   * - 0x00C
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [0] a single-bit error was corrected, [1] an uncorrectable word was read,
+       [2] a hart received an error response
+   * - 0x010
+     - ERR_IRQ_EN
+     - RW
+     - 0
+     - irq_host_err is high while (ERR_STATUS & ERR_IRQ_EN) is not zero
+   * - 0x014
+     - ECC_CE_COUNT
+     - RW
+     - 0
+     - Corrected reads, saturating; a write sets the value
+   * - 0x018
+     - ECC_UE_COUNT
+     - RW
+     - 0
+     - Uncorrectable reads, saturating; a write sets the value
+   * - 0x01C
+     - ECC_LAST_ADDR
+     - RO
+     - 0
+     - [16:5] row and [4:0] bank of the last error reported (lowest bank number wins within
+       a cycle). Outside the 2D regions this is the window offset divided by 4
+   * - 0x020
+     - BUSERR_ADDR
+     - RO
+     - 0
+     - Window offset of the last error response to a hart
+   * - 0x024
+     - BUSERR_HART
+     - RO
+     - 0
+     - [3:0] hart of that response
+   * - 0x028
+     - ECC_INJ_CTRL
+     - RW
+     - 0
+     - [0] arm, [12:8] bank. The armed mask is flipped into the next word that bank writes
+       to its RAM, then arm clears itself
+   * - 0x02C
+     - ECC_INJ_MASK
+     - RW
+     - 0
+     - Data bits to flip
+   * - 0x030
+     - ECC_INJ_CHECK
+     - RW
+     - 0
+     - [6:0] check bits to flip
+   * - 0x040 + 4h
+     - BOOT_ADDR[h]
+     - RW
+     - 0
+     - First fetch address of hart h (h = 0 to 15)
+   * - 0x080 + 16r
+     - REGION_BASE[r]
+     - RW
+     - 0
+     - [18:7] first scratchpad offset of region r (r = 0 to 3), other bits read 0
+   * - 0x084 + 16r
+     - REGION_LIMIT[r]
+     - RW
+     - 0
+     - [18:7] end offset of region r, exclusive
+   * - 0x088 + 16r
+     - REGION_CTRL[r]
+     - RW
+     - 0
+     - [0] enable, [7:4] k (pitch is 2^k bytes)
+   * - 0x400 + 64h + 8e
+     - PERF[h][e]
+     - RW
+     - 0
+     - 64-bit counter e of hart h, low word then high word. A write sets that word. e: 0
+       cycles since fetch enable, 1 retired instructions, 2 loads, 3 stores, 4 AMOs and LR/SC,
+       5 cycles stalled on memory, 6 fetch misses, 7 vector instructions
+
+tri_sync (0x8_1000)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - MTIME_LO
+     - RW
+     - 0
+     - mtime bits [31:0]. mtime counts up by one every clock cycle
+   * - 0x004
+     - MTIME_HI
+     - RW
+     - 0
+     - mtime bits [63:32]
+   * - 0x010
+     - EVENT_SEND
+     - WO
+     - 
+     - A write sends one event pulse to every hart whose bit is set in [15:0]
+   * - 0x100 + 4h
+     - MSIP[h]
+     - RW
+     - 0
+     - [0] software interrupt of hart h
+   * - 0x200 + 8h
+     - MTIMECMP_LO[h]
+     - RW
+     - 0xFFFF_FFFF
+     - mtimecmp of hart h, bits [31:0]
+   * - 0x204 + 8h
+     - MTIMECMP_HI[h]
+     - RW
+     - 0xFFFF_FFFF
+     - bits [63:32]. irq_timer of hart h is high while mtime >= mtimecmp
+   * - 0x400 + 16b
+     - BAR_MASK[b]
+     - RW
+     - 0
+     - [15:0] participants of barrier b (b = 0 to 7)
+   * - 0x404 + 16b
+     - BAR_ARRIVE[b]
+     - WO
+     - 
+     - A write from hart h marks h arrived at barrier b. Writes from the host, or from a hart
+       outside the mask, are ignored
+   * - 0x408 + 16b
+     - BAR_STATUS[b]
+     - RO
+     - 0
+     - [15:0] arrived mask of the current generation, [31:16] generation count
+
+A barrier completes in the cycle its arrived mask equals its non-zero participant mask. The
+arrived mask then clears, the generation count increments, and every participant receives an
+event pulse. Writing BAR_MASK clears the arrived mask.
+
+Memory ordering and outcomes
+----------------------------
+
+These rules hold for every source: a hart's scalar port, a hart's vector load-store unit, the
+host port and each DMA channel.
+
+- Requests from one source to one word are performed in issue order, and their responses
+  return in issue order.
+- Every request gets exactly one response, stores included. A store is acknowledged when the
+  bank has accepted it, and every later access from any source sees it.
+- Requests from different sources to one word are performed in the order the bank grants
+  them. That order is free, within the latency bound below.
+- Requests from one source to different words complete in any order.
+- An AMO is performed atomically at the bank. An LR sets the hart's reservation on the word,
+  and an SC succeeds only if that reservation is still valid. Any write to a word, from any
+  source, including AMOs and successful SCs, clears every reservation on that word. Every SC,
+  successful or not, clears the hart's reservation.
+- A hart's scalar accesses are performed in program order with respect to its own earlier
+  overlapping accesses. FENCE waits until every earlier access of the hart is acknowledged.
+
+Latency bound
+~~~~~~~~~~~~~
+
+Load-to-use is counted from the cycle a load is in execute to the cycle a dependent
+instruction is in execute. It is 2 cycles to a bank of the hart's own tile and 5 cycles to a
+bank of another tile, uncontended. A scalar load or AMO from any hart completes within 40
+cycles of entering execute, whatever the other harts, vector units, DMA channels and host
+do, as long as AGE_LIMIT is at least 40.
+
+SECDED
+~~~~~~
+
+With ENABLE_SECDED, every scratchpad word carries 7 check bits (Hsiao (39,32)). A read of a
+word with a single-bit error returns the corrected value, counts in ECC_CE_COUNT and sets
+ERR_STATUS bit 0. A read of a word with a double-bit error returns an error response, counts
+in ECC_UE_COUNT and sets bit 1. An error response reaches a hart as the bus-error local
+interrupt (mip bit 16) and the host port as SLVERR. A corrected word may be written back by
+the bank, but never over data written after the read was accepted.
+
+Reset
+-----
+
+rst_n resets the whole cluster, since there is one clock domain. While rst_n is low and for
+the two cycles the synchronizer takes to release it, every AXI READY and VALID output is low,
+every interrupt output is low, and no request is accepted. In the first cycle after the
+internal reset is released, the slave port accepts an address. An AXI transfer that was in
+flight at either port when reset was asserted is abandoned: the cluster never completes it,
+and the testbench must reset its side of the interconnect with the cluster.
+
+Reset clears every register to the value in the tables, invalidates the tile caches, clears
+every reservation and write FIFO and leaves every hart waiting for its FETCH_EN bit. The
+scratchpad contents are not changed by reset, but a write that was waiting in a write FIFO when
+reset was asserted may be lost.

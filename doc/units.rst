@@ -1,0 +1,418 @@
+Unit boundaries
+===============
+
+This note fixes the ports between units. Every unit is written against it and against
+``rtl/include/tri_defs.vh``, which holds the field layouts named here. Per-instance arrays are
+flattened, lowest index in the lowest bits (``x[i*W +: W]`` is element ``i``). Every unit has
+``clk`` and ``rst_n`` (synchronous, active low), which are not repeated in the tables.
+
+Word requests and responses
+---------------------------
+
+A scratchpad or register access travels as one word request (``TRI_REQ_W`` bits) and comes
+back as one word response (``TRI_RSP_W`` bits).
+
+.. list-table:: Word request fields
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - tag
+     - 5
+     - Requester's tag, returned unchanged
+   * - src
+     - 6
+     - Source ID: 0 to 15 hart scalar port, 16 to 31 vector load-store unit of hart (src - 16),
+       32 host port, 33 and 34 DMA channels
+   * - cls
+     - 1
+     - 0 scalar, 1 bulk
+   * - data
+     - 32
+     - Write data, AMO operand or SC data, already placed in its byte lanes
+   * - be
+     - 4
+     - Byte enables of a write; a write with fewer than four enables is a sub-word write
+   * - index
+     - 17
+     - Scratchpad: bank in bits [4:0], row in bits [16:5]. Register block: word offset
+       (offset bits [15:2])
+   * - op
+     - 4
+     - ``TRI_OP_*``: read, write, LR, SC and the nine AMOs
+
+.. list-table:: Word response fields
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - tag, src, cls
+     - 5, 6, 1
+     - Copied from the request
+   * - err
+     - 1
+     - Uncorrectable data, or a register access that was refused
+   * - data
+     - 32
+     - Read data, the old value of an AMO or LR, 0 or 1 for an SC (0 is success), 0 for a write
+
+A read returns the whole word whatever its byte enables. Every request gets exactly one
+response, writes included.
+
+tri_core
+--------
+
+Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - boot_addr
+     - in
+     - 32
+     - First fetch address, sampled when fetch_enable first rises
+   * - fetch_enable
+     - in
+     - 1
+     - The hart starts fetching in the cycle after this is first seen high
+   * - m_fetch_req_valid / ready
+     - out / in
+     - 1
+     - Line request to the tile cache, at most one outstanding
+   * - m_fetch_req_addr
+     - out
+     - 32
+     - Line address, bits [4:0] zero
+   * - m_fetch_rsp_valid
+     - in
+     - 1
+     - Line returned (one cycle after acceptance on a hit), never refused
+   * - m_fetch_rsp_data
+     - in
+     - 256
+     - The 32-byte line, byte 0 in bits [7:0]
+   * - m_fetch_rsp_err
+     - in
+     - 1
+     - Instruction access fault for the whole line
+   * - fence_i
+     - out
+     - 1
+     - One-cycle pulse when FENCE.I executes
+   * - m_data_req_valid / ready
+     - out / in
+     - 1
+     - Data request. ready depends only on registered state of the crossbar
+   * - m_data_req_addr
+     - out
+     - 32
+     - Word address (bits [1:0] zero), from a register loaded at the end of decode
+   * - m_data_req_op, be, wdata
+     - out
+     - 4, 4, 32
+     - As in the word request
+   * - m_data_req_tag
+     - out
+     - 1
+     - Response slot used by this request
+   * - m_data_rsp_valid
+     - in
+     - 2
+     - One lane per slot; both lanes may be valid in one cycle
+   * - m_data_rsp_data
+     - in
+     - 64
+     - Response data, 32 bits per lane
+   * - m_data_rsp_err
+     - in
+     - 2
+     - Response error per lane
+   * - irq_software, irq_timer, irq_external, irq_dma
+     - in
+     - 1 each
+     - Interrupt levels (msip, mtip, meip and the DMA local interrupt, mip bit 17)
+   * - event_pulse
+     - in
+     - 1
+     - One-cycle set of the hart's event bit, already registered at the tile boundary
+   * - mtime
+     - in
+     - 64
+     - Timer value for the time and timeh CSRs
+   * - perf_event
+     - out
+     - 8
+     - One pulse per event and cycle (``TRI_PERF_*``; the fetch-miss bit is driven by the tile cache)
+   * - buserr_valid, buserr_addr
+     - out
+     - 1, 32
+     - A data response came back with err set, and the word address of that request
+
+Timing of the data port: a request presented in cycle t is mapped, arbitrated and set up on
+the RAM in t. A local read answers in t+1 (the lane is valid during t+1 and the core captures
+it at the end of t+1). A remote read answers in t+4 at the earliest. A request is accepted
+whenever ready is high, so the core issues without waiting on arbitration.
+
+The vector dispatch and completion ports (``m_vec_*``) are defined by the core and tied off in
+the tile while the vector units are not built; vector encodings then trap as illegal.
+
+tri_icache
+----------
+
+Parameters: ``TILE_ID``, ``WINDOW_BASE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_fetch_req_valid / ready
+     - in / out
+     - 4
+     - One fetch port per core of the tile
+   * - s_fetch_req_addr
+     - in
+     - 4 x 32
+     - Line addresses
+   * - s_fetch_rsp_valid, s_fetch_rsp_data, s_fetch_rsp_err
+     - out
+     - 4, 4 x 256, 4
+     - Line responses
+   * - fence_i
+     - in
+     - 4
+     - FENCE.I pulses from the cores
+   * - fetch_miss
+     - out
+     - 4
+     - One pulse per port for each fetch that missed
+   * - m_refill_req_valid / ready
+     - out / in
+     - 1
+     - Line refill request to the AXI master
+   * - m_refill_req_addr
+     - out
+     - 32
+     - Line address
+   * - m_refill_rsp_valid, m_refill_rsp_data, m_refill_rsp_last, m_refill_rsp_err
+     - in
+     - 1, 128, 1, 1
+     - Refill beats, in request order, never refused. Beat 0 carries bytes 0 to 15
+
+tri_bank
+--------
+
+Parameters: ``BANK_ID``, ``ENABLE_SECDED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_req_valid / ready
+     - in / out
+     - 1
+     - Request. ready depends only on registered bank state
+   * - s_req
+     - in
+     - ``TRI_REQ_W``
+     - Word request (row in the index field)
+   * - m_rsp_valid, m_rsp
+     - out
+     - 1, ``TRI_RSP_W``
+     - Response, never refused, at most one per cycle
+   * - ecc_inject_arm
+     - in
+     - 1
+     - Flip ecc_inject_mask into the next word this bank writes to its RAM
+   * - ecc_inject_mask
+     - in
+     - 39
+     - Bits to flip, data in [31:0], check bits in [38:32]
+   * - ecc_inject_done
+     - out
+     - 1
+     - Pulse when the armed mask has been applied
+   * - ecc_corrected, ecc_uncorrectable
+     - out
+     - 1, 1
+     - Pulse for each read that found a single-bit or a double-bit error
+   * - ecc_row
+     - out
+     - 12
+     - Row of the error reported in the same cycle
+
+tri_tilexbar
+------------
+
+Parameters: ``TILE_ID``, ``WINDOW_BASE``, ``AGE_LIMIT``.
+
+The crossbar has the core ports of the tile (``s_core_req_*``, ``s_core_rsp_*``, the core
+ports above with a 4 x prefix), the bank ports (``m_bank_req_valid``, ``m_bank_req_ready``,
+``m_bank_req``, ``m_bank_rsp_valid``, ``m_bank_rsp``, 8 each), ``region_cfg``
+(4 x ``TRI_REGION_W``) and the network ports of the tile below.
+
+tri_tile and tri_net
+--------------------
+
+A tile's ports toward the network. tri_net has the same ports for every tile, with a 4 x prefix
+in its widths and the s_/m_ roles mirrored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile port
+     - Dir
+     - Width
+     - Meaning
+   * - m_net_req_valid / ready
+     - out / in
+     - 8
+     - Requests for another tile: 0 to 3 from the cores (scalar, ready is high outside reset),
+       4 to 7 from the vector units (bulk, ready when a lane and a credit are free)
+   * - m_net_req_dst
+     - out
+     - 8 x 2
+     - Destination tile
+   * - m_net_req
+     - out
+     - 8 x ``TRI_REQ_W``
+     - Word request, already mapped
+   * - s_net_req_valid, s_net_req
+     - in
+     - 16, 16 x ``TRI_REQ_W``
+     - Requests arriving from tile s on lane l at index s*4+l, after the ingress register
+   * - m_net_credit
+     - out
+     - 4
+     - One pulse per freed bulk ingress entry, per source tile
+   * - m_net_rsp_valid, m_net_rsp
+     - out
+     - 8, 8 x ``TRI_RSP_W``
+     - Bank responses for a requester outside the tile (another tile or the system node), one per bank
+   * - s_net_rsp_valid, s_net_rsp
+     - in
+     - 16, 16 x ``TRI_RSP_W``
+     - Responses arriving from tile s on lane l at index s*4+l
+   * - m_reg_req_valid / ready, m_reg_req
+     - out / in
+     - 1, ``TRI_REQ_W``
+     - Register link toward the system node
+   * - s_reg_rsp_valid, s_reg_rsp
+     - in
+     - 1, ``TRI_RSP_W``
+     - Register responses
+   * - s_quad_req_valid, s_quad_req
+     - in
+     - 4, 4 x ``TRI_REQ_W``
+     - System node lanes, lane i for a bank whose index bits [1:0] are i
+   * - m_quad_credit
+     - out
+     - 8
+     - One pulse per freed system-node lane entry, per local bank
+
+tri_net ports toward the system node:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_sys_req_valid, s_sys_req
+     - in
+     - 16, 16 x ``TRI_REQ_W``
+     - Quad lanes, tile t lane l at index t*4+l
+   * - m_sys_credit
+     - out
+     - 32
+     - Lane entry freed, per global bank
+   * - m_sys_rsp_valid, m_sys_rsp
+     - out
+     - 32, 32 x ``TRI_RSP_W``
+     - Responses to system node requests, per global bank
+   * - m_sysreg_req_valid / ready, m_sysreg_req
+     - out / in
+     - 4, 4 x ``TRI_REQ_W``
+     - Register link of each tile
+   * - s_sysreg_rsp_valid, s_sysreg_rsp
+     - in
+     - 4, 4 x ``TRI_RSP_W``
+     - Register responses, per tile
+
+The system node holds ``TRI_QUAD_LANE_DEPTH`` credits per bank at reset.
+
+tri_tile
+--------
+
+Parameters: ``TILE_ID``, ``WINDOW_BASE``, ``ENABLE_VECTOR``, ``ENABLE_SECDED``, ``ENABLE_PMP``,
+``AGE_LIMIT``. Besides the network ports above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - boot_addr, fetch_enable
+     - in
+     - 4 x 32, 4
+     - Per core of the tile
+   * - irq_software, irq_timer, irq_external, irq_dma
+     - in
+     - 4 each
+     - Interrupt levels per core
+   * - event_pulse
+     - in
+     - 4
+     - Event set pulses from tri_sync; the tile registers them once
+   * - mtime
+     - in
+     - 64
+     - Timer value
+   * - region_cfg
+     - in
+     - 4 x ``TRI_REGION_W``
+     - 2D regions, from tri_ctrl flops
+   * - perf_event
+     - out
+     - 4 x 8
+     - Per core
+   * - buserr_valid, buserr_addr
+     - out
+     - 4, 4 x 32
+     - Per core
+   * - ecc_inject_arm, ecc_inject_mask, ecc_inject_done
+     - in, in, out
+     - 8, 39, 8
+     - Per local bank
+   * - ecc_corrected, ecc_uncorrectable, ecc_row
+     - out
+     - 8, 8, 8 x 12
+     - Per local bank
+   * - m_refill_*
+     - 
+     - 
+     - The tile cache's refill port
+
+tri_sysnode
+-----------
+
+Parameters: ``WINDOW_BASE``, ``ENABLE_VECTOR``, ``ENABLE_SECDED``, ``ENABLE_PMP``,
+``S_AXI_ID_W``. It carries the cluster's AXI ports and host interrupt lines, the network ports
+toward the system node above (mirrored), four ``s_refill_*`` ports, and per hart
+``boot_addr``, ``fetch_enable``, ``irq_software``, ``irq_timer``, ``irq_dma``, ``event_pulse``,
+``perf_event``, ``buserr_valid`` and ``buserr_addr``, plus ``mtime``, ``region_cfg``
+(from flops) and the per-bank ECC signals (32 of each, with one shared ``ecc_inject_mask``).
