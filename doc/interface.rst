@@ -332,6 +332,21 @@ host port and each DMA channel.
 - A hart's scalar accesses are performed in program order with respect to its own earlier
   overlapping accesses. FENCE waits until every earlier access of the hart is acknowledged.
 
+Scalar and vector accesses of one hart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vector units are not built yet. These rules bind them when they are.
+
+- Scalar and vector accesses of a hart keep program order for overlapping bytes. A younger
+  scalar load waits only while it overlaps a pending older vector store. For an indexed store
+  the overlap is checked against the element addresses, not the whole window.
+- A younger scalar store, AMO, LR, SC or register access waits before issue until every older
+  vector access of the hart has been reported free of faults, so a trap at element i never
+  follows a performed younger side effect.
+- An AMO, LR or SC with the rl bit set waits, as FENCE does, until every older vector access
+  of the hart has been acknowledged.
+- A vector access starts only after the hart's older scalar accesses are acknowledged.
+
 Latency bound
 ~~~~~~~~~~~~~
 
@@ -341,6 +356,15 @@ bank of another tile, uncontended. A scalar load or AMO from any hart completes 
 cycles of entering execute, whatever the other harts, vector units, DMA channels and host
 do, as long as AGE_LIMIT is at least 40.
 
+Write buffering
+~~~~~~~~~~~~~~~
+
+A bank acknowledges a full-word write when it enters the bank's write buffer, and every
+later read, from any source, returns it. When a full-word write is accepted while the bank
+still has to write back the result of an earlier AMO or sub-word write to the same word, the
+earlier result is never written over the newer write. The word then holds the newer write, and
+the AMO's response still carries the value the AMO read.
+
 SECDED
 ~~~~~~
 
@@ -349,7 +373,12 @@ word with a single-bit error returns the corrected value, counts in ECC_CE_COUNT
 ERR_STATUS bit 0. A read of a word with a double-bit error returns an error response, counts
 in ECC_UE_COUNT and sets bit 1. An error response reaches a hart as the bus-error local
 interrupt (mip bit 16) and the host port as SLVERR. A corrected word may be written back by
-the bank, but never over data written after the read was accepted.
+the bank, but never over data written after the read was accepted. A read-modify-write (AMO
+or sub-word write) of an uncorrectable word returns an error response and leaves the word
+uncorrectable.
+
+After power-up the scratchpad contents and check bits are undefined, so software writes a word
+before it reads it.
 
 Reset
 -----

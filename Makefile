@@ -1,0 +1,84 @@
+# Triangulum-VPC build and test entry points
+
+SHELL       := /bin/bash
+ROOT        := $(abspath .)
+BUILD       ?= $(ROOT)/build
+JOBS        ?= $(shell nproc)
+VERILATOR   ?= verilator
+SEED        ?= 1
+export TMPDIR ?= /tmp
+
+RTL_F       := rtl/tri_cluster.f
+SIM_F       := rtl/sim_models.f
+INC         := +incdir+$(ROOT)/rtl/include
+
+# SHIPPED BUILDS
+BUILDS             := default minimal
+PARAMS_default     := ENABLE_VECTOR=1 ENABLE_SECDED=1 ENABLE_PMP=1
+PARAMS_minimal     := ENABLE_VECTOR=0 ENABLE_SECDED=0 ENABLE_PMP=0
+
+VFLAGS_TB   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique -O2 -j $(JOBS)
+
+# Units whose testbenches run in CI
+CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
+# Units whose mutants run in CI
+CI_MUTANTS  := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
+
+.PHONY: all ci lint elab test model mutants clean help
+
+all: lint elab test
+
+ci: lint elab test mutants
+
+help:
+	@echo "make lint | elab | test | unit-<name> | model | mutants | synth | clean"
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint $*: verilator -Wall"
+	$(VERILATOR) --lint-only -Wall $(INC) -f $(RTL_F) -f $(SIM_F) -f rtl/lint_waivers.vlt \
+	  --top-module tri_cluster $(addprefix -G,$(PARAMS_$*))
+	@echo "lint $*: slang"
+	slang --quiet -Wextra -Werror -Wno-unused $(INC) -f $(RTL_F) -f $(SIM_F) --top tri_cluster \
+	  $(addprefix -G ,$(PARAMS_$*))
+
+# ELABORATION CHECKS
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	PARAMS="$(PARAMS_$*)" yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# UNIT TESTBENCHES
+# dv/unit/<name>/tb.f lists the sources, tb_<name> is the top, and the
+# testbench prints a closing line and ends through $$finish or $$fatal.
+build-unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VFLAGS_TB) $(INC) -Mdir $(BUILD)/unit/$* \
+	  --top-module tb_$* -f dv/unit/$*/tb.f -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+
+run-unit-%:
+	cd $(BUILD)/unit/$* && ./tb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
+
+unit-%: build-unit-%
+	$(MAKE) --no-print-directory run-unit-$*
+
+# TEST
+test:
+	@bash dv/run_tests.sh $(CI_UNITS)
+
+# MUTANTS
+mutants:
+	bash dv/mutants/run.sh $(CI_MUTANTS)
+
+# PROTOCOL MODELS (outside CI)
+model:
+	bash dv/murphi/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

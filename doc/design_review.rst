@@ -1,0 +1,167 @@
+Design review
+=============
+
+The cluster plan was reviewed before design work by reviewers who had only the requirements
+and the plan, and a second review later worked more cases through it. Each row below is a
+fault that was shown with a concrete case. The plan was fixed as the Fix column says, and the
+last column names the test or run that covers the case. Where that part of the design is not
+built yet, the rule is in the specification and the case waits in the test plan
+(``verification.rst``), as the row says.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A load of a word with a single-bit error forwards a newer store from the write FIFO,
+       but its corrected old value is queued as a write and later replaces the store. An AMO
+       on a corrected word is undone the same way, and a correction plus an accepted write
+       can need five FIFO entries.
+     - serious
+     - A correction is written back only for a plain read that was not forwarded, and only
+       with an entry still free after the cycle's accepted write. Forwarded reads ignore the
+       RAM check bits.
+     - Bank unit test, SECDED cases; top-level atomic count with injection; bank pipeline
+       model
+   * - 2
+     - A vector access whose first and last bytes pass PMP reads a denied hole in between,
+       and a strided access that wraps the address space is never faulted.
+     - serious
+     - The two-cycle fast check passes only without wrap, inside one window region, and
+       inside one granting PMP entry with no higher-priority entry overlapping. Everything
+       else is checked element by element.
+     - Vector units not built; both cases are in the test plan
+   * - 3
+     - A next-line prefetch in flight returns old code after FENCE.I and installs it.
+     - serious
+     - FENCE.I marks every refill and prefetch in flight as no-install, and a waiting port
+       requests the line again.
+     - Cache unit test with the refill held past FENCE.I; top-level FENCE.I test
+   * - 4
+     - An 8x8 access unit in a raster frame is eight one-beat bursts, so 16 bursts in flight
+       over a 120-cycle round trip give 13% of read bandwidth.
+     - serious
+     - The acceptance workload stores one access unit per 128 contiguous bytes and moves
+       rows of them with 2D descriptors. The bound for raster rows is stated.
+     - DMA not built; throughput and raster tests are in the test plan
+   * - 5
+     - With the row shift clamped for pitches under 128 bytes, rows 1 and 32 of a column map
+       to one bank.
+     - serious
+     - The shift is k - 2 for every pitch from 16 B to 16 KiB.
+     - Mapper unit test (bijection and 32-row walks for every pitch and start row); formal
+       proof at reduced size
+   * - 6
+     - A store behind a vector load to the same bytes reaches the bank first, and an AMO
+       behind a faulting vector load runs twice.
+     - serious
+     - The core counts vector memory instructions from decode and holds an overlapping
+       younger scalar access in execute.
+     - Vector units not built; directed programs are in the test plan
+   * - 7
+     - A remote load followed by a local load (or li) to the same rd leaves the older value,
+       and vector writers overtake older readers of the same group.
+     - serious
+     - The core stalls on WAW with a pending load. The vector scoreboard orders WAR and WAW
+       per element group.
+     - Core-level WAW programs compared with Spike; vector part waits for the vector units
+   * - 8
+     - A barrier's event bit cleared through registered paths releases the hart's next WFI
+       before the other harts arrive.
+     - serious
+     - The event bit lives in the core. tri_sync sends set pulses, WFI clears locally, and a
+       set in the same cycle as a clear wins. Barriers have a generation count.
+     - Core-level WFI tests; top-level back-to-back barrier test including the same-cycle
+       case
+   * - 9
+     - A store merges into the FIFO entry of its word in the cycle that entry drains, and
+       the RAM keeps the older value, so a released lock stays free for a second owner.
+     - serious
+     - A draining entry never matches, and the write allocates a new entry.
+     - Bank unit test, draining-entry and lock cases; bank pipeline model
+   * - 10
+     - A hart's scalar load waits behind its own vector access that is starved at a
+       hammered bank, about 320 cycles.
+     - serious
+     - Scalar accesses are held only by overlapping vector accesses.
+     - Vector units not built; hammer case is in the test plan
+   * - 11
+     - A drain bubble after a full write FIFO, and an aged bulk request taking a link lane
+       a scalar request needed, bring the worst case to 42 cycles.
+     - serious
+     - A write that finds the FIFO full is written through like a read, and an aged bulk
+       request takes only a lane left free by scalar traffic. The budget sums to 40.
+     - Crossbar and network hammer test with the 40-cycle assertion; top-level hammer test
+   * - 12
+     - With the request registered at the end of execute, local load-to-use is 3.
+     - serious
+     - The address is computed in decode and execute holds mapping, arbitration and RAM
+       setup.
+     - Load-to-use measurement in the crossbar test and at the top level
+   * - 13
+     - The AMO read, correct, compute and encode path leaves about 0.4 ns for wiring.
+     - minor
+     - The write-back may trail the read by one cycle, with the result forwarded.
+     - Bank unit test of the trailing write-back; synthesis timing of tri_bank not run yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - A spinning amoswap's trailing write-back lands after a release store that was written
+       through a full FIFO, so the lock stays taken for ever.
+     - serious
+     - A full-word write accepted while a read-modify-write result for its word is pending
+       cancels that write-back.
+     - Bank unit test, lock case with a full FIFO
+   * - 15
+     - An AMO or SC with release ordering performs before older vector stores of its hart.
+     - serious
+     - An AMO, LR or SC with rl set waits, as FENCE does, until every older vector access of
+       the hart is acknowledged.
+     - Vector units not built; rule in the specification, case in the test plan
+   * - 16
+     - An AMO behind a vector access that later faults has already been performed, so it
+       runs again after the trap handler returns.
+     - serious
+     - Younger stores, AMOs, SCs and register accesses wait before issue until every older
+       vector access is reported clean.
+     - Vector units not built; rule in the specification, case in the test plan
+   * - 17
+     - An SC that fails locally leaves the reservation, so a later SC of another thread on
+       the same hart succeeds (LR A, SC B, SC A).
+     - serious
+     - Every SC clears the hart's remembered LR address, and the bank clears the hart's
+       entry on every SC it sees.
+     - Core-level LR/SC program; bank unit test; top-level reservation test
+   * - 18
+     - A correction queued by a load is written after a newer store to the same word,
+       accepted in the cycle after the load.
+     - serious
+     - A correction is dropped when any write, AMO or successful SC to the word was accepted
+       since the read, the current cycle included.
+     - Bank unit test; bank pipeline model
+   * - 19
+     - An indexed vector store treated as covering the whole window holds a younger scalar
+       load for over 1,200 cycles at a hammered bank.
+     - serious
+     - The scalar address is compared with the element addresses of a pending indexed
+       store, and the load waits only on a real match.
+     - Vector units not built; rule in the specification, case in the test plan

@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Build and run each named testbench; failures listed in dv/known_failures.txt do not fail the run.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+known=$root/dv/known_failures.txt
+build=${BUILD:-$root/build}
+passed=0; failed=0; known_failed=0
+
+is_known() { [ -f "$known" ] && grep -v '^#' "$known" | awk '{print $1" "$2}' | grep -qxF "$1 $2"; }
+
+if [ $# -eq 0 ]; then
+  echo "no testbench is listed in dv/ci_units.txt"
+  echo "test: 0 passed, 1 failed"
+  exit 1
+fi
+
+for unit in "$@"; do
+  mkdir -p "$build/unit/$unit"
+  if ! make -C "$root" --no-print-directory "build-unit-$unit" > "$build/unit/$unit/make.log" 2>&1; then
+    echo "$unit: build failed"; tail -20 "$build/unit/$unit/make.log"; failed=$((failed+1)); continue
+  fi
+  make -C "$root" --no-print-directory "run-unit-$unit" > /dev/null 2>&1
+  rc=$?
+  log=$build/unit/$unit/run.log
+  closing=$(grep -E '^[A-Za-z_-]+: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  if [ -z "$closing" ]; then
+    echo "$unit: no closing line (exit $rc)"; tail -5 "$log"; failed=$((failed+1)); continue
+  fi
+  p=$(sed -E 's/.*: ([0-9]+) passed.*/\1/' <<<"$closing")
+  f=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$closing")
+  kf=0; uf=0
+  while read -r case_name; do
+    [ -n "$case_name" ] || continue
+    if is_known "$unit" "$case_name"; then kf=$((kf+1)); else uf=$((uf+1)); echo "$unit: FAIL $case_name"; fi
+  done < <(grep -E '^(CASE [^ ]+: FAIL|FAIL [^ ]+)' "$log" | sed -E 's/^CASE ([^ ]+): FAIL.*/\1/; s/^FAIL ([^ ]+).*/\1/')
+  # A failure count without named cases, or a bad exit without failures, counts as unexpected
+  if [ "$f" -gt $((kf+uf)) ]; then uf=$((uf + f - kf - uf)); fi
+  if [ $rc -ne 0 ] && [ "$f" -eq 0 ]; then uf=$((uf+1)); echo "$unit: exit $rc"; fi
+  passed=$((passed+p)); failed=$((failed+uf)); known_failed=$((known_failed+kf))
+  echo "$closing"
+done
+
+echo "known failures (listed in README, not counted below): $known_failed"
+echo "test: $passed passed, $failed failed"
+[ $failed -eq 0 ]
