@@ -1,0 +1,254 @@
+// System AXI4 master: arbitrates instruction refills onto AR and routes R beats back by ID.
+module tri_axi_master (
+    input wire clk,
+    input wire rst_n,
+
+    // WRITE ADDRESS
+    output wire [ 3:0] m_axi_awid,
+    output wire [31:0] m_axi_awaddr,
+    output wire [ 7:0] m_axi_awlen,
+    output wire [ 2:0] m_axi_awsize,
+    output wire [ 1:0] m_axi_awburst,
+    output wire        m_axi_awlock,
+    output wire [ 3:0] m_axi_awcache,
+    output wire [ 2:0] m_axi_awprot,
+    output wire        m_axi_awvalid,
+    input  wire        m_axi_awready,
+
+    // WRITE DATA
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+
+    // WRITE RESPONSE
+    input  wire [3:0] m_axi_bid,
+    input  wire [1:0] m_axi_bresp,
+    input  wire       m_axi_bvalid,
+    output wire       m_axi_bready,
+
+    // READ ADDRESS
+    output wire [ 3:0] m_axi_arid,
+    output wire [31:0] m_axi_araddr,
+    output wire [ 7:0] m_axi_arlen,
+    output wire [ 2:0] m_axi_arsize,
+    output wire [ 1:0] m_axi_arburst,
+    output wire        m_axi_arlock,
+    output wire [ 3:0] m_axi_arcache,
+    output wire [ 2:0] m_axi_arprot,
+    output wire        m_axi_arvalid,
+    input  wire        m_axi_arready,
+
+    // READ DATA
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+
+    // REFILLS
+    input  wire [  3:0] s_refill_req_valid,
+    output wire [  3:0] s_refill_req_ready,
+    input  wire [127:0] s_refill_req_addr,
+    output wire [  3:0] s_refill_rsp_valid,
+    output wire [511:0] s_refill_rsp_data,
+    output wire [  3:0] s_refill_rsp_last,
+    output wire [  3:0] s_refill_rsp_err
+);
+
+  localparam NUM_TILES = 4;
+  localparam NUM_SOURCES = 8;  // ID 0 to 3 tile refills, 4 to 7 DMA channels
+  localparam SOURCE_W = 3;
+  localparam ID_W = 4;
+  localparam INFLIGHT_W = 2;
+  localparam [INFLIGHT_W-1:0] REFILL_LIMIT = 2'd2;
+  localparam AR_W = ID_W + 32 + 8 + 3 + 2 + 1 + 4 + 3;
+
+  // Refill attributes: two 16-byte beats, instruction, secure, unprivileged,
+  // normal non-cacheable bufferable.
+  localparam [7:0] REFILL_LEN = 8'd1;
+  localparam [2:0] SIZE_16 = 3'd4;
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [3:0] REFILL_CACHE = 4'b0010;
+  localparam [2:0] REFILL_PROT = 3'b100;
+
+  // Write responses are accepted although nothing writes yet, so that a
+  // stray B never blocks the port.
+  /* verilator lint_off UNUSEDSIGNAL */  // no write source until the DMA is built; SLVERR and DECERR both fault a line
+  wire unused_inputs;
+  assign unused_inputs = &{1'b0, m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid,
+                           m_axi_rresp[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REFILL HOLDING REGISTERS
+  reg     [  NUM_TILES-1:0] hold_valid_reg;
+  reg     [  NUM_TILES-1:0] hold_valid_next;
+  reg     [           31:0] hold_addr_reg   [  0:NUM_TILES-1];
+  reg     [ INFLIGHT_W-1:0] inflight_reg    [  0:NUM_TILES-1];  // accepted, last beat not yet back
+  reg     [ INFLIGHT_W-1:0] inflight_next   [  0:NUM_TILES-1];
+
+  wire    [  NUM_TILES-1:0] refill_accept;
+  wire    [  NUM_TILES-1:0] refill_done;
+
+  // SOURCE ARBITRATION
+  wire    [NUM_SOURCES-1:0] source_valid;
+  wire    [           31:0] source_addr     [0:NUM_SOURCES-1];
+  wire    [NUM_SOURCES-1:0] source_grant;
+  wire    [   SOURCE_W-1:0] source_index;
+  wire                      source_any;
+  wire                      ar_slice_ready;
+  wire                      ar_slice_valid;
+  wire    [       AR_W-1:0] ar_slice_out;
+
+  // READ DATA REGISTER
+  reg                       r_valid_reg;
+  reg     [       ID_W-1:0] r_id_reg;
+  reg     [          127:0] r_data_reg;
+  reg                       r_err_reg;
+  reg                       r_last_reg;
+
+  integer                   i;
+  genvar tile;
+
+  // REFILL INTAKE
+  generate
+    for (tile = 0; tile < NUM_TILES; tile = tile + 1) begin : gen_tile
+      assign s_refill_req_ready[tile] = rst_n && !hold_valid_reg[tile] &&
+                                        (inflight_reg[tile] != REFILL_LIMIT);
+      assign refill_accept[tile] = s_refill_req_valid[tile] && s_refill_req_ready[tile];
+      assign refill_done[tile] = r_valid_reg && r_last_reg && (r_id_reg == tile);
+      assign source_valid[tile] = hold_valid_reg[tile];
+      assign source_addr[tile] = hold_addr_reg[tile];
+      assign source_valid[NUM_TILES+tile] = 1'b0;
+      assign source_addr[NUM_TILES+tile] = 32'd0;
+
+      assign s_refill_rsp_valid[tile] = rst_n && r_valid_reg && (r_id_reg == tile);
+      assign s_refill_rsp_data[tile*128+:128] = r_data_reg;
+      assign s_refill_rsp_last[tile] = r_last_reg;
+      assign s_refill_rsp_err[tile] = r_err_reg;
+    end
+  endgenerate
+
+  always @* begin
+    hold_valid_next = hold_valid_reg;
+    for (i = 0; i < NUM_TILES; i = i + 1) begin
+      inflight_next[i] = inflight_reg[i];
+      if (source_grant[i] && ar_slice_ready) begin
+        hold_valid_next[i] = 1'b0;
+      end
+      if (refill_accept[i]) begin
+        hold_valid_next[i] = 1'b1;
+      end
+      if (refill_accept[i] && !refill_done[i]) begin
+        inflight_next[i] = inflight_reg[i] + 1'b1;
+      end else if (refill_done[i] && !refill_accept[i]) begin
+        inflight_next[i] = inflight_reg[i] - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= {NUM_TILES{1'b0}};
+      for (i = 0; i < NUM_TILES; i = i + 1) begin
+        inflight_reg[i] <= {INFLIGHT_W{1'b0}};
+      end
+    end else begin
+      hold_valid_reg <= hold_valid_next;
+      for (i = 0; i < NUM_TILES; i = i + 1) begin
+        inflight_reg[i] <= inflight_next[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < NUM_TILES; i = i + 1) begin
+      if (refill_accept[i]) begin
+        hold_addr_reg[i] <= s_refill_req_addr[i*32+:32];
+      end
+    end
+  end
+
+  // READ ADDRESS
+  tri_axi_rr_arbiter #(
+      .NUM    (NUM_SOURCES),
+      .INDEX_W(SOURCE_W)
+  ) ar_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (source_valid),
+      .advance    (ar_slice_ready),
+      .grant      (source_grant),
+      .grant_index(source_index),
+      .grant_valid(source_any)
+  );
+
+  tri_axi_skid #(
+      .WIDTH(AR_W)
+  ) ar_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(source_any),
+      .s_ready(ar_slice_ready),
+      .s_data({
+        {1'b0, source_index},
+        source_addr[source_index],
+        REFILL_LEN,
+        SIZE_16,
+        BURST_INCR,
+        1'b0,
+        REFILL_CACHE,
+        REFILL_PROT
+      }),
+      .m_valid(ar_slice_valid),
+      .m_ready(m_axi_arready),
+      .m_data(ar_slice_out)
+  );
+
+  assign m_axi_arvalid = rst_n && ar_slice_valid;
+  assign m_axi_arid    = ar_slice_out[AR_W-1-:ID_W];
+  assign m_axi_araddr  = ar_slice_out[21+:32];
+  assign m_axi_arlen   = ar_slice_out[13+:8];
+  assign m_axi_arsize  = ar_slice_out[10+:3];
+  assign m_axi_arburst = ar_slice_out[8+:2];
+  assign m_axi_arlock  = ar_slice_out[7];
+  assign m_axi_arcache = ar_slice_out[3+:4];
+  assign m_axi_arprot  = ar_slice_out[0+:3];
+
+  // READ DATA
+  assign m_axi_rready  = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= m_axi_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    r_id_reg   <= m_axi_rid;
+    r_data_reg <= m_axi_rdata;
+    r_err_reg  <= m_axi_rresp[1];
+    r_last_reg <= m_axi_rlast;
+  end
+
+  // WRITE CHANNEL
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_awid    = {ID_W{1'b0}};
+  assign m_axi_awaddr  = 32'd0;
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = SIZE_16;
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = 4'd0;
+  assign m_axi_awprot  = 3'd0;
+  assign m_axi_wvalid  = 1'b0;
+  assign m_axi_wdata   = 128'd0;
+  assign m_axi_wstrb   = 16'd0;
+  assign m_axi_wlast   = 1'b0;
+  assign m_axi_bready  = rst_n;
+
+endmodule
