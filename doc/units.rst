@@ -242,11 +242,12 @@ Parameters: ``BANK_ID``, ``ENABLE_SECDED``.
    * - ecc_inject_done
      - out
      - 1
-     - Pulse when the armed mask has been applied
+     - High in the cycle of the RAM write that takes the armed mask
    * - ecc_corrected, ecc_uncorrectable
      - out
      - 1, 1
-     - Pulse for each read that found a single-bit or a double-bit error
+     - Registered pulse two cycles after the access is accepted, for each access that took its
+       data from the RAM and found a single-bit or a double-bit error
    * - ecc_row
      - out
      - 12

@@ -1,0 +1,118 @@
+// Handshake, FIFO and ordering rules of tri_bank.
+`include "tri_defs.vh"
+
+module tri_bank_checker #(
+    parameter int BANK_ID = 0
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   s_req_valid,
+    input logic                                   s_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the id and bank fields are checked here
+    input logic [                 `TRI_REQ_W-1:0] s_req,
+    input logic                                   m_rsp_valid,
+    input logic [                 `TRI_RSP_W-1:0] m_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                   ecc_inject_arm,
+    input logic                                   ecc_inject_done,
+    input logic                                   wb_active,
+    input logic                                   port_read,
+    input logic                                   port_through,
+    input logic                                   drain_valid,
+    input logic                                   take_valid,
+    input logic                                   fifo_write_alloc,
+    input logic                                   fifo_full,
+    input logic                                   fwd_rmw,
+    input logic [           `TRI_WFIFO_DEPTH-1:0] fifo_valid,
+    input logic [`TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] fifo_row
+);
+
+  localparam int DEPTH = `TRI_WFIFO_DEPTH;
+  localparam int ROW_W = `TRI_ROW_W;
+  localparam int ID_W = `TRI_TAG_W + `TRI_SRC_W + 1;  // tag, src and cls
+
+  logic            accepted_reg;
+  logic [ID_W-1:0] accepted_id_reg;
+  wire             accept = s_req_valid && s_req_ready;
+
+  always_ff @(posedge clk) begin
+    accepted_reg    <= rst_n && accept;
+    accepted_id_reg <= s_req[ID_W-1:0];
+  end
+
+  // HANDSHAKE
+  a_ready_registered :
+  assert property (@(posedge clk) s_req_ready == (rst_n && !wb_active));
+
+  a_bank_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> s_req[`TRI_REQ_BANK_LSB+:`TRI_BANK_W] == BANK_ID[`TRI_BANK_W-1:0]);
+
+  // ONE RESPONSE PER REQUEST, IN ORDER
+  a_rsp_follows_req :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> m_rsp_valid);
+
+  a_rsp_has_req :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> accepted_reg);
+
+  a_rsp_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_rsp_valid |-> m_rsp[ID_W-1:0] == accepted_id_reg);
+
+  // RAM PORT
+  a_port_single_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {wb_active, port_read, port_through, drain_valid}
+  ));
+
+  a_through_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) port_through |-> fifo_full);
+
+  a_fwd_rmw_has_result :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_rmw |-> wb_active);
+
+  // FIFO OCCUPANCY
+  a_alloc_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_write_alloc |-> !fifo_full);
+
+  a_take_not_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_valid && drain_valid));
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_unique
+    for (genvar j = i + 1; j < DEPTH; j++) begin : g_pair
+      a_one_entry_per_word :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(fifo_valid[i] && fifo_valid[j] &&
+          fifo_row[i*ROW_W+:ROW_W] == fifo_row[j*ROW_W+:ROW_W]));
+    end
+  end
+
+  // ERROR INJECTION
+  a_inject_armed :
+  assert property (@(posedge clk) ecc_inject_done |-> ecc_inject_arm);
+
+endmodule
+
+bind tri_bank tri_bank_checker #(
+    .BANK_ID(BANK_ID)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_req_valid     (s_req_valid),
+    .s_req_ready     (s_req_ready),
+    .s_req           (s_req),
+    .m_rsp_valid     (m_rsp_valid),
+    .m_rsp           (m_rsp),
+    .ecc_inject_arm  (ecc_inject_arm),
+    .ecc_inject_done (ecc_inject_done),
+    .wb_active       (wb_active_reg),
+    .port_read       (port_read),
+    .port_through    (port_through),
+    .drain_valid     (drain_valid),
+    .take_valid      (u_wfifo.take_valid),
+    .fifo_write_alloc(u_wfifo.write_alloc),
+    .fifo_full       (fifo_full),
+    .fwd_rmw         (p1_valid_reg && p1_fwd_rmw_reg),
+    .fifo_valid      (u_wfifo.valid_reg),
+    .fifo_row        (u_wfifo.row_reg)
+);
