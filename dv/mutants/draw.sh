@@ -22,7 +22,7 @@ done > "$candidates"
 
 half=$(( count / 2 ))
 pick() {
-  grep -P "\t$1\$" "$candidates" | shuf -n "$2" --random-source=<(seeded "$seed-$1") || true
+  grep -P "\t$1\$" "$candidates" | shuf --random-source=<(seeded "$seed-$1") || true
 }
 
 # Fixed operator list, tried in a seeded order until one applies
@@ -35,7 +35,7 @@ apply_op() {
     and_or)     sed -E '0,/&&/s//||/' <<<"$text" ;;
     or_and)     sed -E '0,/\|\|/s//\&\&/' <<<"$text" ;;
     lt_le)      sed -E '0,/([^<])<([^<=])/s//\1<=\2/' <<<"$text" ;;
-    le_lt)      grep -qE '(if|assign|\?).*[^<]<=' <<<"$text" && sed -E '0,/([^<])<=/s//\1</' <<<"$text" || cat <<<"$text" ;;
+    le_lt)      grep -qE '(\bif\b|\bassign\b|\?).*[^<]<=' <<<"$text" && sed -E '0,/([^<])<=/s//\1</' <<<"$text" || cat <<<"$text" ;;
     gt_ge)      sed -E '0,/([^>-])>([^>=])/s//\1>=\2/' <<<"$text" ;;
     ge_gt)      sed -E '0,/>=/s//>/' <<<"$text" ;;
     plus_minus) sed -E '0,/ \+ /s// - /' <<<"$text" ;;
@@ -49,7 +49,9 @@ apply_op() {
 
 next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
 n=0
-{ pick control "$half"; pick data "$(( count - half ))"; } | while IFS=$'\t' read -r file line cls; do
+taken_control=0; taken_data=0
+{ pick control; pick data; } | while IFS=$'\t' read -r file line cls; do
+  if [ "$cls" = control ]; then [ $taken_control -lt $half ] || continue; else [ $taken_data -lt $(( count - half )) ] || continue; fi
   old=$(sed -n "${line}p" "$file")
   new=$old; chosen=
   for op in $(printf '%s\n' "${operators[@]}" | shuf --random-source=<(seeded "$seed-$file-$line")); do
@@ -60,5 +62,6 @@ n=0
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(( next_id + n ))" "$unit" "$file" "$line" "$cls" "$chosen" \
     "$old" "$new" "$test" >> "$table"
   n=$(( n + 1 ))
+  if [ "$cls" = control ]; then taken_control=$(( taken_control + 1 )); else taken_data=$(( taken_data + 1 )); fi
 done
 rm -f "$candidates"
