@@ -13,7 +13,7 @@ printf 'id\tunit\tresult\n' > "$results"
 
 wanted() { [ $# -eq 0 ] && return 0; local u; for u in "${units[@]}"; do [ "$u" = "$1" ] && return 0; done; return 1; }
 units=("$@")
-killed=0; survived=0; waived=0; dropped=0
+killed=0; equivalent=0; survived=0; waived=0; dropped=0
 
 while IFS=$'\t' read -r id unit file line cls op old new test; do
   [ "$id" = id ] && continue
@@ -45,11 +45,15 @@ while IFS=$'\t' read -r id unit file line cls op old new test; do
   else
     verdict=survived
   fi
-  if [ "$verdict" != killed ] && [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+  if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
+    if bash "$root/dv/mutants/equiv.sh" "$id" "$copy/equiv"; then verdict=equivalent; fi
+  fi
+  if [ "$verdict" != killed ] && [ "$verdict" != equivalent ] && [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
     verdict=waived
   fi
   case $verdict in
     killed) killed=$((killed+1)) ;;
+    equivalent) equivalent=$((equivalent+1)) ;;
     waived) waived=$((waived+1)) ;;
     *) survived=$((survived+1)) ;;
   esac
@@ -58,5 +62,5 @@ while IFS=$'\t' read -r id unit file line cls op old new test; do
   [ "$verdict" = killed ] && rm -rf "$copy"
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $dropped dropped"
+echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $waived waived, $dropped dropped"
 [ $survived -eq 0 ]
