@@ -1,5 +1,5 @@
 # The loop runs once past the last request bit, which reads nothing and
-# changes no output; only the loop variable differs, so it is not matched.
+# changes no output. Only the loop variable differs, so it is not matched.
 [gold]
 read_verilog -sv -I@INC@ gold.v
 prep -top @TOP@
