@@ -32,7 +32,7 @@ all: lint elab test
 ci: lint elab test mutants
 
 help:
-	@echo "make lint | elab | test | unit-<name> | model | mutants | synth | clean"
+	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -82,3 +82,5 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+include syn/flow.mk

@@ -1,14 +1,16 @@
 # Elaboration check: no latch, combinational loop, undriven or multiply driven net
 yosys -import
 
-set args [list -f rtl/tri_cluster.f -f rtl/sim_models.f +incdir+rtl/include --top tri_cluster --ignore-initial]
+# The RAM macros stay black boxes, as in synthesis
+set args [list -f rtl/tri_cluster.f -f rtl/sim_models.f +incdir+rtl/include --top tri_cluster \
+  --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeram7_256x256]
 foreach param $::env(PARAMS) {
   lappend args -G $param
 }
 read_slang {*}$args
 
 hierarchy -check -top tri_cluster
-proc
+yosys proc
 flatten
 opt_clean
 check -assert -nolatches
