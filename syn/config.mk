@@ -1,0 +1,58 @@
+# OpenROAD flow settings shared by every block on ASAP7.
+# BLOCK names the top module and BLOCK_F the file list, both relative to
+# FLOW_SRC, the source snapshot that syn/flow.mk takes before each run.
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+
+# SOURCES
+# The simulation models under rtl/sim are never read: the macros come from
+# their Liberty views and are black boxes in synthesis.
+BLOCK_F ?= rtl/tri_cluster.f
+BLOCK_SOURCES := $(filter-out +% rtl/sim/%,$(shell cat $(FLOW_SRC)/$(BLOCK_F)))
+
+export VERILOG_FILES        = $(addprefix $(FLOW_SRC)/,$(BLOCK_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(FLOW_SRC)/rtl/include
+export SDC_FILE             = $(FLOW_SRC)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# The default Kogge-Stone adder map is left out on purpose.
+export ADDER_MAP_FILE =
+
+# MACROS
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256
+
+export ADDITIONAL_LEFS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The fakeram Liberty has one corner only, so the same view is used at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
+
+# The bank is two 166.6 um tall RAMs side by side, so its core is made tall.
+ifeq ($(BLOCK),tri_bank)
+  export CORE_ASPECT_RATIO = 2
+endif
+
+# HIERARCHY
+# Flattened before mapping, a tile is one ABC netlist of several hundred
+# thousand gates and takes far too long to map. The tile and the cluster keep
+# their larger modules through mapping, so ABC maps them one at a time.
+ifneq ($(filter tri_tile tri_cluster,$(BLOCK)),)
+  export SYNTH_HIERARCHICAL = 1
+endif

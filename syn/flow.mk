@@ -1,0 +1,75 @@
+# Synthesis and layout of one block through the OpenROAD flow.
+# Included by the Makefile; also usable alone with make -f syn/flow.mk.
+
+ROOT       ?= $(abspath .)
+BUILD      ?= $(ROOT)/build
+BLOCK_F    ?= rtl/tri_cluster.f
+FLOW_CORES ?= 2
+TIMING_FROM ?=
+
+ifneq ($(filter synth pnr,$(MAKECMDGOALS)),)
+  ifeq ($(strip $(BLOCK)),)
+    $(error name the top module, for example make synth BLOCK=tri_bank)
+  endif
+endif
+
+SYN_DIR := $(BUILD)/syn/$(BLOCK)
+PNR_DIR := $(BUILD)/pnr/$(BLOCK)
+FLOW_RESULT_PATH := asap7/$(BLOCK)/base
+
+# FLOW INVOCATION
+# Each run reads a copy of rtl/ and syn/ taken when it starts, so edits made
+# while it runs do not reach it. Yosys's ABC hangs under a long TMPDIR, so a
+# short one is set. $(1) is the work folder.
+define take_snapshot
+	rm -rf $(1)
+	mkdir -p $(1)/src
+	cp -r $(ROOT)/rtl $(ROOT)/syn $(1)/src/
+	date -u > $(1)/src/revision.txt
+	git -C $(ROOT) rev-parse HEAD >> $(1)/src/revision.txt || true
+	git -C $(ROOT) status --short -- rtl syn >> $(1)/src/revision.txt || true
+endef
+
+flow_make = TMPDIR=/tmp TIMING_FROM="$(TIMING_FROM)" $(MAKE) --no-print-directory \
+  -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/src/syn/config.mk FLOW_SRC=$(1)/src \
+  WORK_HOME=$(1) BLOCK=$(BLOCK) BLOCK_F=$(BLOCK_F) NUM_CORES=$(FLOW_CORES)
+
+flow_timing = TIMING_STAGE=$(2) $(call flow_make,$(1)) run RUN_SCRIPT=$(1)/src/syn/timing.tcl \
+  RUN_LOG_NAME_STEM=timing_$(2)
+
+# A negative slack in the summary fails the target. $(1) is the summary
+# file and $(2) the checks to apply (setup_ws, hold_ws).
+define check_slack
+	@awk -v checks="$(2)" 'BEGIN { n = split(checks, names, " ") } \
+	  $$1 == "corner" { for (i = 2; i < NF; i += 2) for (k = 1; k <= n; k++) \
+	    if ($$i == names[k] && $$(i + 1) < 0) { print "negative " $$i " at " $$2; bad = 1 } } \
+	  END { exit bad }' $(1)
+endef
+
+.PHONY: synth pnr flow-check
+
+flow-check:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "no flow in $(FLOW_HOME)"; exit 1; }
+
+# SYNTHESIS AND TIMING
+# Timing comes from the floorplan netlist, before placement, so wires are
+# not counted. The reset paths are timed in the routed run only.
+synth: flow-check
+	$(call take_snapshot,$(SYN_DIR))
+	$(call flow_make,$(SYN_DIR)) 2_1_floorplan
+	$(call flow_timing,$(SYN_DIR),floorplan)
+	@tail -n 40 $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_floorplan.txt
+	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_floorplan.txt,setup_ws)
+
+# PLACE AND ROUTE
+pnr: flow-check
+	$(call take_snapshot,$(PNR_DIR))
+	$(call flow_make,$(PNR_DIR)) finish
+	$(call flow_timing,$(PNR_DIR),final)
+	@cat $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
+	@drc=$$(grep -c "violation type" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/5_route_drc.rpt); \
+	  echo "router DRC violations $$drc"; test "$$drc" -eq 0
+	@grep -q "unrouted_nets 0" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
+	$(call check_slack,$(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt,setup_ws hold_ws)

@@ -1,0 +1,105 @@
+# Worst setup and hold slack at each corner, with the worst paths.
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(TIMING_STAGE)
+set summary_file $::env(REPORTS_DIR)/timing_$stage.txt
+
+if { $stage == "final" } {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+} else {
+  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+  # Before placement the reset net is one unbuffered net with the fanout of
+  # every control register, so only paths from the other data ports and the
+  # registers are timed here. The routed run times the reset as well.
+  set_false_path -from [get_ports rst_n]
+}
+
+set summary [open $summary_file w]
+puts $summary "block $::env(DESIGN_NAME) stage $stage"
+
+# SLACK PER CORNER
+foreach corner $::env(CORNERS) {
+  set setup_slack [worst_slack -corner $corner -max]
+  set hold_slack [worst_slack -corner $corner -min]
+  set setup_tns [total_negative_slack -corner $corner -max]
+  set hold_tns [total_negative_slack -corner $corner -min]
+  set line [format "corner %s setup_ws %.1f setup_tns %.1f hold_ws %.1f hold_tns %.1f" \
+    $corner $setup_slack $setup_tns $hold_slack $hold_tns]
+  puts $line
+  puts $summary $line
+}
+
+# CELLS AND AREA
+set block [ord::get_db_block]
+set std_cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] getType] == "BLOCK" } {
+    incr macros
+  } else {
+    incr std_cells
+  }
+}
+puts $summary "instances std_cells $std_cells macros $macros"
+
+# ROUTING
+if { $stage == "final" } {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net getSigType] != "SIGNAL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+      puts "unrouted net [$net getName]"
+    }
+  }
+  puts $summary "unrouted_nets $unrouted"
+}
+close $summary
+
+# WORST PATHS
+puts "\n=== setup, corner WC, worst path"
+report_checks -path_delay max -corner WC -fields {slew cap fanout} -digits 1
+
+puts "\n=== setup, corner WC, worst register to register path"
+report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -fields {slew cap fanout} -digits 1
+
+puts "\n=== setup, corner WC, worst endpoints"
+report_checks -path_delay max -corner WC -group_path_count 30 -endpoint_path_count 1 \
+  -format end -digits 1
+
+puts "\n=== hold, corner BC, worst path"
+report_checks -path_delay min -corner BC -fields {slew cap fanout} -digits 1
+
+puts "\n=== hold, corner BC, worst endpoints"
+report_checks -path_delay min -corner BC -group_path_count 30 -endpoint_path_count 1 \
+  -format end -digits 1
+
+# PATHS FROM THE RAMS
+set rams [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
+if { [llength $rams] > 0 } {
+  puts "\n=== setup, corner WC, worst path from a RAM"
+  report_checks -path_delay max -corner WC -from $rams -fields {slew cap fanout} -digits 1
+  puts "\n=== setup, corner WC, worst path into a RAM"
+  report_checks -path_delay max -corner WC -to $rams -fields {slew cap fanout} -digits 1
+}
+
+# EXTRA PATHS
+# TIMING_FROM names register patterns (for example the AMO operand
+# registers) whose worst path is reported as well.
+if { [env_var_exists_and_non_empty TIMING_FROM] } {
+  foreach pattern $::env(TIMING_FROM) {
+    set cells [get_cells -hierarchical $pattern]
+    if { [llength $cells] == 0 } {
+      puts "\n=== no register matches $pattern"
+      continue
+    }
+    puts "\n=== setup, corner WC, worst path from $pattern"
+    report_checks -path_delay max -corner WC -from $cells -fields {slew cap fanout} -digits 1
+  }
+}
