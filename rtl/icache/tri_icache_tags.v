@@ -1,0 +1,131 @@
+// Tags, valid bits and tree pseudo-LRU of the instruction cache.
+`include "tri_defs.vh"
+
+module tri_icache_tags #(
+    parameter SET_W = 6,
+    parameter TAG_W = 21,
+    parameter WAY_W = 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    // demand lookup
+    input  wire [SET_W-1:0] lookup_set,
+    input  wire [TAG_W-1:0] lookup_tag,
+    output wire             lookup_hit,
+    output wire [WAY_W-1:0] lookup_way,
+    input  wire             touch_valid,
+    // next-line probe
+    input  wire [SET_W-1:0] probe_set,
+    input  wire [TAG_W-1:0] probe_tag,
+    output wire             probe_hit,
+    // install
+    input  wire             install_valid,
+    input  wire [SET_W-1:0] install_set,
+    input  wire [TAG_W-1:0] install_tag,
+    output wire [WAY_W-1:0] install_way,
+    // invalidate all
+    input  wire             flush
+);
+
+  localparam WAYS = 1 << WAY_W;
+  localparam SETS = 1 << SET_W;
+  localparam LINES = SETS * WAYS;
+  localparam PLRU_W = WAYS - 1;
+
+  // STATE
+  // Tags are held per way, so no inferred array exceeds the flow's memory limit.
+  reg  [      LINES-1:0] valid_reg;
+  reg  [      LINES-1:0] valid_next;
+  reg  [SETS*PLRU_W-1:0] plru_reg;  // one tree per set
+  reg  [SETS*PLRU_W-1:0] plru_next;
+
+  // TAG COMPARE
+  wire [       WAYS-1:0] lookup_match;
+  wire [       WAYS-1:0] probe_match;
+  wire [       WAYS-1:0] install_set_valid;
+
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_way
+      localparam [WAY_W-1:0] WAY_INDEX = way;
+
+      reg [TAG_W-1:0] tag_reg[0:SETS-1];
+
+      assign lookup_match[way] = valid_reg[{lookup_set, WAY_INDEX}] &
+          (tag_reg[lookup_set] == lookup_tag);
+      assign probe_match[way] = valid_reg[{probe_set, WAY_INDEX}] &
+          (tag_reg[probe_set] == probe_tag);
+      assign install_set_valid[way] = valid_reg[{install_set, WAY_INDEX}];
+
+      always @(posedge clk) begin
+        if (install_valid && (install_way == WAY_INDEX)) begin
+          tag_reg[install_set] <= install_tag;
+        end
+      end
+    end
+  endgenerate
+
+  assign lookup_hit = |lookup_match;
+  assign lookup_way = {lookup_match[3] | lookup_match[2], lookup_match[3] | lookup_match[1]};
+  assign probe_hit  = |probe_match;
+
+  // REPLACEMENT
+  // Bit 0 picks the half holding the victim, bits 1 and 2 the way inside
+  // the left and right half.
+  function [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] bits;
+    input [WAY_W-1:0] used_way;
+    begin
+      plru_touch    = bits;
+      plru_touch[0] = ~used_way[1];
+      if (used_way[1]) begin
+        plru_touch[2] = ~used_way[0];
+      end else begin
+        plru_touch[1] = ~used_way[0];
+      end
+    end
+  endfunction
+
+  wire [PLRU_W-1:0] install_plru = plru_reg[install_set*PLRU_W+:PLRU_W];
+  wire [ WAY_W-1:0] plru_victim = install_plru[0] ? {1'b1, install_plru[2]} :
+      {1'b0, install_plru[1]};
+
+  assign install_way = !install_set_valid[0] ? 2'd0 :
+                       !install_set_valid[1] ? 2'd1 :
+                       !install_set_valid[2] ? 2'd2 :
+                       !install_set_valid[3] ? 2'd3 : plru_victim;
+
+  // UPDATE
+  wire [PLRU_W-1:0] lookup_plru_used = plru_touch(plru_reg[lookup_set*PLRU_W+:PLRU_W], lookup_way);
+  wire [PLRU_W-1:0] install_plru_used = plru_touch(install_plru, install_way);
+
+  always @* begin
+    valid_next = valid_reg;
+    plru_next  = plru_reg;
+
+    if (touch_valid) begin
+      plru_next[lookup_set*PLRU_W+:PLRU_W] = lookup_plru_used;
+    end
+
+    if (install_valid) begin
+      valid_next[{install_set, install_way}] = 1'b1;
+      plru_next[install_set*PLRU_W+:PLRU_W]  = install_plru_used;
+    end
+
+    // A flush in the install cycle wins, so the filled line stays invalid.
+    if (flush) begin
+      valid_next = {LINES{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {LINES{1'b0}};
+      plru_reg  <= {SETS * PLRU_W{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+      plru_reg  <= plru_next;
+    end
+  end
+
+endmodule
