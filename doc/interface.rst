@@ -126,6 +126,8 @@ Inside region r, enabled with pitch ``2^k`` bytes (k from 4 to 14), the bank is
 ``w[4:0] ^ w[rs+4:rs]`` with ``rs = k - 2``, and the row is unchanged. A region matches an
 offset when the region is enabled and ``base <= offset[18:7] < limit``. Regions are checked in
 index order and the first match wins. A region whose k is outside 4 to 14 never matches.
+Because the limit is an exclusive 12-bit block number, the last 128-byte block of the
+scratchpad (offset 0x7_FF80) is never inside a region.
 
 Changing a region register while accesses to the affected words are in flight or stored in the
 scratchpad is a software error. Words written under the old mapping are read back from
