@@ -1,0 +1,326 @@
+Tile crossbar and network
+=========================
+
+Every scratchpad and register access of a hart passes through the crossbar of its tile. The
+crossbar maps the address (``tri_addr_map``), then hands the request to a local bank, to the
+network (``tri_net``) for a bank in another tile, or to the register link toward the system
+node. The network joins the four crossbars and the system node with point-to-point links of
+fixed depth. Both follow the word request and response formats of ``units.rst``.
+
+Address mapper
+--------------
+
+``tri_addr_map`` is combinational and has no parameters. The same module sits in every
+crossbar and in the system node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - word_offset
+     - in
+     - 18
+     - Window offset bits [19:2]
+   * - region_cfg
+     - in
+     - 4 x ``TRI_REGION_W``
+     - The four 2D regions, straight from the tri_ctrl flops
+   * - is_spm, is_reg, is_reserved
+     - out
+     - 1 each
+     - Scratchpad (offset below 0x8_0000), register block (0x8_0000 to 0x8_FFFF), anything else
+   * - bank, row
+     - out
+     - 5, 12
+     - Scratchpad bank and row
+   * - index
+     - out
+     - 17
+     - Request index field: ``{row, bank}`` for the scratchpad, offset bits [15:2] otherwise
+   * - region_match, region_index
+     - out
+     - 1, 2
+     - A region matched, and which one
+
+Outside the regions the bank is ``w[4:0]`` and the row ``w[16:5]``. A region matches when it
+is enabled, its k lies in 4 to 14, and ``base <= offset[18:7] < limit``. The lowest matching
+region wins and the bank becomes ``w[4:0] ^ w[k+2:k-2]``, selected by a case on k so that no
+shifter sits in the path. The row never changes. Note that limit is a 12-bit exclusive bound,
+so the last 128-byte block of the scratchpad (offset 0x7_FF80) is never inside a region.
+
+Tile crossbar
+-------------
+
+Source buffers
+~~~~~~~~~~~~~~
+
+The crossbar keeps a pending buffer for each of the 16 harts. A local hart fills its buffer
+from its core port. A remote hart fills it from the scalar requests of its tile's incoming
+link (lanes whose ``src`` is that hart). Each buffer has two entries, oldest first, and the
+request arriving in the current cycle is a third position, so a request can be served in the
+cycle it arrives and is stored only if it is not. Two entries are enough because a hart never
+has more than two requests outstanding. ``s_core_req_ready`` is ``rst_n`` and the second
+entry being empty, both from flops.
+
+Each position carries a key: the destination kind (local bank, remote tile, register link,
+error) and the global bank. A position is eligible only if no older position of the same
+hart holds the same key. Requests from one source to one bank therefore leave in order, while
+requests to different banks pass each other.
+
+Destinations
+~~~~~~~~~~~~
+
+- Local bank: the bank arbiter below.
+- Remote bank: the oldest eligible remote request of the core goes to ``m_net_req`` in the
+  same cycle. The network never refuses a scalar request outside reset, so it is never
+  buffered in practice.
+- Register block: one request per cycle on ``m_reg_req``, round-robin over the four cores.
+  While the link refuses, the offered request is held unchanged.
+- Reserved offsets and addresses outside the window: the core traps these, but one that
+  reaches the crossbar is answered in the next cycle with ``err`` set.
+
+Bank arbiter
+~~~~~~~~~~~~
+
+Each bank has its own arbiter (``tri_xbar_bank_arb``). It grants only when the bank's
+``s_req_ready`` is high. The candidates are:
+
+- scalar: the 16 harts, each with at most one eligible request for this bank;
+- bulk: the heads of the three incoming link buffers, the system node lane buffer of this
+  bank and four places for the local vector units, which are tied off until those units
+  exist.
+
+Scalar requests rank above bulk. Among scalar requests the arbiter serves harts round-robin.
+When the granted hart has a second request for the same bank already waiting behind the
+first, the arbiter keeps the turn for one more grant, so both are served before the pointer
+moves on. A scalar request thus waits for at most one turn of every other hart, and a turn
+never costs more than two port cycles because of the core's limits.
+
+Bulk requests are served round-robin when no scalar request is pending. The bank's age
+counter counts cycles in which bulk was pending and not granted. When it reaches AGE_LIMIT
+the next grant goes to bulk even with scalar requests waiting, and the counter restarts.
+
+The round-robin picks use a masked lowest-set-bit select rather than a search chain, and the
+bank request is muxed by the granted hart and position index. The path from the core flops is
+therefore: map, key compare, round-robin, index mux, bank. A trial mapping of the crossbar
+with Yosys and ABC onto the ASAP7 slow-corner cells, without placement, sizing or buffering,
+put about 2.9 ns of logic on this path, against a budget of about 2.2 ns. Timing is not
+closed.
+
+Bulk ingress and credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Entries
+     - Filled from
+     - Credit
+   * - Hart pending buffer (16)
+     - 2
+     - Core port or scalar link lanes
+     - None, sized by the core limit
+   * - Link bulk ingress (3)
+     - ``TRI_LINK_BULK_DEPTH`` (8)
+     - Bulk lanes of one link, up to 4 per cycle
+     - ``m_net_credit`` pulse per freed entry
+   * - System node lane buffer (8)
+     - ``TRI_QUAD_LANE_DEPTH`` (4)
+     - Quad lane ``bank[1:0]``, selected by ``bank[2]``
+     - ``m_quad_credit`` pulse per freed entry
+
+Credit pulses are registered, so they appear in the cycle after the entry leaves.
+
+Responses
+~~~~~~~~~
+
+A bank response whose ``src`` is a hart of this tile goes straight to that hart's slot lane
+(``tag[0]``) in the cycle the bank answers. Any other response leaves on ``m_net_rsp`` of that
+bank. Responses from the 16 incoming response lanes and from ``s_reg_rsp`` go to slot lanes
+the same way (``tri_xbar_rsp_steer``). A hart can receive both lanes in one cycle, and a lane never receives two
+responses in one cycle because each slot has one request outstanding.
+
+Network
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Registers
+     - Notes
+   * - Request link, tile to tile (12)
+     - 2 (source, ingress)
+     - 4 lanes, scalar first, bulk fills the rest
+   * - Response link, tile to tile (12)
+     - 1 (egress buffer)
+     - 4 lanes, scalar responses leave first
+   * - Quad lanes, system node to tile (16)
+     - 2
+     - One lane per bank of a quad
+   * - Responses to the system node (32)
+     - 1
+     - One lane per bank
+   * - Register link, tile to system node (4)
+     - 2 request, 1 response
+     - Ready toward the tile from flops
+
+Request link
+~~~~~~~~~~~~
+
+``tri_net_req_link`` takes the eight request ports of its source tile that name its
+destination. Scalar requests take lanes in core order. Since a tile has four cores and a link
+four lanes, a scalar request always finds a lane, so the scalar ports are ready whenever the
+network is out of reset. Bulk requests then fill the free lanes in round-robin order, each
+using one credit, and a bulk port is ready in the cycle its request gets a lane.
+
+A link holds two credit counters for bulk, both starting at 8. The ingress counter tracks the
+destination's bulk ingress buffer and is refilled by the destination tile's ``m_net_credit``.
+The egress counter reserves an entry in the bulk egress buffer of the reverse response link
+and is refilled when a bulk response leaves that buffer. A bulk request needs both, so the
+response of every accepted request has its egress entry before the request is sent and no
+bank ever stalls on a response.
+
+The link age counter counts cycles in which bulk had credits but found no lane. The request
+at the round-robin pointer is always first in line, so it takes the first lane that scalar
+traffic leaves free. With four cores of two outstanding requests each the age never reaches
+AGE_LIMIT, which the checker asserts.
+
+Response link
+~~~~~~~~~~~~~
+
+``tri_net_rsp_link`` collects the bank responses of its source tile for one destination tile
+in two queues of 8 entries, scalar and bulk, each taking up to 8 responses per cycle. Every
+cycle up to four responses leave, scalar ones first, on the four lanes. The scalar queue
+cannot overflow because a tile's cores have at most 8 scalar requests outstanding, and the
+bulk queue cannot overflow because of the egress credits. The queue is the single register of
+the path, so a response written in cycle t+3 is on the lane in t+4.
+
+The queue module (``tri_multi_queue``, in ``rtl/xbar``) is shared with the crossbar's
+ingress buffers. It writes several entries per cycle behind its tail and releases several
+from its head, and space freed by a pop is reused from the next cycle.
+
+Register link
+~~~~~~~~~~~~~
+
+``tri_net_reg_link`` has a first stage that always moves unless the output stage is held, and
+an output stage with a skid entry toward the system node. Ready toward the tile is a flop
+that is high when the three places cannot overflow in the next cycle, so a stream passes at
+one request per cycle with a fixed two-cycle delay when the system node accepts. Register
+responses pass through one register.
+
+Timing per cycle
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Local load
+     - Remote load
+   * - t
+     - Map, arbitrate, bank RAM setup
+     - Map, lane allocation, source link register
+   * - t+1
+     - RAM read, response on the slot lane
+     - Ingress register
+   * - t+2
+     - Dependent executes
+     - Arbitration at the destination bank
+   * - t+3
+     -
+     - RAM read into the egress buffer
+   * - t+4
+     -
+     - Response link to the slot lane
+   * - t+5
+     -
+     - Dependent executes
+
+What bounds the scalar latency
+------------------------------
+
+A scalar request waits for:
+
+- the fixed path, 2 cycles local and 5 remote;
+- at most one turn of each of the other 15 harts, two port cycles each;
+- its own hart's earlier request to the same bank, one port cycle;
+- at most one aged bulk grant, up to three port cycles with a bulk read-modify-write already
+  in progress, because the age counter needs AGE_LIMIT (at least 40) cycles to expire again;
+- one cycle in the egress buffer when more than four scalar responses for one tile leave a
+  tile in the same cycle.
+
+The sum for a remote load is 5 + 30 + 1 + 3 + 1 = 40 cycles. The crossbar adds no bubble: a
+request is arbitrated in the cycle it arrives, the arbiter grants in every cycle the bank is
+ready, and scalar requests never wait at a link.
+
+Verification
+------------
+
+The crossbar testbench (``dv/unit/xbar``, top ``tb_xbar``) instantiates the four crossbars,
+the network and 32 banks. The banks are a behavioral model (``tb_bank_model.sv``) with the
+tri_bank port contract, or the real tri_bank with ``tb_realbank.f``. The testbench drives 16
+core ports with the core's slot rules, bulk requests from the system node quad lanes with
+credits, bulk requests on the vector ports of the network, and a register responder behind the
+register links. It keeps a shadow copy of every word and of the register words, in which each
+word has one writer, so reads of a word by its writer are checked exactly and reads by others
+are checked for the word's value format. AMO adds on one counter per bank must return distinct
+old values and sum up. Every response is matched to exactly one request and checked for order
+per source and bank, and all credits must be back after each phase. The concurrent assertion
+on every busy slot fails if a scratchpad access waits past 40 cycles.
+
+The run fills the pool of 8192 words, measures uncontended load-to-use for every hart and
+bank, runs 20,000 cycles of random traffic, then three one-bank hammers of 4,000 cycles with
+all 16 harts, the host lanes and the vector ports on one bank (two loads per core; loads and
+AMOs; stores, sub-word stores and AMOs), and finally resets in mid-traffic and checks
+a local store, a remote load, a register read and a host write presented in the first cycle
+after reset. The mapper test (``dv/unit/addr_map``)
+compares every scratchpad word with a reference model for the default map, for one region
+with each pitch, for illegal pitches and for overlapping and random regions, checks that
+every (bank, row) pair is hit once, that aligned quads and groups of eight keep their bank
+group, and that every 32-row column walk from every start word inside a region hits 32 banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Result
+   * - Crossbar, bank model
+     - ``make unit-xbar``
+     - 590,012 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
+       hammers 34 (seeds 2 to 4: 33 to 35)
+   * - Crossbar, real tri_bank
+     - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
+     - 594,842 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
+       hammers 36
+   * - Mapper
+     - ``make unit-addr_map``
+     - 135 checks passed, none failed
+   * - Mapper proof
+     - ``sby -f -d build/formal/addr_map dv/formal/addr_map/addr_map.sby`` from the root
+     - Pass
+
+The SymbiYosys proof (``dv/formal/addr_map``) runs on the full-size mapper, since it is
+combinational, with a bounded check of depth 1 that covers every input. It proves that two
+different scratchpad words never share a (bank, row) pair under any region setting, that
+aligned quads and groups of eight keep their bank group, that the row is unchanged, that the
+first matching region is reported, and that two different rows of one column walk inside
+region 0 land on different banks. It takes a few seconds.
+
+The bound checkers (``dv/checkers/tri_tilexbar_checker.sv`` and
+``dv/checkers/tri_net_checker.sv``) cover the core, bank, network and register handshakes,
+the occupancy of every buffer and queue, the credit counters, the age counters, one response
+per slot lane and cycle, the fixed latency of the links, and the order of grants inside each
+source buffer.
+
+Not built yet
+-------------
+
+- The local vector units: their bulk candidates and network request ports are tied off, and
+  a response for a local vector unit has no path yet.
+- Timing closure of the local path (see the bank arbiter above).
