@@ -1,0 +1,181 @@
+#ifndef TRI_REGS_H
+#define TRI_REGS_H
+
+#include <stdint.h>
+
+/* CLUSTER WINDOW */
+#ifndef TRI_WINDOW_BASE
+#define TRI_WINDOW_BASE 0x10000000u
+#endif
+
+#define TRI_SPM_OFFSET  0x00000u
+#define TRI_SPM_SIZE    0x80000u
+#define TRI_CTRL_OFFSET 0x80000u
+#define TRI_SYNC_OFFSET 0x81000u
+#define TRI_DMA_OFFSET  0x82000u
+
+#define TRI_NUM_HARTS   16u
+#define TRI_NUM_BANKS   32u
+#define TRI_NUM_REGIONS 4u
+#define TRI_NUM_BARRIERS 8u
+#define TRI_NUM_PERF_EVENTS 8u
+
+#define TRI_SPM_BASE  (TRI_WINDOW_BASE + TRI_SPM_OFFSET)
+#define TRI_REG(offset) (*(volatile uint32_t *)(uintptr_t)(TRI_WINDOW_BASE + (offset)))
+
+/* TRI_CTRL OFFSETS (inside the block) */
+#define TRI_CTRL_ID_OFS            0x000u
+#define TRI_CTRL_CONFIG_OFS        0x004u
+#define TRI_CTRL_FETCH_EN_OFS      0x008u
+#define TRI_CTRL_ERR_STATUS_OFS    0x00Cu
+#define TRI_CTRL_ERR_IRQ_EN_OFS    0x010u
+#define TRI_CTRL_ECC_CE_COUNT_OFS  0x014u
+#define TRI_CTRL_ECC_UE_COUNT_OFS  0x018u
+#define TRI_CTRL_ECC_LAST_ADDR_OFS 0x01Cu
+#define TRI_CTRL_BUSERR_ADDR_OFS   0x020u
+#define TRI_CTRL_BUSERR_HART_OFS   0x024u
+#define TRI_CTRL_ECC_INJ_CTRL_OFS  0x028u
+#define TRI_CTRL_ECC_INJ_MASK_OFS  0x02Cu
+#define TRI_CTRL_ECC_INJ_CHECK_OFS 0x030u
+#define TRI_CTRL_BOOT_ADDR_OFS(h)    (0x040u + 4u * (uint32_t)(h))
+#define TRI_CTRL_REGION_BASE_OFS(r)  (0x080u + 16u * (uint32_t)(r))
+#define TRI_CTRL_REGION_LIMIT_OFS(r) (0x084u + 16u * (uint32_t)(r))
+#define TRI_CTRL_REGION_CTRL_OFS(r)  (0x088u + 16u * (uint32_t)(r))
+#define TRI_CTRL_PERF_LO_OFS(h, e)   (0x400u + 64u * (uint32_t)(h) + 8u * (uint32_t)(e))
+#define TRI_CTRL_PERF_HI_OFS(h, e)   (0x404u + 64u * (uint32_t)(h) + 8u * (uint32_t)(e))
+
+/* TRI_CTRL REGISTERS */
+#define TRI_CTRL_ID            TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ID_OFS)
+#define TRI_CTRL_CONFIG        TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_CONFIG_OFS)
+#define TRI_CTRL_FETCH_EN      TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_FETCH_EN_OFS)
+#define TRI_CTRL_ERR_STATUS    TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ERR_STATUS_OFS)
+#define TRI_CTRL_ERR_IRQ_EN    TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ERR_IRQ_EN_OFS)
+#define TRI_CTRL_ECC_CE_COUNT  TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ECC_CE_COUNT_OFS)
+#define TRI_CTRL_ECC_UE_COUNT  TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ECC_UE_COUNT_OFS)
+#define TRI_CTRL_ECC_LAST_ADDR TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ECC_LAST_ADDR_OFS)
+#define TRI_CTRL_BUSERR_ADDR   TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_BUSERR_ADDR_OFS)
+#define TRI_CTRL_BUSERR_HART   TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_BUSERR_HART_OFS)
+#define TRI_CTRL_ECC_INJ_CTRL  TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ECC_INJ_CTRL_OFS)
+#define TRI_CTRL_ECC_INJ_MASK  TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ECC_INJ_MASK_OFS)
+#define TRI_CTRL_ECC_INJ_CHECK TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_ECC_INJ_CHECK_OFS)
+#define TRI_CTRL_BOOT_ADDR(h)    TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_BOOT_ADDR_OFS(h))
+#define TRI_CTRL_REGION_BASE(r)  TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_REGION_BASE_OFS(r))
+#define TRI_CTRL_REGION_LIMIT(r) TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_REGION_LIMIT_OFS(r))
+#define TRI_CTRL_REGION_CTRL(r)  TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_REGION_CTRL_OFS(r))
+#define TRI_CTRL_PERF_LO(h, e)   TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_PERF_LO_OFS(h, e))
+#define TRI_CTRL_PERF_HI(h, e)   TRI_REG(TRI_CTRL_OFFSET + TRI_CTRL_PERF_HI_OFS(h, e))
+
+/* TRI_CTRL FIELDS */
+#define TRI_CTRL_ID_VALUE 0x54524931u
+
+#define TRI_CONFIG_VECTOR         (1u << 0)
+#define TRI_CONFIG_SECDED         (1u << 1)
+#define TRI_CONFIG_PMP            (1u << 2)
+#define TRI_CONFIG_TILES_SHIFT    4u
+#define TRI_CONFIG_TILES_MASK     (0xFu << 4)
+#define TRI_CONFIG_CORES_SHIFT    8u
+#define TRI_CONFIG_CORES_MASK     (0xFu << 8)
+#define TRI_CONFIG_BANKS_SHIFT    12u
+#define TRI_CONFIG_BANKS_MASK     (0xFFu << 12)
+
+#define TRI_ERR_CORRECTED     (1u << 0)
+#define TRI_ERR_UNCORRECTABLE (1u << 1)
+#define TRI_ERR_BUS           (1u << 2)
+
+#define TRI_ECC_LAST_BANK_SHIFT 0u
+#define TRI_ECC_LAST_BANK_MASK  (0x1Fu << 0)
+#define TRI_ECC_LAST_ROW_SHIFT  5u
+#define TRI_ECC_LAST_ROW_MASK   (0xFFFu << 5)
+
+#define TRI_BUSERR_HART_MASK 0xFu
+
+#define TRI_ECC_INJ_ARM        (1u << 0)
+#define TRI_ECC_INJ_BANK_SHIFT 8u
+#define TRI_ECC_INJ_BANK_MASK  (0x1Fu << 8)
+#define TRI_ECC_INJ_CHECK_MASK 0x7Fu
+
+#define TRI_REGION_ADDR_MASK  0x0007FF80u
+#define TRI_REGION_CTRL_EN    (1u << 0)
+#define TRI_REGION_CTRL_K_SHIFT 4u
+#define TRI_REGION_CTRL_K_MASK  (0xFu << 4)
+#define TRI_REGION_K_MIN 4u
+#define TRI_REGION_K_MAX 14u
+
+/* Performance events, the e of PERF[h][e] */
+#define TRI_PERF_CYCLES     0u
+#define TRI_PERF_RETIRED    1u
+#define TRI_PERF_LOADS      2u
+#define TRI_PERF_STORES     3u
+#define TRI_PERF_AMOS       4u
+#define TRI_PERF_MEM_STALLS 5u
+#define TRI_PERF_FETCH_MISSES 6u
+#define TRI_PERF_VECTOR     7u
+
+/* TRI_SYNC OFFSETS (inside the block) */
+#define TRI_SYNC_MTIME_LO_OFS         0x000u
+#define TRI_SYNC_MTIME_HI_OFS         0x004u
+#define TRI_SYNC_EVENT_SEND_OFS       0x010u
+#define TRI_SYNC_MSIP_OFS(h)          (0x100u + 4u * (uint32_t)(h))
+#define TRI_SYNC_MTIMECMP_LO_OFS(h)   (0x200u + 8u * (uint32_t)(h))
+#define TRI_SYNC_MTIMECMP_HI_OFS(h)   (0x204u + 8u * (uint32_t)(h))
+#define TRI_SYNC_BAR_MASK_OFS(b)      (0x400u + 16u * (uint32_t)(b))
+#define TRI_SYNC_BAR_ARRIVE_OFS(b)    (0x404u + 16u * (uint32_t)(b))
+#define TRI_SYNC_BAR_STATUS_OFS(b)    (0x408u + 16u * (uint32_t)(b))
+
+/* TRI_SYNC REGISTERS */
+#define TRI_SYNC_MTIME_LO       TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_MTIME_LO_OFS)
+#define TRI_SYNC_MTIME_HI       TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_MTIME_HI_OFS)
+#define TRI_SYNC_EVENT_SEND     TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_EVENT_SEND_OFS)
+#define TRI_SYNC_MSIP(h)        TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_MSIP_OFS(h))
+#define TRI_SYNC_MTIMECMP_LO(h) TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_MTIMECMP_LO_OFS(h))
+#define TRI_SYNC_MTIMECMP_HI(h) TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_MTIMECMP_HI_OFS(h))
+#define TRI_SYNC_BAR_MASK(b)    TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_BAR_MASK_OFS(b))
+#define TRI_SYNC_BAR_ARRIVE(b)  TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_BAR_ARRIVE_OFS(b))
+#define TRI_SYNC_BAR_STATUS(b)  TRI_REG(TRI_SYNC_OFFSET + TRI_SYNC_BAR_STATUS_OFS(b))
+
+/* TRI_SYNC FIELDS */
+#define TRI_MSIP_PENDING (1u << 0)
+#define TRI_EVENT_HARTS_MASK 0xFFFFu
+#define TRI_BAR_MASK_HARTS   0xFFFFu
+#define TRI_BAR_STATUS_ARRIVED_MASK 0x0000FFFFu
+#define TRI_BAR_STATUS_GEN_SHIFT    16u
+#define TRI_BAR_STATUS_GEN_MASK     0xFFFF0000u
+
+/* ACCESSORS */
+static inline uint64_t tri_perf_read(uint32_t hart, uint32_t event)
+{
+    uint32_t high = TRI_CTRL_PERF_HI(hart, event);
+    uint32_t low = TRI_CTRL_PERF_LO(hart, event);
+    uint32_t high_again = TRI_CTRL_PERF_HI(hart, event);
+
+    /* The low word wrapped between the two reads of the high word */
+    if (high_again != high)
+        low = TRI_CTRL_PERF_LO(hart, event);
+    return ((uint64_t)high_again << 32) | low;
+}
+
+static inline uint64_t tri_mtime_read(void)
+{
+    uint32_t high = TRI_SYNC_MTIME_HI;
+    uint32_t low = TRI_SYNC_MTIME_LO;
+    uint32_t high_again = TRI_SYNC_MTIME_HI;
+
+    if (high_again != high)
+        low = TRI_SYNC_MTIME_LO;
+    return ((uint64_t)high_again << 32) | low;
+}
+
+static inline void tri_mtimecmp_write(uint32_t hart, uint64_t value)
+{
+    /* Keep the compare value above mtime while the two words change */
+    TRI_SYNC_MTIMECMP_HI(hart) = 0xFFFFFFFFu;
+    TRI_SYNC_MTIMECMP_LO(hart) = (uint32_t)value;
+    TRI_SYNC_MTIMECMP_HI(hart) = (uint32_t)(value >> 32);
+}
+
+static inline uint32_t tri_region_ctrl(uint32_t k)
+{
+    return TRI_REGION_CTRL_EN | ((k << TRI_REGION_CTRL_K_SHIFT) & TRI_REGION_CTRL_K_MASK);
+}
+
+#endif
