@@ -1,0 +1,423 @@
+tri_core design note
+====================
+
+tri_core is an in-order RV32IMAC hart with Zicsr, Zifencei and Zicntr, machine and user
+modes and an 8-region PMP. It has five stages (fetch, decode, execute, memory, writeback).
+Instructions advance together, and only fetch, decode and execute can stall, so an instruction
+that leaves execute in cycle t is in writeback in t+2. Every exception is known before an
+instruction leaves execute, which is where traps are taken. The ports are fixed in
+``units.rst``.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Fetch
+     - Line buffer, alignment of 16-bit and split instructions, BHT and BTB lookup, expansion
+       of compressed instructions, fetch-to-decode register
+   * - Decode
+     - Decode, register read and bypass, load and store address, branch and JAL target,
+       window, alignment and PMP checks, scoreboard, SC address compare
+   * - Execute
+     - ALU, branch compare and redirect, CSR access, traps and interrupts, first multiplier
+       stage, divider, data request from the decode flops, WFI wait
+   * - Memory
+     - Second multiplier stage, local load response
+   * - Writeback
+     - Register write, trace
+
+File layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tri_core``
+     - Decode stage, pipeline registers, execute control, trace wires
+   * - ``tri_core_fetch``
+     - Line buffer, alignment buffer, BHT, BTB, line requests
+   * - ``tri_core_rvc``
+     - Compressed instruction expander
+   * - ``tri_core_decode``
+     - Instruction decoder
+   * - ``tri_core_regfile``
+     - 31 registers, two read ports, one retire and two late write ports
+   * - ``tri_core_alu``
+     - ALU and branch comparator
+   * - ``tri_core_mul``
+     - Two-stage multiplier
+   * - ``tri_core_div``
+     - Radix-2 divider, 34 cycles in execute
+   * - ``tri_core_lsu``
+     - Response slots, late writes, bus error report
+   * - ``tri_core_csr``
+     - CSRs, trap entry and return, interrupts, counters, event bit
+   * - ``tri_pmp``
+     - PMP check of one word (three copies: fetch low half, fetch high half, data)
+
+Fetch
+-----
+
+Fetch starts in the cycle after ``fetch_enable`` is first seen high, at ``boot_addr``. The
+fetch unit keeps the last 32-byte line it received and requests a line only when the next
+instruction is not in it. At most one request is outstanding. A request that is not accepted
+at once is held with its address. A line is used in the cycle it arrives, so a hit costs one
+bubble per line change. A 32-bit instruction that starts in the last halfword of a line
+keeps its low half in the alignment buffer while the next line is fetched.
+
+Prediction uses a 64-entry BHT of 2-bit counters indexed by pc[6:1] and a 16-entry BTB
+indexed by pc[4:1] with a full tag. The BTB holds taken branches, JAL and JALR. Branches are
+resolved in execute, and a misprediction costs two cycles. An instruction that the BTB
+predicted taken but that is not a jump (after the code changed) removes its entry.
+
+``m_fetch_rsp_err`` marks every instruction taken from that line with an instruction access
+fault. For a 32-bit instruction split across two lines, or across two words with a PMP
+fault on the second, mtval is the address of the faulting half (pc or pc+2). FENCE.I pulses
+``fence_i``, drops the line buffer and ignores any response to a request accepted before or
+with the pulse, then refetches the next instruction.
+
+Loads, stores and atomics
+-------------------------
+
+The address is computed in decode and registered, and execute drives ``m_data_req_*`` from
+those flops. The base register is bypassed into the address adder only from flops (memory
+and writeback results). A base register written by the instruction in execute, by a multiply
+in memory, or by a pending load costs interlock cycles. The window, alignment and PMP checks
+also run in decode, so a faulting access traps precisely without a request.
+
+Data requests use two response slots, and the tag is the slot:
+
+- Loads and full-word stores take one free slot.
+- AMO, LR, SC and sub-word stores take both slots (tag 0) and answer on lane 0.
+- A request that was presented and not accepted stays unchanged until it is accepted.
+- The response frees the slot at the end of its cycle.
+- FENCE and FENCE.I wait in execute until both slots are free.
+
+Sub-word loads extract and extend their bytes from the returned word. A response with err set
+does not trap. The core writes the returned data to rd as usual, sets mip bit 16 and pulses
+``buserr_valid`` one cycle later with the word address of the request. If both lanes return an
+error in one cycle, both set mip bit 16 and the address of lane 0 is reported.
+
+Load-to-use, counted from the load's execute cycle t to the dependent's execute cycle, is 2
+for a response in t+1, because the response lane is bypassed into the decode operand flops
+while the load is in memory. A remote response in t+4 gives 5. A dependent that uses the
+loaded value as a load or store base waits one more cycle, for the register write.
+
+Scoreboard
+~~~~~~~~~~
+
+Decode stalls an instruction that reads or writes the rd of a load, AMO, LR or SC in
+execute or pending in a slot (RAW and WAW). A read waits only until the response lane is
+valid, because the lane is bypassed. Two pending accesses never have the same nonzero rd.
+
+LR and SC
+~~~~~~~~~
+
+The core keeps the word address of its last LR, set when the LR request is accepted. An SC to
+another address, or with no address kept, fails locally: it sends no request and writes 1 to
+rd at retire. Every SC that leaves execute, successful or not, sent or not, clears the kept
+address. An SC that traps (misaligned or access fault) leaves it unchanged.
+
+Access faults
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Cause
+   * - Misaligned load or LR
+     - 4
+   * - Misaligned store, AMO or SC
+     - 6
+   * - Load or LR outside the window, at offset 0x8_3000 and above, or denied by PMP
+     - 5
+   * - Store, AMO or SC outside the window, at offset 0x8_3000 and above, or denied by PMP
+     - 7
+   * - AMO, LR or SC to the register block (0x8_0000 to 0x8_2FFF)
+     - 7 (5 for LR)
+
+Misalignment is checked before the access fault. mtval is the byte address.
+
+CSRs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Behaviour
+   * - misa
+     - 0x4010_1105 (RV32 I M A C U), read only
+   * - mvendorid, marchid, mimpid, mconfigptr
+     - 0
+   * - mhartid
+     - HART_ID
+   * - mstatus
+     - MIE, MPIE, MPP (M or U, other values written as U), MPRV, TW
+   * - mstatush, menvcfg, menvcfgh
+     - 0
+   * - mtvec
+     - Direct (mode 0) and vectored (mode 1); bit 1 reads 0
+   * - mie
+     - Bits 3, 7, 11, 16 and 17 writable
+   * - mip
+     - MSIP (3), MTIP (7), MEIP (11) and DMA (17) follow the inputs; bus error (16) is set by
+       an error response and cleared only by a CSR write of 0
+   * - mscratch, mepc, mcause, mtval
+     - mepc bit 0 reads 0; mcause and mtval are fully writable
+   * - mcounteren
+     - CY, TM, IR
+   * - mcountinhibit
+     - CY, IR
+   * - mcycle(h), minstret(h)
+     - 64-bit counters; a CSR write wins over the increment of the writing instruction
+   * - cycle, time, instret and their high halves
+     - User access needs the mcounteren bit; time reads the mtime input
+   * - pmpcfg0-1, pmpaddr0-7
+     - TOR, NA4 and NAPOT with a 4-byte grain, lock; W without R is written as neither.
+       With ENABLE_PMP=0 they read 0 and every access is allowed
+   * - pmpcfg2-15, pmpaddr8-63, mhpmcounter3-31(h), mhpmevent3-31, hpmcounter3-31(h)
+     - Read 0, writes ignored (user access to hpmcounters is illegal)
+
+Any other CSR, a write to a read-only CSR and a machine CSR accessed from user mode raise an
+illegal instruction. minstret counts an instruction when it leaves execute, so a CSR read
+sees every older instruction counted. A CSR instruction that writes flushes the younger
+instructions and refetches, so a change of MPRV, PMP or interrupt enables applies to the next
+instruction.
+
+Traps and interrupts
+--------------------
+
+Exceptions and interrupts are taken when the instruction reaches execute. The instruction is
+not executed, mepc is its pc, and it reaches writeback as a trap record. mtval is the
+instruction encoding for an illegal instruction (16 bits for a compressed one), the pc for
+a breakpoint, the address for fetch and data faults and 0 otherwise. Every vector encoding
+(OP-V, LOAD-FP and STORE-FP major opcodes, which include vsetvl*) is an illegal instruction in
+this version.
+
+An interrupt is taken when ``mip & mie`` is not zero and the hart is in user mode or
+mstatus.MIE is set. The pending flag is registered, so an interrupt is taken one cycle after
+it becomes pending, on the next instruction that reaches execute. Priority, highest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 16
+     - Bus error (sticky)
+   * - 17
+     - DMA completion (``irq_dma``)
+   * - 11
+     - External (``irq_external``)
+   * - 3
+     - Software (``irq_software``)
+   * - 7
+     - Timer (``irq_timer``)
+
+The local interrupts rank above the standard ones, lowest number first. With vectored mtvec an
+interrupt jumps to base + 4 x cause.
+
+WFI and the event bit
+---------------------
+
+The event bit is set by ``event_pulse``. WFI waits in execute while no enabled interrupt is
+pending (``mip & mie``, whatever mstatus.MIE) and the event bit is clear. ``event_pulse`` and
+the interrupt inputs release it in the same cycle, so the WFI retires two cycles after the
+pulse. With the pulse at the core in a+2 of a barrier, the WFI retires in a+4.
+
+- A WFI that completes clears the event bit, and a pulse that arrives while it is cleared
+  sets it again (set wins).
+- A WFI released by the pulse itself leaves the bit clear, since that pulse is consumed.
+- A WFI that is interrupted does not complete and leaves the bit unchanged. mepc is the WFI,
+  so it runs again after mret.
+- WFI is legal in user mode unless mstatus.TW is set.
+
+An interrupt that becomes pending while WFI waits lets the WFI retire. The interrupt is
+then taken on the next instruction, with mepc pointing after the WFI.
+
+Performance events
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - Every cycle after fetch enable was seen
+   * - 1
+     - An instruction retired (writeback without trap)
+   * - 2
+     - A load request was accepted
+   * - 3
+     - A store request was accepted
+   * - 4
+     - An AMO, LR or SC left execute (including an SC that failed locally)
+   * - 5
+     - Execute holds a memory access or fence that cannot proceed, or decode waits on the
+       scoreboard
+   * - 6
+     - 0 (the tile drives fetch misses)
+   * - 7
+     - 0 (no vector unit)
+
+Vector ports
+------------
+
+The vector units are not built. The ports below are defined so that the tile can tie them
+off. The core drives every output to 0 and ignores every input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - m_vec_req_valid / ready
+     - out / in
+     - 1
+     - Vector instruction dispatched from writeback
+   * - m_vec_req_instr
+     - out
+     - 32
+     - Instruction encoding
+   * - m_vec_req_rs1, m_vec_req_rs2
+     - out
+     - 32 each
+     - Scalar operands
+   * - m_vec_req_vtype, m_vec_req_vl, m_vec_req_vstart
+     - out
+     - 32 each
+     - Vector state owned by the core
+   * - m_vec_rsp_valid, m_vec_rsp_data
+     - in
+     - 1, 32
+     - Scalar result (vmv.x.s, vcpop.m, vfirst.m, vxsat reads), in dispatch order
+   * - m_vec_done_valid
+     - in
+     - 1
+     - A vector memory instruction finished, oldest first
+   * - m_vec_done_fault, m_vec_done_store
+     - in
+     - 1, 1
+     - It faulted (load or store access fault)
+   * - m_vec_done_vstart, m_vec_done_tval
+     - in
+     - 32, 32
+     - Element index and byte address of the fault
+   * - m_vec_range_valid
+     - in
+     - 1
+     - Byte range of the oldest vector memory instruction whose range was not yet reported
+   * - m_vec_range_store, m_vec_range_indexed
+     - in
+     - 1, 1
+     - It writes memory, it is indexed (the range is then the whole window)
+   * - m_vec_range_first, m_vec_range_last
+     - in
+     - 32, 32
+     - First and last byte address, inclusive
+
+Trace signals
+-------------
+
+tri_core carries these internal wires for a bound commit monitor. All are valid in the cycle
+named and need no other qualification than ``trace_valid`` where stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wire
+     - Width
+     - Meaning
+   * - trace_valid
+     - 1
+     - An instruction leaves writeback this cycle, retired or trapped
+   * - trace_pc
+     - 32
+     - Its pc
+   * - trace_instr
+     - 32
+     - Its raw encoding, a compressed one in bits [15:0] with bits [31:16] zero
+   * - trace_trap
+     - 1
+     - It trapped instead of retiring, and trace_cause is the mcause written
+   * - trace_cause
+     - 32
+     - mcause of the trap
+   * - trace_rd_we
+     - 1
+     - rd is written at retire (never for an issued load, AMO, LR or SC)
+   * - trace_rd, trace_rd_data
+     - 5, 32
+     - Destination and value. trace_rd is also valid with trace_load
+   * - trace_load
+     - 1
+     - A load, AMO, LR or SC whose request was sent retires, and its rd (if not x0) is
+       written later through a late write
+   * - trace_lwb_valid
+     - 2
+     - Late register write from response slot 0 or 1, only for rd != x0
+   * - trace_lwb_rd
+     - 10
+     - Slot 0 in [4:0], slot 1 in [9:5]
+   * - trace_lwb_data
+     - 64
+     - Slot 0 in [31:0], slot 1 in [63:32]
+   * - trace_priv
+     - 1
+     - Privilege after this instruction (1 = machine), so 1 for a trap
+   * - trace_wfi_wait
+     - 1
+     - A WFI is waiting in execute
+   * - trace_event_bit
+     - 1
+     - The event bit
+
+Rules for the monitor:
+
+- A late write is reported in the cycle its load retires or later, never before. The register
+  file is written one cycle before the report.
+- A late write belongs to the retired load with the same rd that has no value yet. The
+  scoreboard keeps the rd of pending loads distinct, so there is at most one.
+- An SC that fails locally is not a load. It has trace_load = 0 and writes 1 through
+  trace_rd_we at retire.
+- An SC that is sent writes 0 (success) or 1 through a late write.
+- A load with rd = x0 has trace_load = 1 and no late write.
+- A trapped instruction writes no register and trace_rd_we is 0.
+
+Smoke test and timing
+---------------------
+
+A small testbench of the core designer (``dv/unit/core_smoke``) runs programs on one core with
+a fetch responder (one-cycle hits, random delays and backpressure in the stress runs) and a
+data responder (banks 0 to 7 answer in the next cycle, the others 4 to 7 cycles later). It
+binds ``tri_core_checker``. Run it with ``dv/unit/core_smoke/run.sh`` (Spike on the path or in
+``SPIKE``). It runs:
+
+- four directed programs compared with Spike commit by commit (ALU, multiply and divide corner
+  cases, branches, compressed code; loads and stores of every width, AMOs, LR/SC, FENCE,
+  FENCE.I; traps, CSRs, user mode and PMP),
+- two self-checking programs (interrupts, bus error, WFI and the event bit; window and fetch
+  faults, a line-crossing fetch fault, the local SC rule),
+- ten random programs of 400 instructions with traps, CSR accesses and dependent loads,
+  compared with Spike,
+- each of the above with and without stress,
+- two of the Spike-compared programs with a reset in mid-traffic at three points, after which
+  the program runs again from the boot address and is compared in full,
+- seven of the programs again with ENABLE_PMP=0.
+
+The last run passed all 43 cases. Spike's memory map starts at 0x1000_1000, because Spike
+places a UART at 0x1000_0000.
+
+tri_core alone was synthesized with ``syn/flow.mk`` (floorplan netlist, no wire load, 3.0 ns).
+The worst setup slack at the slow corner was 1105 ps, of which the worst register-to-register
+path had 1272 ps, with 42,416 standard cells.

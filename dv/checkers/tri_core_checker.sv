@@ -1,0 +1,168 @@
+`include "tri_defs.vh"
+
+module tri_core_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fetch_enable,
+    // fetch port
+    input logic        m_fetch_req_valid,
+    input logic        m_fetch_req_ready,
+    input logic [31:0] m_fetch_req_addr,
+    input logic        m_fetch_rsp_valid,
+    input logic        fence_i,
+    // data port
+    input logic        m_data_req_valid,
+    input logic        m_data_req_ready,
+    input logic [31:0] m_data_req_addr,
+    input logic [ 3:0] m_data_req_op,
+    input logic [ 3:0] m_data_req_be,
+    input logic [31:0] m_data_req_wdata,
+    input logic        m_data_req_tag,
+    input logic [ 1:0] m_data_rsp_valid,
+    // execute stage
+    input logic        e_valid,
+    input logic        e_is_wfi,
+    input logic        e_trap,
+    input logic        e_fire,
+    input logic [31:0] e_pc,
+    input logic        event_pulse,
+    input logic        trace_valid,
+    input logic        trace_trap,
+    input logic [31:0] trace_pc,
+    input logic        trace_wfi_wait
+);
+
+  // SHADOW STATE
+  logic       enabled_reg;
+  logic       fetch_busy_reg;
+  logic [1:0] slot_busy_reg;
+  logic [1:0] lane_expected_reg;
+
+  wire        fetch_accept = m_fetch_req_valid && m_fetch_req_ready;
+  wire        data_accept = m_data_req_valid && m_data_req_ready;
+  wire        full_word_store = (m_data_req_op == `TRI_OP_WRITE) && (m_data_req_be == 4'hF);
+  wire        single_slot = (m_data_req_op == `TRI_OP_READ) || full_word_store;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled_reg       <= 1'b0;
+      fetch_busy_reg    <= 1'b0;
+      slot_busy_reg     <= 2'b00;
+      lane_expected_reg <= 2'b00;
+    end else begin
+      if (fetch_enable) enabled_reg <= 1'b1;
+      if (fetch_accept) fetch_busy_reg <= 1'b1;
+      else if (m_fetch_rsp_valid) fetch_busy_reg <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (m_data_rsp_valid[lane]) begin
+          lane_expected_reg[lane] <= 1'b0;
+          slot_busy_reg[lane]     <= 1'b0;
+          if (lane == 0) slot_busy_reg[1] <= slot_busy_reg[1] && lane_expected_reg[1];
+        end
+      end
+      if (data_accept) begin
+        slot_busy_reg[m_data_req_tag]     <= 1'b1;
+        lane_expected_reg[m_data_req_tag] <= 1'b1;
+        if (!single_slot) slot_busy_reg[1] <= 1'b1;
+      end
+    end
+  end
+
+  // FETCH HANDSHAKE
+  a_fetch_after_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fetch_req_valid |-> enabled_reg);
+
+  a_fetch_line_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_fetch_req_valid |-> m_fetch_req_addr[4:0] == 5'd0);
+
+  a_fetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_fetch_req_valid && !m_fetch_req_ready |=>
+                   m_fetch_req_valid && $stable(
+      m_fetch_req_addr
+  ));
+
+  a_fetch_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_accept |-> !fetch_busy_reg || m_fetch_rsp_valid);
+
+  a_fetch_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fetch_rsp_valid |-> fetch_busy_reg);
+
+  a_fence_i_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_i |=> !fence_i);
+
+  // DATA HANDSHAKE
+  a_data_word_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_data_req_valid |-> m_data_req_addr[1:0] == 2'b00);
+
+  a_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_data_req_valid && !m_data_req_ready |=> m_data_req_valid &&
+                   $stable(
+      {m_data_req_addr, m_data_req_op, m_data_req_be, m_data_req_wdata, m_data_req_tag}
+  ));
+
+  a_data_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_data_req_valid |-> !slot_busy_reg[m_data_req_tag]);
+
+  a_data_two_slot_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_data_req_valid && !single_slot |->
+                   slot_busy_reg == 2'b00 && m_data_req_tag == 1'b0);
+
+  a_data_two_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) data_accept |-> slot_busy_reg != 2'b11);
+
+  a_data_response_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (m_data_rsp_valid & ~lane_expected_reg) == 2'b00);
+
+  // WFI RELEASE
+  // An event pulse releases a waiting WFI in the same cycle, so it retires two cycles later.
+  a_event_releases_wfi :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && e_is_wfi && !e_trap && event_pulse |-> e_fire);
+
+  a_wfi_retires :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_fire && e_is_wfi |-> ##2 trace_valid && !trace_trap && trace_pc == $past(
+      e_pc, 2
+  ));
+
+  a_wfi_wait_in_execute :
+  assert property (@(posedge clk) disable iff (!rst_n) trace_wfi_wait |-> e_valid && e_is_wfi);
+
+endmodule
+
+bind tri_core tri_core_checker u_core_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fetch_enable     (fetch_enable),
+    .m_fetch_req_valid(m_fetch_req_valid),
+    .m_fetch_req_ready(m_fetch_req_ready),
+    .m_fetch_req_addr (m_fetch_req_addr),
+    .m_fetch_rsp_valid(m_fetch_rsp_valid),
+    .fence_i          (fence_i),
+    .m_data_req_valid (m_data_req_valid),
+    .m_data_req_ready (m_data_req_ready),
+    .m_data_req_addr  (m_data_req_addr),
+    .m_data_req_op    (m_data_req_op),
+    .m_data_req_be    (m_data_req_be),
+    .m_data_req_wdata (m_data_req_wdata),
+    .m_data_req_tag   (m_data_req_tag),
+    .m_data_rsp_valid (m_data_rsp_valid),
+    .e_valid          (e_valid),
+    .e_is_wfi         (e_is_wfi),
+    .e_trap           (e_trap),
+    .e_fire           (e_fire),
+    .e_pc             (e_pc),
+    .event_pulse      (event_pulse),
+    .trace_valid      (trace_valid),
+    .trace_trap       (trace_trap),
+    .trace_pc         (trace_pc),
+    .trace_wfi_wait   (trace_wfi_wait)
+);

@@ -1,0 +1,11 @@
+rtl/core/tri_core_rvc.v
+rtl/core/tri_core_fetch.v
+rtl/core/tri_core_decode.v
+rtl/core/tri_core_regfile.v
+rtl/core/tri_core_alu.v
+rtl/core/tri_core_mul.v
+rtl/core/tri_core_div.v
+rtl/core/tri_core_lsu.v
+rtl/core/tri_core_csr.v
+rtl/core/tri_pmp.v
+rtl/core/tri_core.v

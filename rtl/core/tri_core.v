@@ -1,0 +1,881 @@
+// RV32IMAC core with five in-order stages (fetch, decode, execute, memory, writeback).
+`include "tri_defs.vh"
+
+module tri_core #(
+    parameter integer        HART_ID       = 0,
+    parameter         [31:0] WINDOW_BASE   = `TRI_WINDOW_BASE_DEFAULT,
+    parameter                ENABLE_PMP    = 1,
+    parameter                ENABLE_VECTOR = 1
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    // start
+    input  wire [           31:0] boot_addr,
+    input  wire                   fetch_enable,
+    // instruction fetch
+    output wire                   m_fetch_req_valid,
+    input  wire                   m_fetch_req_ready,
+    output wire [           31:0] m_fetch_req_addr,
+    input  wire                   m_fetch_rsp_valid,
+    input  wire [`TRI_LINE_W-1:0] m_fetch_rsp_data,
+    input  wire                   m_fetch_rsp_err,
+    output wire                   fence_i,
+    // data
+    output wire                   m_data_req_valid,
+    input  wire                   m_data_req_ready,
+    output wire [           31:0] m_data_req_addr,
+    output wire [  `TRI_OP_W-1:0] m_data_req_op,
+    output wire [            3:0] m_data_req_be,
+    output wire [           31:0] m_data_req_wdata,
+    output wire                   m_data_req_tag,
+    input  wire [            1:0] m_data_rsp_valid,
+    input  wire [           63:0] m_data_rsp_data,
+    input  wire [            1:0] m_data_rsp_err,
+    // interrupts and events
+    input  wire                   irq_software,
+    input  wire                   irq_timer,
+    input  wire                   irq_external,
+    input  wire                   irq_dma,
+    input  wire                   event_pulse,
+    input  wire [           63:0] mtime,
+    // status
+    output wire [`TRI_PERF_W-1:0] perf_event,
+    output wire                   buserr_valid,
+    output wire [           31:0] buserr_addr,
+    // vector dispatch at writeback
+    output wire                   m_vec_req_valid,
+    input  wire                   m_vec_req_ready,
+    output wire [           31:0] m_vec_req_instr,
+    output wire [           31:0] m_vec_req_rs1,
+    output wire [           31:0] m_vec_req_rs2,
+    output wire [           31:0] m_vec_req_vtype,
+    output wire [           31:0] m_vec_req_vl,
+    output wire [           31:0] m_vec_req_vstart,
+    // vector scalar result
+    input  wire                   m_vec_rsp_valid,
+    input  wire [           31:0] m_vec_rsp_data,
+    // vector memory instruction completion
+    input  wire                   m_vec_done_valid,
+    input  wire                   m_vec_done_fault,
+    input  wire                   m_vec_done_store,
+    input  wire [           31:0] m_vec_done_vstart,
+    input  wire [           31:0] m_vec_done_tval,
+    // vector memory byte range
+    input  wire                   m_vec_range_valid,
+    input  wire                   m_vec_range_store,
+    input  wire                   m_vec_range_indexed,
+    input  wire [           31:0] m_vec_range_first,
+    input  wire [           31:0] m_vec_range_last
+);
+
+  // OPERAND SELECTS
+  localparam [1:0] A_PC = 2'd1;
+  localparam [1:0] A_ZERO = 2'd2;
+  localparam [1:0] B_RS2 = 2'd0;
+  localparam [1:0] B_IMM = 2'd1;
+
+  // EXCEPTION CODES
+  localparam [4:0] EXC_FETCH_FAULT = 5'd1;
+  localparam [4:0] EXC_ILLEGAL = 5'd2;
+  localparam [4:0] EXC_BREAKPOINT = 5'd3;
+  localparam [4:0] EXC_LOAD_MISALIGNED = 5'd4;
+  localparam [4:0] EXC_LOAD_FAULT = 5'd5;
+  localparam [4:0] EXC_STORE_MISALIGNED = 5'd6;
+  localparam [4:0] EXC_STORE_FAULT = 5'd7;
+  localparam [4:0] EXC_ECALL_U = 5'd8;
+  localparam [4:0] EXC_ECALL_M = 5'd11;
+
+  // ACCESS SIZES
+  localparam [1:0] SIZE_BYTE = 2'd0;
+  localparam [1:0] SIZE_HALF = 2'd1;
+  localparam [1:0] SIZE_WORD = 2'd2;
+
+  // PMP ACCESS TYPES
+  localparam [2:0] ACCESS_READ = 3'b001;
+  localparam [2:0] ACCESS_WRITE = 3'b010;
+  localparam [2:0] ACCESS_EXECUTE = 3'b100;
+
+  // WINDOW OFFSETS
+  localparam [3:0] REGS_BLOCK = 4'h8;
+  localparam [3:0] REGS_LAST_USED = 4'h2;
+
+  // ---------------------------------------------------------------------------------------
+  // FETCH
+  // ---------------------------------------------------------------------------------------
+  wire        fetch_active;
+  wire        fd_valid;
+  wire [31:0] fd_pc;
+  wire [31:0] fd_instr;
+  wire [31:0] fd_raw;
+  wire        fd_compressed;
+  wire        fd_illegal;
+  wire        fd_fault;
+  wire        fd_fault_upper;
+  wire        fd_pred_taken;
+  wire [31:0] fd_pred_target;
+
+  wire        e_redirect;
+  wire [31:0] e_redirect_pc;
+  wire        e_flush_line;
+  wire        train_valid;
+  wire        train_taken;
+  wire        train_forget;
+  wire        decode_hold;
+
+  reg         e_valid;
+  reg  [31:0] e_pc;
+  reg  [31:0] e_target;
+  reg         e_is_branch;
+  reg         e_is_jal;
+  reg         e_is_jalr;
+
+  tri_core_fetch u_fetch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fetch_enable     (fetch_enable),
+      .boot_addr        (boot_addr),
+      .active           (fetch_active),
+      .m_fetch_req_valid(m_fetch_req_valid),
+      .m_fetch_req_ready(m_fetch_req_ready),
+      .m_fetch_req_addr (m_fetch_req_addr),
+      .m_fetch_rsp_valid(m_fetch_rsp_valid),
+      .m_fetch_rsp_data (m_fetch_rsp_data),
+      .m_fetch_rsp_err  (m_fetch_rsp_err),
+      .redirect_valid   (e_redirect),
+      .redirect_pc      (e_redirect_pc),
+      .flush_line       (e_flush_line),
+      .train_valid      (train_valid),
+      .train_pc         (e_pc[31:1]),
+      .train_branch     (e_is_branch),
+      .train_taken      (train_taken),
+      .train_jump       (e_is_jal || e_is_jalr),
+      .train_target     (e_target[31:1]),
+      .train_forget     (train_forget),
+      .decode_hold      (decode_hold),
+      .fd_valid         (fd_valid),
+      .fd_pc            (fd_pc),
+      .fd_instr         (fd_instr),
+      .fd_raw           (fd_raw),
+      .fd_compressed    (fd_compressed),
+      .fd_illegal       (fd_illegal),
+      .fd_fault         (fd_fault),
+      .fd_fault_upper   (fd_fault_upper),
+      .fd_pred_taken    (fd_pred_taken),
+      .fd_pred_target   (fd_pred_target)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // DECODE
+  // ---------------------------------------------------------------------------------------
+  wire        dec_illegal;
+  wire        dec_uses_rs1;
+  wire        dec_uses_rs2;
+  wire        dec_writes_rd;
+  wire [ 3:0] dec_alu_op;
+  wire [ 1:0] dec_a_sel;
+  wire [ 1:0] dec_b_sel;
+  wire [31:0] dec_imm;
+  wire        dec_is_branch;
+  wire        dec_is_jal;
+  wire        dec_is_jalr;
+  wire        dec_is_load;
+  wire        dec_is_store;
+  wire        dec_is_amo;
+  wire        dec_is_lr;
+  wire        dec_is_sc;
+  wire [ 3:0] dec_mem_op;
+  wire [ 1:0] dec_mem_size;
+  wire        dec_mem_unsigned;
+  wire        dec_is_mul;
+  wire        dec_is_div;
+  wire        dec_is_csr;
+  wire        dec_is_ecall;
+  wire        dec_is_ebreak;
+  wire        dec_is_mret;
+  wire        dec_is_wfi;
+  wire        dec_is_fence;
+  wire        dec_is_fence_i;
+
+  tri_core_decode u_decode (
+      .instr       (fd_instr),
+      .illegal     (dec_illegal),
+      .uses_rs1    (dec_uses_rs1),
+      .uses_rs2    (dec_uses_rs2),
+      .writes_rd   (dec_writes_rd),
+      .alu_op      (dec_alu_op),
+      .a_sel       (dec_a_sel),
+      .b_sel       (dec_b_sel),
+      .imm         (dec_imm),
+      .is_branch   (dec_is_branch),
+      .is_jal      (dec_is_jal),
+      .is_jalr     (dec_is_jalr),
+      .is_load     (dec_is_load),
+      .is_store    (dec_is_store),
+      .is_amo      (dec_is_amo),
+      .is_lr       (dec_is_lr),
+      .is_sc       (dec_is_sc),
+      .mem_op      (dec_mem_op),
+      .mem_size    (dec_mem_size),
+      .mem_unsigned(dec_mem_unsigned),
+      .is_mul      (dec_is_mul),
+      .is_div      (dec_is_div),
+      .is_csr      (dec_is_csr),
+      .is_ecall    (dec_is_ecall),
+      .is_ebreak   (dec_is_ebreak),
+      .is_mret     (dec_is_mret),
+      .is_wfi      (dec_is_wfi),
+      .is_fence    (dec_is_fence),
+      .is_fence_i  (dec_is_fence_i)
+  );
+
+  wire [ 4:0] d_rs1 = fd_instr[19:15];
+  wire [ 4:0] d_rs2 = fd_instr[24:20];
+  wire [ 4:0] d_rd = fd_instr[11:7];
+  wire        d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
+  wire        d_uses_agu = d_is_mem || dec_is_jalr;
+
+  // REGISTER READ
+  wire [31:0] rf_rs1_data;
+  wire [31:0] rf_rs2_data;
+  wire [ 1:0] late_we;
+  wire [ 9:0] late_rd;
+  wire [63:0] late_data;
+
+  reg         w_valid;
+  reg         w_trap;
+  reg         w_rd_we;
+  reg  [ 4:0] w_rd;
+  reg  [31:0] w_value;
+
+  tri_core_regfile u_regfile (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rs1        (d_rs1),
+      .rs2        (d_rs2),
+      .rs1_data   (rf_rs1_data),
+      .rs2_data   (rf_rs2_data),
+      .retire_we  (w_valid && w_rd_we && !w_trap),
+      .retire_rd  (w_rd),
+      .retire_data(w_value),
+      .late_we    (late_we),
+      .late_rd    (late_rd),
+      .late_data  (late_data)
+  );
+
+  // BYPASS SOURCES
+  // Execute results are bypassed into the decode operand flops. The load and store address
+  // adder takes only flop-based sources, so a base register written by the instruction in
+  // execute costs one interlock cycle.
+  reg         e_rd_we;
+  reg  [ 4:0] e_rd;
+  reg         e_late;
+  reg         e_is_mul;
+  wire [31:0] e_result;
+  reg         m_valid;
+  reg         m_rd_we;
+  reg  [ 4:0] m_rd;
+  reg         m_is_mul;
+  reg  [31:0] m_result;
+  wire [31:0] mul_result;
+  wire [31:0] m_value = m_is_mul ? mul_result : m_result;
+
+  wire        e_bypass = e_valid && e_rd_we && !e_late && !e_is_mul;
+  wire        w_bypass = w_valid && w_rd_we && !w_trap;
+  wire        m_bypass = m_valid && m_rd_we;
+
+  function automatic [31:0] bypass_full(input [4:0] r, input [31:0] rf_value);
+    begin
+      if (e_bypass && e_rd == r) begin
+        bypass_full = e_result;
+      end else if (m_bypass && m_rd == r) begin
+        bypass_full = m_value;
+      end else if (late_we[0] && late_rd[4:0] == r) begin
+        bypass_full = late_data[31:0];
+      end else if (late_we[1] && late_rd[9:5] == r) begin
+        bypass_full = late_data[63:32];
+      end else if (w_bypass && w_rd == r) begin
+        bypass_full = w_value;
+      end else begin
+        bypass_full = rf_value;
+      end
+    end
+  endfunction
+
+  wire [31:0] d_rs1_value = bypass_full(d_rs1, rf_rs1_data);
+  wire [31:0] d_rs2_value = bypass_full(d_rs2, rf_rs2_data);
+  wire [31:0] d_base = (m_bypass && !m_is_mul && m_rd == d_rs1) ? m_result :
+                       (w_bypass && w_rd == d_rs1) ? w_value : rf_rs1_data;
+
+  // HAZARDS
+  wire [1:0] pending_valid;
+  wire [9:0] pending_rd;
+  wire [1:0] slot_busy;
+
+  wire pending0_rs1 = pending_valid[0] && pending_rd[4:0] == d_rs1;
+  wire pending1_rs1 = pending_valid[1] && pending_rd[9:5] == d_rs1;
+  wire pending0_rs2 = pending_valid[0] && pending_rd[4:0] == d_rs2;
+  wire pending1_rs2 = pending_valid[1] && pending_rd[9:5] == d_rs2;
+  wire pending0_rd = pending_valid[0] && pending_rd[4:0] == d_rd;
+  wire pending1_rd = pending_valid[1] && pending_rd[9:5] == d_rd;
+
+  wire e_slow = e_valid && e_rd_we && (e_late || e_is_mul);
+  wire        wait_rs1 = (e_slow && e_rd == d_rs1) || (pending0_rs1 && !late_we[0]) ||
+                         (pending1_rs1 && !late_we[1]);
+  wire        wait_rs2 = (e_slow && e_rd == d_rs2) || (pending0_rs2 && !late_we[0]) ||
+                         (pending1_rs2 && !late_we[1]);
+  wire        wait_base = (e_valid && e_rd_we && e_rd == d_rs1) ||
+                          (m_valid && m_rd_we && m_is_mul && m_rd == d_rs1) ||
+                          pending0_rs1 || pending1_rs1;
+  wire        wait_rd = dec_writes_rd && (d_rd != 5'd0) &&
+                        ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
+                         (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
+
+  wire        d_hazard = !fd_fault &&
+                         ((dec_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
+                          (dec_uses_rs2 && wait_rs2) || wait_rd);
+  wire d_scoreboard_stall = fd_valid && d_hazard;
+
+  // ADDRESSES AND TARGETS
+  wire [31:0] d_agu = d_base + dec_imm;
+  wire [31:0] d_pc_target = fd_pc + dec_imm;
+  wire [31:0] d_target = dec_is_jalr ? {d_agu[31:1], 1'b0} : d_pc_target;
+  wire [31:0] d_link = fd_pc + (fd_compressed ? 32'd2 : 32'd4);
+
+  // CSR LEGALITY
+  wire [11:0] d_csr_addr = fd_instr[31:20];
+  wire d_csr_write = (fd_instr[13:12] == 2'b01) || (d_rs1 != 5'd0);
+  wire csr_check_illegal;
+  wire machine;
+  wire data_machine;
+  wire wfi_trapped;
+  wire [63:0] pmp_cfg;
+  wire [255:0] pmp_addr;
+
+  // FETCH PERMISSION
+  wire [31:0] d_pc_upper = fd_pc + 32'd2;
+  wire d_spans_words = !fd_compressed && fd_pc[1];
+  wire pmp_fetch_low_fault;
+  wire pmp_fetch_high_fault;
+
+  tri_pmp #(
+      .ENABLE(ENABLE_PMP)
+  ) u_pmp_fetch_low (
+      .pmp_cfg (pmp_cfg),
+      .pmp_addr(pmp_addr),
+      .addr    (fd_pc[31:2]),
+      .machine (machine),
+      .access  (ACCESS_EXECUTE),
+      .fault   (pmp_fetch_low_fault)
+  );
+
+  tri_pmp #(
+      .ENABLE(ENABLE_PMP)
+  ) u_pmp_fetch_high (
+      .pmp_cfg (pmp_cfg),
+      .pmp_addr(pmp_addr),
+      .addr    (d_pc_upper[31:2]),
+      .machine (machine),
+      .access  (ACCESS_EXECUTE),
+      .fault   (pmp_fetch_high_fault)
+  );
+
+  // DATA PERMISSION AND WINDOW
+  wire d_writes_memory = dec_is_store || (dec_is_amo && !dec_is_lr);
+  wire pmp_data_fault;
+
+  tri_pmp #(
+      .ENABLE(ENABLE_PMP)
+  ) u_pmp_data (
+      .pmp_cfg (pmp_cfg),
+      .pmp_addr(pmp_addr),
+      .addr    (d_agu[31:2]),
+      .machine (data_machine),
+      .access  (d_writes_memory ? ACCESS_WRITE : ACCESS_READ),
+      .fault   (pmp_data_fault)
+  );
+
+  wire d_in_window = (d_agu[31:`TRI_WINDOW_OFS_W] == WINDOW_BASE[31:`TRI_WINDOW_OFS_W]);
+  wire d_in_spm = !d_agu[`TRI_WINDOW_OFS_W-1];
+  wire d_in_regs = (d_agu[19:16] == REGS_BLOCK) && (d_agu[15:12] <= REGS_LAST_USED);
+  wire d_window_fault = !d_in_window || !(d_in_spm || d_in_regs) || (dec_is_amo && d_in_regs);
+  wire d_misaligned = ((dec_mem_size == SIZE_WORD) && (d_agu[1:0] != 2'b00)) ||
+                      ((dec_mem_size == SIZE_HALF) && d_agu[0]);
+
+  // An SC fails locally, without a request, unless it matches the last LR address.
+  wire lr_match;
+  wire d_sc_fail = dec_is_sc && !lr_match;
+  reg [31:0] e_mem_addr;
+
+  // EXCEPTIONS
+  reg d_exc;
+  reg [4:0] d_exc_code;
+  reg [31:0] d_exc_tval;
+
+  always @(*) begin
+    d_exc      = 1'b1;
+    d_exc_code = EXC_FETCH_FAULT;
+    d_exc_tval = fd_pc;
+    if ((fd_fault && !fd_fault_upper) || pmp_fetch_low_fault) begin
+      d_exc_tval = fd_pc;
+    end else if ((fd_fault && fd_fault_upper) || (d_spans_words && pmp_fetch_high_fault)) begin
+      d_exc_tval = d_pc_upper;
+    end else if (fd_illegal || dec_illegal || (dec_is_csr && csr_check_illegal) ||
+                 (dec_is_mret && !machine) || (dec_is_wfi && wfi_trapped)) begin
+      d_exc_code = EXC_ILLEGAL;
+      d_exc_tval = fd_raw;
+    end else if (dec_is_ecall) begin
+      d_exc_code = machine ? EXC_ECALL_M : EXC_ECALL_U;
+      d_exc_tval = 32'd0;
+    end else if (dec_is_ebreak) begin
+      d_exc_code = EXC_BREAKPOINT;
+      d_exc_tval = fd_pc;
+    end else if (d_is_mem && d_misaligned) begin
+      d_exc_code = d_writes_memory ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+      d_exc_tval = d_agu;
+    end else if (d_is_mem && (d_window_fault || pmp_data_fault)) begin
+      d_exc_code = d_writes_memory ? EXC_STORE_FAULT : EXC_LOAD_FAULT;
+      d_exc_tval = d_agu;
+    end else begin
+      d_exc      = 1'b0;
+      d_exc_tval = 32'd0;
+    end
+  end
+
+  // STORE LANES
+  wire [ 1:0] d_offset_low = d_agu[1:0];
+  wire [31:0] d_store_data = d_rs2_value << {d_offset_low, 3'b000};
+  reg  [ 3:0] d_be;
+
+  always @(*) begin
+    case (dec_mem_size)
+      SIZE_BYTE: d_be = 4'b0001 << d_offset_low;
+      SIZE_HALF: d_be = 4'b0011 << d_offset_low;
+      default:   d_be = 4'b1111;
+    endcase
+  end
+
+  // OPERANDS
+  wire [31:0] d_op_a = (dec_a_sel == A_PC) ? fd_pc : (dec_a_sel == A_ZERO) ? 32'd0 : d_rs1_value;
+  wire [31:0] d_op_b = (dec_b_sel == B_RS2) ? d_rs2_value :
+                       (dec_b_sel == B_IMM) ? dec_imm : (fd_compressed ? 32'd2 : 32'd4);
+
+  // ---------------------------------------------------------------------------------------
+  // DECODE TO EXECUTE REGISTER
+  // ---------------------------------------------------------------------------------------
+  wire e_fire;
+  wire e_trap;
+  wire d_go = fd_valid && !d_hazard && (!e_valid || e_fire) && !e_redirect;
+
+  assign decode_hold = fd_valid && !d_go;
+
+  reg [31:0] e_raw;
+  reg [31:0] e_link;
+  reg        e_target_match;
+  reg        e_pred_taken;
+  reg [ 3:0] e_alu_op;
+  reg [31:0] e_op_a;
+  reg [31:0] e_op_b;
+  reg [31:0] e_rs1_value;
+  reg [31:0] e_rs2_value;
+  reg [ 2:0] e_funct3;
+  reg [11:0] e_csr_addr;
+  reg        e_csr_write;
+  reg [ 4:0] e_csr_zimm;
+  reg        e_is_div;
+  reg        e_is_csr;
+  reg        e_is_mret;
+  reg        e_is_wfi;
+  reg        e_is_fence;
+  reg        e_is_fence_i;
+  reg        e_mem_req;
+  reg [ 3:0] e_mem_op;
+  reg [ 3:0] e_mem_be;
+  reg [31:0] e_mem_wdata;
+  reg        e_mem_two;
+  reg [ 1:0] e_mem_size;
+  reg        e_mem_unsigned;
+  reg [ 1:0] e_mem_offset;
+  reg        e_is_load;
+  reg        e_is_store;
+  reg        e_is_amo;
+  reg        e_is_lr;
+  reg        e_is_sc;
+  reg        e_sc_fail;
+  reg        e_exc;
+  reg [ 4:0] e_exc_code;
+  reg [31:0] e_exc_tval;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid <= 1'b0;
+    end else if (d_go) begin
+      e_valid <= 1'b1;
+    end else if (e_fire || e_trap) begin
+      e_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_go) begin
+      e_pc           <= fd_pc;
+      e_raw          <= fd_raw;
+      e_link         <= d_link;
+      e_target       <= d_target;
+      e_target_match <= (fd_pred_target == d_target);
+      e_pred_taken   <= fd_pred_taken;
+      e_rd           <= d_rd;
+      e_rd_we        <= dec_writes_rd && (d_rd != 5'd0) && !d_exc;
+      e_late         <= (dec_is_load || dec_is_amo) && !d_sc_fail;
+      e_alu_op       <= dec_alu_op;
+      e_op_a         <= d_op_a;
+      e_op_b         <= d_op_b;
+      e_rs1_value    <= d_rs1_value;
+      e_rs2_value    <= d_rs2_value;
+      e_funct3       <= fd_instr[14:12];
+      e_csr_addr     <= d_csr_addr;
+      e_csr_write    <= d_csr_write;
+      e_csr_zimm     <= d_rs1;
+      e_is_branch    <= dec_is_branch && !d_exc;
+      e_is_jal       <= dec_is_jal && !d_exc;
+      e_is_jalr      <= dec_is_jalr && !d_exc;
+      e_is_mul       <= dec_is_mul && !d_exc;
+      e_is_div       <= dec_is_div && !d_exc;
+      e_is_csr       <= dec_is_csr && !d_exc;
+      e_is_mret      <= dec_is_mret && !d_exc;
+      e_is_wfi       <= dec_is_wfi && !d_exc;
+      e_is_fence     <= dec_is_fence && !d_exc;
+      e_is_fence_i   <= dec_is_fence_i && !d_exc;
+      e_mem_req      <= d_is_mem && !d_exc && !d_sc_fail;
+      e_mem_op       <= dec_mem_op;
+      e_mem_addr     <= {d_agu[31:2], 2'b00};
+      e_mem_be       <= d_be;
+      e_mem_wdata    <= dec_is_amo ? d_rs2_value : d_store_data;
+      e_mem_two      <= dec_is_amo || (dec_is_store && dec_mem_size != SIZE_WORD);
+      e_mem_size     <= dec_mem_size;
+      e_mem_unsigned <= dec_mem_unsigned;
+      e_mem_offset   <= d_offset_low;
+      e_is_load      <= dec_is_load && !d_exc;
+      e_is_store     <= dec_is_store && !d_exc;
+      e_is_amo       <= dec_is_amo && !d_exc;
+      e_is_lr        <= dec_is_lr && !d_exc;
+      e_is_sc        <= dec_is_sc && !d_exc;
+      e_sc_fail      <= d_sc_fail && !d_exc;
+      e_exc          <= d_exc;
+      e_exc_code     <= d_exc_code;
+      e_exc_tval     <= d_exc_tval;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // EXECUTE
+  // ---------------------------------------------------------------------------------------
+  wire [31:0] alu_result;
+  wire        branch_taken;
+
+  tri_core_alu u_alu (
+      .alu_op      (e_alu_op),
+      .op_a        (e_op_a),
+      .op_b        (e_op_b),
+      .branch_op   (e_funct3),
+      .cmp_a       (e_rs1_value),
+      .cmp_b       (e_rs2_value),
+      .result      (alu_result),
+      .branch_taken(branch_taken)
+  );
+
+  // MULTIPLY AND DIVIDE
+  wire        div_busy;
+  wire        div_done;
+  wire [31:0] div_result;
+  wire        irq_pending;
+
+  tri_core_mul u_mul (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (e_fire && e_is_mul),
+      .op    (e_funct3[1:0]),
+      .op_a  (e_rs1_value),
+      .op_b  (e_rs2_value),
+      .result(mul_result)
+  );
+
+  tri_core_div u_div (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (e_valid && e_is_div && !div_busy && !div_done && !e_trap),
+      .kill    (e_trap),
+      .ack     (e_fire && e_is_div),
+      .op      (e_funct3[1:0]),
+      .dividend(e_rs1_value),
+      .divisor (e_rs2_value),
+      .busy    (div_busy),
+      .done    (div_done),
+      .result  (div_result)
+  );
+
+  // CSR ACCESS
+  wire [31:0] csr_rdata;
+  wire [31:0] trap_vector;
+  wire [31:0] mepc;
+  wire [ 4:0] irq_code;
+  wire        wfi_wake;
+  wire        event_bit;
+  wire        lsu_buserr_valid;
+
+  assign e_result = e_is_csr ? csr_rdata : e_is_div ? div_result : e_sc_fail ? 32'd1 : alu_result;
+
+  // DATA REQUEST
+  wire slots_empty = (slot_busy == 2'b00);
+  wire data_issue;
+  wire request_held;
+
+  assign m_data_req_addr  = e_mem_addr;
+  assign m_data_req_op    = e_mem_op;
+  assign m_data_req_be    = e_mem_be;
+  assign m_data_req_wdata = e_mem_wdata;
+
+  // STALLS AND TRAPS
+  wire wait_memory = e_mem_req && !data_issue;
+  wire wait_fence = (e_is_fence || e_is_fence_i) && !slots_empty;
+  wire wait_divide = e_is_div && !div_done;
+  wire wait_event = e_is_wfi && !wfi_wake;
+
+  wire e_interrupt = irq_pending && !request_held;
+
+  assign e_trap = e_valid && (e_interrupt || e_exc);
+  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide && !wait_event;
+
+  // REDIRECTS
+  wire e_control = e_is_branch || e_is_jal || e_is_jalr;
+  wire e_taken = e_is_branch ? branch_taken : (e_is_jal || e_is_jalr);
+  wire e_predicted_right = e_control ? (e_taken ? (e_pred_taken && e_target_match) : !e_pred_taken) :
+                                       !e_pred_taken;
+  wire e_refetch = e_is_fence_i || (e_is_csr && e_csr_write);
+
+  assign e_redirect = e_trap || (e_fire && (e_is_mret || !e_predicted_right || e_refetch));
+  assign e_redirect_pc = e_trap ? trap_vector : e_is_mret ? mepc : e_taken ? e_target : e_link;
+  assign e_flush_line = e_fire && e_is_fence_i;
+  assign fence_i = e_flush_line;
+
+  assign train_valid = e_fire && (e_control || e_pred_taken);
+  assign train_taken = e_taken;
+  assign train_forget = !e_control;
+
+  tri_core_csr #(
+      .HART_ID   (HART_ID),
+      .ENABLE_PMP(ENABLE_PMP)
+  ) u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check_addr    (d_csr_addr),
+      .check_write   (d_csr_write),
+      .check_illegal (csr_check_illegal),
+      .access_valid  (e_fire && e_is_csr),
+      .access_addr   (e_csr_addr),
+      .access_op     (e_funct3[1:0]),
+      .access_write  (e_csr_write),
+      .access_wdata  (e_funct3[2] ? {27'd0, e_csr_zimm} : e_rs1_value),
+      .access_rdata  (csr_rdata),
+      .trap_valid    (e_trap),
+      .trap_interrupt(e_interrupt),
+      .trap_code     (e_interrupt ? irq_code : e_exc_code),
+      .trap_pc       (e_pc[31:1]),
+      .trap_tval     (e_interrupt ? 32'd0 : e_exc_tval),
+      .trap_vector   (trap_vector),
+      .mret_valid    (e_fire && e_is_mret),
+      .mepc          (mepc),
+      .retire        (e_fire),
+      .irq_software  (irq_software),
+      .irq_timer     (irq_timer),
+      .irq_external  (irq_external),
+      .irq_dma       (irq_dma),
+      .buserr_set    (lsu_buserr_valid),
+      .event_pulse   (event_pulse),
+      .wfi_done      (e_fire && e_is_wfi),
+      .wfi_wake      (wfi_wake),
+      .event_bit     (event_bit),
+      .irq_pending   (irq_pending),
+      .irq_code      (irq_code),
+      .mtime         (mtime),
+      .machine       (machine),
+      .data_machine  (data_machine),
+      .wfi_trapped   (wfi_trapped),
+      .pmp_cfg       (pmp_cfg),
+      .pmp_addr      (pmp_addr)
+  );
+
+  // RESPONSE SLOTS
+  wire [ 1:0] lsu_trace_lwb_valid;
+  wire [ 9:0] lsu_trace_lwb_rd;
+  wire [63:0] lsu_trace_lwb_data;
+
+  tri_core_lsu u_lsu (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .request_valid   (e_valid && e_mem_req),
+      .interrupt       (irq_pending),
+      .request_lr      (e_is_lr),
+      .request_sc_done (e_fire && e_is_sc),
+      .m_data_req_valid(m_data_req_valid),
+      .m_data_req_ready(m_data_req_ready),
+      .m_data_req_tag  (m_data_req_tag),
+      .request_held    (request_held),
+      .issue_valid     (data_issue),
+      .check_addr      (d_agu[31:2]),
+      .lr_match        (lr_match),
+      .issue_two_slots (e_mem_two),
+      .issue_writes    (e_rd_we && e_late),
+      .issue_rd        (e_rd),
+      .issue_size      (e_mem_size),
+      .issue_unsigned  (e_mem_unsigned),
+      .issue_offset    (e_mem_offset),
+      .issue_addr      (e_mem_addr),
+      .m_data_rsp_valid(m_data_rsp_valid),
+      .m_data_rsp_data (m_data_rsp_data),
+      .m_data_rsp_err  (m_data_rsp_err),
+      .slot_busy       (slot_busy),
+      .pending_valid   (pending_valid),
+      .pending_rd      (pending_rd),
+      .late_we         (late_we),
+      .late_rd         (late_rd),
+      .late_data       (late_data),
+      .buserr_valid    (lsu_buserr_valid),
+      .buserr_addr     (buserr_addr),
+      .trace_lwb_valid (lsu_trace_lwb_valid),
+      .trace_lwb_rd    (lsu_trace_lwb_rd),
+      .trace_lwb_data  (lsu_trace_lwb_data)
+  );
+
+  assign buserr_valid = lsu_buserr_valid;
+
+  // ---------------------------------------------------------------------------------------
+  // MEMORY
+  // ---------------------------------------------------------------------------------------
+  reg        m_trap;
+  reg [31:0] m_cause;
+  reg [31:0] m_pc;
+  reg [31:0] m_raw;
+  reg        m_late;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid <= 1'b0;
+      m_rd_we <= 1'b0;
+    end else begin
+      m_valid <= e_fire || e_trap;
+      m_rd_we <= e_fire && e_rd_we && !e_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_trap   <= e_trap;
+    m_cause  <= {e_interrupt, 26'd0, e_interrupt ? irq_code : e_exc_code};
+    m_pc     <= e_pc;
+    m_raw    <= e_raw;
+    m_late   <= e_fire && e_late;
+    m_rd     <= e_rd;
+    m_is_mul <= e_is_mul;
+    m_result <= e_result;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // WRITEBACK
+  // ---------------------------------------------------------------------------------------
+  reg [31:0] w_cause;
+  reg [31:0] w_pc;
+  reg [31:0] w_raw;
+  reg        w_late;
+  reg        w_machine;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid <= 1'b0;
+      w_rd_we <= 1'b0;
+    end else begin
+      w_valid <= m_valid;
+      w_rd_we <= m_valid && m_rd_we;
+    end
+  end
+
+  // The privilege seen while an instruction is in memory is the one it left behind, because
+  // the next instruction can change it only from execute one cycle later.
+  always @(posedge clk) begin
+    w_trap    <= m_trap;
+    w_cause   <= m_cause;
+    w_pc      <= m_pc;
+    w_raw     <= m_raw;
+    w_late    <= m_late;
+    w_rd      <= m_rd;
+    w_value   <= m_value;
+    w_machine <= machine;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // TRACE
+  // ---------------------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
+  wire trace_valid = w_valid;
+  wire [31:0] trace_pc = w_pc;
+  wire [31:0] trace_instr = w_raw;
+  wire trace_trap = w_valid && w_trap;
+  wire [31:0] trace_cause = w_cause;
+  wire trace_rd_we = w_valid && w_rd_we && !w_trap;
+  wire [4:0] trace_rd = w_rd;
+  wire [31:0] trace_rd_data = w_value;
+  wire trace_load = w_valid && w_late && !w_trap;
+  wire [1:0] trace_lwb_valid = lsu_trace_lwb_valid;
+  wire [9:0] trace_lwb_rd = lsu_trace_lwb_rd;
+  wire [63:0] trace_lwb_data = lsu_trace_lwb_data;
+  wire trace_priv = w_machine;
+  wire trace_wfi_wait = e_valid && e_is_wfi && !e_trap && !wfi_wake;
+  wire trace_event_bit = event_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------
+  // PERFORMANCE EVENTS
+  // ---------------------------------------------------------------------------------------
+  wire memory_stall = (e_valid && !e_trap && (wait_memory || wait_fence)) ||
+                      (d_scoreboard_stall && (!e_valid || e_fire));
+
+  assign perf_event[`TRI_PERF_CYCLE]      = fetch_active;
+  assign perf_event[`TRI_PERF_RETIRED]    = w_valid && !w_trap;
+  assign perf_event[`TRI_PERF_LOAD]       = data_issue && e_is_load;
+  assign perf_event[`TRI_PERF_STORE]      = data_issue && e_is_store;
+  assign perf_event[`TRI_PERF_AMO]        = e_fire && e_is_amo;
+  assign perf_event[`TRI_PERF_MEM_STALL]  = memory_stall;
+  assign perf_event[`TRI_PERF_FETCH_MISS] = 1'b0;
+  assign perf_event[`TRI_PERF_VECTOR]     = 1'b0;
+
+  // ---------------------------------------------------------------------------------------
+  // VECTOR PORTS
+  // ---------------------------------------------------------------------------------------
+  // Every vector encoding traps as illegal in this version, so nothing is dispatched and the
+  // completion and range inputs are not used.
+  assign m_vec_req_valid                  = 1'b0;
+  assign m_vec_req_instr                  = 32'd0;
+  assign m_vec_req_rs1                    = 32'd0;
+  assign m_vec_req_rs2                    = 32'd0;
+  assign m_vec_req_vtype                  = 32'd0;
+  assign m_vec_req_vl                     = 32'd0;
+  assign m_vec_req_vstart                 = 32'd0;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // vector inputs wait for the vector unit
+  wire unused_vector = ^{
+    m_vec_req_ready,
+    m_vec_rsp_valid,
+    m_vec_rsp_data,
+    m_vec_done_valid,
+    m_vec_done_fault,
+    m_vec_done_store,
+    m_vec_done_vstart,
+    m_vec_done_tval,
+    m_vec_range_valid,
+    m_vec_range_store,
+    m_vec_range_indexed,
+    m_vec_range_first,
+    m_vec_range_last,
+    ENABLE_VECTOR != 0
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
