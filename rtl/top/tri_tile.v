@@ -1,0 +1,305 @@
+// One tile: four cores, the tile cache, the tile crossbar and eight scratchpad banks.
+`include "tri_defs.vh"
+
+module tri_tile #(
+    parameter integer        TILE_ID       = 0,
+    parameter         [31:0] WINDOW_BASE   = `TRI_WINDOW_BASE_DEFAULT,
+    parameter                ENABLE_VECTOR = 1,
+    parameter                ENABLE_SECDED = 1,
+    parameter                ENABLE_PMP    = 1,
+    parameter integer        AGE_LIMIT     = `TRI_AGE_LIMIT_DEFAULT
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // NETWORK
+    output wire [                    2*`TRI_CORES_PER_TILE-1:0] m_net_req_valid,
+    input  wire [                    2*`TRI_CORES_PER_TILE-1:0] m_net_req_ready,
+    output wire [                    4*`TRI_CORES_PER_TILE-1:0] m_net_req_dst,
+    output wire [         2*`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] m_net_req,
+    input  wire [           `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] s_net_req_valid,
+    input  wire [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] s_net_req,
+    output wire [                           `TRI_NUM_TILES-1:0] m_net_credit,
+    output wire [                      `TRI_BANKS_PER_TILE-1:0] m_net_rsp_valid,
+    output wire [           `TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] m_net_rsp,
+    input  wire [           `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] s_net_rsp_valid,
+    input  wire [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_RSP_W-1:0] s_net_rsp,
+    output wire                                                 m_reg_req_valid,
+    input  wire                                                 m_reg_req_ready,
+    output wire [                               `TRI_REQ_W-1:0] m_reg_req,
+    input  wire                                                 s_reg_rsp_valid,
+    input  wire [                               `TRI_RSP_W-1:0] s_reg_rsp,
+    input  wire [                          `TRI_LINK_LANES-1:0] s_quad_req_valid,
+    input  wire [               `TRI_LINK_LANES*`TRI_REQ_W-1:0] s_quad_req,
+    output wire [                      `TRI_BANKS_PER_TILE-1:0] m_quad_credit,
+
+    // HARTS
+    input  wire [         `TRI_CORES_PER_TILE*32-1:0] boot_addr,
+    input  wire [            `TRI_CORES_PER_TILE-1:0] fetch_enable,
+    input  wire [            `TRI_CORES_PER_TILE-1:0] irq_software,
+    input  wire [            `TRI_CORES_PER_TILE-1:0] irq_timer,
+    input  wire [            `TRI_CORES_PER_TILE-1:0] irq_external,
+    input  wire [            `TRI_CORES_PER_TILE-1:0] irq_dma,
+    input  wire [            `TRI_CORES_PER_TILE-1:0] event_pulse,
+    input  wire [                               63:0] mtime,
+    input  wire [ `TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg,
+    output wire [`TRI_CORES_PER_TILE*`TRI_PERF_W-1:0] perf_event,
+    output wire [            `TRI_CORES_PER_TILE-1:0] buserr_valid,
+    output wire [         `TRI_CORES_PER_TILE*32-1:0] buserr_addr,
+
+    // BANK ERRORS AND INJECTION
+    input  wire [           `TRI_BANKS_PER_TILE-1:0] ecc_inject_arm,
+    input  wire [                   `TRI_CODE_W-1:0] ecc_inject_mask,
+    output wire [           `TRI_BANKS_PER_TILE-1:0] ecc_inject_done,
+    output wire [           `TRI_BANKS_PER_TILE-1:0] ecc_corrected,
+    output wire [           `TRI_BANKS_PER_TILE-1:0] ecc_uncorrectable,
+    output wire [`TRI_BANKS_PER_TILE*`TRI_ROW_W-1:0] ecc_row,
+
+    // INSTRUCTION REFILL
+    output wire                         m_refill_req_valid,
+    input  wire                         m_refill_req_ready,
+    output wire [  `TRI_AXI_ADDR_W-1:0] m_refill_req_addr,
+    input  wire                         m_refill_rsp_valid,
+    input  wire [`TRI_AXI_M_DATA_W-1:0] m_refill_rsp_data,
+    input  wire                         m_refill_rsp_last,
+    input  wire                         m_refill_rsp_err
+);
+
+  localparam CORES = `TRI_CORES_PER_TILE;
+  localparam BANKS = `TRI_BANKS_PER_TILE;
+  localparam REQ_W = `TRI_REQ_W;
+  localparam RSP_W = `TRI_RSP_W;
+  localparam PERF_W = `TRI_PERF_W;
+  localparam LINE_W = `TRI_LINE_W;
+
+  // EVENT PULSE STAGE
+  // The pulses come from the system node across the die, so the tile
+  // registers them once before they reach the cores.
+  reg [CORES-1:0] event_pulse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_pulse_reg <= {CORES{1'b0}};
+    end else begin
+      event_pulse_reg <= event_pulse;
+    end
+  end
+
+  // CORE TO CACHE AND CROSSBAR
+  wire [          CORES-1:0] fetch_req_valid;
+  wire [          CORES-1:0] fetch_req_ready;
+  wire [       CORES*32-1:0] fetch_req_addr;
+  wire [          CORES-1:0] fetch_rsp_valid;
+  wire [   CORES*LINE_W-1:0] fetch_rsp_data;
+  wire [          CORES-1:0] fetch_rsp_err;
+  wire [          CORES-1:0] fence_i;
+  wire [          CORES-1:0] fetch_miss;
+
+  wire [          CORES-1:0] data_req_valid;
+  wire [          CORES-1:0] data_req_ready;
+  wire [       CORES*32-1:0] data_req_addr;
+  wire [CORES*`TRI_OP_W-1:0] data_req_op;
+  wire [        CORES*4-1:0] data_req_be;
+  wire [       CORES*32-1:0] data_req_wdata;
+  wire [          CORES-1:0] data_req_tag;
+  wire [        CORES*2-1:0] data_rsp_valid;
+  wire [       CORES*64-1:0] data_rsp_data;
+  wire [        CORES*2-1:0] data_rsp_err;
+
+  wire [   CORES*PERF_W-1:0] core_perf_event;
+
+  // Vector dispatch outputs, unused until the vector units are built
+  wire [          CORES-1:0] vec_req_valid;
+  wire [       CORES*32-1:0] vec_req_instr;
+  wire [       CORES*32-1:0] vec_req_rs1;
+  wire [       CORES*32-1:0] vec_req_rs2;
+  wire [       CORES*32-1:0] vec_req_vtype;
+  wire [       CORES*32-1:0] vec_req_vl;
+  wire [       CORES*32-1:0] vec_req_vstart;
+
+  // CORES
+  genvar c;
+  generate
+    for (c = 0; c < CORES; c = c + 1) begin : gen_core
+      tri_core #(
+          .HART_ID      (TILE_ID * CORES + c),
+          .WINDOW_BASE  (WINDOW_BASE),
+          .ENABLE_PMP   (ENABLE_PMP),
+          .ENABLE_VECTOR(ENABLE_VECTOR)
+      ) u_core (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .boot_addr          (boot_addr[c*32+:32]),
+          .fetch_enable       (fetch_enable[c]),
+          .m_fetch_req_valid  (fetch_req_valid[c]),
+          .m_fetch_req_ready  (fetch_req_ready[c]),
+          .m_fetch_req_addr   (fetch_req_addr[c*32+:32]),
+          .m_fetch_rsp_valid  (fetch_rsp_valid[c]),
+          .m_fetch_rsp_data   (fetch_rsp_data[c*LINE_W+:LINE_W]),
+          .m_fetch_rsp_err    (fetch_rsp_err[c]),
+          .fence_i            (fence_i[c]),
+          .m_data_req_valid   (data_req_valid[c]),
+          .m_data_req_ready   (data_req_ready[c]),
+          .m_data_req_addr    (data_req_addr[c*32+:32]),
+          .m_data_req_op      (data_req_op[c*`TRI_OP_W+:`TRI_OP_W]),
+          .m_data_req_be      (data_req_be[c*4+:4]),
+          .m_data_req_wdata   (data_req_wdata[c*32+:32]),
+          .m_data_req_tag     (data_req_tag[c]),
+          .m_data_rsp_valid   (data_rsp_valid[c*2+:2]),
+          .m_data_rsp_data    (data_rsp_data[c*64+:64]),
+          .m_data_rsp_err     (data_rsp_err[c*2+:2]),
+          .irq_software       (irq_software[c]),
+          .irq_timer          (irq_timer[c]),
+          .irq_external       (irq_external[c]),
+          .irq_dma            (irq_dma[c]),
+          .event_pulse        (event_pulse_reg[c]),
+          .mtime              (mtime),
+          .perf_event         (core_perf_event[c*PERF_W+:PERF_W]),
+          .buserr_valid       (buserr_valid[c]),
+          .buserr_addr        (buserr_addr[c*32+:32]),
+          .m_vec_req_valid    (vec_req_valid[c]),
+          .m_vec_req_ready    (1'b0),
+          .m_vec_req_instr    (vec_req_instr[c*32+:32]),
+          .m_vec_req_rs1      (vec_req_rs1[c*32+:32]),
+          .m_vec_req_rs2      (vec_req_rs2[c*32+:32]),
+          .m_vec_req_vtype    (vec_req_vtype[c*32+:32]),
+          .m_vec_req_vl       (vec_req_vl[c*32+:32]),
+          .m_vec_req_vstart   (vec_req_vstart[c*32+:32]),
+          .m_vec_rsp_valid    (1'b0),
+          .m_vec_rsp_data     (32'd0),
+          .m_vec_done_valid   (1'b0),
+          .m_vec_done_fault   (1'b0),
+          .m_vec_done_store   (1'b0),
+          .m_vec_done_vstart  (32'd0),
+          .m_vec_done_tval    (32'd0),
+          .m_vec_range_valid  (1'b0),
+          .m_vec_range_store  (1'b0),
+          .m_vec_range_indexed(1'b0),
+          .m_vec_range_first  (32'd0),
+          .m_vec_range_last   (32'd0)
+      );
+
+      // The cache counts fetch misses for its ports
+      assign perf_event[c*PERF_W+:PERF_W] = {
+        core_perf_event[c*PERF_W+`TRI_PERF_FETCH_MISS+1+:PERF_W-`TRI_PERF_FETCH_MISS-1],
+        fetch_miss[c],
+        core_perf_event[c*PERF_W+:`TRI_PERF_FETCH_MISS]
+      };
+    end
+  endgenerate
+
+  wire unused_core_outputs = ^{
+    vec_req_valid,
+    vec_req_instr,
+    vec_req_rs1,
+    vec_req_rs2,
+    vec_req_vtype,
+    vec_req_vl,
+    vec_req_vstart,
+    core_perf_event[0*PERF_W+`TRI_PERF_FETCH_MISS],
+    core_perf_event[1*PERF_W+`TRI_PERF_FETCH_MISS],
+    core_perf_event[2*PERF_W+`TRI_PERF_FETCH_MISS],
+    core_perf_event[3*PERF_W+`TRI_PERF_FETCH_MISS]
+  };
+
+  // TILE CACHE
+  tri_icache #(
+      .TILE_ID    (TILE_ID),
+      .WINDOW_BASE(WINDOW_BASE)
+  ) u_icache (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_fetch_req_valid (fetch_req_valid),
+      .s_fetch_req_ready (fetch_req_ready),
+      .s_fetch_req_addr  (fetch_req_addr),
+      .s_fetch_rsp_valid (fetch_rsp_valid),
+      .s_fetch_rsp_data  (fetch_rsp_data),
+      .s_fetch_rsp_err   (fetch_rsp_err),
+      .fence_i           (fence_i),
+      .fetch_miss        (fetch_miss),
+      .m_refill_req_valid(m_refill_req_valid),
+      .m_refill_req_ready(m_refill_req_ready),
+      .m_refill_req_addr (m_refill_req_addr),
+      .m_refill_rsp_valid(m_refill_rsp_valid),
+      .m_refill_rsp_data (m_refill_rsp_data),
+      .m_refill_rsp_last (m_refill_rsp_last),
+      .m_refill_rsp_err  (m_refill_rsp_err)
+  );
+
+  // TILE CROSSBAR
+  wire [      BANKS-1:0] bank_req_valid;
+  wire [      BANKS-1:0] bank_req_ready;
+  wire [BANKS*REQ_W-1:0] bank_req;
+  wire [      BANKS-1:0] bank_rsp_valid;
+  wire [BANKS*RSP_W-1:0] bank_rsp;
+
+  tri_tilexbar #(
+      .TILE_ID    (TILE_ID),
+      .WINDOW_BASE(WINDOW_BASE),
+      .AGE_LIMIT  (AGE_LIMIT)
+  ) u_tilexbar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_core_req_valid(data_req_valid),
+      .s_core_req_ready(data_req_ready),
+      .s_core_req_addr (data_req_addr),
+      .s_core_req_op   (data_req_op),
+      .s_core_req_be   (data_req_be),
+      .s_core_req_wdata(data_req_wdata),
+      .s_core_req_tag  (data_req_tag),
+      .s_core_rsp_valid(data_rsp_valid),
+      .s_core_rsp_data (data_rsp_data),
+      .s_core_rsp_err  (data_rsp_err),
+      .m_bank_req_valid(bank_req_valid),
+      .m_bank_req_ready(bank_req_ready),
+      .m_bank_req      (bank_req),
+      .m_bank_rsp_valid(bank_rsp_valid),
+      .m_bank_rsp      (bank_rsp),
+      .region_cfg      (region_cfg),
+      .m_net_req_valid (m_net_req_valid),
+      .m_net_req_ready (m_net_req_ready),
+      .m_net_req_dst   (m_net_req_dst),
+      .m_net_req       (m_net_req),
+      .s_net_req_valid (s_net_req_valid),
+      .s_net_req       (s_net_req),
+      .m_net_credit    (m_net_credit),
+      .m_net_rsp_valid (m_net_rsp_valid),
+      .m_net_rsp       (m_net_rsp),
+      .s_net_rsp_valid (s_net_rsp_valid),
+      .s_net_rsp       (s_net_rsp),
+      .m_reg_req_valid (m_reg_req_valid),
+      .m_reg_req_ready (m_reg_req_ready),
+      .m_reg_req       (m_reg_req),
+      .s_reg_rsp_valid (s_reg_rsp_valid),
+      .s_reg_rsp       (s_reg_rsp),
+      .s_quad_req_valid(s_quad_req_valid),
+      .s_quad_req      (s_quad_req),
+      .m_quad_credit   (m_quad_credit)
+  );
+
+  // BANKS
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : gen_bank
+      tri_bank #(
+          .BANK_ID      (TILE_ID * BANKS + b),
+          .ENABLE_SECDED(ENABLE_SECDED)
+      ) u_bank (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .s_req_valid      (bank_req_valid[b]),
+          .s_req_ready      (bank_req_ready[b]),
+          .s_req            (bank_req[b*REQ_W+:REQ_W]),
+          .m_rsp_valid      (bank_rsp_valid[b]),
+          .m_rsp            (bank_rsp[b*RSP_W+:RSP_W]),
+          .ecc_inject_arm   (ecc_inject_arm[b]),
+          .ecc_inject_mask  (ecc_inject_mask),
+          .ecc_inject_done  (ecc_inject_done[b]),
+          .ecc_corrected    (ecc_corrected[b]),
+          .ecc_uncorrectable(ecc_uncorrectable[b]),
+          .ecc_row          (ecc_row[b*`TRI_ROW_W+:`TRI_ROW_W])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,51 @@
++incdir+rtl/include
+rtl/lib/tri_rst_sync.v
+rtl/lib/tri_sram_2048x39.v
+rtl/lib/tri_sram_256x256.v
+rtl/mem/tri_amo_alu.v
+rtl/mem/tri_bank.v
+rtl/mem/tri_bank_resv.v
+rtl/mem/tri_bank_wfifo.v
+rtl/mem/tri_secded_dec.v
+rtl/mem/tri_secded_enc.v
+rtl/xbar/tri_addr_map.v
+rtl/xbar/tri_multi_queue.v
+rtl/xbar/tri_tilexbar.v
+rtl/xbar/tri_xbar_bank_arb.v
+rtl/xbar/tri_xbar_rsp_steer.v
+rtl/xbar/tri_xbar_srcq.v
+rtl/net/tri_net.v
+rtl/net/tri_net_reg_link.v
+rtl/net/tri_net_req_link.v
+rtl/net/tri_net_rsp_link.v
+rtl/icache/tri_icache.v
+rtl/icache/tri_icache_refill.v
+rtl/icache/tri_icache_tags.v
+rtl/core/tri_core.v
+rtl/core/tri_core_alu.v
+rtl/core/tri_core_csr.v
+rtl/core/tri_core_decode.v
+rtl/core/tri_core_div.v
+rtl/core/tri_core_fetch.v
+rtl/core/tri_core_lsu.v
+rtl/core/tri_core_mul.v
+rtl/core/tri_core_regfile.v
+rtl/core/tri_core_rvc.v
+rtl/core/tri_pmp.v
+rtl/sys/tri_axi.v
+rtl/sys/tri_axi_beat.v
+rtl/sys/tri_axi_fifo.v
+rtl/sys/tri_axi_master.v
+rtl/sys/tri_axi_rr_arbiter.v
+rtl/sys/tri_axi_skid.v
+rtl/sys/tri_axi_slave.v
+rtl/sys/tri_axi_slave_read.v
+rtl/sys/tri_axi_slave_write.v
+rtl/sys/tri_ctrl.v
+rtl/sys/tri_sync.v
+rtl/sys/tri_sysnode.v
+rtl/sys/tri_sysnode_host.v
+rtl/sys/tri_sysnode_hostrsp.v
+rtl/sys/tri_sysnode_regbus.v
+rtl/top/tri_tile.v
+rtl/top/tri_cluster.v
