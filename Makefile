@@ -25,11 +25,11 @@ CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
 # Units whose mutants run in CI
 CI_MUTANTS  := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
-.PHONY: all ci lint elab test model mutants clean help
+.PHONY: all ci lint elab test formal model mutants clean help
 
 all: lint elab test
 
-ci: lint elab test mutants
+ci: lint elab formal mutants test
 
 help:
 	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
@@ -37,9 +37,11 @@ help:
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
 
+# slang unused-signal warnings repeat the Verilator UNUSED checks, whose
+# waivers carry the reasons
 lint-%:
 	@echo "lint $*: verilator -Wall"
-	$(VERILATOR) --lint-only -Wall $(INC) -f $(RTL_F) -f $(SIM_F) -f rtl/lint_waivers.vlt \
+	$(VERILATOR) --lint-only -Wall $(INC) -f $(RTL_F) -f $(SIM_F) rtl/lint_waivers.vlt \
 	  --top-module tri_cluster $(addprefix -G,$(PARAMS_$*))
 	@echo "lint $*: slang"
 	slang --quiet -Wextra -Werror -Wno-unused $(INC) -f $(RTL_F) -f $(SIM_F) --top tri_cluster \
@@ -72,6 +74,11 @@ unit-%: build-unit-%
 test:
 	@bash dv/run_tests.sh $(CI_UNITS)
 
+# FORMAL
+formal:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/addr_map dv/formal/addr_map/addr_map.sby
+
 # MUTANTS
 mutants:
 	bash dv/mutants/run.sh $(CI_MUTANTS)
@@ -84,3 +91,4 @@ clean:
 	rm -rf $(BUILD)
 
 include syn/flow.mk
+include dv/core.mk

@@ -29,8 +29,9 @@ First review
      - A correction is written back only for a plain read that was not forwarded, and only
        with an entry still free after the cycle's accepted write. Forwarded reads ignore the
        RAM check bits.
-     - Bank unit test, SECDED cases; top-level atomic count with injection; bank pipeline
-       model
+     - ``unit-bank``: dut0_forwarded_read_bad_ram_copy, dut0_amoadd_with_pending_correction,
+       dut0_correction_three_entries_and_write, dut0_16_harts_lrsc_and_amoadd_injected;
+       ``make model``: bank_pipe
    * - 2
      - A vector access whose first and last bytes pass PMP reads a denied hole in between,
        and a strided access that wraps the address space is never faulted.
@@ -44,7 +45,8 @@ First review
      - serious
      - FENCE.I marks every refill and prefetch in flight as no-install, and a waiting port
        requests the line again.
-     - Cache unit test with the refill held past FENCE.I; top-level FENCE.I test
+     - ``unit-icache``: fence_i_prefetch_held_new_request, fence_i_prefetch_held_waiting_port,
+       random_fence_i
    * - 4
      - An 8x8 access unit in a raster frame is eight one-beat bursts, so 16 bursts in flight
        over a 120-cycle round trip give 13% of read bandwidth.
@@ -57,8 +59,8 @@ First review
        to one bank.
      - serious
      - The shift is k - 2 for every pitch from 16 B to 16 KiB.
-     - Mapper unit test (bijection and 32-row walks for every pitch and start row); formal
-       proof at reduced size
+     - ``unit-addr_map`` (bijection and 32-row column walks for every pitch and start row);
+       ``make formal`` (the same properties proved on the combinational mapper)
    * - 6
      - A store behind a vector load to the same bytes reaches the bank first, and an AMO
        behind a faulting vector load runs twice.
@@ -72,21 +74,22 @@ First review
      - serious
      - The core stalls on WAW with a pending load. The vector scoreboard orders WAR and WAW
        per element group.
-     - Core-level WAW programs compared with Spike; vector part waits for the vector units
+     - ``test-core``: waw, compared with Spike; the vector part waits for the vector units
    * - 8
      - A barrier's event bit cleared through registered paths releases the hart's next WFI
        before the other harts arrive.
      - serious
      - The event bit lives in the core. tri_sync sends set pulses, WFI clears locally, and a
        set in the same cycle as a clear wins. Barriers have a generation count.
-     - Core-level WFI tests; top-level back-to-back barrier test including the same-cycle
-       case
+     - ``test-core``: wfi_event (pulse before, in the same cycle as, and after the WFI, and an
+       old event that must not release the next WFI)
    * - 9
      - A store merges into the FIFO entry of its word in the cycle that entry drains, and
        the RAM keeps the older value, so a released lock stays free for a second owner.
      - serious
      - A draining entry never matches, and the write allocates a new entry.
-     - Bank unit test, draining-entry and lock cases; bank pipeline model
+     - ``unit-bank``: dut0_draining_entry, dut0_lock_release_take (and the dut1 forms);
+       ``make model``: bank_pipe
    * - 10
      - A hart's scalar load waits behind its own vector access that is starved at a
        hammered bank, about 320 cycles.
@@ -99,18 +102,20 @@ First review
      - serious
      - A write that finds the FIFO full is written through like a read, and an aged bulk
        request takes only a lane left free by scalar traffic. The budget sums to 40.
-     - Crossbar and network hammer test with the 40-cycle assertion; top-level hammer test
+     - ``unit-bank``: dut0_write_through_when_full; ``unit-xbar``: one-bank hammers with the
+       40-cycle assertion on every core slot
    * - 12
      - With the request registered at the end of execute, local load-to-use is 3.
      - serious
      - The address is computed in decode and execute holds mapping, arbitration and RAM
        setup.
-     - Load-to-use measurement in the crossbar test and at the top level
+     - ``unit-xbar``: prints load-to-use for every hart and bank (2 local, 5 remote)
    * - 13
      - The AMO read, correct, compute and encode path leaves about 0.4 ns for wiring.
      - minor
      - The write-back may trail the read by one cycle, with the result forwarded.
-     - Bank unit test of the trailing write-back; synthesis timing of tri_bank not run yet
+     - ``unit-bank``: dut0_amo_edges and dut0_fifo_sequences forward the trailing result;
+       timing of tri_bank in ``make synth BLOCK=tri_bank`` (see ``implementation.rst``)
 
 Second review
 -------------
@@ -130,7 +135,7 @@ Second review
      - serious
      - A full-word write accepted while a read-modify-write result for its word is pending
        cancels that write-back.
-     - Bank unit test, lock case with a full FIFO
+     - ``unit-bank``: dut0_full_fifo_amoswap_then_store; ``make model``: bank_pipe
    * - 15
      - An AMO or SC with release ordering performs before older vector stores of its hart.
      - serious
@@ -150,14 +155,15 @@ Second review
      - serious
      - Every SC clears the hart's remembered LR address, and the bank clears the hart's
        entry on every SC it sees.
-     - Core-level LR/SC program; bank unit test; top-level reservation test
+     - ``test-core``: lrsc; ``unit-bank``: dut0_reservation_kept_and_own_sc;
+       ``make model``: bank_msg
    * - 18
      - A correction queued by a load is written after a newer store to the same word,
        accepted in the cycle after the load.
      - serious
      - A correction is dropped when any write, AMO or successful SC to the word was accepted
        since the read, the current cycle included.
-     - Bank unit test; bank pipeline model
+     - ``unit-bank``: dut0_correction_vs_newer_write; ``make model``: bank_pipe
    * - 19
      - An indexed vector store treated as covering the whole window holds a younger scalar
        load for over 1,200 cycles at a hammered bank.

@@ -14,15 +14,25 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
+# An entry NAME runs the testbench dv/unit/NAME; an entry test-NAME runs that
+# make target, which builds and runs a whole suite.
 for unit in "$@"; do
-  mkdir -p "$build/unit/$unit"
-  if ! make -C "$root" --no-print-directory "build-unit-$unit" > "$build/unit/$unit/make.log" 2>&1; then
-    echo "$unit: build failed"; tail -20 "$build/unit/$unit/make.log"; failed=$((failed+1)); continue
+  if [[ $unit == test-* ]]; then
+    mkdir -p "$build/suite"
+    log=$build/suite/$unit.log
+    make -C "$root" --no-print-directory "$unit" > "$log" 2>&1
+    rc=$?
+  else
+    mkdir -p "$build/unit/$unit"
+    if ! make -C "$root" --no-print-directory "build-unit-$unit" > "$build/unit/$unit/make.log" 2>&1; then
+      echo "$unit: build failed"; tail -20 "$build/unit/$unit/make.log"; failed=$((failed+1)); continue
+    fi
+    make -C "$root" --no-print-directory "run-unit-$unit" > /dev/null 2>&1
+    rc=$?
+    log=$build/unit/$unit/run.log
   fi
-  make -C "$root" --no-print-directory "run-unit-$unit" > /dev/null 2>&1
-  rc=$?
-  log=$build/unit/$unit/run.log
   closing=$(grep -E '^[A-Za-z_-]+: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  name=${unit#test-}
   if [ -z "$closing" ]; then
     echo "$unit: no closing line (exit $rc)"; tail -5 "$log"; failed=$((failed+1)); continue
   fi
@@ -31,7 +41,7 @@ for unit in "$@"; do
   kf=0; uf=0
   while read -r case_name; do
     [ -n "$case_name" ] || continue
-    if is_known "$unit" "$case_name"; then kf=$((kf+1)); else uf=$((uf+1)); echo "$unit: FAIL $case_name"; fi
+    if is_known "$name" "$case_name"; then kf=$((kf+1)); else uf=$((uf+1)); echo "$unit: FAIL $case_name"; fi
   done < <(grep -E '^(CASE [^ ]+: FAIL|FAIL [^ ]+)' "$log" | sed -E 's/^CASE ([^ ]+): FAIL.*/\1/; s/^FAIL ([^ ]+).*/\1/')
   # A failure count without named cases, or a bad exit without failures, counts as unexpected
   if [ "$f" -gt $((kf+uf)) ]; then uf=$((uf + f - kf - uf)); fi

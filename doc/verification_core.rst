@@ -1,0 +1,299 @@
+Core verification
+=================
+
+Core-level tests
+----------------
+
+We check ``tri_core`` on its own in ``tb_core``, with behavioural models of the tile cache,
+the tile crossbar and the interrupt sources around one hart (``HART_ID`` 0, ``ENABLE_PMP`` 1,
+``ENABLE_VECTOR`` 1 with the vector ports tied off). Programs are built with the
+riscv64-unknown-elf compiler and run on the testbench and on Spike. Every retired instruction
+is compared with Spike where Spike can follow the program, and the other programs check
+themselves. The testbench and the tests were written from ``units.rst``, ``interface.rst``
+and the trace signal list in ``core.rst``.
+
+Testbench
+~~~~~~~~~
+
+``dv/unit/core/tb_core.sv`` contains the core and these models:
+
+- The fetch responder holds 1 MiB of external memory at 0x8000_0000, loaded from a hex
+  image. A line comes back one cycle after acceptance, or after 2 to ``+fetch_miss_max``
+  cycles on a random ``+fetch_miss`` percent of requests. ``m_fetch_req_ready`` is low on a
+  random ``+fetch_ready_low`` percent of cycles. Lines inside the window, lines outside the
+  memory and the lines from 0x8007_F000 to 0x8007_FFFF answer with ``m_fetch_rsp_err``. A
+  second request while one is outstanding, or an unaligned line address, is an error.
+- The data responder performs each request when it is accepted and answers on the lane of
+  its slot. ``m_data_req_ready`` comes from a flop and is low on a random
+  ``+data_ready_low`` percent of cycles. A word whose window offset has bits [6:5] zero sits
+  in the hart's own tile and answers in t+1 (plus 1 to ``+local_extra_max`` cycles on
+  ``+local_extra`` percent of requests), other scratchpad words answer after
+  ``+remote_min`` to ``+remote_max`` cycles, and responses of one bank keep issue order.
+  Both lanes can be valid in one cycle. It models reads, sub-word writes, the nine AMOs and
+  one reservation for LR/SC (any write to the word clears it, every SC clears it). Offsets
+  0x7_E000 to 0x7_EFFF answer with err set. The register block stub
+  (0x8_0000 to 0x8_2FFF) reads as 0. A request outside the window, at offset 0x8_3000 or
+  above, or an AMO, LR or SC to the register block is an error, because the core must trap
+  those before issue.
+- Writes to the register block drive the interrupt inputs, as tri_sync would: MSIP[0]
+  (0x8_1100) drives ``irq_software``, MTIME and MTIMECMP[0] drive ``irq_timer`` and the
+  ``mtime`` input, and EVENT_SEND (0x8_1010) sends an ``event_pulse``. Offsets in the unused
+  part of tri_ctrl serve the tests only (table below).
+- A request that was presented and not accepted must stay unchanged until it is accepted,
+  on both ports, and no request may be presented during reset.
+- A FENCE that retires while a slot accepted more than three cycles earlier is still
+  outstanding is an error, and every retired FENCE.I must have pulsed ``fence_i``.
+- Each ``perf_event`` bit is counted and compared at the end: cycles since fetch enable,
+  retired instructions from the trace, load and store requests accepted on the data port, and
+  AMO, LR and SC instructions from the trace. The fetch-miss and vector bits must stay 0.
+- With ``+irq_random=n`` the testbench raises the software, external or DMA interrupt at
+  random, each a random 0 to 2n cycles after the previous one was cleared.
+- With ``+reset_at=c`` it applies a second reset of ``+reset_len`` cycles at cycle c. The reset
+  clears ``fetch_enable`` as the FETCH_EN register would, abandons the requests in flight and
+  keeps the scratchpad, and ready is high in the first cycle after it.
+- An event pulse that arrives while a WFI waits must retire that WFI within two cycles,
+  which is the core's share of the 4-cycle barrier release. The largest delay is printed.
+- Every error response must be reported on ``buserr_valid`` with its word address (two in
+  one cycle are reported once, with either address).
+- A watchdog (``+max_cycles``, 200,000 by default) fails the run.
+
+.. list-table:: Testbench registers (window offsets)
+   :header-rows: 1
+
+   * - Offset
+     - Write
+   * - 0x8_0F00
+     - ``irq_external`` level, bit 0
+   * - 0x8_0F04
+     - ``irq_dma`` level, bit 0
+   * - 0x8_0F08
+     - One ``event_pulse`` n cycles after the write is accepted
+   * - 0x8_0F0C
+     - Raise ``irq_external`` n cycles after the write is accepted
+   * - 0x8_0F10, 0x8_0F14
+     - Code address, then the word to write there in the fetch memory
+
+A test ends when the program stores to ``tohost``: 1 passes, any other value fails with the
+code ``value >> 1``. Without ``+code`` the testbench runs a short built-in program, so
+``make unit-core`` passes on its own. ``+debug`` prints every data request, response,
+retirement and interrupt level with its cycle.
+
+Commit monitor
+~~~~~~~~~~~~~~
+
+``dv/checkers/tri_commit_mon.sv`` is bound into every ``tri_core`` and reads the trace
+signals of ``core.rst``. With ``+commit_log=<prefix>`` hart h writes ``<prefix><h>.log``,
+one line per instruction in program order, in the form of Spike's commit log:
+
+.. code-block:: text
+
+   core   0: 3 0x80000010 (0x00042503) x10 0x00000000
+   core   0: exception 0x00000005, epc 0x80000014
+
+The digit after the hart is the privilege the instruction ran in. A load, AMO, LR or SC that
+sent a request keeps its line open until the late write with the same rd arrives, so its
+value is the one that reached the register file. The top-level testbench uses the same
+monitor.
+
+Programs and comparison
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Programs are linked by ``dv/tests/cases/core/link.ld``: code at 0x8000_0000 and data from
+0x1000_1000 in the window. ``crt.S`` sets up the trap handler and PMP entry 7 (all memory,
+RWX), and ``core_test.h`` holds the check macros. The handler returns an expected exception to
+the address in s11 in M mode, with mcause in s10, mtval in s9 and mepc in s8, and counts,
+logs and clears interrupts.
+
+Spike runs with ``--isa=rv32imac_zicsr_zifencei_zicntr --priv=mu --pmpregions=8
+--log-commits -l`` and the memory map ``0x1000_1000`` (0x82000 bytes) and ``0x8000_0000``
+(1 MiB). ``dv/scripts/commit_compare.py`` compares, from the entry point up to the store to
+``tohost``, the pc, encoding, privilege and register write of every instruction and the cause
+of every exception, and then every store, AMO and successful SC against the responder's
+store log. Some differences from Spike are deliberate:
+
+- Spike places a UART on the first page of the window, so the programs keep their data above
+  0x1000_1000.
+- Spike opens PMP entry 0 at reset, while the core resets every entry off. ``crt.S`` writes
+  all PMP configuration registers first.
+- Counter reads (cycle, time, instret and their h and m forms) and mip reads compare only the
+  register number.
+- Register-block accesses, interrupts, fetch errors and code written by the testbench are not
+  seen by Spike, so the tests that use them check themselves.
+
+Random programs
+~~~~~~~~~~~~~~~
+
+``dv/tests/gen/gen_core.py`` writes an assembly program for a seed. It mixes ALU,
+immediate and upper-immediate forms, every compressed instruction class, multiply and divide
+with corner operands (0, ±1, 0x8000_0000), loads and stores of every width through three
+pointers into a 4 KiB buffer covering own-tile and remote-tile words, the nine AMOs with
+ordering bits, LR/SC pairs (LR A, SC A, LR A, SC B, SC A, and a lone SC), CSR
+instructions on mscratch and the identity CSRs, the FENCE forms and FENCE.I, forward branches
+and jumps of every kind (compressed, JAL, JALR through a register), calls, counted loops and
+load-use, store-load, two-loads-in-flight and write-after-write sequences. It also places
+expected exceptions (misaligned and faulting accesses, ECALL, EBREAK, an illegal word, and an
+ECALL behind a slow load) and stretches of U-mode code left through ECALL. Most U-mode
+stretches first program PMP entries 0 to 3 over the data buffer with random modes (off, TOR,
+NA4, NAPOT of 8 bytes to 1 KiB) and permissions, so their loads, stores and AMOs fault or not
+as Spike decides. Registers x1, x2, x4, x8, x9 and x24 to x31 are reserved, and the programs
+have no data races. The seed also picks the responder settings: default, slow (40 % ready
+low, 40 % fetch misses of up to 40 cycles, remote latency up to 40) or fast (no backpressure,
+remote latency 4).
+
+With ``--interrupts`` the program enables the software, external and DMA interrupts, which
+Spike never raises, leaves mscratch to the handler and masks interrupts while it sets up
+mepc, and half of these programs switch mtvec to vectored mode. The testbench then raises
+the interrupts at random (``+irq_random=150``). The handler restores
+everything the program can see, so we drop every interrupt and its handler up to the mret
+from the core's log, and the handler's own stores from the store log, and compare the rest
+with Spike. This checks that an interrupt taken at any point, including under outstanding
+loads, AMOs and divides, loses or repeats nothing.
+
+Directed programs
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Checks
+     - Expected from
+   * - trap_misaligned
+     - Misaligned loads, stores, AMO, LR and SC, mtval, no register or memory change
+     - Spike and self
+   * - trap_illegal
+     - Zero and all-ones encodings, reserved compressed encodings, vector encodings
+       (vsetvli, vsetvl, vadd.vv, vle32.v, vse32.v, vmv.x.s, and random ones for every OP-V
+       funct3 and vector load and store width), F and D forms (also compressed), custom and
+       RV64-only opcodes, missing and read-only CSRs,
+       sret, machine CSRs, mret, rdcycle and WFI with mstatus.TW from U mode
+     - Spike and self
+   * - trap_ecall
+     - ECALL from M and U, EBREAK and C.EBREAK, mepc
+     - Spike and self
+   * - trap_access
+     - Loads, stores and AMOs outside the window and in its reserved ranges, mtval
+     - Spike and self
+   * - trap_access_regs
+     - AMO, LR and SC to the register block, data accesses to external memory
+     - Self
+   * - fetch_fault
+     - Fetch inside the window and from error lines, a 32-bit instruction split across a good
+       and a faulting line (mepc and mtval)
+     - Self
+   * - irq_basic
+     - Software, timer, external and DMA interrupts, masking in mie, priority MEI, MSI, MTI
+       and bus error, DMA, MEI (the order in ``core.rst``), no nesting, vectored mtvec, WFI
+       with MIE clear and with MIE set (mepc)
+     - Self
+   * - irq_buserr
+     - Error responses to a load, a store, an AMO and two loads in flight set mip bit 16,
+       which stays set until software clears it
+     - Self
+   * - irq_stress
+     - 300 external interrupts landing on AMOs, sub-word stores, loads, divides and branches;
+       every access performed once
+     - Self
+   * - pmp
+     - U mode under TOR, NA4 and NAPOT entries on data and fetch, entry priority, MPRV, a
+       locked entry that binds M mode and ignores writes
+     - Spike and self
+   * - csr
+     - misa, mhartid, mscratch forms, mepc, mtval, mcause, mstatus.MPP, MPRV cleared by mret
+       to U mode, mcounteren for U mode
+     - Spike and self
+   * - counters
+     - minstret counts, writes, carry into minstreth, mcountinhibit on minstret and mcycle,
+       rdinstret
+     - Spike and self
+   * - time_csr
+     - time and timeh follow the ``mtime`` input across a carry and ignore mcountinhibit
+     - Self
+   * - muldiv
+     - Divide by zero, overflow, signs, MULH forms, chained results
+     - Spike and self
+   * - fence
+     - FENCE forms and FENCE.I behind slow remote stores and loads
+     - Spike, self and the FENCE check
+   * - fencei
+     - Code rewritten by the testbench becomes visible after FENCE.I, in another line, in
+       the current line, and over a jump the predictor has learned
+     - Self
+   * - waw
+     - The write-after-write case of the design review: lw a5 remote then lw a5 local,
+       lw a5 remote then li a5, 1, with compressed, AMO, multiply, divide and CSR writers
+     - Spike and self
+   * - lrsc
+     - LR A, SC A; lone SC; LR A, SC B, SC A (both fail); LR A, LR B; an increment loop
+     - Spike and self
+   * - wrong_path
+     - Stores, CSR writes, faulting and illegal instructions and error-range loads on
+       mispredicted paths have no effect; JALR targets that change on every pass; calls with
+       rd equal to rs1
+     - Spike and self
+   * - reset_restart
+     - A reset at four points of a program with fetches, loads, stores, AMOs and a divide in
+       flight; the program starts again at the boot address and completes
+     - Self
+   * - wfi_event
+     - The stale event case of the design review: event before the WFI, events swept
+       over 16 cycles around it, two events before one WFI, an interrupt release that
+       leaves the event bit set. Each following WFI must wait
+     - Self and the release check
+
+Minimal build
+~~~~~~~~~~~~~
+
+The script also builds ``tb_core`` with ``ENABLE_PMP`` and ``ENABLE_VECTOR`` at 0 (in
+``build/unit/core/minimal``) and runs the directed programs, except ``pmp``, and the first
+five random seeds on it, with Spike at ``--pmpregions=0``. Spike makes the PMP registers
+illegal when it has no regions, while this build reads them as 0, so ``crt.S`` leaves them
+alone there (``-DNO_PMP``). These cases carry the prefix ``minimal_``.
+
+Running
+~~~~~~~
+
+``make test-core`` (``dv/core.mk``) builds both testbenches through ``make build-unit-core``
+and runs ``dv/scripts/core_tests.py``, which needs ``spike`` on the path (PyPI package
+``spike``, which calls ``dtc`` from the Debian package ``device-tree-compiler``). Each case runs
+in ``build/unit/core/runs/<case>`` with its ELF, disassembly, Spike log, commit log, store log
+and testbench log. ``CASES=<regex>`` selects cases, and ``CORE_SEEDS`` and ``CORE_LENGTH``
+size the random programs (20 seeds of 4000 items by default, about 7000 retired instructions
+each, plus 10 seeds with interrupts). A missing tool, a build error, a Spike failure or a
+time-out fails the case. The run ends with ``core: N passed, M failed``.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Count
+     - Passed
+     - Failed
+   * - Directed, default build (reset_restart counts four runs)
+     - 24
+     - 24
+     - 0
+   * - Random, default build
+     - 20
+     - 20
+     - 0
+   * - Random with interrupts, default build
+     - 10
+     - 10
+     - 0
+   * - Directed and random, minimal build
+     - 28
+     - 28
+     - 0
+
+The whole run takes about a minute on 8 cores including the two builds, and the runs alone
+take about 40 seconds with two jobs. The largest delay from an event pulse to the retirement
+of a waiting WFI was 2 cycles, and the random programs with interrupts took between 180 and
+621 interrupts each.
+
+Outside CI we also ran 150 random seeds with 60 interrupt seeds, and 60 seeds on the minimal
+build, all passing (``--seeds``, ``--irq-seeds`` and ``--minimal-seeds`` of
+``core_tests.py``).

@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import struct
+import subprocess
+import sys
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from commit_compare import (compare, compare_stores, cut_at_tohost,  # noqa: E402
+                            parse_commit_log, strip_interrupts)
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+CASES = os.path.join(ROOT, "dv", "tests", "cases", "core")
+GEN = os.path.join(ROOT, "dv", "tests", "gen", "gen_core.py")
+
+CODE_BASE = 0x80000000
+CODE_SIZE = 0x100000
+WINDOW_BASE = 0x10000000
+SPM_SIZE = 0x80000
+ENTRY = CODE_BASE
+
+# Spike places a UART on the first page of the window, so its memory starts
+# one page in and the programs keep their data above that page.
+SPIKE_ISA = "rv32imac_zicsr_zifencei_zicntr"
+SPIKE_MEM = "-m0x10001000:0x82000,0x80000000:0x100000"
+
+CC = "riscv64-unknown-elf-gcc"
+CFLAGS = ["-march=rv32imac_zicsr_zifencei", "-mabi=ilp32", "-nostdlib", "-nostartfiles",
+          "-static", "-I" + CASES, "-T", os.path.join(CASES, "link.ld")]
+
+
+def run(cmd, timeout, **kw):
+    return subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          timeout=timeout, **kw)
+
+
+# PROGRAM IMAGES
+
+def elf_segments(path):
+    with open(path, "rb") as f:
+        data = f.read()
+    if data[:4] != b"\x7fELF" or data[4] != 1:
+        raise RuntimeError("not a 32-bit ELF: " + path)
+    phoff, = struct.unpack_from("<I", data, 28)
+    phentsize, phnum = struct.unpack_from("<HH", data, 42)
+    for i in range(phnum):
+        p_type, p_offset, _, p_paddr, p_filesz, p_memsz, _, _ = struct.unpack_from(
+            "<8I", data, phoff + i * phentsize)
+        if p_type == 1 and p_memsz:
+            body = data[p_offset:p_offset + p_filesz] + bytes(p_memsz - p_filesz)
+            yield p_paddr, body
+
+
+def write_hex(path, base, size, segments):
+    words = {}
+    for addr, body in segments:
+        if not base <= addr < base + size:
+            continue
+        for i, byte in enumerate(body):
+            a = addr + i - base
+            words.setdefault(a // 4, [0, 0, 0, 0])[a % 4] = byte
+    with open(path, "w") as f:
+        last = None
+        for index in sorted(words):
+            if last is None or index != last + 1:
+                f.write("@%x\n" % index)
+            b = words[index]
+            f.write("%02x%02x%02x%02x\n" % (b[3], b[2], b[1], b[0]))
+            last = index
+
+
+def symbol(elf, name):
+    out = run(["riscv64-unknown-elf-nm", elf], 30).stdout
+    for line in out.splitlines():
+        parts = line.split()
+        if len(parts) == 3 and parts[2] == name:
+            return int(parts[0], 16)
+    return None
+
+
+# ONE TEST
+
+HEADER_KEYS = ["spike", "minimal", "interrupts", "plusargs", "max_cycles", "runs"]
+
+
+def header_options(source):
+    opts = {"spike": True, "plusargs": [], "max_cycles": None, "runs": None, "minimal": True,
+            "interrupts": False}
+    with open(source) as f:
+        for line in f:
+            m = re.match(r"^\s*(?://|#)\s*(%s):\s*(.*)$" % "|".join(HEADER_KEYS), line)
+            if not m:
+                continue
+            key, value = m.group(1), m.group(2).strip()
+            if key in ("spike", "minimal", "interrupts"):
+                opts[key] = value.lower() == "yes"
+            elif key == "plusargs":
+                opts["plusargs"] += value.split()
+            elif key == "runs":
+                opts["runs"] = (opts["runs"] or []) + [run.split() for run in value.split("|")]
+            else:
+                opts["max_cycles"] = int(value)
+    return opts
+
+
+# Responder settings for the random programs, chosen by seed
+PROFILES = [
+    [],
+    ["+data_ready_low=40", "+fetch_ready_low=40", "+fetch_miss=40", "+fetch_miss_max=40",
+     "+local_extra=50", "+remote_max=40"],
+    ["+data_ready_low=0", "+fetch_ready_low=0", "+fetch_miss=0", "+local_extra=0",
+     "+remote_max=4"],
+]
+PROFILE = {}
+
+
+# Shipped builds: the default one and the one with PMP and the vector units removed
+CONFIGS = {
+    "default": {"params": [], "pmp_regions": 8, "cflags": []},
+    "minimal": {"params": ["-GENABLE_PMP=0", "-GENABLE_VECTOR=0"], "pmp_regions": 0,
+                "cflags": ["-DNO_PMP"]},
+}
+
+
+def run_test(name, source, work, config, spike, seed, extra=()):
+    os.makedirs(work, exist_ok=True)
+    tb = config["tb"]
+    opts = header_options(source)
+    opts["plusargs"] += PROFILE.get(name, []) + list(extra)
+    elf = os.path.join(work, name + ".elf")
+    r = run([CC] + CFLAGS + config["cflags"] + [os.path.join(CASES, "crt.S"), source, "-o", elf],
+            120)
+    if r.returncode != 0:
+        return False, "build failed: " + " ".join(r.stdout.strip().splitlines()[-2:])
+    with open(os.path.join(work, name + ".dis"), "w") as f:
+        f.write(run(["riscv64-unknown-elf-objdump", "-d", elf], 60).stdout)
+    segments = list(elf_segments(elf))
+    code_hex = os.path.join(work, "code.hex")
+    data_hex = os.path.join(work, "data.hex")
+    write_hex(code_hex, CODE_BASE, CODE_SIZE, segments)
+    write_hex(data_hex, WINDOW_BASE, SPM_SIZE, segments)
+    tohost = symbol(elf, "tohost")
+
+    ref = None
+    if opts["spike"]:
+        spike_log = os.path.join(work, "spike.log")
+        with open(spike_log, "w") as log:
+            try:
+                sp = subprocess.run([spike, "--isa=" + SPIKE_ISA, "--priv=mu",
+                                     "--pmpregions=%d" % config["pmp_regions"],
+                                     SPIKE_MEM, "--log-commits", "-l", elf],
+                                    stdout=subprocess.DEVNULL, stderr=log, timeout=120)
+            except subprocess.TimeoutExpired:
+                return False, "spike timed out"
+        if sp.returncode != 0:
+            return False, "spike run ended with code %d (program failure code %d)" % (
+                sp.returncode, sp.returncode)
+        ref = cut_at_tohost(parse_commit_log(spike_log, True, ENTRY), tohost)
+        if ref is None:
+            return False, "spike log has no store to tohost"
+
+    plusargs = ["+name=" + name, "+code=" + code_hex, "+data=" + data_hex,
+                "+tohost=%x" % tohost,
+                "+commit_log=" + os.path.join(work, "rtl_hart"),
+                "+store_log=" + os.path.join(work, "rtl_stores.log"),
+                "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + opts["plusargs"]
+    if opts["max_cycles"]:
+        plusargs.append("+max_cycles=%d" % opts["max_cycles"])
+    try:
+        r = run([tb] + plusargs, 300, cwd=work)
+    except subprocess.TimeoutExpired:
+        return False, "testbench timed out"
+    with open(os.path.join(work, "tb.log"), "w") as f:
+        f.write(r.stdout)
+    if "tb_core: PASS" not in r.stdout:
+        lines = [l for l in r.stdout.splitlines() if "tb_core:" in l and "cycles" not in l]
+        return False, "; ".join(lines[-3:]) or "testbench ended without a result"
+
+    if ref is not None:
+        dut = parse_commit_log(os.path.join(work, "rtl_hart0.log"), False)
+        exclude, note = [], ""
+        if opts["interrupts"]:
+            # handler entries and the handler's own stores are not in the reference
+            dut, taken = strip_interrupts(dut)
+            if taken == 0:
+                return False, "no interrupt was taken"
+            exclude = [(symbol(elf, "trap_save"), symbol(elf, "irq_log_index") + 4 * 65),
+                       (WINDOW_BASE + 0x80000, WINDOW_BASE + 0x83000)]
+            note = ", %d interrupts taken" % taken
+        diff = compare(ref, dut)
+        if diff:
+            return False, "commit log: " + diff
+        diff, stores = compare_stores(ref, os.path.join(work, "rtl_stores.log"), exclude)
+        if diff:
+            return False, diff
+        return True, "%d entries and %d stores match spike%s" % (len(ref), stores, note)
+    return True, "self-checked"
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", default=os.path.join(ROOT, "build", "unit", "core"))
+    ap.add_argument("--spike", default=shutil.which("spike") or "spike")
+    ap.add_argument("--seeds", type=int, default=20)
+    ap.add_argument("--length", type=int, default=4000)
+    ap.add_argument("--irq-seeds", type=int, default=10,
+                    help="random programs run with random interrupts")
+    ap.add_argument("--minimal-seeds", type=int, default=5,
+                    help="random seeds also run on the build without PMP and vector units")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--only", default="", help="regular expression on test names")
+    ap.add_argument("--no-build", action="store_true")
+    args = ap.parse_args()
+
+    CONFIGS["default"]["tb"] = os.path.join(args.build, "tb_core")
+    CONFIGS["minimal"]["tb"] = os.path.join(args.build, "minimal", "unit", "core", "tb_core")
+    results = []
+    if not args.no_build:
+        build_root = os.path.dirname(os.path.dirname(os.path.abspath(args.build)))
+        vflags = run(["make", "-C", ROOT, "-s", "--no-print-directory", "--eval",
+                      "print-vflags: ; @echo $(VFLAGS_TB)", "print-vflags"], 60).stdout.strip()
+        builds = [("default", build_root),
+                  ("minimal", os.path.join(os.path.abspath(args.build), "minimal"))]
+        for config, root in builds:
+            cmd = ["make", "-C", ROOT, "--no-print-directory", "build-unit-core",
+                   "BUILD=" + root]
+            if CONFIGS[config]["params"]:
+                cmd.append("VFLAGS_TB=" + " ".join([vflags] + CONFIGS[config]["params"]))
+            r = run(cmd, 1200)
+            if r.returncode != 0:
+                print(r.stdout[-3000:])
+                results.append(("build_" + config, False, "testbench build failed"))
+    for config in CONFIGS.values():
+        if not os.access(config["tb"], os.X_OK):
+            results.append(("build", False, "testbench %s missing" % config["tb"]))
+    if any(not ok for _, ok, _ in results):
+        for name, _, why in results:
+            print("CASE %s: FAIL %s" % (name, why))
+        print("core: 0 passed, %d failed" % len(results))
+        return 1
+
+    tests = []
+    for f in sorted(os.listdir(CASES)):
+        if f.endswith(".S") and f != "crt.S":
+            path = os.path.join(CASES, f)
+            opts = header_options(path)
+            configs = ["default"] + (["minimal"] if opts["minimal"] else [])
+            for config in configs:
+                prefix = "" if config == "default" else config + "_"
+                if opts["runs"]:
+                    for n, plusargs in enumerate(opts["runs"], 1):
+                        tests.append(("%s%s_%d" % (prefix, f[:-2], n), path, 1, plusargs, config))
+                else:
+                    tests.append((prefix + f[:-2], path, 1, [], config))
+    gen_dir = os.path.join(args.build, "gen")
+    os.makedirs(gen_dir, exist_ok=True)
+    for seed in range(1, args.seeds + 1):
+        name = "random_%02d" % seed
+        src = os.path.join(gen_dir, name + ".S")
+        r = run([sys.executable, GEN, "--seed", str(seed), "--length", str(args.length),
+                 "--out", src], 120)
+        if r.returncode != 0:
+            results.append((name, False, "generator failed: " + r.stdout[-300:]))
+            continue
+        tests.append((name, src, seed, [], "default"))
+        PROFILE[name] = PROFILES[seed % len(PROFILES)]
+        if seed <= args.minimal_seeds:
+            tests.append(("minimal_" + name, src, seed, [], "minimal"))
+            PROFILE["minimal_" + name] = PROFILE[name]
+    for seed in range(1, args.irq_seeds + 1):
+        name = "random_irq_%02d" % seed
+        src = os.path.join(gen_dir, name + ".S")
+        r = run([sys.executable, GEN, "--seed", str(100 + seed), "--length", str(args.length),
+                 "--interrupts", "--out", src], 120)
+        if r.returncode != 0:
+            results.append((name, False, "generator failed: " + r.stdout[-300:]))
+            continue
+        tests.append((name, src, 100 + seed, [], "default"))
+        PROFILE[name] = PROFILES[seed % len(PROFILES)]
+    if args.only:
+        tests = [t for t in tests if re.search(args.only, t[0])]
+
+    def one(t):
+        name, src, seed, extra, config = t
+        try:
+            ok, why = run_test(name, src, os.path.join(args.build, "runs", name),
+                               CONFIGS[config], args.spike, seed, extra)
+        except Exception as exc:  # a crash of the flow is a failure
+            ok, why = False, "flow error: %r" % exc
+        return name, ok, why
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results += list(pool.map(one, tests))
+
+    passed = sum(1 for _, ok, _ in results if ok)
+    for name, ok, why in results:
+        print("CASE %s: %s %s" % (name, "PASS" if ok else "FAIL", why))
+    print("core: %d passed, %d failed" % (passed, len(results) - passed))
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

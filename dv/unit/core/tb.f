@@ -1,0 +1,4 @@
+-f rtl/core/tri_core.f
+dv/checkers/tri_commit_mon.sv
+dv/unit/core/tb_core.sv
+dv/checkers/tri_core_checker.sv
