@@ -252,6 +252,12 @@ tri_ctrl (0x8_0000)
        cycles since fetch enable, 1 retired instructions, 2 loads, 3 stores, 4 AMOs and LR/SC,
        5 cycles stalled on memory, 6 fetch misses, 7 vector instructions
 
+Events counted by tri_ctrl (ECC, bus-error and performance events) in cycle t are applied
+at the end of cycle t+1. A software write to ECC_CE_COUNT, ECC_UE_COUNT or a PERF word wins
+over an increment in the same cycle, and an error reported in the cycle of a clearing write to
+ERR_STATUS leaves its bit set. When several harts report a bus error in one cycle, the lowest
+hart is recorded. ERR_IRQ_EN implements bits [2:0].
+
 tri_sync (0x8_1000)
 ~~~~~~~~~~~~~~~~~~~
 
@@ -312,7 +318,14 @@ tri_sync (0x8_1000)
 
 A barrier completes in the cycle its arrived mask equals its non-zero participant mask. The
 arrived mask then clears, the generation count increments, and every participant receives an
-event pulse. Writing BAR_MASK clears the arrived mask.
+event pulse. Writing BAR_MASK clears the arrived mask. Arrivals from a vector unit source are
+ignored like those from the host.
+
+If the last arrival is performed in cycle a, tri_sync's event pulse is high in a+1 and reaches
+the hart one register later, in a+2. A hart waiting in WFI retires it by a+4. irq_timer follows
+``mtime >= mtimecmp`` one cycle later, and mtime does not count in the cycle it is written. A
+register access from a hart is answered two cycles after the system node grants its register
+link.
 
 Memory ordering and outcomes
 ----------------------------

@@ -20,7 +20,7 @@ while IFS=$'\t' read -r id unit file line cls op old new test; do
   [ ${#units[@]} -eq 0 ] || wanted "$unit" || continue
   copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
-  (cd "$root" && tar cf - Makefile rtl dv) | (cd "$copy" && tar xf -)
+  (cd "$root" && tar cf - Makefile rtl dv syn) | (cd "$copy" && tar xf -)
 
   # Locate the line by its text: the recorded number first, then a unique match
   target=$copy/$file
@@ -33,10 +33,13 @@ while IFS=$'\t' read -r id unit file line cls op old new test; do
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$target"
 
-  if ! make -C "$copy" --no-print-directory BUILD="$copy/build" "build-$test" > "$copy/build.log" 2>&1; then
+  # A suite target builds its testbench through the unit of the same name
+  build_target=build-$test; run_target=run-$test
+  if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
+  if ! make -C "$copy" --no-print-directory BUILD="$copy/build" "$build_target" > "$copy/build.log" 2>&1; then
     echo "$id: does not build"; printf '%s\t%s\tno-build\n' "$id" "$unit" >> "$results"; dropped=$((dropped+1)); continue
   fi
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" "run-$test" > "$copy/run.log" 2>&1
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" "$run_target" > "$copy/run.log" 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then
     verdict=timeout
