@@ -92,3 +92,8 @@ clean:
 
 include syn/flow.mk
 include dv/core.mk
+include dv/top.mk
+
+# The cluster without vector units, SECDED and PMP
+test-top-minimal:
+	$(MAKE) --no-print-directory test-top TOP_CONFIG=minimal

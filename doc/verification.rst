@@ -1,0 +1,244 @@
+Top-level verification
+======================
+
+The top-level testbench runs the whole cluster on Verilator with models of everything outside
+its ports. Programs for the harts are built with the riscv64-unknown-elf compiler, the host
+loads them, and the host and the programs together decide whether a test passed. Expected
+values come from the transaction-level reference model, from Spike, or from the rule being
+tested. They never come from the design.
+
+Testbench
+---------
+
+``tb_cluster`` holds one ``tri_cluster`` and these models:
+
+- ``tri_axi_mem`` stands in for LPDDR on ``m_axi``. Reads and write responses come back 120
+  cycles after the address (``+mem_latency``) plus up to 8 random cycles (``+mem_jitter``), so
+  bursts of different IDs return out of order while each ID stays in order. Every channel is
+  held back on a random 20 % of cycles (``+mem_stall``). SLVERR and DECERR are injected by
+  address range (``+mem_slverr_lo/hi``, ``+mem_decerr_lo/hi``) and by rate
+  (``+mem_err_rate``, per 10,000 bursts). Read data is taken when the address is accepted, so a
+  later write to the memory never leaks into a read in flight. A read can be held back, and
+  the testbench lets it go four cycles after the next FENCE.I pulse of any hart.
+- ``tri_axi_host`` is the host master on ``s_axi``. It issues single and burst reads and writes
+  of every size and burst type, with several transfers in flight on different IDs, random
+  VALID gaps and random RREADY and BREADY backpressure (``+host_gap``, ``+host_stall``).
+- ``irq_external`` is driven by the testbench when a program asks for it.
+- ``tri_core_mon`` is bound into every ``tri_core``. It checks that every data request gets
+  exactly one response on its slot, measures each access from the first cycle the request is
+  presented to the cycle its response lane is valid, and asserts the 40-cycle bound on loads,
+  LR, SC and AMOs as a concurrent assertion. It also watches ``event_pulse`` and the core's
+  trace signals to time barrier releases.
+- A watchdog ends the run with a failure after ``+timeout`` cycles (150,000 by default).
+
+All random choices come from seeded generators (``+seed``, 1 by default), so a run repeats
+exactly.
+
+Running a program
+~~~~~~~~~~~~~~~~~
+
+Code is linked at 0x8000_0000 in external memory and data in the window at 0x1000_0000
+(``dv/tests/cases/link.ld``). Constants are placed in the window too, because harts cannot load
+from external memory. The testbench reads the ``objcopy -O verilog`` image, puts external bytes
+straight into the memory model and writes window bytes through ``s_axi``. It then clears the
+mailbox, writes the 2D regions, barrier masks and fill words the test needs, writes
+``BOOT_ADDR`` and finally ``FETCH_EN``.
+
+The mailbox is the last 4 KiB of the scratchpad. Each hart writes 0x600D to its status word
+when it passes, 0x0BAD_nnnn when a check fails and 0x0BAD_Cnnn on an unexpected trap, with
+mepc in its value word. The host polls the status words. A program can also post a request
+(host write, held read, code rewrite in the memory model, memory error range, interrupt
+line, ECC injection) and
+wait for the testbench to acknowledge it. When every hart has reported, the host reads the
+words the model expects and compares them, using 64-bit bursts.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``dv/model/tri_model.py`` models the address map with its 2D regions, the banks with SECDED as
+seen at the ports, atomics and LR/SC reservations. A test's operation list
+(``dv/tests/cases/*.ops``) is a short Python file that states what the host and the harts do.
+The model turns it into an expectation file with the expected final words, the host fill
+words, the region settings, and the bank and row of words that tests probe.
+``tri_model.py --check-mapping`` checks the properties the 2D map relies on for every pitch.
+These are a bijection inside a region, 32 distinct banks for any 32 consecutive rows of a
+column, and quads that stay on one quad of banks.
+
+The data-race-free programs (smoke, order, waw, lat_local) are also compared with Spike commit
+by commit. The commit monitor bound into every core writes one log per hart
+(``+commit_log``), and ``tri_spike.py`` runs the same ELF on Spike (16 harts for the multi-hart programs) and
+compares
+each hart's entries (pc, instruction, register writes, traps) up to that hart's mailbox store.
+The self-checking programs that need no testbench service also run on Spike on their own, and
+their final words are compared with the model (``make -f dv/top.mk top-spike``). Spike places a
+UART at 0x1000_0000, so ``tri_spike.py`` removes it from the device tree it hands to Spike.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Expected values from
+   * - host_regs
+     - Reset value of every register, read-only and read-write behaviour, field masks, sub-word
+       register writes, reserved offsets reading 0, DECERR above 0x8_3000, 64-bit and burst
+       register reads, exclusive access answered OKAY, host arrivals ignored
+     - doc/interface.rst register tables
+   * - host_bursts
+     - Scratchpad through ``s_axi``: eight IDs in flight, sizes 1 to 8 bytes, INCR, WRAP and
+       FIXED bursts of 1 to 16 beats, a quarter of the writes with sparse or empty strobes,
+       random backpressure
+     - Byte shadow of what the host wrote
+   * - smoke
+     - Hart 0 runs a program end to end, with word and sub-word stores and loads
+     - Model, Spike commit log
+   * - addrmap
+     - The host fills four 2D regions (pitches 16 B to 8 KiB, one shadowed by another) and 16
+       harts copy them to a default-mapped area. Then each probed word gets a single-bit
+       injection armed on the bank the model names, and ECC_LAST_ADDR must report the model's
+       row and bank
+     - Model
+   * - order
+     - 16 harts (C) store, store twice, write bytes and halves and load back with two loads in
+       flight, against a private shadow, while the host runs FIXED and INCR bursts elsewhere
+     - Program shadow, model, Spike commit logs
+   * - order_stress
+     - The order program with read data interleaved across IDs on ``m_axi``, 50 % backpressure
+       on both ports and up to 40 cycles of extra memory latency
+     - Program shadow, model
+   * - amo_add, amo_lrsc
+     - 16 harts add 1 to one word 64 times each with amoadd.w or an LR/SC loop, giving exactly
+       1024
+     - Model, Spike
+   * - amo_add_ecc, amo_lrsc_ecc
+     - The same while the host keeps arming single-bit injections on the counter's bank (24
+       of them). The count must still be exact, with at least one corrected read and no
+       uncorrectable read. An injected RAM copy that is overwritten before it is read back
+       (an AMO result forwarded to the next access) is never corrected, so the number of
+       corrections is not compared with the number of injections
+     - Model
+   * - resv
+     - A reservation held by hart 0 is cleared by a store, AMO, successful SC, byte and half
+       store from hart 1 and by host word and byte writes. It survives a write to the next
+       word, a write to the same bank in another row and an LR from another hart. LR A, SC B,
+       SC A fails
+     - doc/interface.rst ordering rules
+   * - waw
+     - On one hart per tile, a remote load followed by a local load or an ALU write of the same
+       register leaves the younger value, also after the remote response has arrived
+     - Program, Spike commit logs
+   * - lat_local
+     - One hart alone loads from every bank with a dependent add. Load-to-use, counted as the
+       port latency plus one, must be 2 to the own tile and 5 to another tile
+     - Latency targets
+   * - hammer
+     - 16 harts on bank 5 with two loads in flight, amoadd, LR/SC, byte stores and full-word
+       stores, and host FIXED bursts on the same bank. Every load, LR, SC and AMO must finish
+       within 40 cycles (assertion), and the worst case is printed
+     - Latency bound, model, Spike
+   * - barrier
+     - 16 harts meet 48 times at barriers 0 and 1 with staggered delays and wait in WFI. After
+       each release the generation must have advanced (a stale event fails it). The release
+       time of every waiting hart is printed and must be at most 4 cycles, and at least one
+       release must land while a hart is entering WFI
+     - doc/interface.rst barrier rules, latency target
+   * - reset
+     - Twice, reset is asserted while the hammer program, host bursts and refills are in flight
+       on both ports. Every READY, VALID and interrupt output must stay low during reset and
+       the two synchronizer cycles, the slave must accept a read (first round) or a write
+       (second round) in the first cycle after that, registers return to reset values,
+       scratchpad words written long before the reset survive, and the program then runs
+       again to the model's image
+     - doc/interface.rst reset rules, model
+   * - fencei
+     - A next-line prefetch is held in the memory model while the line is rewritten and the hart
+       executes FENCE.I. The stale data returns after the FENCE.I, and the new code must run.
+       The program first runs the same lines once without the miss, because any later miss
+       would queue behind the held read on the tile's AXI ID
+     - Program
+   * - refill_err
+     - Hart 0 jumps into a line answered with SLVERR and hart 1 into one answered with DECERR.
+       Both must take an instruction access fault at that address
+     - Privileged specification
+   * - buserr
+     - A load of a word with two flipped bits raises the bus-error interrupt (mip bit 16) with
+       BUSERR_ADDR, BUSERR_HART and ERR_STATUS set, and a single flipped bit is corrected with
+       no interrupt
+     - doc/interface.rst SECDED rules
+   * - irq_ext
+     - Harts 0 and 9 take a machine external interrupt from their own line, and a WFI wakes on
+       the pending line with mstatus.MIE clear
+     - Privileged specification
+   * - event
+     - A token goes eight times round the 16 harts. Each hart waits in WFI for an EVENT_SEND
+       pulse from the previous hart and checks the token value it was sent
+     - Program
+   * - timer
+     - Every hart takes a machine timer interrupt from its own mtimecmp, checks mtime in the
+       handler, then takes a software interrupt raised through its MSIP
+     - Privileged specification, doc/interface.rst tri_sync registers
+   * - secded
+     - From the host: a corrected data bit and check bit, counters, ERR_STATUS W1C,
+       ECC_LAST_ADDR and irq_host_err, a newer write not overwritten after a correction, SLVERR
+       on a double-bit word, a byte write over it answered SLVERR and leaving it uncorrectable,
+       and a full write clearing it
+     - doc/interface.rst SECDED rules, model for the banks
+
+Running
+-------
+
+``make -f dv/top.mk test-top`` builds the programs, the expectation files and the testbench
+under ``build/top`` and runs every test in its own simulation. Each run writes
+``build/top/<test>.log``, the make target prints one ``CASE <test>: PASS`` or ``FAIL`` line per
+test, the latency and barrier figures, and a closing line ``top: N passed, M failed``.
+``TESTS="smoke order"`` selects tests and ``SEED=n`` changes every random stream. A test that
+does not print its PASS line, ends early, or hits the watchdog counts as failed.
+
+``TOP_CONFIG=minimal`` builds the cluster without vector units, SECDED and PMP into
+``build/top-minimal`` and runs every test that does not inject ECC errors.
+
+``make -f dv/top.mk top-spike`` runs the Spike cross-check. It needs ``spike`` and ``dtc`` on the
+path.
+
+Results
+-------
+
+With seed 1 on the default build every test in the table passes, and on the build without
+vector units, SECDED and PMP every test that does not inject ECC errors passes. Seeds 2 and 3
+were also run on the default build with the same outcome. The measured figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Load-to-use, own tile (lat_local)
+     - 2 cycles
+     - 2 cycles
+   * - Load-to-use, another tile (lat_local)
+     - 5 cycles
+     - 5 cycles
+   * - Worst scalar load, LR, SC or AMO under the bank 5 hammer (hammer)
+     - 32 cycles
+     - 40 cycles
+   * - Barrier release after the last arrival (barrier, 651 waiting WFIs)
+     - 4 cycles
+     - 4 cycles
+
+Known limits
+------------
+
+- The barrier release time is taken from the cycle ``event_pulse`` reaches the core, minus the
+  two cycles of the tri_sync pulse flop and the tile register. It does not see inside tri_sync.
+- Load-to-use is measured at the core's data port, from request to response lane, plus one
+  cycle for the dependent instruction.
+- The DMA and the vector units are not built, so their traffic is not part of the hammer test.
+- The barrier test reaches the same-cycle case as a release that lands while the WFI is still
+  in the pipeline (14 times with seed 1). A pulse in the exact cycle the WFI starts to wait was
+  not observed.
+- The ECC injection tests do not compare the number of corrections with the number of
+  injections, for the reason given in the table.

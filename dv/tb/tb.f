@@ -1,0 +1,7 @@
++incdir+dv/tb
+dv/tb/tri_tb_pkg.sv
+dv/tb/tri_axi_if.sv
+dv/tb/tri_axi_mem.sv
+dv/tb/tri_axi_host.sv
+dv/tb/tri_core_mon.sv
+dv/tb/tb_cluster.sv

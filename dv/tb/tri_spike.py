@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ISA = "rv32imac_zicsr_zifencei_zicntr"
+WINDOW_BASE = 0x1000_0000
+EXT_BASE = 0x8000_0000
+REGION_SIZE = 0x10_0000
+MBOX_STATUS = WINDOW_BASE + 0x7F000
+PASS = 0x600D
+
+
+def spike_binary():
+    path = shutil.which("spike")
+    if not path:
+        sys.exit("spike not found on PATH")
+    return path
+
+
+def common_args(harts):
+    return [
+        "-p%d" % harts,
+        "--isa=" + ISA,
+        "--priv=mu",
+        "--pmpregions=8",
+        "-m0x%x:0x%x,0x%x:0x%x" % (WINDOW_BASE, REGION_SIZE, EXT_BASE, REGION_SIZE),
+    ]
+
+
+# Spike puts its UART at 0x1000_0000, on top of the cluster window. The
+# device tree it would generate is taken with the window moved aside, the
+# UART is removed, and the window is put back.
+def make_dtb(harts, elf, workdir):
+    spike = spike_binary()
+    moved = 0x2000_0000
+    args = common_args(harts)
+    args[-1] = "-m0x%x:0x%x,0x%x:0x%x" % (moved, REGION_SIZE, EXT_BASE, REGION_SIZE)
+    dts = subprocess.run([spike] + args + ["--dump-dts", elf], capture_output=True, text=True, check=True).stdout
+    dts = re.sub(r"\n\s*stdout-path = [^\n]*\n", "\n", dts)
+    dts = re.sub(r"\n\s*ns16550@10000000 \{.*?\n\s*\};", "", dts, flags=re.S)
+    dts = dts.replace("memory@%x" % moved, "memory@%x" % WINDOW_BASE)
+    dts = dts.replace("0x00 0x%x 0x00 0x%x" % (moved, REGION_SIZE), "0x00 0x%x 0x00 0x%x" % (WINDOW_BASE, REGION_SIZE))
+    source = os.path.join(workdir, "cluster%d.dts" % harts)
+    blob = os.path.join(workdir, "cluster%d.dtb" % harts)
+    with open(source, "w") as out:
+        out.write(dts)
+    subprocess.run(["dtc", "-q", "-I", "dts", "-O", "dtb", "-o", blob, source], check=True)
+    return blob
+
+
+def run(elf, harts, steps, addresses, workdir, commit_log=None):
+    """Runs the program for a number of steps and reads words back."""
+    blob = make_dtb(harts, elf, workdir)
+    commands = os.path.join(workdir, "commands")
+    with open(commands, "w") as out:
+        out.write("rs %d\n" % steps)
+        for address in addresses:
+            out.write("mem 0 0x%x\n" % address)
+        out.write("q\n")
+    args = [spike_binary()] + common_args(harts) + ["--dtb=" + blob, "-d", "--debug-cmd=" + commands]
+    if commit_log:
+        args += ["-l", "--log-commits", "--log=" + commit_log]
+    result = subprocess.run(args + [elf], capture_output=True, text=True, timeout=600)
+    values = [int(v, 16) for v in re.findall(r"0x([0-9a-fA-F]{8})\b", result.stdout + result.stderr)]
+    if len(values) != len(addresses):
+        sys.exit("spike returned %d words for %d addresses" % (len(values), len(addresses)))
+    return values
+
+
+def compare_commits(spike_log, rtl_prefix, harts):
+    """Compares each hart's commit log with Spike's up to its mailbox store."""
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+    import commit_compare
+
+    errors = 0
+    for hart in harts:
+        ref = commit_compare.parse_commit_log(spike_log, True, EXT_BASE, hart)
+        end = MBOX_STATUS + 4 * hart
+        cut = None
+        for n, entry in enumerate(ref):
+            if any(address == end for address, _ in entry[5]):
+                cut = ref[: n + 1]
+                break
+        if cut is None:
+            print("hart %d: spike log has no mailbox store" % hart)
+            errors += 1
+            continue
+        path = "%s%d.log" % (rtl_prefix, hart)
+        if not os.path.exists(path):
+            print("hart %d: no commit log %s" % (hart, path))
+            errors += 1
+            continue
+        dut = commit_compare.parse_commit_log(path, False)
+        diff = commit_compare.compare(cut, dut)
+        if diff:
+            print("hart %d: %s" % (hart, diff))
+            errors += 1
+        else:
+            print("hart %d: %d entries match spike" % (hart, len(cut)))
+    return errors
+
+
+def read_expect(path):
+    words = []
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if fields and fields[0] == "word":
+                words.append((int(fields[1], 16), int(fields[2], 16)))
+    return words
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run a test program on Spike and compare with the model")
+    parser.add_argument("elf")
+    parser.add_argument("--harts", type=int, default=1)
+    parser.add_argument("--steps", type=int, default=2_000_000, help="Spike steps before the words are read")
+    parser.add_argument("--expect", help="model expectation file")
+    parser.add_argument("--commit-log", help="write Spike's commit log here")
+    parser.add_argument("--rtl-prefix", help="compare with the cluster's commit logs <prefix><hart>.log")
+    parser.add_argument("--hart-mask", type=lambda text: int(text, 16), default=None,
+                        help="harts whose commit logs are compared (hex)")
+    parser.add_argument("--name", default=None)
+    args = parser.parse_args()
+
+    name = args.name or os.path.splitext(os.path.basename(args.elf))[0]
+    expected = read_expect(args.expect) if args.expect else []
+    status_addresses = [MBOX_STATUS + 4 * hart for hart in range(args.harts)]
+    with tempfile.TemporaryDirectory() as workdir:
+        commit_log = args.commit_log
+        if args.rtl_prefix and not commit_log:
+            commit_log = os.path.join(workdir, "spike_commits.log")
+        values = run(args.elf, args.harts, args.steps, status_addresses + [a for a, _ in expected], workdir,
+                     commit_log)
+        errors = 0
+        if args.rtl_prefix:
+            mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
+            errors += compare_commits(commit_log, args.rtl_prefix, [h for h in range(args.harts) if mask >> h & 1])
+    for hart, status in enumerate(values[: args.harts]):
+        if status != PASS:
+            print("hart %d reported %08x" % (hart, status))
+            errors += 1
+    for (address, value), got in zip(expected, values[args.harts :]):
+        if got != value:
+            if errors < 10:
+                print("word %08x: spike %08x, model %08x" % (address, got, value))
+            errors += 1
+    print("CASE spike_%s: %s (%d words compared)" % (name, "PASS" if errors == 0 else "FAIL", len(expected)))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
