@@ -229,6 +229,46 @@ were also run on the default build with the same outcome. The measured figures a
      - 4 cycles
      - 4 cycles
 
+Tests waiting for the vector units and the DMA
+----------------------------------------------
+
+These cases come from the design reviews. The rules they check are in ``interface.rst``, and
+each test is written when its unit is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected outcome
+   * - U-mode ``vle32.v`` over 128 bytes whose middle 32 bytes are denied by PMP entry 0 while
+       entry 1 grants the scratchpad
+     - Load access fault at element 16, with vstart 16; elements 0 to 15 written; the load
+       completes when resumed after the handler opens the hole
+   * - ``vlse32.v`` with base 0x1000_0000, stride 0x8000_0000 and vl 3
+     - Load access fault at element 1 (the address wraps out of the window), vstart 1
+   * - ``vle32.v v1,(a0)`` then ``sw t1,0(a0)``; ``vse32.v`` then ``lw`` of an overlapping word
+     - The vector load returns the old word and the scalar load returns the vector data,
+       compared with Spike
+   * - ``vlseg2e32.v`` that faults at element 5, followed by ``amoadd.w`` to an unrelated
+       counter, resumed after the handler
+     - The counter rises by exactly 1
+   * - ``vse32.v`` to a buffer at a bank busy with scalar traffic, then ``amoswap.w.rl`` to a
+       lock word, and a second hart taking the lock with ``amoswap.w.aq`` and reading the buffer
+     - The second hart reads the new buffer contents
+   * - 15 harts and both DMA channels hammering bank 5, hart 0 running ``vlse32.v`` with every
+       element in bank 5 and then ``lw`` from another bank
+     - The ``lw`` completes within 40 cycles
+   * - As above with ``vsuxei32.v`` (32 elements, all in the hammered bank) followed by an
+       unrelated scalar load
+     - The load completes within 40 cycles
+   * - ``vse32.v v8`` then ``vmv.v.i v8,0``; ``vle32.v v8`` then ``vadd.vv v8``
+     - Memory and v8 match Spike
+   * - DMA of a row of 8x8 access units (one per 128 contiguous bytes) with 2D descriptors while
+       all harts run a kernel
+     - At least 90% of read-channel cycles carry data, and the scalar bound still holds
+   * - DMA of a raster frame with 16-byte rows
+     - The read bandwidth printed against the bound in the DMA specification
+
 Known limits
 ------------
 

@@ -7,40 +7,41 @@ table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 work=${MUTANT_BUILD:-$root/build/mutants}
 limit=${MUTANT_TIMEOUT:-900}
+cores=$(nproc)
+workers=$(( cores >= 8 ? cores / 4 : 1 ))
 mkdir -p "$work"
-results=$work/results.tsv
-printf 'id\tunit\tresult\n' > "$results"
 
-wanted() { [ $# -eq 0 ] && return 0; local u; for u in "${units[@]}"; do [ "$u" = "$1" ] && return 0; done; return 1; }
-units=("$@")
-killed=0; equivalent=0; survived=0; waived=0; dropped=0
-
-while IFS=$'\t' read -r id unit file line cls op old new test; do
-  [ "$id" = id ] && continue
-  [ ${#units[@]} -eq 0 ] || wanted "$unit" || continue
-  copy=$work/$id
+# One row: prints "ID UNIT VERDICT" and leaves its logs in the copy
+run_one() {
+  local id=$1 unit file line cls op old new test
+  IFS=$'\t' read -r _ unit file line cls op old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
   (cd "$root" && tar cf - Makefile rtl dv syn) | (cd "$copy" && tar xf -)
 
   # Locate the line by its text: the recorded number first, then a unique match
-  target=$copy/$file
+  local target=$copy/$file
   if [ "$(sed -n "${line}p" "$target")" != "$old" ]; then
+    local matches
     matches=$(grep -nxF -- "$old" "$target" | cut -d: -f1)
     if [ "$(wc -w <<<"$matches")" -ne 1 ]; then
-      echo "$id: line gone"; printf '%s\t%s\tline-gone\n' "$id" "$unit" >> "$results"; dropped=$((dropped+1)); continue
+      echo "$id $unit line-gone"; return
     fi
     line=$matches
   fi
-  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$target"
+  NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$target"
 
   # A suite target builds its testbench through the unit of the same name
-  build_target=build-$test; run_target=run-$test
+  local build_target=build-$test run_target=run-$test
   if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
-  if ! make -C "$copy" --no-print-directory BUILD="$copy/build" "$build_target" > "$copy/build.log" 2>&1; then
-    echo "$id: does not build"; printf '%s\t%s\tno-build\n' "$id" "$unit" >> "$results"; dropped=$((dropped+1)); continue
+  local jobs=$(( cores / workers ))
+  if ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "$build_target" \
+       > "$copy/build.log" 2>&1; then
+    echo "$id $unit no-build"; return
   fi
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" "$run_target" > "$copy/run.log" 2>&1
-  rc=$?
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "$run_target" \
+    > "$copy/run.log" 2>&1
+  local rc=$? verdict
   if [ $rc -eq 124 ]; then
     verdict=timeout
   elif [ $rc -ne 0 ]; then
@@ -51,19 +52,28 @@ while IFS=$'\t' read -r id unit file line cls op old new test; do
   if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
     if bash "$root/dv/mutants/equiv.sh" "$id" "$copy/equiv"; then verdict=equivalent; fi
   fi
-  if [ "$verdict" != killed ] && [ "$verdict" != equivalent ] && [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+  if [ "$verdict" != killed ] && [ "$verdict" != equivalent ] && [ -f "$waivers" ] &&
+     cut -f1 "$waivers" | grep -qx "$id"; then
     verdict=waived
   fi
-  case $verdict in
-    killed) killed=$((killed+1)) ;;
-    equivalent) equivalent=$((equivalent+1)) ;;
-    waived) waived=$((waived+1)) ;;
-    *) survived=$((survived+1)) ;;
-  esac
-  echo "$id ($unit, $file:$line, $op): $verdict"
-  printf '%s\t%s\t%s\n' "$id" "$unit" "$verdict" >> "$results"
   [ "$verdict" = killed ] && rm -rf "$copy"
-done < "$table"
+  echo "$id $unit $verdict"
+}
+export -f run_one
+export root table waivers work limit cores workers
 
-echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $waived waived, $dropped dropped"
-[ $survived -eq 0 ]
+# ROWS TO RUN
+ids=$(awk -F'\t' -v list=" $* " 'NR > 1 && (list == "  " || index(list, " " $2 " ")) { print $1 }' "$table")
+if [ -z "$ids" ]; then
+  echo "mutants: no row for units: $*"
+  exit 1
+fi
+
+xargs -P "$workers" -n 1 bash -c 'run_one "$0"' <<<"$ids" | tee "$work/results.txt"
+
+verdicts=$(awk '{ print $3 }' "$work/results.txt")
+count() { grep -cx "$1" <<<"$verdicts"; }
+total=$(wc -w <<<"$ids"); reported=$(wc -l < "$work/results.txt")
+echo "mutants: $(count killed) killed, $(count equivalent) equivalent, $(count survived) survived," \
+  "$(count timeout) timed out, $(count waived) waived, $(( $(count no-build) + $(count line-gone) )) dropped"
+[ "$reported" -eq "$total" ] && [ "$(count survived)" -eq 0 ] && [ "$(count timeout)" -eq 0 ]
