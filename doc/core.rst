@@ -54,7 +54,7 @@ File layout:
    * - ``tri_core_div``
      - Radix-2 divider, 34 cycles in execute
    * - ``tri_core_lsu``
-     - Response slots, late writes, bus error report
+     - Request presentation, response slots, LR address, late writes, bus error report
    * - ``tri_core_csr``
      - CSRs, trap entry and return, interrupts, counters, event bit
    * - ``tri_pmp``
@@ -101,7 +101,7 @@ Data requests use two response slots, and the tag is the slot:
 Sub-word loads extract and extend their bytes from the returned word. A response with err set
 does not trap. The core writes the returned data to rd as usual, sets mip bit 16 and pulses
 ``buserr_valid`` one cycle later with the word address of the request. If both lanes return an
-error in one cycle, both set mip bit 16 and the address of lane 0 is reported.
+error in one cycle, lane 0 is reported first and lane 1 in the next cycle.
 
 Load-to-use, counted from the load's execute cycle t to the dependent's execute cycle, is 2
 for a response in t+1, because the response lane is bypassed into the decode operand flops
@@ -163,24 +163,24 @@ CSRs
    * - mstatush, menvcfg, menvcfgh
      - 0
    * - mtvec
-     - Direct (mode 0) and vectored (mode 1); bit 1 reads 0
+     - Direct (mode 0) and vectored (mode 1), bit 1 reads 0
    * - mie
      - Bits 3, 7, 11, 16 and 17 writable
    * - mip
-     - MSIP (3), MTIP (7), MEIP (11) and DMA (17) follow the inputs; bus error (16) is set by
+     - MSIP (3), MTIP (7), MEIP (11) and DMA (17) follow the inputs. Bus error (16) is set by
        an error response and cleared only by a CSR write of 0
    * - mscratch, mepc, mcause, mtval
-     - mepc bit 0 reads 0; mcause and mtval are fully writable
+     - mepc bit 0 reads 0, mcause and mtval are fully writable
    * - mcounteren
      - CY, TM, IR
    * - mcountinhibit
      - CY, IR
    * - mcycle(h), minstret(h)
-     - 64-bit counters; a CSR write wins over the increment of the writing instruction
+     - 64-bit counters. A CSR write wins over the increment of the writing instruction
    * - cycle, time, instret and their high halves
-     - User access needs the mcounteren bit; time reads the mtime input
+     - User access needs the mcounteren bit, and time reads the mtime input
    * - pmpcfg0-1, pmpaddr0-7
-     - TOR, NA4 and NAPOT with a 4-byte grain, lock; W without R is written as neither.
+     - TOR, NA4 and NAPOT with a 4-byte grain and lock. W without R is written as neither.
        With ENABLE_PMP=0 they read 0 and every access is allowed
    * - pmpcfg2-15, pmpaddr8-63, mhpmcounter3-31(h), mhpmevent3-31, hpmcounter3-31(h)
      - Read 0, writes ignored (user access to hpmcounters is illegal)
@@ -203,7 +203,9 @@ this version.
 
 An interrupt is taken when ``mip & mie`` is not zero and the hart is in user mode or
 mstatus.MIE is set. The pending flag is registered, so an interrupt is taken one cycle after
-it becomes pending, on the next instruction that reaches execute. Priority, highest first:
+it becomes pending, on the next instruction that reaches execute. An instruction whose data
+request is presented and not yet accepted is not interrupted, and the interrupt is taken on the
+instruction after it. Priority, highest first:
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +231,7 @@ WFI and the event bit
 
 The event bit is set by ``event_pulse``. WFI waits in execute while no enabled interrupt is
 pending (``mip & mie``, whatever mstatus.MIE) and the event bit is clear. ``event_pulse`` and
-the interrupt inputs release it in the same cycle, so the WFI retires two cycles after the
+an enabled interrupt input release it in the same cycle, so the WFI retires two cycles after the
 pulse. With the pulse at the core in a+2 of a barrier, the WFI retires in a+4.
 
 - A WFI that completes clears the event bit, and a pulse that arrives while it is cleared
@@ -406,8 +408,10 @@ binds ``tri_core_checker``. Run it with ``dv/unit/core_smoke/run.sh`` (Spike on 
 - four directed programs compared with Spike commit by commit (ALU, multiply and divide corner
   cases, branches, compressed code; loads and stores of every width, AMOs, LR/SC, FENCE,
   FENCE.I; traps, CSRs, user mode and PMP),
-- two self-checking programs (interrupts, bus error, WFI and the event bit; window and fetch
-  faults, a line-crossing fetch fault, the local SC rule),
+- two self-checking programs, one for interrupts, bus errors (including two in one cycle), WFI
+  and the event bit, one for window and fetch faults, a line-crossing fetch fault and the local
+  SC rule. The testbench also checks that every error response is reported on
+  ``buserr_valid`` with its address, in order,
 - ten random programs of 400 instructions with traps, CSR accesses and dependent loads,
   compared with Spike,
 - each of the above with and without stress,
@@ -418,6 +422,7 @@ binds ``tri_core_checker``. Run it with ``dv/unit/core_smoke/run.sh`` (Spike on 
 The last run passed all 43 cases. Spike's memory map starts at 0x1000_1000, because Spike
 places a UART at 0x1000_0000.
 
-tri_core alone was synthesized with ``syn/flow.mk`` (floorplan netlist, no wire load, 3.0 ns).
-The worst setup slack at the slow corner was 1105 ps, of which the worst register-to-register
-path had 1272 ps, with 42,416 standard cells.
+tri_core alone was synthesized with ``syn/flow.mk`` and timed on the synthesized netlist
+without wires at 3.0 ns, with 41,727 standard cells. At the slow corner the worst setup slack
+was 1050 ps, on the path from ``m_fetch_rsp_valid`` to the fetch pc, and 1136 ps between
+registers. Hold was not checked, because there is no clock tree at that stage.

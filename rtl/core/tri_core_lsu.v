@@ -177,25 +177,33 @@ module tri_core_lsu (
   assign late_data     = {extracted[1], extracted[0]};
 
   // BUS ERROR AND TRACE
-  // Lane 0 wins when both lanes report an error in one cycle.
-  wire [1:0] error_lanes = response & m_data_rsp_err;
+  // When both lanes report an error in one cycle, lane 1 is reported one cycle after lane 0.
+  // No response can arrive in that next cycle, because both slots have just been freed.
+  wire [ 1:0] error_lanes = response & m_data_rsp_err;
+  reg         spill_valid_reg;
+  reg  [31:0] spill_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       buserr_valid    <= 1'b0;
+      spill_valid_reg <= 1'b0;
       trace_lwb_valid <= 2'b00;
     end else begin
-      buserr_valid    <= (error_lanes != 2'b00);
+      buserr_valid    <= spill_valid_reg || (error_lanes != 2'b00);
+      spill_valid_reg <= (error_lanes == 2'b11);
       trace_lwb_valid <= late_we;
     end
   end
 
   always @(posedge clk) begin
-    if (error_lanes[0]) begin
+    if (spill_valid_reg) begin
+      buserr_addr <= spill_addr_reg;
+    end else if (error_lanes[0]) begin
       buserr_addr <= addr_reg[0];
     end else if (error_lanes[1]) begin
       buserr_addr <= addr_reg[1];
     end
+    spill_addr_reg <= addr_reg[1];
     trace_lwb_rd   <= late_rd;
     trace_lwb_data <= late_data;
   end
