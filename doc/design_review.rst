@@ -31,7 +31,7 @@ First review
        RAM check bits.
      - ``unit-bank``: dut0_forwarded_read_bad_ram_copy, dut0_amoadd_with_pending_correction,
        dut0_correction_three_entries_and_write, dut0_16_harts_lrsc_and_amoadd_injected;
-       ``make model``: bank_pipe
+       ``test-top``: amo_add_ecc, amo_lrsc_ecc; ``make model``: bank_pipe
    * - 2
      - A vector access whose first and last bytes pass PMP reads a denied hole in between,
        and a strided access that wraps the address space is never faulted.
@@ -46,7 +46,7 @@ First review
      - FENCE.I marks every refill and prefetch in flight as no-install, and a waiting port
        requests the line again.
      - ``unit-icache``: fence_i_prefetch_held_new_request, fence_i_prefetch_held_waiting_port,
-       random_fence_i
+       random_fence_i; ``test-top``: fencei
    * - 4
      - An 8x8 access unit in a raster frame is eight one-beat bursts, so 16 bursts in flight
        over a 120-cycle round trip give 13% of read bandwidth.
@@ -74,7 +74,8 @@ First review
      - serious
      - The core stalls on WAW with a pending load. The vector scoreboard orders WAR and WAW
        per element group.
-     - ``test-core``: waw, compared with Spike; the vector part waits for the vector units
+     - ``test-core`` and ``test-top``: waw, compared with Spike; the vector part waits for
+       the vector units
    * - 8
      - A barrier's event bit cleared through registered paths releases the hart's next WFI
        before the other harts arrive.
@@ -82,7 +83,8 @@ First review
      - The event bit lives in the core. tri_sync sends set pulses, WFI clears locally, and a
        set in the same cycle as a clear wins. Barriers have a generation count.
      - ``test-core``: wfi_event (pulse before, in the same cycle as, and after the WFI, and an
-       old event that must not release the next WFI)
+       old event that must not release the next WFI); ``test-top``: barrier (48 back-to-back
+       barriers with a generation check)
    * - 9
      - A store merges into the FIFO entry of its word in the cycle that entry drains, and
        the RAM keeps the older value, so a released lock stays free for a second owner.
@@ -103,13 +105,15 @@ First review
      - A write that finds the FIFO full is written through like a read, and an aged bulk
        request takes only a lane left free by scalar traffic. The budget sums to 40.
      - ``unit-bank``: dut0_write_through_when_full; ``unit-xbar``: one-bank hammers with the
-       40-cycle assertion on every core slot
+       40-cycle assertion on every core slot; ``test-top``: hammer
    * - 12
      - With the request registered at the end of execute, local load-to-use is 3.
      - serious
      - The address is computed in decode and execute holds mapping, arbitration and RAM
        setup.
-     - ``unit-xbar``: prints load-to-use for every hart and bank (2 local, 5 remote)
+     - ``unit-xbar``: prints load-to-use for every hart and bank (2 local, 5 remote);
+       ``test-top``: lat_local; the cycle time of this path is a known issue (see
+       ``implementation.rst``)
    * - 13
      - The AMO read, correct, compute and encode path leaves about 0.4 ns for wiring.
      - minor
@@ -156,7 +160,7 @@ Second review
      - Every SC clears the hart's remembered LR address, and the bank clears the hart's
        entry on every SC it sees.
      - ``test-core``: lrsc; ``unit-bank``: dut0_reservation_kept_and_own_sc;
-       ``make model``: bank_msg
+       ``test-top``: resv; ``make model``: bank_msg
    * - 18
      - A correction queued by a load is written after a newer store to the same word,
        accepted in the cycle after the load.

@@ -159,8 +159,8 @@ the RAM in t. A local read answers in t+1 (the lane is valid during t+1 and the 
 it at the end of t+1). A remote read answers in t+4 at the earliest. A request is accepted
 whenever ready is high, so the core issues without waiting on arbitration.
 
-The vector dispatch and completion ports (``m_vec_*``) are defined by the core and tied off in
-the tile while the vector units are not built; vector encodings then trap as illegal.
+The vector dispatch and completion ports (``m_vec_*``) are listed in ``core.rst``. The tile ties
+them off while the vector units are not built, and vector encodings then trap as illegal.
 
 tri_icache
 ----------
