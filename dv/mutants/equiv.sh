@@ -10,5 +10,6 @@ rm -rf "$work"; mkdir -p "$work"
 cp "$root/$file" "$work/gold.v"
 cp "$root/$file" "$work/gate.v"
 NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$work/gate.v"
-sed "s/@TOP@/$top/g; s#@INC@#$root/rtl/include#g" "$root/dv/mutants/equiv/$id.eqy" > "$work/$id.eqy"
-cd "$work" && eqy -f "$id.eqy" > eqy.log 2>&1
+sed "s/@TOP@/$top/g; s#@INC@#$root/rtl/include#g; s#@RTL@#$root/rtl#g" \
+  "$root/dv/mutants/equiv/$id.eqy" > "$work/$id.eqy"
+cd "$work" && eqy -j "$(nproc)" -f "$id.eqy" > eqy.log 2>&1
