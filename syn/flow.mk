@@ -41,7 +41,7 @@ flow_timing = TIMING_STAGE=$(2) $(call flow_make,$(1)) run RUN_SCRIPT=$(1)/src/s
 # file and $(2) the checks to apply (setup_ws, hold_ws).
 define check_slack
 	@awk -v checks="$(2)" 'BEGIN { n = split(checks, names, " ") } \
-	  $$1 == "corner" { for (i = 2; i < NF; i += 2) for (k = 1; k <= n; k++) \
+	  $$1 == "corner" { for (i = 3; i < NF; i += 2) for (k = 1; k <= n; k++) \
 	    if ($$i == names[k] && $$(i + 1) < 0) { print "negative " $$i " at " $$2; bad = 1 } } \
 	  END { exit bad }' $(1)
 endef
@@ -53,15 +53,16 @@ flow-check:
 	@test -f $(FLOW_HOME)/Makefile || { echo "no flow in $(FLOW_HOME)"; exit 1; }
 
 # SYNTHESIS AND TIMING
-# Timing comes from the floorplan netlist, before placement, so wires are
-# not counted. The reset paths are timed in the routed run only.
+# Timing comes from the synthesized netlist, before the floorplan's timing
+# repair and before placement, so wires are not counted. The reset paths are
+# timed in the routed run only.
 synth: flow-check
 	$(call take_snapshot,$(SYN_DIR))
-	$(call flow_make,$(SYN_DIR)) 2_1_floorplan
-	$(call flow_timing,$(SYN_DIR),floorplan)
+	$(call flow_make,$(SYN_DIR)) synth
+	$(call flow_timing,$(SYN_DIR),synth)
 	@tail -n 40 $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt
-	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_floorplan.txt
-	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_floorplan.txt,setup_ws)
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
+	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
 
 # PLACE AND ROUTE
 pnr: flow-check
@@ -71,5 +72,5 @@ pnr: flow-check
 	@cat $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
 	@drc=$$(grep -c "violation type" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/5_route_drc.rpt); \
 	  echo "router DRC violations $$drc"; test "$$drc" -eq 0
-	@grep -q "unrouted_nets 0" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
+	@grep -qx "unrouted_nets 0" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
 	$(call check_slack,$(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt,setup_ws hold_ws)

@@ -9,12 +9,17 @@ if { $stage == "final" } {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 } else {
-  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+  load_design 1_synth.odb 1_synth.sdc
 
   # Before placement the reset net is one unbuffered net with the fanout of
   # every control register, so only paths from the other data ports and the
   # registers are timed here. The routed run times the reset as well.
   set_false_path -from [get_ports rst_n]
+
+  # The registers are given the clock tree latency that constraint.sdc
+  # assumes for the neighbouring blocks, while the port delays stay referred
+  # to the clock port, as they are after the clock tree is built.
+  set_clock_latency 130 [all_registers -clock_pins]
 }
 
 set summary [open $summary_file w]

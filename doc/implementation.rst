@@ -1,0 +1,372 @@
+Implementation
+==============
+
+We take each block on its own through the OpenROAD flow on ASAP7, with one clock ``clk`` at
+3.0 ns (333 MHz). One ``syn/config.mk`` and one ``syn/constraint.sdc`` serve every block. The
+block is named by ``BLOCK`` (its top module) and its sources by ``BLOCK_F`` (a file list, by
+default ``rtl/tri_cluster.f``), so a block is run with the same settings whether it is a unit
+or a tile. The RAM wrappers in ``rtl/lib`` instantiate the ``fakeram7_2048x39`` and
+``fakeram7_256x256`` macros, which synthesis treats as black boxes with their Liberty and LEF
+views. The simulation models under ``rtl/sim`` are never read.
+
+Running the flow
+----------------
+
+``syn/flow.mk`` provides two targets. It needs ``FLOW_HOME`` to point to the flow (the folder
+holding its ``Makefile``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+     - Fails when
+   * - ``make synth BLOCK=<top>``
+     - the flow's Yosys synthesis, then ``syn/timing.tcl`` on the synthesized netlist at both
+       corners
+     - a flow step fails, or the worst setup slack is negative at either corner
+   * - ``make pnr BLOCK=<top>``
+     - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
+       ``syn/timing.tcl`` on the routed design with extracted parasitics and propagated clocks
+     - a flow step fails, the router leaves a DRC violation or an unrouted net, or the worst
+       setup or hold slack is negative at either corner
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``BLOCK``
+     - none
+     - top module of the run
+   * - ``BLOCK_F``
+     - ``rtl/tri_cluster.f``
+     - file list, relative to the repository
+   * - ``FLOW_CORES``
+     - 2
+     - threads given to OpenROAD
+   * - ``TIMING_FROM``
+     - empty
+     - register name patterns whose worst path is reported as well (for example
+       ``"p2_old_reg* p2_operand_reg*"`` for the AMO operands of the bank)
+
+Every run starts by copying ``rtl/`` and ``syn/`` into ``src/`` of its work folder
+(``build/syn/<top>/`` or ``build/pnr/<top>/``), with the time and the git revision in
+``src/revision.txt``. The flow reads only that copy, so RTL edits made during a run do not
+reach it. A new run of the same block deletes the folder first. The results are in the flow's
+usual places under the work folder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File (under ``reports/asap7/<top>/base/``)
+     - Contents
+   * - ``synth_stat.txt``
+     - cells and area after synthesis, by cell type
+   * - ``timing_synth.txt``, ``timing_final.txt``
+     - worst and total negative slack for setup and hold at each corner, instance counts,
+       and after routing the number of unrouted nets
+   * - ``5_route_drc.rpt``
+     - violations left by the detailed router
+
+The worst paths themselves are printed in the log of the timing step
+(``logs/asap7/<top>/base/timing_synth.log`` or ``timing_final.log``): the worst setup path
+at WC, the worst register-to-register path, the 30 worst endpoints, the worst hold path at BC,
+and the worst paths out of and into the RAM macros.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the RTL is read by the same frontend as in ``make elab``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - the coarse Yosys pass leaves ABC out, and the flow maps with ABC afterwards
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - no platform adder map
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - both fakeram macros
+     - a block without one of them simply leaves it unused
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``; ``WC BC``
+     - WC is SS at 0.63 V and 100 C, BC is FF at 0.77 V and 25 C
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the corner's cells and the macros
+     - the fakeram Liberty has one corner, so it is read at both
+   * - ``MACRO_PLACE_HALO``
+     - 2 2 (um)
+     - keeps standard cells 2 um away from each RAM
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the macros have no GDS
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``
+     - 40 %, 1 (2 for ``tri_bank``)
+     - the bank's two RAMs are 166.6 um tall and stand side by side
+   * - ``SYNTH_HIERARCHICAL``
+     - 1 for ``tri_tile`` and ``tri_cluster``
+     - see the tile results below
+
+The flow runs with a short ``TMPDIR``, because the ABC step of Yosys can hang under a long one.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - clock ``clk``
+     - 3000 ps period, ideal before the clock tree, propagated after it
+   * - input delay on every port but ``clk``
+     - max 600 ps (20 % of the period), min 150 ps
+   * - output delay on every port
+     - max 600 ps, min -150 ps
+
+A block therefore has 1800 ps for a path from an input port to an output port and 2400 ps from
+an input port to a register or from a register to an output port. There is no timing
+exception in ``constraint.sdc``.
+
+The minimum delays assume that the neighbouring block has a clock tree like this one, which
+reaches its registers at least 130 ps after the clock port, plus 20 ps of clock-to-output time
+on the sending side or of hold time on the receiving side. Our first routed bank used a minimum
+input delay of 20 ps. After the clock tree its registers saw the clock 96 ps late, every input
+bit got a chain of hold buffers, and on a later revision of the bank the hold repair ran out of
+buffers at -117 ps (``RSZ-0060``). The 130 ps figure is an assumption that the tile runs must
+confirm.
+
+Before the clock tree ``syn/timing.tcl`` gives every register and RAM clock pin an ideal
+latency of 130 ps and leaves the port delays referred to the clock port, as they are after the
+tree is built. Timing of the synthesized netlist has no wires, so it is optimistic. The reset
+input ``rst_n`` fans out to every control register without buffers until placement, so the
+report leaves the paths from ``rst_n`` out (``set_false_path -from rst_n`` in the report script
+only). The routed report times them. Hold is fixed by the flow after the clock tree, so
+``make synth`` checks setup only.
+
+Results
+-------
+
+All blocks were run with their default parameters, which are those of the default build
+(vector units, SECDED and PMP present). Slack is in ps. Cells and area are those of Yosys
+(``synth_stat.txt``) and include the RAM macros, 3355 um\ :sup:`2` each for
+``fakeram7_2048x39`` and 2750 um\ :sup:`2` for ``fakeram7_256x256``.
+
+.. list-table:: Synthesized netlist, ``make synth BLOCK=<top>``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - ``tri_bank``
+     - 5312 (2 RAMs)
+     - 7416
+     - 1098.4
+     - 31.6
+     - 1466.0
+     - 4.9
+     - met
+   * - ``tri_core``
+     - 41727
+     - 5244
+     - 1135.9
+     - 15.5
+     - 1602.0
+     - 7.3
+     - met
+   * - ``tri_tilexbar``
+     - 103074
+     - 11622
+     - -241.5
+     - 17.2
+     - 820.4
+     - 9.0
+     - failed (553 endpoints, TNS -104673 ps)
+   * - ``tri_tile``
+     - 376154 (17 RAMs)
+     - 102656
+     - -1454.7
+     - not timed
+     - not timed
+     - not timed
+     - failed (TNS -3533987 ps)
+
+The tile figures need three remarks:
+
+- We stopped the run in the floorplan step, whose timing repair had worked on the failing paths
+  for four minutes without closing them. At that time ``make synth`` still went on to the
+  floorplan. The figures come from ``syn/timing.tcl`` on the synthesized netlist of that run,
+  which is what ``make synth`` now reports.
+- The run came before the minimum port delays and the pre-tree latency above were in place,
+  so its hold figures are not given, and its arrival times have no latency on the registers.
+  Its setup paths from input to output and from register to register do not depend on either
+  change.
+- The tile was synthesized with ``SYNTH_MEMORY_MAX_BITS=5376`` given on the command line. The
+  instruction cache tags (``tag_reg``, 256 x 21 bits in ``tri_icache_tags``) are inferred as one
+  array of 5376 bits, which the flow refuses above 4096 bits. They are flip-flops either way. The
+  tags have since been split into one array per way, so ``make synth BLOCK=tri_tile`` now runs
+  as committed, but it has not been rerun. With ``SYNTH_HIERARCHICAL = 1`` the tile keeps its cores, banks, cache and crossbar
+  as modules, and its cell count includes every instance.
+
+.. list-table:: Routed bank, ``make pnr BLOCK=tri_bank``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - die
+     - 100.8 um x 197.5 um, 41 % of the core used by cells and RAMs
+   * - router DRC violations, unrouted nets
+     - 0, 0
+   * - setup WC, hold WC
+     - 824.5, 71.4
+   * - setup BC, hold BC
+     - 1365.0, 27.0
+
+The routed bank above is an earlier revision of ``tri_bank`` and ``tri_bank_wfifo``, before the
+write FIFO lookup was split from the write match. It ran with the first minimum port delays
+(20 ps in, -20 ps out). The slack check of ``syn/flow.mk`` had a fault in that run, so we read
+the slack from ``timing_final.txt``. Routed, the RAM-to-response path arrives at 1286.9 ps and
+the AMO path to ``m_rsp`` at 1278.1 ps, both with more than 1100 ps of slack.
+
+The current bank RTL with the current constraints went through placement, the clock tree
+(246 hold endpoints repaired with 292 buffers) and global routing with no setup or hold
+violation. Its detailed routing has not been completed, so it has no routed figures
+yet.
+
+Every flip-flop comes out of this flow's mapping as ``DFFHQx4_ASAP7_75t_R``, so the
+sequential area is large (29 % of the core, 19 % of the crossbar).
+
+Critical paths
+--------------
+
+The paths below are those of ``make synth`` at WC unless marked otherwise. Arrival times count
+from the clock edge at the clock port, so a path from an input port starts at 600 ps and one
+from a register at 130 ps plus its clock-to-output time.
+
+Scratchpad bank (``tri_bank``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- RAM to response: from ``u_ram.u_low`` (218 ps clock to output) through the SECDED decoder and
+  the response multiplexer to ``m_rsp[12]``, arriving at 1061.4 ps (slack 1338.6).
+- AMO compute: from ``p2_operand_reg[28]`` through ``tri_amo_alu`` and the forwarding
+  multiplexer to ``m_rsp[22]``, arriving at 1016.6 ps (slack 1383.4). The same operands through
+  the ALU and the SECDED encoder into the RAM data input of ``u_ram.u_high`` form the worst
+  register-to-register path (slack 1902.9).
+- Request into the RAM: from ``s_req[60]`` to ``u_ram.u_high``, arriving at 1525.8 ps, so the
+  bank spends about 930 ps between its request port and the RAM pins.
+- The worst path of the block runs from ``s_req[60]`` to ``ecc_inject_done``, which is a
+  combinational function of the request through the write decision (slack 1098.4).
+- Hold at BC is tightest from ``ecc_inject_mask[0]`` to the RAM data input (4.9), because the
+  RAM's hold time is 50 ps.
+
+Core (``tri_core``)
+~~~~~~~~~~~~~~~~~~~
+
+- The worst path is from register to register, from ``e_rs1_value[2]`` into the first
+  multiplier stage (``u_mul.part_high_reg[46]``, slack 1135.9). The execute stage's decode
+  registers (``e_is_branch``, ``e_is_mul`` and others) follow within 2 ps.
+- ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
+  hold at BC (7.3).
+
+Tile crossbar (``tri_tilexbar``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The crossbar fails setup at WC. Every failing endpoint is a bank request output: 552 bits of
+``m_bank_req`` and one ``m_bank_req_valid``. No register endpoint fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Arrival (ps)
+     - Slack (ps)
+   * - ``s_core_req_addr[72]`` (input)
+     - ``m_bank_req[383]`` (output)
+     - 2641.5
+     - -241.5
+   * - ``g_src[5].u_srcq.req_reg[0][117]``
+     - ``m_bank_req[233]``
+     - 2015.0
+     - 385.0
+   * - ``g_src[5].u_srcq.req_reg[0][117]``
+     - ``g_src[1].u_srcq.key_reg[0][8]``
+     - 2003.7
+     - 1106.9
+
+A core request passes the address mapper (with the region compare) and the bank arbiter and
+leaves as a bank request in the same cycle, about 2040 ps of logic from port to port against a
+budget of 1800 ps. Even from the source queue register the crossbar needs about 1780 ps, and
+the bank needs about 930 ps more to its RAM pins. The hold at BC is tightest from
+``m_bank_rsp[0]`` to ``m_net_rsp[0]``, which has no register between them (9.0).
+
+Tile (``tri_tile``)
+~~~~~~~~~~~~~~~~~~~
+
+Inside the tile the same path is timed from register to register, and it fails by a wide
+margin. This run used an earlier revision of the crossbar, and its arrival times have no latency
+on the registers. Setup fails at 609 register inputs in each of the eight banks, at 832 RAM input pins and
+at the eight ``ecc_inject_done`` outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Arrival (ps)
+     - Slack (ps)
+   * - ``region_cfg[4]`` (input)
+     - ``ecc_inject_done[6]`` (output)
+     - 3854.7
+     - -1454.7
+   * - ``region_cfg[4]`` (input)
+     - ``gen_bank[6].u_bank/u_ram/u_high`` (RAM)
+     - 4079.5
+     - -1129.5
+   * - ``gen_core[3].u_core/m_data_req_addr[16]``
+     - ``gen_bank[1].u_bank/u_wfifo/data_reg[66]``
+     - 3741.6
+     - -760.8
+   * - ``gen_core[3].u_core/m_data_req_addr[16]``
+     - ``gen_bank[6].u_bank/u_ram/u_high`` (data input)
+     - 3621.9
+     - -671.9
+   * - ``gen_bank[4].u_bank/u_ram/u_high`` (RAM)
+     - ``gen_core[0].u_core/m_data_req_wdata[30]``
+     - 1840.2
+     - 1151.3
+
+The worst path runs from the region configuration through the mapper of source 3, the arbiter
+of bank 6, and in the bank through the reservation table (the SC check) and the write decision
+to ``ecc_inject_done``. A core's registered request address reaches a bank's write FIFO and
+RAM through the mapper and arbiter in the same cycle. The response side (RAM to core) meets
+with 1151 ps to spare. The request path needs a register between the crossbar's arbiter and the
+bank, or the mapping must move ahead of the source queue. The bank's share of the path includes
+the reservation table lookup of an SC, which decides the RAM write in the same cycle.
+
+Not run
+-------
+
+- Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
+  the full-size design is synthesized and timed, and this is still open.
+- ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,
+  including the tile and the network at reduced size.
+- The minimal build (vector units, SECDED and PMP removed) in any flow step.
+- Simulation of a synthesized or routed netlist (one top-level test, and leaving reset from X
+  in Icarus).
+- KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
+- A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
+  routed tiles.

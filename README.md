@@ -90,7 +90,7 @@ make ci
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | Setup slack at 333 MHz, WC, tri_bank / tri_core | 0 ps or more | +1098 / +1136 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core` |
-| Setup slack at 333 MHz, WC, tri_tilexbar / tri_tile | 0 ps or more | -445 / -1455 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_tile` |
+| Setup slack at 333 MHz, WC, tri_tilexbar / tri_tile | 0 ps or more | -242 / -1455 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_tile` |
 | DMA read bandwidth on 8x8 access units | 90% | not measured, DMA not built | |
 | 8-tap interpolation on 64x64 16-bit | 60% of peak MAC rate | not measured, vector units not built | |
 
@@ -104,11 +104,12 @@ The synthesis figures are from the netlist before placement and are described in
   sets the CONFIG bit.
 - The DMA engine (tri_dma) is not built. Its register range reads 0 and ignores writes, its
   interrupts are low, and the AXI master's write channel stays idle.
-- The local core-to-bank path misses 333 MHz: the crossbar fails setup by 445 ps and the tile
+- The local core-to-bank path misses 333 MHz: the crossbar fails setup by 242 ps and the tile
   by 1455 ps at the slow corner, because the mapper, the bank arbiter and the bank's request
   logic sit in one cycle ahead of the RAM.
-- `make pnr` has not been run on the tiles or the network, and the synthesized netlist has not
-  been simulated.
+- `make pnr` has routed only an earlier revision of tri_bank. The current bank, the tiles and the
+  network have not been routed, the full cluster has not been synthesized, and no synthesized
+  netlist has been simulated.
 - Coverage collection and the formal proofs of ordering and ownership are not set up. Only the
   address mapper has a proof.
 - The AXI slave completes read bursts in one order and write bursts in one order, whatever their
