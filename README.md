@@ -126,8 +126,9 @@ The synthesis figures are from the netlist before placement and are described in
   already first in round-robin order.
 - The top-level barrier test reached the same-cycle case only as a release landing while the
   WFI was still in the pipeline, not in the exact cycle the WFI starts to wait.
-- Two mutants are waived (M13, unreachable mask bit; M24, unchanged reset value), with their
-  reasons in `dv/mutants/waivers.tsv`.
+- Two mutants are waived, with their reasons in `dv/mutants/waivers.tsv`: M13 changes a mask
+  bit that no reachable state uses, and M28 changes a decoder default that the decode exception
+  always masks. Neither has an equivalence proof.
 - Spike from PyPI places a UART at 0x1000_0000, inside the cluster window, so the test flow
   hands Spike a device tree without it, and core-level programs keep their data above the
   window's first 4 KiB.
