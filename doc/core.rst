@@ -396,31 +396,10 @@ Rules for the monitor:
 - A load with rd = x0 has trace_load = 1 and no late write.
 - A trapped instruction writes no register and trace_rd_we is 0.
 
-Smoke test and timing
----------------------
+Timing
+------
 
-A small testbench of the core designer (``dv/unit/core_smoke``) runs programs on one core with
-a fetch responder (one-cycle hits, random delays and backpressure in the stress runs) and a
-data responder (banks 0 to 7 answer in the next cycle, the others 4 to 7 cycles later). It
-binds ``tri_core_checker``. Run it with ``dv/unit/core_smoke/run.sh`` (Spike on the path or in
-``SPIKE``). It runs:
-
-- four directed programs compared with Spike commit by commit (ALU, multiply and divide corner
-  cases, branches, compressed code; loads and stores of every width, AMOs, LR/SC, FENCE,
-  FENCE.I; traps, CSRs, user mode and PMP),
-- two self-checking programs, one for interrupts, bus errors (including two in one cycle), WFI
-  and the event bit, one for window and fetch faults, a line-crossing fetch fault and the local
-  SC rule. The testbench also checks that every error response is reported on
-  ``buserr_valid`` with its address, in order,
-- ten random programs of 400 instructions with traps, CSR accesses and dependent loads,
-  compared with Spike,
-- each of the above with and without stress,
-- two of the Spike-compared programs with a reset in mid-traffic at three points, after which
-  the program runs again from the boot address and is compared in full,
-- seven of the programs again with ENABLE_PMP=0.
-
-The last run passed all 43 cases. Spike's memory map starts at 0x1000_1000, because Spike
-places a UART at 0x1000_0000.
+The core-level tests are described in ``verification_core.rst``.
 
 tri_core alone was synthesized with ``syn/flow.mk`` and timed on the synthesized netlist
 without wires at 3.0 ns, with 41,727 standard cells. At the slow corner the worst setup slack

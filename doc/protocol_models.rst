@@ -55,7 +55,7 @@ named in the script. The script ends with ``model: N passed, M failed``. It is n
      - under 1 s
      -
 
-The verifier uses as many threads as the machine has, and the number of states a variant
+The model checker uses as many threads as the machine has, and the number of states a variant
 visits before its counterexample changes with thread scheduling. The liveness check takes
 between a third and a half of each passing run, and rumur runs it on one thread.
 
