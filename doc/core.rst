@@ -396,10 +396,10 @@ Rules for the monitor:
 - A load with rd = x0 has trace_load = 1 and no late write.
 - A trapped instruction writes no register and trace_rd_we is 0.
 
+The core-level tests are described in ``verification_core.rst``.
+
 Timing
 ------
-
-The core-level tests are described in ``verification_core.rst``.
 
 tri_core alone was synthesized with ``syn/flow.mk`` and timed on the synthesized netlist
 without wires at 3.0 ns, with 41,727 standard cells. At the slow corner the worst setup slack
