@@ -44,7 +44,7 @@ for unit in "$@"; do
     if is_known "$name" "$case_name"; then kf=$((kf+1)); else uf=$((uf+1)); echo "$unit: FAIL $case_name"; fi
   done < <(grep -E '^(CASE [^ ]+: FAIL|FAIL [^ ]+)' "$log" | sed -E 's/^CASE ([^ ]+): FAIL.*/\1/; s/^FAIL ([^ ]+).*/\1/')
   # A failure count without named cases, or a bad exit without failures, counts as unexpected
-  if [ "$f" -gt $((kf+uf)) ]; then uf=$((uf + f - kf - uf)); fi
+  if [ "$f" -gt $((kf+uf)) ]; then uf=$((f - kf)); fi
   if [ $rc -ne 0 ] && [ "$f" -eq 0 ]; then uf=$((uf+1)); echo "$unit: exit $rc"; fi
   passed=$((passed+p)); failed=$((failed+uf)); known_failed=$((known_failed+kf))
   echo "$closing"

@@ -50,7 +50,7 @@ run_one() {
     verdict=survived
   fi
   if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
-    if bash "$root/dv/mutants/equiv.sh" "$id" "$copy/equiv"; then verdict=equivalent; fi
+    if bash "$root/dv/mutants/equiv.sh" "$id" "$target" "$copy/equiv"; then verdict=equivalent; fi
   fi
   if [ "$verdict" != killed ] && [ "$verdict" != equivalent ] && [ -f "$waivers" ] &&
      cut -f1 "$waivers" | grep -qx "$id"; then
