@@ -31,6 +31,12 @@ run_one() {
   fi
   NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$target"
 
+  # The test field is a make target, optionally followed by variables that narrow a suite
+  # to the cases that kill the row (for example "test-core CASES=^muldiv$")
+  local test_vars=() rest
+  read -r test rest <<<"$test"
+  [ -n "$rest" ] && read -ra test_vars <<<"$rest"
+
   # A suite target builds its testbench through the unit of the same name
   local build_target=build-$test run_target=run-$test
   if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
@@ -39,7 +45,7 @@ run_one() {
        > "$copy/build.log" 2>&1; then
     echo "$id $unit no-build"; return
   fi
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "$run_target" \
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "${test_vars[@]}" "$run_target" \
     > "$copy/run.log" 2>&1
   local rc=$? verdict
   if [ $rc -eq 124 ]; then
