@@ -25,7 +25,7 @@ TRAP_RE = re.compile(r"^core\s+(\d+): exception (\S+), epc 0x([0-9a-f]+)")
 # LOGS
 
 def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
-    """Entries (kind, pc, instr, priv, writes, stores) in program order."""
+    """Entries (kind, pc, instr, priv, writes, stores, vector writes) in program order."""
     entries = []
     started = not from_spike
     with open(path, errors="replace") as f:
@@ -41,12 +41,15 @@ def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
                         continue
                     started = True
                 tokens = m.group(5).split()
-                writes, stores = [], []
+                writes, stores, vwrites = [], [], []
                 i = 0
                 while i < len(tokens):
                     tok = tokens[i]
                     if re.fullmatch(r"x\d+", tok) and i + 1 < len(tokens):
                         writes.append((int(tok[1:]), tokens[i + 1]))
+                        i += 2
+                    elif re.fullmatch(r"v\d+", tok) and i + 1 < len(tokens):
+                        vwrites.append((int(tok[1:]), int(tokens[i + 1], 16)))
                         i += 2
                     elif tok == "mem" and i + 1 < len(tokens):
                         addr = int(tokens[i + 1], 16)
@@ -57,7 +60,8 @@ def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
                             i += 2
                     else:
                         i += 1
-                entries.append(("commit", pc, m.group(4), int(m.group(2)), writes, stores))
+                entries.append(("commit", pc, m.group(4), int(m.group(2)), writes, stores,
+                                vwrites))
                 continue
             m = TRAP_RE.match(line)
             if m and hart is not None and int(m.group(1)) != hart:
@@ -68,7 +72,7 @@ def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
                     cause = SPIKE_EXCEPTIONS.get(name, name)
                 else:
                     cause = int(name, 16)
-                entries.append(("trap", int(m.group(3), 16), cause, None, [], []))
+                entries.append(("trap", int(m.group(3), 16), cause, None, [], [], []))
     return entries
 
 
@@ -142,6 +146,71 @@ def compare(ref, dut):
     return None
 
 
+# VECTOR REGISTER WRITES
+
+VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)\s*$")
+
+
+def is_vector_dispatch(instr):
+    """An instruction the core hands to the vector unit (OP-V except vset*)."""
+    word = int(instr, 16)
+    return word & 0x7F == 0x57 and (word >> 12) & 7 != 7
+
+
+def parse_vector_log(path):
+    """Entries (instr, [(register, value)]) of the vector write monitor, in dispatch order."""
+    entries = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.strip()
+            if not line:
+                continue
+            m = VEC_RE.match(line)
+            if not m:
+                raise ValueError("%s line %d not understood: %s" % (path, number, line))
+            tokens = m.group(3).split()
+            writes = [(int(tokens[i][1:]), int(tokens[i + 1], 16))
+                      for i in range(0, len(tokens), 2)]
+            entries.append((int(m.group(2), 16), writes))
+    return entries
+
+
+def compare_vector(ref, dut):
+    """Compare the vector register writes of each vector instruction.
+
+    The reference logs only registers in which it wrote an element, while the
+    design may also write a register of the group whose elements all stay
+    undisturbed. Both sides therefore keep a copy of the register file, and
+    after every instruction each register written by either side must hold the
+    same value in both copies."""
+    ref_file, dut_file = [0] * 32, [0] * 32
+    count = 0
+    for n, r in enumerate(ref):
+        if r[0] != "commit" or not is_vector_dispatch(r[2]):
+            continue
+        if count >= len(dut):
+            return "vector log ends after %d instructions, expected %s" % (count, show(r)), count
+        instr, writes = dut[count]
+        if instr != int(r[2], 16):
+            return ("vector instruction %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
+                    (count, r[2], r[1], instr)), count
+        touched = set()
+        for reg, value in r[6]:
+            ref_file[reg] = value
+            touched.add(reg)
+        for reg, value in writes:
+            dut_file[reg] = value
+            touched.add(reg)
+        for reg in sorted(touched):
+            if ref_file[reg] != dut_file[reg]:
+                return ("vector instruction %d (0x%s at pc 0x%08x): v%d expected 0x%032x, "
+                        "observed 0x%032x" % (count, r[2], r[1], reg, ref_file[reg],
+                                              dut_file[reg])), count
+        count += 1
+    if count < len(dut):
+        return "vector log has %d instructions, expected %d" % (len(dut), count), count
+    return None, count
+
 
 MRET = 0x30200073
 
@@ -192,6 +261,7 @@ def main():
     ap.add_argument("--hart", type=int, default=None, help="hart number in the spike log")
     ap.add_argument("--entry", default="80000000", help="first pc of the program (hex)")
     ap.add_argument("--stores", help="store log of the data responder, W <word> <be> <data>")
+    ap.add_argument("--vector", help="log of the vector write monitor")
     args = ap.parse_args()
     ref = cut_at_tohost(parse_commit_log(args.spike, True, int(args.entry, 16), args.hart),
                         int(args.tohost, 16))
@@ -201,6 +271,8 @@ def main():
     diff = compare(ref, parse_commit_log(args.rtl, False))
     if diff is None and args.stores:
         diff, _ = compare_stores(ref, args.stores)
+    if diff is None and args.vector:
+        diff, _ = compare_vector(ref, parse_vector_log(args.vector))
     if diff:
         print("FAIL " + diff)
         return 1

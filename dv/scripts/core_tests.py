@@ -11,12 +11,14 @@ import sys
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from commit_compare import (compare, compare_stores, cut_at_tohost,  # noqa: E402
-                            parse_commit_log, strip_interrupts)
+from commit_compare import (compare, compare_stores, compare_vector,  # noqa: E402
+                            cut_at_tohost, parse_commit_log, parse_vector_log,
+                            strip_interrupts)
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "core")
 GEN = os.path.join(ROOT, "dv", "tests", "gen", "gen_core.py")
+VEC_GEN = os.path.join(ROOT, "dv", "tests", "gen", "gen_vec.py")
 
 CODE_BASE = 0x80000000
 CODE_SIZE = 0x100000
@@ -27,10 +29,14 @@ ENTRY = CODE_BASE
 # Spike places a UART on the first page of the window, so its memory starts
 # one page in and the programs keep their data above that page.
 SPIKE_ISA = "rv32imac_zicsr_zifencei_zicntr"
+# Spike takes VLEN from the zvl extension name
+SPIKE_VEC_ISA = SPIKE_ISA + "_zve32x_zvl128b"
 SPIKE_MEM = "-m0x10001000:0x82000,0x80000000:0x100000"
 
 CC = "riscv64-unknown-elf-gcc"
-CFLAGS = ["-march=rv32imac_zicsr_zifencei", "-mabi=ilp32", "-nostdlib", "-nostartfiles",
+MARCH = "-march=rv32imac_zicsr_zifencei"
+VEC_MARCH = "-march=rv32imac_zicsr_zifencei_zve32x"
+CFLAGS = ["-mabi=ilp32", "-nostdlib", "-nostartfiles",
           "-static", "-I" + CASES, "-T", os.path.join(CASES, "link.ld")]
 
 
@@ -85,19 +91,19 @@ def symbol(elf, name):
 
 # ONE TEST
 
-HEADER_KEYS = ["spike", "minimal", "interrupts", "plusargs", "max_cycles", "runs"]
+HEADER_KEYS = ["spike", "minimal", "interrupts", "plusargs", "max_cycles", "runs", "vector"]
 
 
 def header_options(source):
     opts = {"spike": True, "plusargs": [], "max_cycles": None, "runs": None, "minimal": True,
-            "interrupts": False}
+            "interrupts": False, "vector": False}
     with open(source) as f:
         for line in f:
             m = re.match(r"^\s*(?://|#)\s*(%s):\s*(.*)$" % "|".join(HEADER_KEYS), line)
             if not m:
                 continue
             key, value = m.group(1), m.group(2).strip()
-            if key in ("spike", "minimal", "interrupts"):
+            if key in ("spike", "minimal", "interrupts", "vector"):
                 opts[key] = value.lower() == "yes"
             elif key == "plusargs":
                 opts["plusargs"] += value.split()
@@ -133,8 +139,9 @@ def run_test(name, source, work, config, spike, seed, extra=()):
     opts = header_options(source)
     opts["plusargs"] += PROFILE.get(name, []) + list(extra)
     elf = os.path.join(work, name + ".elf")
-    r = run([CC] + CFLAGS + config["cflags"] + [os.path.join(CASES, "crt.S"), source, "-o", elf],
-            120)
+    march = VEC_MARCH if opts["vector"] else MARCH
+    r = run([CC, march] + CFLAGS + config["cflags"] +
+            [os.path.join(CASES, "crt.S"), source, "-o", elf], 120)
     if r.returncode != 0:
         return False, "build failed: " + " ".join(r.stdout.strip().splitlines()[-2:])
     with open(os.path.join(work, name + ".dis"), "w") as f:
@@ -151,7 +158,8 @@ def run_test(name, source, work, config, spike, seed, extra=()):
         spike_log = os.path.join(work, "spike.log")
         with open(spike_log, "w") as log:
             try:
-                sp = subprocess.run([spike, "--isa=" + SPIKE_ISA, "--priv=mu",
+                isa = SPIKE_VEC_ISA if opts["vector"] else SPIKE_ISA
+                sp = subprocess.run([spike, "--isa=" + isa, "--priv=mu",
                                      "--pmpregions=%d" % config["pmp_regions"],
                                      SPIKE_MEM, "--log-commits", "-l", elf],
                                     stdout=subprocess.DEVNULL, stderr=log, timeout=120)
@@ -168,6 +176,7 @@ def run_test(name, source, work, config, spike, seed, extra=()):
                 "+tohost=%x" % tohost,
                 "+commit_log=" + os.path.join(work, "rtl_hart"),
                 "+store_log=" + os.path.join(work, "rtl_stores.log"),
+                "+vec_log=" + os.path.join(work, "rtl_vec"),
                 "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + opts["plusargs"]
     if opts["max_cycles"]:
         plusargs.append("+max_cycles=%d" % opts["max_cycles"])
@@ -198,6 +207,14 @@ def run_test(name, source, work, config, spike, seed, extra=()):
         diff, stores = compare_stores(ref, os.path.join(work, "rtl_stores.log"), exclude)
         if diff:
             return False, diff
+        if opts["vector"]:
+            vec_log = os.path.join(work, "rtl_vec0.log")
+            if not os.path.exists(vec_log):
+                return False, "no vector write log (is the vector write monitor bound?)"
+            diff, count = compare_vector(ref, parse_vector_log(vec_log))
+            if diff:
+                return False, diff
+            note += ", %d vector instructions" % count
         return True, "%d entries and %d stores match spike%s" % (len(ref), stores, note)
     return True, "self-checked"
 
@@ -212,6 +229,9 @@ def main():
                     help="random programs run with random interrupts")
     ap.add_argument("--minimal-seeds", type=int, default=5,
                     help="random seeds also run on the build without PMP and vector units")
+    ap.add_argument("--vec-seeds", type=int, default=4,
+                    help="random vector programs, default build only")
+    ap.add_argument("--vec-length", type=int, default=300)
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--only", default="", help="regular expression on test names")
     ap.add_argument("--no-build", action="store_true")
@@ -281,6 +301,16 @@ def main():
             results.append((name, False, "generator failed: " + r.stdout[-300:]))
             continue
         tests.append((name, src, 100 + seed, [], "default"))
+        PROFILE[name] = PROFILES[seed % len(PROFILES)]
+    for seed in range(1, args.vec_seeds + 1):
+        name = "random_vec_%02d" % seed
+        src = os.path.join(gen_dir, name + ".S")
+        r = run([sys.executable, VEC_GEN, "--seed", str(seed), "--length", str(args.vec_length),
+                 "--out", src], 120)
+        if r.returncode != 0:
+            results.append((name, False, "generator failed: " + r.stdout[-300:]))
+            continue
+        tests.append((name, src, seed, [], "default"))
         PROFILE[name] = PROFILES[seed % len(PROFILES)]
     if args.only:
         tests = [t for t in tests if re.search(args.only, t[0])]
