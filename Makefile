@@ -93,6 +93,7 @@ clean:
 include syn/flow.mk
 include dv/core.mk
 include dv/top.mk
+include dv/vec.mk
 
 # The cluster without vector units, SECDED and PMP
 test-top-minimal:

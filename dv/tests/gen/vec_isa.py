@@ -289,7 +289,7 @@ class Picker:
         base = self.rnd.randrange(0, 32, regs)
         return (base, regs, eew, width)
 
-    def pick(self, op, sew, lmul, scalar_regs, mask_rate=0.3, tries=200):
+    def pick(self, op, sew, lmul, scalar_regs, mask_rate=0.3, tries=200, rd_regs=None):
         """Assembly text, the register groups written and read, or None."""
         if not self.legal_for(op, sew, lmul):
             return None
@@ -300,7 +300,7 @@ class Picker:
             if op["dest"][0] == "vd":
                 dest = self.group(op["dest"][1], sew, lmul)
             else:
-                rd = self.rnd.choice(scalar_regs)
+                rd = self.rnd.choice(rd_regs or scalar_regs)
             sources = {}
             for role, width in op["sources"]:
                 # accumulators and .w sources often share the destination

@@ -1,0 +1,443 @@
+#!/usr/bin/env python3
+"""Case file of the tri_vec unit testbench, with expected values from Spike.
+
+Every case loads the registers it reads, runs one or more instructions with
+explicit vtype, vl, vstart, vxrm and x[rs1], and checks the registers it wrote
+through scalar reads. The same instructions run in one program on Spike,
+whose commit log gives the register values, scalar results and vxsat.
+
+Spike traps arithmetic with vstart above 0 (the V extension allows it), so a
+case with vstart k runs on Spike with vstart 0 and the expected destination
+keeps its old elements below k, as the V extension requires of the design.
+
+Output lines:
+  case NAME MODE           MODE is burst (dispatch whenever a credit is free) or gap
+  v REG W0 W1 W2 W3        load a register, word 0 first
+  i INSTR RS1 VTYPE VL VSTART VXRM
+  r VALUE                  scalar result of the instruction before
+  s SAT                    vxsat after the case: 0, 1, or x when not checked
+  c REG W0 W1 W2 W3        expected register contents
+  end"""
+
+import argparse
+import os
+import random
+import re
+import struct
+import subprocess
+import sys
+import tempfile
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from vec_isa import (BY_NAME, LMUL_NAME, LMULS, OPS, SEWS, SPECIAL, Picker,  # noqa: E402
+                     emul, legal_vtype, vlmax, vtype_value)
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+CASES = os.path.join(ROOT, "dv", "tests", "cases", "core")
+CC = "riscv64-unknown-elf-gcc"
+SPIKE_ISA = "rv32imac_zicsr_zifencei_zve32x_zvl128b"
+COMBOS = [(s, l) for s in SEWS for l in LMULS if legal_vtype(s, l)]
+RS1 = 11
+RD = 12
+SAT = 13
+
+# Memory of the load-store cases: a window whose bytes follow a fixed pattern,
+# which the testbench's load-store model computes the same way.
+MEM_BASE = 0x10010000
+MEM_BYTES = 1024
+MEM_OPS = {}
+for eew in (8, 16, 32):
+    MEM_OPS["vle%d.v" % eew] = {"name": "vle%d.v" % eew, "dest": ("vd", 1), "sources": [],
+                                "scalar": "rs1", "maskable": True, "flags": {"vlsu"}}
+    MEM_OPS["vse%d.v" % eew] = {"name": "vse%d.v" % eew, "dest": ("store", None),
+                                "sources": [("vs3", 1)], "scalar": "rs1", "maskable": True,
+                                "flags": {"vlsu"}}
+
+
+def pattern(address):
+    return ((address * 0x9E3779B1) & 0xFFFFFFFF) >> 11 & 0xFF
+
+
+class Case:
+    count = 0
+
+    def __init__(self, name, mode="gap"):
+        Case.count += 1
+        self.name = "%s_%d" % (name, Case.count)
+        self.mode = mode
+        self.init = set()
+        self.ops = []      # dicts: text, sew, lmul, vl, vstart, vxrm, rs1, vtype, dest, op
+        self.checks = set()
+
+
+def dest_group(op, text, sew, lmul):
+    if op["dest"][0] != "vd":
+        return None
+    base = int(re.match(r"\S+\s+v(\d+)", text).group(1))
+    eew, regs, _ = emul(op["dest"][1], sew, lmul)
+    return base, regs, eew, op["dest"][1]
+
+
+def source_groups(op, text, sew, lmul):
+    regs = [int(r) for r in re.findall(r"\bv(\d+)\b", text.split(None, 1)[1])]
+    if op["dest"][0] == "vd":
+        regs = regs[1:]
+    out = []
+    for (role, width), base in zip(op["sources"], [r for r in regs if True]):
+        _, n, _ = emul(width, sew, lmul)
+        out.append((base, n))
+    return out
+
+
+class Builder:
+    def __init__(self, seed):
+        self.rnd = random.Random(seed)
+        self.picker = Picker(self.rnd)
+        self.cases = []
+
+    def word(self):
+        p = self.rnd.random()
+        if p < 0.3:
+            return self.rnd.choice(SPECIAL)
+        if p < 0.45:
+            b = self.rnd.choice([0x00, 0x7F, 0x80, 0xFF, 0x01, 0xFE])
+            return b * 0x01010101
+        if p < 0.55:
+            h = self.rnd.choice([0x0000, 0x7FFF, 0x8000, 0xFFFF, 0x0001])
+            return h * 0x00010001
+        return self.rnd.getrandbits(32)
+
+    def add_op(self, case, text, sew, lmul, vl=None, vstart=0, vxrm=None, rs1=None):
+        name = text.split()[0]
+        op = BY_NAME.get(name) or MEM_OPS[name]
+        top = vlmax(sew, lmul)
+        if vl is None:
+            vl = self.rnd.choice([top, top, self.rnd.randrange(1, top + 1)])
+        vtype = vtype_value(sew, lmul, self.rnd.randrange(2), self.rnd.randrange(2))
+        entry = {"text": text, "sew": sew, "lmul": lmul, "vl": vl, "vstart": vstart,
+                 "vxrm": self.rnd.randrange(4) if vxrm is None else vxrm,
+                 "rs1": self.word() if rs1 is None else rs1, "vtype": vtype, "op": op,
+                 "dest": dest_group(op, text, sew, lmul)}
+        case.ops.append(entry)
+        for base, n in source_groups(op, text, sew, lmul):
+            case.init.update(range(base, base + n))
+        if entry["dest"]:
+            base, n = entry["dest"][0], entry["dest"][1]
+            case.init.update(range(base, base + n))
+            case.checks.update(range(base, base + n))
+        # v0 is loaded in every case, masked or not
+        case.init.add(0)
+
+    # CASES
+    def single(self, op, sew, lmul, tag, vl=None, vstart=0, mask_rate=0.3):
+        got = self.picker.pick(op, sew, lmul, [RS1], mask_rate=mask_rate, rd_regs=[RD])
+        if got is None:
+            return False
+        case = Case("%s_%s_e%d%s%s" % (op["name"].replace(".", "_"), tag, sew,
+                                        LMUL_NAME[lmul], "" if not vstart else "_vs%d" % vstart),
+                    self.rnd.choice(["burst", "gap"]))
+        self.add_op(case, got[0], sew, lmul, vl, vstart)
+        self.cases.append(case)
+        return True
+
+    def directed(self, full):
+        # every instruction on a rotating vtype, and every class on every vtype
+        rotate = 0
+        for op in OPS:
+            tried = 0
+            combos = COMBOS if full else COMBOS[rotate:] + COMBOS[:rotate]
+            for sew, lmul in combos:
+                if self.single(op, sew, lmul, "t%d" % tried):
+                    tried += 1
+                    if not full and tried == 2:
+                        break
+            rotate = (rotate + 5) % len(COMBOS)
+        if not full:
+            classes = {}
+            for op in OPS:
+                cls = [c for c in ("alu", "fxp", "mul", "div", "perm") if c in op["flags"]][0]
+                classes.setdefault(cls, []).append(op)
+            for cls, ops in sorted(classes.items()):
+                for sew, lmul in COMBOS:
+                    for _ in range(10):
+                        if self.single(self.rnd.choice(ops), sew, lmul, "cls"):
+                            break
+
+    def special(self):
+        # vl 0, short vl, vstart above 0
+        plain = [op for op in OPS if "novstart" not in op["flags"] and op["dest"][0] == "vd"
+                 and op["dest"][1] in (1, 2, "mask") and "whole" not in op["flags"]]
+        for op in self.rnd.sample(plain, 24):
+            sew, lmul = self.rnd.choice(COMBOS)
+            self.single(op, sew, lmul, "vl0", vl=0)
+        for op in self.rnd.sample(plain, 40):
+            for _ in range(10):
+                sew, lmul = self.rnd.choice(COMBOS)
+                top = vlmax(sew, lmul)
+                if top < 2:
+                    continue
+                vl = self.rnd.randrange(2, top + 1)
+                if self.single(op, sew, lmul, "vstart", vl=vl,
+                               vstart=self.rnd.randrange(1, vl + 1)):
+                    break
+        for name in ("vmv.x.s", "vcpop.m", "vfirst.m", "vredsum.vs", "vmv.s.x", "vid.v"):
+            for sew, lmul in ((8, (1, 1)), (32, (8, 1))):
+                self.single(BY_NAME[name], sew, lmul, "vl0", vl=0)
+        for sew, lmul in COMBOS:
+            top = vlmax(sew, lmul)
+            # tails: short vl on long groups, all four rounding modes
+            for vxrm in range(4):
+                case = Case("vxrm%d_e%d%s" % (vxrm, sew, LMUL_NAME[lmul]))
+                for name in ("vaadd.vv", "vasubu.vx", "vssra.vi", "vsmul.vv"):
+                    got = self.picker.pick(BY_NAME[name], sew, lmul, [RS1], rd_regs=[RD])
+                    if got:
+                        self.add_op(case, got[0], sew, lmul, max(1, top - 3), vxrm=vxrm)
+                if case.ops:
+                    self.cases.append(case)
+
+    def sequences(self):
+        vtypes = [(8, (8, 1)), (16, (4, 1)), (32, (2, 1)), (32, (1, 1)), (16, (1, 2))]
+        pairs = {
+            "raw_alu_mul": ["vadd.vv D, A, B", "vmul.vv E, D, A"],
+            "raw_mul_alu": ["vmul.vv D, A, B", "vadd.vv E, D, B"],
+            "raw_div_alu": ["vdivu.vv D, A, B", "vxor.vv E, D, A"],
+            "raw_alu_div": ["vor.vi D, A, 1", "vremu.vv E, B, D"],
+            "raw_alu_perm": ["vsub.vv D, A, B", "vredsum.vs E, D, A"],
+            "raw_perm_alu": ["vslidedown.vi D, A, 3", "vadd.vv E, D, B"],
+            "raw_mul_perm": ["vmacc.vv D, A, B", "vrgather.vv E, D, A"],
+            "raw_perm_mul": ["vslide1up.vx D, A, x11", "vmulhu.vv E, D, B"],
+            "raw_div_perm": ["vrem.vv D, A, B", "vslidedown.vx E, D, x11"],
+            "raw_fxp_mul": ["vsadd.vv D, A, B", "vsmul.vv E, D, B"],
+            "war_div_alu": ["vdiv.vv E, A, B", "vadd.vv A, B, B"],
+            "war_mul_alu": ["vmulh.vv E, A, B", "vsll.vi A, B, 3"],
+            "war_perm_alu": ["vrgather.vv E, A, B", "vxor.vv A, B, B"],
+            "war_div_mul": ["vdivu.vv E, A, B", "vmul.vv B, E, A"],
+            "war_perm_div": ["vslideup.vi E, A, 2", "vdiv.vv A, B, B"],
+            "waw_div_alu": ["vdiv.vv D, A, B", "vadd.vv D, B, A, v0.t"],
+            "waw_mul_alu": ["vmul.vv D, A, B", "vsub.vv D, A, B, v0.t"],
+            "waw_alu_mul": ["vadd.vv D, A, B", "vmul.vv D, B, A, v0.t"],
+            "waw_perm_alu": ["vslidedown.vi D, A, 1", "vand.vv D, A, B, v0.t"],
+            "waw_div_perm": ["vremu.vv D, A, B", "vslide1down.vx D, A, x11"],
+            "waw_alu_div": ["vmv.v.i D, 5", "vdivu.vv D, A, B, v0.t"],
+        }
+        for sew, lmul in vtypes:
+            n = max(1, lmul[0] // lmul[1])
+            # v0 stays free for the mask except in groups of eight
+            if n == 8:
+                regs = {"A": 8, "B": 16, "D": 24, "E": 0}
+            else:
+                regs = {"A": n, "B": 2 * n, "D": 3 * n, "E": 4 * n}
+            for name, seq in pairs.items():
+                if n == 8 and any("v0.t" in s for s in seq):
+                    continue
+                for mode in ("burst", "gap"):
+                    case = Case("%s_e%d%s_%s" % (name, sew, LMUL_NAME[lmul], mode), mode)
+                    top = vlmax(sew, lmul)
+                    vl = top if mode == "burst" else max(1, top - 1)
+                    for text in seq:
+                        t = text
+                        for k, r in regs.items():
+                            t = re.sub(r"\b%s\b" % k, "v%d" % r, t)
+                        self.add_op(case, t, sew, lmul, vl)
+                    self.cases.append(case)
+        # load-store unit model in both directions
+        memory = {
+            "raw_load_alu": ["vleS.v D, (x11)", "vadd.vv E, D, B"],
+            "raw_load_mul": ["vleS.v D, (x11)", "vmul.vv E, D, B"],
+            "raw_load_perm": ["vleS.v D, (x11)", "vredxor.vs E, D, B"],
+            "raw_alu_store": ["vadd.vv D, A, B", "vseS.v D, (x11)", "vleS.v E, (x11)"],
+            "raw_mul_store": ["vmul.vv D, A, B", "vseS.v D, (x11)", "vleS.v E, (x11)"],
+            "raw_div_store": ["vdivu.vv D, A, B", "vseS.v D, (x11)", "vleS.v E, (x11)"],
+            "war_store_alu": ["vseS.v A, (x11)", "vadd.vv A, B, B", "vleS.v E, (x11)"],
+            "war_perm_load": ["vrgather.vv E, A, B", "vleS.v A, (x11)"],
+            "waw_load_alu": ["vleS.v D, (x11)", "vadd.vv D, A, B, v0.t"],
+            "waw_div_load": ["vdiv.vv D, A, B", "vleS.v D, (x11), v0.t"],
+            "waw_mul_load": ["vmul.vv D, A, B", "vleS.v D, (x11)"],
+        }
+        for sew, lmul in vtypes:
+            n = max(1, lmul[0] // lmul[1])
+            regs = {"A": 8, "B": 16, "D": 24, "E": 0} if n == 8 else \
+                {"A": n, "B": 2 * n, "D": 3 * n, "E": 4 * n}
+            top = vlmax(sew, lmul)
+            for name, seq in memory.items():
+                if n == 8 and any("v0.t" in s for s in seq):
+                    continue
+                case = Case("%s_e%d%s" % (name, sew, LMUL_NAME[lmul]), "burst")
+                address = MEM_BASE + self.rnd.randrange(0, MEM_BYTES - top * sew // 8,
+                                                        sew // 8)
+                for text in seq:
+                    t = text.replace("S.v", "%d.v" % sew)
+                    for k, r in regs.items():
+                        t = re.sub(r"\b%s\b" % k, "v%d" % r, t)
+                    self.add_op(case, t, sew, lmul, top if self.rnd.random() < 0.7 else
+                                max(1, top - 2), rs1=address)
+                self.cases.append(case)
+
+        # queue full: long divides back to back, then dependent work
+        for sew, lmul in ((32, (8, 1)), (8, (4, 1))):
+            case = Case("queue_full_e%d%s" % (sew, LMUL_NAME[lmul]), "burst")
+            n = lmul[0]
+            for k in range(6):
+                self.add_op(case, "vdivu.vv v%d, v%d, v%d" % ((k % 2 + 1) * 8 if n == 8 else
+                                                               (k % 3 + 1) * 4, 0 if n == 8 else
+                                                               16, 24 if n == 8 else 20),
+                            sew, lmul, vlmax(sew, lmul))
+            self.add_op(case, "vadd.vv v%d, v%d, v%d" % (24 if n == 8 else 28, 8, 16), sew, lmul,
+                        vlmax(sew, lmul))
+            self.add_op(case, "vmv.x.s x12, v8", sew, lmul, vlmax(sew, lmul))
+            self.cases.append(case)
+
+    # SPIKE
+    def program(self):
+        lines = ['#include "core_test.h"', "  .text", "  .option norvc", "  .globl test_main",
+                 "test_main:", "  li t0, 0x600", "  csrs mstatus, t0", "  csrwi vxsat, 0"]
+        for address in range(MEM_BASE, MEM_BASE + MEM_BYTES, 4):
+            word = sum(pattern(address + b) << (8 * b) for b in range(4))
+            lines += ["  li t0, 0x%x" % address, "  li t1, 0x%x" % word, "  sw t1, 0(t0)"]
+        for c, case in enumerate(self.cases):
+            case.words = {}
+            lines.append("  vsetivli x0, 4, e32, m1, tu, mu")
+            for reg in sorted(case.init):
+                words = [self.word() for _ in range(4)]
+                case.words[reg] = words
+                lines.append("  li x%d, 0x%x" % (RS1, words[0]))
+                lines.append("  vmv.v.x v%d, x%d" % (reg, RS1))
+                for w in words[1:]:
+                    lines.append("  li x%d, 0x%x" % (RS1, w))
+                    lines.append("  vslide1down.vx v%d, v%d, x%d" % (reg, reg, RS1))
+            for o, op in enumerate(case.ops):
+                lines.append("  li t0, %d" % op["vl"])
+                lines.append("  li t1, 0x%x" % op["vtype"])
+                lines.append("  vsetvl x0, t0, t1")
+                lines.append("  csrwi vxrm, %d" % op["vxrm"])
+                lines.append("  li x%d, 0x%x" % (RS1, op["rs1"]))
+                lines.append("  .globl op_%d_%d" % (c, o))
+                lines.append("op_%d_%d:" % (c, o))
+                lines.append("  " + op["text"])
+                lines.append("  csrr x%d, vxsat" % SAT)
+                lines.append("  csrwi vxsat, 0")
+        lines.append("  j pass")
+        return "\n".join(lines) + "\n"
+
+    def run_spike(self, spike, work):
+        src = os.path.join(work, "unit.S")
+        elf = os.path.join(work, "unit.elf")
+        with open(src, "w") as f:
+            f.write(self.program())
+        subprocess.run([CC, "-march=rv32imac_zicsr_zifencei_zve32x", "-mabi=ilp32", "-nostdlib",
+                        "-nostartfiles", "-static", "-I" + CASES, "-T",
+                        os.path.join(CASES, "link.ld"), os.path.join(CASES, "crt.S"), src, "-o",
+                        elf], check=True)
+        labels = {}
+        nm = subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True, text=True,
+                            check=True).stdout
+        for line in nm.splitlines():
+            parts = line.split()
+            if len(parts) == 3 and parts[2].startswith("op_"):
+                c, o = parts[2][3:].split("_")
+                labels[int(parts[0], 16)] = (int(c), int(o))
+        log = os.path.join(work, "spike.log")
+        with open(log, "w") as f:
+            r = subprocess.run([spike, "--isa=" + SPIKE_ISA, "--priv=mu", "--pmpregions=8",
+                                "-m0x10001000:0x82000,0x80000000:0x100000", "--log-commits",
+                                "-l", elf], stdout=subprocess.DEVNULL, stderr=f, timeout=600)
+        if r.returncode != 0:
+            raise RuntimeError("spike ended with code %d, see %s" % (r.returncode, log))
+        commit = re.compile(r"^core\s+0: 3 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
+        shadow = [0] * 32
+        sat_pc = {}
+        for line in open(log):
+            m = commit.match(line)
+            if not m:
+                continue
+            pc = int(m.group(1), 16)
+            tokens = m.group(3).split()
+            vwrites = [(int(tokens[i][1:]), int(tokens[i + 1], 16))
+                       for i in range(len(tokens) - 1) if re.fullmatch(r"v\d+", tokens[i])]
+            xwrites = {int(tokens[i][1:]): int(tokens[i + 1], 16)
+                       for i in range(len(tokens) - 1) if re.fullmatch(r"x\d+", tokens[i])}
+            if pc in labels:
+                c, o = labels[pc]
+                op = self.cases[c].ops[o]
+                op["instr"] = int(m.group(2), 16)
+                if RD in xwrites:
+                    op["result"] = xwrites[RD]
+                sat_pc[pc + 4] = op
+                for reg, value in vwrites:
+                    if op["vstart"]:
+                        value = keep_prestart(shadow[reg], value, reg, op)
+                    shadow[reg] = value
+                op["after"] = list(shadow)
+                continue
+            if pc in sat_pc and SAT in xwrites:
+                sat_pc[pc]["sat"] = xwrites[SAT]
+            for reg, value in vwrites:
+                shadow[reg] = value
+
+    def write(self, path, seed):
+        with open(path, "w") as f:
+            f.write("# Generated by dv/tests/gen/gen_vec_unit.py --seed %d from Spike runs\n"
+                    % seed)
+            for case in self.cases:
+                f.write("case %s %s\n" % (case.name, case.mode))
+                for reg in sorted(case.words):
+                    f.write("v %d %s\n" % (reg, " ".join("%08x" % w for w in case.words[reg])))
+                sat = "0"
+                for op in case.ops:
+                    if "instr" not in op:
+                        raise RuntimeError("%s: %s did not run on spike" % (case.name,
+                                                                            op["text"]))
+                    f.write("i %08x %08x %08x %d %d %d  # %s\n" % (
+                        op["instr"], op["rs1"], op["vtype"], op["vl"], op["vstart"],
+                        op["vxrm"], op["text"]))
+                    if op["op"]["dest"][0] == "rd":
+                        f.write("r %08x\n" % op["result"])
+                    if op.get("sat"):
+                        sat = "1" if sat != "x" else sat
+                    if op["vstart"] and "fxp" in op["op"]["flags"] or \
+                            op["vstart"] and op["op"]["name"].startswith("vsmul"):
+                        sat = "x"
+                f.write("s %s\n" % sat)
+                final = case.ops[-1]["after"]
+                for reg in sorted(case.checks):
+                    words = [(final[reg] >> (32 * k)) & 0xFFFFFFFF for k in range(4)]
+                    f.write("c %d %s\n" % (reg, " ".join("%08x" % w for w in words)))
+                f.write("end\n")
+
+
+def keep_prestart(old, new, reg, op):
+    """Destination value with the elements below vstart left as they were."""
+    base, regs, eew, width = op["dest"]
+    per_reg = 128 // eew
+    out = new
+    for i in range(op["vstart"]):
+        if base + i // per_reg != reg:
+            continue
+        shift = (i % per_reg) * eew
+        mask = ((1 << eew) - 1) << shift
+        out = (out & ~mask) | (old & mask)
+    return out
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--full", action="store_true",
+                    help="every instruction on every vtype instead of two vtypes each")
+    ap.add_argument("--spike", default="spike")
+    ap.add_argument("--out", required=True)
+    args = ap.parse_args()
+    b = Builder(args.seed)
+    b.directed(args.full)
+    b.special()
+    b.sequences()
+    with tempfile.TemporaryDirectory() as work:
+        b.run_spike(args.spike, work)
+    b.write(args.out, args.seed)
+    print("%d cases, %d instructions" % (len(b.cases), sum(len(c.ops) for c in b.cases)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

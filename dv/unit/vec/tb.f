@@ -1,0 +1,4 @@
+-f rtl/tri_cluster.f
+-f rtl/sim_models.f
+dv/unit/vec/tb_vec_vlsu.sv
+dv/unit/vec/tb_vec.sv

@@ -1,0 +1,373 @@
+// Unit testbench of tri_vec: runs the cases of a case file through the core port and checks
+// scalar results, saturation and register contents read back through vmv.x.s.
+module tb_vec;
+
+  localparam int QUEUE_DEPTH = 4;
+  localparam int CASE_CYCLES = 200000;
+  localparam int VTYPE_E32_M1 = 32'h10;
+  localparam int RS1_REG = 11;
+  localparam int RD_REG = 12;
+
+  // ENCODINGS OF THE LOAD AND READ-BACK SEQUENCES (e32, m1, vl 4)
+  localparam logic [31:0] VMV_V_X = 32'h5e05c057;
+  localparam logic [31:0] VSLIDE1DOWN_VX = 32'h3e05e057;
+  localparam logic [31:0] VMV_X_S = 32'h42002657;
+  localparam logic [31:0] VSLIDEDOWN_VI1 = 32'h3e00b057;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+
+  logic         req_valid;
+  logic [ 31:0] req_instr;
+  logic [ 31:0] req_rs1;
+  logic [ 31:0] req_rs2;
+  logic [ 31:0] req_vtype;
+  logic [ 31:0] req_vl;
+  logic [ 31:0] req_vstart;
+  logic [  1:0] req_vxrm;
+  logic         credit;
+  logic         rsp_valid;
+  logic [ 31:0] rsp_data;
+  logic         sat;
+  logic         idle;
+
+  logic         vlsu_req_valid;
+  logic         vlsu_req_ready;
+  logic [ 31:0] vlsu_req_instr;
+  logic [ 31:0] vlsu_req_rs1;
+  logic [ 31:0] vlsu_req_rs2;
+  logic [ 31:0] vlsu_req_vtype;
+  logic [  7:0] vlsu_req_vl;
+  logic [  7:0] vlsu_req_vstart;
+  logic         vlsu_rd_valid;
+  logic         vlsu_rd_grant;
+  logic [  4:0] vlsu_rd_reg;
+  logic         vlsu_rd_last;
+  logic [127:0] vlsu_rd_data;
+  logic         vlsu_wr_valid;
+  logic         vlsu_wr_grant;
+  logic [  4:0] vlsu_wr_reg;
+  logic [127:0] vlsu_wr_data;
+  logic [ 15:0] vlsu_wr_be;
+  logic         vlsu_wr_last;
+  logic         vlsu_done;
+
+  always #5 clk = ~clk;
+
+  tri_vec u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_vec_req_valid  (req_valid),
+      .s_vec_req_instr  (req_instr),
+      .s_vec_req_rs1    (req_rs1),
+      .s_vec_req_rs2    (req_rs2),
+      .s_vec_req_vtype  (req_vtype),
+      .s_vec_req_vl     (req_vl),
+      .s_vec_req_vstart (req_vstart),
+      .s_vec_req_vxrm   (req_vxrm),
+      .s_vec_credit     (credit),
+      .s_vec_rsp_valid  (rsp_valid),
+      .s_vec_rsp_data   (rsp_data),
+      .s_vec_sat        (sat),
+      .s_vec_idle       (idle),
+      .m_vlsu_req_valid (vlsu_req_valid),
+      .m_vlsu_req_ready (vlsu_req_ready),
+      .m_vlsu_req_instr (vlsu_req_instr),
+      .m_vlsu_req_rs1   (vlsu_req_rs1),
+      .m_vlsu_req_rs2   (vlsu_req_rs2),
+      .m_vlsu_req_vtype (vlsu_req_vtype),
+      .m_vlsu_req_vl    (vlsu_req_vl),
+      .m_vlsu_req_vstart(vlsu_req_vstart),
+      .s_vlsu_rd_valid  (vlsu_rd_valid),
+      .s_vlsu_rd_grant  (vlsu_rd_grant),
+      .s_vlsu_rd_reg    (vlsu_rd_reg),
+      .s_vlsu_rd_last   (vlsu_rd_last),
+      .s_vlsu_rd_data   (vlsu_rd_data),
+      .s_vlsu_wr_valid  (vlsu_wr_valid),
+      .s_vlsu_wr_grant  (vlsu_wr_grant),
+      .s_vlsu_wr_reg    (vlsu_wr_reg),
+      .s_vlsu_wr_data   (vlsu_wr_data),
+      .s_vlsu_wr_be     (vlsu_wr_be),
+      .s_vlsu_wr_last   (vlsu_wr_last),
+      .s_vlsu_done      (vlsu_done)
+  );
+
+  // LOAD-STORE UNIT MODEL
+  tb_vec_vlsu u_vlsu (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_req_valid    (vlsu_req_valid),
+      .s_req_ready    (vlsu_req_ready),
+      .s_req_instr    (vlsu_req_instr),
+      .s_req_rs1      (vlsu_req_rs1),
+      .s_req_rs2      (vlsu_req_rs2),
+      .s_req_vtype    (vlsu_req_vtype),
+      .s_req_vl       (vlsu_req_vl),
+      .s_req_vstart   (vlsu_req_vstart),
+      .m_rd_valid     (vlsu_rd_valid),
+      .s_rd_grant     (vlsu_rd_grant),
+      .m_rd_reg       (vlsu_rd_reg),
+      .m_rd_last      (vlsu_rd_last),
+      .s_rd_data      (vlsu_rd_data),
+      .m_wr_valid     (vlsu_wr_valid),
+      .s_wr_grant     (vlsu_wr_grant),
+      .m_wr_reg       (vlsu_wr_reg),
+      .m_wr_data      (vlsu_wr_data),
+      .m_wr_be        (vlsu_wr_be),
+      .m_wr_last      (vlsu_wr_last),
+      .m_done         (vlsu_done)
+  );
+
+  // DISPATCH ITEMS
+  typedef struct {
+    logic [31:0] instr;
+    logic [31:0] rs1;
+    logic [31:0] vtype;
+    logic [31:0] vl;
+    logic [31:0] vstart;
+    logic [1:0]  vxrm;
+    string       text;
+  } item_t;
+
+  typedef struct {
+    logic [31:0] value;
+    string       what;
+  } expect_t;
+
+  item_t   items[$];
+  expect_t expected[$];
+  logic [31:0] responses[$];
+  int      credits = QUEUE_DEPTH;
+  int      sat_count = 0;
+  int      credit_errors = 0;
+  int      passed = 0;
+  int      failed = 0;
+  int      cycle = 0;
+
+  // MONITORS
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (rsp_valid) responses.push_back(rsp_data);
+      if (sat) sat_count <= sat_count + 1;
+    end
+  end
+
+  // credit counter, updated at the clock edge that samples a dispatch
+  always @(posedge clk) begin
+    if (!rst_n) credits <= QUEUE_DEPTH;
+    else begin
+      if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) > QUEUE_DEPTH)
+        credit_errors <= credit_errors + 1;
+      credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
+    end
+  end
+
+  function automatic item_t plain(logic [31:0] instr, logic [31:0] rs1, string text);
+    item_t item;
+    item.instr = instr;
+    item.rs1 = rs1;
+    item.vtype = VTYPE_E32_M1;
+    item.vl = 32'd4;
+    item.vstart = 32'd0;
+    item.vxrm = 2'd0;
+    item.text = text;
+    return item;
+  endfunction
+
+  function automatic logic [31:0] with_reg(logic [31:0] base, int vd, int vs2);
+    return base | (32'(vd) << 7) | (32'(vs2) << 20);
+  endfunction
+
+  task automatic idle_inputs();
+    req_valid  = 1'b0;
+    req_instr  = '0;
+    req_rs1    = '0;
+    req_rs2    = '0;
+    req_vtype  = '0;
+    req_vl     = '0;
+    req_vstart = '0;
+    req_vxrm   = '0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Dispatch one item on a falling edge once a credit is free.
+  task automatic dispatch(item_t item, bit gaps, output bit timed_out);
+    int waited = 0;
+    timed_out = 0;
+    while (credits == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > CASE_CYCLES) begin
+        timed_out = 1;
+        return;
+      end
+    end
+    req_valid  = 1'b1;
+    req_instr  = item.instr;
+    req_rs1    = item.rs1;
+    req_rs2    = 32'h0;
+    req_vtype  = item.vtype;
+    req_vl     = item.vl;
+    req_vstart = item.vstart;
+    req_vxrm   = item.vxrm;
+    @(negedge clk);
+    idle_inputs();
+    if (gaps) repeat ($urandom_range(0, 3)) @(negedge clk);
+  endtask
+
+  task automatic run_case(string name, string mode, logic sat_known, logic sat_expect);
+    bit timed_out = 0;
+    int waited = 0;
+    bit ok = 1;
+    string why = "";
+    sat_count = 0;
+    responses.delete();
+    foreach (items[k]) begin
+      dispatch(items[k], mode == "gap", timed_out);
+      if (timed_out) break;
+    end
+    while (!timed_out && !(idle && credits == QUEUE_DEPTH && !req_valid)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > CASE_CYCLES) timed_out = 1;
+    end
+    // let the last response and pulse land
+    repeat (2) @(negedge clk);
+    if (timed_out) begin
+      ok = 0;
+      why = $sformatf("watchdog: not idle after %0d cycles (credits %0d)", CASE_CYCLES,
+                      credits);
+    end else if (responses.size() != expected.size()) begin
+      ok = 0;
+      why = $sformatf("%0d scalar results, expected %0d", responses.size(), expected.size());
+    end else begin
+      foreach (expected[k]) begin
+        if (responses[k] !== expected[k].value) begin
+          ok = 0;
+          why = $sformatf("%s expected %08x observed %08x", expected[k].what, expected[k].value,
+                          responses[k]);
+          break;
+        end
+      end
+    end
+    if (ok && sat_known && ((sat_count != 0) != sat_expect)) begin
+      ok = 0;
+      why = $sformatf("vxsat expected %0d, %0d saturation pulses", sat_expect, sat_count);
+    end
+    if (ok && credit_errors != 0) begin
+      ok = 0;
+      why = $sformatf("%0d credits returned beyond the queue depth", credit_errors);
+    end
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("CASE %s: FAIL %s", name, why);
+    end
+    if (timed_out || credit_errors != 0) begin
+      credit_errors = 0;
+      reset_dut();
+    end
+  endtask
+
+  // CASE FILE
+  initial begin
+    string path, line, name, mode, only, tag, text;
+    int fd, code, reg_index, count;
+    logic [31:0] w[4];
+    logic [31:0] instr, rs1, vtype, value;
+    int vl, vstart, vxrm;
+    logic sat_known, sat_expect;
+    item_t item;
+    expect_t want;
+
+    idle_inputs();
+    if (!$value$plusargs("cases=%s", path)) begin
+      $display("tb_vec: no +cases=<file>");
+      $display("vec: 0 passed, 1 failed");
+      $fatal(1, "no case file");
+    end
+    if (!$value$plusargs("only=%s", only)) only = "";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("tb_vec: cannot open %s", path);
+      $display("vec: 0 passed, 1 failed");
+      $fatal(1, "no case file");
+    end
+    reset_dut();
+    count = 0;
+    while ($fgets(line, fd)) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      tag = "";
+      code = $sscanf(line, "%s", tag);
+      if (tag == "case") begin
+        code = $sscanf(line, "case %s %s", name, mode);
+        items.delete();
+        expected.delete();
+        sat_known = 1'b0;
+        sat_expect = 1'b0;
+      end else if (tag == "v") begin
+        code = $sscanf(line, "v %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
+        items.push_back(plain(with_reg(VMV_V_X, reg_index, 0), w[0], "load"));
+        for (int k = 1; k < 4; k++) begin
+          items.push_back(plain(with_reg(VSLIDE1DOWN_VX, reg_index, reg_index), w[k], "load"));
+        end
+      end else if (tag == "i") begin
+        code = $sscanf(line, "i %h %h %h %d %d %d", instr, rs1, vtype, vl, vstart, vxrm);
+        item.instr = instr;
+        item.rs1 = rs1;
+        item.vtype = vtype;
+        item.vl = vl;
+        item.vstart = vstart;
+        item.vxrm = vxrm[1:0];
+        item.text = line;
+        items.push_back(item);
+      end else if (tag == "r") begin
+        code = $sscanf(line, "r %h", value);
+        want.value = value;
+        want.what = $sformatf("result of instruction %0d", items.size() - 1);
+        expected.push_back(want);
+      end else if (tag == "s") begin
+        code = $sscanf(line, "s %s", text);
+        sat_known = text != "x";
+        sat_expect = text == "1";
+      end else if (tag == "c") begin
+        code = $sscanf(line, "c %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
+        // read word k, then slide the register down by one element
+        for (int k = 0; k < 4; k++) begin
+          items.push_back(plain(with_reg(VMV_X_S, 0, reg_index), 32'h0, "read"));
+          want.value = w[k];
+          want.what = $sformatf("v%0d word %0d", reg_index, k);
+          expected.push_back(want);
+          if (k != 3) begin
+            items.push_back(plain(with_reg(VSLIDEDOWN_VI1, reg_index, reg_index), 32'h0, "read"));
+          end
+        end
+      end else if (tag == "end") begin
+        if (only == "" || name == only) begin
+          run_case(name, mode, sat_known, sat_expect);
+          count++;
+        end
+      end else begin
+        $display("tb_vec: line not understood: %s", line);
+        failed++;
+      end
+    end
+    $fclose(fd);
+    if (count == 0) begin
+      $display("tb_vec: no case ran");
+      failed++;
+    end
+    $display("vec: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_vec failed");
+    $finish;
+  end
+
+endmodule
