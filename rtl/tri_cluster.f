@@ -31,6 +31,9 @@ rtl/core/tri_core_lsu.v
 rtl/core/tri_core_mul.v
 rtl/core/tri_core_regfile.v
 rtl/core/tri_core_rvc.v
+rtl/core/tri_core_vcfg.v
+rtl/core/tri_core_vdec.v
+rtl/core/tri_core_vmem.v
 rtl/core/tri_pmp.v
 rtl/sys/tri_axi.v
 rtl/sys/tri_axi_beat.v

@@ -16,6 +16,9 @@ module tri_commit_mon #(
     input wire [ 1:0] trace_lwb_valid,
     input wire [ 9:0] trace_lwb_rd,
     input wire [63:0] trace_lwb_data,
+    input wire        trace_vwb_valid,
+    input wire [ 4:0] trace_vwb_rd,
+    input wire [31:0] trace_vwb_data,
     input wire        trace_priv
 );
 
@@ -109,6 +112,7 @@ module tri_commit_mon #(
       for (int lane = 0; lane < 2; lane++) begin
         if (trace_lwb_valid[lane]) late_write(trace_lwb_rd[lane*5+:5], trace_lwb_data[lane*32+:32]);
       end
+      if (trace_vwb_valid) late_write(trace_vwb_rd, trace_vwb_data);
 
       if (trace_valid) begin
         entry_t entry;
@@ -192,5 +196,8 @@ bind tri_core tri_commit_mon #(
     .trace_lwb_valid(trace_lwb_valid),
     .trace_lwb_rd(trace_lwb_rd),
     .trace_lwb_data(trace_lwb_data),
+    .trace_vwb_valid(trace_vwb_valid),
+    .trace_vwb_rd(trace_vwb_rd),
+    .trace_vwb_data(trace_vwb_data),
     .trace_priv(trace_priv)
 );

@@ -91,20 +91,23 @@ def symbol(elf, name):
 
 # ONE TEST
 
-HEADER_KEYS = ["spike", "minimal", "interrupts", "plusargs", "max_cycles", "runs", "vector"]
+HEADER_KEYS = ["spike", "minimal", "interrupts", "plusargs", "max_cycles", "runs", "vector",
+               "vcompare", "config"]
 
 
 def header_options(source):
     opts = {"spike": True, "plusargs": [], "max_cycles": None, "runs": None, "minimal": True,
-            "interrupts": False, "vector": False}
+            "interrupts": False, "vector": False, "vcompare": True, "config": "default"}
     with open(source) as f:
         for line in f:
             m = re.match(r"^\s*(?://|#)\s*(%s):\s*(.*)$" % "|".join(HEADER_KEYS), line)
             if not m:
                 continue
             key, value = m.group(1), m.group(2).strip()
-            if key in ("spike", "minimal", "interrupts", "vector"):
+            if key in ("spike", "minimal", "interrupts", "vector", "vcompare"):
                 opts[key] = value.lower() == "yes"
+            elif key == "config":
+                opts["config"] = value
             elif key == "plusargs":
                 opts["plusargs"] += value.split()
             elif key == "runs":
@@ -125,11 +128,15 @@ PROFILES = [
 PROFILE = {}
 
 
-# Shipped builds: the default one and the one with PMP and the vector units removed
+# Shipped builds: the default one and the one with PMP and the vector units removed. The
+# vlsu build adds the core's vector memory ordering and a behavioural vector unit in the
+# testbench, for the ordering tests ahead of the vector load-store unit.
 CONFIGS = {
     "default": {"params": [], "pmp_regions": 8, "cflags": []},
     "minimal": {"params": ["-GENABLE_PMP=0", "-GENABLE_VECTOR=0"], "pmp_regions": 0,
                 "cflags": ["-DNO_PMP"]},
+    "vlsu": {"params": ["-GENABLE_VLSU=1", "+define+TB_VEC_MODEL"], "pmp_regions": 8,
+             "cflags": []},
 }
 
 
@@ -207,7 +214,7 @@ def run_test(name, source, work, config, spike, seed, extra=()):
         diff, stores = compare_stores(ref, os.path.join(work, "rtl_stores.log"), exclude)
         if diff:
             return False, diff
-        if opts["vector"]:
+        if opts["vector"] and opts["vcompare"]:
             vec_log = os.path.join(work, "rtl_vec0.log")
             if not os.path.exists(vec_log):
                 return False, "no vector write log (is the vector write monitor bound?)"
@@ -239,13 +246,15 @@ def main():
 
     CONFIGS["default"]["tb"] = os.path.join(args.build, "tb_core")
     CONFIGS["minimal"]["tb"] = os.path.join(args.build, "minimal", "unit", "core", "tb_core")
+    CONFIGS["vlsu"]["tb"] = os.path.join(args.build, "vlsu", "unit", "core", "tb_core")
     results = []
     if not args.no_build:
         build_root = os.path.dirname(os.path.dirname(os.path.abspath(args.build)))
         vflags = run(["make", "-C", ROOT, "-s", "--no-print-directory", "--eval",
                       "print-vflags: ; @echo $(VFLAGS_TB)", "print-vflags"], 60).stdout.strip()
         builds = [("default", build_root),
-                  ("minimal", os.path.join(os.path.abspath(args.build), "minimal"))]
+                  ("minimal", os.path.join(os.path.abspath(args.build), "minimal")),
+                  ("vlsu", os.path.join(os.path.abspath(args.build), "vlsu"))]
         for config, root in builds:
             cmd = ["make", "-C", ROOT, "--no-print-directory", "build-unit-core",
                    "BUILD=" + root]
@@ -269,7 +278,10 @@ def main():
         if f.endswith(".S") and f != "crt.S":
             path = os.path.join(CASES, f)
             opts = header_options(path)
-            configs = ["default"] + (["minimal"] if opts["minimal"] else [])
+            if opts["config"] != "default":
+                configs = [opts["config"]]
+            else:
+                configs = ["default"] + (["minimal"] if opts["minimal"] else [])
             for config in configs:
                 prefix = "" if config == "default" else config + "_"
                 if opts["runs"]:

@@ -7,5 +7,8 @@ rtl/core/tri_core_mul.v
 rtl/core/tri_core_div.v
 rtl/core/tri_core_lsu.v
 rtl/core/tri_core_csr.v
+rtl/core/tri_core_vcfg.v
+rtl/core/tri_core_vdec.v
+rtl/core/tri_core_vmem.v
 rtl/core/tri_pmp.v
 rtl/core/tri_core.v

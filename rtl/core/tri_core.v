@@ -5,7 +5,8 @@ module tri_core #(
     parameter integer        HART_ID       = 0,
     parameter         [31:0] WINDOW_BASE   = `TRI_WINDOW_BASE_DEFAULT,
     parameter                ENABLE_PMP    = 1,
-    parameter                ENABLE_VECTOR = 1
+    parameter                ENABLE_VECTOR = 1,
+    parameter                ENABLE_VLSU   = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -44,17 +45,21 @@ module tri_core #(
     output wire [           31:0] buserr_addr,
     // vector dispatch at writeback
     output wire                   m_vec_req_valid,
-    input  wire                   m_vec_req_ready,
     output wire [           31:0] m_vec_req_instr,
     output wire [           31:0] m_vec_req_rs1,
     output wire [           31:0] m_vec_req_rs2,
     output wire [           31:0] m_vec_req_vtype,
     output wire [           31:0] m_vec_req_vl,
     output wire [           31:0] m_vec_req_vstart,
-    // vector scalar result
+    output wire [            1:0] m_vec_req_vxrm,
+    input  wire                   m_vec_credit,
+    // vector scalar result, saturation and idle
     input  wire                   m_vec_rsp_valid,
     input  wire [           31:0] m_vec_rsp_data,
-    // vector memory instruction completion
+    input  wire                   m_vec_sat,
+    input  wire                   m_vec_idle,
+    // vector memory instruction checked and completed
+    input  wire                   m_vec_clean_valid,
     input  wire                   m_vec_done_valid,
     input  wire                   m_vec_done_fault,
     input  wire                   m_vec_done_store,
@@ -234,12 +239,79 @@ module tri_core #(
   wire        d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
   wire        d_uses_agu = d_is_mem || dec_is_jalr;
 
+  // VECTOR DECODE
+  wire        vs_off;
+  wire        vtype_vill;
+  wire [ 1:0] vtype_vsew;
+  wire [ 2:0] vtype_vlmul;
+  wire        vstart_zero;
+  wire [ 7:0] vec_vl;
+  wire        vdec_vector;
+  wire        vdec_illegal;
+  wire        vdec_config;
+  wire        vdec_memory;
+  wire        vdec_mem_store;
+  wire        vdec_mem_indexed;
+  wire        vdec_mem_strided;
+  wire        vdec_mem_whole;
+  wire        vdec_mem_mask;
+  wire        vdec_uses_rs1;
+  wire        vdec_uses_rs2;
+  wire        vdec_writes_rd;
+  wire        vdec_scalar_result;
+
+  reg         e_is_vector;
+  reg         e_is_vset;
+  reg         e_is_vmem;
+  reg         e_vec_scalar;
+
+  // A vector instruction in execute clears vstart as it leaves, so the one behind it in decode
+  // checks its vstart rules against zero.
+  wire        d_vstart_zero = vstart_zero || (e_valid && e_is_vector);
+
+  tri_core_vdec #(
+      .ENABLE_VECTOR(ENABLE_VECTOR),
+      .ENABLE_VLSU  (ENABLE_VLSU)
+  ) u_vdec (
+      .instr        (fd_instr),
+      .vs_off       (vs_off),
+      .vill         (vtype_vill),
+      .vsew         (vtype_vsew),
+      .vlmul        (vtype_vlmul),
+      .vstart_zero  (d_vstart_zero),
+      .vector       (vdec_vector),
+      .illegal      (vdec_illegal),
+      .vset         (vdec_config),
+      .memory       (vdec_memory),
+      .mem_store    (vdec_mem_store),
+      .mem_indexed  (vdec_mem_indexed),
+      .mem_strided  (vdec_mem_strided),
+      .mem_whole    (vdec_mem_whole),
+      .mem_mask     (vdec_mem_mask),
+      .uses_rs1     (vdec_uses_rs1),
+      .uses_rs2     (vdec_uses_rs2),
+      .writes_rd    (vdec_writes_rd),
+      .scalar_result(vdec_scalar_result)
+  );
+
+  wire d_illegal = vdec_vector ? vdec_illegal : dec_illegal;
+  wire d_uses_rs1 = dec_uses_rs1 || vdec_uses_rs1;
+  wire d_uses_rs2 = dec_uses_rs2 || vdec_uses_rs2;
+  wire d_writes_rd = dec_writes_rd || vdec_writes_rd;
+  wire d_dispatch = vdec_vector && !vdec_illegal && !vdec_config;
+
   // REGISTER READ
   wire [31:0] rf_rs1_data;
   wire [31:0] rf_rs2_data;
   wire [ 1:0] late_we;
   wire [ 9:0] late_rd;
   wire [63:0] late_data;
+
+  wire        vector_we;
+  wire [ 4:0] vector_rd;
+  wire [31:0] vector_data;
+  wire        w_vector;
+  wire        w_vec_scalar;
 
   reg         w_valid;
   reg         w_trap;
@@ -259,7 +331,10 @@ module tri_core #(
       .retire_data(w_value),
       .late_we    (late_we),
       .late_rd    (late_rd),
-      .late_data  (late_data)
+      .late_data  (late_data),
+      .vector_we  (vector_we),
+      .vector_rd  (vector_rd),
+      .vector_data(vector_data)
   );
 
   // BYPASS SOURCES
@@ -326,13 +401,14 @@ module tri_core #(
   wire        wait_base = (e_valid && e_rd_we && e_rd == d_rs1) ||
                           (m_valid && m_rd_we && m_is_mul && m_rd == d_rs1) ||
                           pending0_rs1 || pending1_rs1;
-  wire        wait_rd = dec_writes_rd && (d_rd != 5'd0) &&
+  wire        wait_rd = d_writes_rd && (d_rd != 5'd0) &&
                         ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
                          (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
 
+  wire        d_vec_wait;
   wire        d_hazard = !fd_fault &&
-                         ((dec_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
-                          (dec_uses_rs2 && wait_rs2) || wait_rd);
+                         ((d_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
+                          (d_uses_rs2 && wait_rs2) || wait_rd || d_vec_wait);
   wire d_scoreboard_stall = fd_valid && d_hazard;
 
   // ADDRESSES AND TARGETS
@@ -345,6 +421,10 @@ module tri_core #(
   wire [11:0] d_csr_addr = fd_instr[31:20];
   wire d_csr_write = (fd_instr[13:12] == 2'b01) || (d_rs1 != 5'd0);
   wire csr_check_illegal;
+  wire vcsr_check_vector;
+  wire vcsr_check_sync;
+  wire d_csr_illegal = vcsr_check_vector ?
+                       (vs_off || (d_csr_write && d_csr_addr[11:10] == 2'b11)) : csr_check_illegal;
   wire machine;
   wire data_machine;
   wire wfi_trapped;
@@ -419,7 +499,7 @@ module tri_core #(
       d_exc_tval = fd_pc;
     end else if ((fd_fault && fd_fault_upper) || (d_spans_words && pmp_fetch_high_fault)) begin
       d_exc_tval = d_pc_upper;
-    end else if (fd_illegal || dec_illegal || (dec_is_csr && csr_check_illegal) ||
+    end else if (fd_illegal || d_illegal || (dec_is_csr && d_csr_illegal) ||
                  (dec_is_mret && !machine) || (dec_is_wfi && wfi_trapped)) begin
       d_exc_code = EXC_ILLEGAL;
       d_exc_tval = fd_raw;
@@ -524,7 +604,7 @@ module tri_core #(
       e_target_match <= (fd_pred_target == d_target);
       e_pred_taken   <= fd_pred_taken;
       e_rd           <= d_rd;
-      e_rd_we        <= dec_writes_rd && (d_rd != 5'd0) && !d_exc;
+      e_rd_we        <= (dec_writes_rd || vdec_config) && (d_rd != 5'd0) && !d_exc;
       e_late         <= (dec_is_load || dec_is_amo) && !d_sc_fail;
       e_alu_op       <= dec_alu_op;
       e_op_a         <= d_op_a;
@@ -563,6 +643,49 @@ module tri_core #(
       e_exc          <= d_exc;
       e_exc_code     <= d_exc_code;
       e_exc_tval     <= d_exc_tval;
+    end
+  end
+
+  // VECTOR DECODE TO EXECUTE
+  // Vector memory instructions carry the size of their byte range. Strided and indexed ones
+  // cover every address until the load-store unit reports their range.
+  localparam [2:0] WIDTH_8 = 3'b000;
+  localparam [2:0] WIDTH_16 = 3'b101;
+
+  wire [ 3:0] d_vmem_fields = {1'b0, fd_instr[31:29]} + 4'd1;
+  wire [ 1:0] d_vmem_eew = (fd_instr[14:12] == WIDTH_8) ? 2'd0 :
+                           (fd_instr[14:12] == WIDTH_16) ? 2'd1 : 2'd2;
+  wire [11:0] d_vmem_elements = vec_vl * d_vmem_fields;
+  wire [12:0] d_vmem_bytes = vdec_mem_whole ? {5'd0, d_vmem_fields, 4'd0} :
+                             vdec_mem_mask ? {8'd0, vec_vl[7:3]} + {12'd0, vec_vl[2:0] != 3'd0} :
+                             {1'b0, d_vmem_elements} << d_vmem_eew;
+  wire        d_is_rl = dec_is_amo && fd_instr[25];
+  wire [ 3:0] vmem_match_any;
+  wire [ 3:0] vmem_match_store;
+
+  reg         e_vmem_store;
+  reg         e_vmem_known;
+  reg         e_vmem_empty;
+  reg  [12:0] e_vmem_span;
+  reg  [ 3:0] e_vmem_match;
+  reg         e_vcsr;
+  reg         e_vec_sync;
+  reg         e_is_rl;
+
+  always @(posedge clk) begin
+    if (d_go) begin
+      e_is_vector  <= d_dispatch && !d_exc;
+      e_is_vset    <= vdec_config && !d_exc;
+      e_is_vmem    <= vdec_memory && !d_exc;
+      e_vec_scalar <= vdec_scalar_result && !d_exc;
+      e_vmem_store <= vdec_mem_store;
+      e_vmem_known <= !vdec_mem_indexed && !vdec_mem_strided;
+      e_vmem_empty <= (d_vmem_bytes == 13'd0);
+      e_vmem_span  <= d_vmem_bytes - 13'd1;
+      e_vmem_match <= dec_is_load ? vmem_match_store : vmem_match_any;
+      e_vcsr       <= dec_is_csr && vcsr_check_vector;
+      e_vec_sync   <= dec_is_csr && vcsr_check_sync && !d_exc;
+      e_is_rl      <= d_is_rl && !d_exc;
     end
   end
 
@@ -622,7 +745,11 @@ module tri_core #(
   wire        event_bit;
   wire        lsu_buserr_valid;
 
-  assign e_result = e_is_csr ? csr_rdata : e_is_div ? div_result : e_sc_fail ? 32'd1 : alu_result;
+  wire [31:0] vcsr_rdata;
+  wire [31:0] vset_vl;
+
+  assign e_result = e_is_csr ? (e_vcsr ? vcsr_rdata : csr_rdata) : e_is_vset ? vset_vl :
+                    e_is_div ? div_result : e_sc_fail ? 32'd1 : alu_result;
 
   // DATA REQUEST
   wire slots_empty = (slot_busy == 2'b00);
@@ -640,10 +767,18 @@ module tri_core #(
   wire wait_divide = e_is_div && !div_done;
   wire wait_event = e_is_wfi && !wfi_wake;
 
-  wire e_interrupt = irq_pending && !request_held;
+  wire wait_vector;
+  wire vmem_hold;
+  wire vmem_unclean;
+  wire vmem_fault;
 
-  assign e_trap = e_valid && (e_interrupt || e_exc);
-  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide && !wait_event;
+  // An older vector memory access that faults is taken first, and no interrupt is taken while
+  // one is still unchecked, because its fault could not be precise afterwards.
+  wire e_interrupt = irq_pending && !request_held && !vmem_unclean && !vmem_fault;
+
+  assign e_trap = e_valid && (e_interrupt || e_exc || vmem_fault);
+  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide && !wait_event &&
+                  !wait_vector;
 
   // REDIRECTS
   wire e_control = e_is_branch || e_is_jal || e_is_jalr;
@@ -661,9 +796,21 @@ module tri_core #(
   assign train_taken = e_taken;
   assign train_forget = !e_control;
 
+  // TRAP RECORD
+  wire        vmem_fault_store;
+  wire [31:0] vmem_fault_pc;
+  wire [31:0] vmem_fault_tval;
+  wire        vs_dirty;
+
+  wire [ 4:0] e_trap_code = vmem_fault ? (vmem_fault_store ? EXC_STORE_FAULT : EXC_LOAD_FAULT) :
+                            e_interrupt ? irq_code : e_exc_code;
+  wire [31:0] e_trap_pc = vmem_fault ? vmem_fault_pc : e_pc;
+  wire [31:0] e_trap_tval = vmem_fault ? vmem_fault_tval : e_interrupt ? 32'd0 : e_exc_tval;
+
   tri_core_csr #(
-      .HART_ID   (HART_ID),
-      .ENABLE_PMP(ENABLE_PMP)
+      .HART_ID      (HART_ID),
+      .ENABLE_PMP   (ENABLE_PMP),
+      .ENABLE_VECTOR(ENABLE_VECTOR)
   ) u_csr (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -678,9 +825,9 @@ module tri_core #(
       .access_rdata  (csr_rdata),
       .trap_valid    (e_trap),
       .trap_interrupt(e_interrupt),
-      .trap_code     (e_interrupt ? irq_code : e_exc_code),
-      .trap_pc       (e_pc[31:1]),
-      .trap_tval     (e_interrupt ? 32'd0 : e_exc_tval),
+      .trap_code     (e_trap_code),
+      .trap_pc       (e_trap_pc[31:1]),
+      .trap_tval     (e_trap_tval),
       .trap_vector   (trap_vector),
       .mret_valid    (e_fire && e_is_mret),
       .mepc          (mepc),
@@ -701,7 +848,9 @@ module tri_core #(
       .data_machine  (data_machine),
       .wfi_trapped   (wfi_trapped),
       .pmp_cfg       (pmp_cfg),
-      .pmp_addr      (pmp_addr)
+      .pmp_addr      (pmp_addr),
+      .vs_dirty      (vs_dirty),
+      .vs_off        (vs_off)
   );
 
   // RESPONSE SLOTS
@@ -712,7 +861,7 @@ module tri_core #(
   tri_core_lsu u_lsu (
       .clk             (clk),
       .rst_n           (rst_n),
-      .request_valid   (e_valid && e_mem_req),
+      .request_valid   (e_valid && e_mem_req && !vmem_hold),
       .interrupt       (irq_pending),
       .request_lr      (e_is_lr),
       .request_sc_done (e_fire && e_is_sc),
@@ -769,8 +918,8 @@ module tri_core #(
 
   always @(posedge clk) begin
     m_trap   <= e_trap;
-    m_cause  <= {e_interrupt, 26'd0, e_interrupt ? irq_code : e_exc_code};
-    m_pc     <= e_pc;
+    m_cause  <= {e_interrupt, 26'd0, e_trap_code};
+    m_pc     <= e_trap_pc;
     m_raw    <= e_raw;
     m_late   <= e_fire && e_late;
     m_rd     <= e_rd;
@@ -822,7 +971,7 @@ module tri_core #(
   wire trace_rd_we = w_valid && w_rd_we && !w_trap;
   wire [4:0] trace_rd = w_rd;
   wire [31:0] trace_rd_data = w_value;
-  wire trace_load = w_valid && w_late && !w_trap;
+  wire trace_load = w_valid && (w_late || w_vec_scalar) && !w_trap;
   wire [1:0] trace_lwb_valid = lsu_trace_lwb_valid;
   wire [9:0] trace_lwb_rd = lsu_trace_lwb_rd;
   wire [63:0] trace_lwb_data = lsu_trace_lwb_data;
@@ -844,38 +993,264 @@ module tri_core #(
   assign perf_event[`TRI_PERF_AMO]        = e_fire && e_is_amo;
   assign perf_event[`TRI_PERF_MEM_STALL]  = memory_stall;
   assign perf_event[`TRI_PERF_FETCH_MISS] = 1'b0;
-  assign perf_event[`TRI_PERF_VECTOR]     = 1'b0;
+  assign perf_event[`TRI_PERF_VECTOR]     = w_valid && !w_trap && w_vector;
 
   // ---------------------------------------------------------------------------------------
-  // VECTOR PORTS
+  // VECTOR STATE
   // ---------------------------------------------------------------------------------------
-  // Every vector encoding traps as illegal in this version, so nothing is dispatched and the
-  // completion and range inputs are not used.
-  assign m_vec_req_valid                  = 1'b0;
-  assign m_vec_req_instr                  = 32'd0;
-  assign m_vec_req_rs1                    = 32'd0;
-  assign m_vec_req_rs2                    = 32'd0;
-  assign m_vec_req_vtype                  = 32'd0;
-  assign m_vec_req_vl                     = 32'd0;
-  assign m_vec_req_vstart                 = 32'd0;
+  wire [31:0] vec_vtype;
+  wire [ 6:0] vec_vstart;
+  wire [ 1:0] vec_vxrm;
+  wire        vmem_fault_taken = e_trap && vmem_fault;
+  wire [ 6:0] vmem_fault_vstart;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // vector inputs wait for the vector unit
-  wire unused_vector = ^{
-    m_vec_req_ready,
-    m_vec_rsp_valid,
-    m_vec_rsp_data,
-    m_vec_done_valid,
-    m_vec_done_fault,
-    m_vec_done_store,
-    m_vec_done_vstart,
-    m_vec_done_tval,
-    m_vec_range_valid,
-    m_vec_range_store,
-    m_vec_range_indexed,
-    m_vec_range_first,
-    m_vec_range_last,
-    ENABLE_VECTOR != 0
-  };
+  tri_core_vcfg #(
+      .ENABLE_VECTOR(ENABLE_VECTOR)
+  ) u_vcfg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .vill        (vtype_vill),
+      .vsew        (vtype_vsew),
+      .vlmul       (vtype_vlmul),
+      .vstart_zero (vstart_zero),
+      .check_addr  (d_csr_addr),
+      .check_vector(vcsr_check_vector),
+      .check_sync  (vcsr_check_sync),
+      .access_valid(e_fire && e_is_csr && e_vcsr),
+      .access_addr (e_csr_addr),
+      .access_op   (e_funct3[1:0]),
+      .access_write(e_csr_write),
+      .access_wdata(e_funct3[2] ? {27'd0, e_csr_zimm} : e_rs1_value),
+      .access_rdata(vcsr_rdata),
+      .config_valid(e_fire && e_is_vset),
+      .config_instr(e_raw),
+      .config_rs1  (e_rs1_value),
+      .config_rs2  (e_rs2_value),
+      .config_vl   (vset_vl),
+      .vector_done (e_fire && (e_is_vector || e_is_vmem)),
+      .fault_valid (vmem_fault_taken),
+      .fault_vstart(vmem_fault_vstart),
+      .saturated   (m_vec_sat),
+      .vtype       (vec_vtype),
+      .vl          (vec_vl),
+      .vstart      (vec_vstart),
+      .vxrm        (vec_vxrm)
+  );
+
+  assign vs_dirty = e_fire && (e_is_vector || e_is_vset || (e_is_csr && e_vcsr && e_csr_write));
+
+  // ---------------------------------------------------------------------------------------
+  // VECTOR MEMORY ORDERING
+  // ---------------------------------------------------------------------------------------
+  wire [ 3:0] vmem_valid;
+  wire        vmem_empty;
+  wire        vmem_full;
+  wire [32:0] e_vmem_last = {1'b0, e_rs1_value} + {20'd0, e_vmem_span};
+  wire        e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
+
+  tri_core_vmem #(
+      .ENABLE_VLSU(ENABLE_VLSU)
+  ) u_vmem (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (e_fire && e_is_vmem),
+      .alloc_store      (e_vmem_store),
+      .alloc_range_known(e_vmem_range_known),
+      .alloc_first      (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
+      .alloc_last       (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
+      .alloc_pc         (e_pc),
+      .check_word       (d_agu[31:2]),
+      .match_any        (vmem_match_any),
+      .match_store      (vmem_match_store),
+      .entry_valid      (vmem_valid),
+      .unclean          (vmem_unclean),
+      .empty            (vmem_empty),
+      .full             (vmem_full),
+      .clean_valid      (m_vec_clean_valid),
+      .range_valid      (m_vec_range_valid),
+      .range_first      (m_vec_range_first),
+      .range_last       (m_vec_range_last),
+      .done_valid       (m_vec_done_valid),
+      .done_fault       (m_vec_done_fault),
+      .done_store       (m_vec_done_store),
+      .done_vstart      (m_vec_done_vstart),
+      .done_tval        (m_vec_done_tval),
+      .fault_taken      (vmem_fault_taken),
+      .fault_valid      (vmem_fault),
+      .fault_store      (vmem_fault_store),
+      .fault_pc         (vmem_fault_pc),
+      .fault_tval       (vmem_fault_tval),
+      .fault_vstart     (vmem_fault_vstart)
+  );
+
+  // Execute holds a scalar access that overlaps an older pending vector access (a load only
+  // behind stores), an AMO, LR or SC with rl while any is pending, and every instruction while
+  // an older vector access is not yet checked.
+  assign vmem_hold = vmem_unclean || (|(e_vmem_match & vmem_valid)) || (e_is_rl && !vmem_empty);
+
+  wire wait_vmem = vmem_unclean ||
+                   ((e_is_fence || e_is_fence_i || e_is_rl) && !vmem_empty) ||
+                   (e_is_vmem && (!slots_empty || vmem_full));
+
+  // ---------------------------------------------------------------------------------------
+  // VECTOR DISPATCH
+  // ---------------------------------------------------------------------------------------
+  localparam [2:0] VEC_CREDITS = 3'd4;
+
+  // CREDITS
+  // A credit is taken when the instruction leaves execute, so dispatch from writeback is
+  // never refused.
+  reg  [2:0] credit_reg;
+  reg        quiet_reg;
+  wire       take_credit = e_fire && (e_is_vector || e_is_vmem);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= VEC_CREDITS;
+    end else begin
+      credit_reg <= credit_reg - {2'd0, take_credit} + {2'd0, m_vec_credit};
+    end
+  end
+
+  // The idle flag is registered in the vector unit, so it must stay high for two cycles with
+  // every credit back before vxsat is read or written.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_reg <= 1'b0;
+    end else begin
+      quiet_reg <= m_vec_idle && (credit_reg == VEC_CREDITS);
+    end
+  end
+
+  wire vec_quiet = quiet_reg && m_vec_idle && (credit_reg == VEC_CREDITS);
+
+  assign wait_vector = wait_vmem || ((e_is_vector || e_is_vmem) && credit_reg == 3'd0) ||
+                       (e_vec_sync && !vec_quiet);
+
+  // SCALAR RESULT
+  // One vmv.x.s, vcpop.m or vfirst.m is outstanding at a time. Its rd is busy from decode
+  // until the result is written.
+  reg       scalar_busy_reg;
+  reg [4:0] scalar_rd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scalar_busy_reg <= 1'b0;
+      scalar_rd_reg   <= 5'd0;
+    end else if (e_fire && e_vec_scalar) begin
+      scalar_busy_reg <= 1'b1;
+      scalar_rd_reg   <= e_rd;
+    end else if (m_vec_rsp_valid) begin
+      scalar_busy_reg <= 1'b0;
+    end
+  end
+
+  wire e_scalar_busy = e_valid && e_vec_scalar;
+
+  function automatic scalar_pending(input [4:0] r);
+    begin
+      scalar_pending = (r != 5'd0) && ((scalar_busy_reg && scalar_rd_reg == r) ||
+                                       (e_scalar_busy && e_rd == r));
+    end
+  endfunction
+
+  assign d_vec_wait = (d_uses_rs1 && scalar_pending(d_rs1)) ||
+                      (d_uses_rs2 && scalar_pending(d_rs2)) ||
+                      (d_writes_rd && scalar_pending(d_rd)) ||
+                      (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
+                      (vdec_vector && e_valid && e_is_vset) ||
+                      (d_is_mem && e_valid && e_is_vmem);
+
+  assign vector_we   = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
+  assign vector_rd   = scalar_rd_reg;
+  assign vector_data = m_vec_rsp_data;
+
+  // DISPATCH PAYLOAD
+  // vtype, vl, vstart and vxrm are taken as the instruction leaves execute, since a younger
+  // vset or CSR write may change them before it reaches writeback.
+  reg        mv_valid_reg;
+  reg        mv_vector_reg;
+  reg        mv_scalar_reg;
+  reg [31:0] mv_rs1_reg;
+  reg [31:0] mv_rs2_reg;
+  reg [ 8:0] mv_vtype_reg;
+  reg [ 7:0] mv_vl_reg;
+  reg [ 6:0] mv_vstart_reg;
+  reg [ 1:0] mv_vxrm_reg;
+  reg        wv_valid_reg;
+  reg        wv_vector_reg;
+  reg        wv_scalar_reg;
+  reg [31:0] wv_rs1_reg;
+  reg [31:0] wv_rs2_reg;
+  reg [ 8:0] wv_vtype_reg;
+  reg [ 7:0] wv_vl_reg;
+  reg [ 6:0] wv_vstart_reg;
+  reg [ 1:0] wv_vxrm_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mv_valid_reg  <= 1'b0;
+      mv_vector_reg <= 1'b0;
+      mv_scalar_reg <= 1'b0;
+      wv_valid_reg  <= 1'b0;
+      wv_vector_reg <= 1'b0;
+      wv_scalar_reg <= 1'b0;
+    end else begin
+      mv_valid_reg  <= e_fire && (e_is_vector || e_is_vmem);
+      mv_vector_reg <= e_fire && (e_is_vector || e_is_vmem || e_is_vset);
+      mv_scalar_reg <= e_fire && e_vec_scalar;
+      wv_valid_reg  <= mv_valid_reg;
+      wv_vector_reg <= mv_vector_reg;
+      wv_scalar_reg <= mv_scalar_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    mv_rs1_reg    <= e_rs1_value;
+    mv_rs2_reg    <= e_rs2_value;
+    mv_vtype_reg  <= {vec_vtype[31], vec_vtype[7:0]};
+    mv_vl_reg     <= vec_vl;
+    mv_vstart_reg <= vec_vstart;
+    mv_vxrm_reg   <= vec_vxrm;
+    wv_rs1_reg    <= mv_rs1_reg;
+    wv_rs2_reg    <= mv_rs2_reg;
+    wv_vtype_reg  <= mv_vtype_reg;
+    wv_vl_reg     <= mv_vl_reg;
+    wv_vstart_reg <= mv_vstart_reg;
+    wv_vxrm_reg   <= mv_vxrm_reg;
+  end
+
+  assign m_vec_req_valid  = wv_valid_reg;
+  assign m_vec_req_instr  = w_raw;
+  assign m_vec_req_rs1    = wv_rs1_reg;
+  assign m_vec_req_rs2    = wv_rs2_reg;
+  assign m_vec_req_vtype  = {wv_vtype_reg[8], 23'd0, wv_vtype_reg[7:0]};
+  assign m_vec_req_vl     = {24'd0, wv_vl_reg};
+  assign m_vec_req_vstart = {25'd0, wv_vstart_reg};
+  assign m_vec_req_vxrm   = wv_vxrm_reg;
+
+  assign w_vector = wv_vector_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the core knows the kind of every pending access
+  wire unused_range_kind = ^{m_vec_range_store, m_vec_range_indexed, vec_vtype[30:8]};
   /* verilator lint_on UNUSEDSIGNAL */
+  assign w_vec_scalar = wv_scalar_reg;
+
+  // TRACE OF THE SCALAR RESULT WRITE
+  /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
+  reg       trace_vwb_valid;
+  reg [4:0] trace_vwb_rd;
+  reg [31:0] trace_vwb_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trace_vwb_valid <= 1'b0;
+    end else begin
+      trace_vwb_valid <= vector_we;
+    end
+    trace_vwb_rd   <= vector_rd;
+    trace_vwb_data <= vector_data;
+  end
 
 endmodule

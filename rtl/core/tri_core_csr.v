@@ -2,8 +2,9 @@
 `include "tri_defs.vh"
 
 module tri_core_csr #(
-    parameter integer HART_ID    = 0,
-    parameter         ENABLE_PMP = 1
+    parameter integer HART_ID       = 0,
+    parameter         ENABLE_PMP    = 1,
+    parameter         ENABLE_VECTOR = 1
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -46,7 +47,10 @@ module tri_core_csr #(
     output wire         data_machine,
     output wire         wfi_trapped,
     output wire [ 63:0] pmp_cfg,
-    output wire [255:0] pmp_addr
+    output wire [255:0] pmp_addr,
+    // vector context status
+    input  wire         vs_dirty,
+    output wire         vs_off
 );
 
   // CSR ADDRESSES
@@ -89,9 +93,13 @@ module tri_core_csr #(
   // FIELDS
   localparam integer MSTATUS_MIE = 3;
   localparam integer MSTATUS_MPIE = 7;
+  localparam integer MSTATUS_VS = 9;
   localparam integer MSTATUS_MPP = 11;
   localparam integer MSTATUS_MPRV = 17;
   localparam integer MSTATUS_TW = 21;
+  localparam integer MSTATUS_SD = 31;
+  localparam [1:0] VS_OFF = 2'b00;
+  localparam [1:0] VS_DIRTY = 2'b11;
   localparam integer IRQ_MSI = 3;
   localparam integer IRQ_MTI = 7;
   localparam integer IRQ_MEI = 11;
@@ -109,6 +117,7 @@ module tri_core_csr #(
   reg mpp_machine_reg;
   reg mprv_reg;
   reg tw_reg;
+  reg [1:0] vs_reg;
   reg [31:0] mie_enable_reg;
   reg [31:0] mtvec_reg;
   reg [2:0] mcounteren_reg;
@@ -129,7 +138,9 @@ module tri_core_csr #(
                                ({31'd0, mpie_reg} << MSTATUS_MPIE) |
                                ({30'd0, {2{mpp_machine_reg}}} << MSTATUS_MPP) |
                                ({31'd0, mprv_reg} << MSTATUS_MPRV) |
-                               ({31'd0, tw_reg} << MSTATUS_TW));
+                               ({31'd0, tw_reg} << MSTATUS_TW) |
+                               ({30'd0, vs_reg} << MSTATUS_VS) |
+                               ({31'd0, vs_reg == VS_DIRTY} << MSTATUS_SD));
   wire [31:0] mip_value = ({31'd0, irq_software} << IRQ_MSI) | ({31'd0, irq_timer} << IRQ_MTI) |
                           ({31'd0, irq_external} << IRQ_MEI) |
                           ({31'd0, buserr_pending_reg} << IRQ_BUSERR) |
@@ -334,6 +345,23 @@ module tri_core_csr #(
       end
     end
   end
+
+  // VECTOR CONTEXT STATUS
+  // Every vector instruction and vector CSR write marks the state dirty. Without vector units
+  // the field reads 0.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vs_reg <= VS_OFF;
+    end else if (ENABLE_VECTOR == 0) begin
+      vs_reg <= VS_OFF;
+    end else if (vs_dirty) begin
+      vs_reg <= VS_DIRTY;
+    end else if (write_enable && !trap_valid && access_addr == CSR_MSTATUS) begin
+      vs_reg <= new_value[MSTATUS_VS+:2];
+    end
+  end
+
+  assign vs_off = (vs_reg == VS_OFF);
 
   // COUNTERS
   // A CSR write to a counter wins over the increment of the writing instruction.

@@ -1,4 +1,4 @@
-// Integer register file with two read ports and three write ports.
+// Integer register file with two read ports and four write ports.
 module tri_core_regfile (
     input  wire        clk,
     input  wire        rst_n,
@@ -11,7 +11,10 @@ module tri_core_regfile (
     input  wire [31:0] retire_data,
     input  wire [ 1:0] late_we,
     input  wire [ 9:0] late_rd,
-    input  wire [63:0] late_data
+    input  wire [63:0] late_data,
+    input  wire        vector_we,
+    input  wire [ 4:0] vector_rd,
+    input  wire [31:0] vector_data
 );
 
   localparam integer NUM_REGS = 32;
@@ -31,6 +34,8 @@ module tri_core_regfile (
           regs_reg[i] <= late_data[31:0];
         end else if (late_we[1] && late_rd[9:5] == i) begin
           regs_reg[i] <= late_data[63:32];
+        end else if (vector_we && vector_rd == i) begin
+          regs_reg[i] <= vector_data;
         end else if (retire_we && retire_rd == i) begin
           regs_reg[i] <= retire_data;
         end

@@ -108,7 +108,7 @@ module tri_tile #(
 
   wire [   CORES*PERF_W-1:0] core_perf_event;
 
-  // Vector dispatch outputs, unused until the vector units are built
+  // VECTOR INTERFACE OF EACH CORE
   wire [          CORES-1:0] vec_req_valid;
   wire [       CORES*32-1:0] vec_req_instr;
   wire [       CORES*32-1:0] vec_req_rs1;
@@ -116,6 +116,12 @@ module tri_tile #(
   wire [       CORES*32-1:0] vec_req_vtype;
   wire [       CORES*32-1:0] vec_req_vl;
   wire [       CORES*32-1:0] vec_req_vstart;
+  wire [        CORES*2-1:0] vec_req_vxrm;
+  wire [          CORES-1:0] vec_credit;
+  wire [          CORES-1:0] vec_rsp_valid;
+  wire [       CORES*32-1:0] vec_rsp_data;
+  wire [          CORES-1:0] vec_sat;
+  wire [          CORES-1:0] vec_idle;
 
   // CORES
   genvar c;
@@ -158,15 +164,19 @@ module tri_tile #(
           .buserr_valid       (buserr_valid[c]),
           .buserr_addr        (buserr_addr[c*32+:32]),
           .m_vec_req_valid    (vec_req_valid[c]),
-          .m_vec_req_ready    (1'b0),
           .m_vec_req_instr    (vec_req_instr[c*32+:32]),
           .m_vec_req_rs1      (vec_req_rs1[c*32+:32]),
           .m_vec_req_rs2      (vec_req_rs2[c*32+:32]),
           .m_vec_req_vtype    (vec_req_vtype[c*32+:32]),
           .m_vec_req_vl       (vec_req_vl[c*32+:32]),
           .m_vec_req_vstart   (vec_req_vstart[c*32+:32]),
-          .m_vec_rsp_valid    (1'b0),
-          .m_vec_rsp_data     (32'd0),
+          .m_vec_req_vxrm     (vec_req_vxrm[c*2+:2]),
+          .m_vec_credit       (vec_credit[c]),
+          .m_vec_rsp_valid    (vec_rsp_valid[c]),
+          .m_vec_rsp_data     (vec_rsp_data[c*32+:32]),
+          .m_vec_sat          (vec_sat[c]),
+          .m_vec_idle         (vec_idle[c]),
+          .m_vec_clean_valid  (1'b0),
           .m_vec_done_valid   (1'b0),
           .m_vec_done_fault   (1'b0),
           .m_vec_done_store   (1'b0),
@@ -179,6 +189,90 @@ module tri_tile #(
           .m_vec_range_last   (32'd0)
       );
 
+      // VECTOR UNIT
+      // Vector loads and stores are illegal instructions until the load-store unit is built,
+      // so the core's completion and range inputs stay idle.
+      if (ENABLE_VECTOR != 0) begin : g_vec
+        wire         vlsu_req_valid;
+        wire [ 31:0] vlsu_req_instr;
+        wire [ 31:0] vlsu_req_rs1;
+        wire [ 31:0] vlsu_req_rs2;
+        wire [ 31:0] vlsu_req_vtype;
+        wire [  7:0] vlsu_req_vl;
+        wire [  7:0] vlsu_req_vstart;
+        wire         vlsu_rd_grant;
+        wire [127:0] vlsu_rd_data;
+        wire         vlsu_wr_grant;
+
+        tri_vec u_vec (
+            .clk             (clk),
+            .rst_n           (rst_n),
+            .s_vec_req_valid (vec_req_valid[c]),
+            .s_vec_req_instr (vec_req_instr[c*32+:32]),
+            .s_vec_req_rs1   (vec_req_rs1[c*32+:32]),
+            .s_vec_req_rs2   (vec_req_rs2[c*32+:32]),
+            .s_vec_req_vtype (vec_req_vtype[c*32+:32]),
+            .s_vec_req_vl    (vec_req_vl[c*32+:32]),
+            .s_vec_req_vstart(vec_req_vstart[c*32+:32]),
+            .s_vec_req_vxrm  (vec_req_vxrm[c*2+:2]),
+            .s_vec_credit    (vec_credit[c]),
+            .s_vec_rsp_valid (vec_rsp_valid[c]),
+            .s_vec_rsp_data  (vec_rsp_data[c*32+:32]),
+            .s_vec_sat       (vec_sat[c]),
+            .s_vec_idle      (vec_idle[c]),
+            .m_vlsu_req_valid(vlsu_req_valid),
+            .m_vlsu_req_ready(1'b0),
+            .m_vlsu_req_instr(vlsu_req_instr),
+            .m_vlsu_req_rs1  (vlsu_req_rs1),
+            .m_vlsu_req_rs2  (vlsu_req_rs2),
+            .m_vlsu_req_vtype(vlsu_req_vtype),
+            .m_vlsu_req_vl   (vlsu_req_vl),
+            .m_vlsu_req_vstart(vlsu_req_vstart),
+            .s_vlsu_rd_valid (1'b0),
+            .s_vlsu_rd_grant (vlsu_rd_grant),
+            .s_vlsu_rd_reg   (5'd0),
+            .s_vlsu_rd_last  (1'b0),
+            .s_vlsu_rd_data  (vlsu_rd_data),
+            .s_vlsu_wr_valid (1'b0),
+            .s_vlsu_wr_grant (vlsu_wr_grant),
+            .s_vlsu_wr_reg   (5'd0),
+            .s_vlsu_wr_data  (128'd0),
+            .s_vlsu_wr_be    (16'd0),
+            .s_vlsu_wr_last  (1'b0),
+            .s_vlsu_done     (1'b0)
+        );
+
+        wire unused_vlsu = ^{
+          vlsu_req_valid,
+          vlsu_req_instr,
+          vlsu_req_rs1,
+          vlsu_req_rs2,
+          vlsu_req_vtype,
+          vlsu_req_vl,
+          vlsu_req_vstart,
+          vlsu_rd_grant,
+          vlsu_rd_data,
+          vlsu_wr_grant
+        };
+      end else begin : g_no_vec
+        assign vec_credit[c]            = 1'b0;
+        assign vec_rsp_valid[c]         = 1'b0;
+        assign vec_rsp_data[c*32+:32]   = 32'd0;
+        assign vec_sat[c]               = 1'b0;
+        assign vec_idle[c]              = 1'b1;
+
+        wire unused_vector = ^{
+          vec_req_valid[c],
+          vec_req_instr[c*32+:32],
+          vec_req_rs1[c*32+:32],
+          vec_req_rs2[c*32+:32],
+          vec_req_vtype[c*32+:32],
+          vec_req_vl[c*32+:32],
+          vec_req_vstart[c*32+:32],
+          vec_req_vxrm[c*2+:2]
+        };
+      end
+
       // The cache counts fetch misses for its ports
       assign perf_event[c*PERF_W+:PERF_W] = {
         core_perf_event[c*PERF_W+`TRI_PERF_FETCH_MISS+1+:PERF_W-`TRI_PERF_FETCH_MISS-1],
@@ -189,13 +283,6 @@ module tri_tile #(
   endgenerate
 
   wire unused_core_outputs = ^{
-    vec_req_valid,
-    vec_req_instr,
-    vec_req_rs1,
-    vec_req_rs2,
-    vec_req_vtype,
-    vec_req_vl,
-    vec_req_vstart,
     core_perf_event[0*PERF_W+`TRI_PERF_FETCH_MISS],
     core_perf_event[1*PERF_W+`TRI_PERF_FETCH_MISS],
     core_perf_event[2*PERF_W+`TRI_PERF_FETCH_MISS],

@@ -1,3 +1,4 @@
++incdir+dv/unit/core
 -f rtl/core/tri_core.f
 dv/checkers/tri_commit_mon.sv
 dv/unit/core/tb_core.sv

@@ -3,7 +3,8 @@
 
 module tb_core #(
     parameter int ENABLE_PMP = 1,
-    parameter int ENABLE_VECTOR = 1
+    parameter int ENABLE_VECTOR = 1,
+    parameter int ENABLE_VLSU = 0
 );
 
   localparam logic [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT;
@@ -121,12 +122,28 @@ module tb_core #(
   logic [           31:0] m_vec_req_vtype;
   logic [           31:0] m_vec_req_vl;
   logic [           31:0] m_vec_req_vstart;
+  logic [            1:0] m_vec_req_vxrm;
+  logic                   m_vec_credit;
+  logic                   m_vec_rsp_valid;
+  logic [           31:0] m_vec_rsp_data;
+  logic                   m_vec_sat;
+  logic                   m_vec_idle;
+  logic                   m_vec_clean_valid;
+  logic                   m_vec_done_valid;
+  logic                   m_vec_done_fault;
+  logic                   m_vec_done_store;
+  logic [           31:0] m_vec_done_vstart;
+  logic [           31:0] m_vec_done_tval;
+  logic                   m_vec_range_valid;
+  logic [           31:0] m_vec_range_first;
+  logic [           31:0] m_vec_range_last;
 
   tri_core #(
       .HART_ID(0),
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP(ENABLE_PMP),
-      .ENABLE_VECTOR(ENABLE_VECTOR)
+      .ENABLE_VECTOR(ENABLE_VECTOR),
+      .ENABLE_VLSU(ENABLE_VLSU)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -159,25 +176,29 @@ module tb_core #(
       .buserr_valid(buserr_valid),
       .buserr_addr(buserr_addr),
       .m_vec_req_valid(m_vec_req_valid),
-      .m_vec_req_ready(1'b0),
       .m_vec_req_instr(m_vec_req_instr),
       .m_vec_req_rs1(m_vec_req_rs1),
       .m_vec_req_rs2(m_vec_req_rs2),
       .m_vec_req_vtype(m_vec_req_vtype),
       .m_vec_req_vl(m_vec_req_vl),
       .m_vec_req_vstart(m_vec_req_vstart),
-      .m_vec_rsp_valid(1'b0),
-      .m_vec_rsp_data(32'd0),
-      .m_vec_done_valid(1'b0),
-      .m_vec_done_fault(1'b0),
-      .m_vec_done_store(1'b0),
-      .m_vec_done_vstart(32'd0),
-      .m_vec_done_tval(32'd0),
-      .m_vec_range_valid(1'b0),
+      .m_vec_req_vxrm(m_vec_req_vxrm),
+      .m_vec_credit(m_vec_credit),
+      .m_vec_rsp_valid(m_vec_rsp_valid),
+      .m_vec_rsp_data(m_vec_rsp_data),
+      .m_vec_sat(m_vec_sat),
+      .m_vec_idle(m_vec_idle),
+      .m_vec_clean_valid(m_vec_clean_valid),
+      .m_vec_done_valid(m_vec_done_valid),
+      .m_vec_done_fault(m_vec_done_fault),
+      .m_vec_done_store(m_vec_done_store),
+      .m_vec_done_vstart(m_vec_done_vstart),
+      .m_vec_done_tval(m_vec_done_tval),
+      .m_vec_range_valid(m_vec_range_valid),
       .m_vec_range_store(1'b0),
       .m_vec_range_indexed(1'b0),
-      .m_vec_range_first(32'd0),
-      .m_vec_range_last(32'd0)
+      .m_vec_range_first(m_vec_range_first),
+      .m_vec_range_last(m_vec_range_last)
   );
 
   // MEMORIES
@@ -762,6 +783,7 @@ module tb_core #(
   longint unsigned retired_count = 0;
   longint unsigned atomic_retired_count = 0;
   longint unsigned fence_i_retired_count = 0;
+  longint unsigned vector_retired_count = 0;
   longint unsigned read_accept_count = 0;
   longint unsigned write_accept_count = 0;
   longint unsigned enabled_cycles = 0;
@@ -777,6 +799,7 @@ module tb_core #(
         if (u_dut.trace_instr[6:0] == 7'b0001111 && u_dut.trace_instr[14:12] == 3'b001)
           fence_i_retired_count++;
         if (u_dut.trace_instr[6:0] == 7'b0101111) atomic_retired_count++;
+        if (is_vector_encoding(u_dut.trace_instr)) vector_retired_count++;
       end
       if (m_data_req_valid && m_data_req_ready) begin
         if (m_data_req_op == `TRI_OP_READ) read_accept_count++;
@@ -816,6 +839,8 @@ module tb_core #(
     end
   end
 
+`include "tb_vec_model.svh"
+
   // END OF TEST
   always @(posedge clk) begin
     if (rst_n && tohost_seen && cycle == tohost_cycle + 200) finish_test();
@@ -847,7 +872,8 @@ module tb_core #(
       errors++;
     end
     perf_check("fetch miss", perf_count[`TRI_PERF_FETCH_MISS], 0, 0);
-    perf_check("vector", perf_count[`TRI_PERF_VECTOR], 0, 0);
+    perf_check("vector", perf_count[`TRI_PERF_VECTOR], vector_retired_count, 0);
+    vec_model_report();
     $display("tb_core: retired %0d, memory stall cycles %0d", retired_count,
              perf_count[`TRI_PERF_MEM_STALL]);
     if (store_log_fd != 0) $fclose(store_log_fd);

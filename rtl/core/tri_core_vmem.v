@@ -1,0 +1,206 @@
+// Pending vector memory instructions of the hart, their byte ranges and their reports.
+module tri_core_vmem #(
+    parameter ENABLE_VLSU = 0
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    // a vector memory instruction leaves execute
+    input  wire        alloc_valid,
+    input  wire        alloc_store,
+    input  wire        alloc_range_known,
+    input  wire [31:0] alloc_first,
+    input  wire [31:0] alloc_last,
+    input  wire [31:0] alloc_pc,
+    // overlap with the scalar access in decode
+    input  wire [31:2] check_word,
+    output wire [ 3:0] match_any,
+    output wire [ 3:0] match_store,
+    // state seen by execute
+    output wire [ 3:0] entry_valid,
+    output wire        unclean,
+    output wire        empty,
+    output wire        full,
+    // reports from the vector load-store unit
+    input  wire        clean_valid,
+    input  wire        range_valid,
+    input  wire [31:0] range_first,
+    input  wire [31:0] range_last,
+    input  wire        done_valid,
+    input  wire        done_fault,
+    input  wire        done_store,
+    input  wire [31:0] done_vstart,
+    input  wire [31:0] done_tval,
+    // fault of the oldest entry, held until the trap is taken
+    input  wire        fault_taken,
+    output wire        fault_valid,
+    output wire        fault_store,
+    output wire [31:0] fault_pc,
+    output wire [31:0] fault_tval,
+    output wire [ 6:0] fault_vstart
+);
+
+  localparam integer DEPTH = 4;
+  localparam integer PTR_W = 2;
+
+  generate
+    if (ENABLE_VLSU != 0) begin : g_table
+      reg [DEPTH-1:0] valid_reg;
+      reg [DEPTH-1:0] store_reg;
+      reg [DEPTH-1:0] clean_reg;
+      reg [DEPTH-1:0] known_reg;
+      reg [     31:0] first_reg [0:DEPTH-1];
+      reg [     31:0] last_reg  [0:DEPTH-1];
+      reg [     31:0] pc_reg    [0:DEPTH-1];
+      reg [PTR_W-1:0] head_reg;
+      reg [PTR_W-1:0] tail_reg;
+      reg [PTR_W-1:0] clean_ptr_reg;
+      reg [PTR_W-1:0] range_ptr_reg;
+      reg             fault_valid_reg;
+      reg             fault_store_reg;
+      reg [     31:0] fault_pc_reg;
+      reg [     31:0] fault_tval_reg;
+      reg [      6:0] fault_vstart_reg;
+
+      // POINTERS
+      wire clean_step = clean_valid || (done_valid && clean_ptr_reg == head_reg);
+      wire range_step = range_valid || (done_valid && range_ptr_reg == head_reg);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_reg      <= {PTR_W{1'b0}};
+          tail_reg      <= {PTR_W{1'b0}};
+          clean_ptr_reg <= {PTR_W{1'b0}};
+          range_ptr_reg <= {PTR_W{1'b0}};
+        end else begin
+          if (alloc_valid) tail_reg <= tail_reg + 1'b1;
+          if (done_valid) head_reg <= head_reg + 1'b1;
+          if (clean_step) clean_ptr_reg <= clean_ptr_reg + 1'b1;
+          if (range_step) range_ptr_reg <= range_ptr_reg + 1'b1;
+        end
+      end
+
+      // ENTRIES
+      // An entry whose range the core cannot compute covers every address until the unit
+      // reports its range.
+      integer i;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= {DEPTH{1'b0}};
+          store_reg <= {DEPTH{1'b0}};
+          clean_reg <= {DEPTH{1'b0}};
+          known_reg <= {DEPTH{1'b0}};
+          for (i = 0; i < DEPTH; i = i + 1) begin
+            first_reg[i] <= 32'd0;
+            last_reg[i]  <= 32'd0;
+            pc_reg[i]    <= 32'd0;
+          end
+        end else begin
+          for (i = 0; i < DEPTH; i = i + 1) begin
+            if (alloc_valid && tail_reg == i[PTR_W-1:0]) begin
+              valid_reg[i] <= 1'b1;
+              store_reg[i] <= alloc_store;
+              clean_reg[i] <= 1'b0;
+              known_reg[i] <= alloc_range_known;
+              first_reg[i] <= alloc_range_known ? alloc_first : 32'd0;
+              last_reg[i]  <= alloc_range_known ? alloc_last : 32'hFFFF_FFFF;
+              pc_reg[i]    <= alloc_pc;
+            end else begin
+              if (done_valid && head_reg == i[PTR_W-1:0]) begin
+                valid_reg[i] <= 1'b0;
+              end
+              if (clean_valid && clean_ptr_reg == i[PTR_W-1:0]) begin
+                clean_reg[i] <= 1'b1;
+              end
+              if (range_valid && range_ptr_reg == i[PTR_W-1:0] && !known_reg[i]) begin
+                known_reg[i] <= 1'b1;
+                first_reg[i] <= range_first;
+                last_reg[i]  <= range_last;
+              end
+            end
+          end
+        end
+      end
+
+      // FAULT
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fault_valid_reg  <= 1'b0;
+          fault_store_reg  <= 1'b0;
+          fault_pc_reg     <= 32'd0;
+          fault_tval_reg   <= 32'd0;
+          fault_vstart_reg <= 7'd0;
+        end else if (done_valid && done_fault) begin
+          fault_valid_reg  <= 1'b1;
+          fault_store_reg  <= done_store;
+          fault_pc_reg     <= pc_reg[head_reg];
+          fault_tval_reg   <= done_tval;
+          fault_vstart_reg <= done_vstart[6:0];
+        end else if (fault_taken) begin
+          fault_valid_reg <= 1'b0;
+        end
+      end
+
+      assign fault_valid  = fault_valid_reg;
+      assign fault_store  = fault_store_reg;
+      assign fault_pc     = fault_pc_reg;
+      assign fault_tval   = fault_tval_reg;
+      assign fault_vstart = fault_vstart_reg;
+
+      // OVERLAP
+      genvar e;
+      for (e = 0; e < DEPTH; e = e + 1) begin : g_match
+        wire hit = valid_reg[e] && (check_word >= first_reg[e][31:2]) &&
+                   (check_word <= last_reg[e][31:2]);
+        assign match_any[e]   = hit;
+        assign match_store[e] = hit && store_reg[e];
+      end
+
+      assign entry_valid = valid_reg;
+      assign unclean     = |(valid_reg & ~clean_reg) || fault_valid_reg;
+      assign empty       = (valid_reg == {DEPTH{1'b0}});
+      assign full        = valid_reg[tail_reg];
+
+      /* verilator lint_off UNUSEDSIGNAL */  // the upper vstart bits are never set with VLEN 128
+      wire unused_vstart = ^done_vstart[31:7];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_none
+      assign match_any   = 4'd0;
+      assign match_store = 4'd0;
+      assign entry_valid = 4'd0;
+      assign unclean     = 1'b0;
+      assign empty       = 1'b1;
+      assign full        = 1'b0;
+      assign fault_valid  = 1'b0;
+      assign fault_store  = 1'b0;
+      assign fault_pc     = 32'd0;
+      assign fault_tval   = 32'd0;
+      assign fault_vstart = 7'd0;
+
+      /* verilator lint_off UNUSEDSIGNAL */  // nothing is pending without a load-store unit
+      wire unused_inputs = ^{
+        clk,
+        rst_n,
+        alloc_valid,
+        alloc_store,
+        alloc_range_known,
+        alloc_first,
+        alloc_last,
+        alloc_pc,
+        check_word,
+        clean_valid,
+        range_valid,
+        range_first,
+        range_last,
+        done_valid,
+        done_fault,
+        done_store,
+        done_vstart,
+        fault_taken,
+        done_tval
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+endmodule
