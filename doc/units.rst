@@ -162,6 +162,185 @@ whenever ready is high, so the core issues without waiting on arbitration.
 The vector dispatch and completion ports (``m_vec_*``) are listed in ``core.rst``. The tile ties
 them off while the vector units are not built, and vector encodings then trap as illegal.
 
+tri_vec
+-------
+
+The vector unit of one hart (``doc/vec.rst``). Its constants are in
+``rtl/include/tri_vec_defs.vh``. It has no parameters. The core dispatches from writeback, so
+every instruction tri_vec receives is architecturally committed and nothing is flushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_vec_req_valid
+     - in
+     - 1
+     - A vector instruction leaves the core's writeback. Never refused, because the core
+       dispatches only while it holds a credit
+   * - s_vec_req_instr
+     - in
+     - 32
+     - Encoding
+   * - s_vec_req_rs1, s_vec_req_rs2
+     - in
+     - 32 each
+     - x[rs1] and x[rs2] as the core read them
+   * - s_vec_req_vtype, s_vec_req_vl, s_vec_req_vstart
+     - in
+     - 32 each
+     - Vector state at dispatch
+   * - s_vec_req_vxrm
+     - in
+     - 2
+     - Rounding mode at dispatch
+   * - s_vec_credit
+     - out
+     - 1
+     - One pulse per queue entry freed. The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits
+       after reset and spends one per dispatched instruction
+   * - s_vec_rsp_valid, s_vec_rsp_data
+     - out
+     - 1, 32
+     - Scalar result of vmv.x.s, vcpop.m and vfirst.m, in dispatch order
+   * - s_vec_sat
+     - out
+     - 1
+     - Pulse for each instruction step that saturated. The core ORs it into vxsat
+   * - s_vec_idle
+     - out
+     - 1
+     - Registered. The queue is empty, no unit holds work, and no scalar result or
+       saturation pulse is still to be sent
+   * - m_vlsu_req_valid / ready
+     - out / in
+     - 1
+     - A vector load or store (LOAD-FP or STORE-FP with a vector width) is handed to tri_vlsu
+       in dispatch order, one at a time
+   * - m_vlsu_req_instr, m_vlsu_req_rs1, m_vlsu_req_rs2, m_vlsu_req_vtype
+     - out
+     - 32 each
+     - As dispatched by the core
+   * - m_vlsu_req_vl, m_vlsu_req_vstart
+     - out
+     - 8, 8
+     - vl and vstart, at most 128
+   * - s_vlsu_rd_valid / grant
+     - in / out
+     - 1
+     - tri_vlsu reads a register (store data, index or v0). Granted when no older instruction
+       still has to write it
+   * - s_vlsu_rd_reg, s_vlsu_rd_last
+     - in
+     - 5, 1
+     - Register, and whether this is the instruction's last read of it (releases younger
+       writers of that register)
+   * - s_vlsu_rd_data
+     - out
+     - 128
+     - Register contents in the cycle of the grant
+   * - s_vlsu_wr_valid / grant
+     - in / out
+     - 1
+     - tri_vlsu writes load data. Granted when no older instruction still has to read or
+       write the register. The write lands at the end of the grant cycle
+   * - s_vlsu_wr_reg, s_vlsu_wr_data, s_vlsu_wr_be
+     - in
+     - 5, 128, 16
+     - Register, data and byte enables. Bytes of tail, masked-off and not yet loaded elements
+       are not enabled
+   * - s_vlsu_wr_last
+     - in
+     - 1
+     - Last write of this register by the instruction. Younger readers chain from the next
+       cycle
+   * - s_vlsu_done
+     - in
+     - 1
+     - The instruction handed over last has finished, every write granted, faulting or not.
+       Registers it did not mark last are released now
+
+The ``s_vlsu_*`` and ``m_vlsu_*`` ports are tied off (``ready``, ``valid`` and ``done`` low)
+while tri_vlsu is not built, and the core treats vector loads and stores as illegal.
+
+tri_vlsu
+--------
+
+The vector load-store unit of one hart. Parameters: ``HART_ID``, ``WINDOW_BASE``,
+``ENABLE_PMP``. Its instruction and register ports mirror the ``m_vlsu_*`` and ``s_vlsu_*``
+ports of tri_vec, its fault and range ports drive the core's ``m_vec_done_*`` and
+``m_vec_range_*`` inputs (``core.rst``), and its memory port is the hart's bulk port into the
+tile crossbar.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_req_valid / ready
+     - in / out
+     - 1
+     - Instruction from tri_vec. ready is high while no instruction is in progress
+   * - s_req_instr, s_req_rs1, s_req_rs2, s_req_vtype
+     - in
+     - 32 each
+     - Encoding, base address, stride and vtype
+   * - s_req_vl, s_req_vstart
+     - in
+     - 8, 8
+     - vl and vstart
+   * - m_rd_valid / s_rd_grant
+     - out / in
+     - 1
+     - Register read for store data, indices and v0
+   * - m_rd_reg, m_rd_last
+     - out
+     - 5, 1
+     - Register, last read of it by this instruction
+   * - s_rd_data
+     - in
+     - 128
+     - Valid in the cycle of the grant
+   * - m_wr_valid / s_wr_grant
+     - out / in
+     - 1
+     - Register write of load data, in element order
+   * - m_wr_reg, m_wr_data, m_wr_be, m_wr_last
+     - out
+     - 5, 128, 16, 1
+     - Register, data, byte enables, last write of the register by this instruction
+   * - m_done
+     - out
+     - 1
+     - Instruction finished. On a fault at element i the elements before i are written first
+   * - m_done_valid, m_done_fault, m_done_store, m_done_vstart, m_done_tval
+     - out
+     - 1, 1, 1, 32, 32
+     - To the core: the instruction finished, clean or faulting at element ``m_done_vstart``
+       with the faulting byte address in ``m_done_tval``, oldest first
+   * - m_range_valid, m_range_store, m_range_indexed, m_range_first, m_range_last
+     - out
+     - 1, 1, 1, 32, 32
+     - To the core: byte range of the oldest instruction whose range was not yet reported,
+       sent as soon as its operands are read. An indexed access reports the whole window
+   * - m_mem_req_valid / ready
+     - out / in
+     - 1
+     - Word request to the tile crossbar, bulk class, source ``TRI_SRC_VLSU_BASE`` + hart
+   * - m_mem_req
+     - out
+     - ``TRI_REQ_W``
+     - Word request with a 4-bit tag (``TRI_VLSU_TAG_W``), at most 16 in flight
+   * - s_mem_rsp_valid, s_mem_rsp
+     - in
+     - 1, ``TRI_RSP_W``
+     - Responses in any order, never refused
+
 tri_icache
 ----------
 
