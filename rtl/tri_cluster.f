@@ -33,6 +33,7 @@ rtl/core/tri_core_regfile.v
 rtl/core/tri_core_rvc.v
 rtl/core/tri_pmp.v
 rtl/vec/tri_vec_mul.v
+rtl/vec/tri_vec_div.v
 rtl/sys/tri_axi.v
 rtl/sys/tri_axi_beat.v
 rtl/sys/tri_axi_fifo.v
