@@ -21,6 +21,7 @@ rtl/net/tri_net_rsp_link.v
 rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v
+rtl/vec/tri_vec_perm.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
 rtl/core/tri_core_csr.v
