@@ -21,7 +21,14 @@ rtl/net/tri_net_rsp_link.v
 rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v
+rtl/vec/tri_vec.v
+rtl/vec/tri_vec_alu_elem.v
+rtl/vec/tri_vec_alu_seq.v
+rtl/vec/tri_vec_alu_simd.v
+rtl/vec/tri_vec_decode.v
+rtl/vec/tri_vec_md_seq.v
 rtl/vec/tri_vec_perm.v
+rtl/vec/tri_vec_regfile.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
 rtl/core/tri_core_csr.v

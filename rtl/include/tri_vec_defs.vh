@@ -182,6 +182,47 @@
 `define TRI_VMUN_IOTA            5'b10000
 `define TRI_VMUN_ID              5'b10001
 
+// ALU OPERATIONS (decode to the ALU sequencer)
+`define TRI_VALU_OP_W            5
+`define TRI_VALU_ADD             5'd0
+`define TRI_VALU_SUB             5'd1
+`define TRI_VALU_RSUB            5'd2
+`define TRI_VALU_AND             5'd3
+`define TRI_VALU_OR              5'd4
+`define TRI_VALU_XOR             5'd5
+`define TRI_VALU_SLL             5'd6
+`define TRI_VALU_SRL             5'd7
+`define TRI_VALU_SRA             5'd8
+`define TRI_VALU_MINU            5'd9
+`define TRI_VALU_MIN             5'd10
+`define TRI_VALU_MAXU            5'd11
+`define TRI_VALU_MAX             5'd12
+`define TRI_VALU_MERGE           5'd13
+`define TRI_VALU_MOVB            5'd14
+`define TRI_VALU_MOVA            5'd15
+`define TRI_VALU_ADC             5'd16
+`define TRI_VALU_SBC             5'd17
+`define TRI_VALU_MADC            5'd18
+`define TRI_VALU_MSBC            5'd19
+`define TRI_VALU_MSEQ            5'd20
+`define TRI_VALU_MSNE            5'd21
+`define TRI_VALU_MSLTU           5'd22
+`define TRI_VALU_MSLT            5'd23
+`define TRI_VALU_MSLEU           5'd24
+`define TRI_VALU_MSLE            5'd25
+`define TRI_VALU_MSGTU           5'd26
+`define TRI_VALU_MSGT            5'd27
+
+// OPERAND AND RESULT PLACEMENT OF AN ALU INSTRUCTION
+`define TRI_VFORM_W              3
+`define TRI_VFORM_NORMAL         3'd0
+`define TRI_VFORM_WIDE           3'd1
+`define TRI_VFORM_WIDE_W         3'd2
+`define TRI_VFORM_NARROW         3'd3
+`define TRI_VFORM_EXT2           3'd4
+`define TRI_VFORM_EXT4           3'd5
+`define TRI_VFORM_MASK           3'd6
+
 // EXECUTION UNITS
 `define TRI_VEC_UNIT_W           2
 `define TRI_VEC_UNIT_ALU         2'd0

@@ -1,0 +1,650 @@
+// Zve32x vector unit: instruction queue, issue, per-register scoreboard and register file.
+`include "tri_vec_defs.vh"
+
+module tri_vec (
+    input wire clk,
+    input wire rst_n,
+
+    // CORE
+    input  wire        s_vec_req_valid,
+    input  wire [31:0] s_vec_req_instr,
+    input  wire [31:0] s_vec_req_rs1,
+    input  wire [31:0] s_vec_req_rs2,
+    input  wire [31:0] s_vec_req_vtype,
+    input  wire [31:0] s_vec_req_vl,
+    input  wire [31:0] s_vec_req_vstart,
+    input  wire [ 1:0] s_vec_req_vxrm,
+    output wire        s_vec_credit,
+    output wire        s_vec_rsp_valid,
+    output wire [31:0] s_vec_rsp_data,
+    output wire        s_vec_sat,
+    output wire        s_vec_idle,
+
+    // LOAD-STORE UNIT
+    output wire                         m_vlsu_req_valid,
+    input  wire                         m_vlsu_req_ready,
+    output wire [                 31:0] m_vlsu_req_instr,
+    output wire [                 31:0] m_vlsu_req_rs1,
+    output wire [                 31:0] m_vlsu_req_rs2,
+    output wire [                 31:0] m_vlsu_req_vtype,
+    output wire [  `TRI_VEC_VL_W-1:0]   m_vlsu_req_vl,
+    output wire [  `TRI_VEC_VL_W-1:0]   m_vlsu_req_vstart,
+    input  wire                         s_vlsu_rd_valid,
+    output wire                         s_vlsu_rd_grant,
+    input  wire [ `TRI_VEC_REG_W-1:0]   s_vlsu_rd_reg,
+    input  wire                         s_vlsu_rd_last,
+    output wire [      `TRI_VLEN-1:0]   s_vlsu_rd_data,
+    input  wire                         s_vlsu_wr_valid,
+    output wire                         s_vlsu_wr_grant,
+    input  wire [ `TRI_VEC_REG_W-1:0]   s_vlsu_wr_reg,
+    input  wire [      `TRI_VLEN-1:0]   s_vlsu_wr_data,
+    input  wire [`TRI_VEC_BYTES-1:0]    s_vlsu_wr_be,
+    input  wire                         s_vlsu_wr_last,
+    input  wire                         s_vlsu_done
+);
+
+  localparam integer DEPTH = `TRI_VEC_QUEUE_DEPTH;
+  localparam integer QW = `TRI_VEC_QUEUE_W;
+  localparam integer RW = `TRI_VEC_REG_W;
+  localparam integer VLEN = `TRI_VLEN;
+  localparam integer NUM_REGS = `TRI_VEC_NUM_REGS;
+  localparam integer SEQ_W = 8;
+
+  // READ AND WRITE PORTS OF THE REGISTER FILE
+  localparam integer RD_ALU_A = 0;
+  localparam integer RD_ALU_B = 1;
+  localparam integer RD_MD_A = 2;
+  localparam integer RD_MD_B = 3;
+  localparam integer RD_MD_D = 4;
+  localparam integer RD_PERM = 5;
+  localparam integer RD_VLSU = 6;
+  localparam integer READS = 7;
+  localparam integer WR_ALU = 0;
+  localparam integer WR_MD = 1;
+  localparam integer WR_PERM = 2;
+  localparam integer WR_VLSU = 3;
+  localparam integer WRITES = 4;
+
+  genvar e;
+  integer i;
+  integer k;
+
+  // ---------------------------------------------------------------------------------------
+  // INSTRUCTION QUEUE
+  // ---------------------------------------------------------------------------------------
+  // An entry holds its instruction from dispatch until every register write has landed, and
+  // its position gives the age that the scoreboard compares.
+  reg [          31:0] q_instr_reg  [0:DEPTH-1];
+  reg [          31:0] q_rs1_reg    [0:DEPTH-1];
+  reg [          31:0] q_rs2_reg    [0:DEPTH-1];
+  reg [           7:0] q_vtype_reg  [0:DEPTH-1];
+  reg [`TRI_VEC_VL_W-1:0] q_vl_reg  [0:DEPTH-1];
+  reg [`TRI_VEC_VL_W-1:0] q_vstart_reg[0:DEPTH-1];
+  reg [           1:0] q_vxrm_reg   [0:DEPTH-1];
+  reg [     SEQ_W-1:0] q_seq_reg    [0:DEPTH-1];
+  reg [     DEPTH-1:0] q_valid_reg;
+  reg [     DEPTH-1:0] q_issued_reg;
+  reg [     DEPTH-1:0] q_done_reg;
+  reg [        QW-1:0] head_reg;
+  reg [        QW-1:0] issue_reg;
+  reg [        QW-1:0] tail_reg;
+  reg [     SEQ_W-1:0] seq_reg;
+
+  wire [DEPTH-1:0] done_set;
+  wire             issue_fire;
+  wire             issue_no_work;
+  wire             free = q_valid_reg[head_reg] && q_done_reg[head_reg];
+
+  always @(posedge clk) begin
+    if (s_vec_req_valid) begin
+      q_instr_reg[tail_reg]  <= s_vec_req_instr;
+      q_rs1_reg[tail_reg]    <= s_vec_req_rs1;
+      q_rs2_reg[tail_reg]    <= s_vec_req_rs2;
+      q_vtype_reg[tail_reg]  <= s_vec_req_vtype[7:0];
+      q_vl_reg[tail_reg]     <= s_vec_req_vl[`TRI_VEC_VL_W-1:0];
+      q_vstart_reg[tail_reg] <= s_vec_req_vstart[`TRI_VEC_VL_W-1:0];
+      q_vxrm_reg[tail_reg]   <= s_vec_req_vxrm;
+      q_seq_reg[tail_reg]    <= seq_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_valid_reg  <= {DEPTH{1'b0}};
+      q_issued_reg <= {DEPTH{1'b0}};
+      q_done_reg   <= {DEPTH{1'b0}};
+      head_reg     <= {QW{1'b0}};
+      issue_reg    <= {QW{1'b0}};
+      tail_reg     <= {QW{1'b0}};
+      seq_reg      <= {SEQ_W{1'b0}};
+    end else begin
+      q_done_reg <= q_done_reg | done_set;
+      if (issue_fire) begin
+        q_issued_reg[issue_reg] <= 1'b1;
+        issue_reg               <= issue_reg + 1'b1;
+      end
+      if (free) begin
+        q_valid_reg[head_reg] <= 1'b0;
+        head_reg              <= head_reg + 1'b1;
+      end
+      if (s_vec_req_valid) begin
+        q_valid_reg[tail_reg]  <= 1'b1;
+        q_issued_reg[tail_reg] <= 1'b0;
+        q_done_reg[tail_reg]   <= 1'b0;
+        tail_reg               <= tail_reg + 1'b1;
+        seq_reg                <= seq_reg + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // DECODE OF THE NEXT INSTRUCTION TO ISSUE
+  // ---------------------------------------------------------------------------------------
+  wire [31:0] cand_instr = q_instr_reg[issue_reg];
+  wire [ 7:0] cand_vtype = q_vtype_reg[issue_reg];
+  wire [`TRI_VEC_VL_W-1:0] cand_vl = q_vl_reg[issue_reg];
+  wire [`TRI_VEC_VL_W-1:0] cand_vstart = q_vstart_reg[issue_reg];
+  wire [`TRI_SEW_W-1:0] cand_sew = cand_vtype[`TRI_VTYPE_VSEW_LSB+:`TRI_SEW_W];
+  wire [2:0] cand_vlmul = cand_vtype[`TRI_VTYPE_VLMUL_LSB+:3];
+  wire cand_valid = q_valid_reg[issue_reg] && ~q_issued_reg[issue_reg];
+
+  wire [`TRI_VEC_UNIT_W-1:0] dec_unit;
+  wire [ `TRI_VALU_OP_W-1:0] dec_alu_op;
+  wire [   `TRI_VFORM_W-1:0] dec_form;
+  wire                       dec_use_vs2;
+  wire                       dec_use_vs1;
+  wire                       dec_ext_signed;
+  wire                       dec_mask_en;
+  wire                       dec_v0_data;
+  wire                       dec_fxp;
+  wire                       dec_md_div;
+  wire                       dec_md_wide;
+  wire                       dec_md_vd_read;
+  wire [  `TRI_VEC_VL_W-1:0] dec_vl;
+  wire [               31:0] dec_scalar;
+  wire [               31:0] dec_pend_write;
+  wire [               31:0] dec_pend_read;
+  wire                       dec_no_work;
+
+  tri_vec_decode u_decode (
+      .instr     (cand_instr),
+      .vlmul     (cand_vlmul),
+      .sew       (cand_sew),
+      .vl        (cand_vl),
+      .vstart    (cand_vstart),
+      .rs1       (q_rs1_reg[issue_reg]),
+      .unit      (dec_unit),
+      .alu_op    (dec_alu_op),
+      .form      (dec_form),
+      .use_vs2   (dec_use_vs2),
+      .use_vs1   (dec_use_vs1),
+      .ext_signed(dec_ext_signed),
+      .mask_en   (dec_mask_en),
+      .v0_data   (dec_v0_data),
+      .fxp       (dec_fxp),
+      .md_div    (dec_md_div),
+      .md_wide   (dec_md_wide),
+      .md_vd_read(dec_md_vd_read),
+      .vl_eff    (dec_vl),
+      .scalar    (dec_scalar),
+      .pend_write(dec_pend_write),
+      .pend_read (dec_pend_read),
+      .no_work   (dec_no_work)
+  );
+
+  // ISSUE
+  wire perm_done;
+  wire alu_ready;
+  wire md_ready;
+  wire perm_ready;
+  reg  perm_busy_reg;
+  reg  vlsu_busy_reg;
+  reg  [QW-1:0] perm_entry_reg;
+  reg  [QW-1:0] vlsu_entry_reg;
+
+  wire to_alu = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_ALU);
+  wire to_md = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_MD);
+  wire to_perm = cand_valid && (dec_unit == `TRI_VEC_UNIT_PERM) && ~perm_busy_reg;
+  wire to_vlsu = cand_valid && (dec_unit == `TRI_VEC_UNIT_VLSU) && ~vlsu_busy_reg;
+
+  assign issue_no_work = cand_valid && dec_no_work;
+  assign issue_fire = issue_no_work || (to_alu && alu_ready) || (to_md && md_ready) ||
+      (to_perm && perm_ready) || (to_vlsu && m_vlsu_req_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      perm_busy_reg  <= 1'b0;
+      vlsu_busy_reg  <= 1'b0;
+      perm_entry_reg <= {QW{1'b0}};
+      vlsu_entry_reg <= {QW{1'b0}};
+    end else begin
+      if (to_perm && perm_ready) begin
+        perm_busy_reg  <= 1'b1;
+        perm_entry_reg <= issue_reg;
+      end else if (perm_done) begin
+        perm_busy_reg <= 1'b0;
+      end
+      if (to_vlsu && m_vlsu_req_ready) begin
+        vlsu_busy_reg  <= 1'b1;
+        vlsu_entry_reg <= issue_reg;
+      end else if (s_vlsu_done) begin
+        vlsu_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // SCOREBOARD
+  // ---------------------------------------------------------------------------------------
+  // Each entry keeps the registers it still has to write and still has to read. A unit
+  // working for entry n reads register r once no older entry has r left to write, and writes
+  // r once no older entry has r left to read or write.
+  reg  [NUM_REGS-1:0] pend_write_reg[0:DEPTH-1];
+  reg  [NUM_REGS-1:0] pend_read_reg [0:DEPTH-1];
+  reg  [NUM_REGS-1:0] older_write   [0:DEPTH-1];
+  reg  [NUM_REGS-1:0] older_any     [0:DEPTH-1];
+  reg  [NUM_REGS-1:0] clear_write   [0:DEPTH-1];
+  reg  [NUM_REGS-1:0] clear_read    [0:DEPTH-1];
+  wire [QW-1:0]       age           [0:DEPTH-1];
+
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_age
+      assign age[e] = e[QW-1:0] - head_reg;
+    end
+  endgenerate
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      older_write[i] = {NUM_REGS{1'b0}};
+      older_any[i]   = {NUM_REGS{1'b0}};
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        if (q_valid_reg[k] && (age[k] < age[i])) begin
+          older_write[i] = older_write[i] | pend_write_reg[k];
+          older_any[i]   = older_any[i] | pend_write_reg[k] | pend_read_reg[k];
+        end
+      end
+    end
+  end
+
+  // Unit requests
+  wire [QW-1:0] alu_sb_entry;
+  wire          alu_sb_rd_a;
+  wire          alu_sb_rd_b;
+  wire          alu_sb_rd_v0;
+  wire [RW-1:0] alu_sb_wr_reg;
+  wire [RW-1:0] alu_rd_a_reg;
+  wire [RW-1:0] alu_rd_b_reg;
+  wire [QW-1:0] md_sb_entry;
+  wire          md_sb_rd_b;
+  wire          md_sb_rd_v0;
+  wire [RW-1:0] md_rd_a_reg;
+  wire [RW-1:0] md_rd_b_reg;
+  wire [RW-1:0] md_rd_d_reg;
+  wire          perm_rd_valid;
+  wire [RW-1:0] perm_rd_reg;
+  wire          perm_wr_valid;
+  wire [RW-1:0] perm_wr_reg;
+
+  wire [NUM_REGS-1:0] alu_ow = older_write[alu_sb_entry];
+  wire [NUM_REGS-1:0] alu_oa = older_any[alu_sb_entry];
+  wire [NUM_REGS-1:0] md_ow = older_write[md_sb_entry];
+  wire [NUM_REGS-1:0] md_oa = older_any[md_sb_entry];
+  wire [NUM_REGS-1:0] perm_ow = older_write[perm_entry_reg];
+  wire [NUM_REGS-1:0] perm_oa = older_any[perm_entry_reg];
+  wire [NUM_REGS-1:0] vlsu_ow = older_write[vlsu_entry_reg];
+  wire [NUM_REGS-1:0] vlsu_oa = older_any[vlsu_entry_reg];
+
+  wire alu_sb_ok = ~(alu_sb_rd_a && alu_ow[alu_rd_a_reg]) && ~(alu_sb_rd_b && alu_ow[alu_rd_b_reg]) &&
+      ~(alu_sb_rd_v0 && alu_ow[0]) && ~alu_oa[alu_sb_wr_reg];
+  wire md_sb_ok = ~md_ow[md_rd_a_reg] && ~(md_sb_rd_b && md_ow[md_rd_b_reg]) &&
+      ~(md_sb_rd_v0 && md_ow[0]) && ~md_oa[md_rd_d_reg];
+  wire perm_rd_grant = perm_rd_valid && perm_busy_reg && ~perm_ow[perm_rd_reg];
+  wire perm_wr_grant = perm_wr_valid && perm_busy_reg && ~perm_oa[perm_wr_reg];
+
+  assign s_vlsu_rd_grant = s_vlsu_rd_valid && vlsu_busy_reg && ~vlsu_ow[s_vlsu_rd_reg];
+  assign s_vlsu_wr_grant = s_vlsu_wr_valid && vlsu_busy_reg && ~vlsu_oa[s_vlsu_wr_reg];
+
+  // Releases
+  wire          alu_rel_rd_a;
+  wire          alu_rel_rd_b;
+  wire          alu_rel_wr;
+  wire [QW-1:0] alu_rel_wr_entry;
+  wire [RW-1:0] alu_rel_wr_reg;
+  wire          alu_done;
+  wire [QW-1:0] alu_done_entry;
+  wire          md_rel_rd_a;
+  wire          md_rel_rd_b;
+  wire          md_rel_wr;
+  wire [QW-1:0] md_rel_wr_entry;
+  wire [RW-1:0] md_rel_wr_reg;
+  wire          md_done;
+  wire [QW-1:0] md_done_entry;
+
+  function [NUM_REGS-1:0] one_hot;
+    input [RW-1:0] index;
+    begin
+      one_hot        = {NUM_REGS{1'b0}};
+      one_hot[index] = 1'b1;
+    end
+  endfunction
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      clear_write[i] = {NUM_REGS{1'b0}};
+      clear_read[i]  = {NUM_REGS{1'b0}};
+      if (alu_rel_wr && (alu_rel_wr_entry == i)) clear_write[i] = clear_write[i] | one_hot(alu_rel_wr_reg);
+      if (md_rel_wr && (md_rel_wr_entry == i)) clear_write[i] = clear_write[i] | one_hot(md_rel_wr_reg);
+      if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_entry_reg == i)) begin
+        clear_write[i] = clear_write[i] | one_hot(s_vlsu_wr_reg);
+      end
+      if (alu_rel_rd_a && (alu_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(alu_rd_a_reg);
+      if (alu_rel_rd_b && (alu_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(alu_rd_b_reg);
+      if (md_rel_rd_a && (md_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(md_rd_a_reg);
+      if (md_rel_rd_b && (md_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(md_rd_b_reg);
+      if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_entry_reg == i)) begin
+        clear_read[i] = clear_read[i] | one_hot(s_vlsu_rd_reg);
+      end
+    end
+  end
+
+  assign done_set = ({DEPTH{alu_done}} & (4'b0001 << alu_done_entry)) |
+      ({DEPTH{md_done}} & (4'b0001 << md_done_entry)) |
+      ({DEPTH{perm_done}} & (4'b0001 << perm_entry_reg)) |
+      ({DEPTH{s_vlsu_done}} & (4'b0001 << vlsu_entry_reg)) |
+      ({DEPTH{issue_no_work}} & (4'b0001 << issue_reg));
+
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_sb
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pend_write_reg[e] <= {NUM_REGS{1'b0}};
+          pend_read_reg[e]  <= {NUM_REGS{1'b0}};
+        end else if (done_set[e]) begin
+          pend_write_reg[e] <= {NUM_REGS{1'b0}};
+          pend_read_reg[e]  <= {NUM_REGS{1'b0}};
+        end else if (issue_fire && (issue_reg == e)) begin
+          pend_write_reg[e] <= dec_pend_write;
+          pend_read_reg[e]  <= dec_pend_read;
+        end else begin
+          pend_write_reg[e] <= pend_write_reg[e] & ~clear_write[e];
+          pend_read_reg[e]  <= pend_read_reg[e] & ~clear_read[e];
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // REGISTER FILE
+  // ---------------------------------------------------------------------------------------
+  wire [    READS*RW-1:0] rf_rd_reg;
+  wire [  READS*VLEN-1:0] rf_rd_data;
+  wire [        VLEN-1:0] rf_v0;
+  wire [      WRITES-1:0] rf_wr_valid;
+  wire [   WRITES*RW-1:0] rf_wr_reg;
+  wire [ WRITES*VLEN-1:0] rf_wr_data;
+  wire [ WRITES*VLEN-1:0] rf_wr_mask;
+  wire [NUM_REGS*VLEN-1:0] rf_state;
+
+  tri_vec_regfile #(
+      .READS (READS),
+      .WRITES(WRITES)
+  ) u_regfile (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rd_reg  (rf_rd_reg),
+      .rd_data (rf_rd_data),
+      .v0      (rf_v0),
+      .wr_valid(rf_wr_valid),
+      .wr_reg  (rf_wr_reg),
+      .wr_data (rf_wr_data),
+      .wr_mask (rf_wr_mask),
+      .state   (rf_state)
+  );
+
+  function [VLEN-1:0] byte_mask;
+    input [`TRI_VEC_BYTES-1:0] be;
+    integer b;
+    begin
+      for (b = 0; b < `TRI_VEC_BYTES; b = b + 1) begin
+        byte_mask[b*8+:8] = {8{be[b]}};
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // ALU
+  // ---------------------------------------------------------------------------------------
+  wire          alu_wr_valid;
+  wire [RW-1:0] alu_wr_reg;
+  wire [VLEN-1:0] alu_wr_data;
+  wire [VLEN-1:0] alu_wr_mask;
+  wire          alu_sat;
+  wire          alu_busy;
+
+  tri_vec_alu_seq u_alu (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (to_alu),
+      .s_ready     (alu_ready),
+      .s_entry     (issue_reg),
+      .s_funct6    (cand_instr[`TRI_VFUNCT6_LSB+:6]),
+      .s_funct3    (cand_instr[`TRI_VFUNCT3_LSB+:3]),
+      .s_op        (dec_alu_op),
+      .s_form      (dec_form),
+      .s_use_vs2   (dec_use_vs2),
+      .s_use_vs1   (dec_use_vs1),
+      .s_ext_signed(dec_ext_signed),
+      .s_mask_en   (dec_mask_en),
+      .s_v0_data   (dec_v0_data),
+      .s_fxp       (dec_fxp),
+      .s_sew       (cand_sew),
+      .s_vl        (dec_vl),
+      .s_vstart    (cand_vstart),
+      .s_vd        (cand_instr[`TRI_VVD_LSB+:RW]),
+      .s_vs2       (cand_instr[`TRI_VVS2_LSB+:RW]),
+      .s_vs1       (cand_instr[`TRI_VVS1_LSB+:RW]),
+      .s_scalar    (dec_scalar),
+      .s_vxrm      (q_vxrm_reg[issue_reg]),
+      .rd_a_reg    (alu_rd_a_reg),
+      .rd_a_data   (rf_rd_data[RD_ALU_A*VLEN+:VLEN]),
+      .rd_b_reg    (alu_rd_b_reg),
+      .rd_b_data   (rf_rd_data[RD_ALU_B*VLEN+:VLEN]),
+      .v0_data     (rf_v0),
+      .sb_entry    (alu_sb_entry),
+      .sb_rd_a     (alu_sb_rd_a),
+      .sb_rd_b     (alu_sb_rd_b),
+      .sb_rd_v0    (alu_sb_rd_v0),
+      .sb_wr_reg   (alu_sb_wr_reg),
+      .sb_ok       (alu_sb_ok),
+      .rel_rd_a    (alu_rel_rd_a),
+      .rel_rd_b    (alu_rel_rd_b),
+      .rel_wr      (alu_rel_wr),
+      .rel_wr_entry(alu_rel_wr_entry),
+      .rel_wr_reg  (alu_rel_wr_reg),
+      .done_valid  (alu_done),
+      .done_entry  (alu_done_entry),
+      .wr_valid    (alu_wr_valid),
+      .wr_reg      (alu_wr_reg),
+      .wr_data     (alu_wr_data),
+      .wr_mask     (alu_wr_mask),
+      .sat         (alu_sat),
+      .busy        (alu_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // MULTIPLY AND DIVIDE
+  // ---------------------------------------------------------------------------------------
+  wire          md_wr_valid;
+  wire [RW-1:0] md_wr_reg;
+  wire [VLEN-1:0] md_wr_data;
+  wire [VLEN-1:0] md_wr_mask;
+  wire          md_sat;
+  wire          md_busy;
+
+  tri_vec_md_seq u_md (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (to_md),
+      .s_ready     (md_ready),
+      .s_entry     (issue_reg),
+      .s_funct6    (cand_instr[`TRI_VFUNCT6_LSB+:6]),
+      .s_funct3    (cand_instr[`TRI_VFUNCT3_LSB+:3]),
+      .s_div       (dec_md_div),
+      .s_wide      (dec_md_wide),
+      .s_vd_read   (dec_md_vd_read),
+      .s_use_vs1   (dec_use_vs1),
+      .s_mask_en   (dec_mask_en),
+      .s_sew       (cand_sew),
+      .s_vl        (dec_vl),
+      .s_vstart    (cand_vstart),
+      .s_vd        (cand_instr[`TRI_VVD_LSB+:RW]),
+      .s_vs2       (cand_instr[`TRI_VVS2_LSB+:RW]),
+      .s_vs1       (cand_instr[`TRI_VVS1_LSB+:RW]),
+      .s_scalar    (dec_scalar),
+      .s_vxrm      (q_vxrm_reg[issue_reg]),
+      .rd_a_reg    (md_rd_a_reg),
+      .rd_a_data   (rf_rd_data[RD_MD_A*VLEN+:VLEN]),
+      .rd_b_reg    (md_rd_b_reg),
+      .rd_b_data   (rf_rd_data[RD_MD_B*VLEN+:VLEN]),
+      .rd_d_reg    (md_rd_d_reg),
+      .rd_d_data   (rf_rd_data[RD_MD_D*VLEN+:VLEN]),
+      .v0_data     (rf_v0),
+      .sb_entry    (md_sb_entry),
+      .sb_rd_b     (md_sb_rd_b),
+      .sb_rd_v0    (md_sb_rd_v0),
+      .sb_ok       (md_sb_ok),
+      .rel_rd_a    (md_rel_rd_a),
+      .rel_rd_b    (md_rel_rd_b),
+      .rel_wr      (md_rel_wr),
+      .rel_wr_entry(md_rel_wr_entry),
+      .rel_wr_reg  (md_rel_wr_reg),
+      .done_valid  (md_done),
+      .done_entry  (md_done_entry),
+      .wr_valid    (md_wr_valid),
+      .wr_reg      (md_wr_reg),
+      .wr_data     (md_wr_data),
+      .wr_mask     (md_wr_mask),
+      .sat         (md_sat),
+      .busy        (md_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // PERMUTATION UNIT
+  // ---------------------------------------------------------------------------------------
+  wire [VLEN-1:0] perm_wr_data;
+  wire [`TRI_VEC_BYTES-1:0] perm_wr_be;
+  wire            perm_scalar_valid;
+  wire [    31:0] perm_scalar_data;
+
+  tri_vec_perm u_perm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (to_perm),
+      .s_ready       (perm_ready),
+      .s_instr       (cand_instr),
+      .s_sew         (cand_sew),
+      .s_lmul        (cand_vlmul),
+      .s_vl          (cand_vl),
+      .s_vstart      (cand_vstart),
+      .s_scalar      (dec_scalar),
+      .m_rd_valid    (perm_rd_valid),
+      .s_rd_grant    (perm_rd_grant),
+      .m_rd_reg      (perm_rd_reg),
+      .s_rd_data     (rf_rd_data[RD_PERM*VLEN+:VLEN]),
+      .m_wr_valid    (perm_wr_valid),
+      .s_wr_grant    (perm_wr_grant),
+      .m_wr_reg      (perm_wr_reg),
+      .m_wr_data     (perm_wr_data),
+      .m_wr_be       (perm_wr_be),
+      .m_scalar_valid(perm_scalar_valid),
+      .m_scalar_data (perm_scalar_data),
+      .m_done        (perm_done)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // LOAD-STORE UNIT PORT
+  // ---------------------------------------------------------------------------------------
+  assign m_vlsu_req_valid  = to_vlsu;
+  assign m_vlsu_req_instr  = cand_instr;
+  assign m_vlsu_req_rs1    = q_rs1_reg[issue_reg];
+  assign m_vlsu_req_rs2    = q_rs2_reg[issue_reg];
+  assign m_vlsu_req_vtype  = {24'd0, cand_vtype};
+  assign m_vlsu_req_vl     = cand_vl;
+  assign m_vlsu_req_vstart = cand_vstart;
+  assign s_vlsu_rd_data    = rf_rd_data[RD_VLSU*VLEN+:VLEN];
+
+  // REGISTER FILE CONNECTIONS
+  assign rf_rd_reg = {s_vlsu_rd_reg, perm_rd_reg, md_rd_d_reg, md_rd_b_reg, md_rd_a_reg,
+                      alu_rd_b_reg, alu_rd_a_reg};
+  assign rf_wr_valid = {s_vlsu_wr_grant, perm_wr_grant, md_wr_valid, alu_wr_valid};
+  assign rf_wr_reg = {s_vlsu_wr_reg, perm_wr_reg, md_wr_reg, alu_wr_reg};
+  assign rf_wr_data = {s_vlsu_wr_data, perm_wr_data, md_wr_data, alu_wr_data};
+  assign rf_wr_mask = {byte_mask(s_vlsu_wr_be), byte_mask(perm_wr_be), md_wr_mask, alu_wr_mask};
+
+  // ---------------------------------------------------------------------------------------
+  // CORE RESPONSES
+  // ---------------------------------------------------------------------------------------
+  reg        credit_reg;
+  reg        rsp_valid_reg;
+  reg [31:0] rsp_data_reg;
+  reg        sat_reg;
+  reg        idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg    <= 1'b0;
+      rsp_valid_reg <= 1'b0;
+      rsp_data_reg  <= 32'd0;
+      sat_reg       <= 1'b0;
+      idle_reg      <= 1'b1;
+    end else begin
+      credit_reg    <= free;
+      rsp_valid_reg <= perm_scalar_valid;
+      rsp_data_reg  <= perm_scalar_valid ? perm_scalar_data : rsp_data_reg;
+      sat_reg       <= alu_sat || md_sat;
+      idle_reg      <= ~|q_valid_reg && ~s_vec_req_valid && ~alu_busy && ~md_busy && ~perm_busy_reg &&
+          ~vlsu_busy_reg && ~perm_scalar_valid && ~alu_sat && ~md_sat;
+    end
+  end
+
+  assign s_vec_credit    = credit_reg;
+  assign s_vec_rsp_valid = rsp_valid_reg;
+  assign s_vec_rsp_data  = rsp_data_reg;
+  assign s_vec_sat       = sat_reg;
+  assign s_vec_idle      = idle_reg && ~rsp_valid_reg && ~sat_reg;
+
+  // ---------------------------------------------------------------------------------------
+  // TRACE
+  // ---------------------------------------------------------------------------------------
+  // Per write port: the register written, its whole value after the write, and the dispatch
+  // number of the instruction that wrote it.
+  /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
+  reg  [    WRITES*VLEN-1:0] trace_wr_value;
+  reg  [   WRITES*SEQ_W-1:0] trace_wr_seq;
+  wire [         WRITES-1:0] trace_wr_valid = rf_wr_valid;
+  wire [      WRITES*RW-1:0] trace_wr_reg = rf_wr_reg;
+  wire                       trace_done_valid = free;
+  wire [          SEQ_W-1:0] trace_done_seq = q_seq_reg[head_reg];
+  wire [NUM_REGS*VLEN-1:0]   trace_regs = rf_state;
+  wire [QW-1:0] wr_entry [0:WRITES-1];
+
+  assign wr_entry[WR_ALU]  = alu_rel_wr_entry;
+  assign wr_entry[WR_MD]   = md_rel_wr_entry;
+  assign wr_entry[WR_PERM] = perm_entry_reg;
+  assign wr_entry[WR_VLSU] = vlsu_entry_reg;
+
+  always @(*) begin
+    for (i = 0; i < WRITES; i = i + 1) begin
+      trace_wr_value[i*VLEN+:VLEN] = (rf_state[rf_wr_reg[i*RW+:RW]*VLEN+:VLEN] & ~rf_wr_mask[i*VLEN+:VLEN]) |
+          (rf_wr_data[i*VLEN+:VLEN] & rf_wr_mask[i*VLEN+:VLEN]);
+      trace_wr_seq[i*SEQ_W+:SEQ_W] = q_seq_reg[wr_entry[i]];
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // vl and vstart never exceed 128, vtype bits above vma are 0
+  wire unused_req = ^{s_vec_req_vtype[31:8], s_vec_req_vl[31:`TRI_VEC_VL_W],
+                      s_vec_req_vstart[31:`TRI_VEC_VL_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
