@@ -34,6 +34,8 @@ rtl/core/tri_core_rvc.v
 rtl/core/tri_pmp.v
 rtl/vec/tri_vec_mul.v
 rtl/vec/tri_vec_div.v
+rtl/vec/tri_vec_fxp_lane.v
+rtl/vec/tri_vec_fxp.v
 rtl/sys/tri_axi.v
 rtl/sys/tri_axi_beat.v
 rtl/sys/tri_axi_fifo.v
