@@ -67,6 +67,9 @@ run-unit-%:
 	cd $(BUILD)/unit/$* && ./tb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
 
+# The tri_vec smoke test reads its generated program from dv/tests/cases
+run-unit-vsmoke: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
+
 unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
 

@@ -328,24 +328,40 @@ module tri_vec (
     end
   endfunction
 
-  always @(*) begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      clear_write[i] = {NUM_REGS{1'b0}};
-      clear_read[i]  = {NUM_REGS{1'b0}};
-      if (alu_rel_wr && (alu_rel_wr_entry == i)) clear_write[i] = clear_write[i] | one_hot(alu_rel_wr_reg);
-      if (md_rel_wr && (md_rel_wr_entry == i)) clear_write[i] = clear_write[i] | one_hot(md_rel_wr_reg);
-      if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_entry_reg == i)) begin
-        clear_write[i] = clear_write[i] | one_hot(s_vlsu_wr_reg);
-      end
-      if (alu_rel_rd_a && (alu_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(alu_rd_a_reg);
-      if (alu_rel_rd_b && (alu_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(alu_rd_b_reg);
-      if (md_rel_rd_a && (md_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(md_rd_a_reg);
-      if (md_rel_rd_b && (md_sb_entry == i)) clear_read[i] = clear_read[i] | one_hot(md_rd_b_reg);
-      if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_entry_reg == i)) begin
-        clear_read[i] = clear_read[i] | one_hot(s_vlsu_rd_reg);
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_clear
+      wire [QW-1:0] entry = e[QW-1:0];
+
+      always @(*) begin
+        clear_write[e] = {NUM_REGS{1'b0}};
+        clear_read[e]  = {NUM_REGS{1'b0}};
+        if (alu_rel_wr && (alu_rel_wr_entry == entry)) begin
+          clear_write[e] = clear_write[e] | one_hot(alu_rel_wr_reg);
+        end
+        if (md_rel_wr && (md_rel_wr_entry == entry)) begin
+          clear_write[e] = clear_write[e] | one_hot(md_rel_wr_reg);
+        end
+        if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_entry_reg == entry)) begin
+          clear_write[e] = clear_write[e] | one_hot(s_vlsu_wr_reg);
+        end
+        if (alu_rel_rd_a && (alu_sb_entry == entry)) begin
+          clear_read[e] = clear_read[e] | one_hot(alu_rd_a_reg);
+        end
+        if (alu_rel_rd_b && (alu_sb_entry == entry)) begin
+          clear_read[e] = clear_read[e] | one_hot(alu_rd_b_reg);
+        end
+        if (md_rel_rd_a && (md_sb_entry == entry)) begin
+          clear_read[e] = clear_read[e] | one_hot(md_rd_a_reg);
+        end
+        if (md_rel_rd_b && (md_sb_entry == entry)) begin
+          clear_read[e] = clear_read[e] | one_hot(md_rd_b_reg);
+        end
+        if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_entry_reg == entry)) begin
+          clear_read[e] = clear_read[e] | one_hot(s_vlsu_rd_reg);
+        end
       end
     end
-  end
+  endgenerate
 
   assign done_set = ({DEPTH{alu_done}} & (4'b0001 << alu_done_entry)) |
       ({DEPTH{md_done}} & (4'b0001 << md_done_entry)) |
@@ -362,7 +378,7 @@ module tri_vec (
         end else if (done_set[e]) begin
           pend_write_reg[e] <= {NUM_REGS{1'b0}};
           pend_read_reg[e]  <= {NUM_REGS{1'b0}};
-        end else if (issue_fire && (issue_reg == e)) begin
+        end else if (issue_fire && (issue_reg == e[QW-1:0])) begin
           pend_write_reg[e] <= dec_pend_write;
           pend_read_reg[e]  <= dec_pend_read;
         end else begin

@@ -60,7 +60,7 @@ module tri_vec_alu_seq (
     output wire busy
 );
 
-  localparam integer STEP_W = 6;
+  localparam integer STEP_W = 5;
 
   // INSTRUCTION REGISTERS
   reg                        busy_reg;
@@ -103,6 +103,9 @@ module tri_vec_alu_seq (
   wire [`TRI_VEC_VL_W-1:0] load_vl_last = s_vl - 8'd1;
   wire [`TRI_VEC_VL_W-1:0] load_first = s_vstart >> load_log;
   wire [`TRI_VEC_VL_W-1:0] load_last = load_vl_last >> load_log;
+  /* verilator lint_off UNUSEDSIGNAL */  // at least four elements per step, so 32 steps at most
+  wire unused_steps = ^{load_first[`TRI_VEC_VL_W-1:STEP_W], load_last[`TRI_VEC_VL_W-1:STEP_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ STAGE
   wire [2:0] cur_log = step_log(form_reg, sew_reg);
@@ -203,9 +206,12 @@ module tri_vec_alu_seq (
   wire [127:0] operand_b = use_vs1_reg ? vector_b : scalar_b;
 
   // Mask bits and active elements of this step
-  wire [`TRI_VEC_VL_W-1:0] elem_base = {2'd0, step_reg} << cur_log;
-  wire [143:0] v0_shifted = {16'd0, v0_data} >> elem_base;
+  wire [`TRI_VEC_VL_W-1:0] elem_base = {3'd0, step_reg} << cur_log;
+  wire [127:0] v0_shifted = v0_data >> elem_base;
   wire [ 15:0] mbit = v0_shifted[15:0];
+  /* verilator lint_off UNUSEDSIGNAL */  // a step uses at most sixteen mask bits
+  wire unused_mask = ^v0_shifted[127:16];
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [ 15:0] active;
   integer j;
 

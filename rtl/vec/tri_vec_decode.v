@@ -35,7 +35,7 @@ module tri_vec_decode (
   wire [ 4:0] vs2 = instr[`TRI_VVS2_LSB+:5];
   wire        vm = instr[`TRI_VVM_BIT];
   wire [ 5:0] funct6 = instr[`TRI_VFUNCT6_LSB+:6];
-  wire [ 1:0] mop = instr[`TRI_VMOP_LSB+:2];
+  wire        indexed = instr[`TRI_VMOP_LSB];
 
   wire        is_opi = (funct3 == `TRI_OPIVV) || (funct3 == `TRI_OPIVX) || (funct3 == `TRI_OPIVI);
   wire        is_opm = (funct3 == `TRI_OPMVV) || (funct3 == `TRI_OPMVX);
@@ -250,7 +250,6 @@ module tri_vec_decode (
     input [4:0] base;
     input signed [3:0] log2_regs;
     reg [7:0] fill;
-    reg [39:0] wide;
     begin
       if (log2_regs >= 4'sd3) begin
         fill = 8'hff;
@@ -261,8 +260,7 @@ module tri_vec_decode (
       end else begin
         fill = 8'h01;
       end
-      wide       = {32'd0, fill} << base;
-      group_mask = wide[31:0];
+      group_mask = {24'd0, fill} << base;
     end
   endfunction
 
@@ -270,7 +268,7 @@ module tri_vec_decode (
   // Load-store groups are reserved as eight registers, which covers every EMUL and field count.
   wire [31:0] v0_mask = (mask_en || v0_data) ? 32'd1 : 32'd0;
   wire [31:0] mem_vd = group_mask(vd, 4'sd3);
-  wire [31:0] mem_index = mop[0] ? group_mask(vs2, 4'sd3) : 32'd0;
+  wire [31:0] mem_index = indexed ? group_mask(vs2, 4'sd3) : 32'd0;
   wire [31:0] arith_write = group_mask(vd, vd_log);
   wire [31:0] arith_read = (use_vs2 ? group_mask(vs2, vs2_log) : 32'd0) |
       ((use_vs1 || (unit == `TRI_VEC_UNIT_PERM)) ? group_mask(vs1, vs1_log) : 32'd0);

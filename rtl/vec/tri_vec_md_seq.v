@@ -57,7 +57,7 @@ module tri_vec_md_seq (
     output wire busy
 );
 
-  localparam integer STEP_W = 6;
+  localparam integer STEP_W = 5;
   localparam integer META_W = `TRI_VEC_QUEUE_W + `TRI_VEC_REG_W + 2 + `TRI_SEW_W + 4 + 2;
   localparam integer MUL_SLOTS = 4;
 
@@ -83,6 +83,10 @@ module tri_vec_md_seq (
   reg [          STEP_W-1:0] last_reg;
 
   wire [`TRI_VEC_VL_W-1:0] load_vl_last = s_vl - 8'd1;
+  /* verilator lint_off UNUSEDSIGNAL */  // vstart and vl - 1 are below 128, and a step covers four elements
+  wire unused_steps = ^{load_vl_last[`TRI_VEC_VL_W-1], load_vl_last[1:0], s_vstart[`TRI_VEC_VL_W-1],
+                        s_vstart[1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ STAGE
   // A slot group is four elements, so a register holds four, two or one group at SEW 8, 16, 32.
@@ -120,8 +124,11 @@ module tri_vec_md_seq (
     end
   endfunction
 
-  wire [`TRI_VEC_VL_W-1:0] elem_base = {step_reg, 2'd0};
-  wire [131:0] v0_shifted = {4'd0, v0_data} >> elem_base;
+  wire [`TRI_VEC_VL_W-1:0] elem_base = {1'b0, step_reg, 2'd0};
+  wire [127:0] v0_shifted = v0_data >> elem_base;
+  /* verilator lint_off UNUSEDSIGNAL */  // a slot group uses four mask bits
+  wire unused_mask = ^v0_shifted[127:4];
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [  3:0] active;
   integer j;
 
@@ -351,12 +358,12 @@ module tri_vec_md_seq (
     for (k = 0; k < 4; k = k + 1) begin
       case (w_sew)
         `TRI_SEW_8: begin
-          wr_data[{w_part, 5'd0}+k*8+:8] = w_result[k*32+:8];
-          wr_mask[{w_part, 5'd0}+k*8+:8] = {8{w_active[k]}};
+          wr_data[{w_part, 5'd0}+k[6:0]*7'd8+:8] = w_result[k*32+:8];
+          wr_mask[{w_part, 5'd0}+k[6:0]*7'd8+:8] = {8{w_active[k]}};
         end
         `TRI_SEW_16: begin
-          wr_data[{w_part[0], 6'd0}+k*16+:16] = w_result[k*32+:16];
-          wr_mask[{w_part[0], 6'd0}+k*16+:16] = {16{w_active[k]}};
+          wr_data[{w_part[0], 6'd0}+k[6:0]*7'd16+:16] = w_result[k*32+:16];
+          wr_mask[{w_part[0], 6'd0}+k[6:0]*7'd16+:16] = {16{w_active[k]}};
         end
         default: begin
           wr_data[k*32+:32] = w_result[k*32+:32];
