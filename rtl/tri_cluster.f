@@ -22,6 +22,9 @@ rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v
 rtl/vec/tri_vec_perm.v
+rtl/vec/tri_vec_perm_gather.v
+rtl/vec/tri_vec_perm_mask.v
+rtl/vec/tri_vec_perm_red.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
 rtl/core/tri_core_csr.v
