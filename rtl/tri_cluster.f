@@ -28,6 +28,9 @@ rtl/vec/tri_vec_alu_simd.v
 rtl/vec/tri_vec_decode.v
 rtl/vec/tri_vec_md_seq.v
 rtl/vec/tri_vec_perm.v
+rtl/vec/tri_vec_perm_gather.v
+rtl/vec/tri_vec_perm_mask.v
+rtl/vec/tri_vec_perm_red.v
 rtl/vec/tri_vec_regfile.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
