@@ -1,5 +1,6 @@
 +incdir+dv/unit/core
--f rtl/core/tri_core.f
+-f rtl/tri_cluster.f
+-f rtl/sim_models.f
 dv/checkers/tri_commit_mon.sv
 dv/unit/core/tb_core.sv
 dv/checkers/tri_core_checker.sv

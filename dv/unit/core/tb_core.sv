@@ -839,7 +839,104 @@ module tb_core #(
     end
   end
 
+  // VECTOR UNIT
+  localparam logic [6:0] OPC_OP_V = 7'b1010111;
+  localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
+  localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
+
+  function automatic logic is_vector_encoding(logic [31:0] instr);
+    logic [2:0] width;
+    width = instr[14:12];
+    if (instr[6:0] == OPC_OP_V) return 1'b1;
+    if (instr[6:0] == OPC_LOAD_FP || instr[6:0] == OPC_STORE_FP)
+      return width == 3'b000 || width == 3'b101 || width == 3'b110 || width == 3'b111;
+    return 1'b0;
+  endfunction
+
+`ifdef TB_VEC_MODEL
 `include "tb_vec_model.svh"
+`else
+  // tri_vec beside the core, with its load-store ports idle as in the tile
+  longint unsigned vec_dispatched = 0;
+
+  always @(posedge clk) if (rst_n && m_vec_req_valid) vec_dispatched++;
+
+  assign m_vec_clean_valid = 1'b0;
+  assign m_vec_done_valid  = 1'b0;
+  assign m_vec_done_fault  = 1'b0;
+  assign m_vec_done_store  = 1'b0;
+  assign m_vec_done_vstart = 32'd0;
+  assign m_vec_done_tval   = 32'd0;
+  assign m_vec_range_valid = 1'b0;
+  assign m_vec_range_first = 32'd0;
+  assign m_vec_range_last  = 32'd0;
+
+  if (ENABLE_VECTOR != 0) begin : g_vec
+    logic         vlsu_req_valid;
+    logic [ 31:0] vlsu_req_instr;
+    logic [ 31:0] vlsu_req_rs1;
+    logic [ 31:0] vlsu_req_rs2;
+    logic [ 31:0] vlsu_req_vtype;
+    logic [  7:0] vlsu_req_vl;
+    logic [  7:0] vlsu_req_vstart;
+    logic         vlsu_rd_grant;
+    logic [127:0] vlsu_rd_data;
+    logic         vlsu_wr_grant;
+
+    tri_vec u_vec (
+        .clk(clk),
+        .rst_n(rst_n),
+        .s_vec_req_valid(m_vec_req_valid),
+        .s_vec_req_instr(m_vec_req_instr),
+        .s_vec_req_rs1(m_vec_req_rs1),
+        .s_vec_req_rs2(m_vec_req_rs2),
+        .s_vec_req_vtype(m_vec_req_vtype),
+        .s_vec_req_vl(m_vec_req_vl),
+        .s_vec_req_vstart(m_vec_req_vstart),
+        .s_vec_req_vxrm(m_vec_req_vxrm),
+        .s_vec_credit(m_vec_credit),
+        .s_vec_rsp_valid(m_vec_rsp_valid),
+        .s_vec_rsp_data(m_vec_rsp_data),
+        .s_vec_sat(m_vec_sat),
+        .s_vec_idle(m_vec_idle),
+        .m_vlsu_req_valid(vlsu_req_valid),
+        .m_vlsu_req_ready(1'b0),
+        .m_vlsu_req_instr(vlsu_req_instr),
+        .m_vlsu_req_rs1(vlsu_req_rs1),
+        .m_vlsu_req_rs2(vlsu_req_rs2),
+        .m_vlsu_req_vtype(vlsu_req_vtype),
+        .m_vlsu_req_vl(vlsu_req_vl),
+        .m_vlsu_req_vstart(vlsu_req_vstart),
+        .s_vlsu_rd_valid(1'b0),
+        .s_vlsu_rd_grant(vlsu_rd_grant),
+        .s_vlsu_rd_reg(5'd0),
+        .s_vlsu_rd_last(1'b0),
+        .s_vlsu_rd_data(vlsu_rd_data),
+        .s_vlsu_wr_valid(1'b0),
+        .s_vlsu_wr_grant(vlsu_wr_grant),
+        .s_vlsu_wr_reg(5'd0),
+        .s_vlsu_wr_data(128'd0),
+        .s_vlsu_wr_be(16'd0),
+        .s_vlsu_wr_last(1'b0),
+        .s_vlsu_done(1'b0)
+    );
+  end else begin : g_no_vec
+    assign m_vec_credit    = 1'b0;
+    assign m_vec_rsp_valid = 1'b0;
+    assign m_vec_rsp_data  = 32'd0;
+    assign m_vec_sat       = 1'b0;
+    assign m_vec_idle      = 1'b1;
+  end
+
+  task automatic vec_model_report();
+    if (vec_dispatched != 0)
+      $display("tb_core: %0d vector instructions dispatched", vec_dispatched);
+    if (!m_vec_idle) begin
+      $display("tb_core: ERROR the vector unit is still busy at the end");
+      errors++;
+    end
+  endtask
+`endif
 
   // END OF TEST
   always @(posedge clk) begin

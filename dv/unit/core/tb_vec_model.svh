@@ -7,9 +7,6 @@
   // and the completion after random delays, performs the access at completion, and faults on an
   // element in the error page of the scratchpad.
   localparam int VEC_QUEUE_DEPTH = 4;
-  localparam logic [6:0] OPC_OP_V = 7'b1010111;
-  localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
-  localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
 
   typedef struct {
     logic [31:0] instr;
@@ -42,15 +39,6 @@
     if (!$value$plusargs("vlsu_delay_max=%d", vlsu_delay_max)) vlsu_delay_max = 12;
     foreach (vec_regs[i]) vec_regs[i] = '0;
   end
-
-  function automatic logic is_vector_encoding(logic [31:0] instr);
-    logic [2:0] width;
-    width = instr[14:12];
-    if (instr[6:0] == OPC_OP_V) return 1'b1;
-    if (instr[6:0] == OPC_LOAD_FP || instr[6:0] == OPC_STORE_FP)
-      return width == 3'b000 || width == 3'b101 || width == 3'b110 || width == 3'b111;
-    return 1'b0;
-  endfunction
 
   // ELEMENT ACCESS
   function automatic int sew_bits(logic [31:0] vtype);
