@@ -132,11 +132,11 @@ PROFILE = {}
 # vlsu build adds the core's vector memory ordering and a behavioural vector unit in the
 # testbench, for the ordering tests ahead of the vector load-store unit.
 CONFIGS = {
-    "default": {"params": [], "pmp_regions": 8, "cflags": []},
+    "default": {"params": [], "pmp_regions": 8, "cflags": [], "vector": True},
     "minimal": {"params": ["-GENABLE_PMP=0", "-GENABLE_VECTOR=0"], "pmp_regions": 0,
-                "cflags": ["-DNO_PMP"]},
+                "cflags": ["-DNO_PMP"], "vector": False},
     "vlsu": {"params": ["-GENABLE_VLSU=1", "+define+TB_VEC_MODEL"], "pmp_regions": 8,
-             "cflags": []},
+             "cflags": [], "vector": True},
 }
 
 
@@ -165,7 +165,7 @@ def run_test(name, source, work, config, spike, seed, extra=()):
         spike_log = os.path.join(work, "spike.log")
         with open(spike_log, "w") as log:
             try:
-                isa = SPIKE_VEC_ISA if opts["vector"] else SPIKE_ISA
+                isa = SPIKE_VEC_ISA if opts["vector"] and config["vector"] else SPIKE_ISA
                 sp = subprocess.run([spike, "--isa=" + isa, "--priv=mu",
                                      "--pmpregions=%d" % config["pmp_regions"],
                                      SPIKE_MEM, "--log-commits", "-l", elf],
@@ -214,7 +214,7 @@ def run_test(name, source, work, config, spike, seed, extra=()):
         diff, stores = compare_stores(ref, os.path.join(work, "rtl_stores.log"), exclude)
         if diff:
             return False, diff
-        if opts["vector"] and opts["vcompare"]:
+        if opts["vector"] and opts["vcompare"] and config["vector"]:
             vec_log = os.path.join(work, "rtl_vec0.log")
             if not os.path.exists(vec_log):
                 return False, "no vector write log (is the vector write monitor bound?)"

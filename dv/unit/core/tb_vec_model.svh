@@ -20,6 +20,7 @@
   vec_request_t vec_queue[$];
   logic [127:0] vec_regs[32];
   int vec_delay_max;
+  logic vec_trace;
   int vec_wait = 0;
   longint unsigned vec_dispatched = 0;
   longint unsigned vec_queue_full_cycles = 0;
@@ -36,6 +37,7 @@
 
   initial begin
     if (!$value$plusargs("vec_delay_max=%d", vec_delay_max)) vec_delay_max = 3;
+    vec_trace = $test$plusargs("vec_trace");
     if (!$value$plusargs("vlsu_delay_max=%d", vlsu_delay_max)) vlsu_delay_max = 12;
     foreach (vec_regs[i]) vec_regs[i] = '0;
   end
@@ -246,6 +248,9 @@
         req.vstart = m_vec_req_vstart;
         vec_queue.push_back(req);
         vec_dispatched++;
+        if (vec_trace)
+          $display("tb_core: cycle %0d vector dispatch %08x rs1 %08x vtype %08x vl %0d vstart %0d",
+                   cycle, req.instr, req.rs1, req.vtype, req.vl, req.vstart);
       end
       if (vec_queue.size() >= VEC_QUEUE_DEPTH) vec_queue_full_cycles++;
 
