@@ -2,7 +2,8 @@ tri_core design note
 ====================
 
 tri_core is an in-order RV32IMAC hart with Zicsr, Zifencei and Zicntr, machine and user
-modes and an 8-region PMP. It has five stages (fetch, decode, execute, memory, writeback).
+modes, an 8-region PMP and the core side of Zve32x (decode, vector state, vset instructions and
+dispatch to tri_vec). It has five stages (fetch, decode, execute, memory, writeback).
 Instructions advance together, and only fetch, decode and execute can stall, so an instruction
 that leaves execute in cycle t is in writeback in t+2. Every exception is known before an
 instruction leaves execute, which is where traps are taken. The ports are fixed in
@@ -20,15 +21,17 @@ Pipeline
      - Line buffer, alignment of 16-bit and split instructions, BHT and BTB lookup, expansion
        of compressed instructions, fetch-to-decode register
    * - Decode
-     - Decode, register read and bypass, load and store address, branch and JAL target,
-       window, alignment and PMP checks, scoreboard, SC address compare
+     - Decode, vector legality, register read and bypass, load and store address, branch and
+       JAL target, window, alignment and PMP checks, scoreboard, SC address compare, overlap
+       with pending vector accesses
    * - Execute
-     - ALU, branch compare and redirect, CSR access, traps and interrupts, first multiplier
-       stage, divider, data request from the decode flops, WFI wait
+     - ALU, branch compare and redirect, CSR access, vset instructions, traps and interrupts,
+       first multiplier stage, divider, data request from the decode flops, WFI wait, vector
+       credits and ordering holds
    * - Memory
      - Second multiplier stage, local load response
    * - Writeback
-     - Register write, trace
+     - Register write, vector dispatch, trace
 
 File layout:
 
@@ -46,7 +49,7 @@ File layout:
    * - ``tri_core_decode``
      - Instruction decoder
    * - ``tri_core_regfile``
-     - 31 registers, two read ports, one retire and two late write ports
+     - 31 registers, two read ports, one retire, two late and one vector result write port
    * - ``tri_core_alu``
      - ALU and branch comparator
    * - ``tri_core_mul``
@@ -57,6 +60,12 @@ File layout:
      - Request presentation, response slots, LR address, late writes, bus error report
    * - ``tri_core_csr``
      - CSRs, trap entry and return, interrupts, counters, event bit
+   * - ``tri_core_vdec``
+     - Vector decoder and legality against vtype, vstart and mstatus.VS
+   * - ``tri_core_vcfg``
+     - vtype, vl, vstart, vxrm, vxsat, the vector CSRs and the vset instructions
+   * - ``tri_core_vmem``
+     - Pending vector memory instructions, their byte ranges, reports and faults
    * - ``tri_pmp``
      - PMP check of one word (three copies: fetch low half, fetch high half, data)
 
@@ -153,13 +162,14 @@ CSRs
    * - CSR
      - Behaviour
    * - misa
-     - 0x4010_1105 (RV32 I M A C U), read only
+     - 0x4010_1105 (RV32 I M A C U), read only. V stays 0, as Zve32x is not the V extension
    * - mvendorid, marchid, mimpid, mconfigptr
      - 0
    * - mhartid
      - HART_ID
    * - mstatus
-     - MIE, MPIE, MPP (M or U, other values written as U), MPRV, TW
+     - MIE, MPIE, MPP (M or U, other values written as U), MPRV, TW, VS (all four values) and
+       SD (VS is dirty). VS resets to Off. With ENABLE_VECTOR=0, VS and SD read 0
    * - mstatush, menvcfg, menvcfgh
      - 0
    * - mtvec
@@ -184,6 +194,10 @@ CSRs
        With ENABLE_PMP=0 they read 0 and every access is allowed
    * - pmpcfg2-15, pmpaddr8-63, mhpmcounter3-31(h), mhpmevent3-31, hpmcounter3-31(h)
      - Read 0, writes ignored (user access to hpmcounters is illegal)
+   * - vstart, vxsat, vxrm, vcsr
+     - User read and write. vstart keeps 7 bits, vcsr is {vxrm, vxsat}
+   * - vl, vtype, vlenb
+     - User read only. vlenb is 16
 
 Any other CSR, a write to a read-only CSR and a machine CSR accessed from user mode raise an
 illegal instruction. minstret counts an instruction when it leaves execute, so a CSR read
@@ -197,9 +211,8 @@ Traps and interrupts
 Exceptions and interrupts are taken when the instruction reaches execute. The instruction is
 not executed, mepc is its pc, and it reaches writeback as a trap record. mtval is the
 instruction encoding for an illegal instruction (16 bits for a compressed one), the pc for
-a breakpoint, the address for fetch and data faults and 0 otherwise. Every vector encoding
-(OP-V, LOAD-FP and STORE-FP major opcodes, which include vsetvl*) is an illegal instruction in
-this version.
+a breakpoint, the address for fetch and data faults and 0 otherwise. The legality of vector
+encodings is described under Vector instructions.
 
 An interrupt is taken when ``mip & mie`` is not zero and the hart is in user mode or
 mstatus.MIE is set. The pending flag is registered, so an interrupt is taken one cycle after
@@ -268,13 +281,127 @@ Performance events
    * - 6
      - 0 (the tile drives fetch misses)
    * - 7
-     - 0 (no vector unit)
+     - A vector instruction retired (every OP-V encoding including the vset instructions, and
+       vector loads and stores)
+
+Vector instructions
+-------------------
+
+The core decodes every vector encoding, owns vtype, vl and vstart, executes the vset
+instructions itself and passes every other legal vector instruction to tri_vec from writeback.
+Nothing that leaves execute is flushed, so tri_vec only sees committed instructions.
+
+Legality
+~~~~~~~~
+
+``tri_core_vdec`` checks each OP-V encoding in decode against the current vtype, vstart and
+mstatus.VS. An encoding is an illegal instruction when any of these holds:
+
+- mstatus.VS is Off, or the build has ENABLE_VECTOR=0. The vector CSRs are illegal then too.
+- The encoding is not a Zve32x instruction (floating point, unassigned funct6, a reserved vm
+  value, vf8 extensions, a whole-register move of other than 1, 2, 4 or 8 registers).
+- vtype.vill is set, except for the vset instructions and the whole-register moves.
+- A register group is not aligned to its EMUL, a widening or narrowing form runs at SEW 32 or
+  LMUL 8, a masked instruction writes v0 as a data destination, or source and destination
+  groups overlap where the V extension reserves it.
+- vstart is not 0 for a reduction, vcpop.m, vfirst.m, vmsbf.m, vmsif.m, vmsof.m, viota.m or
+  vcompress.vm. Every other instruction runs from vstart.
+
+We chose an illegal instruction for every encoding that the V extension calls reserved. The
+vector loads and stores (LOAD-FP and STORE-FP with widths 8, 16, 32 and 64) are decoded with
+their own rules (EEW, EMUL, fields, alignment), but they stay illegal until tri_vlsu is built.
+The core parameter ENABLE_VLSU=1 makes them legal and turns on the ordering logic below. The
+tile leaves it at 0.
+
+A vector instruction in decode waits one cycle behind a vset in execute, so that it is checked
+against the new vtype. A vector instruction in execute clears vstart as it leaves, and decode
+checks the instruction behind it against vstart 0.
+
+Configuration
+~~~~~~~~~~~~~
+
+vsetvli, vsetivli and vsetvl execute in the ALU slot of execute and write the new vl to rd at
+retire. They clear vstart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - vsew above 32, vlmul 100 or 101, SEW above LMUL x 32, a reserved vtype bit set
+     - vtype = 0x8000_0000 (vill), vl = 0
+   * - AVL from rs1 (rs1 not x0) or from the immediate
+     - vl = min(AVL, VLMAX)
+   * - rs1 = x0, rd not x0
+     - vl = VLMAX
+   * - rs1 = x0, rd = x0, VLMAX unchanged
+     - vl kept
+   * - rs1 = x0, rd = x0, VLMAX changed (reserved)
+     - vill, vl = 0
+
+VLMAX is LMUL x 128 / SEW, from 1 to 128. vtype resets to vill with vl 0.
+
+mstatus.VS becomes Dirty when a vector instruction or a vset leaves execute, and when a
+vector CSR is written. Reads leave it unchanged.
+
+Dispatch
+~~~~~~~~
+
+The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset. A vector instruction takes a
+credit as it leaves execute and waits in execute while none is left. It reaches writeback two
+cycles later and is presented on ``m_vec_req_*`` for that one cycle with rs1, rs2 and the
+vtype, vl, vstart and vxrm it saw in execute. Each ``m_vec_credit`` pulse returns a credit.
+
+vmv.x.s, vcpop.m and vfirst.m retire without writing rd. Their rd stays busy in the scoreboard
+until ``m_vec_rsp_valid``, when the register file takes ``m_vec_rsp_data``. One of them is
+outstanding at a time, so a second one waits in decode. A read or write of the busy rd waits in
+decode as well.
+
+``m_vec_sat`` sets vxsat. A CSR instruction that reads or writes vxsat or vcsr waits in
+execute until every credit is back and ``m_vec_idle`` has been high for two cycles in a row.
+The second cycle covers a credit returned in the cycle the registered idle flag still shows the
+old state.
+
+Ordering with vector memory accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ENABLE_VLSU=1 the core keeps up to four pending vector memory instructions in
+``tri_core_vmem``, from the cycle they leave execute until ``m_vec_done_valid``. A fifth waits
+in execute. A vector memory instruction also waits in execute until both response slots are
+free, so every older scalar access is acknowledged before it is dispatched.
+
+Each entry holds the byte range of its access. For unit-stride, segment, whole-register and
+mask accesses the core computes it from rs1, vl, the fields and the EEW (vstart is ignored, so
+the range can only be larger). The size is computed in decode and added to rs1 in execute. A
+range that wraps around the address space, and the range of strided and indexed accesses,
+covers every address until ``m_vec_range_valid`` reports the range of that instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction in execute
+     - Waits (and presents no request) until
+   * - Any instruction
+     - Every older vector memory instruction is reported clean or faulting
+   * - Load
+     - No older vector store overlapping its word is pending
+   * - Store, AMO, LR, SC
+     - No older vector access overlapping its word is pending
+   * - AMO, LR or SC with rl, FENCE, FENCE.I
+     - No older vector access is pending
+
+The overlap is compared in decode against the word address and registered, so a scalar
+access behind a vector memory instruction in execute waits one cycle in decode. Interrupts are
+not taken while a vector memory instruction is unchecked.
+
+A fault (``m_vec_done_fault``) is taken as a trap on the next instruction in execute, which
+is younger and has waited. mepc is the pc of the vector instruction, mcause is 5 or 7
+(``m_vec_done_store``), mtval is ``m_vec_done_tval`` and vstart becomes
+``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
+trace shows it followed by the trap record with its pc.
 
 Vector ports
 ------------
-
-The vector units are not built. The ports below are defined so that the tile can tie them
-off. The core drives every output to 0 and ignores every input.
 
 .. list-table::
    :header-rows: 1
@@ -283,10 +410,10 @@ off. The core drives every output to 0 and ignores every input.
      - Dir
      - Width
      - Meaning
-   * - m_vec_req_valid / ready
-     - out / in
+   * - m_vec_req_valid
+     - out
      - 1
-     - Vector instruction dispatched from writeback
+     - A vector instruction leaves writeback. Never refused, because the core holds a credit
    * - m_vec_req_instr
      - out
      - 32
@@ -294,15 +421,36 @@ off. The core drives every output to 0 and ignores every input.
    * - m_vec_req_rs1, m_vec_req_rs2
      - out
      - 32 each
-     - Scalar operands
+     - x[rs1] and x[rs2] as read in decode
    * - m_vec_req_vtype, m_vec_req_vl, m_vec_req_vstart
      - out
      - 32 each
-     - Vector state owned by the core
+     - Vector state when the instruction left execute
+   * - m_vec_req_vxrm
+     - out
+     - 2
+     - Rounding mode when the instruction left execute
+   * - m_vec_credit
+     - in
+     - 1
+     - One pulse per queue entry freed in tri_vec
    * - m_vec_rsp_valid, m_vec_rsp_data
      - in
      - 1, 32
-     - Scalar result (vmv.x.s, vcpop.m, vfirst.m, vxsat reads), in dispatch order
+     - Scalar result of vmv.x.s, vcpop.m or vfirst.m, in dispatch order
+   * - m_vec_sat
+     - in
+     - 1
+     - An instruction saturated. Sets vxsat
+   * - m_vec_idle
+     - in
+     - 1
+     - Registered. tri_vec has nothing queued or in flight
+   * - m_vec_clean_valid
+     - in
+     - 1
+     - The oldest vector memory instruction not yet reported clean passed its checks and will
+       not fault
    * - m_vec_done_valid
      - in
      - 1
@@ -310,7 +458,7 @@ off. The core drives every output to 0 and ignores every input.
    * - m_vec_done_fault, m_vec_done_store
      - in
      - 1, 1
-     - It faulted (load or store access fault)
+     - It faulted, and whether it is a store
    * - m_vec_done_vstart, m_vec_done_tval
      - in
      - 32, 32
@@ -322,11 +470,13 @@ off. The core drives every output to 0 and ignores every input.
    * - m_vec_range_store, m_vec_range_indexed
      - in
      - 1, 1
-     - It writes memory, it is indexed (the range is then the whole window)
+     - Kind of that access. The core does not use them, as it knows the kind of every entry
    * - m_vec_range_first, m_vec_range_last
      - in
      - 32, 32
      - First and last byte address, inclusive
+
+The tile ties the clean, done and range inputs low while tri_vlsu is not built.
 
 Trace signals
 -------------
@@ -363,8 +513,8 @@ named and need no other qualification than ``trace_valid`` where stated.
      - Destination and value. trace_rd is also valid with trace_load
    * - trace_load
      - 1
-     - A load, AMO, LR or SC whose request was sent retires, and its rd (if not x0) is
-       written later through a late write
+     - A load, AMO, LR or SC whose request was sent retires, or a vmv.x.s, vcpop.m or
+       vfirst.m, and its rd (if not x0) is written later through a late write
    * - trace_lwb_valid
      - 2
      - Late register write from response slot 0 or 1, only for rd != x0
@@ -374,6 +524,9 @@ named and need no other qualification than ``trace_valid`` where stated.
    * - trace_lwb_data
      - 64
      - Slot 0 in [31:0], slot 1 in [63:32]
+   * - trace_vwb_valid, trace_vwb_rd, trace_vwb_data
+     - 1, 5, 32
+     - Late register write of a vector scalar result, only for rd != x0
    * - trace_priv
      - 1
      - Privilege after this instruction (1 = machine), so 1 for a trap

@@ -64,7 +64,7 @@ response, writes included.
 tri_core
 --------
 
-Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``.
+Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``, ``ENABLE_VLSU``.
 
 .. list-table::
    :header-rows: 1
@@ -159,8 +159,10 @@ the RAM in t. A local read answers in t+1 (the lane is valid during t+1 and the 
 it at the end of t+1). A remote read answers in t+4 at the earliest. A request is accepted
 whenever ready is high, so the core issues without waiting on arbitration.
 
-The vector dispatch and completion ports (``m_vec_*``) are listed in ``core.rst``. The tile ties
-them off while the vector units are not built, and vector encodings then trap as illegal.
+The vector dispatch and completion ports (``m_vec_*``) are listed in ``core.rst``. The tile
+connects the dispatch, result, saturation and idle ports to tri_vec. It ties the clean, done
+and range inputs low while tri_vlsu is not built, and vector loads and stores then trap as
+illegal (``ENABLE_VLSU`` = 0).
 
 tri_vec
 -------

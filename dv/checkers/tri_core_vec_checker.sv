@@ -1,0 +1,99 @@
+// Concurrent checks of the core's vector dispatch, scalar results and vector memory ordering.
+module tri_core_vec_checker #(
+    parameter int ENABLE_VECTOR = 1
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        m_vec_req_valid,
+    input logic [31:0] m_vec_req_instr,
+    input logic [31:0] m_vec_req_vl,
+    input logic [31:0] m_vec_req_vstart,
+    input logic        m_vec_credit,
+    input logic        m_vec_rsp_valid,
+    input logic        m_vec_clean_valid,
+    input logic        m_vec_done_valid,
+    input logic        m_data_req_valid,
+    input logic        e_fire,
+    input logic        vmem_unclean,
+    input logic        vmem_empty
+);
+
+  localparam int QUEUE_DEPTH = 4;
+  localparam int ELEMENTS_MAX = 128;
+
+  // SHADOW COUNTS
+  function automatic logic scalar_result(logic [31:0] instr);
+    return instr[6:0] == 7'b1010111 && instr[14:12] == 3'b010 && instr[31:26] == 6'b010000 &&
+           (instr[19:15] == 5'd0 || instr[19:15] == 5'd16 || instr[19:15] == 5'd17);
+  endfunction
+
+  function automatic logic memory_access(logic [31:0] instr);
+    return instr[6:0] == 7'b0000111 || instr[6:0] == 7'b0100111;
+  endfunction
+
+  int outstanding;
+  int results_due;
+  int accesses_pending;
+  int accesses_unchecked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding        <= 0;
+      results_due        <= 0;
+      accesses_pending   <= 0;
+      accesses_unchecked <= 0;
+    end else begin
+      outstanding <= outstanding + int'(m_vec_req_valid) - int'(m_vec_credit);
+      results_due <= results_due + int'(m_vec_req_valid && scalar_result(m_vec_req_instr)) -
+                     int'(m_vec_rsp_valid);
+      accesses_pending <= accesses_pending +
+                          int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
+                          int'(m_vec_done_valid);
+      accesses_unchecked <= accesses_unchecked +
+                            int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
+                            int'(m_vec_clean_valid);
+    end
+  end
+
+  // DISPATCH
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_req_valid |-> ENABLE_VECTOR != 0 && outstanding < QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_credit |-> outstanding > 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_req_valid |-> m_vec_req_vl <= ELEMENTS_MAX &&
+                                       m_vec_req_vstart < ELEMENTS_MAX);
+
+  // SCALAR RESULTS
+  assert property (@(posedge clk) disable iff (!rst_n) m_vec_rsp_valid |-> results_due > 0);
+
+  // VECTOR MEMORY ORDERING
+  // Nothing younger leaves execute and no scalar access is presented while an older vector
+  // access is unchecked, and reports never outnumber the accesses.
+  assert property (@(posedge clk) disable iff (!rst_n) e_fire |-> !vmem_unclean);
+  assert property (@(posedge clk) disable iff (!rst_n) m_data_req_valid |-> !vmem_unclean);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_done_valid |-> accesses_pending > 0 && !vmem_empty);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_clean_valid |-> accesses_unchecked > 0);
+
+endmodule
+
+bind tri_core tri_core_vec_checker #(
+    .ENABLE_VECTOR(ENABLE_VECTOR)
+) u_core_vec_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_vec_req_valid  (m_vec_req_valid),
+    .m_vec_req_instr  (m_vec_req_instr),
+    .m_vec_req_vl     (m_vec_req_vl),
+    .m_vec_req_vstart (m_vec_req_vstart),
+    .m_vec_credit     (m_vec_credit),
+    .m_vec_rsp_valid  (m_vec_rsp_valid),
+    .m_vec_clean_valid(m_vec_clean_valid),
+    .m_vec_done_valid (m_vec_done_valid),
+    .m_data_req_valid (m_data_req_valid),
+    .e_fire           (e_fire),
+    .vmem_unclean     (vmem_unclean),
+    .vmem_empty       (vmem_empty)
+);
