@@ -554,7 +554,9 @@ The core-level tests are described in ``verification_core.rst``.
 Timing
 ------
 
-tri_core alone was synthesized with ``syn/flow.mk`` and timed on the synthesized netlist
-without wires at 3.0 ns, with 41,727 standard cells. At the slow corner the worst setup slack
-was 1050 ps, on the path from ``m_fetch_rsp_valid`` to the fetch pc, and 1136 ps between
-registers. Hold was not checked, because there is no clock tree at that stage.
+tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core``) and timed
+on the synthesized netlist without wires at 3.0 ns, with 43,528 standard cells. At the slow
+corner the worst setup slack was 1168 ps, from the fetch-to-decode instruction register
+through the vector decoder to ``perf_event[5]``, and 1170 ps between registers. The default
+parameters leave ``ENABLE_VLSU`` at 0, so the vector memory ordering table was not
+synthesized. Hold was not checked, because there is no clock tree at that stage.

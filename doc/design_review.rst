@@ -67,7 +67,9 @@ First review
      - serious
      - The core counts vector memory instructions from decode and holds an overlapping
        younger scalar access in execute.
-     - Vector units not built; directed programs are in the test plan
+     - ``test-core``, ordering build with a behavioural load-store unit: vorder (store and AMO
+       behind a vector load and store), vorder_fault (AMO behind a faulting vector store
+       performed once). The top-level cases wait for tri_vlsu
    * - 7
      - A remote load followed by a local load (or li) to the same rd leaves the older value,
        and vector writers overtake older readers of the same group.
@@ -145,14 +147,16 @@ Second review
      - serious
      - An AMO, LR or SC with rl set waits, as FENCE does, until every older vector access of
        the hart is acknowledged.
-     - Vector units not built; rule in the specification, case in the test plan
+     - ``test-core``, ordering build with a behavioural load-store unit: vorder (amoswap.w.rl,
+       lr.w.rl and sc.w.rl behind a vector store). The top-level case waits for tri_vlsu
    * - 16
      - An AMO behind a vector access that later faults has already been performed, so it
        runs again after the trap handler returns.
      - serious
      - Younger stores, AMOs, SCs and register accesses wait before issue until every older
        vector access is reported clean.
-     - Vector units not built; rule in the specification, case in the test plan
+     - ``test-core``, ordering build with a behavioural load-store unit: vorder_fault. The
+       top-level case with a segment load waits for tri_vlsu
    * - 17
      - An SC that fails locally leaves the reservation, so a later SC of another thread on
        the same hart succeeds (LR A, SC B, SC A).

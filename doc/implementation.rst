@@ -180,11 +180,11 @@ All blocks were run with their default parameters, which are those of the defaul
      - 4.9
      - met
    * - ``tri_core``
-     - 41727
-     - 5244
-     - 1135.9
+     - 43528
+     - 5546
+     - 1168.4
      - 15.5
-     - 1602.0
+     - 1526.5
      - 7.3
      - met
    * - ``tri_tilexbar``
@@ -275,9 +275,11 @@ Scratchpad bank (``tri_bank``)
 Core (``tri_core``)
 ~~~~~~~~~~~~~~~~~~~
 
-- The worst path is from register to register, from ``e_rs1_value[2]`` into the first
-  multiplier stage (``u_mul.part_high_reg[46]``, slack 1135.9). The execute stage's decode
-  registers (``e_is_branch``, ``e_is_mul`` and others) follow within 2 ps.
+- The worst path runs from ``fd_instr[27]`` through the vector decoder and the scoreboard
+  stall to ``perf_event[5]`` (slack 1168.4). Between registers the worst path is from
+  ``u_fetch.half_valid_reg`` to the fetch pc (1170.5), and the execute stage's decode
+  registers (``e_is_mul``, ``e_is_lr`` and others) follow at 1189. The vector memory ordering
+  table is not in this netlist, because ``ENABLE_VLSU`` is 0 by default.
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
 

@@ -233,41 +233,41 @@ module tri_core #(
       .is_fence_i  (dec_is_fence_i)
   );
 
-  wire [ 4:0] d_rs1 = fd_instr[19:15];
-  wire [ 4:0] d_rs2 = fd_instr[24:20];
-  wire [ 4:0] d_rd = fd_instr[11:7];
-  wire        d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
-  wire        d_uses_agu = d_is_mem || dec_is_jalr;
+  wire [4:0] d_rs1 = fd_instr[19:15];
+  wire [4:0] d_rs2 = fd_instr[24:20];
+  wire [4:0] d_rd = fd_instr[11:7];
+  wire       d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
+  wire       d_uses_agu = d_is_mem || dec_is_jalr;
 
   // VECTOR DECODE
-  wire        vs_off;
-  wire        vtype_vill;
-  wire [ 1:0] vtype_vsew;
-  wire [ 2:0] vtype_vlmul;
-  wire        vstart_zero;
-  wire [ 7:0] vec_vl;
-  wire        vdec_vector;
-  wire        vdec_illegal;
-  wire        vdec_config;
-  wire        vdec_memory;
-  wire        vdec_mem_store;
-  wire        vdec_mem_indexed;
-  wire        vdec_mem_strided;
-  wire        vdec_mem_whole;
-  wire        vdec_mem_mask;
-  wire        vdec_uses_rs1;
-  wire        vdec_uses_rs2;
-  wire        vdec_writes_rd;
-  wire        vdec_scalar_result;
+  wire       vs_off;
+  wire       vtype_vill;
+  wire [1:0] vtype_vsew;
+  wire [2:0] vtype_vlmul;
+  wire       vstart_zero;
+  wire [7:0] vec_vl;
+  wire       vdec_vector;
+  wire       vdec_illegal;
+  wire       vdec_config;
+  wire       vdec_memory;
+  wire       vdec_mem_store;
+  wire       vdec_mem_indexed;
+  wire       vdec_mem_strided;
+  wire       vdec_mem_whole;
+  wire       vdec_mem_mask;
+  wire       vdec_uses_rs1;
+  wire       vdec_uses_rs2;
+  wire       vdec_writes_rd;
+  wire       vdec_scalar_result;
 
-  reg         e_is_vector;
-  reg         e_is_vset;
-  reg         e_is_vmem;
-  reg         e_vec_scalar;
+  reg        e_is_vector;
+  reg        e_is_vset;
+  reg        e_is_vmem;
+  reg        e_vec_scalar;
 
   // A vector instruction in execute clears vstart as it leaves, so the one behind it in decode
   // checks its vstart rules against zero.
-  wire        d_vstart_zero = vstart_zero || (e_valid && e_is_vector);
+  wire       d_vstart_zero = vstart_zero || (e_valid && e_is_vector);
 
   tri_core_vdec #(
       .ENABLE_VECTOR(ENABLE_VECTOR),
@@ -294,11 +294,11 @@ module tri_core #(
       .scalar_result(vdec_scalar_result)
   );
 
-  wire d_illegal = vdec_vector ? vdec_illegal : dec_illegal;
-  wire d_uses_rs1 = dec_uses_rs1 || vdec_uses_rs1;
-  wire d_uses_rs2 = dec_uses_rs2 || vdec_uses_rs2;
-  wire d_writes_rd = dec_writes_rd || vdec_writes_rd;
-  wire d_dispatch = vdec_vector && !vdec_illegal && !vdec_config;
+  wire        d_illegal = vdec_vector ? vdec_illegal : dec_illegal;
+  wire        d_uses_rs1 = dec_uses_rs1 || vdec_uses_rs1;
+  wire        d_uses_rs2 = dec_uses_rs2 || vdec_uses_rs2;
+  wire        d_writes_rd = dec_writes_rd || vdec_writes_rd;
+  wire        d_dispatch = vdec_vector && !vdec_illegal && !vdec_config;
 
   // REGISTER READ
   wire [31:0] rf_rs1_data;
@@ -405,7 +405,7 @@ module tri_core #(
                         ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
                          (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
 
-  wire        d_vec_wait;
+  wire d_vec_wait;
   wire        d_hazard = !fd_fault &&
                          ((d_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
                           (d_uses_rs2 && wait_rs2) || wait_rd || d_vec_wait);
@@ -652,25 +652,25 @@ module tri_core #(
   localparam [2:0] WIDTH_8 = 3'b000;
   localparam [2:0] WIDTH_16 = 3'b101;
 
-  wire [ 3:0] d_vmem_fields = {1'b0, fd_instr[31:29]} + 4'd1;
+  wire [3:0] d_vmem_fields = {1'b0, fd_instr[31:29]} + 4'd1;
   wire [ 1:0] d_vmem_eew = (fd_instr[14:12] == WIDTH_8) ? 2'd0 :
                            (fd_instr[14:12] == WIDTH_16) ? 2'd1 : 2'd2;
   wire [11:0] d_vmem_elements = vec_vl * d_vmem_fields;
   wire [12:0] d_vmem_bytes = vdec_mem_whole ? {5'd0, d_vmem_fields, 4'd0} :
                              vdec_mem_mask ? {8'd0, vec_vl[7:3]} + {12'd0, vec_vl[2:0] != 3'd0} :
                              {1'b0, d_vmem_elements} << d_vmem_eew;
-  wire        d_is_rl = dec_is_amo && fd_instr[25];
-  wire [ 3:0] vmem_match_any;
-  wire [ 3:0] vmem_match_store;
+  wire d_is_rl = dec_is_amo && fd_instr[25];
+  wire [3:0] vmem_match_any;
+  wire [3:0] vmem_match_store;
 
-  reg         e_vmem_store;
-  reg         e_vmem_known;
-  reg         e_vmem_empty;
-  reg  [12:0] e_vmem_span;
-  reg  [ 3:0] e_vmem_match;
-  reg         e_vcsr;
-  reg         e_vec_sync;
-  reg         e_is_rl;
+  reg e_vmem_store;
+  reg e_vmem_known;
+  reg e_vmem_empty;
+  reg [12:0] e_vmem_span;
+  reg [3:0] e_vmem_match;
+  reg e_vcsr;
+  reg e_vec_sync;
+  reg e_is_rl;
 
   always @(posedge clk) begin
     if (d_go) begin
@@ -777,8 +777,8 @@ module tri_core #(
   wire e_interrupt = irq_pending && !request_held && !vmem_unclean && !vmem_fault;
 
   assign e_trap = e_valid && (e_interrupt || e_exc || vmem_fault);
-  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide && !wait_event &&
-                  !wait_vector;
+  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide &&
+                  !wait_event && !wait_vector;
 
   // REDIRECTS
   wire e_control = e_is_branch || e_is_jal || e_is_jalr;
@@ -797,10 +797,10 @@ module tri_core #(
   assign train_forget = !e_control;
 
   // TRAP RECORD
-  wire        vmem_fault_store;
+  wire vmem_fault_store;
   wire [31:0] vmem_fault_pc;
   wire [31:0] vmem_fault_tval;
-  wire        vs_dirty;
+  wire vs_dirty;
 
   wire [ 4:0] e_trap_code = vmem_fault ? (vmem_fault_store ? EXC_STORE_FAULT : EXC_LOAD_FAULT) :
                             e_interrupt ? irq_code : e_exc_code;
@@ -1154,15 +1154,17 @@ module tri_core #(
     end
   endfunction
 
-  assign d_vec_wait = (d_uses_rs1 && scalar_pending(d_rs1)) ||
-                      (d_uses_rs2 && scalar_pending(d_rs2)) ||
-                      (d_writes_rd && scalar_pending(d_rd)) ||
-                      (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
-                      (vdec_vector && e_valid && e_is_vset) ||
-                      (d_is_mem && e_valid && e_is_vmem);
+  assign d_vec_wait = (d_uses_rs1 && scalar_pending(
+      d_rs1
+  )) || (d_uses_rs2 && scalar_pending(
+      d_rs2
+  )) || (d_writes_rd && scalar_pending(
+      d_rd
+  )) || (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
+      (vdec_vector && e_valid && e_is_vset) || (d_is_mem && e_valid && e_is_vmem);
 
-  assign vector_we   = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
-  assign vector_rd   = scalar_rd_reg;
+  assign vector_we = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
+  assign vector_rd = scalar_rd_reg;
   assign vector_data = m_vec_rsp_data;
 
   // DISPATCH PAYLOAD
@@ -1229,7 +1231,7 @@ module tri_core #(
   assign m_vec_req_vstart = {25'd0, wv_vstart_reg};
   assign m_vec_req_vxrm   = wv_vxrm_reg;
 
-  assign w_vector = wv_vector_reg;
+  assign w_vector         = wv_vector_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the core knows the kind of every pending access
   wire unused_range_kind = ^{m_vec_range_store, m_vec_range_indexed, vec_vtype[30:8]};
@@ -1238,8 +1240,8 @@ module tri_core #(
 
   // TRACE OF THE SCALAR RESULT WRITE
   /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
-  reg       trace_vwb_valid;
-  reg [4:0] trace_vwb_rd;
+  reg        trace_vwb_valid;
+  reg [ 4:0] trace_vwb_rd;
   reg [31:0] trace_vwb_data;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -69,15 +69,15 @@ module tri_core_vcfg #(
   localparam integer VL_W = 8;
 
   // STATE
-  reg                vill_reg;
-  reg                vma_reg;
-  reg                vta_reg;
-  reg  [        1:0] vsew_reg;
-  reg  [        2:0] vlmul_reg;
-  reg  [   VL_W-1:0] vl_reg;
-  reg  [VSTART_W-1:0] vstart_reg;
-  reg  [        1:0] vxrm_reg;
-  reg                vxsat_reg;
+  reg vill_reg;
+  reg vma_reg;
+  reg vta_reg;
+  reg [1:0] vsew_reg;
+  reg [2:0] vlmul_reg;
+  reg [VL_W-1:0] vl_reg;
+  reg [VSTART_W-1:0] vstart_reg;
+  reg [1:0] vxrm_reg;
+  reg vxsat_reg;
 
   wire [       31:0] vtype_value = vill_reg ? (32'd1 << VTYPE_VILL) :
                                    {24'd0, vma_reg, vta_reg, 1'b0, vsew_reg, vlmul_reg};
@@ -127,8 +127,8 @@ module tri_core_vcfg #(
   // NEW VTYPE
   wire [31:0] request_vtype = !config_instr[31] ? {21'd0, config_instr[30:20]} :
                               config_instr[30] ? {22'd0, config_instr[29:20]} : config_rs2;
-  wire [ 2:0] request_vsew = request_vtype[5:3];
-  wire [ 2:0] request_vlmul = request_vtype[2:0];
+  wire [2:0] request_vsew = request_vtype[5:3];
+  wire [2:0] request_vlmul = request_vtype[2:0];
 
   // VLMAX = LMUL * VLEN / SEW
   function automatic [7:0] vlmax(input [1:0] sew, input [2:0] lmul);
@@ -139,15 +139,15 @@ module tri_core_vcfg #(
     end
   endfunction
 
-  wire [ 7:0] request_vlmax = vlmax(request_vsew[1:0], request_vlmul);
-  wire [ 7:0] current_vlmax = vill_reg ? 8'd0 : vlmax(vsew_reg, vlmul_reg);
+  wire [7:0] request_vlmax = vlmax(request_vsew[1:0], request_vlmul);
+  wire [7:0] current_vlmax = vill_reg ? 8'd0 : vlmax(vsew_reg, vlmul_reg);
 
   // NEW VL
-  wire [ 4:0] config_rs1_index = config_instr[19:15];
-  wire [ 4:0] config_rd_index = config_instr[11:7];
-  wire        immediate_avl = config_instr[31] && config_instr[30];
-  wire        keep_vl = !immediate_avl && config_rs1_index == 5'd0 && config_rd_index == 5'd0;
-  wire        max_vl = !immediate_avl && config_rs1_index == 5'd0 && config_rd_index != 5'd0;
+  wire [4:0] config_rs1_index = config_instr[19:15];
+  wire [4:0] config_rd_index = config_instr[11:7];
+  wire immediate_avl = config_instr[31] && config_instr[30];
+  wire keep_vl = !immediate_avl && config_rs1_index == 5'd0 && config_rd_index == 5'd0;
+  wire max_vl = !immediate_avl && config_rs1_index == 5'd0 && config_rd_index != 5'd0;
 
   // SEW may not exceed LMUL * ELEN, so LMUL 1/8 is always reserved with ELEN 32. Keeping vl
   // while VLMAX changes is reserved, and we set vill for it.

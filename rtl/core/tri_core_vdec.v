@@ -79,10 +79,8 @@ module tri_core_vdec #(
   localparam [4:0] SHAPE_COMPRESS = 5'd23;
   localparam [4:0] SHAPE_WHOLE_MOVE = 5'd24;
 
-  // vlmul encodings
+  // VLMUL AND SEW ENCODINGS
   localparam [2:0] LMUL_8 = 3'b011;
-
-  // SEW encodings
   localparam [1:0] SEW_8 = 2'd0;
   localparam [1:0] SEW_32 = 2'd2;
 
@@ -194,8 +192,8 @@ module tri_core_vdec #(
 
       OPMVV, OPMVX: begin
         case (funct6)
-          6'b000000, 6'b000001, 6'b000010, 6'b000011, 6'b000100, 6'b000101, 6'b000110,
-          6'b000111: shape = (funct3 == OPMVV) ? SHAPE_RED : SHAPE_NONE;
+          6'b000000, 6'b000001, 6'b000010, 6'b000011, 6'b000100, 6'b000101, 6'b000110, 6'b000111:
+          shape = (funct3 == OPMVV) ? SHAPE_RED : SHAPE_NONE;
           6'b001000, 6'b001001, 6'b001010, 6'b001011: shape = SHAPE_SSS;
           6'b001110: shape = (funct3 == OPMVX) ? SHAPE_SLIDE_UP : SHAPE_NONE;
           6'b001111: shape = (funct3 == OPMVX) ? SHAPE_SLIDE_DOWN : SHAPE_NONE;
@@ -227,12 +225,14 @@ module tri_core_vdec #(
             end
           end
           6'b010111: shape = (funct3 == OPMVV && vm) ? SHAPE_COMPRESS : SHAPE_NONE;
-          6'b011000, 6'b011001, 6'b011010, 6'b011011, 6'b011100, 6'b011101, 6'b011110,
-          6'b011111: shape = (funct3 == OPMVV && vm) ? SHAPE_MASK : SHAPE_NONE;
+          6'b011000, 6'b011001, 6'b011010, 6'b011011, 6'b011100, 6'b011101, 6'b011110, 6'b011111:
+          shape = (funct3 == OPMVV && vm) ? SHAPE_MASK : SHAPE_NONE;
           6'b100000, 6'b100001, 6'b100010, 6'b100011, 6'b100100, 6'b100101, 6'b100110,
-          6'b100111, 6'b101001, 6'b101011, 6'b101101, 6'b101111: shape = SHAPE_SSS;
+          6'b100111, 6'b101001, 6'b101011, 6'b101101, 6'b101111:
+          shape = SHAPE_SSS;
           6'b110000, 6'b110001, 6'b110010, 6'b110011, 6'b111000, 6'b111010, 6'b111011,
-          6'b111100, 6'b111101, 6'b111111: shape = SHAPE_DSS;
+          6'b111100, 6'b111101, 6'b111111:
+          shape = SHAPE_DSS;
           6'b111110: shape = (funct3 == OPMVX) ? SHAPE_DSS : SHAPE_NONE;
           6'b110100, 6'b110101, 6'b110110, 6'b110111: shape = SHAPE_DDS;
           default: shape = SHAPE_NONE;
@@ -246,17 +246,17 @@ module tri_core_vdec #(
   // EXTENSION SOURCE
   // The source group has EMUL = LMUL / factor. A fractional source may not overlap the
   // destination at all, a whole one only as the top part of the destination group.
-  wire       ext_four = (shape == SHAPE_EXT4);
+  wire ext_four = (shape == SHAPE_EXT4);
   wire [1:0] ext_log = ext_four ? ((group_log > 2'd2) ? group_log - 2'd2 : 2'd0) :
                                   ((group_log > 2'd1) ? group_log - 2'd1 : 2'd0);
-  wire       ext_fraction = lmul_fraction || (ext_four ? (group_log < 2'd2) : (group_log < 2'd1));
+  wire ext_fraction = lmul_fraction || (ext_four ? (group_log < 2'd2) : (group_log < 2'd1));
   wire [4:0] ext_top = vd + ({4'd0, 1'b1} << group_log) - ({4'd0, 1'b1} << ext_log);
-  wire       ext_clash = overlap(vd, vs2, group_log) && (ext_fraction || vs2 != ext_top);
+  wire ext_clash = overlap(vd, vs2, group_log) && (ext_fraction || vs2 != ext_top);
 
   // GATHER INDICES
   // vrgatherei16 reads 16-bit indices with EMUL = 16 / SEW * LMUL.
-  reg  [1:0] index_log;
-  reg        index_fits;
+  reg [1:0] index_log;
+  reg index_fits;
 
   always @(*) begin
     index_fits = 1'b1;
@@ -271,7 +271,7 @@ module tri_core_vdec #(
   end
 
   wire [1:0] index_block = (index_log > group_log) ? index_log : group_log;
-  wire       index_ok = index_fits && aligned(vs1[2:0], index_log) && !overlap(vd, vs1, index_block);
+  wire index_ok = index_fits && aligned(vs1[2:0], index_log) && !overlap(vd, vs1, index_block);
 
   // WHOLE-REGISTER MOVES
   wire [1:0] whole_log = (vs1 == 5'd0) ? 2'd0 : (vs1 == 5'd1) ? 2'd1 : (vs1 == 5'd3) ? 2'd2 : 2'd3;
@@ -281,33 +281,33 @@ module tri_core_vdec #(
   // forbids it, v0 as a masked destination) raise an illegal instruction.
   wire vector_vs1 = (funct3 == OPIVV) || (funct3 == OPMVV);
   wire masked_v0 = !vm && (vd == 5'd0);
-  reg  shape_ok;
+  reg shape_ok;
 
   always @(*) begin
     shape_ok = 1'b0;
     case (shape)
       SHAPE_SSS, SHAPE_CARRY, SHAPE_MERGE: begin
         shape_ok = !masked_v0 && aligned(vd[2:0], group_log) && aligned(vs2[2:0], group_log) &&
-                   (!vector_vs1 || aligned(vs1[2:0], group_log));
+            (!vector_vs1 || aligned(vs1[2:0], group_log));
       end
       SHAPE_MSS: begin
         shape_ok = aligned(vs2[2:0], group_log) && (vd == vs2 || !overlap(vd, vs2, group_log)) &&
-                   (!vector_vs1 ||
-                    (aligned(vs1[2:0], group_log) && (vd == vs1 || !overlap(vd, vs1, group_log))));
+            (!vector_vs1 ||
+             (aligned(vs1[2:0], group_log) && (vd == vs1 || !overlap(vd, vs1, group_log))));
       end
       SHAPE_DSS: begin
-        shape_ok = wide_ok && !masked_v0 && aligned(vd[2:0], wide_log) && aligned(vs2[2:0], group_log) &&
-                   !widen_clash(vd, vs2) &&
-                   (!vector_vs1 || (aligned(vs1[2:0], group_log) && !widen_clash(vd, vs1)));
+        shape_ok = wide_ok && !masked_v0 && aligned(vd[2:0], wide_log) &&
+            aligned(vs2[2:0], group_log) && !widen_clash(vd, vs2) &&
+            (!vector_vs1 || (aligned(vs1[2:0], group_log) && !widen_clash(vd, vs1)));
       end
       SHAPE_DDS: begin
-        shape_ok = wide_ok && !masked_v0 && aligned(vd[2:0], wide_log) && aligned(vs2[2:0], wide_log) &&
-                   (!vector_vs1 || (aligned(vs1[2:0], group_log) && !widen_clash(vd, vs1)));
+        shape_ok = wide_ok && !masked_v0 && aligned(vd[2:0], wide_log) && aligned(vs2[2:0], wide_log
+            ) && (!vector_vs1 || (aligned(vs1[2:0], group_log) && !widen_clash(vd, vs1)));
       end
       SHAPE_SDS: begin
-        shape_ok = wide_ok && !masked_v0 && aligned(vd[2:0], group_log) && aligned(vs2[2:0], wide_log) &&
-                   (vd == vs2 || !overlap(vd, vs2, wide_log)) &&
-                   (!vector_vs1 || aligned(vs1[2:0], group_log));
+        shape_ok = wide_ok && !masked_v0 && aligned(vd[2:0], group_log) &&
+            aligned(vs2[2:0], wide_log) && (vd == vs2 || !overlap(vd, vs2, wide_log)) &&
+            (!vector_vs1 || aligned(vs1[2:0], group_log));
       end
       SHAPE_RED: shape_ok = vstart_zero && aligned(vs2[2:0], group_log);
       SHAPE_WRED: shape_ok = vstart_zero && (vsew != SEW_32) && aligned(vs2[2:0], group_log);
@@ -316,36 +316,36 @@ module tri_core_vdec #(
       SHAPE_SET_FIRST: shape_ok = vstart_zero && !masked_v0 && (vd != vs2);
       SHAPE_IOTA: begin
         shape_ok = vstart_zero && !masked_v0 && aligned(vd[2:0], group_log) &&
-                   !overlap(vd, vs2, group_log);
+            !overlap(vd, vs2, group_log);
       end
       SHAPE_VID: shape_ok = !masked_v0 && aligned(vd[2:0], group_log);
       SHAPE_EXT2: begin
         shape_ok = (vsew != SEW_8) && !masked_v0 && aligned(vd[2:0], group_log) &&
-                   aligned(vs2[2:0], ext_log) && !ext_clash;
+            aligned(vs2[2:0], ext_log) && !ext_clash;
       end
       SHAPE_EXT4: begin
         shape_ok = (vsew == SEW_32) && !masked_v0 && aligned(vd[2:0], group_log) &&
-                   aligned(vs2[2:0], ext_log) && !ext_clash;
+            aligned(vs2[2:0], ext_log) && !ext_clash;
       end
       SHAPE_GATHER: begin
         shape_ok = !masked_v0 && aligned(vd[2:0], group_log) && aligned(vs2[2:0], group_log) &&
-                   !overlap(vd, vs2, group_log) &&
-                   (!vector_vs1 || (aligned(vs1[2:0], group_log) && !overlap(vd, vs1, group_log)));
+            !overlap(vd, vs2, group_log) &&
+            (!vector_vs1 || (aligned(vs1[2:0], group_log) && !overlap(vd, vs1, group_log)));
       end
       SHAPE_GATHER16: begin
         shape_ok = !masked_v0 && aligned(vd[2:0], group_log) && aligned(vs2[2:0], group_log) &&
-                   !overlap(vd, vs2, group_log) && index_ok;
+            !overlap(vd, vs2, group_log) && index_ok;
       end
       SHAPE_SLIDE_UP: begin
         shape_ok = !masked_v0 && aligned(vd[2:0], group_log) && aligned(vs2[2:0], group_log) &&
-                   !overlap(vd, vs2, group_log);
+            !overlap(vd, vs2, group_log);
       end
       SHAPE_SLIDE_DOWN: begin
         shape_ok = !masked_v0 && aligned(vd[2:0], group_log) && aligned(vs2[2:0], group_log);
       end
       SHAPE_COMPRESS: begin
         shape_ok = vstart_zero && aligned(vd[2:0], group_log) && aligned(vs2[2:0], group_log) &&
-                   !overlap(vd, vs2, group_log) && !overlap(vd, vs1, group_log);
+            !overlap(vd, vs2, group_log) && !overlap(vd, vs1, group_log);
       end
       SHAPE_WHOLE_MOVE: begin
         shape_ok = aligned(vd[2:0], whole_log) && aligned(vs2[2:0], whole_log);
@@ -359,28 +359,30 @@ module tri_core_vdec #(
   wire [1:0] eew_code = (funct3 == WIDTH_8) ? 2'd0 : (funct3 == WIDTH_16) ? 2'd1 :
                         (funct3 == WIDTH_32) ? 2'd2 : 2'd3;
   wire signed [3:0] lmul_signed = {vlmul[2], vlmul};
-  wire signed [3:0] emul_signed = lmul_signed + $signed({2'b00, eew_code}) -
-                                  $signed({2'b00, vsew});
-  wire       emul_range = (emul_signed >= -4'sd3) && (emul_signed <= 4'sd3);
+  wire signed [3:0] emul_signed = lmul_signed + $signed({2'b00, eew_code}) - $signed({2'b00, vsew});
+  wire emul_range = (emul_signed >= -4'sd3) && (emul_signed <= 4'sd3);
   wire [1:0] emul_log = emul_signed[3] ? 2'd0 : emul_signed[1:0];
   wire [3:0] fields = {1'b0, nf} + 4'd1;
   wire [5:0] fields_regs = {2'b00, fields} << emul_log;
   wire [5:0] data_regs = {2'b00, fields} << group_log;
   wire [5:0] last_reg = {1'b0, vd} + fields_regs;
   wire [5:0] last_data_reg = {1'b0, vd} + data_regs;
-  wire       whole_fields = (nf == 3'd0) || (nf == 3'd1) || (nf == 3'd3) || (nf == 3'd7);
+  wire whole_fields = (nf == 3'd0) || (nf == 3'd1) || (nf == 3'd3) || (nf == 3'd7);
   wire [1:0] whole_fields_log = (nf == 3'd0) ? 2'd0 : (nf == 3'd1) ? 2'd1 : (nf == 3'd3) ? 2'd2 :
                                 2'd3;
-  wire       mem_load = (opcode == OPC_LOAD_FP);
-  wire       unit_mode = (mop == MOP_UNIT);
-  wire       indexed_mode = mop[0];
+  wire mem_load = (opcode == OPC_LOAD_FP);
+  wire unit_mode = (mop == MOP_UNIT);
+  wire indexed_mode = mop[0];
   // An indexed load's data group may overlap its index group only where the V rules allow it.
   wire [1:0] emul_block = (emul_log > group_log) ? emul_log : group_log;
-  wire       index_clash = (nf != 3'd0 || emul_log != group_log) ? overlap(vd, vs2, emul_block) :
-                           (vd != vs2 && overlap(vd, vs2, group_log));
+  wire index_clash = (nf != 3'd0 || emul_log != group_log) ? overlap(
+      vd, vs2, emul_block
+  ) : (vd != vs2 && overlap(
+      vd, vs2, group_log
+  ));
 
-  reg        memory_ok;
-  reg        memory_vtype;
+  reg memory_ok;
+  reg memory_vtype;
 
   always @(*) begin
     memory_vtype = 1'b1;
@@ -397,9 +399,8 @@ module tri_core_vdec #(
     end else if (indexed_mode) begin
       // data at SEW and LMUL, indices at EEW and EMUL
       memory_ok = (eew_code != 2'd3) && emul_range && (data_regs <= 6'd8) &&
-                  (last_data_reg <= 6'd32) && aligned(vd[2:0], group_log) && aligned(vs2[2:0], emul_log) &&
-                  !(mem_load && masked_v0) &&
-                  !(mem_load && index_clash);
+                  (last_data_reg <= 6'd32) && aligned(vd[2:0], group_log) &&
+          aligned(vs2[2:0], emul_log) && !(mem_load && masked_v0) && !(mem_load && index_clash);
     end
     memory_ok = memory_ok && !mew;
   end
@@ -435,8 +436,7 @@ module tri_core_vdec #(
       uses_rs1      = scalar_operand;
       writes_rd     = (shape == SHAPE_TO_X) || (shape == SHAPE_POP);
       scalar_result = writes_rd;
-      illegal       = (shape == SHAPE_NONE) || !shape_ok ||
-                      (vill && shape != SHAPE_WHOLE_MOVE);
+      illegal       = (shape == SHAPE_NONE) || !shape_ok || (vill && shape != SHAPE_WHOLE_MOVE);
     end else if (is_vmem) begin
       memory      = 1'b1;
       mem_store   = !mem_load;

@@ -48,18 +48,18 @@ module tri_core_vmem #(
       reg [DEPTH-1:0] store_reg;
       reg [DEPTH-1:0] clean_reg;
       reg [DEPTH-1:0] known_reg;
-      reg [     31:0] first_reg [0:DEPTH-1];
-      reg [     31:0] last_reg  [0:DEPTH-1];
-      reg [     31:0] pc_reg    [0:DEPTH-1];
+      reg [31:0] first_reg[0:DEPTH-1];
+      reg [31:0] last_reg[0:DEPTH-1];
+      reg [31:0] pc_reg[0:DEPTH-1];
       reg [PTR_W-1:0] head_reg;
       reg [PTR_W-1:0] tail_reg;
       reg [PTR_W-1:0] clean_ptr_reg;
       reg [PTR_W-1:0] range_ptr_reg;
-      reg             fault_valid_reg;
-      reg             fault_store_reg;
-      reg [     31:0] fault_pc_reg;
-      reg [     31:0] fault_tval_reg;
-      reg [      6:0] fault_vstart_reg;
+      reg fault_valid_reg;
+      reg fault_store_reg;
+      reg [31:0] fault_pc_reg;
+      reg [31:0] fault_tval_reg;
+      reg [6:0] fault_vstart_reg;
 
       // POINTERS
       wire clean_step = clean_valid || (done_valid && clean_ptr_reg == head_reg);
@@ -165,12 +165,12 @@ module tri_core_vmem #(
       wire unused_vstart = ^done_vstart[31:7];
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_none
-      assign match_any   = 4'd0;
-      assign match_store = 4'd0;
-      assign entry_valid = 4'd0;
-      assign unclean     = 1'b0;
-      assign empty       = 1'b1;
-      assign full        = 1'b0;
+      assign match_any    = 4'd0;
+      assign match_store  = 4'd0;
+      assign entry_valid  = 4'd0;
+      assign unclean      = 1'b0;
+      assign empty        = 1'b1;
+      assign full         = 1'b0;
       assign fault_valid  = 1'b0;
       assign fault_store  = 1'b0;
       assign fault_pc     = 32'd0;

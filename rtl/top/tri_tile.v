@@ -205,41 +205,41 @@ module tri_tile #(
         wire         vlsu_wr_grant;
 
         tri_vec u_vec (
-            .clk             (clk),
-            .rst_n           (rst_n),
-            .s_vec_req_valid (vec_req_valid[c]),
-            .s_vec_req_instr (vec_req_instr[c*32+:32]),
-            .s_vec_req_rs1   (vec_req_rs1[c*32+:32]),
-            .s_vec_req_rs2   (vec_req_rs2[c*32+:32]),
-            .s_vec_req_vtype (vec_req_vtype[c*32+:32]),
-            .s_vec_req_vl    (vec_req_vl[c*32+:32]),
-            .s_vec_req_vstart(vec_req_vstart[c*32+:32]),
-            .s_vec_req_vxrm  (vec_req_vxrm[c*2+:2]),
-            .s_vec_credit    (vec_credit[c]),
-            .s_vec_rsp_valid (vec_rsp_valid[c]),
-            .s_vec_rsp_data  (vec_rsp_data[c*32+:32]),
-            .s_vec_sat       (vec_sat[c]),
-            .s_vec_idle      (vec_idle[c]),
-            .m_vlsu_req_valid(vlsu_req_valid),
-            .m_vlsu_req_ready(1'b0),
-            .m_vlsu_req_instr(vlsu_req_instr),
-            .m_vlsu_req_rs1  (vlsu_req_rs1),
-            .m_vlsu_req_rs2  (vlsu_req_rs2),
-            .m_vlsu_req_vtype(vlsu_req_vtype),
-            .m_vlsu_req_vl   (vlsu_req_vl),
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .s_vec_req_valid  (vec_req_valid[c]),
+            .s_vec_req_instr  (vec_req_instr[c*32+:32]),
+            .s_vec_req_rs1    (vec_req_rs1[c*32+:32]),
+            .s_vec_req_rs2    (vec_req_rs2[c*32+:32]),
+            .s_vec_req_vtype  (vec_req_vtype[c*32+:32]),
+            .s_vec_req_vl     (vec_req_vl[c*32+:32]),
+            .s_vec_req_vstart (vec_req_vstart[c*32+:32]),
+            .s_vec_req_vxrm   (vec_req_vxrm[c*2+:2]),
+            .s_vec_credit     (vec_credit[c]),
+            .s_vec_rsp_valid  (vec_rsp_valid[c]),
+            .s_vec_rsp_data   (vec_rsp_data[c*32+:32]),
+            .s_vec_sat        (vec_sat[c]),
+            .s_vec_idle       (vec_idle[c]),
+            .m_vlsu_req_valid (vlsu_req_valid),
+            .m_vlsu_req_ready (1'b0),
+            .m_vlsu_req_instr (vlsu_req_instr),
+            .m_vlsu_req_rs1   (vlsu_req_rs1),
+            .m_vlsu_req_rs2   (vlsu_req_rs2),
+            .m_vlsu_req_vtype (vlsu_req_vtype),
+            .m_vlsu_req_vl    (vlsu_req_vl),
             .m_vlsu_req_vstart(vlsu_req_vstart),
-            .s_vlsu_rd_valid (1'b0),
-            .s_vlsu_rd_grant (vlsu_rd_grant),
-            .s_vlsu_rd_reg   (5'd0),
-            .s_vlsu_rd_last  (1'b0),
-            .s_vlsu_rd_data  (vlsu_rd_data),
-            .s_vlsu_wr_valid (1'b0),
-            .s_vlsu_wr_grant (vlsu_wr_grant),
-            .s_vlsu_wr_reg   (5'd0),
-            .s_vlsu_wr_data  (128'd0),
-            .s_vlsu_wr_be    (16'd0),
-            .s_vlsu_wr_last  (1'b0),
-            .s_vlsu_done     (1'b0)
+            .s_vlsu_rd_valid  (1'b0),
+            .s_vlsu_rd_grant  (vlsu_rd_grant),
+            .s_vlsu_rd_reg    (5'd0),
+            .s_vlsu_rd_last   (1'b0),
+            .s_vlsu_rd_data   (vlsu_rd_data),
+            .s_vlsu_wr_valid  (1'b0),
+            .s_vlsu_wr_grant  (vlsu_wr_grant),
+            .s_vlsu_wr_reg    (5'd0),
+            .s_vlsu_wr_data   (128'd0),
+            .s_vlsu_wr_be     (16'd0),
+            .s_vlsu_wr_last   (1'b0),
+            .s_vlsu_done      (1'b0)
         );
 
         wire unused_vlsu = ^{
@@ -255,11 +255,11 @@ module tri_tile #(
           vlsu_wr_grant
         };
       end else begin : g_no_vec
-        assign vec_credit[c]            = 1'b0;
-        assign vec_rsp_valid[c]         = 1'b0;
-        assign vec_rsp_data[c*32+:32]   = 32'd0;
-        assign vec_sat[c]               = 1'b0;
-        assign vec_idle[c]              = 1'b1;
+        assign vec_credit[c]          = 1'b0;
+        assign vec_rsp_valid[c]       = 1'b0;
+        assign vec_rsp_data[c*32+:32] = 32'd0;
+        assign vec_sat[c]             = 1'b0;
+        assign vec_idle[c]            = 1'b1;
 
         wire unused_vector = ^{
           vec_req_valid[c],
