@@ -370,11 +370,16 @@ With ENABLE_VLSU=1 the core keeps up to four pending vector memory instructions 
 in execute. A vector memory instruction also waits in execute until both response slots are
 free, so every older scalar access is acknowledged before it is dispatched.
 
-Each entry holds the byte range of its access. For unit-stride, segment, whole-register and
-mask accesses the core computes it from rs1, vl, the fields and the EEW (vstart is ignored, so
-the range can only be larger). The size is computed in decode and added to rs1 in execute. A
-range that wraps around the address space, and the range of strided and indexed accesses,
-covers every address until ``m_vec_range_valid`` reports the range of that instruction.
+Each entry holds the byte range of its access, computed by the core from rs1, rs2, vl, the
+fields and the EEW. vstart is ignored, so the range can only be larger.
+
+- Unit-stride, segment, whole-register and mask accesses: the size is computed in decode and
+  added to rs1 in execute.
+- Strided accesses: execute multiplies the stride by vl - 1, and the entry gets its range in
+  the next cycle, from the lowest to the highest element plus the bytes of one element and its
+  fields. A scalar access in decode waits for that cycle.
+- Indexed accesses, and ranges that leave the address space, cover every address until
+  ``m_vec_range_valid`` reports the range of that instruction.
 
 .. list-table::
    :header-rows: 1
@@ -391,7 +396,9 @@ covers every address until ``m_vec_range_valid`` reports the range of that instr
      - No older vector access is pending
 
 The overlap is compared in decode against the word address and registered, so a scalar
-access behind a vector memory instruction in execute waits one cycle in decode. Interrupts are
+access behind a vector memory instruction in execute waits one cycle in decode (two behind a
+strided one). A range reported while the scalar access already waits in execute does not
+release it before the vector access is done. Interrupts are
 not taken while a vector memory instruction is unchecked.
 
 A fault (``m_vec_done_fault``) is taken as a trap on the next instruction in execute, which

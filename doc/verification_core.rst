@@ -273,8 +273,9 @@ Directed programs
      - Self
    * - vorder (vlsu build)
      - Loads behind overlapping and separate vector stores, a store and an AMO behind vector
-       accesses, rl AMO, LR and SC behind a vector store, a strided store, vl 0, byte
-       elements read as a half word, FENCE behind a vector store
+       accesses, rl AMO, LR and SC behind a vector store, strided stores with positive,
+       negative and zero stride, vl 0, byte elements read as a half word, FENCE behind a
+       vector store
      - Spike and self
    * - vorder_fault (vlsu build)
      - A vector store and a vector load faulting at elements 2 and 3: cause, mepc, mtval,

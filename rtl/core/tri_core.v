@@ -667,6 +667,9 @@ module tri_core #(
   reg e_vmem_known;
   reg e_vmem_empty;
   reg [12:0] e_vmem_span;
+  reg e_vmem_strided;
+  reg [7:0] e_vmem_count;
+  reg [5:0] e_vmem_element;
   reg [3:0] e_vmem_match;
   reg e_vcsr;
   reg e_vec_sync;
@@ -674,18 +677,21 @@ module tri_core #(
 
   always @(posedge clk) begin
     if (d_go) begin
-      e_is_vector  <= d_dispatch && !d_exc;
-      e_is_vset    <= vdec_config && !d_exc;
-      e_is_vmem    <= vdec_memory && !d_exc;
-      e_vec_scalar <= vdec_scalar_result && !d_exc;
-      e_vmem_store <= vdec_mem_store;
-      e_vmem_known <= !vdec_mem_indexed && !vdec_mem_strided;
-      e_vmem_empty <= (d_vmem_bytes == 13'd0);
-      e_vmem_span  <= d_vmem_bytes - 13'd1;
-      e_vmem_match <= dec_is_load ? vmem_match_store : vmem_match_any;
-      e_vcsr       <= dec_is_csr && vcsr_check_vector;
-      e_vec_sync   <= dec_is_csr && vcsr_check_sync && !d_exc;
-      e_is_rl      <= d_is_rl && !d_exc;
+      e_is_vector    <= d_dispatch && !d_exc;
+      e_is_vset      <= vdec_config && !d_exc;
+      e_is_vmem      <= vdec_memory && !d_exc;
+      e_vec_scalar   <= vdec_scalar_result && !d_exc;
+      e_vmem_store   <= vdec_mem_store;
+      e_vmem_known   <= !vdec_mem_indexed && !vdec_mem_strided;
+      e_vmem_empty   <= (d_vmem_bytes == 13'd0);
+      e_vmem_span    <= d_vmem_bytes - 13'd1;
+      e_vmem_strided <= vdec_mem_strided;
+      e_vmem_count   <= vec_vl - 8'd1;
+      e_vmem_element <= {2'd0, d_vmem_fields} << d_vmem_eew;
+      e_vmem_match   <= dec_is_load ? vmem_match_store : vmem_match_any;
+      e_vcsr         <= dec_is_csr && vcsr_check_vector;
+      e_vec_sync     <= dec_is_csr && vcsr_check_sync && !d_exc;
+      e_is_rl        <= d_is_rl && !d_exc;
     end
   end
 
@@ -1047,40 +1053,46 @@ module tri_core #(
   wire        vmem_full;
   wire [32:0] e_vmem_last = {1'b0, e_rs1_value} + {20'd0, e_vmem_span};
   wire        e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
+  wire [40:0] e_vmem_stride_span = $signed(e_rs2_value) * $signed({1'b0, e_vmem_count});
+  wire        vmem_range_pending;
 
   tri_core_vmem #(
       .ENABLE_VLSU(ENABLE_VLSU)
   ) u_vmem (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (e_fire && e_is_vmem),
-      .alloc_store      (e_vmem_store),
-      .alloc_range_known(e_vmem_range_known),
-      .alloc_first      (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
-      .alloc_last       (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
-      .alloc_pc         (e_pc),
-      .check_word       (d_agu[31:2]),
-      .match_any        (vmem_match_any),
-      .match_store      (vmem_match_store),
-      .entry_valid      (vmem_valid),
-      .unclean          (vmem_unclean),
-      .empty            (vmem_empty),
-      .full             (vmem_full),
-      .clean_valid      (m_vec_clean_valid),
-      .range_valid      (m_vec_range_valid),
-      .range_first      (m_vec_range_first),
-      .range_last       (m_vec_range_last),
-      .done_valid       (m_vec_done_valid),
-      .done_fault       (m_vec_done_fault),
-      .done_store       (m_vec_done_store),
-      .done_vstart      (m_vec_done_vstart),
-      .done_tval        (m_vec_done_tval),
-      .fault_taken      (vmem_fault_taken),
-      .fault_valid      (vmem_fault),
-      .fault_store      (vmem_fault_store),
-      .fault_pc         (vmem_fault_pc),
-      .fault_tval       (vmem_fault_tval),
-      .fault_vstart     (vmem_fault_vstart)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc_valid        (e_fire && e_is_vmem),
+      .alloc_store        (e_vmem_store),
+      .alloc_range_known  (e_vmem_range_known),
+      .alloc_first        (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
+      .alloc_last         (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
+      .alloc_pc           (e_pc),
+      .alloc_strided      (e_vmem_strided && !e_vmem_empty),
+      .alloc_stride_span  (e_vmem_stride_span),
+      .alloc_element_bytes(e_vmem_element),
+      .check_word         (d_agu[31:2]),
+      .match_any          (vmem_match_any),
+      .match_store        (vmem_match_store),
+      .entry_valid        (vmem_valid),
+      .unclean            (vmem_unclean),
+      .empty              (vmem_empty),
+      .full               (vmem_full),
+      .range_pending      (vmem_range_pending),
+      .clean_valid        (m_vec_clean_valid),
+      .range_valid        (m_vec_range_valid),
+      .range_first        (m_vec_range_first),
+      .range_last         (m_vec_range_last),
+      .done_valid         (m_vec_done_valid),
+      .done_fault         (m_vec_done_fault),
+      .done_store         (m_vec_done_store),
+      .done_vstart        (m_vec_done_vstart),
+      .done_tval          (m_vec_done_tval),
+      .fault_taken        (vmem_fault_taken),
+      .fault_valid        (vmem_fault),
+      .fault_store        (vmem_fault_store),
+      .fault_pc           (vmem_fault_pc),
+      .fault_tval         (vmem_fault_tval),
+      .fault_vstart       (vmem_fault_vstart)
   );
 
   // Execute holds a scalar access that overlaps an older pending vector access (a load only
@@ -1161,7 +1173,8 @@ module tri_core #(
   )) || (d_writes_rd && scalar_pending(
       d_rd
   )) || (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
-      (vdec_vector && e_valid && e_is_vset) || (d_is_mem && e_valid && e_is_vmem);
+      (vdec_vector && e_valid && e_is_vset) ||
+      (d_is_mem && ((e_valid && e_is_vmem) || vmem_range_pending));
 
   assign vector_we = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
   assign vector_rd = scalar_rd_reg;

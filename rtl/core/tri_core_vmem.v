@@ -11,6 +11,10 @@ module tri_core_vmem #(
     input  wire [31:0] alloc_first,
     input  wire [31:0] alloc_last,
     input  wire [31:0] alloc_pc,
+    // a strided access: stride times (vl - 1), and the bytes of one element with its fields
+    input  wire        alloc_strided,
+    input  wire [40:0] alloc_stride_span,
+    input  wire [ 5:0] alloc_element_bytes,
     // overlap with the scalar access in decode
     input  wire [31:2] check_word,
     output wire [ 3:0] match_any,
@@ -20,6 +24,7 @@ module tri_core_vmem #(
     output wire        unclean,
     output wire        empty,
     output wire        full,
+    output wire        range_pending,
     // reports from the vector load-store unit
     input  wire        clean_valid,
     input  wire        range_valid,
@@ -60,6 +65,11 @@ module tri_core_vmem #(
       reg [31:0] fault_pc_reg;
       reg [31:0] fault_tval_reg;
       reg [6:0] fault_vstart_reg;
+      reg stride_valid_reg;
+      reg [PTR_W-1:0] stride_index_reg;
+      reg [31:0] stride_base_reg;
+      reg [40:0] stride_span_reg;
+      reg [5:0] stride_element_reg;
 
       // POINTERS
       wire clean_step = clean_valid || (done_valid && clean_ptr_reg == head_reg);
@@ -112,12 +122,46 @@ module tri_core_vmem #(
               if (clean_valid && clean_ptr_reg == i[PTR_W-1:0]) begin
                 clean_reg[i] <= 1'b1;
               end
-              if (range_valid && range_ptr_reg == i[PTR_W-1:0] && !known_reg[i]) begin
+              if (stride_valid_reg && stride_index_reg == i[PTR_W-1:0]) begin
+                known_reg[i] <= stride_fits;
+                first_reg[i] <= stride_fits ? stride_first[31:0] : 32'd0;
+                last_reg[i]  <= stride_fits ? stride_last[31:0] : 32'hFFFF_FFFF;
+              end else if (range_valid && range_ptr_reg == i[PTR_W-1:0] && !known_reg[i]) begin
                 known_reg[i] <= 1'b1;
                 first_reg[i] <= range_first;
                 last_reg[i]  <= range_last;
               end
             end
+          end
+        end
+      end
+
+      // STRIDED RANGE
+      // The range of a strided access is computed in the cycle after it is entered, from the
+      // product registered in execute. A range that reaches outside the address space leaves
+      // the entry covering every address.
+      wire stride_negative = stride_span_reg[40];
+      wire [41:0] stride_first = {10'd0, stride_base_reg} +
+                                 (stride_negative ? {stride_span_reg[40], stride_span_reg} : 42'd0);
+      wire [41:0] stride_last = {10'd0, stride_base_reg} +
+                                (stride_negative ? 42'd0 : {1'b0, stride_span_reg}) +
+                                {36'd0, stride_element_reg} - 42'd1;
+      wire stride_fits = (stride_first[41:32] == 10'd0) && (stride_last[41:32] == 10'd0);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stride_valid_reg   <= 1'b0;
+          stride_index_reg   <= {PTR_W{1'b0}};
+          stride_base_reg    <= 32'd0;
+          stride_span_reg    <= 41'd0;
+          stride_element_reg <= 6'd0;
+        end else begin
+          stride_valid_reg <= alloc_valid && alloc_strided;
+          if (alloc_valid && alloc_strided) begin
+            stride_index_reg   <= tail_reg;
+            stride_base_reg    <= alloc_first;
+            stride_span_reg    <= alloc_stride_span;
+            stride_element_reg <= alloc_element_bytes;
           end
         end
       end
@@ -156,26 +200,28 @@ module tri_core_vmem #(
         assign match_store[e] = hit && store_reg[e];
       end
 
-      assign entry_valid = valid_reg;
-      assign unclean     = |(valid_reg & ~clean_reg) || fault_valid_reg;
-      assign empty       = (valid_reg == {DEPTH{1'b0}});
-      assign full        = valid_reg[tail_reg];
+      assign entry_valid   = valid_reg;
+      assign unclean       = |(valid_reg & ~clean_reg) || fault_valid_reg;
+      assign empty         = (valid_reg == {DEPTH{1'b0}});
+      assign full          = valid_reg[tail_reg];
+      assign range_pending = stride_valid_reg;
 
       /* verilator lint_off UNUSEDSIGNAL */  // the upper vstart bits are never set with VLEN 128
       wire unused_vstart = ^done_vstart[31:7];
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_none
-      assign match_any    = 4'd0;
-      assign match_store  = 4'd0;
-      assign entry_valid  = 4'd0;
-      assign unclean      = 1'b0;
-      assign empty        = 1'b1;
-      assign full         = 1'b0;
-      assign fault_valid  = 1'b0;
-      assign fault_store  = 1'b0;
-      assign fault_pc     = 32'd0;
-      assign fault_tval   = 32'd0;
-      assign fault_vstart = 7'd0;
+      assign match_any     = 4'd0;
+      assign match_store   = 4'd0;
+      assign entry_valid   = 4'd0;
+      assign unclean       = 1'b0;
+      assign empty         = 1'b1;
+      assign full          = 1'b0;
+      assign range_pending = 1'b0;
+      assign fault_valid   = 1'b0;
+      assign fault_store   = 1'b0;
+      assign fault_pc      = 32'd0;
+      assign fault_tval    = 32'd0;
+      assign fault_vstart  = 7'd0;
 
       /* verilator lint_off UNUSEDSIGNAL */  // nothing is pending without a load-store unit
       wire unused_inputs = ^{
@@ -187,6 +233,9 @@ module tri_core_vmem #(
         alloc_first,
         alloc_last,
         alloc_pc,
+        alloc_strided,
+        alloc_stride_span,
+        alloc_element_bytes,
         check_word,
         clean_valid,
         range_valid,

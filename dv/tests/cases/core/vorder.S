@@ -65,6 +65,20 @@ test_main:
   CHECK(t2, 0x0badcafe, 5)
   fence
 
+  // a negative stride, the load hits its third element, then a zero stride
+  li t3, -8
+  addi t4, a0, 64
+  li t1, 0x600dbeef
+  vmv.v.x v12, t1
+  vsse32.v v12, (t4), t3
+  lw t2, 48(a0)
+  CHECK(t2, 0x600dbeef, 8)
+  lw t2, 72(a0)
+  vsse32.v v10, (t4), zero
+  lw t2, 64(a0)
+  CHECK(t2, 0x0badcafe, 9)
+  fence
+
   // vl = 0 accesses nothing
   vsetivli a1, 0, e32, m1, ta, ma
   vse32.v v10, (a0)
