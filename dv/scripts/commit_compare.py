@@ -147,8 +147,10 @@ def compare(ref, dut):
 
 
 # VECTOR REGISTER WRITES
+# The vector write monitor logs each dispatch (d TIME INSTR) and each register
+# whose value changed (w TIME REG VALUE), in time order.
 
-VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)\s*$")
+VEC_LINE_RE = re.compile(r"^(d|w)\s+(\d+)\s+(?:(\d+)\s+)?([0-9a-fx]+)\s*$")
 
 
 def is_vector_dispatch(instr):
@@ -158,57 +160,86 @@ def is_vector_dispatch(instr):
 
 
 def parse_vector_log(path):
-    """Entries (instr, [(register, value)]) of the vector write monitor, in dispatch order."""
-    entries = []
+    """Dispatches [(time, instr)] and register values {reg: [(time, value)]}."""
+    dispatches, values = [], {}
     with open(path) as f:
         for number, line in enumerate(f, 1):
             line = line.strip()
             if not line:
                 continue
-            m = VEC_RE.match(line)
-            if not m:
+            m = VEC_LINE_RE.match(line)
+            if not m or (m.group(1) == "w") != (m.group(3) is not None):
                 raise ValueError("%s line %d not understood: %s" % (path, number, line))
-            tokens = m.group(3).split()
-            writes = [(int(tokens[i][1:]), int(tokens[i + 1], 16))
-                      for i in range(0, len(tokens), 2)]
-            entries.append((int(m.group(2), 16), writes))
-    return entries
+            time = int(m.group(2))
+            if m.group(1) == "d":
+                dispatches.append((time, int(m.group(4), 16)))
+            else:
+                value = None if "x" in m.group(4) else int(m.group(4), 16)
+                values.setdefault(int(m.group(3)), []).append((time, value))
+    return dispatches, values
 
 
 def compare_vector(ref, dut):
-    """Compare the vector register writes of each vector instruction.
+    """Compare the vector register values of the design with the reference.
 
-    The reference logs only registers in which it wrote an element, while the
-    design may also write a register of the group whose elements all stay
-    undisturbed. Both sides therefore keep a copy of the register file, and
-    after every instruction each register written by either side must hold the
-    same value in both copies."""
-    ref_file, dut_file = [0] * 32, [0] * 32
+    The reference gives the value of every register after each vector
+    instruction that wrote it. The design may take several writes per register
+    and instruction, and younger instructions may already write other
+    registers, so each register is checked on its own: every value the
+    reference gives it must appear in the design's register, in the same order
+    and not before the instruction was dispatched, and the last values agree.
+    Repeated values count once on both sides."""
+    dispatches, values = dut
+    expected = {}
     count = 0
-    for n, r in enumerate(ref):
+    for r in ref:
         if r[0] != "commit" or not is_vector_dispatch(r[2]):
             continue
-        if count >= len(dut):
-            return "vector log ends after %d instructions, expected %s" % (count, show(r)), count
-        instr, writes = dut[count]
-        if instr != int(r[2], 16):
-            return ("vector instruction %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
-                    (count, r[2], r[1], instr)), count
-        touched = set()
+        if count >= len(dispatches):
+            return "vector unit received %d instructions, expected %s" % (count, show(r)), count
+        if dispatches[count][1] != int(r[2], 16):
+            return ("vector dispatch %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
+                    (count, r[2], r[1], dispatches[count][1])), count
         for reg, value in r[6]:
-            ref_file[reg] = value
-            touched.add(reg)
-        for reg, value in writes:
-            dut_file[reg] = value
-            touched.add(reg)
-        for reg in sorted(touched):
-            if ref_file[reg] != dut_file[reg]:
-                return ("vector instruction %d (0x%s at pc 0x%08x): v%d expected 0x%032x, "
-                        "observed 0x%032x" % (count, r[2], r[1], reg, ref_file[reg],
-                                              dut_file[reg])), count
+            run = expected.setdefault(reg, [])
+            if not run or run[-1][0] != value:
+                run.append((value, count, r))
         count += 1
-    if count < len(dut):
-        return "vector log has %d instructions, expected %d" % (len(dut), count), count
+    if count != len(dispatches):
+        return "vector unit received %d instructions, expected %d" % (len(dispatches), count), \
+            count
+    for reg in range(32):
+        seen = []
+        for time, value in values.get(reg, []):
+            if not seen or seen[-1][1] != value:
+                seen.append((time, value))
+        pos = 0
+        before = None
+        for value, index, r in expected.get(reg, []):
+            start = dispatches[index][0]
+            # on the way, only partial writes: each bit old or new
+            while pos < len(seen) and not (seen[pos][1] == value and seen[pos][0] >= start):
+                held = seen[pos][1]
+                if before is not None and (held is None or
+                                           (held ^ before) & (held ^ value) != 0):
+                    return ("vector instruction %d (0x%s at pc 0x%08x): v%d held 0x%s, "
+                            "neither 0x%032x before it nor 0x%032x after it" % (
+                                index, r[2], r[1], reg,
+                                "%032x" % held if held is not None else "unknown",
+                                before, value)), count
+                pos += 1
+            if pos == len(seen):
+                return ("vector instruction %d (0x%s at pc 0x%08x): v%d expected 0x%032x, "
+                        "last held 0x%s" % (
+                            index, r[2], r[1], reg, value,
+                            "%032x" % seen[-1][1] if seen and seen[-1][1] is not None
+                            else "unknown")), count
+            before = value
+            pos += 1
+        for time, held in seen[pos:]:
+            return ("v%d changed to 0x%s at time %d after its last expected value 0x%032x" % (
+                reg, "%032x" % held if held is not None else "unknown", time,
+                before or 0)), count
     return None, count
 
 

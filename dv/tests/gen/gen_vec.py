@@ -107,15 +107,19 @@ class Generator:
 
     # FILL
     def fill(self):
+        # vmv.v.x with vl 4, 3, 2, 1 leaves word k from the move with vl k + 1
+        for k in (3, 2, 1, 0):
+            self.emit("vsetivli x0, %d, e32, m1, tu, mu" % (k + 1))
+            for n in range(32):
+                a = self.reg()
+                self.li(a, self.value())
+                self.emit("vmv.v.x v%d, x%d" % (n, a))
         self.emit("vsetivli x0, 4, e32, m1, tu, mu")
         self.sew, self.lmul, self.vl = 32, (1, 1), 4
-        for n in range(32):
+        for n in self.rnd.sample(range(32), 4):
             a = self.reg()
             self.li(a, self.value())
-            self.emit("vmv.v.x v%d, x%d" % (n, a))
-            for _ in range(3):
-                self.li(a, self.value())
-                self.emit("vslide1down.vx v%d, v%d, x%d" % (n, n, a))
+            self.emit("vslide1down.vx v%d, v%d, x%d" % (n, n, a))
         # a few registers with element indices and merged patterns
         for n in self.rnd.sample(range(1, 32), 4):
             self.emit("vid.v v%d" % n)

@@ -297,15 +297,14 @@ class Builder:
             lines += ["  li t0, 0x%x" % address, "  li t1, 0x%x" % word, "  sw t1, 0(t0)"]
         for c, case in enumerate(self.cases):
             case.words = {}
-            lines.append("  vsetivli x0, 4, e32, m1, tu, mu")
             for reg in sorted(case.init):
-                words = [self.word() for _ in range(4)]
-                case.words[reg] = words
-                lines.append("  li x%d, 0x%x" % (RS1, words[0]))
-                lines.append("  vmv.v.x v%d, x%d" % (reg, RS1))
-                for w in words[1:]:
-                    lines.append("  li x%d, 0x%x" % (RS1, w))
-                    lines.append("  vslide1down.vx v%d, v%d, x%d" % (reg, reg, RS1))
+                case.words[reg] = [self.word() for _ in range(4)]
+            # word k is written last by the move with vl k + 1 (tail undisturbed)
+            for k in (3, 2, 1, 0):
+                lines.append("  vsetivli x0, %d, e32, m1, tu, mu" % (k + 1))
+                for reg in sorted(case.init):
+                    lines.append("  li x%d, 0x%x" % (RS1, case.words[reg][k]))
+                    lines.append("  vmv.v.x v%d, x%d" % (reg, RS1))
             for o, op in enumerate(case.ops):
                 lines.append("  li t0, %d" % op["vl"])
                 lines.append("  li t1, 0x%x" % op["vtype"])

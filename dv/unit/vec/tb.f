@@ -1,4 +1,5 @@
 -f rtl/tri_cluster.f
 -f rtl/sim_models.f
 dv/unit/vec/tb_vec_vlsu.sv
+dv/unit/vec/tb_vec_rf_tap.sv
 dv/unit/vec/tb_vec.sv

@@ -8,11 +8,14 @@ module tb_vec;
   localparam int RS1_REG = 11;
   localparam int RD_REG = 12;
 
-  // ENCODINGS OF THE LOAD AND READ-BACK SEQUENCES (e32, m1, vl 4)
+  // ENCODINGS OF THE LOAD AND READ-BACK SEQUENCES (e32, m1)
   localparam logic [31:0] VMV_V_X = 32'h5e05c057;
-  localparam logic [31:0] VSLIDE1DOWN_VX = 32'h3e05e057;
   localparam logic [31:0] VMV_X_S = 32'h42002657;
   localparam logic [31:0] VSLIDEDOWN_VI1 = 32'h3e00b057;
+  localparam logic [31:0] VSE32_V = 32'h0205e027;
+
+  // Register checks store the register through the load-store model into this area
+  localparam logic [31:0] CHECK_BASE = 32'h2000_0000;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -134,8 +137,18 @@ module tb_vec;
     string       what;
   } expect_t;
 
+  typedef struct {
+    logic [31:0] address;
+    logic [31:0] value;
+    string       what;
+  } check_t;
+
   item_t   items[$];
   expect_t expected[$];
+  check_t  checks[$];
+  // register checks: regfile (read the register file at the end of the case), store or scalar
+  string   readback = "regfile";
+  logic [32*128-1:0] rf_state;
   logic [31:0] responses[$];
   int      credits = QUEUE_DEPTH;
   int      sat_count = 0;
@@ -258,6 +271,25 @@ module tb_vec;
         end
       end
     end
+    if (ok) begin
+      foreach (checks[k]) begin
+        logic [31:0] word;
+        if (readback == "regfile") begin
+          word = rf_state[checks[k].address*32+:32];
+        end else begin
+          for (int b = 0; b < 4; b++) begin
+            logic [31:0] address = checks[k].address + b;
+            word[b*8+:8] = u_vlsu.stored.exists(address) ? u_vlsu.stored[address] : 8'hxx;
+          end
+        end
+        if (word !== checks[k].value) begin
+          ok = 0;
+          why = $sformatf("%s expected %08x observed %08x", checks[k].what, checks[k].value,
+                          word);
+          break;
+        end
+      end
+    end
     if (ok && sat_known && ((sat_count != 0) != sat_expect)) begin
       ok = 0;
       why = $sformatf("vxsat expected %0d, %0d saturation pulses", sat_expect, sat_count);
@@ -295,6 +327,9 @@ module tb_vec;
       $fatal(1, "no case file");
     end
     if (!$value$plusargs("only=%s", only)) only = "";
+    // +readback=store or +readback=scalar checks registers through vector stores or
+    // through vmv.x.s and slides instead of reading the register file
+    if ($value$plusargs("readback=%s", text)) readback = text;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("tb_vec: cannot open %s", path);
@@ -311,13 +346,18 @@ module tb_vec;
         code = $sscanf(line, "case %s %s", name, mode);
         items.delete();
         expected.delete();
+        checks.delete();
+        u_vlsu.stored.delete();
         sat_known = 1'b0;
         sat_expect = 1'b0;
       end else if (tag == "v") begin
         code = $sscanf(line, "v %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
-        items.push_back(plain(with_reg(VMV_V_X, reg_index, 0), w[0], "load"));
-        for (int k = 1; k < 4; k++) begin
-          items.push_back(plain(with_reg(VSLIDE1DOWN_VX, reg_index, reg_index), w[k], "load"));
+        // vmv.v.x with vl 4, 3, 2, 1: word k is written last by the move with vl k + 1, and
+        // the tail stays undisturbed, so only the ALU is needed
+        for (int k = 3; k >= 0; k--) begin
+          item = plain(with_reg(VMV_V_X, reg_index, 0), w[k], "load");
+          item.vl = 32'(k + 1);
+          items.push_back(item);
         end
       end else if (tag == "i") begin
         code = $sscanf(line, "i %h %h %h %d %d %d", instr, rs1, vtype, vl, vstart, vxrm);
@@ -340,14 +380,37 @@ module tb_vec;
         sat_expect = text == "1";
       end else if (tag == "c") begin
         code = $sscanf(line, "c %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
-        // read word k, then slide the register down by one element
-        for (int k = 0; k < 4; k++) begin
-          items.push_back(plain(with_reg(VMV_X_S, 0, reg_index), 32'h0, "read"));
-          want.value = w[k];
-          want.what = $sformatf("v%0d word %0d", reg_index, k);
-          expected.push_back(want);
-          if (k != 3) begin
-            items.push_back(plain(with_reg(VSLIDEDOWN_VI1, reg_index, reg_index), 32'h0, "read"));
+        if (readback == "regfile") begin
+          // word k of register r is word 4r+k of the register file
+          check_t check;
+          for (int k = 0; k < 4; k++) begin
+            check.address = 32'(reg_index * 4 + k);
+            check.value = w[k];
+            check.what = $sformatf("v%0d word %0d", reg_index, k);
+            checks.push_back(check);
+          end
+        end else if (readback == "scalar") begin
+          // read word k, then slide the register down by one element
+          for (int k = 0; k < 4; k++) begin
+            items.push_back(plain(with_reg(VMV_X_S, 0, reg_index), 32'h0, "read"));
+            want.value = w[k];
+            want.what = $sformatf("v%0d word %0d", reg_index, k);
+            expected.push_back(want);
+            if (k != 3) begin
+              items.push_back(plain(with_reg(VSLIDEDOWN_VI1, reg_index, reg_index), 32'h0,
+                                    "read"));
+            end
+          end
+        end else begin
+          // store the register into its own 16 bytes of the check area
+          check_t check;
+          logic [31:0] address = CHECK_BASE + 32'(checks.size()) * 4;
+          items.push_back(plain(with_reg(VSE32_V, reg_index, 0), address, "check"));
+          for (int k = 0; k < 4; k++) begin
+            check.address = address + 32'(k) * 4;
+            check.value = w[k];
+            check.what = $sformatf("v%0d word %0d", reg_index, k);
+            checks.push_back(check);
           end
         end
       end else if (tag == "end") begin

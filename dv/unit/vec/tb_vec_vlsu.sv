@@ -138,7 +138,10 @@ module tb_vec_vlsu (
     m_done = 1'b0;
   endtask
 
+  bit trace = 0;
+
   initial begin
+    trace = $test$plusargs("vlsu_trace");
     s_req_ready = 1'b0;
     m_rd_valid  = 1'b0;
     m_rd_reg    = '0;
@@ -157,6 +160,8 @@ module tb_vec_vlsu (
         logic [31:0] vtype = s_req_vtype;
         int vl = s_req_vl;
         int vstart = s_req_vstart;
+        if (trace) $display("tb_vec_vlsu: %0t instr %08x base %08x vtype %08x vl %0d vstart %0d",
+                            $time, instr, base, vtype, vl, vstart);
         #1;
         s_req_ready = 1'b0;
         run(instr, base, vtype, vl, vstart);
