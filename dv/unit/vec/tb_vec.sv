@@ -319,6 +319,8 @@ module tb_vec;
     logic sat_known, sat_expect;
     item_t item;
     expect_t want;
+    check_t check;
+    logic [31:0] address;
 
     idle_inputs();
     if (!$value$plusargs("cases=%s", path)) begin
@@ -382,7 +384,6 @@ module tb_vec;
         code = $sscanf(line, "c %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
         if (readback == "regfile") begin
           // word k of register r is word 4r+k of the register file
-          check_t check;
           for (int k = 0; k < 4; k++) begin
             check.address = 32'(reg_index * 4 + k);
             check.value = w[k];
@@ -403,8 +404,7 @@ module tb_vec;
           end
         end else begin
           // store the register into its own 16 bytes of the check area
-          check_t check;
-          logic [31:0] address = CHECK_BASE + 32'(checks.size()) * 4;
+          address = CHECK_BASE + 32'(checks.size()) * 4;
           items.push_back(plain(with_reg(VSE32_V, reg_index, 0), address, "check"));
           for (int k = 0; k < 4; k++) begin
             check.address = address + 32'(k) * 4;

@@ -141,6 +141,8 @@ module tb_vec_vlsu (
   bit trace = 0;
 
   initial begin
+    logic [31:0] instr, base, vtype;
+    int vl, vstart;
     trace = $test$plusargs("vlsu_trace");
     s_req_ready = 1'b0;
     m_rd_valid  = 1'b0;
@@ -155,11 +157,11 @@ module tb_vec_vlsu (
     forever begin
       @(posedge clk);
       if (rst_n && s_req_valid && s_req_ready) begin
-        logic [31:0] instr = s_req_instr;
-        logic [31:0] base = s_req_rs1;
-        logic [31:0] vtype = s_req_vtype;
-        int vl = s_req_vl;
-        int vstart = s_req_vstart;
+        instr  = s_req_instr;
+        base   = s_req_rs1;
+        vtype  = s_req_vtype;
+        vl     = s_req_vl;
+        vstart = s_req_vstart;
         if (trace) $display("tb_vec_vlsu: %0t instr %08x base %08x vtype %08x vl %0d vstart %0d",
                             $time, instr, base, vtype, vl, vstart);
         #1;
