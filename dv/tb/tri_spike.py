@@ -9,11 +9,16 @@ import sys
 import tempfile
 
 ISA = "rv32imac_zicsr_zifencei_zicntr"
+# Spike takes VLEN from the zvl extension name
+VECTOR_ISA = ISA + "_zve32x_zvl128b"
 WINDOW_BASE = 0x1000_0000
 EXT_BASE = 0x8000_0000
 REGION_SIZE = 0x10_0000
 MBOX_STATUS = WINDOW_BASE + 0x7F000
 PASS = 0x600D
+
+
+USE_VECTOR = False
 
 
 def spike_binary():
@@ -26,7 +31,7 @@ def spike_binary():
 def common_args(harts):
     return [
         "-p%d" % harts,
-        "--isa=" + ISA,
+        "--isa=" + (VECTOR_ISA if USE_VECTOR else ISA),
         "--priv=mu",
         "--pmpregions=8",
         "-m0x%x:0x%x,0x%x:0x%x" % (WINDOW_BASE, REGION_SIZE, EXT_BASE, REGION_SIZE),
@@ -73,8 +78,9 @@ def run(elf, harts, steps, addresses, workdir, commit_log=None):
     return values
 
 
-def compare_commits(spike_log, rtl_prefix, harts):
-    """Compares each hart's commit log with Spike's up to its mailbox store."""
+def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
+    """Compares each hart's commit log with Spike's up to its mailbox store, and the
+    vector register values when the program ran vector instructions."""
     sys.dont_write_bytecode = True
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
     import commit_compare
@@ -99,11 +105,19 @@ def compare_commits(spike_log, rtl_prefix, harts):
             continue
         dut = commit_compare.parse_commit_log(path, False)
         diff = commit_compare.compare(cut, dut)
+        vectors = sum(1 for e in cut if e[0] == "commit" and commit_compare.is_vector_dispatch(e[2]))
+        if not diff and vectors:
+            vec_path = "%s%d.log" % (vec_prefix, hart) if vec_prefix else None
+            if not vec_path or not os.path.exists(vec_path):
+                diff = "%d vector instructions but no vector write log" % vectors
+            else:
+                diff, _ = commit_compare.compare_vector(cut, commit_compare.parse_vector_log(vec_path))
         if diff:
             print("hart %d: %s" % (hart, diff))
             errors += 1
         else:
-            print("hart %d: %d entries match spike" % (hart, len(cut)))
+            print("hart %d: %d entries match spike%s" % (
+                hart, len(cut), ", %d vector instructions" % vectors if vectors else ""))
     return errors
 
 
@@ -128,7 +142,11 @@ def main():
     parser.add_argument("--hart-mask", type=lambda text: int(text, 16), default=None,
                         help="harts whose commit logs are compared (hex)")
     parser.add_argument("--name", default=None)
+    parser.add_argument("--vector", action="store_true", help="run Spike with Zve32x and VLEN 128")
+    parser.add_argument("--vec-prefix", help="vector write logs <prefix><hart>.log of the cluster")
     args = parser.parse_args()
+    global USE_VECTOR
+    USE_VECTOR = args.vector
 
     name = args.name or os.path.splitext(os.path.basename(args.elf))[0]
     expected = read_expect(args.expect) if args.expect else []
@@ -142,7 +160,8 @@ def main():
         errors = 0
         if args.rtl_prefix:
             mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
-            errors += compare_commits(commit_log, args.rtl_prefix, [h for h in range(args.harts) if mask >> h & 1])
+            errors += compare_commits(commit_log, args.rtl_prefix, [h for h in range(args.harts) if mask >> h & 1],
+                                      args.vec_prefix)
     for hart, status in enumerate(values[: args.harts]):
         if status != PASS:
             print("hart %d reported %08x" % (hart, status))
