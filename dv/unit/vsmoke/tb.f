@@ -11,4 +11,7 @@ rtl/vec/tri_vec_div.v
 rtl/vec/tri_vec_fxp.v
 rtl/vec/tri_vec_fxp_lane.v
 rtl/vec/tri_vec_perm.v
+rtl/vec/tri_vec_perm_gather.v
+rtl/vec/tri_vec_perm_mask.v
+rtl/vec/tri_vec_perm_red.v
 dv/unit/vsmoke/tb_vsmoke.sv

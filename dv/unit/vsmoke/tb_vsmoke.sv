@@ -85,7 +85,9 @@ module tb_vsmoke;
   logic [127:0] init_regs  [0:31];
   logic [127:0] expect_regs[0:31];
   logic [191:0] stim       [0:MAX_INSTR-1];
+  logic [ 31:0] rsp_expect [0:MAX_INSTR-1];
   int           stim_count;
+  int           rsp_count;
   string        cases;
 
   initial begin
@@ -103,6 +105,29 @@ module tb_vsmoke;
     end
     $fclose(fd);
     if (stim_count == 0) $fatal(1, "FAIL vsmoke no instructions in %s/stim.hex", cases);
+    fd = $fopen({cases, "/rsp.hex"}, "r");
+    if (fd == 0) $fatal(1, "FAIL vsmoke cannot open %s/rsp.hex", cases);
+    rsp_count = 0;
+    while ($fscanf(fd, "%h\n", rsp_expect[rsp_count]) == 1) rsp_count++;
+    $fclose(fd);
+  end
+
+  // SCALAR RESULTS
+  int rsp_seen;
+  int rsp_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_seen   <= 0;
+      rsp_failed <= 0;
+    end else if (rsp_valid) begin
+      if (rsp_seen >= rsp_count || rsp_data !== rsp_expect[rsp_seen]) begin
+        $display("CASE rsp%0d: FAIL expected %08x got %08x", rsp_seen,
+                 (rsp_seen < rsp_count) ? rsp_expect[rsp_seen] : 32'hx, rsp_data);
+        rsp_failed <= rsp_failed + 1;
+      end
+      rsp_seen <= rsp_seen + 1;
+    end
   end
 
   // LOAD-STORE MODEL
@@ -202,6 +227,12 @@ module tb_vsmoke;
         passed++;
       end
     end
+    if (rsp_seen != rsp_count) begin
+      $display("CASE rsp_count: FAIL expected %0d scalar results got %0d", rsp_count, rsp_seen);
+      failed++;
+    end
+    failed += rsp_failed;
+    passed += rsp_seen - rsp_failed;
     $display("vsmoke: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vsmoke failed");
     $finish;

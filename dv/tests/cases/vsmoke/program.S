@@ -19,151 +19,161 @@ _start:
   li a1, 0xffffffff
   csrwi vxrm, 3
   vmulhu.vv v8, v24, v16, v0.t
-  li a2, 4
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xffffffff
+  li a2, 64
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0x22
   csrwi vxrm, 2
-  vmsltu.vv v15, v10, v26
-  li a2, 27
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x0
-  csrwi vxrm, 3
-  vasubu.vv v16, v24, v8
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xe
-  csrwi vxrm, 0
-  vmv8r.v v24, v16
-  li a2, 4
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 1
-  vor.vi v12, v10, -9, v0.t
-  li a2, 35
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 0
-  vmsltu.vv v1, v16, v24
-  li a2, 16
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xfffffffe
-  csrwi vxrm, 0
-  vmv4r.v v8, v4
-  li a2, 115
-  vsetvli t0, a2, e8, m8, tu, mu
-  li a1, 0x1b
-  csrwi vxrm, 1
-  vnmsac.vv v24, v16, v8
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vssrl.vx v16, v8, a1, v0.t
-  li a2, 1
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x24
-  csrwi vxrm, 3
-  vsmul.vx v7, v13, a1
+  vrgatherei16.vv v16, v12, v24, v0.t
   li a2, 8
   vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x4
+  csrwi vxrm, 3
+  vmacc.vv v16, v12, v30, v0.t
+  li a2, 15
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x8cfe5cd1
+  csrwi vxrm, 0
+  vwmul.vx v24, v4, a1
+  li a2, 16
+  vsetvli t0, a2, e8, m1, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 1
+  vrsub.vi v6, v10, -12, v0.t
+  li a2, 16
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 2
+  vmsltu.vx v14, v8, a1, v0.t
+  li a2, 7
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xd12982e4
+  csrwi vxrm, 1
+  vmerge.vxm v2, v26, a1, v0
+  li a2, 64
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0x5
+  csrwi vxrm, 3
+  vwmaccu.vx v8, a1, v20
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x1
+  csrwi vxrm, 1
+  vwaddu.vv v1, v19, v31
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xde26e655
+  csrwi vxrm, 1
+  viota.m v4, v9, v0.t
+  li a2, 64
+  vsetvli t0, a2, e16, m8, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 2
-  vmsgt.vi v20, v30, -15
+  vssrl.vi v24, v16, 1, v0.t
   li a2, 5
   vsetvli t0, a2, e8, m1, tu, mu
   li a1, 0x36891eeb
-  csrwi vxrm, 3
-  vnsra.wv v25, v18, v8, v0.t
+  csrwi vxrm, 2
+  vrsub.vx v30, v29, a1, v0.t
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xfffffffd
+  csrwi vxrm, 2
+  vredxor.vs v20, v18, v30, v0.t
   li a2, 4
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xfffffffd
+  csrwi vxrm, 2
+  vwadd.wx v2, v15, a1
+  li a2, 16
+  vsetvli t0, a2, e8, m1, tu, mu
+  li a1, 0xfffffffc
+  csrwi vxrm, 0
+  vmulhsu.vv v31, v9, v13
+  li a2, 3
+  vsetvli t0, a2, e32, m1, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 0
+  vzext.vf2 v7, v9, v0.t
+  li a2, 32
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 3
+  vnclipu.wx v12, v4, a1, v0.t
+  li a2, 0
   vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0x80000000
-  csrwi vxrm, 2
-  vsra.vi v11, v4, 23, v0.t
-  li a2, 0
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x80000000
   csrwi vxrm, 3
-  vwsub.vx v4, v21, a1, v0.t
-  li a2, 4
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vwadd.vv v4, v18, v8
-  li a2, 64
-  vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0x2ad9a40a
-  csrwi vxrm, 3
-  vxor.vv v28, v20, v12, v0.t
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x51423286
-  csrwi vxrm, 2
-  vasubu.vx v16, v24, a1, v0.t
-  li a2, 15
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vmadd.vv v6, v8, v19, v0.t
+  vcompress.vm v13, v3, v4
   li a2, 16
   vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xfffffffc
+  li a1, 0x80000000
   csrwi vxrm, 1
-  vzext.vf4 v16, v10, v0.t
+  vsext.vf4 v20, v7
+  li a2, 1
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0x5
+  csrwi vxrm, 1
+  vmsgtu.vx v13, v10, a1
   li a2, 39
   vsetvli t0, a2, e16, m8, tu, mu
   li a1, 0xfffffffc
   csrwi vxrm, 1
   vmv1r.v v8, v1
-  li a2, 1
+  li a2, 4
   vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 0
-  vwaddu.wx v17, v26, a1
+  li a1, 0xbaaad651
+  csrwi vxrm, 2
+  vfirst.m a3, v16
+  li a2, 42
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0x20
+  csrwi vxrm, 1
+  vmv.s.x v27, a1
+  li a2, 3
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xfffffffd
+  csrwi vxrm, 2
+  vmv.s.x v6, a1
+  li a2, 4
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x1
+  csrwi vxrm, 3
+  vsext.vf2 v28, v18, v0.t
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0xa57d041e
+  csrwi vxrm, 2
+  vsub.vx v19, v5, a1, v0.t
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x66ad51fd
+  csrwi vxrm, 3
+  vsbc.vvm v2, v8, v22, v0
   li a2, 8
   vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0x80000000
-  csrwi vxrm, 2
-  vmv1r.v v5, v30
-  li a2, 2
-  vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0x6ec15d38
-  csrwi vxrm, 2
-  vmsgt.vx v25, v3, a1, v0.t
-  li a2, 30
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vwmaccu.vx v24, a1, v16, v0.t
-  li a2, 64
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x1
-  csrwi vxrm, 0
-  vsrl.vi v8, v24, 11, v0.t
-  li a2, 15
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vmslt.vx v21, v8, a1, v0.t
-  li a2, 27
-  vsetvli t0, a2, e8, m4, tu, mu
+  csrwi vxrm, 1
+  vsext.vf4 v2, v5
+  li a2, 4
+  vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 3
-  vminu.vx v20, v4, a1, v0.t
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vsadd.vi v13, v18, 9
+  vsadd.vi v20, v3, -6, v0.t
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xfffffffe
+  csrwi vxrm, 3
+  vadc.vim v24, v16, -13, v0
   li a2, 1
   vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0xfffffffd
+  li a1, 0xa0e20045
+  csrwi vxrm, 0
+  vmacc.vv v15, v8, v29
+  li a2, 32
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x27
   csrwi vxrm, 3
-  vmsltu.vv v28, v31, v8, v0.t
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0xe8acabff
-  csrwi vxrm, 3
-  vmulhsu.vx v30, v4, a1, v0.t
+  viota.m v4, v26, v0.t
   li a2, 4
   vsetvli t0, a2, e32, m1, tu, mu
   li a1, 0x28
@@ -179,26 +189,26 @@ _start:
   li a1, 0x80000000
   csrwi vxrm, 0
   vmsgt.vi v17, v12, -8, v0.t
-  li a2, 11
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vzext.vf4 v28, v24, v0.t
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x5
-  csrwi vxrm, 3
-  vremu.vv v24, v16, v8
-  li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 0
-  vmsltu.vx v16, v26, a1, v0.t
-  li a2, 23
+  li a2, 42
   vsetvli t0, a2, e16, m8, tu, mu
   li a1, 0x80000000
+  csrwi vxrm, 2
+  vfirst.m a3, v4, v0.t
+  li a2, 5
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vrgatherei16.vv v15, v21, v24
+  li a2, 0
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x0
   csrwi vxrm, 3
-  vzext.vf2 v24, v20
+  vssub.vv v24, v8, v16, v0.t
+  li a2, 7
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0xfffffffc
+  csrwi vxrm, 2
+  vslide1down.vx v26, v23, a1
   li a2, 32
   vsetvli t0, a2, e16, m4, tu, mu
   li a1, 0xfffffffc
@@ -219,36 +229,41 @@ _start:
   li a1, 0xf6bad673
   csrwi vxrm, 2
   vmslt.vx v30, v16, a1, v0.t
-  li a2, 64
-  vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 1
-  vwsub.wv v8, v16, v28
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0xae7024ed
-  csrwi vxrm, 3
-  vwmacc.vx v12, a1, v18, v0.t
-  li a2, 0
-  vsetvli t0, a2, e8, m4, tu, mu
+  li a2, 2
+  vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0x2
   csrwi vxrm, 2
-  vmsleu.vv v22, v12, v4
+  vmorn.mm v17, v6, v5
   li a2, 32
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xa
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xc05a32a3
+  csrwi vxrm, 2
+  vmnor.mm v4, v9, v15
+  li a2, 0
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0x26
   csrwi vxrm, 3
-  vmslt.vv v18, v22, v14
+  vmv1r.v v23, v17
   li a2, 16
   vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0x36beb903
-  csrwi vxrm, 3
-  vwaddu.vx v12, v18, a1, v0.t
-  li a2, 1
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0xfffffffb
+  li a1, 0xb
   csrwi vxrm, 1
-  vnsra.wv v3, v16, v23, v0.t
+  vmv.x.s a3, v15
+  li a2, 8
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 3
+  vmulhsu.vv v19, v4, v8
+  li a2, 3
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x25
+  csrwi vxrm, 1
+  vmin.vv v29, v27, v25
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 1
+  vrgatherei16.vv v15, v22, v29
   li a2, 0
   vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0x1b
@@ -274,21 +289,21 @@ _start:
   li a1, 0x534e570f
   csrwi vxrm, 0
   vnmsac.vx v24, a1, v16, v0.t
-  li a2, 3
-  vsetvli t0, a2, e16, mf2, tu, mu
+  li a2, 20
+  vsetvli t0, a2, e16, m4, tu, mu
   li a1, 0xfffffffe
   csrwi vxrm, 2
-  vsbc.vxm v30, v11, a1, v0
+  vmand.mm v17, v27, v13
   li a2, 8
   vsetvli t0, a2, e8, mf2, tu, mu
   li a1, 0x3
-  csrwi vxrm, 2
-  vnmsac.vx v24, a1, v6
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x80000000
+  csrwi vxrm, 1
+  vssra.vx v7, v13, a1
+  li a2, 32
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0x5
   csrwi vxrm, 3
-  vmulhu.vx v12, v16, a1, v0.t
+  vssubu.vx v10, v14, a1
   li a2, 64
   vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0x0
@@ -331,24 +346,24 @@ _start:
   vssub.vx v16, v8, a1
   li a2, 32
   vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0xe5346059
+  li a1, 0xefbffa3d
   csrwi vxrm, 3
-  vsmul.vv v12, v20, v16
+  vmand.mm v15, v9, v28
+  li a2, 25
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 3
+  vmorn.mm v1, v7, v29
   li a2, 32
   vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0x9
-  csrwi vxrm, 1
-  vmulhu.vx v28, v12, a1, v0.t
-  li a2, 10
-  vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 3
-  vsbc.vxm v8, v26, a1, v0
+  vwsubu.wx v8, v24, a1
   li a2, 4
   vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 3
-  vmadd.vx v25, a1, v4
+  vredmax.vs v13, v22, v26
   li a2, 4
   vsetvli t0, a2, e8, m2, tu, mu
   li a1, 0x88d4161a
@@ -363,22 +378,22 @@ _start:
   vsetvli t0, a2, e16, mf2, tu, mu
   li a1, 0x27
   csrwi vxrm, 3
-  vsadd.vx v24, v30, a1, v0.t
-  li a2, 64
-  vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0x2311cea
-  csrwi vxrm, 0
-  vnsra.wx v8, v24, a1
-  li a2, 16
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x3
-  csrwi vxrm, 3
-  vwaddu.wx v10, v12, a1
+  vredxor.vs v28, v16, v22, v0.t
+  li a2, 4
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0xfd2cf1a3
+  csrwi vxrm, 2
+  vfirst.m a3, v8, v0.t
   li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xfffffffd
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x3
+  csrwi vxrm, 1
+  vsadd.vx v31, v14, a1, v0.t
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x80000000
   csrwi vxrm, 3
-  vzext.vf4 v18, v5
+  vnsrl.wx v18, v8, a1
   li a2, 4
   vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0x7e652242
@@ -391,9 +406,9 @@ _start:
   vmaxu.vv v2, v28, v4
   li a2, 8
   vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xffffffff
+  li a1, 0x80000000
   csrwi vxrm, 0
-  vzext.vf4 v4, v13
+  vmsbf.m v11, v13, v0.t
   li a2, 1
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0x58d51a05
@@ -424,11 +439,11 @@ _start:
   li a1, 0x80000000
   csrwi vxrm, 1
   vmseq.vv v28, v26, v14
-  li a2, 16
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xfffffffb
+  li a2, 2
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xaab89a16
   csrwi vxrm, 1
-  vwmacc.vx v14, a1, v26
+  vmsif.m v24, v18, v0.t
   li a2, 28
   vsetvli t0, a2, e8, m2, tu, mu
   li a1, 0x1
@@ -440,70 +455,75 @@ _start:
   csrwi vxrm, 2
   vor.vi v26, v16, 1
   li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vwaddu.wv v20, v14, v16, v0.t
-  li a2, 16
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0x27
-  csrwi vxrm, 2
-  vmulhsu.vx v22, v4, a1
-  li a2, 1
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x18
-  csrwi vxrm, 1
-  vmslt.vx v4, v9, a1
-  li a2, 24
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 0
-  vmv2r.v v20, v16
-  li a2, 32
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vwsub.wv v8, v12, v26
-  li a2, 32
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vmerge.vxm v14, v6, a1, v0
-  li a2, 8
   vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vmslt.vx v14, v8, a1
-  li a2, 2
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xfffffffc
+  li a1, 0xdf3b2f48
   csrwi vxrm, 3
-  vxor.vi v4, v20, -13, v0.t
-  li a2, 1
-  vsetvli t0, a2, e32, m2, tu, mu
+  vredmin.vs v9, v24, v22
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 1
-  vdivu.vv v18, v26, v12
-  li a2, 26
+  vmor.mm v11, v23, v4
+  li a2, 8
   vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x80000000
+  li a1, 0xffffffff
+  csrwi vxrm, 3
+  vsadd.vv v24, v8, v16
+  li a2, 24
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 0
+  vwaddu.wx v20, v16, a1
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vmsof.m v5, v18, v0.t
+  li a2, 4
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xffffffff
   csrwi vxrm, 1
-  vaaddu.vx v16, v24, a1
+  vmsbf.m v30, v6
   li a2, 8
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 1
-  vmin.vx v31, v5, a1, v0.t
+  vredsum.vs v8, v27, v2
+  li a2, 4
+  vsetvli t0, a2, e32, m1, tu, mu
+  li a1, 0x1e7ce857
+  csrwi vxrm, 0
+  vssubu.vv v18, v4, v23
   li a2, 64
   vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0xffffffff
-  csrwi vxrm, 1
-  vwadd.vv v8, v4, v20
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xfffffffd
   csrwi vxrm, 3
-  vsrl.vv v8, v24, v16
+  vmv.x.s a3, v20
+  li a2, 15
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0x1
+  csrwi vxrm, 3
+  vmadc.vx v23, v16, a1
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 1
+  vremu.vx v9, v10, a1, v0.t
+  li a2, 64
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x8
+  csrwi vxrm, 0
+  vmv8r.v v24, v8
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x32226707
+  csrwi vxrm, 0
+  vaadd.vx v2, v26, a1, v0.t
+  li a2, 3
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vmulhsu.vx v8, v24, a1
   li a2, 8
   vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0x80000000
@@ -514,71 +534,71 @@ _start:
   li a1, 0x3
   csrwi vxrm, 0
   vrsub.vi v4, v29, -8, v0.t
-  li a2, 16
+  li a2, 128
+  vsetvli t0, a2, e8, m8, tu, mu
+  li a1, 0x1
+  csrwi vxrm, 2
+  vrgather.vi v24, v8, 0
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x23
+  csrwi vxrm, 2
+  vredsum.vs v13, v10, v19
+  li a2, 0
   vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0x1
-  csrwi vxrm, 0
-  vnclipu.wv v24, v8, v16
-  li a2, 15
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x5
-  csrwi vxrm, 3
-  vsmul.vx v16, v24, a1, v0.t
-  li a2, 8
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0x1
   csrwi vxrm, 1
-  vwsub.wx v4, v3, a1
+  vmax.vv v4, v8, v12
   li a2, 4
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0x21
   csrwi vxrm, 2
-  vxor.vx v22, v30, a1
-  li a2, 0
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 3
-  vsra.vx v4, v16, a1
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 3
-  vsadd.vi v12, v24, -15
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xffffffff
+  viota.m v11, v30
+  li a2, 64
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xe81b04e3
   csrwi vxrm, 0
-  vmseq.vi v2, v20, -15
-  li a2, 2
+  vsll.vx v16, v24, a1, v0.t
+  li a2, 16
   vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0x952d99f7
+  li a1, 0xc90c7bc
   csrwi vxrm, 2
-  vsub.vv v18, v28, v20
+  vrgatherei16.vv v26, v6, v22
+  li a2, 47
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xfffffffb
+  csrwi vxrm, 0
+  vnclipu.wi v4, v16, 2
   li a2, 16
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 3
-  vadd.vv v28, v12, v14
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 1
+  vmulhu.vv v12, v16, v8
+  li a2, 4
+  vsetvli t0, a2, e32, m1, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 2
+  vmsbc.vxm v20, v12, a1, v0
   li a2, 5
-  vsetvli t0, a2, e8, mf2, tu, mu
+  vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 0
-  vwsubu.wx v23, v6, a1
-  li a2, 9
-  vsetvli t0, a2, e8, m1, tu, mu
+  vredmax.vs v29, v10, v16
+  li a2, 34
+  vsetvli t0, a2, e16, m8, tu, mu
   li a1, 0x194ca67d
   csrwi vxrm, 1
-  vwsub.wx v28, v18, a1, v0.t
-  li a2, 5
-  vsetvli t0, a2, e16, m2, tu, mu
+  vmin.vv v24, v8, v16, v0.t
+  li a2, 0
+  vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0xd06ae587
   csrwi vxrm, 3
-  vasubu.vx v24, v6, a1, v0.t
+  vmv4r.v v24, v8
   li a2, 32
   vsetvli t0, a2, e32, m8, tu, mu
   li a1, 0x7
   csrwi vxrm, 2
-  vxor.vi v16, v8, -9
+  vasub.vv v16, v8, v24
   li a2, 29
   vsetvli t0, a2, e16, m8, tu, mu
   li a1, 0xffffffff
@@ -594,151 +614,151 @@ _start:
   li a1, 0xffffffff
   csrwi vxrm, 0
   vmsle.vi v16, v1, 7
-  li a2, 22
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xfffffffe
-  csrwi vxrm, 3
-  vssrl.vi v24, v16, 30, v0.t
   li a2, 16
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vwsub.wx v20, v16, a1, v0.t
-  li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xa456a270
-  csrwi vxrm, 0
-  vdiv.vx v10, v16, a1
-  li a2, 7
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x35646533
-  csrwi vxrm, 1
-  vmv1r.v v25, v23
-  li a2, 0
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0x3
-  csrwi vxrm, 2
-  vzext.vf2 v10, v15
-  li a2, 8
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0x27
-  csrwi vxrm, 3
-  vssub.vx v13, v7, a1, v0.t
-  li a2, 0
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0x1c
-  csrwi vxrm, 0
-  vmseq.vi v12, v16, -7
-  li a2, 64
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vmv4r.v v28, v12
-  li a2, 64
-  vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vmaxu.vx v4, v24, a1
-  li a2, 8
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0xe2601e08
-  csrwi vxrm, 3
-  vsadd.vi v24, v23, -13, v0.t
-  li a2, 0
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0xc8ff89b3
-  csrwi vxrm, 3
-  vrsub.vx v7, v10, a1, v0.t
-  li a2, 6
   vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xfffffffe
+  li a1, 0x2
+  csrwi vxrm, 3
+  vredsum.vs v6, v16, v27
+  li a2, 17
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xfffffffb
+  csrwi vxrm, 3
+  vmv.x.s a3, v29
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 0
+  vmul.vv v24, v8, v16
+  li a2, 40
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 0
+  vmorn.mm v23, v3, v12
+  li a2, 4
+  vsetvli t0, a2, e32, m1, tu, mu
+  li a1, 0x1
+  csrwi vxrm, 1
+  vadc.vim v1, v22, 5, v0
+  li a2, 16
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0xed590374
+  csrwi vxrm, 3
+  vredminu.vs v20, v4, v25, v0.t
+  li a2, 32
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0xfd50ad1f
+  csrwi vxrm, 3
+  vwsub.vv v16, v8, v12, v0.t
+  li a2, 64
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x7d5ca2ed
   csrwi vxrm, 2
-  vssra.vi v12, v20, 2, v0.t
+  vand.vx v16, v8, a1
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 2
+  vmandn.mm v2, v5, v22
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xfa7f335f
+  csrwi vxrm, 3
+  vsadd.vi v24, v26, -13
+  li a2, 3
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x0
+  csrwi vxrm, 2
+  vsra.vv v10, v20, v19
+  li a2, 8
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0x3d145248
+  csrwi vxrm, 2
+  vssubu.vx v14, v4, a1
   li a2, 2
   vsetvli t0, a2, e32, m1, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 0
-  vrsub.vx v27, v15, a1, v0.t
+  vsmul.vv v27, v15, v5, v0.t
   li a2, 16
   vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0xe
   csrwi vxrm, 0
   vwsubu.vv v8, v2, v30, v0.t
-  li a2, 5
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0x86f71912
-  csrwi vxrm, 1
-  vmv.v.v v12, v16
-  li a2, 4
-  vsetvli t0, a2, e16, mf2, tu, mu
+  li a2, 14
+  vsetvli t0, a2, e8, m1, tu, mu
+  li a1, 0x2
+  csrwi vxrm, 2
+  vwredsum.vs v15, v26, v30
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
   li a1, 0x1f
   csrwi vxrm, 1
-  vwmaccsu.vx v3, a1, v26, v0.t
-  li a2, 12
+  vredsum.vs v25, v16, v9
+  li a2, 16
   vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0xffffffff
+  li a1, 0x2
+  csrwi vxrm, 2
+  vaaddu.vx v6, v12, a1, v0.t
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0xfffffffc
+  csrwi vxrm, 1
+  vsext.vf2 v12, v23
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x1c
   csrwi vxrm, 0
-  vwmulsu.vx v12, v6, a1
+  vmsltu.vx v22, v6, a1, v0.t
+  li a2, 92
+  vsetvli t0, a2, e8, m8, tu, mu
+  li a1, 0x0
+  csrwi vxrm, 2
+  vaaddu.vv v24, v8, v16
+  li a2, 27
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x0
+  csrwi vxrm, 1
+  vmulhsu.vv v16, v8, v24, v0.t
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x9
+  csrwi vxrm, 2
+  vzext.vf2 v20, v17
+  li a2, 24
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x5b0a90ec
+  csrwi vxrm, 1
+  vaadd.vx v8, v16, a1
+  li a2, 8
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0x2f172edb
+  csrwi vxrm, 1
+  vmor.mm v15, v22, v23
   li a2, 3
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0x28
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xe3c043a9
+  csrwi vxrm, 2
+  vmsgtu.vi v16, v24, -13, v0.t
+  li a2, 64
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0x80000000
   csrwi vxrm, 0
-  vmsltu.vx v27, v20, a1, v0.t
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0xfffffffd
-  csrwi vxrm, 3
-  vwsub.vx v30, v4, a1
-  li a2, 4
+  vmadc.vv v16, v12, v24
+  li a2, 3
   vsetvli t0, a2, e16, mf2, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 2
-  vmseq.vi v28, v29, 7
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vsaddu.vi v8, v16, -3, v0.t
-  li a2, 8
+  viota.m v31, v16, v0.t
+  li a2, 0
   vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x24
-  csrwi vxrm, 1
-  vsmul.vx v8, v13, a1
-  li a2, 4
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x4
+  li a1, 0x80000000
   csrwi vxrm, 3
-  vwsub.wv v19, v17, v16
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0xe
-  csrwi vxrm, 0
-  vmsleu.vi v6, v17, -3, v0.t
-  li a2, 2
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vmsleu.vv v7, v12, v31, v0.t
+  vwmul.vv v20, v10, v23
   li a2, 16
   vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vdivu.vv v29, v26, v19, v0.t
-  li a2, 17
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0x14
-  csrwi vxrm, 1
-  vmaxu.vx v12, v16, a1, v0.t
-  li a2, 4
-  vsetvli t0, a2, e32, m1, tu, mu
   li a1, 0xffffffff
-  csrwi vxrm, 2
-  vzext.vf4 v12, v26
-  li a2, 6
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vsmul.vx v16, v8, a1, v0.t
+  csrwi vxrm, 1
+  vwadd.wv v28, v16, v25, v0.t
   li a2, 1
   vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0x80000000
@@ -761,159 +781,154 @@ _start:
   vsrl.vx v6, v28, a1
   li a2, 60
   vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0xfffffffd
+  li a1, 0x15
   csrwi vxrm, 1
-  vssub.vx v12, v28, a1
-  li a2, 32
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 3
-  vadd.vx v12, v30, a1
-  li a2, 4
-  vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vsll.vv v31, v19, v15, v0.t
-  li a2, 6
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0xfffffffb
+  vslide1up.vx v24, v8, a1
+  li a2, 58
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0x713e7db4
   csrwi vxrm, 0
-  vrem.vx v30, v18, a1
-  li a2, 4
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 1
-  vwmaccu.vx v13, a1, v19
-  li a2, 16
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xc
-  csrwi vxrm, 1
-  vwmulu.vx v4, v25, a1
-  li a2, 9
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vwmulu.vv v12, v30, v27, v0.t
+  vwmulu.vx v8, v28, a1
   li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0x80000000
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0xfffffffb
   csrwi vxrm, 3
-  vzext.vf2 v22, v18
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x19
-  csrwi vxrm, 1
-  vmv4r.v v20, v8
-  li a2, 4
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x0
-  csrwi vxrm, 2
-  vnclip.wv v30, v8, v12
-  li a2, 0
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0x4
-  csrwi vxrm, 1
-  vnmsac.vx v4, a1, v30
+  vmadc.vv v16, v13, v10
   li a2, 16
   vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x5
+  li a1, 0xc6959f0c
   csrwi vxrm, 1
-  vsext.vf4 v28, v11, v0.t
-  li a2, 36
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0xc
-  csrwi vxrm, 1
-  vmulhsu.vx v8, v24, a1
-  li a2, 0
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0x2
-  csrwi vxrm, 0
-  vwmulsu.vv v30, v21, v3
-  li a2, 27
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vmadc.vx v16, v8, a1
-  li a2, 2
-  vsetvli t0, a2, e8, m8, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 0
-  vmsgtu.vx v26, v8, a1
-  li a2, 31
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vmadd.vx v14, a1, v12
-  li a2, 8
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0x2
-  csrwi vxrm, 0
-  vmsgt.vx v2, v7, a1, v0.t
-  li a2, 18
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vssub.vv v20, v26, v2
-  li a2, 94
-  vsetvli t0, a2, e8, m8, tu, mu
-  li a1, 0x596f2b64
-  csrwi vxrm, 1
-  vsaddu.vx v8, v24, a1
-  li a2, 31
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xcbe18ccf
-  csrwi vxrm, 0
-  vmseq.vx v5, v20, a1, v0.t
-  li a2, 64
-  vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0x5135c190
-  csrwi vxrm, 2
-  vnmsac.vx v4, a1, v8
-  li a2, 23
-  vsetvli t0, a2, e8, m8, tu, mu
-  li a1, 0x20
-  csrwi vxrm, 2
-  vmerge.vvm v16, v8, v24, v0
-  li a2, 1
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x1e
-  csrwi vxrm, 2
-  vasub.vx v25, v16, a1, v0.t
-  li a2, 64
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x4
-  csrwi vxrm, 2
-  vaaddu.vv v24, v16, v8
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vasub.vx v26, v18, a1, v0.t
-  li a2, 58
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 0
-  vsext.vf2 v24, v8
-  li a2, 1
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vsra.vx v17, v11, a1
-  li a2, 1
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x13
-  csrwi vxrm, 1
-  vxor.vv v28, v7, v3, v0.t
+  vmv8r.v v16, v24
   li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xfffffffc
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 1
+  vwmacc.vx v16, a1, v22
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x1b
+  csrwi vxrm, 3
+  vslidedown.vi v4, v26, 9, v0.t
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 2
+  vwmaccsu.vv v28, v10, v26, v0.t
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 3
+  vmslt.vv v31, v22, v18
+  li a2, 15
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0x19
+  csrwi vxrm, 1
+  vrgather.vx v28, v20, a1, v0.t
+  li a2, 23
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0xb
+  csrwi vxrm, 2
+  vslide1up.vx v12, v20, a1, v0.t
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 3
+  vmacc.vx v2, a1, v28
+  li a2, 2
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 1
+  vmaxu.vx v7, v6, a1
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x0
+  csrwi vxrm, 1
+  vaaddu.vv v1, v13, v27
+  li a2, 128
+  vsetvli t0, a2, e8, m8, tu, mu
+  li a1, 0xfffffffd
+  csrwi vxrm, 1
+  vmslt.vv v7, v16, v8
+  li a2, 32
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0xc
   csrwi vxrm, 0
-  vsaddu.vx v8, v24, a1, v0.t
+  vnsrl.wi v10, v24, 19
+  li a2, 32
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 1
+  vminu.vv v14, v12, v26
+  li a2, 32
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x8c8b222d
+  csrwi vxrm, 1
+  vmv8r.v v8, v16
   li a2, 4
   vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xd1a19f05
+  csrwi vxrm, 2
+  vwsub.vx v14, v5, a1
+  li a2, 2
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0x85ede3a4
+  csrwi vxrm, 0
+  vwsub.vx v27, v29, a1
+  li a2, 2
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0x1b
+  csrwi vxrm, 3
+  vrgather.vi v26, v28, 4, v0.t
+  li a2, 51
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xfffffffe
+  csrwi vxrm, 3
+  vdiv.vv v28, v24, v12
+  li a2, 48
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0x5adbb712
+  csrwi vxrm, 0
+  vwmacc.vv v24, v8, v16, v0.t
+  li a2, 64
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x4c58dfb6
+  csrwi vxrm, 2
+  vmaxu.vx v24, v16, a1
+  li a2, 18
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 2
+  vwadd.vx v24, v16, a1
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 2
+  vredxor.vs v5, v4, v19, v0.t
+  li a2, 32
+  vsetvli t0, a2, e8, m2, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 0
+  vmadc.vv v18, v8, v30
+  li a2, 1
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 0
+  vwsub.wv v20, v16, v18
+  li a2, 8
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0xfffffffc
+  csrwi vxrm, 1
+  vmv4r.v v8, v24
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x12
+  csrwi vxrm, 2
+  vmseq.vv v2, v31, v1, v0.t
+  li a2, 5
+  vsetvli t0, a2, e16, m4, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 2
-  vdiv.vx v17, v31, a1
+  vwmulsu.vx v16, v28, a1, v0.t
   li a2, 4
   vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0x80000000
@@ -923,7 +938,7 @@ _start:
   vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 3
-  vadd.vx v16, v20, a1
+  vwredsum.vs v18, v30, v1
   li a2, 4
   vsetvli t0, a2, e16, mf2, tu, mu
   li a1, 0x336e6b51
@@ -943,17 +958,17 @@ _start:
   vsetvli t0, a2, e32, m1, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 0
-  vaaddu.vx v14, v24, a1
-  li a2, 7
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xd7614a30
-  csrwi vxrm, 0
-  vand.vx v14, v22, a1
-  li a2, 12
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xfffffffb
+  vredmax.vs v23, v13, v1
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 3
+  vdivu.vv v24, v8, v16
+  li a2, 4
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xc4f83b9a
   csrwi vxrm, 2
-  vwaddu.wv v10, v4, v22
+  vredor.vs v10, v3, v20, v0.t
   li a2, 6
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0x14
@@ -969,141 +984,146 @@ _start:
   li a1, 0xe88966e3
   csrwi vxrm, 1
   vmadc.vxm v13, v27, a1, v0
-  li a2, 15
-  vsetvli t0, a2, e32, m4, tu, mu
+  li a2, 115
+  vsetvli t0, a2, e8, m8, tu, mu
   li a1, 0x118d101a
   csrwi vxrm, 3
-  vzext.vf4 v4, v24, v0.t
-  li a2, 0
+  vredmin.vs v20, v8, v24, v0.t
+  li a2, 8
   vsetvli t0, a2, e8, mf2, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 2
-  vwmaccsu.vx v9, a1, v11, v0.t
-  li a2, 0
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x13
-  csrwi vxrm, 1
-  vand.vv v8, v16, v24, v0.t
-  li a2, 2
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0xfffffffd
-  csrwi vxrm, 1
-  vnclip.wi v4, v8, 14
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vmv1r.v v28, v13
-  li a2, 4
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x8
-  csrwi vxrm, 0
-  vssub.vx v28, v11, a1
-  li a2, 31
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0x4
-  csrwi vxrm, 3
-  vwadd.vx v20, v10, a1
-  li a2, 10
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x24
-  csrwi vxrm, 1
-  vxor.vv v3, v8, v18
-  li a2, 1
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vmsltu.vv v31, v8, v16, v0.t
+  vwmulsu.vv v2, v1, v30
   li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 3
-  vmerge.vim v27, v29, 7, v0
-  li a2, 16
-  vsetvli t0, a2, e16, m2, tu, mu
-  li a1, 0x3a94de70
-  csrwi vxrm, 2
-  vwaddu.wx v4, v8, a1
-  li a2, 2
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0x830c14d4
-  csrwi vxrm, 1
-  vnclipu.wx v19, v6, a1
-  li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xf5de29c7
-  csrwi vxrm, 2
-  vzext.vf4 v2, v21, v0.t
-  li a2, 6
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xffffffff
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0x4de1dd09
   csrwi vxrm, 0
-  vmv1r.v v19, v16
+  vsub.vx v7, v22, a1
   li a2, 4
   vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0xfffffffd
-  csrwi vxrm, 2
-  vsmul.vv v1, v16, v30, v0.t
-  li a2, 2
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x1c
+  li a1, 0x1
   csrwi vxrm, 1
-  vmv4r.v v8, v12
+  vmadc.vx v27, v18, a1
   li a2, 8
   vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0x27
-  csrwi vxrm, 3
-  vmin.vx v8, v28, a1
+  li a1, 0x22
+  csrwi vxrm, 0
+  vwadd.vv v18, v9, v13
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0xfffffffd
+  csrwi vxrm, 0
+  vwsubu.wx v20, v4, a1
+  li a2, 0
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x2
+  csrwi vxrm, 0
+  vmsbc.vxm v5, v24, a1, v0
+  li a2, 7
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vaadd.vx v8, v24, a1, v0.t
   li a2, 4
   vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 0
-  vssubu.vx v3, v17, a1
-  li a2, 23
+  vmand.mm v26, v4, v29
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 3
+  vxor.vi v8, v16, -10, v0.t
+  li a2, 56
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 3
+  vmv4r.v v12, v20
+  li a2, 24
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x998f1a55
+  csrwi vxrm, 3
+  vcpop.m a3, v2
+  li a2, 60
+  vsetvli t0, a2, e8, m8, tu, mu
+  li a1, 0x74647e94
+  csrwi vxrm, 0
+  vmxor.mm v27, v19, v17
+  li a2, 64
   vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0x80000000
+  li a1, 0x13
   csrwi vxrm, 3
-  vwmul.vv v24, v16, v12, v0.t
-  li a2, 0
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vwsub.vx v2, v8, a1
+  vmor.mm v31, v17, v9
+  li a2, 3
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0x20
+  csrwi vxrm, 2
+  vadc.vxm v24, v3, a1, v0
+  li a2, 7
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x9001b664
+  csrwi vxrm, 0
+  vwmaccsu.vx v16, a1, v4
+  li a2, 22
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0x15
+  csrwi vxrm, 0
+  vzext.vf4 v8, v24, v0.t
   li a2, 8
   vsetvli t0, a2, e8, mf2, tu, mu
   li a1, 0x2
   csrwi vxrm, 0
-  vdivu.vv v2, v10, v3, v0.t
-  li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
+  vnmsac.vv v27, v8, v14, v0.t
+  li a2, 32
+  vsetvli t0, a2, e32, m8, tu, mu
   li a1, 0xffffffff
-  csrwi vxrm, 0
-  vssub.vx v8, v30, a1
-  li a2, 12
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vwmacc.vx v24, a1, v8, v0.t
-  li a2, 15
+  csrwi vxrm, 3
+  vmv.x.s a3, v15
+  li a2, 27
   vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0x27
+  li a1, 0xfffffffd
   csrwi vxrm, 2
-  vmv.v.i v6, -3
+  vmv4r.v v16, v28
+  li a2, 25
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x3
+  csrwi vxrm, 2
+  vdivu.vx v4, v28, a1, v0.t
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x7
+  csrwi vxrm, 3
+  vwsubu.wx v4, v12, a1, v0.t
+  li a2, 4
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0x1e
+  csrwi vxrm, 3
+  vmax.vx v8, v24, a1, v0.t
+  li a2, 4
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vmulhsu.vx v6, v5, a1
   li a2, 32
   vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0xb4340077
-  csrwi vxrm, 2
-  vmadc.vi v8, v12, -15
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xecf33b41
+  li a1, 0x14
   csrwi vxrm, 1
-  vnmsac.vx v28, a1, v20
-  li a2, 0
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x1
+  vsll.vx v16, v28, a1
+  li a2, 16
+  vsetvli t0, a2, e8, m1, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 0
+  vmul.vv v18, v3, v1
+  li a2, 8
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0x80000000
   csrwi vxrm, 2
-  vmslt.vv v18, v13, v30, v0.t
+  vmulhu.vv v3, v20, v22
+  li a2, 6
+  vsetvli t0, a2, e32, m8, tu, mu
+  li a1, 0xb
+  csrwi vxrm, 2
+  vsrl.vv v24, v16, v8, v0.t
   li a2, 32
   vsetvli t0, a2, e16, m4, tu, mu
   li a1, 0xfffffffd
@@ -1119,106 +1139,111 @@ _start:
   li a1, 0xffffffff
   csrwi vxrm, 1
   vwmulu.vx v16, v4, a1, v0.t
-  li a2, 8
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0x9530adcb
-  csrwi vxrm, 1
-  vnsra.wi v11, v6, 26
-  li a2, 4
-  vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vnmsac.vv v13, v4, v9, v0.t
-  li a2, 30
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0x3cd6a48b
-  csrwi vxrm, 0
-  vwadd.wv v24, v4, v28, v0.t
-  li a2, 32
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vmv.v.v v20, v16
   li a2, 11
   vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xdb208979
+  li a1, 0x4
+  csrwi vxrm, 0
+  vfirst.m a3, v18
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x23
   csrwi vxrm, 2
-  vmsltu.vx v4, v16, a1, v0.t
-  li a2, 128
-  vsetvli t0, a2, e8, m8, tu, mu
+  vnclipu.wx v13, v18, a1
+  li a2, 16
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0x44d25af8
+  csrwi vxrm, 0
+  vor.vi v4, v28, 0
+  li a2, 0
+  vsetvli t0, a2, e8, mf2, tu, mu
+  li a1, 0xfffffffb
+  csrwi vxrm, 0
+  vwmaccus.vx v9, a1, v15, v0.t
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x27
+  csrwi vxrm, 3
+  vmv.x.s a3, v12
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xee47044b
+  csrwi vxrm, 0
+  vmsif.m v3, v1
+  li a2, 9
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0xe
+  csrwi vxrm, 2
+  vredsum.vs v4, v20, v31
+  li a2, 4
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0x15
+  csrwi vxrm, 0
+  vredor.vs v23, v28, v16
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0xfffffffb
+  csrwi vxrm, 2
+  vmul.vv v8, v10, v12
+  li a2, 16
+  vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 0
-  vadd.vi v24, v8, 8, v0.t
-  li a2, 32
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0x6e50a982
+  vmsof.m v4, v9, v0.t
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x21
+  csrwi vxrm, 1
+  vmerge.vxm v9, v13, a1, v0
+  li a2, 5
+  vsetvli t0, a2, e16, m2, tu, mu
+  li a1, 0x4
   csrwi vxrm, 2
-  vsbc.vvm v28, v8, v16, v0
+  vredmaxu.vs v30, v28, v26, v0.t
+  li a2, 8
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0xb02d6a4f
+  csrwi vxrm, 3
+  vmslt.vv v11, v20, v12
+  li a2, 33
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 3
+  vredxor.vs v20, v24, v12
   li a2, 4
   vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0x1e
-  csrwi vxrm, 2
-  vmsbc.vxm v14, v30, a1, v0
-  li a2, 64
-  vsetvli t0, a2, e8, m4, tu, mu
-  li a1, 0xd
-  csrwi vxrm, 2
-  vwmacc.vv v16, v28, v4
-  li a2, 32
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0x46a8a51c
-  csrwi vxrm, 3
-  vsaddu.vv v8, v4, v24
-  li a2, 8
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 0
-  vssubu.vv v8, v10, v18
-  li a2, 2
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 1
-  vnclip.wi v4, v1, 23
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0x1
-  csrwi vxrm, 2
-  vmv4r.v v20, v4
-  li a2, 1
-  vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0xfffffffd
   csrwi vxrm, 3
-  vwmulsu.vv v28, v10, v16, v0.t
-  li a2, 32
-  vsetvli t0, a2, e8, m2, tu, mu
+  vmor.mm v14, v13, v22
+  li a2, 4
+  vsetvli t0, a2, e16, m1, tu, mu
+  li a1, 0x7961b000
+  csrwi vxrm, 1
+  vadd.vv v29, v23, v22
+  li a2, 2
+  vsetvli t0, a2, e32, m4, tu, mu
   li a1, 0xffffffff
-  csrwi vxrm, 0
-  vmadd.vv v14, v24, v28
-  li a2, 128
-  vsetvli t0, a2, e8, m8, tu, mu
-  li a1, 0x13
-  csrwi vxrm, 2
-  vmsltu.vx v16, v8, a1
+  csrwi vxrm, 3
+  vremu.vv v8, v20, v16
   li a2, 0
   vsetvli t0, a2, e8, m1, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 2
-  vmv2r.v v6, v12
-  li a2, 29
-  vsetvli t0, a2, e16, m4, tu, mu
+  vssubu.vx v6, v11, a1
+  li a2, 16
+  vsetvli t0, a2, e8, m1, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 0
-  vwsubu.wx v24, v8, a1
+  vcpop.m a3, v30
   li a2, 0
   vsetvli t0, a2, e32, m4, tu, mu
   li a1, 0x80000000
-  csrwi vxrm, 2
-  vsll.vi v8, v24, 0
+  csrwi vxrm, 0
+  vsext.vf4 v12, v8
   li a2, 1
   vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0x1c
   csrwi vxrm, 1
-  vssubu.vx v28, v26, a1, v0.t
+  vmul.vx v28, v26, a1, v0.t
   li a2, 64
   vsetvli t0, a2, e16, m8, tu, mu
   li a1, 0x80000000
@@ -1244,11 +1269,11 @@ _start:
   li a1, 0xffffffff
   csrwi vxrm, 1
   vmax.vx v16, v28, a1, v0.t
-  li a2, 23
-  vsetvli t0, a2, e16, m8, tu, mu
+  li a2, 12
+  vsetvli t0, a2, e32, m8, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 1
-  vadd.vi v8, v16, -4, v0.t
+  vredand.vs v3, v24, v16, v0.t
   li a2, 16
   vsetvli t0, a2, e32, m4, tu, mu
   li a1, 0x80000000
@@ -1259,11 +1284,11 @@ _start:
   li a1, 0x80000000
   csrwi vxrm, 2
   vmulh.vx v8, v6, a1
-  li a2, 32
-  vsetvli t0, a2, e8, m2, tu, mu
-  li a1, 0x42e55676
-  csrwi vxrm, 3
-  vor.vi v14, v10, -7, v0.t
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0xa29db1a5
+  csrwi vxrm, 1
+  vrgatherei16.vv v14, v10, v16, v0.t
   li a2, 8
   vsetvli t0, a2, e32, m2, tu, mu
   li a1, 0x2
@@ -1279,11 +1304,11 @@ _start:
   li a1, 0x80000000
   csrwi vxrm, 3
   vwmulu.vx v24, v13, a1, v0.t
-  li a2, 64
-  vsetvli t0, a2, e16, m8, tu, mu
+  li a2, 8
+  vsetvli t0, a2, e8, m2, tu, mu
   li a1, 0x1e
   csrwi vxrm, 1
-  vmulhsu.vv v24, v8, v16
+  vmsof.m v23, v12
   li a2, 31
   vsetvli t0, a2, e8, m2, tu, mu
   li a1, 0xfffffffb
@@ -1299,41 +1324,41 @@ _start:
   li a1, 0xffffffff
   csrwi vxrm, 3
   vnclipu.wx v8, v7, a1
-  li a2, 19
-  vsetvli t0, a2, e8, m4, tu, mu
+  li a2, 3
+  vsetvli t0, a2, e8, mf2, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 2
-  vmseq.vv v17, v12, v8
-  li a2, 29
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vsmul.vx v8, v24, a1
-  li a2, 4
-  vsetvli t0, a2, e8, mf4, tu, mu
+  vredxor.vs v6, v23, v20
+  li a2, 2
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x1b
+  csrwi vxrm, 3
+  vdiv.vx v12, v24, a1
+  li a2, 15
+  vsetvli t0, a2, e8, m1, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 1
-  vmv2r.v v16, v8
-  li a2, 5
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x485d2ff3
-  csrwi vxrm, 3
-  vaadd.vx v20, v8, a1
+  vmsleu.vv v15, v7, v20, v0.t
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x5
+  csrwi vxrm, 1
+  vdivu.vx v22, v30, a1, v0.t
   li a2, 1
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 3
   vremu.vv v11, v15, v8, v0.t
-  li a2, 2
-  vsetvli t0, a2, e32, m1, tu, mu
+  li a2, 64
+  vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 2
-  vmerge.vvm v18, v29, v14, v0
-  li a2, 32
-  vsetvli t0, a2, e32, m8, tu, mu
-  li a1, 0xff96cca0
-  csrwi vxrm, 2
-  vand.vi v8, v16, -4, v0.t
+  vrgatherei16.vv v4, v28, v16, v0.t
+  li a2, 1
+  vsetvli t0, a2, e32, m1, tu, mu
+  li a1, 0x80000000
+  csrwi vxrm, 1
+  vmacc.vv v15, v24, v28
   li a2, 8
   vsetvli t0, a2, e8, mf2, tu, mu
   li a1, 0xb137e0b0
@@ -1345,40 +1370,40 @@ _start:
   csrwi vxrm, 2
   vmsgt.vx v30, v16, a1
   li a2, 1
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x2
-  csrwi vxrm, 3
-  vwaddu.vx v24, v5, a1
-  li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0x16
-  csrwi vxrm, 3
-  vaadd.vv v28, v26, v4
-  li a2, 16
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0xd5826491
-  csrwi vxrm, 3
-  vnmsac.vx v10, a1, v24, v0.t
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0xfffffffd
-  csrwi vxrm, 2
-  vsext.vf2 v24, v2, v0.t
-  li a2, 1
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vnclipu.wi v4, v11, 2, v0.t
-  li a2, 0
-  vsetvli t0, a2, e16, m2, tu, mu
+  vsetvli t0, a2, e16, mf2, tu, mu
   li a1, 0x80000000
   csrwi vxrm, 1
-  vwmul.vv v20, v26, v18
+  vmxor.mm v18, v3, v15
+  li a2, 82
+  vsetvli t0, a2, e8, m8, tu, mu
+  li a1, 0x16
+  csrwi vxrm, 3
+  vwredsumu.vs v28, v16, v12
+  li a2, 64
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vsub.vx v24, v8, a1
+  li a2, 7
+  vsetvli t0, a2, e32, m4, tu, mu
+  li a1, 0xf78b2586
+  csrwi vxrm, 3
+  vmand.mm v31, v23, v2
+  li a2, 4
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x58f06c93
+  csrwi vxrm, 0
+  vwsub.wx v10, v24, a1
+  li a2, 34
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xffffffff
+  csrwi vxrm, 2
+  vmandn.mm v31, v20, v29
   li a2, 6
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0x26
   csrwi vxrm, 2
-  vmseq.vv v9, v13, v1, v0.t
+  vwaddu.wv v10, v14, v1, v0.t
   li a2, 28
   vsetvli t0, a2, e8, m2, tu, mu
   li a1, 0x19
@@ -1389,56 +1414,56 @@ _start:
   li a1, 0xb1f965ed
   csrwi vxrm, 0
   vwmaccu.vx v20, a1, v15, v0.t
-  li a2, 32
-  vsetvli t0, a2, e16, m4, tu, mu
-  li a1, 0x11
+  li a2, 128
+  vsetvli t0, a2, e8, m8, tu, mu
+  li a1, 0x27
+  csrwi vxrm, 1
+  vmorn.mm v6, v3, v31
+  li a2, 2
+  vsetvli t0, a2, e8, mf4, tu, mu
+  li a1, 0x3
   csrwi vxrm, 0
-  vwaddu.wv v16, v24, v4
-  li a2, 8
-  vsetvli t0, a2, e8, mf2, tu, mu
-  li a1, 0x8f664a7d
-  csrwi vxrm, 2
-  vadc.vim v31, v29, 11, v0
-  li a2, 16
-  vsetvli t0, a2, e8, m1, tu, mu
-  li a1, 0x1d
-  csrwi vxrm, 0
-  vmsleu.vi v22, v21, -12
+  vmv2r.v v14, v22
   li a2, 64
-  vsetvli t0, a2, e16, m8, tu, mu
-  li a1, 0x84419a74
+  vsetvli t0, a2, e8, m4, tu, mu
+  li a1, 0xaffa905b
   csrwi vxrm, 3
-  vmv2r.v v12, v20
-  li a2, 4
-  vsetvli t0, a2, e32, m1, tu, mu
+  vmul.vv v8, v4, v12
+  li a2, 21
+  vsetvli t0, a2, e16, m4, tu, mu
+  li a1, 0x9ee13fa4
+  csrwi vxrm, 3
+  vredand.vs v17, v28, v16
+  li a2, 0
+  vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0x13
   csrwi vxrm, 2
-  vremu.vx v23, v17, a1, v0.t
-  li a2, 16
-  vsetvli t0, a2, e32, m4, tu, mu
-  li a1, 0x44071c92
-  csrwi vxrm, 3
-  vxor.vv v20, v8, v24
+  vmv8r.v v24, v8
+  li a2, 1
+  vsetvli t0, a2, e16, mf2, tu, mu
+  li a1, 0xfffffffd
+  csrwi vxrm, 1
+  vmsne.vi v30, v15, 12, v0.t
   li a2, 13
   vsetvli t0, a2, e16, m2, tu, mu
   li a1, 0xfffffffd
   csrwi vxrm, 3
-  vwmulsu.vv v16, v4, v26
-  li a2, 128
-  vsetvli t0, a2, e8, m8, tu, mu
-  li a1, 0x3
+  vsll.vv v4, v22, v28
+  li a2, 8
+  vsetvli t0, a2, e32, m2, tu, mu
+  li a1, 0x16
   csrwi vxrm, 3
-  vmulh.vv v8, v16, v24, v0.t
+  viota.m v26, v8, v0.t
+  li a2, 1
+  vsetvli t0, a2, e32, m1, tu, mu
+  li a1, 0x22
+  csrwi vxrm, 2
+  vadd.vv v24, v5, v4
   li a2, 64
   vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0x80000000
-  csrwi vxrm, 1
-  vwadd.vv v8, v20, v28, v0.t
-  li a2, 4
-  vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 2
-  vmul.vv v26, v13, v17, v0.t
+  csrwi vxrm, 3
+  vwadd.wx v16, v24, a1
   li a2, 8
   vsetvli t0, a2, e16, m1, tu, mu
   li a1, 0xffffffff
@@ -1454,66 +1479,41 @@ _start:
   li a1, 0xffffffff
   csrwi vxrm, 2
   vmsleu.vi v9, v24, -16
-  li a2, 4
-  vsetvli t0, a2, e32, m1, tu, mu
-  li a1, 0x1a
-  csrwi vxrm, 3
-  vmul.vv v12, v18, v5
-  li a2, 0
-  vsetvli t0, a2, e32, m2, tu, mu
+  li a2, 16
+  vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0xffffffff
-  csrwi vxrm, 3
-  vsra.vi v6, v2, 19
-  li a2, 14
-  vsetvli t0, a2, e16, m4, tu, mu
+  csrwi vxrm, 1
+  vid.v v16, v0.t
+  li a2, 6
+  vsetvli t0, a2, e8, m4, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 2
-  vwmaccu.vx v24, a1, v20
-  li a2, 4
-  vsetvli t0, a2, e8, mf4, tu, mu
+  vmulhu.vv v16, v8, v4
+  li a2, 64
+  vsetvli t0, a2, e16, m8, tu, mu
+  li a1, 0xd
+  csrwi vxrm, 3
+  vredmaxu.vs v22, v24, v10
+  li a2, 16
+  vsetvli t0, a2, e8, m1, tu, mu
   li a1, 0x12
   csrwi vxrm, 1
-  vnsra.wx v6, v10, a1
-  li a2, 32
-  vsetvli t0, a2, e16, m4, tu, mu
+  vnsrl.wx v6, v12, a1
+  li a2, 4
+  vsetvli t0, a2, e16, mf2, tu, mu
   li a1, 0xffffffff
-  csrwi vxrm, 2
-  vwaddu.wx v24, v16, a1, v0.t
+  csrwi vxrm, 1
+  vmsbf.m v20, v13, v0.t
   li a2, 3
   vsetvli t0, a2, e8, mf4, tu, mu
   li a1, 0x4d084db8
   csrwi vxrm, 0
-  vsub.vx v29, v25, a1
+  vwsub.wv v29, v25, v6
   li a2, 3
   vsetvli t0, a2, e16, mf2, tu, mu
   li a1, 0xffffffff
   csrwi vxrm, 2
   vssubu.vx v10, v19, a1
-  li a2, 6
-  vsetvli t0, a2, e16, m1, tu, mu
-  li a1, 0x2
-  csrwi vxrm, 2
-  vwaddu.vx v12, v29, a1
-  li a2, 3
-  vsetvli t0, a2, e16, mf2, tu, mu
-  li a1, 0xa34b7ffa
-  csrwi vxrm, 3
-  vdiv.vv v27, v25, v1, v0.t
-  li a2, 1
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x80000000
-  csrwi vxrm, 3
-  vsadd.vx v16, v29, a1
-  li a2, 8
-  vsetvli t0, a2, e32, m2, tu, mu
-  li a1, 0xffffffff
-  csrwi vxrm, 2
-  vsext.vf4 v26, v3, v0.t
-  li a2, 4
-  vsetvli t0, a2, e8, mf4, tu, mu
-  li a1, 0x9b2162c5
-  csrwi vxrm, 2
-  vwmulu.vv v6, v29, v7, v0.t
   la t0, tohost
   li t1, 1
   sw t1, 0(t0)
