@@ -14,4 +14,5 @@ rtl/vec/tri_vec_perm.v
 rtl/vec/tri_vec_perm_gather.v
 rtl/vec/tri_vec_perm_mask.v
 rtl/vec/tri_vec_perm_red.v
+dv/checkers/tri_vec_checker.sv
 dv/unit/vsmoke/tb_vsmoke.sv

@@ -1,0 +1,326 @@
+Vector unit (tri_vec)
+=====================
+
+tri_vec is the Zve32x vector unit of one hart. VLEN is 128 and ELEN is 32, so every vector
+register is four 32-bit lanes, and lane j holds bits [32j+31:32j]. Element i of SEW s in the
+register group starting at vd lives in register vd + i / (128/s), at bit offset
+(i mod (128/s)) * s. The ports are listed in ``units.rst`` and the shared constants in
+``rtl/include/tri_vec_defs.vh``.
+
+The core owns vtype, vl, vstart, vxrm and vxsat. It dispatches each vector instruction from
+writeback together with x[rs1], x[rs2], vtype, vl, vstart and vxrm, so tri_vec only receives
+committed instructions and never flushes anything. Vector arithmetic cannot trap.
+
+Design
+------
+
+We split the unit into five parts.
+
+- The instruction queue holds four instructions from dispatch until their last register write
+  has landed. It is also the scoreboard's view of age.
+- Issue decodes the oldest instruction that has not started and hands it to its unit, in
+  program order, one instruction per cycle.
+- Four units run in parallel: the ALU sequencer, the multiply-divide sequencer, the
+  permutation unit and the load-store port. Each unit works on one instruction at a time, and
+  the ALU and the multiplier accept the next instruction in the cycle they start the last step
+  of the current one.
+- The scoreboard lets a unit read or write a register as soon as every older instruction is
+  finished with that register, register by register within a group.
+- The register file is 32 registers of 128 flops with a write port per unit and a read port
+  per operand.
+
+Instruction queue and issue
+---------------------------
+
+The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset and spends one per dispatched
+instruction, so a dispatch is never refused. An entry is written at the tail and stays valid
+until it is done and at the head. Freeing the head entry sends one ``s_vec_credit`` pulse in
+the next cycle, so credits return in program order.
+
+Issue looks at the oldest entry that has not started. It decodes the encoding with the
+entry's vtype and vl into a unit and that unit's controls (``tri_vec_decode``), and starts it
+when the unit can take it. An ALU or multiply-divide instruction with nothing to do (vl = 0, or
+vstart at or above vl) is marked done at issue without touching any register. Permutation and
+load-store instructions always go to their unit, because some of them act at vl = 0 (vcpop.m
+returns 0, for example). When the next instruction's unit is busy, issue waits, and younger
+instructions wait behind it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instructions
+   * - ALU (``tri_vec_alu_seq``)
+     - vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra, vminu, vmin, vmaxu, vmax, vadc,
+       vsbc, vmadc, vmsbc, vmerge, vmv.v.v/x/i, vmseq, vmsne, vmsltu, vmslt, vmsleu, vmsle,
+       vmsgtu, vmsgt, vwaddu, vwadd, vwsubu, vwsub (.vv, .vx, .wv, .wx), vnsrl, vnsra,
+       vzext and vsext (vf2, vf4), vmv1r, vmv2r, vmv4r, vmv8r. Through ``tri_vec_fxp``: vsaddu,
+       vsadd, vssubu, vssub, vaaddu, vaadd, vasubu, vasub, vssrl, vssra, vnclipu, vnclip
+   * - Multiply-divide (``tri_vec_md_seq``)
+     - Through ``tri_vec_mul``: vmul, vmulh, vmulhu, vmulhsu, vmacc, vnmsac, vmadd, vnmsub,
+       vwmul, vwmulu, vwmulsu, vwmacc, vwmaccu, vwmaccsu, vwmaccus, vsmul. Through
+       ``tri_vec_div``: vdivu, vdiv, vremu, vrem
+   * - Permutation (``tri_vec_perm``)
+     - vslideup, vslidedown, vslide1up, vslide1down, vrgather, vrgatherei16, vcompress, the
+       single-width and widening reductions, the mask logical instructions, vcpop.m, vfirst.m,
+       vmsbf.m, vmsif.m, vmsof.m, viota.m, vid.v, vmv.x.s, vmv.s.x
+   * - Load-store port
+     - Every LOAD-FP and STORE-FP encoding, handed to tri_vlsu
+
+ALU sequencer
+-------------
+
+The ALU works on one destination step per cycle. A step is the set of elements whose results
+fill one destination register, or half of one for narrowing forms, or one source register for
+mask results. The step has three stages.
+
+- Read. The scoreboard check, the register reads, the selection of the part of a source
+  register the step needs, sign or zero extension to the operation width, the scalar or
+  immediate copied into every element, and the active elements of the step.
+- Execute. ``tri_vec_alu_simd`` computes sixteen 8-bit, eight 16-bit or four 32-bit elements.
+  Fixed-point instructions go to ``tri_vec_fxp`` instead, which has one register stage.
+- Write. The result and its write mask go to the register file at the end of the cycle.
+
+A result written at the end of the write stage of step k can be read by the read stage of any
+unit in the next cycle, so a dependent ALU instruction starts its read three cycles after the
+producing step's read.
+
+.. list-table:: Step shapes
+   :header-rows: 1
+
+   * - Form
+     - Operation width
+     - Elements per step
+     - vs2 per step
+     - vd per step
+   * - Single width
+     - SEW
+     - 128/SEW
+     - one register
+     - one register
+   * - Widening .vv, .vx
+     - 2*SEW
+     - 64/SEW
+     - half a register
+     - one register
+   * - Widening .wv, .wx
+     - 2*SEW
+     - 64/SEW
+     - one register
+     - one register
+   * - Narrowing vnsrl, vnsra, vnclipu, vnclip
+     - 2*SEW
+     - 64/SEW
+     - one register
+     - half a register
+   * - vzext, vsext vf2
+     - SEW
+     - 128/SEW
+     - half a register
+     - one register
+   * - vzext, vsext vf4
+     - SEW
+     - 128/SEW
+     - a quarter register
+     - one register
+   * - Mask result (compares, vmadc, vmsbc)
+     - SEW
+     - 128/SEW
+     - one register
+     - 128/SEW bits of vd
+
+The first step is vstart divided by the elements per step and the last is (vl - 1) divided by
+it, both by shifting. A whole-register move vmv<nr>r.v runs as a single-width move of
+nr * 128 / SEW elements, unmasked and whatever vl is.
+
+Multiply-divide sequencer
+-------------------------
+
+The multiply-divide sequencer works on slot groups of four elements, element 4k + j in slot j.
+A register holds four, two or one slot group at SEW 8, 16 and 32, so a single-width multiply
+of one register takes four, two or one cycle. In the read stage it reads vs2, vs1 and, for the
+multiply-add forms, the old vd at the destination width, places the elements right aligned in
+their slots and computes the active slots. The operands are registered and go to the
+multiplier in the next cycle. The multiplier has three register stages and no backpressure, so
+the result of a slot group read in cycle t is written at the end of cycle t + 4.
+
+The divider takes one slot group at a time and iterates once per result bit. The sequencer
+reads the next group only after the divider has returned the previous one. A multiply
+instruction that follows a divide waits until the divide has written its last group, and
+a divide waits for the multiplier pipeline to drain, so the two never write in the same cycle.
+
+Permutation unit
+----------------
+
+The permutation unit runs one instruction at a time. It reads registers through its own read
+port and writes through its own write port with byte enables, and each access asks the
+scoreboard for a grant as the load-store port does. Its register reservations are released
+when it signals done. Its scalar results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
+
+Scoreboard
+----------
+
+Each queue entry keeps two 32-bit masks. One has a bit for every register the instruction
+still has to write, the other for every register it still has to read. Issue sets both from
+the decoded register groups, and v0 is in the read mask when the instruction is masked or
+takes v0 as data. Load-store instructions reserve eight registers from vd (and from vs2 for
+indexed accesses), which covers every EMUL and field count.
+
+A unit working for entry n may
+
+- read register r when no valid entry older than n has r in its write mask, and
+- write register r when no valid entry older than n has r in its write mask or its read mask.
+
+A unit never checks its own entry, so an instruction may read and write the same register.
+The ALU and the multiply-divide sequencer clear a read bit when a step reads a register for the
+last time and a write bit when the last write to a register lands. The load-store port clears
+them with ``s_vlsu_rd_last`` and ``s_vlsu_wr_last``. Done clears both masks of the entry, which
+releases registers the instruction never touched (tail registers beyond vl, for example).
+
+This gives chaining between units of different rates in every direction. A consumer starts
+on register r of a group as soon as the producer has written r, and a younger writer of r
+waits only until every older reader has read r and every older writer has written r. Because
+the checks run only against older entries and older entries never wait on younger ones, the
+scheme cannot deadlock.
+
+Register file
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - User
+   * - Read 0, 1
+     - ALU vs2, vs1
+   * - Read 2, 3, 4
+     - Multiply-divide vs2, vs1, old vd
+   * - Read 5
+     - Permutation unit
+   * - Read 6
+     - Load-store port
+   * - v0
+     - A direct tap for the mask and carry bits of the ALU and multiply-divide steps
+   * - Write 0
+     - ALU, with a bit mask
+   * - Write 1
+     - Multiply-divide, with a bit mask
+   * - Write 2
+     - Permutation unit, with byte enables
+   * - Write 3
+     - Load-store port, with byte enables
+
+The scoreboard never grants two units the same register in one cycle, so the write ports
+never collide. Every register is reset to zero.
+
+Masks, tails and vstart
+-----------------------
+
+Tail agnostic and mask agnostic are implemented as undisturbed. A step writes only its active
+elements, those with vstart <= i < vl and, for a masked instruction, v0 bit i set. Mask
+results write only the bits of active elements, so the other bits of vd keep their value. vadc,
+vsbc and vmerge take v0 as data and write every body element, and vmadc and vmsbc with a
+carry-in read v0 as data too. An instruction with vl = 0 writes nothing. tri_vec honours a
+nonzero vstart on every ALU and multiply-divide instruction. Spike raises an
+illegal-instruction exception for vector arithmetic with a nonzero vstart, which the V
+extension permits, so comparisons with Spike do not cover that case.
+
+Results for the core
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Timing
+   * - s_vec_credit
+     - One cycle after the head entry is freed
+   * - s_vec_rsp_valid, s_vec_rsp_data
+     - One cycle after the permutation unit finishes vmv.x.s, vcpop.m or vfirst.m. Only that
+       unit returns scalars, and it runs in program order
+   * - s_vec_sat
+     - One cycle after a fixed-point step (ALU) or a vsmul slot group (multiplier) saturated
+       an active element
+   * - s_vec_idle
+     - Registered. Low while any entry is valid, an instruction is being dispatched, a unit
+       holds work, or a scalar result or saturation pulse is still to be sent
+
+Load-store port
+---------------
+
+A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue
+and no other load-store instruction is in progress. tri_vlsu reads store data, indices and v0
+through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, each
+access granted by the scoreboard for the entry of that instruction. A write lands at the end of
+its grant cycle, so a younger reader of that register chains from the next cycle once the write
+carries ``s_vlsu_wr_last``. ``s_vlsu_done`` ends the instruction and releases the rest of its
+reservations. Faults and byte ranges go from tri_vlsu to the core directly.
+
+Cycle counts
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+   * - Dispatch to the first read of an ALU or multiply instruction, unit and registers free
+     - 2 (queue write, then issue)
+   * - ALU step read to result readable by any unit
+     - 3
+   * - ALU instruction of n steps, registers free
+     - n cycles of issue, one step per cycle
+   * - Multiply slot group read to result readable
+     - 5
+   * - Multiply instruction at LMUL 1
+     - 4, 2 or 1 slot groups at SEW 8, 16, 32, one per cycle
+   * - Divide slot group
+     - SEW iterations in the divider, plus the read, the hand-off and the write
+   * - Last write to credit pulse
+     - 2 (done, then free)
+
+Trace wires
+-----------
+
+tri_vec carries these wires for bound monitors. Port n is write port n of the register file
+(0 ALU, 1 multiply-divide, 2 permutation, 3 load-store).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wire
+     - Width
+     - Meaning
+   * - trace_wr_valid
+     - 4
+     - Write port n writes a register at the end of this cycle
+   * - trace_wr_reg
+     - 4 x 5
+     - The register written by port n
+   * - trace_wr_value
+     - 4 x 128
+     - The whole value of that register after the write
+   * - trace_wr_seq
+     - 4 x 8
+     - Dispatch number (modulo 256, from 0 after reset) of the instruction that writes
+   * - trace_done_valid, trace_done_seq
+     - 1, 8
+     - The instruction with that dispatch number leaves the queue. Its writes have all
+       landed, and every instruction leaves in dispatch order
+   * - trace_regs
+     - 32 x 128
+     - The register file, register r in bits [128r+127:128r]
+
+Verification
+------------
+
+``make unit-vsmoke`` dispatches a generated program of 300 random instructions of every unit
+except the load-store port, with random SEW, LMUL, vl, masks and vxrm, and checks the final
+register file and every scalar result against Spike. The program and the expected values are
+in ``dv/tests/cases/vsmoke`` and come from ``dv/unit/vsmoke/gen_vsmoke.py``, which runs Spike.
+The registers are loaded first through the load-store port by a model of tri_vlsu. The test
+uses vstart 0 throughout and does not check vxsat. The full unit testbench is
+``make unit-vec``.
