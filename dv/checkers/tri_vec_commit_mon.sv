@@ -1,20 +1,34 @@
-// Vector write monitor writing each dispatch to the vector unit and each change of a vector register.
+// Vector write monitor logging the final value of each register every dispatched instruction wrote.
 `include "tri_defs.vh"
 
 module tri_vec_commit_mon (
-    input wire                clk,
-    input wire                rst_n,
-    input wire                dispatch_valid,
-    input wire [        31:0] dispatch_instr,
-    input wire [32*128-1:0]   state
+    input wire           clk,
+    input wire           rst_n,
+    input wire           dispatch_valid,
+    input wire [   31:0] dispatch_instr,
+    input wire [    3:0] wr_valid,
+    input wire [ 4*5-1:0] wr_reg,
+    input wire [4*128-1:0] wr_value,
+    input wire [ 4*8-1:0] wr_seq,
+    input wire           done_valid,
+    input wire [    7:0] done_seq
 );
 
-  localparam int REGS = 32;
+  localparam int PORTS = 4;
   localparam int VLEN = 128;
 
-  int                 log_fd = 0;
-  bit                 started = 0;
-  logic [REGS*VLEN-1:0] last_state;
+  typedef struct {
+    logic [7:0]      seq;
+    logic [31:0]     instr;
+    logic            done;
+    logic [VLEN-1:0] value[int];
+  } entry_t;
+
+  entry_t pending[$];
+  int     log_fd = 0;
+  int     count = 0;
+  int     errors = 0;
+  logic [7:0] next_seq = 8'd0;
 
   // Hart number from the instance path: the last two generate indices are the tile and the core
   // in the cluster, and a unit or core testbench has none.
@@ -26,7 +40,8 @@ module tri_vec_commit_mon (
       else if (path[i] == "]" && value >= 0) begin
         indices.push_back(value);
         value = -1;
-      end else if (value >= 0 && path[i] >= "0" && path[i] <= "9") value = value * 10 + (path[i] - "0");
+      end else if (value >= 0 && path[i] >= "0" && path[i] <= "9")
+        value = value * 10 + (path[i] - "0");
     end
     if (indices.size() >= 2)
       return indices[indices.size()-2] * `TRI_CORES_PER_TILE + indices[indices.size()-1];
@@ -37,36 +52,92 @@ module tri_vec_commit_mon (
   initial begin
     string prefix, name;
     if ($value$plusargs("vec_log=%s", prefix)) begin
-      name = $sformatf("%s%0d.log", prefix, hart_from_path($sformatf("%m")));
+      name   = $sformatf("%s%0d.log", prefix, hart_from_path($sformatf("%m")));
       log_fd = $fopen(name, "w");
       if (log_fd == 0) $display("tri_vec_commit_mon: cannot open %s", name);
     end
   end
 
-  // A register is logged in the cycle after its write lands, a dispatch in its own cycle.
+  function automatic string entry_text(entry_t entry, int number);
+    string text = $sformatf("vec %0d 0x%08x", number, entry.instr);
+    foreach (entry.value[r]) text = {text, $sformatf(" v%0d 0x%032x", r, entry.value[r])};
+    return text;
+  endfunction
+
+  // A trace error goes into the log too, so the comparison fails on it
+  function automatic void report(string text);
+    errors++;
+    $display("tri_vec_commit_mon: %m: %s", text);
+    if (log_fd != 0) $fdisplay(log_fd, "error %s", text);
+  endfunction
+
+  function automatic int find(logic [7:0] seq);
+    foreach (pending[i]) if (pending[i].seq == seq && !pending[i].done) return i;
+    return -1;
+  endfunction
+
+  // The last write of a register by an instruction is its final value, because a younger
+  // writer waits until the older one is done with that register.
   always @(posedge clk) begin
-    if (rst_n && log_fd != 0) begin
-      if (dispatch_valid) $fdisplay(log_fd, "d %0d %08x", $time, dispatch_instr);
-      for (int r = 0; r < REGS; r++) begin
-        if (!started || state[r*VLEN+:VLEN] != last_state[r*VLEN+:VLEN])
-          $fdisplay(log_fd, "w %0d %0d %032x", $time, r, state[r*VLEN+:VLEN]);
+    int i;
+    if (!rst_n) begin
+      pending.delete();
+      next_seq = 8'd0;
+    end else begin
+      if (dispatch_valid) begin
+        entry_t entry;
+        entry.value.delete();
+        entry.seq   = next_seq;
+        entry.instr = dispatch_instr;
+        entry.done  = 1'b0;
+        pending.push_back(entry);
+        next_seq = next_seq + 8'd1;
       end
-      started <= 1'b1;
+      for (int port = 0; port < PORTS; port++) begin
+        if (wr_valid[port]) begin
+          i = find(wr_seq[port*8+:8]);
+          if (i < 0) begin
+            report($sformatf("write of v%0d by unknown dispatch %0d", wr_reg[port*5+:5],
+                             wr_seq[port*8+:8]));
+          end else pending[i].value[wr_reg[port*5+:5]] = wr_value[port*VLEN+:VLEN];
+        end
+      end
+      if (done_valid) begin
+        i = find(done_seq);
+        if (i != 0) begin
+          report($sformatf("dispatch %0d left out of order", done_seq));
+        end
+        if (i >= 0) pending[i].done = 1'b1;
+      end
+      while (pending.size() != 0 && pending[0].done) begin
+        if (log_fd != 0) $fdisplay(log_fd, "%s", entry_text(pending[0], count));
+        count++;
+        void'(pending.pop_front());
+      end
     end
-    last_state <= state;
   end
 
+  // Instructions still in flight at the end are logged as they stand, so the comparison sees
+  // them as missing or incomplete.
   final begin
-    if (log_fd != 0) $fclose(log_fd);
+    if (log_fd != 0) begin
+      foreach (pending[i]) $fdisplay(log_fd, "%s pending", entry_text(pending[i], count + i));
+      $fclose(log_fd);
+    end
+    if (errors != 0) $display("tri_vec_commit_mon: %m: %0d trace errors", errors);
   end
 
 endmodule
 
-// The dispatch port belongs to the enclosing tri_vec
-bind tri_vec_regfile tri_vec_commit_mon u_vec_commit_mon (
+bind tri_vec tri_vec_commit_mon u_vec_commit_mon (
     .clk           (clk),
     .rst_n         (rst_n),
-    .dispatch_valid(tri_vec.s_vec_req_valid),
-    .dispatch_instr(tri_vec.s_vec_req_instr),
-    .state         (state)
+    .dispatch_valid(s_vec_req_valid),
+    .dispatch_instr(s_vec_req_instr),
+    .wr_valid      (trace_wr_valid),
+    .wr_reg        (trace_wr_reg),
+    .wr_value      (trace_wr_value),
+    .wr_seq        (trace_wr_seq),
+    .done_valid    (trace_done_valid),
+    .done_seq      (trace_done_seq)
 );

@@ -147,10 +147,12 @@ def compare(ref, dut):
 
 
 # VECTOR REGISTER WRITES
-# The vector write monitor logs each dispatch (d TIME INSTR) and each register
-# whose value changed (w TIME REG VALUE), in time order.
+# The vector write monitor logs one line per dispatched instruction, in
+# dispatch order: vec N 0xINSTR followed by the final value of every register
+# the instruction wrote (vN 0xVALUE). An instruction still in flight at the end
+# carries "pending", and a trace error is logged as "error TEXT".
 
-VEC_LINE_RE = re.compile(r"^(d|w)\s+(\d+)\s+(?:(\d+)\s+)?([0-9a-fx]+)\s*$")
+VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)( pending)?\s*$")
 
 
 def is_vector_dispatch(instr):
@@ -160,86 +162,62 @@ def is_vector_dispatch(instr):
 
 
 def parse_vector_log(path):
-    """Dispatches [(time, instr)] and register values {reg: [(time, value)]}."""
-    dispatches, values = [], {}
+    """Entries (instr, [(register, value)], finished) of the vector write monitor."""
+    entries = []
     with open(path) as f:
         for number, line in enumerate(f, 1):
             line = line.strip()
             if not line:
                 continue
-            m = VEC_LINE_RE.match(line)
-            if not m or (m.group(1) == "w") != (m.group(3) is not None):
+            if line.startswith("error "):
+                raise ValueError("%s line %d: vector trace %s" % (path, number, line))
+            m = VEC_RE.match(line)
+            if not m:
                 raise ValueError("%s line %d not understood: %s" % (path, number, line))
-            time = int(m.group(2))
-            if m.group(1) == "d":
-                dispatches.append((time, int(m.group(4), 16)))
-            else:
-                value = None if "x" in m.group(4) else int(m.group(4), 16)
-                values.setdefault(int(m.group(3)), []).append((time, value))
-    return dispatches, values
+            tokens = m.group(3).split()
+            writes = [(int(tokens[i][1:]), int(tokens[i + 1], 16))
+                      for i in range(0, len(tokens), 2)]
+            entries.append((int(m.group(2), 16), writes, m.group(4) is None))
+    return entries
 
 
 def compare_vector(ref, dut):
-    """Compare the vector register values of the design with the reference.
+    """Compare the vector register writes of each vector instruction.
 
-    The reference gives the value of every register after each vector
-    instruction that wrote it. The design may take several writes per register
-    and instruction, and younger instructions may already write other
-    registers, so each register is checked on its own: every value the
-    reference gives it must appear in the design's register, in the same order
-    and not before the instruction was dispatched, and the last values agree.
-    Repeated values count once on both sides."""
-    dispatches, values = dut
-    expected = {}
+    The reference logs only registers in which it wrote an element, while the
+    design may also write a register of the group whose elements all stay
+    undisturbed. Both sides therefore keep a copy of the register file, and
+    after every instruction each register written by either side must hold the
+    same value in both copies."""
+    ref_file, dut_file = [0] * 32, [0] * 32
     count = 0
     for r in ref:
         if r[0] != "commit" or not is_vector_dispatch(r[2]):
             continue
-        if count >= len(dispatches):
-            return "vector unit received %d instructions, expected %s" % (count, show(r)), count
-        if dispatches[count][1] != int(r[2], 16):
-            return ("vector dispatch %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
-                    (count, r[2], r[1], dispatches[count][1])), count
+        if count >= len(dut):
+            return "vector log ends after %d instructions, expected %s" % (count, show(r)), count
+        instr, writes, finished = dut[count]
+        if instr != int(r[2], 16):
+            return ("vector instruction %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
+                    (count, r[2], r[1], instr)), count
+        if not finished:
+            return ("vector instruction %d (0x%s at pc 0x%08x) never finished" %
+                    (count, r[2], r[1])), count
+        touched = set()
         for reg, value in r[6]:
-            run = expected.setdefault(reg, [])
-            if not run or run[-1][0] != value:
-                run.append((value, count, r))
-        count += 1
-    if count != len(dispatches):
-        return "vector unit received %d instructions, expected %d" % (len(dispatches), count), \
-            count
-    for reg in range(32):
-        seen = []
-        for time, value in values.get(reg, []):
-            if not seen or seen[-1][1] != value:
-                seen.append((time, value))
-        pos = 0
-        before = None
-        for value, index, r in expected.get(reg, []):
-            start = dispatches[index][0]
-            # on the way, only partial writes: each bit old or new
-            while pos < len(seen) and not (seen[pos][1] == value and seen[pos][0] >= start):
-                held = seen[pos][1]
-                if before is not None and (held is None or
-                                           (held ^ before) & (held ^ value) != 0):
-                    return ("vector instruction %d (0x%s at pc 0x%08x): v%d held 0x%s, "
-                            "neither 0x%032x before it nor 0x%032x after it" % (
-                                index, r[2], r[1], reg,
-                                "%032x" % held if held is not None else "unknown",
-                                before, value)), count
-                pos += 1
-            if pos == len(seen):
+            ref_file[reg] = value
+            touched.add(reg)
+        for reg, value in writes:
+            dut_file[reg] = value
+            touched.add(reg)
+        for reg in sorted(touched):
+            if ref_file[reg] != dut_file[reg]:
                 return ("vector instruction %d (0x%s at pc 0x%08x): v%d expected 0x%032x, "
-                        "last held 0x%s" % (
-                            index, r[2], r[1], reg, value,
-                            "%032x" % seen[-1][1] if seen and seen[-1][1] is not None
-                            else "unknown")), count
-            before = value
-            pos += 1
-        for time, held in seen[pos:]:
-            return ("v%d changed to 0x%s at time %d after its last expected value 0x%032x" % (
-                reg, "%032x" % held if held is not None else "unknown", time,
-                before or 0)), count
+                        "observed 0x%032x" % (count, r[2], r[1], reg, ref_file[reg],
+                                              dut_file[reg])), count
+        count += 1
+    if count < len(dut):
+        return "vector log has %d instructions, expected %d" % (len(dut), count), count
     return None, count
 
 

@@ -2,5 +2,4 @@
 -f rtl/sim_models.f
 dv/checkers/tri_vec_commit_mon.sv
 dv/unit/vec/tb_vec_vlsu.sv
-dv/unit/vec/tb_vec_rf_tap.sv
 dv/unit/vec/tb_vec.sv

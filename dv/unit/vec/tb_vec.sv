@@ -149,6 +149,9 @@ module tb_vec;
   // register checks: regfile (read the register file at the end of the case), store or scalar
   string   readback = "regfile";
   logic [32*128-1:0] rf_state;
+
+  // the register file through the trace wires of tri_vec
+  always_comb rf_state = u_dut.trace_regs;
   logic [31:0] responses[$];
   int      credits = QUEUE_DEPTH;
   int      sat_count = 0;
@@ -349,7 +352,6 @@ module tb_vec;
         items.delete();
         expected.delete();
         checks.delete();
-        u_vlsu.stored.delete();
         sat_known = 1'b0;
         sat_expect = 1'b0;
       end else if (tag == "v") begin
