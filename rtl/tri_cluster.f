@@ -42,6 +42,9 @@ rtl/core/tri_core_lsu.v
 rtl/core/tri_core_mul.v
 rtl/core/tri_core_regfile.v
 rtl/core/tri_core_rvc.v
+rtl/core/tri_core_vcfg.v
+rtl/core/tri_core_vdec.v
+rtl/core/tri_core_vmem.v
 rtl/core/tri_pmp.v
 rtl/vec/tri_vec_mul.v
 rtl/vec/tri_vec_div.v

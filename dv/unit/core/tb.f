@@ -1,4 +1,6 @@
--f rtl/core/tri_core.f
++incdir+dv/unit/core
+-f rtl/tri_cluster.f
+-f rtl/sim_models.f
 dv/checkers/tri_commit_mon.sv
 dv/unit/core/tb_core.sv
 dv/checkers/tri_core_checker.sv
