@@ -6,6 +6,11 @@ module tri_vec_commit_mon (
     input wire           rst_n,
     input wire           dispatch_valid,
     input wire [   31:0] dispatch_instr,
+    input wire [   31:0] dispatch_rs1,
+    input wire [   31:0] dispatch_vtype,
+    input wire [   31:0] dispatch_vl,
+    input wire [   31:0] dispatch_vstart,
+    input wire [    1:0] dispatch_vxrm,
     input wire [    3:0] wr_valid,
     input wire [ 4*5-1:0] wr_reg,
     input wire [4*128-1:0] wr_value,
@@ -28,6 +33,7 @@ module tri_vec_commit_mon (
   int     log_fd = 0;
   int     count = 0;
   int     errors = 0;
+  bit     detail = 0;
   logic [7:0] next_seq = 8'd0;
 
   // Hart number from the instance path: the last two generate indices are the tile and the core
@@ -51,6 +57,8 @@ module tri_vec_commit_mon (
 
   initial begin
     string prefix, name;
+    // +vec_log_detail adds a comment line with the operands of every dispatch
+    detail = $test$plusargs("vec_log_detail");
     if ($value$plusargs("vec_log=%s", prefix)) begin
       name   = $sformatf("%s%0d.log", prefix, hart_from_path($sformatf("%m")));
       log_fd = $fopen(name, "w");
@@ -92,6 +100,10 @@ module tri_vec_commit_mon (
         entry.done  = 1'b0;
         pending.push_back(entry);
         next_seq = next_seq + 8'd1;
+        if (detail && log_fd != 0)
+          $fdisplay(log_fd, "# %0t dispatch %0d 0x%08x rs1 %08x vtype %08x vl %0d vstart %0d vxrm %0d",
+                    $time, entry.seq, dispatch_instr, dispatch_rs1, dispatch_vtype, dispatch_vl,
+                    dispatch_vstart, dispatch_vxrm);
       end
       for (int port = 0; port < PORTS; port++) begin
         if (wr_valid[port]) begin
@@ -134,6 +146,11 @@ bind tri_vec tri_vec_commit_mon u_vec_commit_mon (
     .rst_n         (rst_n),
     .dispatch_valid(s_vec_req_valid),
     .dispatch_instr(s_vec_req_instr),
+    .dispatch_rs1  (s_vec_req_rs1),
+    .dispatch_vtype(s_vec_req_vtype),
+    .dispatch_vl   (s_vec_req_vl),
+    .dispatch_vstart(s_vec_req_vstart),
+    .dispatch_vxrm (s_vec_req_vxrm),
     .wr_valid      (trace_wr_valid),
     .wr_reg        (trace_wr_reg),
     .wr_value      (trace_wr_value),

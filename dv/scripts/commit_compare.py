@@ -167,7 +167,7 @@ def parse_vector_log(path):
     with open(path) as f:
         for number, line in enumerate(f, 1):
             line = line.strip()
-            if not line:
+            if not line or line.startswith("#"):
                 continue
             if line.startswith("error "):
                 raise ValueError("%s line %d: vector trace %s" % (path, number, line))

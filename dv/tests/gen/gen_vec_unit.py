@@ -13,9 +13,10 @@ keeps its old elements below k, as the V extension requires of the design.
 Output lines:
   case NAME MODE           MODE is burst (dispatch whenever a credit is free) or gap
   v REG W0 W1 W2 W3        load a register, word 0 first
-  i INSTR RS1 VTYPE VL VSTART VXRM
+  i INSTR RS1 VTYPE VL VSTART VXRM [IDLE CYCLES BEFORE DISPATCH]
   r VALUE                  scalar result of the instruction before
   s SAT                    vxsat after the case: 0, 1, or x when not checked
+  m                        memory back to the fixed pattern before the case
   c REG W0 W1 W2 W3        expected register contents
   end"""
 
@@ -64,6 +65,7 @@ class Case:
 
     def __init__(self, name, mode="gap"):
         Case.count += 1
+        self.fresh_memory = False
         self.name = "%s_%d" % (name, Case.count)
         self.mode = mode
         self.init = set()
@@ -220,6 +222,17 @@ class Builder:
             "waw_perm_alu": ["vslidedown.vi D, A, 1", "vand.vv D, A, B, v0.t"],
             "waw_div_perm": ["vremu.vv D, A, B", "vslide1down.vx D, A, x11"],
             "waw_alu_div": ["vmv.v.i D, 5", "vdivu.vv D, A, B, v0.t"],
+            # v0 as the mask of a slow instruction and the destination of a younger one
+            "war_mask_div_alu": ["vdivu.vv D, A, B, v0.t", "vadd.vv v0, A, B"],
+            "war_mask_mul_alu": ["vmul.vv D, A, B, v0.t", "vsub.vv v0, A, B"],
+            "war_mask_fxp_alu": ["vsadd.vv D, A, B, v0.t", "vxor.vv v0, A, B"],
+            "war_mask_perm_alu": ["vslidedown.vx D, A, x11, v0.t", "vor.vv v0, A, B"],
+            "war_mask_div_perm": ["vremu.vv D, A, B, v0.t", "vmv.s.x v0, x11"],
+            "war_mask_mul_div": ["vmacc.vv D, A, B, v0.t", "vdiv.vv v0, A, B"],
+            "war_v0_div_alu": ["vdiv.vv D, v0, B, v0.t", "vadd.vv v0, A, B"],
+            "raw_mask_alu_div": ["vmsltu.vv v0, A, B", "vdivu.vv D, A, B, v0.t"],
+            "raw_mask_mul_alu": ["vmul.vv v0, A, B", "vadd.vv D, A, B, v0.t"],
+            "raw_mask_perm_mul": ["vmsof.m v0, A", "vmulhu.vv D, A, B, v0.t"],
         }
         for sew, lmul in vtypes:
             n = max(1, lmul[0] // lmul[1])
@@ -289,13 +302,17 @@ class Builder:
             self.cases.append(case)
 
     # SPIKE
-    def program(self):
+    def program(self, first, last):
+        """One program for cases first to last - 1. It starts from the memory pattern, and so
+        does the testbench's load-store model at the first of these cases."""
         lines = ['#include "core_test.h"', "  .text", "  .option norvc", "  .globl test_main",
                  "test_main:", "  li t0, 0x600", "  csrs mstatus, t0", "  csrwi vxsat, 0"]
         for address in range(MEM_BASE, MEM_BASE + MEM_BYTES, 4):
             word = sum(pattern(address + b) << (8 * b) for b in range(4))
             lines += ["  li t0, 0x%x" % address, "  li t1, 0x%x" % word, "  sw t1, 0(t0)"]
-        for c, case in enumerate(self.cases):
+        self.cases[first].fresh_memory = True
+        for c in range(first, last):
+            case = self.cases[c]
             case.words = {}
             for reg in sorted(case.init):
                 case.words[reg] = [self.word() for _ in range(4)]
@@ -316,14 +333,26 @@ class Builder:
                 lines.append("  " + op["text"])
                 lines.append("  csrr x%d, vxsat" % SAT)
                 lines.append("  csrwi vxsat, 0")
-        lines.append("  j pass")
+        lines.append("  la t0, pass")
+        lines.append("  jr t0")
         return "\n".join(lines) + "\n"
 
     def run_spike(self, spike, work):
-        src = os.path.join(work, "unit.S")
-        elf = os.path.join(work, "unit.elf")
+        # programs of about 30,000 lines keep the code inside the test memory
+        first, size = 0, 0
+        for c, case in enumerate(self.cases):
+            size += 8 * len(case.init) + 9 * len(case.ops)
+            if size > 30000:
+                self.run_program(spike, work, first, c + 1)
+                first, size = c + 1, 0
+        if first < len(self.cases):
+            self.run_program(spike, work, first, len(self.cases))
+
+    def run_program(self, spike, work, first, last):
+        src = os.path.join(work, "unit%d.S" % first)
+        elf = os.path.join(work, "unit%d.elf" % first)
         with open(src, "w") as f:
-            f.write(self.program())
+            f.write(self.program(first, last))
         subprocess.run([CC, "-march=rv32imac_zicsr_zifencei_zve32x", "-mabi=ilp32", "-nostdlib",
                         "-nostartfiles", "-static", "-I" + CASES, "-T",
                         os.path.join(CASES, "link.ld"), os.path.join(CASES, "crt.S"), src, "-o",
@@ -336,7 +365,7 @@ class Builder:
             if len(parts) == 3 and parts[2].startswith("op_"):
                 c, o = parts[2][3:].split("_")
                 labels[int(parts[0], 16)] = (int(c), int(o))
-        log = os.path.join(work, "spike.log")
+        log = os.path.join(work, "spike%d.log" % first)
         with open(log, "w") as f:
             r = subprocess.run([spike, "--isa=" + SPIKE_ISA, "--priv=mu", "--pmpregions=8",
                                 "-m0x10001000:0x82000,0x80000000:0x100000", "--log-commits",
@@ -380,6 +409,8 @@ class Builder:
                     % seed)
             for case in self.cases:
                 f.write("case %s %s\n" % (case.name, case.mode))
+                if case.fresh_memory:
+                    f.write("m\n")
                 for reg in sorted(case.words):
                     f.write("v %d %s\n" % (reg, " ".join("%08x" % w for w in case.words[reg])))
                 sat = "0"

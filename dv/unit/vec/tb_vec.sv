@@ -129,6 +129,7 @@ module tb_vec;
     logic [31:0] vl;
     logic [31:0] vstart;
     logic [1:0]  vxrm;
+    int          delay;
     string       text;
   } item_t;
 
@@ -156,6 +157,7 @@ module tb_vec;
   int      credits = QUEUE_DEPTH;
   int      sat_count = 0;
   int      credit_errors = 0;
+  int      min_credits = QUEUE_DEPTH;
   int      passed = 0;
   int      failed = 0;
   int      cycle = 0;
@@ -176,6 +178,8 @@ module tb_vec;
       if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) > QUEUE_DEPTH)
         credit_errors <= credit_errors + 1;
       credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
+      if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) < min_credits)
+        min_credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
     end
   end
 
@@ -187,6 +191,7 @@ module tb_vec;
     item.vl = 32'd4;
     item.vstart = 32'd0;
     item.vxrm = 2'd0;
+    item.delay = -1;
     item.text = text;
     return item;
   endfunction
@@ -218,6 +223,7 @@ module tb_vec;
   task automatic dispatch(item_t item, bit gaps, output bit timed_out);
     int waited = 0;
     timed_out = 0;
+    if (item.delay > 0) repeat (item.delay) @(negedge clk);
     while (credits == 0) begin
       @(negedge clk);
       waited++;
@@ -236,7 +242,7 @@ module tb_vec;
     req_vxrm   = item.vxrm;
     @(negedge clk);
     idle_inputs();
-    if (gaps) repeat ($urandom_range(0, 3)) @(negedge clk);
+    if (gaps && item.delay < 0) repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
 
   task automatic run_case(string name, string mode, logic sat_known, logic sat_expect);
@@ -245,6 +251,7 @@ module tb_vec;
     bit ok = 1;
     string why = "";
     sat_count = 0;
+    min_credits = QUEUE_DEPTH;
     responses.delete();
     foreach (items[k]) begin
       dispatch(items[k], mode == "gap", timed_out);
@@ -297,6 +304,11 @@ module tb_vec;
       ok = 0;
       why = $sformatf("vxsat expected %0d, %0d saturation pulses", sat_expect, sat_count);
     end
+    // a queue-full case must have used every credit
+    if (ok && name.substr(0, 9) == "queue_full" && min_credits != 0) begin
+      ok = 0;
+      why = $sformatf("the queue never filled (fewest credits %0d)", min_credits);
+    end
     if (ok && credit_errors != 0) begin
       ok = 0;
       why = $sformatf("%0d credits returned beyond the queue depth", credit_errors);
@@ -315,7 +327,7 @@ module tb_vec;
   // CASE FILE
   initial begin
     string path, line, name, mode, only, tag, text;
-    int fd, code, reg_index, count;
+    int fd, code, reg_index, count, delay;
     logic [31:0] w[4];
     logic [31:0] instr, rs1, vtype, value;
     int vl, vstart, vxrm;
@@ -364,13 +376,17 @@ module tb_vec;
           items.push_back(item);
         end
       end else if (tag == "i") begin
-        code = $sscanf(line, "i %h %h %h %d %d %d", instr, rs1, vtype, vl, vstart, vxrm);
+        // an optional seventh field gives the idle cycles before this dispatch
+        delay = -1;
+        code = $sscanf(line, "i %h %h %h %d %d %d %d", instr, rs1, vtype, vl, vstart, vxrm,
+                       delay);
         item.instr = instr;
         item.rs1 = rs1;
         item.vtype = vtype;
         item.vl = vl;
         item.vstart = vstart;
         item.vxrm = vxrm[1:0];
+        item.delay = code == 7 ? delay : -1;
         item.text = line;
         items.push_back(item);
       end else if (tag == "r") begin
@@ -415,6 +431,8 @@ module tb_vec;
             checks.push_back(check);
           end
         end
+      end else if (tag == "m") begin
+        u_vlsu.stored.delete();
       end else if (tag == "end") begin
         if (only == "" || name == only) begin
           run_case(name, mode, sat_known, sat_expect);
