@@ -1,0 +1,174 @@
+Vector unit verification
+========================
+
+We check tri_vec against Spike at three levels. A unit testbench drives tri_vec through its
+core port, random vector programs run on ``tb_core`` and are compared commit by commit, and one
+generated program runs on all sixteen harts of the cluster. The tests were written from the RISC-V
+V extension 1.0 as it applies to Zve32x, from ``vec.rst``, ``units.rst`` and ``core.rst``, and
+not from the RTL.
+
+Reference
+---------
+
+Spike comes from the PyPI package ``spike``. This build has no ``--varch`` option, so it takes
+the vector configuration from the ISA string ``rv32imac_zicsr_zifencei_zve32x_zvl128b`` (ELEN 32
+from Zve32x, VLEN 128 from Zvl128b). Programs are built with
+``-march=rv32imac_zicsr_zifencei_zve32x``. Spike implements tail and mask agnostic as
+undisturbed, as tri_vec does, so the policies need no special handling.
+
+Spike raises an illegal-instruction exception for vector arithmetic with a nonzero vstart,
+which the V extension permits. tri_vec honours vstart instead. The random programs therefore
+write and read vstart but never leave it nonzero in front of an arithmetic instruction, and
+vstart above 0 is checked in the unit testbench only, as described below.
+
+Random programs
+---------------
+
+``dv/tests/gen/gen_vec.py`` writes one assembly program per seed. It uses the instruction
+table of ``dv/tests/gen/vec_isa.py``, which describes every Zve32x arithmetic instruction by
+its operands and their element widths relative to SEW. Register group sizes, alignment and the
+overlap rules of the V extension follow from that description, and the generator only emits
+legal register choices.
+
+A program
+
+- sets mstatus.VS and loads all 32 vector registers without vector loads. vmv.v.x with vl 4,
+  3, 2 and 1 leaves a different word in each lane, and a few registers then get vslide1down,
+  vid.v and vmerge patterns,
+- runs random items. These are vsetvli, vsetivli and vsetvl over every legal SEW and LMUL with AVL 0,
+  1, VLMAX, above VLMAX and random, illegal vtype values (vill) followed by a legal one,
+  arithmetic of every class with masks and vl below VLMAX, the scalar-returning instructions
+  with a scalar use of their result, writes of v0 by compares, and CSR items (vxrm, vxsat,
+  vcsr, vl, vtype, vlenb, vstart written then read back, and vstart reset by a vset
+  instruction),
+- ends with a dump that rewrites every register with vor.vv and reads element 0 of each with
+  vmv.x.s, then reads vxsat and vcsr.
+
+Vector loads and stores are not generated, because the core treats them as illegal until the
+load-store unit is built.
+
+Commit comparison
+-----------------
+
+``dv/checkers/tri_vec_commit_mon.sv`` is bound into tri_vec. It numbers the dispatches on
+``s_vec_req`` and follows the trace wires of ``vec.rst``. Each ``trace_wr_*`` write sets the
+value of that register for the instruction with that dispatch number, and ``trace_done_*``
+ends the instruction. The last write of a register by an instruction is its final value,
+because a younger writer waits until the older one is done with that register. With
+``+vec_log=<prefix>`` the monitor writes ``<prefix><hart>.log``, one line per instruction in
+dispatch order.
+
+.. code-block:: text
+
+   vec 17 0x0220a457 v8 0x...128 bits... v9 0x...
+
+A write by an unknown dispatch number or an instruction leaving out of order is logged as an
+error line. An instruction still in flight at the end is logged as pending. The hart number
+comes from the generate indices of the instance path (tile times four plus core) and is 0 in
+``tb_core``. ``+vec_log_detail`` adds a comment line with the operands and time of each
+dispatch.
+
+``dv/scripts/commit_compare.py`` compares each vector instruction of Spike's commit log with
+the monitor's line of the same dispatch number. Spike logs only the registers in which it
+wrote an element, while tri_vec may also write a register of the group in which every
+element stays undisturbed. Both sides therefore keep a copy of the register file, and after
+each instruction every register written by either side must hold the same value in both
+copies. Scalar results (vmv.x.s, vcpop.m, vfirst.m) and CSR reads are compared in the core's
+own commit log as before. An error line, a pending instruction, an unparsed line or a missing
+log fails the comparison.
+
+Unit testbench
+--------------
+
+``make unit-vec`` runs ``dv/unit/vec/tb_vec.sv`` on a case file that
+``dv/tests/gen/gen_vec_unit.py`` generates in the flow with Spike. A case loads the registers
+it reads, dispatches one or more instructions with explicit vtype, vl, vstart, vxrm and
+x[rs1], and checks the scalar results, vxsat and the registers it wrote. The same
+instructions run in one Spike program, whose commit log gives the expected values.
+
+.. list-table:: Case file lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``case NAME MODE``
+     - Start of a case. ``burst`` dispatches whenever a credit is free, ``gap`` waits 0 to 3
+       cycles between dispatches
+   * - ``m``
+     - The memory of the load-store model returns to its fixed pattern
+   * - ``v REG W0 W1 W2 W3``
+     - Load a register (vmv.v.x with vl 4, 3, 2, 1 at e32, so only the ALU is needed)
+   * - ``i INSTR RS1 VTYPE VL VSTART VXRM [IDLE]``
+     - Dispatch, optionally after the given number of idle cycles
+   * - ``r VALUE``
+     - Scalar result of the instruction before
+   * - ``s SAT``
+     - vxsat after the case, 0 or 1, or x when not checked
+   * - ``c REG W0 W1 W2 W3``
+     - Expected register contents at the end of the case
+   * - ``end``
+     - Run the case
+
+By default the registers are read from ``trace_regs`` once the unit is idle. ``+readback=store``
+stores them through the load-store model instead, and ``+readback=scalar`` reads them with
+vmv.x.s and vslidedown.vi, which also exercises those paths. ``+only=NAME`` runs one case.
+
+The testbench holds the four credits of the core, and a case fails when
+
+- a scalar result, a register word or vxsat differs from Spike,
+- a credit returns beyond the queue depth, or a case named queue_full never used every credit,
+- the unit is not idle with all credits back within 200,000 cycles (the case fails and the
+  testbench resets the unit before the next one).
+
+``dv/unit/vec/tb_vec_vlsu.sv`` models tri_vlsu for unit-stride loads and stores (vle8, vle16,
+vle32, vse8, vse16, vse32, masked or not). It reads and writes registers through the
+scoreboard ports of tri_vec with random pauses, one register per access and each marked last,
+over a memory whose bytes follow a fixed pattern that the generator also stores on Spike.
+
+The cases in CI are
+
+- every instruction on two vtypes, chosen in rotation so that every SEW and LMUL is used, and
+  one instruction of each class (ALU, fixed point, multiply, divide, permutation) on every
+  legal vtype, with random masks, vl, vxrm and legal overlaps,
+- vl 0, and vl below VLMAX with tails on every vtype, and all four rounding modes,
+- vstart above 0 on element-wise instructions. Spike runs them with vstart 0, and the
+  expected destination keeps its old elements below vstart, as the V extension requires,
+- chaining, WAR and WAW pairs between the ALU, the multiplier, the divider, the fixed-point
+  unit, the permutation unit and the load-store model in both directions, in burst and gap
+  modes, including v0 written behind an instruction that uses it as a mask,
+- queue full, with six divides of a whole group back to back with dependent work behind them.
+
+``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
+``VEC_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Vector content
+   * - ``make unit-vec``
+     - The unit testbench on seed 1 (CI)
+   * - ``make test-core``
+     - ``random_vec_01`` to ``random_vec_04``, 300 items each, default build (CI)
+   * - ``make test-top``
+     - ``vec_random``, the program ``dv/tests/cases/vec_random.S`` (gen_vec.py seed 7, 400
+       items, committed) on all 16 harts, each hart's commit log and vector log compared with
+       Spike (CI, default build only)
+   * - ``make test-vec-long``
+     - The long suites above (not in CI)
+
+Not covered
+-----------
+
+- Vector loads and stores at core and top level, and the review cases on scalar and vector
+  ordering, wait for the load-store unit. The unit testbench uses unit-stride accesses
+  through its model only.
+- vstart above 0 is not compared with Spike for arithmetic, only with the vstart rule applied
+  to Spike's vstart 0 results. vxsat is not checked for fixed-point cases with vstart above 0.
+- Illegal encodings and reserved register overlaps are never generated. Their traps belong to
+  the core's directed tests.
+- vl for AVL between VLMAX and 2*VLMAX is compared with Spike, which gives VLMAX. The V
+  extension also allows ceil(AVL / 2).
