@@ -230,6 +230,9 @@ class Builder:
             "war_mask_div_perm": ["vremu.vv D, A, B, v0.t", "vmv.s.x v0, x11"],
             "war_mask_mul_div": ["vmacc.vv D, A, B, v0.t", "vdiv.vv v0, A, B"],
             "war_v0_div_alu": ["vdiv.vv D, v0, B, v0.t", "vadd.vv v0, A, B"],
+            "war_v0_alu_perm": ["vadd.vv D, v0, B, v0.t", "vmv.s.x v0, x11"],
+            "war_v0_cmp_mul": ["vmsne.vv E, v0, B, v0.t", "vmul.vv v0, A, B"],
+            "war_v0_mul_perm": ["vmulhsu.vv D, A, v0, v0.t", "vmv.s.x v0, x11"],
             "raw_mask_alu_div": ["vmsltu.vv v0, A, B", "vdivu.vv D, A, B, v0.t"],
             "raw_mask_mul_alu": ["vmul.vv v0, A, B", "vadd.vv D, A, B, v0.t"],
             "raw_mask_perm_mul": ["vmsof.m v0, A", "vmulhu.vv D, A, B, v0.t"],
@@ -254,6 +257,21 @@ class Builder:
                             t = re.sub(r"\b%s\b" % k, "v%d" % r, t)
                         self.add_op(case, t, sew, lmul, vl)
                     self.cases.append(case)
+        # v0 as a source group of eight and the mask, then a younger write of v0
+        mask_groups = [
+            ("war_v0_cmp8_mul", ["vmsne.vx v18, v0, x11, v0.t", "vmul.vv v0, v8, v16"]),
+            ("war_v0_alu8_perm", ["vadd.vv v24, v0, v16, v0.t", "vmv.s.x v0, x11"]),
+            ("war_v0_mul8_perm", ["vmulhsu.vv v24, v8, v0, v0.t", "vmv.s.x v0, x11"]),
+            ("war_v0_div8_alu", ["vdivu.vv v24, v0, v8, v0.t", "vsub.vv v0, v8, v16"]),
+        ]
+        for sew in (8, 32):
+            for name, seq in mask_groups:
+                for mode in ("burst", "gap"):
+                    case = Case("%s_e%dm8_%s" % (name, sew, mode), mode)
+                    for text in seq:
+                        self.add_op(case, text, sew, (8, 1), vlmax(sew, (8, 1)))
+                    self.cases.append(case)
+
         # load-store unit model in both directions
         memory = {
             "raw_load_alu": ["vleS.v D, (x11)", "vadd.vv E, D, B"],
