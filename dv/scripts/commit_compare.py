@@ -147,8 +147,12 @@ def compare(ref, dut):
 
 
 # VECTOR REGISTER WRITES
+# The vector write monitor logs one line per dispatched instruction, in
+# dispatch order: vec N 0xINSTR followed by the final value of every register
+# the instruction wrote (vN 0xVALUE). An instruction still in flight at the end
+# carries "pending", and a trace error is logged as "error TEXT".
 
-VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)\s*$")
+VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)( pending)?\s*$")
 
 
 def is_vector_dispatch(instr):
@@ -158,20 +162,22 @@ def is_vector_dispatch(instr):
 
 
 def parse_vector_log(path):
-    """Entries (instr, [(register, value)]) of the vector write monitor, in dispatch order."""
+    """Entries (instr, [(register, value)], finished) of the vector write monitor."""
     entries = []
     with open(path) as f:
         for number, line in enumerate(f, 1):
             line = line.strip()
-            if not line:
+            if not line or line.startswith("#"):
                 continue
+            if line.startswith("error "):
+                raise ValueError("%s line %d: vector trace %s" % (path, number, line))
             m = VEC_RE.match(line)
             if not m:
                 raise ValueError("%s line %d not understood: %s" % (path, number, line))
             tokens = m.group(3).split()
             writes = [(int(tokens[i][1:]), int(tokens[i + 1], 16))
                       for i in range(0, len(tokens), 2)]
-            entries.append((int(m.group(2), 16), writes))
+            entries.append((int(m.group(2), 16), writes, m.group(4) is None))
     return entries
 
 
@@ -185,15 +191,18 @@ def compare_vector(ref, dut):
     same value in both copies."""
     ref_file, dut_file = [0] * 32, [0] * 32
     count = 0
-    for n, r in enumerate(ref):
+    for r in ref:
         if r[0] != "commit" or not is_vector_dispatch(r[2]):
             continue
         if count >= len(dut):
             return "vector log ends after %d instructions, expected %s" % (count, show(r)), count
-        instr, writes = dut[count]
+        instr, writes, finished = dut[count]
         if instr != int(r[2], 16):
             return ("vector instruction %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
                     (count, r[2], r[1], instr)), count
+        if not finished:
+            return ("vector instruction %d (0x%s at pc 0x%08x) never finished" %
+                    (count, r[2], r[1])), count
         touched = set()
         for reg, value in r[6]:
             ref_file[reg] = value

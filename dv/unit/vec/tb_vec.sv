@@ -8,11 +8,14 @@ module tb_vec;
   localparam int RS1_REG = 11;
   localparam int RD_REG = 12;
 
-  // ENCODINGS OF THE LOAD AND READ-BACK SEQUENCES (e32, m1, vl 4)
+  // ENCODINGS OF THE LOAD AND READ-BACK SEQUENCES (e32, m1)
   localparam logic [31:0] VMV_V_X = 32'h5e05c057;
-  localparam logic [31:0] VSLIDE1DOWN_VX = 32'h3e05e057;
   localparam logic [31:0] VMV_X_S = 32'h42002657;
   localparam logic [31:0] VSLIDEDOWN_VI1 = 32'h3e00b057;
+  localparam logic [31:0] VSE32_V = 32'h0205e027;
+
+  // Register checks store the register through the load-store model into this area
+  localparam logic [31:0] CHECK_BASE = 32'h2000_0000;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -126,6 +129,7 @@ module tb_vec;
     logic [31:0] vl;
     logic [31:0] vstart;
     logic [1:0]  vxrm;
+    int          delay;
     string       text;
   } item_t;
 
@@ -134,12 +138,26 @@ module tb_vec;
     string       what;
   } expect_t;
 
+  typedef struct {
+    logic [31:0] address;
+    logic [31:0] value;
+    string       what;
+  } check_t;
+
   item_t   items[$];
   expect_t expected[$];
+  check_t  checks[$];
+  // register checks: regfile (read the register file at the end of the case), store or scalar
+  string   readback = "regfile";
+  logic [32*128-1:0] rf_state;
+
+  // the register file through the trace wires of tri_vec
+  always_comb rf_state = u_dut.trace_regs;
   logic [31:0] responses[$];
   int      credits = QUEUE_DEPTH;
   int      sat_count = 0;
   int      credit_errors = 0;
+  int      min_credits = QUEUE_DEPTH;
   int      passed = 0;
   int      failed = 0;
   int      cycle = 0;
@@ -160,6 +178,8 @@ module tb_vec;
       if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) > QUEUE_DEPTH)
         credit_errors <= credit_errors + 1;
       credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
+      if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) < min_credits)
+        min_credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
     end
   end
 
@@ -171,6 +191,7 @@ module tb_vec;
     item.vl = 32'd4;
     item.vstart = 32'd0;
     item.vxrm = 2'd0;
+    item.delay = -1;
     item.text = text;
     return item;
   endfunction
@@ -202,6 +223,7 @@ module tb_vec;
   task automatic dispatch(item_t item, bit gaps, output bit timed_out);
     int waited = 0;
     timed_out = 0;
+    if (item.delay > 0) repeat (item.delay) @(negedge clk);
     while (credits == 0) begin
       @(negedge clk);
       waited++;
@@ -220,7 +242,7 @@ module tb_vec;
     req_vxrm   = item.vxrm;
     @(negedge clk);
     idle_inputs();
-    if (gaps) repeat ($urandom_range(0, 3)) @(negedge clk);
+    if (gaps && item.delay < 0) repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
 
   task automatic run_case(string name, string mode, logic sat_known, logic sat_expect);
@@ -229,6 +251,7 @@ module tb_vec;
     bit ok = 1;
     string why = "";
     sat_count = 0;
+    min_credits = QUEUE_DEPTH;
     responses.delete();
     foreach (items[k]) begin
       dispatch(items[k], mode == "gap", timed_out);
@@ -258,9 +281,33 @@ module tb_vec;
         end
       end
     end
+    if (ok) begin
+      foreach (checks[k]) begin
+        logic [31:0] word;
+        if (readback == "regfile") begin
+          word = rf_state[checks[k].address*32+:32];
+        end else begin
+          for (int b = 0; b < 4; b++) begin
+            logic [31:0] address = checks[k].address + b;
+            word[b*8+:8] = u_vlsu.stored.exists(address) ? u_vlsu.stored[address] : 8'hxx;
+          end
+        end
+        if (word !== checks[k].value) begin
+          ok = 0;
+          why = $sformatf("%s expected %08x observed %08x", checks[k].what, checks[k].value,
+                          word);
+          break;
+        end
+      end
+    end
     if (ok && sat_known && ((sat_count != 0) != sat_expect)) begin
       ok = 0;
       why = $sformatf("vxsat expected %0d, %0d saturation pulses", sat_expect, sat_count);
+    end
+    // a queue-full case must have used every credit
+    if (ok && name.substr(0, 9) == "queue_full" && min_credits != 0) begin
+      ok = 0;
+      why = $sformatf("the queue never filled (fewest credits %0d)", min_credits);
     end
     if (ok && credit_errors != 0) begin
       ok = 0;
@@ -280,13 +327,15 @@ module tb_vec;
   // CASE FILE
   initial begin
     string path, line, name, mode, only, tag, text;
-    int fd, code, reg_index, count;
+    int fd, code, reg_index, count, delay;
     logic [31:0] w[4];
     logic [31:0] instr, rs1, vtype, value;
     int vl, vstart, vxrm;
     logic sat_known, sat_expect;
     item_t item;
     expect_t want;
+    check_t check;
+    logic [31:0] address;
 
     idle_inputs();
     if (!$value$plusargs("cases=%s", path)) begin
@@ -295,6 +344,9 @@ module tb_vec;
       $fatal(1, "no case file");
     end
     if (!$value$plusargs("only=%s", only)) only = "";
+    // +readback=store or +readback=scalar checks registers through vector stores or
+    // through vmv.x.s and slides instead of reading the register file
+    if ($value$plusargs("readback=%s", text)) readback = text;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("tb_vec: cannot open %s", path);
@@ -311,22 +363,30 @@ module tb_vec;
         code = $sscanf(line, "case %s %s", name, mode);
         items.delete();
         expected.delete();
+        checks.delete();
         sat_known = 1'b0;
         sat_expect = 1'b0;
       end else if (tag == "v") begin
         code = $sscanf(line, "v %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
-        items.push_back(plain(with_reg(VMV_V_X, reg_index, 0), w[0], "load"));
-        for (int k = 1; k < 4; k++) begin
-          items.push_back(plain(with_reg(VSLIDE1DOWN_VX, reg_index, reg_index), w[k], "load"));
+        // vmv.v.x with vl 4, 3, 2, 1: word k is written last by the move with vl k + 1, and
+        // the tail stays undisturbed, so only the ALU is needed
+        for (int k = 3; k >= 0; k--) begin
+          item = plain(with_reg(VMV_V_X, reg_index, 0), w[k], "load");
+          item.vl = 32'(k + 1);
+          items.push_back(item);
         end
       end else if (tag == "i") begin
-        code = $sscanf(line, "i %h %h %h %d %d %d", instr, rs1, vtype, vl, vstart, vxrm);
+        // an optional seventh field gives the idle cycles before this dispatch
+        delay = -1;
+        code = $sscanf(line, "i %h %h %h %d %d %d %d", instr, rs1, vtype, vl, vstart, vxrm,
+                       delay);
         item.instr = instr;
         item.rs1 = rs1;
         item.vtype = vtype;
         item.vl = vl;
         item.vstart = vstart;
         item.vxrm = vxrm[1:0];
+        item.delay = code == 7 ? delay : -1;
         item.text = line;
         items.push_back(item);
       end else if (tag == "r") begin
@@ -340,16 +400,39 @@ module tb_vec;
         sat_expect = text == "1";
       end else if (tag == "c") begin
         code = $sscanf(line, "c %d %h %h %h %h", reg_index, w[0], w[1], w[2], w[3]);
-        // read word k, then slide the register down by one element
-        for (int k = 0; k < 4; k++) begin
-          items.push_back(plain(with_reg(VMV_X_S, 0, reg_index), 32'h0, "read"));
-          want.value = w[k];
-          want.what = $sformatf("v%0d word %0d", reg_index, k);
-          expected.push_back(want);
-          if (k != 3) begin
-            items.push_back(plain(with_reg(VSLIDEDOWN_VI1, reg_index, reg_index), 32'h0, "read"));
+        if (readback == "regfile") begin
+          // word k of register r is word 4r+k of the register file
+          for (int k = 0; k < 4; k++) begin
+            check.address = 32'(reg_index * 4 + k);
+            check.value = w[k];
+            check.what = $sformatf("v%0d word %0d", reg_index, k);
+            checks.push_back(check);
+          end
+        end else if (readback == "scalar") begin
+          // read word k, then slide the register down by one element
+          for (int k = 0; k < 4; k++) begin
+            items.push_back(plain(with_reg(VMV_X_S, 0, reg_index), 32'h0, "read"));
+            want.value = w[k];
+            want.what = $sformatf("v%0d word %0d", reg_index, k);
+            expected.push_back(want);
+            if (k != 3) begin
+              items.push_back(plain(with_reg(VSLIDEDOWN_VI1, reg_index, reg_index), 32'h0,
+                                    "read"));
+            end
+          end
+        end else begin
+          // store the register into its own 16 bytes of the check area
+          address = CHECK_BASE + 32'(checks.size()) * 4;
+          items.push_back(plain(with_reg(VSE32_V, reg_index, 0), address, "check"));
+          for (int k = 0; k < 4; k++) begin
+            check.address = address + 32'(k) * 4;
+            check.value = w[k];
+            check.what = $sformatf("v%0d word %0d", reg_index, k);
+            checks.push_back(check);
           end
         end
+      end else if (tag == "m") begin
+        u_vlsu.stored.delete();
       end else if (tag == "end") begin
         if (only == "" || name == only) begin
           run_case(name, mode, sat_known, sat_expect);

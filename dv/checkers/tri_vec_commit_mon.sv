@@ -1,0 +1,160 @@
+// Vector write monitor logging the final value of each register every dispatched instruction wrote.
+`include "tri_defs.vh"
+
+module tri_vec_commit_mon (
+    input wire           clk,
+    input wire           rst_n,
+    input wire           dispatch_valid,
+    input wire [   31:0] dispatch_instr,
+    input wire [   31:0] dispatch_rs1,
+    input wire [   31:0] dispatch_vtype,
+    input wire [   31:0] dispatch_vl,
+    input wire [   31:0] dispatch_vstart,
+    input wire [    1:0] dispatch_vxrm,
+    input wire [    3:0] wr_valid,
+    input wire [ 4*5-1:0] wr_reg,
+    input wire [4*128-1:0] wr_value,
+    input wire [ 4*8-1:0] wr_seq,
+    input wire           done_valid,
+    input wire [    7:0] done_seq
+);
+
+  localparam int PORTS = 4;
+  localparam int VLEN = 128;
+
+  typedef struct {
+    logic [7:0]      seq;
+    logic [31:0]     instr;
+    logic            done;
+    logic [VLEN-1:0] value[int];
+  } entry_t;
+
+  entry_t pending[$];
+  int     log_fd = 0;
+  int     count = 0;
+  int     errors = 0;
+  bit     detail = 0;
+  logic [7:0] next_seq = 8'd0;
+
+  // Hart number from the instance path: the last two generate indices are the tile and the core
+  // in the cluster, and a unit or core testbench has none.
+  function automatic int hart_from_path(string path);
+    int indices[$];
+    int value = -1;
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] == "[") value = 0;
+      else if (path[i] == "]" && value >= 0) begin
+        indices.push_back(value);
+        value = -1;
+      end else if (value >= 0 && path[i] >= "0" && path[i] <= "9")
+        value = value * 10 + (path[i] - "0");
+    end
+    if (indices.size() >= 2)
+      return indices[indices.size()-2] * `TRI_CORES_PER_TILE + indices[indices.size()-1];
+    if (indices.size() == 1) return indices[0];
+    return 0;
+  endfunction
+
+  initial begin
+    string prefix, name;
+    // +vec_log_detail adds a comment line with the operands of every dispatch
+    detail = $test$plusargs("vec_log_detail");
+    if ($value$plusargs("vec_log=%s", prefix)) begin
+      name   = $sformatf("%s%0d.log", prefix, hart_from_path($sformatf("%m")));
+      log_fd = $fopen(name, "w");
+      if (log_fd == 0) $display("tri_vec_commit_mon: cannot open %s", name);
+    end
+  end
+
+  function automatic string entry_text(entry_t entry, int number);
+    string text = $sformatf("vec %0d 0x%08x", number, entry.instr);
+    foreach (entry.value[r]) text = {text, $sformatf(" v%0d 0x%032x", r, entry.value[r])};
+    return text;
+  endfunction
+
+  // A trace error goes into the log too, so the comparison fails on it
+  function automatic void report(string text);
+    errors++;
+    $display("tri_vec_commit_mon: %m: %s", text);
+    if (log_fd != 0) $fdisplay(log_fd, "error %s", text);
+  endfunction
+
+  function automatic int find(logic [7:0] seq);
+    foreach (pending[i]) if (pending[i].seq == seq && !pending[i].done) return i;
+    return -1;
+  endfunction
+
+  // The last write of a register by an instruction is its final value, because a younger
+  // writer waits until the older one is done with that register.
+  always @(posedge clk) begin
+    int i;
+    if (!rst_n) begin
+      pending.delete();
+      next_seq = 8'd0;
+    end else begin
+      if (dispatch_valid) begin
+        entry_t entry;
+        entry.value.delete();
+        entry.seq   = next_seq;
+        entry.instr = dispatch_instr;
+        entry.done  = 1'b0;
+        pending.push_back(entry);
+        next_seq = next_seq + 8'd1;
+        if (detail && log_fd != 0)
+          $fdisplay(log_fd, "# %0t dispatch %0d 0x%08x rs1 %08x vtype %08x vl %0d vstart %0d vxrm %0d",
+                    $time, entry.seq, dispatch_instr, dispatch_rs1, dispatch_vtype, dispatch_vl,
+                    dispatch_vstart, dispatch_vxrm);
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        if (wr_valid[port]) begin
+          i = find(wr_seq[port*8+:8]);
+          if (i < 0) begin
+            report($sformatf("write of v%0d by unknown dispatch %0d", wr_reg[port*5+:5],
+                             wr_seq[port*8+:8]));
+          end else pending[i].value[wr_reg[port*5+:5]] = wr_value[port*VLEN+:VLEN];
+        end
+      end
+      if (done_valid) begin
+        i = find(done_seq);
+        if (i != 0) begin
+          report($sformatf("dispatch %0d left out of order", done_seq));
+        end
+        if (i >= 0) pending[i].done = 1'b1;
+      end
+      while (pending.size() != 0 && pending[0].done) begin
+        if (log_fd != 0) $fdisplay(log_fd, "%s", entry_text(pending[0], count));
+        count++;
+        void'(pending.pop_front());
+      end
+    end
+  end
+
+  // Instructions still in flight at the end are logged as they stand, so the comparison sees
+  // them as missing or incomplete.
+  final begin
+    if (log_fd != 0) begin
+      foreach (pending[i]) $fdisplay(log_fd, "%s pending", entry_text(pending[i], count + i));
+      $fclose(log_fd);
+    end
+    if (errors != 0) $display("tri_vec_commit_mon: %m: %0d trace errors", errors);
+  end
+
+endmodule
+
+bind tri_vec tri_vec_commit_mon u_vec_commit_mon (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dispatch_valid(s_vec_req_valid),
+    .dispatch_instr(s_vec_req_instr),
+    .dispatch_rs1  (s_vec_req_rs1),
+    .dispatch_vtype(s_vec_req_vtype),
+    .dispatch_vl   (s_vec_req_vl),
+    .dispatch_vstart(s_vec_req_vstart),
+    .dispatch_vxrm (s_vec_req_vxrm),
+    .wr_valid      (trace_wr_valid),
+    .wr_reg        (trace_wr_reg),
+    .wr_value      (trace_wr_value),
+    .wr_seq        (trace_wr_seq),
+    .done_valid    (trace_done_valid),
+    .done_seq      (trace_done_seq)
+);
