@@ -421,6 +421,7 @@ module tri_vec (
     input [`TRI_VEC_BYTES-1:0] be;
     integer b;
     begin
+      byte_mask = {VLEN{1'b0}};
       for (b = 0; b < `TRI_VEC_BYTES; b = b + 1) begin
         byte_mask[b*8+:8] = {8{be[b]}};
       end

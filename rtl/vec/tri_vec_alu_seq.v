@@ -156,6 +156,7 @@ module tri_vec_alu_seq (
     input signed_ext;
     integer k;
     begin
+      extend4 = 128'd0;
       for (k = 0; k < 4; k = k + 1) begin
         extend4[k*32+:32] = {{24{signed_ext & x[k*8+7]}}, x[k*8+:8]};
       end

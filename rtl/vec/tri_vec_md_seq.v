@@ -108,17 +108,18 @@ module tri_vec_md_seq (
     input [127:0] x;
     input [1:0] part;
     input [`TRI_SEW_W-1:0] width;
-    integer k;
+    integer n;
     reg [63:0] half;
     reg [31:0] quarter;
     begin
+      slots   = 128'd0;
       half    = part[0] ? x[127:64] : x[63:0];
       quarter = x[{part, 5'd0}+:32];
-      for (k = 0; k < 4; k = k + 1) begin
+      for (n = 0; n < 4; n = n + 1) begin
         case (width)
-          `TRI_SEW_8:  slots[k*32+:32] = {24'd0, quarter[k*8+:8]};
-          `TRI_SEW_16: slots[k*32+:32] = {16'd0, half[k*16+:16]};
-          default:     slots[k*32+:32] = x[k*32+:32];
+          `TRI_SEW_8:  slots[n*32+:32] = {24'd0, quarter[n*8+:8]};
+          `TRI_SEW_16: slots[n*32+:32] = {16'd0, half[n*16+:16]};
+          default:     slots[n*32+:32] = x[n*32+:32];
         endcase
       end
     end

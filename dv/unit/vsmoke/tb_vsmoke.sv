@@ -1,5 +1,4 @@
 // Smoke test of tri_vec: dispatch a generated program and compare the register file with Spike.
-`timescale 1ns / 1ps
 `include "tri_vec_defs.vh"
 
 module tb_vsmoke;
