@@ -25,7 +25,7 @@ TRAP_RE = re.compile(r"^core\s+(\d+): exception (\S+), epc 0x([0-9a-f]+)")
 # LOGS
 
 def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
-    """Entries (kind, pc, instr, priv, writes, stores) in program order."""
+    """Entries (kind, pc, instr, priv, writes, stores, vector writes) in program order."""
     entries = []
     started = not from_spike
     with open(path, errors="replace") as f:
@@ -41,12 +41,15 @@ def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
                         continue
                     started = True
                 tokens = m.group(5).split()
-                writes, stores = [], []
+                writes, stores, vwrites = [], [], []
                 i = 0
                 while i < len(tokens):
                     tok = tokens[i]
                     if re.fullmatch(r"x\d+", tok) and i + 1 < len(tokens):
                         writes.append((int(tok[1:]), tokens[i + 1]))
+                        i += 2
+                    elif re.fullmatch(r"v\d+", tok) and i + 1 < len(tokens):
+                        vwrites.append((int(tok[1:]), int(tokens[i + 1], 16)))
                         i += 2
                     elif tok == "mem" and i + 1 < len(tokens):
                         addr = int(tokens[i + 1], 16)
@@ -57,7 +60,8 @@ def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
                             i += 2
                     else:
                         i += 1
-                entries.append(("commit", pc, m.group(4), int(m.group(2)), writes, stores))
+                entries.append(("commit", pc, m.group(4), int(m.group(2)), writes, stores,
+                                vwrites))
                 continue
             m = TRAP_RE.match(line)
             if m and hart is not None and int(m.group(1)) != hart:
@@ -68,7 +72,7 @@ def parse_commit_log(path, from_spike, entry=0x80000000, hart=None):
                     cause = SPIKE_EXCEPTIONS.get(name, name)
                 else:
                     cause = int(name, 16)
-                entries.append(("trap", int(m.group(3), 16), cause, None, [], []))
+                entries.append(("trap", int(m.group(3), 16), cause, None, [], [], []))
     return entries
 
 
@@ -142,6 +146,102 @@ def compare(ref, dut):
     return None
 
 
+# VECTOR REGISTER WRITES
+# The vector write monitor logs each dispatch (d TIME INSTR) and each register
+# whose value changed (w TIME REG VALUE), in time order.
+
+VEC_LINE_RE = re.compile(r"^(d|w)\s+(\d+)\s+(?:(\d+)\s+)?([0-9a-fx]+)\s*$")
+
+
+def is_vector_dispatch(instr):
+    """An instruction the core hands to the vector unit (OP-V except vset*)."""
+    word = int(instr, 16)
+    return word & 0x7F == 0x57 and (word >> 12) & 7 != 7
+
+
+def parse_vector_log(path):
+    """Dispatches [(time, instr)] and register values {reg: [(time, value)]}."""
+    dispatches, values = [], {}
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.strip()
+            if not line:
+                continue
+            m = VEC_LINE_RE.match(line)
+            if not m or (m.group(1) == "w") != (m.group(3) is not None):
+                raise ValueError("%s line %d not understood: %s" % (path, number, line))
+            time = int(m.group(2))
+            if m.group(1) == "d":
+                dispatches.append((time, int(m.group(4), 16)))
+            else:
+                value = None if "x" in m.group(4) else int(m.group(4), 16)
+                values.setdefault(int(m.group(3)), []).append((time, value))
+    return dispatches, values
+
+
+def compare_vector(ref, dut):
+    """Compare the vector register values of the design with the reference.
+
+    The reference gives the value of every register after each vector
+    instruction that wrote it. The design may take several writes per register
+    and instruction, and younger instructions may already write other
+    registers, so each register is checked on its own: every value the
+    reference gives it must appear in the design's register, in the same order
+    and not before the instruction was dispatched, and the last values agree.
+    Repeated values count once on both sides."""
+    dispatches, values = dut
+    expected = {}
+    count = 0
+    for r in ref:
+        if r[0] != "commit" or not is_vector_dispatch(r[2]):
+            continue
+        if count >= len(dispatches):
+            return "vector unit received %d instructions, expected %s" % (count, show(r)), count
+        if dispatches[count][1] != int(r[2], 16):
+            return ("vector dispatch %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
+                    (count, r[2], r[1], dispatches[count][1])), count
+        for reg, value in r[6]:
+            run = expected.setdefault(reg, [])
+            if not run or run[-1][0] != value:
+                run.append((value, count, r))
+        count += 1
+    if count != len(dispatches):
+        return "vector unit received %d instructions, expected %d" % (len(dispatches), count), \
+            count
+    for reg in range(32):
+        seen = []
+        for time, value in values.get(reg, []):
+            if not seen or seen[-1][1] != value:
+                seen.append((time, value))
+        pos = 0
+        before = None
+        for value, index, r in expected.get(reg, []):
+            start = dispatches[index][0]
+            # on the way, only partial writes: each bit old or new
+            while pos < len(seen) and not (seen[pos][1] == value and seen[pos][0] >= start):
+                held = seen[pos][1]
+                if before is not None and (held is None or
+                                           (held ^ before) & (held ^ value) != 0):
+                    return ("vector instruction %d (0x%s at pc 0x%08x): v%d held 0x%s, "
+                            "neither 0x%032x before it nor 0x%032x after it" % (
+                                index, r[2], r[1], reg,
+                                "%032x" % held if held is not None else "unknown",
+                                before, value)), count
+                pos += 1
+            if pos == len(seen):
+                return ("vector instruction %d (0x%s at pc 0x%08x): v%d expected 0x%032x, "
+                        "last held 0x%s" % (
+                            index, r[2], r[1], reg, value,
+                            "%032x" % seen[-1][1] if seen and seen[-1][1] is not None
+                            else "unknown")), count
+            before = value
+            pos += 1
+        for time, held in seen[pos:]:
+            return ("v%d changed to 0x%s at time %d after its last expected value 0x%032x" % (
+                reg, "%032x" % held if held is not None else "unknown", time,
+                before or 0)), count
+    return None, count
+
 
 MRET = 0x30200073
 
@@ -192,6 +292,7 @@ def main():
     ap.add_argument("--hart", type=int, default=None, help="hart number in the spike log")
     ap.add_argument("--entry", default="80000000", help="first pc of the program (hex)")
     ap.add_argument("--stores", help="store log of the data responder, W <word> <be> <data>")
+    ap.add_argument("--vector", help="log of the vector write monitor")
     args = ap.parse_args()
     ref = cut_at_tohost(parse_commit_log(args.spike, True, int(args.entry, 16), args.hart),
                         int(args.tohost, 16))
@@ -201,6 +302,8 @@ def main():
     diff = compare(ref, parse_commit_log(args.rtl, False))
     if diff is None and args.stores:
         diff, _ = compare_stores(ref, args.stores)
+    if diff is None and args.vector:
+        diff, _ = compare_vector(ref, parse_vector_log(args.vector))
     if diff:
         print("FAIL " + diff)
         return 1
