@@ -176,7 +176,11 @@ A unit working for entry n may
 
 A unit never checks its own entry, so an instruction may read and write the same register.
 The ALU and the multiply-divide sequencer clear a read bit when a step reads a register for the
-last time and a write bit when the last write to a register lands. The load-store port clears
+last time and a write bit when the last write to a register lands. Two exceptions keep read
+bits until done. A masked instruction whose source group contains v0 still needs v0 for the
+mask of its later steps, so v0 stays reserved. When the vs2 and vs1 groups overlap (a wide vs2
+group holding the narrow vs1 group, for example), the two operands reach a shared register at
+different steps, so none of the instruction's reads is released early. The load-store port clears
 them with ``s_vlsu_rd_last`` and ``s_vlsu_wr_last``. Done clears both masks of the entry, which
 releases registers the instruction never touched (tail registers beyond vl, for example).
 

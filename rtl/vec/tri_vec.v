@@ -165,9 +165,10 @@ module tri_vec (
   wire [               31:0] dec_pend_write;
   wire [               31:0] dec_pend_read;
   wire                       dec_no_work;
+  wire                       dec_src_overlap;
 
   tri_vec_decode u_decode (
-      .instr     (cand_instr),
+      .instr      (cand_instr),
       .vlmul     (cand_vlmul),
       .sew       (cand_sew),
       .vl        (cand_vl),
@@ -189,7 +190,8 @@ module tri_vec (
       .scalar    (dec_scalar),
       .pend_write(dec_pend_write),
       .pend_read (dec_pend_read),
-      .no_work   (dec_no_work)
+      .no_work    (dec_no_work),
+      .src_overlap(dec_src_overlap)
   );
 
   // ISSUE
@@ -328,6 +330,23 @@ module tri_vec (
     end
   endfunction
 
+  // A source group may contain v0. Its read reservation stays until done when the steps
+  // still to come need v0 as mask or carry, and so do all reads of overlapping source groups.
+  reg  [DEPTH-1:0] hold_reads_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reads_reg <= {DEPTH{1'b0}};
+    end else if (issue_fire) begin
+      hold_reads_reg[issue_reg] <= dec_src_overlap;
+    end
+  end
+
+  wire alu_release_a = ((alu_rd_a_reg != {RW{1'b0}}) || ~alu_sb_rd_v0) && ~hold_reads_reg[alu_sb_entry];
+  wire alu_release_b = ((alu_rd_b_reg != {RW{1'b0}}) || ~alu_sb_rd_v0) && ~hold_reads_reg[alu_sb_entry];
+  wire md_release_a = ((md_rd_a_reg != {RW{1'b0}}) || ~md_sb_rd_v0) && ~hold_reads_reg[md_sb_entry];
+  wire md_release_b = ((md_rd_b_reg != {RW{1'b0}}) || ~md_sb_rd_v0) && ~hold_reads_reg[md_sb_entry];
+
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_clear
       wire [QW-1:0] entry = e[QW-1:0];
@@ -344,16 +363,16 @@ module tri_vec (
         if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_entry_reg == entry)) begin
           clear_write[e] = clear_write[e] | one_hot(s_vlsu_wr_reg);
         end
-        if (alu_rel_rd_a && (alu_sb_entry == entry)) begin
+        if (alu_rel_rd_a && alu_release_a && (alu_sb_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(alu_rd_a_reg);
         end
-        if (alu_rel_rd_b && (alu_sb_entry == entry)) begin
+        if (alu_rel_rd_b && alu_release_b && (alu_sb_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(alu_rd_b_reg);
         end
-        if (md_rel_rd_a && (md_sb_entry == entry)) begin
+        if (md_rel_rd_a && md_release_a && (md_sb_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(md_rd_a_reg);
         end
-        if (md_rel_rd_b && (md_sb_entry == entry)) begin
+        if (md_rel_rd_b && md_release_b && (md_sb_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(md_rd_b_reg);
         end
         if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_entry_reg == entry)) begin

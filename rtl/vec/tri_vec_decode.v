@@ -24,7 +24,8 @@ module tri_vec_decode (
     output wire [                  31:0] scalar,
     output wire [                  31:0] pend_write,
     output wire [                  31:0] pend_read,
-    output wire                          no_work
+    output wire                          no_work,
+    output wire                          src_overlap
 );
 
   // FIELDS
@@ -270,8 +271,13 @@ module tri_vec_decode (
   wire [31:0] mem_vd = group_mask(vd, 4'sd3);
   wire [31:0] mem_index = indexed ? group_mask(vs2, 4'sd3) : 32'd0;
   wire [31:0] arith_write = group_mask(vd, vd_log);
-  wire [31:0] arith_read = (use_vs2 ? group_mask(vs2, vs2_log) : 32'd0) |
-      ((use_vs1 || (unit == `TRI_VEC_UNIT_PERM)) ? group_mask(vs1, vs1_log) : 32'd0);
+  wire [31:0] vs2_read = use_vs2 ? group_mask(vs2, vs2_log) : 32'd0;
+  wire [31:0] vs1_read = (use_vs1 || (unit == `TRI_VEC_UNIT_PERM)) ? group_mask(vs1, vs1_log) : 32'd0;
+  wire [31:0] arith_read = vs2_read | vs1_read;
+
+  // Source groups of different sizes may overlap. Their registers are then released only when
+  // the instruction is done, because the two operands reach a shared register at different steps.
+  assign src_overlap = |(vs2_read & vs1_read);
 
   assign pend_write = is_mem ? (is_store ? 32'd0 : mem_vd) : (no_work ? 32'd0 : arith_write);
   assign pend_read  = is_mem ? ((is_store ? mem_vd : 32'd0) | mem_index | v0_mask) :
