@@ -350,7 +350,8 @@ host port and each DMA channel.
 Scalar and vector accesses of one hart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The vector units are not built yet. These rules bind them when they are.
+The core side of these rules is built (``core.rst``, Ordering with vector memory accesses).
+tri_vlsu is not built yet, and the rules bind it when it is.
 
 - Scalar and vector accesses of a hart keep program order for overlapping bytes. A younger
   scalar load waits only while it overlaps a pending older vector store. For an indexed store
