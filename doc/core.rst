@@ -565,5 +565,7 @@ tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core
 on the synthesized netlist without wires at 3.0 ns, with 43,528 standard cells. At the slow
 corner the worst setup slack was 1168 ps, from the fetch-to-decode instruction register
 through the vector decoder to ``perf_event[5]``, and 1170 ps between registers. The default
-parameters leave ``ENABLE_VLSU`` at 0, so the vector memory ordering table was not
-synthesized. Hold was not checked, because there is no clock tree at that stage.
+parameters leave ``ENABLE_VLSU`` at 0, so the vector memory ordering table is not in that
+netlist. A second run with the default of ``ENABLE_VLSU`` set to 1 in the flow's source copy
+had 49,921 cells and 1033 ps of slack at the slow corner on the same output path, and 1176 ps
+between registers, on the stride multiply into the ordering table. Hold was not checked, because there is no clock tree at that stage.

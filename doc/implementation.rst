@@ -279,7 +279,9 @@ Core (``tri_core``)
   stall to ``perf_event[5]`` (slack 1168.4). Between registers the worst path is from
   ``u_fetch.half_valid_reg`` to the fetch pc (1170.5), and the execute stage's decode
   registers (``e_is_mul``, ``e_is_lr`` and others) follow at 1189. The vector memory ordering
-  table is not in this netlist, because ``ENABLE_VLSU`` is 0 by default.
+  table is not in this netlist, because ``ENABLE_VLSU`` is 0 by default. With ``ENABLE_VLSU``
+  at 1 the core has 49,921 cells, 1033.3 ps of slack on the same output path and 1176.2 ps
+  between registers, on the stride multiply into the ordering table.
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
 
