@@ -233,11 +233,11 @@ module tri_core #(
       .is_fence_i  (dec_is_fence_i)
   );
 
-  wire [4:0] d_rs1 = fd_instr[19:15];
-  wire [4:0] d_rs2 = fd_instr[24:20];
-  wire [4:0] d_rd = fd_instr[11:7];
-  wire       d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
-  wire       d_uses_agu = d_is_mem || dec_is_jalr;
+  wire [ 4:0] d_rs1 = fd_instr[19:15];
+  wire [ 4:0] d_rs2 = fd_instr[24:20];
+  wire [ 4:0] d_rd = fd_instr[11:7];
+  wire        d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
+  wire        d_uses_agu = d_is_mem || dec_is_jalr;
 
   // VECTOR DECODE
   wire       vs_off;
@@ -647,8 +647,8 @@ module tri_core #(
   end
 
   // VECTOR DECODE TO EXECUTE
-  // Vector memory instructions carry the size of their byte range. Strided and indexed ones
-  // cover every address until the load-store unit reports their range.
+  // Vector memory instructions carry the size of their byte range, or for a strided access
+  // the element count and size that execute multiplies out.
   localparam [2:0] WIDTH_8 = 3'b000;
   localparam [2:0] WIDTH_16 = 3'b101;
 

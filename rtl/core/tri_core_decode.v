@@ -271,7 +271,7 @@ module tri_core_decode (
         end
       end
 
-      // Every vector encoding traps while the vector units are absent.
+      // Vector encodings are decoded and checked in tri_core_vdec.
       OPC_OP_V, OPC_LOAD_FP, OPC_STORE_FP: illegal = 1'b1;
 
       default: illegal = 1'b1;
