@@ -334,8 +334,8 @@ Results
      - Passed
      - Failed
    * - Directed, default build (reset_restart counts four runs)
-     - 24
-     - 24
+     - 30
+     - 30
      - 0
    * - Random, default build
      - 20
@@ -345,13 +345,21 @@ Results
      - 10
      - 10
      - 0
+   * - Random vector programs, default build (``gen_vec.py``)
+     - 4
+     - 4
+     - 0
    * - Directed and random, minimal build
-     - 28
-     - 28
+     - 29
+     - 29
+     - 0
+   * - Directed, vector load-store build
+     - 2
+     - 2
      - 0
 
-The whole run takes about a minute on 8 cores including the two builds, and the runs alone
-take about 40 seconds with two jobs. The largest delay from an event pulse to the retirement
+The whole run takes about eight minutes with two jobs, most of it the three builds, which
+now include tri_vec. The largest delay from an event pulse to the retirement
 of a waiting WFI was 2 cycles, and the random programs with interrupts took between 180 and
 621 interrupts each.
 
