@@ -314,7 +314,7 @@ alone there (``-DNO_PMP``). These cases carry the prefix ``minimal_``.
 Running
 ~~~~~~~
 
-``make test-core`` (``dv/core.mk``) builds both testbenches through ``make build-unit-core``
+``make test-core`` (``dv/core.mk``) builds the three testbenches through ``make build-unit-core``
 and runs ``dv/scripts/core_tests.py``, which needs ``spike`` on the path (PyPI package
 ``spike``, which calls ``dtc`` from the Debian package ``device-tree-compiler``). Each case runs
 in ``build/unit/core/runs/<case>`` with its ELF, disassembly, Spike log, commit log, store log
