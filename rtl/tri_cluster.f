@@ -21,6 +21,17 @@ rtl/net/tri_net_rsp_link.v
 rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v
+rtl/vec/tri_vec.v
+rtl/vec/tri_vec_alu_elem.v
+rtl/vec/tri_vec_alu_seq.v
+rtl/vec/tri_vec_alu_simd.v
+rtl/vec/tri_vec_decode.v
+rtl/vec/tri_vec_md_seq.v
+rtl/vec/tri_vec_perm.v
+rtl/vec/tri_vec_perm_gather.v
+rtl/vec/tri_vec_perm_mask.v
+rtl/vec/tri_vec_perm_red.v
+rtl/vec/tri_vec_regfile.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
 rtl/core/tri_core_csr.v
@@ -31,7 +42,14 @@ rtl/core/tri_core_lsu.v
 rtl/core/tri_core_mul.v
 rtl/core/tri_core_regfile.v
 rtl/core/tri_core_rvc.v
+rtl/core/tri_core_vcfg.v
+rtl/core/tri_core_vdec.v
+rtl/core/tri_core_vmem.v
 rtl/core/tri_pmp.v
+rtl/vec/tri_vec_mul.v
+rtl/vec/tri_vec_div.v
+rtl/vec/tri_vec_fxp_lane.v
+rtl/vec/tri_vec_fxp.v
 rtl/sys/tri_axi.v
 rtl/sys/tri_axi_beat.v
 rtl/sys/tri_axi_fifo.v
