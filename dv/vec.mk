@@ -20,20 +20,26 @@ run-unit-vec: PLUSARGS += +cases=$(BUILD)/unit/vec/cases.txt
 # Every instruction on every vtype for several seeds, then long random programs on tb_core.
 test-vec-long: build-unit-vec
 	@mkdir -p $(BUILD)/unit/vec/long
-	@fail=0; \
+	@passed=0; failed=0; \
 	for seed in $$(seq 1 $(VEC_LONG_SEEDS)); do \
-	  cases=$(BUILD)/unit/vec/long/cases_$$seed.txt; \
-	  $(PYTHON) dv/tests/gen/gen_vec_unit.py --full --seed $$seed --spike $(SPIKE) --out $$cases \
-	    || { echo "CASE vec_long_$$seed: FAIL generator"; fail=1; continue; }; \
+	  cases=$(BUILD)/unit/vec/long/cases_$$seed.txt; log=$(BUILD)/unit/vec/long/run_$$seed.log; \
+	  if ! $(PYTHON) dv/tests/gen/gen_vec_unit.py --full --seed $$seed --spike $(SPIKE) \
+	       --out $$cases > /dev/null; then \
+	    echo "CASE unit_full_$$seed: FAIL generator"; failed=$$((failed+1)); continue; fi; \
 	  (cd $(BUILD)/unit/vec && ./tb_vec +cases=$$cases +verilator+seed+$$seed \
-	    > long/run_$$seed.log 2>&1); \
-	  tail -1 $(BUILD)/unit/vec/long/run_$$seed.log | grep -q ': [0-9]* passed, 0 failed' \
-	    || { grep -E '^CASE .*FAIL' $(BUILD)/unit/vec/long/run_$$seed.log | head -20; fail=1; }; \
-	  grep -E '^vec: ' $(BUILD)/unit/vec/long/run_$$seed.log || { echo "CASE vec_long_$$seed: FAIL no closing line"; fail=1; }; \
+	    +verilator+rand+reset+2 > $$log 2>&1); \
+	  grep -E '^CASE .*FAIL' $$log | head -20; \
+	  if grep -qE '^vec: [0-9]+ passed, 0 failed' $$log; then \
+	    echo "CASE unit_full_$$seed: PASS $$(grep -E '^vec: ' $$log)"; passed=$$((passed+1)); \
+	  else echo "CASE unit_full_$$seed: FAIL $$(grep -E '^vec: ' $$log || echo no closing line)"; \
+	    failed=$$((failed+1)); fi; \
 	done; \
-	$(PYTHON) dv/scripts/core_tests.py --build $(BUILD)/unit/core --spike $(SPIKE) --jobs $(JOBS) \
-	  --seeds 0 --irq-seeds 0 --minimal-seeds 0 --vec-seeds 40 --vec-length 2000 \
-	  --only 'random_vec' || fail=1; \
-	exit $$fail
+	if $(PYTHON) dv/scripts/core_tests.py --build $(BUILD)/unit/core --spike $(SPIKE) \
+	     --jobs $(JOBS) --seeds 0 --irq-seeds 0 --minimal-seeds 0 --vec-seeds 40 \
+	     --vec-length 2000 --only 'random_vec' > $(BUILD)/unit/vec/long/core.log 2>&1; then \
+	  passed=$$((passed+1)); echo "CASE core_random_vec: PASS"; \
+	else failed=$$((failed+1)); grep -E '^CASE .*FAIL' $(BUILD)/unit/vec/long/core.log; \
+	  echo "CASE core_random_vec: FAIL $$(tail -1 $(BUILD)/unit/vec/long/core.log)"; fi; \
+	echo "vec-long: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 .PHONY: test-vec-long

@@ -150,9 +150,6 @@ module tb_vec;
   // register checks: regfile (read the register file at the end of the case), store or scalar
   string   readback = "regfile";
   logic [32*128-1:0] rf_state;
-
-  // the register file through the trace wires of tri_vec
-  always_comb rf_state = u_dut.trace_regs;
   logic [31:0] responses[$];
   int      credits = QUEUE_DEPTH;
   int      sat_count = 0;
@@ -160,11 +157,12 @@ module tb_vec;
   int      min_credits = QUEUE_DEPTH;
   int      passed = 0;
   int      failed = 0;
-  int      cycle = 0;
+
+  // the register file through the trace wires of tri_vec
+  always_comb rf_state = u_dut.trace_regs;
 
   // MONITORS
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (rst_n) begin
       if (rsp_valid) responses.push_back(rsp_data);
       if (sat) sat_count <= sat_count + 1;
