@@ -240,34 +240,34 @@ module tri_core #(
   wire        d_uses_agu = d_is_mem || dec_is_jalr;
 
   // VECTOR DECODE
-  wire        vs_off;
-  wire        vtype_vill;
-  wire [ 1:0] vtype_vsew;
-  wire [ 2:0] vtype_vlmul;
-  wire        vstart_zero;
-  wire [ 7:0] vec_vl;
-  wire        vdec_vector;
-  wire        vdec_illegal;
-  wire        vdec_config;
-  wire        vdec_memory;
-  wire        vdec_mem_store;
-  wire        vdec_mem_indexed;
-  wire        vdec_mem_strided;
-  wire        vdec_mem_whole;
-  wire        vdec_mem_mask;
-  wire        vdec_uses_rs1;
-  wire        vdec_uses_rs2;
-  wire        vdec_writes_rd;
-  wire        vdec_scalar_result;
+  wire       vs_off;
+  wire       vtype_vill;
+  wire [1:0] vtype_vsew;
+  wire [2:0] vtype_vlmul;
+  wire       vstart_zero;
+  wire [7:0] vec_vl;
+  wire       vdec_vector;
+  wire       vdec_illegal;
+  wire       vdec_config;
+  wire       vdec_memory;
+  wire       vdec_mem_store;
+  wire       vdec_mem_indexed;
+  wire       vdec_mem_strided;
+  wire       vdec_mem_whole;
+  wire       vdec_mem_mask;
+  wire       vdec_uses_rs1;
+  wire       vdec_uses_rs2;
+  wire       vdec_writes_rd;
+  wire       vdec_scalar_result;
 
-  reg         e_is_vector;
-  reg         e_is_vset;
-  reg         e_is_vmem;
-  reg         e_vec_scalar;
+  reg        e_is_vector;
+  reg        e_is_vset;
+  reg        e_is_vmem;
+  reg        e_vec_scalar;
 
   // A vector instruction in execute clears vstart as it leaves, so the one behind it in decode
   // checks its vstart rules against zero.
-  wire        d_vstart_zero = vstart_zero || (e_valid && e_is_vector);
+  wire       d_vstart_zero = vstart_zero || (e_valid && e_is_vector);
 
   tri_core_vdec #(
       .ENABLE_VECTOR(ENABLE_VECTOR),
@@ -294,11 +294,11 @@ module tri_core #(
       .scalar_result(vdec_scalar_result)
   );
 
-  wire d_illegal = vdec_vector ? vdec_illegal : dec_illegal;
-  wire d_uses_rs1 = dec_uses_rs1 || vdec_uses_rs1;
-  wire d_uses_rs2 = dec_uses_rs2 || vdec_uses_rs2;
-  wire d_writes_rd = dec_writes_rd || vdec_writes_rd;
-  wire d_dispatch = vdec_vector && !vdec_illegal && !vdec_config;
+  wire        d_illegal = vdec_vector ? vdec_illegal : dec_illegal;
+  wire        d_uses_rs1 = dec_uses_rs1 || vdec_uses_rs1;
+  wire        d_uses_rs2 = dec_uses_rs2 || vdec_uses_rs2;
+  wire        d_writes_rd = dec_writes_rd || vdec_writes_rd;
+  wire        d_dispatch = vdec_vector && !vdec_illegal && !vdec_config;
 
   // REGISTER READ
   wire [31:0] rf_rs1_data;
@@ -405,7 +405,7 @@ module tri_core #(
                         ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
                          (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
 
-  wire        d_vec_wait;
+  wire d_vec_wait;
   wire        d_hazard = !fd_fault &&
                          ((d_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
                           (d_uses_rs2 && wait_rs2) || wait_rd || d_vec_wait);
@@ -647,45 +647,51 @@ module tri_core #(
   end
 
   // VECTOR DECODE TO EXECUTE
-  // Vector memory instructions carry the size of their byte range. Strided and indexed ones
-  // cover every address until the load-store unit reports their range.
+  // Vector memory instructions carry the size of their byte range, or for a strided access
+  // the element count and size that execute multiplies out.
   localparam [2:0] WIDTH_8 = 3'b000;
   localparam [2:0] WIDTH_16 = 3'b101;
 
-  wire [ 3:0] d_vmem_fields = {1'b0, fd_instr[31:29]} + 4'd1;
+  wire [3:0] d_vmem_fields = {1'b0, fd_instr[31:29]} + 4'd1;
   wire [ 1:0] d_vmem_eew = (fd_instr[14:12] == WIDTH_8) ? 2'd0 :
                            (fd_instr[14:12] == WIDTH_16) ? 2'd1 : 2'd2;
   wire [11:0] d_vmem_elements = vec_vl * d_vmem_fields;
   wire [12:0] d_vmem_bytes = vdec_mem_whole ? {5'd0, d_vmem_fields, 4'd0} :
                              vdec_mem_mask ? {8'd0, vec_vl[7:3]} + {12'd0, vec_vl[2:0] != 3'd0} :
                              {1'b0, d_vmem_elements} << d_vmem_eew;
-  wire        d_is_rl = dec_is_amo && fd_instr[25];
-  wire [ 3:0] vmem_match_any;
-  wire [ 3:0] vmem_match_store;
+  wire d_is_rl = dec_is_amo && fd_instr[25];
+  wire [3:0] vmem_match_any;
+  wire [3:0] vmem_match_store;
 
-  reg         e_vmem_store;
-  reg         e_vmem_known;
-  reg         e_vmem_empty;
-  reg  [12:0] e_vmem_span;
-  reg  [ 3:0] e_vmem_match;
-  reg         e_vcsr;
-  reg         e_vec_sync;
-  reg         e_is_rl;
+  reg e_vmem_store;
+  reg e_vmem_known;
+  reg e_vmem_empty;
+  reg [12:0] e_vmem_span;
+  reg e_vmem_strided;
+  reg [7:0] e_vmem_count;
+  reg [5:0] e_vmem_element;
+  reg [3:0] e_vmem_match;
+  reg e_vcsr;
+  reg e_vec_sync;
+  reg e_is_rl;
 
   always @(posedge clk) begin
     if (d_go) begin
-      e_is_vector  <= d_dispatch && !d_exc;
-      e_is_vset    <= vdec_config && !d_exc;
-      e_is_vmem    <= vdec_memory && !d_exc;
-      e_vec_scalar <= vdec_scalar_result && !d_exc;
-      e_vmem_store <= vdec_mem_store;
-      e_vmem_known <= !vdec_mem_indexed && !vdec_mem_strided;
-      e_vmem_empty <= (d_vmem_bytes == 13'd0);
-      e_vmem_span  <= d_vmem_bytes - 13'd1;
-      e_vmem_match <= dec_is_load ? vmem_match_store : vmem_match_any;
-      e_vcsr       <= dec_is_csr && vcsr_check_vector;
-      e_vec_sync   <= dec_is_csr && vcsr_check_sync && !d_exc;
-      e_is_rl      <= d_is_rl && !d_exc;
+      e_is_vector    <= d_dispatch && !d_exc;
+      e_is_vset      <= vdec_config && !d_exc;
+      e_is_vmem      <= vdec_memory && !d_exc;
+      e_vec_scalar   <= vdec_scalar_result && !d_exc;
+      e_vmem_store   <= vdec_mem_store;
+      e_vmem_known   <= !vdec_mem_indexed && !vdec_mem_strided;
+      e_vmem_empty   <= (d_vmem_bytes == 13'd0);
+      e_vmem_span    <= d_vmem_bytes - 13'd1;
+      e_vmem_strided <= vdec_mem_strided;
+      e_vmem_count   <= vec_vl - 8'd1;
+      e_vmem_element <= {2'd0, d_vmem_fields} << d_vmem_eew;
+      e_vmem_match   <= dec_is_load ? vmem_match_store : vmem_match_any;
+      e_vcsr         <= dec_is_csr && vcsr_check_vector;
+      e_vec_sync     <= dec_is_csr && vcsr_check_sync && !d_exc;
+      e_is_rl        <= d_is_rl && !d_exc;
     end
   end
 
@@ -777,8 +783,8 @@ module tri_core #(
   wire e_interrupt = irq_pending && !request_held && !vmem_unclean && !vmem_fault;
 
   assign e_trap = e_valid && (e_interrupt || e_exc || vmem_fault);
-  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide && !wait_event &&
-                  !wait_vector;
+  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide &&
+                  !wait_event && !wait_vector;
 
   // REDIRECTS
   wire e_control = e_is_branch || e_is_jal || e_is_jalr;
@@ -797,10 +803,10 @@ module tri_core #(
   assign train_forget = !e_control;
 
   // TRAP RECORD
-  wire        vmem_fault_store;
+  wire vmem_fault_store;
   wire [31:0] vmem_fault_pc;
   wire [31:0] vmem_fault_tval;
-  wire        vs_dirty;
+  wire vs_dirty;
 
   wire [ 4:0] e_trap_code = vmem_fault ? (vmem_fault_store ? EXC_STORE_FAULT : EXC_LOAD_FAULT) :
                             e_interrupt ? irq_code : e_exc_code;
@@ -1047,40 +1053,46 @@ module tri_core #(
   wire        vmem_full;
   wire [32:0] e_vmem_last = {1'b0, e_rs1_value} + {20'd0, e_vmem_span};
   wire        e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
+  wire [40:0] e_vmem_stride_span = $signed(e_rs2_value) * $signed({1'b0, e_vmem_count});
+  wire        vmem_range_pending;
 
   tri_core_vmem #(
       .ENABLE_VLSU(ENABLE_VLSU)
   ) u_vmem (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (e_fire && e_is_vmem),
-      .alloc_store      (e_vmem_store),
-      .alloc_range_known(e_vmem_range_known),
-      .alloc_first      (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
-      .alloc_last       (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
-      .alloc_pc         (e_pc),
-      .check_word       (d_agu[31:2]),
-      .match_any        (vmem_match_any),
-      .match_store      (vmem_match_store),
-      .entry_valid      (vmem_valid),
-      .unclean          (vmem_unclean),
-      .empty            (vmem_empty),
-      .full             (vmem_full),
-      .clean_valid      (m_vec_clean_valid),
-      .range_valid      (m_vec_range_valid),
-      .range_first      (m_vec_range_first),
-      .range_last       (m_vec_range_last),
-      .done_valid       (m_vec_done_valid),
-      .done_fault       (m_vec_done_fault),
-      .done_store       (m_vec_done_store),
-      .done_vstart      (m_vec_done_vstart),
-      .done_tval        (m_vec_done_tval),
-      .fault_taken      (vmem_fault_taken),
-      .fault_valid      (vmem_fault),
-      .fault_store      (vmem_fault_store),
-      .fault_pc         (vmem_fault_pc),
-      .fault_tval       (vmem_fault_tval),
-      .fault_vstart     (vmem_fault_vstart)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc_valid        (e_fire && e_is_vmem),
+      .alloc_store        (e_vmem_store),
+      .alloc_range_known  (e_vmem_range_known),
+      .alloc_first        (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
+      .alloc_last         (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
+      .alloc_pc           (e_pc),
+      .alloc_strided      (e_vmem_strided && !e_vmem_empty),
+      .alloc_stride_span  (e_vmem_stride_span),
+      .alloc_element_bytes(e_vmem_element),
+      .check_word         (d_agu[31:2]),
+      .match_any          (vmem_match_any),
+      .match_store        (vmem_match_store),
+      .entry_valid        (vmem_valid),
+      .unclean            (vmem_unclean),
+      .empty              (vmem_empty),
+      .full               (vmem_full),
+      .range_pending      (vmem_range_pending),
+      .clean_valid        (m_vec_clean_valid),
+      .range_valid        (m_vec_range_valid),
+      .range_first        (m_vec_range_first),
+      .range_last         (m_vec_range_last),
+      .done_valid         (m_vec_done_valid),
+      .done_fault         (m_vec_done_fault),
+      .done_store         (m_vec_done_store),
+      .done_vstart        (m_vec_done_vstart),
+      .done_tval          (m_vec_done_tval),
+      .fault_taken        (vmem_fault_taken),
+      .fault_valid        (vmem_fault),
+      .fault_store        (vmem_fault_store),
+      .fault_pc           (vmem_fault_pc),
+      .fault_tval         (vmem_fault_tval),
+      .fault_vstart       (vmem_fault_vstart)
   );
 
   // Execute holds a scalar access that overlaps an older pending vector access (a load only
@@ -1154,15 +1166,18 @@ module tri_core #(
     end
   endfunction
 
-  assign d_vec_wait = (d_uses_rs1 && scalar_pending(d_rs1)) ||
-                      (d_uses_rs2 && scalar_pending(d_rs2)) ||
-                      (d_writes_rd && scalar_pending(d_rd)) ||
-                      (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
-                      (vdec_vector && e_valid && e_is_vset) ||
-                      (d_is_mem && e_valid && e_is_vmem);
+  assign d_vec_wait = (d_uses_rs1 && scalar_pending(
+      d_rs1
+  )) || (d_uses_rs2 && scalar_pending(
+      d_rs2
+  )) || (d_writes_rd && scalar_pending(
+      d_rd
+  )) || (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
+      (vdec_vector && e_valid && e_is_vset) ||
+      (d_is_mem && ((e_valid && e_is_vmem) || vmem_range_pending));
 
-  assign vector_we   = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
-  assign vector_rd   = scalar_rd_reg;
+  assign vector_we = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
+  assign vector_rd = scalar_rd_reg;
   assign vector_data = m_vec_rsp_data;
 
   // DISPATCH PAYLOAD
@@ -1229,7 +1244,7 @@ module tri_core #(
   assign m_vec_req_vstart = {25'd0, wv_vstart_reg};
   assign m_vec_req_vxrm   = wv_vxrm_reg;
 
-  assign w_vector = wv_vector_reg;
+  assign w_vector         = wv_vector_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the core knows the kind of every pending access
   wire unused_range_kind = ^{m_vec_range_store, m_vec_range_indexed, vec_vtype[30:8]};
@@ -1238,8 +1253,8 @@ module tri_core #(
 
   // TRACE OF THE SCALAR RESULT WRITE
   /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
-  reg       trace_vwb_valid;
-  reg [4:0] trace_vwb_rd;
+  reg        trace_vwb_valid;
+  reg [ 4:0] trace_vwb_rd;
   reg [31:0] trace_vwb_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
