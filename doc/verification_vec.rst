@@ -44,8 +44,10 @@ A program
 - ends with a dump that rewrites every register with vor.vv and reads element 0 of each with
   vmv.x.s, then reads vxsat and vcsr.
 
-Vector loads and stores are not generated, because the core treats them as illegal until the
-load-store unit is built.
+Every third seed keeps most register groups in five registers chosen by the seed, so that
+nearly every instruction reads or overwrites a register of a recent one. Vector loads and
+stores are not generated, because the core treats them as illegal until the load-store unit
+is built.
 
 Commit comparison
 -----------------

@@ -32,7 +32,10 @@ class Generator:
         self.rnd = random.Random(seed)
         self.length = length
         self.lines = []
-        self.picker = Picker(self.rnd)
+        # every third seed keeps most operands in a few registers, so that nearly every
+        # instruction depends on a recent one
+        hot = self.rnd.sample(range(32), 5) if seed % 3 == 0 else None
+        self.picker = Picker(self.rnd, hot)
         self.sew, self.lmul, self.vl = 32, (1, 1), 4
         self.by_class = {}
         for op in OPS:

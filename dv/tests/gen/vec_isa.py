@@ -267,8 +267,10 @@ def operand_ok(op, dest, sources, masked, lmul):
 class Picker:
     """Random legal instruction text for a given vtype."""
 
-    def __init__(self, rnd):
+    def __init__(self, rnd, hot=None):
         self.rnd = rnd
+        # registers preferred as group bases, to make hazards between neighbours likely
+        self.hot = hot
 
     def legal_for(self, op, sew, lmul):
         widths = [op["dest"][1]] + [w for _, w in op["sources"]]
@@ -284,9 +286,12 @@ class Picker:
             return False
         return True
 
-    def group(self, width, sew, lmul, avoid=()):
+    def group(self, width, sew, lmul):
         eew, regs, _ = emul(width, sew, lmul)
         base = self.rnd.randrange(0, 32, regs)
+        if self.hot and self.rnd.random() < 0.8:
+            base = self.rnd.choice(self.hot)
+            base -= base % regs
         return (base, regs, eew, width)
 
     def pick(self, op, sew, lmul, scalar_regs, mask_rate=0.3, tries=200, rd_regs=None):
