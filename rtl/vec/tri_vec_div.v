@@ -141,8 +141,10 @@ module tri_vec_div (
 
       wire dividend_negative = is_signed && dividend_ext[SLOT_W-1];
       wire divisor_negative = is_signed && divisor_ext[SLOT_W-1];
-      wire [SLOT_W-1:0] dividend_magnitude = dividend_negative ? (~dividend_ext + 32'd1) : dividend_ext;
-      wire [SLOT_W-1:0] divisor_magnitude = divisor_negative ? (~divisor_ext + 32'd1) : divisor_ext;
+      wire [SLOT_W-1:0] dividend_negated = ~dividend_ext + 32'd1;
+      wire [SLOT_W-1:0] divisor_negated = ~divisor_ext + 32'd1;
+      wire [SLOT_W-1:0] dividend_magnitude = dividend_negative ? dividend_negated : dividend_ext;
+      wire [SLOT_W-1:0] divisor_magnitude = divisor_negative ? divisor_negated : divisor_ext;
 
       // The dividend is left aligned so that every SEW shifts out of bit 31
       reg [SLOT_W-1:0] dividend_aligned;

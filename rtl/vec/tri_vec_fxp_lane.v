@@ -1,16 +1,16 @@
 // One fixed-point element of width WIDTH: saturating and averaging add and subtract, scaling shift.
 module tri_vec_fxp_lane #(
-    parameter WIDTH = 32,
+    parameter WIDTH   = 32,
     parameter SHIFT_W = 5
 ) (
-    input  wire [  WIDTH-1:0] a,
-    input  wire [  WIDTH-1:0] b,
-    input  wire [        1:0] kind,
-    input  wire               subtract,
-    input  wire               is_signed,
-    input  wire [        1:0] vxrm,
-    output reg  [  WIDTH-1:0] result,
-    output wire               sat
+    input  wire [WIDTH-1:0] a,
+    input  wire [WIDTH-1:0] b,
+    input  wire [      1:0] kind,
+    input  wire             subtract,
+    input  wire             is_signed,
+    input  wire [      1:0] vxrm,
+    output reg  [WIDTH-1:0] result,
+    output wire             sat
 );
 
   // KINDS
@@ -46,8 +46,11 @@ module tri_vec_fxp_lane #(
 
   wire [WIDTH:0] extra = {{(WIDTH - 1) {1'b0}}, (kind == KIND_AVERAGE) && average_up, subtract};
   wire [WIDTH:0] save_sum = left ^ right ^ extra;
-  wire [WIDTH:0] save_carry = {(left[WIDTH-1:0] & right[WIDTH-1:0]) | (left[WIDTH-1:0] & extra[WIDTH-1:0]) |
-                               (right[WIDTH-1:0] & extra[WIDTH-1:0]), 1'b0};
+  wire [WIDTH-1:0] low_left = left[WIDTH-1:0];
+  wire [WIDTH-1:0] low_right = right[WIDTH-1:0];
+  wire [WIDTH-1:0] low_extra = extra[WIDTH-1:0];
+  wire [WIDTH-1:0] majority = (low_left & low_right) | (low_extra & (low_left | low_right));
+  wire [WIDTH:0] save_carry = {majority, 1'b0};
   wire [WIDTH:0] total = save_sum + save_carry;
 
   wire overflow = is_signed ? (total[WIDTH] != total[WIDTH-1]) : total[WIDTH];

@@ -76,7 +76,7 @@ module tri_vec_mul (
                         (s_funct6 == F6_VWMULU) || (s_funct6 == F6_VWMULSU) ||
                         (s_funct6 == F6_VWMACCU) || (s_funct6 == F6_VWMACCUS);
 
-  reg  [2:0] select;
+  reg [2:0] select;
 
   always @(*) begin
     if (is_vsmul) begin
@@ -91,22 +91,22 @@ module tri_vec_mul (
   end
 
   // CONTROL PIPELINE
-  reg         valid_a_reg;
-  reg         valid_b_reg;
-  reg         valid_c_reg;
-  reg  [ 2:0] select_a_reg;
-  reg  [ 2:0] select_b_reg;
-  reg  [ 1:0] sew_a_reg;
-  reg  [ 1:0] sew_b_reg;
-  reg  [ 1:0] vxrm_a_reg;
-  reg  [ 1:0] vxrm_b_reg;
-  reg         negate_a_reg;
-  reg         negate_b_reg;
-  reg  [ 3:0] active_a_reg;
-  reg  [ 3:0] active_b_reg;
-  reg  [ 7:0] tag_a_reg;
-  reg  [ 7:0] tag_b_reg;
-  reg  [ 7:0] tag_c_reg;
+  reg       valid_a_reg;
+  reg       valid_b_reg;
+  reg       valid_c_reg;
+  reg [2:0] select_a_reg;
+  reg [2:0] select_b_reg;
+  reg [1:0] sew_a_reg;
+  reg [1:0] sew_b_reg;
+  reg [1:0] vxrm_a_reg;
+  reg [1:0] vxrm_b_reg;
+  reg       negate_a_reg;
+  reg       negate_b_reg;
+  reg [3:0] active_a_reg;
+  reg [3:0] active_b_reg;
+  reg [7:0] tag_a_reg;
+  reg [7:0] tag_b_reg;
+  reg [7:0] tag_c_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,7 +221,9 @@ module tri_vec_mul (
       end
 
       // Stage B: sum of the partial products, modulo 2^64
-      wire [PROD_W-1:0] sum_ll = {{(PROD_W - 2 * PART_W) {part_ll_a_reg[2*PART_W-1]}}, part_ll_a_reg};
+      wire [PROD_W-1:0] sum_ll = {
+        {(PROD_W - 2 * PART_W) {part_ll_a_reg[2*PART_W-1]}}, part_ll_a_reg
+      };
       wire [PROD_W-1:0] sum_lh = {
         {(PROD_W - 2 * PART_W - 16) {part_lh_a_reg[2*PART_W-1]}}, part_lh_a_reg, 16'd0
       };
@@ -246,7 +248,8 @@ module tri_vec_mul (
       // Stage C: high part, accumulation and rounding
       wire [SLOT_W-1:0] product_low = product_b_reg[SLOT_W-1:0];
       wire [SLOT_W-1:0] signed_term = negate_b_reg ? ~product_low : product_low;
-      wire [SLOT_W-1:0] accumulated = addend_b_reg + signed_term + {{(SLOT_W - 1) {1'b0}}, negate_b_reg};
+      wire [SLOT_W-1:0] carry_in = {{(SLOT_W - 1) {1'b0}}, negate_b_reg};
+      wire [SLOT_W-1:0] accumulated = addend_b_reg + signed_term + carry_in;
 
       reg [SLOT_W-1:0] high;
       reg [SLOT_W-1:0] scaled;

@@ -75,8 +75,10 @@ module tb_vdiv;
     logic [31:0] value;
     logic [31:0] top;
     value = $urandom();
-    top = (sew_bits == 32) ? 32'h8000_0000 : (32'd1 << (sew_bits - 1));
-    case ($urandom_range(0, 11))
+    top   = (sew_bits == 32) ? 32'h8000_0000 : (32'd1 << (sew_bits - 1));
+    case ($urandom_range(
+        0, 11
+    ))
       0: value = 0;
       1: value = 1;
       2: value = '1;
@@ -113,12 +115,12 @@ module tb_vdiv;
     logic [31:0] got;
     logic [31:0] mask;
     bit ok;
-    ok = 1;
+    ok   = 1;
     mask = (g.sew_bits == 32) ? 32'hffff_ffff : ((32'd1 << g.sew_bits) - 1);
     if (m_tag !== g.tag) begin
       ok = 0;
-      $display("CASE %s_e%0d_%0d: FAIL tag %0h, expected %0h", names[g.op], g.sew_bits,
-               g.number, m_tag, g.tag);
+      $display("CASE %s_e%0d_%0d: FAIL tag %0h, expected %0h", names[g.op], g.sew_bits, g.number,
+               m_tag, g.tag);
     end
     for (int j = 0; j < 4; j++) begin
       expected = reference(g.op, g.sew_bits, g.vs2[32*j+:32], g.vs1[32*j+:32]) & mask;
@@ -126,9 +128,17 @@ module tb_vdiv;
       if (g.active[j] && got !== expected) begin
         ok = 0;
         if (failed < 20)
-          $display("CASE %s_e%0d_%0d: FAIL slot %0d vs2 %h vs1 %h got %h expected %h",
-                   names[g.op], g.sew_bits, g.number, j, g.vs2[32*j+:32], g.vs1[32*j+:32], got,
-                   expected);
+          $display(
+              "CASE %s_e%0d_%0d: FAIL slot %0d vs2 %h vs1 %h got %h expected %h",
+              names[g.op],
+              g.sew_bits,
+              g.number,
+              j,
+              g.vs2[32*j+:32],
+              g.vs1[32*j+:32],
+              got,
+              expected
+          );
       end
     end
     if (ok) passed++;
@@ -204,11 +214,11 @@ module tb_vdiv;
     end
 
     for (int o = 0; o < NumOps; o++)
-      for (int e = 0; e < 3; e++)
-        if (coverage[o][e] == 0) begin
-          failed++;
-          $display("CASE coverage_%s_e%0d: FAIL never drawn", names[o], 8 << e);
-        end
+    for (int e = 0; e < 3; e++)
+    if (coverage[o][e] == 0) begin
+      failed++;
+      $display("CASE coverage_%s_e%0d: FAIL never drawn", names[o], 8 << e);
+    end
 
     $display("vdiv: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vdiv: %0d checks failed", failed);

@@ -80,8 +80,7 @@ module tb_vfxp;
     return wide;
   endfunction
 
-  function automatic logic signed [127:0] roundoff(logic signed [127:0] v, int d,
-                                                   logic [1:0] vxrm);
+  function automatic logic signed [127:0] roundoff(logic signed [127:0] v, int d, logic [1:0] vxrm);
     logic signed [127:0] shifted;
     logic signed [127:0] increment;
     bit lsb, half, sticky, r;
@@ -119,12 +118,12 @@ module tb_vfxp;
     ub = extend(vs1, sew_bits, 0);
     sb = extend(vs1, sew_bits, 1);
     case (ops[op].name)
-      "vsaddu": r = ua + ub;
+      "vsaddu":  r = ua + ub;
       "vsadd": begin
         r = sa + sb;
         clip_signed = 1;
       end
-      "vssubu": r = ua - ub;
+      "vssubu":  r = ua - ub;
       "vssub": begin
         r = sa - sb;
         clip_signed = 1;
@@ -183,8 +182,10 @@ module tb_vfxp;
     logic [31:0] value;
     logic [31:0] top;
     value = $urandom();
-    top = (bits == 32) ? 32'h8000_0000 : (32'd1 << (bits - 1));
-    case ($urandom_range(0, 11))
+    top   = (bits == 32) ? 32'h8000_0000 : (32'd1 << (bits - 1));
+    case ($urandom_range(
+        0, 11
+    ))
       0: value = 0;
       1: value = 1;
       2: value = '1;
@@ -200,7 +201,9 @@ module tb_vfxp;
   endfunction
 
   function automatic logic [31:0] shift_of(int bits);
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: return 0;
       1: return 1;
       2: return bits - 1;
@@ -235,20 +238,22 @@ module tb_vfxp;
     bit ok;
     int n;
     int s;
+    logic [31:0] element_mask;
     ok = 1;
     any_sat = 0;
     s = g.sew_bits;
+    element_mask = (s == 32) ? 32'hffff_ffff : ((32'd1 << s) - 1);
     n = ops[g.op].narrowing ? 64 / s : 128 / s;
     if (m_tag !== g.tag) begin
       ok = 0;
-      $display("CASE %s_e%0d_%0d: FAIL tag %0h, expected %0h", ops[g.op].name, s, g.number,
-               m_tag, g.tag);
+      $display("CASE %s_e%0d_%0d: FAIL tag %0h, expected %0h", ops[g.op].name, s, g.number, m_tag,
+               g.tag);
     end
     for (int i = 0; i < n; i++) begin
-      source = ops[g.op].narrowing ? 64'(g.vs2[2*s*i+:64] & ((64'd1 << (2 * s)) - 1))
-                                   : 64'(g.vs2[s*i+:32] & ((s == 32) ? 32'hffff_ffff : ((32'd1 << s) - 1)));
+      if (ops[g.op].narrowing) source = 64'(g.vs2[2*s*i+:64] & ((64'd1 << (2 * s)) - 1));
+      else source = 64'(g.vs2[s*i+:32] & element_mask);
       expected = reference(g.op, s, g.vxrm, source, g.vs1[s*i+:32], sat);
-      got = m_result[s*i+:32] & ((s == 32) ? 32'hffff_ffff : ((32'd1 << s) - 1));
+      got = m_result[s*i+:32] & element_mask;
       if (g.active[i]) begin
         any_sat |= sat;
         if (got !== expected) begin
@@ -256,16 +261,30 @@ module tb_vfxp;
           if (failed < 20)
             $display(
                 "CASE %s_e%0d_%0d: FAIL element %0d vxrm %0d vs2 %h vs1 %h got %h expected %h",
-                ops[g.op].name, s, g.number, i, g.vxrm, source, g.vs1[s*i+:32] & ((s == 32) ?
-                32'hffff_ffff : ((32'd1 << s) - 1)), got, expected);
+                ops[g.op].name,
+                s,
+                g.number,
+                i,
+                g.vxrm,
+                source,
+                g.vs1[s*i+:32] & element_mask,
+                got,
+                expected
+            );
         end
       end
     end
     if (m_sat !== any_sat) begin
       ok = 0;
       if (failed < 20)
-        $display("CASE %s_e%0d_%0d: FAIL saturation %b, expected %b", ops[g.op].name, s,
-                 g.number, m_sat, any_sat);
+        $display(
+            "CASE %s_e%0d_%0d: FAIL saturation %b, expected %b",
+            ops[g.op].name,
+            s,
+            g.number,
+            m_sat,
+            any_sat
+        );
     end
     if (ok) passed++;
     else failed++;
@@ -326,7 +345,7 @@ module tb_vfxp;
       for (int i = 0; i < n; i++) begin
         if (ops[g.op].narrowing) begin
           g.vs2[2*s*i+:32] = value_of(2 * s);
-          g.vs1[s*i+:32] = shift_of(2 * s);
+          g.vs1[s*i+:32]   = shift_of(2 * s);
         end else begin
           g.vs2[s*i+:32] = value_of(s);
           if (ops[g.op].name == "vssrl" || ops[g.op].name == "vssra") g.vs1[s*i+:32] = shift_of(s);
@@ -344,7 +363,7 @@ module tb_vfxp;
       end
       if (form != 0)
         for (int i = 0; i < (ops[g.op].narrowing ? 64 / s : 128 / s); i++)
-          g.vs1[s*i+:32] = (s == 32) ? scalar : ((scalar & ((32'd1 << s) - 1)) |
+        g.vs1[s*i+:32] = (s == 32) ? scalar : ((scalar & ((32'd1 << s) - 1)) |
                                                  (g.vs1[s*i+:32] & ~((32'd1 << s) - 1)));
       g.tag = 8'(number);
       g.number = number;
@@ -371,12 +390,12 @@ module tb_vfxp;
     end
 
     for (int o = 0; o < NumOps; o++)
-      for (int e = 0; e < (ops[o].narrowing ? 2 : 3); e++)
-        for (int x = 0; x < 4; x++)
-          if (coverage[o][e][x] == 0) begin
-            failed++;
-            $display("CASE coverage_%s_e%0d_rm%0d: FAIL never drawn", ops[o].name, 8 << e, x);
-          end
+    for (int e = 0; e < (ops[o].narrowing ? 2 : 3); e++)
+    for (int x = 0; x < 4; x++)
+    if (coverage[o][e][x] == 0) begin
+      failed++;
+      $display("CASE coverage_%s_e%0d_rm%0d: FAIL never drawn", ops[o].name, 8 << e, x);
+    end
 
     $display("vfxp: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vfxp: %0d checks failed", failed);

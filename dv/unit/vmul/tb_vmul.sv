@@ -1,4 +1,4 @@
-// Multiplier unit test: every operation at every SEW and vxrm against a behavioural model of the V rules.
+// Multiplier unit test: every operation at every SEW and vxrm against a model of the V rules.
 module tb_vmul;
 
   localparam int Groups = 6000;
@@ -106,13 +106,13 @@ module tb_vmul;
     logic signed [127:0] s2, u2, s1, u1, sd, ud, r, minimum, maximum, increment;
     int w;
     sat = 0;
-    w = ops[op].widening ? 2 * sew_bits : sew_bits;
-    s2 = extend(vs2, sew_bits, 1);
-    u2 = extend(vs2, sew_bits, 0);
-    s1 = extend(vs1, sew_bits, 1);
-    u1 = extend(vs1, sew_bits, 0);
-    sd = extend(vd, w, 1);
-    ud = extend(vd, w, 0);
+    w   = ops[op].widening ? 2 * sew_bits : sew_bits;
+    s2  = extend(vs2, sew_bits, 1);
+    u2  = extend(vs2, sew_bits, 0);
+    s1  = extend(vs1, sew_bits, 1);
+    u1  = extend(vs1, sew_bits, 0);
+    sd  = extend(vd, w, 1);
+    ud  = extend(vd, w, 0);
     case (ops[op].name)
       "vmul": r = s2 * s1;
       "vmulh": r = (s2 * s1) >>> sew_bits;
@@ -153,8 +153,10 @@ module tb_vmul;
     logic [31:0] value;
     logic [31:0] top;
     value = $urandom();
-    top = (sew_bits == 32) ? 32'h8000_0000 : (32'd1 << (sew_bits - 1));
-    case ($urandom_range(0, 9))
+    top   = (sew_bits == 32) ? 32'h8000_0000 : (32'd1 << (sew_bits - 1));
+    case ($urandom_range(
+        0, 11
+    ))
       0: value = 0;
       1: value = 1;
       2: value = '1;
@@ -162,6 +164,10 @@ module tb_vmul;
       4: value = top - 1;
       5: value = top + 1;
       6: value = (top << 1) - 2;
+      // Products of these with small values fall on rounding ties of vsmul
+      7: value = top >> 1;
+      8: value = $urandom_range(0, 7);
+      9: value = -$urandom_range(1, 7);
       default: ;
     endcase
     // Bits above the element are noise the unit must ignore
@@ -214,14 +220,25 @@ module tb_vmul;
         ok = 0;
         if (failed < 20)
           $display(
-              "CASE %s_e%0d_%0d: FAIL slot %0d vxrm %0d vs2 %h vs1 %h vd %h got %h sat %b expected %h sat %b",
-              ops[g.op].name, g.sew_bits, g.number, j, g.vxrm, g.vs2[32*j+:32], g.vs1[32*j+:32],
-              g.vd[32*j+:32], got, m_sat[j], expected, sat);
+              "CASE %s_e%0d_%0d: FAIL slot %0d rm %0d vs2 %h vs1 %h vd %h got %h/%b want %h/%b",
+              ops[g.op].name,
+              g.sew_bits,
+              g.number,
+              j,
+              g.vxrm,
+              g.vs2[32*j+:32],
+              g.vs1[32*j+:32],
+              g.vd[32*j+:32],
+              got,
+              m_sat[j],
+              expected,
+              sat
+          );
       end
       if (!g.active[j] && m_sat[j] !== 1'b0) begin
         ok = 0;
-        $display("CASE %s_e%0d_%0d: FAIL saturation flagged on inactive slot %0d",
-                 ops[g.op].name, g.sew_bits, g.number, j);
+        $display("CASE %s_e%0d_%0d: FAIL saturation flagged on inactive slot %0d", ops[g.op].name,
+                 g.sew_bits, g.number, j);
       end
     end
     if (ok) passed++;
@@ -280,7 +297,7 @@ module tb_vmul;
       for (int j = 0; j < 4; j++) begin
         g.vs2[32*j+:32] = operand(g.sew_bits);
         g.vs1[32*j+:32] = operand(g.sew_bits);
-        g.vd[32*j+:32] = operand(ops[g.op].widening ? 2 * g.sew_bits : g.sew_bits);
+        g.vd[32*j+:32]  = operand(ops[g.op].widening ? 2 * g.sew_bits : g.sew_bits);
       end
       // Scalar forms splat one value over vs1
       if ($urandom_range(0, 3) == 0 || ops[g.op].name == "vwmaccus")
@@ -313,12 +330,12 @@ module tb_vmul;
 
     // Every operation, legal SEW and vxrm was drawn
     for (int o = 0; o < NumOps; o++)
-      for (int e = 0; e < (ops[o].widening ? 2 : 3); e++)
-        for (int x = 0; x < 4; x++)
-          if (coverage[o][e][x] == 0) begin
-            failed++;
-            $display("CASE coverage_%s_e%0d_rm%0d: FAIL never drawn", ops[o].name, 8 << e, x);
-          end
+    for (int e = 0; e < (ops[o].widening ? 2 : 3); e++)
+    for (int x = 0; x < 4; x++)
+    if (coverage[o][e][x] == 0) begin
+      failed++;
+      $display("CASE coverage_%s_e%0d_rm%0d: FAIL never drawn", ops[o].name, 8 << e, x);
+    end
 
     $display("vmul: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vmul: %0d checks failed", failed);
