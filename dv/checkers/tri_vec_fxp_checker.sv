@@ -5,6 +5,7 @@ module tri_vec_fxp_checker (
     input logic       s_valid,
     input logic [7:0] s_tag,
     input logic       m_valid,
+    input logic       m_sat,
     input logic [7:0] m_tag
 );
 
@@ -16,6 +17,9 @@ module tri_vec_fxp_checker (
   a_no_result_without_request :
   assert property (!s_valid |=> !m_valid);
 
+  a_sat_only_valid :
+  assert property (!m_valid |-> !m_sat);
+
 endmodule
 
 bind tri_vec_fxp tri_vec_fxp_checker u_tri_vec_fxp_checker (
@@ -24,5 +28,6 @@ bind tri_vec_fxp tri_vec_fxp_checker u_tri_vec_fxp_checker (
     .s_valid(s_valid),
     .s_tag  (s_tag),
     .m_valid(m_valid),
+    .m_sat  (m_sat),
     .m_tag  (m_tag)
 );

@@ -25,6 +25,9 @@ module tri_vec_mul_checker (
   a_sat_only_active :
   assert property (s_valid |-> ##3 (m_sat & ~$past(s_active, 3)) == 4'd0);
 
+  a_sat_only_valid :
+  assert property (!m_valid |-> m_sat == 4'd0);
+
 endmodule
 
 bind tri_vec_mul tri_vec_mul_checker u_tri_vec_mul_checker (

@@ -203,8 +203,8 @@ module tri_vec_fxp (
       tag_reg   <= 8'd0;
     end else begin
       valid_reg <= s_valid;
+      sat_reg   <= s_valid && sat;
       if (s_valid) begin
-        sat_reg <= sat;
         tag_reg <= s_tag;
       end
     end

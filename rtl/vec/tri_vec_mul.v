@@ -321,8 +321,8 @@ module tri_vec_mul (
       always @(posedge clk) begin
         if (!rst_n) begin
           sat_c_reg[slot] <= 1'b0;
-        end else if (valid_b_reg) begin
-          sat_c_reg[slot] <= saturate && active_b_reg[slot];
+        end else begin
+          sat_c_reg[slot] <= valid_b_reg && saturate && active_b_reg[slot];
         end
       end
     end
