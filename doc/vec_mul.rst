@@ -272,7 +272,8 @@ Each unit has a testbench under ``dv/unit`` that compares it with a behavioural 
 testbench. The models compute the V extension's element rules on 128-bit signed integers, with
 the rounding increment written from the definition of vxrm, and share no code with the RTL.
 Operands mix random values with 0, 1, -1, the most negative and most positive values and their
-neighbours, with random bits above each element. Each testbench checks at the end that every
+neighbours. The multiplier and divider testbenches put random bits above each element in its
+slot, and the fixed-point testbench puts them above the bits of each shift amount that count. Each testbench checks at the end that every
 operation was drawn at every legal SEW (and every vxrm where it applies), and bound checkers in
 ``dv/checkers`` assert the latencies and the handshake.
 
@@ -287,3 +288,29 @@ operation was drawn at every legal SEW (and every vxrm where it applies), and bo
      - 3,000 slot groups over the four operations, with back-to-back groups
    * - make unit-vfxp
      - 8,000 registers over the 12 operations in their .vv, .vx and .vi forms
+
+Synthesis
+---------
+
+``make synth BLOCK=<module>`` gives these figures at the slow corner (WC) on the 3.0 ns clock,
+from the synthesized netlist without wires.
+
+.. list-table:: Synthesis at the slow corner
+   :header-rows: 1
+
+   * - Block
+     - Setup slack
+     - Cells
+     - Worst path
+   * - tri_vec_mul
+     - 742 ps
+     - 39,122
+     - Decode and operand extension into a partial product of stage A
+   * - tri_vec_div
+     - 1,851 ps
+     - 5,703
+     - Operand magnitude into the divisor register in the accept cycle
+   * - tri_vec_fxp
+     - 1,230 ps
+     - 16,455
+     - Decode through a lane into the result register
