@@ -289,6 +289,11 @@ operation was drawn at every legal SEW (and every vxrm where it applies), and bo
    * - make unit-vfxp
      - 8,000 registers over the 12 operations in their .vv, .vx and .vi forms
 
+The mutant table has sixteen rows for these units (M31 to M46), run by ``make mutants``. The
+testbenches kill thirteen. M39 and M40 widen a sign replication that the assignment cuts back,
+and eqy proves them equivalent. M31 changes the reset value of a stage B control register that
+is always loaded before it is read, and is waived for that reason.
+
 Synthesis
 ---------
 
