@@ -3,7 +3,7 @@ module tb_vperm;
 
   localparam int VLEN = 128;
   localparam int NREGS = 32;
-  localparam int TRIALS = 6;
+  localparam int TRIALS = 7;
   localparam int INSTR_TIMEOUT = 3000;
 
   // Operation kinds of the model
@@ -375,7 +375,8 @@ module tb_vperm;
     vlmax = lmul_num * (16 / bytes) / lmul_den;
     group = (lmul_den > 1) ? 1 : lmul_num;
 
-    // vl, vstart and masking by trial: vl 0, VLMAX, short, vstart above 0, masked
+    // vl, vstart and masking by trial: vl 0, VLMAX, short, vstart above 0, masked, and in
+    // trial 6 a destination on top of its source where the specification allows it
     case (trial)
       0: vl = 0;
       1: vl = vlmax;
@@ -426,6 +427,10 @@ module tb_vperm;
     if (op.kind inside {K_SLIDEDOWN_VX, K_SLIDEUP_VX} && trial == 5) x = 32'hffff_fff0;
     if (op.kind inside {K_GATHER_VI, K_SLIDEUP_VI, K_SLIDEDOWN_VI}) x = $urandom_range(31);
 
+    if (trial == 6 && op.kind inside {K_SLIDEDOWN_VX, K_SLIDEDOWN_VI, K_SLIDE1DOWN, K_RED, K_WRED,
+                                      K_MASK_LOGIC}) begin
+      vd = vs2;
+    end
     f_vs1 = vs1[4:0];
     f_vs2 = vs2[4:0];
     if (op.kind inside {K_CPOP, K_FIRST, K_MV_X_S, K_MSBF, K_MSIF, K_MSOF, K_IOTA, K_ID}) f_vs1 = op.fixed;
