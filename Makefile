@@ -70,6 +70,9 @@ run-unit-%:
 unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
 
+# The permutation unit compares with results that Spike computed ahead of time
+run-unit-vperm: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vperm_spike.txt
+
 # TEST
 test:
 	@bash dv/run_tests.sh $(CI_UNITS)

@@ -363,7 +363,7 @@ module tb_vperm;
   endtask
 
   task automatic run_case(op_t op, int sew, int lmul_code, int trial);
-    int lmul_num, lmul_den, vlmax, group, bytes, vl, vstart, vd, vs1, vs2, cycles, errors;
+    int lmul_num, lmul_den, vlmax, group, bytes, vl, vstart, vd, vs1, vs2;
     int src_group, idx_group;
     bit vm;
     logic [31:0] x, instr;
@@ -444,10 +444,19 @@ module tb_vperm;
 
     if (lmul_den > 1) cname = $sformatf("%s_e%0d_mf%0d_t%0d", op.name, 8 * bytes, lmul_den, trial);
     else cname = $sformatf("%s_e%0d_m%0d_t%0d", op.name, 8 * bytes, lmul_num, trial);
+    execute(instr, sew, lmul_code, vl, vstart, x, trial % 4);
+    check(cname, vd, vl, vstart, vm, x, 1'b1);
+  endtask
+
+  // DRIVE ONE INSTRUCTION AND WAIT FOR ITS END
+  int cycles;
+
+  task automatic execute(logic [31:0] instr, int sew, int lmul_code, int vl, int vstart,
+                         logic [31:0] x, int delay);
     writes_seen = 0;
     scalars_seen = 0;
     write_regs.delete();
-    max_delay = trial % 4;
+    max_delay = delay;
     while (!s_ready) @(negedge clk);
     s_valid = 1'b1;
     s_instr = instr;
@@ -465,7 +474,12 @@ module tb_vperm;
       cycles++;
     end
     @(negedge clk);
+  endtask
 
+  // COMPARE WITH THE EXPECTED STATE
+  task automatic check(string cname, int vd, int vl, int vstart, bit vm, logic [31:0] x,
+                       bit check_writes);
+    int errors;
     errors = 0;
     if (cycles >= INSTR_TIMEOUT) begin
       $display("CASE %s: FAIL no m_done within %0d cycles", cname, INSTR_TIMEOUT);
@@ -480,7 +494,7 @@ module tb_vperm;
         errors++;
       end
     end
-    if (writes_seen != exp_writes) begin
+    if (check_writes && writes_seen != exp_writes) begin
       $display("CASE %s: FAIL %0d register writes, expected %0d", cname, writes_seen, exp_writes);
       errors++;
     end
@@ -502,6 +516,91 @@ module tb_vperm;
     end
     if (errors == 0) passed++;
     else failed++;
+  endtask
+
+  // CASES COMPUTED BY SPIKE
+  // dv/tests/cases/vperm_spike.txt holds the registers Spike wrote for each case. The
+  // register contents come from a xorshift32 stream seeded per case, as in the generator.
+  function automatic bit [31:0] xorshift(bit [31:0] state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  task automatic run_spike_cases();
+    string path, name, line;
+    int fd, n, count, sew, lmul, vl, sparse, ireg, icount, ibytes, imod, hs, nwrites, reg_n;
+    bit [31:0] instr, x, seed, scalar, state, w;
+    logic [127:0] value;
+    longint unsigned v;
+    if (!$value$plusargs("cases=%s", path)) begin
+      $display("FAIL spike_cases: no +cases file given");
+      failed++;
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL spike_cases: cannot open %s", path);
+      failed++;
+      return;
+    end
+    count = 0;
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      n = $sscanf(line, "case %s %h %d %d %d %h %h %d %d %d %d %d %d %h %d", name, instr, sew,
+                  lmul, vl, x, seed, sparse, ireg, icount, ibytes, imod, hs, scalar, nwrites);
+      if (n != 15) begin
+        $display("FAIL spike_cases: unparsed line %s", line);
+        failed++;
+        break;
+      end
+
+      // registers from the seed
+      state = seed;
+      for (int r = 0; r < NREGS; r++) begin
+        for (int word = 0; word < 4; word++) begin
+          state = xorshift(state);
+          w = state;
+          if (sparse != 0) begin
+            repeat (3) begin
+              state = xorshift(state);
+              w &= state;
+            end
+          end
+          rf[r][32*word+:32] = w;
+        end
+      end
+      for (int r = ireg; r < ireg + icount; r++) begin
+        for (int e = 0; e < 16 / ibytes; e++) begin
+          v = 0;
+          for (int b = 0; b < ibytes; b++) v[8*b+:8] = rf[r][8*(e*ibytes+b)+:8];
+          if (v % 16 != 0) v = v % longint'(imod);
+          for (int b = 0; b < ibytes; b++) rf[r][8*(e*ibytes+b)+:8] = v[8*b+:8];
+        end
+      end
+
+      exp_rf = rf;
+      for (int k = 0; k < nwrites; k++) begin
+        if ($fgets(line, fd) == 0 || $sscanf(line, "v %d %h", reg_n, value) != 2) begin
+          $display("FAIL spike_%s: unparsed register line %s", name, line);
+          failed++;
+          break;
+        end
+        exp_rf[reg_n] = value;
+      end
+      has_scalar = hs != 0;
+      exp_scalar = scalar;
+
+      execute(instr, sew, lmul, vl, 0, x, count % 4);
+      check({"spike_", name}, int'(instr[11:7]), vl, 0, instr[25], x, 1'b0);
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0) begin
+      $display("FAIL spike_cases: no case in %s", path);
+      failed++;
+    end
   endtask
 
   // LEGAL CONFIGURATIONS
@@ -571,6 +670,7 @@ module tb_vperm;
         end
       end
     end
+    run_spike_cases();
     $display("vperm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vperm: %0d cases failed", failed);
     $finish;
