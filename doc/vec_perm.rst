@@ -163,15 +163,77 @@ Special cases
   detect them.
 - An encoding the unit does not own finishes at once with m_done and no access.
 
+Latency
+-------
+
+The table gives the cycles from the accepting clock edge to m_done when every read and write
+is granted at once, as ``make unit-vperm`` prints them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Configuration
+     - Cycles
+   * - vrgather.vv
+     - SEW 8, LMUL 8, vl 128
+     - 57
+   * - vrgather.vv
+     - SEW 32, LMUL 1, vl 4
+     - 9
+   * - vslideup.vx
+     - SEW 32, LMUL 8, vl 32
+     - 28
+   * - vslidedown.vx
+     - SEW 8, LMUL 1, vl 16
+     - 11
+   * - vcompress.vm
+     - SEW 8, LMUL 8, vl 128
+     - 51
+   * - vredsum.vs
+     - SEW 8, LMUL 8, vl 128
+     - 51
+   * - vredsum.vs
+     - SEW 32, LMUL 1, vl 4
+     - 13
+   * - viota.m
+     - SEW 8, LMUL 8, vl 128
+     - 39
+   * - vmand.mm
+     - vl 128
+     - 10
+   * - vcpop.m
+     - vl 128
+     - 6
+   * - vmv.x.s
+     - SEW 32
+     - 4
+   * - vmv.s.x
+     - SEW 32
+     - 5
+
+At SEW 32 a register holds only one slot group, so the two-register output window lets the
+engine run two groups ahead of the write port and a long group takes about two cycles per
+register.
+
 Verification
 ------------
 
 ``make unit-vperm`` runs dv/unit/vperm. A register-file model around the unit grants reads and
-writes after random delays of up to three cycles. A reference model in the testbench, written
-element by element from the V specification, computes the expected register file and scalar
-result. The testbench runs every instruction of the unit at SEW 8, 16 and 32 and at every legal
-LMUL from 1/4 to 8, seven cases each: vl = 0, vl = VLMAX, a random vl, vstart above 0 where
-the instruction allows it, masked and unmasked forms, indices and offsets beyond VLMAX, and a
-destination on top of its source where that is legal. It compares all 32 registers, the number
-and order of writes and the scalar result after every instruction. The bound checker
-dv/checkers/tri_vec_perm_checker.sv holds the handshake rules.
+writes after random delays of up to three cycles. Two references check the results.
+
+- A model in the testbench, written element by element from the V specification, computes the
+  expected register file and scalar result. The testbench runs every instruction of the unit
+  at SEW 8, 16 and 32 and at every legal LMUL from 1/4 to 8, seven cases each: vl = 0,
+  vl = VLMAX, a random vl, vstart above 0 where the instruction allows it, masked and unmasked
+  forms, indices and offsets beyond VLMAX, and a destination on top of its source where that
+  is legal. After every instruction it compares all 32 registers, the number and order of the
+  writes and the scalar result.
+- dv/tests/cases/vperm_spike.txt holds 1122 cases whose results Spike computed, two for every
+  instruction and legal SEW and LMUL, with random vl (a quarter of them vl = 0), masks, sparse
+  mask registers and scalar operands. dv/tests/gen/gen_vperm.py builds one program for all
+  cases, runs it on Spike and writes the registers each instruction wrote. The Spike build we
+  use raises an illegal-instruction exception for vector arithmetic with a nonzero vstart, so
+  these cases all start at vstart 0 and vstart is checked against the testbench model only.
+
+The bound checker dv/checkers/tri_vec_perm_checker.sv holds the handshake rules.

@@ -603,6 +603,14 @@ module tb_vperm;
     end
   endtask
 
+  // LATENCY WITH IMMEDIATE GRANTS
+  // Cycles from the accepting edge to m_done, printed for the documentation only.
+  task automatic report_latency(string name, logic [31:0] instr, int sew, int lmul_code, int vl);
+    for (int r = 0; r < NREGS; r++) rf[r] = rand128();
+    execute(instr, sew, lmul_code, vl, 0, 32'd1, 0);
+    $display("latency %s: %0d cycles", name, cycles + 1);
+  endtask
+
   // LEGAL CONFIGURATIONS
   function automatic bit legal(op_t op, int sew, int lmul_code);
     int num = lmul_code[2] ? 1 : (1 << lmul_code[1:0]);
@@ -671,6 +679,18 @@ module tb_vperm;
       end
     end
     run_spike_cases();
+    report_latency("vrgather.vv e8 m8 vl 128", {6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vrgather.vv e32 m1 vl 4", {6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vslideup.vx e32 m8 vl 32", {6'b001110, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 2, 3, 32);
+    report_latency("vslidedown.vx e8 m1 vl 16", {6'b001111, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 0, 0, 16);
+    report_latency("vcompress.vm e8 m8 vl 128", {6'b010111, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vredsum.vs e8 m8 vl 128", {6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vredsum.vs e32 m1 vl 4", {6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vmand.mm vl 128", {6'b011001, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vcpop.m vl 128", {6'b010000, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd10, 7'b1010111}, 0, 3, 128);
+    report_latency("viota.m e8 m8 vl 128", {6'b010100, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0, 4);
+    report_latency("vmv.s.x", {6'b010000, 1'b1, 5'd0, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 0, 4);
     $display("vperm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vperm: %0d cases failed", failed);
     $finish;
