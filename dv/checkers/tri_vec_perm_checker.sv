@@ -18,15 +18,24 @@ module tri_vec_perm_checker (
   // REQUESTS HOLD UNTIL GRANTED
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_rd_valid && !s_rd_grant |=> m_rd_valid && m_rd_reg == $past(m_rd_reg));
+    m_rd_valid && !s_rd_grant |=> m_rd_valid && m_rd_reg == $past(
+      m_rd_reg
+  ));
 
   a_write_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_wr_valid && !s_wr_grant |=> m_wr_valid && m_wr_reg == $past(m_wr_reg)
-      && m_wr_be == $past(m_wr_be) && m_wr_data == $past(m_wr_data));
+    m_wr_valid && !s_wr_grant |=> m_wr_valid && m_wr_reg == $past(
+      m_wr_reg
+  ) && m_wr_be == $past(
+      m_wr_be
+  ) && m_wr_data == $past(
+      m_wr_data
+  ));
 
   a_write_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wr_valid |-> !$isunknown({m_wr_reg, m_wr_be}));
+  assert property (@(posedge clk) disable iff (!rst_n) m_wr_valid |-> !$isunknown(
+      {m_wr_reg, m_wr_be}
+  ));
 
   // ONE INSTRUCTION AT A TIME
   a_idle_quiet :
@@ -43,7 +52,9 @@ module tri_vec_perm_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_done |-> !m_wr_valid && !m_rd_valid);
 
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_ready, m_rd_valid, m_wr_valid, m_done}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_ready, m_rd_valid, m_wr_valid, m_done}
+  ));
 
 endmodule
 

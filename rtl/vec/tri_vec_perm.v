@@ -109,87 +109,91 @@ module tri_vec_perm (
   localparam PH_ONE = 3'd2;
   localparam PH_OLD = 3'd3;
   localparam PH_END = 3'd4;
+  localparam READ_V0 = 0;
+  localparam READ_SOURCE = 1;
+  localparam READ_ONE = 2;
+  localparam READ_OLD = 3;
 
   localparam SEW_8 = 2'd0;
   localparam SEW_16 = 2'd1;
   localparam SEW_32 = 2'd2;
 
   // INSTRUCTION STATE
-  reg  [            2:0] state_reg;
-  reg  [            2:0] state_next;
-  reg  [       OP_W-1:0] op_reg;
-  reg  [            1:0] sew_reg;
-  reg  [            1:0] index_sew_reg;  // element width of vrgather indices
-  reg  [            2:0] elem_log_reg;  // log2 of elements per register
-  reg                    vm_reg;
-  reg  [            4:0] vd_reg;
-  reg  [            4:0] vs1_reg;
-  reg  [            4:0] vs2_reg;
-  reg  [            7:0] vl_reg;
-  reg  [            7:0] vstart_reg;
-  reg  [            7:0] vlmax_reg;
-  reg  [           31:0] scalar_reg;
-  reg  [            7:0] offset_reg;  // slide offset, clipped to 255
-  reg  [            2:0] function_reg;
-  reg                    wide_reg;
-  reg                    signed_reg;
-  reg  [            3:0] source_regs_reg;
-  reg  [            3:0] dest_regs_reg;
-  reg  [            4:0] last_group_reg;
-  reg  [            3:0] read_enable_reg;
+  reg  [              2:0] state_reg;
+  reg  [              2:0] state_next;
+  reg  [         OP_W-1:0] op_reg;
+  reg  [              1:0] sew_reg;
+  reg  [              1:0] index_sew_reg;  // element width of vrgather indices
+  reg  [              2:0] elem_log_reg;  // log2 of elements per register
+  reg                      vm_reg;
+  reg  [              4:0] vd_reg;
+  reg  [              4:0] vs1_reg;
+  reg  [              4:0] vs2_reg;
+  reg  [              7:0] vl_reg;
+  reg  [              7:0] vstart_reg;
+  reg  [              7:0] vlmax_reg;
+  reg  [             31:0] scalar_reg;
+  reg  [              7:0] offset_reg;  // slide offset, clipped to 255
+  reg  [              2:0] function_reg;
+  reg                      wide_reg;
+  reg                      signed_reg;
+  reg  [              3:0] source_regs_reg;
+  reg  [              3:0] dest_regs_reg;
+  reg  [              4:0] last_group_reg;
+  reg  [              3:0] read_enable_reg;
 
   // READ SEQUENCE
-  reg  [            2:0] phase_reg;
-  reg  [            2:0] phase_next;
-  reg  [            3:0] read_count_reg;
-  reg  [ GROUP_BITS-1:0] group_reg;
-  reg  [       VLEN-1:0] v0_reg;
-  reg  [       VLEN-1:0] one_reg;  // vs1 register or the current index register
-  reg  [       VLEN-1:0] old_reg;
-  reg                    index_loaded_reg;
-  reg  [            2:0] index_number_reg;
+  reg  [              2:0] phase_reg;
+  reg  [              2:0] phase_next;
+  reg  [              3:0] read_count_reg;
+  reg  [   GROUP_BITS-1:0] group_reg;
+  reg  [         VLEN-1:0] v0_reg;
+  reg  [         VLEN-1:0] one_reg;  // vs1 register or the current index register
+  reg  [         VLEN-1:0] old_reg;
+  reg                      index_loaded_reg;
+  reg  [              2:0] index_number_reg;
 
   // ELEMENT ENGINE
-  reg  [            4:0] group_count_reg;
-  reg                    issue_done_reg;
-  reg  [      POS_W-1:0] count_reg;
-  reg                    e1_valid_reg;
+  reg  [              4:0] group_count_reg;
+  reg                      issue_done_reg;
+  reg  [        POS_W-1:0] count_reg;
+  reg                      e1_valid_reg;
   reg  [SLOTS*INDEX_W-1:0] e1_index_reg;
-  reg  [          SLOTS-1:0] e1_zero_reg;
-  reg  [          SLOTS-1:0] e1_scalar_reg;
-  reg  [          SLOTS-1:0] e1_direct_reg;
+  reg  [        SLOTS-1:0] e1_zero_reg;
+  reg  [        SLOTS-1:0] e1_scalar_reg;
+  reg  [        SLOTS-1:0] e1_direct_reg;
   reg  [  SLOTS*POS_W-1:0] e1_direct_value_reg;
-  reg  [          SLOTS-1:0] e1_write_reg;
+  reg  [        SLOTS-1:0] e1_write_reg;
   reg  [  SLOTS*POS_W-1:0] e1_position_reg;
-  reg  [      POS_W-1:0] e1_mark_reg;
-  reg                    e2_valid_reg;
-  reg  [          SLOTS-1:0] e2_write_reg;
+  reg  [        POS_W-1:0] e1_mark_reg;
+  reg                      e2_valid_reg;
+  reg  [        SLOTS-1:0] e2_write_reg;
   reg  [  SLOTS*POS_W-1:0] e2_position_reg;
-  reg  [      POS_W-1:0] e2_mark_reg;
+  reg  [        POS_W-1:0] e2_mark_reg;
   wire [     SLOTS*32-1:0] e2_value;
 
   // OUTPUT WINDOW
   reg  [       2*VLEN-1:0] window_reg;
-  reg  [           31:0] window_be_reg;
-  reg  [            3:0] write_index_reg;
-  reg  [      POS_W-1:0] mark_reg;  // every position below is final
-  reg                    flush_reg;
-  reg  [           31:0] result_reg;
+  reg  [             31:0] window_be_reg;
+  reg  [              3:0] write_index_reg;
+  reg  [        POS_W-1:0] mark_reg;  // every position below is final
+  reg                      flush_reg;
+  reg  [             31:0] result_reg;
 
   // DECODE
-  wire [            5:0] in_funct6 = s_instr[31:26];
-  wire                   in_vm = s_instr[25];
-  wire [            4:0] in_vs2 = s_instr[24:20];
-  wire [            4:0] in_vs1 = s_instr[19:15];
-  wire [            2:0] in_funct3 = s_instr[14:12];
-  reg  [       OP_W-1:0] in_op;
-  reg  [            3:0] in_lmul_regs;
-  reg  [            7:0] in_vlmax;
-  reg  [            3:0] in_source_regs;
-  reg  [            3:0] in_dest_regs;
-  reg  [            3:0] in_read_enable;
-  reg  [           31:0] in_scalar;
-  reg  [            2:0] in_elem_log;
+  wire [              5:0] in_funct6 = s_instr[31:26];
+  wire                     in_vm = s_instr[25];
+  wire [              4:0] in_vs2 = s_instr[24:20];
+  wire [              4:0] in_vs1 = s_instr[19:15];
+  wire [              2:0] in_funct3 = s_instr[14:12];
+  reg  [         OP_W-1:0] in_op;
+  reg  [              3:0] in_lmul_regs;
+  reg  [              7:0] in_vlmax;
+  reg  [              3:0] in_source_regs;
+  reg  [              3:0] in_dest_regs;
+  reg  [              3:0] in_read_enable;
+  reg  [             31:0] in_scalar;
+  reg  [              2:0] in_elem_log;
 
   always @(*) begin
     in_op = OP_NONE;
@@ -228,8 +232,8 @@ module tri_vec_perm (
       default: in_op = OP_NONE;
     endcase
 
-    // Group sizes: fractional LMUL occupies one register
-    in_elem_log = 3'd4 - {1'b0, s_sew};
+    // Group sizes: fractional LMUL (vlmul 5, 6, 7 for 1/8, 1/4, 1/2) occupies one register
+    in_elem_log  = 3'd4 - {1'b0, s_sew};
     in_lmul_regs = s_lmul[2] ? 4'd1 : (4'd1 << s_lmul[1:0]);
     if (s_lmul[2]) in_vlmax = (8'd16 >> s_sew) >> (3'd4 - {1'b0, s_lmul[1:0]});
     else in_vlmax = (8'd16 >> s_sew) << s_lmul[1:0];
@@ -248,11 +252,11 @@ module tri_vec_perm (
     endcase
 
     // Read phases: v0, vs2 group, vs1, old vd
-    in_read_enable[0] = !in_vm && in_op != OP_NONE && in_op != OP_COMPRESS
+    in_read_enable[READ_V0] = !in_vm && in_op != OP_NONE && in_op != OP_COMPRESS
         && in_op != OP_MASK_LOGIC && in_op != OP_MV_X_S && in_op != OP_MV_S_X;
-    in_read_enable[1] = in_source_regs != 4'd0;
-    in_read_enable[2] = in_op == OP_COMPRESS || in_op == OP_RED || in_op == OP_MASK_LOGIC;
-    in_read_enable[3] = in_op == OP_MASK_LOGIC || in_op == OP_MSBF || in_op == OP_MSIF
+    in_read_enable[READ_SOURCE] = in_source_regs != 4'd0;
+    in_read_enable[READ_ONE] = in_op == OP_COMPRESS || in_op == OP_RED || in_op == OP_MASK_LOGIC;
+    in_read_enable[READ_OLD] = in_op == OP_MASK_LOGIC || in_op == OP_MSBF || in_op == OP_MSIF
         || in_op == OP_MSOF;
 
     // The .vi forms take the unsigned 5-bit immediate
@@ -281,26 +285,26 @@ module tri_vec_perm (
 
   always @(posedge clk) begin
     if (accept) begin
-      op_reg          <= in_op;
-      sew_reg         <= s_sew;
-      index_sew_reg   <= (in_op == OP_GATHER_EI16) ? SEW_16 : s_sew;
-      elem_log_reg    <= in_elem_log;
-      vm_reg          <= in_vm;
-      vd_reg          <= s_instr[11:7];
-      vs1_reg         <= in_vs1;
-      vs2_reg         <= in_vs2;
-      vl_reg          <= s_vl;
-      vstart_reg      <= s_vstart;
-      vlmax_reg       <= in_vlmax;
-      scalar_reg      <= in_scalar;
-      offset_reg      <= (in_scalar[31:8] != 24'd0) ? 8'hff : in_scalar[7:0];
-      function_reg    <= (in_funct3 == F3_OPIVV) ? RED_SUM : in_funct6[2:0];
-      wide_reg        <= in_funct3 == F3_OPIVV;
+      op_reg <= in_op;
+      sew_reg <= s_sew;
+      index_sew_reg <= (in_op == OP_GATHER_EI16) ? SEW_16 : s_sew;
+      elem_log_reg <= in_elem_log;
+      vm_reg <= in_vm;
+      vd_reg <= s_instr[11:7];
+      vs1_reg <= in_vs1;
+      vs2_reg <= in_vs2;
+      vl_reg <= s_vl;
+      vstart_reg <= s_vstart;
+      vlmax_reg <= in_vlmax;
+      scalar_reg <= in_scalar;
+      offset_reg <= (in_scalar[31:8] != 24'd0) ? 8'hff : in_scalar[7:0];
+      function_reg <= (in_funct3 == F3_OPIVV) ? RED_SUM : in_funct6[2:0];
+      wide_reg <= in_funct3 == F3_OPIVV;
       signed_reg      <= (in_funct3 == F3_OPIVV) ? in_funct6[0]
           : (in_funct6[2:0] == RED_MIN || in_funct6[2:0] == RED_MAX);
       source_regs_reg <= in_source_regs;
-      dest_regs_reg   <= in_dest_regs;
-      last_group_reg  <= in_last_group;
+      dest_regs_reg <= in_dest_regs;
+      last_group_reg <= in_last_group;
       read_enable_reg <= in_read_enable;
     end
   end
@@ -326,7 +330,7 @@ module tri_vec_perm (
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE: if (s_valid) state_next = ST_READ;
+      ST_IDLE:  if (s_valid) state_next = ST_READ;
       ST_READ: begin
         if (reads_done) begin
           if (is_mask_op) state_next = ST_MASK;
@@ -345,7 +349,7 @@ module tri_vec_perm (
       end
       ST_FINAL: state_next = (dest_regs_reg == 4'd0) ? ST_DONE : ST_WRITE;
       ST_WRITE: if (writes_done) state_next = ST_DONE;
-      default: state_next = ST_IDLE;
+      default:  state_next = ST_IDLE;
     endcase
   end
 
@@ -355,7 +359,7 @@ module tri_vec_perm (
   end
 
   // REGISTER READS
-  reg  [2:0] index_needed;
+  reg [2:0] index_needed;
 
   always @(*) begin
     case (index_sew_reg)
@@ -433,41 +437,41 @@ module tri_vec_perm (
   wire [3:0] source_bits = source_mask[base[6:0]+:SLOTS];
   wire [3:0] select_bits = one_reg[base[6:0]+:SLOTS];
   wire [POS_W-1:0] fill_base = (op_reg == OP_COMPRESS) ? count_reg : base;
-  wire [POS_W:0] window_end = {1'b0, write_index_reg + 4'd2, 4'd0} >> (3'd4 - elem_log_reg);
+  wire [POS_W:0] window_end = {5'd0, write_index_reg + 4'd2} << elem_log_reg;
   wire fits = is_red || ({1'b0, fill_base} + 9'd3 < window_end);
   wire issue = state_reg == ST_RUN && !issue_done_reg && fits && (!stream_index || index_ready);
 
-  reg  [SLOTS*INDEX_W-1:0] slot_index;
-  reg  [          SLOTS-1:0] slot_zero;
-  reg  [          SLOTS-1:0] slot_scalar;
-  reg  [          SLOTS-1:0] slot_direct;
-  reg  [  SLOTS*POS_W-1:0] slot_direct_value;
-  reg  [          SLOTS-1:0] slot_write;
-  reg  [  SLOTS*POS_W-1:0] slot_position;
-  reg  [          SLOTS-1:0] count_bits;
-  reg  [      POS_W-1:0] count_next;
-  reg  [      POS_W-1:0] prefix;
-  reg  [      POS_W-1:0] element;
-  reg                    active;
-  reg                    below_vl;
-  reg  [           31:0] index_value;
-  reg  [        POS_W:0] down_index;
+  reg [SLOTS*INDEX_W-1:0] slot_index;
+  reg [SLOTS-1:0] slot_zero;
+  reg [SLOTS-1:0] slot_scalar;
+  reg [SLOTS-1:0] slot_direct;
+  reg [SLOTS*POS_W-1:0] slot_direct_value;
+  reg [SLOTS-1:0] slot_write;
+  reg [SLOTS*POS_W-1:0] slot_position;
+  reg [SLOTS-1:0] count_bits;
+  reg [POS_W-1:0] count_next;
+  reg [POS_W-1:0] prefix;
+  reg [POS_W-1:0] element;
+  reg active;
+  reg below_vl;
+  reg [31:0] index_value;
+  reg [POS_W:0] down_index;
   integer k;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      element = base + k[POS_W-1:0];
+      element  = base + k[POS_W-1:0];
       below_vl = element < vl_reg;
-      active = element >= vstart_reg && below_vl && (vm_reg || v0_bits[k]);
+      active   = element >= vstart_reg && below_vl && (vm_reg || v0_bits[k]);
       if (op_reg == OP_IOTA) count_bits[k] = source_bits[k] && below_vl && (vm_reg || v0_bits[k]);
       else count_bits[k] = select_bits[k] && below_vl;
     end
 
     prefix = count_reg;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      element = base + k[POS_W-1:0];
+      element  = base + k[POS_W-1:0];
       below_vl = element < vl_reg;
-      active = element >= vstart_reg && below_vl && (vm_reg || v0_bits[k]);
+      active   = element >= vstart_reg && below_vl && (vm_reg || v0_bits[k]);
       case (index_sew_reg)
         SEW_8:   index_value = {24'd0, one_reg[8*{base[3:2], k[1:0]}+:8]};
         SEW_16:  index_value = {16'd0, one_reg[16*{base[2], k[1:0]}+:16]};
@@ -515,7 +519,7 @@ module tri_vec_perm (
           slot_direct[k] = 1'b1;
           slot_direct_value[POS_W*k+:POS_W] = prefix;
         end
-        OP_ID: slot_direct[k] = 1'b1;
+        OP_ID:   slot_direct[k] = 1'b1;
         default: slot_write[k] = active;
       endcase
       prefix = prefix + {7'd0, count_bits[k]};
@@ -609,12 +613,12 @@ module tri_vec_perm (
 
   always @(*) begin
     case (op_reg)
-      OP_MSBF: mask_op = MASK_SBF;
-      OP_MSIF: mask_op = MASK_SIF;
-      OP_MSOF: mask_op = MASK_SOF;
-      OP_CPOP: mask_op = MASK_CPOP;
+      OP_MSBF:  mask_op = MASK_SBF;
+      OP_MSIF:  mask_op = MASK_SIF;
+      OP_MSOF:  mask_op = MASK_SOF;
+      OP_CPOP:  mask_op = MASK_CPOP;
       OP_FIRST: mask_op = MASK_FIRST;
-      default: mask_op = MASK_LOGIC;
+      default:  mask_op = MASK_LOGIC;
     endcase
   end
 
@@ -637,31 +641,32 @@ module tri_vec_perm (
   );
 
   // OUTPUT WINDOW
-  reg [       2*VLEN-1:0] window_fill;
-  reg [           31:0] window_be_fill;
-  reg [      POS_W-1:0] window_base;
-  reg [      POS_W-1:0] slot_offset;
-  reg [           31:0] slot_value;
-  reg [            1:0] byte_in_element;
-  reg [           31:0] result_value;
-  reg [           15:0] result_be;
-  reg [           31:0] move_value;
-  reg                   byte_hit;
-  integer b;
-  integer s;
+  reg     [2*VLEN-1:0] window_fill;
+  reg     [      31:0] window_be_fill;
+  reg     [ POS_W-1:0] window_base;
+  reg     [ POS_W-1:0] slot_offset;
+  reg     [      31:0] slot_value;
+  reg     [       1:0] byte_in_element;
+  reg     [      31:0] result_value;
+  reg     [      15:0] result_be;
+  reg     [      31:0] move_value;
+  reg                  byte_hit;
+  integer              b;
+  integer              s;
 
-  wire [POS_W:0] register_end = {1'b0, write_index_reg + 4'd1, 4'd0} >> (3'd4 - elem_log_reg);
-  wire write_state = state_reg == ST_RUN || state_reg == ST_WRITE;
+  wire    [   POS_W:0] register_end = {5'd0, write_index_reg + 4'd1} << elem_log_reg;
+  wire                 write_state = state_reg == ST_RUN || state_reg == ST_WRITE;
 
-  assign m_wr_valid = write_state && !writes_done && (flush_reg || {1'b0, mark_reg} >= register_end);
-  assign m_wr_reg   = vd_reg + {1'b0, write_index_reg};
-  assign m_wr_data  = window_reg[VLEN-1:0];
-  assign m_wr_be    = window_be_reg[15:0];
+  assign m_wr_valid = write_state && !writes_done
+      && (flush_reg || {1'b0, mark_reg} >= register_end);
+  assign m_wr_reg = vd_reg + {1'b0, write_index_reg};
+  assign m_wr_data = window_reg[VLEN-1:0];
+  assign m_wr_be = window_be_reg[15:0];
 
   always @(*) begin
     window_fill = window_reg;
     window_be_fill = window_be_reg;
-    window_base = {write_index_reg, 4'd0} >> (3'd4 - elem_log_reg);
+    window_base = {4'd0, write_index_reg} << elem_log_reg;
     for (b = 0; b < 32; b = b + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_offset = e2_position_reg[POS_W*s+:POS_W] - window_base;
@@ -671,7 +676,7 @@ module tri_vec_perm (
             && slot_offset == (b[POS_W-1:0] >> sew_reg);
         if (byte_hit) begin
           window_fill[8*b+:8] = slot_value[8*byte_in_element+:8];
-          window_be_fill[b] = 1'b1;
+          window_be_fill[b]   = 1'b1;
         end
       end
     end

@@ -3,14 +3,14 @@ module tri_vec_perm_gather (
     input  wire          clk,
     input  wire          s_valid,
     input  wire [   1:0] s_sew,
-    input  wire [  27:0] s_index,    // element index per slot
-    input  wire [   3:0] s_zero,     // index beyond VLMAX
-    input  wire [   3:0] s_scalar,   // take the scalar operand
-    input  wire [   3:0] s_direct,   // take the direct value
+    input  wire [  27:0] s_index,         // element index per slot
+    input  wire [   3:0] s_zero,          // index beyond VLMAX
+    input  wire [   3:0] s_scalar,        // take the scalar operand
+    input  wire [   3:0] s_direct,        // take the direct value
     input  wire [  31:0] s_direct_value,
     input  wire [  31:0] s_scalar_value,
     input  wire [1023:0] s_group,
-    output reg  [ 127:0] m_value
+    output wire [ 127:0] m_value
 );
 
   localparam SLOTS = 4;
@@ -19,11 +19,12 @@ module tri_vec_perm_gather (
   localparam SEW_8 = 2'd0;
   localparam SEW_16 = 2'd1;
 
-  wire [31:0] word[0:WORDS-1];
-  reg  [31:0] slot_value[0:SLOTS-1];
-  reg  [ 6:0] byte_address;
-  reg  [31:0] picked;
-  integer     k;
+  reg     [127:0] value_reg;
+  wire    [ 31:0] word         [0:WORDS-1];
+  reg     [ 31:0] slot_value   [0:SLOTS-1];
+  reg     [  6:0] byte_address;
+  reg     [ 31:0] picked;
+  integer         k;
 
   genvar g;
   generate
@@ -56,8 +57,10 @@ module tri_vec_perm_gather (
 
   always @(posedge clk) begin
     if (s_valid) begin
-      m_value <= {slot_value[3], slot_value[2], slot_value[1], slot_value[0]};
+      value_reg <= {slot_value[3], slot_value[2], slot_value[1], slot_value[0]};
     end
   end
+
+  assign m_value = value_reg;
 
 endmodule

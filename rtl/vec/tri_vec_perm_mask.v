@@ -12,9 +12,9 @@ module tri_vec_perm_mask (
     input  wire [127:0] s_vs1,
     input  wire [127:0] s_v0,
     input  wire [127:0] s_old,
-    output reg          m_valid,
-    output reg  [127:0] m_vd,
-    output reg  [ 31:0] m_scalar
+    output wire         m_valid,
+    output wire [127:0] m_vd,
+    output wire [ 31:0] m_scalar
 );
 
   localparam BITS = 128;
@@ -32,30 +32,33 @@ module tri_vec_perm_mask (
   localparam FN_NAND = 3'd5;
   localparam FN_NOR = 3'd6;
 
-  reg                 stage1_valid_reg;
-  reg                 stage2_valid_reg;
-  reg [   BITS-1:0]   active_reg;
-  reg [   BITS-1:0]   source_reg;
-  reg [   BITS-1:0]   logic_reg;
-  reg [   BITS-1:0]   before_reg;
-  reg [   BITS-1:0]   source2_reg;
-  reg [   BITS-1:0]   active2_reg;
-  reg [   BITS-1:0]   logic2_reg;
-  reg [ 4*BYTES-1:0]  byte_count_reg;
+  reg                   stage1_valid_reg;
+  reg                   stage2_valid_reg;
+  reg                   valid_reg;
+  reg     [   BITS-1:0] vd_reg;
+  reg     [       31:0] scalar_reg;
+  reg     [   BITS-1:0] active_reg;
+  reg     [   BITS-1:0] source_reg;
+  reg     [   BITS-1:0] logic_reg;
+  reg     [   BITS-1:0] before_reg;
+  reg     [   BITS-1:0] source2_reg;
+  reg     [   BITS-1:0] active2_reg;
+  reg     [   BITS-1:0] logic2_reg;
+  reg     [4*BYTES-1:0] byte_count_reg;
 
-  reg [   BITS-1:0]   body;
-  reg [   BITS-1:0]   logic_result;
-  reg [   BITS-1:0]   prefix        [0:LEVELS];
-  reg [ 4*BYTES-1:0]  byte_count;
-  reg [   BITS-1:0]   set_result;
-  reg [   BITS-1:0]   first_bit;
-  reg [          7:0] count;
-  reg [          6:0] first_index;
-  reg [   BITS-1:0]   index_bits;
-  reg [         39:0] pair_count;
-  reg [         23:0] quad_count;
-  integer             i;
-  integer             l;
+  reg     [   BITS-1:0] body;
+  reg     [   BITS-1:0] logic_result;
+  reg     [   BITS-1:0] prefix           [0:LEVELS];
+  reg     [4*BYTES-1:0] byte_count;
+  reg     [   BITS-1:0] set_result;
+  reg     [   BITS-1:0] first_bit;
+  reg     [        7:0] count;
+  reg     [        6:0] first_index;
+  reg     [   BITS-1:0] index_bits;
+  reg     [       39:0] pair_count;
+  reg     [       23:0] quad_count;
+  integer               i;
+  integer               l;
 
   // STAGE 1: ACTIVE BITS AND LOGICAL OPS
   always @(*) begin
@@ -136,25 +139,29 @@ module tri_vec_perm_mask (
     if (!rst_n) begin
       stage1_valid_reg <= 1'b0;
       stage2_valid_reg <= 1'b0;
-      m_valid          <= 1'b0;
+      valid_reg        <= 1'b0;
     end else begin
       stage1_valid_reg <= s_valid;
       stage2_valid_reg <= stage1_valid_reg;
-      m_valid          <= stage2_valid_reg;
+      valid_reg        <= stage2_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (stage2_valid_reg) begin
-      m_vd <= (set_result & active2_reg) | (s_old & ~active2_reg);
+      vd_reg <= (set_result & active2_reg) | (s_old & ~active2_reg);
       if (s_op == OP_CPOP) begin
-        m_scalar <= {24'd0, count};
+        scalar_reg <= {24'd0, count};
       end else if (source2_reg == {BITS{1'b0}}) begin
-        m_scalar <= 32'hffff_ffff;
+        scalar_reg <= 32'hffff_ffff;
       end else begin
-        m_scalar <= {25'd0, first_index};
+        scalar_reg <= {25'd0, first_index};
       end
     end
   end
+
+  assign m_valid  = valid_reg;
+  assign m_vd     = vd_reg;
+  assign m_scalar = scalar_reg;
 
 endmodule

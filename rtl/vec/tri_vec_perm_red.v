@@ -26,16 +26,16 @@ module tri_vec_perm_red (
   localparam SEW_8 = 2'd0;
   localparam SEW_16 = 2'd1;
 
-  reg         pair_valid_reg;
-  reg  [31:0] pair_low_reg;
-  reg  [31:0] pair_high_reg;
-  reg         sum_valid_reg;
-  reg  [31:0] sum_reg;
-  reg  [31:0] acc_reg;
-  reg  [31:0] operand       [0:SLOTS-1];
-  reg  [31:0] identity;
-  reg  [31:0] element;
-  integer     k;
+  reg            pair_valid_reg;
+  reg     [31:0] pair_low_reg;
+  reg     [31:0] pair_high_reg;
+  reg            sum_valid_reg;
+  reg     [31:0] sum_reg;
+  reg     [31:0] acc_reg;
+  reg     [31:0] operand        [0:SLOTS-1];
+  reg     [31:0] identity;
+  reg     [31:0] element;
+  integer        k;
 
   function [31:0] combine;
     input [2:0] fn;

@@ -243,7 +243,8 @@ module tb_vperm;
         bit sgn = (op.kind == K_WRED) ? op.funct6[0] : (op.funct6[2:0] == 5 || op.funct6[2:0] == 7);
         longint e;
         exp_writes = 1;
-        acc = sgn ? sext(get_el(src, vs1, 0, rbytes), rbytes) : longint'(get_el(src, vs1, 0, rbytes));
+        acc = sgn ? sext(get_el(src, vs1, 0, rbytes), rbytes) :
+            longint'(get_el(src, vs1, 0, rbytes));
         for (int i = 0; i < vl; i++) begin
           if (!vm && !mbit(src, 0, i)) continue;
           e = sgn ? sext(get_el(src, vs2, i, bytes), bytes) : longint'(get_el(src, vs2, i, bytes));
@@ -354,11 +355,11 @@ module tb_vperm;
 
   task automatic add(string name, kind_t kind, bit [5:0] f6, bit [2:0] f3, bit [4:0] fixed = 0);
     op_t op;
-    op.name = name;
-    op.kind = kind;
+    op.name   = name;
+    op.kind   = kind;
     op.funct6 = f6;
     op.funct3 = f3;
-    op.fixed = fixed;
+    op.fixed  = fixed;
     ops.push_back(op);
   endtask
 
@@ -403,8 +404,10 @@ module tb_vperm;
       if (idx_group == 0) idx_group = 1;
     end
     if (op.kind inside {K_COMPRESS, K_RED, K_WRED, K_MASK_LOGIC}) idx_group = 1;
-    vd = pick(1, (op.kind inside {K_RED, K_WRED, K_MASK_LOGIC, K_MSBF, K_MSIF, K_MSOF, K_MV_S_X})
-              ? 1 : group);
+    vd = pick(
+        1,
+        (op.kind inside {K_RED, K_WRED, K_MASK_LOGIC, K_MSBF, K_MSIF, K_MSOF, K_MV_S_X}) ? 1 : group
+    );
     vs2 = pick(2, src_group);
     vs1 = pick(3, idx_group);
     // gather indices mostly in range
@@ -418,7 +421,9 @@ module tb_vperm;
         end
       end
     end
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: x = $urandom_range(vlmax + 2);
       1: x = $urandom_range(4);
       2: x = $urandom;
@@ -433,7 +438,8 @@ module tb_vperm;
     end
     f_vs1 = vs1[4:0];
     f_vs2 = vs2[4:0];
-    if (op.kind inside {K_CPOP, K_FIRST, K_MV_X_S, K_MSBF, K_MSIF, K_MSOF, K_IOTA, K_ID}) f_vs1 = op.fixed;
+    if (op.kind inside {K_CPOP, K_FIRST, K_MV_X_S, K_MSBF, K_MSIF, K_MSOF, K_IOTA, K_ID})
+      f_vs1 = op.fixed;
     if (op.kind inside {K_GATHER_VX, K_SLIDEUP_VX, K_SLIDEDOWN_VX, K_SLIDE1UP, K_SLIDE1DOWN, K_MV_S_X})
       f_vs1 = 5'($urandom_range(31));
     if (op.kind inside {K_GATHER_VI, K_SLIDEUP_VI, K_SLIDEDOWN_VI}) f_vs1 = x[4:0];
@@ -453,7 +459,7 @@ module tb_vperm;
 
   task automatic execute(logic [31:0] instr, int sew, int lmul_code, int vl, int vstart,
                          logic [31:0] x, int delay);
-    writes_seen = 0;
+    writes_seen  = 0;
     scalars_seen = 0;
     write_regs.delete();
     max_delay = delay;
@@ -468,7 +474,7 @@ module tb_vperm;
     @(negedge clk);
     s_valid = 1'b0;
     s_instr = 'x;
-    cycles = 0;
+    cycles  = 0;
     while (!m_done && cycles < INSTR_TIMEOUT) begin
       @(negedge clk);
       cycles++;
@@ -546,10 +552,29 @@ module tb_vperm;
       return;
     end
     count = 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
-      n = $sscanf(line, "case %s %h %d %d %d %h %h %d %d %d %d %d %d %h %d", name, instr, sew,
-                  lmul, vl, x, seed, sparse, ireg, icount, ibytes, imod, hs, scalar, nwrites);
+      n = $sscanf(
+          line,
+          "case %s %h %d %d %d %h %h %d %d %d %d %d %d %h %d",
+          name,
+          instr,
+          sew,
+          lmul,
+          vl,
+          x,
+          seed,
+          sparse,
+          ireg,
+          icount,
+          ibytes,
+          imod,
+          hs,
+          scalar,
+          nwrites
+      );
       if (n != 15) begin
         $display("FAIL spike_cases: unparsed line %s", line);
         failed++;
@@ -665,7 +690,7 @@ module tb_vperm;
     add("vmv_x_s", K_MV_X_S, 6'b010000, 3'b010, 5'b00000);
     add("vmv_s_x", K_MV_S_X, 6'b010000, 3'b110, 5'b00000);
 
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     s_valid = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -679,17 +704,28 @@ module tb_vperm;
       end
     end
     run_spike_cases();
-    report_latency("vrgather.vv e8 m8 vl 128", {6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vrgather.vv e32 m1 vl 4", {6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 2, 0, 4);
-    report_latency("vslideup.vx e32 m8 vl 32", {6'b001110, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 2, 3, 32);
-    report_latency("vslidedown.vx e8 m1 vl 16", {6'b001111, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 0, 0, 16);
-    report_latency("vcompress.vm e8 m8 vl 128", {6'b010111, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vredsum.vs e8 m8 vl 128", {6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vredsum.vs e32 m1 vl 4", {6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 2, 0, 4);
-    report_latency("vmand.mm vl 128", {6'b011001, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vcpop.m vl 128", {6'b010000, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd10, 7'b1010111}, 0, 3, 128);
-    report_latency("viota.m e8 m8 vl 128", {6'b010100, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0, 4);
+    report_latency("vrgather.vv e8 m8 vl 128", {
+                   6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vrgather.vv e32 m1 vl 4", {
+                   6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vslideup.vx e32 m8 vl 32", {
+                   6'b001110, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 2, 3, 32);
+    report_latency("vslidedown.vx e8 m1 vl 16", {
+                   6'b001111, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 0, 0, 16);
+    report_latency("vcompress.vm e8 m8 vl 128", {
+                   6'b010111, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vredsum.vs e8 m8 vl 128", {
+                   6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vredsum.vs e32 m1 vl 4", {
+                   6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vmand.mm vl 128", {6'b011001, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0,
+                   3, 128);
+    report_latency("vcpop.m vl 128", {6'b010000, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd10, 7'b1010111},
+                   0, 3, 128);
+    report_latency("viota.m e8 m8 vl 128", {
+                   6'b010100, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0,
+                   4);
     report_latency("vmv.s.x", {6'b010000, 1'b1, 5'd0, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 0, 4);
     $display("vperm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vperm: %0d cases failed", failed);
