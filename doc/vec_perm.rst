@@ -123,8 +123,8 @@ engine that handles a slot group of four elements per cycle in three stages.
 - Gather: four 32:1 word multiplexers with a byte and halfword select pick the source elements
   from the 1024-bit buffer. The result is registered, so the wide multiplexer has a cycle of
   its own.
-- Insert: the elements are placed into a window of two destination registers with their byte
-  enables. The lower register is written as soon as every position in it is final.
+- Insert: the elements are placed into a window of four destination registers with their byte
+  enables. The lowest register is written as soon as every position in it is final.
 
 The issue stage holds a slot group whose positions would fall beyond the window, so the
 pipeline never stalls after issue. A group of LMUL 8 at SEW 8 takes 32 issue cycles.
@@ -183,7 +183,7 @@ is granted at once, as ``make unit-vperm`` prints them.
      - 9
    * - vslideup.vx
      - SEW 32, LMUL 8, vl 32
-     - 28
+     - 22
    * - vslidedown.vx
      - SEW 8, LMUL 1, vl 16
      - 11
@@ -212,9 +212,9 @@ is granted at once, as ``make unit-vperm`` prints them.
      - SEW 32
      - 5
 
-At SEW 32 a register holds only one slot group, so the two-register output window lets the
-engine run two groups ahead of the write port and a long group takes about two cycles per
-register.
+A write leaves four cycles after its last slot group was issued. At SEW 32 a register holds
+only one slot group, so the four-register output window keeps the engine four groups ahead of
+the write port and a long group takes about five cycles for four registers.
 
 Verification
 ------------

@@ -35,6 +35,12 @@ module tri_vec_perm (
   localparam SLOTS = 4;
   localparam INDEX_W = 7;
   localparam POS_W = 8;
+  localparam REG_BYTES = 16;
+  // Four destination registers in the output window let a slot group be issued before the
+  // writes of the three registers ahead of it are granted
+  localparam [3:0] WINDOW_REGS = 4'd4;
+  localparam WINDOW_BITS = WINDOW_REGS * VLEN;
+  localparam WINDOW_BYTES = WINDOW_REGS * REG_BYTES;
 
   // ENCODING FIELDS
   localparam F3_OPIVV = 3'b000;
@@ -173,8 +179,8 @@ module tri_vec_perm (
   wire [     SLOTS*32-1:0] e2_value;
 
   // OUTPUT WINDOW
-  reg  [       2*VLEN-1:0] window_reg;
-  reg  [             31:0] window_be_reg;
+  reg  [  WINDOW_BITS-1:0] window_reg;
+  reg  [ WINDOW_BYTES-1:0] window_be_reg;
   reg  [              3:0] write_index_reg;
   reg  [        POS_W-1:0] mark_reg;  // every position below is final
   reg                      flush_reg;
@@ -437,7 +443,7 @@ module tri_vec_perm (
   wire [3:0] source_bits = source_mask[base[6:0]+:SLOTS];
   wire [3:0] select_bits = one_reg[base[6:0]+:SLOTS];
   wire [POS_W-1:0] fill_base = (op_reg == OP_COMPRESS) ? count_reg : base;
-  wire [POS_W:0] window_end = {5'd0, write_index_reg + 4'd2} << elem_log_reg;
+  wire [POS_W:0] window_end = {5'd0, write_index_reg + WINDOW_REGS} << elem_log_reg;
   wire fits = is_red || ({1'b0, fill_base} + 9'd3 < window_end);
   wire issue = state_reg == ST_RUN && !issue_done_reg && fits && (!stream_index || index_ready);
 
@@ -641,33 +647,33 @@ module tri_vec_perm (
   );
 
   // OUTPUT WINDOW
-  reg     [2*VLEN-1:0] window_fill;
-  reg     [      31:0] window_be_fill;
-  reg     [ POS_W-1:0] window_base;
-  reg     [ POS_W-1:0] slot_offset;
-  reg     [      31:0] slot_value;
-  reg     [       1:0] byte_in_element;
-  reg     [      31:0] result_value;
-  reg     [      15:0] result_be;
-  reg     [      31:0] move_value;
-  reg                  byte_hit;
-  integer              b;
-  integer              s;
+  reg     [ WINDOW_BITS-1:0] window_fill;
+  reg     [WINDOW_BYTES-1:0] window_be_fill;
+  reg     [       POS_W-1:0] window_base;
+  reg     [       POS_W-1:0] slot_offset;
+  reg     [            31:0] slot_value;
+  reg     [             1:0] byte_in_element;
+  reg     [            31:0] result_value;
+  reg     [            15:0] result_be;
+  reg     [            31:0] move_value;
+  reg                        byte_hit;
+  integer                    b;
+  integer                    s;
 
-  wire    [   POS_W:0] register_end = {5'd0, write_index_reg + 4'd1} << elem_log_reg;
-  wire                 write_state = state_reg == ST_RUN || state_reg == ST_WRITE;
+  wire    [         POS_W:0] register_end = {5'd0, write_index_reg + 4'd1} << elem_log_reg;
+  wire                       write_state = state_reg == ST_RUN || state_reg == ST_WRITE;
 
   assign m_wr_valid = write_state && !writes_done
       && (flush_reg || {1'b0, mark_reg} >= register_end);
   assign m_wr_reg = vd_reg + {1'b0, write_index_reg};
   assign m_wr_data = window_reg[VLEN-1:0];
-  assign m_wr_be = window_be_reg[15:0];
+  assign m_wr_be = window_be_reg[REG_BYTES-1:0];
 
   always @(*) begin
     window_fill = window_reg;
     window_be_fill = window_be_reg;
     window_base = {4'd0, write_index_reg} << elem_log_reg;
-    for (b = 0; b < 32; b = b + 1) begin
+    for (b = 0; b < WINDOW_BYTES; b = b + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_offset = e2_position_reg[POS_W*s+:POS_W] - window_base;
         slot_value = e2_value[32*s+:32];
@@ -709,24 +715,24 @@ module tri_vec_perm (
       write_index_reg <= 4'd0;
       mark_reg        <= {POS_W{1'b0}};
       flush_reg       <= 1'b0;
-      window_be_reg   <= 32'd0;
+      window_be_reg   <= {WINDOW_BYTES{1'b0}};
     end else if (accept) begin
       write_index_reg <= 4'd0;
       mark_reg        <= {POS_W{1'b0}};
       flush_reg       <= 1'b0;
-      window_be_reg   <= 32'd0;
+      window_be_reg   <= {WINDOW_BYTES{1'b0}};
     end else if (state_reg == ST_FINAL) begin
       flush_reg     <= 1'b1;
-      window_be_reg <= {16'd0, result_be};
+      window_be_reg <= {{(WINDOW_BYTES - REG_BYTES) {1'b0}}, result_be};
     end else if (state_reg == ST_MASK && mask_valid) begin
       flush_reg     <= 1'b1;
-      window_be_reg <= {16'd0, 16'hffff};
+      window_be_reg <= {{(WINDOW_BYTES - REG_BYTES) {1'b0}}, {REG_BYTES{1'b1}}};
     end else begin
       if (state_reg == ST_RUN && engine_empty && !is_red) flush_reg <= 1'b1;
       if (e2_valid_reg && !is_red) mark_reg <= e2_mark_reg;
       if (write_grant) begin
         write_index_reg <= write_index_reg + 4'd1;
-        window_be_reg   <= {16'd0, window_be_fill[31:16]};
+        window_be_reg   <= {{REG_BYTES{1'b0}}, window_be_fill[WINDOW_BYTES-1:REG_BYTES]};
       end else begin
         window_be_reg <= window_be_fill;
       end
@@ -735,11 +741,11 @@ module tri_vec_perm (
 
   always @(posedge clk) begin
     if (state_reg == ST_FINAL) begin
-      window_reg <= {224'd0, result_value};
+      window_reg <= {{(WINDOW_BITS - 32) {1'b0}}, result_value};
     end else if (state_reg == ST_MASK && mask_valid) begin
-      window_reg <= {128'd0, mask_vd};
+      window_reg <= {{(WINDOW_BITS - VLEN) {1'b0}}, mask_vd};
     end else if (write_grant) begin
-      window_reg <= {128'd0, window_fill[2*VLEN-1:VLEN]};
+      window_reg <= {{VLEN{1'b0}}, window_fill[WINDOW_BITS-1:VLEN]};
     end else begin
       window_reg <= window_fill;
     end
