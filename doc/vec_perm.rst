@@ -216,6 +216,13 @@ A write leaves four cycles after its last slot group was issued. At SEW 32 a reg
 only one slot group, so the four-register output window keeps the engine four groups ahead of
 the write port and a long group takes about five cycles for four registers.
 
+Synthesis
+---------
+
+``make synth BLOCK=tri_vec_perm`` gives 1540 ps of setup slack at the slow corner with 35,192
+cells. The worst register-to-register path is the prefix OR of the mask instructions, and the
+worst path overall runs from the SEW register to the m_wr_valid output.
+
 Verification
 ------------
 
