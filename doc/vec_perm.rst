@@ -220,8 +220,9 @@ Synthesis
 ---------
 
 ``make synth BLOCK=tri_vec_perm`` gives 1540 ps of setup slack at the slow corner with 35,192
-cells. The worst register-to-register path is the prefix OR of the mask instructions, and the
-worst path overall runs from the SEW register to the m_wr_valid output.
+cells. The worst register-to-register path runs through the element extension and first fold of
+the reduction pipeline, and the worst path overall from the SEW register to the m_wr_valid
+output.
 
 Verification
 ------------
