@@ -3,7 +3,7 @@ module tb_vperm;
 
   localparam int VLEN = 128;
   localparam int NREGS = 32;
-  localparam int TRIALS = 6;
+  localparam int TRIALS = 7;
   localparam int INSTR_TIMEOUT = 3000;
 
   // Operation kinds of the model
@@ -243,7 +243,8 @@ module tb_vperm;
         bit sgn = (op.kind == K_WRED) ? op.funct6[0] : (op.funct6[2:0] == 5 || op.funct6[2:0] == 7);
         longint e;
         exp_writes = 1;
-        acc = sgn ? sext(get_el(src, vs1, 0, rbytes), rbytes) : longint'(get_el(src, vs1, 0, rbytes));
+        acc = sgn ? sext(get_el(src, vs1, 0, rbytes), rbytes) :
+            longint'(get_el(src, vs1, 0, rbytes));
         for (int i = 0; i < vl; i++) begin
           if (!vm && !mbit(src, 0, i)) continue;
           e = sgn ? sext(get_el(src, vs2, i, bytes), bytes) : longint'(get_el(src, vs2, i, bytes));
@@ -354,16 +355,16 @@ module tb_vperm;
 
   task automatic add(string name, kind_t kind, bit [5:0] f6, bit [2:0] f3, bit [4:0] fixed = 0);
     op_t op;
-    op.name = name;
-    op.kind = kind;
+    op.name   = name;
+    op.kind   = kind;
     op.funct6 = f6;
     op.funct3 = f3;
-    op.fixed = fixed;
+    op.fixed  = fixed;
     ops.push_back(op);
   endtask
 
   task automatic run_case(op_t op, int sew, int lmul_code, int trial);
-    int lmul_num, lmul_den, vlmax, group, bytes, vl, vstart, vd, vs1, vs2, cycles, errors;
+    int lmul_num, lmul_den, vlmax, group, bytes, vl, vstart, vd, vs1, vs2;
     int src_group, idx_group;
     bit vm;
     logic [31:0] x, instr;
@@ -375,7 +376,8 @@ module tb_vperm;
     vlmax = lmul_num * (16 / bytes) / lmul_den;
     group = (lmul_den > 1) ? 1 : lmul_num;
 
-    // vl, vstart and masking by trial: vl 0, VLMAX, short, vstart above 0, masked
+    // vl, vstart and masking by trial: vl 0, VLMAX, short, vstart above 0, masked, and in
+    // trial 6 a destination on top of its source where the specification allows it
     case (trial)
       0: vl = 0;
       1: vl = vlmax;
@@ -402,8 +404,10 @@ module tb_vperm;
       if (idx_group == 0) idx_group = 1;
     end
     if (op.kind inside {K_COMPRESS, K_RED, K_WRED, K_MASK_LOGIC}) idx_group = 1;
-    vd = pick(1, (op.kind inside {K_RED, K_WRED, K_MASK_LOGIC, K_MSBF, K_MSIF, K_MSOF, K_MV_S_X})
-              ? 1 : group);
+    vd = pick(
+        1,
+        (op.kind inside {K_RED, K_WRED, K_MASK_LOGIC, K_MSBF, K_MSIF, K_MSOF, K_MV_S_X}) ? 1 : group
+    );
     vs2 = pick(2, src_group);
     vs1 = pick(3, idx_group);
     // gather indices mostly in range
@@ -417,7 +421,9 @@ module tb_vperm;
         end
       end
     end
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: x = $urandom_range(vlmax + 2);
       1: x = $urandom_range(4);
       2: x = $urandom;
@@ -426,9 +432,14 @@ module tb_vperm;
     if (op.kind inside {K_SLIDEDOWN_VX, K_SLIDEUP_VX} && trial == 5) x = 32'hffff_fff0;
     if (op.kind inside {K_GATHER_VI, K_SLIDEUP_VI, K_SLIDEDOWN_VI}) x = $urandom_range(31);
 
+    if (trial == 6 && op.kind inside {K_SLIDEDOWN_VX, K_SLIDEDOWN_VI, K_SLIDE1DOWN, K_RED, K_WRED,
+                                      K_MASK_LOGIC}) begin
+      vd = vs2;
+    end
     f_vs1 = vs1[4:0];
     f_vs2 = vs2[4:0];
-    if (op.kind inside {K_CPOP, K_FIRST, K_MV_X_S, K_MSBF, K_MSIF, K_MSOF, K_IOTA, K_ID}) f_vs1 = op.fixed;
+    if (op.kind inside {K_CPOP, K_FIRST, K_MV_X_S, K_MSBF, K_MSIF, K_MSOF, K_IOTA, K_ID})
+      f_vs1 = op.fixed;
     if (op.kind inside {K_GATHER_VX, K_SLIDEUP_VX, K_SLIDEDOWN_VX, K_SLIDE1UP, K_SLIDE1DOWN, K_MV_S_X})
       f_vs1 = 5'($urandom_range(31));
     if (op.kind inside {K_GATHER_VI, K_SLIDEUP_VI, K_SLIDEDOWN_VI}) f_vs1 = x[4:0];
@@ -439,10 +450,19 @@ module tb_vperm;
 
     if (lmul_den > 1) cname = $sformatf("%s_e%0d_mf%0d_t%0d", op.name, 8 * bytes, lmul_den, trial);
     else cname = $sformatf("%s_e%0d_m%0d_t%0d", op.name, 8 * bytes, lmul_num, trial);
-    writes_seen = 0;
+    execute(instr, sew, lmul_code, vl, vstart, x, trial % 4);
+    check(cname, vd, vl, vstart, vm, x, 1'b1);
+  endtask
+
+  // DRIVE ONE INSTRUCTION AND WAIT FOR ITS END
+  int cycles;
+
+  task automatic execute(logic [31:0] instr, int sew, int lmul_code, int vl, int vstart,
+                         logic [31:0] x, int delay);
+    writes_seen  = 0;
     scalars_seen = 0;
     write_regs.delete();
-    max_delay = trial % 4;
+    max_delay = delay;
     while (!s_ready) @(negedge clk);
     s_valid = 1'b1;
     s_instr = instr;
@@ -454,13 +474,18 @@ module tb_vperm;
     @(negedge clk);
     s_valid = 1'b0;
     s_instr = 'x;
-    cycles = 0;
+    cycles  = 0;
     while (!m_done && cycles < INSTR_TIMEOUT) begin
       @(negedge clk);
       cycles++;
     end
     @(negedge clk);
+  endtask
 
+  // COMPARE WITH THE EXPECTED STATE
+  task automatic check(string cname, int vd, int vl, int vstart, bit vm, logic [31:0] x,
+                       bit check_writes);
+    int errors;
     errors = 0;
     if (cycles >= INSTR_TIMEOUT) begin
       $display("CASE %s: FAIL no m_done within %0d cycles", cname, INSTR_TIMEOUT);
@@ -475,7 +500,7 @@ module tb_vperm;
         errors++;
       end
     end
-    if (writes_seen != exp_writes) begin
+    if (check_writes && writes_seen != exp_writes) begin
       $display("CASE %s: FAIL %0d register writes, expected %0d", cname, writes_seen, exp_writes);
       errors++;
     end
@@ -497,6 +522,118 @@ module tb_vperm;
     end
     if (errors == 0) passed++;
     else failed++;
+  endtask
+
+  // CASES COMPUTED BY SPIKE
+  // dv/tests/cases/vperm_spike.txt holds the registers Spike wrote for each case. The
+  // register contents come from a xorshift32 stream seeded per case, as in the generator.
+  function automatic bit [31:0] xorshift(bit [31:0] state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  task automatic run_spike_cases();
+    string path, name, line;
+    int fd, n, count, sew, lmul, vl, sparse, ireg, icount, ibytes, imod, hs, nwrites, reg_n;
+    bit [31:0] instr, x, seed, scalar, state, w;
+    logic [127:0] value;
+    longint unsigned v;
+    if (!$value$plusargs("cases=%s", path)) begin
+      $display("FAIL spike_cases: no +cases file given");
+      failed++;
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL spike_cases: cannot open %s", path);
+      failed++;
+      return;
+    end
+    count = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      n = $sscanf(
+          line,
+          "case %s %h %d %d %d %h %h %d %d %d %d %d %d %h %d",
+          name,
+          instr,
+          sew,
+          lmul,
+          vl,
+          x,
+          seed,
+          sparse,
+          ireg,
+          icount,
+          ibytes,
+          imod,
+          hs,
+          scalar,
+          nwrites
+      );
+      if (n != 15) begin
+        $display("FAIL spike_cases: unparsed line %s", line);
+        failed++;
+        break;
+      end
+
+      // registers from the seed
+      state = seed;
+      for (int r = 0; r < NREGS; r++) begin
+        for (int word = 0; word < 4; word++) begin
+          state = xorshift(state);
+          w = state;
+          if (sparse != 0) begin
+            repeat (3) begin
+              state = xorshift(state);
+              w &= state;
+            end
+          end
+          rf[r][32*word+:32] = w;
+        end
+      end
+      for (int r = ireg; r < ireg + icount; r++) begin
+        for (int e = 0; e < 16 / ibytes; e++) begin
+          v = 0;
+          for (int b = 0; b < ibytes; b++) v[8*b+:8] = rf[r][8*(e*ibytes+b)+:8];
+          if (v % 16 != 0) v = v % longint'(imod);
+          for (int b = 0; b < ibytes; b++) rf[r][8*(e*ibytes+b)+:8] = v[8*b+:8];
+        end
+      end
+
+      exp_rf = rf;
+      for (int k = 0; k < nwrites; k++) begin
+        if ($fgets(line, fd) == 0 || $sscanf(line, "v %d %h", reg_n, value) != 2) begin
+          $display("FAIL spike_%s: unparsed register line %s", name, line);
+          failed++;
+          break;
+        end
+        exp_rf[reg_n] = value;
+      end
+      has_scalar = hs != 0;
+      exp_scalar = scalar;
+
+      execute(instr, sew, lmul, vl, 0, x, count % 4);
+      check({"spike_", name}, int'(instr[11:7]), vl, 0, instr[25], x, 1'b0);
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0) begin
+      $display("FAIL spike_cases: no case in %s", path);
+      failed++;
+    end
+  endtask
+
+  // LATENCY WITH IMMEDIATE GRANTS
+  // Cycles from the accepting edge to m_done, printed for the documentation only.
+  task automatic report_latency(string name, logic [31:0] instr, int sew, int lmul_code, int vl);
+    for (int r = 0; r < NREGS; r++) rf[r] = rand128();
+    execute(instr, sew, lmul_code, vl, 0, 32'd1, 0);
+    $display("latency %s: %0d cycles", name, cycles + 1);
   endtask
 
   // LEGAL CONFIGURATIONS
@@ -553,7 +690,7 @@ module tb_vperm;
     add("vmv_x_s", K_MV_X_S, 6'b010000, 3'b010, 5'b00000);
     add("vmv_s_x", K_MV_S_X, 6'b010000, 3'b110, 5'b00000);
 
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     s_valid = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -566,6 +703,30 @@ module tb_vperm;
         end
       end
     end
+    run_spike_cases();
+    report_latency("vrgather.vv e8 m8 vl 128", {
+                   6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vrgather.vv e32 m1 vl 4", {
+                   6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vslideup.vx e32 m8 vl 32", {
+                   6'b001110, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 2, 3, 32);
+    report_latency("vslidedown.vx e8 m1 vl 16", {
+                   6'b001111, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 0, 0, 16);
+    report_latency("vcompress.vm e8 m8 vl 128", {
+                   6'b010111, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vredsum.vs e8 m8 vl 128", {
+                   6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vredsum.vs e32 m1 vl 4", {
+                   6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vmand.mm vl 128", {6'b011001, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0,
+                   3, 128);
+    report_latency("vcpop.m vl 128", {6'b010000, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd10, 7'b1010111},
+                   0, 3, 128);
+    report_latency("viota.m e8 m8 vl 128", {
+                   6'b010100, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+    report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0,
+                   4);
+    report_latency("vmv.s.x", {6'b010000, 1'b1, 5'd0, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 0, 4);
     $display("vperm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vperm: %0d cases failed", failed);
     $finish;
