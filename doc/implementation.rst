@@ -187,6 +187,14 @@ All blocks were run with their default parameters, which are those of the defaul
      - 1602.0
      - 7.3
      - met
+   * - ``tri_vec``
+     - 200698
+     - 23166
+     - 1018.8
+     - 39.2
+     - 1563.5
+     - 23.2
+     - met
    * - ``tri_tilexbar``
      - 103074
      - 11622
@@ -280,6 +288,15 @@ Core (``tri_core``)
   registers (``e_is_branch``, ``e_is_mul`` and others) follow within 2 ps.
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
+
+Vector unit (``tri_vec``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The worst path runs inside the ALU from the execute-stage register ``u_alu.x_funct6_reg[3]``
+  through the fixed-point unit's operation decode to its result register
+  (``u_alu.u_fxp.m_result[19]``, slack 1018.8).
+- The credit pulse ``s_vec_credit`` leaves a flop directly, which gives the tightest hold at BC
+  (23.2).
 
 Tile crossbar (``tri_tilexbar``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
