@@ -132,8 +132,15 @@ scratchpad (offset 0x7_FF80) is never inside a region.
 Changing a region register while accesses to the affected words are in flight or stored in the
 scratchpad is a software error. Words written under the old mapping are read back from
 whichever bank the new mapping names, so their values are undefined until rewritten. A region
-change takes effect for all requesters in the same cycle, two cycles after the register write
-is accepted.
+change takes effect for all mappers in the same cycle, one cycle after the register write is
+performed, and before the write's response reaches the hart.
+
+A hart maps its own loads, stores and AMOs in the decode stage, one cycle before they are
+presented to the crossbar. An access uses the mapping in force in the cycle it leaves decode,
+so the few accesses that follow a region write without a FENCE may use either mapping. After
+a store to a region register followed by FENCE, every later access of that hart uses the new
+mapping, because the FENCE completes only when the store's response has arrived. Other harts
+and the host order themselves against the change with the usual synchronization.
 
 Registers
 ---------
@@ -367,9 +374,21 @@ Latency bound
 
 Load-to-use is counted from the cycle a load is in execute to the cycle a dependent
 instruction is in execute. It is 2 cycles to a bank of the hart's own tile and 5 cycles to a
-bank of another tile, uncontended. A scalar load or AMO from any hart completes within 40
-cycles of entering execute, whatever the other harts, vector units, DMA channels and host
-do, as long as AGE_LIMIT is at least 40.
+bank of another tile, uncontended, when the dependent uses the loaded value as data. When the
+dependent is a load, store or AMO that uses the loaded value as its address, the figures are 3
+and 6 cycles, because the address is added and mapped in decode.
+
+A scalar load or AMO from any hart completes within 40 cycles of the cycle its request is first
+presented to the crossbar, whatever the other harts, vector units, DMA channels and host do, as
+long as AGE_LIMIT is at least 40. The bound does not include the waits that the hart's own
+program order imposes before the request is presented:
+
+- a FENCE ahead of it, which waits until every older access of the hart is acknowledged;
+- aq and rl ordering of AMOs, LR and SC, including the wait for older vector accesses;
+- overlap with an older vector access of the hart, and the wait until older vector accesses
+  are reported free of faults;
+- a CSR write ahead of it, which flushes the younger instructions;
+- the hart's own two-request limit (both response slots busy).
 
 Write buffering
 ~~~~~~~~~~~~~~~

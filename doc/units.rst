@@ -109,10 +109,28 @@ Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``.
      - out / in
      - 1
      - Data request. ready depends only on registered state of the crossbar
+   * - m_map_addr
+     - out
+     - 32
+     - Decode-stage data address, the output of the address adder. Meaningful while decode
+       holds a load, store or AMO
+   * - m_map_dest
+     - in
+     - 2
+     - Destination of m_map_addr in the same cycle (``TRI_DEST_*``): bank of this tile, bank
+       of another tile, register block, or fault
+   * - m_map_index
+     - in
+     - 17
+     - Request index of m_map_addr in the same cycle (bank and row, or register word)
    * - m_data_req_addr
      - out
      - 32
      - Word address (bits [1:0] zero), from a register loaded at the end of decode
+   * - m_data_req_dest, m_data_req_index
+     - out
+     - 2, 17
+     - m_map_dest and m_map_index, registered with the request at the end of decode
    * - m_data_req_op, be, wdata
      - out
      - 4, 4, 32
@@ -154,10 +172,22 @@ Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``.
      - 1, 32
      - A data response came back with err set, and the word address of that request
 
-Timing of the data port: a request presented in cycle t is mapped, arbitrated and set up on
-the RAM in t. A local read answers in t+1 (the lane is valid during t+1 and the core captures
-it at the end of t+1). A remote read answers in t+4 at the earliest. A request is accepted
-whenever ready is high, so the core issues without waiting on arbitration.
+Timing of the data port: the core adds the address of a load, store or AMO in decode (cycle
+t-1) and drives it on m_map_addr. The tile's mapper for this core returns m_map_dest and
+m_map_index in the same cycle, and the core registers them with the request when the
+instruction leaves decode. The misalignment, window and PMP checks also finish in t-1. In
+execute (cycle t) every request field, the destination and the index come from registers, and
+the crossbar only arbitrates and steers, so the RAM is set up at the end of t. A local read
+answers in t+1 (the lane is valid during t+1 and the core captures it at the end of t+1). A
+remote read answers in t+4 at the earliest. A request is accepted whenever ready is high, so
+the core issues without waiting on arbitration.
+
+The mapper reads the region registers of the cycle in which the instruction leaves decode. A
+request that is flushed after it was mapped (mispredict, trap, interrupt) is dropped with its
+registered destination and never reaches the crossbar. A base register written by the
+instruction just ahead in execute costs one interlock cycle, because the adder takes only
+flop-based sources. A load's value used as the next access's address therefore gives an
+address-use latency of 3 cycles in the own tile and 6 in another tile.
 
 The vector dispatch and completion ports (``m_vec_*``) are listed in ``core.rst``. The tile ties
 them off while the vector units are not built, and vector encodings then trap as illegal.
@@ -259,9 +289,47 @@ tri_tilexbar
 Parameters: ``TILE_ID``, ``WINDOW_BASE``, ``AGE_LIMIT``.
 
 The crossbar has the core ports of the tile (``s_core_req_*``, ``s_core_rsp_*``, the core
-ports above with a 4 x prefix), the bank ports (``m_bank_req_valid``, ``m_bank_req_ready``,
-``m_bank_req``, ``m_bank_rsp_valid``, ``m_bank_rsp``, 8 each), ``region_cfg``
-(4 x ``TRI_REGION_W``) and the network ports of the tile below.
+ports above with a 4 x prefix, including ``s_core_req_dest`` and ``s_core_req_index``), the
+bank ports (``m_bank_req_valid``, ``m_bank_req_ready``, ``m_bank_req``, ``m_bank_rsp_valid``,
+``m_bank_rsp``, 8 each), the vector load-store ports below and the network ports of the tile.
+It does not map core requests. The tile places one ``tri_xbar_core_map`` per core (the
+window check, ``tri_addr_map`` and the destination decode) on the core's ``m_map_addr``, fed
+by ``region_cfg`` (4 x ``TRI_REGION_W``).
+
+.. list-table:: Vector load-store ports (bulk class)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_vlsu_req_valid / ready
+     - in / out
+     - 4
+     - Word request of the local vector unit of core c on bit c. ready depends only on
+       registered crossbar state
+   * - s_vlsu_req_dest
+     - in
+     - 4 x 2
+     - ``TRI_DEST_*`` from the unit's own mapper, registered in the unit
+   * - s_vlsu_req
+     - in
+     - 4 x ``TRI_REQ_W``
+     - Word request, already mapped, with src 16 + hart and cls bulk
+   * - s_vlsu_rsp_valid
+     - out
+     - 4 x 20
+     - Response for vector unit c from local bank b (bit c*20+b) or from response lane i of
+       the network (bit c*20+8+i)
+   * - s_vlsu_rsp
+     - out
+     - 20 x ``TRI_RSP_W``
+     - The eight local bank responses and the twelve network response lanes, shared by the
+       four units
+
+Requests from one vector unit to one bank are never reordered. A vector request for another
+tile leaves on ``m_net_req`` lane 4 + c. The tile ties the vector ports off until the vector
+load-store unit is built.
 
 tri_tile and tri_net
 --------------------

@@ -74,6 +74,13 @@
 `define TRI_REQ_OP_LSB       65
 `define TRI_REQ_W            69
 
+// REQUEST DESTINATION (decode-stage mapper to core and crossbar)
+`define TRI_DEST_W           2
+`define TRI_DEST_BANK        2'd0
+`define TRI_DEST_REMOTE      2'd1
+`define TRI_DEST_REG         2'd2
+`define TRI_DEST_FAULT       2'd3
+
 // WORD RESPONSE FORMAT
 `define TRI_RSP_TAG_LSB      0
 `define TRI_RSP_SRC_LSB      5
