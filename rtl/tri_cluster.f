@@ -12,6 +12,7 @@ rtl/xbar/tri_addr_map.v
 rtl/xbar/tri_multi_queue.v
 rtl/xbar/tri_tilexbar.v
 rtl/xbar/tri_xbar_bank_arb.v
+rtl/xbar/tri_xbar_core_map.v
 rtl/xbar/tri_xbar_rsp_steer.v
 rtl/xbar/tri_xbar_srcq.v
 rtl/net/tri_net.v

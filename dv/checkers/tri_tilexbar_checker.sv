@@ -10,7 +10,8 @@ module tri_tilexbar_checker #(
 
     input logic [  3:0] s_core_req_valid,
     input logic [  3:0] s_core_req_ready,
-    input logic [127:0] s_core_req_addr,
+    input logic [  7:0] s_core_req_dest,
+    input logic [ 67:0] s_core_req_index,
     input logic [ 15:0] s_core_req_op,
     input logic [ 15:0] s_core_req_be,
     input logic [127:0] s_core_req_wdata,
@@ -34,9 +35,13 @@ module tri_tilexbar_checker #(
     input logic s_reg_rsp_valid,
     input logic [`TRI_RSP_W-1:0] s_reg_rsp,
 
-    input logic [47:0] pos_valid,
-    input logic [48*9-1:0] pos_key,
-    input logic [47:0] pos_grant,
+    input logic [31:0] pos_valid,
+    input logic [32*10-1:0] pos_key,
+    input logic [31:0] pos_take,
+    input logic [3:0] s_vlsu_req_valid,
+    input logic [3:0] s_vlsu_req_ready,
+    input logic [7:0] s_vlsu_req_dest,
+    input logic [3:0] vlsu_overflow,
     input logic [15:0] src_overflow,
     input logic [2:0] link_overflow,
     input logic [11:0] link_count,
@@ -49,7 +54,7 @@ module tri_tilexbar_checker #(
 
   localparam int ReqW = `TRI_REQ_W;
   localparam int RspW = `TRI_RSP_W;
-  localparam int KeyW = 7;
+  localparam int KeyW = 10;
 
   // CORE PORTS
   for (genvar c = 0; c < 4; c++) begin : g_core
@@ -58,8 +63,8 @@ module tri_tilexbar_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         s_core_req_valid[c] && !s_core_req_ready[c] |=> s_core_req_valid[c] &&
         $stable(
-        {s_core_req_addr[c*32+:32], s_core_req_op[c*4+:4], s_core_req_be[c*4+:4],
-                 s_core_req_wdata[c*32+:32], s_core_req_tag[c]}
+        {s_core_req_dest[c*2+:2], s_core_req_index[c*17+:17], s_core_req_op[c*4+:4],
+                 s_core_req_be[c*4+:4], s_core_req_wdata[c*32+:32], s_core_req_tag[c]}
     ));
 
     a_core_reset_ready :
@@ -140,15 +145,25 @@ module tri_tilexbar_checker #(
     a_src_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !src_overflow[h]);
 
-    for (genvar p = 1; p < 3; p++) begin : g_young
-      for (genvar q = 0; q < p; q++) begin : g_old
-        a_order :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(pos_grant[h*3+p] && pos_valid[h*3+q] &&
-              pos_key[(h*3+q)*KeyW+:KeyW] == pos_key[(h*3+p)*KeyW+:KeyW] &&
-              pos_valid[h*3+p]));
-      end
-    end
+    a_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(pos_take[h*2+1] && pos_valid[h*2] && !pos_take[h*2] &&
+          pos_key[(h*2)*KeyW+:KeyW] == pos_key[(h*2+1)*KeyW+:KeyW] && pos_valid[h*2+1]));
+
+    a_take_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) (pos_take[h*2+:2] & ~pos_valid[h*2+:2]) == 2'b00);
+  end
+
+  // VECTOR LOAD-STORE PORTS
+  for (genvar c = 0; c < 4; c++) begin : g_vlsu
+    a_vlsu_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) !vlsu_overflow[c]);
+
+    // a vector unit sends only scratchpad requests, for this tile or another
+    a_vlsu_dest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_vlsu_req_valid[c] && s_vlsu_req_ready[c] |->
+        s_vlsu_req_dest[c*2+:2] inside {`TRI_DEST_BANK, `TRI_DEST_REMOTE});
   end
 
   // REGISTER LINK
@@ -168,7 +183,8 @@ bind tri_tilexbar tri_tilexbar_checker #(
     .rst_n           (rst_n),
     .s_core_req_valid(s_core_req_valid),
     .s_core_req_ready(s_core_req_ready),
-    .s_core_req_addr (s_core_req_addr),
+    .s_core_req_dest (s_core_req_dest),
+    .s_core_req_index(s_core_req_index),
     .s_core_req_op   (s_core_req_op),
     .s_core_req_be   (s_core_req_be),
     .s_core_req_wdata(s_core_req_wdata),
@@ -191,7 +207,11 @@ bind tri_tilexbar tri_tilexbar_checker #(
     .s_reg_rsp       (s_reg_rsp),
     .pos_valid       (pos_valid),
     .pos_key         (pos_key),
-    .pos_grant       (pos_grant),
+    .pos_take        (pos_take),
+    .s_vlsu_req_valid(s_vlsu_req_valid),
+    .s_vlsu_req_ready(s_vlsu_req_ready),
+    .s_vlsu_req_dest (s_vlsu_req_dest),
+    .vlsu_overflow   (vlsu_overflow),
     .src_overflow    (src_overflow),
     .link_overflow   (link_overflow),
     .link_count      (link_count),

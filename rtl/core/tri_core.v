@@ -28,6 +28,12 @@ module tri_core #(
     output wire [            3:0] m_data_req_be,
     output wire [           31:0] m_data_req_wdata,
     output wire                   m_data_req_tag,
+    output wire [  `TRI_DEST_W-1:0] m_data_req_dest,
+    output wire [ `TRI_INDEX_W-1:0] m_data_req_index,
+    // decode-stage mapping
+    output wire [           31:0] m_map_addr,
+    input  wire [  `TRI_DEST_W-1:0] m_map_dest,
+    input  wire [ `TRI_INDEX_W-1:0] m_map_index,
     input  wire [            1:0] m_data_rsp_valid,
     input  wire [           63:0] m_data_rsp_data,
     input  wire [            1:0] m_data_rsp_err,
@@ -405,6 +411,11 @@ module tri_core #(
   wire lr_match;
   wire d_sc_fail = dec_is_sc && !lr_match;
   reg [31:0] e_mem_addr;
+  reg [`TRI_DEST_W-1:0] e_mem_dest;
+  reg [`TRI_INDEX_W-1:0] e_mem_index;
+
+  // The tile maps the adder output in this cycle and the result is registered with the request.
+  assign m_map_addr = d_agu;
 
   // EXCEPTIONS
   reg d_exc;
@@ -548,6 +559,8 @@ module tri_core #(
       e_mem_req      <= d_is_mem && !d_exc && !d_sc_fail;
       e_mem_op       <= dec_mem_op;
       e_mem_addr     <= {d_agu[31:2], 2'b00};
+      e_mem_dest     <= m_map_dest;
+      e_mem_index    <= m_map_index;
       e_mem_be       <= d_be;
       e_mem_wdata    <= dec_is_amo ? d_rs2_value : d_store_data;
       e_mem_two      <= dec_is_amo || (dec_is_store && dec_mem_size != SIZE_WORD);
@@ -630,6 +643,8 @@ module tri_core #(
   wire request_held;
 
   assign m_data_req_addr  = e_mem_addr;
+  assign m_data_req_dest  = e_mem_dest;
+  assign m_data_req_index = e_mem_index;
   assign m_data_req_op    = e_mem_op;
   assign m_data_req_be    = e_mem_be;
   assign m_data_req_wdata = e_mem_wdata;

@@ -81,6 +81,9 @@
 `define TRI_DEST_REG         2'd2
 `define TRI_DEST_FAULT       2'd3
 
+// Response lanes seen by a vector load-store unit: local banks, then network lanes
+`define TRI_VLSU_RSP_LANES   24
+
 // WORD RESPONSE FORMAT
 `define TRI_RSP_TAG_LSB      0
 `define TRI_RSP_SRC_LSB      5

@@ -70,6 +70,11 @@ module tri_bank #(
   wire req_word_write = req_full_write || sc_success;
   wire req_modifies = req_is_write || req_is_amo || sc_success;
 
+  // Operation classes that may claim the port in the cycle of acceptance. An SC
+  // counts as a full-word write here, so the reservation lookup never steers
+  // the port.
+  wire req_word_class = req_full_write || req_is_sc;
+
   // PIPELINE STATE
   // Stage 1 holds the request accepted in the previous cycle while the RAM
   // answers. Stage 2 holds a read-modify-write whose result is computed and
@@ -86,6 +91,7 @@ module tri_bank #(
   reg p1_returns_old_reg;  // read, LR or AMO
   reg p1_plain_read_reg;
   reg p1_rmw_reg;
+  reg p1_sc_reg;  // successful SC on the read-modify-write path
   reg [DATA_W-1:0] p1_rsp_const_reg;  // response data of SC and writes
   reg p1_fwd_fifo_reg;
   reg p1_fwd_rmw_reg;
@@ -98,6 +104,7 @@ module tri_bank #(
   reg [DATA_W-1:0] p2_operand_reg;
   reg [DATA_W-1:0] p2_old_reg;
   reg p2_poison_reg;
+  reg p2_sc_reg;
 
   reg ecc_corrected_reg;
   reg ecc_uncorrectable_reg;
@@ -136,8 +143,14 @@ module tri_bank #(
   // so the draining entry is known before the lookup that must skip it.
   wire port_read = accept && req_uses_old;
   wire drain_enable = !wb_active_reg &&
-      !(accept && (req_uses_old || (req_word_write && fifo_full)));
-  wire port_through = accept && req_word_write && fifo_full && !fifo_hit;
+      !(accept && (req_uses_old || (req_word_class && fifo_full)));
+  wire port_through = accept && req_full_write && fifo_full && !fifo_hit;
+
+  // An SC that finds the FIFO full and no entry for its word takes the
+  // read-modify-write path. It leaves the port idle now and, if it succeeded,
+  // writes its data in the write-back cycle, where a newer full-word write can
+  // still cancel it.
+  wire sc_late = req_is_sc && fifo_full && !fifo_hit;
 
   tri_bank_wfifo u_wfifo (
       .clk         (clk),
@@ -145,7 +158,7 @@ module tri_bank #(
       .lookup_row  (req_row),
       .lookup_hit  (fifo_hit),
       .lookup_data (fifo_hit_data),
-      .write_valid (accept && req_word_write && !port_through),
+      .write_valid (accept && req_word_write && !port_through && !sc_late),
       .write_data  (req_data),
       .take_valid  (accept && req_is_rmw && fifo_hit),
       .check_row   (p1_row_reg),
@@ -160,6 +173,7 @@ module tri_bank #(
   );
 
   // RAM PORT
+  wire inject_now;
   wire [ DATA_W-1:0] rmw_result;
   wire [ DATA_W-1:0] write_data;
   wire [CHECK_W-1:0] write_check;
@@ -182,7 +196,7 @@ module tri_bank #(
       );
       assign write_check = encoded_check ^
           ({CHECK_W{wb_active_reg && p2_poison_reg}} & POISON_CHECK) ^
-          ({CHECK_W{ecc_inject_arm}} & ecc_inject_mask[DATA_W+:CHECK_W]);
+          ({CHECK_W{inject_now}} & ecc_inject_mask[DATA_W+:CHECK_W]);
     end else begin : g_no_check_write
       /* verilator lint_off UNUSEDSIGNAL */
       // Without check bits only the data part of an injection mask applies.
@@ -193,9 +207,28 @@ module tri_bank #(
   endgenerate
 
   assign ram_wdata = {
-    write_check, write_data ^ ({DATA_W{ecc_inject_arm}} & ecc_inject_mask[DATA_W-1:0])
+    write_check, write_data ^ ({DATA_W{inject_now}} & ecc_inject_mask[DATA_W-1:0])
   };
-  assign ecc_inject_done = ecc_inject_arm && ram_ce && ram_write;
+
+  // ERROR INJECTION
+  // The done pulse is registered, so the arm input stays high for one more
+  // cycle; the taken flag keeps that cycle's write clean.
+  reg inject_taken_reg;
+  reg inject_done_reg;
+  wire inject_write = inject_now && ram_ce && ram_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_taken_reg <= 1'b0;
+      inject_done_reg  <= 1'b0;
+    end else begin
+      inject_taken_reg <= ecc_inject_arm && (inject_taken_reg || inject_write);
+      inject_done_reg  <= inject_write;
+    end
+  end
+
+  assign inject_now = ecc_inject_arm && !inject_taken_reg;
+  assign ecc_inject_done = inject_done_reg;
 
   tri_sram_2048x39 u_ram (
       .clk  (clk),
@@ -277,7 +310,8 @@ module tri_bank #(
       p1_uses_old_reg    <= req_uses_old;
       p1_returns_old_reg <= req_is_read || req_is_amo;
       p1_plain_read_reg  <= req_is_read;
-      p1_rmw_reg         <= req_is_rmw;
+      p1_rmw_reg         <= req_is_rmw || (sc_late && sc_success);
+      p1_sc_reg          <= sc_late && sc_success;
       p1_rsp_const_reg   <= (req_is_sc && !sc_success) ? `TRI_SC_FAIL : `TRI_SC_SUCCESS;
       p1_fwd_rmw_reg     <= fwd_rmw_next;
       p1_fwd_fifo_reg    <= req_uses_old && fifo_hit && !fwd_rmw_next;
@@ -301,17 +335,23 @@ module tri_bank #(
       p2_be_reg      <= p1_be_reg;
       p2_operand_reg <= p1_operand_reg;
       p2_old_reg     <= old_data;
-      p2_poison_reg  <= old_poison;
+      p2_poison_reg  <= old_poison && !p1_sc_reg;
+      p2_sc_reg      <= p1_sc_reg;
     end
   end
+
+  // A late SC writes its whole word and ignores the data and check bits read.
+  wire [DATA_W-1:0] alu_result;
 
   tri_amo_alu u_alu (
       .op      (p2_op_reg),
       .be      (p2_be_reg),
       .old_data(p2_old_reg),
       .operand (p2_operand_reg),
-      .result  (rmw_result)
+      .result  (alu_result)
   );
+
+  assign rmw_result = p2_sc_reg ? p2_operand_reg : alu_result;
 
   // ERROR REPORT
   always @(posedge clk) begin

@@ -102,6 +102,11 @@ module tri_tile #(
   wire [        CORES*4-1:0] data_req_be;
   wire [       CORES*32-1:0] data_req_wdata;
   wire [          CORES-1:0] data_req_tag;
+  wire [CORES*`TRI_DEST_W-1:0] data_req_dest;
+  wire [CORES*`TRI_INDEX_W-1:0] data_req_index;
+  wire [       CORES*32-1:0] map_addr;
+  wire [CORES*`TRI_DEST_W-1:0] map_dest;
+  wire [CORES*`TRI_INDEX_W-1:0] map_index;
   wire [        CORES*2-1:0] data_rsp_valid;
   wire [       CORES*64-1:0] data_rsp_data;
   wire [        CORES*2-1:0] data_rsp_err;
@@ -145,6 +150,11 @@ module tri_tile #(
           .m_data_req_be      (data_req_be[c*4+:4]),
           .m_data_req_wdata   (data_req_wdata[c*32+:32]),
           .m_data_req_tag     (data_req_tag[c]),
+          .m_data_req_dest    (data_req_dest[c*`TRI_DEST_W+:`TRI_DEST_W]),
+          .m_data_req_index   (data_req_index[c*`TRI_INDEX_W+:`TRI_INDEX_W]),
+          .m_map_addr         (map_addr[c*32+:32]),
+          .m_map_dest         (map_dest[c*`TRI_DEST_W+:`TRI_DEST_W]),
+          .m_map_index        (map_index[c*`TRI_INDEX_W+:`TRI_INDEX_W]),
           .m_data_rsp_valid   (data_rsp_valid[c*2+:2]),
           .m_data_rsp_data    (data_rsp_data[c*64+:64]),
           .m_data_rsp_err     (data_rsp_err[c*2+:2]),
@@ -179,6 +189,17 @@ module tri_tile #(
           .m_vec_range_last   (32'd0)
       );
 
+      // DECODE-STAGE MAPPER
+      tri_xbar_core_map #(
+          .TILE_ID    (TILE_ID),
+          .WINDOW_BASE(WINDOW_BASE)
+      ) u_core_map (
+          .addr      (map_addr[c*32+:32]),
+          .region_cfg(region_cfg),
+          .dest      (map_dest[c*`TRI_DEST_W+:`TRI_DEST_W]),
+          .index     (map_index[c*`TRI_INDEX_W+:`TRI_INDEX_W])
+      );
+
       // The cache counts fetch misses for its ports
       assign perf_event[c*PERF_W+:PERF_W] = {
         core_perf_event[c*PERF_W+`TRI_PERF_FETCH_MISS+1+:PERF_W-`TRI_PERF_FETCH_MISS-1],
@@ -188,7 +209,9 @@ module tri_tile #(
     end
   endgenerate
 
+  // The crossbar steers on the mapped index; the word address stays for monitors.
   wire unused_core_outputs = ^{
+    data_req_addr,
     vec_req_valid,
     vec_req_instr,
     vec_req_rs1,
@@ -227,6 +250,12 @@ module tri_tile #(
   );
 
   // TILE CROSSBAR
+  // The vector load-store ports are tied off until the vector load-store unit is built.
+  wire [CORES-1:0] vlsu_req_ready;
+  wire [CORES*`TRI_VLSU_RSP_LANES-1:0] vlsu_rsp_valid;
+  wire [`TRI_VLSU_RSP_LANES*RSP_W-1:0] vlsu_rsp;
+  wire unused_vlsu = ^{vlsu_req_ready, vlsu_rsp_valid, vlsu_rsp};
+
   wire [      BANKS-1:0] bank_req_valid;
   wire [      BANKS-1:0] bank_req_ready;
   wire [BANKS*REQ_W-1:0] bank_req;
@@ -235,18 +264,18 @@ module tri_tile #(
 
   tri_tilexbar #(
       .TILE_ID    (TILE_ID),
-      .WINDOW_BASE(WINDOW_BASE),
       .AGE_LIMIT  (AGE_LIMIT)
   ) u_tilexbar (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_core_req_valid(data_req_valid),
       .s_core_req_ready(data_req_ready),
-      .s_core_req_addr (data_req_addr),
       .s_core_req_op   (data_req_op),
       .s_core_req_be   (data_req_be),
       .s_core_req_wdata(data_req_wdata),
       .s_core_req_tag  (data_req_tag),
+      .s_core_req_dest (data_req_dest),
+      .s_core_req_index(data_req_index),
       .s_core_rsp_valid(data_rsp_valid),
       .s_core_rsp_data (data_rsp_data),
       .s_core_rsp_err  (data_rsp_err),
@@ -255,7 +284,12 @@ module tri_tile #(
       .m_bank_req      (bank_req),
       .m_bank_rsp_valid(bank_rsp_valid),
       .m_bank_rsp      (bank_rsp),
-      .region_cfg      (region_cfg),
+      .s_vlsu_req_valid({CORES{1'b0}}),
+      .s_vlsu_req_ready(vlsu_req_ready),
+      .s_vlsu_req_dest ({CORES * `TRI_DEST_W{1'b0}}),
+      .s_vlsu_req      ({CORES * REQ_W{1'b0}}),
+      .s_vlsu_rsp_valid(vlsu_rsp_valid),
+      .s_vlsu_rsp      (vlsu_rsp),
       .m_net_req_valid (m_net_req_valid),
       .m_net_req_ready (m_net_req_ready),
       .m_net_req_dst   (m_net_req_dst),

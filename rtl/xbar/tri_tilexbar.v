@@ -1,9 +1,8 @@
-// Tile crossbar: address mapping, per-bank arbitration and response steering for one tile.
+// Tile crossbar: per-bank arbitration from registers and response steering for one tile.
 `include "tri_defs.vh"
 
 module tri_tilexbar #(
     parameter integer TILE_ID = 0,
-    parameter [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT,
     parameter integer AGE_LIMIT = `TRI_AGE_LIMIT_DEFAULT
 ) (
     input wire clk,
@@ -12,11 +11,12 @@ module tri_tilexbar #(
     // CORE PORTS
     input wire [`TRI_CORES_PER_TILE-1:0] s_core_req_valid,
     output wire [`TRI_CORES_PER_TILE-1:0] s_core_req_ready,
-    input wire [`TRI_CORES_PER_TILE*32-1:0] s_core_req_addr,
     input wire [`TRI_CORES_PER_TILE*`TRI_OP_W-1:0] s_core_req_op,
     input wire [`TRI_CORES_PER_TILE*4-1:0] s_core_req_be,
     input wire [`TRI_CORES_PER_TILE*32-1:0] s_core_req_wdata,
     input wire [`TRI_CORES_PER_TILE-1:0] s_core_req_tag,
+    input wire [`TRI_CORES_PER_TILE*`TRI_DEST_W-1:0] s_core_req_dest,
+    input wire [`TRI_CORES_PER_TILE*`TRI_INDEX_W-1:0] s_core_req_index,
     output wire [`TRI_CORES_PER_TILE*2-1:0] s_core_rsp_valid,
     output wire [`TRI_CORES_PER_TILE*64-1:0] s_core_rsp_data,
     output wire [`TRI_CORES_PER_TILE*2-1:0] s_core_rsp_err,
@@ -28,7 +28,13 @@ module tri_tilexbar #(
     input wire [`TRI_BANKS_PER_TILE-1:0] m_bank_rsp_valid,
     input wire [`TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] m_bank_rsp,
 
-    input wire [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg,
+    // VECTOR LOAD-STORE PORTS
+    input wire [`TRI_CORES_PER_TILE-1:0] s_vlsu_req_valid,
+    output wire [`TRI_CORES_PER_TILE-1:0] s_vlsu_req_ready,
+    input wire [`TRI_CORES_PER_TILE*`TRI_DEST_W-1:0] s_vlsu_req_dest,
+    input wire [`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] s_vlsu_req,
+    output wire [`TRI_CORES_PER_TILE*`TRI_VLSU_RSP_LANES-1:0] s_vlsu_rsp_valid,
+    output wire [`TRI_VLSU_RSP_LANES*`TRI_RSP_W-1:0] s_vlsu_rsp,
 
     // NETWORK PORTS
     output wire [                    2*`TRI_CORES_PER_TILE-1:0] m_net_req_valid,
@@ -60,89 +66,81 @@ module tri_tilexbar #(
   localparam integer Lanes = `TRI_LINK_LANES;
   localparam integer ReqW = `TRI_REQ_W;
   localparam integer RspW = `TRI_RSP_W;
-  localparam integer Pos = 3;  // two buffered entries and the arriving request
-  localparam integer KeyW = 2 + `TRI_BANK_W;
+  localparam integer IndexW = `TRI_INDEX_W;
+  localparam integer DestW = `TRI_DEST_W;
   localparam integer Bulk = 8;  // three link heads, the system node lane, four vector units
   localparam integer BulkQuad = `TRI_NUM_TILES - 1;
   localparam integer LinkDepth = `TRI_LINK_BULK_DEPTH;
   localparam integer QuadDepth = `TRI_QUAD_LANE_DEPTH;
+  localparam integer VlsuDepth = 2;
+  localparam integer RspLanes = Banks + Tiles * Lanes;
 
-  // DESTINATION KINDS
-  localparam [1:0] KindBank = 2'd0;
-  localparam [1:0] KindRemote = 2'd1;
-  localparam [1:0] KindReg = 2'd2;
-  localparam [1:0] KindReserved = 2'd3;
+  // Buffered scalar payload: op, index, byte enables, data and the slot tag
+  localparam integer PayW = `TRI_OP_W + IndexW + 4 + 32 + 1;
+  localparam integer PayTag = 0;
+  localparam integer PayData = 1;
+  localparam integer PayBe = 33;
+  localparam integer PayIndex = 37;
+  localparam integer PayOp = 37 + IndexW;
 
   localparam [1:0] TileId = TILE_ID[1:0];
-  localparam [11:0] WindowTop = WINDOW_BASE[31:20];
 
-  genvar h, p, b, c, l, r;
+  genvar h, b, c, l, r;
+
+  // PAYLOAD TO WORD REQUEST
+  function automatic [ReqW-1:0] scalar_request(input [PayW-1:0] pay, input [`TRI_SRC_W-1:0] src);
+    begin
+      scalar_request = {
+        pay[PayOp+:`TRI_OP_W],
+        pay[PayIndex+:IndexW],
+        pay[PayBe+:4],
+        pay[PayData+:32],
+        `TRI_CLS_SCALAR,
+        src,
+        {(`TRI_TAG_W - 1) {1'b0}},
+        pay[PayTag]
+      };
+    end
+  endfunction
 
   // SOURCE BUFFERS
-  // Every hart of the cluster has a pending buffer here. Local harts fill it
-  // from their core port, remote harts from the scalar lanes of their link.
+  // Every hart of the cluster has a two-entry buffer here. Local harts fill it
+  // from their core's request registers, which already carry the destination
+  // mapped in decode, and remote harts from the scalar lanes of their link's
+  // ingress register. The bank select is kept one-hot so that an arbiter only
+  // reads register bits.
   wire [Harts-1:0] src_in_valid;
-  wire [Harts*ReqW-1:0] src_in_req;
-  wire [Harts*KeyW-1:0] src_in_key;
-  wire [Harts*Pos-1:0] pos_valid;
-  wire [Harts*Pos*KeyW-1:0] pos_key;
-  wire [Harts*Pos-1:0] pos_eligible;
-  wire [Harts*Pos-1:0] pos_follower;
-  wire [Harts*Pos-1:0] pos_grant;
+  wire [Harts*PayW-1:0] src_in_pay;
+  wire [Harts*DestW-1:0] src_in_kind;
+  wire [Harts*Banks-1:0] src_in_sel;
+  wire [Harts*2-1:0] pos_valid;
+  wire [Harts*2-1:0] pos_take;
+  wire [PayW-1:0] pos_pay[0:Harts*2-1];
+  wire [DestW-1:0] pos_kind[0:Harts*2-1];
+  wire [Banks-1:0] pos_sel[0:Harts*2-1];
   wire [Harts-1:0] src_full;
   wire [Harts-1:0] src_overflow;
-  wire [ReqW-1:0] pos_req_array[0:Harts*Pos-1];
+  wire [Harts*2*(DestW+Banks)-1:0] pos_key;  // destination of each position, for the checker
 
   generate
     for (h = 0; h < Harts; h = h + 1) begin : g_src
       if (h / Cores == TILE_ID) begin : g_local
         localparam integer Core = h % Cores;
 
-        wire [11:0] addr_top = s_core_req_addr[Core*32+20+:12];
-        wire [`TRI_WINDOW_OFS_W-3:0] word_offset = s_core_req_addr[Core*32+2+:`TRI_WINDOW_OFS_W-2];
-        wire is_spm;
-        wire is_reg;
-        wire is_reserved;
-        wire [`TRI_BANK_W-1:0] bank;
-        wire [`TRI_ROW_W-1:0] row;
-        wire [`TRI_INDEX_W-1:0] index;
-        wire region_match;
-        wire [1:0] region_index;
-
-        tri_addr_map u_map (
-            .word_offset (word_offset),
-            .region_cfg  (region_cfg),
-            .is_spm      (is_spm),
-            .is_reg      (is_reg),
-            .is_reserved (is_reserved),
-            .bank        (bank),
-            .row         (row),
-            .index       (index),
-            .region_match(region_match),
-            .region_index(region_index)
-        );
-
-        wire in_window = (addr_top == WindowTop);
-        wire [1:0] kind = !in_window || is_reserved ? KindReserved :
-                          is_reg ? KindReg :
-                          (bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W] == TileId) ? KindBank : KindRemote;
-        wire key_has_bank = (kind == KindBank) || (kind == KindRemote);
+        wire [DestW-1:0] dest = s_core_req_dest[Core*DestW+:DestW];
+        wire [IndexW-1:0] index = s_core_req_index[Core*IndexW+:IndexW];
+        wire [Banks-1:0] bank_onehot = {{(Banks - 1) {1'b0}}, 1'b1} << index[`TRI_LOCAL_BANK_W-1:0];
 
         assign src_in_valid[h] = s_core_req_valid[Core] & s_core_req_ready[Core];
-        assign src_in_key[h*KeyW+:KeyW] = {kind, key_has_bank ? bank : {`TRI_BANK_W{1'b0}}};
-        assign src_in_req[h*ReqW+:ReqW] = {
+        assign src_in_kind[h*DestW+:DestW] = dest;
+        assign src_in_sel[h*Banks+:Banks] = (dest == `TRI_DEST_BANK) ? bank_onehot : {Banks{1'b0}};
+        assign src_in_pay[h*PayW+:PayW] = {
           s_core_req_op[Core*`TRI_OP_W+:`TRI_OP_W],
           index,
           s_core_req_be[Core*4+:4],
           s_core_req_wdata[Core*32+:32],
-          `TRI_CLS_SCALAR,
-          h[`TRI_SRC_W-1:0],
-          {(`TRI_TAG_W - 1) {1'b0}},
           s_core_req_tag[Core]
         };
-
-        // the core decodes these itself; only the bank index is needed here
-        wire unused_map = &{1'b0, is_spm, row, region_match, region_index};
       end else begin : g_remote
         localparam integer Link = h / Cores;
 
@@ -151,39 +149,57 @@ module tri_tilexbar #(
 
         assign lane_req[0] = {ReqW{1'b0}};
         for (l = 0; l < Lanes; l = l + 1) begin : g_lane
-          wire [ReqW-1:0] req = s_net_req[(Link*Lanes+l)*ReqW+:ReqW];
+          wire [ReqW-1:0] word = s_net_req[(Link*Lanes+l)*ReqW+:ReqW];
           assign lane_hit[l] = s_net_req_valid[Link*Lanes+l] &&
-              (req[`TRI_REQ_CLS_LSB] == `TRI_CLS_SCALAR) &&
-              (req[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] == h[`TRI_SRC_W-1:0]);
-          assign lane_req[l+1] = lane_req[l] | (lane_hit[l] ? req : {ReqW{1'b0}});
+              (word[`TRI_REQ_CLS_LSB] == `TRI_CLS_SCALAR) &&
+              (word[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] == h[`TRI_SRC_W-1:0]);
+          assign lane_req[l+1] = lane_req[l] | (lane_hit[l] ? word : {ReqW{1'b0}});
         end
 
+        wire [ReqW-1:0] req = lane_req[Lanes];
+
         assign src_in_valid[h] = |lane_hit;
-        assign src_in_req[h*ReqW+:ReqW] = lane_req[Lanes];
-        assign src_in_key[h*KeyW+:KeyW] = {
-          KindBank, lane_req[Lanes][`TRI_REQ_BANK_LSB+:`TRI_BANK_W]
+        assign src_in_kind[h*DestW+:DestW] = `TRI_DEST_BANK;
+        assign src_in_sel[h*Banks+:Banks] =
+            {{(Banks - 1) {1'b0}}, 1'b1} << req[`TRI_REQ_BANK_LSB+:`TRI_LOCAL_BANK_W];
+        assign src_in_pay[h*PayW+:PayW] = {
+          req[`TRI_REQ_OP_LSB+:`TRI_OP_W],
+          req[`TRI_REQ_INDEX_LSB+:IndexW],
+          req[`TRI_REQ_BE_LSB+:4],
+          req[`TRI_REQ_DATA_LSB+:32],
+          req[`TRI_REQ_TAG_LSB]
         };
+
+        // The tile bits of the bank were used by the sender, and a scalar tag is one bit.
+        wire unused_remote = &{1'b0, req[`TRI_REQ_TAG_LSB+1+:`TRI_REQ_CLS_LSB]};
       end
 
       tri_xbar_srcq #(
-          .KEY_W(KeyW)
+          .PAY_W (PayW),
+          .KIND_W(DestW),
+          .SEL_W (Banks)
       ) u_srcq (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .s_in_valid  (src_in_valid[h]),
-          .s_in_req    (src_in_req[h*ReqW+:ReqW]),
-          .s_in_key    (src_in_key[h*KeyW+:KeyW]),
-          .pos_valid   (pos_valid[h*Pos+:Pos]),
-          .pos_req0    (pos_req_array[h*Pos+0]),
-          .pos_req1    (pos_req_array[h*Pos+1]),
-          .pos_req2    (pos_req_array[h*Pos+2]),
-          .pos_key     (pos_key[h*Pos*KeyW+:Pos*KeyW]),
-          .pos_eligible(pos_eligible[h*Pos+:Pos]),
-          .pos_follower(pos_follower[h*Pos+:Pos]),
-          .pos_grant   (pos_grant[h*Pos+:Pos]),
-          .full        (src_full[h]),
-          .overflow    (src_overflow[h])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .s_in_valid(src_in_valid[h]),
+          .s_in_pay (src_in_pay[h*PayW+:PayW]),
+          .s_in_kind(src_in_kind[h*DestW+:DestW]),
+          .s_in_sel (src_in_sel[h*Banks+:Banks]),
+          .pos_valid(pos_valid[h*2+:2]),
+          .pos0_pay (pos_pay[h*2]),
+          .pos1_pay (pos_pay[h*2+1]),
+          .pos0_kind(pos_kind[h*2]),
+          .pos1_kind(pos_kind[h*2+1]),
+          .pos0_sel (pos_sel[h*2]),
+          .pos1_sel (pos_sel[h*2+1]),
+          .pos_take (pos_take[h*2+:2]),
+          .full     (src_full[h]),
+          .overflow (src_overflow[h])
       );
+
+      assign pos_key[h*2*(DestW+Banks)+:2*(DestW+Banks)] = {
+        pos_kind[h*2+1], pos_sel[h*2+1], pos_kind[h*2], pos_sel[h*2]
+      };
     end
   endgenerate
 
@@ -197,21 +213,23 @@ module tri_tilexbar #(
   endgenerate
 
   // BANK CANDIDATES
-  // sel marks, per bank and hart, the one position that bank may take.
-  wire [Banks*Harts*Pos-1:0] bank_sel;
+  // A hart offers a bank its oldest request to that bank: position 0 when it
+  // selects the bank, otherwise position 1. Both selects are zero for a
+  // position that is not valid.
+  wire [Banks*Harts-1:0] cand0;
+  wire [Banks*Harts-1:0] cand1;
   wire [Banks*Harts-1:0] bank_scalar_valid;
   wire [Banks*Harts-1:0] bank_scalar_follower;
 
   generate
     for (b = 0; b < Banks; b = b + 1) begin : g_cand
       for (h = 0; h < Harts; h = h + 1) begin : g_hart
-        for (p = 0; p < Pos; p = p + 1) begin : g_pos
-          assign bank_sel[(b*Harts+h)*Pos+p] = pos_eligible[h*Pos+p] &&
-              (pos_key[(h*Pos+p)*KeyW+:KeyW] == {KindBank, TileId, b[`TRI_LOCAL_BANK_W-1:0]});
-        end
-        assign bank_scalar_valid[b*Harts+h] = |bank_sel[(b*Harts+h)*Pos+:Pos];
-        assign bank_scalar_follower[b*Harts+h] =
-            |(bank_sel[(b*Harts+h)*Pos+:Pos] & pos_follower[h*Pos+:Pos]);
+        wire first = pos_sel[h*2][b];
+        wire second = pos_sel[h*2+1][b];
+        assign cand0[b*Harts+h] = first;
+        assign cand1[b*Harts+h] = second & ~first;
+        assign bank_scalar_valid[b*Harts+h] = first | second;
+        assign bank_scalar_follower[b*Harts+h] = first & second;
       end
     end
   endgenerate
@@ -313,6 +331,54 @@ module tri_tilexbar #(
 
   assign m_quad_credit = quad_credit_reg;
 
+  // VECTOR LOAD-STORE QUEUES
+  // Two entries per unit, so ready comes from the registered count and the
+  // unit can issue one request per cycle while the head is granted.
+  wire [Cores-1:0] vlsu_head_valid;
+  wire [Cores*ReqW-1:0] vlsu_head;
+  wire [Cores*DestW-1:0] vlsu_head_dest;
+  wire [Cores-1:0] vlsu_pop;
+  wire [Cores-1:0] vlsu_overflow;
+  wire [Cores*2-1:0] vlsu_count;
+  wire [Cores-1:0] vlsu_bank_pop;
+  wire [Cores-1:0] vlsu_net_pop;
+
+  generate
+    for (c = 0; c < Cores; c = c + 1) begin : g_vlsu
+      wire [DestW+ReqW-1:0] head;
+
+      tri_multi_queue #(
+          .WIDTH (DestW + ReqW),
+          .DEPTH (VlsuDepth),
+          .PTR_W (1),
+          .WRITES(1),
+          .READS (1)
+      ) u_vlsu_queue (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .s_valid (s_vlsu_req_valid[c] & s_vlsu_req_ready[c]),
+          .s_data  ({s_vlsu_req_dest[c*DestW+:DestW], s_vlsu_req[c*ReqW+:ReqW]}),
+          .m_valid (vlsu_head_valid[c]),
+          .m_data  (head),
+          .m_pop   (vlsu_pop[c]),
+          .count   (vlsu_count[c*2+:2]),
+          .overflow(vlsu_overflow[c])
+      );
+
+      assign s_vlsu_req_ready[c] = rst_n & (vlsu_count[c*2+:2] != 2'd2);
+      assign vlsu_head[c*ReqW+:ReqW] = head[ReqW-1:0];
+      assign vlsu_head_dest[c*DestW+:DestW] = head[ReqW+:DestW];
+
+      // NETWORK REQUEST
+      wire to_net = vlsu_head_valid[c] && (head[ReqW+:DestW] == `TRI_DEST_REMOTE);
+      assign m_net_req_valid[Cores+c] = to_net;
+      assign m_net_req[(Cores+c)*ReqW+:ReqW] = head[ReqW-1:0];
+      assign m_net_req_dst[(Cores+c)*2+:2] = head[`TRI_REQ_BANK_LSB+`TRI_LOCAL_BANK_W+:2];
+      assign vlsu_net_pop[c] = to_net & m_net_req_ready[Cores+c];
+      assign vlsu_pop[c] = vlsu_bank_pop[c] | vlsu_net_pop[c];
+    end
+  endgenerate
+
   // BANK ARBITERS
   wire [Banks*Harts-1:0] bank_scalar_grant;
   wire [Banks*Bulk-1:0] bank_bulk_grant;
@@ -328,56 +394,77 @@ module tri_tilexbar #(
             (link_head[r*ReqW+`TRI_REQ_BANK_LSB+:`TRI_LOCAL_BANK_W] == b[`TRI_LOCAL_BANK_W-1:0]);
       end
       assign bank_bulk_valid[b*Bulk+BulkQuad] = quad_head_valid[b];
-
-      // Local vector units take candidates 4 to 7 once they are built.
-      assign bank_bulk_valid[b*Bulk+BulkQuad+1+:Cores] = {Cores{1'b0}};
-
-      wire grant_bulk;
-      wire [`TRI_HART_W-1:0] grant_hart;
-      wire [2:0] grant_bulk_index;
+      for (c = 0; c < Cores; c = c + 1) begin : g_vlsu_cand
+        assign bank_bulk_valid[b*Bulk+BulkQuad+1+c] = vlsu_head_valid[c] &&
+            (vlsu_head_dest[c*DestW+:DestW] == `TRI_DEST_BANK) &&
+            (vlsu_head[c*ReqW+`TRI_REQ_BANK_LSB+:`TRI_LOCAL_BANK_W] == b[`TRI_LOCAL_BANK_W-1:0]);
+      end
 
       tri_xbar_bank_arb #(
           .NUM_SCALAR(Harts),
-          .SCALAR_W  (`TRI_HART_W),
           .NUM_BULK  (Bulk),
-          .BULK_W    (3),
           .AGE_LIMIT (AGE_LIMIT),
           .AGE_W     (7)
       ) u_arb (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .bank_ready        (m_bank_req_ready[b]),
-          .scalar_valid      (bank_scalar_valid[b*Harts+:Harts]),
-          .scalar_follower   (bank_scalar_follower[b*Harts+:Harts]),
-          .bulk_valid        (bank_bulk_valid[b*Bulk+:Bulk]),
-          .scalar_grant      (bank_scalar_grant[b*Harts+:Harts]),
-          .bulk_grant        (bank_bulk_grant[b*Bulk+:Bulk]),
-          .grant_valid       (bank_grant_valid[b]),
-          .grant_bulk        (grant_bulk),
-          .scalar_grant_index(grant_hart),
-          .bulk_grant_index  (grant_bulk_index),
-          .age               (bank_age[b*7+:7])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .bank_ready     (m_bank_req_ready[b]),
+          .scalar_valid   (bank_scalar_valid[b*Harts+:Harts]),
+          .scalar_follower(bank_scalar_follower[b*Harts+:Harts]),
+          .bulk_valid     (bank_bulk_valid[b*Bulk+:Bulk]),
+          .scalar_grant   (bank_scalar_grant[b*Harts+:Harts]),
+          .bulk_grant     (bank_bulk_grant[b*Bulk+:Bulk]),
+          .grant_valid    (bank_grant_valid[b]),
+          .age            (bank_age[b*7+:7])
       );
 
       // REQUEST MUX
-      wire [Harts*Pos-1:0] bank_sel_slice = bank_sel[b*Harts*Pos+:Harts*Pos];
-      wire [5:0] hart_base = {1'b0, grant_hart, 1'b0} + {2'b00, grant_hart};
-      wire [Pos-1:0] hart_sel = bank_sel_slice[hart_base+:Pos];
-      wire [1:0] grant_pos = {hart_sel[2], hart_sel[1]};  // one-hot to index
-      wire unused_sel = hart_sel[0];
-      wire [ReqW-1:0] scalar_req = pos_req_array[hart_base+{4'd0, grant_pos}];
+      // One-hot AND-OR over every position and bulk head. The bank field of a
+      // scalar request is rebuilt from the bank number, since the position
+      // already selected it.
+      localparam integer Terms = 2 * Harts + Bulk;
+      wire [Terms*ReqW-1:0] term;
+
+      for (h = 0; h < Harts; h = h + 1) begin : g_scalar_term
+        wire take0 = bank_scalar_grant[b*Harts+h] & cand0[b*Harts+h];
+        wire take1 = bank_scalar_grant[b*Harts+h] & cand1[b*Harts+h];
+        assign term[(h*2)*ReqW+:ReqW] =
+            take0 ? scalar_request(pos_pay[h*2], h[`TRI_SRC_W-1:0]) : {ReqW{1'b0}};
+        assign term[(h*2+1)*ReqW+:ReqW] =
+            take1 ? scalar_request(pos_pay[h*2+1], h[`TRI_SRC_W-1:0]) : {ReqW{1'b0}};
+      end
 
       wire [ReqW-1:0] bulk_cand[0:Bulk-1];
       for (r = 0; r < Links; r = r + 1) begin : g_bulk_link
         assign bulk_cand[r] = link_head[r*ReqW+:ReqW];
       end
       assign bulk_cand[BulkQuad] = quad_head[b*ReqW+:ReqW];
-      for (r = BulkQuad + 1; r < Bulk; r = r + 1) begin : g_bulk_vector
-        assign bulk_cand[r] = {ReqW{1'b0}};
+      for (c = 0; c < Cores; c = c + 1) begin : g_bulk_vector
+        assign bulk_cand[BulkQuad+1+c] = vlsu_head[c*ReqW+:ReqW];
       end
 
+      for (r = 0; r < Bulk; r = r + 1) begin : g_bulk_term
+        assign term[(2*Harts+r)*ReqW+:ReqW] =
+            bank_bulk_grant[b*Bulk+r] ? bulk_cand[r] : {ReqW{1'b0}};
+      end
+
+      // balanced OR of each bit over all terms
+      wire [ReqW-1:0] granted;
+      for (l = 0; l < ReqW; l = l + 1) begin : g_bit
+        wire [Terms-1:0] column;
+        for (r = 0; r < Terms; r = r + 1) begin : g_term
+          assign column[r] = term[r*ReqW+l];
+        end
+        assign granted[l] = |column;
+      end
+      wire any_scalar = |bank_scalar_grant[b*Harts+:Harts];
+
       assign m_bank_req_valid[b] = bank_grant_valid[b];
-      assign m_bank_req[b*ReqW+:ReqW] = grant_bulk ? bulk_cand[grant_bulk_index] : scalar_req;
+      assign m_bank_req[b*ReqW+:ReqW] = {
+        granted[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W],
+        any_scalar ? {TileId, b[`TRI_LOCAL_BANK_W-1:0]} : granted[`TRI_REQ_BANK_LSB+:`TRI_BANK_W],
+        granted[`TRI_REQ_BANK_LSB-1:0]
+      };
 
       assign quad_pop[b] = bank_bulk_grant[b*Bulk+BulkQuad];
     end
@@ -391,16 +478,41 @@ module tri_tilexbar #(
       end
       assign link_pop[r] = |hit;
     end
+
+    for (c = 0; c < Cores; c = c + 1) begin : g_vlsu_pop
+      wire [Banks-1:0] hit;
+      for (b = 0; b < Banks; b = b + 1) begin : g_hit
+        assign hit[b] = bank_bulk_grant[b*Bulk+BulkQuad+1+c];
+      end
+      assign vlsu_bank_pop[c] = |hit;
+    end
+  endgenerate
+
+  // POSITIONS TAKEN BY BANKS
+  wire [Harts*2-1:0] bank_take;
+
+  generate
+    for (h = 0; h < Harts; h = h + 1) begin : g_bank_take
+      wire [Banks-1:0] hit0;
+      wire [Banks-1:0] hit1;
+      for (b = 0; b < Banks; b = b + 1) begin : g_hit
+        assign hit0[b] = bank_scalar_grant[b*Harts+h] & cand0[b*Harts+h];
+        assign hit1[b] = bank_scalar_grant[b*Harts+h] & cand1[b*Harts+h];
+      end
+      assign bank_take[h*2]   = |hit0;
+      assign bank_take[h*2+1] = |hit1;
+    end
   endgenerate
 
   // LOCAL CORE ROUTES
-  // Each local core can also leave toward a remote tile, the register link or
-  // the error responder, always taking its oldest eligible request of that kind.
-  wire [Cores*Pos-1:0] net_sel;
-  wire [Cores*Pos-1:0] reg_sel;
-  wire [Cores*Pos-1:0] rsv_sel;
+  // A local core can also leave toward a remote tile, the register link or
+  // the error responder, always with its older request of that kind first.
+  wire [Cores*2-1:0] net_sel;
+  wire [Cores*2-1:0] reg_sel;
+  wire [Cores*2-1:0] rsv_sel;
   wire [Cores-1:0] reg_cand;
   wire [Cores-1:0] reg_grant;
+  wire [ReqW-1:0] reg_cand_req[0:Cores-1];
   reg [1:0] reg_ptr_reg;
   reg [Cores-1:0] err_valid_reg;
   reg [Cores-1:0] err_tag_reg;
@@ -408,66 +520,50 @@ module tri_tilexbar #(
   generate
     for (c = 0; c < Cores; c = c + 1) begin : g_route
       localparam integer Hart = TILE_ID * Cores + c;
-      wire [Pos-1:0] is_net;
-      wire [Pos-1:0] is_reg;
-      wire [Pos-1:0] is_rsv;
+      wire [1:0] is_net;
+      wire [1:0] is_reg;
+      wire [1:0] is_rsv;
 
-      for (p = 0; p < Pos; p = p + 1) begin : g_pos
-        wire [1:0] kind = pos_key[(Hart*Pos+p)*KeyW+`TRI_BANK_W+:2];
-        assign is_net[p] = pos_eligible[Hart*Pos+p] && (kind == KindRemote);
-        assign is_reg[p] = pos_eligible[Hart*Pos+p] && (kind == KindReg);
-        assign is_rsv[p] = pos_eligible[Hart*Pos+p] && (kind == KindReserved);
+      for (l = 0; l < 2; l = l + 1) begin : g_pos
+        wire [DestW-1:0] kind = pos_kind[Hart*2+l];
+        assign is_net[l] = pos_valid[Hart*2+l] && (kind == `TRI_DEST_REMOTE);
+        assign is_reg[l] = pos_valid[Hart*2+l] && (kind == `TRI_DEST_REG);
+        assign is_rsv[l] = pos_valid[Hart*2+l] && (kind == `TRI_DEST_FAULT);
       end
 
-      assign net_sel[c*Pos+:Pos] = is_net & ~{is_net[1:0], 1'b0} & ~{is_net[0], 2'b00};
-      assign reg_sel[c*Pos+:Pos] = is_reg & ~{is_reg[1:0], 1'b0} & ~{is_reg[0], 2'b00};
-      assign rsv_sel[c*Pos+:Pos] = is_rsv & ~{is_rsv[1:0], 1'b0} & ~{is_rsv[0], 2'b00};
+      assign net_sel[c*2+:2] = {is_net[1] & ~is_net[0], is_net[0]};
+      assign reg_sel[c*2+:2] = {is_reg[1] & ~is_reg[0], is_reg[0]};
+      assign rsv_sel[c*2+:2] = {is_rsv[1] & ~is_rsv[0], is_rsv[0]};
       assign reg_cand[c] = |is_reg;
 
       // NETWORK REQUEST
-      wire [ReqW-1:0] net_req = (net_sel[c*Pos+0] ? pos_req_array[Hart*Pos+0] : {ReqW{1'b0}}) |
-          (net_sel[c*Pos+1] ? pos_req_array[Hart*Pos+1] : {ReqW{1'b0}}) |
-          (net_sel[c*Pos+2] ? pos_req_array[Hart*Pos+2] : {ReqW{1'b0}});
+      wire [PayW-1:0] net_pay = (net_sel[c*2] ? pos_pay[Hart*2] : {PayW{1'b0}}) |
+          (net_sel[c*2+1] ? pos_pay[Hart*2+1] : {PayW{1'b0}});
+      wire [ReqW-1:0] net_req = scalar_request(net_pay, Hart[`TRI_SRC_W-1:0]);
 
       assign m_net_req_valid[c] = |is_net;
       assign m_net_req[c*ReqW+:ReqW] = net_req;
       assign m_net_req_dst[c*2+:2] = net_req[`TRI_REQ_BANK_LSB+`TRI_LOCAL_BANK_W+:2];
 
-      // GRANTS INTO THE BUFFER
-      wire [Pos-1:0] bank_take;
-      for (p = 0; p < Pos; p = p + 1) begin : g_take
-        wire [Banks-1:0] hit;
-        for (b = 0; b < Banks; b = b + 1) begin : g_hit
-          assign hit[b] = bank_scalar_grant[b*Harts+Hart] & bank_sel[(b*Harts+Hart)*Pos+p];
-        end
-        assign bank_take[p] = |hit;
-      end
+      wire [PayW-1:0] reg_pay = (reg_sel[c*2] ? pos_pay[Hart*2] : {PayW{1'b0}}) |
+          (reg_sel[c*2+1] ? pos_pay[Hart*2+1] : {PayW{1'b0}});
+      assign reg_cand_req[c] = scalar_request(reg_pay, Hart[`TRI_SRC_W-1:0]);
 
-      assign pos_grant[Hart*Pos+:Pos] = bank_take |
-          (m_net_req_ready[c] ? net_sel[c*Pos+:Pos] : {Pos{1'b0}}) |
-          (reg_grant[c] ? reg_sel[c*Pos+:Pos] : {Pos{1'b0}}) | rsv_sel[c*Pos+:Pos];
+      assign pos_take[Hart*2+:2] = bank_take[Hart*2+:2] |
+          (m_net_req_ready[c] ? net_sel[c*2+:2] : 2'b00) |
+          (reg_grant[c] ? reg_sel[c*2+:2] : 2'b00) | rsv_sel[c*2+:2];
     end
   endgenerate
 
   // Remote harts only ever reach a local bank.
   generate
-    for (h = 0; h < Harts; h = h + 1) begin : g_remote_grant
+    for (h = 0; h < Harts; h = h + 1) begin : g_remote_take
       if (h / Cores != TILE_ID) begin : g_remote
-        for (p = 0; p < Pos; p = p + 1) begin : g_pos
-          wire [Banks-1:0] hit;
-          for (b = 0; b < Banks; b = b + 1) begin : g_hit
-            assign hit[b] = bank_scalar_grant[b*Harts+h] & bank_sel[(b*Harts+h)*Pos+p];
-          end
-          assign pos_grant[h*Pos+p] = |hit;
-        end
+        assign pos_take[h*2+:2] = bank_take[h*2+:2];
+        wire unused_kind = &{1'b0, pos_kind[h*2], pos_kind[h*2+1]};
       end
     end
   endgenerate
-
-  // Vector units are not built; their network ports stay idle.
-  assign m_net_req_valid[2*Cores-1:Cores] = {Cores{1'b0}};
-  assign m_net_req_dst[4*Cores-1:2*Cores] = {2 * Cores{1'b0}};
-  assign m_net_req[2*Cores*ReqW-1:Cores*ReqW] = {Cores * ReqW{1'b0}};
 
   // REGISTER LINK
   reg [Cores-1:0] reg_rr;
@@ -490,19 +586,14 @@ module tri_tilexbar #(
 
   reg [ReqW-1:0] reg_req_mux;
   reg [1:0] reg_chosen;
-  integer q;
 
   always @* begin
     reg_req_mux = {ReqW{1'b0}};
     reg_chosen  = reg_ptr_reg;
     for (i = 0; i < Cores; i = i + 1) begin
       if (reg_rr[i]) begin
-        reg_chosen = i[1:0];
-        for (q = 0; q < Pos; q = q + 1) begin
-          if (reg_sel[i*Pos+q]) begin
-            reg_req_mux = pos_req_array[(TILE_ID*Cores+i)*Pos+q];
-          end
-        end
+        reg_chosen  = i[1:0];
+        reg_req_mux = reg_cand_req[i];
       end
     end
   end
@@ -530,33 +621,51 @@ module tri_tilexbar #(
       err_valid_reg <= {Cores{1'b0}};
     end else begin
       for (e = 0; e < Cores; e = e + 1) begin
-        err_valid_reg[e] <= |rsv_sel[e*Pos+:Pos];
+        err_valid_reg[e] <= |rsv_sel[e*2+:2];
       end
     end
   end
 
   always @(posedge clk) begin
     for (e = 0; e < Cores; e = e + 1) begin
-      err_tag_reg[e] <= |(rsv_sel[e*Pos+:Pos] & {
-        pos_req_array[(TILE_ID*Cores+e)*Pos+2][`TRI_REQ_TAG_LSB],
-        pos_req_array[(TILE_ID*Cores+e)*Pos+1][`TRI_REQ_TAG_LSB],
-        pos_req_array[(TILE_ID*Cores+e)*Pos+0][`TRI_REQ_TAG_LSB]
-      });
+      err_tag_reg[e] <= (rsv_sel[e*2] & pos_pay[(TILE_ID*Cores+e)*2][PayTag]) |
+          (rsv_sel[e*2+1] & pos_pay[(TILE_ID*Cores+e)*2+1][PayTag]);
     end
   end
 
   // RESPONSE STEERING
-  // A response belongs to a local core when its source is a hart of this
-  // tile; the hart's slot is the low tag bit.
-  wire [Banks-1:0] bank_rsp_local;
+  // A bank response stays in the tile when its source is a hart or a vector
+  // unit of this tile; a hart's slot is the low tag bit.
+  wire [Banks-1:0] bank_rsp_hart;
+  wire [Banks-1:0] bank_rsp_vlsu;
 
   generate
     for (b = 0; b < Banks; b = b + 1) begin : g_bank_rsp
-      assign bank_rsp_local[b] =
-          (m_bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+`TRI_HART_W+:2] == 2'b00) &&
-          (m_bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+2+:2] == TileId);
-      assign m_net_rsp_valid[b] = m_bank_rsp_valid[b] & ~bank_rsp_local[b];
+      wire [`TRI_SRC_W-1:0] src = m_bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+:`TRI_SRC_W];
+      assign bank_rsp_hart[b] = (src[`TRI_SRC_W-1:`TRI_HART_W] == 2'b00) && (src[3:2] == TileId);
+      assign bank_rsp_vlsu[b] = (src[`TRI_SRC_W-1:`TRI_HART_W] == 2'b01) && (src[3:2] == TileId);
+      assign m_net_rsp_valid[b] = m_bank_rsp_valid[b] & ~bank_rsp_hart[b] & ~bank_rsp_vlsu[b];
       assign m_net_rsp[b*RspW+:RspW] = m_bank_rsp[b*RspW+:RspW];
+      wire unused_core_bits = &{1'b0, src[1:0]};
+    end
+  endgenerate
+
+  // VECTOR RESPONSES
+  // Each unit sees every local bank response and every network response lane,
+  // with a valid bit of its own; it can take several in one cycle.
+  wire [RspLanes-1:0] rsp_lane_valid = {s_net_rsp_valid, m_bank_rsp_valid & bank_rsp_vlsu};
+  wire [RspLanes*RspW-1:0] rsp_lane = {s_net_rsp, m_bank_rsp};
+
+  assign s_vlsu_rsp = rsp_lane;
+
+  generate
+    for (c = 0; c < Cores; c = c + 1) begin : g_vlsu_rsp
+      localparam integer UnitNum = `TRI_NUM_HARTS + TILE_ID * Cores + c;
+      localparam [`TRI_SRC_W-1:0] Unit = UnitNum[`TRI_SRC_W-1:0];
+      for (l = 0; l < RspLanes; l = l + 1) begin : g_lane
+        assign s_vlsu_rsp_valid[c*RspLanes+l] = rsp_lane_valid[l] &&
+            (rsp_lane[l*RspW+`TRI_RSP_SRC_LSB+:`TRI_SRC_W] == Unit);
+      end
     end
   endgenerate
 
@@ -566,7 +675,7 @@ module tri_tilexbar #(
       .TILE_ID(TILE_ID),
       .SOURCES(RspSources)
   ) u_rsp_steer (
-      .s_rsp_valid     ({s_reg_rsp_valid, s_net_rsp_valid, m_bank_rsp_valid & bank_rsp_local}),
+      .s_rsp_valid     ({s_reg_rsp_valid, s_net_rsp_valid, m_bank_rsp_valid & bank_rsp_hart}),
       .s_rsp           ({s_reg_rsp, s_net_rsp, m_bank_rsp}),
       .err_valid       (err_valid_reg),
       .err_tag         (err_tag_reg),
@@ -576,21 +685,16 @@ module tri_tilexbar #(
   );
 
   // UNUSED
-  // Address bits [1:0] are zero on a word port, vector readies wait for the
-  // vector units, and the rest is read by the bound checker.
+  // Read by the bound checker.
   wire unused_xbar = &{
     1'b0,
-    s_core_req_addr[96+:2],
-    s_core_req_addr[64+:2],
-    s_core_req_addr[32+:2],
-    s_core_req_addr[0+:2],
-    m_net_req_ready[2*Cores-1:Cores],
-    pos_valid,
+    pos_key,
     src_overflow,
     link_overflow,
     link_count,
     quad_overflow,
     quad_count,
+    vlsu_overflow,
     bank_age
   };
 

@@ -3,11 +3,9 @@
 
 module tri_xbar_bank_arb #(
     parameter integer NUM_SCALAR = 16,
-    parameter integer SCALAR_W = 4,
-    parameter integer NUM_BULK = 8,
-    parameter integer BULK_W = 3,
-    parameter integer AGE_LIMIT = `TRI_AGE_LIMIT_DEFAULT,
-    parameter integer AGE_W = 7
+    parameter integer NUM_BULK   = 8,
+    parameter integer AGE_LIMIT  = `TRI_AGE_LIMIT_DEFAULT,
+    parameter integer AGE_W      = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,115 +15,97 @@ module tri_xbar_bank_arb #(
     input wire [NUM_SCALAR-1:0] scalar_follower,
     input wire [  NUM_BULK-1:0] bulk_valid,
 
-    output reg  [NUM_SCALAR-1:0] scalar_grant,
-    output reg  [  NUM_BULK-1:0] bulk_grant,
-    output wire                  grant_bulk,
-    output wire [  SCALAR_W-1:0] scalar_grant_index,
-    output wire [    BULK_W-1:0] bulk_grant_index,
+    output wire [NUM_SCALAR-1:0] scalar_grant,
+    output wire [  NUM_BULK-1:0] bulk_grant,
     output wire                  grant_valid,
     output wire [     AGE_W-1:0] age
 );
 
   // STATE
-  reg [SCALAR_W-1:0] scalar_ptr_reg;
-  reg [BULK_W-1:0] bulk_ptr_reg;
-  reg stay_reg;
-  reg [SCALAR_W-1:0] stay_core_reg;
+  // The masks hold the round-robin pointers as thermometers: a set bit marks a
+  // requester at or after the pointer.
+  reg [NUM_SCALAR-1:0] scalar_mask_reg;
+  reg [NUM_SCALAR-1:0] stay_reg;
+  reg [NUM_BULK-1:0] bulk_mask_reg;
   reg [AGE_W-1:0] age_reg;
 
   wire scalar_any = |scalar_valid;
   wire bulk_any = |bulk_valid;
   wire aged = (age_reg >= AGE_LIMIT[AGE_W-1:0]);
   wire pick_bulk = bulk_any & (~scalar_any | aged);
-  wire stay_hit = stay_reg & scalar_valid[stay_core_reg];
+  wire stay_hit = |(stay_reg & scalar_valid);
+
+  // FIRST SET BIT
+  // Inclusive prefix ORs in log depth. Applied to x shifted up by one, bit i
+  // tells whether a bit below i is set.
+  function automatic [NUM_SCALAR-1:0] scalar_prefix(input [NUM_SCALAR-1:0] x);
+    integer i, d;
+    reg [NUM_SCALAR-1:0] acc;
+    begin
+      acc = x;
+      for (d = 1; d < NUM_SCALAR; d = d * 2) begin
+        for (i = NUM_SCALAR - 1; i >= d; i = i - 1) begin
+          acc[i] = acc[i] | acc[i-d];
+        end
+      end
+      scalar_prefix = acc;
+    end
+  endfunction
+
+  function automatic [NUM_BULK-1:0] bulk_prefix(input [NUM_BULK-1:0] x);
+    integer i, d;
+    reg [NUM_BULK-1:0] acc;
+    begin
+      acc = x;
+      for (d = 1; d < NUM_BULK; d = d * 2) begin
+        for (i = NUM_BULK - 1; i >= d; i = i - 1) begin
+          acc[i] = acc[i] | acc[i-d];
+        end
+      end
+      bulk_prefix = acc;
+    end
+  endfunction
 
   // SCALAR ROUND-ROBIN
-  // The first request at or above the pointer wins, else the first one from
-  // the bottom. x & -x isolates the lowest set bit without a search chain.
-  wire [NUM_SCALAR-1:0] scalar_mask = ~(({{(NUM_SCALAR - 1) {1'b0}}, 1'b1} << scalar_ptr_reg) -
-      {{(NUM_SCALAR - 1) {1'b0}}, 1'b1});
-  wire [NUM_SCALAR-1:0] scalar_upper = scalar_valid & scalar_mask;
+  wire [NUM_SCALAR-1:0] scalar_upper = scalar_valid & scalar_mask_reg;
   wire [NUM_SCALAR-1:0] scalar_pick = (|scalar_upper) ? scalar_upper : scalar_valid;
-  wire [NUM_SCALAR-1:0] scalar_rr = scalar_pick & (~scalar_pick + {{(NUM_SCALAR - 1) {1'b0}}, 1'b1});
-  reg [SCALAR_W-1:0] scalar_rr_index;
-  integer i;
-
-  always @* begin
-    scalar_rr_index = {SCALAR_W{1'b0}};
-    for (i = 0; i < NUM_SCALAR; i = i + 1) begin
-      scalar_rr_index = scalar_rr_index | (scalar_rr[i] ? i[SCALAR_W-1:0] : {SCALAR_W{1'b0}});
-    end
-  end
+  wire [NUM_SCALAR-1:0] scalar_rr = scalar_pick & ~scalar_prefix({scalar_pick[NUM_SCALAR-2:0], 1'b0});
 
   // BULK ROUND-ROBIN
-  wire [NUM_BULK-1:0] bulk_mask = ~(({{(NUM_BULK - 1) {1'b0}}, 1'b1} << bulk_ptr_reg) -
-      {{(NUM_BULK - 1) {1'b0}}, 1'b1});
-  wire [NUM_BULK-1:0] bulk_upper = bulk_valid & bulk_mask;
+  wire [NUM_BULK-1:0] bulk_upper = bulk_valid & bulk_mask_reg;
   wire [NUM_BULK-1:0] bulk_pick = (|bulk_upper) ? bulk_upper : bulk_valid;
-  wire [NUM_BULK-1:0] bulk_rr = bulk_pick & (~bulk_pick + {{(NUM_BULK - 1) {1'b0}}, 1'b1});
-  reg [BULK_W-1:0] bulk_rr_index;
-  integer j;
-
-  always @* begin
-    bulk_rr_index = {BULK_W{1'b0}};
-    for (j = 0; j < NUM_BULK; j = j + 1) begin
-      bulk_rr_index = bulk_rr_index | (bulk_rr[j] ? j[BULK_W-1:0] : {BULK_W{1'b0}});
-    end
-  end
+  wire [NUM_BULK-1:0] bulk_rr = bulk_pick & ~bulk_prefix({bulk_pick[NUM_BULK-2:0], 1'b0});
 
   // GRANT
-  reg [SCALAR_W-1:0] scalar_index;
+  wire grant_scalar = bank_ready & ~pick_bulk & scalar_any;
+  wire grant_bulk = bank_ready & pick_bulk;
 
-  always @* begin
-    scalar_grant = {NUM_SCALAR{1'b0}};
-    bulk_grant   = {NUM_BULK{1'b0}};
-    scalar_index = scalar_rr_index;
-    if (stay_hit) begin
-      scalar_index = stay_core_reg;
-    end
-    if (bank_ready) begin
-      if (pick_bulk) begin
-        bulk_grant = bulk_rr;
-      end else if (stay_hit) begin
-        scalar_grant[stay_core_reg] = 1'b1;
-      end else begin
-        scalar_grant = scalar_rr;
-      end
-    end
-  end
-
-  wire scalar_granted = |scalar_grant;
-  wire bulk_granted = |bulk_grant;
-
-  assign grant_valid = scalar_granted | bulk_granted;
-  assign grant_bulk = bulk_granted;
-  assign scalar_grant_index = scalar_index;
-  assign bulk_grant_index = bulk_rr_index;
+  assign scalar_grant = grant_scalar ? (stay_hit ? stay_reg : scalar_rr) : {NUM_SCALAR{1'b0}};
+  assign bulk_grant = grant_bulk ? bulk_rr : {NUM_BULK{1'b0}};
+  assign grant_valid = grant_scalar | grant_bulk;
   assign age = age_reg;
 
   // STATE UPDATE
-  // A core with a second request to this bank keeps the turn for one more
-  // grant, so both of its requests are served before the pointer moves on.
+  // A core granted with a second request to this bank behind the first keeps
+  // the turn for exactly one more grant, then the pointer moves on.
   always @(posedge clk) begin
     if (!rst_n) begin
-      scalar_ptr_reg <= {SCALAR_W{1'b0}};
-      bulk_ptr_reg <= {BULK_W{1'b0}};
-      stay_reg <= 1'b0;
-      stay_core_reg <= {SCALAR_W{1'b0}};
+      scalar_mask_reg <= {NUM_SCALAR{1'b1}};
+      stay_reg <= {NUM_SCALAR{1'b0}};
+      bulk_mask_reg <= {NUM_BULK{1'b1}};
       age_reg <= {AGE_W{1'b0}};
     end else begin
-      if (scalar_granted) begin
-        stay_reg <= scalar_follower[scalar_index];
-        stay_core_reg <= scalar_index;
+      if (grant_scalar) begin
+        stay_reg <= stay_hit ? {NUM_SCALAR{1'b0}} : (scalar_rr & scalar_follower);
         if (!stay_hit) begin
-          scalar_ptr_reg <= scalar_rr_index + 1'b1;
+          scalar_mask_reg <= scalar_prefix({scalar_rr[NUM_SCALAR-2:0], 1'b0});
         end
-      end else if (stay_reg && !stay_hit) begin
-        stay_reg <= 1'b0;
+      end else if (!stay_hit) begin
+        stay_reg <= {NUM_SCALAR{1'b0}};
       end
 
-      if (bulk_granted) begin
-        bulk_ptr_reg <= bulk_rr_index + 1'b1;
+      if (grant_bulk) begin
+        bulk_mask_reg <= bulk_prefix({bulk_rr[NUM_BULK-2:0], 1'b0});
         age_reg <= {AGE_W{1'b0}};
       end else if (bulk_any && !aged) begin
         age_reg <= age_reg + 1'b1;

@@ -1,6 +1,7 @@
 -CFLAGS -O0
 +incdir+rtl/include
 rtl/xbar/tri_addr_map.v
+rtl/xbar/tri_xbar_core_map.v
 rtl/xbar/tri_multi_queue.v
 rtl/xbar/tri_xbar_srcq.v
 rtl/xbar/tri_xbar_bank_arb.v

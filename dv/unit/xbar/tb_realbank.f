@@ -2,6 +2,7 @@
 +define+TB_REAL_BANK
 +incdir+rtl/include
 rtl/xbar/tri_addr_map.v
+rtl/xbar/tri_xbar_core_map.v
 rtl/xbar/tri_multi_queue.v
 rtl/xbar/tri_xbar_srcq.v
 rtl/xbar/tri_xbar_bank_arb.v

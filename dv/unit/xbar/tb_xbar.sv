@@ -135,20 +135,36 @@ module tb_xbar;
   genvar gt, gb, gc;
   generate
     for (gt = 0; gt < Tiles; gt++) begin : g_tile
+      // decode-stage mappers; the testbench presents the address from a register
+      logic [7:0] core_dest;
+      logic [4*`TRI_INDEX_W-1:0] core_index;
+
+      for (gc = 0; gc < 4; gc++) begin : g_map
+        tri_xbar_core_map #(
+            .TILE_ID    (gt),
+            .WINDOW_BASE(WindowBase)
+        ) u_map (
+            .addr      (core_req_addr[(gt*4+gc)*32+:32]),
+            .region_cfg(region_cfg),
+            .dest      (core_dest[gc*2+:2]),
+            .index     (core_index[gc*`TRI_INDEX_W+:`TRI_INDEX_W])
+        );
+      end
+
       tri_tilexbar #(
-          .TILE_ID    (gt),
-          .WINDOW_BASE(WindowBase),
-          .AGE_LIMIT  (AgeLimit)
+          .TILE_ID  (gt),
+          .AGE_LIMIT(AgeLimit)
       ) u_xbar (
           .clk             (clk),
           .rst_n           (rst_n),
           .s_core_req_valid(core_req_valid[gt*4+:4]),
           .s_core_req_ready(core_req_ready[gt*4+:4]),
-          .s_core_req_addr (core_req_addr[gt*128+:128]),
           .s_core_req_op   (core_req_op[gt*16+:16]),
           .s_core_req_be   (core_req_be[gt*16+:16]),
           .s_core_req_wdata(core_req_wdata[gt*128+:128]),
           .s_core_req_tag  (core_req_tag[gt*4+:4]),
+          .s_core_req_dest (core_dest),
+          .s_core_req_index(core_index),
           .s_core_rsp_valid(core_rsp_valid[gt*8+:8]),
           .s_core_rsp_data (core_rsp_data[gt*256+:256]),
           .s_core_rsp_err  (core_rsp_err[gt*8+:8]),
@@ -157,7 +173,12 @@ module tb_xbar;
           .m_bank_req      (bank_req[gt*8*ReqW+:8*ReqW]),
           .m_bank_rsp_valid(bank_rsp_valid[gt*8+:8]),
           .m_bank_rsp      (bank_rsp[gt*8*RspW+:8*RspW]),
-          .region_cfg      (region_cfg),
+          .s_vlsu_req_valid(4'b0000),
+          .s_vlsu_req_ready(),
+          .s_vlsu_req_dest (8'd0),
+          .s_vlsu_req      ({4 * ReqW{1'b0}}),
+          .s_vlsu_rsp_valid(),
+          .s_vlsu_rsp      (),
           .m_net_req_valid (tile_net_req_valid[gt*8+:8]),
           .m_net_req_ready (tile_net_req_ready[gt*8+:8]),
           .m_net_req_dst   (tile_net_req_dst[gt*16+:16]),
