@@ -153,7 +153,7 @@ module tb_bank;
   bit [4:0] next_tag[NDUT][64];
 
   // coverage of internal cases, read through hierarchy
-  int cov_combine, cov_forward, cov_fwd_rmw, cov_drain_alloc, cov_through, cov_cancel;
+  int cov_combine, cov_forward, cov_fwd_rmw, cov_drain_alloc, cov_through, cov_cancel, cov_sc_late;
   int cov_corr_taken, cov_corr_dropped, cov_take, cov_full;
 
   // TEST SEQUENCES
@@ -422,6 +422,7 @@ module tb_bank;
         cov_drain_alloc++;
       if (u_dut_ecc.port_through) cov_through++;
       if (u_dut_ecc.cancel_next) cov_cancel++;
+      if (u_dut_ecc.p1_valid_reg && u_dut_ecc.p1_sc_reg) cov_sc_late++;
       if (u_dut_ecc.u_wfifo.corr_taken) cov_corr_taken++;
       if (u_dut_ecc.corr_valid && !u_dut_ecc.u_wfifo.corr_taken) cov_corr_dropped++;
       if (u_dut_ecc.u_wfifo.take_valid) cov_take++;
@@ -436,6 +437,7 @@ module tb_bank;
 
     task automatic step_multi(bit valid[NDUT], req_t r[NDUT]);
       bit acc[NDUT];
+      bit sc_full_miss[NDUT];
       for (int d = 0; d < NDUT; d++) begin
         if (inj_clear[d]) begin
           inj_arm[d]   = 0;
@@ -456,6 +458,8 @@ module tb_bank;
         if (req_ready[d] !== exp_ready)
           fail($sformatf("dut%0d ready %0b, expected %0b", d, req_ready[d], exp_ready));
         acc[d] = valid[d] && req_ready[d];
+        sc_full_miss[d] = d == 0 ? (u_dut_ecc.fifo_full && !u_dut_ecc.fifo_hit) :
+            (u_dut_plain.fifo_full && !u_dut_plain.fifo_hit);
       end
       sample_coverage();
       for (int d = 0; d < NDUT; d++) begin
@@ -473,7 +477,10 @@ module tb_bank;
           push_exp(d, e);
           next_tag[d][r[d].src]++;
           a.valid = 1;
-          a.rmw = is_amo(r[d].op) || (r[d].op == `TRI_OP_WRITE && r[d].be != 4'hf);
+          // A successful SC that finds the FIFO full with no entry for its word
+          // writes back like a read-modify-write.
+          a.rmw = is_amo(r[d].op) || (r[d].op == `TRI_OP_WRITE && r[d].be != 4'hf) ||
+              (r[d].op == `TRI_OP_SC && ww && sc_full_miss[d]);
           a.word_write = ww;
         end
         acc_prev2[d] = acc_prev1[d];
@@ -779,6 +786,50 @@ module tb_bank;
       rd(700);
       rd(620);
       drain_all();
+      end_test();
+    endtask
+
+    // An SC that finds the FIFO full takes the read-modify-write path, and a
+    // store accepted in the next cycle must survive its trailing write.
+    task automatic test_sc_late();
+      int w = 520;
+      int late_before;
+      int ue_before;
+      cur = 0;
+      begin_test("dut0_full_fifo_sc_then_store");
+      wr(w, 1);
+      drain_all();
+      issue(mk(`TRI_OP_LR, w, 0, 3));
+      fill_with_corrections(640, 1);
+      if (!fifo_full(0)) fail("FIFO not full before the SC");
+      late_before = cov_sc_late;
+      issue(mk(`TRI_OP_SC, w, 32'h5c5c_0001, 3));
+      wr(w, 0, 2);
+      idle(1);
+      if (cov_sc_late != late_before + 1) fail("SC did not take the read-modify-write path");
+      drain_all();
+      if (ram_peek(0, w) [31:0] != 0) fail("SC write-back overwrote the newer store");
+      rd(w);
+      drain_all();
+      end_test();
+
+      begin_test("dut0_full_fifo_sc_over_double_error");
+      w = 530;
+      inject_word(w, 32'h6a6a_0000, one_bit(2) | one_bit(21));
+      issue(mk(`TRI_OP_LR, w, 0, 5));
+      idle(3);
+      ue_before = ue_count[0];
+      fill_with_corrections(660, 1);
+      if (!fifo_full(0)) fail("FIFO not full before the SC");
+      late_before = cov_sc_late;
+      issue(mk(`TRI_OP_SC, w, 32'h6a6a_0005, 5));
+      idle(2);
+      if (cov_sc_late != late_before + 1) fail("SC did not take the read-modify-write path");
+      drain_all();
+      if (ue_count[0] != ue_before) fail("SC reported the double-bit error under it");
+      rd(w);
+      drain_all();
+      if (ue_count[0] != ue_before) fail("word still uncorrectable after the SC");
       end_test();
     endtask
 
@@ -1212,6 +1263,7 @@ module tb_bank;
         test_random(d, 4);
       end
       test_case1_lock();
+      test_sc_late();
       test_case5();
       test_review1();
       test_double_error();
