@@ -32,6 +32,7 @@ type
     ram_data: val_t;         -- RAM output of the read
     ram_err: boolean;        -- the RAM copy had a correctable error
     expect: val_t;           -- reference response (SC: 0 for success)
+    late: boolean;           -- successful SC written in the write-back cycle
   end;
 
   resv_t: record
@@ -142,6 +143,7 @@ end;
 procedure clock(accept: boolean; op: op_t; w: word_t; v: val_t; sc_success: boolean);
 var
   is_write: boolean;         -- full-word write accepted this cycle
+  sc_late: boolean;          -- SC that found the FIFO full with no entry for its word
   port_read: boolean;        -- accepted request reads the RAM
   has_entry: boolean;
   write_through: boolean;
@@ -160,11 +162,15 @@ var
   next_wb: entry_t;
 begin
   -- PORT USE
-  is_write := accept & (op = WR | (op = SC & sc_success));
+  -- The port decision reads the operation class, the FIFO count and the
+  -- FIFO's word match, never the SC outcome.
+  sc_late := accept & op = SC & fifo_count = FIFO_DEPTH & newest_entry(w) = FIFO_DEPTH;
+  is_write := accept & (op = WR | (op = SC & sc_success & !sc_late));
   port_read := accept & (op = RD | op = LR | is_rmw(op));
   has_entry := is_write & newest_entry(w) < FIFO_DEPTH;
-  write_through := is_write & fifo_count = FIFO_DEPTH & !has_entry;
-  drain := !wb_valid & !port_read & !write_through & fifo_count > 0;
+  write_through := accept & op = WR & fifo_count = FIFO_DEPTH & !has_entry;
+  drain := !wb_valid & !port_read & fifo_count > 0 &
+           !(accept & (op = WR | op = SC) & fifo_count = FIFO_DEPTH);
   if drain then
     drain_word := fifo[0].word;
     drain_data := fifo[0].data;
@@ -200,11 +206,20 @@ begin
     end;
   end;
 
+  -- A late SC ignores the word read and writes its own data one cycle later.
+  if s1_valid & s1.op = SC & s1.late then
+    result := s1.data;
+    rmw_pending := !(CANCEL_RMW_ON_WRITE & is_write & w = s1.word);
+    cover "late SC cancelled by a newer write" !rmw_pending;
+    cover "late SC written back" rmw_pending;
+  end;
+
   -- ACCEPTED REQUEST, REFERENCE AND RESERVATIONS
   next_s1_valid := accept;
   undefine next_s1;
   if accept then
     next_s1.op := op;
+    next_s1.late := sc_late & sc_success;
     if port_read then
       next_s1.word := w;
       next_s1.ram_data := ram[w];
@@ -220,6 +235,10 @@ begin
       clear_word(w);
     case SC:
       next_s1.expect := sc_success ? 0 : 1;
+      if sc_late & sc_success then
+        next_s1.word := w;
+        next_s1.data := v;
+      end;
       if sc_success then
         reference[w] := v;
         clear_word(w);
@@ -383,7 +402,9 @@ invariant "RAM, FIFO and write-back hold the acceptance order"
   forall w: word_t do
     (s1_valid & is_rmw(s1.op) & s1.word = w)
       ? reference[w] = rmw_result(s1.op, bank_view(w), s1.data)
-      : reference[w] = bank_view(w)
+      : ((s1_valid & s1.op = SC & s1.late & s1.word = w)
+        ? reference[w] = s1.data
+        : reference[w] = bank_view(w))
   end;
 
 invariant "one FIFO entry per word"
