@@ -31,7 +31,7 @@ RISCV_FLAGS := -march=rv32imac_zicsr_zifencei -mabi=ilp32 -mcmodel=medany -O2 \
 
 # PROGRAMS
 TOP_PROGRAMS := smoke addrmap order amo amo_lrsc resv waw lat_local hammer barrier \
-                fencei refill_err buserr irq_ext event timer
+                fencei refill_err buserr irq_ext event timer lat_addr region_fence barrier_wfi
 TOP_EXPECTS  := smoke addrmap order amo amo_ecc resv hammer buserr secded
 
 src_amo_lrsc := amo.S
@@ -70,7 +70,7 @@ P = +hex=$(TOP_BUILD)/prog/$(1).hex
 E = +expect=$(TOP_BUILD)/expect/$(1).txt
 TOP_TESTS := host_regs host_bursts smoke addrmap order order_stress amo_add amo_lrsc \
              amo_add_ecc amo_lrsc_ecc resv waw lat_local hammer barrier reset fencei \
-             refill_err buserr irq_ext event timer secded
+             refill_err buserr irq_ext event timer secded lat_addr region_fence barrier_wfi
 ifeq ($(TOP_CONFIG),minimal)
 # These inject ECC errors, which need SECDED.
 TOP_TESTS := $(filter-out addrmap amo_add_ecc amo_lrsc_ecc buserr secded,$(TOP_TESTS))
@@ -96,6 +96,10 @@ args_lat_local    := +test=program $(call P,lat_local) +harts=0001 +check_uncont
 args_hammer       := +test=program $(call P,hammer) $(call E,hammer) +harts=ffff \
                      +host_traffic=3e814 +check_latency
 args_barrier      := +test=program $(call P,barrier) +harts=ffff +bar_mask=ffff +check_barrier
+args_lat_addr     := +test=program $(call P,lat_addr) +harts=0001 +check_addr_use +poll=20000
+args_region_fence := +test=program $(call P,region_fence) +harts=0001
+args_barrier_wfi  := +test=program $(call P,barrier_wfi) +harts=0003 +bar_mask=0003 \
+                     +check_wfi_exact
 args_reset        := +test=reset $(call P,hammer) $(call E,hammer) +harts=ffff \
                      +host_traffic=3e814 +timeout=300000
 args_fencei       := +test=program $(call P,fencei) +harts=0001
@@ -112,6 +116,7 @@ spike_smoke       := 1 0001 100000
 spike_order       := 16 ffff 1000000
 spike_waw         := 16 8421 300000
 spike_lat_local   := 1 0001 100000
+spike_lat_addr    := 1 0001 100000
 
 define top_case
 $(1)) args="$(args_$(1))"; spike="$(spike_$(1))";;

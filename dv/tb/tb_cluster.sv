@@ -166,7 +166,8 @@ module tb_cluster #(
       .trace_valid(trace_valid),
       .trace_instr(trace_instr),
       .trace_trap(trace_trap),
-      .trace_wfi_wait(trace_wfi_wait)
+      .trace_wfi_wait(trace_wfi_wait),
+      .trace_wfi_exec(trace_wfi_exec)
   );
 
   // TEST SETTINGS
@@ -183,6 +184,8 @@ module tb_cluster #(
   bit check_uncontended = 0;
   bit check_barrier = 0;
   bit check_latency = 0;
+  bit check_addr_use = 0;
+  bit check_wfi_exact = 0;
   longint unsigned seed = 1;
   tb_rng rng;
 
@@ -685,6 +688,21 @@ module tb_cluster #(
       if (lat_local_n == 0 || lat_local_max > 2) tb_error("own-tile load-to-use above 2");
       if (lat_remote_n == 0 || lat_remote_max > 5) tb_error("remote load-to-use above 5");
     end
+    if (check_addr_use) begin
+      $display("LATENCY address use own tile: min %0d max %0d over %0d loads (target 3)",
+               addr_use_local_min, addr_use_local_max, addr_use_local_n);
+      $display("LATENCY address use remote tile: min %0d max %0d over %0d loads (target 6)",
+               addr_use_remote_min, addr_use_remote_max, addr_use_remote_n);
+      if (addr_use_local_n == 0 || addr_use_local_min != 3 || addr_use_local_max != 3)
+        tb_error("own-tile address use is not 3");
+      if (addr_use_remote_n == 0 || addr_use_remote_min != 6 || addr_use_remote_max != 6)
+        tb_error("remote address use is not 6");
+    end
+    if (check_wfi_exact) begin
+      $display("BARRIER pulse in the first cycle of a WFI in execute: %0d", wfi_same_cycle_hits);
+      if (wfi_same_cycle_hits == 0)
+        tb_error("no release landed in the cycle a WFI starts to wait");
+    end
     if (check_barrier) begin
       $display("BARRIER release: worst %0d cycles over %0d waiting WFIs (target 4)", release_max,
                release_n);
@@ -722,6 +740,9 @@ module tb_cluster #(
     check_uncontended = $test$plusargs("check_uncontended");
     check_barrier = $test$plusargs("check_barrier");
     check_latency = $test$plusargs("check_latency");
+    check_addr_use = $test$plusargs("check_addr_use");
+    check_wfi_exact = $test$plusargs("check_wfi_exact");
+    addr_use_on = check_addr_use;
     rng = new(seed);
     if (expect_path != "") load_expect(expect_path);
 

@@ -14,7 +14,8 @@ module tri_core_mon #(
     input logic trace_valid,
     input logic [31:0] trace_instr,
     input logic trace_trap,
-    input logic trace_wfi_wait
+    input logic trace_wfi_wait,
+    input logic trace_wfi_exec
 );
   import tri_tb_pkg::*;
 
@@ -32,7 +33,11 @@ module tri_core_mon #(
   longint unsigned present_start;
   logic presenting;
   logic wfi_wait_q;
+  logic wfi_exec_q;
   logic wfi_waited;
+  longint unsigned last_read_cycle;
+  logic last_read_valid;
+  logic last_read_local;
 
   always @(posedge clk) begin
     int latency;
@@ -44,6 +49,8 @@ module tri_core_mon #(
       end
       presenting = 0;
       wfi_wait_q = 0;
+      wfi_exec_q = 0;
+      last_read_valid = 0;
       wfi_waited = 0;
     end else begin
       // RESPONSES FIRST, a slot may be reused in its response cycle
@@ -74,6 +81,26 @@ module tri_core_mon #(
       end
 
       // REQUESTS
+      // Address use: a read presented soon after the previous read took its
+      // address from that read in the pointer-chasing test.
+      if (m_data_req_valid && !presenting && addr_use_on && m_data_req_op == OP_READ) begin
+        if (last_read_valid && cycle - last_read_cycle <= ADDR_USE_WINDOW) begin
+          int gap;
+          gap = int'(cycle - last_read_cycle);
+          if (last_read_local) begin
+            addr_use_local_n++;
+            if (gap < addr_use_local_min) addr_use_local_min = gap;
+            if (gap > addr_use_local_max) addr_use_local_max = gap;
+          end else begin
+            addr_use_remote_n++;
+            if (gap < addr_use_remote_min) addr_use_remote_min = gap;
+            if (gap > addr_use_remote_max) addr_use_remote_max = gap;
+          end
+        end
+        last_read_valid = 1;
+        last_read_cycle = cycle;
+        last_read_local = default_tile(m_data_req_addr) == HART_ID / 4;
+      end
       if (m_data_req_valid && !presenting) present_start = cycle;
       presenting = m_data_req_valid && !m_data_req_ready;
       if (m_data_req_valid && m_data_req_ready) begin
@@ -98,10 +125,13 @@ module tri_core_mon #(
       if (fence_i) fence_i_cycle = cycle;
 
       // EVENTS AND WFI
+      // The exact case: the pulse reaches the core in the first cycle the WFI
+      // sits in execute, which is where it would start to wait.
       if (event_pulse) begin
         event_cycle[HART_ID] = cycle;
-        if (trace_wfi_wait && !wfi_wait_q) wfi_same_cycle_hits++;
+        if (trace_wfi_exec && !wfi_exec_q) wfi_same_cycle_hits++;
       end
+      wfi_exec_q = trace_wfi_exec;
       if (trace_wfi_wait && !wfi_wait_q) wfi_enter_cycle[HART_ID] = cycle;
       if (trace_wfi_wait) wfi_waited = 1;
       wfi_wait_q = trace_wfi_wait;

@@ -101,6 +101,11 @@ package tri_tb_pkg;
   int lat_over_limit;
   int rsp_errors;  // spurious or missing responses at a core port
   bit lat_uncontended;  // testbench marks single-hart windows
+  // address use: gap between a load and the next load presented within ADDR_USE_WINDOW cycles
+  localparam int ADDR_USE_WINDOW = 12;
+  bit addr_use_on;
+  int addr_use_local_min, addr_use_local_max, addr_use_local_n;
+  int addr_use_remote_min, addr_use_remote_max, addr_use_remote_n;
   longint unsigned lat_requests;
 
   // BARRIER AND WFI OBSERVATION
@@ -109,7 +114,7 @@ package tri_tb_pkg;
   longint unsigned wfi_enter_cycle[16];
   int release_max;  // WFI retire minus (event pulse - 2)
   int release_n;
-  int wfi_same_cycle_hits;  // pulse in the cycle the hart starts to wait
+  int wfi_same_cycle_hits;  // pulse in the first cycle a WFI sits in execute, where it starts to wait
   int wfi_inflight_hits;  // pulse while a WFI was in the pipeline
   longint unsigned trace_retired[16];
   longint unsigned fence_i_cycle;  // last FENCE.I pulse of any hart
@@ -126,6 +131,12 @@ package tri_tb_pkg;
     lat_over_limit = 0;
     rsp_errors = 0;
     lat_requests = 0;
+    addr_use_local_min = 1 << 30;
+    addr_use_local_max = 0;
+    addr_use_local_n = 0;
+    addr_use_remote_min = 1 << 30;
+    addr_use_remote_max = 0;
+    addr_use_remote_n = 0;
     release_max = 0;
     release_n = 0;
     wfi_same_cycle_hits = 0;

@@ -843,6 +843,7 @@ module tri_core #(
   wire [63:0] trace_lwb_data = lsu_trace_lwb_data;
   wire trace_priv = w_machine;
   wire trace_wfi_wait = e_valid && e_is_wfi && !e_trap && !wfi_wake;
+  wire trace_wfi_exec = e_valid && e_is_wfi && !e_trap;
   wire trace_event_bit = event_bit;
   /* verilator lint_on UNUSEDSIGNAL */
 
