@@ -39,7 +39,7 @@ Ports and parameters
    * - ecc_inject_done
      - out
      - 1
-     - High in the cycle of that RAM write (combinational)
+     - Registered, high in the cycle after that RAM write
    * - ecc_corrected, ecc_uncorrectable, ecc_row
      - out
      - 1, 1, 12
@@ -75,12 +75,15 @@ comparators therefore sit in a cycle of their own, starting from flops.
    * - Read, LR
      - 1 (read in t), none when forwarded
      - Word
-   * - Full-word write, successful SC
+   * - Full-word write
      - none (FIFO), or 1 in t when written through
-     - 0, or the SC result (0 success, 1 failure)
-   * - Failed SC
-     - none
-     - 1
+     - 0
+   * - SC with a FIFO entry or a free FIFO slot
+     - none (FIFO) when it succeeds, none when it fails
+     - 0 success, 1 failure
+   * - SC finding the FIFO full and no entry for its word
+     - 1 (write in t+2) when it succeeds, none when it fails
+     - 0 success, 1 failure
    * - AMO, sub-word write
      - 2 (read in t, write in t+2)
      - Old word for an AMO, 0 for a write
@@ -88,8 +91,17 @@ comparators therefore sit in a cycle of their own, starting from flops.
 The RAM port serves one user per cycle, in this priority: the write-back of stage 2, the
 request accepted in this cycle (read or write-through), the oldest FIFO entry.
 
-Ready is low only while rst_n is low and in cycle t+2 of a read-modify-write whose write-back
-was not cancelled. Nothing else lowers it, so a read or AMO never waits for a drain or a
+In the cycle of acceptance the RAM enable, address and write depend only on the operation
+class, the registered FIFO state (count and the pending read-modify-write) and the FIFO's word
+match. The reservation lookup and the error-injection logic do not steer the port. An SC
+counts as a full-word write for this decision. An SC that finds the FIFO full and no entry
+for its word would need the port, so it takes the read-modify-write path instead: it leaves
+the port idle in t, and if the registered lookup says it succeeded its data is written in
+t+2 like an AMO result. That write is a full word, so it ignores the data and check bits
+that are in the RAM, and a double-bit error under it is neither reported nor kept.
+
+Ready is low only while rst_n is low and in cycle t+2 of a read-modify-write (including a
+successful late SC) whose write-back was not cancelled. Nothing else lowers it, so a read or AMO never waits for a drain or a
 correction.
 
 Write FIFO
@@ -130,7 +142,8 @@ meets it as follows.
      - Takes the stage 2 result of t+2 as its old value
    * - Full-word write or successful SC
      - The pending write-back is cancelled and ready stays high in t+2. The newer write
-       goes to the FIFO or through the port
+       goes to the FIFO or through the port. This holds for a late SC in stage 1 too, so a
+       store written through a full FIFO in the cycle after the SC survives
    * - Any request to another word
      - No interaction
 
@@ -170,7 +183,9 @@ as a double-bit error until a full-word write replaces it. Such a sub-word write
 returns err, and so does any access that takes the pending result.
 
 Error injection flips the mask into the code of the next RAM write of any kind (drain,
-write-through, write-back), and ecc_inject_done is high in that cycle.
+write-through, write-back). ecc_inject_done is registered and high in the next cycle. The
+arm input is still high in that cycle, so a flag set with the injected write keeps the next
+write clean until arm falls.
 
 Reset
 -----

@@ -175,3 +175,92 @@ Second review
      - The scalar address is compared with the element addresses of a pending indexed
        store, and the load waits only on a real match.
      - Vector units not built; rule in the specification, case in the test plan
+
+Review of the request-path change
+---------------------------------
+
+The first tile synthesis missed the clock because mapping, arbitration and bank setup shared
+one execute cycle. The change maps in decode, arbitrates from registers and keeps the SC
+lookup off the bank port. Its specification was then worked through case by case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - ``lw a0,0(a0)`` twice to an idle own-tile bank. The second load adds and maps its
+       address in decode, so it executes at t+3 (t+6 remote). RAM output, SECDED, the return
+       path, the add and the mapper do not fit one cycle.
+     - minor
+     - None in the pipeline. Load-to-use 2 and 5 hold for data uses, the address-use figures
+       3 and 6 are specified beside them and listed as a known limitation.
+     - ``test-top``: lat_addr (prints and checks 3 and 6), lat_local (2 and 5)
+   * - 21
+     - The decode path gains the mapper after the address add (region compares, bank XOR).
+     - serious if short
+     - The mapper works in parallel with PMP after the add. Carry-save compares are the
+       fallback if synthesis shows less than 300 ps of slack.
+     - ``make synth BLOCK=tri_core``, ``make synth BLOCK=tri_tile``
+   * - 22
+     - A mispredict or a trap in execute flushes a load that decode has already mapped.
+     - minor
+     - The mapping is registered only when the instruction leaves decode, and a flushed
+       instruction never sets its request valid, so the registered mapping is dropped with
+       it.
+     - ``test-core``: wrong_path, trap_access and the random cases with interrupts
+   * - 23
+     - A region register is written while mapped requests are in flight, so a request
+       mapped in decode under the old regions is presented after the switch.
+     - minor
+     - A request uses the mapping of the cycle it left decode. After a region write and a
+       FENCE every later access of the hart uses the new mapping, because the register
+       write's response arrives after the new value reaches every mapper.
+     - ``test-top``: region_fence
+   * - 24
+     - A base register written by the instruction just ahead in execute.
+     - minor
+     - The address adder takes only flop-based sources, so this costs one interlock cycle.
+     - ``test-core``: random cases compared with Spike
+   * - 25
+     - The write FIFO is full with no entry for X. An SC to X takes the read-modify-write
+       path at t, and at t+1 a full-word store to X is written through. At t+2 the SC's
+       trailing write would overwrite the store.
+     - serious
+     - A full-word write that matches the pending read-modify-write result cancels it, for
+       a late SC as for an AMO.
+     - ``unit-bank``: dut0_full_fifo_sc_then_store; ``make model``: bank_pipe (late SC
+       cover points)
+   * - 26
+     - An SC on the read-modify-write path reads a word with a double-bit error, reports an
+       error and keeps the word poisoned.
+     - serious
+     - The SC's write is a full word, so it ignores the data and check bits read, reports no
+       error and leaves the word clean.
+     - ``unit-bank``: dut0_full_fifo_sc_over_double_error
+   * - 27
+     - An AMO and a full-word store to one word in consecutive cycles with the FIFO full.
+     - serious
+     - The store cancels the AMO's pending write-back (unchanged by this change).
+     - ``unit-bank``: dut0_full_fifo_amoswap_then_store; ``make model``: bank_pipe
+   * - 28
+     - 16 harts and both DMA channels hammer one bank while hart 0's AMO waits behind its
+       own indexed vector store for about 2,600 cycles, which the 40-cycle bound cannot
+       cover. Recounted for a remote request from presentation: 5 fixed, 30 for other
+       cores, 1 own request, 3 for one bulk turn, 1 egress cycle, 40 in all.
+     - serious
+     - The bound counts from the cycle the request is first presented to the crossbar. The
+       waits imposed by the hart's own program order are listed in the specification.
+     - ``test-top``: hammer (assertion from presentation, maximum printed); ``unit-xbar``
+       hammers. The vector part waits for the vector units
+   * - 29
+     - ``csrs mstatus`` (MPRV with MPP=U) or a locking ``pmpcfg`` write followed at once by
+       an access. The access is checked in decode while the CSR write is in execute.
+     - serious
+     - A CSR instruction that writes flushes the younger instructions, so the access is
+       checked again with the new state.
+     - ``test-core``: pmp_csr_access

@@ -272,7 +272,7 @@ Parameters: ``BANK_ID``, ``ENABLE_SECDED``.
    * - ecc_inject_done
      - out
      - 1
-     - High in the cycle of the RAM write that takes the armed mask
+     - Registered, high in the cycle after the RAM write that takes the armed mask
    * - ecc_corrected, ecc_uncorrectable
      - out
      - 1, 1
@@ -318,13 +318,13 @@ by ``region_cfg`` (4 x ``TRI_REGION_W``).
      - Word request, already mapped, with src 16 + hart and cls bulk
    * - s_vlsu_rsp_valid
      - out
-     - 4 x 20
-     - Response for vector unit c from local bank b (bit c*20+b) or from response lane i of
-       the network (bit c*20+8+i)
+     - 4 x 24
+     - Response for vector unit c from local bank b (bit c*24+b) or from network response
+       lane i, numbered as ``s_net_rsp`` (bit c*24+8+i)
    * - s_vlsu_rsp
      - out
-     - 20 x ``TRI_RSP_W``
-     - The eight local bank responses and the twelve network response lanes, shared by the
+     - 24 x ``TRI_RSP_W``
+     - The eight local bank responses and the sixteen network response lanes, shared by the
        four units
 
 Requests from one vector unit to one bank are never reordered. A vector request for another

@@ -2,9 +2,10 @@ Tile crossbar and network
 =========================
 
 Every scratchpad and register access of a hart passes through the crossbar of its tile. The
-crossbar maps the address (``tri_addr_map``), then hands the request to a local bank, to the
-network (``tri_net``) for a bank in another tile, or to the register link toward the system
-node. The network joins the four crossbars and the system node with point-to-point links of
+address is mapped in the core's decode stage by the tile's mapper for that core
+(``tri_xbar_core_map`` around ``tri_addr_map``), and the crossbar hands the registered
+request to a local bank, to the network (``tri_net``) for a bank in another tile, or to the
+register link toward the system node. The network joins the four crossbars and the system node with point-to-point links of
 fixed depth. Both follow the word request and response formats of ``units.rst``.
 
 Address mapper
@@ -51,24 +52,38 @@ region wins and the bank becomes ``w[4:0] ^ w[k+2:k-2]``, selected by a case on 
 shifter sits in the path. The row never changes. Note that limit is a 12-bit exclusive bound,
 so the last 128-byte block of the scratchpad (offset 0x7_FF80) is never inside a region.
 
+Decode-stage mapping
+~~~~~~~~~~~~~~~~~~~~
+
+The tile places one ``tri_xbar_core_map`` on each core's ``m_map_addr``, the output of the
+core's address adder in decode. It checks the window, maps the offset with ``tri_addr_map``
+and returns the destination (``TRI_DEST_BANK`` for a bank of this tile, ``TRI_DEST_REMOTE``,
+``TRI_DEST_REG`` or ``TRI_DEST_FAULT``) and the 17-bit request index in the same cycle. The
+core registers both with the request when the instruction leaves decode, so in execute the
+crossbar sees only flops. The mapper reads ``region_cfg`` of the cycle the instruction leaves
+decode. A request that is flushed in decode is dropped with its mapping.
+
 Tile crossbar
 -------------
 
 Source buffers
 ~~~~~~~~~~~~~~
 
-The crossbar keeps a pending buffer for each of the 16 harts. A local hart fills its buffer
-from its core port. A remote hart fills it from the scalar requests of its tile's incoming
-link (lanes whose ``src`` is that hart). Each buffer has two entries, oldest first, and the
-request arriving in the current cycle is a third position, so a request can be served in the
-cycle it arrives and is stored only if it is not. Two entries are enough because a hart never
-has more than two requests outstanding. ``s_core_req_ready`` is ``rst_n`` and the second
-entry being empty, both from flops.
+The crossbar keeps a pending buffer of two entries for each of the 16 harts. A local hart
+fills its buffer from its core's request registers. A remote hart fills it from the scalar
+requests of its tile's incoming link (lanes whose ``src`` is that hart), which leave the
+network's ingress register. Two entries are enough because a hart never has more than two
+requests outstanding, so the buffer and the arriving request together hold at most two
+requests. The buffer presents them as two positions, the oldest first: position 0 is entry 0
+or else the arriving request, and position 1 is entry 1 or else the arriving request. A
+request can therefore be served in the cycle it arrives and is stored only if it is not.
+``s_core_req_ready`` is ``rst_n`` and the second entry being empty, both from flops.
 
-Each position carries a key: the destination kind (local bank, remote tile, register link,
-error) and the global bank. A position is eligible only if no older position of the same
-hart holds the same key. Requests from one source to one bank therefore leave in order, while
-requests to different banks pass each other.
+Each position carries its destination kind and, for a bank of this tile, a one-hot bank
+select, both decoded from registered fields. A bank sees position 0 of a hart when it selects
+that bank, and otherwise position 1. Requests from one source to one bank therefore leave in
+order, while requests to different banks pass each other. The remote, register and error
+routes take position 0 before position 1 in the same way.
 
 Destinations
 ~~~~~~~~~~~~
@@ -90,8 +105,7 @@ Each bank has its own arbiter (``tri_xbar_bank_arb``). It grants only when the b
 
 - scalar: the 16 harts, each with at most one eligible request for this bank;
 - bulk: the heads of the three incoming link buffers, the system node lane buffer of this
-  bank and four places for the local vector units, which are tied off until those units
-  exist.
+  bank and the heads of the four local vector load-store queues.
 
 Scalar requests rank above bulk. Among scalar requests the arbiter serves harts round-robin.
 When the granted hart has a second request for the same bank already waiting behind the
@@ -103,12 +117,14 @@ Bulk requests are served round-robin when no scalar request is pending. The bank
 counter counts cycles in which bulk was pending and not granted. When it reaches AGE_LIMIT
 the next grant goes to bulk even with scalar requests waiting, and the counter restarts.
 
-The round-robin picks use a masked lowest-set-bit select rather than a search chain, and the
-bank request is muxed by the granted hart and position index. The path from the core flops is
-therefore: map, key compare, round-robin, index mux, bank. A trial mapping of the crossbar
-with Yosys and ABC onto the ASAP7 slow-corner cells, without placement, sizing or buffering,
-put about 2.9 ns of logic on this path, against a budget of about 2.2 ns. Timing is not
-closed.
+The arbiter state is registered: the round-robin pointers are held as thermometer masks, the
+turn completion as a one-hot hart, and the age as a counter. The round-robin picks are
+lowest-set-bit selects built from log-depth prefix ORs, and the grants are one-hot. The bank
+request is an AND-OR of the sixteen harts' chosen positions and the eight bulk heads under
+the one-hot grant. The bank field is this bank's number and a scalar request's source is
+encoded from the grant, so neither passes through the multiplexer. The path from a source
+register to the bank port is therefore: bank select, round-robin, one-hot multiplexer. The
+figures of ``make synth`` are in ``implementation.rst``.
 
 Bulk ingress and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -134,6 +150,19 @@ Bulk ingress and credits
      - ``m_quad_credit`` pulse per freed entry
 
 Credit pulses are registered, so they appear in the cycle after the entry leaves.
+
+Vector load-store ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each local vector load-store unit has a bulk request port (``s_vlsu_req_*``) into a queue of
+two entries, so ready comes from the registered count and a unit can issue one request per
+cycle while its head is granted. The request arrives mapped, with its destination from the
+unit's own mapper. A head for a bank of this tile is a bulk candidate of that bank, and a head
+for another tile leaves on ``m_net_req`` lane 4 + c. A unit sends no register or faulting
+access, which the checker asserts. Responses reach the units on ``s_vlsu_rsp_valid``, one bit
+per unit for each of the 8 local bank responses and 16 network response lanes, whose
+payloads are shared on ``s_vlsu_rsp``. A bank response for a vector unit of this tile stays in
+the tile. The tile ties these ports off until the vector load-store unit is built.
 
 Responses
 ~~~~~~~~~
@@ -222,9 +251,12 @@ Timing per cycle
    * - Cycle
      - Local load
      - Remote load
+   * - t-1
+     - Address add and map in decode
+     - Address add and map in decode
    * - t
-     - Map, arbitrate, bank RAM setup
-     - Map, lane allocation, source link register
+     - Arbitrate, bank RAM setup
+     - Lane allocation, source link register
    * - t+1
      - RAM read, response on the slot lane
      - Ingress register
@@ -254,7 +286,9 @@ A scalar request waits for:
 - one cycle in the egress buffer when more than four scalar responses for one tile leave a
   tile in the same cycle.
 
-The sum for a remote load is 5 + 30 + 1 + 3 + 1 = 40 cycles. The crossbar adds no bubble: a
+The count starts in the cycle the request is first presented to the crossbar. Waits that the
+hart's own program order imposes before that are listed in ``interface.rst`` and are outside
+it. The sum for a remote load is 5 + 30 + 1 + 3 + 1 = 40 cycles. The crossbar adds no bubble: a
 request is arbitrated in the cycle it arrives, the arbiter grants in every cycle the bank is
 ready, and scalar requests never wait at a link.
 
@@ -321,6 +355,5 @@ source buffer.
 Not built yet
 -------------
 
-- The local vector units: their bulk candidates and network request ports are tied off, and
-  a response for a local vector unit has no path yet.
-- Timing closure of the local path (see the bank arbiter above).
+- The local vector load-store units: their ports exist and are tied off in the tile.
+- The crossbar's cell count is above its 60,000-cell budget (see ``implementation.rst``).
