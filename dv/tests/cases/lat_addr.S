@@ -12,9 +12,9 @@
     .globl main
 main:
     li s0, LOCAL_AREA
-    jal build
+    jal a1, build
     li s0, REMOTE_AREA + 32
-    jal build
+    jal a1, build
     fence
 
     li a0, LOCAL_AREA
@@ -49,7 +49,7 @@ fail:
     li a0, 1
     ret
 
-// s0: first word of the chain; t0 counts the words
+// s0: first word of the chain, a1: return address; t0 counts the words
 build:
     li t0, 0
 1:
@@ -68,4 +68,4 @@ build:
     mv t0, t3
     li t6, LINKS
     blt t0, t6, 1b
-    ret
+    jr a1
