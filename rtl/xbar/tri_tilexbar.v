@@ -419,19 +419,27 @@ module tri_tilexbar #(
       );
 
       // REQUEST MUX
-      // One-hot AND-OR over every position and bulk head. The bank field of a
-      // scalar request is rebuilt from the bank number, since the position
-      // already selected it.
-      localparam integer Terms = 2 * Harts + Bulk;
-      wire [Terms*ReqW-1:0] term;
+      // One-hot AND-OR over the sixteen harts and the eight bulk heads. A hart
+      // first picks the position it offers this bank. The bank field of every
+      // request here is this bank, and a scalar request's source is the
+      // granted hart, so neither passes through the multiplexer.
+      localparam integer ScalarW = `TRI_OP_W + `TRI_ROW_W + 4 + 32 + 1;
+      localparam integer BulkW = ReqW - `TRI_BANK_W;
+      wire [Harts*ScalarW-1:0] scalar_term;
+      wire [Bulk*BulkW-1:0] bulk_term;
 
       for (h = 0; h < Harts; h = h + 1) begin : g_scalar_term
-        wire take0 = bank_scalar_grant[b*Harts+h] & cand0[b*Harts+h];
-        wire take1 = bank_scalar_grant[b*Harts+h] & cand1[b*Harts+h];
-        assign term[(h*2)*ReqW+:ReqW] =
-            take0 ? scalar_request(pos_pay[h*2], h[`TRI_SRC_W-1:0]) : {ReqW{1'b0}};
-        assign term[(h*2+1)*ReqW+:ReqW] =
-            take1 ? scalar_request(pos_pay[h*2+1], h[`TRI_SRC_W-1:0]) : {ReqW{1'b0}};
+        wire [PayW-1:0] pay = cand0[b*Harts+h] ? pos_pay[h*2] : pos_pay[h*2+1];
+        wire [ScalarW-1:0] fields = {
+          pay[PayOp+:`TRI_OP_W],
+          pay[PayIndex+`TRI_BANK_W+:`TRI_ROW_W],
+          pay[PayBe+:4],
+          pay[PayData+:32],
+          pay[PayTag]
+        };
+        assign scalar_term[h*ScalarW+:ScalarW] =
+            bank_scalar_grant[b*Harts+h] ? fields : {ScalarW{1'b0}};
+        wire unused_pay = &{1'b0, pay[PayIndex+:`TRI_BANK_W]};
       end
 
       wire [ReqW-1:0] bulk_cand[0:Bulk-1];
@@ -444,27 +452,62 @@ module tri_tilexbar #(
       end
 
       for (r = 0; r < Bulk; r = r + 1) begin : g_bulk_term
-        assign term[(2*Harts+r)*ReqW+:ReqW] =
-            bank_bulk_grant[b*Bulk+r] ? bulk_cand[r] : {ReqW{1'b0}};
+        wire [ReqW-1:0] cand = bulk_cand[r];
+        assign bulk_term[r*BulkW+:BulkW] = bank_bulk_grant[b*Bulk+r] ?
+            {cand[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W], cand[`TRI_REQ_BANK_LSB-1:0]} :
+            {BulkW{1'b0}};
+        wire unused_cand = &{1'b0, cand[`TRI_REQ_BANK_LSB+:`TRI_BANK_W]};
       end
 
       // balanced OR of each bit over all terms
-      wire [ReqW-1:0] granted;
-      for (l = 0; l < ReqW; l = l + 1) begin : g_bit
-        wire [Terms-1:0] column;
-        for (r = 0; r < Terms; r = r + 1) begin : g_term
-          assign column[r] = term[r*ReqW+l];
+      wire [ScalarW-1:0] scalar_granted;
+      wire [BulkW-1:0] bulk_granted;
+      for (l = 0; l < ScalarW; l = l + 1) begin : g_scalar_bit
+        wire [Harts-1:0] column;
+        for (r = 0; r < Harts; r = r + 1) begin : g_term
+          assign column[r] = scalar_term[r*ScalarW+l];
         end
-        assign granted[l] = |column;
+        assign scalar_granted[l] = |column;
       end
-      wire any_scalar = |bank_scalar_grant[b*Harts+:Harts];
+      for (l = 0; l < BulkW; l = l + 1) begin : g_bulk_bit
+        wire [Bulk-1:0] column;
+        for (r = 0; r < Bulk; r = r + 1) begin : g_term
+          assign column[r] = bulk_term[r*BulkW+l];
+        end
+        assign bulk_granted[l] = |column;
+      end
+
+      // source of a scalar grant, encoded from the one-hot grant
+      reg [`TRI_HART_W-1:0] grant_hart;
+      integer g;
+      always @* begin
+        grant_hart = {`TRI_HART_W{1'b0}};
+        for (g = 0; g < Harts; g = g + 1) begin
+          grant_hart = grant_hart | (bank_scalar_grant[b*Harts+g] ? g[`TRI_HART_W-1:0] :
+              {`TRI_HART_W{1'b0}});
+        end
+      end
+
+      wire [`TRI_SRC_W-1:0] scalar_src = {{(`TRI_SRC_W - `TRI_HART_W) {1'b0}}, grant_hart};
+      wire [ReqW-1:0] scalar_req = {
+        scalar_granted[ScalarW-1-:`TRI_OP_W],
+        scalar_granted[37+:`TRI_ROW_W],
+        TileId,
+        b[`TRI_LOCAL_BANK_W-1:0],
+        scalar_granted[1+:36],
+        `TRI_CLS_SCALAR,
+        scalar_src,
+        {(`TRI_TAG_W - 1) {1'b0}},
+        scalar_granted[0]
+      };
+      wire [ReqW-1:0] bulk_req = {
+        bulk_granted[BulkW-1:`TRI_REQ_BANK_LSB], TileId, b[`TRI_LOCAL_BANK_W-1:0],
+        bulk_granted[`TRI_REQ_BANK_LSB-1:0]
+      };
+      wire any_bulk = |bank_bulk_grant[b*Bulk+:Bulk];
 
       assign m_bank_req_valid[b] = bank_grant_valid[b];
-      assign m_bank_req[b*ReqW+:ReqW] = {
-        granted[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W],
-        any_scalar ? {TileId, b[`TRI_LOCAL_BANK_W-1:0]} : granted[`TRI_REQ_BANK_LSB+:`TRI_BANK_W],
-        granted[`TRI_REQ_BANK_LSB-1:0]
-      };
+      assign m_bank_req[b*ReqW+:ReqW] = any_bulk ? bulk_req : scalar_req;
 
       assign quad_pop[b] = bank_bulk_grant[b*Bulk+BulkQuad];
     end
