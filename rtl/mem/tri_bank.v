@@ -188,12 +188,30 @@ module tri_bank #(
 
   generate
     if (ENABLE_SECDED != 0) begin : g_check_write
-      wire [CHECK_W-1:0] encoded_check;
+      // Each write source is encoded on its own and the check bits are selected
+      // with the data, so the encoder stays off the path from the port decision.
+      wire [CHECK_W-1:0] rmw_check;
+      wire [CHECK_W-1:0] through_check;
+      wire [CHECK_W-1:0] drain_check;
 
-      tri_secded_enc u_enc (
-          .data (write_data),
-          .check(encoded_check)
+      tri_secded_enc u_enc_rmw (
+          .data (rmw_result),
+          .check(rmw_check)
       );
+
+      tri_secded_enc u_enc_through (
+          .data (req_data),
+          .check(through_check)
+      );
+
+      tri_secded_enc u_enc_drain (
+          .data (drain_data),
+          .check(drain_check)
+      );
+
+      wire [CHECK_W-1:0] encoded_check = wb_active_reg ? rmw_check :
+          port_through ? through_check : drain_check;
+
       assign write_check = encoded_check ^
           ({CHECK_W{wb_active_reg && p2_poison_reg}} & POISON_CHECK) ^
           ({CHECK_W{inject_now}} & ecc_inject_mask[DATA_W+:CHECK_W]);
