@@ -183,8 +183,13 @@ module tri_bank #(
   wire               ram_write = wb_active_reg || port_through || drain_valid;
   wire               ram_ce = rst_n && (ram_write || port_read);
 
-  assign write_data = wb_active_reg ? rmw_result : port_through ? req_data : drain_data;
-  assign ram_addr = wb_active_reg ? p2_row_reg : (port_read || port_through) ? req_row : drain_row;
+  // Data and address select a write-through by class alone. A full-word write
+  // that hits the FIFO leaves the port idle in that cycle, so only the enable
+  // waits for the word match.
+  wire through_class = accept && req_full_write && fifo_full;
+
+  assign write_data = wb_active_reg ? rmw_result : through_class ? req_data : drain_data;
+  assign ram_addr = wb_active_reg ? p2_row_reg : (port_read || through_class) ? req_row : drain_row;
 
   generate
     if (ENABLE_SECDED != 0) begin : g_check_write
@@ -210,7 +215,7 @@ module tri_bank #(
       );
 
       wire [CHECK_W-1:0] encoded_check = wb_active_reg ? rmw_check :
-          port_through ? through_check : drain_check;
+          through_class ? through_check : drain_check;
 
       assign write_check = encoded_check ^
           ({CHECK_W{wb_active_reg && p2_poison_reg}} & POISON_CHECK) ^
