@@ -172,12 +172,12 @@ All blocks were run with their default parameters, which are those of the defaul
      - Hold BC
      - Result
    * - ``tri_bank``
-     - 5312 (2 RAMs)
-     - 7416
-     - 1098.4
-     - 31.6
-     - 1466.0
-     - 4.9
+     - 5249 (2 RAMs)
+     - 7430
+     - 1327.8
+     - 38.1
+     - 1707.4
+     - 3.9
      - met
    * - ``tri_core``
      - 41727
@@ -188,13 +188,13 @@ All blocks were run with their default parameters, which are those of the defaul
      - 7.3
      - met
    * - ``tri_tilexbar``
-     - 103074
-     - 11622
-     - -241.5
-     - 17.2
-     - 820.4
-     - 9.0
-     - failed (553 endpoints, TNS -104673 ps)
+     - 84883
+     - 9955
+     - 691.8
+     - 13.7
+     - 1270.0
+     - 6.7
+     - met, above the 60,000-cell budget (attempt 1 below)
    * - ``tri_tile``
      - 376154 (17 RAMs)
      - 102656
@@ -260,17 +260,24 @@ Scratchpad bank (``tri_bank``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - RAM to response: from ``u_ram.u_low`` (218 ps clock to output) through the SECDED decoder and
-  the response multiplexer to ``m_rsp[12]``, arriving at 1061.4 ps (slack 1338.6).
-- AMO compute: from ``p2_operand_reg[28]`` through ``tri_amo_alu`` and the forwarding
-  multiplexer to ``m_rsp[22]``, arriving at 1016.6 ps (slack 1383.4). The same operands through
-  the ALU and the SECDED encoder into the RAM data input of ``u_ram.u_high`` form the worst
-  register-to-register path (slack 1902.9).
-- Request into the RAM: from ``s_req[60]`` to ``u_ram.u_high``, arriving at 1525.8 ps, so the
-  bank spends about 930 ps between its request port and the RAM pins.
-- The worst path of the block runs from ``s_req[60]`` to ``ecc_inject_done``, which is a
-  combinational function of the request through the write decision (slack 1098.4).
-- Hold at BC is tightest from ``ecc_inject_mask[0]`` to the RAM data input (4.9), because the
+  the response multiplexer to ``m_rsp[12]``, arriving at 1072.2 ps (slack 1327.8). This is the
+  worst path of the block.
+- Request into the RAM: from ``s_req[55]`` to the enable pin ``ce_in`` of ``u_ram.u_high``,
+  arriving at 1156.3 ps, so the bank spends about 556 ps between its request port and the RAM
+  pins. The path is the FIFO word match and the write-through decision. The write data and
+  address are selected by operation class, and each write source is encoded ahead of the
+  select, so neither the match nor the SECDED encoder lies on the data path to the RAM.
+- The late SC and the injection flag start from registers: ``p1_sc_reg`` to ``p2_poison_reg``
+  arrives at 347.1 ps and ``inject_taken_reg`` to the RAM data input at 601.3 ps.
+  ``ecc_inject_done`` is a register output.
+- The worst register-to-register path runs from ``u_ram.u_low`` into the write FIFO's data
+  (slack 1930.9).
+- Hold at BC is tightest from ``ecc_inject_mask[0]`` to the RAM data input (3.9), because the
   RAM's hold time is 50 ps.
+
+Before this change the bank spent about 930 ps from its port to the RAM pins, and its worst
+path ran from ``s_req[60]`` through the SC reservation lookup to a combinational
+``ecc_inject_done`` (slack 1098.4, 5312 cells).
 
 Core (``tri_core``)
 ~~~~~~~~~~~~~~~~~~~
@@ -284,40 +291,43 @@ Core (``tri_core``)
 Tile crossbar (``tri_tilexbar``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The crossbar fails setup at WC. Every failing endpoint is a bank request output: 552 bits of
-``m_bank_req`` and one ``m_bank_req_valid``. No register endpoint fails.
+The first crossbar mapped and arbitrated in the execute cycle and failed setup at WC (-241.5
+ps, 553 bank request endpoints, 103,074 cells). About 1,780 ps of logic ran from its source
+queue registers to the bank port. We then moved the mapping into the core's decode stage,
+kept one-hot bank selects in the source buffers, replaced the search and index multiplexers by
+prefix-OR round-robin picks and one-hot AND-OR multiplexers, and cut the hart buffers to two
+presented positions.
 
-.. list-table::
+.. list-table:: Crossbar after the request-path change, ``make synth BLOCK=tri_tilexbar``
    :header-rows: 1
 
-   * - Start
-     - End
-     - Arrival (ps)
-     - Slack (ps)
-   * - ``s_core_req_addr[72]`` (input)
-     - ``m_bank_req[383]`` (output)
-     - 2641.5
-     - -241.5
-   * - ``g_src[5].u_srcq.req_reg[0][117]``
-     - ``m_bank_req[233]``
-     - 2015.0
-     - 385.0
-   * - ``g_src[5].u_srcq.req_reg[0][117]``
-     - ``g_src[1].u_srcq.key_reg[0][8]``
-     - 2003.7
-     - 1106.9
+   * - Attempt
+     - Cells
+     - Setup WC
+     - Worst path
+   * - 1: registered mapping, one-hot arbitration
+     - 84,883
+     - 691.8
+     - ``s_net_req[284]`` (input, 600 ps) to ``m_bank_req[125]`` at 1708.2 ps
+   * - 2: each hart's position picked per bank before the multiplexer
+     - ATTEMPT2_CELLS
+     - ATTEMPT2_SLACK
+     - ATTEMPT2_PATH
 
-A core request passes the address mapper (with the region compare) and the bank arbiter and
-leaves as a bank request in the same cycle, about 2040 ps of logic from port to port against a
-budget of 1800 ps. Even from the source queue register the crossbar needs about 1780 ps, and
-the bank needs about 930 ps more to its RAM pins. The hold at BC is tightest from
-``m_bank_rsp[0]`` to ``m_net_rsp[0]``, which has no register between them (9.0).
+The worst path starts at the link ingress register in ``tri_net`` and runs through the source
+compare of the remote hart's lane, its bank select, the round-robin pick and the one-hot
+multiplexer, about 1,110 ps of logic. Paths from the crossbar's own registers are shorter. In
+attempt 1 the worst register-to-register path (from a link ingress head pointer into a hart
+buffer) had 1878.3 ps of slack. Attempt 1 held 6,994 flip-flops and 13,938 buffers that the
+mapping inserted for fanout, and we find the remaining cells mostly in the eight bank
+multiplexers of 24 candidates each. The crossbar stays above its 60,000-cell budget.
 
 Tile (``tri_tile``)
 ~~~~~~~~~~~~~~~~~~~
 
-Inside the tile the same path is timed from register to register, and it fails by a wide
-margin. This run used an earlier revision of the crossbar, and its arrival times have no latency
+The tile figures in the results table and below are those of the run before the request-path
+change. Inside the tile the same path is timed from register to register, and it failed by a
+wide margin. That run used an earlier revision of the crossbar, and its arrival times have no latency
 on the registers. Setup fails at 609 register inputs in each of the eight banks, at 832 RAM input pins and
 at the eight ``ecc_inject_done`` outputs.
 
@@ -349,13 +359,15 @@ at the eight ``ecc_inject_done`` outputs.
      - 1840.2
      - 1151.3
 
-The worst path runs from the region configuration through the mapper of source 3, the arbiter
+The worst path ran from the region configuration through the mapper of source 3, the arbiter
 of bank 6, and in the bank through the reservation table (the SC check) and the write decision
 to ``ecc_inject_done``. A core's registered request address reaches a bank's write FIFO and
 RAM through the mapper and arbiter in the same cycle. The response side (RAM to core) meets
-with 1151 ps to spare. The request path needs a register between the crossbar's arbiter and the
-bank, or the mapping must move ahead of the source queue. The bank's share of the path includes
-the reservation table lookup of an SC, which decides the RAM write in the same cycle.
+with 1151 ps to spare. The request-path change removes each piece of the failing path: the
+mapping now ends in the core's decode register, the SC lookup no longer steers the port, and
+``ecc_inject_done`` is registered.
+
+TILE_RESULT
 
 Not run
 -------
