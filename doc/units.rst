@@ -286,7 +286,7 @@ Parameters: ``BANK_ID``, ``ENABLE_SECDED``.
 tri_tilexbar
 ------------
 
-Parameters: ``TILE_ID``, ``WINDOW_BASE``, ``AGE_LIMIT``.
+Parameters: ``TILE_ID``, ``AGE_LIMIT``.
 
 The crossbar has the core ports of the tile (``s_core_req_*``, ``s_core_rsp_*``, the core
 ports above with a 4 x prefix, including ``s_core_req_dest`` and ``s_core_req_index``), the

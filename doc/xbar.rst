@@ -326,12 +326,12 @@ group, and that every 32-row column walk from every start word inside a region h
      - Result
    * - Crossbar, bank model
      - ``make unit-xbar``
-     - 590,012 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
-       hammers 34 (seeds 2 to 4: 33 to 35)
+     - 590,390 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
+       hammers 34
    * - Crossbar, real tri_bank
      - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
-     - 594,842 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
-       hammers 36
+     - Not rerun after the request-path change. Before it: 594,842 checks passed, none
+       failed, worst under the hammers 36
    * - Mapper
      - ``make unit-addr_map``
      - 135 checks passed, none failed
