@@ -188,13 +188,13 @@ All blocks were run with their default parameters, which are those of the defaul
      - 7.3
      - met
    * - ``tri_tilexbar``
-     - 84883
-     - 9955
-     - 691.8
-     - 13.7
-     - 1270.0
+     - 88945
+     - 10134
+     - 783.0
+     - 14.5
+     - 1304.6
      - 6.7
-     - met, above the 60,000-cell budget (attempt 1 below)
+     - met, above the 60,000-cell budget (attempt 2 below)
    * - ``tri_tile``
      - 376154 (17 RAMs)
      - 102656
@@ -310,17 +310,19 @@ presented positions.
      - 691.8
      - ``s_net_req[284]`` (input, 600 ps) to ``m_bank_req[125]`` at 1708.2 ps
    * - 2: each hart's position picked per bank before the multiplexer
-     - ATTEMPT2_CELLS
-     - ATTEMPT2_SLACK
-     - ATTEMPT2_PATH
+     - 88,945
+     - 783.0
+     - ``s_net_req[1045]`` (input, 600 ps) to ``m_bank_req[332]`` at 1617.0 ps
 
 The worst path starts at the link ingress register in ``tri_net`` and runs through the source
 compare of the remote hart's lane, its bank select, the round-robin pick and the one-hot
-multiplexer, about 1,110 ps of logic. Paths from the crossbar's own registers are shorter. In
-attempt 1 the worst register-to-register path (from a link ingress head pointer into a hart
-buffer) had 1878.3 ps of slack. Attempt 1 held 6,994 flip-flops and 13,938 buffers that the
-mapping inserted for fanout, and we find the remaining cells mostly in the eight bank
-multiplexers of 24 candidates each. The crossbar stays above its 60,000-cell budget.
+multiplexer, about 1,020 ps of logic in attempt 2 (1,110 ps in attempt 1). Paths from the
+crossbar's own registers are shorter. The worst register-to-register path runs from a link
+ingress head pointer into a hart buffer (slack 1932.2). Attempt 2 is the committed RTL. It
+shortened the path but mapped to more cells than attempt 1, with 6,738 flip-flops and 13,133
+buffers that the mapping inserted for fanout. We find the remaining cells mostly in the eight
+bank multiplexers of 24 candidates each. After two attempts the crossbar stays above its
+60,000-cell budget, and the best figure is 84,883 cells (attempt 1).
 
 Tile (``tri_tile``)
 ~~~~~~~~~~~~~~~~~~~
