@@ -369,7 +369,9 @@ with 1151 ps to spare. The request-path change removes each piece of the failing
 mapping now ends in the core's decode register, the SC lookup no longer steers the port, and
 ``ecc_inject_done`` is registered.
 
-TILE_RESULT
+``make synth BLOCK=tri_tile`` has not been completed on the changed request path, so the tile
+budget (300 ps of setup slack on every register-to-register and register-to-RAM path,
+including the core's decode path through the mapper) is not confirmed yet.
 
 Not run
 -------
