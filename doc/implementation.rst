@@ -376,6 +376,8 @@ including the core's decode path through the mapper) is not confirmed yet.
 Not run
 -------
 
+- ``make synth BLOCK=tri_core`` after the decode-stage mapping port was added. The core's row
+  in the results table is from before that change.
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
   the full-size design is synthesized and timed, and this is still open.
 - ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,
