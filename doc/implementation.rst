@@ -196,15 +196,16 @@ All blocks were run with their default parameters, which are those of the defaul
      - 6.7
      - met, above the 60,000-cell budget (attempt 2 below)
    * - ``tri_tile``
-     - 376154 (17 RAMs)
-     - 102656
-     - -1454.7
-     - not timed
-     - not timed
-     - not timed
-     - failed (TNS -3533987 ps)
+     - 359875 (17 RAMs)
+     - 101113
+     - 173.0
+     - 22.3
+     - 1429.1
+     - -0.9
+     - setup met, 127 ps short of the 300 ps budget in the tile cache (see below)
 
-The tile figures need three remarks:
+The tile run before the request-path change (376,154 cells) failed setup at WC by 1454.7 ps
+(TNS -3533987 ps). Its figures need three remarks:
 
 - We stopped the run in the floorplan step, whose timing repair had worked on the failing paths
   for four minutes without closing them. At that time ``make synth`` still went on to the
@@ -369,9 +370,17 @@ with 1151 ps to spare. The request-path change removes each piece of the failing
 mapping now ends in the core's decode register, the SC lookup no longer steers the port, and
 ``ecc_inject_done`` is registered.
 
-``make synth BLOCK=tri_tile`` has not been completed on the changed request path, so the tile
-budget (300 ps of setup slack on every register-to-register and register-to-RAM path,
-including the core's decode path through the mapper) is not confirmed yet.
+We ran ``make synth BLOCK=tri_tile`` once on the changed request path, from a clean copy of the
+revision before the second crossbar attempt and the two bank write-path changes. It has
+359,875 cells with 17 RAMs (101,113 um\ :sup:`2`) and meets setup at WC with 173.0 ps (BC
+1429.1 ps). Hold at BC is -0.9 ps before the clock tree, which the flow repairs later. The worst
+path and all of the 30 worst endpoints are in the tile cache, from ``u_icache/u_refill.fill_slot``
+into the pseudo-LRU bits ``u_icache/u_tags/plru_reg``, so the tile misses the 300 ps budget by
+127 ps in the cache. The request path is no longer among the worst: the worst path into a bank
+RAM, from a network ingress input through the crossbar into ``gen_bank[1].u_bank/u_ram/u_high``,
+has 391.4 ps of slack, and every path of the core's decode stage through its mapper has more
+than 234.8 ps (it is not among the 30 worst endpoints). The run does not report the decode path
+on its own, so its 300 ps is not confirmed.
 
 Not run
 -------
