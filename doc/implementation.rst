@@ -328,9 +328,8 @@ bank multiplexers of 24 candidates each. After two attempts the crossbar stays a
 Tile (``tri_tile``)
 ~~~~~~~~~~~~~~~~~~~
 
-The tile figures in the results table and below are those of the run before the request-path
-change. Inside the tile the same path is timed from register to register, and it failed by a
-wide margin. That run used an earlier revision of the crossbar, and its arrival times have no latency
+The path table below is from the run before the request-path change. Inside the tile the same
+path is timed from register to register, and it failed by a wide margin. That run used an earlier revision of the crossbar, and its arrival times have no latency
 on the registers. Setup fails at 609 register inputs in each of the eight banks, at 832 RAM input pins and
 at the eight ``ecc_inject_done`` outputs.
 
