@@ -172,12 +172,12 @@ All blocks were run with their default parameters, which are those of the defaul
      - Hold BC
      - Result
    * - ``tri_bank``
-     - 5312 (2 RAMs)
-     - 7416
-     - 1098.4
-     - 31.6
-     - 1466.0
-     - 4.9
+     - 5249 (2 RAMs)
+     - 7430
+     - 1327.8
+     - 38.1
+     - 1707.4
+     - 3.9
      - met
    * - ``tri_core``
      - 43528
@@ -196,23 +196,24 @@ All blocks were run with their default parameters, which are those of the defaul
      - 23.2
      - met
    * - ``tri_tilexbar``
-     - 103074
-     - 11622
-     - -241.5
-     - 17.2
-     - 820.4
-     - 9.0
-     - failed (553 endpoints, TNS -104673 ps)
+     - 88945
+     - 10134
+     - 783.0
+     - 14.5
+     - 1304.6
+     - 6.7
+     - met, above the 60,000-cell budget (attempt 2 below)
    * - ``tri_tile``
-     - 376154 (17 RAMs)
-     - 102656
-     - -1454.7
-     - not timed
-     - not timed
-     - not timed
-     - failed (TNS -3533987 ps)
+     - 359875 (17 RAMs)
+     - 101113
+     - 173.0
+     - 22.3
+     - 1429.1
+     - -0.9
+     - setup met, 127 ps short of the 300 ps budget in the tile cache (see below)
 
-The tile figures need three remarks:
+The tile run before the request-path change (376,154 cells) failed setup at WC by 1454.7 ps
+(TNS -3533987 ps). Its figures need three remarks:
 
 - We stopped the run in the floorplan step, whose timing repair had worked on the failing paths
   for four minutes without closing them. At that time ``make synth`` still went on to the
@@ -268,17 +269,24 @@ Scratchpad bank (``tri_bank``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - RAM to response: from ``u_ram.u_low`` (218 ps clock to output) through the SECDED decoder and
-  the response multiplexer to ``m_rsp[12]``, arriving at 1061.4 ps (slack 1338.6).
-- AMO compute: from ``p2_operand_reg[28]`` through ``tri_amo_alu`` and the forwarding
-  multiplexer to ``m_rsp[22]``, arriving at 1016.6 ps (slack 1383.4). The same operands through
-  the ALU and the SECDED encoder into the RAM data input of ``u_ram.u_high`` form the worst
-  register-to-register path (slack 1902.9).
-- Request into the RAM: from ``s_req[60]`` to ``u_ram.u_high``, arriving at 1525.8 ps, so the
-  bank spends about 930 ps between its request port and the RAM pins.
-- The worst path of the block runs from ``s_req[60]`` to ``ecc_inject_done``, which is a
-  combinational function of the request through the write decision (slack 1098.4).
-- Hold at BC is tightest from ``ecc_inject_mask[0]`` to the RAM data input (4.9), because the
+  the response multiplexer to ``m_rsp[12]``, arriving at 1072.2 ps (slack 1327.8). This is the
+  worst path of the block.
+- Request into the RAM: from ``s_req[55]`` to the enable pin ``ce_in`` of ``u_ram.u_high``,
+  arriving at 1156.3 ps, so the bank spends about 556 ps between its request port and the RAM
+  pins. The path is the FIFO word match and the write-through decision. The write data and
+  address are selected by operation class, and each write source is encoded ahead of the
+  select, so neither the match nor the SECDED encoder lies on the data path to the RAM.
+- The late SC and the injection flag start from registers: ``p1_sc_reg`` to ``p2_poison_reg``
+  arrives at 347.1 ps and ``inject_taken_reg`` to the RAM data input at 601.3 ps.
+  ``ecc_inject_done`` is a register output.
+- The worst register-to-register path runs from ``u_ram.u_low`` into the write FIFO's data
+  (slack 1930.9).
+- Hold at BC is tightest from ``ecc_inject_mask[0]`` to the RAM data input (3.9), because the
   RAM's hold time is 50 ps.
+
+Before this change the bank spent about 930 ps from its port to the RAM pins, and its worst
+path ran from ``s_req[60]`` through the SC reservation lookup to a combinational
+``ecc_inject_done`` (slack 1098.4, 5312 cells).
 
 Core (``tri_core``)
 ~~~~~~~~~~~~~~~~~~~
@@ -305,40 +313,44 @@ Vector unit (``tri_vec``)
 Tile crossbar (``tri_tilexbar``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The crossbar fails setup at WC. Every failing endpoint is a bank request output: 552 bits of
-``m_bank_req`` and one ``m_bank_req_valid``. No register endpoint fails.
+The first crossbar mapped and arbitrated in the execute cycle and failed setup at WC (-241.5
+ps, 553 bank request endpoints, 103,074 cells). About 1,780 ps of logic ran from its source
+queue registers to the bank port. We then moved the mapping into the core's decode stage,
+kept one-hot bank selects in the source buffers, replaced the search and index multiplexers by
+prefix-OR round-robin picks and one-hot AND-OR multiplexers, and cut the hart buffers to two
+presented positions.
 
-.. list-table::
+.. list-table:: Crossbar after the request-path change, ``make synth BLOCK=tri_tilexbar``
    :header-rows: 1
 
-   * - Start
-     - End
-     - Arrival (ps)
-     - Slack (ps)
-   * - ``s_core_req_addr[72]`` (input)
-     - ``m_bank_req[383]`` (output)
-     - 2641.5
-     - -241.5
-   * - ``g_src[5].u_srcq.req_reg[0][117]``
-     - ``m_bank_req[233]``
-     - 2015.0
-     - 385.0
-   * - ``g_src[5].u_srcq.req_reg[0][117]``
-     - ``g_src[1].u_srcq.key_reg[0][8]``
-     - 2003.7
-     - 1106.9
+   * - Attempt
+     - Cells
+     - Setup WC
+     - Worst path
+   * - 1: registered mapping, one-hot arbitration
+     - 84,883
+     - 691.8
+     - ``s_net_req[284]`` (input, 600 ps) to ``m_bank_req[125]`` at 1708.2 ps
+   * - 2: each hart's position picked per bank before the multiplexer
+     - 88,945
+     - 783.0
+     - ``s_net_req[1045]`` (input, 600 ps) to ``m_bank_req[332]`` at 1617.0 ps
 
-A core request passes the address mapper (with the region compare) and the bank arbiter and
-leaves as a bank request in the same cycle, about 2040 ps of logic from port to port against a
-budget of 1800 ps. Even from the source queue register the crossbar needs about 1780 ps, and
-the bank needs about 930 ps more to its RAM pins. The hold at BC is tightest from
-``m_bank_rsp[0]`` to ``m_net_rsp[0]``, which has no register between them (9.0).
+The worst path starts at the link ingress register in ``tri_net`` and runs through the source
+compare of the remote hart's lane, its bank select, the round-robin pick and the one-hot
+multiplexer, about 1,020 ps of logic in attempt 2 (1,110 ps in attempt 1). Paths from the
+crossbar's own registers are shorter. The worst register-to-register path runs from a link
+ingress head pointer into a hart buffer (slack 1932.2). Attempt 2 is the committed RTL. It
+shortened the path but mapped to more cells than attempt 1, with 6,738 flip-flops and 13,133
+buffers that the mapping inserted for fanout. We find the remaining cells mostly in the eight
+bank multiplexers of 24 candidates each. After two attempts the crossbar stays above its
+60,000-cell budget, and the best figure is 84,883 cells (attempt 1).
 
 Tile (``tri_tile``)
 ~~~~~~~~~~~~~~~~~~~
 
-Inside the tile the same path is timed from register to register, and it fails by a wide
-margin. This run used an earlier revision of the crossbar, and its arrival times have no latency
+The path table below is from the run before the request-path change. Inside the tile the same
+path is timed from register to register, and it failed by a wide margin. That run used an earlier revision of the crossbar, and its arrival times have no latency
 on the registers. Setup fails at 609 register inputs in each of the eight banks, at 832 RAM input pins and
 at the eight ``ecc_inject_done`` outputs.
 
@@ -370,17 +382,31 @@ at the eight ``ecc_inject_done`` outputs.
      - 1840.2
      - 1151.3
 
-The worst path runs from the region configuration through the mapper of source 3, the arbiter
+The worst path ran from the region configuration through the mapper of source 3, the arbiter
 of bank 6, and in the bank through the reservation table (the SC check) and the write decision
 to ``ecc_inject_done``. A core's registered request address reaches a bank's write FIFO and
 RAM through the mapper and arbiter in the same cycle. The response side (RAM to core) meets
-with 1151 ps to spare. The request path needs a register between the crossbar's arbiter and the
-bank, or the mapping must move ahead of the source queue. The bank's share of the path includes
-the reservation table lookup of an SC, which decides the RAM write in the same cycle.
+with 1151 ps to spare. The request-path change removes each piece of the failing path: the
+mapping now ends in the core's decode register, the SC lookup no longer steers the port, and
+``ecc_inject_done`` is registered.
+
+We ran ``make synth BLOCK=tri_tile`` once on the changed request path, from a clean copy of the
+revision before the second crossbar attempt and the two bank write-path changes. It has
+359,875 cells with 17 RAMs (101,113 um\ :sup:`2`) and meets setup at WC with 173.0 ps (BC
+1429.1 ps). Hold at BC is -0.9 ps before the clock tree, which the flow repairs later. The worst
+path and all of the 30 worst endpoints are in the tile cache, from ``u_icache/u_refill.fill_slot``
+into the pseudo-LRU bits ``u_icache/u_tags/plru_reg``, so the tile misses the 300 ps budget by
+127 ps in the cache. The request path is no longer among the worst: the worst path into a bank
+RAM, from a network ingress input through the crossbar into ``gen_bank[1].u_bank/u_ram/u_high``,
+has 391.4 ps of slack, and every path of the core's decode stage through its mapper has more
+than 234.8 ps (it is not among the 30 worst endpoints). The run does not report the decode path
+on its own, so its 300 ps is not confirmed.
 
 Not run
 -------
 
+- ``make synth BLOCK=tri_core`` after the decode-stage mapping port was added. The core's row
+  in the results table is from before that change.
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
   the full-size design is synthesized and timed, and this is still open.
 - ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,
