@@ -327,6 +327,239 @@ the hart one register later, in a+2. A hart waiting in WFI retires it by a+4. ir
 register access from a hart is answered two cycles after the system node grants its register
 link.
 
+tri_dma (0x8_2000)
+~~~~~~~~~~~~~~~~~~
+
+Channel c (c = 0 or 1) has its registers at ``0x040 * c`` inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000 + 0x40c
+     - DESC_PTR[c]
+     - RW
+     - 0
+     - [18:5] scratchpad offset of the first descriptor, other bits read 0
+   * - 0x004 + 0x40c
+     - CTRL[c]
+     - WO
+     - 
+     - [0] START, [1] ABORT. Reads return 0
+   * - 0x008 + 0x40c
+     - STATUS[c]
+     - RO
+     - 0
+     - [0] BUSY, [1] ABORTING, [15:8] CODE of the last descriptor finished
+   * - 0x00C + 0x40c
+     - CUR_DESC[c]
+     - RO
+     - 0
+     - [18:5] scratchpad offset of the descriptor in progress, or of the last one
+   * - 0x010 + 0x40c
+     - IRQ_EN[c]
+     - RW
+     - 0
+     - [0] DONE, [1] ERROR
+   * - 0x014 + 0x40c
+     - IRQ_STATUS[c]
+     - W1C
+     - 0
+     - [0] DONE, [1] ERROR
+
+A START written while the channel is idle (BUSY low) copies DESC_PTR into CUR_DESC, sets BUSY
+and starts the chain. A START while BUSY is high is ignored, and so is an ABORT while BUSY is
+low. A write with both bits set while BUSY is high is an ABORT. An ABORT sets ABORTING, which
+stays set until BUSY falls. BUSY falls in the cycle the channel has finished the last status
+write of the chain, and CODE, CUR_DESC and IRQ_STATUS take their new values in that cycle.
+CODE is also updated after every descriptor of a chain.
+
+``irq_host_dma[c]`` is high while ``IRQ_STATUS[c] & IRQ_EN[c]`` is not zero. Every hart's DMA
+local interrupt (mip bit 17) is high while either ``irq_host_dma`` line is high. Both follow
+the registers one cycle later. DONE is set when a descriptor with its IRQ bit finishes with code
+OK. ERROR is set when the channel stops with any other code. A W1C write in the cycle a bit is
+set leaves it set.
+
+DMA descriptor
+~~~~~~~~~~~~~~
+
+A descriptor is eight words in the scratchpad, 32-byte aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - SRC
+     - SoC address of the first byte of the first source row
+   * - 0x04
+     - DST
+     - SoC address of the first byte of the first destination row
+   * - 0x08
+     - SIZE
+     - [15:0] ROW_BYTES, bytes per row (1 to 65535), [31:16] ROWS, number of rows (1 to 65535)
+   * - 0x0C
+     - SRC_STRIDE
+     - Signed distance in bytes from one source row start to the next
+   * - 0x10
+     - DST_STRIDE
+     - Signed distance in bytes from one destination row start to the next
+   * - 0x14
+     - CTRL
+     - [0] DIR (0 external to scratchpad, 1 scratchpad to external), [1] IRQ. Other bits are
+       ignored
+   * - 0x18
+     - NEXT
+     - [0] LINK, [18:5] scratchpad offset of the next descriptor when LINK is set
+   * - 0x1C
+     - DESC_STATUS
+     - Written by the channel with the code in [7:0] and zero in [31:8]
+
+Row r (r from 0 to ROWS - 1) copies ROW_BYTES bytes from ``SRC + r * SRC_STRIDE`` to
+``DST + r * DST_STRIDE``. A 1D transfer is one row. Any byte alignment is allowed on both
+sides, and the strides may be negative or smaller than the row. The scratchpad side is DST for
+DIR 0 and SRC for DIR 1, and the other side is external. External addresses are computed
+modulo 2^32 and are never checked, and an external address inside the cluster window is sent
+to the AXI master like any other. The channel never reads DESC_STATUS. Software writes 0 there
+before the start if it wants to poll for completion.
+
+Rows are transferred in order, and the bytes of a row in increasing address order. The
+channel writes DESC_STATUS only after every write of the descriptor has been acknowledged by
+its bank or by a B response, so a descriptor whose DESC_STATUS reads OK has all its data in
+place. Software must not change a descriptor, or the scratchpad source of a DIR 1 transfer,
+while its channel is busy with it. Scratchpad bytes written by the DMA and by harts or the host
+in the same period end in the order the banks perform the word requests, which is free.
+
+DMA status codes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0x00
+     - NONE
+     - Reset value of STATUS.CODE; never written by the channel
+   * - 0x01
+     - OK
+     - Every row transferred
+   * - 0x02
+     - RD_SLVERR
+     - An R beat of the descriptor returned SLVERR
+   * - 0x03
+     - RD_DECERR
+     - An R beat returned DECERR
+   * - 0x04
+     - WR_SLVERR
+     - A B response returned SLVERR
+   * - 0x05
+     - WR_DECERR
+     - A B response returned DECERR
+   * - 0x06
+     - SPM_ERR
+     - A scratchpad read of data or of the descriptor found an uncorrectable word, or a
+       sub-word write of the descriptor returned an error
+   * - 0x07
+     - BAD_DESC
+     - The descriptor failed its check, nothing was transferred
+   * - 0x08
+     - ABORTED
+     - The channel was aborted while working on this descriptor
+
+A descriptor is bad when any of these holds:
+
+- ROW_BYTES is 0 or ROWS is 0.
+- LINK is set and NEXT has a bit set in [31:19] or [4:1], so the next pointer lies outside the
+  scratchpad or is not 32-byte aligned.
+- Some byte of some scratchpad-side row lies outside the scratchpad, that is outside
+  ``WINDOW_BASE`` to ``WINDOW_BASE + 0x7_FFFF``. The rows are computed exactly, without wrap.
+  Because row starts are linear in r, the check covers the first and the last row.
+
+When the channel finishes a descriptor with a code other than OK, it writes the code into
+DESC_STATUS, puts it into STATUS.CODE, sets ERROR, clears BUSY and does not follow NEXT. If
+several errors are detected in one cycle the lowest code is kept. Only the first error of a
+descriptor is reported, and an ABORT during the drain of an error, or an error during the
+drain of an ABORT, does not change the code.
+
+After an error or abort, every destination byte of the descriptor holds either its value from
+before the descriptor or the value of its source byte, never anything else. Further:
+
+- For BAD_DESC nothing is read or written apart from the descriptor and its DESC_STATUS.
+- For RD_SLVERR, RD_DECERR and SPM_ERR on a data read, every row before the row of the failing
+  source beat is complete, and no byte of a later row is written.
+- For WR_SLVERR, WR_DECERR and SPM_ERR on a data write, the failing burst or word holds
+  whatever the memory stored, rows before it are complete, and writes already issued after it
+  may have been performed.
+- For SPM_ERR on a descriptor word, nothing is transferred.
+- For ABORTED, no guarantee beyond the first rule.
+
+DMA abort
+~~~~~~~~~
+
+From the cycle after the ABORT write is performed the channel issues no new AR, AW or
+scratchpad request except what it needs to finish. It then drains:
+
+- Read bursts in flight are received and their data is dropped.
+- Scratchpad reads in flight are received and dropped. A SECDED correction that a bank makes
+  for such a read is still written back by the bank.
+- Every write burst whose AW was accepted gets all its W beats. Beats that do not yet carry
+  data are sent with WSTRB zero. The channel waits for every B.
+- Scratchpad writes in flight complete and are acknowledged.
+
+When nothing is in flight the channel writes ABORTED into DESC_STATUS of the current
+descriptor, including one that was still being fetched, and stops with code ABORTED and ERROR
+set. If the abort arrives after the status write of the current descriptor was issued, that
+descriptor keeps the code being written, the chain is not followed, and STATUS.CODE becomes
+ABORTED with ERROR set. A new START is accepted once BUSY is low.
+
+DMA bursts and bandwidth
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row is cut into 16-byte aligned beats, from the beat that holds the row's first byte to
+the beat that holds its last byte. AXI bursts are INCR with 16-byte beats (AxSIZE 4). A burst
+holds consecutive beats of one row and never crosses a 256-byte boundary, so it has 1 to 16
+beats and never crosses 4 KiB. AxLOCK is 0, AxCACHE 0b0010 and AxPROT 0b000. Read bursts
+start at the aligned beat address and all their bytes are read. Write bursts set WSTRB for
+exactly the row's bytes, except the zero-strobe beats of a drain.
+
+.. list-table:: AXI IDs of the master
+   :header-rows: 1
+
+   * - ID
+     - Source
+   * - 0 to 3
+     - Instruction refills of tile 0 to 3
+   * - 4, 6
+     - Read bursts of DMA channel 0, 1
+   * - 5, 7
+     - Write bursts of DMA channel 0, 1
+
+At most 16 DMA read bursts (AR accepted, last R beat not yet received) and 8 DMA write bursts
+(AW accepted, B not yet received) are in flight across both channels. A channel holds at most
+64 read beats between AR and the scratchpad. The AR channel is arbitrated round-robin among
+the refill and DMA read sources, one AR per cycle. The W channel carries bursts in AW order,
+and a W burst can wait for data after its AW.
+
+A read burst of n beats occupies a burst slot for about L + n cycles, L being the memory's
+latency from AR to the first R beat. The fraction of cycles in which the R channel carries DMA
+data is therefore at most ``min(1, 16n / (L + n))`` with both channels and
+``min(1, 64 / (L + n))`` for one channel alone. With L = 120, rows of 8x8 access units of
+16-bit pixels (128 contiguous bytes, n = 8) reach at most 100% with both channels, while raster
+rows of 16 aligned bytes (n = 1) reach at most 13%.
+
+On the scratchpad side a channel sends each destination beat as one quad on the four lanes of
+one tile, as bulk requests from source 33 + c. A word without enabled bytes is not sent, and a
+word with fewer than four enabled bytes is a sub-word write. For DIR 1 a channel reads only the
+words that hold row bytes, with at most four reads in flight per bank.
+
 Memory ordering and outcomes
 ----------------------------
 
@@ -408,4 +641,5 @@ and the testbench must reset its side of the interconnect with the cluster.
 Reset clears every register to the value in the tables, invalidates the tile caches, clears
 every reservation and write FIFO and leaves every hart waiting for its FETCH_EN bit. The
 scratchpad contents are not changed by reset, but a write that was waiting in a write FIFO when
-reset was asserted may be lost.
+reset was asserted may be lost. Reset stops both DMA channels where they are, and their
+descriptors are left as they were, DESC_STATUS included.

@@ -417,3 +417,107 @@ toward the system node above (mirrored), four ``s_refill_*`` ports, and per hart
 ``boot_addr``, ``fetch_enable``, ``irq_software``, ``irq_timer``, ``irq_dma``, ``event_pulse``,
 ``perf_event``, ``buserr_valid`` and ``buserr_addr``, plus ``mtime``, ``region_cfg``
 (from flops) and the per-bank ECC signals (32 of each, with one shared ``ecc_inject_mask``).
+
+tri_dma
+-------
+
+Parameters: ``WINDOW_BASE``. The register port follows the register access cycle of the
+system node: the read data is selected in the access cycle and a write is performed at its
+end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - s_reg_valid, s_reg_write, s_reg_be, s_reg_wdata
+     - in
+     - 1, 1, 4, 32
+     - Register access to the DMA block in the access cycle
+   * - s_reg_addr
+     - in
+     - 10
+     - Word offset inside the block (offset bits [11:2])
+   * - s_reg_rdata
+     - out
+     - 32
+     - Read data of the access
+   * - region_cfg
+     - in
+     - 4 x ``TRI_REGION_W``
+     - 2D regions, from tri_ctrl flops
+   * - m_ar_valid / ready
+     - out / in
+     - 2
+     - Read burst request per channel to the AXI master
+   * - m_ar_addr, m_ar_len
+     - out
+     - 2 x 32, 2 x 8
+     - ARADDR (16-byte aligned) and ARLEN per channel
+   * - s_r_valid
+     - in
+     - 2
+     - R beat for channel c (RID 4 + 2c), registered once in the master, never refused
+   * - s_r_data, s_r_err, s_r_decerr, s_r_last
+     - in
+     - 128, 1, 1, 1
+     - Beat data, RRESP[1], RRESP[0] and RLAST
+   * - m_aw_valid / ready
+     - out / in
+     - 1
+     - Write burst request to the AXI master
+   * - m_aw_channel, m_aw_addr, m_aw_len
+     - out
+     - 1, 32, 8
+     - Channel (AWID 5 + 2c), AWADDR (16-byte aligned), AWLEN
+   * - m_w_valid / ready
+     - out / in
+     - 1
+     - Write beat
+   * - m_w_data, m_w_strb, m_w_last
+     - out
+     - 128, 16, 1
+     - WDATA, WSTRB, WLAST
+   * - s_b_valid
+     - in
+     - 2
+     - B response for channel c (BID 5 + 2c), never refused
+   * - s_b_err, s_b_decerr
+     - in
+     - 1, 1
+     - BRESP[1], BRESP[0]
+   * - m_quad_valid / ready
+     - out / in
+     - 1
+     - Quad request toward the lanes, ready is the lane grant of the system node
+   * - m_quad_tile
+     - out
+     - 2
+     - Tile of the quad, whose four lanes carry it
+   * - m_quad_lane_valid
+     - out
+     - 4
+     - Lane l carries a word request
+   * - m_quad_req
+     - out
+     - 4 x ``TRI_REQ_W``
+     - Word request of lane l, bank and row already mapped, bulk class, source 33 + c
+   * - s_sys_rsp_valid, s_sys_rsp
+     - in
+     - 32, 32 x ``TRI_RSP_W``
+     - Bank responses; the unit takes those with source 33 or 34
+   * - irq_host_dma
+     - out
+     - 2
+     - Channel interrupt lines, from flops
+   * - irq_dma
+     - out
+     - 1
+     - OR of both lines, from a flop, fanned out to every hart's mip bit 17
+
+Every output is low in the cycles ``rst_n`` is low. The system node grants a quad when every
+bank named by a valid lane has a lane credit and the host does not issue on any of those lanes
+in the same cycle. It then registers the four lane requests beside the host's, and both share
+the credit counters of ``tri_sysnode_host``.

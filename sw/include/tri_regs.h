@@ -142,6 +142,61 @@
 #define TRI_BAR_STATUS_GEN_MASK     0xFFFF0000u
 
 /* ACCESSORS */
+/* TRI_DMA OFFSETS (inside the block, channel c) */
+#define TRI_DMA_NUM_CHANNELS        2u
+#define TRI_DMA_DESC_PTR_OFS(c)     (0x000u + 0x40u * (uint32_t)(c))
+#define TRI_DMA_CTRL_OFS(c)         (0x004u + 0x40u * (uint32_t)(c))
+#define TRI_DMA_STATUS_OFS(c)       (0x008u + 0x40u * (uint32_t)(c))
+#define TRI_DMA_CUR_DESC_OFS(c)     (0x00Cu + 0x40u * (uint32_t)(c))
+#define TRI_DMA_IRQ_EN_OFS(c)       (0x010u + 0x40u * (uint32_t)(c))
+#define TRI_DMA_IRQ_STATUS_OFS(c)   (0x014u + 0x40u * (uint32_t)(c))
+
+#define TRI_DMA_DESC_PTR(c)   TRI_REG(TRI_DMA_OFFSET + TRI_DMA_DESC_PTR_OFS(c))
+#define TRI_DMA_CTRL(c)       TRI_REG(TRI_DMA_OFFSET + TRI_DMA_CTRL_OFS(c))
+#define TRI_DMA_STATUS(c)     TRI_REG(TRI_DMA_OFFSET + TRI_DMA_STATUS_OFS(c))
+#define TRI_DMA_CUR_DESC(c)   TRI_REG(TRI_DMA_OFFSET + TRI_DMA_CUR_DESC_OFS(c))
+#define TRI_DMA_IRQ_EN(c)     TRI_REG(TRI_DMA_OFFSET + TRI_DMA_IRQ_EN_OFS(c))
+#define TRI_DMA_IRQ_STATUS(c) TRI_REG(TRI_DMA_OFFSET + TRI_DMA_IRQ_STATUS_OFS(c))
+
+#define TRI_DMA_CTRL_START        0x1u
+#define TRI_DMA_CTRL_ABORT        0x2u
+#define TRI_DMA_STATUS_BUSY       0x1u
+#define TRI_DMA_STATUS_ABORTING   0x2u
+#define TRI_DMA_STATUS_CODE_SHIFT 8u
+#define TRI_DMA_STATUS_CODE_MASK  0xFF00u
+#define TRI_DMA_PTR_MASK          0x7FFE0u
+#define TRI_DMA_IRQ_DONE          0x1u
+#define TRI_DMA_IRQ_ERROR         0x2u
+
+/* DMA DESCRIPTOR */
+#define TRI_DMA_DIR_TO_SPM   0u
+#define TRI_DMA_DIR_FROM_SPM 1u
+#define TRI_DMA_DESC_IRQ     0x2u
+#define TRI_DMA_NEXT_LINK    0x1u
+
+#define TRI_DMA_CODE_NONE      0x00u
+#define TRI_DMA_CODE_OK        0x01u
+#define TRI_DMA_CODE_RD_SLVERR 0x02u
+#define TRI_DMA_CODE_RD_DECERR 0x03u
+#define TRI_DMA_CODE_WR_SLVERR 0x04u
+#define TRI_DMA_CODE_WR_DECERR 0x05u
+#define TRI_DMA_CODE_SPM_ERR   0x06u
+#define TRI_DMA_CODE_BAD_DESC  0x07u
+#define TRI_DMA_CODE_ABORTED   0x08u
+
+typedef struct {
+    uint32_t src;
+    uint32_t dst;
+    uint32_t size;       /* [15:0] row bytes, [31:16] rows */
+    int32_t src_stride;
+    int32_t dst_stride;
+    uint32_t ctrl;       /* [0] direction, [1] interrupt */
+    uint32_t next;       /* [18:5] offset, [0] link */
+    uint32_t status;
+} tri_dma_desc_t;
+
+#define TRI_DMA_SIZE(row_bytes, rows) (((uint32_t)(rows) << 16) | ((uint32_t)(row_bytes) & 0xFFFFu))
+
 static inline uint64_t tri_perf_read(uint32_t hart, uint32_t event)
 {
     uint32_t high = TRI_CTRL_PERF_HI(hart, event);
