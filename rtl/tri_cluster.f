@@ -42,6 +42,12 @@ rtl/sys/tri_axi_slave.v
 rtl/sys/tri_axi_slave_read.v
 rtl/sys/tri_axi_slave_write.v
 rtl/sys/tri_ctrl.v
+rtl/sys/tri_dma.v
+rtl/sys/tri_dma_buffer.v
+rtl/sys/tri_dma_chan.v
+rtl/sys/tri_dma_rsp.v
+rtl/sys/tri_dma_stage.v
+rtl/sys/tri_dma_walk.v
 rtl/sys/tri_sync.v
 rtl/sys/tri_sysnode.v
 rtl/sys/tri_sysnode_host.v

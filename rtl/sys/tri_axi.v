@@ -59,6 +59,32 @@ module tri_axi #(
     output wire [  3:0] s_refill_rsp_last,
     output wire [  3:0] s_refill_rsp_err,
 
+    // DMA READS
+    input  wire [  1:0] s_dma_ar_valid,
+    output wire [  1:0] s_dma_ar_ready,
+    input  wire [ 63:0] s_dma_ar_addr,
+    input  wire [ 15:0] s_dma_ar_len,
+    output wire [  1:0] s_dma_r_valid,
+    output wire [127:0] s_dma_r_data,
+    output wire         s_dma_r_err,
+    output wire         s_dma_r_decerr,
+    output wire         s_dma_r_last,
+
+    // DMA WRITES
+    input  wire         s_dma_aw_valid,
+    output wire         s_dma_aw_ready,
+    input  wire         s_dma_aw_channel,
+    input  wire [ 31:0] s_dma_aw_addr,
+    input  wire [  7:0] s_dma_aw_len,
+    input  wire         s_dma_w_valid,
+    output wire         s_dma_w_ready,
+    input  wire [127:0] s_dma_w_data,
+    input  wire [ 15:0] s_dma_w_strb,
+    input  wire         s_dma_w_last,
+    output wire [  1:0] s_dma_b_valid,
+    output wire         s_dma_b_err,
+    output wire         s_dma_b_decerr,
+
     // SLAVE WRITE ADDRESS
     input  wire [S_AXI_ID_W-1:0] s_axi_awid,
     input  wire [          31:0] s_axi_awaddr,
@@ -164,7 +190,29 @@ module tri_axi #(
       .s_refill_rsp_valid(s_refill_rsp_valid),
       .s_refill_rsp_data(s_refill_rsp_data),
       .s_refill_rsp_last(s_refill_rsp_last),
-      .s_refill_rsp_err(s_refill_rsp_err)
+      .s_refill_rsp_err(s_refill_rsp_err),
+      .s_dma_ar_valid(s_dma_ar_valid),
+      .s_dma_ar_ready(s_dma_ar_ready),
+      .s_dma_ar_addr(s_dma_ar_addr),
+      .s_dma_ar_len(s_dma_ar_len),
+      .s_dma_r_valid(s_dma_r_valid),
+      .s_dma_r_data(s_dma_r_data),
+      .s_dma_r_err(s_dma_r_err),
+      .s_dma_r_decerr(s_dma_r_decerr),
+      .s_dma_r_last(s_dma_r_last),
+      .s_dma_aw_valid(s_dma_aw_valid),
+      .s_dma_aw_ready(s_dma_aw_ready),
+      .s_dma_aw_channel(s_dma_aw_channel),
+      .s_dma_aw_addr(s_dma_aw_addr),
+      .s_dma_aw_len(s_dma_aw_len),
+      .s_dma_w_valid(s_dma_w_valid),
+      .s_dma_w_ready(s_dma_w_ready),
+      .s_dma_w_data(s_dma_w_data),
+      .s_dma_w_strb(s_dma_w_strb),
+      .s_dma_w_last(s_dma_w_last),
+      .s_dma_b_valid(s_dma_b_valid),
+      .s_dma_b_err(s_dma_b_err),
+      .s_dma_b_decerr(s_dma_b_decerr)
   );
 
   tri_axi_slave #(

@@ -1,4 +1,4 @@
-// System AXI4 master: arbitrates instruction refills onto AR and routes R beats back by ID.
+// System AXI4 master: refills and DMA bursts onto AR and AW, responses routed back by ID.
 module tri_axi_master (
     input wire clk,
     input wire rst_n,
@@ -55,16 +55,45 @@ module tri_axi_master (
     output wire [  3:0] s_refill_rsp_valid,
     output wire [511:0] s_refill_rsp_data,
     output wire [  3:0] s_refill_rsp_last,
-    output wire [  3:0] s_refill_rsp_err
+    output wire [  3:0] s_refill_rsp_err,
+
+    // DMA READS
+    input  wire [  1:0] s_dma_ar_valid,
+    output wire [  1:0] s_dma_ar_ready,
+    input  wire [ 63:0] s_dma_ar_addr,
+    input  wire [ 15:0] s_dma_ar_len,
+    output wire [  1:0] s_dma_r_valid,
+    output wire [127:0] s_dma_r_data,
+    output wire         s_dma_r_err,
+    output wire         s_dma_r_decerr,
+    output wire         s_dma_r_last,
+
+    // DMA WRITES
+    input  wire         s_dma_aw_valid,
+    output wire         s_dma_aw_ready,
+    input  wire         s_dma_aw_channel,
+    input  wire [ 31:0] s_dma_aw_addr,
+    input  wire [  7:0] s_dma_aw_len,
+    input  wire         s_dma_w_valid,
+    output wire         s_dma_w_ready,
+    input  wire [127:0] s_dma_w_data,
+    input  wire [ 15:0] s_dma_w_strb,
+    input  wire         s_dma_w_last,
+    output wire [  1:0] s_dma_b_valid,
+    output wire         s_dma_b_err,
+    output wire         s_dma_b_decerr
 );
 
   localparam NUM_TILES = 4;
   localparam NUM_SOURCES = 8;  // ID 0 to 3 tile refills, 4 to 7 DMA channels
+  localparam NUM_CHANNELS = 2;
   localparam SOURCE_W = 3;
   localparam ID_W = 4;
   localparam INFLIGHT_W = 2;
   localparam [INFLIGHT_W-1:0] REFILL_LIMIT = 2'd2;
   localparam AR_W = ID_W + 32 + 8 + 3 + 2 + 1 + 4 + 3;
+  localparam AW_W = 1 + 32 + 8;
+  localparam W_W = 128 + 16 + 1;
 
   // Refill attributes: two 16-byte beats, instruction, secure, unprivileged,
   // normal non-cacheable bufferable.
@@ -74,13 +103,11 @@ module tri_axi_master (
   localparam [3:0] REFILL_CACHE = 4'b0010;
   localparam [2:0] REFILL_PROT = 3'b100;
 
-  // Write responses are accepted although nothing writes yet, so that a
-  // stray B never blocks the port.
-  /* verilator lint_off UNUSEDSIGNAL */  // no write source until the DMA is built; SLVERR and DECERR both fault a line
-  wire unused_inputs;
-  assign unused_inputs = &{1'b0, m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid,
-                           m_axi_rresp[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // DMA attributes: data, secure, unprivileged, normal non-cacheable bufferable.
+  // Channel c reads with ID 4+2c and writes with ID 5+2c.
+  localparam [3:0] DMA_CACHE = 4'b0010;
+  localparam [2:0] DMA_PROT = 3'b000;
+  localparam [1:0] DMA_ID_HIGH = 2'b01;
 
   // REFILL HOLDING REGISTERS
   reg     [  NUM_TILES-1:0] hold_valid_reg;
@@ -95,6 +122,8 @@ module tri_axi_master (
   // SOURCE ARBITRATION
   wire    [NUM_SOURCES-1:0] source_valid;
   wire    [           31:0] source_addr     [0:NUM_SOURCES-1];
+  wire    [            7:0] source_len      [0:NUM_SOURCES-1];
+  wire    [            2:0] source_prot     [0:NUM_SOURCES-1];
   wire    [NUM_SOURCES-1:0] source_grant;
   wire    [   SOURCE_W-1:0] source_index;
   wire                      source_any;
@@ -107,7 +136,13 @@ module tri_axi_master (
   reg     [       ID_W-1:0] r_id_reg;
   reg     [          127:0] r_data_reg;
   reg                       r_err_reg;
+  reg                       r_decerr_reg;
   reg                       r_last_reg;
+
+  // WRITE RESPONSE REGISTER
+  reg                       b_valid_reg;
+  reg     [       ID_W-1:0] b_id_reg;
+  reg     [            1:0] b_resp_reg;
 
   integer                   i;
   genvar tile;
@@ -121,8 +156,8 @@ module tri_axi_master (
       assign refill_done[tile] = r_valid_reg && r_last_reg && (r_id_reg == tile);
       assign source_valid[tile] = hold_valid_reg[tile];
       assign source_addr[tile] = hold_addr_reg[tile];
-      assign source_valid[NUM_TILES+tile] = 1'b0;
-      assign source_addr[NUM_TILES+tile] = 32'd0;
+      assign source_len[tile] = REFILL_LEN;
+      assign source_prot[tile] = REFILL_PROT;
 
       assign s_refill_rsp_valid[tile] = rst_n && r_valid_reg && (r_id_reg == tile);
       assign s_refill_rsp_data[tile*128+:128] = r_data_reg;
@@ -130,6 +165,33 @@ module tri_axi_master (
       assign s_refill_rsp_err[tile] = r_err_reg;
     end
   endgenerate
+
+  // DMA READ SLOTS
+  // Slots 4 and 6 read for channels 0 and 1, slots 5 and 7 carry their writes
+  // and never request AR.
+  genvar channel;
+  generate
+    for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : gen_dma_slot
+      assign source_valid[NUM_TILES+2*channel] = s_dma_ar_valid[channel];
+      assign source_addr[NUM_TILES+2*channel] = s_dma_ar_addr[channel*32+:32];
+      assign source_len[NUM_TILES+2*channel] = s_dma_ar_len[channel*8+:8];
+      assign source_prot[NUM_TILES+2*channel] = DMA_PROT;
+      assign source_valid[NUM_TILES+2*channel+1] = 1'b0;
+      assign source_addr[NUM_TILES+2*channel+1] = 32'd0;
+      assign source_len[NUM_TILES+2*channel+1] = 8'd0;
+      assign source_prot[NUM_TILES+2*channel+1] = DMA_PROT;
+      assign s_dma_ar_ready[channel] = source_grant[NUM_TILES+2*channel] && ar_slice_ready;
+      assign s_dma_r_valid[channel] = rst_n && r_valid_reg &&
+          (r_id_reg == {DMA_ID_HIGH, channel[0], 1'b0});
+      assign s_dma_b_valid[channel] = rst_n && b_valid_reg &&
+          (b_id_reg == {DMA_ID_HIGH, channel[0], 1'b1});
+    end
+  endgenerate
+
+  assign s_dma_r_data   = r_data_reg;
+  assign s_dma_r_err    = r_err_reg;
+  assign s_dma_r_decerr = r_decerr_reg;
+  assign s_dma_r_last   = r_last_reg;
 
   always @* begin
     hold_valid_next = hold_valid_reg;
@@ -195,12 +257,12 @@ module tri_axi_master (
       .s_data({
         {1'b0, source_index},
         source_addr[source_index],
-        REFILL_LEN,
+        source_len[source_index],
         SIZE_16,
         BURST_INCR,
         1'b0,
         REFILL_CACHE,
-        REFILL_PROT
+        source_prot[source_index]
       }),
       .m_valid(ar_slice_valid),
       .m_ready(m_axi_arready),
@@ -232,23 +294,72 @@ module tri_axi_master (
     r_id_reg   <= m_axi_rid;
     r_data_reg <= m_axi_rdata;
     r_err_reg  <= m_axi_rresp[1];
+    r_decerr_reg <= m_axi_rresp[0];
     r_last_reg <= m_axi_rlast;
   end
 
-  // WRITE CHANNEL
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid    = {ID_W{1'b0}};
-  assign m_axi_awaddr  = 32'd0;
-  assign m_axi_awlen   = 8'd0;
+  // WRITE ADDRESS AND DATA
+  wire          aw_slice_valid;
+  wire [AW_W-1:0] aw_slice_out;
+  wire          w_slice_valid;
+  wire [ W_W-1:0] w_slice_out;
+
+  tri_axi_skid #(
+      .WIDTH(AW_W)
+  ) aw_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_dma_aw_valid),
+      .s_ready(s_dma_aw_ready),
+      .s_data ({s_dma_aw_channel, s_dma_aw_addr, s_dma_aw_len}),
+      .m_valid(aw_slice_valid),
+      .m_ready(m_axi_awready),
+      .m_data (aw_slice_out)
+  );
+
+  tri_axi_skid #(
+      .WIDTH(W_W)
+  ) w_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_dma_w_valid),
+      .s_ready(s_dma_w_ready),
+      .s_data ({s_dma_w_data, s_dma_w_strb, s_dma_w_last}),
+      .m_valid(w_slice_valid),
+      .m_ready(m_axi_wready),
+      .m_data (w_slice_out)
+  );
+
+  assign m_axi_awvalid = rst_n && aw_slice_valid;
+  assign m_axi_awid    = {DMA_ID_HIGH, aw_slice_out[AW_W-1], 1'b1};
+  assign m_axi_awaddr  = aw_slice_out[8+:32];
+  assign m_axi_awlen   = aw_slice_out[0+:8];
   assign m_axi_awsize  = SIZE_16;
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = 4'd0;
-  assign m_axi_awprot  = 3'd0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_wdata   = 128'd0;
-  assign m_axi_wstrb   = 16'd0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_bready  = rst_n;
+  assign m_axi_awcache = DMA_CACHE;
+  assign m_axi_awprot  = DMA_PROT;
+  assign m_axi_wvalid  = rst_n && w_slice_valid;
+  assign m_axi_wdata   = w_slice_out[17+:128];
+  assign m_axi_wstrb   = w_slice_out[1+:16];
+  assign m_axi_wlast   = w_slice_out[0];
+
+  // WRITE RESPONSE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= m_axi_bvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    b_id_reg   <= m_axi_bid;
+    b_resp_reg <= m_axi_bresp;
+  end
+
+  assign m_axi_bready   = rst_n;
+  assign s_dma_b_err    = b_resp_reg[1];
+  assign s_dma_b_decerr = b_resp_reg[0];
 
 endmodule

@@ -1,4 +1,4 @@
-// System node: AXI ports, host and register traffic, tri_ctrl and tri_sync.
+// System node: AXI ports, host and register traffic, tri_ctrl, tri_sync and tri_dma.
 `include "tri_defs.vh"
 
 module tri_sysnode #(
@@ -130,6 +130,37 @@ module tri_sysnode #(
     input  wire [`TRI_NUM_BANKS*`TRI_ROW_W-1:0] ecc_row
 );
 
+  // DMA TO AXI MASTER
+  wire [  1:0] dma_ar_valid;
+  wire [  1:0] dma_ar_ready;
+  wire [ 63:0] dma_ar_addr;
+  wire [ 15:0] dma_ar_len;
+  wire [  1:0] dma_r_valid;
+  wire [127:0] dma_r_data;
+  wire         dma_r_err;
+  wire         dma_r_decerr;
+  wire         dma_r_last;
+  wire         dma_aw_valid;
+  wire         dma_aw_ready;
+  wire         dma_aw_channel;
+  wire [ 31:0] dma_aw_addr;
+  wire [  7:0] dma_aw_len;
+  wire         dma_w_valid;
+  wire         dma_w_ready;
+  wire [127:0] dma_w_data;
+  wire [ 15:0] dma_w_strb;
+  wire         dma_w_last;
+  wire [  1:0] dma_b_valid;
+  wire         dma_b_err;
+  wire         dma_b_decerr;
+
+  // DMA TO QUAD LANES
+  wire                                      dma_quad_valid;
+  wire                                      dma_quad_ready;
+  wire [                   `TRI_TILE_W-1:0] dma_quad_tile;
+  wire [               `TRI_LINK_LANES-1:0] dma_quad_lane_valid;
+  wire [  `TRI_LINK_LANES*`TRI_REQ_W-1:0] dma_quad_req;
+
   // HOST WORD STREAM
   wire                         host_req_valid;
   wire                         host_req_ready;
@@ -225,6 +256,28 @@ module tri_sysnode #(
       .s_refill_rsp_data (s_refill_rsp_data),
       .s_refill_rsp_last (s_refill_rsp_last),
       .s_refill_rsp_err  (s_refill_rsp_err),
+      .s_dma_ar_valid    (dma_ar_valid),
+      .s_dma_ar_ready    (dma_ar_ready),
+      .s_dma_ar_addr     (dma_ar_addr),
+      .s_dma_ar_len      (dma_ar_len),
+      .s_dma_r_valid     (dma_r_valid),
+      .s_dma_r_data      (dma_r_data),
+      .s_dma_r_err       (dma_r_err),
+      .s_dma_r_decerr    (dma_r_decerr),
+      .s_dma_r_last      (dma_r_last),
+      .s_dma_aw_valid    (dma_aw_valid),
+      .s_dma_aw_ready    (dma_aw_ready),
+      .s_dma_aw_channel  (dma_aw_channel),
+      .s_dma_aw_addr     (dma_aw_addr),
+      .s_dma_aw_len      (dma_aw_len),
+      .s_dma_w_valid     (dma_w_valid),
+      .s_dma_w_ready     (dma_w_ready),
+      .s_dma_w_data      (dma_w_data),
+      .s_dma_w_strb      (dma_w_strb),
+      .s_dma_w_last      (dma_w_last),
+      .s_dma_b_valid     (dma_b_valid),
+      .s_dma_b_err       (dma_b_err),
+      .s_dma_b_decerr    (dma_b_decerr),
       .m_host_req_valid  (host_req_valid),
       .m_host_req_ready  (host_req_ready),
       .m_host_req_addr   (host_req_addr),
@@ -269,7 +322,12 @@ module tri_sysnode #(
       .rsp_drained     (host_rsp_drained),
       .m_reg_req_valid (host_reg_req_valid),
       .m_reg_req_ready (host_reg_req_ready),
-      .m_reg_req       (host_reg_req)
+      .m_reg_req       (host_reg_req),
+      .s_dma_quad_valid     (dma_quad_valid),
+      .s_dma_quad_ready     (dma_quad_ready),
+      .s_dma_quad_tile      (dma_quad_tile),
+      .s_dma_quad_lane_valid(dma_quad_lane_valid),
+      .s_dma_quad_req       (dma_quad_req)
   );
 
   tri_sysnode_hostrsp #(
@@ -291,6 +349,8 @@ module tri_sysnode #(
   // REGISTER PORT
   wire                        reg_ctrl_valid;
   wire                        reg_sync_valid;
+  wire                        reg_dma_valid;
+  wire [                31:0] reg_dma_rdata;
   wire                        reg_write;
   wire [                 3:0] reg_be;
   wire [                31:0] reg_wdata;
@@ -314,13 +374,15 @@ module tri_sysnode #(
       .m_host_rsp        (host_reg_rsp),
       .m_reg_ctrl_valid  (reg_ctrl_valid),
       .m_reg_sync_valid  (reg_sync_valid),
+      .m_reg_dma_valid   (reg_dma_valid),
       .m_reg_write       (reg_write),
       .m_reg_be          (reg_be),
       .m_reg_wdata       (reg_wdata),
       .m_reg_addr        (reg_addr),
       .m_reg_src         (reg_src),
       .m_reg_ctrl_rdata  (reg_ctrl_rdata),
-      .m_reg_sync_rdata  (reg_sync_rdata)
+      .m_reg_sync_rdata  (reg_sync_rdata),
+      .m_reg_dma_rdata   (reg_dma_rdata)
   );
 
   tri_ctrl #(
@@ -368,13 +430,53 @@ module tri_sysnode #(
   );
 
   // DMA
-  // The DMA engine is not built yet, so its interrupts stay low and its
-  // register block reads as zero.
-  assign irq_dma      = {`TRI_NUM_HARTS{1'b0}};
-  assign irq_host_dma = 2'b00;
+  wire dma_irq;
 
-  // Hart addresses always lie inside the window, whose base is only needed
-  // by the DMA for its external side.
-  wire [31:0] unused_window_base = WINDOW_BASE;
+  tri_dma #(
+      .WINDOW_BASE(WINDOW_BASE)
+  ) u_dma (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_reg_valid      (reg_dma_valid),
+      .s_reg_write      (reg_write),
+      .s_reg_be         (reg_be),
+      .s_reg_wdata      (reg_wdata),
+      .s_reg_addr       (reg_addr),
+      .s_reg_rdata      (reg_dma_rdata),
+      .region_cfg       (region_cfg),
+      .m_ar_valid       (dma_ar_valid),
+      .m_ar_ready       (dma_ar_ready),
+      .m_ar_addr        (dma_ar_addr),
+      .m_ar_len         (dma_ar_len),
+      .s_r_valid        (dma_r_valid),
+      .s_r_data         (dma_r_data),
+      .s_r_err          (dma_r_err),
+      .s_r_decerr       (dma_r_decerr),
+      .s_r_last         (dma_r_last),
+      .m_aw_valid       (dma_aw_valid),
+      .m_aw_ready       (dma_aw_ready),
+      .m_aw_channel     (dma_aw_channel),
+      .m_aw_addr        (dma_aw_addr),
+      .m_aw_len         (dma_aw_len),
+      .m_w_valid        (dma_w_valid),
+      .m_w_ready        (dma_w_ready),
+      .m_w_data         (dma_w_data),
+      .m_w_strb         (dma_w_strb),
+      .m_w_last         (dma_w_last),
+      .s_b_valid        (dma_b_valid),
+      .s_b_err          (dma_b_err),
+      .s_b_decerr       (dma_b_decerr),
+      .m_quad_valid     (dma_quad_valid),
+      .m_quad_ready     (dma_quad_ready),
+      .m_quad_tile      (dma_quad_tile),
+      .m_quad_lane_valid(dma_quad_lane_valid),
+      .m_quad_req       (dma_quad_req),
+      .s_sys_rsp_valid  (s_sys_rsp_valid),
+      .s_sys_rsp        (s_sys_rsp),
+      .irq_host_dma     (irq_host_dma),
+      .irq_dma          (dma_irq)
+  );
+
+  assign irq_dma = {`TRI_NUM_HARTS{dma_irq}};
 
 endmodule

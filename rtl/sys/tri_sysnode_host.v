@@ -1,4 +1,4 @@
-// Host word requests: scratchpad requests onto the quad lanes, register requests to the register port.
+// Host word requests and DMA quads onto the quad lanes, host register requests to the register port.
 `include "tri_defs.vh"
 
 module tri_sysnode_host #(
@@ -20,7 +20,12 @@ module tri_sysnode_host #(
     input  wire [                           `TRI_NUM_BANKS-1:0] rsp_drained,
     output wire                                                 m_reg_req_valid,
     input  wire                                                 m_reg_req_ready,
-    output wire [                               `TRI_REQ_W-1:0] m_reg_req
+    output wire [                               `TRI_REQ_W-1:0] m_reg_req,
+    input  wire                                                 s_dma_quad_valid,
+    output wire                                                 s_dma_quad_ready,
+    input  wire [                              `TRI_TILE_W-1:0] s_dma_quad_tile,
+    input  wire [                          `TRI_LINK_LANES-1:0] s_dma_quad_lane_valid,
+    input  wire [             `TRI_LINK_LANES*`TRI_REQ_W-1:0] s_dma_quad_req
 );
 
   localparam NUM_BANKS = `TRI_NUM_BANKS;
@@ -98,10 +103,43 @@ module tri_sysnode_host #(
   wire reg_grant = m_reg_req_valid && m_reg_req_ready;
   wire buffer_pop = issue || reg_grant;
 
+  // DMA QUAD GRANT
+  // The host keeps its lane, and a DMA quad leaves only when none of its
+  // lanes is the host's in this cycle, so both never take one bank's credit.
+  wire [`TRI_TILE_W+1:0] issue_lane = {head_bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W], head_bank[1:0]};
+  reg  [`TRI_LINK_LANES-1:0] dma_lane_ok;
+  reg  [      NUM_BANKS-1:0] dma_take;
+  wire [`TRI_BANK_W-1:0] dma_bank[0:`TRI_LINK_LANES-1];
+  wire dma_grant;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < `TRI_LINK_LANES; lane = lane + 1) begin : gen_dma_lane
+      assign dma_bank[lane] = s_dma_quad_req[lane*REQ_W+BANK_LSB+:`TRI_BANK_W];
+    end
+  endgenerate
+
+  integer l;
+  always @(*) begin
+    dma_take = {NUM_BANKS{1'b0}};
+    for (l = 0; l < `TRI_LINK_LANES; l = l + 1) begin
+      dma_lane_ok[l] = !s_dma_quad_lane_valid[l] ||
+          ((credit_reg[dma_bank[l]] != {CREDIT_W{1'b0}}) &&
+           !(issue && (issue_lane == {s_dma_quad_tile, l[1:0]})));
+      if (dma_grant && s_dma_quad_lane_valid[l]) begin
+        dma_take[dma_bank[l]] = 1'b1;
+      end
+    end
+  end
+
+  assign dma_grant = rst_n && s_dma_quad_valid && (&dma_lane_ok);
+  assign s_dma_quad_ready = dma_grant;
+
   integer b;
   always @(*) begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      credit_next[b]  = credit_reg[b] + {{(CREDIT_W - 1) {1'b0}}, s_sys_credit[b]};
+      credit_next[b]  = credit_reg[b] + {{(CREDIT_W - 1) {1'b0}}, s_sys_credit[b]} -
+                        {{(CREDIT_W - 1) {1'b0}}, dma_take[b]};
       pending_next[b] = pending_reg[b] - {{(PENDING_W - 1) {1'b0}}, rsp_drained[b]};
       if (issue && head_bank == b[`TRI_BANK_W-1:0]) begin
         credit_next[b]  = credit_next[b] - 1'b1;
@@ -111,15 +149,23 @@ module tri_sysnode_host #(
   end
 
   // LANE OUTPUT
-  // Lane {tile, bank[1:0]} carries the request, and one payload register feeds every lane.
-  wire [`TRI_TILE_W+1:0] issue_lane = {head_bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W], head_bank[1:0]};
+  // Lane {tile, bank[1:0]} carries the request. The host payload register
+  // feeds every lane, and lane l of every tile can carry DMA lane l instead.
   reg [NUM_LANES-1:0] lane_valid_reg;
   reg [NUM_LANES-1:0] lane_valid_next;
+  reg [NUM_LANES-1:0] lane_dma_reg;
+  reg [NUM_LANES-1:0] lane_dma_next;
   reg [REQ_W-1:0] lane_req_reg;
+  reg [`TRI_LINK_LANES*REQ_W-1:0] dma_req_reg;
 
   always @(*) begin
     lane_valid_next = {NUM_LANES{1'b0}};
+    lane_dma_next = {NUM_LANES{1'b0}};
     lane_valid_next[issue_lane] = issue;
+    if (dma_grant) begin
+      lane_dma_next[s_dma_quad_tile*`TRI_LINK_LANES+:`TRI_LINK_LANES] = s_dma_quad_lane_valid;
+    end
+    lane_valid_next = lane_valid_next | lane_dma_next;
   end
 
   integer i;
@@ -129,7 +175,9 @@ module tri_sysnode_host #(
       head_reg       <= 1'b0;
       tail_reg       <= 1'b0;
       lane_valid_reg <= {NUM_LANES{1'b0}};
+      lane_dma_reg   <= {NUM_LANES{1'b0}};
       lane_req_reg   <= {REQ_W{1'b0}};
+      dma_req_reg    <= {`TRI_LINK_LANES * REQ_W{1'b0}};
       entry_reg[0]   <= {ENTRY_W{1'b0}};
       entry_reg[1]   <= {ENTRY_W{1'b0}};
       for (i = 0; i < NUM_BANKS; i = i + 1) begin
@@ -146,8 +194,12 @@ module tri_sysnode_host #(
         head_reg <= !head_reg;
       end
       lane_valid_reg <= lane_valid_next;
+      lane_dma_reg   <= lane_dma_next;
       if (issue) begin
         lane_req_reg <= head_req;
+      end
+      if (dma_grant) begin
+        dma_req_reg <= s_dma_quad_req;
       end
       for (i = 0; i < NUM_BANKS; i = i + 1) begin
         credit_reg[i]  <= credit_next[i];
@@ -158,7 +210,12 @@ module tri_sysnode_host #(
 
   assign s_host_req_ready = rst_n && (count_reg != 2'd2);
   assign m_sys_req_valid = lane_valid_reg;
-  assign m_sys_req = {NUM_LANES{lane_req_reg}};
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : gen_lane_out
+      assign m_sys_req[lane*REQ_W+:REQ_W] = lane_dma_reg[lane] ?
+          dma_req_reg[(lane%`TRI_LINK_LANES)*REQ_W+:REQ_W] : lane_req_reg;
+    end
+  endgenerate
   assign m_reg_req_valid = head_valid && head_is_reg;
   assign m_reg_req = head_req;
 

@@ -16,13 +16,15 @@ module tri_sysnode_regbus (
     output wire [               `TRI_RSP_W-1:0] m_host_rsp,
     output wire                                 m_reg_ctrl_valid,
     output wire                                 m_reg_sync_valid,
+    output wire                                 m_reg_dma_valid,
     output wire                                 m_reg_write,
     output wire [                          3:0] m_reg_be,
     output wire [                         31:0] m_reg_wdata,
     output wire [         `TRI_BLOCK_OFS_W-3:0] m_reg_addr,
     output wire [               `TRI_SRC_W-1:0] m_reg_src,
     input  wire [                         31:0] m_reg_ctrl_rdata,
-    input  wire [                         31:0] m_reg_sync_rdata
+    input  wire [                         31:0] m_reg_sync_rdata,
+    input  wire [                         31:0] m_reg_dma_rdata
 );
 
   localparam NUM_TILES = `TRI_NUM_TILES;
@@ -88,6 +90,7 @@ module tri_sysnode_regbus (
 
   assign m_reg_ctrl_valid = access_valid_reg && access_ok && (access_block == BLOCK_CTRL);
   assign m_reg_sync_valid = access_valid_reg && access_ok && (access_block == BLOCK_SYNC);
+  assign m_reg_dma_valid = access_valid_reg && access_ok && (access_block == BLOCK_DMA);
   assign m_reg_write = access_is_write;
   assign m_reg_be = access_req_reg[`TRI_REQ_BE_LSB+:4];
   assign m_reg_wdata = access_req_reg[`TRI_REQ_DATA_LSB+:32];
@@ -102,6 +105,8 @@ module tri_sysnode_regbus (
         read_data = m_reg_ctrl_rdata;
       end else if (access_block == BLOCK_SYNC) begin
         read_data = m_reg_sync_rdata;
+      end else if (access_block == BLOCK_DMA) begin
+        read_data = m_reg_dma_rdata;
       end
     end
   end

@@ -1,0 +1,172 @@
+// DMA staging buffer: reserved source beats in order, realigned into destination beats.
+module tri_dma_stage #(
+    parameter DEPTH = 64,
+    parameter ADDR_W = 6
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         drain,
+
+    // RESERVATION AND FILL
+    input  wire         reserve,
+    input  wire [  4:0] reserve_beats,
+    output wire [ADDR_W:0] space,
+    output wire         empty,
+    input  wire         push,
+    input  wire [127:0] push_data,
+    input  wire [  1:0] push_err,
+
+    // DESTINATION WALKER
+    input  wire         dest_valid,
+    input  wire         dest_first,
+    input  wire         dest_last,
+    input  wire [  3:0] dest_first_byte,
+    input  wire [  3:0] dest_last_byte,
+    input  wire [ 27:0] dest_beat,
+    input  wire [  3:0] source_first_byte,
+    input  wire [ 15:0] row_bytes_m1,
+    output wire         dest_step,
+
+    // ERROR IN TRANSFER ORDER
+    output wire         error_valid,
+    output wire [  1:0] error_kind,
+
+    // DESTINATION BEATS
+    output wire         m_valid,
+    input  wire         m_ready,
+    output wire [127:0] m_data,
+    output wire [ 15:0] m_strb,
+    output wire [ 27:0] m_beat
+);
+
+  localparam ENTRY_W = 130;
+  localparam COUNT_W = ADDR_W + 1;
+  localparam [COUNT_W-1:0] CAPACITY = DEPTH;
+  localparam [1:0] ERR_NONE = 2'd0;
+
+  // FIFO STATE
+  reg  [ ADDR_W-1:0] head_reg;
+  reg  [ ADDR_W-1:0] tail_reg;
+  reg  [COUNT_W-1:0] count_reg;  // beats present
+  reg  [COUNT_W-1:0] reserved_reg;  // beats present or on their way
+
+  wire [ENTRY_W-1:0] head_entry;
+  wire [ENTRY_W-1:0] next_entry;
+  wire [ ADDR_W-1:0] head_plus_one = head_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
+
+  tri_dma_buffer #(
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .WIDTH (ENTRY_W)
+  ) u_buffer (
+      .clk         (clk),
+      .write_enable(push),
+      .write_addr  (tail_reg),
+      .write_data  ({push_err, push_data}),
+      .read_addr_a (head_reg),
+      .read_data_a (head_entry),
+      .read_addr_b (head_plus_one),
+      .read_data_b (next_entry)
+  );
+
+  // WINDOW SELECTION
+  // When the source row starts later in its beat than the destination row,
+  // the first destination beat takes only the head as its upper half.
+  wire [ 3:0] shift = source_first_byte - dest_first_byte;
+  wire        lead = dest_first && (source_first_byte < dest_first_byte);
+  wire [16:0] row_span = {1'b0, row_bytes_m1} + {13'd0, source_first_byte};
+  wire [12:0] row_source_beats = row_span[16:4] + 13'd1;
+
+  reg  [12:0] source_left_reg;
+  wire [12:0] source_left = dest_first ? row_source_beats : source_left_reg;
+  wire        need_two = !lead && (source_left > 13'd1);
+  wire        have = need_two ? (count_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1}) :
+                                (count_reg != {COUNT_W{1'b0}});
+
+  wire [127:0] low_half = lead ? 128'd0 : head_entry[127:0];
+  wire [127:0] high_half = lead ? head_entry[127:0] : next_entry[127:0];
+  wire [  1:0] low_err = lead ? ERR_NONE : head_entry[129:128];
+  wire [  1:0] high_err = lead ? head_entry[129:128] : (need_two ? next_entry[129:128] : ERR_NONE);
+  wire [  1:0] window_err = (low_err != ERR_NONE) ? low_err : high_err;
+
+  // FUNNEL SHIFT
+  wire [255:0] window = {high_half, low_half};
+  wire [255:0] shifted = window >> {shift, 3'b000};
+
+  // STROBES
+  wire [ 3:0] strb_low = dest_first ? dest_first_byte : 4'd0;
+  wire [ 3:0] strb_high = dest_last ? dest_last_byte : 4'hF;
+  reg  [15:0] strb;
+  integer p;
+  always @(*) begin
+    for (p = 0; p < 16; p = p + 1) begin
+      strb[p] = (p[3:0] >= strb_low) && (p[3:0] <= strb_high);
+    end
+  end
+
+  // ADVANCE
+  reg          out_valid_reg;
+  reg  [127:0] out_data_reg;
+  reg  [ 15:0] out_strb_reg;
+  reg  [ 27:0] out_beat_reg;
+
+  wire         out_free = !out_valid_reg || m_ready;
+  wire         fire = !drain && dest_valid && have && out_free;
+  wire         fire_error = fire && (window_err != ERR_NONE);
+  wire         fire_good = fire && !fire_error;
+
+  wire [  1:0] pop_row = dest_last ? source_left[1:0] : (lead ? 2'd0 : 2'd1);
+  wire [  1:0] pop_drain = (count_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1}) ? 2'd2 :
+                           (count_reg != {COUNT_W{1'b0}}) ? 2'd1 : 2'd0;
+  wire [  1:0] pop = drain ? pop_drain : (fire_good ? pop_row : 2'd0);
+
+  wire [COUNT_W-1:0] pop_wide = {{(COUNT_W - 2) {1'b0}}, pop};
+  wire [COUNT_W-1:0] push_wide = {{(COUNT_W - 1) {1'b0}}, push};
+  wire [COUNT_W-1:0] reserve_wide = reserve ? {{(COUNT_W - 5) {1'b0}}, reserve_beats} :
+                                              {COUNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg        <= {ADDR_W{1'b0}};
+      tail_reg        <= {ADDR_W{1'b0}};
+      count_reg       <= {COUNT_W{1'b0}};
+      reserved_reg    <= {COUNT_W{1'b0}};
+      source_left_reg <= 13'd0;
+      out_valid_reg   <= 1'b0;
+    end else begin
+      head_reg     <= head_reg + pop_wide[ADDR_W-1:0];
+      tail_reg     <= tail_reg + push_wide[ADDR_W-1:0];
+      count_reg    <= count_reg + push_wide - pop_wide;
+      reserved_reg <= reserved_reg + reserve_wide - pop_wide;
+      if (fire_good) begin
+        source_left_reg <= source_left - {11'd0, pop_row};
+      end
+      if (drain) begin
+        out_valid_reg <= 1'b0;
+      end else if (out_free) begin
+        out_valid_reg <= fire_good;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire_good) begin
+      out_data_reg <= shifted[127:0];
+      out_strb_reg <= strb;
+      out_beat_reg <= dest_beat;
+    end
+  end
+
+  assign space       = CAPACITY - reserved_reg;
+  assign empty       = (reserved_reg == {COUNT_W{1'b0}});
+  assign dest_step   = fire_good;
+  assign error_valid = fire_error;
+  assign error_kind  = window_err;
+  assign m_valid     = out_valid_reg;
+  assign m_data      = out_data_reg;
+  assign m_strb      = out_strb_reg;
+  assign m_beat      = out_beat_reg;
+
+  wire unused_bits = |{shifted[255:128], row_span[3:0]};
+
+endmodule
