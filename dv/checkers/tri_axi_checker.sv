@@ -327,12 +327,33 @@ module tri_axi_checker #(
   ))
   else $error("tri_axi: m_axi B dropped or changed before BREADY");
 
-  // MASTER PORT TRANSACTIONS
-  // Nothing writes on the master port yet, so no W beat and no B may appear.
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_awvalid && !m_axi_wvalid)
-  else $error("tri_axi: m_axi write channel active");
+  // MASTER PORT WRITES
+  // Only the DMA writes (ID 5 or 7), W never runs ahead of its AW, and every
+  // B follows a completed burst.
+  int unsigned m_aw_total;
+  int unsigned m_wlast_total;
+  int unsigned m_b_total;
 
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_bvalid)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_aw_total    <= 0;
+      m_wlast_total <= 0;
+      m_b_total     <= 0;
+    end else begin
+      m_aw_total    <= m_aw_total + int'(m_axi_awvalid && m_axi_awready);
+      m_wlast_total <= m_wlast_total + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+      m_b_total     <= m_b_total + int'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      (m_axi_awid == 4'd5) || (m_axi_awid == 4'd7))
+  else $error("tri_axi: m_axi AWID %0d is not a DMA write ID", m_axi_awid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_wlast_total < m_aw_total)
+  else $error("tri_axi: m_axi W beat without an accepted AW");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_b_total < m_wlast_total)
   else $error("tri_axi: m_axi B without an outstanding write");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_r_known)

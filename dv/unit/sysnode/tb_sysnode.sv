@@ -1312,7 +1312,7 @@ module tb_sysnode;
       check32($sformatf("byte-1 clear at %05h", offset), value, expect_value);
       reg_write(offset, table_regs[i].reset_value, 4'hF, i % NT);
     end
-    // Reserved offsets inside the blocks and the DMA block
+    // Reserved offsets inside the blocks, and the DMA CTRL register
     begin
       logic [31:0] reserved[] = '{
           32'h034,
@@ -1329,7 +1329,7 @@ module tb_sysnode;
           SYNC + 32'h40C,
           SYNC + 32'h480,
           SYNC + 32'hFFC,
-          DMA,
+          DMA + 32'h080,
           DMA + 32'h44,
           DMA + 32'hFFC
       };
@@ -1833,11 +1833,12 @@ module tb_sysnode;
     reg_read(32'h04C, value, 3);
     check32("BOOT_ADDR[3] from a tile", value, 32'h0000_1200);
     host_reg_check("MTIME_LO through the slave", SYNC, 0, 0);
-    host_reg_check("DMA block reads 0", DMA + 32'h10, 0);
-    host_reg_write(DMA + 32'h10, 32'hFFFF_FFFF, 4'hF, resp);
-    if (resp !== 2'b00) fail("DMA block write BRESP");
+    // DMA CTRL is write-only, and START with ABORT on an idle channel does nothing
+    host_reg_check("DMA CTRL reads 0", DMA + 32'h04, 0);
+    host_reg_write(DMA + 32'h04, 32'hFFFF_FFFF, 4'hF, resp);
+    if (resp !== 2'b00) fail("DMA CTRL write BRESP");
     host_expect_one("host write");
-    host_reg_check("DMA block ignores writes", DMA + 32'h10, 0);
+    host_reg_check("DMA CTRL still reads 0", DMA + 32'h04, 0);
     host_reg_read(32'h3000, value, resp);
     if (resp !== 2'b11) fail($sformatf("0x8_3000 RRESP %0d, expected DECERR", resp));
     if (host_reg_expect.size() != 0) fail("reserved offset reached the register block");
