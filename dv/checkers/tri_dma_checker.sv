@@ -1,0 +1,237 @@
+// Bound checks of tri_dma: burst shapes and limits, write order, lane requests and responses.
+`include "tri_defs.vh"
+
+module tri_dma_checker (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [                           1:0] m_ar_valid,
+    input logic [                           1:0] m_ar_ready,
+    input logic [                          63:0] m_ar_addr,
+    input logic [                          15:0] m_ar_len,
+    input logic [                           1:0] s_r_valid,
+    input logic                                  s_r_last,
+    input logic                                  m_aw_valid,
+    input logic                                  m_aw_ready,
+    input logic [                          31:0] m_aw_addr,
+    input logic [                           7:0] m_aw_len,
+    input logic                                  m_w_valid,
+    input logic                                  m_w_ready,
+    input logic                                  m_w_last,
+    input logic [                           1:0] s_b_valid,
+    input logic                                  m_quad_valid,
+    input logic                                  m_quad_ready,
+    input logic [                           1:0] m_quad_tile,
+    input logic [                           3:0] m_quad_lane_valid,
+    input logic [              4*`TRI_REQ_W-1:0] m_quad_req,
+    input logic [            `TRI_NUM_BANKS-1:0] s_sys_rsp_valid,
+    input logic [ `TRI_NUM_BANKS*`TRI_RSP_W-1:0] s_sys_rsp,
+    input logic [                           1:0] irq_host_dma,
+    input logic                                  irq_dma
+);
+
+  localparam int REQ_W = `TRI_REQ_W;
+  localparam int RSP_W = `TRI_RSP_W;
+  localparam int NUM_BANKS = `TRI_NUM_BANKS;
+  localparam int READ_LIMIT = 16;
+  localparam int WRITE_LIMIT = 8;
+
+  // BURST SHAPES
+  // A burst starts on a 16-byte beat and stays inside one 256-byte block.
+  for (genvar c = 0; c < 2; c++) begin : gen_ar
+    wire [31:0] addr = m_ar_addr[c*32+:32];
+    wire [7:0] len = m_ar_len[c*8+:8];
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_ar_valid[c] |->
+        (addr[3:0] == 4'd0) && (len < 8'd16) && ({4'd0, addr[7:4]} + len < 8'd16))
+    else $error("tri_dma: channel %0d AR %08h len %0d leaves its 256-byte block", c, addr, len);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_aw_valid |->
+      (m_aw_addr[3:0] == 4'd0) && (m_aw_len < 8'd16) && ({4'd0, m_aw_addr[7:4]} + m_aw_len < 8'd16))
+  else $error("tri_dma: AW %08h len %0d leaves its 256-byte block", m_aw_addr, m_aw_len);
+
+  // BURSTS IN FLIGHT
+  int reads_out;
+  int writes_out;
+  wire ar_fire = |(m_ar_valid & m_ar_ready);
+  wire r_done = (|s_r_valid) && s_r_last;
+  wire aw_fire = m_aw_valid && m_aw_ready;
+  wire b_fire = |s_b_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_out  <= 0;
+      writes_out <= 0;
+    end else begin
+      reads_out  <= reads_out + int'(ar_fire) - int'(r_done);
+      writes_out <= writes_out + int'(aw_fire) - int'(b_fire);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(m_ar_valid & m_ar_ready) <= 1)
+  else $error("tri_dma: two AR accepted in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (reads_out <= READ_LIMIT) && (reads_out >= 0))
+  else $error("tri_dma: %0d read bursts in flight", reads_out);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (writes_out <= WRITE_LIMIT) && (writes_out >= 0))
+  else $error("tri_dma: %0d write bursts in flight", writes_out);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> reads_out < READ_LIMIT)
+  else $error("tri_dma: AR accepted with %0d read bursts in flight", reads_out);
+
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> writes_out < WRITE_LIMIT)
+  else $error("tri_dma: AW accepted with %0d write bursts in flight", writes_out);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(s_b_valid) <= 1)
+  else $error("tri_dma: two B responses in one cycle");
+
+  // WRITE ORDER
+  // W beats follow the accepted AW lengths in order, and WLAST ends each burst.
+  int unsigned aw_lens[$];
+  int unsigned w_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_lens.delete();
+      w_beat <= 0;
+    end else begin
+      if (m_w_valid && m_w_ready) begin
+        if (aw_lens.size() == 0) begin
+          $error("tri_dma: W beat without an accepted AW");
+        end else if (m_w_last != (w_beat == aw_lens[0])) begin
+          $error("tri_dma: WLAST %0d on beat %0d of a %0d-beat burst", m_w_last, w_beat,
+                 aw_lens[0] + 1);
+        end
+        if (m_w_last) begin
+          if (aw_lens.size() != 0) void'(aw_lens.pop_front());
+          w_beat <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (aw_fire) aw_lens.push_back(int'(m_aw_len));
+    end
+  end
+
+  // LANE REQUESTS
+  // Lane l of a quad carries bank {tile, x, l}, a bulk request of a DMA source.
+  for (genvar l = 0; l < 4; l++) begin : gen_lane
+    wire [REQ_W-1:0] req = m_quad_req[l*REQ_W+:REQ_W];
+    wire [4:0] bank = req[`TRI_REQ_BANK_LSB+:5];
+    wire [5:0] src = req[`TRI_REQ_SRC_LSB+:6];
+    wire [3:0] op = req[`TRI_REQ_OP_LSB+:4];
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_quad_valid && m_quad_lane_valid[l] |->
+        (bank[1:0] == 2'(l)) && (bank[4:3] == m_quad_tile) &&
+        (req[`TRI_REQ_CLS_LSB] == `TRI_CLS_BULK) &&
+        ((src == `TRI_SRC_DMA0) || (src == `TRI_SRC_DMA1)) &&
+        ((op == `TRI_OP_READ) || (op == `TRI_OP_WRITE)))
+    else $error("tri_dma: malformed request on lane %0d", l);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_quad_valid |-> (m_quad_lane_valid != 4'd0))
+  else $error("tri_dma: quad without a word");
+
+  // ONE RESPONSE PER REQUEST
+  // Every response of a DMA source finds a request of that source to its bank.
+  int outstanding[2][NUM_BANKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (outstanding[c, b]) outstanding[c][b] <= 0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          automatic int delta = 0;
+          automatic logic [RSP_W-1:0] rsp = s_sys_rsp[b*RSP_W+:RSP_W];
+          if (s_sys_rsp_valid[b] && (rsp[`TRI_RSP_SRC_LSB+:6] == 6'(`TRI_SRC_DMA0 + c))) begin
+            if (outstanding[c][b] == 0) begin
+              $error("tri_dma: response for channel %0d from bank %0d without a request", c, b);
+            end
+            delta = delta - 1;
+          end
+          outstanding[c][b] <= outstanding[c][b] + delta;
+        end
+      end
+      if (m_quad_valid && m_quad_ready) begin
+        for (int l = 0; l < 4; l++) begin
+          automatic logic [REQ_W-1:0] req = m_quad_req[l*REQ_W+:REQ_W];
+          automatic int b = int'(req[`TRI_REQ_BANK_LSB+:5]);
+          automatic int c = int'(req[`TRI_REQ_SRC_LSB+:6] == 6'(`TRI_SRC_DMA1));
+          if (m_quad_lane_valid[l]) begin
+            outstanding[c][b] <= outstanding[c][b] + 1 -
+                int'(s_sys_rsp_valid[b] &&
+                     (s_sys_rsp[b*RSP_W+`TRI_RSP_SRC_LSB+:6] == 6'(`TRI_SRC_DMA0 + c)));
+          end
+        end
+      end
+    end
+  end
+
+  // INTERRUPTS
+  assert property (@(posedge clk) disable iff (!rst_n) irq_dma == (|irq_host_dma))
+  else $error("tri_dma: irq_dma does not follow the channel interrupt lines");
+
+endmodule
+
+// Staging reservations: beats arrive only into reserved entries.
+module tri_dma_stage_checker #(
+    parameter int DEPTH = 64
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       push,
+    input logic       drain,
+    input logic [6:0] count,
+    input logic [6:0] reserved
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (count <= reserved) && (reserved <= 7'(DEPTH)))
+  else $error("tri_dma: staging holds %0d beats with %0d reserved", count, reserved);
+
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < reserved)
+  else $error("tri_dma: beat pushed without a reserved entry");
+
+  wire unused_drain = drain;
+
+endmodule
+
+bind tri_dma tri_dma_checker u_dma_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_ar_valid       (m_ar_valid),
+    .m_ar_ready       (m_ar_ready),
+    .m_ar_addr        (m_ar_addr),
+    .m_ar_len         (m_ar_len),
+    .s_r_valid        (s_r_valid),
+    .s_r_last         (s_r_last),
+    .m_aw_valid       (m_aw_valid),
+    .m_aw_ready       (m_aw_ready),
+    .m_aw_addr        (m_aw_addr),
+    .m_aw_len         (m_aw_len),
+    .m_w_valid        (m_w_valid),
+    .m_w_ready        (m_w_ready),
+    .m_w_last         (m_w_last),
+    .s_b_valid        (s_b_valid),
+    .m_quad_valid     (m_quad_valid),
+    .m_quad_ready     (m_quad_ready),
+    .m_quad_tile      (m_quad_tile),
+    .m_quad_lane_valid(m_quad_lane_valid),
+    .m_quad_req       (m_quad_req),
+    .s_sys_rsp_valid  (s_sys_rsp_valid),
+    .s_sys_rsp        (s_sys_rsp),
+    .irq_host_dma     (irq_host_dma),
+    .irq_dma          (irq_dma)
+);
+
+bind tri_dma_stage tri_dma_stage_checker #(
+    .DEPTH(DEPTH)
+) u_stage_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .push    (push),
+    .drain   (drain),
+    .count   (count_reg),
+    .reserved(reserved_reg)
+);
