@@ -2,7 +2,7 @@ tri_axi
 =======
 
 tri_axi holds the cluster's two AXI4 ports. The master (``tri_axi_master``) is 128 bits wide
-with a 4-bit ID and carries instruction-cache refills. The slave (``tri_axi_slave``) is 64 bits
+with a 4-bit ID and carries instruction-cache refills and DMA bursts. The slave (``tri_axi_slave``) is 64 bits
 wide and turns host bursts into 32-bit word requests toward the system node. The two halves
 share nothing but the clock and reset.
 
@@ -35,11 +35,11 @@ empty and the tile has fewer than two refills in flight, counted from acceptance
 beat. Both conditions come from flops, so ``s_refill_req_ready`` does not depend on the
 arbiter or on ``m_axi_arready``.
 
-A round-robin arbiter over eight ID slots picks one holding register per cycle and loads a
-register slice that drives AR. The ID is the slot number. Slots 0 to 3 are the tiles. Slots 4
-to 7 belong to the DMA (channel c reads with ID 4+2c and writes with ID 5+2c) and are tied off
-until the DMA is built. The DMA's read slots will then request AR through this arbiter, and its
-write slots will need an AW and W path next to the AR slice, which does not exist yet.
+A round-robin arbiter over eight ID slots picks one request per cycle and loads a register
+slice that drives AR. The ID is the slot number. Slots 0 to 3 are the tiles' holding registers.
+Slots 4 and 6 are the read requests of DMA channels 0 and 1, which present their burst address
+and length directly. Slots 5 and 7 are the DMA write IDs and never request AR. Refills and DMA
+reads therefore share AR round-robin, one AR per cycle.
 
 .. list-table:: Refill read attributes
    :header-rows: 1
@@ -56,17 +56,21 @@ write slots will need an AW and W path next to the AR slice, which does not exis
      - 0, 0b0010, 0b100 (instruction, secure, unprivileged)
 
 RREADY is high in every cycle outside reset, because each cache has reserved space for its
-line. An R beat is registered once and then presented to the tile whose number equals RID,
-with beat 0 carrying bytes 0 to 15. RRESP of SLVERR or DECERR sets ``s_refill_rsp_err`` on that
+line and each DMA channel has reserved staging entries for its bursts. An R beat is registered
+once and then presented to the tile whose number equals RID, with beat 0 carrying bytes 0 to
+15, or to DMA channel c for RID 4+2c. RRESP of SLVERR or DECERR sets ``s_refill_rsp_err`` on that
 beat, and the cache then treats the line as faulted. A beat whose RID names no tile is dropped.
 AXI keeps the beats of one ID in order, so each tile sees its refills in request order.
 
 Write channel
 ~~~~~~~~~~~~~
 
-Nothing writes through the master until the DMA is built. AWVALID and WVALID are held low and
-the AW and W payloads are constant, while BREADY is high outside reset so that a stray write
-response can never block the port.
+Only the DMA writes. tri_dma presents one AW at a time with its channel, address and length,
+and one W beat at a time in AW order, and the master passes each through a register slice, so
+every AW and W output comes from a flop. AWID is 5+2c. AWSIZE is 4 (16 bytes), AWBURST INCR,
+AWLOCK 0, AWCACHE 0b0010 and AWPROT 0b000, and DMA reads use the same attributes. BREADY is high
+outside reset. A B response is registered once and presented to DMA channel c for BID 5+2c,
+and a B with any other ID is dropped.
 
 Slave
 -----
@@ -165,7 +169,8 @@ VALID stays high until READY and its payload is stable meanwhile, that RLAST com
 beat of the oldest read of that RID, that every RID and BID belongs to an outstanding
 transaction, that WLAST matches AWLEN (also when W runs ahead of AW), and that a B comes only
 after its AW and last W beat. It also checks the reset rule above, the limit of two refills per
-tile, that the master's write channel stays idle, that a host tag is never reissued while
+tile, that only the DMA write IDs appear on AW, that no W beat runs ahead of its AW and no B
+ahead of its last W beat, that a host tag is never reissued while
 outstanding, and that host requests stay below offset 0x8_3000. Inside the slave it checks that
 every word response finds its read word pending, or its write burst with an unacknowledged
 word.

@@ -21,6 +21,10 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
      - Staging buffer and realigner of one channel
    * - tri_dma_rsp
      - Per-bank response FIFOs of one channel, reassembling quads in issue order
+   * - tri_dma_walk
+     - Row and beat walker, three per channel (source, destination, AW)
+   * - tri_dma_buffer
+     - Flop register file of the staging buffer, one write and two read ports
 
 Channel operation
 -----------------
@@ -99,7 +103,8 @@ Errors and abort
 ----------------
 
 An error stops the walkers from issuing, and the channel drains everything in flight in the
-same way as an abort. Read bursts in flight are received and dropped, scratchpad reads in
+same way as an abort. A quad that is already in the channel's lane register still leaves,
+while a destination beat still waiting in the staging output register is dropped. Read bursts in flight are received and dropped, scratchpad reads in
 flight are received and dropped, and an AW that was already accepted gets its remaining W
 beats with WSTRB of zero. Scratchpad writes and write bursts in flight are completed and
 acknowledged. When nothing of the descriptor is in flight the channel writes the code into the

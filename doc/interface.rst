@@ -373,7 +373,7 @@ Channel c (c = 0 or 1) has its registers at ``0x040 * c`` inside the block.
 
 A START written while the channel is idle (BUSY low) copies DESC_PTR into CUR_DESC, sets BUSY
 and starts the chain. A START while BUSY is high is ignored, and so is an ABORT while BUSY is
-low. A write with both bits set while BUSY is high is an ABORT. An ABORT sets ABORTING, which
+low. A write with both bits set is an ABORT while BUSY is high and does nothing while it is low. An ABORT sets ABORTING, which
 stays set until BUSY falls. BUSY falls in the cycle the channel has finished the last status
 write of the chain, and CODE, CUR_DESC and IRQ_STATUS take their new values in that cycle.
 CODE is also updated after every descriptor of a chain.
@@ -504,8 +504,9 @@ before the descriptor or the value of its source byte, never anything else. Furt
 DMA abort
 ~~~~~~~~~
 
-From the cycle after the ABORT write is performed the channel issues no new AR, AW or
-scratchpad request except what it needs to finish. It then drains:
+From the cycle after the ABORT write is performed the channel issues no new AR or AW and no
+new scratchpad request, apart from one quad that may already be registered toward the lanes
+and the status write. It then drains:
 
 - Read bursts in flight are received and their data is dropped.
 - Scratchpad reads in flight are received and dropped. A SECDED correction that a bank makes

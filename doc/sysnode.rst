@@ -3,9 +3,8 @@ System node
 
 The system node joins the cluster's AXI ports to the scratchpad and to the register block.
 It contains tri_axi, a copy of the scratchpad mapper (tri_addr_map), the host request path,
-the register port, tri_ctrl and tri_sync. The DMA engine is not built yet, so its register
-block reads as zero, writes to it are ignored, and ``irq_dma`` and ``irq_host_dma`` are held
-low.
+the register port, tri_ctrl, tri_sync and the DMA engine tri_dma, which is described in
+``dma.rst``. ``irq_dma`` of every hart is the DMA's single ``irq_dma`` line.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -24,6 +23,8 @@ low.
      - Boot control, regions, error status, ECC injection, performance counters
    * - tri_sync
      - mtime, mtimecmp, msip, event send and eight barriers
+   * - tri_dma
+     - Two DMA channels, see ``dma.rst``
 
 Host scratchpad path
 --------------------
@@ -46,12 +47,19 @@ head of the buffer may leave:
 
 The head waits while either counter blocks it, so requests behind it wait too and host order
 is kept. While the host is the only user of the lanes the pending limit is the tighter one,
-since a request is pending for as long as it occupies a lane entry. The credits become the
-limit once the DMA shares the lanes.
+since a request is pending for as long as it occupies a lane entry.
+
+The DMA shares the lanes and the credit counters. It presents one quad at a time, up to four
+word requests on the four lanes of one tile. The quad is granted when every bank it names has
+a credit and the host does not issue on any of its lanes in that cycle, so the host has
+priority on a shared lane and the two never take the same bank's credit in one cycle. A
+granted quad is registered in four DMA payload registers, one per lane position, and a per-lane
+select picks the host or the DMA payload. The host cannot starve the DMA, since its pending
+limit allows it at most two requests per bank round trip.
 
 Responses come back on the 32 bank lanes without backpressure. Each lane writes the responses
 from source 32 into its own two-entry FIFO, which cannot overflow because of the pending limit,
-and responses for other sources (the DMA channels, later) are not taken. A register response
+and responses for the DMA channels are left to tri_dma. A register response
 for the host goes straight into the output register. Otherwise one bank FIFO is drained per
 cycle, round-robin. A bank response reaches ``m_host_rsp`` two cycles after it arrives at the
 earliest. A continuous stream of host register reads delays the scratchpad responses, because
@@ -182,7 +190,8 @@ can mark words as uncorrectable.
    * - event_send
      - Pulse timing and byte enables
    * - host_registers
-     - Register reads and writes through the slave, DMA block, DECERR beyond it
+     - Register reads and writes through the slave, the write-only DMA CTRL register, DECERR
+       beyond the DMA block
    * - concurrent_registers
      - Four links and the host at once, back-to-back link streams, wait bound of four cycles
    * - spm_basic

@@ -517,7 +517,9 @@ end.
      - 1
      - OR of both lines, from a flop, fanned out to every hart's mip bit 17
 
-Every output is low in the cycles ``rst_n`` is low. The system node grants a quad when every
+tri_axi has the same AR, R, AW, W and B signals as ``s_dma_*`` ports (``s_dma_ar_valid``,
+``s_dma_r_data``, ``s_dma_aw_channel`` and so on) and maps them onto the master's IDs. Every
+output is low in the cycles ``rst_n`` is low. The system node grants a quad when every
 bank named by a valid lane has a lane credit and the host does not issue on any of those lanes
 in the same cycle. It then registers the four lane requests beside the host's, and both share
 the credit counters of ``tri_sysnode_host``.

@@ -14,16 +14,27 @@ module tri_dma_buffer #(
     output wire [ WIDTH-1:0] read_data_b
 );
 
-  // Entries carry no reset, since the FIFO count covers only written entries
-  reg [WIDTH-1:0] entry_reg[0:DEPTH-1];
+  // Entries carry no reset, since the FIFO count covers only written entries.
+  // Each entry is its own register so that synthesis builds flops, not a
+  // memory array, which the flow limits to 4096 bits.
+  wire [WIDTH-1:0] entry[0:DEPTH-1];
 
-  always @(posedge clk) begin
-    if (write_enable) begin
-      entry_reg[write_addr] <= write_data;
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : gen_entry
+      reg [WIDTH-1:0] data_reg;
+
+      always @(posedge clk) begin
+        if (write_enable && (write_addr == e)) begin
+          data_reg <= write_data;
+        end
+      end
+
+      assign entry[e] = data_reg;
     end
-  end
+  endgenerate
 
-  assign read_data_a = entry_reg[read_addr_a];
-  assign read_data_b = entry_reg[read_addr_b];
+  assign read_data_a = entry[read_addr_a];
+  assign read_data_b = entry[read_addr_b];
 
 endmodule

@@ -534,16 +534,17 @@ module tri_dma_chan #(
 
   wire       b_error = s_b_valid && s_b_err;
   wire [7:0] b_code = s_b_decerr ? CODE_WR_DECERR : CODE_WR_SLVERR;
+  // The lowest code wins when several errors meet in one cycle
   reg  [7:0] new_error;
   always @(*) begin
     new_error = CODE_NONE;
     if (ack_err) begin
       new_error = CODE_SPM_ERR;
     end
-    if (b_error) begin
+    if (b_error && ((new_error == CODE_NONE) || (b_code < new_error))) begin
       new_error = b_code;
     end
-    if (stage_error) begin
+    if (stage_error && ((new_error == CODE_NONE) || (stage_code < new_error))) begin
       new_error = stage_code;
     end
   end
@@ -724,8 +725,9 @@ module tri_dma_chan #(
               fetch_got_reg     <= 2'd0;
               status_issued_reg <= 1'b0;
             end else begin
-              last_code_reg   <= abort_reg ? CODE_ABORTED : code_reg;
-              state_reg       <= S_IDLE;
+              last_code_reg <= abort_reg ? CODE_ABORTED : code_reg;
+              abort_reg     <= 1'b0;
+              state_reg     <= S_IDLE;
             end
           end
         end
