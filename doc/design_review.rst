@@ -53,7 +53,8 @@ First review
      - serious
      - The acceptance workload stores one access unit per 128 contiguous bytes and moves
        rows of them with 2D descriptors. The bound for raster rows is stated.
-     - DMA not built; throughput and raster tests are in the test plan
+     - The bound is stated in the interface specification (DMA bursts and bandwidth). The
+       throughput and raster tests belong to the DMA verification and have not run yet
    * - 5
      - With the row shift clamped for pitches under 128 bytes, rows 1 and 32 of a column map
        to one bank.

@@ -85,7 +85,8 @@ module tri_dma_chan #(
   // CHECK SEQUENCE
   localparam [4:0] CHECK_MULTIPLY_END = 5'd16;
   localparam [4:0] CHECK_SUM = 5'd17;
-  localparam [4:0] CHECK_DECIDE = 5'd18;
+  localparam [4:0] CHECK_RANGE = 5'd18;
+  localparam [4:0] CHECK_DECIDE = 5'd19;
   localparam [48:0] SPM_LAST = 49'h7_FFFF;
 
 
@@ -558,6 +559,7 @@ module tri_dma_chan #(
   reg  [47:0] product_reg;
   reg  [48:0] first_reg;
   reg  [48:0] last_reg;
+  reg         range_bad_reg;
 
   wire [48:0] window_base_wide = {17'd0, WINDOW_BASE};
   wire [48:0] spm_offset = {17'd0, spm_addr} - window_base_wide;
@@ -565,6 +567,7 @@ module tri_dma_chan #(
   wire [48:0] high_start = ($signed(first_reg) < $signed(last_reg)) ? last_reg : first_reg;
   wire [48:0] high_end = high_start + {33'd0, row_bytes_m1};
   wire        range_bad = low_start[48] || ($signed(high_end) > $signed(SPM_LAST));
+  wire        desc_bad = fields_bad || range_bad_reg;
   wire        fields_bad = (row_bytes == 16'd0) || (rows == 16'd0) ||
                            (next_link && ((desc_next_reg[31:19] != 13'd0) ||
                                           (desc_next_reg[4:1] != 4'd0)));
@@ -581,7 +584,7 @@ module tri_dma_chan #(
   wire [ 7:0] final_code = (code_reg == CODE_NONE) ? CODE_OK : code_reg;
   wire        follow = (code_reg == CODE_OK) && next_link && !abort_reg;
 
-  assign walk_load = (state_reg == S_CHECK) && check_done && !fields_bad && !range_bad &&
+  assign walk_load = (state_reg == S_CHECK) && check_done && !desc_bad &&
                      !fetch_err_reg && !abort_reg;
 
   always @(posedge clk) begin
@@ -609,6 +612,7 @@ module tri_dma_chan #(
       product_reg         <= 48'd0;
       first_reg           <= 49'd0;
       last_reg            <= 49'd0;
+      range_bad_reg       <= 1'b0;
     end else begin
       if (abort && (state_reg != S_IDLE)) begin
         abort_reg <= 1'b1;
@@ -668,16 +672,18 @@ module tri_dma_chan #(
           end else if (check_step_reg == CHECK_SUM) begin
             first_reg <= spm_offset;
             last_reg  <= spm_offset + {product_reg[47], product_reg};
+          end else if (check_step_reg == CHECK_RANGE) begin
+            range_bad_reg <= range_bad;
           end
           if (check_done) begin
             if (fetch_err_reg) begin
               code_reg <= CODE_SPM_ERR;
             end else if (abort_reg) begin
               code_reg <= CODE_ABORTED;
-            end else if (fields_bad || range_bad) begin
+            end else if (desc_bad) begin
               code_reg <= CODE_BAD_DESC;
             end
-            if (fetch_err_reg || abort_reg || fields_bad || range_bad) begin
+            if (fetch_err_reg || abort_reg || desc_bad) begin
               state_reg         <= S_STATUS;
               status_issued_reg <= 1'b0;
             end else begin

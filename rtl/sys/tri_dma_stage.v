@@ -79,7 +79,8 @@ module tri_dma_stage #(
 
   reg  [12:0] source_left_reg;
   wire [12:0] source_left = dest_first ? row_source_beats : source_left_reg;
-  wire        need_two = !lead && (source_left > 13'd1);
+  // Equal offsets copy beat for beat, so the next beat is not waited for
+  wire        need_two = !lead && (source_left > 13'd1) && (shift != 4'd0);
   wire        have = need_two ? (count_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1}) :
                                 (count_reg != {COUNT_W{1'b0}});
 
