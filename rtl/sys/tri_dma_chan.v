@@ -567,10 +567,10 @@ module tri_dma_chan #(
   wire [48:0] high_start = ($signed(first_reg) < $signed(last_reg)) ? last_reg : first_reg;
   wire [48:0] high_end = high_start + {33'd0, row_bytes_m1};
   wire        range_bad = low_start[48] || ($signed(high_end) > $signed(SPM_LAST));
-  wire        desc_bad = fields_bad || range_bad_reg;
   wire        fields_bad = (row_bytes == 16'd0) || (rows == 16'd0) ||
                            (next_link && ((desc_next_reg[31:19] != 13'd0) ||
                                           (desc_next_reg[4:1] != 4'd0)));
+  wire        desc_bad = fields_bad || range_bad_reg;
   wire        check_done = (check_step_reg == CHECK_DECIDE);
 
   // SEQUENCER
