@@ -466,7 +466,7 @@ DMA status codes
    * - 0x06
      - SPM_ERR
      - A scratchpad read of data or of the descriptor found an uncorrectable word, or a
-       sub-word write of the descriptor returned an error
+       sub-word data write of the descriptor (DIR 0) returned an error
    * - 0x07
      - BAD_DESC
      - The descriptor failed its check, nothing was transferred
@@ -480,8 +480,10 @@ A descriptor is bad when any of these holds:
 - LINK is set and NEXT has a bit set in [31:19] or [4:1], so the next pointer lies outside the
   scratchpad or is not 32-byte aligned.
 - Some byte of some scratchpad-side row lies outside the scratchpad, that is outside
-  ``WINDOW_BASE`` to ``WINDOW_BASE + 0x7_FFFF``. The rows are computed exactly, without wrap.
-  Because row starts are linear in r, the check covers the first and the last row.
+  ``WINDOW_BASE`` to ``WINDOW_BASE + 0x7_FFFF``. The rows are computed exactly, without wrap,
+  so a first row starting below WINDOW_BASE and a last row (of either stride sign) reaching
+  below or past the scratchpad are both bad. Because row starts are linear in r, the check
+  covers the first and the last row.
 
 When the channel finishes a descriptor with a code other than OK, it writes the code into
 DESC_STATUS, puts it into STATUS.CODE, sets ERROR, clears BUSY and does not follow NEXT. If
@@ -505,8 +507,8 @@ DMA abort
 ~~~~~~~~~
 
 From the cycle after the ABORT write is performed the channel issues no new AR or AW and no
-new scratchpad request, apart from one quad that may already be registered toward the lanes
-and the status write. It then drains:
+new scratchpad request, apart from the status write and at most two quads that were already
+built (one registered toward the lanes, one in the staging output). It then drains:
 
 - Read bursts in flight are received and their data is dropped.
 - Scratchpad reads in flight are received and dropped. A SECDED correction that a bank makes

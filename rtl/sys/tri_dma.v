@@ -179,8 +179,8 @@ module tri_dma #(
     end
   end
 
-  assign irq_host_dma = irq_host_reg;
-  assign irq_dma      = irq_dma_reg;
+  assign irq_host_dma = irq_host_reg & {NUM_CHANNELS{rst_n}};
+  assign irq_dma      = irq_dma_reg && rst_n;
 
   // CHANNELS
   generate

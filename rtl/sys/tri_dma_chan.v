@@ -276,6 +276,7 @@ module tri_dma_chan #(
   // STAGING BUFFER
   wire         in_xfer = (state_reg == S_XFER);
   wire         stage_drain = in_xfer && stop_reg;
+  wire         stage_discard;
   wire         stage_reserve;
   wire [  4:0] stage_reserve_beats;
   wire [  6:0] stage_space;
@@ -295,6 +296,7 @@ module tri_dma_chan #(
       .clk              (clk),
       .rst_n            (rst_n),
       .drain            (stage_drain),
+      .discard          (stage_discard),
       .reserve          (stage_reserve),
       .reserve_beats    (stage_reserve_beats),
       .space            (stage_space),
@@ -344,7 +346,9 @@ module tri_dma_chan #(
   assign m_w_valid = in_xfer && dir_from_spm && stage_out_valid;
   assign m_w_data = stage_out_data;
   assign m_w_strb = stage_out_strb;
-  assign draining = stage_drain;
+  // A beat already in the output register still goes out with its data, so a
+  // presented W beat never changes. Zero-strobe beats follow once it is gone.
+  assign draining = stage_drain && !stage_out_valid;
 
   // QUAD CANDIDATE
   // One quad register carries descriptor reads, data reads, data writes and
@@ -394,7 +398,7 @@ module tri_dma_chan #(
           cand_words = read_words;
           cand_is_data_read = 1'b1;
         end else begin
-          cand_valid = stage_out_valid && !stop_reg;
+          cand_valid = stage_out_valid;
           cand_write = 1'b1;
           cand_quad = stage_out_beat[15:0];
           cand_words = write_words;
@@ -477,7 +481,23 @@ module tri_dma_chan #(
   assign stage_reserve = (quad_load && cand_is_data_read) || ar_accept;
   assign stage_reserve_beats = ar_accept ? src_burst : 5'd1;
   assign src_step = (quad_load && cand_is_data_read) || ar_accept;
-  assign stage_out_ready = dir_from_spm ? m_w_ready : (quad_free && !stop_reg);
+  assign stage_out_ready = dir_from_spm ? m_w_ready : quad_free;
+
+  // W BEATS OWED
+  // Beats of accepted AWs not yet sent. During a drain an output beat that no
+  // accepted AW covers is dropped, because its AW will never be issued.
+  reg  [7:0] w_owed_reg;
+  wire       w_taken = dir_from_spm && stage_out_valid && m_w_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_owed_reg <= 8'd0;
+    end else begin
+      w_owed_reg <= w_owed_reg + (aw_step ? {3'd0, aw_burst} : 8'd0) - {7'd0, w_taken};
+    end
+  end
+
+  assign stage_discard = stage_drain && dir_from_spm && (w_owed_reg == 8'd0);
 
   // QUAD REGISTER
   reg               quad_valid_reg;

@@ -6,6 +6,7 @@ module tri_dma_stage #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire         drain,
+    input  wire         discard,  // drop the output beat
 
     // RESERVATION AND FILL
     input  wire         reserve,
@@ -142,7 +143,7 @@ module tri_dma_stage #(
       if (fire_good) begin
         source_left_reg <= source_left - {11'd0, pop_row};
       end
-      if (drain) begin
+      if (discard) begin
         out_valid_reg <= 1'b0;
       end else if (out_free) begin
         out_valid_reg <= fire_good;
