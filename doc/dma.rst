@@ -24,7 +24,8 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
    * - tri_dma_walk
      - Row and beat walker, three per channel (source, destination, AW)
    * - tri_dma_buffer
-     - Flop register file of the staging buffer, one write and two read ports
+     - Flop register file of the staging buffer, split into even and odd halves so that two
+       consecutive entries are read with one multiplexer per half
 
 Channel operation
 -----------------

@@ -53,21 +53,19 @@ module tri_dma_stage #(
 
   wire [ENTRY_W-1:0] head_entry;
   wire [ENTRY_W-1:0] next_entry;
-  wire [ ADDR_W-1:0] head_plus_one = head_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
 
   tri_dma_buffer #(
       .DEPTH (DEPTH),
       .ADDR_W(ADDR_W),
       .WIDTH (ENTRY_W)
   ) u_buffer (
-      .clk         (clk),
-      .write_enable(push),
-      .write_addr  (tail_reg),
-      .write_data  ({push_err, push_data}),
-      .read_addr_a (head_reg),
-      .read_data_a (head_entry),
-      .read_addr_b (head_plus_one),
-      .read_data_b (next_entry)
+      .clk           (clk),
+      .write_enable  (push),
+      .write_addr    (tail_reg),
+      .write_data    ({push_err, push_data}),
+      .read_addr     (head_reg),
+      .read_data     (head_entry),
+      .read_data_next(next_entry)
   );
 
   // WINDOW SELECTION
