@@ -70,6 +70,18 @@ run-unit-%:
 unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
 
+# DMA RANDOM SUITE (outside CI)
+# More seeds, abort points and random chains than the CI run of unit-dma
+DMA_SEEDS ?= 1 2 3 4 5 6 7 8
+unit-dma-long: build-unit-dma
+	@cd $(BUILD)/unit/dma && passed=0; failed=0; for s in $(DMA_SEEDS); do \
+	  if ./tb_dma +seed=$$s +abort_rounds=20 +random_rounds=4 > long_$$s.log 2>&1; then \
+	    passed=$$((passed+1)); \
+	  else \
+	    failed=$$((failed+1)); echo "FAIL seed_$$s"; grep -E "^CASE [^ ]+: FAIL" long_$$s.log; \
+	  fi; \
+	done; echo "dma_long: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
 # TEST
 test:
 	@bash dv/run_tests.sh $(CI_UNITS)

@@ -205,6 +205,166 @@ class Model:
         return lines
 
 
+# DMA
+DMA_OK = 0x01
+DMA_RD_SLVERR = 0x02
+DMA_RD_DECERR = 0x03
+DMA_WR_SLVERR = 0x04
+DMA_WR_DECERR = 0x05
+DMA_SPM_ERR = 0x06
+DMA_BAD_DESC = 0x07
+DMA_ABORTED = 0x08
+DESC_BYTES = 32
+
+
+class Descriptor:
+    def __init__(self, words):
+        self.src, self.dst = words[0], words[1]
+        self.row_bytes = words[2] & 0xFFFF
+        self.rows = words[2] >> 16
+        self.src_stride = signed(words[3])
+        self.dst_stride = signed(words[4])
+        self.to_external = bool(words[5] & 1)
+        self.irq = bool(words[5] & 2)
+        self.next = words[6]
+
+    def spm_side(self):
+        if self.to_external:
+            return self.src, self.src_stride
+        return self.dst, self.dst_stride
+
+    def bad(self):
+        if self.row_bytes == 0 or self.rows == 0:
+            return True
+        if self.next & 1 and (self.next >> 19 or self.next & 0x1E):
+            return True
+        start, stride = self.spm_side()
+        for row in (0, self.rows - 1):
+            first = start + row * stride
+            if first < WINDOW_BASE or first + self.row_bytes > WINDOW_BASE + SPM_SIZE:
+                return True
+        return False
+
+
+class DmaModel:
+    """Channel behaviour of the interface specification over a Model's
+    scratchpad and a byte map of external memory."""
+
+    def __init__(self, model):
+        self.model = model
+        self.ext = {}  # byte address -> value
+        self.ext_expected = set()  # word addresses
+        self.slverr = []  # (lo, hi) byte ranges of the memory model
+        self.decerr = []
+        self.status = {}  # channel -> (code, last descriptor offset, done irq)
+
+    def ext_fill(self, addr, value):
+        for byte in range(4):
+            self.ext[addr + byte] = (value >> 8 * byte) & 0xFF
+        self.model.directives.append("extfill %08x %08x" % (addr, value & 0xFFFF_FFFF))
+
+    def ext_word(self, addr):
+        return sum(self.ext.get(addr + byte, 0) << 8 * byte for byte in range(4))
+
+    def ext_expect(self, addr):
+        self.ext_expected.add(addr & ~3)
+
+    def descriptor(self, offset, src, dst, row_bytes, rows, src_stride=0, dst_stride=0,
+                   to_external=False, irq=False, next_offset=None):
+        """Writes a descriptor into the scratchpad before the start."""
+        if offset % DESC_BYTES:
+            raise ModelError("descriptor %05x is not 32-byte aligned" % offset)
+        next_word = 0 if next_offset is None else (next_offset & 0x7FFE0) | 1
+        words = [src, dst, (rows << 16) | row_bytes, src_stride & 0xFFFF_FFFF,
+                 dst_stride & 0xFFFF_FFFF, int(to_external) | int(irq) << 1, next_word, 0]
+        for index, word in enumerate(words):
+            self.model.fill(WINDOW_BASE + offset + 4 * index, word)
+
+    def _spm_byte(self, addr):
+        value, status = self.model.read(addr & ~3)
+        if status == "uncorrectable":
+            return None
+        return (value >> 8 * (addr & 3)) & 0xFF
+
+    def _ext_error(self, beat):
+        for lo, hi in self.decerr:
+            if lo <= beat < hi:
+                return DMA_RD_DECERR
+        for lo, hi in self.slverr:
+            if lo <= beat < hi:
+                return DMA_RD_SLVERR
+        return None
+
+    def _transfer(self, desc):
+        """Copies every row in order and returns the code."""
+        for row in range(desc.rows):
+            src = (desc.src + row * desc.src_stride) & 0xFFFF_FFFF
+            dst = (desc.dst + row * desc.dst_stride) & 0xFFFF_FFFF
+            data = []
+            for index in range(desc.row_bytes):
+                if desc.to_external:
+                    value = self._spm_byte(src + index)
+                    if value is None:
+                        return DMA_SPM_ERR
+                else:
+                    if index == 0 or (src + index) & 15 == 0:
+                        error = self._ext_error((src + index) & ~15)
+                        if error is not None:
+                            return error
+                    value = self.ext.get((src + index) & 0xFFFF_FFFF, 0)
+                data.append(value)
+            if desc.to_external:
+                for index, value in enumerate(data):
+                    if index == 0 or (dst + index) & 15 == 0:
+                        error = self._ext_error((dst + index) & ~15)
+                        if error is not None:
+                            return error + 2
+                    self.ext[(dst + index) & 0xFFFF_FFFF] = value
+                    self.ext_expect(dst + index)
+            else:
+                words = {}
+                for index, value in enumerate(data):
+                    addr = dst + index
+                    word_value, be = words.get(addr & ~3, (0, 0))
+                    words[addr & ~3] = (word_value | value << 8 * (addr & 3), be | 1 << (addr & 3))
+                for addr, (value, be) in sorted(words.items()):
+                    if self.model.write(addr, value, be) == "uncorrectable":
+                        return DMA_SPM_ERR
+                    self.model.expect(addr)
+        return DMA_OK
+
+    def run(self, channel, offset):
+        """Walks the chain from offset as channel does and records its start."""
+        self.model.directives.append("dma %d %05x" % (channel, offset))
+        done_irq = False
+        for _ in range(4096):
+            words = []
+            code = None
+            for index in range(7):
+                value, status = self.model.read(WINDOW_BASE + offset + 4 * index)
+                if status == "uncorrectable":
+                    code = DMA_SPM_ERR
+                words.append(value or 0)
+            desc = Descriptor(words + [0])
+            if code is None:
+                code = DMA_BAD_DESC if desc.bad() else self._transfer(desc)
+            status_addr = WINDOW_BASE + offset + 0x1C
+            self.model.write(status_addr, code)
+            self.model.expect(status_addr)
+            if code == DMA_OK and desc.irq:
+                done_irq = True
+            if code != DMA_OK or not desc.next & 1:
+                break
+            offset = desc.next & 0x7FFE0
+        else:
+            raise ModelError("descriptor chain does not end")
+        self.status[channel] = (code, offset, done_irq)
+        self.model.directives.append("dmadone %d %02x %05x %d" % (channel, code, offset, int(done_irq)))
+
+    def image(self):
+        return ["ext %08x %08x" % (addr, self.ext_word(addr)) for addr in sorted(self.ext_expected)]
+
+
 # MAPPING PROPERTIES
 def check_mapping():
     """The properties the 2D map relies on, for every pitch."""
@@ -258,10 +418,11 @@ def main():
     if not args.ops:
         parser.error("an operation list is needed")
     model = Model()
-    namespace = {"m": model, "WINDOW_BASE": WINDOW_BASE}
+    dma = DmaModel(model)
+    namespace = {"m": model, "dma": dma, "WINDOW_BASE": WINDOW_BASE}
     with open(args.ops) as source:
         exec(compile(source.read(), args.ops, "exec"), namespace)
-    lines = model.image()
+    lines = model.image() + dma.image()
     text = "\n".join(lines) + "\n"
     if args.output:
         with open(args.output, "w") as out:

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+dv/tb
+-y rtl/sys
+-y rtl/xbar
+-y rtl/lib
+dv/tb/tri_tb_pkg.sv
+dv/tb/tri_axi_if.sv
+dv/tb/tri_axi_mem.sv
+rtl/sys/tri_dma.v
+dv/unit/dma/tb_dma.sv
