@@ -31,8 +31,9 @@ RISCV_FLAGS := -march=rv32imac_zicsr_zifencei -mabi=ilp32 -mcmodel=medany -O2 \
 
 # PROGRAMS
 TOP_PROGRAMS := smoke addrmap order amo amo_lrsc resv waw lat_local hammer barrier \
-                fencei refill_err buserr irq_ext event timer
-TOP_EXPECTS  := smoke addrmap order amo amo_ecc resv hammer buserr secded
+                fencei refill_err buserr irq_ext event timer dma_kernel dma_hammer dma_abort
+TOP_EXPECTS  := smoke addrmap order amo amo_ecc resv hammer buserr secded dma_mixed dma_accept \
+                dma_hammer dma_abort dma_raster
 
 src_amo_lrsc := amo.S
 def_amo_lrsc := -DUSE_LRSC
@@ -70,10 +71,11 @@ P = +hex=$(TOP_BUILD)/prog/$(1).hex
 E = +expect=$(TOP_BUILD)/expect/$(1).txt
 TOP_TESTS := host_regs host_bursts smoke addrmap order order_stress amo_add amo_lrsc \
              amo_add_ecc amo_lrsc_ecc resv waw lat_local hammer barrier reset fencei \
-             refill_err buserr irq_ext event timer secded
+             refill_err buserr irq_ext event timer secded dma_mixed dma_hammer dma_accept \
+             dma_raster dma_abort_ecc
 ifeq ($(TOP_CONFIG),minimal)
 # These inject ECC errors, which need SECDED.
-TOP_TESTS := $(filter-out addrmap amo_add_ecc amo_lrsc_ecc buserr secded,$(TOP_TESTS))
+TOP_TESTS := $(filter-out addrmap amo_add_ecc amo_lrsc_ecc buserr secded dma_abort_ecc,$(TOP_TESTS))
 endif
 
 args_host_regs    := +test=host_regs
@@ -105,6 +107,17 @@ args_irq_ext      := +test=program $(call P,irq_ext) +harts=0201
 args_event        := +test=program $(call P,event) +harts=ffff
 args_timer        := +test=program $(call P,timer) +harts=ffff
 args_secded       := +test=secded $(call E,secded)
+args_dma_mixed    := +test=dma $(call P,dma_kernel) $(call E,dma_mixed) +harts=ffff +check_latency
+args_dma_hammer   := +test=dma $(call P,dma_hammer) $(call E,dma_hammer) +harts=ffff \
+                     +host_traffic=3e814 +check_latency +timeout=400000
+# The memory answers at full rate here, since its random R stall alone would
+# keep the channel under 90%.
+args_dma_accept   := +test=dma $(call P,dma_kernel) $(call E,dma_accept) +harts=ffff \
+                     +check_latency +bandwidth_target=90 +mem_stall=0 +timeout=600000
+# One-beat rows, printed against the bound 16 / (120 + 1) of the DMA specification
+args_dma_raster   := +test=dma $(call P,dma_kernel) $(call E,dma_raster) +harts=ffff \
+                     +bandwidth_bound=13 +mem_stall=0 +timeout=600000
+args_dma_abort_ecc := +test=dma_abort_ecc $(call P,dma_abort) $(call E,dma_abort) +harts=ffff
 
 # Data-race-free programs are also compared with Spike commit by commit:
 # number of harts Spike runs, harts compared (hex), Spike steps.
@@ -126,7 +139,7 @@ test-top: $(TOP_BUILD)/obj/tb_cluster top-programs
 	  start=$$SECONDS; mkdir -p commit; \
 	  [ -n "$$spike" ] && args="$$args +commit_log=commit/$${t}_hart"; \
 	  ./obj/tb_cluster +verilator+seed+$(SEED) +seed=$(SEED) $$args > $$t.log 2>&1; rc=$$?; \
-	  grep -E '^(LATENCY|BARRIER)' $$t.log; \
+	  grep -E '^(LATENCY|BARRIER|BANDWIDTH|DMA abort)' $$t.log; \
 	  if [ $$rc -eq 0 ] && [ -n "$$spike" ]; then \
 	    read -r harts mask steps <<< "$$spike"; \
 	    prog=$$(sed -E 's/.*\+hex=([^ ]*).*/\1/' <<< "$$args"); \

@@ -196,6 +196,13 @@ module tb_cluster #(
   int probe_bank[$];
   int probe_row[$];
   int inject_bank = -1;
+  logic [31:0] exp_ext_addr[$];  // external memory words after the DMA
+  logic [31:0] exp_ext_value[$];
+  int dma_start_channel[$];
+  logic [31:0] dma_start_ptr[$];
+  int dma_done_code[2] = '{-1, -1};
+  logic [31:0] dma_done_ptr[2];
+  bit dma_done_irq[2];
   logic [31:0] inject_mask, inject_check;
   int inject_count;
 
@@ -327,6 +334,26 @@ module tb_cluster #(
           probe_addr.push_back(a);
           probe_bank.push_back(int'(b));
           probe_row.push_back(int'(c));
+        end
+        "extfill": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          mem.write_word(a, b);
+        end
+        "ext": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          exp_ext_addr.push_back(a);
+          exp_ext_value.push_back(b);
+        end
+        "dma": begin
+          void'($fscanf(fd, "%d %h", a, b));
+          dma_start_channel.push_back(int'(a));
+          dma_start_ptr.push_back(b);
+        end
+        "dmadone": begin
+          void'($fscanf(fd, "%d %h %h %d", a, b, c, d));
+          dma_done_code[a[0]] = int'(b);
+          dma_done_ptr[a[0]] = c;
+          dma_done_irq[a[0]] = d[0];
         end
         "inject": begin
           void'($fscanf(fd, "%d %h %h %d", a, b, c, d));
@@ -707,6 +734,7 @@ module tb_cluster #(
   endtask
 
   `include "tb_cluster_tests.svh"
+  `include "tb_dma_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -734,6 +762,8 @@ module tb_cluster #(
       "addr_probe": test_addr_probe();
       "secded": test_secded();
       "reset": test_reset();
+      "dma": test_dma();
+      "dma_abort_ecc": test_dma_abort_ecc();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();

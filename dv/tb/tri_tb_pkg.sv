@@ -144,6 +144,11 @@ package tri_tb_pkg;
     return int'(addr[6:5]);
   endfunction
 
+  // DMA OBSERVATION (bound monitors)
+  longint unsigned dma_abort_cycle[2];
+  int dma_abort_corr_banks[2];  // banks with a queued correction when the abort was performed
+  int corr_pending_banks;
+
   // ONE AXI BURST (memory model and host master bookkeeping)
   class axi_burst;
     int id;

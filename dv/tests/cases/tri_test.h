@@ -28,6 +28,7 @@
 #define MBOX_ACK (MBOX + 0x0C0)
 #define MBOX_REQ_ADDR (MBOX + 0x140)
 #define MBOX_REQ_DATA (MBOX + 0x180)
+#define MBOX_ARG (MBOX + 0x100)
 #define MBOX_SEQ (MBOX + 0x1C0)
 #define MBOX_PASS 0x600D
 #define MBOX_FAIL 0x0BAD0000

@@ -1,0 +1,283 @@
+// DMA MONITORS
+bind tri_dma tri_dma_abort_mon u_tb_dma_abort_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_reg_valid(s_reg_valid),
+    .s_reg_write(s_reg_write),
+    .s_reg_be(s_reg_be),
+    .s_reg_addr(s_reg_addr),
+    .s_reg_wdata(s_reg_wdata)
+);
+
+bind tri_bank_wfifo tri_wfifo_mon u_tb_wfifo_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .corr_taken(corr_taken),
+    .valid_reg(valid_reg)
+);
+
+// DMA READ BANDWIDTH
+// Beats with a DMA read ID over the cycles from the first DMA AR handshake to
+// the last DMA R beat, as seen on the cluster's AXI master.
+localparam logic [3:0] DMA_READ_ID0 = 4'd4;
+localparam logic [3:0] DMA_READ_ID1 = 4'd6;
+longint unsigned dma_first_ar;
+longint unsigned dma_last_r;
+longint unsigned dma_read_beats;
+bit dma_ar_seen;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (m_axi.arvalid && m_axi.arready && (m_axi.arid == DMA_READ_ID0 || m_axi.arid == DMA_READ_ID1)
+        && !dma_ar_seen) begin
+      dma_ar_seen  = 1;
+      dma_first_ar = cycle;
+    end
+    if (m_axi.rvalid && m_axi.rready && (m_axi.rid == DMA_READ_ID0 || m_axi.rid == DMA_READ_ID1))
+    begin
+      dma_read_beats++;
+      dma_last_r = cycle;
+    end
+  end
+end
+
+// DMA REGISTERS
+localparam int DMA_DESC_PTR = 0;
+localparam int DMA_CTRL = 1;
+localparam int DMA_STATUS = 2;
+localparam int DMA_CUR_DESC = 3;
+localparam int DMA_IRQ_EN = 4;
+localparam int DMA_IRQ_STATUS = 5;
+localparam int DMA_CODE_OK = 1;
+localparam int DMA_CODE_ABORTED = 8;
+
+function automatic logic [19:0] dma_reg(int c, int word);
+  return DMA + 20'(64 * c + 4 * word);
+endfunction
+
+task automatic dma_start(int c, logic [31:0] ptr);
+  host.write32(dma_reg(c, DMA_IRQ_EN), 32'h3);
+  host.write32(dma_reg(c, DMA_IRQ_STATUS), 32'h3);
+  host.write32(dma_reg(c, DMA_DESC_PTR), ptr);
+  host.write32(dma_reg(c, DMA_CTRL), 32'h1);
+endtask
+
+task automatic dma_wait(int c, longint unsigned limit, output logic [31:0] status);
+  longint unsigned begin_cycle;
+  begin_cycle = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    host.read32(dma_reg(c, DMA_STATUS), status);
+  end while (status[0] && cycle - begin_cycle < limit);
+  if (status[0]) tb_error($sformatf("DMA channel %0d still busy after %0d cycles", c, limit));
+endtask
+
+// Final registers of a channel against the model's end of chain
+task automatic dma_check_done(int c, logic [31:0] status);
+  logic [31:0] cur, irq_status;
+  if (dma_done_code[c] < 0) begin
+    tb_error($sformatf("no model result for DMA channel %0d", c));
+    return;
+  end
+  host.read32(dma_reg(c, DMA_CUR_DESC), cur);
+  host.read32(dma_reg(c, DMA_IRQ_STATUS), irq_status);
+  if (int'(status[15:8]) != dma_done_code[c] || status[1:0] != 0)
+    tb_error($sformatf("DMA channel %0d STATUS %h, expected code %0d", c, status, dma_done_code[c]));
+  if (cur != dma_done_ptr[c])
+    tb_error($sformatf("DMA channel %0d CUR_DESC %h, expected %h", c, cur, dma_done_ptr[c]));
+  if (irq_status[1:0] != {dma_done_code[c] != DMA_CODE_OK, dma_done_irq[c]})
+    tb_error($sformatf("DMA channel %0d IRQ_STATUS %h", c, irq_status));
+  if (irq_host_dma[c] !== |irq_status[1:0])
+    tb_error($sformatf("irq_host_dma[%0d] %b with IRQ_STATUS %h", c, irq_host_dma[c], irq_status));
+endtask
+
+// Starts every chain of the model's list at once and waits for all of them
+task automatic dma_run_chains();
+  logic [31:0] status;
+  foreach (dma_start_channel[i]) dma_start(dma_start_channel[i], dma_start_ptr[i]);
+  foreach (dma_start_channel[i]) begin
+    dma_wait(dma_start_channel[i], 400000, status);
+    if (!status[0]) dma_check_done(dma_start_channel[i], status);
+  end
+  tb_info($sformatf("DMA chains done on %0d channels", dma_start_channel.size()));
+endtask
+
+task automatic check_ext();
+  int mismatches;
+  mismatches = 0;
+  foreach (exp_ext_addr[i]) begin
+    logic [31:0] got;
+    got = mem.read_word(exp_ext_addr[i]);
+    if (got !== exp_ext_value[i]) begin
+      mismatches++;
+      tb_error($sformatf("external word %h: %h, expected %h", exp_ext_addr[i], got, exp_ext_value[i]));
+    end
+  end
+  tb_info($sformatf("checked %0d external words against the model, %0d mismatches",
+                    exp_ext_addr.size(), mismatches));
+endtask
+
+task automatic report_bandwidth(int target, int bound);
+  longint unsigned span;
+  real percent;
+  if (target == 0 && bound == 0) return;
+  span = dma_last_r - dma_first_ar + 1;
+  if (dma_read_beats == 0) begin
+    tb_error("no DMA read beat seen");
+    return;
+  end
+  percent = 100.0 * real'(dma_read_beats) / real'(span);
+  if (target > 0) begin
+    $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (target %0d%%)",
+             dma_read_beats, span, percent, target);
+    if (percent < real'(target)) tb_error($sformatf("DMA read bandwidth %0.1f%% below %0d%%", percent, target));
+  end
+  if (bound > 0) begin
+    $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (bound %0d%%)",
+             dma_read_beats, span, percent, bound);
+    if (percent > real'(bound) + 1.0)
+      tb_error($sformatf("DMA read bandwidth %0.1f%% above the stated bound %0d%%", percent, bound));
+  end
+endtask
+
+// DMA CHAINS UNDER CORE TRAFFIC
+// The harts run their program until the stop word is set, which happens once
+// every chain is done. Scratchpad words, external words and the channel
+// registers are then compared with the model.
+task automatic test_dma();
+  int target;
+  int bound;
+  target = 0;
+  bound  = 0;
+  void'($value$plusargs("bandwidth_target=%d", target));
+  void'($value$plusargs("bandwidth_bound=%d", bound));
+  if (dma_start_channel.size() == 0) begin
+    tb_error("the expectation starts no DMA channel");
+    return;
+  end
+  dma_ar_seen = 0;
+  dma_read_beats = 0;
+  start_program();
+  fork
+    wait_program();
+    if (host_traffic_on) host_traffic_loop();
+    begin
+      dma_run_chains();
+      host.write32(MBOX_ARG, 32'h1);
+    end
+  join
+  if (exp_word_addr.size() > 0) check_words();
+  check_ext();
+  report_monitors();
+  report_bandwidth(target, bound);
+endtask
+
+// ABORT AGAINST A PENDING CORRECTION
+// Channel 0 moves 32 rows of 16 bytes into the quads of banks 4 to 7 while
+// the memory holds its read data. Hart 0 loads a word of bank 5 that carries
+// a single-bit error, which queues a correction behind the loads of the other
+// harts, and then writes ABORT. The image, the status word and the corrected
+// word are checked, and the channel is started again.
+task automatic test_dma_abort_ecc();
+  localparam logic [31:0] SRC = 32'h9000_0000;
+  localparam int ROWS = 32;
+  localparam logic [31:0] QUADS = WINDOW_BASE + 32'h10 + 32'd128 * 320;
+  localparam logic [31:0] FLIPPED = WINDOW_BASE + 32'h14 + 32'd128 * 300;
+  localparam logic [31:0] VALUE = 32'h1234_5678;
+  localparam logic [31:0] DESC_PTR = 32'h5_F000;
+  localparam logic [19:0] LOADED = MBOX_ARG + 20'h8;
+  logic [7:0] old_bytes[logic [31:0]];
+  logic [31:0] status, value, ce_count;
+  longint unsigned begin_cycle;
+  int held;
+  int changed;
+  bit applied;
+
+  if (probe_addr.size() < 1 || dma_start_channel.size() == 0) begin
+    tb_error("dma_abort_ecc needs the probe word and the restart chain from the model");
+    return;
+  end
+  dma_abort_cycle[0] = 0;
+  start_program();
+  foreach (fill_addr[i])
+  for (int k = 0; k < 4; k++) old_bytes[fill_addr[i]+k] = fill_value[i][8*k+:8];
+
+  // Single-bit error on a word of bank 5
+  host.write32(CTRL_ERR_STATUS, 32'h7);
+  inject_word(FLIPPED, VALUE, 32'h0000_0008, 7'd0, applied);
+  if (!applied) return;
+
+  // Reads of the channel held in memory
+  mem.hold(SRC, SRC + 16 * ROWS);
+  dma_start(0, DESC_PTR);
+  begin_cycle = cycle;
+  while (mem.reads_pending_in(SRC, SRC + 16 * ROWS) < 4 && cycle - begin_cycle < 5000)
+    @(posedge clk);
+
+  // Hart 0 loads the word and aborts
+  host.write32(MBOX_ARG + 20'h4, 32'h1);
+  begin_cycle = cycle;
+  while (dma_abort_cycle[0] == 0 && cycle - begin_cycle < 5000) @(posedge clk);
+  held = mem.reads_pending_in(SRC, SRC + 16 * ROWS);
+  $display("DMA abort performed at cycle %0d with %0d read bursts held, %0d banks with a queued correction",
+           dma_abort_cycle[0], held, dma_abort_corr_banks[0]);
+  if (dma_abort_cycle[0] == 0) tb_error("hart 0 never aborted the channel");
+  if (held == 0) tb_error("no read burst was outstanding at the abort");
+  if (dma_abort_corr_banks[0] == 0) tb_error("no correction was pending when the abort arrived");
+
+  // The drain waits for the held reads
+  repeat (50) @(posedge clk);
+  host.read32(dma_reg(0, DMA_STATUS), status);
+  if (status[1:0] != 2'b11) tb_error($sformatf("STATUS %h while reads are held after the abort", status));
+  mem.release_hold();
+  dma_wait(0, 20000, status);
+
+  // Status word, registers and interrupt
+  if (int'(status[15:8]) != DMA_CODE_ABORTED)
+    tb_error($sformatf("STATUS %h after the abort, expected code %0d", status, DMA_CODE_ABORTED));
+  host.read32(DESC_PTR[19:0] + 20'h1C, value);
+  if (value != 32'(DMA_CODE_ABORTED)) tb_error($sformatf("DESC_STATUS %h after the abort", value));
+  host.read32(dma_reg(0, DMA_CUR_DESC), value);
+  if (value != DESC_PTR) tb_error($sformatf("CUR_DESC %h after the abort", value));
+  host.read32(dma_reg(0, DMA_IRQ_STATUS), value);
+  if (value[1:0] != 2'b10) tb_error($sformatf("IRQ_STATUS %h after the abort", value));
+  if (irq_host_dma[0] !== 1'b1) tb_error("irq_host_dma[0] low after the abort");
+
+  // Every destination byte old or new
+  changed = 0;
+  for (int r = 0; r < ROWS; r++) begin
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] a;
+      a = QUADS + 32'(128 * r + 4 * w);
+      host.read32(a[19:0], value);
+      for (int k = 0; k < 4; k++) begin
+        logic [7:0] old_value, new_value;
+        old_value = old_bytes.exists(a + k) ? old_bytes[a+k] : 8'hxx;
+        new_value = mem.read_byte(SRC + 32'(16 * r + 4 * w + k));
+        if (value[8*k+:8] !== old_value && value[8*k+:8] !== new_value)
+          tb_error($sformatf("byte %h after the abort: %h, old %h, new %h", a + k, value[8*k+:8],
+                             old_value, new_value));
+        if (value[8*k+:8] !== old_value) changed++;
+      end
+    end
+  end
+  tb_info($sformatf("%0d of %0d destination bytes written before the abort", changed, 16 * ROWS));
+
+  // The corrected word
+  host.read32(FLIPPED[19:0], value);
+  if (value !== VALUE) tb_error($sformatf("corrected word %h reads %h, expected %h", FLIPPED, value, VALUE));
+  host.read32(CTRL_ECC_CE_COUNT, ce_count);
+  if (ce_count == 0) tb_error("no corrected read counted");
+  host.read32(CTRL_ECC_UE_COUNT, value);
+  if (value != 0) tb_error($sformatf("ECC_UE_COUNT %0d", value));
+  tb_info($sformatf("ECC_CE_COUNT %0d", ce_count));
+
+  // The channel starts again
+  dma_run_chains();
+  host.write32(MBOX_ARG, 32'h1);
+  wait_program();
+  host.read32(LOADED, value);
+  if (value !== VALUE) tb_error($sformatf("hart 0 loaded %h from the flipped word, expected %h", value, VALUE));
+  if (exp_word_addr.size() > 0) check_words();
+  report_monitors();
+endtask
