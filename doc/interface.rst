@@ -373,7 +373,7 @@ Channel c (c = 0 or 1) has its registers at ``0x040 * c`` inside the block.
 
 A START written while the channel is idle (BUSY low) copies DESC_PTR into CUR_DESC, sets BUSY
 and starts the chain. A START while BUSY is high is ignored, and so is an ABORT while BUSY is
-low. A write with both bits set while BUSY is high is an ABORT. An ABORT sets ABORTING, which
+low. A write with both bits set is an ABORT while BUSY is high and does nothing while it is low. An ABORT sets ABORTING, which
 stays set until BUSY falls. BUSY falls in the cycle the channel has finished the last status
 write of the chain, and CODE, CUR_DESC and IRQ_STATUS take their new values in that cycle.
 CODE is also updated after every descriptor of a chain.
@@ -466,7 +466,7 @@ DMA status codes
    * - 0x06
      - SPM_ERR
      - A scratchpad read of data or of the descriptor found an uncorrectable word, or a
-       sub-word write of the descriptor returned an error
+       sub-word data write of the descriptor (DIR 0) returned an error
    * - 0x07
      - BAD_DESC
      - The descriptor failed its check, nothing was transferred
@@ -480,8 +480,10 @@ A descriptor is bad when any of these holds:
 - LINK is set and NEXT has a bit set in [31:19] or [4:1], so the next pointer lies outside the
   scratchpad or is not 32-byte aligned.
 - Some byte of some scratchpad-side row lies outside the scratchpad, that is outside
-  ``WINDOW_BASE`` to ``WINDOW_BASE + 0x7_FFFF``. The rows are computed exactly, without wrap.
-  Because row starts are linear in r, the check covers the first and the last row.
+  ``WINDOW_BASE`` to ``WINDOW_BASE + 0x7_FFFF``. The rows are computed exactly, without wrap,
+  so a first row starting below WINDOW_BASE and a last row (of either stride sign) reaching
+  below or past the scratchpad are both bad. Because row starts are linear in r, the check
+  covers the first and the last row.
 
 When the channel finishes a descriptor with a code other than OK, it writes the code into
 DESC_STATUS, puts it into STATUS.CODE, sets ERROR, clears BUSY and does not follow NEXT. If
@@ -504,8 +506,9 @@ before the descriptor or the value of its source byte, never anything else. Furt
 DMA abort
 ~~~~~~~~~
 
-From the cycle after the ABORT write is performed the channel issues no new AR, AW or
-scratchpad request except what it needs to finish. It then drains:
+From the cycle after the ABORT write is performed the channel issues no new AR or AW and no
+new scratchpad request, apart from the status write and at most two quads that were already
+built (one registered toward the lanes, one in the staging output). It then drains:
 
 - Read bursts in flight are received and their data is dropped.
 - Scratchpad reads in flight are received and dropped. A SECDED correction that a bank makes

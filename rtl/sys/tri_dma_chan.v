@@ -85,7 +85,8 @@ module tri_dma_chan #(
   // CHECK SEQUENCE
   localparam [4:0] CHECK_MULTIPLY_END = 5'd16;
   localparam [4:0] CHECK_SUM = 5'd17;
-  localparam [4:0] CHECK_DECIDE = 5'd18;
+  localparam [4:0] CHECK_RANGE = 5'd18;
+  localparam [4:0] CHECK_DECIDE = 5'd19;
   localparam [48:0] SPM_LAST = 49'h7_FFFF;
 
 
@@ -275,6 +276,7 @@ module tri_dma_chan #(
   // STAGING BUFFER
   wire         in_xfer = (state_reg == S_XFER);
   wire         stage_drain = in_xfer && stop_reg;
+  wire         stage_discard;
   wire         stage_reserve;
   wire [  4:0] stage_reserve_beats;
   wire [  6:0] stage_space;
@@ -294,6 +296,7 @@ module tri_dma_chan #(
       .clk              (clk),
       .rst_n            (rst_n),
       .drain            (stage_drain),
+      .discard          (stage_discard),
       .reserve          (stage_reserve),
       .reserve_beats    (stage_reserve_beats),
       .space            (stage_space),
@@ -343,7 +346,9 @@ module tri_dma_chan #(
   assign m_w_valid = in_xfer && dir_from_spm && stage_out_valid;
   assign m_w_data = stage_out_data;
   assign m_w_strb = stage_out_strb;
-  assign draining = stage_drain;
+  // A beat already in the output register still goes out with its data, so a
+  // presented W beat never changes. Zero-strobe beats follow once it is gone.
+  assign draining = stage_drain && !stage_out_valid;
 
   // QUAD CANDIDATE
   // One quad register carries descriptor reads, data reads, data writes and
@@ -393,7 +398,7 @@ module tri_dma_chan #(
           cand_words = read_words;
           cand_is_data_read = 1'b1;
         end else begin
-          cand_valid = stage_out_valid && !stop_reg;
+          cand_valid = stage_out_valid;
           cand_write = 1'b1;
           cand_quad = stage_out_beat[15:0];
           cand_words = write_words;
@@ -476,7 +481,23 @@ module tri_dma_chan #(
   assign stage_reserve = (quad_load && cand_is_data_read) || ar_accept;
   assign stage_reserve_beats = ar_accept ? src_burst : 5'd1;
   assign src_step = (quad_load && cand_is_data_read) || ar_accept;
-  assign stage_out_ready = dir_from_spm ? m_w_ready : (quad_free && !stop_reg);
+  assign stage_out_ready = dir_from_spm ? m_w_ready : quad_free;
+
+  // W BEATS OWED
+  // Beats of accepted AWs not yet sent. During a drain an output beat that no
+  // accepted AW covers is dropped, because its AW will never be issued.
+  reg  [7:0] w_owed_reg;
+  wire       w_taken = dir_from_spm && stage_out_valid && m_w_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_owed_reg <= 8'd0;
+    end else begin
+      w_owed_reg <= w_owed_reg + (aw_step ? {3'd0, aw_burst} : 8'd0) - {7'd0, w_taken};
+    end
+  end
+
+  assign stage_discard = stage_drain && dir_from_spm && (w_owed_reg == 8'd0);
 
   // QUAD REGISTER
   reg               quad_valid_reg;
@@ -534,16 +555,17 @@ module tri_dma_chan #(
 
   wire       b_error = s_b_valid && s_b_err;
   wire [7:0] b_code = s_b_decerr ? CODE_WR_DECERR : CODE_WR_SLVERR;
+  // The lowest code wins when several errors meet in one cycle
   reg  [7:0] new_error;
   always @(*) begin
     new_error = CODE_NONE;
     if (ack_err) begin
       new_error = CODE_SPM_ERR;
     end
-    if (b_error) begin
+    if (b_error && ((new_error == CODE_NONE) || (b_code < new_error))) begin
       new_error = b_code;
     end
-    if (stage_error) begin
+    if (stage_error && ((new_error == CODE_NONE) || (stage_code < new_error))) begin
       new_error = stage_code;
     end
   end
@@ -557,6 +579,7 @@ module tri_dma_chan #(
   reg  [47:0] product_reg;
   reg  [48:0] first_reg;
   reg  [48:0] last_reg;
+  reg         range_bad_reg;
 
   wire [48:0] window_base_wide = {17'd0, WINDOW_BASE};
   wire [48:0] spm_offset = {17'd0, spm_addr} - window_base_wide;
@@ -567,6 +590,7 @@ module tri_dma_chan #(
   wire        fields_bad = (row_bytes == 16'd0) || (rows == 16'd0) ||
                            (next_link && ((desc_next_reg[31:19] != 13'd0) ||
                                           (desc_next_reg[4:1] != 4'd0)));
+  wire        desc_bad = fields_bad || range_bad_reg;
   wire        check_done = (check_step_reg == CHECK_DECIDE);
 
   // SEQUENCER
@@ -580,7 +604,7 @@ module tri_dma_chan #(
   wire [ 7:0] final_code = (code_reg == CODE_NONE) ? CODE_OK : code_reg;
   wire        follow = (code_reg == CODE_OK) && next_link && !abort_reg;
 
-  assign walk_load = (state_reg == S_CHECK) && check_done && !fields_bad && !range_bad &&
+  assign walk_load = (state_reg == S_CHECK) && check_done && !desc_bad &&
                      !fetch_err_reg && !abort_reg;
 
   always @(posedge clk) begin
@@ -608,6 +632,7 @@ module tri_dma_chan #(
       product_reg         <= 48'd0;
       first_reg           <= 49'd0;
       last_reg            <= 49'd0;
+      range_bad_reg       <= 1'b0;
     end else begin
       if (abort && (state_reg != S_IDLE)) begin
         abort_reg <= 1'b1;
@@ -667,16 +692,18 @@ module tri_dma_chan #(
           end else if (check_step_reg == CHECK_SUM) begin
             first_reg <= spm_offset;
             last_reg  <= spm_offset + {product_reg[47], product_reg};
+          end else if (check_step_reg == CHECK_RANGE) begin
+            range_bad_reg <= range_bad;
           end
           if (check_done) begin
             if (fetch_err_reg) begin
               code_reg <= CODE_SPM_ERR;
             end else if (abort_reg) begin
               code_reg <= CODE_ABORTED;
-            end else if (fields_bad || range_bad) begin
+            end else if (desc_bad) begin
               code_reg <= CODE_BAD_DESC;
             end
-            if (fetch_err_reg || abort_reg || fields_bad || range_bad) begin
+            if (fetch_err_reg || abort_reg || desc_bad) begin
               state_reg         <= S_STATUS;
               status_issued_reg <= 1'b0;
             end else begin
@@ -724,8 +751,9 @@ module tri_dma_chan #(
               fetch_got_reg     <= 2'd0;
               status_issued_reg <= 1'b0;
             end else begin
-              last_code_reg   <= abort_reg ? CODE_ABORTED : code_reg;
-              state_reg       <= S_IDLE;
+              last_code_reg <= abort_reg ? CODE_ABORTED : code_reg;
+              abort_reg     <= 1'b0;
+              state_reg     <= S_IDLE;
             end
           end
         end

@@ -6,6 +6,7 @@ module tri_dma_stage #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire         drain,
+    input  wire         discard,  // drop the output beat
 
     // RESERVATION AND FILL
     input  wire         reserve,
@@ -79,7 +80,8 @@ module tri_dma_stage #(
 
   reg  [12:0] source_left_reg;
   wire [12:0] source_left = dest_first ? row_source_beats : source_left_reg;
-  wire        need_two = !lead && (source_left > 13'd1);
+  // Equal offsets copy beat for beat, so the next beat is not waited for
+  wire        need_two = !lead && (source_left > 13'd1) && (shift != 4'd0);
   wire        have = need_two ? (count_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1}) :
                                 (count_reg != {COUNT_W{1'b0}});
 
@@ -141,7 +143,7 @@ module tri_dma_stage #(
       if (fire_good) begin
         source_left_reg <= source_left - {11'd0, pop_row};
       end
-      if (drain) begin
+      if (discard) begin
         out_valid_reg <= 1'b0;
       end else if (out_free) begin
         out_valid_reg <= fire_good;
