@@ -84,11 +84,12 @@ WSTRB marks exactly the destination bytes of the row.
 Shared resources
 ----------------
 
-- AR. Each channel presents one read burst at a time to the AXI master, which arbitrates its
-  AR channel round-robin among the four tile refill slots and the two DMA read slots, one AR
-  per cycle. At most 16 DMA read bursts are in flight, counted from AR acceptance to the last
+- AR. The two channels take turns round-robin, and one of them presents a read burst to the
+  AXI master until it is accepted. The master arbitrates its AR channel round-robin among the
+  four tile refill slots and the two DMA read slots, one AR per cycle. At most 16 DMA read bursts are in flight, counted from AR acceptance to the last
   R beat, across both channels.
-- AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma. A
+- AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma, which
+  keeps a presented AW until it is accepted. A
   write-order FIFO of eight entries records the channel and length of every accepted AW, and
   the W sequencer takes beats from the channel at its head and drives WLAST. At most eight
   write bursts are in flight, counted from AW acceptance to B.

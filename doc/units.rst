@@ -521,11 +521,10 @@ tri_axi has the same AR, R, AW, W and B signals as ``s_dma_*`` ports (``s_dma_ar
 ``s_dma_r_data``, ``s_dma_aw_channel`` and so on) and maps them onto the master's IDs. Every
 output is low in the cycles ``rst_n`` is low, the interrupt lines included.
 
-The quad, AR and AW requests are not AXI channels. A request may change or be withdrawn while
-it is not granted, because tri_dma arbitrates its two channels in every cycle and an abort
-withdraws a channel's AR and AW. The AXI master registers AR, AW and W in slices that keep the
-AXI rules on its ports. A W beat, once presented on ``m_w_*``, stays unchanged until
-``m_w_ready``. The system node grants a quad when every
+AR, AW and W keep the AXI rules at these ports. Only one channel presents AR at a time, and a
+presented AR, AW or W stays unchanged until its ready, also through an error or abort. The quad
+request is not an AXI channel: it may change while not granted, because tri_dma arbitrates its
+two channels in every cycle, and the system node decides on it afresh in every cycle. The system node grants a quad when every
 bank named by a valid lane has a lane credit and the host does not issue on any of those lanes
 in the same cycle. It then registers the four lane requests beside the host's, and both share
 the credit counters of ``tri_sysnode_host``.

@@ -83,6 +83,9 @@ module tri_dma #(
   wire [NUM_CHANNELS-1:0] ch_abort;
 
   wire [NUM_CHANNELS-1:0] ch_ar_valid;
+  wire [NUM_CHANNELS-1:0] ch_ar_ready;
+  wire [NUM_CHANNELS-1:0] ch_ar_hold;
+  wire [NUM_CHANNELS-1:0] ch_aw_hold;
   wire [            63:0] ch_ar_addr;
   wire [            15:0] ch_ar_len;
   wire [NUM_CHANNELS-1:0] ch_aw_valid;
@@ -204,7 +207,8 @@ module tri_dma #(
           .error_pulse      (ch_error[c]),
           .region_cfg       (region_cfg),
           .m_ar_valid       (ch_ar_valid[c]),
-          .m_ar_ready       (m_ar_ready[c]),
+          .m_ar_ready       (ch_ar_ready[c]),
+          .ar_hold          (ch_ar_hold[c]),
           .m_ar_addr        (ch_ar_addr[c*32+:32]),
           .m_ar_len         (ch_ar_len[c*8+:8]),
           .s_r_valid        (s_r_valid[c]),
@@ -213,6 +217,7 @@ module tri_dma #(
           .s_r_decerr       (s_r_decerr),
           .m_aw_valid       (ch_aw_valid[c]),
           .m_aw_ready       (ch_aw_ready[c]),
+          .aw_hold          (ch_aw_hold[c]),
           .m_aw_addr        (ch_aw_addr[c*32+:32]),
           .m_aw_len         (ch_aw_len[c*8+:8]),
           .m_w_valid        (ch_w_valid[c]),
@@ -235,23 +240,38 @@ module tri_dma #(
   endgenerate
 
   // READ BURST LIMIT
-  // The master takes at most one AR and returns at most one R beat per cycle.
+  // One channel at a time presents AR, and it keeps presenting until the
+  // burst is accepted, so a presented AR never changes or falls. The master
+  // takes at most one AR and returns at most one R beat per cycle.
   reg  [4:0] reads_out_reg;
+  reg        ar_pick_reg;
+  reg        ar_lock_reg;
   wire       read_room = (reads_out_reg != READ_BURST_LIMIT);
-  wire       ar_taken = |(m_ar_valid & m_ar_ready);
+  wire       ar_pick = ar_lock_reg ? ar_pick_reg :
+                       ((ch_ar_valid == 2'b11) ? !ar_pick_reg : ch_ar_valid[1]);
+  wire       ar_present = rst_n && read_room && ch_ar_valid[ar_pick];
+  wire       ar_taken = ar_present && m_ar_ready[ar_pick];
   wire       read_done = (|s_r_valid) && s_r_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reads_out_reg <= 5'd0;
+      ar_pick_reg   <= 1'b1;
+      ar_lock_reg   <= 1'b0;
     end else begin
       reads_out_reg <= reads_out_reg + {4'd0, ar_taken} - {4'd0, read_done};
+      ar_lock_reg   <= ar_present && !ar_taken;
+      if (ar_present) begin
+        ar_pick_reg <= ar_pick;
+      end
     end
   end
 
-  assign m_ar_valid = ch_ar_valid & {NUM_CHANNELS{read_room && rst_n}};
-  assign m_ar_addr  = ch_ar_addr;
-  assign m_ar_len   = ch_ar_len;
+  assign m_ar_valid  = {ar_pick, !ar_pick} & {NUM_CHANNELS{ar_present}};
+  assign m_ar_addr   = ch_ar_addr;
+  assign m_ar_len    = ch_ar_len;
+  assign ch_ar_ready = {ar_pick, !ar_pick} & {NUM_CHANNELS{ar_taken}};
+  assign ch_ar_hold  = {ar_pick_reg, !ar_pick_reg} & {NUM_CHANNELS{ar_lock_reg}};
 
   // QUAD ARBITRATION
   reg  quad_last_reg;  // channel granted last
@@ -281,16 +301,20 @@ module tri_dma #(
   reg  [3:0] beat_reg;
   reg        aw_last_reg;
 
+  // A presented AW keeps its channel until it is accepted
+  reg        aw_lock_reg;
   wire       write_room = (writes_out_reg != WRITE_BURST_LIMIT) &&
                           (order_count_reg != WRITE_BURST_LIMIT);
-  wire       aw_pick = (ch_aw_valid == 2'b11) ? !aw_last_reg : ch_aw_valid[1];
+  wire       aw_pick = aw_lock_reg ? aw_last_reg :
+                       ((ch_aw_valid == 2'b11) ? !aw_last_reg : ch_aw_valid[1]);
   wire       aw_taken = m_aw_valid && m_aw_ready;
 
-  assign m_aw_valid   = rst_n && write_room && (|ch_aw_valid);
+  assign m_aw_valid   = rst_n && write_room && ch_aw_valid[aw_pick];
   assign m_aw_channel = aw_pick;
   assign m_aw_addr    = ch_aw_addr[aw_pick*32+:32];
   assign m_aw_len     = ch_aw_len[aw_pick*8+:8];
-  assign ch_aw_ready  = {aw_pick, !aw_pick} & {NUM_CHANNELS{m_aw_ready && write_room}};
+  assign ch_aw_ready  = {aw_pick, !aw_pick} & {NUM_CHANNELS{aw_taken}};
+  assign ch_aw_hold   = {aw_last_reg, !aw_last_reg} & {NUM_CHANNELS{aw_lock_reg}};
 
   // W SEQUENCER
   // Beats follow AW order. A draining channel's beats go out at once with
@@ -320,12 +344,16 @@ module tri_dma #(
       writes_out_reg  <= 4'd0;
       beat_reg        <= 4'd0;
       aw_last_reg     <= 1'b1;
+      aw_lock_reg     <= 1'b0;
     end else begin
+      aw_lock_reg     <= m_aw_valid && !m_aw_ready;
+      if (m_aw_valid) begin
+        aw_last_reg <= aw_pick;
+      end
       order_count_reg <= order_count_reg + {3'd0, aw_taken} - {3'd0, w_taken && w_last};
       writes_out_reg  <= writes_out_reg + {3'd0, aw_taken} - {3'd0, b_taken};
       if (aw_taken) begin
         order_tail_reg <= order_tail_reg + 3'd1;
-        aw_last_reg    <= aw_pick;
       end
       if (w_taken) begin
         if (w_last) begin

@@ -23,6 +23,7 @@ module tri_dma_chan #(
     // AXI READ
     output wire                                      m_ar_valid,
     input  wire                                      m_ar_ready,
+    input  wire                                      ar_hold,       // AR presented, not yet taken
     output wire [                              31:0] m_ar_addr,
     output wire [                               7:0] m_ar_len,
     input  wire                                      s_r_valid,
@@ -33,6 +34,7 @@ module tri_dma_chan #(
     // AXI WRITE
     output wire                                      m_aw_valid,
     input  wire                                      m_aw_ready,
+    input  wire                                      aw_hold,
     output wire [                              31:0] m_aw_addr,
     output wire [                               7:0] m_aw_len,
     output wire                                      m_w_valid,
@@ -330,15 +332,16 @@ module tri_dma_chan #(
                                          (s_r_err ? r_kind : KIND_NONE);
 
   // AXI READ BURSTS
-  assign m_ar_valid = in_xfer && !stop_reg && !dir_from_spm && src_valid &&
-                      ({2'b00, src_burst} <= stage_space);
+  // A presented request stays up through an error or abort until it is taken
+  assign m_ar_valid = in_xfer && !dir_from_spm && src_valid &&
+                      ((!stop_reg && ({2'b00, src_burst} <= stage_space)) || ar_hold);
   assign m_ar_addr = {src_beat, 4'h0};
   assign m_ar_len = {3'd0, src_burst - 5'd1};
 
   wire ar_accept = m_ar_valid && m_ar_ready;
 
   // AXI WRITE BURSTS
-  assign m_aw_valid = in_xfer && !stop_reg && dir_from_spm && aw_valid;
+  assign m_aw_valid = in_xfer && dir_from_spm && aw_valid && (!stop_reg || aw_hold);
   assign m_aw_addr = {aw_beat, 4'h0};
   assign m_aw_len = {3'd0, aw_burst - 5'd1};
   assign aw_step = m_aw_valid && m_aw_ready;
