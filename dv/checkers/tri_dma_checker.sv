@@ -235,3 +235,36 @@ bind tri_dma_stage tri_dma_stage_checker #(
     .count   (count_reg),
     .reserved(reserved_reg)
 );
+
+// Shared lane credits: the host and the DMA never overdraw a bank's lane entries.
+module tri_dma_lane_checker (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [               2:0] credit      [`TRI_NUM_BANKS],
+    input logic [`TRI_NUM_BANKS-1:0] dma_take,
+    input logic                      host_issue,
+    input logic [               4:0] host_bank
+);
+
+  for (genvar b = 0; b < `TRI_NUM_BANKS; b++) begin : gen_bank
+    assert property (@(posedge clk) disable iff (!rst_n) credit[b] <= 3'(`TRI_QUAD_LANE_DEPTH))
+    else $error("tri_sysnode_host: bank %0d holds %0d credits", b, credit[b]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) dma_take[b] |-> credit[b] != 3'd0)
+    else $error("tri_sysnode_host: DMA request to bank %0d without a credit", b);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_take[b] && host_issue && (host_bank == 5'(b))))
+    else $error("tri_sysnode_host: host and DMA take bank %0d in one cycle", b);
+  end
+
+endmodule
+
+bind tri_sysnode_host tri_dma_lane_checker u_lane_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .credit    (credit_reg),
+    .dma_take  (dma_take),
+    .host_issue(issue),
+    .host_bank (head_bank)
+);
