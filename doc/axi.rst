@@ -169,8 +169,7 @@ VALID stays high until READY and its payload is stable meanwhile, that RLAST com
 beat of the oldest read of that RID, that every RID and BID belongs to an outstanding
 transaction, that WLAST matches AWLEN (also when W runs ahead of AW), and that a B comes only
 after its AW and last W beat. It also checks the reset rule above, the limit of two refills per
-tile, that only the DMA write IDs appear on AW, that no W beat runs ahead of its AW and no B
-ahead of its last W beat, that a host tag is never reissued while
+tile, that only the DMA write IDs appear on AW, that no B comes before its AW and last W beat, that a host tag is never reissued while
 outstanding, and that host requests stay below offset 0x8_3000. Inside the slave it checks that
 every word response finds its read word pending, or its write burst with an unacknowledged
 word.

@@ -328,8 +328,9 @@ module tri_axi_checker #(
   else $error("tri_axi: m_axi B dropped or changed before BREADY");
 
   // MASTER PORT WRITES
-  // Only the DMA writes (ID 5 or 7), W never runs ahead of its AW, and every
-  // B follows a completed burst.
+  // Only the DMA writes (ID 5 or 7), and every B follows an accepted AW and a
+  // completed W burst. W may reach the port ahead of its AW, as AXI allows,
+  // because the AW and W slices drain independently.
   int unsigned m_aw_total;
   int unsigned m_wlast_total;
   int unsigned m_b_total;
@@ -350,10 +351,8 @@ module tri_axi_checker #(
       (m_axi_awid == 4'd5) || (m_axi_awid == 4'd7))
   else $error("tri_axi: m_axi AWID %0d is not a DMA write ID", m_axi_awid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_wlast_total < m_aw_total)
-  else $error("tri_axi: m_axi W beat without an accepted AW");
-
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_b_total < m_wlast_total)
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |->
+      (m_b_total < m_wlast_total) && (m_b_total < m_aw_total))
   else $error("tri_axi: m_axi B without an outstanding write");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_r_known)
