@@ -18,9 +18,11 @@ module tri_wfifo_mon (
     end else if (corr_taken && !pending) begin
       pending = 1;
       corr_pending_banks++;
+      tb_info($sformatf("%m: correction queued"));
     end else if (pending && valid_reg == 0 && !corr_taken) begin
       pending = 0;
       corr_pending_banks--;
+      tb_info($sformatf("%m: write FIFO empty after a correction"));
     end
   end
 endmodule

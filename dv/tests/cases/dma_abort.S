@@ -3,7 +3,8 @@
 // Harts 1 to 15 keep bank 5 busy with loads so that a correction queued in
 // its write FIFO waits. Hart 0 waits for the go word, loads the word that
 // holds a single-bit error, which queues the correction, and aborts DMA
-// channel 0 right after, while the channel's reads are held in memory.
+// channel 0 as soon as the data is back, while the channel's reads are held
+// in memory.
 #define BANK5 (WINDOW_BASE + 0x14)
 #define FLIPPED (BANK5 + 128 * 300)
 #define STOP MBOX_ARG
@@ -37,7 +38,9 @@ hart0:
     lw t0, 0(s2)
     beqz t0, 2b
     lw a1, 0(s3)
-    sw s5, 0(s4)
+    and t2, a1, zero          // the abort waits for the load's data
+    or t2, t2, s5
+    sw t2, 0(s4)
     li t1, LOADED
     sw a1, 0(t1)
     fence

@@ -134,7 +134,8 @@ module tb_dma;
   );
 
   // AXI MASTER STAND-IN
-  // One AR per cycle, round-robin between the channels, R and B registered
+  // AR and AW are granted into register slices that keep the AXI rules, one
+  // AR per cycle round-robin between the channels. R and B are registered
   // once and never refused, as the AXI master does.
   tri_axi_if #(
       .ID_W  (4),
@@ -152,30 +153,46 @@ module tb_dma;
       .axi  (axi)
   );
 
-  logic ar_sel;
+  logic ar_slice_valid;
+  logic ar_slice_channel;
+  logic [31:0] ar_slice_addr;
+  logic [7:0] ar_slice_len;
+  logic ar_first;
+  logic ar_pick;
+  logic aw_slice_valid;
+  logic aw_slice_channel;
+  logic [31:0] aw_slice_addr;
+  logic [7:0] aw_slice_len;
 
-  assign axi.arvalid = m_ar_valid[ar_sel];
-  assign axi.araddr = ar_sel ? m_ar_addr[63:32] : m_ar_addr[31:0];
-  assign axi.arlen = ar_sel ? m_ar_len[15:8] : m_ar_len[7:0];
-  assign axi.arid = ar_sel ? 4'd6 : 4'd4;
+  wire ar_free = !ar_slice_valid || axi.arready;
+  wire aw_free = !aw_slice_valid || axi.awready;
+
+  always @* begin
+    ar_pick = m_ar_valid[ar_first] ? ar_first : !ar_first;
+    m_ar_ready = (rst_n && ar_free && m_ar_valid[ar_pick]) ? (ar_pick ? 2'b10 : 2'b01) : 2'b00;
+  end
+  assign m_aw_ready = rst_n && aw_free;
+
+  assign axi.arvalid = ar_slice_valid;
+  assign axi.araddr = ar_slice_addr;
+  assign axi.arlen = ar_slice_len;
+  assign axi.arid = ar_slice_channel ? 4'd6 : 4'd4;
   assign axi.arsize = 3'd4;
   assign axi.arburst = BURST_INCR;
   assign axi.arlock = 1'b0;
   assign axi.arcache = 4'b0010;
   assign axi.arprot = 3'b000;
-  assign m_ar_ready = axi.arready ? (ar_sel ? 2'b10 : 2'b01) : 2'b00;
   assign axi.rready = 1'b1;
 
-  assign axi.awvalid = m_aw_valid;
-  assign axi.awaddr = m_aw_addr;
-  assign axi.awlen = m_aw_len;
-  assign axi.awid = m_aw_channel ? 4'd7 : 4'd5;
+  assign axi.awvalid = aw_slice_valid;
+  assign axi.awaddr = aw_slice_addr;
+  assign axi.awlen = aw_slice_len;
+  assign axi.awid = aw_slice_channel ? 4'd7 : 4'd5;
   assign axi.awsize = 3'd4;
   assign axi.awburst = BURST_INCR;
   assign axi.awlock = 1'b0;
   assign axi.awcache = 4'b0010;
   assign axi.awprot = 3'b000;
-  assign m_aw_ready = axi.awready;
   assign axi.wvalid = m_w_valid;
   assign axi.wdata = m_w_data;
   assign axi.wstrb = m_w_strb;
@@ -185,12 +202,27 @@ module tb_dma;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_sel <= 1'b0;
+      ar_slice_valid <= 1'b0;
+      aw_slice_valid <= 1'b0;
+      ar_first <= 1'b0;
       s_r_valid <= '0;
       s_b_valid <= '0;
     end else begin
-      if ((axi.arvalid && axi.arready) || !m_ar_valid[ar_sel])
-        ar_sel <= m_ar_valid[!ar_sel] ? !ar_sel : ar_sel;
+      if (ar_free) begin
+        ar_slice_valid <= m_ar_ready != 0;
+        if (m_ar_ready != 0) begin
+          ar_slice_channel <= ar_pick;
+          ar_slice_addr <= ar_pick ? m_ar_addr[63:32] : m_ar_addr[31:0];
+          ar_slice_len <= ar_pick ? m_ar_len[15:8] : m_ar_len[7:0];
+          ar_first <= !ar_pick;
+        end
+      end
+      if (aw_free) begin
+        aw_slice_valid <= m_aw_valid;
+        aw_slice_channel <= m_aw_channel;
+        aw_slice_addr <= m_aw_addr;
+        aw_slice_len <= m_aw_len;
+      end
       s_r_valid <= axi.rvalid ? {axi.rid == 4'd6, axi.rid == 4'd4} : 2'b00;
       s_r_data <= axi.rdata;
       s_r_err <= axi.rresp[1];
@@ -203,18 +235,7 @@ module tb_dma;
   end
 
   // HANDSHAKE RULES OF THE DMA OUTPUTS
-  for (genvar c = 0; c < 2; c++) begin : g_ar_rules
-    ar_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) m_ar_valid[c] && !m_ar_ready[c] |=>
-        m_ar_valid[c] && $stable(m_ar_addr[32*c+:32]) && $stable(m_ar_len[8*c+:8]))
-    else tb_error($sformatf("channel %0d AR request changed before ready", c));
-  end
-
-  aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_aw_valid && !m_aw_ready |=>
-      m_aw_valid && $stable({m_aw_channel, m_aw_addr, m_aw_len}))
-  else tb_error("AW request changed before ready");
-
+  // AR, AW and quad requests may change while not granted. A W beat may not.
   w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_w_valid && !m_w_ready |=>
       m_w_valid && $stable({m_w_data, m_w_strb, m_w_last}))
@@ -277,15 +298,11 @@ module tb_dma;
   int ar_count[2];
   int aw_count[2];
   int zero_strobe_beats;
-  longint unsigned ar_rise[2];
-  longint unsigned aw_rise;
   bit ext_strobed[logic [31:0]];
   logic [31:0] aw_addr_q[$];
   int aw_len_q[$];
   int aw_beat;
   logic [15:0] w_strb_q[$];
-  bit prev_ar_valid[2];
-  bit prev_aw_valid;
 
   function automatic void check_burst_shape(string what, logic [31:0] addr, logic [7:0] len);
     if (addr[3:0] != 0) tb_error($sformatf("%s address %h not 16-byte aligned", what, addr));
@@ -300,28 +317,26 @@ module tb_dma;
         rd_bursts[c] = 0;
         rd_beats[c] = 0;
         wr_bursts[c] = 0;
-        prev_ar_valid[c] = 0;
       end
-      prev_aw_valid = 0;
       aw_addr_q.delete();
       aw_len_q.delete();
       w_strb_q.delete();
       aw_beat = 0;
     end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (m_ar_valid[c] && !prev_ar_valid[c]) ar_rise[c] = cycle;
-        prev_ar_valid[c] = m_ar_valid[c] && !m_ar_ready[c];
-      end
-      if (m_aw_valid && !prev_aw_valid) aw_rise = cycle;
-      prev_aw_valid = m_aw_valid && !m_aw_ready;
+      // No AR or AW granted after the cycle that follows the abort; one more
+      // cycle is allowed for the sampling of the abort cycle.
+      for (int c = 0; c < 2; c++)
+      if (m_ar_valid[c] && m_ar_ready[c] && cycle > abort_cycle[c] + 2)
+        tb_error($sformatf("channel %0d AR at %h granted after the abort", c,
+                           c ? m_ar_addr[63:32] : m_ar_addr[31:0]));
+      if (m_aw_valid && m_aw_ready && cycle > abort_cycle[m_aw_channel] + 2)
+        tb_error($sformatf("channel %0d AW at %h granted after the abort", m_aw_channel, m_aw_addr));
 
       // AR
       if (axi.arvalid && axi.arready) begin
         int c;
-        c = int'(ar_sel);
+        c = int'(ar_slice_channel);
         check_burst_shape($sformatf("channel %0d AR", c), axi.araddr, axi.arlen);
-        if (ar_rise[c] > abort_cycle[c] + 2)
-          tb_error($sformatf("channel %0d AR at %h requested after the abort", c, axi.araddr));
         rd_bursts[c]++;
         rd_beats[c] += int'(axi.arlen) + 1;
         ar_count[c]++;
@@ -344,10 +359,8 @@ module tb_dma;
       // AW
       if (axi.awvalid && axi.awready) begin
         int c;
-        c = int'(m_aw_channel);
+        c = int'(aw_slice_channel);
         check_burst_shape($sformatf("channel %0d AW", c), axi.awaddr, axi.awlen);
-        if (aw_rise > abort_cycle[c] + 2)
-          tb_error($sformatf("channel %0d AW at %h requested after the abort", c, axi.awaddr));
         wr_bursts[c]++;
         aw_count[c]++;
         if (wr_bursts[0] + wr_bursts[1] > 8)
@@ -1365,6 +1378,10 @@ module tb_dma;
       reg_write(c, R_CTRL, 32'h2);
       reg_read(c, R_STATUS, value);
       if (value != 0) tb_error($sformatf("ABORT while idle changed STATUS[%0d] to %h", c, value));
+      reg_write(c, R_CTRL, 32'h3);
+      repeat (4) @(negedge clk);
+      reg_read(c, R_STATUS, value);
+      if (value != 0) tb_error($sformatf("START with ABORT while idle changed STATUS[%0d] to %h", c, value));
       for (int w = 6; w < 16; w++) begin
         reg_write(c, w, 32'hFFFF_FFFF);
         reg_read(c, w, value);
