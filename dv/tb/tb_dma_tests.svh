@@ -127,6 +127,8 @@ task automatic report_bandwidth(int target, int bound);
     return;
   end
   percent = 100.0 * real'(dma_read_beats) / real'(span);
+  tb_info($sformatf("AXI read bursts in flight at most %0d (refills included)",
+                    mem.max_reads_outstanding));
   if (target > 0) begin
     $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (target %0d%%)",
              dma_read_beats, span, percent, target);
