@@ -24,7 +24,8 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
    * - tri_dma_walk
      - Row and beat walker, three per channel (source, destination, AW)
    * - tri_dma_buffer
-     - Flop register file of the staging buffer, one write and two read ports
+     - Flop register file of the staging buffer, split into even and odd halves so that two
+       consecutive entries are read with one multiplexer per half
 
 Channel operation
 -----------------
@@ -83,11 +84,12 @@ WSTRB marks exactly the destination bytes of the row.
 Shared resources
 ----------------
 
-- AR. Each channel presents one read burst at a time to the AXI master, which arbitrates its
-  AR channel round-robin among the four tile refill slots and the two DMA read slots, one AR
-  per cycle. At most 16 DMA read bursts are in flight, counted from AR acceptance to the last
+- AR. The two channels take turns round-robin, and one of them presents a read burst to the
+  AXI master until it is accepted. The master arbitrates its AR channel round-robin among the
+  four tile refill slots and the two DMA read slots, one AR per cycle. At most 16 DMA read bursts are in flight, counted from AR acceptance to the last
   R beat, across both channels.
-- AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma. A
+- AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma, which
+  keeps a presented AW until it is accepted. A
   write-order FIFO of eight entries records the channel and length of every accepted AW, and
   the W sequencer takes beats from the channel at its head and drives WLAST. At most eight
   write bursts are in flight, counted from AW acceptance to B.
@@ -130,8 +132,11 @@ one. Raster rows of 16 bytes (n = 1) give at most 13%.
 Verification
 ------------
 
-The bound checker ``dv/checkers/tri_dma_checker.sv`` checks the AXI handshakes of the DMA
-ports, bursts that stay inside 256 bytes and hold 1 to 16 beats, at most 16 read and 8 write
-bursts in flight, WLAST against the recorded length, one response per lane request, the
-credit accounting of the shared lanes, and the staging reservations. The unit testbench and
-the top-level tests are written from ``interface.rst``.
+The bound checkers in ``dv/checkers/tri_dma_checker.sv`` check bursts that stay inside 256
+bytes and hold 1 to 16 beats, at most 16 read and 8 write bursts in flight, one AR and one B
+per cycle, W beats against the accepted AW lengths and WLAST, the lane and source of every
+quad word, one response per lane request, that beats only enter reserved staging entries,
+and, bound to ``tri_sysnode_host``, that no bank's lane credits are overdrawn or taken by the
+host and the DMA in one cycle. The AXI handshake rules of the master port are checked by the
+tri_axi checker. The unit testbench and the top-level tests are written from
+``interface.rst`` and are described with the DMA verification.
