@@ -225,7 +225,8 @@ DMA unit testbench
 ``make unit-dma`` builds ``dv/unit/dma/tb_dma`` around tri_dma alone. The project's AXI
 memory model (120-cycle latency, random backpressure, SLVERR and DECERR windows) sits behind a
 stand-in for the AXI master, which arbitrates the two AR requests round-robin and registers R
-and B once. A bank-side model stands in for the host path, the network and the banks. It
+and B once. AR and AW are granted into register slices, as in the master. A bank-side model stands in
+for the host path, the network and the banks. It
 grants a quad only when every bank named has one of its four credits and no host word uses
 its lanes, buffers the words per bank, serves them in order after random delays, returns
 credits, and keeps uncorrectable words. Host reads take lanes and credits ahead of the DMA, and
@@ -239,8 +240,8 @@ STATUS, CUR_DESC, IRQ_STATUS, both interrupt lines and that nothing of the chann
 flight. Monitors check the burst shape (16-byte aligned, at most 16 beats, inside 256 bytes),
 at most 16 read and 8 write bursts in flight, at most 64 read beats per channel, write strobes
 and byte enables only on destination bytes, the lane and tile of every quad word, no AR or AW
-requested more than one cycle after an abort is performed, stable AR, AW and W payloads while
-not ready, and quiet outputs in reset.
+granted more than one cycle after an abort is performed, a W beat unchanged until it is taken,
+and quiet outputs in reset. The bound checker of tri_dma runs in the same testbench.
 
 .. list-table:: Cases
    :header-rows: 1

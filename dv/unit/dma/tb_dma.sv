@@ -1328,6 +1328,7 @@ module tb_dma;
       begin
         if (ptr[0] != 32'hFFFF_FFFF) begin
           if (abort_after[0] >= 0) begin
+            tb_info($sformatf("channel 0 abort %0d cycles after the start", abort_after[0]));
             repeat (abort_after[0]) @(negedge clk);
             abort(0);
           end
@@ -1337,6 +1338,7 @@ module tb_dma;
       begin
         if (ptr[1] != 32'hFFFF_FFFF) begin
           if (abort_after[1] >= 0) begin
+            tb_info($sformatf("channel 1 abort %0d cycles after the start", abort_after[1]));
             repeat (abort_after[1]) @(negedge clk);
             abort(1);
           end
@@ -1347,7 +1349,10 @@ module tb_dma;
     repeat (4) @(negedge clk);
     for (int c = 0; c < 2; c++)
     if (ptr[c] != 32'hFFFF_FFFF && done[c]) check_chain(c, abort_after[c] >= 0);
-    check_images();
+
+    // A channel that never stopped leaves its memories half written, so the
+    // images are compared only after every channel has stopped.
+    if ((ptr[0] == 32'hFFFF_FFFF || done[0]) && (ptr[1] == 32'hFFFF_FFFF || done[1])) check_images();
     abort_cycle[0] = 64'hFFFF_FFFF_FFFF;
     abort_cycle[1] = 64'hFFFF_FFFF_FFFF;
   endtask
