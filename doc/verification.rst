@@ -240,8 +240,8 @@ STATUS, CUR_DESC, IRQ_STATUS, both interrupt lines and that nothing of the chann
 flight. Monitors check the burst shape (16-byte aligned, at most 16 beats, inside 256 bytes),
 at most 16 read and 8 write bursts in flight, at most 64 read beats per channel, write strobes
 and byte enables only on destination bytes, the lane and tile of every quad word, no AR or AW
-granted more than one cycle after an abort is performed, a W beat unchanged until it is taken,
-and quiet outputs in reset. The bound checker of tri_dma runs in the same testbench.
+first presented more than one cycle after an abort is performed, AR, AW and W unchanged until
+they are taken, one channel at a time on AR, and quiet outputs in reset. The bound checker of tri_dma runs in the same testbench.
 
 .. list-table:: Cases
    :header-rows: 1

@@ -235,7 +235,19 @@ module tb_dma;
   end
 
   // HANDSHAKE RULES OF THE DMA OUTPUTS
-  // AR, AW and quad requests may change while not granted. A W beat may not.
+  // AR, AW and W keep the AXI rules. Quad requests may change while not granted.
+  for (genvar c = 0; c < 2; c++) begin : g_ar_rules
+    ar_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) m_ar_valid[c] && !m_ar_ready[c] |=>
+        m_ar_valid[c] && $stable(m_ar_addr[32*c+:32]) && $stable(m_ar_len[8*c+:8]))
+    else tb_error($sformatf("channel %0d AR changed before ready", c));
+  end
+
+  aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_aw_valid && !m_aw_ready |=>
+      m_aw_valid && $stable({m_aw_channel, m_aw_addr, m_aw_len}))
+  else tb_error("AW changed before ready");
+
   w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_w_valid && !m_w_ready |=>
       m_w_valid && $stable({m_w_data, m_w_strb, m_w_last}))
@@ -298,6 +310,10 @@ module tb_dma;
   int ar_count[2];
   int aw_count[2];
   int zero_strobe_beats;
+  longint unsigned ar_presented[2];
+  longint unsigned aw_presented;
+  bit ar_waiting[2];
+  bit aw_waiting;
   bit ext_strobed[logic [31:0]];
   logic [31:0] aw_addr_q[$];
   int aw_len_q[$];
@@ -316,21 +332,30 @@ module tb_dma;
       for (int c = 0; c < 2; c++) begin
         rd_bursts[c] = 0;
         rd_beats[c] = 0;
+        ar_waiting[c] = 0;
         wr_bursts[c] = 0;
       end
+      aw_waiting = 0;
       aw_addr_q.delete();
       aw_len_q.delete();
       w_strb_q.delete();
       aw_beat = 0;
     end else begin
-      // No AR or AW granted after the cycle that follows the abort; one more
-      // cycle is allowed for the sampling of the abort cycle.
-      for (int c = 0; c < 2; c++)
-      if (m_ar_valid[c] && m_ar_ready[c] && cycle > abort_cycle[c] + 2)
-        tb_error($sformatf("channel %0d AR at %h granted after the abort", c,
-                           c ? m_ar_addr[63:32] : m_ar_addr[31:0]));
-      if (m_aw_valid && m_aw_ready && cycle > abort_cycle[m_aw_channel] + 2)
-        tb_error($sformatf("channel %0d AW at %h granted after the abort", m_aw_channel, m_aw_addr));
+      // No AR or AW first presented after the cycle that follows the abort; one
+      // more cycle is allowed for the sampling of the abort cycle. A request
+      // presented before stays until it is taken.
+      for (int c = 0; c < 2; c++) begin
+        if (m_ar_valid[c] && !ar_waiting[c]) ar_presented[c] = cycle;
+        if (m_ar_valid[c] && m_ar_ready[c] && ar_presented[c] > abort_cycle[c] + 2)
+          tb_error($sformatf("channel %0d AR at %h presented after the abort", c,
+                             c ? m_ar_addr[63:32] : m_ar_addr[31:0]));
+        ar_waiting[c] = m_ar_valid[c] && !m_ar_ready[c];
+      end
+      if (m_aw_valid && !aw_waiting) aw_presented = cycle;
+      if (m_aw_valid && m_aw_ready && aw_presented > abort_cycle[m_aw_channel] + 2)
+        tb_error($sformatf("channel %0d AW at %h presented after the abort", m_aw_channel, m_aw_addr));
+      aw_waiting = m_aw_valid && !m_aw_ready;
+      if (m_ar_valid == 2'b11) tb_error("both channels present AR");
 
       // AR
       if (axi.arvalid && axi.arready) begin
