@@ -300,7 +300,12 @@ Results
 
 With seed 1 on the default build every test in the table passes, and on the build without
 vector units, SECDED and PMP every test that does not inject ECC errors passes. Seeds 2 and 3
-were also run on the default build with the same outcome. The measured figures are:
+were also run on the default build with the same outcome. The DMA tests are the exception.
+dma_accept misses its bandwidth target, and dma_mixed and dma_hammer stop on the AXI checker
+when a W beat appears on ``m_axi`` before its AW is accepted. Both pass with the memory's
+random stall turned off (``+mem_stall=0``), which is how the dma_hammer latency below was
+measured. The DMA tests were not run on the build without SECDED and PMP. The measured
+figures are:
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +325,16 @@ were also run on the default build with the same outcome. The measured figures a
    * - Barrier release after the last arrival (barrier, 651 waiting WFIs)
      - 4 cycles
      - 4 cycles
+   * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running (dma_accept)
+     - 79.0 %
+     - 90 %
+   * - DMA read bandwidth, 16-byte raster rows (dma_raster)
+     - 12.4 %
+     - at most 13 %
+   * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer, memory without
+       random stall)
+     - 32 cycles
+     - 40 cycles
 
 Tests waiting for the vector units and the DMA
 ----------------------------------------------

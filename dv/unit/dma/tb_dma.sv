@@ -1084,7 +1084,25 @@ module tb_dma;
         break;
       end
     end
-    if (!done) tb_error($sformatf("channel %0d still busy after %0d cycles", c, limit));
+    if (!done) begin
+      int pending;
+      pending = 0;
+      for (int b = 0; b < NB; b++) pending += lane_pending[c][b];
+      tb_error($sformatf(
+               "channel %0d still busy after %0d cycles: STATUS %h, in flight %0d read and %0d write bursts, %0d read beats, %0d lane words, %0d AXI bursts in the memory, AR %b AW %0d W %0d",
+               c,
+               limit,
+               status,
+               rd_bursts[c],
+               wr_bursts[c],
+               rd_beats[c],
+               pending,
+               mem.outstanding(),
+               m_ar_valid,
+               m_aw_valid,
+               m_w_valid
+               ));
+    end
   endtask
 
   // CHECKS
