@@ -271,6 +271,10 @@ they are taken, one channel at a time on AR, and quiet outputs in reset. The bou
      - Each BAD_DESC rule after a good descriptor, and the largest legal range
    * - abort_to_spm, abort_to_ext
      - Six aborts per direction at random points of a four-descriptor chain, then a new start
+   * - abort_at_status
+     - An abort one to four cycles after the status write of the first or the last descriptor
+       of a chain is granted, with slow acknowledges: that descriptor keeps OK, the chain is not
+       followed, and the channel ends with ABORTED
    * - start_busy, reset_mid_transfer
      - START while busy ignored; reset under traffic on both channels, then new chains
    * - reset_first_cycle

@@ -451,6 +451,9 @@ module tb_dma;
   int max_delay = 6;
   int credit_delay = 0;
   int host_pct = 10;
+  int rsp_min_delay = 1;
+  int status_watch = -1;  // index of a DESC_STATUS word whose write triggers an abort
+  event status_write;
 
   function automatic logic [31:0] mem_default(int index);
     return 32'(index) * 32'h9E37_79B9 ^ 32'h5A5A_0F0F;
@@ -507,6 +510,8 @@ module tb_dma;
           if (req[`TRI_REQ_CLS_LSB] != `TRI_CLS_BULK) tb_error("quad word in the scalar class");
           if (op != `TRI_OP_READ && op != `TRI_OP_WRITE) tb_error($sformatf("quad word op %0d", op));
           if (op == `TRI_OP_WRITE && be == 0) tb_error("quad write without byte enables");
+          if (op == `TRI_OP_WRITE && int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) == status_watch)
+            ->status_write;
           arrive_q.push_back(req);
         end
       end
@@ -602,7 +607,7 @@ module tb_dma;
             data = spm_word(index);
             err  = poisoned.exists(index);
           end
-          r.due = cycle + 1 + rng.below(max_delay + 1);
+          r.due = cycle + rsp_min_delay + rng.below(max_delay + 1);
           if (r.due <= last_due[b]) r.due = last_due[b] + 1;
           last_due[b] = r.due;
           r.rsp = make_rsp(req, data, err);
@@ -981,6 +986,8 @@ module tb_dma;
     max_delay = 6;
     credit_delay = 0;
     host_pct = 10;
+    rsp_min_delay = 1;
+    status_watch = -1;
     mem.latency = 120;
     mem.jitter = 8;
     mem.stall = 20;
@@ -1374,6 +1381,12 @@ module tb_dma;
             tb_info($sformatf("channel 0 abort %0d cycles after the start", abort_after[0]));
             repeat (abort_after[0]) @(negedge clk);
             abort(0);
+          end else if (abort_after[0] < -1) begin
+            // -2 - n: abort n cycles after the watched status write is granted
+            @(status_write);
+            repeat (-2 - abort_after[0]) @(negedge clk);
+            tb_info($sformatf("channel 0 abort %0d cycles after the status write", -2 - abort_after[0]));
+            abort(0);
           end
           wait_idle(0, limit, done[0]);
         end
@@ -1391,7 +1404,7 @@ module tb_dma;
     join
     repeat (4) @(negedge clk);
     for (int c = 0; c < 2; c++)
-    if (ptr[c] != 32'hFFFF_FFFF && done[c]) check_chain(c, abort_after[c] >= 0);
+    if (ptr[c] != 32'hFFFF_FFFF && done[c]) check_chain(c, abort_after[c] != -1);
 
     // A channel that never stopped leaves its memories half written, so the
     // images are compared only after every channel has stopped.
@@ -1727,6 +1740,29 @@ module tb_dma;
     end
   endtask
 
+  // An abort in the cycles after a status write is granted, for the first
+  // descriptor (the chain is not followed) and for the last one
+  task automatic case_abort_at_status();
+    for (int k = 0; k < 8; k++) begin
+      logic [31:0] watched;
+      case_setup();
+      rsp_min_delay = 12;
+      for (int i = 0; i < 2; i++) begin
+        logic [31:0] ptr, src;
+        ptr = DESC0 + 32'(32 * i);
+        src = WINDOW_BASE + 32'h1_0000 * i + 32'h5;
+        fill_rows(1, src, 300, 2, 1024);
+        put_desc(ptr, src, EXT0 + 32'h1_0000 * i + 32'h3, 300, 2, 1024, 512, 1, 1,
+                 i == 1 ? 0 : link(ptr + 32));
+      end
+      watched = WINDOW_BASE + (k < 4 ? DESC0 + 32 : DESC0) + 32'h1C;
+      apply_setup();
+      status_watch = spm_index(watched);
+      run_chains(DESC0, NONE, -2 - (k % 4));
+      if (case_errors > 0) break;
+    end
+  endtask
+
   // START while busy is ignored
   task automatic case_start_busy();
     logic [31:0] value;
@@ -1804,6 +1840,7 @@ module tb_dma;
       "bad_desc",
       "abort_to_spm",
       "abort_to_ext",
+      "abort_at_status",
       "start_busy",
       "reset_mid_transfer",
       "reset_first_cycle"
@@ -1842,6 +1879,7 @@ module tb_dma;
       "bad_desc": case_bad_desc();
       "abort_to_spm": case_abort(0, abort_rounds);
       "abort_to_ext": case_abort(1, abort_rounds);
+      "abort_at_status": case_abort_at_status();
       "start_busy": case_start_busy();
       "reset_mid_transfer": case_reset();
       "reset_first_cycle":
