@@ -225,7 +225,8 @@ DMA unit testbench
 ``make unit-dma`` builds ``dv/unit/dma/tb_dma`` around tri_dma alone. The project's AXI
 memory model (120-cycle latency, random backpressure, SLVERR and DECERR windows) sits behind a
 stand-in for the AXI master, which arbitrates the two AR requests round-robin and registers R
-and B once. A bank-side model stands in for the host path, the network and the banks. It
+and B once. AR and AW are granted into register slices, as in the master. A bank-side model stands in
+for the host path, the network and the banks. It
 grants a quad only when every bank named has one of its four credits and no host word uses
 its lanes, buffers the words per bank, serves them in order after random delays, returns
 credits, and keeps uncorrectable words. Host reads take lanes and credits ahead of the DMA, and
@@ -239,8 +240,8 @@ STATUS, CUR_DESC, IRQ_STATUS, both interrupt lines and that nothing of the chann
 flight. Monitors check the burst shape (16-byte aligned, at most 16 beats, inside 256 bytes),
 at most 16 read and 8 write bursts in flight, at most 64 read beats per channel, write strobes
 and byte enables only on destination bytes, the lane and tile of every quad word, no AR or AW
-requested more than one cycle after an abort is performed, stable AR, AW and W payloads while
-not ready, and quiet outputs in reset.
+first presented more than one cycle after an abort is performed, AR, AW and W unchanged until
+they are taken, one channel at a time on AR, and quiet outputs in reset. The bound checker of tri_dma runs in the same testbench.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -270,6 +271,10 @@ not ready, and quiet outputs in reset.
      - Each BAD_DESC rule after a good descriptor, and the largest legal range
    * - abort_to_spm, abort_to_ext
      - Six aborts per direction at random points of a four-descriptor chain, then a new start
+   * - abort_at_status
+     - An abort one to four cycles after the status write of the first or the last descriptor
+       of a chain is granted, with slow acknowledges: that descriptor keeps OK, the chain is not
+       followed, and the channel ends with ABORTED
    * - start_busy, reset_mid_transfer
      - START while busy ignored; reset under traffic on both channels, then new chains
    * - reset_first_cycle
@@ -299,7 +304,12 @@ Results
 
 With seed 1 on the default build every test in the table passes, and on the build without
 vector units, SECDED and PMP every test that does not inject ECC errors passes. Seeds 2 and 3
-were also run on the default build with the same outcome. The measured figures are:
+were also run on the default build with the same outcome. The DMA tests are the exception.
+dma_accept misses its bandwidth target, and dma_mixed and dma_hammer stop on the AXI checker
+when a W beat appears on ``m_axi`` before its AW is accepted. Both pass with the memory's
+random stall turned off (``+mem_stall=0``), which is how the dma_hammer latency below was
+measured. The DMA tests were not run on the build without SECDED and PMP. The measured
+figures are:
 
 .. list-table::
    :header-rows: 1
@@ -319,6 +329,16 @@ were also run on the default build with the same outcome. The measured figures a
    * - Barrier release after the last arrival (barrier, 651 waiting WFIs)
      - 4 cycles
      - 4 cycles
+   * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running (dma_accept)
+     - 79.0 %
+     - 90 %
+   * - DMA read bandwidth, 16-byte raster rows (dma_raster)
+     - 12.4 %
+     - at most 13 %
+   * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer, memory without
+       random stall)
+     - 32 cycles
+     - 40 cycles
 
 Tests waiting for the vector units and the DMA
 ----------------------------------------------

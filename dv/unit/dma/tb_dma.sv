@@ -134,7 +134,8 @@ module tb_dma;
   );
 
   // AXI MASTER STAND-IN
-  // One AR per cycle, round-robin between the channels, R and B registered
+  // AR and AW are granted into register slices that keep the AXI rules, one
+  // AR per cycle round-robin between the channels. R and B are registered
   // once and never refused, as the AXI master does.
   tri_axi_if #(
       .ID_W  (4),
@@ -152,30 +153,46 @@ module tb_dma;
       .axi  (axi)
   );
 
-  logic ar_sel;
+  logic ar_slice_valid;
+  logic ar_slice_channel;
+  logic [31:0] ar_slice_addr;
+  logic [7:0] ar_slice_len;
+  logic ar_first;
+  logic ar_pick;
+  logic aw_slice_valid;
+  logic aw_slice_channel;
+  logic [31:0] aw_slice_addr;
+  logic [7:0] aw_slice_len;
 
-  assign axi.arvalid = m_ar_valid[ar_sel];
-  assign axi.araddr = ar_sel ? m_ar_addr[63:32] : m_ar_addr[31:0];
-  assign axi.arlen = ar_sel ? m_ar_len[15:8] : m_ar_len[7:0];
-  assign axi.arid = ar_sel ? 4'd6 : 4'd4;
+  wire ar_free = !ar_slice_valid || axi.arready;
+  wire aw_free = !aw_slice_valid || axi.awready;
+
+  always @* begin
+    ar_pick = m_ar_valid[ar_first] ? ar_first : !ar_first;
+    m_ar_ready = (rst_n && ar_free && m_ar_valid[ar_pick]) ? (ar_pick ? 2'b10 : 2'b01) : 2'b00;
+  end
+  assign m_aw_ready = rst_n && aw_free;
+
+  assign axi.arvalid = ar_slice_valid;
+  assign axi.araddr = ar_slice_addr;
+  assign axi.arlen = ar_slice_len;
+  assign axi.arid = ar_slice_channel ? 4'd6 : 4'd4;
   assign axi.arsize = 3'd4;
   assign axi.arburst = BURST_INCR;
   assign axi.arlock = 1'b0;
   assign axi.arcache = 4'b0010;
   assign axi.arprot = 3'b000;
-  assign m_ar_ready = axi.arready ? (ar_sel ? 2'b10 : 2'b01) : 2'b00;
   assign axi.rready = 1'b1;
 
-  assign axi.awvalid = m_aw_valid;
-  assign axi.awaddr = m_aw_addr;
-  assign axi.awlen = m_aw_len;
-  assign axi.awid = m_aw_channel ? 4'd7 : 4'd5;
+  assign axi.awvalid = aw_slice_valid;
+  assign axi.awaddr = aw_slice_addr;
+  assign axi.awlen = aw_slice_len;
+  assign axi.awid = aw_slice_channel ? 4'd7 : 4'd5;
   assign axi.awsize = 3'd4;
   assign axi.awburst = BURST_INCR;
   assign axi.awlock = 1'b0;
   assign axi.awcache = 4'b0010;
   assign axi.awprot = 3'b000;
-  assign m_aw_ready = axi.awready;
   assign axi.wvalid = m_w_valid;
   assign axi.wdata = m_w_data;
   assign axi.wstrb = m_w_strb;
@@ -185,12 +202,27 @@ module tb_dma;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_sel <= 1'b0;
+      ar_slice_valid <= 1'b0;
+      aw_slice_valid <= 1'b0;
+      ar_first <= 1'b0;
       s_r_valid <= '0;
       s_b_valid <= '0;
     end else begin
-      if ((axi.arvalid && axi.arready) || !m_ar_valid[ar_sel])
-        ar_sel <= m_ar_valid[!ar_sel] ? !ar_sel : ar_sel;
+      if (ar_free) begin
+        ar_slice_valid <= m_ar_ready != 0;
+        if (m_ar_ready != 0) begin
+          ar_slice_channel <= ar_pick;
+          ar_slice_addr <= ar_pick ? m_ar_addr[63:32] : m_ar_addr[31:0];
+          ar_slice_len <= ar_pick ? m_ar_len[15:8] : m_ar_len[7:0];
+          ar_first <= !ar_pick;
+        end
+      end
+      if (aw_free) begin
+        aw_slice_valid <= m_aw_valid;
+        aw_slice_channel <= m_aw_channel;
+        aw_slice_addr <= m_aw_addr;
+        aw_slice_len <= m_aw_len;
+      end
       s_r_valid <= axi.rvalid ? {axi.rid == 4'd6, axi.rid == 4'd4} : 2'b00;
       s_r_data <= axi.rdata;
       s_r_err <= axi.rresp[1];
@@ -203,17 +235,18 @@ module tb_dma;
   end
 
   // HANDSHAKE RULES OF THE DMA OUTPUTS
+  // AR, AW and W keep the AXI rules. Quad requests may change while not granted.
   for (genvar c = 0; c < 2; c++) begin : g_ar_rules
     ar_hold :
     assert property (@(posedge clk) disable iff (!rst_n) m_ar_valid[c] && !m_ar_ready[c] |=>
         m_ar_valid[c] && $stable(m_ar_addr[32*c+:32]) && $stable(m_ar_len[8*c+:8]))
-    else tb_error($sformatf("channel %0d AR request changed before ready", c));
+    else tb_error($sformatf("channel %0d AR changed before ready", c));
   end
 
   aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_aw_valid && !m_aw_ready |=>
       m_aw_valid && $stable({m_aw_channel, m_aw_addr, m_aw_len}))
-  else tb_error("AW request changed before ready");
+  else tb_error("AW changed before ready");
 
   w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_w_valid && !m_w_ready |=>
@@ -277,15 +310,15 @@ module tb_dma;
   int ar_count[2];
   int aw_count[2];
   int zero_strobe_beats;
-  longint unsigned ar_rise[2];
-  longint unsigned aw_rise;
+  longint unsigned ar_presented[2];
+  longint unsigned aw_presented;
+  bit ar_waiting[2];
+  bit aw_waiting;
   bit ext_strobed[logic [31:0]];
   logic [31:0] aw_addr_q[$];
   int aw_len_q[$];
   int aw_beat;
   logic [15:0] w_strb_q[$];
-  bit prev_ar_valid[2];
-  bit prev_aw_valid;
 
   function automatic void check_burst_shape(string what, logic [31:0] addr, logic [7:0] len);
     if (addr[3:0] != 0) tb_error($sformatf("%s address %h not 16-byte aligned", what, addr));
@@ -299,29 +332,36 @@ module tb_dma;
       for (int c = 0; c < 2; c++) begin
         rd_bursts[c] = 0;
         rd_beats[c] = 0;
+        ar_waiting[c] = 0;
         wr_bursts[c] = 0;
-        prev_ar_valid[c] = 0;
       end
-      prev_aw_valid = 0;
+      aw_waiting = 0;
       aw_addr_q.delete();
       aw_len_q.delete();
       w_strb_q.delete();
       aw_beat = 0;
     end else begin
+      // No AR or AW first presented after the cycle that follows the abort; one
+      // more cycle is allowed for the sampling of the abort cycle. A request
+      // presented before stays until it is taken.
       for (int c = 0; c < 2; c++) begin
-        if (m_ar_valid[c] && !prev_ar_valid[c]) ar_rise[c] = cycle;
-        prev_ar_valid[c] = m_ar_valid[c] && !m_ar_ready[c];
+        if (m_ar_valid[c] && !ar_waiting[c]) ar_presented[c] = cycle;
+        if (m_ar_valid[c] && m_ar_ready[c] && ar_presented[c] > abort_cycle[c] + 2)
+          tb_error($sformatf("channel %0d AR at %h presented after the abort", c,
+                             c ? m_ar_addr[63:32] : m_ar_addr[31:0]));
+        ar_waiting[c] = m_ar_valid[c] && !m_ar_ready[c];
       end
-      if (m_aw_valid && !prev_aw_valid) aw_rise = cycle;
-      prev_aw_valid = m_aw_valid && !m_aw_ready;
+      if (m_aw_valid && !aw_waiting) aw_presented = cycle;
+      if (m_aw_valid && m_aw_ready && aw_presented > abort_cycle[m_aw_channel] + 2)
+        tb_error($sformatf("channel %0d AW at %h presented after the abort", m_aw_channel, m_aw_addr));
+      aw_waiting = m_aw_valid && !m_aw_ready;
+      if (m_ar_valid == 2'b11) tb_error("both channels present AR");
 
       // AR
       if (axi.arvalid && axi.arready) begin
         int c;
-        c = int'(ar_sel);
+        c = int'(ar_slice_channel);
         check_burst_shape($sformatf("channel %0d AR", c), axi.araddr, axi.arlen);
-        if (ar_rise[c] > abort_cycle[c] + 2)
-          tb_error($sformatf("channel %0d AR at %h requested after the abort", c, axi.araddr));
         rd_bursts[c]++;
         rd_beats[c] += int'(axi.arlen) + 1;
         ar_count[c]++;
@@ -344,10 +384,8 @@ module tb_dma;
       // AW
       if (axi.awvalid && axi.awready) begin
         int c;
-        c = int'(m_aw_channel);
+        c = int'(aw_slice_channel);
         check_burst_shape($sformatf("channel %0d AW", c), axi.awaddr, axi.awlen);
-        if (aw_rise > abort_cycle[c] + 2)
-          tb_error($sformatf("channel %0d AW at %h requested after the abort", c, axi.awaddr));
         wr_bursts[c]++;
         aw_count[c]++;
         if (wr_bursts[0] + wr_bursts[1] > 8)
@@ -413,6 +451,9 @@ module tb_dma;
   int max_delay = 6;
   int credit_delay = 0;
   int host_pct = 10;
+  int rsp_min_delay = 1;
+  int status_watch = -1;  // index of a DESC_STATUS word whose write triggers an abort
+  event status_write;
 
   function automatic logic [31:0] mem_default(int index);
     return 32'(index) * 32'h9E37_79B9 ^ 32'h5A5A_0F0F;
@@ -469,6 +510,8 @@ module tb_dma;
           if (req[`TRI_REQ_CLS_LSB] != `TRI_CLS_BULK) tb_error("quad word in the scalar class");
           if (op != `TRI_OP_READ && op != `TRI_OP_WRITE) tb_error($sformatf("quad word op %0d", op));
           if (op == `TRI_OP_WRITE && be == 0) tb_error("quad write without byte enables");
+          if (op == `TRI_OP_WRITE && int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) == status_watch)
+            ->status_write;
           arrive_q.push_back(req);
         end
       end
@@ -564,7 +607,7 @@ module tb_dma;
             data = spm_word(index);
             err  = poisoned.exists(index);
           end
-          r.due = cycle + 1 + rng.below(max_delay + 1);
+          r.due = cycle + rsp_min_delay + rng.below(max_delay + 1);
           if (r.due <= last_due[b]) r.due = last_due[b] + 1;
           last_due[b] = r.due;
           r.rsp = make_rsp(req, data, err);
@@ -943,6 +986,8 @@ module tb_dma;
     max_delay = 6;
     credit_delay = 0;
     host_pct = 10;
+    rsp_min_delay = 1;
+    status_watch = -1;
     mem.latency = 120;
     mem.jitter = 8;
     mem.stall = 20;
@@ -1046,7 +1091,25 @@ module tb_dma;
         break;
       end
     end
-    if (!done) tb_error($sformatf("channel %0d still busy after %0d cycles", c, limit));
+    if (!done) begin
+      int pending;
+      pending = 0;
+      for (int b = 0; b < NB; b++) pending += lane_pending[c][b];
+      tb_error($sformatf(
+               "channel %0d still busy after %0d cycles: STATUS %h, in flight %0d read and %0d write bursts, %0d read beats, %0d lane words, %0d AXI bursts in the memory, AR %b AW %0d W %0d",
+               c,
+               limit,
+               status,
+               rd_bursts[c],
+               wr_bursts[c],
+               rd_beats[c],
+               pending,
+               mem.outstanding(),
+               m_ar_valid,
+               m_aw_valid,
+               m_w_valid
+               ));
+    end
   endtask
 
   // CHECKS
@@ -1315,7 +1378,14 @@ module tb_dma;
       begin
         if (ptr[0] != 32'hFFFF_FFFF) begin
           if (abort_after[0] >= 0) begin
+            tb_info($sformatf("channel 0 abort %0d cycles after the start", abort_after[0]));
             repeat (abort_after[0]) @(negedge clk);
+            abort(0);
+          end else if (abort_after[0] < -1) begin
+            // -2 - n: abort n cycles after the watched status write is granted
+            @(status_write);
+            repeat (-2 - abort_after[0]) @(negedge clk);
+            tb_info($sformatf("channel 0 abort %0d cycles after the status write", -2 - abort_after[0]));
             abort(0);
           end
           wait_idle(0, limit, done[0]);
@@ -1324,6 +1394,7 @@ module tb_dma;
       begin
         if (ptr[1] != 32'hFFFF_FFFF) begin
           if (abort_after[1] >= 0) begin
+            tb_info($sformatf("channel 1 abort %0d cycles after the start", abort_after[1]));
             repeat (abort_after[1]) @(negedge clk);
             abort(1);
           end
@@ -1333,8 +1404,11 @@ module tb_dma;
     join
     repeat (4) @(negedge clk);
     for (int c = 0; c < 2; c++)
-    if (ptr[c] != 32'hFFFF_FFFF && done[c]) check_chain(c, abort_after[c] >= 0);
-    check_images();
+    if (ptr[c] != 32'hFFFF_FFFF && done[c]) check_chain(c, abort_after[c] != -1);
+
+    // A channel that never stopped leaves its memories half written, so the
+    // images are compared only after every channel has stopped.
+    if ((ptr[0] == 32'hFFFF_FFFF || done[0]) && (ptr[1] == 32'hFFFF_FFFF || done[1])) check_images();
     abort_cycle[0] = 64'hFFFF_FFFF_FFFF;
     abort_cycle[1] = 64'hFFFF_FFFF_FFFF;
   endtask
@@ -1365,6 +1439,10 @@ module tb_dma;
       reg_write(c, R_CTRL, 32'h2);
       reg_read(c, R_STATUS, value);
       if (value != 0) tb_error($sformatf("ABORT while idle changed STATUS[%0d] to %h", c, value));
+      reg_write(c, R_CTRL, 32'h3);
+      repeat (4) @(negedge clk);
+      reg_read(c, R_STATUS, value);
+      if (value != 0) tb_error($sformatf("START with ABORT while idle changed STATUS[%0d] to %h", c, value));
       for (int w = 6; w < 16; w++) begin
         reg_write(c, w, 32'hFFFF_FFFF);
         reg_read(c, w, value);
@@ -1662,6 +1740,29 @@ module tb_dma;
     end
   endtask
 
+  // An abort in the cycles after a status write is granted, for the first
+  // descriptor (the chain is not followed) and for the last one
+  task automatic case_abort_at_status();
+    for (int k = 0; k < 8; k++) begin
+      logic [31:0] watched;
+      case_setup();
+      rsp_min_delay = 12;
+      for (int i = 0; i < 2; i++) begin
+        logic [31:0] ptr, src;
+        ptr = DESC0 + 32'(32 * i);
+        src = WINDOW_BASE + 32'h1_0000 * i + 32'h5;
+        fill_rows(1, src, 300, 2, 1024);
+        put_desc(ptr, src, EXT0 + 32'h1_0000 * i + 32'h3, 300, 2, 1024, 512, 1, 1,
+                 i == 1 ? 0 : link(ptr + 32));
+      end
+      watched = WINDOW_BASE + (k < 4 ? DESC0 + 32 : DESC0) + 32'h1C;
+      apply_setup();
+      status_watch = spm_index(watched);
+      run_chains(DESC0, NONE, -2 - (k % 4));
+      if (case_errors > 0) break;
+    end
+  endtask
+
   // START while busy is ignored
   task automatic case_start_busy();
     logic [31:0] value;
@@ -1739,6 +1840,7 @@ module tb_dma;
       "bad_desc",
       "abort_to_spm",
       "abort_to_ext",
+      "abort_at_status",
       "start_busy",
       "reset_mid_transfer",
       "reset_first_cycle"
@@ -1777,6 +1879,7 @@ module tb_dma;
       "bad_desc": case_bad_desc();
       "abort_to_spm": case_abort(0, abort_rounds);
       "abort_to_ext": case_abort(1, abort_rounds);
+      "abort_at_status": case_abort_at_status();
       "start_busy": case_start_busy();
       "reset_mid_transfer": case_reset();
       "reset_first_cycle":
