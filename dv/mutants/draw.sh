@@ -47,7 +47,8 @@ apply_op() {
   esac
 }
 
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+# Rows that left the table keep their numbers, so new rows start after the highest one
+next_id=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sed "s/^0*//" | sort -n | tail -1) + 1 ))
 n=0
 taken_control=0; taken_data=0
 { pick control; pick data; } | while IFS=$'\t' read -r file line cls; do
