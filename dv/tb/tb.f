@@ -1,4 +1,5 @@
 +incdir+dv/tb
+dv/tb/tb_cluster.vlt
 dv/tb/tri_tb_pkg.sv
 dv/tb/tri_axi_if.sv
 dv/tb/tri_axi_mem.sv

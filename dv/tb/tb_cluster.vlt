@@ -1,0 +1,4 @@
+`verilator_config
+
+// One shared model of each vector unit instead of sixteen inlined copies
+no_inline -module "tri_vec"
