@@ -198,6 +198,20 @@ class Builder:
                 if case.ops:
                     self.cases.append(case)
 
+    def immediates(self):
+        # 5-bit immediates of 16 and above, which slides, vrgather and shifts take unsigned
+        for sew, lmul in ((8, (2, 1)), (8, (4, 1)), (16, (4, 1))):
+            top = vlmax(sew, lmul)
+            for imm in (16, 21, 31):
+                case = Case("imm%d_e%d%s" % (imm, sew, LMUL_NAME[lmul]))
+                for text in ("vslidedown.vi v8, v16, %d" % imm,
+                             "vslideup.vi v24, v16, %d" % imm,
+                             "vrgather.vi v4, v16, %d" % imm,
+                             "vsll.vi v12, v16, %d" % imm,
+                             "vsra.vi v20, v16, %d" % imm):
+                    self.add_op(case, text, sew, lmul, top)
+                self.cases.append(case)
+
     def sequences(self):
         vtypes = [(8, (8, 1)), (16, (4, 1)), (32, (2, 1)), (32, (1, 1)), (16, (1, 2))]
         pairs = {
@@ -480,6 +494,7 @@ def main():
     b.directed(args.full)
     b.special()
     b.sequences()
+    b.immediates()
     with tempfile.TemporaryDirectory() as work:
         b.run_spike(args.spike, work)
     b.write(args.out, args.seed)

@@ -217,6 +217,22 @@ module tb_vec;
     @(negedge clk);
   endtask
 
+  // Dispatch the leading register loads of a case, reset for one cycle while they execute,
+  // and return in the first cycle after reset so that the case starts there.
+  task automatic reset_mid_traffic();
+    bit timed_out;
+    int sent = 0;
+    foreach (items[k]) begin
+      if (items[k].text != "load" || sent == 3) break;
+      dispatch(items[k], 1'b0, timed_out);
+      sent++;
+    end
+    rst_n = 1'b0;
+    idle_inputs();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   // Dispatch one item on a falling edge once a credit is free.
   task automatic dispatch(item_t item, bit gaps, output bit timed_out);
     int waited = 0;
@@ -433,6 +449,8 @@ module tb_vec;
         u_vlsu.stored.delete();
       end else if (tag == "end") begin
         if (only == "" || name == only) begin
+          // every eighth case starts right after a reset in the middle of its loads
+          if (count % 8 == 7) reset_mid_traffic();
           run_case(name, mode, sat_known, sat_expect);
           count++;
         end
