@@ -450,6 +450,8 @@ module tb_vperm;
 
     if (lmul_den > 1) cname = $sformatf("%s_e%0d_mf%0d_t%0d", op.name, 8 * bytes, lmul_den, trial);
     else cname = $sformatf("%s_e%0d_m%0d_t%0d", op.name, 8 * bytes, lmul_num, trial);
+    // trial 1 first runs into a reset
+    if (trial == 1) reset_mid_instruction(instr, sew, lmul_code, vl, vstart, x);
     execute(instr, sew, lmul_code, vl, vstart, x, trial % 4);
     check(cname, vd, vl, vstart, vm, x, 1'b1);
   endtask
@@ -480,6 +482,30 @@ module tb_vperm;
       cycles++;
     end
     @(negedge clk);
+  endtask
+
+  // Start an instruction, reset for one cycle while it runs and put the registers back, so
+  // that the next instruction starts in the first cycle after reset.
+  task automatic reset_mid_instruction(logic [31:0] instr, int sew, int lmul_code, int vl,
+                                       int vstart, logic [31:0] x);
+    logic [127:0] saved[NREGS];
+    saved = rf;
+    while (!s_ready) @(negedge clk);
+    s_valid = 1'b1;
+    s_instr = instr;
+    s_sew = 2'(sew);
+    s_lmul = 3'(lmul_code);
+    s_vl = 8'(vl);
+    s_vstart = 8'(vstart);
+    s_scalar = x;
+    @(negedge clk);
+    s_valid = 1'b0;
+    s_instr = 'x;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rf = saved;
+    rst_n = 1'b1;
   endtask
 
   // COMPARE WITH THE EXPECTED STATE
