@@ -181,7 +181,9 @@ Review of the request-path change
 
 The first tile synthesis missed the clock because mapping, arbitration and bank setup shared
 one execute cycle. The change maps in decode, arbitrates from registers and keeps the SC
-lookup off the bank port. Its specification was then worked through case by case.
+lookup off the bank port. Its specification was then worked through case by case. The
+designer drafted rows 20 to 29, and a reviewer who had no part in the change checked them
+and worked through the cases again, which added rows 30 to 35.
 
 .. list-table::
    :header-rows: 1
@@ -202,10 +204,12 @@ lookup off the bank port. Its specification was then worked through case by case
      - ``test-top``: lat_addr (prints and checks 3 and 6), lat_local (2 and 5)
    * - 21
      - The decode path gains the mapper after the address add (region compares, bank XOR).
-     - serious if short
+     - serious
      - The mapper works in parallel with PMP after the add. Carry-save compares are the
        fallback if synthesis shows less than 300 ps of slack.
-     - ``make synth BLOCK=tri_core``, ``make synth BLOCK=tri_tile``
+     - ``make synth BLOCK=tri_tile``. The core synthesis cuts the decode path at
+       ``m_map_addr`` and ``m_map_dest`` with port delays and cannot time it. The tile run
+       times it but does not report it on its own
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.
      - minor
@@ -236,12 +240,15 @@ lookup off the bank port. Its specification was then worked through case by case
      - ``unit-bank``: dut0_full_fifo_sc_then_store; ``make model``: bank_pipe (late SC
        cover points)
    * - 26
-     - An SC on the read-modify-write path reads a word with a double-bit error, reports an
-       error and keeps the word poisoned.
+     - Word W holds a double-bit error and hart 0 holds a reservation on it. With the FIFO
+       full of corrections, hart 0's SC to W succeeds on the late path at t and leaves the
+       port idle. A sub-word store to W in t+1 reads the poisoned RAM copy, and W could end
+       poisoned although the SC had just rewritten it.
      - serious
-     - The SC's write is a full word, so it ignores the data and check bits read, reports no
-       error and leaves the word clean.
-     - ``unit-bank``: dut0_full_fifo_sc_over_double_error
+     - A request to W in t+1 takes the late SC's pending result with its poison flag, which
+       is 0 for an SC, and ignores the data and check bits read from the RAM. The SC writes
+       a clean word and reports no error.
+     - ``unit-bank``: dut0_full_fifo_sc_over_double_error, dut0_late_sc_then_access
    * - 27
      - An AMO and a full-word store to one word in consecutive cycles with the FIFO full.
      - serious
@@ -256,7 +263,8 @@ lookup off the bank port. Its specification was then worked through case by case
      - The bound counts from the cycle the request is first presented to the crossbar. The
        waits imposed by the hart's own program order are listed in the specification.
      - ``test-top``: hammer (assertion from presentation, maximum printed); ``unit-xbar``
-       hammers. The vector part waits for the vector units
+       hammers. The vector part has no test that can run before the vector load-store unit
+       exists and is listed as a known issue
    * - 29
      - ``csrs mstatus`` (MPRV with MPP=U) or a locking ``pmpcfg`` write followed at once by
        an access. The access is checked in decode while the CSR write is in execute.

@@ -116,11 +116,16 @@ the others are the decisions listed in the next section.
      - RAM read at the end of t
      - Response in t+1. LR sets the hart's entry at the end of t
    * - Full-word store, successful SC
-     - None, or a write-through at the end of t when the FIFO is full and holds no entry for
-       the word
+     - None, or for a store a write-through at the end of t when the FIFO is full and holds
+       no entry for the word
      - Combine into the word's entry unless it drains in t, else allocate. Clears every
-       reservation on the word and cancels an older read-modify-write of the word whose
-       result is not yet written
+       reservation on the word and cancels an older read-modify-write or late SC of the word
+       whose result is not yet written
+   * - Late SC (successful SC that finds the FIFO full with no entry for its word)
+     - None in t, no drain in t, write-back at the end of t+2 unless merged or cancelled
+     - Its own data is the result, taken like a read-modify-write result in t+1 and written
+       back in t+2, when ready is low. A full-word store or successful SC to the word
+       accepted in t+1 cancels it. Clears every reservation on the word at t
    * - AMO, sub-word store
      - RAM read at the end of t, write-back at the end of t+2 unless merged
      - Result computed in t+1 and merged into the word's entry if one exists and is not
@@ -144,7 +149,7 @@ The model checks:
 
 - in every state, the trailing write-back, the FIFO and the RAM together hold the value of
   each word in acceptance order (with an AMO that was accepted in the last cycle applied on
-  top);
+  top, or the data of a late SC accepted in the last cycle);
 - every response carries the data of the acceptance order;
 - the FIFO holds at most one entry per word, and the write-back register never shares a word
   with a FIFO entry;
@@ -156,8 +161,9 @@ The model checks:
 Cover statements show that the run reaches a write-through on a full FIFO, a store to the
 word of the draining entry, a response forwarded from an entry that drains in the same cycle,
 an AMO result merged into an entry, cancelled by a newer store, and fed from the write-back
-register, two cycles of low ready, and a correction written back, dropped for a store in the
-same cycle and dropped for a full FIFO.
+register, a late SC written back and a late SC cancelled by a newer write, a successful SC,
+two cycles of low ready, and a correction written back, dropped for a store in the same cycle
+and dropped for a full FIFO.
 
 Findings
 --------

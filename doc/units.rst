@@ -183,8 +183,12 @@ remote read answers in t+4 at the earliest. A request is accepted whenever ready
 the core issues without waiting on arbitration.
 
 The mapper reads the region registers of the cycle in which the instruction leaves decode. A
-request that is flushed after it was mapped (mispredict, trap, interrupt) is dropped with its
-registered destination and never reaches the crossbar. A base register written by the
+request that is flushed after it was mapped (mispredict or trap) is dropped with its
+registered destination and never reaches the crossbar. A pending interrupt keeps the request
+of the instruction in execute from being presented and takes the interrupt on that
+instruction, which drops the mapping the same way. Once a request has been presented, the
+instruction is not interrupted until the request is accepted, so no request reaches the
+crossbar twice. A base register written by the
 instruction just ahead in execute costs one interlock cycle, because the adder takes only
 flop-based sources. A load's value used as the next access's address therefore gives an
 address-use latency of 3 cycles in the own tile and 6 in another tile.

@@ -281,16 +281,25 @@ A scalar request waits for:
 - the fixed path, 2 cycles local and 5 remote;
 - at most one turn of each of the other 15 harts, two port cycles each;
 - its own hart's earlier request to the same bank, one port cycle;
-- at most one aged bulk grant, up to three port cycles with a bulk read-modify-write already
-  in progress, because the age counter needs AGE_LIMIT (at least 40) cycles to expire again;
+- at most one aged bulk grant, because the age counter needs AGE_LIMIT (at least 40) cycles
+  to expire again, with the bulk work granted before the request arrived, up to three or four
+  port cycles as shown below;
 - one cycle in the egress buffer when more than four scalar responses for one tile leave a
   tile in the same cycle.
 
 The count starts in the cycle the request is first presented to the crossbar. Waits that the
 hart's own program order imposes before that are listed in ``interface.rst`` and are outside
-it. The sum for a remote load is 5 + 30 + 1 + 3 + 1 = 40 cycles. The crossbar adds no bubble: a
-request is arbitrated in the cycle it arrives, the arbiter grants in every cycle the bank is
-ready, and scalar requests never wait at a link.
+it. For a remote load the bulk share and the own request trade against each other, and two
+mixes reach the bound of 40 cycles.
+
+- One aged bulk grant behind a bulk read-modify-write (3 port cycles) and the hart's own
+  earlier request (1 port cycle) give 5 + 30 + 1 + 3 + 1 = 40.
+- Two bulk sub-word writes granted in consecutive cycles before any scalar request is pending,
+  then an aged bulk sub-word write, give 4 port cycles of bulk work. The own hart then has no
+  earlier request waiting, and 5 + 30 + 0 + 4 + 1 = 40.
+
+The crossbar adds no bubble: a request is arbitrated in the cycle it arrives, the arbiter
+grants in every cycle the bank is ready, and scalar requests never wait at a link.
 
 Verification
 ------------
