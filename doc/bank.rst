@@ -139,13 +139,18 @@ meets it as follows.
    * - Request to W in t+1
      - Outcome
    * - Read, LR, AMO or sub-word write
-     - Takes the stage 2 result of t+2 as its old value
+     - Takes the stage 2 result of t+2 as its old value, with that result's poison flag (0
+       for a late SC). The data and check bits it read from the RAM are ignored, and no
+       error is reported for them
    * - Full-word write or successful SC
      - The pending write-back is cancelled and ready stays high in t+2. The newer write
        goes to the FIFO or through the port. This holds for a late SC in stage 1 too, so a
        store written through a full FIFO in the cycle after the SC survives
    * - Any request to another word
      - No interaction
+
+A failed late SC leaves no pending result, so a request to W in t+1 takes its old value from
+the RAM as usual.
 
 Reservations
 ------------
@@ -184,8 +189,8 @@ returns err, and so does any access that takes the pending result.
 
 Error injection flips the mask into the code of the next RAM write of any kind (drain,
 write-through, write-back). ecc_inject_done is registered and high in the next cycle. The
-arm input is still high in that cycle, so a flag set with the injected write keeps the next
-write clean until arm falls.
+arm input is still high in that cycle, so the bank injects nothing while done is high. A
+re-arm written in the done cycle keeps arm high, and the next write is injected.
 
 Reset
 -----

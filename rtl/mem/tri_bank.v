@@ -234,23 +234,21 @@ module tri_bank #(
   };
 
   // ERROR INJECTION
-  // The done pulse is registered, so the arm input stays high for one more
-  // cycle; the taken flag keeps that cycle's write clean.
-  reg inject_taken_reg;
-  reg inject_done_reg;
+  // The done pulse is registered, so the arm input is still high in the done
+  // cycle. Injection is held off in that cycle only, so a re-arm written then
+  // applies to the next write.
+  reg  inject_done_reg;
   wire inject_write = inject_now && ram_ce && ram_write;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      inject_taken_reg <= 1'b0;
-      inject_done_reg  <= 1'b0;
+      inject_done_reg <= 1'b0;
     end else begin
-      inject_taken_reg <= ecc_inject_arm && (inject_taken_reg || inject_write);
-      inject_done_reg  <= inject_write;
+      inject_done_reg <= inject_write;
     end
   end
 
-  assign inject_now = ecc_inject_arm && !inject_taken_reg;
+  assign inject_now = ecc_inject_arm && !inject_done_reg;
   assign ecc_inject_done = inject_done_reg;
 
   tri_sram_2048x39 u_ram (

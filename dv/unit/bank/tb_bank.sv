@@ -145,6 +145,7 @@ module tb_bank;
   acc_t acc_prev1[NDUT];
   acc_t acc_prev2[NDUT];
   bit inj_clear[NDUT];
+  bit inj_rearm[NDUT];  // keep arm high in the done cycle, as a re-arm write would
   int inj_done_count[NDUT];
   int ce_count[NDUT];
   int ue_count[NDUT];
@@ -409,7 +410,8 @@ module tb_bank;
       end
       if (inj_done[d]) begin
         inj_done_count[d]++;
-        inj_clear[d] = 1;
+        if (inj_rearm[d]) inj_rearm[d] = 0;
+        else inj_clear[d] = 1;
       end
     endfunction
 
@@ -830,6 +832,83 @@ module tb_bank;
       rd(w);
       drain_all();
       if (ue_count[0] != ue_before) fail("word still uncorrectable after the SC");
+      end_test();
+    endtask
+
+    // A successful or failed late SC over a double-bit word, then a read, LR,
+    // AMO or sub-word store to the word in the next cycle.
+    task automatic test_sc_late_then_access();
+      int late_before;
+      int ue_before;
+      cur = 0;
+      begin_test("dut0_late_sc_then_access");
+      for (int success = 0; success < 2; success++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          int w = 540 + 4 * kind + success;
+          int hart = 6 + kind;
+          req_t next;
+          inject_word(w, 32'h5a5a_0000 + w, one_bit(5) | one_bit(27));
+          if (success != 0) issue(mk(`TRI_OP_LR, w, 0, hart));
+          idle(3);
+          fill_with_corrections(1400 + 16 * (4 * success + kind), 1);
+          if (!fifo_full(0)) fail("FIFO not full before the SC");
+          case (kind)
+            0: next = mk(`TRI_OP_READ, w, 0, 2);
+            1: next = mk(`TRI_OP_LR, w, 0, 3);
+            2: next = mk(`TRI_OP_AMOADD, w, 32'h10, 4);
+            default: next = mk(`TRI_OP_WRITE, w, 32'h0000_00a5, 5, 4'b0001);
+          endcase
+          late_before = cov_sc_late;
+          ue_before = ue_count[0];
+          issue(mk(`TRI_OP_SC, w, 32'h5c00_0000 + w, hart));
+          issue(next);
+          idle(2);
+          if (cov_sc_late != late_before + success)
+            fail($sformatf("late SC count kind %0d success %0d", kind, success));
+          drain_all();
+          if (success != 0 && ue_count[0] != ue_before)
+            fail($sformatf("error reported after a successful late SC, kind %0d", kind));
+          rd(w);
+          drain_all();
+          if (success != 0 && ram_peek(0, w) [31:0] != model_mem[0][w])
+            fail($sformatf("RAM %08x, expected %08x (kind %0d)", ram_peek(0, w) [31:0],
+                           model_mem[0][w], kind));
+          wr(w, 32'h0, 1);  // heal the word
+          drain_all();
+        end
+      end
+      end_test();
+    endtask
+
+    // Re-arm in the done cycle: the next RAM write must be injected as well.
+    task automatic test_inject_rearm();
+      int count_before;
+      int seen_a;
+      int seen_b;
+      cur = 0;
+      begin_test("dut0_inject_rearm_in_done_cycle");
+      drain_all();
+      count_before = inj_done_count[0];
+      seen_a = count_rows(ce_rows[0], 1600);
+      seen_b = count_rows(ce_rows[0], 1601);
+      inj_mask[0] = one_bit(6);
+      inj_arm[0] = 1;
+      inj_rearm[0] = 1;
+      wr(1600, 32'h1600_0000);
+      idle(3);
+      if (inj_done_count[0] != count_before + 1) fail("first injection not applied once");
+      if (!inj_arm[0]) fail("arm fell although it was rewritten in the done cycle");
+      wr(1601, 32'h1601_0000);
+      idle(3);
+      if (inj_done_count[0] != count_before + 2) fail("write after the re-arm not injected");
+      if (inj_arm[0]) fail("arm still high after the second injection");
+      inj_rearm[0] = 0;
+      inj_arm[0] = 0;
+      rd(1600);
+      rd(1601);
+      drain_all();
+      if (count_rows(ce_rows[0], 1600) != seen_a + 1) fail("first word not injected");
+      if (count_rows(ce_rows[0], 1601) != seen_b + 1) fail("second word not injected");
       end_test();
     endtask
 
@@ -1264,6 +1343,8 @@ module tb_bank;
       end
       test_case1_lock();
       test_sc_late();
+      test_sc_late_then_access();
+      test_inject_rearm();
       test_case5();
       test_review1();
       test_double_error();
