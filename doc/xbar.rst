@@ -168,10 +168,12 @@ Responses
 ~~~~~~~~~
 
 A bank response whose ``src`` is a hart of this tile goes straight to that hart's slot lane
-(``tag[0]``) in the cycle the bank answers. Any other response leaves on ``m_net_rsp`` of that
-bank. Responses from the 16 incoming response lanes and from ``s_reg_rsp`` go to slot lanes
-the same way (``tri_xbar_rsp_steer``). A hart can receive both lanes in one cycle, and a lane never receives two
-responses in one cycle because each slot has one request outstanding.
+(``tag[0]``) in the cycle the bank answers. One whose ``src`` is a vector unit of this tile
+(16 + 4 x tile + c) raises that unit's bit of ``s_vlsu_rsp_valid`` in the same cycle. Any
+other response leaves on ``m_net_rsp`` of that bank, which the checker asserts. Responses
+from the 16 incoming response lanes and from ``s_reg_rsp`` go to slot lanes the same way
+(``tri_xbar_rsp_steer``). A hart can receive both lanes in one cycle, and a lane never
+receives two responses in one cycle because each slot has one request outstanding.
 
 Network
 -------
@@ -317,7 +319,9 @@ per source and bank, and all credits must be back after each phase. The concurre
 on every busy slot fails if a scratchpad access waits past 40 cycles.
 
 The run fills the pool of 8192 words, measures uncontended load-to-use for every hart and
-bank, runs 20,000 cycles of random traffic, then three one-bank hammers of 4,000 cycles with
+bank, sends one read from vector unit 1 of tile 0 to bank 2 of its own tile on the local
+vector port (its response must raise only that unit's bit for bank 2 and never leave the
+tile), runs 20,000 cycles of random traffic, then three one-bank hammers of 4,000 cycles with
 all 16 harts, the host lanes and the vector ports on one bank (two loads per core; loads and
 AMOs; stores, sub-word stores and AMOs), and finally resets in mid-traffic and checks
 a local store, a remote load, a register read and a host write presented in the first cycle

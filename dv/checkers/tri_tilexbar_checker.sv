@@ -112,9 +112,10 @@ module tri_tilexbar_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         m_bank_req_valid[b] |-> m_bank_req[b*ReqW+`TRI_REQ_BANK_LSB+:5] == 5'(TILE_ID * 8 + b));
 
+    // neither a hart (src 0 to 15) nor a vector unit (16 to 31) of this tile
     a_net_rsp_remote :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_net_rsp_valid[b] |-> m_bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+4+:2] != 2'b00 ||
+        m_net_rsp_valid[b] |-> m_bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+5] != 1'b0 ||
         m_bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+2+:2] != 2'(TILE_ID));
 
     a_age :

@@ -126,6 +126,13 @@ module tb_xbar;
   logic [Tiles-1:0] sysreg_rsp_valid;
   logic [Tiles*RspW-1:0] sysreg_rsp;
 
+  // local vector load-store port of tile 0, driven by a directed case
+  logic [3:0] lv_valid = 4'b0000;
+  logic [7:0] lv_dest = 8'd0;
+  logic [4*ReqW-1:0] lv_req = '0;
+  logic [Tiles*4-1:0] lv_ready;
+  logic [Tiles*4*`TRI_VLSU_RSP_LANES-1:0] lv_rsp_valid;
+
   // vector unit stand-ins, driven straight into the network
   logic [Harts-1:0] vec_valid;
   logic [Harts*2-1:0] vec_dst;
@@ -173,11 +180,11 @@ module tb_xbar;
           .m_bank_req      (bank_req[gt*8*ReqW+:8*ReqW]),
           .m_bank_rsp_valid(bank_rsp_valid[gt*8+:8]),
           .m_bank_rsp      (bank_rsp[gt*8*RspW+:8*RspW]),
-          .s_vlsu_req_valid(4'b0000),
-          .s_vlsu_req_ready(),
-          .s_vlsu_req_dest (8'd0),
-          .s_vlsu_req      ({4 * ReqW{1'b0}}),
-          .s_vlsu_rsp_valid(),
+          .s_vlsu_req_valid(gt == 0 ? lv_valid : 4'b0000),
+          .s_vlsu_req_ready(lv_ready[gt*4+:4]),
+          .s_vlsu_req_dest (gt == 0 ? lv_dest : 8'd0),
+          .s_vlsu_req      (gt == 0 ? lv_req : {4 * ReqW{1'b0}}),
+          .s_vlsu_rsp_valid(lv_rsp_valid[gt*4*`TRI_VLSU_RSP_LANES+:4*`TRI_VLSU_RSP_LANES]),
           .s_vlsu_rsp      (),
           .m_net_req_valid (tile_net_req_valid[gt*8+:8]),
           .m_net_req_ready (tile_net_req_ready[gt*8+:8]),
@@ -1165,6 +1172,44 @@ module tb_xbar;
   endtask
 
   // DIRECTED LATENCY
+  // A read from vector unit 1 of tile 0 to bank 2 of its own tile must come
+  // back on that unit's lane of bank 2 and never leave the tile.
+  task automatic local_vector_read();
+    int unit = 1;
+    int bank = 2;
+    int lane_hits = 0;
+    int leaked = 0;
+    int other_hits = 0;
+    int waited = 0;
+    lv_dest[unit*2+:2] = `TRI_DEST_BANK;
+    lv_req[unit*ReqW+:ReqW] = {
+      `TRI_OP_READ, 12'd100, 5'(bank), 4'hf, 32'd0, `TRI_CLS_BULK, 6'(16 + unit), 5'd0
+    };
+    lv_valid[unit] = 1'b1;
+    while (!lv_ready[unit] && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    lv_valid[unit] = 1'b0;
+    check(waited < 20, "local vector read: request never accepted");
+    repeat (12) begin
+      for (int l = 0; l < `TRI_VLSU_RSP_LANES; l++) begin
+        if (lv_rsp_valid[unit*`TRI_VLSU_RSP_LANES+l]) begin
+          if (l == bank) lane_hits++;
+          else other_hits++;
+        end
+      end
+      for (int b = 0; b < Banks; b++)
+        if (tile_rsp_valid[b] && tile_rsp[b*RspW+`TRI_RSP_SRC_LSB+:6] == 6'(16 + unit)) leaked++;
+      @(negedge clk);
+    end
+    check(lane_hits == 1, $sformatf(
+          "local vector read: %0d responses on the lane of bank %0d", lane_hits, bank));
+    check(other_hits == 0, "local vector read: response on another lane");
+    check(leaked == 0, "local vector read: response left the tile");
+  endtask
+
   task automatic measure_latency();
     measure_uncontended = 1;
     for (int h = 0; h < Harts; h++) begin
@@ -1304,6 +1349,9 @@ module tb_xbar;
 
     measure_latency();
     drain("latency");
+
+    local_vector_read();
+    drain("local vector");
 
     // random traffic from every agent
     mode = ModeRandom;
