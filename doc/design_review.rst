@@ -272,3 +272,53 @@ and worked through the cases again, which added rows 30 to 35.
      - A CSR instruction that writes flushes the younger instructions, so the access is
        checked again with the new state.
      - ``test-core``: pmp_csr_access
+   * - 30
+     - Bank 3 injects into a RAM write in cycle c, and ecc_inject_done is high in c+1 while
+       arm is still high. Software rewrites ECC_INJ_CTRL with arm set for bank 3 in c+1, and
+       the write wins. The bank's taken flag held injection off until arm fell, so no later
+       write was injected and arm never cleared.
+     - minor
+     - The bank holds injection off only while its registered done is high. The taken flag
+       is gone, so the re-arm applies to the next write and its done clears arm.
+     - ``unit-bank``: dut0_inject_rearm_in_done_cycle (fails on the bank before the fix)
+   * - 31
+     - As row 26, but the late SC fails because the hart holds no reservation. The t+1 table
+       said a read, LR or AMO takes the stage 2 result, but a failed SC leaves none.
+     - minor
+     - A failed late SC leaves no pending result, so a request in t+1 takes its old value
+       and the double-bit error from the RAM. The bank already did this, and the bank note
+       now says so.
+     - ``unit-bank``: dut0_late_sc_then_access (read, LR, AMO and sub-word store after a
+       failed and a successful late SC)
+   * - 32
+     - The bank model notes described the SC before the late path, and their cover list
+       named no late SC cover point although row 25 cites them.
+     - minor
+     - The cycle table has a late SC row, and the cover list names the late SC written back
+       and cancelled by a newer write, as in the model.
+     - ``make model``: bank_pipe (the model itself is unchanged)
+   * - 33
+     - A read from vector unit 1 of tile 0 to a bank of its own tile. The crossbar note said
+       any response not for a local hart leaves on ``m_net_rsp``, and no link leads back to
+       the own tile.
+     - minor
+     - The tile crossbar already keeps such a response in the tile and raises the unit's bit
+       of ``s_vlsu_rsp_valid``. The note states the rule, and the checker asserts that no
+       response for a local hart or vector unit leaves the tile.
+     - ``unit-xbar``: local vector read on tile 0. The tile ties the vector ports off
+   * - 34
+     - The bulk share of the 40-cycle budget is 4 port cycles when two bulk sub-word writes
+       are granted in consecutive cycles before any scalar request is pending and an aged
+       bulk sub-word write follows. The own hart then has no earlier request waiting.
+     - minor
+     - None in the RTL, the total stays 40. The crossbar note states both worst mixes.
+     - ``unit-xbar`` hammers. This sequence has no directed case yet
+   * - 35
+     - The unit note said an interrupt drops a mapped request. The core holds a new request
+       back while an interrupt is pending and takes the interrupt on that instruction, and
+       it never interrupts an instruction whose request was presented and not yet accepted.
+       A doubled store of the same value would not show in a comparison with Spike.
+     - minor
+     - The unit note states the rule as the core implements it.
+     - None yet. A sweep of ``irq_external`` over every cycle offset of an amoadd loop is
+       open
