@@ -209,7 +209,7 @@ and worked through the cases again, which added rows 30 to 35.
        fallback if synthesis shows less than 300 ps of slack.
      - ``make synth BLOCK=tri_tile``. The core synthesis cuts the decode path at
        ``m_map_addr`` and ``m_map_dest`` with port delays and cannot time it. The tile run
-       times it but does not report it on its own
+       times it but does not report it on its own, so its 300 ps is not confirmed
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.
      - minor
