@@ -172,11 +172,11 @@ All blocks were run with their default parameters, which are those of the defaul
      - Hold BC
      - Result
    * - ``tri_bank``
-     - 5249 (2 RAMs)
-     - 7430
-     - 1327.8
+     - 4997 (2 RAMs)
+     - 7408
+     - 1339.2
      - 38.1
-     - 1707.4
+     - 1711.1
      - 3.9
      - met
    * - ``tri_core``
@@ -268,9 +268,12 @@ Scratchpad bank (``tri_bank``)
   pins. The path is the FIFO word match and the write-through decision. The write data and
   address are selected by operation class, and each write source is encoded ahead of the
   select, so neither the match nor the SECDED encoder lies on the data path to the RAM.
-- The late SC and the injection flag start from registers: ``p1_sc_reg`` to ``p2_poison_reg``
-  arrives at 347.1 ps and ``inject_taken_reg`` to the RAM data input at 601.3 ps.
-  ``ecc_inject_done`` is a register output.
+- The late SC and the injection hold-off start from registers. ``p1_sc_reg`` to
+  ``p2_poison_reg`` arrived at 347.1 ps and the former injection flag ``inject_taken_reg`` to
+  the RAM data input at 601.3 ps. The flag has since been removed, and injection is now held
+  off by ``inject_done_reg``, the register behind ``ecc_inject_done``. After that change the
+  block has 1339.2 ps of slack at WC, and the run printed only the summary, so the paths in
+  this list are from the run before it.
 - The worst register-to-register path runs from ``u_ram.u_low`` into the write FIFO's data
   (slack 1930.9).
 - Hold at BC is tightest from ``ecc_inject_mask[0]`` to the RAM data input (3.9), because the
