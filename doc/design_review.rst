@@ -186,7 +186,9 @@ Review of the request-path change
 
 The first tile synthesis missed the clock because mapping, arbitration and bank setup shared
 one execute cycle. The change maps in decode, arbitrates from registers and keeps the SC
-lookup off the bank port. Its specification was then worked through case by case.
+lookup off the bank port. Its specification was then worked through case by case. The
+designer drafted rows 20 to 29, and a reviewer who had no part in the change checked them
+and worked through the cases again, which added rows 30 to 35.
 
 .. list-table::
    :header-rows: 1
@@ -207,10 +209,12 @@ lookup off the bank port. Its specification was then worked through case by case
      - ``test-top``: lat_addr (prints and checks 3 and 6), lat_local (2 and 5)
    * - 21
      - The decode path gains the mapper after the address add (region compares, bank XOR).
-     - serious if short
+     - serious
      - The mapper works in parallel with PMP after the add. Carry-save compares are the
        fallback if synthesis shows less than 300 ps of slack.
-     - ``make synth BLOCK=tri_core``, ``make synth BLOCK=tri_tile``
+     - ``make synth BLOCK=tri_tile``. The core synthesis cuts the decode path at
+       ``m_map_addr`` and ``m_map_dest`` with port delays and cannot time it. The tile run
+       times it but does not report it on its own, so its 300 ps is not confirmed
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.
      - minor
@@ -241,12 +245,15 @@ lookup off the bank port. Its specification was then worked through case by case
      - ``unit-bank``: dut0_full_fifo_sc_then_store; ``make model``: bank_pipe (late SC
        cover points)
    * - 26
-     - An SC on the read-modify-write path reads a word with a double-bit error, reports an
-       error and keeps the word poisoned.
+     - Word W holds a double-bit error and hart 0 holds a reservation on it. With the FIFO
+       full of corrections, hart 0's SC to W succeeds on the late path at t and leaves the
+       port idle. A sub-word store to W in t+1 reads the poisoned RAM copy, and W could end
+       poisoned although the SC had just rewritten it.
      - serious
-     - The SC's write is a full word, so it ignores the data and check bits read, reports no
-       error and leaves the word clean.
-     - ``unit-bank``: dut0_full_fifo_sc_over_double_error
+     - A request to W in t+1 takes the late SC's pending result with its poison flag, which
+       is 0 for an SC, and ignores the data and check bits read from the RAM. The SC writes
+       a clean word and reports no error.
+     - ``unit-bank``: dut0_full_fifo_sc_over_double_error, dut0_late_sc_then_access
    * - 27
      - An AMO and a full-word store to one word in consecutive cycles with the FIFO full.
      - serious
@@ -261,7 +268,8 @@ lookup off the bank port. Its specification was then worked through case by case
      - The bound counts from the cycle the request is first presented to the crossbar. The
        waits imposed by the hart's own program order are listed in the specification.
      - ``test-top``: hammer (assertion from presentation, maximum printed); ``unit-xbar``
-       hammers. The vector part waits for the vector units
+       hammers. The vector part has no test that can run before the vector load-store unit
+       exists and is listed as a known issue
    * - 29
      - ``csrs mstatus`` (MPRV with MPP=U) or a locking ``pmpcfg`` write followed at once by
        an access. The access is checked in decode while the CSR write is in execute.
@@ -269,3 +277,53 @@ lookup off the bank port. Its specification was then worked through case by case
      - A CSR instruction that writes flushes the younger instructions, so the access is
        checked again with the new state.
      - ``test-core``: pmp_csr_access
+   * - 30
+     - Bank 3 injects into a RAM write in cycle c, and ecc_inject_done is high in c+1 while
+       arm is still high. Software rewrites ECC_INJ_CTRL with arm set for bank 3 in c+1, and
+       the write wins. The bank's taken flag held injection off until arm fell, so no later
+       write was injected and arm never cleared.
+     - minor
+     - The bank holds injection off only while its registered done is high. The taken flag
+       is gone, so the re-arm applies to the next write and its done clears arm.
+     - ``unit-bank``: dut0_inject_rearm_in_done_cycle (fails on the bank before the fix)
+   * - 31
+     - As row 26, but the late SC fails because the hart holds no reservation. The t+1 table
+       said a read, LR or AMO takes the stage 2 result, but a failed SC leaves none.
+     - minor
+     - A failed late SC leaves no pending result, so a request in t+1 takes its old value
+       and the double-bit error from the RAM. The bank already did this, and the bank note
+       now says so.
+     - ``unit-bank``: dut0_late_sc_then_access (read, LR, AMO and sub-word store after a
+       failed and a successful late SC)
+   * - 32
+     - The bank model notes described the SC before the late path, and their cover list
+       named no late SC cover point although row 25 cites them.
+     - minor
+     - The cycle table has a late SC row, and the cover list names the late SC written back
+       and cancelled by a newer write, as in the model.
+     - ``make model``: bank_pipe (the model itself is unchanged)
+   * - 33
+     - A read from vector unit 1 of tile 0 to a bank of its own tile. The crossbar note said
+       any response not for a local hart leaves on ``m_net_rsp``, and no link leads back to
+       the own tile.
+     - minor
+     - The tile crossbar already keeps such a response in the tile and raises the unit's bit
+       of ``s_vlsu_rsp_valid``. The note states the rule, and the checker asserts that no
+       response for a local hart or vector unit leaves the tile.
+     - ``unit-xbar``: local vector read on tile 0. The tile ties the vector ports off
+   * - 34
+     - The bulk share of the 40-cycle budget is 4 port cycles when two bulk sub-word writes
+       are granted in consecutive cycles before any scalar request is pending and an aged
+       bulk sub-word write follows. The own hart then has no earlier request waiting.
+     - minor
+     - None in the RTL, the total stays 40. The crossbar note states both worst mixes.
+     - ``unit-xbar`` hammers. This sequence has no directed case yet
+   * - 35
+     - The unit note said an interrupt drops a mapped request. The core holds a new request
+       back while an interrupt is pending and takes the interrupt on that instruction, and
+       it never interrupts an instruction whose request was presented and not yet accepted.
+       A doubled store of the same value would not show in a comparison with Spike.
+     - minor
+     - The unit note states the rule as the core implements it.
+     - None yet. A sweep of ``irq_external`` over every cycle offset of an amoadd loop is
+       open

@@ -168,10 +168,12 @@ Responses
 ~~~~~~~~~
 
 A bank response whose ``src`` is a hart of this tile goes straight to that hart's slot lane
-(``tag[0]``) in the cycle the bank answers. Any other response leaves on ``m_net_rsp`` of that
-bank. Responses from the 16 incoming response lanes and from ``s_reg_rsp`` go to slot lanes
-the same way (``tri_xbar_rsp_steer``). A hart can receive both lanes in one cycle, and a lane never receives two
-responses in one cycle because each slot has one request outstanding.
+(``tag[0]``) in the cycle the bank answers. One whose ``src`` is a vector unit of this tile
+(16 + 4 x tile + c) raises that unit's bit of ``s_vlsu_rsp_valid`` in the same cycle. Any
+other response leaves on ``m_net_rsp`` of that bank, which the checker asserts. Responses
+from the 16 incoming response lanes and from ``s_reg_rsp`` go to slot lanes the same way
+(``tri_xbar_rsp_steer``). A hart can receive both lanes in one cycle, and a lane never
+receives two responses in one cycle because each slot has one request outstanding.
 
 Network
 -------
@@ -281,16 +283,25 @@ A scalar request waits for:
 - the fixed path, 2 cycles local and 5 remote;
 - at most one turn of each of the other 15 harts, two port cycles each;
 - its own hart's earlier request to the same bank, one port cycle;
-- at most one aged bulk grant, up to three port cycles with a bulk read-modify-write already
-  in progress, because the age counter needs AGE_LIMIT (at least 40) cycles to expire again;
+- at most one aged bulk grant, because the age counter needs AGE_LIMIT (at least 40) cycles
+  to expire again, with the bulk work granted before the request arrived, up to three or four
+  port cycles as shown below;
 - one cycle in the egress buffer when more than four scalar responses for one tile leave a
   tile in the same cycle.
 
 The count starts in the cycle the request is first presented to the crossbar. Waits that the
 hart's own program order imposes before that are listed in ``interface.rst`` and are outside
-it. The sum for a remote load is 5 + 30 + 1 + 3 + 1 = 40 cycles. The crossbar adds no bubble: a
-request is arbitrated in the cycle it arrives, the arbiter grants in every cycle the bank is
-ready, and scalar requests never wait at a link.
+it. For a remote load the bulk share and the own request trade against each other, and two
+mixes reach the bound of 40 cycles.
+
+- One aged bulk grant behind a bulk read-modify-write (3 port cycles) and the hart's own
+  earlier request (1 port cycle) give 5 + 30 + 1 + 3 + 1 = 40.
+- Two bulk sub-word writes granted in consecutive cycles before any scalar request is pending,
+  then an aged bulk sub-word write, give 4 port cycles of bulk work. The own hart then has no
+  earlier request waiting, and 5 + 30 + 0 + 4 + 1 = 40.
+
+The crossbar adds no bubble: a request is arbitrated in the cycle it arrives, the arbiter
+grants in every cycle the bank is ready, and scalar requests never wait at a link.
 
 Verification
 ------------
@@ -308,7 +319,9 @@ per source and bank, and all credits must be back after each phase. The concurre
 on every busy slot fails if a scratchpad access waits past 40 cycles.
 
 The run fills the pool of 8192 words, measures uncontended load-to-use for every hart and
-bank, runs 20,000 cycles of random traffic, then three one-bank hammers of 4,000 cycles with
+bank, sends one read from vector unit 1 of tile 0 to bank 2 of its own tile on the local
+vector port (its response must raise only that unit's bit for bank 2 and never leave the
+tile), runs 20,000 cycles of random traffic, then three one-bank hammers of 4,000 cycles with
 all 16 harts, the host lanes and the vector ports on one bank (two loads per core; loads and
 AMOs; stores, sub-word stores and AMOs), and finally resets in mid-traffic and checks
 a local store, a remote load, a register read and a host write presented in the first cycle
