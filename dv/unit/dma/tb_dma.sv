@@ -454,6 +454,7 @@ module tb_dma;
   int rsp_min_delay = 1;
   int status_watch = -1;  // index of a DESC_STATUS word whose write triggers an abort
   event status_write;
+  event dma_err_rsp;
 
   function automatic logic [31:0] mem_default(int index);
     return 32'(index) * 32'h9E37_79B9 ^ 32'h5A5A_0F0F;
@@ -627,6 +628,7 @@ module tb_dma;
           if (src != `TRI_SRC_HOST) begin
             lane_pending[src==`TRI_SRC_DMA1][b]--;
             rsp_to_dma++;
+            if (r.rsp[`TRI_RSP_ERR_LSB]) ->dma_err_rsp;
           end
         end
       end
@@ -1763,6 +1765,47 @@ module tb_dma;
     end
   endtask
 
+  // An abort at each cycle from the error response of an uncorrectable
+  // descriptor word to the end of the descriptor. The first error keeps its
+  // code, so DESC_STATUS holds SPM_ERR and nothing is transferred.
+  task automatic case_abort_desc_err();
+    for (int k = 0; k < 48; k++) begin
+      logic [31:0] status, irq_status, got;
+      bit done;
+      case_setup();
+      fill_rows(0, EXT0 + 32'h100, 40, 1, 0);
+      put_desc(DESC0, EXT0 + 32'h100, WINDOW_BASE + 32'h2000, 40, 1, 0, 0, 0, 1, 0);
+      apply_setup();
+      poisoned[spm_index(WINDOW_BASE + DESC0 + 32'h0C)] = 1;
+      model_snapshot();
+      model_chain(0, DESC0);
+      fork
+        begin
+          @(dma_err_rsp);
+          repeat (k) @(negedge clk);
+          abort(0);
+        end
+        start(0, DESC0);
+      join
+      wait_idle(0, 20000, done);
+      if (!done) break;
+      reg_read(0, R_STATUS, status);
+      reg_read(0, R_IRQ_STATUS, irq_status);
+      got = spm_word(spm_index(WINDOW_BASE + DESC0 + 32'h1C));
+      if (got != 32'(chain_code[0][0]))
+        tb_error($sformatf("abort %0d cycles after the descriptor error: DESC_STATUS %h, expected %h",
+                           k, got, chain_code[0][0]));
+      if (int'(status[15:8]) != C_SPM_ERR && int'(status[15:8]) != C_ABORTED)
+        tb_error($sformatf("abort %0d cycles after the descriptor error: STATUS.CODE %0d", k,
+                           status[15:8]));
+      if (!irq_status[1])
+        tb_error($sformatf("abort %0d cycles after the descriptor error: ERROR clear", k));
+      check_images();
+      abort_cycle[0] = 64'hFFFF_FFFF_FFFF;
+      if (case_errors > 0) break;
+    end
+  endtask
+
   // START while busy is ignored
   task automatic case_start_busy();
     logic [31:0] value;
@@ -1841,6 +1884,7 @@ module tb_dma;
       "abort_to_spm",
       "abort_to_ext",
       "abort_at_status",
+      "abort_desc_err",
       "start_busy",
       "reset_mid_transfer",
       "reset_first_cycle"
@@ -1880,6 +1924,7 @@ module tb_dma;
       "abort_to_spm": case_abort(0, abort_rounds);
       "abort_to_ext": case_abort(1, abort_rounds);
       "abort_at_status": case_abort_at_status();
+      "abort_desc_err": case_abort_desc_err();
       "start_busy": case_start_busy();
       "reset_mid_transfer": case_reset();
       "reset_first_cycle":
