@@ -39,7 +39,7 @@ First review
      - The two-cycle fast check passes only without wrap, inside one window region, and
        inside one granting PMP entry with no higher-priority entry overlapping. Everything
        else is checked element by element.
-     - Vector units not built; both cases are in the test plan
+     - Vector load-store unit not built; both cases are in the test plan
    * - 3
      - A next-line prefetch in flight returns old code after FENCE.I and installs it.
      - serious
@@ -100,7 +100,7 @@ First review
        hammered bank, about 320 cycles.
      - serious
      - Scalar accesses are held only by overlapping vector accesses.
-     - Vector units not built; hammer case is in the test plan
+     - Vector load-store unit not built; hammer case is in the test plan
    * - 11
      - A drain bubble after a full write FIFO, and an aged bulk request taking a link lane
        a scalar request needed, bring the worst case to 42 cycles.
@@ -179,7 +179,7 @@ Second review
      - serious
      - The scalar address is compared with the element addresses of a pending indexed
        store, and the load waits only on a real match.
-     - Vector units not built; rule in the specification, case in the test plan
+     - Vector load-store unit not built; rule in the specification, case in the test plan
 
 Review of the request-path change
 ---------------------------------

@@ -394,7 +394,9 @@ mapping now ends in the core's decode register, the SC lookup no longer steers t
 ``ecc_inject_done`` is registered.
 
 We ran ``make synth BLOCK=tri_tile`` once on the changed request path, from a clean copy of the
-revision before the second crossbar attempt and the two bank write-path changes. It has
+revision before the second crossbar attempt and the two bank write-path changes. That
+revision had no vector units in the tile, and the tile has not been synthesized with its four
+``tri_vec`` instances. It has
 359,875 cells with 17 RAMs (101,113 um\ :sup:`2`) and meets setup at WC with 173.0 ps (BC
 1429.1 ps). Hold at BC is -0.9 ps before the clock tree, which the flow repairs later. The worst
 path and all of the 30 worst endpoints are in the tile cache, from ``u_icache/u_refill.fill_slot``

@@ -145,6 +145,24 @@ Tests
        time of every waiting hart is printed and must be at most 4 cycles, and at least one
        release must land while a hart is entering WFI
      - doc/interface.rst barrier rules, latency target
+   * - barrier_wfi
+     - The last arrival at a barrier is swept over a range of delays until the release pulse
+       reaches a hart in the first cycle its WFI waits in execute. The test fails unless that
+       cycle was hit at least once, and every release must still come within 4 cycles
+     - doc/interface.rst barrier rules, latency target
+   * - lat_addr
+     - One hart alone loads a pointer and uses it at once as the address of the next load, to
+       its own tile and to another tile. The address-use latency must be 3 and 6 cycles
+     - Latency figures of doc/interface.rst, Spike commit logs
+   * - region_fence
+     - A hart writes a region register, executes FENCE and accesses the region at once. The
+       access must use the new mapping
+     - doc/interface.rst bank mapping rules
+   * - vec_random
+     - Every hart runs a generated vector program (all Zve32x arithmetic classes, no vector
+       loads or stores). Scalar commits and the final value of every vector register each
+       instruction writes are compared with Spike
+     - Spike commit logs
    * - reset
      - Twice, reset is asserted while the hammer program, host bursts and refills are in flight
        on both ports. Every READY, VALID and interrupt output must stay low during reset and
@@ -335,8 +353,7 @@ figures are:
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
      - at most 13 %
-   * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer, memory without
-       random stall)
+   * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer)
      - 32 cycles
      - 40 cycles
 
@@ -382,10 +399,7 @@ Known limits
   two cycles of the tri_sync pulse flop and the tile register. It does not see inside tri_sync.
 - Load-to-use is measured at the core's data port, from request to response lane, plus one
   cycle for the dependent instruction.
-- The vector units are not built, so their traffic is not part of the hammer tests, and
-  dma_accept runs a scalar kernel instead of the interpolation kernel.
-- The barrier test reaches the same-cycle case as a release that lands while the WFI is still
-  in the pipeline (14 times with seed 1). A pulse in the exact cycle the WFI starts to wait was
-  not observed.
+- The vector load-store unit is not built, so vector traffic is not part of the hammer tests,
+  and dma_accept runs a scalar kernel instead of the interpolation kernel.
 - The ECC injection tests do not compare the number of corrections with the number of
   injections, for the reason given in the table.

@@ -1,19 +1,21 @@
 # Triangulum-VPC
 
-Triangulum-VPC is a 16-core RV32IMAC compute cluster for the vision block of an XR headset SoC.
-Four tiles each hold four cores, an 8 KiB instruction cache shared by the four fetch ports, a
-tile crossbar and eight single-port scratchpad banks. A system node holds the AXI4 master and
-slave, the control registers and the synchronisation unit. The RTL is Verilog-2005 for one
-333 MHz clock on ASAP7. The vector units and the DMA engine are not built yet (see the
-known issues).
+Triangulum-VPC is a 16-core RV32IMAC compute cluster with Zve32x vector units for the vision
+block of an XR headset SoC. Four tiles each hold four cores with their vector units, an 8 KiB
+instruction cache shared by the four fetch ports, a tile crossbar and eight single-port
+scratchpad banks. A system node holds the two-channel DMA engine, the AXI4 master and slave,
+the control registers and the synchronisation unit. The RTL is Verilog-2005 for one 333 MHz
+clock on ASAP7. The vector load-store unit is not built yet, so vector loads and stores trap as
+illegal instructions (see the known issues).
 
 ```
             +---------------------------- tri_cluster ----------------------------+
             |  tri_tile x4                                   tri_sysnode           |
             |  +-----------------------------------+        +-------------------+ |
-            |  | 4 x tri_core (RV32IMAC, PMP)      |        | tri_axi master ---+-+--> m_axi (128 bit)
+            |  | 4 x tri_core (RV32IMAC, PMP)      |        | tri_dma (2 ch)    | |
+            |  | 4 x tri_vec (Zve32x, VLEN 128)    |        | tri_axi master ---+-+--> m_axi (128 bit)
             |  | tri_icache (4 fetch ports)        |        | tri_axi slave  <--+-+--- s_axi (64 bit)
-            |  | tri_tilexbar (mapper, arbiters)   |<-net-->| tri_ctrl          | |
+            |  | tri_tilexbar (arbiters)           |<-net-->| tri_ctrl          | |
             |  | 8 x tri_bank (write FIFO, AMO,    |        | tri_sync          | |
             |  |   LR/SC, SECDED)                  |        +-------------------+ |
             |  +-----------------------------------+                              |
@@ -24,23 +26,39 @@ known issues).
 
 - 16 in-order five-stage RV32IMAC harts with Zicsr, Zifencei and Zicntr, M and U modes,
   8-region PMP, a 64-entry BHT and 16-entry BTB, a two-stage multiplier and an iterative
-  divider, and two outstanding loads under a scoreboard that also orders WAW.
+  divider, and two outstanding loads under a scoreboard that also orders WAW. Load and store
+  addresses are added and mapped in decode, so the crossbar arbitrates from registers.
+- One Zve32x vector unit per hart (VLEN 128, four 32-bit lanes): SEW 8, 16 and 32, LMUL 1/4
+  to 8, masking, vstart, tail and mask undisturbed, and every arithmetic, fixed-point,
+  reduction, mask and permutation instruction of Zve32x. A four-entry queue fed from the core's
+  writeback with credits, an ALU that handles one 128-bit register per cycle, a three-stage
+  multiplier and an iterative divider on four elements at a time, a permutation, reduction and
+  mask unit, a flop register file with a write port per unit and a per-register scoreboard for
+  chaining, WAR and WAW. The core owns vtype, vl, vstart, vxrm, vxsat, vlenb and mstatus.VS
+  and executes vsetvli, vsetivli and vsetvl.
 - 512 KiB of scratchpad in 32 banks. Each bank has a four-entry write FIFO with forwarding, an
   AMO unit for all of RV32A, a reservation entry per hart and optional SECDED (39,32) with
   error injection.
 - Word interleaving by default and four programmable 2D regions whose row XOR keeps 32-row
   column walks on distinct banks.
 - Tile crossbars and a fixed-depth network with scalar traffic above bulk traffic and aging
-  counters, so a scalar load or AMO completes within 40 cycles under any load.
+  counters, so a scalar load or AMO completes within 40 cycles of its presentation under any
+  load.
+- Two-channel DMA engine walking descriptor chains in the scratchpad: 1D and 2D transfers in
+  both directions, any byte alignment, signed strides, up to 16 read and 8 write bursts in
+  flight, a staging buffer that writes aligned quads to four banks per cycle, per-descriptor
+  error codes, abort with bursts in flight, and completion and error interrupts to the host
+  lines and to every hart (mip bit 17).
 - Per-tile 8 KiB 4-way instruction cache with next-line prefetch and FENCE.I that discards
   refills in flight.
-- 128-bit AXI4 master for cache refills and a 64-bit AXI4 slave (INCR, WRAP, FIXED, narrow
-  transfers) through which the host reaches the scratchpad and registers.
+- 128-bit AXI4 master shared by cache refills and the DMA with ID remapping, and a 64-bit AXI4
+  slave (INCR, WRAP, FIXED, narrow transfers) through which the host reaches the scratchpad and
+  registers.
 - Eight hardware barriers, event flags with WFI wake, mtime, mtimecmp and msip per hart, boot
   address and fetch enable per hart, 64-bit performance counters and error status.
-- Build parameters `ENABLE_SECDED` and `ENABLE_PMP` remove SECDED and PMP, and the build with
-  everything removed is linted and tested. `ENABLE_VECTOR` is present but selects nothing
-  until the vector units are built.
+- Build parameters `ENABLE_VECTOR`, `ENABLE_SECDED` and `ENABLE_PMP` remove the vector units
+  (every vector encoding and vector CSR is then illegal), SECDED and PMP, and the build with all
+  three removed is linted and tested.
 
 The specification is `doc/interface.rst`, with the unit boundaries in `doc/units.rst` and a
 design note per unit. `sw/include/tri_regs.h` is the register header for software.
@@ -74,42 +92,80 @@ make ci
 | `make mutants` | the mutant rows of every unit listed in `dv/mutants/ci_units.txt`, each on a copy of the tree |
 | `make test` | every testbench and suite listed in `dv/ci_units.txt`, with known failures from `dv/known_failures.txt` reported but not counted |
 | `make unit-NAME` | one unit testbench from `dv/unit/NAME` |
-| `make test-core` | core-level directed and random programs compared with Spike |
+| `make test-core` | core-level directed and random programs, scalar and vector, compared with Spike commit by commit |
+| `make unit-vec`, `make unit-vsmoke` | the tri_vec testbench on cases computed by Spike in the flow, and a short random smoke set |
+| `make unit-vmul`, `unit-vdiv`, `unit-vfxp`, `unit-vperm` | the vector multiplier, divider, fixed-point and permutation units against models of the V rules (and Spike results for vperm) |
+| `make unit-dma` | the DMA engine with the AXI memory model and a bank-side model |
 | `make test-top`, `make test-top-minimal` | cluster-level programs and host traffic in both builds |
 | `make model` | the Murphi protocol models (not part of CI) |
+| `make unit-dma-long`, `make test-vec-long` | longer random DMA and vector suites on more seeds (not part of CI) |
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Load-to-use, own tile | 2 cycles | 2 | `make test-top` (lat_local), `make unit-xbar` |
-| Load-to-use, other tile | 5 cycles | 5 | `make test-top` (lat_local), `make unit-xbar` |
-| Worst scalar load or AMO, 16 harts and host bursts on one bank | 40 cycles | 32 | `make test-top` (hammer) |
+| Load-to-use, own tile / other tile | 2 / 5 cycles | 2 / 5 | `make test-top` (lat_local), `make unit-xbar` |
+| Load or store whose address is the value just loaded, own tile / other tile | 3 / 6 cycles (specification) | 3 / 6 | `make test-top` (lat_addr) |
+| Worst scalar load or AMO from presentation, 16 harts and host bursts on one bank | 40 cycles | 32 | `make test-top` (hammer) |
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 34 | `make unit-xbar` |
-| Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier) |
+| Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
+| Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| Setup slack at 333 MHz, WC, tri_bank / tri_core | 0 ps or more | +1098 / +1136 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core` |
-| Setup slack at 333 MHz, WC, tri_tilexbar / tri_tile | 0 ps or more | -242 / -1455 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_tile` |
-| DMA read bandwidth on 8x8 access units | 90% | not measured, DMA not built | |
-| 8-tap interpolation on 64x64 16-bit | 60% of peak MAC rate | not measured, vector units not built | |
+| DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 79.0% (miss) | `make test-top` (dma_accept) |
+| DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
+| 8-tap interpolation on 64x64 16-bit | 60% of peak MAC rate | not measured, vector loads and stores not built | |
+| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1168 / +1019 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
+| Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
+| Setup slack, WC: tri_tilexbar / tri_dma | 300 ps or more | +783 / +1257 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma` |
+| Setup slack, WC: tri_tile (before the vector units were wired in) | 300 ps or more | +173 ps | `make synth BLOCK=tri_tile` |
+| Bank port to RAM pins / crossbar register to bank port | about 600 / 1,000 ps | 556 / 1,017 ps of logic | `make synth BLOCK=tri_bank`, `BLOCK=tri_tilexbar` |
+| tri_tilexbar cells | under 60,000 | 88,945 (best of two attempts 84,883) | `make synth BLOCK=tri_tilexbar` |
 
 The synthesis figures are from the netlist before placement and are described in
-`doc/implementation.rst`.
+`doc/implementation.rst`. The tri_core figure predates the decode-stage mapping port.
 
 ## Known issues
 
-- The vector units (tri_vec, tri_vlsu) are not built. Every vector encoding traps as an illegal
-  instruction in every build, the crossbar has no vector ports yet, and `ENABLE_VECTOR` only
-  sets the CONFIG bit.
-- The DMA engine (tri_dma) is not built. Its register range reads 0 and ignores writes, its
-  interrupts are low, and the AXI master's write channel stays idle.
-- The local core-to-bank path misses 333 MHz: the crossbar fails setup by 242 ps and the tile
-  by 1455 ps at the slow corner, because the mapper, the bank arbiter and the bank's request
-  logic sit in one cycle ahead of the RAM.
+- The vector load-store unit (tri_vlsu) is not built. Vector loads and stores trap as illegal
+  instructions, the crossbar's vector ports are tied off in the tile, and the interpolation
+  kernel has not been run. The core's ordering of scalar accesses behind vector accesses is
+  built behind the core parameter `ENABLE_VLSU`, which the tile leaves at 0, and is tested only
+  in `make test-core` against a behavioural load-store model. The review cases on scalar and
+  vector ordering wait for the load-store unit.
+- Chaining is per register for the ALU, multiplier and divider, but the permutation unit
+  releases its registers only when its instruction is done, and a vector memory instruction
+  reserves eight registers from vd and runs alone, so chaining with those two is per
+  instruction.
+- Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
+  Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
+  old value, without vxsat.
+- When AVL lies between VLMAX and 2 x VLMAX, vsetvl sets vl to VLMAX, as Spike does.
+- Three mutant rows of tri_vec survive (M47 and M50 change reset values that every instruction
+  overwrites before use, M52 drops an immediate form that the permutation unit decodes itself).
+  eqy did not finish on tri_vec within two minutes, no waiver is left, so the tri_vec rows are
+  not in `dv/mutants/ci_units.txt` yet.
+- Mutant M57 of tri_dma survives: it only sends a descriptor with a fetch error or an abort
+  through an empty transfer state, one cycle slower, which the specification does not time.
+  No waiver is left, so the tri_dma rows are not in `dv/mutants/ci_units.txt` yet.
+- The DMA misses its read bandwidth target: 79.0% against 90% on rows of 8x8 access units
+  (`make test-top`, dma_accept, memory without random stalls). One quad per cycle is shared by
+  both channels, and a channel whose write data is late blocks the other channel's write
+  beats. The cause of the miss has not been analysed yet.
+- After some aborts of a scratchpad-to-external chain a DMA channel stays busy and aborting with
+  nothing in flight (`make unit-dma-long`, seeds 4 and 8). The trigger is not known.
+- tri_dma synthesizes to 174,867 cells, mostly flop staging buffers and response FIFOs, far
+  above what one block can be laid out with.
+- A load or store whose address register is the value just loaded executes one cycle later
+  (3 cycles in the own tile, 6 in another), because its address is added and mapped in decode.
+- tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
+  budget, mostly in the eight bank multiplexers and fanout buffers.
+- tri_tile has 173 ps of setup slack against the 300 ps target, in the instruction cache's
+  pseudo-LRU update, after two crossbar attempts. That run had no vector units. The tile with
+  its vector units, the decode path on its own, tri_core after the mapping port and the full
+  cluster have not been synthesized.
 - `make pnr` has routed only an earlier revision of tri_bank. The current bank, the tiles and the
-  network have not been routed, the full cluster has not been synthesized, and no synthesized
-  netlist has been simulated.
+  network have not been routed, and no synthesized netlist has been simulated.
 - Coverage collection and the formal proofs of ordering and ownership are not set up. Only the
   address mapper has a proof.
 - The AXI slave completes read bursts in one order and write bursts in one order, whatever their
@@ -124,11 +180,13 @@ The synthesis figures are from the netlist before placement and are described in
   scratchpad can never be inside a 2D region.
 - Link aging never changes a grant in the current network, since an aged bulk request is
   already first in round-robin order.
-- The top-level barrier test reached the same-cycle case only as a release landing while the
-  WFI was still in the pipeline, not in the exact cycle the WFI starts to wait.
-- Two mutants are waived, with their reasons in `dv/mutants/waivers.tsv`: M13 changes a mask
-  bit that no reachable state uses, and M28 changes a decoder default that the decode exception
-  always masks. Neither has an equivalence proof.
+- Review rows without a directed test yet (`doc/design_review.rst`): the second worst mix of
+  the 40-cycle sum (row 34) and an interrupt swept over every cycle offset of an AMO loop
+  (row 35). A re-arm of error injection in the done cycle is tested in `make unit-bank` only,
+  and `make model` was not rerun after the bank's injection change.
+- Two mutants are waived, with their reasons in `dv/mutants/waivers.tsv`: M28 changes a decoder
+  default that the decode exception always masks, and M31 changes the reset value of a
+  multiplier register that is loaded before it is read. Neither has an equivalence proof.
 - Spike from PyPI places a UART at 0x1000_0000, inside the cluster window, so the test flow
   hands Spike a device tree without it, and core-level programs keep their data above the
-  window's first 4 KiB.
+  window's first 4 KiB. This Spike build takes VLEN only from the ISA string (`zvl128b`).
