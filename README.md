@@ -151,17 +151,19 @@ The synthesis figures are from the netlist before placement and are described in
 - The DMA misses its read bandwidth target: 79.0% against 90% on rows of 8x8 access units
   (`make test-top`, dma_accept, memory without random stalls). One quad per cycle is shared by
   both channels, and a channel whose write data is late blocks the other channel's write
-  beats. The cause of the miss has not been analysed yet.
+  beats. The cause of the miss has not been analysed yet. The case is listed in
+  `dv/known_failures.txt`, so it does not fail `make test`.
 - After some aborts of a scratchpad-to-external chain a DMA channel stays busy and aborting with
   nothing in flight (`make unit-dma-long`, seeds 4 and 8). The trigger is not known.
-- tri_dma synthesizes to 174,867 cells, mostly flop staging buffers and response FIFOs, far
-  above what one block can be laid out with.
+- tri_dma synthesizes to 174,867 cells, mostly flop staging buffers and response FIFOs, well
+  above the 40,000 cells up to which a block is laid out whole.
 - A load or store whose address register is the value just loaded executes one cycle later
   (3 cycles in the own tile, 6 in another), because its address is added and mapped in decode.
 - tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
   budget, mostly in the eight bank multiplexers and fanout buffers.
 - tri_tile has 173 ps of setup slack against the 300 ps target, in the instruction cache's
-  pseudo-LRU update, after two crossbar attempts. That run had no vector units. The tile with
+  pseudo-LRU update, in its one run on the changed request path. That run had no vector units
+  and came before the second crossbar attempt. The tile with
   its vector units, the decode path on its own, tri_core after the mapping port and the full
   cluster have not been synthesized.
 - `make pnr` has routed only an earlier revision of tri_bank. The current bank, the tiles and the
