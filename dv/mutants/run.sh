@@ -32,7 +32,7 @@ run_one() {
   NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$target"
 
   # The test field is a make target, optionally followed by variables that narrow a suite
-  # to the cases that kill the row (for example "test-core CASES=^muldiv$")
+  # to the cases that kill the row (for example "test-core CASES=^muldiv")
   local test_vars=() rest
   read -r test rest <<<"$test"
   [ -n "$rest" ] && read -ra test_vars <<<"$rest"
