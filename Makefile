@@ -70,11 +70,11 @@ run-unit-%:
 # The tri_vec smoke test reads its generated program from dv/tests/cases
 run-unit-vsmoke: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
 
-unit-%: build-unit-%
-	$(MAKE) --no-print-directory run-unit-$*
-
 # The permutation unit compares with results that Spike computed ahead of time
 run-unit-vperm: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vperm_spike.txt
+
+unit-%: build-unit-%
+	$(MAKE) --no-print-directory run-unit-$*
 
 # DMA RANDOM SUITE (outside CI)
 # More seeds, abort points and random chains than the CI run of unit-dma
