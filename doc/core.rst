@@ -380,6 +380,10 @@ fields and the EEW. vstart is ignored, so the range can only be larger.
   fields. A scalar access in decode waits for that cycle.
 - Indexed accesses, and ranges that leave the address space, cover every address until
   ``m_vec_range_valid`` reports the range of that instruction.
+- Once an indexed access has reported its range, a scalar access that waits in execute only
+  because of such entries raises ``m_vec_probe_valid``. The unit compares the word with its
+  own copy of the element addresses, and on a miss the access stops waiting for them. A hit
+  keeps it waiting until those entries are done.
 
 .. list-table::
    :header-rows: 1
@@ -401,10 +405,11 @@ strided one). A range reported while the scalar access already waits in execute 
 release it before the vector access is done. Interrupts are
 not taken while a vector memory instruction is unchecked.
 
-A fault (``m_vec_done_fault``) is taken as a trap on the next instruction in execute, which
+A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
+and takes no trap. A fault (``m_vec_done_fault``) is taken as a trap on the next instruction in execute, which
 is younger and has waited. mepc is the pc of the vector instruction, mcause is 5 or 7
-(``m_vec_done_store``), mtval is ``m_vec_done_tval`` and vstart becomes
-``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
+(``m_vec_done_store``), or 4 or 6 with ``m_vec_done_misaligned``, mtval is
+``m_vec_done_tval`` and vstart becomes ``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
 trace shows it followed by the trap record with its pc.
 
 Vector ports
@@ -482,6 +487,30 @@ Vector ports
      - in
      - 32, 32
      - First and last byte address, inclusive
+   * - m_vec_done_trim, m_vec_done_misaligned
+     - in
+     - 1, 1
+     - A fault-only-first load stopped at element ``m_vec_done_vstart``, which becomes vl with
+       no trap, and whether a fault is address-misaligned (mcause 4 or 6) rather than an
+       access fault
+   * - m_vec_probe_valid, m_vec_probe_word, m_vec_probe_store
+     - out
+     - 1, 30, 1
+     - A scalar access waiting in execute behind a reported indexed access asks the unit for
+       an overlap. Held until answered
+   * - m_vec_probe_done, m_vec_probe_hit
+     - in
+     - 1, 1
+     - The answer. On a miss the access no longer waits for that indexed access
+   * - m_vec_buserr_valid, m_vec_buserr_addr
+     - in
+     - 1, 32
+     - A vector response came back with err set. Raises mip bit 16 and is passed on to
+       ``buserr_*`` when the scalar side reports nothing in that cycle
+   * - pmp_cfg, pmp_addr, pmp_machine
+     - out
+     - 64, 256, 1
+     - PMP registers and whether data accesses run at M privilege, for the unit's checks
 
 The tile ties the clean, done and range inputs low while tri_vlsu is not built.
 

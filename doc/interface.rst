@@ -593,9 +593,6 @@ host port and each DMA channel.
 Scalar and vector accesses of one hart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The core side of these rules is built (``core.rst``, Ordering with vector memory accesses).
-tri_vlsu is not built yet, and the rules bind it when it is.
-
 - Scalar and vector accesses of a hart keep program order for overlapping bytes. A younger
   scalar load waits only while it overlaps a pending older vector store. For an indexed store
   the overlap is checked against the element addresses, not the whole window.
@@ -605,6 +602,29 @@ tri_vlsu is not built yet, and the rules bind it when it is.
 - An AMO, LR or SC with the rl bit set waits, as FENCE does, until every older vector access
   of the hart has been acknowledged.
 - A vector access starts only after the hart's older scalar accesses are acknowledged.
+
+Vector memory accesses
+~~~~~~~~~~~~~~~~~~~~~~
+
+Vector loads and stores reach the scratchpad only. Each element is checked before any request
+of the instruction is granted, in element order:
+
+- An element whose address is not a multiple of its size raises address-misaligned (mcause 4
+  for a load, 6 for a store).
+- An element with a byte outside the scratchpad (the register block, the reserved range or
+  outside the window) or denied by PMP raises an access fault (mcause 5 or 7).
+
+On a fault at element i the elements before i are performed, vstart becomes i, mtval holds
+the element's byte address and mepc the vector instruction, and no younger instruction has
+executed. A fault-only-first load that faults at an element i above 0 sets vl to i instead
+and takes no trap. Masked-off and tail elements are not accessed and never fault. An
+instruction started with vstart above 0 begins at element vstart.
+
+Elements of one instruction are performed in element order to any one word, and a segment's
+fields in field order. Between different words the order is free, for ordered indexed
+accesses too, because the scratchpad has no side effects. A vector load that gets an error
+response writes an undefined value into that element and raises the hart's bus-error local
+interrupt (mip bit 16) with the address recorded, as for a scalar load.
 
 Latency bound
 ~~~~~~~~~~~~~

@@ -305,11 +305,12 @@ while tri_vlsu is not built, and the core treats vector loads and stores as ille
 tri_vlsu
 --------
 
-The vector load-store unit of one hart. Parameters: ``HART_ID``, ``WINDOW_BASE``,
-``ENABLE_PMP``. Its instruction and register ports mirror the ``m_vlsu_*`` and ``s_vlsu_*``
-ports of tri_vec, its fault and range ports drive the core's ``m_vec_done_*`` and
-``m_vec_range_*`` inputs (``core.rst``), and its memory port is the hart's bulk port into the
-tile crossbar.
+The vector load-store unit of one hart (``vlsu.rst``). Parameters: ``HART_ID``,
+``WINDOW_BASE``, ``ENABLE_PMP``. Its instruction and register ports mirror the ``m_vlsu_*``
+and ``s_vlsu_*`` ports of tri_vec. Its clean, done, range and probe ports connect to the
+core's ``m_vec_*`` ports of the same names (``core.rst``), and its memory port is the hart's
+bulk port into the tile crossbar. The unit maps its own element addresses with a
+``tri_xbar_core_map`` fed by ``region_cfg``.
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +322,7 @@ tile crossbar.
    * - s_req_valid / ready
      - in / out
      - 1
-     - Instruction from tri_vec. ready is high while no instruction is in progress
+     - Instruction from tri_vec, in dispatch order
    * - s_req_instr, s_req_rs1, s_req_rs2, s_req_vtype
      - in
      - 32 each
@@ -353,29 +354,73 @@ tile crossbar.
    * - m_done
      - out
      - 1
-     - Instruction finished. On a fault at element i the elements before i are written first
-   * - m_done_valid, m_done_fault, m_done_store, m_done_vstart, m_done_tval
+     - To tri_vec: the instruction finished. On a fault at element i the elements before i
+       are written first
+   * - m_clean_valid
      - out
-     - 1, 1, 1, 32, 32
-     - To the core: the instruction finished, clean or faulting at element ``m_done_vstart``
-       with the faulting byte address in ``m_done_tval``, oldest first
+     - 1
+     - To the core: the oldest instruction not yet reported clean passed its checks and will
+       not fault, oldest first
+   * - m_done_valid
+     - out
+     - 1
+     - To the core: an instruction finished, oldest first. Every request it issued has been
+       answered
+   * - m_done_fault, m_done_trim, m_done_misaligned, m_done_store
+     - out
+     - 1 each
+     - It trapped at element ``m_done_vstart``, or (trim) a fault-only-first load stopped
+       there and vl becomes ``m_done_vstart`` without a trap. misaligned selects
+       address-misaligned over access fault. store gives the kind of the instruction
+   * - m_done_vstart, m_done_tval
+     - out
+     - 32, 32
+     - Element index and byte address of the fault
    * - m_range_valid, m_range_store, m_range_indexed, m_range_first, m_range_last
      - out
      - 1, 1, 1, 32, 32
      - To the core: byte range of the oldest instruction whose range was not yet reported,
-       sent as soon as its operands are read. An indexed access reports the whole window
+       sent as soon as its operands are read. An indexed access reports its range once the
+       unit holds its own copy of the element addresses, and the probe answers for it from
+       then on
+   * - s_probe_valid, s_probe_word, s_probe_store
+     - in
+     - 1, 30, 1
+     - From the core: a younger scalar access (word address, store or AMO) asks whether it
+       overlaps an indexed access whose range was reported. Held until answered
+   * - m_probe_done, m_probe_hit
+     - out
+     - 1, 1
+     - Answer, one cycle. hit means an element of such an access touches the word (for a
+       scalar load, an element of an indexed store)
+   * - pmp_cfg, pmp_addr, pmp_machine
+     - in
+     - 64, 256, 1
+     - The hart's PMP registers and whether its data accesses run at M privilege (MPRV
+       included)
+   * - region_cfg
+     - in
+     - 4 x ``TRI_REGION_W``
+     - 2D region registers for the unit's mapper
    * - m_mem_req_valid / ready
      - out / in
      - 1
      - Word request to the tile crossbar, bulk class, source ``TRI_SRC_VLSU_BASE`` + hart
-   * - m_mem_req
+   * - m_mem_req_dest, m_mem_req
      - out
-     - ``TRI_REQ_W``
-     - Word request with a 4-bit tag (``TRI_VLSU_TAG_W``), at most 16 in flight
+     - ``TRI_DEST_W``, ``TRI_REQ_W``
+     - Destination and the mapped word request with a 4-bit tag (``TRI_VLSU_TAG_W``), at
+       most 16 in flight, all from registers
    * - s_mem_rsp_valid, s_mem_rsp
      - in
-     - 1, ``TRI_RSP_W``
-     - Responses in any order, never refused
+     - ``TRI_VLSU_RSP_LANES``, ``TRI_VLSU_RSP_LANES`` x ``TRI_RSP_W``
+     - Responses in any order and several in one cycle (the unit's slice of the crossbar's
+       ``s_vlsu_rsp_valid`` and the shared ``s_vlsu_rsp``), never refused
+   * - buserr_valid, buserr_addr
+     - out
+     - 1, 32
+     - A response came back with err set, and the byte address of that word. The core
+       raises its bus-error local interrupt for it
 
 tri_icache
 ----------
