@@ -53,7 +53,8 @@ Ports
    * - s_scalar
      - in
      - 32
-     - x[rs1]. The .vi forms ignore it and take the unsigned immediate from the encoding
+     - x[rs1], or for the .vi forms the immediate as tri_vec_decode extends it (unsigned for
+       slides and vrgather)
    * - m_rd_valid / s_rd_grant, m_rd_reg, s_rd_data
      - out / in
      - 1, 5, 128

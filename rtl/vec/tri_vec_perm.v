@@ -198,7 +198,6 @@ module tri_vec_perm (
   reg  [              3:0] in_source_regs;
   reg  [              3:0] in_dest_regs;
   reg  [              3:0] in_read_enable;
-  reg  [             31:0] in_scalar;
   reg  [              2:0] in_elem_log;
 
   always @(*) begin
@@ -264,9 +263,6 @@ module tri_vec_perm (
     in_read_enable[READ_ONE] = in_op == OP_COMPRESS || in_op == OP_RED || in_op == OP_MASK_LOGIC;
     in_read_enable[READ_OLD] = in_op == OP_MASK_LOGIC || in_op == OP_MSBF || in_op == OP_MSIF
         || in_op == OP_MSOF;
-
-    // The .vi forms take the unsigned 5-bit immediate
-    in_scalar = (in_funct3 == F3_OPIVI) ? {27'd0, in_vs1} : s_scalar;
   end
 
   function [2:0] first_phase;
@@ -302,8 +298,8 @@ module tri_vec_perm (
       vl_reg <= s_vl;
       vstart_reg <= s_vstart;
       vlmax_reg <= in_vlmax;
-      scalar_reg <= in_scalar;
-      offset_reg <= (in_scalar[31:8] != 24'd0) ? 8'hff : in_scalar[7:0];
+      scalar_reg <= s_scalar;
+      offset_reg <= (s_scalar[31:8] != 24'd0) ? 8'hff : s_scalar[7:0];
       function_reg <= (in_funct3 == F3_OPIVV) ? RED_SUM : in_funct6[2:0];
       wide_reg <= in_funct3 == F3_OPIVV;
       signed_reg      <= (in_funct3 == F3_OPIVV) ? in_funct6[0]

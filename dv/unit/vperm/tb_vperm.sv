@@ -459,6 +459,12 @@ module tb_vperm;
   // DRIVE ONE INSTRUCTION AND WAIT FOR ITS END
   int cycles;
 
+  // The decoder passes the .vi immediate zero-extended, which is what every .vi form of this
+  // unit (slides and vrgather) takes.
+  function automatic logic [31:0] scalar_operand(logic [31:0] instr, logic [31:0] x);
+    return (instr[14:12] == 3'b011) ? {27'd0, instr[19:15]} : x;
+  endfunction
+
   task automatic execute(logic [31:0] instr, int sew, int lmul_code, int vl, int vstart,
                          logic [31:0] x, int delay);
     writes_seen  = 0;
@@ -472,7 +478,7 @@ module tb_vperm;
     s_lmul = 3'(lmul_code);
     s_vl = 8'(vl);
     s_vstart = 8'(vstart);
-    s_scalar = x;
+    s_scalar = scalar_operand(instr, x);
     @(negedge clk);
     s_valid = 1'b0;
     s_instr = 'x;
@@ -497,7 +503,7 @@ module tb_vperm;
     s_lmul = 3'(lmul_code);
     s_vl = 8'(vl);
     s_vstart = 8'(vstart);
-    s_scalar = x;
+    s_scalar = scalar_operand(instr, x);
     @(negedge clk);
     s_valid = 1'b0;
     s_instr = 'x;
