@@ -292,7 +292,9 @@ operation was drawn at every legal SEW (and every vxrm where it applies), and bo
 The mutant table has sixteen rows for these units (M31 to M46), run by ``make mutants``. The
 testbenches kill thirteen. M39 and M40 widen a sign replication that the assignment cuts back,
 and eqy proves them equivalent. M31 changes the reset value of a stage B control register that
-is always loaded before it is read, and is waived for that reason.
+is always loaded before it is read. eqy cannot take a reset value, so SymbiYosys proves it
+equivalent on a miter of the original and the mutated multiplier that starts in reset
+(``dv/mutants/equiv/M31.sby``).
 
 Synthesis
 ---------

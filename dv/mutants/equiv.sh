@@ -1,14 +1,30 @@
 #!/usr/bin/env bash
-# Prove one surviving mutant equivalent with eqy: equiv.sh ID MUTATED_FILE WORKDIR
+# Prove one surviving mutant equivalent: equiv.sh ID MUTATED_FILE WORKDIR
 # The mutated file comes from run.sh, which has already located and changed the line.
+# A row with an .eqy file is proved by eqy. A row with an .sby file differs only in a reset
+# value, which eqy cannot take because its partitions start from an undefined state, so it is
+# proved by SymbiYosys on a miter of the original and the mutated module that starts in reset.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1; mutated=$2; work=$3
 file=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$root/dv/mutants/mutants.tsv")
 top=$(basename "$file" .v)
+proofs=$root/dv/mutants/equiv
 rm -rf "$work"; mkdir -p "$work"
 cp "$root/$file" "$work/gold.v"
-cp "$mutated" "$work/gate.v"
-sed "s/@TOP@/$top/g; s#@INC@#$root/rtl/include#g; s#@RTL@#$root/rtl#g" \
-  "$root/dv/mutants/equiv/$id.eqy" > "$work/$id.eqy"
-cd "$work" && eqy -j "$(nproc)" -f "$id.eqy" > eqy.log 2>&1
+
+if [ -f "$proofs/$id.eqy" ]; then
+  cp "$mutated" "$work/gate.v"
+  sed "s/@TOP@/$top/g; s#@INC@#$root/rtl/include#g; s#@RTL@#$root/rtl#g" \
+    "$proofs/$id.eqy" > "$work/$id.eqy"
+  cd "$work" && eqy -j "$(nproc)" -f "$id.eqy" > eqy.log 2>&1
+elif [ -f "$proofs/$id.sby" ]; then
+  sed "s/^module $top\b/module ${top}_mutant/" "$mutated" > "$work/gate.v"
+  grep -q "^module ${top}_mutant" "$work/gate.v" || { echo "$id: module $top not found"; exit 1; }
+  cp "$proofs/${id}_miter.sv" "$work/miter.sv"
+  sed "s#@INC@#$root/rtl/include#g; s#@RTL@#$root/rtl#g" "$proofs/$id.sby" > "$work/$id.sby"
+  cd "$work" && sby -f "$id.sby" > sby.log 2>&1
+  [ "$(awk '{ print $1 }' "$id/status")" = PASS ]
+else
+  echo "$id: no proof"; exit 1
+fi

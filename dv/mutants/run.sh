@@ -37,26 +37,31 @@ run_one() {
   read -r test rest <<<"$test"
   [ -n "$rest" ] && read -ra test_vars <<<"$rest"
 
-  # A suite target builds its testbench through the unit of the same name
-  local build_target=build-$test run_target=run-$test
-  if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
-  local jobs=$(( cores / workers ))
-  if ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "$build_target" \
-       > "$copy/build.log" 2>&1; then
-    echo "$id $unit no-build"; return
-  fi
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "${test_vars[@]}" "$run_target" \
-    > "$copy/run.log" 2>&1
-  local rc=$? verdict
-  if [ $rc -eq 124 ]; then
-    verdict=timeout
-  elif [ $rc -ne 0 ]; then
-    verdict=killed
-  else
-    verdict=survived
-  fi
-  if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
+  # A row with a proof runs the proof alone, and its test only if the proof fails
+  local verdict=
+  if [ -f "$root/dv/mutants/equiv/$id.eqy" ] || [ -f "$root/dv/mutants/equiv/$id.sby" ]; then
     if bash "$root/dv/mutants/equiv.sh" "$id" "$target" "$copy/equiv"; then verdict=equivalent; fi
+  fi
+
+  # A suite target builds its testbench through the unit of the same name
+  if [ -z "$verdict" ]; then
+    local build_target=build-$test run_target=run-$test
+    if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
+    local jobs=$(( cores / workers ))
+    if ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "$build_target" \
+         > "$copy/build.log" 2>&1; then
+      echo "$id $unit no-build"; return
+    fi
+    timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "${test_vars[@]}" "$run_target" \
+      > "$copy/run.log" 2>&1
+    local rc=$?
+    if [ $rc -eq 124 ]; then
+      verdict=timeout
+    elif [ $rc -ne 0 ]; then
+      verdict=killed
+    else
+      verdict=survived
+    fi
   fi
   if [ "$verdict" != killed ] && [ "$verdict" != equivalent ] && [ -f "$waivers" ] &&
      cut -f1 "$waivers" | grep -qx "$id"; then
