@@ -166,8 +166,10 @@ Scoreboard
 Each queue entry keeps two 32-bit masks. One has a bit for every register the instruction
 still has to write, the other for every register it still has to read. Issue sets both from
 the decoded register groups, and v0 is in the read mask when the instruction is masked or
-takes v0 as data. Load-store instructions reserve eight registers from vd (and from vs2 for
-indexed accesses), which covers every EMUL and field count.
+takes v0 as data. A load-store instruction reserves its data group from vd, which is the
+field count times EMUL (at least one register per field), NF+1 registers for a whole-register
+access and one register for vlm.v and vsm.v. An indexed access also reserves its index group
+from vs2 at the index EMUL.
 
 A unit working for entry n may
 

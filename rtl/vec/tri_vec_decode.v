@@ -265,11 +265,49 @@ module tri_vec_decode (
     end
   endfunction
 
+  function [31:0] count_mask;
+    input [4:0] base;
+    input [3:0] regs;
+    reg [7:0] fill;
+    begin
+      case (regs)
+        4'd1:    fill = 8'h01;
+        4'd2:    fill = 8'h03;
+        4'd3:    fill = 8'h07;
+        4'd4:    fill = 8'h0f;
+        4'd5:    fill = 8'h1f;
+        4'd6:    fill = 8'h3f;
+        4'd7:    fill = 8'h7f;
+        default: fill = 8'hff;
+      endcase
+      count_mask = {24'd0, fill} << base;
+    end
+  endfunction
+
+  // MEMORY FOOTPRINT
+  // The core has already rejected every illegal EEW, EMUL and field count, so the data group
+  // is at most eight registers here.
+  localparam [2:0] WIDTH_16 = 3'b101;
+  localparam [2:0] WIDTH_32 = 3'b110;
+  localparam [4:0] LUMOP_WHOLE = 5'b01000;
+  localparam [4:0] LUMOP_MASK = 5'b01011;
+
+  wire [2:0] fields_minus_one = instr[`TRI_VNF_LSB+:3];
+  wire       unit_stride = instr[`TRI_VMOP_LSB+:2] == 2'b00;
+  wire       whole_mem = unit_stride && (vs2 == LUMOP_WHOLE);
+  wire       mask_mem = unit_stride && (vs2 == LUMOP_MASK);
+  wire signed [3:0] eew_log = (funct3 == WIDTH_32) ? 4'sd2 : (funct3 == WIDTH_16) ? 4'sd1 : 4'sd0;
+  wire signed [3:0] eew_emul_log = lmul_log + eew_log - $signed({2'b00, sew});
+  wire signed [3:0] data_emul_log = indexed ? lmul_log : eew_emul_log;
+  wire [1:0] field_log = (data_emul_log > 4'sd0) ? data_emul_log[1:0] : 2'd0;
+  wire [6:0] data_regs_wide = {3'd0, {1'b0, fields_minus_one} + 4'd1} << field_log;
+  wire [3:0] data_regs = whole_mem ? {1'b0, fields_minus_one} + 4'd1 :
+      mask_mem ? 4'd1 : (data_regs_wide > 7'd8) ? 4'd8 : data_regs_wide[3:0];
+
   // RESERVATIONS
-  // Load-store groups are reserved as eight registers, which covers every EMUL and field count.
   wire [31:0] v0_mask = (mask_en || v0_data) ? 32'd1 : 32'd0;
-  wire [31:0] mem_vd = group_mask(vd, 4'sd3);
-  wire [31:0] mem_index = indexed ? group_mask(vs2, 4'sd3) : 32'd0;
+  wire [31:0] mem_vd = count_mask(vd, data_regs);
+  wire [31:0] mem_index = indexed ? group_mask(vs2, eew_emul_log) : 32'd0;
   wire [31:0] arith_write = group_mask(vd, vd_log);
   wire [31:0] vs2_read = use_vs2 ? group_mask(vs2, vs2_log) : 32'd0;
   wire [31:0] vs1_read = (use_vs1 || (unit == `TRI_VEC_UNIT_PERM)) ? group_mask(vs1, vs1_log) : 32'd0;
