@@ -157,8 +157,10 @@ Permutation unit
 
 The permutation unit runs one instruction at a time. It reads registers through its own read
 port and writes through its own write port with byte enables, and each access asks the
-scoreboard for a grant as the load-store port does. Its register reservations are released
-when it signals done. Its scalar results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
+scoreboard for a grant as the load-store port does. It writes every destination register
+exactly once, in order, so each write releases that register's write reservation and a
+consumer chains from it. Its read reservations are released when it signals done, because an
+old destination read can follow a source read of the same register. Its scalar results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
 
 Scoreboard
 ----------

@@ -363,6 +363,10 @@ module tri_vec (
         if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_entry_reg == entry)) begin
           clear_write[e] = clear_write[e] | one_hot(s_vlsu_wr_reg);
         end
+        // The permutation unit writes every destination register exactly once
+        if (perm_wr_grant && (perm_entry_reg == entry)) begin
+          clear_write[e] = clear_write[e] | one_hot(perm_wr_reg);
+        end
         if (alu_rel_rd_a && alu_release_a && (alu_sb_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(alu_rd_a_reg);
         end
