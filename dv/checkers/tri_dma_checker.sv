@@ -268,3 +268,24 @@ bind tri_sysnode_host tri_dma_lane_checker u_lane_checker (
     .host_issue(issue),
     .host_bank (head_bank)
 );
+
+// W beats owed: every beat of an accepted AW, zero-strobe beats included, is
+// counted as sent before the channel leaves the transfer.
+module tri_dma_chan_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_xfer,
+    input logic [7:0] w_owed
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !in_xfer |-> (w_owed == 8'd0))
+  else $error("tri_dma_chan: %0d W beats owed outside a transfer", w_owed);
+
+endmodule
+
+bind tri_dma_chan tri_dma_chan_checker u_chan_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .in_xfer(in_xfer),
+    .w_owed (w_owed_reg)
+);

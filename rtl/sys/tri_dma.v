@@ -318,7 +318,7 @@ module tri_dma #(
 
   // W SEQUENCER
   // Beats follow AW order. A draining channel's beats go out at once with
-  // zero strobes.
+  // zero strobes, and its ready still pulses so that it counts them as sent.
   wire [8:0] order_head = order_reg[order_head_reg];
   wire       head_channel = order_head[8];
   wire [3:0] head_len = order_head[3:0];
@@ -331,8 +331,7 @@ module tri_dma #(
   assign m_w_data   = head_draining ? 128'd0 : ch_w_data[head_channel*128+:128];
   assign m_w_strb   = head_draining ? 16'd0 : ch_w_strb[head_channel*16+:16];
   assign m_w_last   = w_last;
-  assign ch_w_ready = {head_channel, !head_channel} &
-                      {NUM_CHANNELS{order_valid && !head_draining && m_w_ready}};
+  assign ch_w_ready = {head_channel, !head_channel} & {NUM_CHANNELS{order_valid && m_w_ready}};
 
   wire b_taken = |s_b_valid;
 

@@ -487,10 +487,11 @@ module tri_dma_chan #(
   assign stage_out_ready = dir_from_spm ? m_w_ready : quad_free;
 
   // W BEATS OWED
-  // Beats of accepted AWs not yet sent. During a drain an output beat that no
-  // accepted AW covers is dropped, because its AW will never be issued.
+  // Beats of accepted AWs not yet sent, zero-strobe beats included. During a
+  // drain an output beat that no accepted AW covers is dropped, because its AW
+  // will never be issued.
   reg  [7:0] w_owed_reg;
-  wire       w_taken = dir_from_spm && stage_out_valid && m_w_ready;
+  wire       w_taken = dir_from_spm && (stage_out_valid || draining) && m_w_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin

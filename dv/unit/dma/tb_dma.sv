@@ -1806,6 +1806,32 @@ module tb_dma;
     end
   endtask
 
+  // Eight abort rounds to external memory from seed 4, in which the eighth
+  // abort once left the channel busy and aborting. Zero-strobe W beats were
+  // not counted as sent, so a later drain kept a beat that no AW covered.
+  localparam longint unsigned ABORT_ROUNDS_SEED = 4;
+
+  task automatic case_abort_rounds();
+    tb_rng saved, saved_mem;
+    saved = rng;
+    saved_mem = mem.rng;
+
+    // Both generators start over inside a reset, as they do for a run of
+    // +seed=4 +case=abort_to_ext, so the rounds repeat that run.
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rng = new(ABORT_ROUNDS_SEED);
+    mem.rng = new(ABORT_ROUNDS_SEED * 7 + 3);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    case_abort(1, 8);
+
+    rng = saved;
+    mem.rng = saved_mem;
+  endtask
+
   // START while busy is ignored
   task automatic case_start_busy();
     logic [31:0] value;
@@ -1887,6 +1913,7 @@ module tb_dma;
       "abort_desc_err",
       "start_busy",
       "reset_mid_transfer",
+      "abort_rounds_to_ext",
       "reset_first_cycle"
   };
 
@@ -1927,6 +1954,7 @@ module tb_dma;
       "abort_desc_err": case_abort_desc_err();
       "start_busy": case_start_busy();
       "reset_mid_transfer": case_reset();
+      "abort_rounds_to_ext": case_abort_rounds();
       "reset_first_cycle":
       if (first_cycle_high != 0)
         tb_error($sformatf(
