@@ -492,6 +492,11 @@ A descriptor is bad when any of these holds:
   below or past the scratchpad are both bad. Because row starts are linear in r, the check
   covers the first and the last row.
 
+A descriptor is checked in a fixed time. When it is not transferred (BAD_DESC, SPM_ERR on a
+descriptor word, or an ABORT that arrives before its check ends), its status write is presented
+to the lanes 24 cycles after the cycle in which its last descriptor word returns, provided the
+two quads of the descriptor return in the order they were read.
+
 When the channel finishes a descriptor with a code other than OK, it writes the code into
 DESC_STATUS, puts it into STATUS.CODE, sets ERROR, clears BUSY and does not follow NEXT. If
 several errors are detected in one cycle the lowest code is kept. Only the first error of a

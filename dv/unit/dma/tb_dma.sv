@@ -1714,6 +1714,65 @@ module tb_dma;
     run_chains(DESC0, NONE);
   endtask
 
+  // CHECK TIME
+  // The status write of a descriptor that is not transferred is presented a
+  // fixed time after its last descriptor word returns. Responses are counted
+  // at the edge that samples them and the status write at the edge that
+  // registers it, and the bank model answers in issue order for this case.
+  localparam int CHECK_TIME = 24;
+  longint unsigned check_edge;
+  longint unsigned check_last_rsp;
+  longint unsigned check_offer;
+  bit check_offered;
+  int check_status_index = -1;
+
+  always @(posedge clk) begin
+    check_edge++;
+    if (rst_n && !check_offered) begin
+      for (int b = 0; b < NB; b++)
+      if (s_sys_rsp_valid[b] && s_sys_rsp[b*RSP_W+`TRI_RSP_SRC_LSB+:`TRI_SRC_W] == `TRI_SRC_DMA0)
+        check_last_rsp = check_edge;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && check_status_index >= 0 && !check_offered && m_quad_valid) begin
+      for (int l = 0; l < 4; l++) begin
+        logic [REQ_W-1:0] req;
+        req = m_quad_req[l*REQ_W+:REQ_W];
+        if (m_quad_lane_valid[l] && req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_WRITE
+            && int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) == check_status_index) begin
+          check_offered = 1;
+          check_offer = check_edge;
+        end
+      end
+    end
+  end
+
+  task automatic case_check_time();
+    string what[3] = '{"bad descriptor", "descriptor word error", "abort during the fetch"};
+    for (int i = 0; i < 3; i++) begin
+      case_setup();
+      host_pct = 0;
+      accept_pct = 100;
+      max_delay = 0;
+      fill_rows(0, EXT0 + 32'h100, 40, 1, 0);
+      put_desc(DESC0, EXT0 + 32'h100, WINDOW_BASE + 32'h2000, (i == 0) ? 0 : 40, 1, 0, 0, 0, 1, 0);
+      apply_setup();
+      if (i == 1) poisoned[spm_index(WINDOW_BASE + DESC0 + 32'h08)] = 1;
+      check_status_index = spm_index(WINDOW_BASE + DESC0 + 32'h1C);
+      check_offered = 0;
+      run_chains(DESC0, NONE, (i == 2) ? 0 : -1);
+      if (!check_offered)
+        tb_error($sformatf("%s: no status write presented", what[i]));
+      else if (check_offer - check_last_rsp != longint'(CHECK_TIME))
+        tb_error($sformatf("%s: status write presented %0d cycles after the last descriptor word, expected %0d",
+                           what[i], check_offer - check_last_rsp, CHECK_TIME));
+      check_status_index = -1;
+      if (case_errors > 0) break;
+    end
+  endtask
+
   // ABORT
   task automatic case_abort(bit dir, int rounds);
     for (int k = 0; k < rounds; k++) begin
@@ -1907,6 +1966,7 @@ module tb_dma;
       "spm_err_write",
       "spm_err_desc",
       "bad_desc",
+      "check_time",
       "abort_to_spm",
       "abort_to_ext",
       "abort_at_status",
@@ -1948,6 +2008,7 @@ module tb_dma;
       "spm_err_write": case_error_spm_write();
       "spm_err_desc": case_error_spm_desc();
       "bad_desc": case_bad_desc();
+      "check_time": case_check_time();
       "abort_to_spm": case_abort(0, abort_rounds);
       "abort_to_ext": case_abort(1, abort_rounds);
       "abort_at_status": case_abort_at_status();
