@@ -177,17 +177,18 @@ endmodule
 
 // Staging reservations: beats arrive only into reserved entries.
 module tri_dma_stage_checker #(
-    parameter int DEPTH = 64
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = 6
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       push,
-    input logic       drain,
-    input logic [6:0] count,
-    input logic [6:0] reserved
+    input logic            clk,
+    input logic            rst_n,
+    input logic            push,
+    input logic            drain,
+    input logic [ADDR_W:0] count,
+    input logic [ADDR_W:0] reserved
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n) (count <= reserved) && (reserved <= 7'(DEPTH)))
+  assert property (@(posedge clk) disable iff (!rst_n) (count <= reserved) && (reserved <= DEPTH))
   else $error("tri_dma: staging holds %0d beats with %0d reserved", count, reserved);
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < reserved)
@@ -226,7 +227,8 @@ bind tri_dma tri_dma_checker u_dma_checker (
 );
 
 bind tri_dma_stage tri_dma_stage_checker #(
-    .DEPTH(DEPTH)
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
 ) u_stage_checker (
     .clk     (clk),
     .rst_n   (rst_n),

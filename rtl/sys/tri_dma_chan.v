@@ -57,6 +57,8 @@ module tri_dma_chan #(
 );
 
   localparam REQ_W = `TRI_REQ_W;
+  localparam STAGE_DEPTH = 128;
+  localparam STAGE_ADDR_W = 7;
 
   // STATES
   localparam STATE_W = 3;
@@ -281,7 +283,7 @@ module tri_dma_chan #(
   wire         stage_discard;
   wire         stage_reserve;
   wire [  4:0] stage_reserve_beats;
-  wire [  6:0] stage_space;
+  wire [STAGE_ADDR_W:0] stage_space;
   wire         stage_empty;
   wire         stage_push;
   wire [127:0] stage_push_data;
@@ -294,7 +296,10 @@ module tri_dma_chan #(
   wire [ 15:0] stage_out_strb;
   wire [ 27:0] stage_out_beat;
 
-  tri_dma_stage u_stage (
+  tri_dma_stage #(
+      .DEPTH (STAGE_DEPTH),
+      .ADDR_W(STAGE_ADDR_W)
+  ) u_stage (
       .clk              (clk),
       .rst_n            (rst_n),
       .drain            (stage_drain),
@@ -334,7 +339,7 @@ module tri_dma_chan #(
   // AXI READ BURSTS
   // A presented request stays up through an error or abort until it is taken
   assign m_ar_valid = in_xfer && !dir_from_spm && src_valid &&
-                      ((!stop_reg && ({2'b00, src_burst} <= stage_space)) || ar_hold);
+                      ((!stop_reg && ({{(STAGE_ADDR_W - 4) {1'b0}}, src_burst} <= stage_space)) || ar_hold);
   assign m_ar_addr = {src_beat, 4'h0};
   assign m_ar_len = {3'd0, src_burst - 5'd1};
 
@@ -396,7 +401,7 @@ module tri_dma_chan #(
       end
       S_XFER: begin
         if (dir_from_spm) begin
-          cand_valid = !stop_reg && src_valid && (stage_space != 7'd0);
+          cand_valid = !stop_reg && src_valid && (stage_space != {(STAGE_ADDR_W + 1) {1'b0}});
           cand_quad = src_beat[15:0];
           cand_words = read_words;
           cand_is_data_read = 1'b1;

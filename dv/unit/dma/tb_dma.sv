@@ -11,6 +11,7 @@ module tb_dma;
   localparam logic [31:0] SPM_END = WINDOW_BASE + 32'h8_0000;
   localparam logic [31:0] EXT0 = 32'h8000_0000;
   localparam logic [31:0] EXT1 = 32'h9000_0000;
+  localparam int CHANNEL_READ_BEATS = 128;  // read beats a channel holds between AR and the scratchpad
 
   // REGISTER WORD OFFSETS
   localparam int R_DESC_PTR = 0;
@@ -367,7 +368,7 @@ module tb_dma;
         ar_count[c]++;
         if (rd_bursts[0] + rd_bursts[1] > 16)
           tb_error($sformatf("%0d read bursts in flight", rd_bursts[0] + rd_bursts[1]));
-        if (rd_beats[c] > 64) tb_error($sformatf("channel %0d holds %0d read beats", c, rd_beats[c]));
+        if (rd_beats[c] > CHANNEL_READ_BEATS) tb_error($sformatf("channel %0d holds %0d read beats", c, rd_beats[c]));
         if (rd_bursts[0] + rd_bursts[1] > rd_bursts_max) rd_bursts_max = rd_bursts[0] + rd_bursts[1];
         if (rd_beats[c] > rd_beats_max) rd_beats_max = rd_beats[c];
       end
@@ -1581,6 +1582,62 @@ module tb_dma;
     run_chains(DESC0, DESC1);
   endtask
 
+  // READ BANDWIDTH
+  // The acceptance workload on both channels: blocks of 16 rows of eight
+  // 128-byte access units from frames with a 4 KiB pitch, four blocks per
+  // channel, with a memory that never stalls R. Beats are counted over the
+  // cycles from the first AR handshake to the last R beat.
+  localparam int BANDWIDTH_TARGET = 90;
+  bit bandwidth_on;
+  bit bandwidth_ar_seen;
+  longint unsigned bandwidth_first_ar;
+  longint unsigned bandwidth_last_r;
+  longint unsigned bandwidth_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && bandwidth_on) begin
+      if (axi.arvalid && axi.arready && !bandwidth_ar_seen) begin
+        bandwidth_ar_seen  = 1;
+        bandwidth_first_ar = cycle;
+      end
+      if (axi.rvalid && axi.rready) begin
+        bandwidth_beats++;
+        bandwidth_last_r = cycle;
+      end
+    end
+  end
+
+  task automatic case_bandwidth();
+    localparam int UNIT = 128;
+    localparam int PITCH = 32 * UNIT;
+    localparam int ROWS = 16;
+    localparam int ROW_BYTES = 8 * UNIT;
+    localparam int BLOCKS = 4;
+    real percent;
+    mem.stall = 0;
+    for (int c = 0; c < 2; c++) begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        logic [31:0] ptr, src, dst;
+        ptr = (c ? DESC1 : DESC0) + 32'(32 * b);
+        src = (c ? EXT1 : EXT0) + 32'(b * ROWS * PITCH);
+        dst = WINDOW_BASE + 32'h2_0000 + 32'(c * 32'h1_0000) + 32'(b * ROWS * ROW_BYTES);
+        fill_rows(0, src, ROW_BYTES, ROWS, PITCH);
+        put_desc(ptr, src, dst, ROW_BYTES, ROWS, PITCH, ROW_BYTES, 0, b == BLOCKS - 1,
+                 (b == BLOCKS - 1) ? 0 : link(ptr + 32));
+      end
+    end
+    bandwidth_ar_seen = 0;
+    bandwidth_beats = 0;
+    bandwidth_on = 1;
+    run_chains(DESC0, DESC1);
+    bandwidth_on = 0;
+    percent = 100.0 * real'(bandwidth_beats) / real'(bandwidth_last_r - bandwidth_first_ar + 1);
+    $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (target %0d%%)",
+             bandwidth_beats, bandwidth_last_r - bandwidth_first_ar + 1, percent, BANDWIDTH_TARGET);
+    if (percent < real'(BANDWIDTH_TARGET))
+      tb_error($sformatf("read bandwidth %0.1f%% below %0d%%", percent, BANDWIDTH_TARGET));
+  endtask
+
   // Slow banks, late credits and heavy host use of the lanes
   task automatic case_slow_banks();
     accept_pct = 25;
@@ -1958,6 +2015,7 @@ module tb_dma;
       "region",
       "both_channels",
       "slow_banks",
+      "bandwidth",
       "rd_slverr",
       "rd_decerr",
       "wr_slverr",
@@ -2000,6 +2058,7 @@ module tb_dma;
         case_both();
       end
       "slow_banks": case_slow_banks();
+      "bandwidth": case_bandwidth();
       "rd_slverr": case_error_read(RESP_SLVERR);
       "rd_decerr": case_error_read(RESP_DECERR);
       "wr_slverr": case_error_write(RESP_SLVERR);
