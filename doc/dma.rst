@@ -57,7 +57,8 @@ External to scratchpad
 The source walker issues AXI read bursts. A burst is INCR with 16-byte beats, stays inside one
 row and never crosses a 256-byte boundary, so it has at most 16 beats and never crosses
 4 KiB. Before a burst is requested the channel reserves one staging entry per beat, so R beats
-are always accepted. Each channel has 64 staging entries (1 KiB).
+are always accepted. Each channel has 128 staging entries (2 KiB), so the two channels
+together can keep all 16 read bursts in flight at 16 beats each.
 
 The destination walker turns each destination beat into one quad write. The four words of an
 aligned quad lie on four banks of one tile, which are the four quad lanes of that tile, so a
@@ -126,9 +127,14 @@ Bandwidth
 A read burst holds one of the 16 burst slots and its beats hold staging entries from AR until
 the data leaves the staging buffer. With a round trip of L cycles from AR to the first R beat
 and bursts of n beats, the read channel carries at most ``min(1, 16n / (L + n))`` beats per
-cycle, and one channel alone at most ``min(1, 64 / (L + n))``. For the 120-cycle memory
-model, rows of 128-byte access units (n = 8) give at most 100% with both channels and 50% with
-one. Raster rows of 16 bytes (n = 1) give at most 13%.
+cycle, and one channel alone at most ``min(1, 128 / (L + n))``. For the 120-cycle memory
+model, rows of 128-byte access units (n = 8) give at most 100% with both channels and with one.
+Raster rows of 16 bytes (n = 1) give at most 13%.
+
+Every beat of a burst holds its staging entry for the whole round trip, which is the memory
+latency plus a few cycles in the master's AR slice, its R register and the realigner. The
+acceptance workload (rows of 1 KiB, bursts of 16 beats) therefore needs more than 64 entries
+per channel to keep the read channel 90% busy with both channels.
 
 Verification
 ------------
@@ -137,7 +143,7 @@ The bound checkers in ``dv/checkers/tri_dma_checker.sv`` check bursts that stay 
 bytes and hold 1 to 16 beats, at most 16 read and 8 write bursts in flight, one AR and one B
 per cycle, W beats against the accepted AW lengths and WLAST, the lane and source of every
 quad word, one response per lane request, that beats only enter reserved staging entries,
-and, bound to ``tri_sysnode_host``, that no bank's lane credits are overdrawn or taken by the
+that a channel owes no W beat once it leaves a transfer, and, bound to ``tri_sysnode_host``, that no bank's lane credits are overdrawn or taken by the
 host and the DMA in one cycle. The AXI handshake rules of the master port are checked by the
 tri_axi checker. The unit testbench and the top-level tests are written from
 ``interface.rst`` and are described with the DMA verification.

@@ -559,14 +559,14 @@ exactly the row's bytes, except the zero-strobe beats of a drain.
 
 At most 16 DMA read bursts (AR accepted, last R beat not yet received) and 8 DMA write bursts
 (AW accepted, B not yet received) are in flight across both channels. A channel holds at most
-64 read beats between AR and the scratchpad. The AR channel is arbitrated round-robin among
+128 read beats between AR and the scratchpad. The AR channel is arbitrated round-robin among
 the refill and DMA read sources, one AR per cycle. The W channel carries bursts in AW order,
 and a W burst can wait for data after its AW.
 
 A read burst of n beats occupies a burst slot for about L + n cycles, L being the memory's
 latency from AR to the first R beat. The fraction of cycles in which the R channel carries DMA
 data is therefore at most ``min(1, 16n / (L + n))`` with both channels and
-``min(1, 64 / (L + n))`` for one channel alone. With L = 120, rows of 8x8 access units of
+``min(1, 128 / (L + n))`` for one channel alone. With L = 120, rows of 8x8 access units of
 16-bit pixels (128 contiguous bytes, n = 8) reach at most 100% with both channels, while raster
 rows of 16 aligned bytes (n = 1) reach at most 13%.
 

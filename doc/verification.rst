@@ -256,7 +256,7 @@ every scratchpad and external byte the model knows, applies the outcome rules to
 destination bytes of a descriptor that ended with an error or an abort, and checks DESC_STATUS,
 STATUS, CUR_DESC, IRQ_STATUS, both interrupt lines and that nothing of the channel is left in
 flight. Monitors check the burst shape (16-byte aligned, at most 16 beats, inside 256 bytes),
-at most 16 read and 8 write bursts in flight, at most 64 read beats per channel, write strobes
+at most 16 read and 8 write bursts in flight, at most 128 read beats per channel, write strobes
 and byte enables only on destination bytes, the lane and tile of every quad word, no AR or AW
 first presented more than one cycle after an abort is performed, AR, AW and W unchanged until
 they are taken, one channel at a time on AR, and quiet outputs in reset. The bound checker of tri_dma runs in the same testbench.
@@ -279,6 +279,10 @@ they are taken, one channel at a time on AR, and quiet outputs in reset. The bou
    * - both_channels, slow_banks
      - Random chains on both channels at once, then with slow banks, late credits, heavy host
        use of the lanes and 50 % AXI stall
+   * - bandwidth
+     - The acceptance workload of dma_accept on both channels, with the memory's random R stall
+       off. The read bandwidth (beats over cycles from the first AR to the last R beat) is
+       printed and must reach 90 %
    * - rd_slverr, rd_decerr, wr_slverr, wr_decerr
      - An AXI error in the third row of a 2D descriptor, its code, the outcome rule and the
        chain not followed
@@ -287,6 +291,10 @@ they are taken, one channel at a time on AR, and quiet outputs in reset. The bou
        uncorrectable descriptor word, each giving SPM_ERR
    * - bad_desc
      - Each BAD_DESC rule after a good descriptor, and the largest legal range
+   * - check_time
+     - A bad descriptor, an uncorrectable descriptor word and an abort during the fetch, with
+       the banks answering in order: the status write is presented exactly the check time of
+       ``interface.rst`` after the last descriptor word returns
    * - abort_to_spm, abort_to_ext
      - Six aborts per direction at random points of a four-descriptor chain, then a new start
    * - abort_at_status
@@ -295,6 +303,9 @@ they are taken, one channel at a time on AR, and quiet outputs in reset. The bou
        followed, and the channel ends with ABORTED
    * - start_busy, reset_mid_transfer
      - START while busy ignored; reset under traffic on both channels, then new chains
+   * - abort_rounds_to_ext
+     - Eight aborts of a chain to external memory from a fixed seed whose eighth abort once
+       left the channel busy, because zero-strobe W beats were not counted as sent
    * - reset_first_cycle
      - No output high in the first cycle of any reset of the run
 
