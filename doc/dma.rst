@@ -110,12 +110,12 @@ same way as an abort. A quad that is already in the channel's lane register stil
 and so does a destination beat already built in the staging output register, as a quad write
 or as a W beat with its data. The only exception is a W beat that no accepted AW covers, which
 is dropped, since its AW is never issued. The channel tells the two apart by counting the W
-beats it owes to accepted AWs, and the zero-strobe beats count as sent like any other. Zero-strobe W beats start after that beat, so a
-presented W beat never changes before WREADY. Read bursts in flight are received and dropped, scratchpad reads in
-flight are received and dropped, and an AW that was already accepted gets its remaining W
-beats with WSTRB of zero. Scratchpad writes and write bursts in flight are completed and
-acknowledged. When nothing of the descriptor is in flight the channel writes the code into the
-status word and stops.
+beats it owes to accepted AWs, and zero-strobe beats count as sent like any other.
+Zero-strobe W beats start after that beat, so a presented W beat never changes before WREADY.
+Read bursts in flight are received and dropped, scratchpad reads in flight are received and
+dropped, and an AW that was already accepted gets its remaining W beats with WSTRB of zero.
+Scratchpad writes and write bursts in flight are completed and acknowledged. When nothing of
+the descriptor is in flight the channel writes the code into the status word and stops.
 
 An R beat with SLVERR or DECERR and a scratchpad response with ``err`` are acted on when the
 realigner reaches them, in transfer order, so no destination beat is built from a failed
