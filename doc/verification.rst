@@ -359,7 +359,7 @@ figures are:
      - 4 cycles
      - 4 cycles
    * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running (dma_accept)
-     - 79.0 %
+     - 88.7 %
      - 90 %
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
