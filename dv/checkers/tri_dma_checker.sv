@@ -177,17 +177,18 @@ endmodule
 
 // Staging reservations: beats arrive only into reserved entries.
 module tri_dma_stage_checker #(
-    parameter int DEPTH = 64
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = 6
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       push,
-    input logic       drain,
-    input logic [6:0] count,
-    input logic [6:0] reserved
+    input logic            clk,
+    input logic            rst_n,
+    input logic            push,
+    input logic            drain,
+    input logic [ADDR_W:0] count,
+    input logic [ADDR_W:0] reserved
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n) (count <= reserved) && (reserved <= 7'(DEPTH)))
+  assert property (@(posedge clk) disable iff (!rst_n) (count <= reserved) && (reserved <= DEPTH))
   else $error("tri_dma: staging holds %0d beats with %0d reserved", count, reserved);
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < reserved)
@@ -226,7 +227,8 @@ bind tri_dma tri_dma_checker u_dma_checker (
 );
 
 bind tri_dma_stage tri_dma_stage_checker #(
-    .DEPTH(DEPTH)
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
 ) u_stage_checker (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -267,4 +269,25 @@ bind tri_sysnode_host tri_dma_lane_checker u_lane_checker (
     .dma_take  (dma_take),
     .host_issue(issue),
     .host_bank (head_bank)
+);
+
+// W beats owed: every beat of an accepted AW, zero-strobe beats included, is
+// counted as sent before the channel leaves the transfer.
+module tri_dma_chan_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_xfer,
+    input logic [7:0] w_owed
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !in_xfer |-> (w_owed == 8'd0))
+  else $error("tri_dma_chan: %0d W beats owed outside a transfer", w_owed);
+
+endmodule
+
+bind tri_dma_chan tri_dma_chan_checker u_chan_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .in_xfer(in_xfer),
+    .w_owed (w_owed_reg)
 );

@@ -11,6 +11,7 @@ module tb_dma;
   localparam logic [31:0] SPM_END = WINDOW_BASE + 32'h8_0000;
   localparam logic [31:0] EXT0 = 32'h8000_0000;
   localparam logic [31:0] EXT1 = 32'h9000_0000;
+  localparam int CHANNEL_READ_BEATS = 128;  // read beats a channel holds between AR and the scratchpad
 
   // REGISTER WORD OFFSETS
   localparam int R_DESC_PTR = 0;
@@ -367,7 +368,7 @@ module tb_dma;
         ar_count[c]++;
         if (rd_bursts[0] + rd_bursts[1] > 16)
           tb_error($sformatf("%0d read bursts in flight", rd_bursts[0] + rd_bursts[1]));
-        if (rd_beats[c] > 64) tb_error($sformatf("channel %0d holds %0d read beats", c, rd_beats[c]));
+        if (rd_beats[c] > CHANNEL_READ_BEATS) tb_error($sformatf("channel %0d holds %0d read beats", c, rd_beats[c]));
         if (rd_bursts[0] + rd_bursts[1] > rd_bursts_max) rd_bursts_max = rd_bursts[0] + rd_bursts[1];
         if (rd_beats[c] > rd_beats_max) rd_beats_max = rd_beats[c];
       end
@@ -1581,6 +1582,62 @@ module tb_dma;
     run_chains(DESC0, DESC1);
   endtask
 
+  // READ BANDWIDTH
+  // The acceptance workload on both channels: blocks of 16 rows of eight
+  // 128-byte access units from frames with a 4 KiB pitch, four blocks per
+  // channel, with a memory that never stalls R. Beats are counted over the
+  // cycles from the first AR handshake to the last R beat.
+  localparam int BANDWIDTH_TARGET = 90;
+  bit bandwidth_on;
+  bit bandwidth_ar_seen;
+  longint unsigned bandwidth_first_ar;
+  longint unsigned bandwidth_last_r;
+  longint unsigned bandwidth_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && bandwidth_on) begin
+      if (axi.arvalid && axi.arready && !bandwidth_ar_seen) begin
+        bandwidth_ar_seen  = 1;
+        bandwidth_first_ar = cycle;
+      end
+      if (axi.rvalid && axi.rready) begin
+        bandwidth_beats++;
+        bandwidth_last_r = cycle;
+      end
+    end
+  end
+
+  task automatic case_bandwidth();
+    localparam int UNIT = 128;
+    localparam int PITCH = 32 * UNIT;
+    localparam int ROWS = 16;
+    localparam int ROW_BYTES = 8 * UNIT;
+    localparam int BLOCKS = 4;
+    real percent;
+    mem.stall = 0;
+    for (int c = 0; c < 2; c++) begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        logic [31:0] ptr, src, dst;
+        ptr = (c ? DESC1 : DESC0) + 32'(32 * b);
+        src = (c ? EXT1 : EXT0) + 32'(b * ROWS * PITCH);
+        dst = WINDOW_BASE + 32'h2_0000 + 32'(c * 32'h1_0000) + 32'(b * ROWS * ROW_BYTES);
+        fill_rows(0, src, ROW_BYTES, ROWS, PITCH);
+        put_desc(ptr, src, dst, ROW_BYTES, ROWS, PITCH, ROW_BYTES, 0, b == BLOCKS - 1,
+                 (b == BLOCKS - 1) ? 0 : link(ptr + 32));
+      end
+    end
+    bandwidth_ar_seen = 0;
+    bandwidth_beats = 0;
+    bandwidth_on = 1;
+    run_chains(DESC0, DESC1);
+    bandwidth_on = 0;
+    percent = 100.0 * real'(bandwidth_beats) / real'(bandwidth_last_r - bandwidth_first_ar + 1);
+    $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (target %0d%%)",
+             bandwidth_beats, bandwidth_last_r - bandwidth_first_ar + 1, percent, BANDWIDTH_TARGET);
+    if (percent < real'(BANDWIDTH_TARGET))
+      tb_error($sformatf("read bandwidth %0.1f%% below %0d%%", percent, BANDWIDTH_TARGET));
+  endtask
+
   // Slow banks, late credits and heavy host use of the lanes
   task automatic case_slow_banks();
     accept_pct = 25;
@@ -1714,6 +1771,65 @@ module tb_dma;
     run_chains(DESC0, NONE);
   endtask
 
+  // CHECK TIME
+  // The status write of a descriptor that is not transferred is presented a
+  // fixed time after its last descriptor word returns. Responses are counted
+  // at the edge that samples them and the status write at the edge that
+  // registers it, and the bank model answers in issue order for this case.
+  localparam int CHECK_TIME = 24;
+  longint unsigned check_edge;
+  longint unsigned check_last_rsp;
+  longint unsigned check_offer;
+  bit check_offered;
+  int check_status_index = -1;
+
+  always @(posedge clk) begin
+    check_edge++;
+    if (rst_n && !check_offered) begin
+      for (int b = 0; b < NB; b++)
+      if (s_sys_rsp_valid[b] && s_sys_rsp[b*RSP_W+`TRI_RSP_SRC_LSB+:`TRI_SRC_W] == `TRI_SRC_DMA0)
+        check_last_rsp = check_edge;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && check_status_index >= 0 && !check_offered && m_quad_valid) begin
+      for (int l = 0; l < 4; l++) begin
+        logic [REQ_W-1:0] req;
+        req = m_quad_req[l*REQ_W+:REQ_W];
+        if (m_quad_lane_valid[l] && req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_WRITE
+            && int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) == check_status_index) begin
+          check_offered = 1;
+          check_offer = check_edge;
+        end
+      end
+    end
+  end
+
+  task automatic case_check_time();
+    string what[3] = '{"bad descriptor", "descriptor word error", "abort during the fetch"};
+    for (int i = 0; i < 3; i++) begin
+      case_setup();
+      host_pct = 0;
+      accept_pct = 100;
+      max_delay = 0;
+      fill_rows(0, EXT0 + 32'h100, 40, 1, 0);
+      put_desc(DESC0, EXT0 + 32'h100, WINDOW_BASE + 32'h2000, (i == 0) ? 0 : 40, 1, 0, 0, 0, 1, 0);
+      apply_setup();
+      if (i == 1) poisoned[spm_index(WINDOW_BASE + DESC0 + 32'h08)] = 1;
+      check_status_index = spm_index(WINDOW_BASE + DESC0 + 32'h1C);
+      check_offered = 0;
+      run_chains(DESC0, NONE, (i == 2) ? 0 : -1);
+      if (!check_offered)
+        tb_error($sformatf("%s: no status write presented", what[i]));
+      else if (check_offer - check_last_rsp != longint'(CHECK_TIME))
+        tb_error($sformatf("%s: status write presented %0d cycles after the last descriptor word, expected %0d",
+                           what[i], check_offer - check_last_rsp, CHECK_TIME));
+      check_status_index = -1;
+      if (case_errors > 0) break;
+    end
+  endtask
+
   // ABORT
   task automatic case_abort(bit dir, int rounds);
     for (int k = 0; k < rounds; k++) begin
@@ -1806,6 +1922,32 @@ module tb_dma;
     end
   endtask
 
+  // Eight abort rounds to external memory from seed 4, in which the eighth
+  // abort once left the channel busy and aborting. Zero-strobe W beats were
+  // not counted as sent, so a later drain kept a beat that no AW covered.
+  localparam longint unsigned ABORT_ROUNDS_SEED = 4;
+
+  task automatic case_abort_rounds();
+    tb_rng saved, saved_mem;
+    saved = rng;
+    saved_mem = mem.rng;
+
+    // Both generators start over inside a reset, as they do for a run of
+    // +seed=4 +case=abort_to_ext, so the rounds repeat that run.
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rng = new(ABORT_ROUNDS_SEED);
+    mem.rng = new(ABORT_ROUNDS_SEED * 7 + 3);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    case_abort(1, 8);
+
+    rng = saved;
+    mem.rng = saved_mem;
+  endtask
+
   // START while busy is ignored
   task automatic case_start_busy();
     logic [31:0] value;
@@ -1873,6 +2015,7 @@ module tb_dma;
       "region",
       "both_channels",
       "slow_banks",
+      "bandwidth",
       "rd_slverr",
       "rd_decerr",
       "wr_slverr",
@@ -1881,12 +2024,14 @@ module tb_dma;
       "spm_err_write",
       "spm_err_desc",
       "bad_desc",
+      "check_time",
       "abort_to_spm",
       "abort_to_ext",
       "abort_at_status",
       "abort_desc_err",
       "start_busy",
       "reset_mid_transfer",
+      "abort_rounds_to_ext",
       "reset_first_cycle"
   };
 
@@ -1913,6 +2058,7 @@ module tb_dma;
         case_both();
       end
       "slow_banks": case_slow_banks();
+      "bandwidth": case_bandwidth();
       "rd_slverr": case_error_read(RESP_SLVERR);
       "rd_decerr": case_error_read(RESP_DECERR);
       "wr_slverr": case_error_write(RESP_SLVERR);
@@ -1921,12 +2067,14 @@ module tb_dma;
       "spm_err_write": case_error_spm_write();
       "spm_err_desc": case_error_spm_desc();
       "bad_desc": case_bad_desc();
+      "check_time": case_check_time();
       "abort_to_spm": case_abort(0, abort_rounds);
       "abort_to_ext": case_abort(1, abort_rounds);
       "abort_at_status": case_abort_at_status();
       "abort_desc_err": case_abort_desc_err();
       "start_busy": case_start_busy();
       "reset_mid_transfer": case_reset();
+      "abort_rounds_to_ext": case_abort_rounds();
       "reset_first_cycle":
       if (first_cycle_high != 0)
         tb_error($sformatf(
