@@ -31,7 +31,11 @@ module tri_icache_checker #(
     input logic                     match_demand,
     input logic                     match_prefetch,
     input logic [              3:0] lookup_match,
-    input logic [            255:0] valid_bits
+    input logic [            255:0] valid_bits,
+    input logic                     last_beat,
+    input logic [  LINE_ADDR_W-1:0] last_beat_line,
+    input logic                     fill_valid,
+    input logic [  LINE_ADDR_W-1:0] fill_line
 );
 
   // SHADOW COUNTERS
@@ -151,6 +155,14 @@ module tri_icache_checker #(
   a_one_way_hits :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
 
+  // The install way comes from the set state copied at the last beat.
+  a_fill_follows_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_valid |-> $past(last_beat) && fill_line == $past(last_beat_line));
+
+  a_no_install_at_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && last_beat));
+
   a_fence_flushes :
   assert property (@(posedge clk) disable iff (!rst_n) fence_i != '0 |=> valid_bits == '0);
 
@@ -185,5 +197,9 @@ bind tri_icache tri_icache_checker #(
     .match_demand      (match_demand),
     .match_prefetch    (match_prefetch),
     .lookup_match      (u_tags.lookup_match),
-    .valid_bits        (u_tags.valid_reg)
+    .valid_bits        (u_tags.valid_reg),
+    .last_beat         (last_beat),
+    .last_beat_line    (last_beat_line),
+    .fill_valid        (fill_valid),
+    .fill_line         (fill_line)
 );

@@ -76,6 +76,8 @@ module tri_icache #(
   wire                            fill_err;
   wire    [      LINE_ADDR_W-1:0] fill_line;
   wire    [           LINE_W-1:0] fill_data;
+  wire                            last_beat;
+  wire    [      LINE_ADDR_W-1:0] last_beat_line;
 
   wire    [      LINE_ADDR_W-1:0] demand_slot_line = slot_line[0*LINE_ADDR_W+:LINE_ADDR_W];
   wire    [      LINE_ADDR_W-1:0] prefetch_slot_line = slot_line[1*LINE_ADDR_W+:LINE_ADDR_W];
@@ -232,21 +234,23 @@ module tri_icache #(
       .TAG_W(TAG_W),
       .WAY_W(WAY_W)
   ) u_tags (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_set   (lookup_set),
-      .lookup_tag   (lookup_tag),
-      .lookup_hit   (lookup_hit),
-      .lookup_way   (lookup_way),
-      .touch_valid  (lookup_valid & lookup_read),
-      .probe_set    (probe_set),
-      .probe_tag    (probe_tag),
-      .probe_hit    (probe_hit),
-      .install_valid(install_write),
-      .install_set  (fill_line[SET_W-1:0]),
-      .install_tag  (fill_line[LINE_ADDR_W-1:SET_W]),
-      .install_way  (install_way),
-      .flush        (fence_any)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lookup_set    (lookup_set),
+      .lookup_tag    (lookup_tag),
+      .lookup_hit    (lookup_hit),
+      .lookup_way    (lookup_way),
+      .touch_valid   (lookup_valid & lookup_read),
+      .probe_set     (probe_set),
+      .probe_tag     (probe_tag),
+      .probe_hit     (probe_hit),
+      .victim_capture(last_beat),
+      .victim_set    (last_beat_line[SET_W-1:0]),
+      .install_valid (install_write),
+      .install_set   (fill_line[SET_W-1:0]),
+      .install_tag   (fill_line[LINE_ADDR_W-1:SET_W]),
+      .install_way   (install_way),
+      .flush         (fence_any)
   );
 
   // REFILL
@@ -263,6 +267,8 @@ module tri_icache #(
       .slot_busy         (slot_busy),
       .slot_live         (slot_live),
       .slot_line         (slot_line),
+      .last_beat         (last_beat),
+      .last_beat_line    (last_beat_line),
       .fill_valid        (fill_valid),
       .fill_slot         (fill_slot),
       .fill_keep         (fill_keep),

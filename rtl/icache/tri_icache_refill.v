@@ -16,6 +16,9 @@ module tri_icache_refill #(
     output wire [                  1:0] slot_busy,
     output wire [                  1:0] slot_live,
     output wire [    2*LINE_ADDR_W-1:0] slot_line,
+    // line completing with the beat of this cycle
+    output wire                         last_beat,
+    output wire [      LINE_ADDR_W-1:0] last_beat_line,
     // completed line
     output wire                         fill_valid,
     output wire                         fill_slot,
@@ -64,6 +67,7 @@ module tri_icache_refill #(
   reg                          fill_valid_reg;
   reg                          fill_slot_reg;
   reg                          fill_err_reg;
+  reg  [      LINE_ADDR_W-1:0] fill_line_reg;
   reg  [      `TRI_LINE_W-1:0] fill_data_reg;
 
   // REQUEST
@@ -78,6 +82,7 @@ module tri_icache_refill #(
 
   // SLOT UPDATE
   wire beat_last = m_refill_rsp_valid & m_refill_rsp_last;
+  wire [LINE_ADDR_W-1:0] head_line = line_reg[order_head_reg*LINE_ADDR_W+:LINE_ADDR_W];
 
   integer slot;
   always @* begin
@@ -173,6 +178,9 @@ module tri_icache_refill #(
     end
   end
 
+  // The line address is copied at the last beat, so the fill set reaches the
+  // tag state from a register rather than through the slot multiplexer.
+  // The slot keeps its line until the fill frees it, so the copy stays equal.
   always @(posedge clk) begin
     line_reg <= line_next;
 
@@ -181,20 +189,24 @@ module tri_icache_refill #(
     end
 
     if (beat_last) begin
+      fill_line_reg <= head_line;
       fill_data_reg <= {m_refill_rsp_data, beat_low_reg};
     end
   end
 
   // OUTPUTS
-  assign slot_busy  = busy_reg;
-  assign slot_live  = busy_reg & ~noinstall_reg;
-  assign slot_line  = line_reg;
+  assign slot_busy      = busy_reg;
+  assign slot_live      = busy_reg & ~noinstall_reg;
+  assign slot_line      = line_reg;
 
-  assign fill_valid = fill_valid_reg;
-  assign fill_slot  = fill_slot_reg;
-  assign fill_keep  = ~noinstall_reg[fill_slot_reg];
-  assign fill_err   = fill_err_reg;
-  assign fill_line  = line_reg[fill_slot_reg*LINE_ADDR_W+:LINE_ADDR_W];
-  assign fill_data  = fill_data_reg;
+  assign last_beat      = beat_last;
+  assign last_beat_line = head_line;
+
+  assign fill_valid     = fill_valid_reg;
+  assign fill_slot      = fill_slot_reg;
+  assign fill_keep      = ~noinstall_reg[fill_slot_reg];
+  assign fill_err       = fill_err_reg;
+  assign fill_line      = fill_line_reg;
+  assign fill_data      = fill_data_reg;
 
 endmodule

@@ -18,6 +18,9 @@ module tri_icache_tags #(
     input  wire [SET_W-1:0] probe_set,
     input  wire [TAG_W-1:0] probe_tag,
     output wire             probe_hit,
+    // victim capture, one cycle ahead of the install
+    input  wire             victim_capture,
+    input  wire [SET_W-1:0] victim_set,
     // install
     input  wire             install_valid,
     input  wire [SET_W-1:0] install_set,
@@ -38,11 +41,13 @@ module tri_icache_tags #(
   reg  [      LINES-1:0] valid_next;
   reg  [SETS*PLRU_W-1:0] plru_reg;  // one tree per set
   reg  [SETS*PLRU_W-1:0] plru_next;
+  reg  [       WAYS-1:0] victim_valid_reg;  // valid bits of the fill set
+  reg  [     PLRU_W-1:0] victim_plru_reg;  // pseudo-LRU bits of the fill set
 
   // TAG COMPARE
   wire [       WAYS-1:0] lookup_match;
   wire [       WAYS-1:0] probe_match;
-  wire [       WAYS-1:0] install_set_valid;
+  wire [       WAYS-1:0] victim_set_valid;
 
   genvar way;
   generate
@@ -55,7 +60,7 @@ module tri_icache_tags #(
           (tag_reg[lookup_set] == lookup_tag);
       assign probe_match[way] = valid_reg[{probe_set, WAY_INDEX}] &
           (tag_reg[probe_set] == probe_tag);
-      assign install_set_valid[way] = valid_reg[{install_set, WAY_INDEX}];
+      assign victim_set_valid[way] = valid_reg[{victim_set, WAY_INDEX}];
 
       always @(posedge clk) begin
         if (install_valid && (install_way == WAY_INDEX)) begin
@@ -86,18 +91,35 @@ module tri_icache_tags #(
     end
   endfunction
 
-  wire [PLRU_W-1:0] install_plru = plru_reg[install_set*PLRU_W+:PLRU_W];
-  wire [ WAY_W-1:0] plru_victim = install_plru[0] ? {1'b1, install_plru[2]} :
-      {1'b0, install_plru[1]};
+  // VICTIM CAPTURE
+  // The set state is copied in the cycle of the last refill beat, and the
+  // install in the next cycle chooses its way from the copy. The copy takes
+  // a hit of that cycle into account and a flush clears it. No lookup is
+  // made in the install cycle and no other install can fall in the capture
+  // cycle, so the copy equals the set state at the install.
+  wire [PLRU_W-1:0] lookup_plru_used = plru_touch(plru_reg[lookup_set*PLRU_W+:PLRU_W], lookup_way);
+  wire              victim_touched = touch_valid & (lookup_set == victim_set);
 
-  assign install_way = !install_set_valid[0] ? 2'd0 :
-                       !install_set_valid[1] ? 2'd1 :
-                       !install_set_valid[2] ? 2'd2 :
-                       !install_set_valid[3] ? 2'd3 : plru_victim;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_valid_reg <= {WAYS{1'b0}};
+      victim_plru_reg  <= {PLRU_W{1'b0}};
+    end else if (victim_capture) begin
+      victim_valid_reg <= flush ? {WAYS{1'b0}} : victim_set_valid;
+      victim_plru_reg  <= victim_touched ? lookup_plru_used : plru_reg[victim_set*PLRU_W+:PLRU_W];
+    end
+  end
+
+  wire [WAY_W-1:0] plru_victim = victim_plru_reg[0] ? {1'b1, victim_plru_reg[2]} :
+      {1'b0, victim_plru_reg[1]};
+
+  assign install_way = !victim_valid_reg[0] ? 2'd0 :
+                       !victim_valid_reg[1] ? 2'd1 :
+                       !victim_valid_reg[2] ? 2'd2 :
+                       !victim_valid_reg[3] ? 2'd3 : plru_victim;
 
   // UPDATE
-  wire [PLRU_W-1:0] lookup_plru_used = plru_touch(plru_reg[lookup_set*PLRU_W+:PLRU_W], lookup_way);
-  wire [PLRU_W-1:0] install_plru_used = plru_touch(install_plru, install_way);
+  wire [PLRU_W-1:0] install_plru_used = plru_touch(victim_plru_reg, install_way);
 
   always @* begin
     valid_next = valid_reg;

@@ -162,7 +162,14 @@ module tb_icache;
   bit last_err[PORTS];
   logic [LINE_W-1:0] last_data[PORTS];
   int done_count[PORTS];
+  int last_rsp_cyc[PORTS];
   int max_lat = 0;
+  typedef struct {
+    int accepted;
+    bit missed;
+  } answer_t;
+  bit answer_log_en = 1'b0;
+  answer_t answer_log[int unsigned][$];
 
   // TRAFFIC AND EVENT KNOBS
   int last_fence = -NEVER;
@@ -222,6 +229,8 @@ module tb_icache;
     last_miss[port] = port_missed[port];
     last_err[port]  = err;
     last_data[port] = data;
+    last_rsp_cyc[port] = cyc;
+    if (answer_log_en) answer_log[line].push_back('{accepted: port_ta[port], missed: port_missed[port]});
     done_count[port]++;
   endfunction
 
@@ -764,6 +773,87 @@ module tb_icache;
     end_test();
   endtask
 
+  // The victim of a fill is chosen from the set state copied in the cycle of
+  // the last beat, so a hit in exactly that cycle must still count. Three
+  // ports hit three lines of a full set in turn while the fourth port misses
+  // into it, and the memory latency moves the last beat across the rotation.
+  // The two lines looked up last before the fill cycle must hit on their
+  // next lookup after it.
+  task automatic last_two_before(int unsigned lines[4], int fill_cycle, output int unsigned first,
+                                 output int unsigned second);
+    int best = -1;
+    int next_best = -1;
+    for (int index = 0; index < 4; index++) begin
+      int latest = -1;
+      if (answer_log.exists(lines[index])) begin
+        foreach (answer_log[lines[index]][entry]) begin
+          if (answer_log[lines[index]][entry].accepted < fill_cycle) begin
+            latest = answer_log[lines[index]][entry].accepted;
+          end
+        end
+      end
+      if (latest > best) begin
+        next_best = best;
+        second = first;
+        best = latest;
+        first = lines[index];
+      end else if (latest > next_best) begin
+        next_best = latest;
+        second = lines[index];
+      end
+    end
+  endtask
+
+  task automatic expect_hit_after(int round, int unsigned line, int fill_cycle);
+    bit seen = 1'b0;
+    if (answer_log.exists(line)) begin
+      foreach (answer_log[line][entry]) begin
+        if (!seen && answer_log[line][entry].accepted > fill_cycle) begin
+          seen = 1'b1;
+          expect_true(!answer_log[line][entry].missed, $sformatf(
+                      "round %0d: line %h, looked up just before the fill, was evicted", round,
+                      line));
+        end
+      end
+    end
+    expect_true(seen, $sformatf("round %0d: line %h not looked up after the fill", round, line));
+  endtask
+
+  task automatic test_fill_under_rotating_hits();
+    int unsigned base = DIRECTED_BASE + 32'h4000;
+    int unsigned lines[4];
+    int unsigned fresh;
+    int unsigned first;
+    int unsigned second;
+    begin_test("fill_under_rotating_hits");
+    for (int round = 0; round < 18; round++) begin
+      int set = 2 * round;  // odd sets take the prefetched next lines
+      for (int way = 0; way < 4; way++) lines[way] = base + set + way * 64;
+      fresh = base + set + 4 * 64;
+      lat_min = 2 + round % 9;
+      lat_max = lat_min;
+      for (int way = 0; way < 4; way++) fetch_wait(0, lines[way]);
+      wait_quiet();
+
+      answer_log.delete();
+      answer_log_en = 1'b1;
+      for (int count = 0; count < 40; count++) begin
+        for (int port = 1; port < PORTS; port++) fetch(port, lines[port-1]);
+      end
+      tick(5 + round % 3);
+      fetch_wait(0, fresh);
+      expect_true(last_miss[0], $sformatf("round %0d: new line hit", round));
+      wait_ports();
+      answer_log_en = 1'b0;
+
+      last_two_before(lines, last_rsp_cyc[0], first, second);
+      expect_hit_after(round, first, last_rsp_cyc[0]);
+      expect_hit_after(round, second, last_rsp_cyc[0]);
+      wait_quiet();
+    end
+    end_test();
+  endtask
+
   task automatic test_refill_errors();
     int unsigned line = DIRECTED_BASE + 900;
     int unsigned next = DIRECTED_BASE + 1000;
@@ -951,6 +1041,7 @@ module tb_icache;
     test_fence_prefetch_fresh_request();
     test_fence_prefetch_waiting_port();
     test_replacement();
+    test_fill_under_rotating_hits();
     test_refill_errors();
     test_window_fault();
     test_reset_mid_traffic();
