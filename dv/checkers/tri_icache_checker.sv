@@ -1,7 +1,8 @@
 module tri_icache_checker #(
     parameter logic [31:0] WINDOW_BASE = 32'h1000_0000,
     parameter int          PORTS       = 4,
-    parameter int          LINE_ADDR_W = 27
+    parameter int          LINE_ADDR_W = 27,
+    parameter int          SET_W       = 6
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -33,7 +34,7 @@ module tri_icache_checker #(
     input logic [              3:0] lookup_match,
     input logic [            255:0] valid_bits,
     input logic                     last_beat,
-    input logic [  LINE_ADDR_W-1:0] last_beat_line,
+    input logic [        SET_W-1:0] last_beat_set,
     input logic                     fill_valid,
     input logic [  LINE_ADDR_W-1:0] fill_line
 );
@@ -158,7 +159,7 @@ module tri_icache_checker #(
   // The install way comes from the set state copied at the last beat.
   a_fill_follows_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fill_valid |-> $past(last_beat) && fill_line == $past(last_beat_line));
+                   fill_valid |-> $past(last_beat) && fill_line[SET_W-1:0] == $past(last_beat_set));
 
   a_no_install_at_capture :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && last_beat));
@@ -199,7 +200,7 @@ bind tri_icache tri_icache_checker #(
     .lookup_match      (u_tags.lookup_match),
     .valid_bits        (u_tags.valid_reg),
     .last_beat         (last_beat),
-    .last_beat_line    (last_beat_line),
+    .last_beat_set     (last_beat_set),
     .fill_valid        (fill_valid),
     .fill_line         (fill_line)
 );

@@ -77,7 +77,7 @@ module tri_icache #(
   wire    [      LINE_ADDR_W-1:0] fill_line;
   wire    [           LINE_W-1:0] fill_data;
   wire                            last_beat;
-  wire    [      LINE_ADDR_W-1:0] last_beat_line;
+  wire    [            SET_W-1:0] last_beat_set;
 
   wire    [      LINE_ADDR_W-1:0] demand_slot_line = slot_line[0*LINE_ADDR_W+:LINE_ADDR_W];
   wire    [      LINE_ADDR_W-1:0] prefetch_slot_line = slot_line[1*LINE_ADDR_W+:LINE_ADDR_W];
@@ -245,7 +245,7 @@ module tri_icache #(
       .probe_tag     (probe_tag),
       .probe_hit     (probe_hit),
       .victim_capture(last_beat),
-      .victim_set    (last_beat_line[SET_W-1:0]),
+      .victim_set    (last_beat_set),
       .install_valid (install_write),
       .install_set   (fill_line[SET_W-1:0]),
       .install_tag   (fill_line[LINE_ADDR_W-1:SET_W]),
@@ -255,7 +255,8 @@ module tri_icache #(
 
   // REFILL
   tri_icache_refill #(
-      .LINE_ADDR_W(LINE_ADDR_W)
+      .LINE_ADDR_W(LINE_ADDR_W),
+      .SET_W      (SET_W)
   ) u_refill (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -268,7 +269,7 @@ module tri_icache #(
       .slot_live         (slot_live),
       .slot_line         (slot_line),
       .last_beat         (last_beat),
-      .last_beat_line    (last_beat_line),
+      .last_beat_set     (last_beat_set),
       .fill_valid        (fill_valid),
       .fill_slot         (fill_slot),
       .fill_keep         (fill_keep),

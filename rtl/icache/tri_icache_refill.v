@@ -2,7 +2,8 @@
 `include "tri_defs.vh"
 
 module tri_icache_refill #(
-    parameter LINE_ADDR_W = 27
+    parameter LINE_ADDR_W = 27,
+    parameter SET_W       = 6
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -18,7 +19,7 @@ module tri_icache_refill #(
     output wire [    2*LINE_ADDR_W-1:0] slot_line,
     // line completing with the beat of this cycle
     output wire                         last_beat,
-    output wire [      LINE_ADDR_W-1:0] last_beat_line,
+    output wire [            SET_W-1:0] last_beat_set,
     // completed line
     output wire                         fill_valid,
     output wire                         fill_slot,
@@ -195,18 +196,18 @@ module tri_icache_refill #(
   end
 
   // OUTPUTS
-  assign slot_busy      = busy_reg;
-  assign slot_live      = busy_reg & ~noinstall_reg;
-  assign slot_line      = line_reg;
+  assign slot_busy     = busy_reg;
+  assign slot_live     = busy_reg & ~noinstall_reg;
+  assign slot_line     = line_reg;
 
-  assign last_beat      = beat_last;
-  assign last_beat_line = head_line;
+  assign last_beat     = beat_last;
+  assign last_beat_set = head_line[SET_W-1:0];
 
-  assign fill_valid     = fill_valid_reg;
-  assign fill_slot      = fill_slot_reg;
-  assign fill_keep      = ~noinstall_reg[fill_slot_reg];
-  assign fill_err       = fill_err_reg;
-  assign fill_line      = fill_line_reg;
-  assign fill_data      = fill_data_reg;
+  assign fill_valid    = fill_valid_reg;
+  assign fill_slot     = fill_slot_reg;
+  assign fill_keep     = ~noinstall_reg[fill_slot_reg];
+  assign fill_err      = fill_err_reg;
+  assign fill_line     = fill_line_reg;
+  assign fill_data     = fill_data_reg;
 
 endmodule
