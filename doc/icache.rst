@@ -98,6 +98,14 @@ bit are set, and every port waiting on that slot receives the line from the fill
 lookup is made in a fill cycle, which keeps the RAM single-ported and the slot free of new
 waiters as it retires.
 
+The victim is chosen from registers. In the cycle of the last beat the line address is copied
+into the fill register, and the valid bits and pseudo-LRU bits of its set are copied as they
+will be at the end of that cycle. A hit in that cycle to the same set is applied to the copy,
+and a FENCE.I in that cycle clears the copied valid bits. No other change can reach the set
+before the fill, because the fill cycle makes no lookup and two fills are at least two cycles
+apart. The fill cycle therefore picks the same way as it would from the live state, without
+the set multiplexers on its path.
+
 Errors
 ------
 
@@ -148,10 +156,13 @@ Timing
 ------
 
 The longest path is the lookup: arbitration, the address multiplexer, a 64-to-1 tag
-multiplexer per way, the 21-bit compare and the RAM address and enable. This path ends at the
-macro inputs, which need 50 ps of setup. The response path starts at the macro output
+multiplexer per way, the 21-bit compare, and then the pseudo-LRU update of a hit or the RAM
+address and enable. The RAM inputs need 50 ps of setup. The fill starts from the fill register
+and the copied set state, so its way choice, the RAM address and the tag, valid and pseudo-LRU
+writes of a fill pass no set multiplexer. The response path starts at the macro output
 (218 ps clock to output) and passes one 2-to-1 multiplexer per port before it leaves the
-cache. ``s_fetch_req_ready`` depends on the valid inputs through the arbiter.
+cache. ``s_fetch_req_ready`` depends on the valid inputs through the arbiter. The figures of
+``make synth BLOCK=tri_icache`` are in ``implementation.rst``.
 
 Verification
 ------------
@@ -165,7 +176,7 @@ match, and the data must be a version of the line that was still current after t
 FENCE.I before the request. A request that did not pulse ``fetch_miss`` must be answered in
 the next cycle. The bound checker ``tri_icache_checker`` adds the assertions listed below.
 
-Run it with ``make unit-icache``. With seed 1 all 17 tests pass and about 14,000 responses are
+Run it with ``make unit-icache``. With seed 1 all 18 tests pass and about 16,500 responses are
 checked. Seeds 2, 3 and 7 also pass.
 
 .. list-table:: Unit tests
@@ -199,6 +210,11 @@ checked. Seeds 2, 3 and 7 also pass.
        the new data
    * - replacement_keeps_recent
      - In a full set, a new line never evicts one of the two most recently used lines
+   * - fill_under_rotating_hits
+     - Three ports hit three lines of a full set in turn while the fourth misses into it, with
+       the last beat moved across the rotation by the memory latency. The two lines looked up
+       last before the fill cycle hit on their next lookup, so a hit in the cycle of the last
+       beat counts in the victim choice
    * - refill_errors
      - Errors on a demand refill and on a prefetch. Neither line is installed and the error
        reaches the waiting port
@@ -233,4 +249,5 @@ checked. Seeds 2, 3 and 7 also pass.
    * - State
      - A slot is allocated only when free, two live slots never hold the same line, a hit never
        meets a live slot for the same line, a hit matches one way only, a waiting port's slot
-       is busy, a port never waits and is parked at once, no valid bit survives a FENCE.I
+       is busy, a port never waits and is parked at once, no valid bit survives a FENCE.I, a
+       fill follows the last beat of its line and never coincides with another last beat

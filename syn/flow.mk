@@ -7,7 +7,7 @@ BLOCK_F    ?= rtl/tri_cluster.f
 FLOW_CORES ?= 2
 TIMING_FROM ?=
 
-ifneq ($(filter synth pnr,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr paths,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
     $(error name the top module, for example make synth BLOCK=tri_bank)
   endif
@@ -46,7 +46,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr flow-check
+.PHONY: synth pnr paths flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -63,6 +63,15 @@ synth: flow-check
 	@tail -n 40 $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt
 	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
 	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
+
+# PATH GROUPS
+# Times the netlist of the last make synth BLOCK=<top> again with
+# syn/paths.tcl, which prints the worst path of each group it defines for
+# that block (the core's decode path, the tile's bank ports and others).
+paths: flow-check
+	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_synth.odb || \
+	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
+	$(call flow_make,$(SYN_DIR)) run RUN_SCRIPT=$(ROOT)/syn/paths.tcl RUN_LOG_NAME_STEM=paths
 
 # PLACE AND ROUTE
 pnr: flow-check

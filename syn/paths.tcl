@@ -1,0 +1,76 @@
+# Worst setup path at WC of each path group of a synthesized block.
+source $::env(SCRIPTS_DIR)/load.tcl
+
+load_design 1_synth.odb 1_synth.sdc
+set_false_path -from [get_ports rst_n]
+set_clock_latency 130 [all_registers -clock_pins]
+
+# GROUPS
+# A group is a label and its -from, -through and -to patterns. A pattern
+# starting with "port:" names ports, "net:" hierarchical nets, "ram" the RAM
+# macros, and any other pattern the registers whose full name matches. An
+# empty list leaves the option out.
+set groups {}
+
+if { $::env(DESIGN_NAME) == "tri_core" } {
+  set request {e_exc* e_mem_req* m_data_req_addr* m_data_req_index* m_data_req_dest*}
+  lappend groups [list "decode to the mapping port" {} {} {port:m_map_addr*}]
+  lappend groups [list "decode into the request registers" {} {} $request]
+  lappend groups [list "mapping port into the request registers" \
+    {port:m_map_dest* port:m_map_index*} {} $request]
+}
+
+if { $::env(DESIGN_NAME) == "tri_tile" } {
+  set request {*u_core*e_exc* *u_core*e_mem_req* *u_core*m_data_req_addr*
+    *u_core*m_data_req_index* *u_core*m_data_req_dest*}
+  lappend groups [list "crossbar to the bank port" {} {net:*u_bank/s_req*} {}]
+  lappend groups [list "bank port to the RAM pins" {} {net:*u_bank/s_req*} {ram}]
+  lappend groups [list "core decode through the mapper" {} {net:*u_core/m_map_addr*} $request]
+  lappend groups [list "core decode into the request registers" {} {} $request]
+  lappend groups [list "into the instruction cache" {} {} {*u_icache*}]
+}
+
+proc group_objects { patterns } {
+  set objects {}
+  foreach pattern $patterns {
+    if { $pattern == "ram" } {
+      set found [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
+    } elseif { [string match "port:*" $pattern] } {
+      set found [get_ports [string range $pattern 5 end]]
+    } elseif { [string match "net:*" $pattern] } {
+      set found [get_nets -hierarchical [string range $pattern 4 end]]
+    } else {
+      set found {}
+      foreach register [all_registers -cells] {
+        if { [string match $pattern [get_full_name $register]] } {
+          lappend found $register
+        }
+      }
+    }
+    if { [llength $found] == 0 } {
+      error "no object matches $pattern"
+    }
+    set objects [concat $objects $found]
+  }
+  return $objects
+}
+
+# REPORTS
+foreach group $groups {
+  lassign $group label from through to
+  set options {}
+  if { [llength $from] > 0 } {
+    lappend options -from [group_objects $from]
+  }
+  if { [llength $through] > 0 } {
+    lappend options -through [group_objects $through]
+  }
+  if { [llength $to] > 0 } {
+    lappend options -to [group_objects $to]
+  }
+  puts "\n=== setup, corner WC, $label"
+  if { [llength [find_timing_paths -path_delay max -corner WC {*}$options]] == 0 } {
+    error "no path in the group $label"
+  }
+  report_checks -path_delay max -corner WC {*}$options -fields {fanout} -digits 1
+}
