@@ -317,7 +317,10 @@ and worked through the cases again, which added rows 30 to 35.
        bulk sub-word write follows. The own hart then has no earlier request waiting.
      - minor
      - None in the RTL, the total stays 40. The crossbar note states both worst mixes.
-     - ``unit-xbar`` hammers. This sequence has no directed case yet
+     - ``unit-xbar``: bulk sub-word mix (host sub-word writes on bank 13 under a load hammer
+       of all 16 harts, started at eight offsets; the run must see two idle bulk sub-word
+       grants in a row just ahead of a scalar request and aged sub-word grants, and every
+       scalar request stays within 40)
    * - 35
      - The unit note said an interrupt drops a mapped request. The core holds a new request
        back while an interrupt is pending and takes the interrupt on that instruction, and
@@ -325,5 +328,8 @@ and worked through the cases again, which added rows 30 to 35.
        A doubled store of the same value would not show in a comparison with Spike.
      - minor
      - The unit note states the rule as the core implements it.
-     - None yet. A sweep of ``irq_external`` over every cycle offset of an amoadd loop is
-       open
+     - ``test-core``: irq_amo_sweep (``irq_external`` at 1 to 160 cycles after a register
+       write ahead of eight amoadd instructions, fixed latencies in three runs. Both counters
+       must end at exactly 640, the old values returned must sum as for 0 to 639, every
+       interrupt is taken once, and an interrupt must have been taken on each of the eight
+       AMOs)

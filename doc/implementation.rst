@@ -25,6 +25,10 @@ holding its ``Makefile``).
      - the flow's Yosys synthesis, then ``syn/timing.tcl`` on the synthesized netlist at both
        corners
      - a flow step fails, or the worst setup slack is negative at either corner
+   * - ``make paths BLOCK=<top>``
+     - ``syn/paths.tcl`` on the netlist of the last ``make synth`` of the block, which prints
+       the worst path of each path group it defines for that block
+     - no synthesized netlist, a group that matches no object or has no path
    * - ``make pnr BLOCK=<top>``
      - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
        ``syn/timing.tcl`` on the routed design with extracted parasitics and propagated clocks
@@ -180,12 +184,20 @@ All blocks were run with their default parameters, which are those of the defaul
      - 3.9
      - met
    * - ``tri_core``
-     - 43528
-     - 5546
-     - 1168.4
+     - 43639
+     - 5573
+     - 1172.6
      - 15.5
-     - 1526.5
+     - 1501.2
      - 7.3
+     - met
+   * - ``tri_icache``
+     - 50160 (1 RAM)
+     - 9014
+     - 1323.9
+     - 28.6
+     - 1586.8
+     - -0.9
      - met
    * - ``tri_vec``
      - 200698
@@ -294,15 +306,48 @@ path ran from ``s_req[60]`` through the SC reservation lookup to a combinational
 Core (``tri_core``)
 ~~~~~~~~~~~~~~~~~~~
 
-- The worst path runs from ``fd_instr[27]`` through the vector decoder and the scoreboard
-  stall to ``perf_event[5]`` (slack 1168.4). Between registers the worst path is from
-  ``u_fetch.half_valid_reg`` to the fetch pc (1170.5), and the execute stage's decode
-  registers (``e_is_mul``, ``e_is_lr`` and others) follow at 1189. The vector memory ordering
-  table is not in this netlist, because ``ENABLE_VLSU`` is 0 by default. With ``ENABLE_VLSU``
-  at 1 the core has 49,921 cells, 1033.3 ps of slack on the same output path and 1176.2 ps
-  between registers, on the stride multiply into the ordering table.
+The core was run with its decode-stage mapping port (``m_map_addr`` out, ``m_map_dest`` and
+``m_map_index`` in).
+
+- The worst path runs from the input ``m_fetch_rsp_valid`` through the fetch unit to
+  ``m_fetch_req_valid`` (slack 1172.6). Between registers the worst path is the fetch pc
+  increment from ``u_fetch.pc_reg[7]`` to ``u_fetch.pc_reg[31]`` (slack 1239.2).
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
+- The vector memory ordering table is not in this netlist, because ``ENABLE_VLSU`` is 0 by
+  default. Before the mapping port, with ``ENABLE_VLSU`` at 1, the core had 49,921 cells and
+  1176.2 ps of slack between registers, on the stride multiply into the ordering table.
+
+The decode path is reported by ``make paths BLOCK=tri_core``. Outside the tile the mapper is
+not in the netlist, so the path is cut at the mapping port, where the port delays of
+``constraint.sdc`` stand in for the mapper.
+
+.. list-table:: Core decode path, ``make paths BLOCK=tri_core`` at WC
+   :header-rows: 1
+
+   * - Group
+     - Worst path
+     - Arrival (ps)
+     - Slack (ps)
+   * - decode to the mapping port
+     - a decode-stage register through the register read, the bypass and the address add to
+       ``m_map_addr[26]``
+     - 1211.7
+     - 1188.3
+   * - decode into the request registers
+     - the same start through the add, the PMP and window checks and the exception priority
+       to ``e_exc_tval[9]``
+     - 1830.6
+     - 1289.9
+   * - mapping port into the request registers
+     - ``m_map_dest[0]`` to ``m_data_req_dest[0]``
+     - 621.9
+     - 2488.7
+
+The start register of the first two groups has lost its name in the mapping (``_78017_``).
+The add and the checks take about 1,080 ps from the register's clock pin to the mapping port,
+so the tile has about 1,600 ps left for the mapper, the request register's setup and the 300
+ps margin.
 
 Vector unit (``tri_vec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,8 +455,6 @@ on its own, so its 300 ps is not confirmed.
 Not run
 -------
 
-- ``make synth BLOCK=tri_core`` after the decode-stage mapping port was added. The core's row
-  in the results table is from before that change.
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
   the full-size design is synthesized and timed, and this is still open.
 - ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,

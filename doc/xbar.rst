@@ -308,7 +308,9 @@ Verification
 
 The crossbar testbench (``dv/unit/xbar``, top ``tb_xbar``) instantiates the four crossbars,
 the network and 32 banks. The banks are a behavioral model (``tb_bank_model.sv``) with the
-tri_bank port contract, or the real tri_bank with ``tb_realbank.f``. The testbench drives 16
+tri_bank port contract, or the real tri_bank with ``tb_realbank.f``. Like the bank, the model
+drops ready only in cycle t+2 of a read-modify-write accepted in t, so two sub-word writes or
+AMOs can be accepted in consecutive cycles. The testbench drives 16
 core ports with the core's slot rules, bulk requests from the system node quad lanes with
 credits, bulk requests on the vector ports of the network, and a register responder behind the
 register links. It keeps a shadow copy of every word and of the register words, in which each
@@ -323,7 +325,9 @@ bank, sends one read from vector unit 1 of tile 0 to bank 2 of its own tile on t
 vector port (its response must raise only that unit's bit for bank 2 and never leave the
 tile), runs 20,000 cycles of random traffic, then three one-bank hammers of 4,000 cycles with
 all 16 harts, the host lanes and the vector ports on one bank (two loads per core; loads and
-AMOs; stores, sub-word stores and AMOs), and finally resets in mid-traffic and checks
+AMOs; stores, sub-word stores and AMOs), then the bulk sub-word mix of the latency bound (host
+sub-word writes streamed to bank 13 and a load hammer of all 16 harts started a few cycles
+later, at eight offsets), and finally resets in mid-traffic and checks
 a local store, a remote load, a register read and a host write presented in the first cycle
 after reset. The mapper test (``dv/unit/addr_map``)
 compares every scratchpad word with a reference model for the default map, for one region
@@ -339,8 +343,9 @@ group, and that every 32-row column walk from every start word inside a region h
      - Result
    * - Crossbar, bank model
      - ``make unit-xbar``
-     - 590,390 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
-       hammers 34
+     - 595,692 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
+       hammers 35. The bulk sub-word mix saw 2 idle sub-word pairs ahead of a scalar request
+       and 64 aged sub-word grants, worst 35
    * - Crossbar, real tri_bank
      - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
      - Not rerun after the request-path change. Before it: 594,842 checks passed, none

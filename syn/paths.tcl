@@ -20,6 +20,12 @@ if { $::env(DESIGN_NAME) == "tri_core" } {
     {port:m_map_dest* port:m_map_index*} {} $request]
 }
 
+if { $::env(DESIGN_NAME) == "tri_icache" } {
+  lappend groups [list "fill registers to registers and the RAM" \
+    {*u_refill.fill* *u_tags.victim*} {} {* ram}]
+  lappend groups [list "into the pseudo-LRU bits" {} {} {*u_tags.plru_reg*}]
+}
+
 if { $::env(DESIGN_NAME) == "tri_tile" } {
   set request {*u_core*e_exc* *u_core*e_mem_req* *u_core*m_data_req_addr*
     *u_core*m_data_req_index* *u_core*m_data_req_dest*}
@@ -27,7 +33,9 @@ if { $::env(DESIGN_NAME) == "tri_tile" } {
   lappend groups [list "bank port to the RAM pins" {} {net:*u_bank/s_req*} {ram}]
   lappend groups [list "core decode through the mapper" {} {net:*u_core/m_map_addr*} $request]
   lappend groups [list "core decode into the request registers" {} {} $request]
-  lappend groups [list "into the instruction cache" {} {} {*u_icache*}]
+  lappend groups [list "into the instruction cache" {} {} {*u_icache/*}]
+  lappend groups [list "instruction cache fill registers to registers and the RAM" \
+    {*u_icache/u_refill.fill* *u_icache/u_tags.victim*} {} {* ram}]
 }
 
 proc group_objects { patterns } {

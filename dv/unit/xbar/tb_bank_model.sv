@@ -24,6 +24,7 @@ module tb_bank_model #(
 
   logic [31:0] mem[`TRI_BANK_ROWS];
   logic busy_reg;
+  logic wb_pending_reg;  // read-modify-write accepted in the last cycle
   logic rsp_valid_reg;
   logic [`TRI_RSP_W-1:0] rsp_reg;
   logic [`TRI_NUM_HARTS-1:0] resv_valid;
@@ -74,11 +75,15 @@ module tb_bank_model #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
+      wb_pending_reg <= 1'b0;
       rsp_valid_reg <= 1'b0;
       resv_valid = '0;
     end else begin
+      // As in tri_bank, a read-modify-write accepted in cycle t writes back
+      // in t+2, the only cycle in which the port is not ready.
       rsp_valid_reg <= 1'b0;
-      busy_reg <= 1'b0;
+      busy_reg <= wb_pending_reg;
+      wb_pending_reg <= 1'b0;
       if (s_req_valid) begin
         logic [3:0] op;
         logic [`TRI_ROW_W-1:0] row;
@@ -143,7 +148,7 @@ module tb_bank_model #(
           end
         endcase
         if (two_cycles) port_cycles++;
-        busy_reg <= two_cycles;
+        wb_pending_reg <= two_cycles;
         rsp_valid_reg <= 1'b1;
         rsp_reg <= {
           result,

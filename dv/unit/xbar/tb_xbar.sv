@@ -702,6 +702,8 @@ module tb_xbar;
   int sys_percent = 50;
   int sys_done = 0;
   int sys_lost = 0;
+  int sys_only_bank = -1;  // host lanes issue to this bank only
+  bit sys_subword_only = 1'b0;
 
   int fill_next = PoolWords;
   int host_first_word = -1;  // host write presented in the first cycle after reset
@@ -786,11 +788,15 @@ module tb_xbar;
       bank = t * 8 + (lane % 4) + ($urandom_range(1) ? 4 : 0);
       if (mode == ModeHammer && hammer_bank / 8 == t && hammer_bank % 4 == lane % 4)
         bank = hammer_bank;
+      if (sys_only_bank >= 0) begin
+        if (sys_only_bank / 8 != t || sys_only_bank % 4 != lane % 4) continue;
+        bank = sys_only_bank;
+      end
       if (sys_credit_count[bank] == 0) continue;
       tag = -1;
       for (int i = 0; i < n_tags; i++) if (!sys_tag[i].busy && tag < 0) tag = i;
       if (tag < 0) continue;
-      choice = $urandom_range(99);
+      choice = sys_subword_only ? 40 : $urandom_range(99);
       be = 4'hf;
       if (choice < 40) begin
         w = pick_owned(OwnerSys, bank);
@@ -1064,6 +1070,35 @@ module tb_xbar;
     end
   endgenerate
 
+  // BULK SUB-WORD MIX MONITOR
+  // Watches the arbiter of bank 13 (tile 1, local bank 5) for two bulk
+  // sub-word writes granted in consecutive cycles with no scalar request
+  // pending and a scalar request pending in the next cycle, and for aged bulk
+  // sub-word grants made while scalar requests wait.
+  localparam int MixBank = 13;
+  bit mix_watch = 1'b0;
+  int mix_pairs = 0;
+  int mix_aged = 0;
+  bit mix_idle_grant_1 = 1'b0;  // idle bulk sub-word grant one cycle back
+  bit mix_idle_grant_2 = 1'b0;  // and two cycles back
+
+  wire mix_scalar_pending = |g_tile[1].u_xbar.g_bank[5].u_arb.scalar_valid;
+  wire mix_bulk_granted = |g_tile[1].u_xbar.g_bank[5].u_arb.bulk_grant;
+  wire mix_subword = bank_req[MixBank*ReqW+`TRI_REQ_BE_LSB+:4] != 4'hf &&
+      bank_req[MixBank*ReqW+`TRI_REQ_OP_LSB+:4] == `TRI_OP_WRITE;
+
+  always @(posedge clk) begin
+    if (!rst_n || !mix_watch) begin
+      mix_idle_grant_1 <= 1'b0;
+      mix_idle_grant_2 <= 1'b0;
+    end else begin
+      if (mix_idle_grant_2 && mix_idle_grant_1 && mix_scalar_pending) mix_pairs <= mix_pairs + 1;
+      if (mix_bulk_granted && mix_subword && mix_scalar_pending) mix_aged <= mix_aged + 1;
+      mix_idle_grant_1 <= mix_bulk_granted && mix_subword && !mix_scalar_pending;
+      mix_idle_grant_2 <= mix_idle_grant_1;
+    end
+  end
+
   // PHASES
   // The sequence runs on the falling edge and only sets variables that the
   // main loop reads on the next rising edge.
@@ -1230,6 +1265,45 @@ module tb_xbar;
     check(lat_remote_min == 5 && lat_remote_max == 5, "uncontended remote load-to-use is not 5");
   endtask
 
+  // BULK SUB-WORD MIX
+  // The host lane of bank 13 streams sub-word writes, so bulk is granted back
+  // to back while the bank has no scalar work. All 16 harts then start a load
+  // hammer on the bank, a few cycles later in each round, so that the first
+  // scalar requests arrive right behind two bulk sub-word grants, and the
+  // bulk that keeps waiting is granted by age while the scalar requests wait.
+  task automatic bulk_subword_mix();
+    int worst = 0;
+    hammer_bank = MixBank;
+    hammer_mix = 0;
+    issue_percent = 100;
+    sys_percent = 100;
+    sys_only_bank = MixBank;
+    sys_subword_only = 1'b1;
+    mix_pairs = 0;
+    mix_aged = 0;
+    mix_watch = 1'b1;
+    for (int lead = 0; lead < 8; lead++) begin
+      sys_active = 1;
+      wait_cycles(2 + lead);
+      mode = ModeHammer;
+      hammer_max = 0;
+      wait_cycles(300);
+      drain("bulk sub-word mix");
+      check_credits("bulk sub-word mix");
+      if (hammer_max > worst) worst = hammer_max;
+    end
+    mix_watch = 1'b0;
+    sys_only_bank = -1;
+    sys_subword_only = 1'b0;
+    $display(
+        "xbar: bulk sub-word mix bank %0d: %0d idle pairs before scalar, %0d aged grants, worst scalar load-to-use %0d (bound %0d)",
+        MixBank, mix_pairs, mix_aged, worst, Bound);
+    check(mix_pairs > 0,
+          "bulk sub-word mix: no two idle bulk sub-word grants in a row ahead of a scalar request");
+    check(mix_aged > 0, "bulk sub-word mix: no aged bulk sub-word grant under scalar requests");
+    check(worst <= Bound, "bulk sub-word mix: scalar latency above the bound");
+  endtask
+
   // RESET IN TRAFFIC
   task automatic reset_in_traffic();
     int host_word;
@@ -1383,6 +1457,7 @@ module tb_xbar;
                hammer_bank, mix, hammer_max, Bound);
       check(hammer_max <= Bound, "hammer latency above the bound");
     end
+    bulk_subword_mix();
     issue_percent = 40;
     sys_percent   = 50;
     vec_percent   = 30;
