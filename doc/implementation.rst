@@ -349,6 +349,28 @@ The add and the checks take about 1,080 ps from the register's clock pin to the 
 so the tile has about 1,600 ps left for the mapper, the request register's setup and the 300
 ps margin.
 
+Instruction cache (``tri_icache``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tile run before this change had its 30 worst endpoints in the cache, from the refill
+slot register ``u_refill.fill_slot`` through the slot's line address, the set multiplexers of
+the valid and pseudo-LRU bits and the victim choice into ``u_tags.plru_reg``. The fill now
+takes its line address from a register loaded at the last beat, and its way from the valid
+and pseudo-LRU bits of the set copied in the same cycle (``icache.rst``, Refill). The figures
+below are from ``make synth BLOCK=tri_icache`` and ``make paths BLOCK=tri_icache`` after the
+change. The cache alone had not been synthesized before it.
+
+- The worst path is the lookup, from the input ``s_fetch_req_valid[2]`` through arbitration,
+  the tag compare and the hit's pseudo-LRU update to ``u_tags.plru_reg[11]``, arriving at
+  1786.7 ps (slack 1323.9). Between registers the worst path is the same update from the
+  replay state ``parked_reg[0]`` (slack 1609.5).
+- The worst path from the fill and victim registers ends at the RAM pins of ``u_data``,
+  arriving at 782.7 ps (slack 2297.3).
+- The RAM output reaches ``s_fetch_rsp_data[0]`` at 404.6 ps, and the worst path into the RAM
+  arrives at 1661.1 ps (slack 1418.9).
+- Hold at BC is -0.9 ps from ``u_refill.fill_data`` to the RAM data input, before the clock
+  tree and the flow's hold repair.
+
 Vector unit (``tri_vec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

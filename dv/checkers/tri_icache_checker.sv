@@ -158,8 +158,11 @@ module tri_icache_checker #(
 
   // The install way comes from the set state copied at the last beat.
   a_fill_follows_capture :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fill_valid |-> $past(last_beat) && fill_line[SET_W-1:0] == $past(last_beat_set));
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> $past(
+      last_beat
+  ) && fill_line[SET_W-1:0] == $past(
+      last_beat_set
+  ));
 
   a_no_install_at_capture :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && last_beat));

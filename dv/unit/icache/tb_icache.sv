@@ -225,12 +225,13 @@ module tb_icache;
       end
     end
 
-    last_lat[port]  = lat;
+    last_lat[port] = lat;
     last_miss[port] = port_missed[port];
-    last_err[port]  = err;
+    last_err[port] = err;
     last_data[port] = data;
     last_rsp_cyc[port] = cyc;
-    if (answer_log_en) answer_log[line].push_back('{accepted: port_ta[port], missed: port_missed[port]});
+    if (answer_log_en)
+      answer_log[line].push_back('{accepted: port_ta[port], missed: port_missed[port]});
     done_count[port]++;
   endfunction
 
@@ -811,8 +812,8 @@ module tb_icache;
         if (!seen && answer_log[line][entry].accepted > fill_cycle) begin
           seen = 1'b1;
           expect_true(!answer_log[line][entry].missed, $sformatf(
-                      "round %0d: line %h, looked up just before the fill, was evicted", round,
-                      line));
+                      "round %0d: line %h, looked up just before the fill, was evicted", round, line
+                      ));
         end
       end
     end
@@ -829,7 +830,7 @@ module tb_icache;
     for (int round = 0; round < 18; round++) begin
       int set = 2 * round;  // odd sets take the prefetched next lines
       for (int way = 0; way < 4; way++) lines[way] = base + set + way * 64;
-      fresh = base + set + 4 * 64;
+      fresh   = base + set + 4 * 64;
       lat_min = 2 + round % 9;
       lat_max = lat_min;
       for (int way = 0; way < 4; way++) fetch_wait(0, lines[way]);
