@@ -41,8 +41,13 @@ module tri_icache_tags #(
   reg  [      LINES-1:0] valid_next;
   reg  [SETS*PLRU_W-1:0] plru_reg;  // one tree per set
   reg  [SETS*PLRU_W-1:0] plru_next;
+  reg                    touch_pending_reg;  // hit of the last cycle, applied in this one
+  reg  [      SET_W-1:0] touch_set_reg;
+  reg  [      WAY_W-1:0] touch_way_reg;
   reg  [       WAYS-1:0] victim_valid_reg;  // valid bits of the fill set
   reg  [     PLRU_W-1:0] victim_plru_reg;  // pseudo-LRU bits of the fill set
+  reg                    victim_touch_reg;  // hit to the fill set in the capture cycle
+  reg  [      WAY_W-1:0] victim_touch_way_reg;
 
   // TAG COMPARE
   wire [       WAYS-1:0] lookup_match;
@@ -91,27 +96,54 @@ module tri_icache_tags #(
     end
   endfunction
 
-  // VICTIM CAPTURE
-  // The set state is copied in the cycle of the last refill beat, and the
-  // install in the next cycle chooses its way from the copy. The copy takes
-  // a hit of that cycle into account and a flush clears it. No lookup is
-  // made in the install cycle and no other install can fall in the capture
-  // cycle, so the copy equals the set state at the install.
-  wire [PLRU_W-1:0] lookup_plru_used = plru_touch(plru_reg[lookup_set*PLRU_W+:PLRU_W], lookup_way);
-  wire              victim_touched = touch_valid & (lookup_set == victim_set);
-
+  // DEFERRED TOUCH
+  // A hit is registered and marks its way in the next cycle, so the lookup
+  // ends at the touch registers instead of the pseudo-LRU array. Only the
+  // victim choice reads the bits, and it takes the pending touch into account.
   always @(posedge clk) begin
     if (!rst_n) begin
-      victim_valid_reg <= {WAYS{1'b0}};
-      victim_plru_reg  <= {PLRU_W{1'b0}};
-    end else if (victim_capture) begin
-      victim_valid_reg <= flush ? {WAYS{1'b0}} : victim_set_valid;
-      victim_plru_reg  <= victim_touched ? lookup_plru_used : plru_reg[victim_set*PLRU_W+:PLRU_W];
+      touch_pending_reg <= 1'b0;
+      touch_set_reg     <= {SET_W{1'b0}};
+      touch_way_reg     <= {WAY_W{1'b0}};
+    end else begin
+      touch_pending_reg <= touch_valid;
+      touch_set_reg     <= lookup_set;
+      touch_way_reg     <= lookup_way;
     end
   end
 
-  wire [WAY_W-1:0] plru_victim = victim_plru_reg[0] ? {1'b1, victim_plru_reg[2]} :
-      {1'b0, victim_plru_reg[1]};
+  wire [PLRU_W-1:0] touched_plru = plru_touch(
+      plru_reg[touch_set_reg*PLRU_W+:PLRU_W], touch_way_reg
+  );
+
+  // VICTIM CAPTURE
+  // The set state is copied in the cycle of the last refill beat, and the
+  // install in the next cycle chooses its way from the copy. The copy takes
+  // the pending touch and a hit of that cycle into account, and a flush
+  // clears its valid bits. No lookup is made in the install cycle and no
+  // other install can fall in the capture cycle, so the copy equals the set
+  // state at the install.
+  wire [PLRU_W-1:0] victim_set_plru = (touch_pending_reg && (touch_set_reg == victim_set)) ?
+      touched_plru : plru_reg[victim_set*PLRU_W+:PLRU_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_valid_reg     <= {WAYS{1'b0}};
+      victim_plru_reg      <= {PLRU_W{1'b0}};
+      victim_touch_reg     <= 1'b0;
+      victim_touch_way_reg <= {WAY_W{1'b0}};
+    end else if (victim_capture) begin
+      victim_valid_reg     <= flush ? {WAYS{1'b0}} : victim_set_valid;
+      victim_plru_reg      <= victim_set_plru;
+      victim_touch_reg     <= touch_valid & (lookup_set == victim_set);
+      victim_touch_way_reg <= lookup_way;
+    end
+  end
+
+  wire [PLRU_W-1:0] fill_plru = victim_touch_reg ? plru_touch(
+      victim_plru_reg, victim_touch_way_reg
+  ) : victim_plru_reg;
+  wire [WAY_W-1:0] plru_victim = fill_plru[0] ? {1'b1, fill_plru[2]} : {1'b0, fill_plru[1]};
 
   assign install_way = !victim_valid_reg[0] ? 2'd0 :
                        !victim_valid_reg[1] ? 2'd1 :
@@ -119,14 +151,16 @@ module tri_icache_tags #(
                        !victim_valid_reg[3] ? 2'd3 : plru_victim;
 
   // UPDATE
-  wire [PLRU_W-1:0] install_plru_used = plru_touch(victim_plru_reg, install_way);
+  // The install comes after the pending touch, which is the hit of the
+  // capture cycle when both name the fill set.
+  wire [PLRU_W-1:0] install_plru_used = plru_touch(fill_plru, install_way);
 
   always @* begin
     valid_next = valid_reg;
     plru_next  = plru_reg;
 
-    if (touch_valid) begin
-      plru_next[lookup_set*PLRU_W+:PLRU_W] = lookup_plru_used;
+    if (touch_pending_reg) begin
+      plru_next[touch_set_reg*PLRU_W+:PLRU_W] = touched_plru;
     end
 
     if (install_valid) begin
