@@ -60,8 +60,9 @@ a request inside the cluster window, do not pulse it. A replay (below) does not 
 - in a cycle in which a parked port replays.
 
 Replacement uses an invalid way of the set first, then a tree pseudo-LRU with three bits per
-set. A hit and a fill both mark the way as used. The two most recently used lines of a set are
-therefore never the victim.
+set. A hit and a fill both mark the way as used. A hit is registered and marks its way in the
+next cycle, so the lookup does not reach the pseudo-LRU bits. The victim choice counts the
+pending mark, and the two most recently used lines of a set are therefore never the victim.
 
 Misses
 ------
@@ -99,12 +100,13 @@ lookup is made in a fill cycle, which keeps the RAM single-ported and the slot f
 waiters as it retires.
 
 The victim is chosen from registers. In the cycle of the last beat the line address is copied
-into the fill register, and the valid bits and pseudo-LRU bits of its set are copied as they
-will be at the end of that cycle. A hit in that cycle to the same set is applied to the copy,
-and a FENCE.I in that cycle clears the copied valid bits. No other change can reach the set
-before the fill, because the fill cycle makes no lookup and two fills are at least two cycles
-apart. The fill cycle therefore picks the same way as it would from the live state, without
-the set multiplexers on its path.
+into the fill register, and the valid bits and pseudo-LRU bits of its set are copied with the
+pending mark of the previous cycle's hit applied. A hit to the same set in that cycle is
+registered beside the copy and applied in the fill cycle before the way is picked. A FENCE.I
+in that cycle clears the copied valid bits. No other change can reach the set before the
+fill, because the fill cycle makes no lookup and two fills are at least two cycles apart. The
+fill cycle therefore picks the same way as it would from the live state, without the set
+multiplexers on its path.
 
 Errors
 ------
@@ -156,13 +158,15 @@ Timing
 ------
 
 The longest path is the lookup: arbitration, the address multiplexer, a 64-to-1 tag
-multiplexer per way, the 21-bit compare, and then the pseudo-LRU update of a hit or the RAM
-address and enable. The RAM inputs need 50 ps of setup. The fill starts from the fill register
-and the copied set state, so its way choice, the RAM address and the tag, valid and pseudo-LRU
-writes of a fill pass no set multiplexer. The response path starts at the macro output
-(218 ps clock to output) and passes one 2-to-1 multiplexer per port before it leaves the
-cache. ``s_fetch_req_ready`` depends on the valid inputs through the arbiter. The figures of
-``make synth BLOCK=tri_icache`` are in ``implementation.rst``.
+multiplexer per way, the 21-bit compare, and then the RAM address and enable or the registered
+mark of a hit. The RAM inputs need 50 ps of setup. In the tile the lookup can start in the
+fetch unit of a core, because a port may present its next request in the cycle of its
+response, and the response valid bits come from registers through a few gates. The fill
+starts from the fill register and the copied set state, so its way choice, the RAM address
+and the tag, valid and pseudo-LRU writes of a fill pass no set multiplexer. The response path
+starts at the macro output (218 ps clock to output) and passes one 2-to-1 multiplexer per port
+before it leaves the cache. ``s_fetch_req_ready`` depends on the valid inputs through the
+arbiter. The figures of ``make synth`` are in ``implementation.rst``.
 
 Verification
 ------------

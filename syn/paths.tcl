@@ -22,20 +22,22 @@ if { $::env(DESIGN_NAME) == "tri_core" } {
 
 if { $::env(DESIGN_NAME) == "tri_icache" } {
   lappend groups [list "fill registers to registers and the RAM" \
-    {*u_refill.fill* *u_tags.victim*} {} {* ram}]
-  lappend groups [list "into the pseudo-LRU bits" {} {} {*u_tags.plru_reg*}]
+    {*u_refill?fill* *u_tags?victim*} {} {* ram}]
+  lappend groups [list "into the pseudo-LRU bits" {} {} {*u_tags?plru_reg*}]
 }
 
 if { $::env(DESIGN_NAME) == "tri_tile" } {
-  set request {*u_core*e_exc* *u_core*e_mem_req* *u_core*m_data_req_addr*
-    *u_core*m_data_req_index* *u_core*m_data_req_dest*}
-  lappend groups [list "crossbar to the bank port" {} {net:*u_bank/s_req*} {}]
-  lappend groups [list "bank port to the RAM pins" {} {net:*u_bank/s_req*} {ram}]
-  lappend groups [list "core decode through the mapper" {} {net:*u_core/m_map_addr*} $request]
+  set request {*u_core/e_exc* *u_core/e_mem_req* *u_core/m_data_req_addr*
+    *u_core/m_data_req_index* *u_core/m_data_req_dest*}
+  lappend groups [list "through the crossbar to the bank port" {} {net:bank_req*} {}]
+  lappend groups [list "crossbar registers through the bank port" \
+    {*u_tilexbar/*} {net:bank_req*} {}]
+  lappend groups [list "bank port to the RAM pins" {} {net:bank_req*} {ram}]
+  lappend groups [list "core decode through the mapper" {} {net:*u_core_map.addr*} $request]
   lappend groups [list "core decode into the request registers" {} {} $request]
   lappend groups [list "into the instruction cache" {} {} {*u_icache/*}]
   lappend groups [list "instruction cache fill registers to registers and the RAM" \
-    {*u_icache/u_refill.fill* *u_icache/u_tags.victim*} {} {* ram}]
+    {*u_icache*u_refill?fill* *u_icache*u_tags?victim*} {} {* ram}]
 }
 
 proc group_objects { patterns } {
@@ -63,6 +65,27 @@ proc group_objects { patterns } {
   return $objects
 }
 
+# Latest arrival at the drivers of the nets matching a pattern, which is
+# the arrival at a block boundary such as the bank port.
+proc latest_arrival { pattern } {
+  set latest -1
+  set where ""
+  set nets [get_nets -hierarchical $pattern]
+  foreach pin [get_pins -of_objects $nets -filter "direction == output"] {
+    foreach edge {arrival_max_rise arrival_max_fall} {
+      set arrival [get_property $pin $edge]
+      if { $arrival != "" && $arrival > $latest } {
+        set latest $arrival
+        set where [get_full_name $pin]
+      }
+    }
+  }
+  if { $latest < 0 } {
+    error "no arrival at the drivers of $pattern"
+  }
+  return [format "%.1f ps at %s" $latest $where]
+}
+
 # REPORTS
 foreach group $groups {
   lassign $group label from through to
@@ -81,4 +104,9 @@ foreach group $groups {
     error "no path in the group $label"
   }
   report_checks -path_delay max -corner WC {*}$options -fields {fanout} -digits 1
+  foreach pattern $through {
+    if { [string match "net:*" $pattern] } {
+      puts "latest arrival on $pattern: [latest_arrival [string range $pattern 4 end]]"
+    }
+  }
 }
