@@ -212,9 +212,9 @@ and worked through the cases again, which added rows 30 to 35.
      - serious
      - The mapper works in parallel with PMP after the add. Carry-save compares are the
        fallback if synthesis shows less than 300 ps of slack.
-     - ``make synth BLOCK=tri_tile``. The core synthesis cuts the decode path at
-       ``m_map_addr`` and ``m_map_dest`` with port delays and cannot time it. The tile run
-       times it but does not report it on its own, so its 300 ps is not confirmed
+     - ``make synth BLOCK=tri_tile``, then ``make paths BLOCK=tri_tile``, which reports the
+       decode path as a group: 858.2 ps of slack at WC, tile without vector units. The core
+       synthesis cuts the path at ``m_map_addr`` and ``m_map_dest`` with port delays
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.
      - minor

@@ -191,7 +191,7 @@ All blocks were run with their default parameters, which are those of the defaul
      - 1501.2
      - 7.3
      - met
-   * - ``tri_icache``
+   * - ``tri_icache`` (before the deferred touch)
      - 50160 (1 RAM)
      - 9014
      - 1323.9
@@ -357,8 +357,9 @@ slot register ``u_refill.fill_slot`` through the slot's line address, the set mu
 the valid and pseudo-LRU bits and the victim choice into ``u_tags.plru_reg``. The fill now
 takes its line address from a register loaded at the last beat, and its way from the valid
 and pseudo-LRU bits of the set copied in the same cycle (``icache.rst``, Refill). The figures
-below are from ``make synth BLOCK=tri_icache`` and ``make paths BLOCK=tri_icache`` after the
-change. The cache alone had not been synthesized before it.
+below are from ``make synth BLOCK=tri_icache`` and ``make paths BLOCK=tri_icache`` after that
+change, before the hit's pseudo-LRU touch was deferred by one cycle (tile run 3 below). The
+cache alone had not been synthesized before.
 
 - The worst path is the lookup, from the input ``s_fetch_req_valid[2]`` through arbitration,
   the tag compare and the hit's pseudo-LRU update to ``u_tags.plru_reg[11]``, arriving at
@@ -460,19 +461,97 @@ with 1151 ps to spare. The request-path change removes each piece of the failing
 mapping now ends in the core's decode register, the SC lookup no longer steers the port, and
 ``ecc_inject_done`` is registered.
 
-We ran ``make synth BLOCK=tri_tile`` once on the changed request path, from a clean copy of the
-revision before the second crossbar attempt and the two bank write-path changes. That
-revision had no vector units in the tile, and the tile has not been synthesized with its four
-``tri_vec`` instances. It has
-359,875 cells with 17 RAMs (101,113 um\ :sup:`2`) and meets setup at WC with 173.0 ps (BC
-1429.1 ps). Hold at BC is -0.9 ps before the clock tree, which the flow repairs later. The worst
-path and all of the 30 worst endpoints are in the tile cache, from ``u_icache/u_refill.fill_slot``
-into the pseudo-LRU bits ``u_icache/u_tags/plru_reg``, so the tile misses the 300 ps budget by
-127 ps in the cache. The request path is no longer among the worst: the worst path into a bank
-RAM, from a network ingress input through the crossbar into ``gen_bank[1].u_bank/u_ram/u_high``,
-has 391.4 ps of slack, and every path of the core's decode stage through its mapper has more
-than 234.8 ps (it is not among the 30 worst endpoints). The run does not report the decode path
-on its own, so its 300 ps is not confirmed.
+After the request-path change the tile was synthesized three times, each with
+``VERILOG_TOP_PARAMS="ENABLE_VECTOR 0" make synth BLOCK=tri_tile`` from a clean copy of the
+committed RTL. The tile leaves out its four ``tri_vec`` instances, because a tile with them is
+too large for one synthesis run on our build machines, so the tile has not been synthesized as
+it is built by default. ``VERILOG_TOP_PARAMS`` is read by the flow's Yosys step and passed to
+the top module. Hold at BC is -0.9 ps in each run, before the clock tree and the flow's hold
+repair.
+
+.. list-table:: Tile runs after the request-path change, ``make synth BLOCK=tri_tile``
+   :header-rows: 1
+
+   * - Run
+     - Cells (17 RAMs)
+     - Area (um\ :sup:`2`)
+     - Setup WC
+     - Setup BC
+     - Worst path
+   * - 1: before the second crossbar attempt and the two bank write-path changes
+     - 359,875
+     - 101,113
+     - 173.0
+     - 1429.1
+     - ``u_icache/u_refill.fill_slot`` through the slot's line address and the set
+       multiplexers to ``u_icache/u_tags/plru_reg``
+   * - 2: fill victim chosen from the set state copied at the last beat
+     - 373,487
+     - 102,632
+     - 188.3
+     - 1346.1
+     - ``u_icache/u_refill.fill_slot`` through a fill response to core 0, its fetch unit's next
+       request, the cache lookup and the hit's pseudo-LRU update to
+       ``u_icache/u_tags/plru_reg[108]``, arriving at 2934.0 ps
+   * - 3: pseudo-LRU touch of a hit deferred by one cycle
+     - RUN3_CELLS
+     - RUN3_AREA
+     - RUN3_SETUP
+     - RUN3_BC
+     - RUN3_PATH
+
+In runs 1 and 2 the 30 worst endpoints are all pseudo-LRU bits of the cache. Run 2 removed
+the slot multiplexer and the set multiplexers from the fill, but the path then found a second
+route into the same bits: a fill answers a waiting core, the core's fetch unit presents its next
+request in the same cycle, as the fetch port allows, and the cache looks it up and marks the
+hit way. Run 3 registers the hit and marks the way in the next cycle (``icache.rst``), so the
+lookup ends at a register instead of the 192 pseudo-LRU bits. RUN3_SUMMARY
+
+The path groups below are from ``make paths BLOCK=tri_tile`` on the netlist of run 2, whose
+request path and core are the same RTL as in run 3. A group's worst path may start at a tile
+input, which has 600 ps of input delay. The arrival at a boundary is the latest arrival at any
+driver of the boundary's nets.
+
+.. list-table:: Path groups of the tile, run 2, ``make paths BLOCK=tri_tile`` at WC
+   :header-rows: 1
+
+   * - Group
+     - Worst path
+     - Arrival (ps)
+     - Slack (ps)
+   * - crossbar to the bank port
+     - ``s_net_req[631]`` (network ingress input) through the crossbar to bank 2's port, then
+       into its write FIFO ``u_wfifo/data_reg[27]``
+     - 1722.5 at the port, 2529.1 at the register
+     - 592.2
+   * - crossbar registers through the bank port
+     - ``gen_core[3].u_core/e_valid`` through the crossbar and bank 7's port into its write
+       FIFO
+     - 2078.0
+     - 1043.5
+   * - bank port to the RAM pins
+     - ``s_net_req[631]`` through bank 2's port (1710.1 ps on this path) to
+       ``gen_bank[2].u_bank/u_ram/u_high``
+     - 2263.2
+     - 816.8
+   * - core decode path
+     - ``gen_core[1].u_core/u_fetch/fd_instr[16]`` through the register read, the bypass, the
+       address add (1199.5 ps at the mapper inputs) and the data PMP check to
+       ``e_mem_req``
+     - 2253.4
+     - 858.2
+   * - instruction cache
+     - the worst path of run 2 above
+     - 2934.0
+     - 188.3
+
+The crossbar takes 1,122 ps from the network ingress input to the bank port, about 120 ps
+over its budget of about 1,000 ps, and the bank takes 553 ps from its port to the RAM pins,
+within its budget of about 600 ps. In the cluster the ingress input comes from a register of
+``tri_net``, and both paths keep more than 590 ps of slack in this netlist. From the
+crossbar's own registers and the cores' request registers the worst path through a bank port
+keeps 1043.5 ps. The core's decode path through the mapper and the PMP keeps 858.2 ps of slack,
+so the carry-save compares named as the fallback for this path are not needed.
 
 Not run
 -------

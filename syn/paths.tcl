@@ -7,9 +7,10 @@ set_clock_latency 130 [all_registers -clock_pins]
 
 # GROUPS
 # A group is a label and its -from, -through and -to patterns. A pattern
-# starting with "port:" names ports, "net:" hierarchical nets, "ram" the RAM
-# macros, and any other pattern the registers whose full name matches. An
-# empty list leaves the option out.
+# starting with "port:" names ports, "net:" the loads of nets, "ram" the RAM
+# macros, "registers" the clock pins of every register, and any other
+# pattern the registers whose full name matches. An empty list leaves the
+# option out.
 set groups {}
 
 if { $::env(DESIGN_NAME) == "tri_core" } {
@@ -30,8 +31,7 @@ if { $::env(DESIGN_NAME) == "tri_tile" } {
   set request {*u_core/e_exc* *u_core/e_mem_req* *u_core/m_data_req_addr*
     *u_core/m_data_req_index* *u_core/m_data_req_dest*}
   lappend groups [list "through the crossbar to the bank port" {} {net:bank_req*} {}]
-  lappend groups [list "crossbar registers through the bank port" \
-    {*u_tilexbar/*} {net:bank_req*} {}]
+  lappend groups [list "registers through the bank port" {registers} {net:bank_req*} {}]
   lappend groups [list "bank port to the RAM pins" {} {net:bank_req*} {ram}]
   lappend groups [list "core decode through the mapper" {} {net:*u_core_map.addr*} $request]
   lappend groups [list "core decode into the request registers" {} {} $request]
@@ -45,10 +45,15 @@ proc group_objects { patterns } {
   foreach pattern $patterns {
     if { $pattern == "ram" } {
       set found [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
+    } elseif { $pattern == "registers" } {
+      set found [all_registers -clock_pins]
     } elseif { [string match "port:*" $pattern] } {
       set found [get_ports [string range $pattern 5 end]]
     } elseif { [string match "net:*" $pattern] } {
-      set found [get_nets -hierarchical [string range $pattern 4 end]]
+      # The load pins stand for the nets, because -through with nets of
+      # the hierarchical netlist crashes this OpenSTA.
+      set nets [get_nets -hierarchical [string range $pattern 4 end]]
+      set found [get_pins -of_objects $nets -filter "direction == input"]
     } else {
       set found {}
       foreach register [all_registers -cells] {
