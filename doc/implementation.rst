@@ -494,18 +494,18 @@ repair.
        request, the cache lookup and the hit's pseudo-LRU update to
        ``u_icache/u_tags/plru_reg[108]``, arriving at 2934.0 ps
    * - 3: pseudo-LRU touch of a hit deferred by one cycle
-     - RUN3_CELLS
-     - RUN3_AREA
-     - RUN3_SETUP
-     - RUN3_BC
-     - RUN3_PATH
+     - not finished
+     - 
+     - 
+     - 
+     - 
 
 In runs 1 and 2 the 30 worst endpoints are all pseudo-LRU bits of the cache. Run 2 removed
 the slot multiplexer and the set multiplexers from the fill, but the path then found a second
 route into the same bits: a fill answers a waiting core, the core's fetch unit presents its next
 request in the same cycle, as the fetch port allows, and the cache looks it up and marks the
 hit way. Run 3 registers the hit and marks the way in the next cycle (``icache.rst``), so the
-lookup ends at a register instead of the 192 pseudo-LRU bits. RUN3_SUMMARY
+lookup ends at a register instead of the 192 pseudo-LRU bits.
 
 The path groups below are from ``make paths BLOCK=tri_tile`` on the netlist of run 2, whose
 request path and core are the same RTL as in run 3. A group's worst path may start at a tile
