@@ -495,10 +495,10 @@ repair.
        ``u_icache/u_tags/plru_reg[108]``, arriving at 2934.0 ps
    * - 3: pseudo-LRU touch of a hit deferred by one cycle
      - not finished
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
 
 In runs 1 and 2 the 30 worst endpoints are all pseudo-LRU bits of the cache. Run 2 removed
 the slot multiplexer and the set multiplexers from the fill, but the path then found a second
