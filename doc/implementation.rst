@@ -494,18 +494,24 @@ repair.
        request, the cache lookup and the hit's pseudo-LRU update to
        ``u_icache/u_tags/plru_reg[108]``, arriving at 2934.0 ps
    * - 3: pseudo-LRU touch of a hit deferred by one cycle
-     - not finished
-     -
-     -
-     -
-     -
+     - 373,421
+     - 102,655
+     - 553.5
+     - 1337.6
+     - ``u_icache/u_refill.fill_slot`` through the same fill response, next request and lookup
+       into the demand slot's line address ``u_icache/u_refill.slot_line[16]``, arriving at
+       2557.2 ps
 
 In runs 1 and 2 the 30 worst endpoints are all pseudo-LRU bits of the cache. Run 2 removed
 the slot multiplexer and the set multiplexers from the fill, but the path then found a second
 route into the same bits: a fill answers a waiting core, the core's fetch unit presents its next
 request in the same cycle, as the fetch port allows, and the cache looks it up and marks the
 hit way. Run 3 registers the hit and marks the way in the next cycle (``icache.rst``), so the
-lookup ends at a register instead of the 192 pseudo-LRU bits.
+lookup ends at a register instead of the 192 pseudo-LRU bits. The tile then meets setup at WC
+with 553.5 ps, above the 300 ps budget, and its worst path is still the fill response through
+a core's fetch unit into the next lookup, now ending at the demand slot's line address. The
+worst path into a RAM (the cache data array) keeps 643.3 ps. This is the third attempt at the
+tile clock. The first two left the cache at 173.0 and 188.3 ps.
 
 The path groups below are from ``make paths BLOCK=tri_tile`` on the netlist of run 2, whose
 request path and core are the same RTL as in run 3. A group's worst path may start at a tile
