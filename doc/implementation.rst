@@ -159,8 +159,9 @@ only). The routed report times them. Hold is fixed by the flow after the clock t
 Results
 -------
 
-All blocks were run with their default parameters, which are those of the default build
-(vector units, SECDED and PMP present). Slack is in ps. Cells and area are those of Yosys
+All blocks but the tile were run with their default parameters, which are those of the
+default build (vector units, SECDED and PMP present). The tile was run with ``ENABLE_VECTOR``
+at 0, as described in its section. Slack is in ps. Cells and area are those of Yosys
 (``synth_stat.txt``) and include the RAM macros, 3355 um\ :sup:`2` each for
 ``fakeram7_2048x39`` and 2750 um\ :sup:`2` for ``fakeram7_256x256``.
 
@@ -215,14 +216,14 @@ All blocks were run with their default parameters, which are those of the defaul
      - 1304.6
      - 6.7
      - met, above the 60,000-cell budget (attempt 2 below)
-   * - ``tri_tile``
-     - 359875 (17 RAMs)
-     - 101113
-     - 173.0
+   * - ``tri_tile`` without vector units
+     - 373421 (17 RAMs)
+     - 102655
+     - 553.5
      - 22.3
-     - 1429.1
+     - 1337.6
      - -0.9
-     - setup met, 127 ps short of the 300 ps budget in the tile cache (see below)
+     - met, with the 300 ps budget (run 3 below)
 
 The tile run before the request-path change (376,154 cells) failed setup at WC by 1454.7 ps
 (TNS -3533987 ps). Its figures need three remarks:
