@@ -213,7 +213,7 @@ and worked through the cases again, which added rows 30 to 35.
      - The mapper works in parallel with PMP after the add. Carry-save compares are the
        fallback if synthesis shows less than 300 ps of slack.
      - ``make synth BLOCK=tri_tile``, then ``make paths BLOCK=tri_tile``, which reports the
-       decode path as a group: 858.2 ps of slack at WC, tile without vector units. The core
+       decode path as a group: 1006.3 ps of slack at WC, tile without vector units. The core
        synthesis cuts the path at ``m_map_addr`` and ``m_map_dest`` with port delays
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.

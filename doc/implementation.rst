@@ -514,12 +514,11 @@ a core's fetch unit into the next lookup, now ending at the demand slot's line a
 worst path into a RAM (the cache data array) keeps 643.3 ps. This is the third attempt at the
 tile clock. The first two left the cache at 173.0 and 188.3 ps.
 
-The path groups below are from ``make paths BLOCK=tri_tile`` on the netlist of run 2, whose
-request path and core are the same RTL as in run 3. A group's worst path may start at a tile
-input, which has 600 ps of input delay. The arrival at a boundary is the latest arrival at any
-driver of the boundary's nets.
+The path groups below are from ``make paths BLOCK=tri_tile`` on the netlist of run 3. A
+group's worst path may start at a tile input, which has 600 ps of input delay. The arrival at
+the bank port is the latest arrival at any driver of the crossbar's bank request nets.
 
-.. list-table:: Path groups of the tile, run 2, ``make paths BLOCK=tri_tile`` at WC
+.. list-table:: Path groups of the tile, run 3, ``make paths BLOCK=tri_tile`` at WC
    :header-rows: 1
 
    * - Group
@@ -527,38 +526,38 @@ driver of the boundary's nets.
      - Arrival (ps)
      - Slack (ps)
    * - crossbar to the bank port
-     - ``s_net_req[631]`` (network ingress input) through the crossbar to bank 2's port, then
-       into its write FIFO ``u_wfifo/data_reg[27]``
-     - 1722.5 at the port, 2529.1 at the register
-     - 592.2
+     - ``s_net_req[284]`` (network ingress input) through the crossbar to bank 7's port, then
+       into its write FIFO ``u_wfifo/data_reg[6]``
+     - 1668.5 at the port, 2487.0 at the register
+     - 634.5
    * - crossbar registers through the bank port
-     - ``gen_core[3].u_core/e_valid`` through the crossbar and bank 7's port into its write
+     - ``gen_core[2].u_core/e_valid`` through the crossbar and bank 6's port into its write
        FIFO
-     - 2078.0
-     - 1043.5
+     - 2112.6
+     - 1008.9
    * - bank port to the RAM pins
-     - ``s_net_req[631]`` through bank 2's port (1710.1 ps on this path) to
-       ``gen_bank[2].u_bank/u_ram/u_high``
-     - 2263.2
-     - 816.8
+     - ``s_net_req[491]`` through bank 0's port (1663.4 ps on this path) to
+       ``gen_bank[0].u_bank/u_ram/u_high``
+     - 2218.6
+     - 861.4
    * - core decode path
-     - ``gen_core[1].u_core/u_fetch/fd_instr[16]`` through the register read, the bypass, the
-       address add (1199.5 ps at the mapper inputs) and the data PMP check to
-       ``e_mem_req``
-     - 2253.4
-     - 858.2
+     - ``gen_core[2].u_core/u_fetch/fd_instr[16]`` through the register read, the bypass, the
+       address add (1218.0 ps at the mapper inputs) and the data PMP check to ``e_mem_req``
+     - 2105.4
+     - 1006.3
    * - instruction cache
-     - the worst path of run 2 above
-     - 2934.0
-     - 188.3
+     - the worst path of run 3 above
+     - 2557.2
+     - 553.5
 
-The crossbar takes 1,122 ps from the network ingress input to the bank port, about 120 ps
-over its budget of about 1,000 ps, and the bank takes 553 ps from its port to the RAM pins,
-within its budget of about 600 ps. In the cluster the ingress input comes from a register of
-``tri_net``, and both paths keep more than 590 ps of slack in this netlist. From the
+The crossbar takes 1,069 ps from the network ingress input to the bank port, about 70 ps over
+its budget of about 1,000 ps, and the bank takes 555 ps from its port to the RAM pins, within
+its budget of about 600 ps. In the cluster the ingress input comes from a register of
+``tri_net``, and both paths keep more than 630 ps of slack in this netlist. From the
 crossbar's own registers and the cores' request registers the worst path through a bank port
-keeps 1043.5 ps. The core's decode path through the mapper and the PMP keeps 858.2 ps of slack,
-so the carry-save compares named as the fallback for this path are not needed.
+keeps 1008.9 ps. The core's decode path through the mapper and the PMP keeps 1006.3 ps of
+slack, so the carry-save compares named as the fallback for this path are not needed. In run 2
+the same groups had 592.2, 1043.5, 816.8 and 858.2 ps.
 
 Not run
 -------
