@@ -192,12 +192,12 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - 1501.2
      - 7.3
      - met
-   * - ``tri_icache`` (before the deferred touch)
-     - 50160 (1 RAM)
+   * - ``tri_icache``
+     - 50292 (1 RAM)
      - 9014
-     - 1323.9
-     - 28.6
-     - 1586.8
+     - 1349.0
+     - 26.2
+     - 1586.4
      - -0.9
      - met
    * - ``tri_vec``
@@ -357,21 +357,28 @@ The tile run before this change had its 30 worst endpoints in the cache, from th
 slot register ``u_refill.fill_slot`` through the slot's line address, the set multiplexers of
 the valid and pseudo-LRU bits and the victim choice into ``u_tags.plru_reg``. The fill now
 takes its line address from a register loaded at the last beat, and its way from the valid
-and pseudo-LRU bits of the set copied in the same cycle (``icache.rst``, Refill). The figures
-below are from ``make synth BLOCK=tri_icache`` and ``make paths BLOCK=tri_icache`` after that
-change, before the hit's pseudo-LRU touch was deferred by one cycle (tile run 3 below). The
-cache alone had not been synthesized before.
+and pseudo-LRU bits of the set copied in the same cycle. A hit marks its way one cycle late,
+from registers (``icache.rst``, Refill and Lookup). The cache alone had not been synthesized
+before. The figures below are from ``make synth BLOCK=tri_icache`` and
+``make paths BLOCK=tri_icache`` on the committed RTL.
 
-- The worst path is the lookup, from the input ``s_fetch_req_valid[2]`` through arbitration,
-  the tag compare and the hit's pseudo-LRU update to ``u_tags.plru_reg[11]``, arriving at
-  1786.7 ps (slack 1323.9). Between registers the worst path is the same update from the
-  replay state ``parked_reg[0]`` (slack 1609.5).
-- The worst path from the fill and victim registers ends at the RAM pins of ``u_data``,
-  arriving at 782.7 ps (slack 2297.3).
-- The RAM output reaches ``s_fetch_rsp_data[0]`` at 404.6 ps, and the worst path into the RAM
-  arrives at 1661.1 ps (slack 1418.9).
+- The worst path is the lookup, from the input ``s_fetch_req_valid[0]`` through arbitration
+  and the tag compare to the parked line address ``port_line_reg[105]``, arriving at
+  1761.5 ps (slack 1349.0). Between registers the worst path runs from the replay state
+  ``parked_reg[3]`` to the refill slot state (slack 1609.3).
+- The worst path into the RAM arrives at 1713.1 ps (slack 1366.9), and the RAM output reaches
+  ``s_fetch_rsp_data[0]`` at 404.6 ps.
+- From the fill and victim registers the worst path ends at a valid bit at 836.2 ps (slack
+  2274.9). The pseudo-LRU bits are now reached only from the deferred touch and the fill
+  registers, at 914.4 ps (slack 2197.1).
+- Before the hit's touch was deferred, with only the fill change, the cache had 50,160 cells
+  and 1323.9 ps of slack, with its worst path from the input ``s_fetch_req_valid[2]`` through
+  the hit's pseudo-LRU update to ``u_tags.plru_reg[11]``.
 - Hold at BC is -0.9 ps from ``u_refill.fill_data`` to the RAM data input, before the clock
   tree and the flow's hold repair.
+
+In the tile the lookup can start in a core's fetch unit (tile runs 2 and 3 below), so the
+figures of the cache alone are far better than those of the cache inside the tile.
 
 Vector unit (``tri_vec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
