@@ -358,7 +358,7 @@ slot register ``u_refill.fill_slot`` through the slot's line address, the set mu
 the valid and pseudo-LRU bits and the victim choice into ``u_tags.plru_reg``. The fill now
 takes its line address from a register loaded at the last beat, and its way from the valid
 and pseudo-LRU bits of the set copied in the same cycle. A hit marks its way one cycle late,
-from registers (``icache.rst``, Refill and Lookup). The cache alone had not been synthesized
+from registers (``icache.rst``, Lookup and hits, Refill). The cache alone had not been synthesized
 before. The figures below are from ``make synth BLOCK=tri_icache`` and
 ``make paths BLOCK=tri_icache`` on the committed RTL.
 
