@@ -60,8 +60,9 @@ a request inside the cluster window, do not pulse it. A replay (below) does not 
 - in a cycle in which a parked port replays.
 
 Replacement uses an invalid way of the set first, then a tree pseudo-LRU with three bits per
-set. A hit and a fill both mark the way as used. The two most recently used lines of a set are
-therefore never the victim.
+set. A hit and a fill both mark the way as used. A hit is registered and marks its way in the
+next cycle, so the lookup does not reach the pseudo-LRU bits. The victim choice counts the
+pending mark, and the two most recently used lines of a set are therefore never the victim.
 
 Misses
 ------
@@ -97,6 +98,15 @@ after the last beat (the fill cycle) the line is written to the victim way, the 
 bit are set, and every port waiting on that slot receives the line from the fill register. No
 lookup is made in a fill cycle, which keeps the RAM single-ported and the slot free of new
 waiters as it retires.
+
+The victim is chosen from registers. In the cycle of the last beat the line address is copied
+into the fill register, and the valid bits and pseudo-LRU bits of its set are copied with the
+pending mark of the previous cycle's hit applied. A hit to the same set in that cycle is
+registered beside the copy and applied in the fill cycle before the way is picked. A FENCE.I
+in that cycle clears the copied valid bits. No other change can reach the set before the
+fill, because the fill cycle makes no lookup and two fills are at least two cycles apart. The
+fill cycle therefore picks the same way as it would from the live state, without the set
+multiplexers on its path.
 
 Errors
 ------
@@ -148,10 +158,15 @@ Timing
 ------
 
 The longest path is the lookup: arbitration, the address multiplexer, a 64-to-1 tag
-multiplexer per way, the 21-bit compare and the RAM address and enable. This path ends at the
-macro inputs, which need 50 ps of setup. The response path starts at the macro output
-(218 ps clock to output) and passes one 2-to-1 multiplexer per port before it leaves the
-cache. ``s_fetch_req_ready`` depends on the valid inputs through the arbiter.
+multiplexer per way, the 21-bit compare, and then the RAM address and enable or the registered
+mark of a hit. The RAM inputs need 50 ps of setup. In the tile the lookup can start in the
+fetch unit of a core, because a port may present its next request in the cycle of its
+response, and the response valid bits come from registers through a few gates. The fill
+starts from the fill register and the copied set state, so its way choice, the RAM address
+and the tag, valid and pseudo-LRU writes of a fill pass no set multiplexer. The response path
+starts at the macro output (218 ps clock to output) and passes one 2-to-1 multiplexer per port
+before it leaves the cache. ``s_fetch_req_ready`` depends on the valid inputs through the
+arbiter. The figures of ``make synth`` are in ``implementation.rst``.
 
 Verification
 ------------
@@ -165,7 +180,7 @@ match, and the data must be a version of the line that was still current after t
 FENCE.I before the request. A request that did not pulse ``fetch_miss`` must be answered in
 the next cycle. The bound checker ``tri_icache_checker`` adds the assertions listed below.
 
-Run it with ``make unit-icache``. With seed 1 all 17 tests pass and about 14,000 responses are
+Run it with ``make unit-icache``. With seed 1 all 18 tests pass and about 16,500 responses are
 checked. Seeds 2, 3 and 7 also pass.
 
 .. list-table:: Unit tests
@@ -199,6 +214,11 @@ checked. Seeds 2, 3 and 7 also pass.
        the new data
    * - replacement_keeps_recent
      - In a full set, a new line never evicts one of the two most recently used lines
+   * - fill_under_rotating_hits
+     - Three ports hit three lines of a full set in turn while the fourth misses into it, with
+       the last beat moved across the rotation by the memory latency. The two lines looked up
+       last before the fill cycle hit on their next lookup, so a hit in the cycle of the last
+       beat counts in the victim choice
    * - refill_errors
      - Errors on a demand refill and on a prefetch. Neither line is installed and the error
        reaches the waiting port
@@ -233,4 +253,5 @@ checked. Seeds 2, 3 and 7 also pass.
    * - State
      - A slot is allocated only when free, two live slots never hold the same line, a hit never
        meets a live slot for the same line, a hit matches one way only, a waiting port's slot
-       is busy, a port never waits and is parked at once, no valid bit survives a FENCE.I
+       is busy, a port never waits and is parked at once, no valid bit survives a FENCE.I, a
+       fill follows the last beat of its line and never coincides with another last beat

@@ -25,6 +25,10 @@ holding its ``Makefile``).
      - the flow's Yosys synthesis, then ``syn/timing.tcl`` on the synthesized netlist at both
        corners
      - a flow step fails, or the worst setup slack is negative at either corner
+   * - ``make paths BLOCK=<top>``
+     - ``syn/paths.tcl`` on the netlist of the last ``make synth`` of the block, which prints
+       the worst path of each path group it defines for that block
+     - no synthesized netlist, a group that matches no object or has no path
    * - ``make pnr BLOCK=<top>``
      - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
        ``syn/timing.tcl`` on the routed design with extracted parasitics and propagated clocks
@@ -155,8 +159,9 @@ only). The routed report times them. Hold is fixed by the flow after the clock t
 Results
 -------
 
-All blocks were run with their default parameters, which are those of the default build
-(vector units, SECDED and PMP present). Slack is in ps. Cells and area are those of Yosys
+All blocks but the tile were run with their default parameters, which are those of the
+default build (vector units, SECDED and PMP present). The tile was run with ``ENABLE_VECTOR``
+at 0, as described in its section. Slack is in ps. Cells and area are those of Yosys
 (``synth_stat.txt``) and include the RAM macros, 3355 um\ :sup:`2` each for
 ``fakeram7_2048x39`` and 2750 um\ :sup:`2` for ``fakeram7_256x256``.
 
@@ -180,12 +185,20 @@ All blocks were run with their default parameters, which are those of the defaul
      - 3.9
      - met
    * - ``tri_core``
-     - 43528
-     - 5546
-     - 1168.4
+     - 43639
+     - 5573
+     - 1172.6
      - 15.5
-     - 1526.5
+     - 1501.2
      - 7.3
+     - met
+   * - ``tri_icache``
+     - 50292 (1 RAM)
+     - 9014
+     - 1349.0
+     - 26.2
+     - 1586.4
+     - -0.9
      - met
    * - ``tri_vec``
      - 200698
@@ -203,14 +216,14 @@ All blocks were run with their default parameters, which are those of the defaul
      - 1304.6
      - 6.7
      - met, above the 60,000-cell budget (attempt 2 below)
-   * - ``tri_tile``
-     - 359875 (17 RAMs)
-     - 101113
-     - 173.0
+   * - ``tri_tile`` without vector units
+     - 373421 (17 RAMs)
+     - 102655
+     - 553.5
      - 22.3
-     - 1429.1
+     - 1337.6
      - -0.9
-     - setup met, 127 ps short of the 300 ps budget in the tile cache (see below)
+     - met, with the 300 ps budget (run 3 below)
 
 The tile run before the request-path change (376,154 cells) failed setup at WC by 1454.7 ps
 (TNS -3533987 ps). Its figures need three remarks:
@@ -294,15 +307,78 @@ path ran from ``s_req[60]`` through the SC reservation lookup to a combinational
 Core (``tri_core``)
 ~~~~~~~~~~~~~~~~~~~
 
-- The worst path runs from ``fd_instr[27]`` through the vector decoder and the scoreboard
-  stall to ``perf_event[5]`` (slack 1168.4). Between registers the worst path is from
-  ``u_fetch.half_valid_reg`` to the fetch pc (1170.5), and the execute stage's decode
-  registers (``e_is_mul``, ``e_is_lr`` and others) follow at 1189. The vector memory ordering
-  table is not in this netlist, because ``ENABLE_VLSU`` is 0 by default. With ``ENABLE_VLSU``
-  at 1 the core has 49,921 cells, 1033.3 ps of slack on the same output path and 1176.2 ps
-  between registers, on the stride multiply into the ordering table.
+The core was run with its decode-stage mapping port (``m_map_addr`` out, ``m_map_dest`` and
+``m_map_index`` in).
+
+- The worst path runs from the input ``m_fetch_rsp_valid`` through the fetch unit to
+  ``m_fetch_req_valid`` (slack 1172.6). Between registers the worst path is the fetch pc
+  increment from ``u_fetch.pc_reg[7]`` to ``u_fetch.pc_reg[31]`` (slack 1239.2).
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
+- The vector memory ordering table is not in this netlist, because ``ENABLE_VLSU`` is 0 by
+  default. Before the mapping port, with ``ENABLE_VLSU`` at 1, the core had 49,921 cells and
+  1176.2 ps of slack between registers, on the stride multiply into the ordering table.
+
+The decode path is reported by ``make paths BLOCK=tri_core``. Outside the tile the mapper is
+not in the netlist, so the path is cut at the mapping port, where the port delays of
+``constraint.sdc`` stand in for the mapper.
+
+.. list-table:: Core decode path, ``make paths BLOCK=tri_core`` at WC
+   :header-rows: 1
+
+   * - Group
+     - Worst path
+     - Arrival (ps)
+     - Slack (ps)
+   * - decode to the mapping port
+     - a decode-stage register through the register read, the bypass and the address add to
+       ``m_map_addr[26]``
+     - 1211.7
+     - 1188.3
+   * - decode into the request registers
+     - the same start through the add, the PMP and window checks and the exception priority
+       to ``e_exc_tval[9]``
+     - 1830.6
+     - 1289.9
+   * - mapping port into the request registers
+     - ``m_map_dest[0]`` to ``m_data_req_dest[0]``
+     - 621.9
+     - 2488.7
+
+The start register of the first two groups has lost its name in the mapping (``_78017_``).
+The add and the checks take about 1,080 ps from the register's clock pin to the mapping port,
+so the tile has about 1,600 ps left for the mapper, the request register's setup and the 300
+ps margin.
+
+Instruction cache (``tri_icache``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tile run before this change had its 30 worst endpoints in the cache, from the refill
+slot register ``u_refill.fill_slot`` through the slot's line address, the set multiplexers of
+the valid and pseudo-LRU bits and the victim choice into ``u_tags.plru_reg``. The fill now
+takes its line address from a register loaded at the last beat, and its way from the valid
+and pseudo-LRU bits of the set copied in the same cycle. A hit marks its way one cycle late,
+from registers (``icache.rst``, Lookup and hits, Refill). The cache alone had not been synthesized
+before. The figures below are from ``make synth BLOCK=tri_icache`` and
+``make paths BLOCK=tri_icache`` on the committed RTL.
+
+- The worst path is the lookup, from the input ``s_fetch_req_valid[0]`` through arbitration
+  and the tag compare to the parked line address ``port_line_reg[105]``, arriving at
+  1761.5 ps (slack 1349.0). Between registers the worst path runs from the replay state
+  ``parked_reg[3]`` to the refill slot state (slack 1609.3).
+- The worst path into the RAM arrives at 1713.1 ps (slack 1366.9), and the RAM output reaches
+  ``s_fetch_rsp_data[0]`` at 404.6 ps.
+- From the fill and victim registers the worst path ends at a valid bit at 836.2 ps (slack
+  2274.9). The pseudo-LRU bits are now reached only from the deferred touch and the fill
+  registers, at 914.4 ps (slack 2197.1).
+- Before the hit's touch was deferred, with only the fill change, the cache had 50,160 cells
+  and 1323.9 ps of slack, with its worst path from the input ``s_fetch_req_valid[2]`` through
+  the hit's pseudo-LRU update to ``u_tags.plru_reg[11]``.
+- Hold at BC is -0.9 ps from ``u_refill.fill_data`` to the RAM data input, before the clock
+  tree and the flow's hold repair.
+
+In the tile the lookup can start in a core's fetch unit (tile runs 2 and 3 below), so the
+figures of the cache alone are far better than those of the cache inside the tile.
 
 Vector unit (``tri_vec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -393,25 +469,106 @@ with 1151 ps to spare. The request-path change removes each piece of the failing
 mapping now ends in the core's decode register, the SC lookup no longer steers the port, and
 ``ecc_inject_done`` is registered.
 
-We ran ``make synth BLOCK=tri_tile`` once on the changed request path, from a clean copy of the
-revision before the second crossbar attempt and the two bank write-path changes. That
-revision had no vector units in the tile, and the tile has not been synthesized with its four
-``tri_vec`` instances. It has
-359,875 cells with 17 RAMs (101,113 um\ :sup:`2`) and meets setup at WC with 173.0 ps (BC
-1429.1 ps). Hold at BC is -0.9 ps before the clock tree, which the flow repairs later. The worst
-path and all of the 30 worst endpoints are in the tile cache, from ``u_icache/u_refill.fill_slot``
-into the pseudo-LRU bits ``u_icache/u_tags/plru_reg``, so the tile misses the 300 ps budget by
-127 ps in the cache. The request path is no longer among the worst: the worst path into a bank
-RAM, from a network ingress input through the crossbar into ``gen_bank[1].u_bank/u_ram/u_high``,
-has 391.4 ps of slack, and every path of the core's decode stage through its mapper has more
-than 234.8 ps (it is not among the 30 worst endpoints). The run does not report the decode path
-on its own, so its 300 ps is not confirmed.
+After the request-path change the tile was synthesized three times, each with
+``VERILOG_TOP_PARAMS="ENABLE_VECTOR 0" make synth BLOCK=tri_tile`` from a clean copy of the
+committed RTL. The tile leaves out its four ``tri_vec`` instances, because a tile with them is
+too large for one synthesis run on our build machines, so the tile has not been synthesized as
+it is built by default. ``VERILOG_TOP_PARAMS`` is read by the flow's Yosys step and passed to
+the top module. Hold at BC is -0.9 ps in each run, before the clock tree and the flow's hold
+repair.
+
+.. list-table:: Tile runs after the request-path change, ``make synth BLOCK=tri_tile``
+   :header-rows: 1
+
+   * - Run
+     - Cells (17 RAMs)
+     - Area (um\ :sup:`2`)
+     - Setup WC
+     - Setup BC
+     - Worst path
+   * - 1: before the second crossbar attempt and the two bank write-path changes
+     - 359,875
+     - 101,113
+     - 173.0
+     - 1429.1
+     - ``u_icache/u_refill.fill_slot`` through the slot's line address and the set
+       multiplexers to ``u_icache/u_tags/plru_reg``
+   * - 2: fill victim chosen from the set state copied at the last beat
+     - 373,487
+     - 102,632
+     - 188.3
+     - 1346.1
+     - ``u_icache/u_refill.fill_slot`` through a fill response to core 0, its fetch unit's next
+       request, the cache lookup and the hit's pseudo-LRU update to
+       ``u_icache/u_tags/plru_reg[108]``, arriving at 2934.0 ps
+   * - 3: pseudo-LRU touch of a hit deferred by one cycle
+     - 373,421
+     - 102,655
+     - 553.5
+     - 1337.6
+     - ``u_icache/u_refill.fill_slot`` through the same fill response, next request and lookup
+       into the demand slot's line address ``u_icache/u_refill.slot_line[16]``, arriving at
+       2557.2 ps
+
+In runs 1 and 2 the 30 worst endpoints are all pseudo-LRU bits of the cache. Run 2 removed
+the slot multiplexer and the set multiplexers from the fill, but the path then found a second
+route into the same bits: a fill answers a waiting core, the core's fetch unit presents its next
+request in the same cycle, as the fetch port allows, and the cache looks it up and marks the
+hit way. Run 3 registers the hit and marks the way in the next cycle (``icache.rst``), so the
+lookup ends at a register instead of the 192 pseudo-LRU bits. The tile then meets setup at WC
+with 553.5 ps, above the 300 ps budget, and its worst path is still the fill response through
+a core's fetch unit into the next lookup, now ending at the demand slot's line address. The
+worst path into a RAM (the cache data array) keeps 643.3 ps. This is the third attempt at the
+tile clock. The first two left the cache at 173.0 and 188.3 ps.
+
+The path groups below are from ``make paths BLOCK=tri_tile`` on the netlist of run 3. A
+group's worst path may start at a tile input, which has 600 ps of input delay. The arrival at
+the bank port is the latest arrival at any driver of the crossbar's bank request nets.
+
+.. list-table:: Path groups of the tile, run 3, ``make paths BLOCK=tri_tile`` at WC
+   :header-rows: 1
+
+   * - Group
+     - Worst path
+     - Arrival (ps)
+     - Slack (ps)
+   * - crossbar to the bank port
+     - ``s_net_req[284]`` (network ingress input) through the crossbar to bank 7's port, then
+       into its write FIFO ``u_wfifo/data_reg[6]``
+     - 1668.5 at the port, 2487.0 at the register
+     - 634.5
+   * - crossbar registers through the bank port
+     - ``gen_core[2].u_core/e_valid`` through the crossbar and bank 6's port into its write
+       FIFO
+     - 2112.6
+     - 1008.9
+   * - bank port to the RAM pins
+     - ``s_net_req[491]`` through bank 0's port (1663.4 ps on this path) to
+       ``gen_bank[0].u_bank/u_ram/u_high``
+     - 2218.6
+     - 861.4
+   * - core decode path
+     - ``gen_core[2].u_core/u_fetch/fd_instr[16]`` through the register read, the bypass, the
+       address add (1218.0 ps at the mapper inputs) and the data PMP check to ``e_mem_req``
+     - 2105.4
+     - 1006.3
+   * - instruction cache
+     - the worst path of run 3 above
+     - 2557.2
+     - 553.5
+
+The crossbar takes 1,069 ps from the network ingress input to the bank port, about 70 ps over
+its budget of about 1,000 ps, and the bank takes 555 ps from its port to the RAM pins, within
+its budget of about 600 ps. In the cluster the ingress input comes from a register of
+``tri_net``, and both paths keep more than 630 ps of slack in this netlist. From the
+crossbar's own registers and the cores' request registers the worst path through a bank port
+keeps 1008.9 ps. The core's decode path through the mapper and the PMP keeps 1006.3 ps of
+slack, so the carry-save compares named as the fallback for this path are not needed. In run 2
+the same groups had 592.2, 1043.5, 816.8 and 858.2 ps.
 
 Not run
 -------
 
-- ``make synth BLOCK=tri_core`` after the decode-stage mapping port was added. The core's row
-  in the results table is from before that change.
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
   the full-size design is synthesized and timed, and this is still open.
 - ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,

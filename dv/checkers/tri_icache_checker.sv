@@ -1,7 +1,8 @@
 module tri_icache_checker #(
     parameter logic [31:0] WINDOW_BASE = 32'h1000_0000,
     parameter int          PORTS       = 4,
-    parameter int          LINE_ADDR_W = 27
+    parameter int          LINE_ADDR_W = 27,
+    parameter int          SET_W       = 6
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -31,7 +32,11 @@ module tri_icache_checker #(
     input logic                     match_demand,
     input logic                     match_prefetch,
     input logic [              3:0] lookup_match,
-    input logic [            255:0] valid_bits
+    input logic [            255:0] valid_bits,
+    input logic                     last_beat,
+    input logic [        SET_W-1:0] last_beat_set,
+    input logic                     fill_valid,
+    input logic [  LINE_ADDR_W-1:0] fill_line
 );
 
   // SHADOW COUNTERS
@@ -151,6 +156,17 @@ module tri_icache_checker #(
   a_one_way_hits :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
 
+  // The install way comes from the set state copied at the last beat.
+  a_fill_follows_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> $past(
+      last_beat
+  ) && fill_line[SET_W-1:0] == $past(
+      last_beat_set
+  ));
+
+  a_no_install_at_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && last_beat));
+
   a_fence_flushes :
   assert property (@(posedge clk) disable iff (!rst_n) fence_i != '0 |=> valid_bits == '0);
 
@@ -185,5 +201,9 @@ bind tri_icache tri_icache_checker #(
     .match_demand      (match_demand),
     .match_prefetch    (match_prefetch),
     .lookup_match      (u_tags.lookup_match),
-    .valid_bits        (u_tags.valid_reg)
+    .valid_bits        (u_tags.valid_reg),
+    .last_beat         (last_beat),
+    .last_beat_set     (last_beat_set),
+    .fill_valid        (fill_valid),
+    .fill_line         (fill_line)
 );

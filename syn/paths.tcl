@@ -1,0 +1,117 @@
+# Worst setup path at WC of each path group of a synthesized block.
+source $::env(SCRIPTS_DIR)/load.tcl
+
+load_design 1_synth.odb 1_synth.sdc
+set_false_path -from [get_ports rst_n]
+set_clock_latency 130 [all_registers -clock_pins]
+
+# GROUPS
+# A group is a label and its -from, -through and -to patterns. A pattern
+# starting with "port:" names ports, "net:" the loads of nets, "ram" the RAM
+# macros, "registers" the clock pins of every register, and any other
+# pattern the registers whose full name matches. An empty list leaves the
+# option out.
+set groups {}
+
+if { $::env(DESIGN_NAME) == "tri_core" } {
+  set request {e_exc* e_mem_req* m_data_req_addr* m_data_req_index* m_data_req_dest*}
+  lappend groups [list "decode to the mapping port" {} {} {port:m_map_addr*}]
+  lappend groups [list "decode into the request registers" {} {} $request]
+  lappend groups [list "mapping port into the request registers" \
+    {port:m_map_dest* port:m_map_index*} {} $request]
+}
+
+if { $::env(DESIGN_NAME) == "tri_icache" } {
+  lappend groups [list "fill registers to registers and the RAM" \
+    {*u_refill?fill* *u_tags?victim*} {} {* ram}]
+  lappend groups [list "into the pseudo-LRU bits" {} {} {*u_tags?plru_reg*}]
+}
+
+if { $::env(DESIGN_NAME) == "tri_tile" } {
+  set request {*u_core/e_exc* *u_core/e_mem_req* *u_core/m_data_req_addr*
+    *u_core/m_data_req_index* *u_core/m_data_req_dest*}
+  lappend groups [list "through the crossbar to the bank port" {} {net:bank_req*} {}]
+  lappend groups [list "registers through the bank port" {registers} {net:bank_req*} {}]
+  lappend groups [list "bank port to the RAM pins" {} {net:bank_req*} {ram}]
+  lappend groups [list "core decode through the mapper" {} {net:*u_core_map.addr*} $request]
+  lappend groups [list "core decode into the request registers" {} {} $request]
+  lappend groups [list "into the instruction cache" {} {} {*u_icache/*}]
+  lappend groups [list "instruction cache fill registers to registers and the RAM" \
+    {*u_icache*u_refill?fill* *u_icache*u_tags?victim*} {} {* ram}]
+}
+
+proc group_objects { patterns } {
+  set objects {}
+  foreach pattern $patterns {
+    if { $pattern == "ram" } {
+      set found [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
+    } elseif { $pattern == "registers" } {
+      set found [all_registers -clock_pins]
+    } elseif { [string match "port:*" $pattern] } {
+      set found [get_ports [string range $pattern 5 end]]
+    } elseif { [string match "net:*" $pattern] } {
+      # The load pins stand for the nets, because -through with nets of
+      # the hierarchical netlist crashes this OpenSTA.
+      set nets [get_nets -hierarchical [string range $pattern 4 end]]
+      set found [get_pins -of_objects $nets -filter "direction == input"]
+    } else {
+      set found {}
+      foreach register [all_registers -cells] {
+        if { [string match $pattern [get_full_name $register]] } {
+          lappend found $register
+        }
+      }
+    }
+    if { [llength $found] == 0 } {
+      error "no object matches $pattern"
+    }
+    set objects [concat $objects $found]
+  }
+  return $objects
+}
+
+# Latest arrival at the drivers of the nets matching a pattern, which is
+# the arrival at a block boundary such as the bank port.
+proc latest_arrival { pattern } {
+  set latest -1
+  set where ""
+  set nets [get_nets -hierarchical $pattern]
+  foreach pin [get_pins -of_objects $nets -filter "direction == output"] {
+    foreach edge {arrival_max_rise arrival_max_fall} {
+      set arrival [get_property $pin $edge]
+      if { $arrival != "" && $arrival > $latest } {
+        set latest $arrival
+        set where [get_full_name $pin]
+      }
+    }
+  }
+  if { $latest < 0 } {
+    error "no arrival at the drivers of $pattern"
+  }
+  return [format "%.1f ps at %s" $latest $where]
+}
+
+# REPORTS
+foreach group $groups {
+  lassign $group label from through to
+  set options {}
+  if { [llength $from] > 0 } {
+    lappend options -from [group_objects $from]
+  }
+  if { [llength $through] > 0 } {
+    lappend options -through [group_objects $through]
+  }
+  if { [llength $to] > 0 } {
+    lappend options -to [group_objects $to]
+  }
+  puts "\n=== setup, corner WC, $label"
+  if { [llength [find_timing_paths -path_delay max -corner WC {*}$options]] == 0 } {
+    error "no path in the group $label"
+  }
+  report_checks -path_delay max -corner WC {*}$options -fields {fanout} -digits 1
+  foreach pattern $through {
+    if { [string match "net:*" $pattern] } {
+      puts "latest arrival on $pattern: [latest_arrival [string range $pattern 4 end]]"
+    }
+  }
+}
