@@ -112,6 +112,12 @@ does not trap. The core writes the returned data to rd as usual, sets mip bit 16
 ``buserr_valid`` one cycle later with the word address of the request. If both lanes return an
 error in one cycle, lane 0 is reported first and lane 1 in the next cycle.
 
+The vector load-store unit reports its own error responses on ``m_vec_buserr_valid``. The core
+sets mip bit 16 for them as well and passes the report on to ``buserr_valid`` and
+``buserr_addr`` in the same cycle. When the scalar side reports an error in that cycle, the
+scalar address is passed on and the vector report is dropped, so the bus error address shows
+only one of the two. mip bit 16 is set either way.
+
 Load-to-use, counted from the load's execute cycle t to the dependent's execute cycle, is 2
 for a response in t+1, because the response lane is bypassed into the decode operand flops
 while the load is in memory. A remote response in t+4 gives 5. A dependent that uses the
@@ -309,9 +315,9 @@ mstatus.VS. An encoding is an illegal instruction when any of these holds:
 
 We chose an illegal instruction for every encoding that the V extension calls reserved. The
 vector loads and stores (LOAD-FP and STORE-FP with widths 8, 16, 32 and 64) are decoded with
-their own rules (EEW, EMUL, fields, alignment), but they stay illegal until tri_vlsu is built.
-The core parameter ENABLE_VLSU=1 makes them legal and turns on the ordering logic below. The
-tile leaves it at 0.
+their own rules (EEW, EMUL, fields, alignment). The core parameter ENABLE_VLSU (1 by default)
+makes them legal and turns on the ordering logic below. With ENABLE_VLSU=0 they are illegal,
+and the tile sets it to 0 while tri_vlsu is not built.
 
 A vector instruction in decode waits one cycle behind a vset in execute, so that it is checked
 against the new vtype. A vector instruction in execute clears vstart as it leaves, and decode
@@ -385,6 +391,13 @@ fields and the EEW. vstart is ignored, so the range can only be larger.
   own copy of the element addresses, and on a miss the access stops waiting for them. A hit
   keeps it waiting until those entries are done.
 
+The probe is asked once per scalar access, from a register in the cycle after the access
+finds that only reported indexed entries hold it. ``m_vec_probe_store`` is set for every access
+but a load, so an LR or AMO also waits behind an overlapping indexed load. A miss releases the
+access from the entries that were reported when it asked. The answer is dropped if the access
+has left execute in the meantime, for example because the entries finished or an interrupt was
+taken, and no new probe is raised before it arrives.
+
 .. list-table::
    :header-rows: 1
 
@@ -406,11 +419,19 @@ release it before the vector access is done. Interrupts are
 not taken while a vector memory instruction is unchecked.
 
 A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
-and takes no trap. A fault (``m_vec_done_fault``) is taken as a trap on the next instruction in execute, which
-is younger and has waited. mepc is the pc of the vector instruction, mcause is 5 or 7
-(``m_vec_done_store``), or 4 or 6 with ``m_vec_done_misaligned``, mtval is
-``m_vec_done_tval`` and vstart becomes ``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
+and vstart to 0, and takes no trap. Because its vl is known only then, such a load counts as
+unchecked until it is done, even after ``m_vec_clean_valid``, so no younger instruction leaves
+execute with the old vl. A fault (``m_vec_done_fault``) is taken as a trap on the next
+instruction in execute, which is younger and has waited. mepc is the pc of the vector
+instruction, mcause is 5 or 7 (``m_vec_done_store``), or 4 or 6 with
+``m_vec_done_misaligned``, mtval is ``m_vec_done_tval`` and vstart becomes
+``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
 trace shows it followed by the trap record with its pc.
+
+``pmp_cfg`` and ``pmp_addr`` are the PMP registers as the CSR file holds them, and
+``pmp_machine`` is the privilege of data accesses after MPRV and MPP. The unit checks every access
+against the live values. A vector access is always checked with the values of its own program
+point, because a younger CSR write cannot leave execute while an older access is unchecked.
 
 Vector ports
 ------------

@@ -282,25 +282,62 @@ Directed programs
        vstart, elements before the fault written, no younger instruction run, an AMO behind
        the faulting store performed once after the handler
      - Self
+   * - vtrim (vlsu build)
+     - Fault-only-first loads at e32 and e8 trimmed to 3 and 5 elements with no trap, vl seen
+       by the next CSR read and vector instruction, a masked-off faulting element that trims
+       nothing, a fault at element 0 that traps with vl unchanged
+     - Self
+   * - vmisalign (vlsu build)
+     - Unit-stride load and store and strided load and store misaligned at element 0 or 1:
+       mcause 4 or 6, mtval, mepc, vstart, elements before the fault done
+     - Self
+   * - vprobe (vlsu build)
+     - An indexed store followed by an overwrite of its index register and a load beside or
+       on an element, a store beside or on an element of an indexed load, a load behind an
+       indexed load, a unit-stride store with and without overlap. Exactly two probes hit and
+       two miss, and both misses let the scalar access go before the vector access finishes
+     - Spike and self
+   * - vbuserr (vlsu build)
+     - Vector load and store error responses set mip bit 16 and reach ``buserr_addr``, the
+       loaded element keeps the returned data, and at least one vector error arrives in the
+       cycle of a scalar one, which wins the report
+     - Self
 
 Vector load-store build
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The vector load-store unit is not built yet, so the ordering logic of the core is tested in a
-third build (``build/unit/core/vlsu``, cases with the prefix ``vlsu_``) with ``ENABLE_VLSU``
-at 1 and a behavioural vector unit (``dv/unit/core/tb_vec_model.svh``, ``+define+TB_VEC_MODEL``)
-in place of tri_vec. The model has a four-entry queue drained after random delays
+The ordering logic of the core is tested without tri_vlsu in a third build
+(``build/unit/core/vlsu``, cases with the prefix ``vlsu_``) with ``ENABLE_VLSU`` at 1 and a
+behavioural vector unit (``dv/unit/core/tb_vec_model.svh``, ``+define+TB_VEC_MODEL``) in
+place of tri_vec. The model has a four-entry queue drained after random delays
 (``+vec_delay_max``), executes vmv.v.*, vmv.s.x, vadd, vsaddu, vmv.x.s, vcpop.m and vfirst.m,
-and plays tri_vlsu for unit-stride and strided accesses without segments: it reports the
-range, the check result and the completion after random delays (``+vlsu_delay_max``),
-performs the access at completion and faults on an element in the error page.
-``+vec_trace`` prints every dispatch.
+and plays tri_vlsu for unit-stride, fault-only-first, strided and indexed accesses without
+segments. It copies the element addresses, the mask and the store data when an access starts,
+reports the range, the check result and the completion after random delays
+(``+vlsu_delay_max``, ``+vlsu_done_min``), answers probes after up to
+``+vlsu_probe_delay_max`` cycles and performs the access at completion. OP-V instructions
+wait behind a load in progress. Elements fault as follows:
+
+- An element in the error page (offset 0x7_E000) or outside the scratchpad raises an access
+  fault, and a misaligned element raises address-misaligned. A fault-only-first load trims
+  instead when the element is not element 0.
+- An element in the page at offset 0x7_C000 is performed and reported on
+  ``m_vec_buserr_valid``, at random or, with ``+vlsu_buserr_collide``, in the cycle of a
+  scalar error response.
+
+The model flags any scalar request accepted while it holds an access with an overlapping
+element still to be performed. A case can require exact counts with ``+expect_probe_hits``,
+``+expect_probe_misses``, ``+expect_probe_released`` and ``+expect_trims``, and a vector bus
+error beside a scalar one with ``+expect_buserr_beside_scalar``. The testbench checks that
+every vector bus error is passed on to ``buserr_addr`` unless a scalar one is reported in the
+same cycle. ``+vec_trace`` prints every dispatch.
 
 ``dv/checkers/tri_core_vec_checker.sv`` is bound to the core in every build. It checks that no
 instruction is dispatched without a credit, no credit or scalar result comes back without an
 instruction, vl and vstart stay below 128, nothing leaves execute and no scalar request is
-presented while an older vector access is unchecked, and that the load-store reports never
-outnumber the accesses.
+presented while an older vector access is unchecked, that the load-store reports never
+outnumber the accesses, that a trim never comes with a fault, and that a probe stays unchanged
+until its answer and is never answered unasked.
 
 Minimal build
 ~~~~~~~~~~~~~

@@ -12,6 +12,12 @@ module tri_core_vec_checker #(
     input logic        m_vec_rsp_valid,
     input logic        m_vec_clean_valid,
     input logic        m_vec_done_valid,
+    input logic        m_vec_done_fault,
+    input logic        m_vec_done_trim,
+    input logic        m_vec_probe_valid,
+    input logic [29:0] m_vec_probe_word,
+    input logic        m_vec_probe_store,
+    input logic        m_vec_probe_done,
     input logic        m_data_req_valid,
     input logic        e_fire,
     input logic        vmem_unclean,
@@ -76,6 +82,15 @@ module tri_core_vec_checker #(
                    m_vec_done_valid |-> accesses_pending > 0 && !vmem_empty);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_clean_valid |-> accesses_unchecked > 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_done_valid && m_vec_done_trim |-> !m_vec_done_fault);
+
+  // OVERLAP PROBE
+  // A question stays unchanged until its answer, and answers come only to a question.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_probe_valid && !m_vec_probe_done |=>
+                   m_vec_probe_valid && $stable(m_vec_probe_word) && $stable(m_vec_probe_store));
+  assert property (@(posedge clk) disable iff (!rst_n) m_vec_probe_done |-> m_vec_probe_valid);
 
 endmodule
 
@@ -92,6 +107,12 @@ bind tri_core tri_core_vec_checker #(
     .m_vec_rsp_valid  (m_vec_rsp_valid),
     .m_vec_clean_valid(m_vec_clean_valid),
     .m_vec_done_valid (m_vec_done_valid),
+    .m_vec_done_fault (m_vec_done_fault),
+    .m_vec_done_trim  (m_vec_done_trim),
+    .m_vec_probe_valid(m_vec_probe_valid),
+    .m_vec_probe_word (m_vec_probe_word),
+    .m_vec_probe_store(m_vec_probe_store),
+    .m_vec_probe_done (m_vec_probe_done),
     .m_data_req_valid (m_data_req_valid),
     .e_fire           (e_fire),
     .vmem_unclean     (vmem_unclean),

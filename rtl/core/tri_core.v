@@ -6,7 +6,7 @@ module tri_core #(
     parameter         [31:0] WINDOW_BASE   = `TRI_WINDOW_BASE_DEFAULT,
     parameter                ENABLE_PMP    = 1,
     parameter                ENABLE_VECTOR = 1,
-    parameter                ENABLE_VLSU   = 0
+    parameter                ENABLE_VLSU   = 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -71,12 +71,27 @@ module tri_core #(
     input  wire                   m_vec_done_store,
     input  wire [           31:0] m_vec_done_vstart,
     input  wire [           31:0] m_vec_done_tval,
+    input  wire                   m_vec_done_trim,
+    input  wire                   m_vec_done_misaligned,
     // vector memory byte range
     input  wire                   m_vec_range_valid,
     input  wire                   m_vec_range_store,
     input  wire                   m_vec_range_indexed,
     input  wire [           31:0] m_vec_range_first,
-    input  wire [           31:0] m_vec_range_last
+    input  wire [           31:0] m_vec_range_last,
+    // overlap probe of indexed vector accesses
+    output wire                   m_vec_probe_valid,
+    output wire [           29:0] m_vec_probe_word,
+    output wire                   m_vec_probe_store,
+    input  wire                   m_vec_probe_done,
+    input  wire                   m_vec_probe_hit,
+    // vector bus error
+    input  wire                   m_vec_buserr_valid,
+    input  wire [           31:0] m_vec_buserr_addr,
+    // permission state for the vector load-store unit
+    output wire [           63:0] pmp_cfg,
+    output wire [          255:0] pmp_addr,
+    output wire                   pmp_machine
 );
 
   // OPERAND SELECTS
@@ -261,6 +276,7 @@ module tri_core #(
   wire       vdec_mem_strided;
   wire       vdec_mem_whole;
   wire       vdec_mem_mask;
+  wire       vdec_mem_first;
   wire       vdec_uses_rs1;
   wire       vdec_uses_rs2;
   wire       vdec_writes_rd;
@@ -294,6 +310,7 @@ module tri_core #(
       .mem_strided  (vdec_mem_strided),
       .mem_whole    (vdec_mem_whole),
       .mem_mask     (vdec_mem_mask),
+      .mem_first    (vdec_mem_first),
       .uses_rs1     (vdec_uses_rs1),
       .uses_rs2     (vdec_uses_rs2),
       .writes_rd    (vdec_writes_rd),
@@ -434,8 +451,6 @@ module tri_core #(
   wire machine;
   wire data_machine;
   wire wfi_trapped;
-  wire [63:0] pmp_cfg;
-  wire [255:0] pmp_addr;
 
   // FETCH PERMISSION
   wire [31:0] d_pc_upper = fd_pc + 32'd2;
@@ -677,6 +692,8 @@ module tri_core #(
   wire [3:0] vmem_match_store;
 
   reg e_vmem_store;
+  reg e_vmem_indexed;
+  reg e_vmem_first;
   reg e_vmem_known;
   reg e_vmem_empty;
   reg [12:0] e_vmem_span;
@@ -695,6 +712,8 @@ module tri_core #(
       e_is_vmem      <= vdec_memory && !d_exc;
       e_vec_scalar   <= vdec_scalar_result && !d_exc;
       e_vmem_store   <= vdec_mem_store;
+      e_vmem_indexed <= vdec_mem_indexed;
+      e_vmem_first   <= vdec_mem_first;
       e_vmem_known   <= !vdec_mem_indexed && !vdec_mem_strided;
       e_vmem_empty   <= (d_vmem_bytes == 13'd0);
       e_vmem_span    <= d_vmem_bytes - 13'd1;
@@ -763,6 +782,8 @@ module tri_core #(
   wire        wfi_wake;
   wire        event_bit;
   wire        lsu_buserr_valid;
+  wire [31:0] lsu_buserr_addr;
+  wire        vec_buserr_valid = (ENABLE_VLSU != 0) && m_vec_buserr_valid;
 
   wire [31:0] vcsr_rdata;
   wire [31:0] vset_vl;
@@ -819,12 +840,15 @@ module tri_core #(
 
   // TRAP RECORD
   wire vmem_fault_store;
+  wire vmem_fault_misaligned;
+  wire [ 4:0] vmem_fault_code = vmem_fault_misaligned ?
+                                (vmem_fault_store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED) :
+                                (vmem_fault_store ? EXC_STORE_FAULT : EXC_LOAD_FAULT);
   wire [31:0] vmem_fault_pc;
   wire [31:0] vmem_fault_tval;
   wire vs_dirty;
 
-  wire [ 4:0] e_trap_code = vmem_fault ? (vmem_fault_store ? EXC_STORE_FAULT : EXC_LOAD_FAULT) :
-                            e_interrupt ? irq_code : e_exc_code;
+  wire [ 4:0] e_trap_code = vmem_fault ? vmem_fault_code : e_interrupt ? irq_code : e_exc_code;
   wire [31:0] e_trap_pc = vmem_fault ? vmem_fault_pc : e_pc;
   wire [31:0] e_trap_tval = vmem_fault ? vmem_fault_tval : e_interrupt ? 32'd0 : e_exc_tval;
 
@@ -857,7 +881,7 @@ module tri_core #(
       .irq_timer     (irq_timer),
       .irq_external  (irq_external),
       .irq_dma       (irq_dma),
-      .buserr_set    (lsu_buserr_valid),
+      .buserr_set    (lsu_buserr_valid || vec_buserr_valid),
       .event_pulse   (event_pulse),
       .wfi_done      (e_fire && e_is_wfi),
       .wfi_wake      (wfi_wake),
@@ -910,13 +934,17 @@ module tri_core #(
       .late_rd         (late_rd),
       .late_data       (late_data),
       .buserr_valid    (lsu_buserr_valid),
-      .buserr_addr     (buserr_addr),
+      .buserr_addr     (lsu_buserr_addr),
       .trace_lwb_valid (lsu_trace_lwb_valid),
       .trace_lwb_rd    (lsu_trace_lwb_rd),
       .trace_lwb_data  (lsu_trace_lwb_data)
   );
 
-  assign buserr_valid = lsu_buserr_valid;
+  // BUS ERROR REPORT
+  // A vector error in the cycle of a scalar one sets mip but is not passed on, because the
+  // report carries a single address.
+  assign buserr_valid = lsu_buserr_valid || vec_buserr_valid;
+  assign buserr_addr  = lsu_buserr_valid ? lsu_buserr_addr : m_vec_buserr_addr;
 
   // ---------------------------------------------------------------------------------------
   // MEMORY
@@ -1024,6 +1052,7 @@ module tri_core #(
   wire [ 6:0] vec_vstart;
   wire [ 1:0] vec_vxrm;
   wire        vmem_fault_taken = e_trap && vmem_fault;
+  wire        vmem_trim = (ENABLE_VLSU != 0) && m_vec_done_valid && m_vec_done_trim;
   wire [ 6:0] vmem_fault_vstart;
 
   tri_core_vcfg #(
@@ -1052,6 +1081,8 @@ module tri_core #(
       .vector_done (e_fire && (e_is_vector || e_is_vmem)),
       .fault_valid (vmem_fault_taken),
       .fault_vstart(vmem_fault_vstart),
+      .trim_valid  (vmem_trim),
+      .trim_vl     (m_vec_done_vstart[7:0]),
       .saturated   (m_vec_sat),
       .vtype       (vec_vtype),
       .vl          (vec_vl),
@@ -1064,13 +1095,13 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // VECTOR MEMORY ORDERING
   // ---------------------------------------------------------------------------------------
-  wire [ 3:0] vmem_valid;
   wire        vmem_empty;
   wire        vmem_full;
   wire [32:0] e_vmem_last = {1'b0, e_rs1_value} + {20'd0, e_vmem_span};
   wire        e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
   wire [40:0] e_vmem_stride_span = $signed(e_rs2_value) * $signed({1'b0, e_vmem_count});
   wire        vmem_range_pending;
+  wire [ 3:0] vmem_block;
 
   tri_core_vmem #(
       .ENABLE_VLSU(ENABLE_VLSU)
@@ -1079,6 +1110,8 @@ module tri_core #(
       .rst_n              (rst_n),
       .alloc_valid        (e_fire && e_is_vmem),
       .alloc_store        (e_vmem_store),
+      .alloc_indexed      (e_vmem_indexed),
+      .alloc_first_only   (e_vmem_first),
       .alloc_range_known  (e_vmem_range_known),
       .alloc_first        (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
       .alloc_last         (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
@@ -1089,7 +1122,17 @@ module tri_core #(
       .check_word         (d_agu[31:2]),
       .match_any          (vmem_match_any),
       .match_store        (vmem_match_store),
-      .entry_valid        (vmem_valid),
+      .exec_load          (d_go),
+      .exec_valid         (e_valid && e_mem_req && !e_is_rl),
+      .exec_match         (e_vmem_match),
+      .exec_word          (e_mem_addr[31:2]),
+      .exec_store         (!e_is_load),
+      .exec_block         (vmem_block),
+      .probe_valid        (m_vec_probe_valid),
+      .probe_word         (m_vec_probe_word),
+      .probe_store        (m_vec_probe_store),
+      .probe_done         (m_vec_probe_done),
+      .probe_hit          (m_vec_probe_hit),
       .unclean            (vmem_unclean),
       .empty              (vmem_empty),
       .full               (vmem_full),
@@ -1100,12 +1143,15 @@ module tri_core #(
       .range_last         (m_vec_range_last),
       .done_valid         (m_vec_done_valid),
       .done_fault         (m_vec_done_fault),
+      .done_trim          (m_vec_done_trim),
+      .done_misaligned    (m_vec_done_misaligned),
       .done_store         (m_vec_done_store),
       .done_vstart        (m_vec_done_vstart),
       .done_tval          (m_vec_done_tval),
       .fault_taken        (vmem_fault_taken),
       .fault_valid        (vmem_fault),
       .fault_store        (vmem_fault_store),
+      .fault_misaligned   (vmem_fault_misaligned),
       .fault_pc           (vmem_fault_pc),
       .fault_tval         (vmem_fault_tval),
       .fault_vstart       (vmem_fault_vstart)
@@ -1113,8 +1159,11 @@ module tri_core #(
 
   // Execute holds a scalar access that overlaps an older pending vector access (a load only
   // behind stores), an AMO, LR or SC with rl while any is pending, and every instruction while
-  // an older vector access is not yet checked.
-  assign vmem_hold = vmem_unclean || (|(e_vmem_match & vmem_valid)) || (e_is_rl && !vmem_empty);
+  // an older vector access is not yet checked. A probe miss removes reported indexed accesses
+  // from the overlap.
+  assign vmem_hold = vmem_unclean || (|vmem_block) || (e_is_rl && !vmem_empty);
+
+  assign pmp_machine = data_machine;
 
   wire wait_vmem = vmem_unclean ||
                    ((e_is_fence || e_is_fence_i || e_is_rl) && !vmem_empty) ||

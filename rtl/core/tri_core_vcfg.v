@@ -31,6 +31,9 @@ module tri_core_vcfg #(
     // a vector memory access faulted at an element
     input  wire        fault_valid,
     input  wire [ 6:0] fault_vstart,
+    // a fault-only-first load stopped early and vl becomes its element count
+    input  wire        trim_valid,
+    input  wire [ 7:0] trim_vl,
     // saturation reported by the vector unit
     input  wire        saturated,
     // state for dispatch
@@ -175,6 +178,8 @@ module tri_core_vcfg #(
       vsew_reg  <= 2'd0;
       vlmul_reg <= 3'd0;
       vl_reg    <= {VL_W{1'b0}};
+    end else if (trim_valid && ENABLE_VECTOR != 0) begin
+      vl_reg <= trim_vl;
     end else if (config_valid && ENABLE_VECTOR != 0) begin
       vill_reg  <= request_vill;
       vma_reg   <= !request_vill && request_vtype[VTYPE_VMA];
@@ -190,7 +195,7 @@ module tri_core_vcfg #(
       vstart_reg <= {VSTART_W{1'b0}};
     end else if (fault_valid && ENABLE_VECTOR != 0) begin
       vstart_reg <= fault_vstart;
-    end else if ((config_valid || vector_done) && ENABLE_VECTOR != 0) begin
+    end else if ((config_valid || vector_done || trim_valid) && ENABLE_VECTOR != 0) begin
       vstart_reg <= {VSTART_W{1'b0}};
     end else if (write_enable && access_addr == CSR_VSTART) begin
       vstart_reg <= new_value[VSTART_W-1:0];

@@ -18,6 +18,7 @@ module tri_core_vdec #(
     output reg         mem_strided,
     output reg         mem_whole,
     output reg         mem_mask,
+    output reg         mem_first,
     output reg         uses_rs1,
     output reg         uses_rs2,
     output reg         writes_rd,
@@ -415,6 +416,7 @@ module tri_core_vdec #(
     mem_strided   = 1'b0;
     mem_whole     = 1'b0;
     mem_mask      = 1'b0;
+    mem_first     = 1'b0;
     uses_rs1      = 1'b0;
     uses_rs2      = 1'b0;
     writes_rd     = 1'b0;
@@ -444,6 +446,7 @@ module tri_core_vdec #(
       mem_strided = (mop == MOP_STRIDED);
       mem_whole   = unit_mode && (vs2 == UMOP_WHOLE);
       mem_mask    = unit_mode && (vs2 == UMOP_MASK);
+      mem_first   = unit_mode && (vs2 == UMOP_FIRST) && mem_load;
       uses_rs1    = 1'b1;
       uses_rs2    = (mop == MOP_STRIDED);
       illegal     = (ENABLE_VLSU == 0) || !memory_ok || (vill && memory_vtype);
@@ -456,6 +459,7 @@ module tri_core_vdec #(
     if (illegal) begin
       vset          = 1'b0;
       memory        = 1'b0;
+      mem_first     = 1'b0;
       uses_rs1      = 1'b0;
       uses_rs2      = 1'b0;
       writes_rd     = 1'b0;

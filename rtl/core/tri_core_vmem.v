@@ -7,6 +7,8 @@ module tri_core_vmem #(
     // a vector memory instruction leaves execute
     input  wire        alloc_valid,
     input  wire        alloc_store,
+    input  wire        alloc_indexed,
+    input  wire        alloc_first_only,
     input  wire        alloc_range_known,
     input  wire [31:0] alloc_first,
     input  wire [31:0] alloc_last,
@@ -19,8 +21,20 @@ module tri_core_vmem #(
     input  wire [31:2] check_word,
     output wire [ 3:0] match_any,
     output wire [ 3:0] match_store,
+    // the scalar access in execute and the entries it still waits for
+    input  wire        exec_load,
+    input  wire        exec_valid,
+    input  wire [ 3:0] exec_match,
+    input  wire [31:2] exec_word,
+    input  wire        exec_store,
+    output wire [ 3:0] exec_block,
+    // overlap probe of reported indexed accesses
+    output wire        probe_valid,
+    output wire [31:2] probe_word,
+    output wire        probe_store,
+    input  wire        probe_done,
+    input  wire        probe_hit,
     // state seen by execute
-    output wire [ 3:0] entry_valid,
     output wire        unclean,
     output wire        empty,
     output wire        full,
@@ -32,6 +46,8 @@ module tri_core_vmem #(
     input  wire [31:0] range_last,
     input  wire        done_valid,
     input  wire        done_fault,
+    input  wire        done_trim,
+    input  wire        done_misaligned,
     input  wire        done_store,
     input  wire [31:0] done_vstart,
     input  wire [31:0] done_tval,
@@ -39,6 +55,7 @@ module tri_core_vmem #(
     input  wire        fault_taken,
     output wire        fault_valid,
     output wire        fault_store,
+    output wire        fault_misaligned,
     output wire [31:0] fault_pc,
     output wire [31:0] fault_tval,
     output wire [ 6:0] fault_vstart
@@ -53,6 +70,8 @@ module tri_core_vmem #(
       reg [DEPTH-1:0] store_reg;
       reg [DEPTH-1:0] clean_reg;
       reg [DEPTH-1:0] known_reg;
+      reg [DEPTH-1:0] indexed_reg;
+      reg [DEPTH-1:0] first_only_reg;
       reg [31:0] first_reg[0:DEPTH-1];
       reg [31:0] last_reg[0:DEPTH-1];
       reg [31:0] pc_reg[0:DEPTH-1];
@@ -62,6 +81,7 @@ module tri_core_vmem #(
       reg [PTR_W-1:0] range_ptr_reg;
       reg fault_valid_reg;
       reg fault_store_reg;
+      reg fault_misaligned_reg;
       reg [31:0] fault_pc_reg;
       reg [31:0] fault_tval_reg;
       reg [6:0] fault_vstart_reg;
@@ -89,6 +109,18 @@ module tri_core_vmem #(
         end
       end
 
+      // STRIDED RANGE
+      // The range of a strided access is computed in the cycle after it is entered, from the
+      // product registered in execute. A range that reaches outside the address space leaves
+      // the entry covering every address.
+      wire stride_negative = stride_span_reg[40];
+      wire [41:0] stride_first = {10'd0, stride_base_reg} +
+                                 (stride_negative ? {stride_span_reg[40], stride_span_reg} : 42'd0);
+      wire [41:0] stride_last = {10'd0, stride_base_reg} +
+                                (stride_negative ? 42'd0 : {1'b0, stride_span_reg}) +
+                                {36'd0, stride_element_reg} - 42'd1;
+      wire stride_fits = (stride_first[41:32] == 10'd0) && (stride_last[41:32] == 10'd0);
+
       // ENTRIES
       // An entry whose range the core cannot compute covers every address until the unit
       // reports its range.
@@ -100,6 +132,8 @@ module tri_core_vmem #(
           store_reg <= {DEPTH{1'b0}};
           clean_reg <= {DEPTH{1'b0}};
           known_reg <= {DEPTH{1'b0}};
+          indexed_reg <= {DEPTH{1'b0}};
+          first_only_reg <= {DEPTH{1'b0}};
           for (i = 0; i < DEPTH; i = i + 1) begin
             first_reg[i] <= 32'd0;
             last_reg[i]  <= 32'd0;
@@ -112,6 +146,8 @@ module tri_core_vmem #(
               store_reg[i] <= alloc_store;
               clean_reg[i] <= 1'b0;
               known_reg[i] <= alloc_range_known;
+              indexed_reg[i] <= alloc_indexed;
+              first_only_reg[i] <= alloc_first_only;
               first_reg[i] <= alloc_range_known ? alloc_first : 32'd0;
               last_reg[i]  <= alloc_range_known ? alloc_last : 32'hFFFF_FFFF;
               pc_reg[i]    <= alloc_pc;
@@ -136,18 +172,6 @@ module tri_core_vmem #(
         end
       end
 
-      // STRIDED RANGE
-      // The range of a strided access is computed in the cycle after it is entered, from the
-      // product registered in execute. A range that reaches outside the address space leaves
-      // the entry covering every address.
-      wire stride_negative = stride_span_reg[40];
-      wire [41:0] stride_first = {10'd0, stride_base_reg} +
-                                 (stride_negative ? {stride_span_reg[40], stride_span_reg} : 42'd0);
-      wire [41:0] stride_last = {10'd0, stride_base_reg} +
-                                (stride_negative ? 42'd0 : {1'b0, stride_span_reg}) +
-                                {36'd0, stride_element_reg} - 42'd1;
-      wire stride_fits = (stride_first[41:32] == 10'd0) && (stride_last[41:32] == 10'd0);
-
       always @(posedge clk) begin
         if (!rst_n) begin
           stride_valid_reg   <= 1'b0;
@@ -169,27 +193,30 @@ module tri_core_vmem #(
       // FAULT
       always @(posedge clk) begin
         if (!rst_n) begin
-          fault_valid_reg  <= 1'b0;
-          fault_store_reg  <= 1'b0;
-          fault_pc_reg     <= 32'd0;
-          fault_tval_reg   <= 32'd0;
-          fault_vstart_reg <= 7'd0;
-        end else if (done_valid && done_fault) begin
-          fault_valid_reg  <= 1'b1;
-          fault_store_reg  <= done_store;
-          fault_pc_reg     <= pc_reg[head_reg];
-          fault_tval_reg   <= done_tval;
-          fault_vstart_reg <= done_vstart[6:0];
+          fault_valid_reg      <= 1'b0;
+          fault_store_reg      <= 1'b0;
+          fault_misaligned_reg <= 1'b0;
+          fault_pc_reg         <= 32'd0;
+          fault_tval_reg       <= 32'd0;
+          fault_vstart_reg     <= 7'd0;
+        end else if (done_valid && done_fault && !done_trim) begin
+          fault_valid_reg      <= 1'b1;
+          fault_store_reg      <= done_store;
+          fault_misaligned_reg <= done_misaligned;
+          fault_pc_reg         <= pc_reg[head_reg];
+          fault_tval_reg       <= done_tval;
+          fault_vstart_reg     <= done_vstart[6:0];
         end else if (fault_taken) begin
           fault_valid_reg <= 1'b0;
         end
       end
 
-      assign fault_valid  = fault_valid_reg;
-      assign fault_store  = fault_store_reg;
-      assign fault_pc     = fault_pc_reg;
-      assign fault_tval   = fault_tval_reg;
-      assign fault_vstart = fault_vstart_reg;
+      assign fault_valid      = fault_valid_reg;
+      assign fault_store      = fault_store_reg;
+      assign fault_misaligned = fault_misaligned_reg;
+      assign fault_pc         = fault_pc_reg;
+      assign fault_tval       = fault_tval_reg;
+      assign fault_vstart     = fault_vstart_reg;
 
       // OVERLAP
       genvar e;
@@ -200,8 +227,70 @@ module tri_core_vmem #(
         assign match_store[e] = hit && store_reg[e];
       end
 
-      assign entry_valid   = valid_reg;
-      assign unclean       = |(valid_reg & ~clean_reg) || fault_valid_reg;
+      // PROBE
+      // A scalar access that waits only for indexed entries whose range was reported asks the
+      // unit once. A miss releases it from the entries that were reported when it asked.
+      reg probe_valid_reg;
+      reg [31:2] probe_word_reg;
+      reg probe_store_reg;
+      reg [DEPTH-1:0] probe_set_reg;
+      reg probe_live_reg;
+      reg probe_asked_reg;
+      reg [DEPTH-1:0] released_reg;
+
+      wire [DEPTH-1:0] block = exec_match & valid_reg & ~released_reg;
+      wire [DEPTH-1:0] probe_able = indexed_reg & known_reg;
+      wire probe_issue = exec_valid && !probe_asked_reg && !probe_valid_reg &&
+                         (block != {DEPTH{1'b0}}) && ((block & ~probe_able) == {DEPTH{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          probe_valid_reg <= 1'b0;
+          probe_live_reg  <= 1'b0;
+          probe_asked_reg <= 1'b0;
+          released_reg    <= {DEPTH{1'b0}};
+        end else begin
+          if (probe_issue) begin
+            probe_valid_reg <= 1'b1;
+          end else if (probe_done) begin
+            probe_valid_reg <= 1'b0;
+          end
+
+          if (exec_load) begin
+            probe_live_reg  <= 1'b0;
+            probe_asked_reg <= 1'b0;
+            released_reg    <= {DEPTH{1'b0}};
+          end else begin
+            if (probe_issue) begin
+              probe_live_reg  <= 1'b1;
+              probe_asked_reg <= 1'b1;
+            end
+            if (probe_done && probe_live_reg && !probe_hit) begin
+              released_reg <= released_reg | probe_set_reg;
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          probe_word_reg  <= 30'd0;
+          probe_store_reg <= 1'b0;
+          probe_set_reg   <= {DEPTH{1'b0}};
+        end else if (probe_issue) begin
+          probe_word_reg  <= exec_word;
+          probe_store_reg <= exec_store;
+          probe_set_reg   <= block;
+        end
+      end
+
+      assign probe_valid   = probe_valid_reg;
+      assign probe_word    = probe_word_reg;
+      assign probe_store   = probe_store_reg;
+      assign exec_block    = block;
+
+      // A fault-only-first load may still shorten vl, so it counts as unchecked until done.
+      assign unclean       = |(valid_reg & (~clean_reg | first_only_reg)) || fault_valid_reg;
       assign empty         = (valid_reg == {DEPTH{1'b0}});
       assign full          = valid_reg[tail_reg];
       assign range_pending = stride_valid_reg;
@@ -210,18 +299,22 @@ module tri_core_vmem #(
       wire unused_vstart = ^done_vstart[31:7];
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_none
-      assign match_any     = 4'd0;
-      assign match_store   = 4'd0;
-      assign entry_valid   = 4'd0;
-      assign unclean       = 1'b0;
-      assign empty         = 1'b1;
-      assign full          = 1'b0;
-      assign range_pending = 1'b0;
-      assign fault_valid   = 1'b0;
-      assign fault_store   = 1'b0;
-      assign fault_pc      = 32'd0;
-      assign fault_tval    = 32'd0;
-      assign fault_vstart  = 7'd0;
+      assign match_any        = 4'd0;
+      assign match_store      = 4'd0;
+      assign unclean          = 1'b0;
+      assign empty            = 1'b1;
+      assign full             = 1'b0;
+      assign range_pending    = 1'b0;
+      assign fault_valid      = 1'b0;
+      assign fault_store      = 1'b0;
+      assign fault_misaligned = 1'b0;
+      assign exec_block       = 4'd0;
+      assign probe_valid      = 1'b0;
+      assign probe_word       = 30'd0;
+      assign probe_store      = 1'b0;
+      assign fault_pc         = 32'd0;
+      assign fault_tval       = 32'd0;
+      assign fault_vstart     = 7'd0;
 
       /* verilator lint_off UNUSEDSIGNAL */  // nothing is pending without a load-store unit
       wire unused_inputs = ^{
@@ -229,6 +322,8 @@ module tri_core_vmem #(
         rst_n,
         alloc_valid,
         alloc_store,
+        alloc_indexed,
+        alloc_first_only,
         alloc_range_known,
         alloc_first,
         alloc_last,
@@ -237,12 +332,21 @@ module tri_core_vmem #(
         alloc_stride_span,
         alloc_element_bytes,
         check_word,
+        exec_load,
+        exec_valid,
+        exec_match,
+        exec_word,
+        exec_store,
+        probe_done,
+        probe_hit,
         clean_valid,
         range_valid,
         range_first,
         range_last,
         done_valid,
         done_fault,
+        done_trim,
+        done_misaligned,
         done_store,
         done_vstart,
         fault_taken,

@@ -132,11 +132,19 @@ module tri_tile #(
   genvar c;
   generate
     for (c = 0; c < CORES; c = c + 1) begin : gen_core
+      wire         probe_valid;
+      wire [ 29:0] probe_word;
+      wire         probe_store;
+      wire [ 63:0] pmp_cfg;
+      wire [255:0] pmp_addr;
+      wire         pmp_machine;
+
       tri_core #(
           .HART_ID      (TILE_ID * CORES + c),
           .WINDOW_BASE  (WINDOW_BASE),
           .ENABLE_PMP   (ENABLE_PMP),
-          .ENABLE_VECTOR(ENABLE_VECTOR)
+          .ENABLE_VECTOR(ENABLE_VECTOR),
+          .ENABLE_VLSU  (0)
       ) u_core (
           .clk                (clk),
           .rst_n              (rst_n),
@@ -196,8 +204,22 @@ module tri_tile #(
           .m_vec_range_store  (1'b0),
           .m_vec_range_indexed(1'b0),
           .m_vec_range_first  (32'd0),
-          .m_vec_range_last   (32'd0)
+          .m_vec_range_last   (32'd0),
+          .m_vec_done_trim    (1'b0),
+          .m_vec_done_misaligned(1'b0),
+          .m_vec_probe_valid  (probe_valid),
+          .m_vec_probe_word   (probe_word),
+          .m_vec_probe_store  (probe_store),
+          .m_vec_probe_done   (1'b0),
+          .m_vec_probe_hit    (1'b0),
+          .m_vec_buserr_valid (1'b0),
+          .m_vec_buserr_addr  (32'd0),
+          .pmp_cfg            (pmp_cfg),
+          .pmp_addr           (pmp_addr),
+          .pmp_machine        (pmp_machine)
       );
+
+      wire unused_vlsu_core = ^{probe_valid, probe_word, probe_store, pmp_cfg, pmp_addr, pmp_machine};
 
       // VECTOR UNIT
       // Vector loads and stores are illegal instructions until the load-store unit is built,

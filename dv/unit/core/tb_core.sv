@@ -137,6 +137,18 @@ module tb_core #(
   logic                   m_vec_range_valid;
   logic [           31:0] m_vec_range_first;
   logic [           31:0] m_vec_range_last;
+  logic                   m_vec_done_trim;
+  logic                   m_vec_done_misaligned;
+  logic                   m_vec_probe_valid;
+  logic [           29:0] m_vec_probe_word;
+  logic                   m_vec_probe_store;
+  logic                   m_vec_probe_done;
+  logic                   m_vec_probe_hit;
+  logic                   m_vec_buserr_valid;
+  logic [           31:0] m_vec_buserr_addr;
+  logic [           63:0] pmp_cfg;
+  logic [          255:0] pmp_addr;
+  logic                   pmp_machine;
 
   tri_core #(
       .HART_ID(0),
@@ -203,7 +215,19 @@ module tb_core #(
       .m_vec_range_store(1'b0),
       .m_vec_range_indexed(1'b0),
       .m_vec_range_first(m_vec_range_first),
-      .m_vec_range_last(m_vec_range_last)
+      .m_vec_range_last(m_vec_range_last),
+      .m_vec_done_trim(m_vec_done_trim),
+      .m_vec_done_misaligned(m_vec_done_misaligned),
+      .m_vec_probe_valid(m_vec_probe_valid),
+      .m_vec_probe_word(m_vec_probe_word),
+      .m_vec_probe_store(m_vec_probe_store),
+      .m_vec_probe_done(m_vec_probe_done),
+      .m_vec_probe_hit(m_vec_probe_hit),
+      .m_vec_buserr_valid(m_vec_buserr_valid),
+      .m_vec_buserr_addr(m_vec_buserr_addr),
+      .pmp_cfg(pmp_cfg),
+      .pmp_addr(pmp_addr),
+      .pmp_machine(pmp_machine)
   );
 
   // MEMORIES
@@ -826,8 +850,26 @@ module tb_core #(
   endfunction
 
   // BUS ERROR REPORTS
+  // A vector bus error is passed on unless a scalar one is reported in the same cycle.
+  longint unsigned vec_buserr_passed = 0;
+  longint unsigned vec_buserr_dropped = 0;
+  logic vec_buserr_alone;
+
+  assign vec_buserr_alone = m_vec_buserr_valid && !u_dut.lsu_buserr_valid;
+
   always @(posedge clk) begin
-    if (rst_n && buserr_valid) begin
+    if (rst_n && m_vec_buserr_valid) begin
+      if (!vec_buserr_alone) begin
+        vec_buserr_dropped++;
+      end else if (!buserr_valid || buserr_addr != m_vec_buserr_addr) begin
+        $display("tb_core: ERROR cycle %0d vector bus error at 0x%08x not passed on", cycle,
+                 m_vec_buserr_addr);
+        errors++;
+      end else begin
+        vec_buserr_passed++;
+      end
+    end
+    if (rst_n && buserr_valid && !vec_buserr_alone) begin
       int found;
       found = -1;
       foreach (buserr_expected[i])
@@ -875,6 +917,12 @@ module tb_core #(
   assign m_vec_range_valid = 1'b0;
   assign m_vec_range_first = 32'd0;
   assign m_vec_range_last  = 32'd0;
+  assign m_vec_done_trim   = 1'b0;
+  assign m_vec_done_misaligned = 1'b0;
+  assign m_vec_probe_done  = 1'b0;
+  assign m_vec_probe_hit   = 1'b0;
+  assign m_vec_buserr_valid = 1'b0;
+  assign m_vec_buserr_addr = 32'd0;
 
   if (ENABLE_VECTOR != 0) begin : g_vec
     logic         vlsu_req_valid;

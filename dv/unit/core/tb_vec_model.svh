@@ -3,10 +3,16 @@
   // delays, a register file and the instructions whose effects the core-level programs read
   // back (vmv.v.*, vmv.s.x, vadd, vsaddu, vmv.x.s, vcpop.m, vfirst.m). Other instructions are
   // accepted and change nothing. With ENABLE_VLSU it also plays the load-store unit for
-  // unit-stride and strided accesses without segments: it reports the range, the check result
-  // and the completion after random delays, performs the access at completion, and faults on an
-  // element in the error page of the scratchpad.
+  // unit-stride, fault-only-first, strided and indexed accesses without segments. It copies the
+  // element addresses, the mask and the store data when it starts an access, reports the
+  // range, the check result and the completion after random delays, answers overlap probes,
+  // and performs the access at completion. An element in the error page of the scratchpad
+  // faults, a misaligned element raises address-misaligned, and an element two pages below
+  // it comes back with a bus error. OP-V instructions wait behind a load in progress.
   localparam int VEC_QUEUE_DEPTH = 4;
+  localparam int VLSU_ELEMENTS = 128;
+  localparam logic [19:0] VERR_OFS = 20'h7_C000;
+  localparam logic [19:0] VERR_END = 20'h7_D000;
 
   typedef struct {
     logic [31:0] instr;
@@ -31,14 +37,41 @@
   int vlsu_range_wait, vlsu_clean_wait, vlsu_done_wait;
   logic vlsu_range_sent, vlsu_clean_sent;
   int vlsu_fault_element;
-  int vlsu_delay_max;
+  logic vlsu_fault_misaligned;
+  logic vlsu_store, vlsu_indexed, vlsu_trim;
+  int vlsu_bits;
+  logic [31:0] vlsu_addr[VLSU_ELEMENTS];
+  logic [31:0] vlsu_data[VLSU_ELEMENTS];
+  logic vlsu_active[VLSU_ELEMENTS];
+  logic [31:0] vlsu_buserr_queue[$];
+  int vlsu_buserr_wait;
+  int vlsu_delay_max, vlsu_done_min, vlsu_probe_delay_max;
+  logic vlsu_buserr_collide;
   longint unsigned vlsu_count = 0;
   longint unsigned vlsu_faults = 0;
+  longint unsigned vlsu_trims = 0;
+  longint unsigned vlsu_misaligned = 0;
+
+  // probe state: one question at a time, answered after a random delay
+  logic probe_busy = 1'b0;
+  int probe_wait;
+  logic [29:0] probe_word_seen;
+  logic probe_released_armed = 1'b0;
+  logic [29:0] probe_released_word;
+  longint unsigned probe_hits = 0;
+  longint unsigned probe_misses = 0;
+  longint unsigned probe_released = 0;
+
+  longint unsigned vec_buserr_sent = 0;
 
   initial begin
     if (!$value$plusargs("vec_delay_max=%d", vec_delay_max)) vec_delay_max = 3;
     vec_trace = $test$plusargs("vec_trace");
     if (!$value$plusargs("vlsu_delay_max=%d", vlsu_delay_max)) vlsu_delay_max = 12;
+    if (!$value$plusargs("vlsu_done_min=%d", vlsu_done_min)) vlsu_done_min = 1;
+    if (!$value$plusargs("vlsu_probe_delay_max=%d", vlsu_probe_delay_max))
+      vlsu_probe_delay_max = 4;
+    vlsu_buserr_collide = $test$plusargs("vlsu_buserr_collide");
     foreach (vec_regs[i]) vec_regs[i] = '0;
   end
 
@@ -160,8 +193,23 @@
     endcase
   endfunction
 
+  function automatic logic vmem_indexed(logic [31:0] instr);
+    return instr[26];
+  endfunction
+
+  function automatic logic vmem_first_only(logic [31:0] instr);
+    return instr[6:0] == OPC_LOAD_FP && instr[27:26] == 2'b00 && instr[24:20] == 5'b10000;
+  endfunction
+
+  // data element width: EEW from the encoding, SEW for indexed accesses
+  function automatic int vmem_data_bits(vec_request_t req);
+    return vmem_indexed(req.instr) ? sew_bits(req.vtype) : vmem_bits(req.instr);
+  endfunction
+
   function automatic logic [31:0] vmem_address(vec_request_t req, int index);
     int stride;
+    if (vmem_indexed(req.instr))
+      return req.rs1 + vec_get(req.instr[24:20], index, vmem_bits(req.instr));
     stride = (req.instr[27:26] == 2'b10) ? int'(req.rs2) : vmem_bits(req.instr) / 8;
     return req.rs1 + 32'(index * stride);
   endfunction
@@ -174,30 +222,87 @@
     return offset[19:0] >= ERR_OFS && offset[19:0] < ERR_END;
   endfunction
 
-  // first element that faults, or vl when none does
-  function automatic int vmem_first_fault(vec_request_t req);
-    for (int i = int'(req.vstart); i < int'(req.vl); i++)
-      if (vec_active(req.instr, i) && vmem_faults(vmem_address(req, i))) return i;
-    return int'(req.vl);
+  function automatic logic vmem_bus_error(logic [31:0] addr);
+    logic [31:0] offset;
+    offset = addr - WINDOW_BASE;
+    return addr[31:20] == WINDOW_BASE[31:20] && offset[19:0] >= VERR_OFS &&
+           offset[19:0] < VERR_END;
   endfunction
 
-  task automatic vmem_perform(vec_request_t req, int last);
-    int bits;
+  // Takes the element addresses, mask and store data of an access as it starts, and finds the
+  // first element that is misaligned or faults (vl when none does).
+  task automatic vlsu_start(vec_request_t req);
+    int bytes;
+    logic [31:0] last_word;
+    vlsu_req = req;
+    vlsu_store = req.instr[6:0] == OPC_STORE_FP;
+    vlsu_indexed = vmem_indexed(req.instr);
+    vlsu_bits = vmem_data_bits(req);
+    bytes = vlsu_bits / 8;
+    vlsu_fault_element = int'(req.vl);
+    vlsu_fault_misaligned = 1'b0;
+    vlsu_buserr_queue.delete();
+    last_word = 32'hFFFF_FFFF;
+    for (int i = 0; i < int'(req.vl); i++) begin
+      vlsu_addr[i] = vmem_address(req, i);
+      vlsu_active[i] = i >= int'(req.vstart) && vec_active(req.instr, i);
+      vlsu_data[i] = vec_get(req.instr[11:7], i, vlsu_bits);
+      if (!vlsu_active[i] || vlsu_fault_element != int'(req.vl)) continue;
+      if (vlsu_addr[i] % bytes != 0) begin
+        vlsu_fault_element = i;
+        vlsu_fault_misaligned = 1'b1;
+      end else if (vmem_faults(vlsu_addr[i])) begin
+        vlsu_fault_element = i;
+      end else if (vmem_bus_error(vlsu_addr[i]) && vlsu_addr[i][31:2] != last_word[31:2]) begin
+        last_word = {vlsu_addr[i][31:2], 2'b00};
+        vlsu_buserr_queue.push_back(last_word);
+      end
+    end
+    vlsu_trim = vmem_first_only(req.instr) && vlsu_fault_element != int'(req.vl) &&
+                vlsu_fault_element != 0;
+  endtask
+
+  function automatic logic [31:0] vlsu_first();
+    logic [31:0] first;
+    first = 32'hFFFF_FFFF;
+    for (int i = 0; i < int'(vlsu_req.vl); i++) if (vlsu_addr[i] < first) first = vlsu_addr[i];
+    return first;
+  endfunction
+
+  function automatic logic [31:0] vlsu_last();
+    logic [31:0] last;
+    last = 32'd0;
+    for (int i = 0; i < int'(vlsu_req.vl); i++)
+    if (vlsu_addr[i] + 32'(vlsu_bits / 8 - 1) > last) last = vlsu_addr[i] + 32'(vlsu_bits / 8 - 1);
+    return last;
+  endfunction
+
+  // an element performed by the access in progress touches the word
+  function automatic logic vlsu_touches(logic [29:0] word);
+    for (int i = 0; i < vlsu_fault_element; i++) begin
+      if (!vlsu_active[i]) continue;
+      if (vlsu_addr[i][31:2] == word ||
+          (vlsu_addr[i] + 32'(vlsu_bits / 8 - 1)) >> 2 == {2'b00, word})
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic vlsu_perform();
     logic [31:0] addr, word, value;
     logic [3:0] be;
-    bits = vmem_bits(req.instr);
-    for (int i = int'(req.vstart); i < last; i++) begin
-      if (!vec_active(req.instr, i)) continue;
-      addr = vmem_address(req, i);
+    for (int i = 0; i < vlsu_fault_element; i++) begin
+      if (!vlsu_active[i]) continue;
+      addr = vlsu_addr[i];
       word = (addr - WINDOW_BASE) >> 2;
-      if (req.instr[6:0] == OPC_STORE_FP) begin
-        value = vec_get(req.instr[11:7], i, bits) << (8 * addr[1:0]);
-        be = ((bits == 8) ? 4'b0001 : (bits == 16) ? 4'b0011 : 4'b1111) << addr[1:0];
+      if (vlsu_store) begin
+        value = vlsu_data[i] << (8 * addr[1:0]);
+        be = ((vlsu_bits == 8) ? 4'b0001 : (vlsu_bits == 16) ? 4'b0011 : 4'b1111) << addr[1:0];
         spm_mem[word] = (spm_mem[word] & ~byte_mask(be)) | (value & byte_mask(be));
         log_write({addr[31:2], 2'b00}, be, value);
       end else begin
         value = spm_mem[word] >> (8 * addr[1:0]);
-        vec_set(req.instr[11:7], i, bits, value);
+        vec_set(vlsu_req.instr[11:7], i, vlsu_bits, value);
       end
     end
   endtask
@@ -205,30 +310,39 @@
   // QUEUE AND UNITS
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_vec_credit      <= 1'b0;
-      m_vec_rsp_valid   <= 1'b0;
-      m_vec_rsp_data    <= 32'd0;
-      m_vec_sat         <= 1'b0;
-      m_vec_idle        <= 1'b1;
-      m_vec_clean_valid <= 1'b0;
-      m_vec_done_valid  <= 1'b0;
-      m_vec_done_fault  <= 1'b0;
-      m_vec_done_store  <= 1'b0;
-      m_vec_done_vstart <= 32'd0;
-      m_vec_done_tval   <= 32'd0;
-      m_vec_range_valid <= 1'b0;
-      m_vec_range_first <= 32'd0;
-      m_vec_range_last  <= 32'd0;
+      m_vec_credit          <= 1'b0;
+      m_vec_rsp_valid       <= 1'b0;
+      m_vec_rsp_data        <= 32'd0;
+      m_vec_sat             <= 1'b0;
+      m_vec_idle            <= 1'b1;
+      m_vec_clean_valid     <= 1'b0;
+      m_vec_done_valid      <= 1'b0;
+      m_vec_done_fault      <= 1'b0;
+      m_vec_done_store      <= 1'b0;
+      m_vec_done_trim       <= 1'b0;
+      m_vec_done_misaligned <= 1'b0;
+      m_vec_done_vstart     <= 32'd0;
+      m_vec_done_tval       <= 32'd0;
+      m_vec_range_valid     <= 1'b0;
+      m_vec_range_first     <= 32'd0;
+      m_vec_range_last      <= 32'd0;
+      m_vec_buserr_valid    <= 1'b0;
+      m_vec_buserr_addr     <= 32'd0;
+      m_vec_probe_done      <= 1'b0;
+      m_vec_probe_hit       <= 1'b0;
       vec_queue.delete();
+      probe_busy = 1'b0;
+      probe_released_armed = 1'b0;
       vlsu_busy = 1'b0;
       vec_wait = 0;
     end else begin
-      m_vec_credit      <= 1'b0;
-      m_vec_rsp_valid   <= 1'b0;
-      m_vec_sat         <= 1'b0;
-      m_vec_clean_valid <= 1'b0;
-      m_vec_done_valid  <= 1'b0;
-      m_vec_range_valid <= 1'b0;
+      m_vec_credit       <= 1'b0;
+      m_vec_rsp_valid    <= 1'b0;
+      m_vec_sat          <= 1'b0;
+      m_vec_clean_valid  <= 1'b0;
+      m_vec_done_valid   <= 1'b0;
+      m_vec_range_valid  <= 1'b0;
+      m_vec_buserr_valid <= 1'b0;
 
       if (m_vec_req_valid) begin
         vec_request_t req;
@@ -254,31 +368,81 @@
       end
       if (vec_queue.size() >= VEC_QUEUE_DEPTH) vec_queue_full_cycles++;
 
-      // the load-store unit reports range, check and completion of its access in order
+      // scalar accesses never pass an overlapping element still to be performed
+      if (vlsu_busy && m_data_req_valid && m_data_req_ready && vlsu_touches(m_data_req_addr[31:2]) &&
+          (vlsu_store || (m_data_req_op != `TRI_OP_READ && m_data_req_op != `TRI_OP_LR))) begin
+        $display("tb_core: ERROR cycle %0d scalar access to 0x%08x passed an overlapping vector access",
+                 cycle, m_data_req_addr);
+        errors++;
+      end
+      if (vlsu_busy && m_data_req_valid && m_data_req_ready && probe_released_armed &&
+          m_data_req_addr[31:2] == probe_released_word) begin
+        probe_released++;
+        probe_released_armed = 1'b0;
+      end
+
+      // overlap probe, answered for the access in progress once its range is out
+      m_vec_probe_done <= 1'b0;
+      m_vec_probe_hit  <= 1'b0;
+      if (probe_busy) begin
+        if (probe_wait > 0) begin
+          probe_wait--;
+        end else begin
+          logic hit;
+          hit = vlsu_busy && vlsu_indexed && vlsu_range_sent &&
+                (vlsu_store || m_vec_probe_store) && vlsu_touches(probe_word_seen);
+          m_vec_probe_done <= 1'b1;
+          m_vec_probe_hit <= hit;
+          if (hit) probe_hits++;
+          else probe_misses++;
+          probe_released_armed = !hit && vlsu_busy;
+          probe_released_word = probe_word_seen;
+          probe_busy = 1'b0;
+        end
+      end else if (m_vec_probe_valid && !m_vec_probe_done) begin
+        probe_busy = 1'b1;
+        probe_word_seen = m_vec_probe_word;
+        probe_wait = $urandom_range(vlsu_probe_delay_max, 0);
+      end
+
+      // the load-store unit reports range, check, bus errors and completion in order
       if (vlsu_busy) begin
+        logic fault;
+        fault = vlsu_fault_element != int'(vlsu_req.vl);
         if (vlsu_range_wait > 0) vlsu_range_wait--;
         if (vlsu_clean_wait > 0) vlsu_clean_wait--;
         if (vlsu_done_wait > 0) vlsu_done_wait--;
+        if (vlsu_buserr_wait > 0) vlsu_buserr_wait--;
         if (!vlsu_range_sent && vlsu_range_wait == 0) begin
           m_vec_range_valid <= 1'b1;
-          m_vec_range_first <= vmem_address(vlsu_req, 0);
-          m_vec_range_last  <= vmem_address(vlsu_req, int'(vlsu_req.vl)) - 1;
+          m_vec_range_first <= vlsu_first();
+          m_vec_range_last  <= vlsu_last();
           vlsu_range_sent = 1'b1;
-        end else if (vlsu_range_sent && !vlsu_clean_sent && vlsu_clean_wait == 0 &&
-                     vlsu_fault_element == int'(vlsu_req.vl)) begin
+        end else if (vlsu_range_sent && !vlsu_clean_sent && vlsu_clean_wait == 0 && !fault) begin
           m_vec_clean_valid <= 1'b1;
           vlsu_clean_sent = 1'b1;
-        end else if (vlsu_range_sent && (vlsu_clean_sent ||
-                                         vlsu_fault_element != int'(vlsu_req.vl)) &&
-                     vlsu_done_wait == 0) begin
-          vmem_perform(vlsu_req, vlsu_fault_element);
-          m_vec_done_valid  <= 1'b1;
-          m_vec_done_fault  <= vlsu_fault_element != int'(vlsu_req.vl);
-          m_vec_done_store  <= vlsu_req.instr[6:0] == OPC_STORE_FP;
-          m_vec_done_vstart <= 32'(vlsu_fault_element);
-          m_vec_done_tval   <= vmem_address(vlsu_req, vlsu_fault_element);
-          if (vlsu_fault_element != int'(vlsu_req.vl)) vlsu_faults++;
+        end else if (vlsu_range_sent && vlsu_buserr_queue.size() != 0) begin
+          // with collisions asked for, a report waits for a scalar error response
+          if (vlsu_buserr_collide ? (|(m_data_rsp_valid & m_data_rsp_err) ||
+                                     vlsu_buserr_wait == 0) : $urandom_range(1, 0) == 1) begin
+            m_vec_buserr_valid <= 1'b1;
+            m_vec_buserr_addr  <= vlsu_buserr_queue.pop_front();
+            vec_buserr_sent++;
+          end
+        end else if (vlsu_range_sent && (vlsu_clean_sent || fault) && vlsu_done_wait == 0) begin
+          vlsu_perform();
+          m_vec_done_valid      <= 1'b1;
+          m_vec_done_fault      <= fault && !vlsu_trim;
+          m_vec_done_trim       <= vlsu_trim;
+          m_vec_done_misaligned <= vlsu_fault_misaligned && !vlsu_trim;
+          m_vec_done_store      <= vlsu_store;
+          m_vec_done_vstart     <= 32'(vlsu_fault_element);
+          m_vec_done_tval       <= fault ? vlsu_addr[vlsu_fault_element] : 32'd0;
+          if (fault && !vlsu_trim) vlsu_faults++;
+          if (vlsu_trim) vlsu_trims++;
+          if (fault && !vlsu_trim && vlsu_fault_misaligned) vlsu_misaligned++;
           vlsu_busy = 1'b0;
+          probe_released_armed = 1'b0;
         end
       end
 
@@ -293,18 +457,20 @@
           if (!vlsu_busy) begin
             void'(vec_queue.pop_front());
             m_vec_credit <= 1'b1;
-            vlsu_req = req;
+            vlsu_start(req);
             vlsu_busy = 1'b1;
             vlsu_range_sent = 1'b0;
             vlsu_clean_sent = 1'b0;
             vlsu_range_wait = $urandom_range(vlsu_delay_max, 0);
             vlsu_clean_wait = vlsu_range_wait + $urandom_range(vlsu_delay_max, 1);
-            vlsu_done_wait = vlsu_clean_wait + $urandom_range(vlsu_delay_max, 1);
-            vlsu_fault_element = vmem_first_fault(req);
+            vlsu_done_wait = vlsu_clean_wait +
+                             $urandom_range(vlsu_delay_max > vlsu_done_min ? vlsu_delay_max :
+                                            vlsu_done_min, vlsu_done_min);
+            vlsu_buserr_wait = vlsu_done_wait;
             vlsu_count++;
             vec_wait = $urandom_range(vec_delay_max, 0);
           end
-        end else begin
+        end else if (!(vlsu_busy && !vlsu_store)) begin
           void'(vec_queue.pop_front());
           m_vec_credit <= 1'b1;
           if (vec_execute(req, result, saturated)) begin
@@ -321,13 +487,51 @@
   end
 
   task automatic vec_model_report();
+    int expected;
     if (vec_dispatched != 0)
       $display("tb_core: %0d vector instructions dispatched, %0d cycles with the queue full",
                vec_dispatched, vec_queue_full_cycles);
     if (vlsu_count != 0)
-      $display("tb_core: %0d vector memory accesses, %0d faulted", vlsu_count, vlsu_faults);
+      $display("tb_core: %0d vector memory accesses, %0d faulted (%0d misaligned), %0d trimmed",
+               vlsu_count, vlsu_faults, vlsu_misaligned, vlsu_trims);
+    if (probe_hits + probe_misses != 0)
+      $display("tb_core: %0d probes hit, %0d missed, %0d scalar accesses released by a miss",
+               probe_hits, probe_misses, probe_released);
+    if (vec_buserr_sent != 0)
+      $display("tb_core: %0d vector bus errors, %0d passed on, %0d beside a scalar one",
+               vec_buserr_sent, vec_buserr_passed, vec_buserr_dropped);
     if (vec_queue.size() != 0 || vlsu_busy) begin
       $display("tb_core: ERROR %0d vector instructions left in the queue", vec_queue.size());
+      errors++;
+    end
+    if (vec_buserr_passed + vec_buserr_dropped != vec_buserr_sent) begin
+      $display("tb_core: ERROR %0d vector bus errors sent, %0d seen by the core", vec_buserr_sent,
+               vec_buserr_passed + vec_buserr_dropped);
+      errors++;
+    end
+
+    // counts a case asks for
+    if ($value$plusargs("expect_probe_hits=%d", expected) && longint'(expected) != probe_hits) begin
+      $display("tb_core: ERROR %0d probe hits, expected %0d", probe_hits, expected);
+      errors++;
+    end
+    if ($value$plusargs("expect_probe_misses=%d", expected) &&
+        longint'(expected) != probe_misses) begin
+      $display("tb_core: ERROR %0d probe misses, expected %0d", probe_misses, expected);
+      errors++;
+    end
+    if ($value$plusargs("expect_probe_released=%d", expected) &&
+        longint'(expected) != probe_released) begin
+      $display("tb_core: ERROR %0d scalar accesses released by a probe miss, expected %0d",
+               probe_released, expected);
+      errors++;
+    end
+    if ($value$plusargs("expect_trims=%d", expected) && longint'(expected) != vlsu_trims) begin
+      $display("tb_core: ERROR %0d accesses trimmed, expected %0d", vlsu_trims, expected);
+      errors++;
+    end
+    if ($test$plusargs("expect_buserr_beside_scalar") && vec_buserr_dropped == 0) begin
+      $display("tb_core: ERROR no vector bus error arrived beside a scalar one");
       errors++;
     end
   endtask
