@@ -51,6 +51,7 @@ rtl/vec/tri_vec_mul.v
 rtl/vec/tri_vec_div.v
 rtl/vec/tri_vec_fxp_lane.v
 rtl/vec/tri_vec_fxp.v
+rtl/vec/tri_vlsu_rsp.v
 rtl/sys/tri_axi.v
 rtl/sys/tri_axi_beat.v
 rtl/sys/tri_axi_fifo.v
