@@ -9,6 +9,7 @@ module tb_vlsursp;
   localparam int Watchdog = 400000;
   localparam int QuietCycles = Tags + 4;  // answered stores retire one per cycle
   localparam int StreamLatency = 9;
+  localparam int StallCycles = 2000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -373,10 +374,17 @@ module tb_vlsursp;
   task automatic run_phase(int accesses);
     int start = allocated;
     int drain = 0;
+    int stalled = 0;
     write_count  = 0;
     reached_full = 0;
-    while (allocated - start < accesses) step(accesses - (allocated - start));
-    while ((unanswered != 0 || writes.size() != 0 || !empty) && drain < 2000) begin
+    while (allocated - start < accesses && stalled < StallCycles) begin
+      int previous = allocated;
+      step(accesses - (allocated - start));
+      if (allocated == previous) stalled++;
+      else stalled = 0;
+    end
+    if (stalled == StallCycles) fail("no tag allocated for too long");
+    while ((unanswered != 0 || writes.size() != 0 || !empty) && drain < StallCycles) begin
       step(0);
       drain++;
     end
