@@ -612,10 +612,28 @@ Timing
 ------
 
 tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core``) and timed
-on the synthesized netlist without wires at 3.0 ns, with 43,528 standard cells. At the slow
-corner the worst setup slack was 1168 ps, from the fetch-to-decode instruction register
-through the vector decoder to ``perf_event[5]``, and 1170 ps between registers. The default
-parameters leave ``ENABLE_VLSU`` at 0, so the vector memory ordering table is not in that
-netlist. A second run with the default of ``ENABLE_VLSU`` set to 1 in the flow's source copy
-had 49,921 cells and 1033 ps of slack at the slow corner on the same output path, and 1176 ps
-between registers, on the stride multiply into the ordering table. Hold was not checked, because there is no clock tree at that stage.
+on the synthesized netlist without wires at 3.0 ns. The run uses the default parameters, so
+``ENABLE_VLSU`` is 1 and the ordering table, the probe and the trim are in the netlist. It has
+51,132 standard cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path (slow corner)
+     - Setup slack (ps)
+   * - Worst path, decode-stage registers through the address adder to ``m_map_addr``
+     - 1074.3
+   * - ``m_map_dest`` and ``m_map_index`` to the request registers
+     - 2464.8
+   * - Address adder through PMP and the window check to the exception registers
+     - 1253.0
+   * - Address adder through the ordering table compare to ``e_vmem_match``
+     - 1274.3
+   * - Worst path between registers (``e_rs2_value`` into the multiplier)
+     - 1215.8
+
+The block cuts the decode path at the mapper port. Both ports are given 600 ps for the tile's
+side, so the adder reaches ``m_map_addr`` 1196 ps after the clock and the returned destination
+needs about 65 ps to its register. The mapper and its wires in the tile therefore have about
+1.4 ns before the 300 ps margin is used up. Hold was not checked, because there is no clock tree
+at that stage.

@@ -180,11 +180,11 @@ All blocks were run with their default parameters, which are those of the defaul
      - 3.9
      - met
    * - ``tri_core``
-     - 43528
-     - 5546
-     - 1168.4
+     - 51132
+     - 6494
+     - 1074.3
      - 15.5
-     - 1526.5
+     - 1577.1
      - 7.3
      - met
    * - ``tri_vec``
@@ -294,13 +294,14 @@ path ran from ``s_req[60]`` through the SC reservation lookup to a combinational
 Core (``tri_core``)
 ~~~~~~~~~~~~~~~~~~~
 
-- The worst path runs from ``fd_instr[27]`` through the vector decoder and the scoreboard
-  stall to ``perf_event[5]`` (slack 1168.4). Between registers the worst path is from
-  ``u_fetch.half_valid_reg`` to the fetch pc (1170.5), and the execute stage's decode
-  registers (``e_is_mul``, ``e_is_lr`` and others) follow at 1189. The vector memory ordering
-  table is not in this netlist, because ``ENABLE_VLSU`` is 0 by default. With ``ENABLE_VLSU``
-  at 1 the core has 49,921 cells, 1033.3 ps of slack on the same output path and 1176.2 ps
-  between registers, on the stride multiply into the ordering table.
+- With the decode-stage mapping port, the probe, trim and vector bus error ports and
+  ``ENABLE_VLSU`` at 1 by default, the core has 51,132 cells. The worst path runs from the
+  decode-stage registers through the address adder to ``m_map_addr[18]`` (slack 1074.3, BC
+  1577.1). The mapper's answer reaches the request registers with 2464.8 ps to spare, the PMP
+  and window checks reach the exception registers with 1253.0 and the ordering table compare
+  reaches ``e_vmem_match`` with 1274.3. Between registers the worst path is from
+  ``e_rs2_value`` into the multiplier (1215.8). The decode path through the tile's mapper is
+  cut at the port, with 600 ps given to the tile on each side.
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
 
@@ -410,8 +411,6 @@ on its own, so its 300 ps is not confirmed.
 Not run
 -------
 
-- ``make synth BLOCK=tri_core`` after the decode-stage mapping port was added. The core's row
-  in the results table is from before that change.
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
   the full-size design is synthesized and timed, and this is still open.
 - ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,
