@@ -33,6 +33,12 @@ rtl/vec/tri_vec_perm_gather.v
 rtl/vec/tri_vec_perm_mask.v
 rtl/vec/tri_vec_perm_red.v
 rtl/vec/tri_vec_regfile.v
+rtl/vec/tri_vlsu.v
+rtl/vec/tri_vlsu_agen.v
+rtl/vec/tri_vlsu_check.v
+rtl/vec/tri_vlsu_decode.v
+rtl/vec/tri_vlsu_operand.v
+rtl/vec/tri_vlsu_probe.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
 rtl/core/tri_core_csr.v

@@ -223,6 +223,10 @@
 `define TRI_VFORM_EXT4           3'd5
 `define TRI_VFORM_MASK           3'd6
 
+// LOAD-STORE UNIT
+`define TRI_VLSU_GROUP_REGS      8
+`define TRI_VLSU_GROUP_W         1024
+
 // EXECUTION UNITS
 `define TRI_VEC_UNIT_W           2
 `define TRI_VEC_UNIT_ALU         2'd0
