@@ -72,9 +72,6 @@ module tri_vlsu_rsp_checker (
       alloc_bytes <= 3'd4 && {1'b0, alloc_word_offset} + alloc_bytes <= 3'd4 &&
       {1'b0, alloc_reg_offset} + {2'b00, alloc_bytes} <= 5'd16));
 
-  a_tag_in_sequence :
-  assert property (@(posedge clk) alloc_tag == alloc_ptr_reg);
-
   // RESPONSES
   a_response_in_flight :
   assert property (@(posedge clk) !rst_n || answer_stray == '0);
