@@ -50,13 +50,6 @@ module tri_vlsu_checker (
   end
 
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_req_valid && !m_mem_req_ready |=> m_mem_req_valid &&
-      $stable(
-      {m_mem_req_dest, m_mem_req}
-  ));
-
-  f_req_hold :
   assert property (@(posedge clk) !rst_n || !req_held_reg ||
       (m_mem_req_valid && {m_mem_req_dest, m_mem_req} == req_prev_reg));
 

@@ -93,12 +93,18 @@ module tri_vlsu_rsp_checker (
   assert property (@(posedge clk) !rst_n || !empty || (count_reg == 5'd0 && !m_wr_valid));
 
   // REGISTER WRITES
+  logic write_held_reg;
+  logic [5+128+16+1-1:0] write_prev_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_held_reg <= 1'b0;
+    else write_held_reg <= m_wr_valid && !s_wr_grant;
+    write_prev_reg <= {m_wr_reg, m_wr_data, m_wr_be, m_wr_last};
+  end
+
   a_write_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_wr_valid && !s_wr_grant |=> m_wr_valid &&
-      $stable(
-      {m_wr_reg, m_wr_data, m_wr_be, m_wr_last}
-  ));
+  assert property (@(posedge clk) !rst_n || !write_held_reg ||
+      (m_wr_valid && {m_wr_reg, m_wr_data, m_wr_be, m_wr_last} == write_prev_reg));
 
   a_write_bytes :
   assert property (@(posedge clk) !rst_n || !m_wr_valid || (m_wr_be != 16'd0 && $countones(
