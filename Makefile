@@ -112,6 +112,7 @@ include syn/flow.mk
 include dv/core.mk
 include dv/top.mk
 include dv/vec.mk
+include dv/vlsu.mk
 
 # The cluster without vector units, SECDED and PMP
 test-top-minimal:

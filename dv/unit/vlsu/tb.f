@@ -1,0 +1,8 @@
+-CFLAGS -O0
++incdir+rtl/include
++incdir+dv/unit/vlsu
+-y rtl/vec
+-y rtl/xbar
+-y rtl/core
+-y rtl/lib
+dv/unit/vlsu/tb_vlsu.sv
