@@ -316,8 +316,8 @@ mstatus.VS. An encoding is an illegal instruction when any of these holds:
 We chose an illegal instruction for every encoding that the V extension calls reserved. The
 vector loads and stores (LOAD-FP and STORE-FP with widths 8, 16, 32 and 64) are decoded with
 their own rules (EEW, EMUL, fields, alignment). The core parameter ENABLE_VLSU (1 by default)
-makes them legal and turns on the ordering logic below. With ENABLE_VLSU=0 they are illegal,
-and the tile sets it to 0 while tri_vlsu is not built.
+makes them legal and turns on the ordering logic below. With ENABLE_VLSU=0 they are illegal.
+The tile sets it to ENABLE_VECTOR, so the build without vector units has no ordering table.
 
 A vector instruction in decode waits one cycle behind a vset in execute, so that it is checked
 against the new vtype. A vector instruction in execute clears vstart as it leaves, and decode
@@ -533,7 +533,8 @@ Vector ports
      - 64, 256, 1
      - PMP registers and whether data accesses run at M privilege, for the unit's checks
 
-The tile ties the clean, done and range inputs low while tri_vlsu is not built.
+The tile connects these ports to the hart's own tri_vlsu. In the build without vector units it
+ties the inputs low.
 
 Trace signals
 -------------

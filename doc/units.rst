@@ -194,9 +194,10 @@ flop-based sources. A load's value used as the next access's address therefore g
 address-use latency of 3 cycles in the own tile and 6 in another tile.
 
 The vector dispatch and completion ports (``m_vec_*``) are listed in ``core.rst``. The tile
-connects the dispatch, result, saturation and idle ports to tri_vec. It ties the clean, done
-and range inputs low while tri_vlsu is not built, and vector loads and stores then trap as
-illegal (``ENABLE_VLSU`` = 0).
+connects the dispatch, result, saturation and idle ports to tri_vec and the clean, done,
+range, probe, bus error and PMP ports to tri_vlsu, and sets ``ENABLE_VLSU`` to
+``ENABLE_VECTOR``. Without vector units the inputs are tied low and vector loads and stores trap
+as illegal.
 
 tri_vec
 -------
@@ -299,8 +300,7 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - The instruction handed over last has finished, every write granted, faulting or not.
        Registers it did not mark last are released now
 
-The ``s_vlsu_*`` and ``m_vlsu_*`` ports are tied off (``ready``, ``valid`` and ``done`` low)
-while tri_vlsu is not built, and the core treats vector loads and stores as illegal.
+The ``s_vlsu_*`` and ``m_vlsu_*`` ports connect to the hart's tri_vlsu in the tile.
 
 tri_vlsu
 --------
@@ -558,8 +558,8 @@ by ``region_cfg`` (4 x ``TRI_REGION_W``).
        four units
 
 Requests from one vector unit to one bank are never reordered. A vector request for another
-tile leaves on ``m_net_req`` lane 4 + c. The tile ties the vector ports off until the vector
-load-store unit is built.
+tile leaves on ``m_net_req`` lane 4 + c. The tile connects port c to the tri_vlsu of core c
+and ties the ports off in the build without vector units.
 
 tri_tile and tri_net
 --------------------

@@ -163,6 +163,12 @@ Tests
        loads or stores). Scalar commits and the final value of every vector register each
        instruction writes are compared with Spike
      - Spike commit logs
+   * - vmem_smoke
+     - Hart 0 copies 16 words with vle32.v and vse32.v at LMUL 4, then loads every third word
+       with vlse32.v and four words in scrambled order with vluxei32.v. The program checks the
+       copy and two elements itself, and the scalar commits and vector register writes are
+       compared with Spike
+     - Spike commit logs
    * - reset
      - Twice, reset is asserted while the hammer program, host bursts and refills are in flight
        on both ports. Every READY, VALID and interrupt output must stay low during reset and

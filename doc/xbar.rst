@@ -162,7 +162,8 @@ for another tile leaves on ``m_net_req`` lane 4 + c. A unit sends no register or
 access, which the checker asserts. Responses reach the units on ``s_vlsu_rsp_valid``, one bit
 per unit for each of the 8 local bank responses and 16 network response lanes, whose
 payloads are shared on ``s_vlsu_rsp``. A bank response for a vector unit of this tile stays in
-the tile. The tile ties these ports off until the vector load-store unit is built.
+the tile. The tile connects these ports to the cores' tri_vlsu units and ties them off in the
+build without vector units.
 
 Responses
 ~~~~~~~~~
@@ -368,5 +369,4 @@ source buffer.
 Not built yet
 -------------
 
-- The local vector load-store units: their ports exist and are tied off in the tile.
 - The crossbar's cell count is above its 60,000-cell budget (see ``implementation.rst``).

@@ -156,9 +156,12 @@ VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)( pendin
 
 
 def is_vector_dispatch(instr):
-    """An instruction the core hands to the vector unit (OP-V except vset*)."""
+    """An instruction the core hands to the vector unit: OP-V except vset*, and the vector
+    loads and stores (LOAD-FP and STORE-FP with widths 8, 16, 32 and 64)."""
     word = int(instr, 16)
-    return word & 0x7F == 0x57 and (word >> 12) & 7 != 7
+    if word & 0x7F == 0x57:
+        return (word >> 12) & 7 != 7
+    return word & 0x7F in (0x07, 0x27) and (word >> 12) & 7 in (0, 5, 6, 7)
 
 
 def parse_vector_log(path):

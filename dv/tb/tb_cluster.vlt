@@ -2,3 +2,4 @@
 
 // One shared model of each vector unit instead of sixteen inlined copies
 no_inline -module "tri_vec"
+no_inline -module "tri_vlsu"

@@ -1,4 +1,4 @@
-// One tile: four cores, the tile cache, the tile crossbar and eight scratchpad banks.
+// One tile: four cores with their vector units, the tile cache, the tile crossbar and eight banks.
 `include "tri_defs.vh"
 
 module tri_tile #(
@@ -128,23 +128,47 @@ module tri_tile #(
   wire [          CORES-1:0] vec_sat;
   wire [          CORES-1:0] vec_idle;
 
+  // VECTOR LOAD-STORE REPORTS AND CROSSBAR PORTS OF EACH CORE
+  wire [                CORES-1:0] vlsu_clean_valid;
+  wire [                CORES-1:0] vlsu_done_valid;
+  wire [                CORES-1:0] vlsu_done_fault;
+  wire [                CORES-1:0] vlsu_done_trim;
+  wire [                CORES-1:0] vlsu_done_misaligned;
+  wire [                CORES-1:0] vlsu_done_store;
+  wire [             CORES*32-1:0] vlsu_done_vstart;
+  wire [             CORES*32-1:0] vlsu_done_tval;
+  wire [                CORES-1:0] vlsu_range_valid;
+  wire [                CORES-1:0] vlsu_range_store;
+  wire [                CORES-1:0] vlsu_range_indexed;
+  wire [             CORES*32-1:0] vlsu_range_first;
+  wire [             CORES*32-1:0] vlsu_range_last;
+  wire [                CORES-1:0] vlsu_probe_valid;
+  wire [             CORES*30-1:0] vlsu_probe_word;
+  wire [                CORES-1:0] vlsu_probe_store;
+  wire [                CORES-1:0] vlsu_probe_done;
+  wire [                CORES-1:0] vlsu_probe_hit;
+  wire [                CORES-1:0] vlsu_buserr_valid;
+  wire [             CORES*32-1:0] vlsu_buserr_addr;
+  wire [             CORES*64-1:0] core_pmp_cfg;
+  wire [            CORES*256-1:0] core_pmp_addr;
+  wire [                CORES-1:0] core_pmp_machine;
+  wire [                CORES-1:0] vlsu_req_valid;
+  wire [                CORES-1:0] vlsu_req_ready;
+  wire [    CORES*`TRI_DEST_W-1:0] vlsu_req_dest;
+  wire [          CORES*REQ_W-1:0] vlsu_req;
+  wire [CORES*`TRI_VLSU_RSP_LANES-1:0] vlsu_rsp_valid;
+  wire [`TRI_VLSU_RSP_LANES*RSP_W-1:0] vlsu_rsp;
+
   // CORES
   genvar c;
   generate
     for (c = 0; c < CORES; c = c + 1) begin : gen_core
-      wire         probe_valid;
-      wire [ 29:0] probe_word;
-      wire         probe_store;
-      wire [ 63:0] pmp_cfg;
-      wire [255:0] pmp_addr;
-      wire         pmp_machine;
-
       tri_core #(
           .HART_ID      (TILE_ID * CORES + c),
           .WINDOW_BASE  (WINDOW_BASE),
           .ENABLE_PMP   (ENABLE_PMP),
           .ENABLE_VECTOR(ENABLE_VECTOR),
-          .ENABLE_VLSU  (0)
+          .ENABLE_VLSU  (ENABLE_VECTOR)
       ) u_core (
           .clk                (clk),
           .rst_n              (rst_n),
@@ -194,47 +218,53 @@ module tri_tile #(
           .m_vec_rsp_data     (vec_rsp_data[c*32+:32]),
           .m_vec_sat          (vec_sat[c]),
           .m_vec_idle         (vec_idle[c]),
-          .m_vec_clean_valid  (1'b0),
-          .m_vec_done_valid   (1'b0),
-          .m_vec_done_fault   (1'b0),
-          .m_vec_done_store   (1'b0),
-          .m_vec_done_vstart  (32'd0),
-          .m_vec_done_tval    (32'd0),
-          .m_vec_range_valid  (1'b0),
-          .m_vec_range_store  (1'b0),
-          .m_vec_range_indexed(1'b0),
-          .m_vec_range_first  (32'd0),
-          .m_vec_range_last   (32'd0),
-          .m_vec_done_trim    (1'b0),
-          .m_vec_done_misaligned(1'b0),
-          .m_vec_probe_valid  (probe_valid),
-          .m_vec_probe_word   (probe_word),
-          .m_vec_probe_store  (probe_store),
-          .m_vec_probe_done   (1'b0),
-          .m_vec_probe_hit    (1'b0),
-          .m_vec_buserr_valid (1'b0),
-          .m_vec_buserr_addr  (32'd0),
-          .pmp_cfg            (pmp_cfg),
-          .pmp_addr           (pmp_addr),
-          .pmp_machine        (pmp_machine)
+          .m_vec_clean_valid  (vlsu_clean_valid[c]),
+          .m_vec_done_valid   (vlsu_done_valid[c]),
+          .m_vec_done_fault   (vlsu_done_fault[c]),
+          .m_vec_done_store   (vlsu_done_store[c]),
+          .m_vec_done_vstart  (vlsu_done_vstart[c*32+:32]),
+          .m_vec_done_tval    (vlsu_done_tval[c*32+:32]),
+          .m_vec_done_trim    (vlsu_done_trim[c]),
+          .m_vec_done_misaligned(vlsu_done_misaligned[c]),
+          .m_vec_range_valid  (vlsu_range_valid[c]),
+          .m_vec_range_store  (vlsu_range_store[c]),
+          .m_vec_range_indexed(vlsu_range_indexed[c]),
+          .m_vec_range_first  (vlsu_range_first[c*32+:32]),
+          .m_vec_range_last   (vlsu_range_last[c*32+:32]),
+          .m_vec_probe_valid  (vlsu_probe_valid[c]),
+          .m_vec_probe_word   (vlsu_probe_word[c*30+:30]),
+          .m_vec_probe_store  (vlsu_probe_store[c]),
+          .m_vec_probe_done   (vlsu_probe_done[c]),
+          .m_vec_probe_hit    (vlsu_probe_hit[c]),
+          .m_vec_buserr_valid (vlsu_buserr_valid[c]),
+          .m_vec_buserr_addr  (vlsu_buserr_addr[c*32+:32]),
+          .pmp_cfg            (core_pmp_cfg[c*64+:64]),
+          .pmp_addr           (core_pmp_addr[c*256+:256]),
+          .pmp_machine        (core_pmp_machine[c])
       );
 
-      wire unused_vlsu_core = ^{probe_valid, probe_word, probe_store, pmp_cfg, pmp_addr, pmp_machine};
-
-      // VECTOR UNIT
-      // Vector loads and stores are illegal instructions until the load-store unit is built,
-      // so the core's completion and range inputs stay idle.
+      // VECTOR UNIT AND LOAD-STORE UNIT
       if (ENABLE_VECTOR != 0) begin : g_vec
-        wire         vlsu_req_valid;
-        wire [ 31:0] vlsu_req_instr;
-        wire [ 31:0] vlsu_req_rs1;
-        wire [ 31:0] vlsu_req_rs2;
-        wire [ 31:0] vlsu_req_vtype;
-        wire [  7:0] vlsu_req_vl;
-        wire [  7:0] vlsu_req_vstart;
-        wire         vlsu_rd_grant;
-        wire [127:0] vlsu_rd_data;
-        wire         vlsu_wr_grant;
+        wire         unit_req_valid;
+        wire         unit_req_ready;
+        wire [ 31:0] unit_req_instr;
+        wire [ 31:0] unit_req_rs1;
+        wire [ 31:0] unit_req_rs2;
+        wire [ 31:0] unit_req_vtype;
+        wire [  7:0] unit_req_vl;
+        wire [  7:0] unit_req_vstart;
+        wire         unit_rd_valid;
+        wire         unit_rd_grant;
+        wire [  4:0] unit_rd_reg;
+        wire         unit_rd_last;
+        wire [127:0] unit_rd_data;
+        wire         unit_wr_valid;
+        wire         unit_wr_grant;
+        wire [  4:0] unit_wr_reg;
+        wire [127:0] unit_wr_data;
+        wire [ 15:0] unit_wr_be;
+        wire         unit_wr_last;
+        wire         unit_done;
 
         tri_vec u_vec (
             .clk              (clk),
@@ -252,46 +282,114 @@ module tri_tile #(
             .s_vec_rsp_data   (vec_rsp_data[c*32+:32]),
             .s_vec_sat        (vec_sat[c]),
             .s_vec_idle       (vec_idle[c]),
-            .m_vlsu_req_valid (vlsu_req_valid),
-            .m_vlsu_req_ready (1'b0),
-            .m_vlsu_req_instr (vlsu_req_instr),
-            .m_vlsu_req_rs1   (vlsu_req_rs1),
-            .m_vlsu_req_rs2   (vlsu_req_rs2),
-            .m_vlsu_req_vtype (vlsu_req_vtype),
-            .m_vlsu_req_vl    (vlsu_req_vl),
-            .m_vlsu_req_vstart(vlsu_req_vstart),
-            .s_vlsu_rd_valid  (1'b0),
-            .s_vlsu_rd_grant  (vlsu_rd_grant),
-            .s_vlsu_rd_reg    (5'd0),
-            .s_vlsu_rd_last   (1'b0),
-            .s_vlsu_rd_data   (vlsu_rd_data),
-            .s_vlsu_wr_valid  (1'b0),
-            .s_vlsu_wr_grant  (vlsu_wr_grant),
-            .s_vlsu_wr_reg    (5'd0),
-            .s_vlsu_wr_data   (128'd0),
-            .s_vlsu_wr_be     (16'd0),
-            .s_vlsu_wr_last   (1'b0),
-            .s_vlsu_done      (1'b0)
+            .m_vlsu_req_valid (unit_req_valid),
+            .m_vlsu_req_ready (unit_req_ready),
+            .m_vlsu_req_instr (unit_req_instr),
+            .m_vlsu_req_rs1   (unit_req_rs1),
+            .m_vlsu_req_rs2   (unit_req_rs2),
+            .m_vlsu_req_vtype (unit_req_vtype),
+            .m_vlsu_req_vl    (unit_req_vl),
+            .m_vlsu_req_vstart(unit_req_vstart),
+            .s_vlsu_rd_valid  (unit_rd_valid),
+            .s_vlsu_rd_grant  (unit_rd_grant),
+            .s_vlsu_rd_reg    (unit_rd_reg),
+            .s_vlsu_rd_last   (unit_rd_last),
+            .s_vlsu_rd_data   (unit_rd_data),
+            .s_vlsu_wr_valid  (unit_wr_valid),
+            .s_vlsu_wr_grant  (unit_wr_grant),
+            .s_vlsu_wr_reg    (unit_wr_reg),
+            .s_vlsu_wr_data   (unit_wr_data),
+            .s_vlsu_wr_be     (unit_wr_be),
+            .s_vlsu_wr_last   (unit_wr_last),
+            .s_vlsu_done      (unit_done)
         );
 
-        wire unused_vlsu = ^{
-          vlsu_req_valid,
-          vlsu_req_instr,
-          vlsu_req_rs1,
-          vlsu_req_rs2,
-          vlsu_req_vtype,
-          vlsu_req_vl,
-          vlsu_req_vstart,
-          vlsu_rd_grant,
-          vlsu_rd_data,
-          vlsu_wr_grant
-        };
+        tri_vlsu #(
+            .HART_ID    (TILE_ID * CORES + c),
+            .WINDOW_BASE(WINDOW_BASE),
+            .ENABLE_PMP (ENABLE_PMP)
+        ) u_vlsu (
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .s_req_valid      (unit_req_valid),
+            .s_req_ready      (unit_req_ready),
+            .s_req_instr      (unit_req_instr),
+            .s_req_rs1        (unit_req_rs1),
+            .s_req_rs2        (unit_req_rs2),
+            .s_req_vtype      (unit_req_vtype),
+            .s_req_vl         (unit_req_vl),
+            .s_req_vstart     (unit_req_vstart),
+            .m_rd_valid       (unit_rd_valid),
+            .s_rd_grant       (unit_rd_grant),
+            .m_rd_reg         (unit_rd_reg),
+            .m_rd_last        (unit_rd_last),
+            .s_rd_data        (unit_rd_data),
+            .m_wr_valid       (unit_wr_valid),
+            .s_wr_grant       (unit_wr_grant),
+            .m_wr_reg         (unit_wr_reg),
+            .m_wr_data        (unit_wr_data),
+            .m_wr_be          (unit_wr_be),
+            .m_wr_last        (unit_wr_last),
+            .m_done           (unit_done),
+            .m_clean_valid    (vlsu_clean_valid[c]),
+            .m_done_valid     (vlsu_done_valid[c]),
+            .m_done_fault     (vlsu_done_fault[c]),
+            .m_done_trim      (vlsu_done_trim[c]),
+            .m_done_misaligned(vlsu_done_misaligned[c]),
+            .m_done_store     (vlsu_done_store[c]),
+            .m_done_vstart    (vlsu_done_vstart[c*32+:32]),
+            .m_done_tval      (vlsu_done_tval[c*32+:32]),
+            .m_range_valid    (vlsu_range_valid[c]),
+            .m_range_store    (vlsu_range_store[c]),
+            .m_range_indexed  (vlsu_range_indexed[c]),
+            .m_range_first    (vlsu_range_first[c*32+:32]),
+            .m_range_last     (vlsu_range_last[c*32+:32]),
+            .s_probe_valid    (vlsu_probe_valid[c]),
+            .s_probe_word     (vlsu_probe_word[c*30+:30]),
+            .s_probe_store    (vlsu_probe_store[c]),
+            .m_probe_done     (vlsu_probe_done[c]),
+            .m_probe_hit      (vlsu_probe_hit[c]),
+            .pmp_cfg          (core_pmp_cfg[c*64+:64]),
+            .pmp_addr         (core_pmp_addr[c*256+:256]),
+            .pmp_machine      (core_pmp_machine[c]),
+            .region_cfg       (region_cfg),
+            .m_mem_req_valid  (vlsu_req_valid[c]),
+            .m_mem_req_ready  (vlsu_req_ready[c]),
+            .m_mem_req_dest   (vlsu_req_dest[c*`TRI_DEST_W+:`TRI_DEST_W]),
+            .m_mem_req        (vlsu_req[c*REQ_W+:REQ_W]),
+            .s_mem_rsp_valid  (vlsu_rsp_valid[c*`TRI_VLSU_RSP_LANES+:`TRI_VLSU_RSP_LANES]),
+            .s_mem_rsp        (vlsu_rsp),
+            .buserr_valid     (vlsu_buserr_valid[c]),
+            .buserr_addr      (vlsu_buserr_addr[c*32+:32])
+        );
       end else begin : g_no_vec
-        assign vec_credit[c]          = 1'b0;
-        assign vec_rsp_valid[c]       = 1'b0;
-        assign vec_rsp_data[c*32+:32] = 32'd0;
-        assign vec_sat[c]             = 1'b0;
-        assign vec_idle[c]            = 1'b1;
+        // Without vector units the core treats vector loads and stores as illegal, so the
+        // load-store reports and the crossbar's vector port stay idle.
+        assign vec_credit[c]                              = 1'b0;
+        assign vec_rsp_valid[c]                           = 1'b0;
+        assign vec_rsp_data[c*32+:32]                     = 32'd0;
+        assign vec_sat[c]                                 = 1'b0;
+        assign vec_idle[c]                                = 1'b1;
+        assign vlsu_clean_valid[c]                        = 1'b0;
+        assign vlsu_done_valid[c]                         = 1'b0;
+        assign vlsu_done_fault[c]                         = 1'b0;
+        assign vlsu_done_trim[c]                          = 1'b0;
+        assign vlsu_done_misaligned[c]                    = 1'b0;
+        assign vlsu_done_store[c]                         = 1'b0;
+        assign vlsu_done_vstart[c*32+:32]                 = 32'd0;
+        assign vlsu_done_tval[c*32+:32]                   = 32'd0;
+        assign vlsu_range_valid[c]                        = 1'b0;
+        assign vlsu_range_store[c]                        = 1'b0;
+        assign vlsu_range_indexed[c]                      = 1'b0;
+        assign vlsu_range_first[c*32+:32]                 = 32'd0;
+        assign vlsu_range_last[c*32+:32]                  = 32'd0;
+        assign vlsu_probe_done[c]                         = 1'b0;
+        assign vlsu_probe_hit[c]                          = 1'b0;
+        assign vlsu_buserr_valid[c]                       = 1'b0;
+        assign vlsu_buserr_addr[c*32+:32]                 = 32'd0;
+        assign vlsu_req_valid[c]                          = 1'b0;
+        assign vlsu_req_dest[c*`TRI_DEST_W+:`TRI_DEST_W]  = {`TRI_DEST_W{1'b0}};
+        assign vlsu_req[c*REQ_W+:REQ_W]                   = {REQ_W{1'b0}};
 
         wire unused_vector = ^{
           vec_req_valid[c],
@@ -301,7 +399,15 @@ module tri_tile #(
           vec_req_vtype[c*32+:32],
           vec_req_vl[c*32+:32],
           vec_req_vstart[c*32+:32],
-          vec_req_vxrm[c*2+:2]
+          vec_req_vxrm[c*2+:2],
+          vlsu_probe_valid[c],
+          vlsu_probe_word[c*30+:30],
+          vlsu_probe_store[c],
+          core_pmp_cfg[c*64+:64],
+          core_pmp_addr[c*256+:256],
+          core_pmp_machine[c],
+          vlsu_req_ready[c],
+          vlsu_rsp_valid[c*`TRI_VLSU_RSP_LANES+:`TRI_VLSU_RSP_LANES]
         };
       end
 
@@ -359,11 +465,8 @@ module tri_tile #(
   );
 
   // TILE CROSSBAR
-  // The vector load-store ports are tied off until the vector load-store unit is built.
-  wire [CORES-1:0] vlsu_req_ready;
-  wire [CORES*`TRI_VLSU_RSP_LANES-1:0] vlsu_rsp_valid;
-  wire [`TRI_VLSU_RSP_LANES*RSP_W-1:0] vlsu_rsp;
-  wire unused_vlsu_ports = ^{vlsu_req_ready, vlsu_rsp_valid, vlsu_rsp};
+  // The shared vector response lanes have no reader in a build without vector units.
+  wire unused_vlsu_rsp = ^vlsu_rsp;
 
   wire [      BANKS-1:0] bank_req_valid;
   wire [      BANKS-1:0] bank_req_ready;
@@ -393,10 +496,10 @@ module tri_tile #(
       .m_bank_req      (bank_req),
       .m_bank_rsp_valid(bank_rsp_valid),
       .m_bank_rsp      (bank_rsp),
-      .s_vlsu_req_valid({CORES{1'b0}}),
+      .s_vlsu_req_valid(vlsu_req_valid),
       .s_vlsu_req_ready(vlsu_req_ready),
-      .s_vlsu_req_dest ({CORES * `TRI_DEST_W{1'b0}}),
-      .s_vlsu_req      ({CORES * REQ_W{1'b0}}),
+      .s_vlsu_req_dest (vlsu_req_dest),
+      .s_vlsu_req      (vlsu_req),
       .s_vlsu_rsp_valid(vlsu_rsp_valid),
       .s_vlsu_rsp      (vlsu_rsp),
       .m_net_req_valid (m_net_req_valid),
