@@ -583,6 +583,7 @@ module tri_vlsu #(
       .rst_n        (rst_n),
       .hold         (running && indexed_reg && range_sent_reg),
       .hold_store   (store_reg),
+      .finishing    (done_reg),
       .base         (base_reg),
       .index_copy   (index_copy),
       .index_regs   (index_regs_reg),

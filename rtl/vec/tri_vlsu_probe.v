@@ -7,6 +7,7 @@ module tri_vlsu_probe (
     // indexed access held by the unit
     input  wire                         hold,
     input  wire                         hold_store,
+    input  wire                         finishing,
     input  wire [                 31:0] base,
     input  wire [`TRI_VLSU_GROUP_W-1:0] index_copy,
     input  wire [                  3:0] index_regs,
@@ -88,7 +89,10 @@ module tri_vlsu_probe (
 
   // SCAN
   // One index register is compared per cycle. The rest state skips one cycle after an answer,
-  // while the core drops the request it has just had answered.
+  // while the core drops the request it has just had answered. A scan stops without an answer
+  // when the probe is withdrawn or the access finishes, because done releases the waiting
+  // access, and a probe still held after that is answered as a miss from the idle state. For
+  // the same reason a probe is not taken in the cycle the unit reports done.
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= StateIdle;
@@ -102,7 +106,7 @@ module tri_vlsu_probe (
         StateIdle: begin
           count_reg <= 3'd0;
           key_reg   <= {s_probe_word, 2'b11} - base;
-          if (s_probe_valid) begin
+          if (s_probe_valid && !finishing) begin
             if (relevant) begin
               state_reg <= StateScan;
             end else begin
@@ -114,10 +118,12 @@ module tri_vlsu_probe (
         end
         StateScan: begin
           count_reg <= count_reg + 3'd1;
-          if (!hold || slice_hit || last_slice) begin
+          if (!s_probe_valid || !hold) begin
+            state_reg <= StateIdle;
+          end else if (slice_hit || last_slice) begin
             state_reg <= StateRest;
             done_reg  <= 1'b1;
-            hit_reg   <= hold && slice_hit;
+            hit_reg   <= slice_hit;
           end
         end
         default: begin
