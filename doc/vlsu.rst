@@ -106,10 +106,10 @@ skipped in one step.
    * - Stage
      - Work
    * - Accept
-     - Decode into the instruction registers
+     - Decode into the instruction registers. The first operand read is set up, and an access
+       that is not indexed and starts at element 0 loads its first step from rs1
    * - Setup 1
-     - vstart * stride and (evl - 1) * stride into 42-bit registers, the first step is loaded
-       when vstart is 0 and the access is not indexed
+     - vstart * stride and (evl - 1) * stride into 42-bit registers
    * - Setup 2
      - Both products added to rs1
    * - Setup 3
@@ -186,8 +186,9 @@ Reports
      - After a passing fast check, or after the last step passed the element check. Never for
        an access that faults or trims
    * - m_done_valid, m_done
-     - Once the sequencer is finished, the request register is empty, every read is done,
-       tri_vlsu_rsp is empty and the range (and the clean, unless it stopped) have been sent
+     - In the cycle the sequencer is finished, the request register is empty, every read is
+       done, tri_vlsu_rsp is empty and the range (and the clean, unless it stopped) have been
+       sent. Both are decoded from registers and are not registered again
 
 Done also waits for the fast check result, so nothing of the setup pipeline outlives its
 instruction.
@@ -229,16 +230,16 @@ crossbar always ready, register reads granted at once and no mask.
      - First request presented
      - Then
    * - Unit-stride load, vstart 0
-     - cycle 4
+     - cycle 3
      - one word per cycle
    * - Unit-stride store, or any masked access
-     - cycle 5 (the data or v0 read comes first)
+     - cycle 4 (the data or v0 read comes first)
      - one word per cycle
    * - Strided, segment
-     - cycle 4 (load) or 5 (store)
+     - cycle 3 (load) or 4 (store)
      - one element field per cycle
    * - Indexed
-     - cycle 6, one cycle later when masked
+     - cycle 5, one cycle later when masked
      - one element field per cycle
    * - Any form with vstart above 0, not indexed
      - cycle 6
@@ -246,7 +247,7 @@ crossbar always ready, register reads granted at once and no mask.
 
 Range is reported in cycle 5 and a passing fast check reports clean in cycle 7. A masked-off
 element costs one cycle, or one per run in a packed access. A packed load whose mask has
-holes inside a word sends one request per run of active elements. Done follows one cycle after
-the last response is retired, and tri_vec offers the next instruction one cycle after done,
-so two back-to-back instructions are separated by the response latency plus about five
-cycles.
+holes inside a word sends one request per run of active elements. Done is raised as soon as
+tri_vlsu_rsp reports empty after the last retirement, from registers only, and tri_vec offers
+the next instruction in the cycle after done. Two back-to-back unit-stride loads are therefore
+separated by the response latency plus about four cycles.

@@ -191,31 +191,47 @@ module tri_vlsu #(
 
   assign s_req_ready = ~busy_reg;
 
+  // The operand reads and the first step start from the decoder in the accept cycle, and from
+  // the instruction registers after it.
+  wire cur_masked = accept ? dec_masked : masked_reg;
+  wire cur_indexed = accept ? dec_indexed : indexed_reg;
+  wire cur_store = accept ? dec_store : store_reg;
+  wire [RW-1:0] cur_vd = accept ? s_req_instr[`TRI_VVD_LSB+:RW] : vd_reg;
+  wire [RW-1:0] cur_vs2 = accept ? s_req_instr[`TRI_VVS2_LSB+:RW] : vs2_reg;
+  wire [2:0] cur_fields = accept ? dec_fields : fields_reg;
+  wire [1:0] cur_field_regs_log = accept ? dec_field_regs_log : field_regs_log_reg;
+  wire [3:0] cur_data_regs = accept ? dec_data_regs : data_regs_reg;
+  wire [3:0] cur_index_regs = accept ? dec_index_regs : index_regs_reg;
+
+  wire launch_some = (s_req_vstart < dec_evl);
+  wire launch_direct = launch_some && ~dec_indexed && (s_req_vstart == {VLW{1'b0}});
+  wire launch_pending = launch_some && ~launch_direct;
+
   // ---------------------------------------------------------------------------------------
   // OPERANDS
   // ---------------------------------------------------------------------------------------
-  wire [        `TRI_VLEN-1:0] mask;
-  wire                         mask_valid;
+  wire [`TRI_VLEN-1:0] mask;
+  wire mask_valid;
   wire [`TRI_VLSU_GROUP_W-1:0] index_copy;
-  wire [                  7:0] index_valid;
+  wire [7:0] index_valid;
   wire [`TRI_VLSU_GROUP_W-1:0] data_copy;
-  wire [                  7:0] data_valid;
-  wire                         index_done;
-  wire                         reads_done;
+  wire [7:0] data_valid;
+  wire index_done;
+  wire reads_done;
 
   tri_vlsu_operand u_operand (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (start_reg),
-      .masked        (masked_reg),
-      .indexed       (indexed_reg),
-      .store         (store_reg),
-      .vd            (vd_reg),
-      .vs2           (vs2_reg),
-      .fields        (fields_reg),
-      .field_regs_log(field_regs_log_reg),
-      .data_regs     (data_regs_reg),
-      .index_regs    (index_regs_reg),
+      .start         (accept),
+      .masked        (cur_masked),
+      .indexed       (cur_indexed),
+      .store         (cur_store),
+      .vd            (cur_vd),
+      .vs2           (cur_vs2),
+      .fields        (cur_fields),
+      .field_regs_log(cur_field_regs_log),
+      .data_regs     (cur_data_regs),
+      .index_regs    (cur_index_regs),
       .m_rd_valid    (m_rd_valid),
       .s_rd_grant    (s_rd_grant),
       .m_rd_reg      (m_rd_reg),
@@ -258,6 +274,11 @@ module tri_vlsu #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start_reg),
+      .launch         (accept),
+      .launch_direct  (launch_direct),
+      .launch_pending (launch_pending),
+      .launch_addr    (s_req_rs1),
+      .launch_elem    (s_req_vstart),
       .kill           (kill),
       .base           (base_reg),
       .stride         (stride_reg),
@@ -481,7 +502,6 @@ module tri_vlsu #(
   reg range_sent_reg;
   reg fast_seen_reg;
   reg clean_reg;
-  reg done_reg;
   reg range_reg;
   reg [31:0] range_first_reg;
   reg [31:0] range_last_reg;
@@ -494,7 +514,7 @@ module tri_vlsu #(
 
   assign finish = running && seq_done && ~c_valid_reg && ~q_valid_reg && reads_done &&
       rsp_empty && (clean_sent_reg || stopped_reg) && range_sent_reg &&
-      (fast_seen_reg || fast_valid) && ~done_reg;
+      (fast_seen_reg || fast_valid);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -545,13 +565,11 @@ module tri_vlsu #(
   always @(posedge clk) begin
     if (!rst_n) begin
       clean_reg       <= 1'b0;
-      done_reg        <= 1'b0;
       range_reg       <= 1'b0;
       range_first_reg <= 32'd0;
       range_last_reg  <= 32'd0;
     end else begin
       clean_reg <= clean_now;
-      done_reg  <= finish;
       range_reg <= range_now;
       if (range_now) begin
         range_first_reg <= first_byte;
@@ -560,9 +578,9 @@ module tri_vlsu #(
     end
   end
 
-  assign m_done            = done_reg;
+  assign m_done            = finish;
   assign m_clean_valid     = clean_reg;
-  assign m_done_valid      = done_reg;
+  assign m_done_valid      = finish;
   assign m_done_fault      = stopped_reg && ~trim_reg;
   assign m_done_trim       = trim_reg;
   assign m_done_misaligned = misaligned_reg;
@@ -583,7 +601,7 @@ module tri_vlsu #(
       .rst_n        (rst_n),
       .hold         (running && indexed_reg && range_sent_reg),
       .hold_store   (store_reg),
-      .finishing    (done_reg),
+      .finishing    (finish),
       .base         (base_reg),
       .index_copy   (index_copy),
       .index_regs   (index_regs_reg),

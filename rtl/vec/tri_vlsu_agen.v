@@ -6,6 +6,11 @@ module tri_vlsu_agen (
     input  wire                         rst_n,
     // instruction, held while it runs
     input  wire                         start,
+    input  wire                         launch,
+    input  wire                         launch_direct,
+    input  wire                         launch_pending,
+    input  wire [                 31:0] launch_addr,
+    input  wire [    `TRI_VEC_VL_W-1:0] launch_elem,
     input  wire                         kill,
     input  wire [                 31:0] base,
     input  wire [                 31:0] stride,
@@ -237,10 +242,9 @@ module tri_vlsu_agen (
   wire [31:0] following_addr = packing ? packed_addr : ~field_last ? field_addr :
                                indexed ? index_addr : stride_addr;
 
+  // A plain access starting at element 0 loads its first step when the instruction is accepted.
   // The first step of an indexed access waits for its index, and one starting past element 0
   // waits for the start address of the setup.
-  wire vstart_zero = (vstart == {VLW{1'b0}});
-  wire load_at_start = ~empty && ~indexed && vstart_zero;
   wire load_first = pending_reg && ~kill && (indexed ? index_ready : setup2_reg);
   wire [31:0] first_addr = indexed ? index_addr : start_sum_reg[31:0];
 
@@ -252,13 +256,13 @@ module tri_vlsu_agen (
       s_field_reg     <= 3'd0;
       s_addr_reg      <= 32'd0;
       s_elem_addr_reg <= 32'd0;
-    end else if (start) begin
-      pending_reg     <= ~empty && ~load_at_start;
-      s_valid_reg     <= load_at_start;
-      s_elem_reg      <= vstart;
+    end else if (launch) begin
+      pending_reg     <= launch_pending;
+      s_valid_reg     <= launch_direct;
+      s_elem_reg      <= launch_elem;
       s_field_reg     <= 3'd0;
-      s_addr_reg      <= base;
-      s_elem_addr_reg <= base;
+      s_addr_reg      <= launch_addr;
+      s_elem_addr_reg <= launch_addr;
     end else if (kill) begin
       pending_reg <= 1'b0;
       s_valid_reg <= 1'b0;
@@ -301,7 +305,7 @@ module tri_vlsu_agen (
   assign step_be         = byte_bits << s_addr_reg[1:0];
   assign step_wdata      = data_twice[31:0];
   assign step_reg_last   = (reg_end == 5'd16) || (elem_after >= evl);
-  assign seq_done        = ~pending_reg && ~s_valid_reg && ~start;
+  assign seq_done        = ~pending_reg && ~s_valid_reg && ~launch;
 
   /* verilator lint_off UNUSEDSIGNAL */  // positions stay below 128 bytes and the sums below 2^41
   wire unused_agen = ^{elem_pos[8:7], index_pos[8:7], evl_left[8:3], reg_room[4:3],

@@ -92,7 +92,7 @@ module tri_vlsu_probe (
   // while the core drops the request it has just had answered. A scan stops without an answer
   // when the probe is withdrawn or the access finishes, because done releases the waiting
   // access, and a probe still held after that is answered as a miss from the idle state. For
-  // the same reason a probe is not taken in the cycle the unit reports done.
+  // the same reason no probe is taken or answered in the cycle the unit reports done.
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= StateIdle;
@@ -118,7 +118,7 @@ module tri_vlsu_probe (
         end
         StateScan: begin
           count_reg <= count_reg + 3'd1;
-          if (!s_probe_valid || !hold) begin
+          if (!s_probe_valid || !hold || finishing) begin
             state_reg <= StateIdle;
           end else if (slice_hit || last_slice) begin
             state_reg <= StateRest;
