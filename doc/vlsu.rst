@@ -10,7 +10,7 @@ element order. Its ports are listed in ``units.rst``. The rules the software see
 Design
 ------
 
-We split the unit into six modules.
+We split the unit into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +208,10 @@ Otherwise the first cycle computes 4w + 3 - rs1, one index register follows per 
 the answer comes in the cycle after the register that hit or the last register, at most nine
 cycles after the probe is first seen. The probe ignores ``s_probe_valid`` in the cycle after an
 answer, while the core drops the request it has just had answered.
+
+Done releases every scalar access that waits on the access, so no probe is taken or answered
+in the done cycle. A scan still running then ends without an answer, and a probe that stays
+raised after done is answered as a miss.
 
 Requests
 --------

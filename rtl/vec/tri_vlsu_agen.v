@@ -305,7 +305,7 @@ module tri_vlsu_agen (
   assign step_be         = byte_bits << s_addr_reg[1:0];
   assign step_wdata      = data_twice[31:0];
   assign step_reg_last   = (reg_end == 5'd16) || (elem_after >= evl);
-  assign seq_done        = ~pending_reg && ~s_valid_reg && ~launch;
+  assign seq_done        = ~pending_reg && ~s_valid_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // positions stay below 128 bytes and the sums below 2^41
   wire unused_agen = ^{elem_pos[8:7], index_pos[8:7], evl_left[8:3], reg_room[4:3],

@@ -146,7 +146,7 @@ module tri_vlsu_operand (
   assign m_rd_valid = (phase_reg != PhaseIdle);
   assign m_rd_reg   = reg_reg;
   assign m_rd_last  = last_reg;
-  assign reads_done = (phase_reg == PhaseIdle) && ~start;
+  assign reads_done = (phase_reg == PhaseIdle);
 
   // COPIES
   wire               grant_mask = s_rd_grant && from_mask;
