@@ -97,6 +97,12 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f -d $(BUILD)/formal/addr_map dv/formal/addr_map/addr_map.sby
 
+# Bounded check and covers of the vector response unit, outside CI (about ten minutes)
+formal-vlsu-rsp:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/vlsu_rsp_bmc dv/formal/vlsu_rsp/vlsu_rsp.sby bmc
+	sby -f -d $(BUILD)/formal/vlsu_rsp_cover dv/formal/vlsu_rsp/vlsu_rsp.sby cover
+
 # MUTANTS
 mutants:
 	bash dv/mutants/run.sh $(CI_MUTANTS)
