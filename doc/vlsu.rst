@@ -250,3 +250,218 @@ holes inside a word sends one request per run of active elements. Done follows o
 the last response is retired, and tri_vec offers the next instruction one cycle after done,
 so two back-to-back instructions are separated by the response latency plus about five
 cycles.
+
+Responses
+---------
+
+tri_vlsu_rsp takes the responses of the unit's requests, which come back in any order and
+several in one cycle, and turns them into register writes in request order. It holds one entry
+per tag. The front end allocates the tags in order around the circle of 16, one in each cycle
+at most, and loads the request with the tag into its output register in the same cycle. The
+entry then holds the placement of the access until its response has been written.
+
+.. list-table:: Entry of one tag
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - load
+     - 1
+     - The response data is written back (a store is only acknowledged)
+   * - reg
+     - 5
+     - Register written
+   * - reg_offset
+     - 4
+     - First register byte written
+   * - word_offset
+     - 2
+     - First byte of the response word that is used
+   * - bytes
+     - 3
+     - Number of contiguous bytes, 1 to 4
+   * - reg_last
+     - 1
+     - Last write of the register by this instruction
+   * - addr
+     - 30
+     - Word address, reported on a bus error
+   * - done
+     - 1
+     - The response has arrived
+   * - data, err
+     - 32, 1
+     - Response word and error flag
+
+.. list-table:: tri_vlsu_rsp ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - alloc_ready
+     - out
+     - 1
+     - Registered. Fewer than 16 entries are in use
+   * - alloc_tag
+     - out
+     - 4
+     - Tag of the next allocation, the next one in sequence
+   * - alloc_valid
+     - in
+     - 1
+     - An entry is allocated for a request with tag ``alloc_tag``. Only while ``alloc_ready``
+   * - alloc_load, alloc_reg, alloc_reg_offset, alloc_word_offset, alloc_bytes, alloc_reg_last,
+       alloc_addr
+     - in
+     - 1, 5, 4, 2, 3, 1, 30
+     - Entry fields as in the table above
+   * - s_mem_rsp_valid, s_mem_rsp
+     - in
+     - 24, 24 x ``TRI_RSP_W``
+     - Response lanes, never refused. The entry is selected by the low four tag bits
+   * - m_wr_valid / s_wr_grant
+     - out / in
+     - 1
+     - Register write of one load entry, held until granted
+   * - m_wr_reg, m_wr_data, m_wr_be, m_wr_last
+     - out
+     - 5, 128, 16, 1
+     - Register, data, byte enables and ``reg_last`` of the entry
+   * - empty
+     - out
+     - 1
+     - Registered. No entry is in use and no write is waiting
+   * - buserr_valid, buserr_addr
+     - out
+     - 1, 32
+     - An entry with an error response retired, and the byte address of its word
+
+Operation
+~~~~~~~~~
+
+We register the 24 response lanes first. In the next cycle each entry compares its tag with the
+tag of every valid lane and takes the word of the lane that matches. Tags are unique while in
+flight, so at most one lane matches an entry, and an AND-OR of the 24 lanes selects the word
+without priority logic. Any number of responses, up to the 16 in flight, can be taken in one
+cycle.
+
+The head pointer walks the entries in tag order and retires one entry per cycle as soon as its
+response is there. A load entry moves into the write register, which presents it on
+``m_wr_*`` until ``s_wr_grant``. The write register is refilled in the cycle of the grant, so
+loads stream at one write per cycle while the grant stays high. A store entry retires without
+a write and does not wait for the write register. A retired entry frees its tag, and
+``alloc_ready`` rises in the next cycle.
+
+The write places the used bytes of the response word at the register bytes of the entry. Byte
+j of the register takes byte (j - reg_offset + word_offset) mod 4 of the word, so the word is
+rotated by (word_offset - reg_offset) mod 4 bytes and repeated across the four slots of the
+register, and ``m_wr_be`` enables ``bytes`` bytes from ``reg_offset``. Bytes that are not
+enabled carry copies of the word.
+
+.. list-table:: Response pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - Response on a lane
+   * - t+1
+     - Lane registers, tag compare and capture into the entry
+   * - t+2
+     - The entry is done and can retire into the write register (a store leaves here)
+   * - t+3
+     - ``m_wr_valid`` at the earliest
+
+``empty`` and ``alloc_ready`` are registers computed from the next count of entries in use and
+the next state of the write register. ``empty`` therefore falls in the cycle after an
+allocation, and rises in the cycle after the last store retired or the last write was granted.
+The front end raises its done reports once it has allocated its last request and ``empty`` is
+high in a later cycle.
+
+Bus errors
+~~~~~~~~~~
+
+A response with ``err`` set is captured like any other, and a load writes whatever data came
+back. When the entry retires, ``buserr_valid`` pulses for one cycle with the byte address of
+the entry's word. The reports come in tag order, at most one per cycle, and at the latest in
+the cycle in which ``empty`` rises, so the core sees the bus error no later than the done
+report.
+
+Timing and size
+~~~~~~~~~~~~~~~
+
+Every output of tri_vlsu_rsp is a register, and the only inputs that reach logic in their own
+cycle are the allocation fields (into the entry registers) and ``s_wr_grant`` (into the head
+pointer, the entry valid bits and the write register enable). The capture runs from the lane
+registers, and the retire path is a 16-way select of the head entry and the byte rotation.
+
+.. list-table:: ``make synth BLOCK=tri_vlsu_rsp`` (ASAP7, 3.0 ns)
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Setup slack, slow corner (WC)
+     - 2142.6 ps
+   * - Worst register to register path
+     - head pointer to the bus error address, 2418.9 ps slack
+   * - Hold slack, fast corner (BC)
+     - 23.2 ps
+   * - Standard cells
+     - 22,073, of which 2,293 flops
+   * - Area
+     - 2,799 um2
+
+Most of the area is the capture, 16 entries by 24 lanes by 33 bits of AND-OR. The lane
+registers add 888 flops and one cycle of latency. They keep the crossbar's source compare,
+which is shared by the four units of a tile, out of the capture path.
+
+Verification
+~~~~~~~~~~~~
+
+Two bound checkers watch the responses. ``tri_vlsu_rsp_checker`` sits on tri_vlsu_rsp
+(allocation rules, one response per tag, entry count, empty, write hold). ``tri_vlsu_checker``
+sits on tri_vlsu and sees only its ports. It holds the request while ``m_mem_req_ready`` is
+low, reuses a tag only after its entry retired, issues tags in sequence, accepts one response
+per request and none for a tag not in flight, writes the loads in tag order with the data of
+their responses, and reports done only after the last response, the last write and the last
+bus error. Every property is a single clocked expression, so a formal tool can read both
+checkers.
+
+``make unit-vlsursp`` runs tri_vlsu_rsp alone against a model in the testbench, with both
+bound checkers (``tri_vlsu_rsp_checker`` and ``tri_vlsu_checker``, the latter fed with each
+allocation as its request). The model draws the placement, data and error of every access at
+allocation and computes the expected writes and bus errors from them.
+
+.. list-table:: Unit test cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checked
+   * - random_order
+     - 3000 accesses, 70% loads, random delays of 1 to 30 cycles, up to 24 lanes per cycle,
+       grant 70% of cycles, 5% errors
+     - Every write (register, enabled bytes, data, last) in order, writes held while not
+       granted, bus error addresses in order, tags in sequence, empty
+   * - all_lanes
+     - 20 rounds of 16 accesses held back and then answered in one cycle on 16 lanes
+     - As above, and 16 tags in flight with ``alloc_ready`` low
+   * - backpressure
+     - 800 loads with the grant in 15% of cycles
+     - As above
+   * - stores_errors
+     - 800 accesses, 80% stores, 40% errors
+     - As above
+   * - stream
+     - 400 loads answered in order after 9 cycles, grant always high
+     - 400 writes in 400 consecutive cycles
+
+``make formal-vlsu-rsp`` (outside CI) reads tri_vlsu_rsp and its checker into SymbiYosys. The
+checker's rules on the inputs (allocation only while ready, legal byte counts, responses only
+for waiting tags and one per tag) become assumptions, and its other properties stay
+assertions. A bounded check of 22 cycles, enough to fill all 16 entries, finds no failing
+assertion, and three covers reach a full unit, a write after it was full and ``alloc_ready``
+rising again. The bound is not a proof for longer runs.

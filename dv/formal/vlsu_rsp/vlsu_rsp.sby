@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 22
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
