@@ -8,6 +8,7 @@ module tri_vlsu_rsp_checker (
     input logic       alloc_ready,
     input logic [3:0] alloc_tag,
     input logic       alloc_valid,
+    input logic       alloc_load,
     input logic [3:0] alloc_reg_offset,
     input logic [1:0] alloc_word_offset,
     input logic [2:0] alloc_bytes,
@@ -67,8 +68,9 @@ module tri_vlsu_rsp_checker (
   a_alloc_tag_free :
   assert property (@(posedge clk) !rst_n || !alloc_valid || !waiting_reg[alloc_tag]);
 
+  // the placement is used by loads only
   a_alloc_bytes :
-  assert property (@(posedge clk) !rst_n || !alloc_valid || (alloc_bytes >= 3'd1 &&
+  assert property (@(posedge clk) !rst_n || !alloc_valid || !alloc_load || (alloc_bytes >= 3'd1 &&
       alloc_bytes <= 3'd4 && {1'b0, alloc_word_offset} + alloc_bytes <= 3'd4 &&
       {1'b0, alloc_reg_offset} + {2'b00, alloc_bytes} <= 5'd16));
 
@@ -119,6 +121,7 @@ bind tri_vlsu_rsp tri_vlsu_rsp_checker u_tri_vlsu_rsp_checker (
     .alloc_ready      (alloc_ready),
     .alloc_tag        (alloc_tag),
     .alloc_valid      (alloc_valid),
+    .alloc_load       (alloc_load),
     .alloc_reg_offset (alloc_reg_offset),
     .alloc_word_offset(alloc_word_offset),
     .alloc_bytes      (alloc_bytes),
