@@ -414,9 +414,11 @@ registers, and the retire path is a 16-way select of the head entry and the byte
    * - Area
      - 2,799 um2
 
-Most of the area is the capture, 16 entries by 24 lanes by 33 bits of AND-OR. The lane
-registers add 888 flops and one cycle of latency. They keep the crossbar's source compare,
-which is shared by the four units of a tile, out of the capture path.
+Most of the area is the capture, 16 entries by 24 lanes by 33 bits of AND-OR. tri_vlsu_rsp
+is about 40% of the 55,459 cells of the whole unit (``make synth BLOCK=tri_vlsu``). The lane
+registers add 888 flops and one cycle of latency. They end the path that starts at a bank
+response and passes the crossbar's source compare, which the four units of a tile share, so
+the capture starts from flops.
 
 Verification
 ~~~~~~~~~~~~
