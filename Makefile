@@ -97,7 +97,7 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f -d $(BUILD)/formal/addr_map dv/formal/addr_map/addr_map.sby
 
-# Bounded check and covers of the vector response unit, outside CI (about ten minutes)
+# Bounded check and covers of the vector response unit, outside CI (about seven minutes)
 formal-vlsu-rsp:
 	@mkdir -p $(BUILD)/formal
 	sby -f -d $(BUILD)/formal/vlsu_rsp_bmc dv/formal/vlsu_rsp/vlsu_rsp.sby bmc
