@@ -6,3 +6,5 @@
 -y rtl/core
 -y rtl/lib
 dv/unit/vlsu/tb_vlsu.sv
+dv/checkers/tri_vlsu_checker.sv
+dv/checkers/tri_vlsu_rsp_checker.sv

@@ -220,6 +220,7 @@ module tb_vlsu;
   );
 
   // TEST STATE
+  bit verbose = $test$plusargs("verbose");
   int passed = 0;
   int failed = 0;
   string case_name = "reset";
@@ -239,6 +240,7 @@ module tb_vlsu;
   int rd_delay_max = 3;
   int wr_delay_max = 3;
   int drain_cycles = 12;
+  int lat_min = 0;
 
   // Scratchpad: the model keeps logical words, the bank model physical {row, bank} words
   bit [31:0] ref_mem[SPM_WORDS];
@@ -581,6 +583,9 @@ module tb_vlsu;
   int inflight = 0;
   int max_inflight = 0;
   int want_inflight = 0;
+  int multi_rsp_cycles = 0;
+  int out_of_order = 0;
+  int tag_order[$];
   bit [31:0] buserr_seen[$];
   bit mem_ready_reg = 1'b0;
   int req_hold_cycles = 0;
@@ -605,10 +610,16 @@ module tb_vlsu;
       bit [LANES*`TRI_RSP_W-1:0] rsp_next;
 
       // Responses delivered in this cycle
+      if ($countones(s_mem_rsp_valid) > 1) multi_rsp_cycles++;
       for (int i = 0; i < LANES; i++) begin
         if (s_mem_rsp_valid[i]) begin
           int tag;
           tag = int'(s_mem_rsp[i*`TRI_RSP_W+`TRI_RSP_TAG_LSB+:4]);
+          if (tag_order.size() != 0 && tag_order[0] != tag) out_of_order++;
+          foreach (tag_order[j]) if (tag_order[j] == tag) begin
+            tag_order.delete(j);
+            break;
+          end
           tag_busy[tag] = 1'b0;
           inflight--;
         end
@@ -647,6 +658,7 @@ module tb_vlsu;
         be = m_mem_req[`TRI_REQ_BE_LSB+:4];
         if (tag_busy[tag]) error($sformatf("tag %0d issued while in flight", tag));
         tag_busy[tag] = 1'b1;
+        tag_order.push_back(tag);
         inflight++;
         if (inflight > max_inflight) max_inflight = inflight;
         if (inflight > TAGS) error($sformatf("%0d requests in flight", inflight));
@@ -664,10 +676,10 @@ module tb_vlsu;
             (op == `TRI_OP_WRITE ? 32'd0 : word);
         p.tag = tag;
         if (bank / `TRI_BANKS_PER_TILE == TILE_ID) begin
-          lat = rnd_range(1, 1 + lat_local_max);
+          lat = rnd_range(1 + lat_min, 1 + lat_min + lat_local_max);
           p.lane = bank % `TRI_BANKS_PER_TILE;
         end else begin
-          lat = rnd_range(4, 4 + lat_remote_max);
+          lat = rnd_range(4 + lat_min, 4 + lat_min + lat_remote_max);
           p.lane = `TRI_BANKS_PER_TILE + (bank / `TRI_BANKS_PER_TILE) * `TRI_LINK_LANES +
               rnd_range(0, `TRI_LINK_LANES - 1);
         end
@@ -816,31 +828,57 @@ module tb_vlsu;
   bit [29:0] probe_words[$];
   desc_t cur;
 
-  function automatic bit probe_expect(bit [29:0] word, bit store);
-    int fields;
-    if (!store && !cur.store) return 1'b0;
-    fields = fields_of(cur);
+  // 1: a performed element field touches the word, 2: only fields that fault or follow a
+  // fault do, so either answer is safe, 0: nothing of the access touches it
+  function automatic int probe_expect(bit [29:0] word, bit store);
+    int result;
+    if (!store && !cur.store) return 0;
+    result = 0;
     for (int e = 0; e < evl_of(cur); e++) begin
       if (!active(cur, e)) continue;
-      for (int f = 0; f < fields; f++) begin
+      for (int f = 0; f < fields_of(cur); f++) begin
         bit [31:0] a;
         a = elem_addr(cur, e, f);
-        for (int b = 0; b < cur.eew; b++) if (((a + b) >> 2) == {2'b00, word}) return 1'b1;
+        for (int b = 0; b < cur.eew; b++) if (((a + b) >> 2) == {2'b00, word}) result = 2;
       end
     end
-    return 1'b0;
+    foreach (accs[i]) begin
+      if (accs[i].optional) continue;
+      if ((accs[i].addr >> 2) == {2'b00, word}) return 1;
+    end
+    return result;
   endfunction
 
   bit probe_answer = 1'b0;
   bit probe_answer_hit = 1'b0;
+  bit probe_answer_late = 1'b0;
+  bit probe_busy = 1'b0;
+  bit done_before_probe = 1'b0;
 
+  // An answer after done_valid concerns an access the core no longer waits for
   always @(posedge clk) begin
     if (rst_n && m_probe_done) begin
       if (!s_probe_valid) error("probe answer without a probe");
       probe_answer = 1'b1;
       probe_answer_hit = m_probe_hit;
+      probe_answer_late = done_before_probe;
     end
+    if (rst_n && m_done_valid) done_before_probe = 1'b1;
   end
+
+  // The first active element field touching the word, for the failure line
+  function automatic string probe_witness(bit [29:0] word);
+    for (int e = 0; e < evl_of(cur); e++) begin
+      if (!active(cur, e)) continue;
+      for (int f = 0; f < fields_of(cur); f++) begin
+        bit [31:0] a;
+        a = elem_addr(cur, e, f);
+        if ((a >> 2) == {2'b00, word} || ((a + cur.eew - 1) >> 2) == {2'b00, word})
+          return $sformatf("element %0d field %0d at %h", e, f, a);
+      end
+    end
+    return "no active element touches it";
+  endfunction
 
   initial begin
     s_probe_valid = 1'b0;
@@ -852,8 +890,9 @@ module tb_vlsu;
           chance(50)) begin
         bit [29:0] word;
         bit store;
-        bit expect_hit;
+        int expect_hit;
         int waited;
+        probe_busy = 1'b1;
         word = probe_words[rnd_range(0, probe_words.size() - 1)];
         store = chance(50);
         expect_hit = probe_expect(word, store);
@@ -864,21 +903,23 @@ module tb_vlsu;
         waited = 0;
         forever begin
           @(negedge clk);
-          if (probe_answer || done_valid_count != 0) break;
+          if (probe_answer) break;
           waited++;
           if (waited > PROBE_TIMEOUT) begin
             error($sformatf("probe of word %h not answered in %0d cycles", word, PROBE_TIMEOUT));
             break;
           end
         end
-        if (probe_answer) begin
+        if (probe_answer && !probe_answer_late) begin
           probes_answered++;
           if (probe_answer_hit) probes_hit++;
-          if (probe_answer_hit !== expect_hit)
-            error($sformatf("probe of word %h (%s) answered hit %0b, expected %0b", word,
-                            store ? "store" : "load", probe_answer_hit, expect_hit));
+          if (expect_hit != 2 && probe_answer_hit !== expect_hit[0])
+            error($sformatf("probe of word %h (%s) answered hit %0b, expected %0b (%s)", word,
+                            store ? "store" : "load", probe_answer_hit, expect_hit,
+                            probe_witness(word)));
         end
         s_probe_valid = 1'b0;
+        probe_busy = 1'b0;
       end
     end
   end
@@ -898,6 +939,7 @@ module tb_vlsu;
     rd_last_seen = '0;
     wr_last_seen = '0;
     max_inflight = 0;
+    done_before_probe = 1'b0;
     wr_max_seq = -1;
     for (int i = 0; i < NREGS * VLENB; i++) wr_count[i] = 0;
   endtask
@@ -932,6 +974,7 @@ module tb_vlsu;
 
     case_name = name;
     case_errors = 0;
+    if (verbose) $display("[%0t] %s: %s", $time, name, form_name(d));
     cur = d;
     last_desc = d;
     build_reference(d);
@@ -986,13 +1029,14 @@ module tb_vlsu;
     if (waited >= INSTR_TIMEOUT) error($sformatf("no completion in %0d cycles (done %0d, done_valid %0d)",
                                                  INSTR_TIMEOUT, done_count, done_valid_count));
     probe_enable = 1'b0;
+    while (probe_busy) @(negedge clk);
     repeat (drain_cycles) @(negedge clk);
 
     // Completion reports
     if (done_count != 1) error($sformatf("%0d done pulses", done_count));
     if (done_valid_count != 1) error($sformatf("%0d done_valid pulses", done_valid_count));
     if (pend_at_done != 0) error($sformatf("done_valid with %0d requests unanswered", pend_at_done));
-    if (s_req_ready !== 1'b1) error("not ready for the next instruction after done");
+    if (drain_cycles >= 12 && s_req_ready !== 1'b1) error("not ready for a new instruction while idle");
     if (got_fault !== exp_fault || got_trim !== exp_trim)
       error($sformatf("done fault %0b trim %0b, expected fault %0b trim %0b", got_fault, got_trim,
                       exp_fault, exp_trim));

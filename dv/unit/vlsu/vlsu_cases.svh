@@ -433,13 +433,15 @@
     desc_t d;
     // 32 word requests with slow responses fill all 16 tags
     for (int st = 0; st < 2; st++) begin
-      bus_knobs(100, 60, 60, 0, 0);
+      bus_knobs(100, 10, 10, 0, 0);
+      lat_min = 40;
       want_inflight = TAGS;
       d = plain(st[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h0400);
       scramble_regs();
       run_instr(d, $sformatf("tags_in_flight_%s", st ? "st" : "ld"));
       $display("tags_in_flight_%s: %0d requests in flight at most", st ? "st" : "ld", max_inflight);
       want_inflight = 0;
+      lat_min = 0;
     end
     // Out-of-order responses: short latency on far banks, long on near ones
     bus_knobs(100, 40, 4, 0, 0);
@@ -814,6 +816,8 @@
     run_segments();
     run_random(random_count);
 
+    $display("responses: %0d cycles with several, %0d out of issue order", multi_rsp_cycles,
+             out_of_order);
     $display("vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
