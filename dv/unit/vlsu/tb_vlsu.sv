@@ -4,6 +4,7 @@
 
 module tb_vlsu;
 
+  parameter int ENABLE_PMP = 1;
   localparam int HART_ID = 5;
   localparam int TILE_ID = HART_ID / `TRI_CORES_PER_TILE;
   localparam bit [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT;
@@ -14,7 +15,8 @@ module tb_vlsu;
   localparam int LANES = `TRI_VLSU_RSP_LANES;
   localparam int TAGS = 16;
   localparam int INSTR_TIMEOUT = 20000;
-  localparam int PROBE_TIMEOUT = 32;
+  localparam int PROBE_TIMEOUT = 10;
+  localparam int RATE_SLACK = 3;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
 
@@ -163,7 +165,7 @@ module tb_vlsu;
   tri_vlsu #(
       .HART_ID    (HART_ID),
       .WINDOW_BASE(WINDOW_BASE),
-      .ENABLE_PMP (1)
+      .ENABLE_PMP (ENABLE_PMP)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -291,6 +293,7 @@ module tb_vlsu;
   // PMP MODEL
   // Priority, TOR, NA4 and NAPOT with a 4-byte grain, and M mode passing without a locked match.
   function automatic bit pmp_allows(bit [31:0] addr, int nbytes, bit store);
+    if (ENABLE_PMP == 0) return 1'b1;
     for (int i = 0; i < 8; i++) begin
       bit [7:0] cfg;
       int matched;
@@ -583,6 +586,7 @@ module tb_vlsu;
   int inflight = 0;
   int max_inflight = 0;
   int want_inflight = 0;
+  bit want_rate = 1'b0;
   int multi_rsp_cycles = 0;
   int out_of_order = 0;
   int tag_order[$];
@@ -709,6 +713,15 @@ module tb_vlsu;
   // Bus errors reported by the unit
   always @(posedge clk) if (rst_n && buserr_valid) buserr_seen.push_back(buserr_addr);
 
+  // Registers tri_vec reserves for the instruction: the data group, the index group and v0
+  function automatic bit in_footprint(desc_t d, int r);
+    int span;
+    span = (d.form == F_WHOLE) ? d.whole_n : (d.form == F_MASK ? 1 : field_regs(d) * d.nf);
+    if (r >= d.vd && r < d.vd + span) return 1'b1;
+    if (d.form == F_INDEXED && r >= d.vs2 && r < d.vs2 + index_regs(d)) return 1'b1;
+    return !d.vm && r == 0;
+  endfunction
+
   // REGISTER FILE MODEL
   int rd_wait = 0;
   int wr_wait = 0;
@@ -731,6 +744,7 @@ module tb_vlsu;
       if (m_rd_valid) begin
         if (rd_wait == 0) begin
           reads++;
+          if (!in_footprint(cur, m_rd_reg)) error($sformatf("read of v%0d outside the footprint", m_rd_reg));
           if (rd_last_seen[m_rd_reg]) error($sformatf("v%0d read after its last read", m_rd_reg));
           if (m_rd_last) rd_last_seen[m_rd_reg] = 1'b1;
           rd_wait <= rnd_range(0, rd_delay_max);
@@ -1071,6 +1085,10 @@ module tb_vlsu;
       end
     end
 
+    if (want_rate && log_reqs.size() > 1 &&
+        log_reqs[$].cycle - log_reqs[0].cycle > log_reqs.size() - 1 + RATE_SLACK)
+      error($sformatf("%0d requests took %0d cycles from the first to the last", log_reqs.size(),
+                      log_reqs[$].cycle - log_reqs[0].cycle + 1));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 

@@ -260,11 +260,13 @@
   endtask
 
   task automatic random_knobs();
-    case (rnd_range(0, 3))
+    case (rnd_range(0, 4))
       0: bus_knobs(100, 0, 0, 0, 0);
       1: bus_knobs(rnd_range(20, 90), rnd_range(0, 20), rnd_range(0, 30), rnd_range(0, 4),
                    rnd_range(0, 4));
       2: bus_knobs(rnd_range(60, 100), rnd_range(10, 60), rnd_range(10, 60), 0, rnd_range(0, 8));
+      3: bus_knobs(rnd_range(50, 100), rnd_range(0, 6), rnd_range(0, 10), rnd_range(0, 20),
+                   rnd_range(0, 20));
       default: bus_knobs(70, 6, 10, 3, 3);
     endcase
   endtask
@@ -448,6 +450,37 @@
     d = plain(1'b0, 1, `TRI_VLMUL_8, 128, WINDOW_BASE + 32'h1002);
     scramble_regs();
     run_instr(d, "reorder_ld_sew8_packed");
+    random_knobs();
+  endtask
+
+  // One request per cycle with an always-ready crossbar, immediate grants and no mask
+  task automatic run_rate();
+    desc_t d;
+    bus_knobs(100, 0, 0, 0, 0);
+    want_rate = 1'b1;
+    for (int st = 0; st < 2; st++) begin
+      d = plain(st[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'hb000);
+      scramble_regs();
+      run_instr(d, $sformatf("rate_unit_%s", st ? "st" : "ld"));
+      d = plain(st[0], 1, `TRI_VLMUL_4, 64, WINDOW_BASE + 32'hb200);
+      run_instr(d, $sformatf("rate_unit_sew8_%s", st ? "st" : "ld"));
+      d = plain(st[0], 2, `TRI_VLMUL_4, 32, WINDOW_BASE + 32'hb400);
+      d.form = F_STRIDED;
+      d.rs2 = -32'd36;
+      run_instr(d, $sformatf("rate_strided_%s", st ? "st" : "ld"));
+      d = plain(st[0], 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'hb800);
+      d.form = F_STRIDED;
+      d.rs2 = 32'd64;
+      d.nf = 4;
+      run_instr(d, $sformatf("rate_segment4_%s", st ? "st" : "ld"));
+      d = plain(st[0], 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'hc000);
+      d.form = F_INDEXED;
+      d.idx_eew = 2;
+      d.vs2 = 2;
+      for (int e = 0; e < 16; e++) set_index(d, e, 32'(4 * ((e * 37) % 512)));
+      run_instr(d, $sformatf("rate_indexed_%s", st ? "st" : "ld"));
+    end
+    want_rate = 1'b0;
     random_knobs();
   endtask
 
@@ -714,6 +747,49 @@
     end else passed++;
   endtask
 
+  // Register groups that legally share registers
+  task automatic run_overlap();
+    desc_t d;
+    bus_knobs(70, 6, 10, 3, 3);
+    // Indexed load over its own index group (index EEW equals SEW)
+    d = plain(1'b0, 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'hd000);
+    d.form = F_INDEXED;
+    d.idx_eew = 4;
+    d.vd = 6;
+    d.vs2 = 6;
+    scramble_regs();
+    for (int e = 0; e < 8; e++) set_index(d, e, 32'(4 * ((e * 11) % 64)));
+    run_instr(d, "indexed_ld_over_own_index");
+    // Indexed store whose data group is its index group
+    d.store = 1'b1;
+    for (int e = 0; e < 8; e++) set_index(d, e, 32'(4 * ((e * 13) % 64)));
+    run_instr(d, "indexed_st_data_is_index");
+    // Masked store of v0 itself
+    d = plain(1'b1, 1, `TRI_VLMUL_1, 16, WINDOW_BASE + 32'hd100);
+    d.vm = 1'b0;
+    d.vd = 0;
+    rf[0][0] = 32'h1234_5f6f;
+    run_instr(d, "masked_st_of_v0");
+    // Loads into v0
+    d = plain(1'b0, 1, `TRI_VLMUL_1, 16, WINDOW_BASE + 32'hd200);
+    d.form = F_MASK;
+    d.vd = 0;
+    d.vl = 100;
+    run_instr(d, "vlm_into_v0");
+    d = plain(1'b0, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'hd300);
+    d.vd = 0;
+    run_instr(d, "unmasked_ld_into_v0");
+    // Misaligned whole-register load
+    d = plain(1'b0, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'hd402);
+    d.form = F_WHOLE;
+    d.whole_n = 2;
+    d.vd = 2;
+    run_instr(d, "whole2_ld_misaligned");
+    d.vstart = 5;
+    d.rs1 = WINDOW_BASE + 32'h7_fff0;
+    run_instr(d, "whole2_ld_vstart_past_spm_end");
+  endtask
+
   task automatic run_one_bank();
     desc_t d;
     // Indexed store with every element in one bank, then loads of the same words
@@ -749,7 +825,7 @@
 
       // Occasional faults and error words
       case (rnd_range(0, 11))
-        0: if (d.eew > 1 && d.form != F_WHOLE) d.rs1 += 1;
+        0: if (d.eew > 1) d.rs1 += 1;
         1: begin
           pmp_user_window();
           pmp_cfg[8*0+:8] = 8'b0001_0000;
@@ -805,12 +881,14 @@
     repeat (3) @(negedge clk);
 
     run_vstart_and_tail();
+    run_rate();
     run_tags_in_flight();
     run_faults();
     run_buserr();
     run_regions();
     run_probe();
     run_one_bank();
+    run_overlap();
     run_mask_and_whole();
     run_forms_sweep();
     run_segments();
