@@ -143,6 +143,88 @@ The cases in CI are
 ``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
 ``VEC_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
 
+Load-store unit testbench
+-------------------------
+
+``make unit-vlsu`` builds ``dv/unit/vlsu/tb_vlsu`` around tri_vlsu alone, with its bound
+checkers, for hart 5 (tile 1). The testbench plays tri_vec, the core and the crossbar:
+
+- an instruction driver that hands over one encoded load or store with rs1, rs2, vtype, vl
+  and vstart, and scrambles those inputs once the unit has taken them,
+- a register file that grants reads and writes after random delays,
+- a crossbar and bank model with a random ready, a random latency per request (1 cycle and
+  up for a bank of the tile, 4 and up for another tile), one response per lane and cycle on
+  the 24 lanes, and the issue order kept per bank. Chosen words answer with err set and
+  scrambled data,
+- PMP and privilege settings, the region registers, and core probes raised while an indexed
+  access is in progress.
+
+The reference model is written from the V extension 1.0 and ``interface.rst``. For each
+instruction it lists the element fields in element order with their addresses, registers and
+bytes, applies the checks (misaligned, outside the scratchpad, PMP with priority, TOR, NA4 and
+NAPOT), and finds the fault, its vstart and tval, or the trimmed vl. From that list it derives
+the expected requests, register file and scratchpad. The scratchpad model holds words at their
+mapped bank and row, so a wrong region mapping shows up as wrong data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Requests
+     - Exactly the expected sequence of mapped index, destination, op, source and class, with
+       byte enables and data for stores. A plain unit-stride access may send one request per
+       word and register or one per run of active elements. Every other form sends one per
+       element field
+   * - Tags
+     - No tag reused while in flight, at most 16 in flight, and a directed case must reach 16
+   * - Registers
+     - Every register compared after done. Writes only to loaded bytes, each byte once, in
+       element order, nothing after a last write or after done. Reads only inside the
+       footprint tri_vec reserves, nothing after a last read
+   * - Scratchpad
+     - Every word the access touched compared with the model
+   * - Done
+     - One m_done and one m_done_valid, every request answered, fault or trim with vstart,
+       tval, misaligned and store as the model has them
+   * - Clean and range
+     - At most one each and never after done. Clean for an access with elements that does
+       not fault, never for a fault. The range contains every accessed byte
+   * - Probe
+     - Answered within 9 cycles. Hit when a performed element touches the word and the
+       access or the probe is a store, miss when no active element touches it
+   * - Bus errors
+     - One report with the word's byte address per error response
+   * - Rate
+     - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
+       accesses send one request per cycle, with 3 cycles of slack over the whole access
+
+Where the rules leave a choice, the testbench accepts either outcome. Fields of a faulting
+segment element ahead of the faulting field may or may not be performed, and the model then
+expects the registers or the scratchpad to match whichever happened. A probe word that only
+elements at or after the fault touch may hit or miss. A fault-only-first load that trims may
+report clean or not, and an access without elements may leave out clean and range. tval of a
+segment is the address of the faulting field.
+
+The directed part covers vstart, vl 0 and tail cases, the request rate, 16 tags in flight,
+responses out of order, misaligned base, stride and index, accesses leaving the scratchpad
+into the register block and below or above the window, wrapping strides whose first and last
+elements pass, a PMP hole inside a range whose ends pass, read-only, TOR, unmatched U-mode
+and locked M-mode entries, resuming a store from the reported vstart, fault-only-first trims,
+bus errors on loads and stores, accesses across 2D region boundaries, probes, indexed
+accesses into one bank, groups shared between data, index and v0, and a sweep of every form
+over every SEW, legal LMUL, EEW and index EEW, with 2 to 8 fields in unit-stride, strided
+and indexed segments. A random part of 300 instructions (``+random_count``) mixes all forms
+with random bus and register delays, occasional faults, error words, region settings and
+back-to-back hand-over. The run prints the tags reached, the probes answered and how many
+responses came back out of issue order.
+
+``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
+and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0).
+
+The testbench does not cover a region change while an access is in flight, reset in the
+middle of an instruction, or the unit together with the real tri_vec and crossbar.
+
 Targets
 -------
 
