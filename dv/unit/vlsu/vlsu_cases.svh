@@ -260,13 +260,14 @@
   endtask
 
   task automatic random_knobs();
-    case (rnd_range(0, 4))
+    case (rnd_range(0, 5))
       0: bus_knobs(100, 0, 0, 0, 0);
       1: bus_knobs(rnd_range(20, 90), rnd_range(0, 20), rnd_range(0, 30), rnd_range(0, 4),
                    rnd_range(0, 4));
       2: bus_knobs(rnd_range(60, 100), rnd_range(10, 60), rnd_range(10, 60), 0, rnd_range(0, 8));
       3: bus_knobs(rnd_range(50, 100), rnd_range(0, 6), rnd_range(0, 10), rnd_range(0, 20),
                    rnd_range(0, 20));
+      4: bus_knobs(rnd_range(5, 20), rnd_range(0, 3), rnd_range(0, 3), 0, 0);
       default: bus_knobs(70, 6, 10, 3, 3);
     endcase
   endtask
@@ -790,6 +791,31 @@
     run_instr(d, "whole2_ld_vstart_past_spm_end");
   endtask
 
+  // Index and base sums that wrap around the address space back into the scratchpad
+  task automatic run_wrapping_indices();
+    desc_t d;
+    bus_knobs(40, 20, 30, 1, 1);
+    for (int st = 0; st < 2; st++) begin
+      d = plain(st[0], 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'h8000);
+      d.form = F_INDEXED;
+      d.idx_eew = 4;
+      d.vs2 = 2;
+      scramble_regs();
+      for (int e = 0; e < 8; e++) set_index(d, e, -32'(16 * (e + 1)));
+      run_instr(d, $sformatf("index_negative_%s", st ? "st" : "ld"));
+      d.rs1 = 32'hffff_ff00;
+      for (int e = 0; e < 8; e++) set_index(d, e, WINDOW_BASE + 32'h100 + 32'(4 * e));
+      run_instr(d, $sformatf("index_base_outside_wraps_in_%s", st ? "st" : "ld"));
+      d.nf = 2;
+      d.vd = 8;
+      d.eew = 4;
+      for (int e = 0; e < 8; e++) set_index(d, e, WINDOW_BASE + 32'h108 + 32'(8 * e));
+      set_index(d, 3, 32'd0);
+      run_instr(d, $sformatf("index_segment_wrap_fault_%s", st ? "st" : "ld"));
+    end
+    random_knobs();
+  endtask
+
   task automatic run_one_bank();
     desc_t d;
     // Indexed store with every element in one bank, then loads of the same words
@@ -888,6 +914,7 @@
     run_regions();
     run_probe();
     run_one_bank();
+    run_wrapping_indices();
     run_overlap();
     run_mask_and_whole();
     run_forms_sweep();
