@@ -34,7 +34,7 @@ module tb_vlsu;
     bit ordered;
     int nf;
     int eew;        // data element bytes
-    int idx_eew;    // index element bytes
+    int index_eew;    // index element bytes
     int sew;        // bytes
     bit [2:0] lmul;
     bit vm;
@@ -45,7 +45,7 @@ module tb_vlsu;
     bit [31:0] rs2;
     int vl;
     int vstart;
-  } desc_t;
+  } instruction_t;
 
   // One element field as the model accesses it
   typedef struct {
@@ -54,12 +54,12 @@ module tb_vlsu;
     bit [31:0] addr;
     int w;
     int nbytes;
-    int rreg;
-    int rbyte;
+    int data_reg;
+    int data_byte;
     bit optional;
     bit [3:0] be;
     bit [31:0] data;
-  } acc_t;
+  } access_t;
 
   // One word request as the model expects it
   typedef struct {
@@ -68,40 +68,40 @@ module tb_vlsu;
     bit [31:0] data;
     int first;
     int count;
-  } ereq_t;
+  } expected_request_t;
 
   // One word request as the unit sent it
   typedef struct {
     bit [`TRI_DEST_W-1:0] dest;
     bit [`TRI_REQ_W-1:0] req;
     longint cycle;
-  } areq_t;
+  } sent_request_t;
 
   typedef struct {
     longint due;
     int lane;
     bit [`TRI_RSP_W-1:0] rsp;
     int tag;
-  } prsp_t;
+  } pending_response_t;
 
   // RANDOM NUMBERS
   // A private xorshift generator keeps every run reproducible from +seed alone.
   bit [31:0] rng_state = 32'h1234_5678;
 
-  function automatic bit [31:0] rnd();
+  function automatic bit [31:0] random_word();
     rng_state ^= rng_state << 13;
     rng_state ^= rng_state >> 17;
     rng_state ^= rng_state << 5;
     return rng_state;
   endfunction
 
-  function automatic int rnd_range(int lo, int hi);
+  function automatic int random_range(int lo, int hi);
     if (hi <= lo) return lo;
-    return lo + int'(rnd() % (hi - lo + 1));
+    return lo + int'(random_word() % (hi - lo + 1));
   endfunction
 
   function automatic bit chance(int percent);
-    return int'(rnd() % 100) < percent;
+    return int'(random_word() % 100) < percent;
   endfunction
 
   // CLOCK AND DUT
@@ -247,9 +247,9 @@ module tb_vlsu;
   // Scratchpad: the model keeps logical words, the bank model physical {row, bank} words
   bit [31:0] ref_mem[SPM_WORDS];
   bit [31:0] phys[SPM_WORDS];
-  bit err_phys[SPM_WORDS];
+  bit error_phys[SPM_WORDS];
   bit [31:0] rf[NREGS][4];
-  int unsigned err_words[$];
+  int unsigned error_words[$];
 
   // REGION MAP
   function automatic int map_index(int w);
@@ -285,9 +285,9 @@ module tb_vlsu;
   task automatic load_phys();
     for (int w = 0; w < SPM_WORDS; w++) begin
       phys[map_index(w)] = ref_mem[w];
-      err_phys[w] = 1'b0;
+      error_phys[w] = 1'b0;
     end
-    foreach (err_words[i]) err_phys[map_index(int'(err_words[i]))] = 1'b1;
+    foreach (error_words[i]) error_phys[map_index(int'(error_words[i]))] = 1'b1;
   endtask
 
   // PMP MODEL
@@ -347,7 +347,7 @@ module tb_vlsu;
     endcase
   endfunction
 
-  function automatic int lmul8(bit [2:0] code);
+  function automatic int lmul_eighths(bit [2:0] code);
     case (code)
       `TRI_VLMUL_1: return 8;
       `TRI_VLMUL_2: return 16;
@@ -359,7 +359,7 @@ module tb_vlsu;
     endcase
   endfunction
 
-  function automatic bit [31:0] encode(desc_t d);
+  function automatic bit [31:0] encode(instruction_t d);
     bit [4:0] field_rs2;
     bit [1:0] mop;
     bit [2:0] nf;
@@ -376,7 +376,7 @@ module tb_vlsu;
       F_INDEXED: begin
         mop = d.ordered ? 2'b11 : 2'b01;
         field_rs2 = 5'(d.vs2);
-        width = width_code(d.idx_eew);
+        width = width_code(d.index_eew);
       end
       F_MASK: begin
         field_rs2 = 5'b01011;
@@ -393,7 +393,7 @@ module tb_vlsu;
             d.store ? `TRI_OPC_STORE_FP : `TRI_OPC_LOAD_FP};
   endfunction
 
-  function automatic bit [31:0] vtype_of(desc_t d);
+  function automatic bit [31:0] vtype_of(instruction_t d);
     bit [31:0] v;
     v = 32'd0;
     v[`TRI_VTYPE_VLMUL_LSB+:3] = d.lmul;
@@ -404,19 +404,19 @@ module tb_vlsu;
   endfunction
 
   // Registers of one field group of the data, at least one
-  function automatic int field_regs(desc_t d);
-    int emul8;
-    emul8 = d.eew * lmul8(d.lmul) / d.sew;
-    return emul8 < 8 ? 1 : emul8 / 8;
+  function automatic int field_regs(instruction_t d);
+    int emul_eighths;
+    emul_eighths = d.eew * lmul_eighths(d.lmul) / d.sew;
+    return emul_eighths < 8 ? 1 : emul_eighths / 8;
   endfunction
 
-  function automatic int index_regs(desc_t d);
-    int emul8;
-    emul8 = d.idx_eew * lmul8(d.lmul) / d.sew;
-    return emul8 < 8 ? 1 : emul8 / 8;
+  function automatic int index_regs(instruction_t d);
+    int emul_eighths;
+    emul_eighths = d.index_eew * lmul_eighths(d.lmul) / d.sew;
+    return emul_eighths < 8 ? 1 : emul_eighths / 8;
   endfunction
 
-  function automatic int evl_of(desc_t d);
+  function automatic int evl_of(instruction_t d);
     case (d.form)
       F_MASK: return (d.vl + 7) / 8;
       F_WHOLE: return d.whole_n * VLENB / d.eew;
@@ -428,24 +428,24 @@ module tb_vlsu;
     return rf[r][b/4][8*(b%4)+:8];
   endfunction
 
-  function automatic bit [31:0] index_value(desc_t d, int e);
+  function automatic bit [31:0] index_value(instruction_t d, int e);
     bit [31:0] v;
     int pos;
     v = 32'd0;
-    pos = e * d.idx_eew;
-    for (int b = 0; b < d.idx_eew; b++) begin
+    pos = e * d.index_eew;
+    for (int b = 0; b < d.index_eew; b++) begin
       v[8*b+:8] = rf_byte(d.vs2 + (pos + b) / VLENB, (pos + b) % VLENB);
     end
     return v;
   endfunction
 
-  function automatic bit active(desc_t d, int e);
+  function automatic bit active(instruction_t d, int e);
     if (e < d.vstart || e >= evl_of(d)) return 1'b0;
     if (d.vm) return 1'b1;
     return rf[0][(e/8)/4][8*((e/8)%4)+(e%8)];
   endfunction
 
-  function automatic bit [31:0] elem_addr(desc_t d, int e, int f);
+  function automatic bit [31:0] elem_addr(instruction_t d, int e, int f);
     case (d.form)
       F_STRIDED: return d.rs1 + d.rs2 * e + f * d.eew;
       F_INDEXED: return d.rs1 + index_value(d, e) + f * d.eew;
@@ -454,12 +454,12 @@ module tb_vlsu;
     endcase
   endfunction
 
-  function automatic int fields_of(desc_t d);
+  function automatic int fields_of(instruction_t d);
     return (d.form == F_MASK || d.form == F_WHOLE) ? 1 : d.nf;
   endfunction
 
   // Misaligned (2) or access fault (1) of one element field, or 0
-  function automatic int check_field(desc_t d, bit [31:0] addr);
+  function automatic int check_field(instruction_t d, bit [31:0] addr);
     if (addr % d.eew != 0) return 2;
     if (addr < WINDOW_BASE || addr + d.eew - 1 > WINDOW_BASE + SPM_BYTES - 1) return 1;
     if (!pmp_allows(addr, d.eew, d.store)) return 1;
@@ -468,26 +468,26 @@ module tb_vlsu;
 
   // REFERENCE OF ONE INSTRUCTION
   // The element accesses in order, and the fault the instruction ends with.
-  acc_t accs[$];
-  int n_mandatory;
-  bit exp_fault;
-  bit exp_trim;
-  bit exp_misaligned;
-  int exp_vstart;
-  bit [31:0] exp_tval;
-  int seq_of_byte[NREGS*VLENB];
+  access_t accesses[$];
+  int mandatory;
+  bit expected_fault;
+  bit expected_trim;
+  bit expected_misaligned;
+  int expected_vstart;
+  bit [31:0] expected_tval;
+  int access_of_byte[NREGS*VLENB];
 
-  task automatic build_reference(desc_t d);
+  task automatic build_reference(instruction_t d);
     int evl;
     int fields;
     int regs;
-    accs.delete();
-    exp_fault = 1'b0;
-    exp_trim = 1'b0;
-    exp_misaligned = 1'b0;
-    exp_vstart = 0;
-    exp_tval = 32'd0;
-    n_mandatory = 0;
+    accesses.delete();
+    expected_fault = 1'b0;
+    expected_trim = 1'b0;
+    expected_misaligned = 1'b0;
+    expected_vstart = 0;
+    expected_tval = 32'd0;
+    mandatory = 0;
     evl = evl_of(d);
     fields = fields_of(d);
     regs = field_regs(d);
@@ -496,7 +496,7 @@ module tb_vlsu;
       if (!active(d, e)) continue;
       kind = 0;
       for (int f = 0; f < fields; f++) begin
-        acc_t a;
+        access_t a;
         int pos;
         a.e = e;
         a.f = f;
@@ -504,73 +504,73 @@ module tb_vlsu;
         a.nbytes = d.eew;
         kind = check_field(d, a.addr);
         if (kind != 0) begin
-          exp_misaligned = (kind == 2);
-          exp_vstart = e;
-          exp_tval = a.addr;
-          if (d.form == F_FOF && e > 0) exp_trim = 1'b1;
-          else exp_fault = 1'b1;
+          expected_misaligned = (kind == 2);
+          expected_vstart = e;
+          expected_tval = a.addr;
+          if (d.form == F_FOF && e > 0) expected_trim = 1'b1;
+          else expected_fault = 1'b1;
           break;
         end
         a.w = int'((a.addr - WINDOW_BASE) >> 2);
         pos = e * d.eew;
-        if (d.form == F_WHOLE || d.form == F_MASK) a.rreg = d.vd + pos / VLENB;
-        else a.rreg = d.vd + f * regs + pos / VLENB;
-        a.rbyte = pos % VLENB;
+        if (d.form == F_WHOLE || d.form == F_MASK) a.data_reg = d.vd + pos / VLENB;
+        else a.data_reg = d.vd + f * regs + pos / VLENB;
+        a.data_byte = pos % VLENB;
         a.optional = 1'b0;
         a.be = 4'd0;
         a.data = 32'd0;
         for (int b = 0; b < d.eew; b++) begin
           a.be[(a.addr%4)+b] = 1'b1;
-          a.data[8*((a.addr%4)+b)+:8] = rf_byte(a.rreg, a.rbyte + b);
+          a.data[8*((a.addr%4)+b)+:8] = rf_byte(a.data_reg, a.data_byte + b);
         end
-        accs.push_back(a);
+        accesses.push_back(a);
       end
       if (kind != 0) begin
         // Fields ahead of the faulting one may or may not be performed
-        n_mandatory = accs.size();
-        for (int i = 0; i < accs.size(); i++) if (accs[i].e == e) begin
-          accs[i].optional = 1'b1;
-          n_mandatory--;
+        mandatory = accesses.size();
+        for (int i = 0; i < accesses.size(); i++) if (accesses[i].e == e) begin
+          accesses[i].optional = 1'b1;
+          mandatory--;
         end
         break;
       end
     end
-    if (!exp_fault && !exp_trim) n_mandatory = accs.size();
-    for (int i = 0; i < NREGS * VLENB; i++) seq_of_byte[i] = -1;
+    if (!expected_fault && !expected_trim) mandatory = accesses.size();
+    for (int i = 0; i < NREGS * VLENB; i++) access_of_byte[i] = -1;
     if (!d.store) begin
-      foreach (accs[i]) begin
-        for (int b = 0; b < accs[i].nbytes; b++) seq_of_byte[accs[i].rreg*VLENB+accs[i].rbyte+b] = i;
+      foreach (accesses[i]) begin
+        for (int b = 0; b < accesses[i].nbytes; b++) access_of_byte[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] = i;
       end
     end
   endtask
 
   // Request lists allowed for the accesses 0..n-1: one per element field, or, for plain
   // unit-stride forms, one per word and register (with byte enables) or one per contiguous run.
-  function automatic bit plain_unit(desc_t d);
+  function automatic bit plain_unit(instruction_t d);
     return ((d.form == F_UNIT || d.form == F_FOF) && d.nf == 1) || d.form == F_MASK ||
         d.form == F_WHOLE;
   endfunction
 
-  task automatic pack(int policy, int n, ref ereq_t out[$]);
+  task automatic pack(int policy, int n, ref expected_request_t out[$]);
     out.delete();
     for (int i = 0; i < n; i++) begin
       bit merge;
       merge = 1'b0;
       if (policy != 0 && out.size() != 0) begin
-        acc_t p;
-        p = accs[i-1];
-        merge = out[$].w == accs[i].w && p.rreg == accs[i].rreg &&
-            (policy == 1 || accs[i].e == p.e + 1);
+        access_t p;
+        p = accesses[i-1];
+        merge = out[$].w == accesses[i].w && p.data_reg == accesses[i].data_reg &&
+            (policy == 1 || accesses[i].e == p.e + 1);
       end
       if (merge) begin
-        out[$].be |= accs[i].be;
-        for (int b = 0; b < 4; b++) if (accs[i].be[b]) out[$].data[8*b+:8] = accs[i].data[8*b+:8];
+        out[$].be |= accesses[i].be;
+        for (int b = 0; b < 4; b++) if (accesses[i].be[b]) out[$].data[8*b+:8] = accesses[i].data[8*b+:8];
         out[$].count++;
       end else begin
-        ereq_t r;
-        r.w = accs[i].w;
-        r.be = accs[i].be;
-        r.data = accs[i].data;
+        expected_request_t r;
+        r.w = accesses[i].w;
+        r.be = accesses[i].be;
+        r.data = accesses[i].data;
         r.first = i;
         r.count = 1;
         out.push_back(r);
@@ -579,8 +579,8 @@ module tb_vlsu;
   endtask
 
   // BANK AND CROSSBAR MODEL
-  areq_t log_reqs[$];
-  prsp_t pend[$];
+  sent_request_t sent_requests[$];
+  pending_response_t pending[$];
   longint bank_last[`TRI_NUM_BANKS];
   bit [TAGS-1:0] tag_busy = '0;
   int inflight = 0;
@@ -591,22 +591,22 @@ module tb_vlsu;
   int out_of_order = 0;
   int tag_order[$];
   bit [31:0] buserr_seen[$];
-  bit mem_ready_reg = 1'b0;
+  bit crossbar_ready = 1'b0;
   int req_hold_cycles = 0;
-  bit [`TRI_REQ_W-1:0] held_req;
-  bit [`TRI_DEST_W-1:0] held_dest;
-  bit req_pending_prev = 1'b0;
+  bit [`TRI_REQ_W-1:0] held_request;
+  bit [`TRI_DEST_W-1:0] held_destination;
+  bit request_waiting = 1'b0;
 
-  assign m_mem_req_ready = mem_ready_reg;
+  assign m_mem_req_ready = crossbar_ready;
 
   function automatic bit lane_taken(longint due, int lane);
-    foreach (pend[i]) if (pend[i].due == due && pend[i].lane == lane) return 1'b1;
+    foreach (pending[i]) if (pending[i].due == due && pending[i].lane == lane) return 1'b1;
     return 1'b0;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mem_ready_reg <= 1'b0;
+      crossbar_ready <= 1'b0;
       s_mem_rsp_valid <= '0;
       s_mem_rsp <= '0;
     end else begin
@@ -630,19 +630,19 @@ module tb_vlsu;
       end
 
       // Stability of a request that was not taken
-      if (req_pending_prev) begin
+      if (request_waiting) begin
         if (!m_mem_req_valid) error("request withdrawn before it was accepted");
-        else if (m_mem_req !== held_req || m_mem_req_dest !== held_dest)
+        else if (m_mem_req !== held_request || m_mem_req_dest !== held_destination)
           error("request changed before it was accepted");
       end
-      req_pending_prev = m_mem_req_valid && !mem_ready_reg;
-      held_req = m_mem_req;
-      held_dest = m_mem_req_dest;
+      request_waiting = m_mem_req_valid && !crossbar_ready;
+      held_request = m_mem_req;
+      held_destination = m_mem_req_dest;
 
       // Accepted request
-      if (m_mem_req_valid && mem_ready_reg) begin
-        areq_t a;
-        prsp_t p;
+      if (m_mem_req_valid && crossbar_ready) begin
+        sent_request_t a;
+        pending_response_t p;
         int index;
         int bank;
         int tag;
@@ -654,7 +654,7 @@ module tb_vlsu;
         a.dest = m_mem_req_dest;
         a.req = m_mem_req;
         a.cycle = cycle;
-        log_reqs.push_back(a);
+        sent_requests.push_back(a);
         index = int'(m_mem_req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
         bank = index & 31;
         tag = int'(m_mem_req[`TRI_REQ_TAG_LSB+:4]);
@@ -675,38 +675,38 @@ module tb_vlsu;
         p.rsp[`TRI_RSP_TAG_LSB+:`TRI_TAG_W] = m_mem_req[`TRI_REQ_TAG_LSB+:`TRI_TAG_W];
         p.rsp[`TRI_RSP_SRC_LSB+:`TRI_SRC_W] = m_mem_req[`TRI_REQ_SRC_LSB+:`TRI_SRC_W];
         p.rsp[`TRI_RSP_CLS_LSB] = m_mem_req[`TRI_REQ_CLS_LSB];
-        p.rsp[`TRI_RSP_ERR_LSB] = err_phys[index];
-        p.rsp[`TRI_RSP_DATA_LSB+:32] = err_phys[index] ? (word ^ JUNK) :
+        p.rsp[`TRI_RSP_ERR_LSB] = error_phys[index];
+        p.rsp[`TRI_RSP_DATA_LSB+:32] = error_phys[index] ? (word ^ JUNK) :
             (op == `TRI_OP_WRITE ? 32'd0 : word);
         p.tag = tag;
         if (bank / `TRI_BANKS_PER_TILE == TILE_ID) begin
-          lat = rnd_range(1 + lat_min, 1 + lat_min + lat_local_max);
+          lat = random_range(1 + lat_min, 1 + lat_min + lat_local_max);
           p.lane = bank % `TRI_BANKS_PER_TILE;
         end else begin
-          lat = rnd_range(4 + lat_min, 4 + lat_min + lat_remote_max);
+          lat = random_range(4 + lat_min, 4 + lat_min + lat_remote_max);
           p.lane = `TRI_BANKS_PER_TILE + (bank / `TRI_BANKS_PER_TILE) * `TRI_LINK_LANES +
-              rnd_range(0, `TRI_LINK_LANES - 1);
+              random_range(0, `TRI_LINK_LANES - 1);
         end
         p.due = cycle + lat;
         if (p.due <= bank_last[bank]) p.due = bank_last[bank] + 1;
         while (lane_taken(p.due, p.lane)) p.due++;
         bank_last[bank] = p.due;
-        pend.push_back(p);
+        pending.push_back(p);
       end
 
       // Responses for the next cycle
       valid_next = '0;
       rsp_next = '0;
-      for (int i = pend.size() - 1; i >= 0; i--) begin
-        if (pend[i].due == cycle + 1) begin
-          valid_next[pend[i].lane] = 1'b1;
-          rsp_next[pend[i].lane*`TRI_RSP_W+:`TRI_RSP_W] = pend[i].rsp;
-          pend.delete(i);
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if (pending[i].due == cycle + 1) begin
+          valid_next[pending[i].lane] = 1'b1;
+          rsp_next[pending[i].lane*`TRI_RSP_W+:`TRI_RSP_W] = pending[i].rsp;
+          pending.delete(i);
         end
       end
       s_mem_rsp_valid <= valid_next;
       s_mem_rsp <= rsp_next;
-      mem_ready_reg <= chance(ready_percent);
+      crossbar_ready <= chance(ready_percent);
     end
   end
 
@@ -714,7 +714,7 @@ module tb_vlsu;
   always @(posedge clk) if (rst_n && buserr_valid) buserr_seen.push_back(buserr_addr);
 
   // Registers tri_vec reserves for the instruction: the data group, the index group and v0
-  function automatic bit in_footprint(desc_t d, int r);
+  function automatic bit in_footprint(instruction_t d, int r);
     int span;
     span = (d.form == F_WHOLE) ? d.whole_n : (d.form == F_MASK ? 1 : field_regs(d) * d.nf);
     if (r >= d.vd && r < d.vd + span) return 1'b1;
@@ -728,7 +728,7 @@ module tb_vlsu;
   bit [NREGS-1:0] rd_last_seen;
   bit [NREGS-1:0] wr_last_seen;
   int wr_count[NREGS*VLENB];
-  int wr_max_seq;
+  int write_max_access;
   int reads = 0;
 
   assign s_rd_grant = m_rd_valid && rd_wait == 0;
@@ -747,7 +747,7 @@ module tb_vlsu;
           if (!in_footprint(cur, m_rd_reg)) error($sformatf("read of v%0d outside the footprint", m_rd_reg));
           if (rd_last_seen[m_rd_reg]) error($sformatf("v%0d read after its last read", m_rd_reg));
           if (m_rd_last) rd_last_seen[m_rd_reg] = 1'b1;
-          rd_wait <= rnd_range(0, rd_delay_max);
+          rd_wait <= random_range(0, rd_delay_max);
         end else rd_wait <= rd_wait - 1;
       end
       if (m_wr_valid) begin
@@ -762,7 +762,7 @@ module tb_vlsu;
           for (int b = 0; b < VLENB; b++) begin
             if (m_wr_be[b]) begin
               int s;
-              s = seq_of_byte[m_wr_reg*VLENB+b];
+              s = access_of_byte[m_wr_reg*VLENB+b];
               if (s < 0) error($sformatf("write of v%0d byte %0d, which no element loads", m_wr_reg, b));
               else begin
                 if (s < lo) lo = s;
@@ -774,11 +774,11 @@ module tb_vlsu;
               rf[m_wr_reg][b/4][8*(b%4)+:8] <= m_wr_data[8*b+:8];
             end
           end
-          if (hi >= 0 && lo <= wr_max_seq)
+          if (hi >= 0 && lo <= write_max_access)
             error($sformatf("write of v%0d out of element order (access %0d after %0d)", m_wr_reg, lo,
-                            wr_max_seq));
-          if (hi > wr_max_seq) wr_max_seq = hi;
-          wr_wait <= rnd_range(0, wr_delay_max);
+                            write_max_access));
+          if (hi > write_max_access) write_max_access = hi;
+          wr_wait <= random_range(0, wr_delay_max);
         end else wr_wait <= wr_wait - 1;
       end
     end
@@ -791,17 +791,17 @@ module tb_vlsu;
   int range_count = 0;
   bit clean_after_done = 1'b0;
   bit range_after_done = 1'b0;
-  bit got_fault;
-  bit got_trim;
-  bit got_misaligned;
-  bit got_store;
-  bit [31:0] got_vstart;
-  bit [31:0] got_tval;
-  bit got_range_store;
-  bit got_range_indexed;
-  bit [31:0] got_range_first;
-  bit [31:0] got_range_last;
-  int pend_at_done = 0;
+  bit seen_fault;
+  bit seen_trim;
+  bit seen_misaligned;
+  bit seen_store;
+  bit [31:0] seen_vstart;
+  bit [31:0] seen_tval;
+  bit seen_range_store;
+  bit seen_range_indexed;
+  bit [31:0] seen_range_first;
+  bit [31:0] seen_range_last;
+  int pending_at_done = 0;
   int accept_count = 0;
 
   always @(posedge clk) if (rst_n && s_req_valid && s_req_ready) accept_count++;
@@ -816,20 +816,20 @@ module tb_vlsu;
       if (m_range_valid) begin
         if (done_valid_count != 0) range_after_done = 1'b1;
         range_count++;
-        got_range_store = m_range_store;
-        got_range_indexed = m_range_indexed;
-        got_range_first = m_range_first;
-        got_range_last = m_range_last;
+        seen_range_store = m_range_store;
+        seen_range_indexed = m_range_indexed;
+        seen_range_first = m_range_first;
+        seen_range_last = m_range_last;
       end
       if (m_done_valid) begin
         done_valid_count++;
-        pend_at_done = inflight;
-        got_fault = m_done_fault;
-        got_trim = m_done_trim;
-        got_misaligned = m_done_misaligned;
-        got_store = m_done_store;
-        got_vstart = m_done_vstart;
-        got_tval = m_done_tval;
+        pending_at_done = inflight;
+        seen_fault = m_done_fault;
+        seen_trim = m_done_trim;
+        seen_misaligned = m_done_misaligned;
+        seen_store = m_done_store;
+        seen_vstart = m_done_vstart;
+        seen_tval = m_done_tval;
       end
     end
   end
@@ -840,7 +840,7 @@ module tb_vlsu;
   int probes_answered = 0;
   int probes_hit = 0;
   bit [29:0] probe_words[$];
-  desc_t cur;
+  instruction_t cur;
 
   // 1: a performed element field touches the word, 2: only fields that fault or follow a
   // fault do, so either answer is safe, 0: nothing of the access touches it
@@ -856,9 +856,9 @@ module tb_vlsu;
         for (int b = 0; b < cur.eew; b++) if (((a + b) >> 2) == {2'b00, word}) result = 2;
       end
     end
-    foreach (accs[i]) begin
-      if (accs[i].optional) continue;
-      if ((accs[i].addr >> 2) == {2'b00, word}) return 1;
+    foreach (accesses[i]) begin
+      if (accesses[i].optional) continue;
+      if ((accesses[i].addr >> 2) == {2'b00, word}) return 1;
     end
     return result;
   endfunction
@@ -907,7 +907,7 @@ module tb_vlsu;
         int expect_hit;
         int waited;
         probe_busy = 1'b1;
-        word = probe_words[rnd_range(0, probe_words.size() - 1)];
+        word = probe_words[random_range(0, probe_words.size() - 1)];
         store = chance(50);
         expect_hit = probe_expect(word, store);
         probe_answer = 1'b0;
@@ -939,7 +939,7 @@ module tb_vlsu;
   end
 
   // RUN ONE INSTRUCTION
-  desc_t last_desc;
+  instruction_t last_desc;
 
   task automatic reset_monitors();
     done_count = 0;
@@ -948,42 +948,42 @@ module tb_vlsu;
     range_count = 0;
     clean_after_done = 1'b0;
     range_after_done = 1'b0;
-    log_reqs.delete();
+    sent_requests.delete();
     buserr_seen.delete();
     rd_last_seen = '0;
     wr_last_seen = '0;
     max_inflight = 0;
     done_before_probe = 1'b0;
-    wr_max_seq = -1;
+    write_max_access = -1;
     for (int i = 0; i < NREGS * VLENB; i++) wr_count[i] = 0;
   endtask
 
-  function automatic string form_name(desc_t d);
+  function automatic string form_name(instruction_t d);
     string s;
     case (d.form)
       F_UNIT: s = d.nf > 1 ? $sformatf("seg%0d", d.nf) : "unit";
       F_STRIDED: s = d.nf > 1 ? $sformatf("sseg%0d", d.nf) : "strided";
-      F_INDEXED: s = $sformatf("%s%0d%s", d.ordered ? "ox" : "ux", 8 * d.idx_eew,
+      F_INDEXED: s = $sformatf("%s%0d%s", d.ordered ? "ox" : "ux", 8 * d.index_eew,
                                d.nf > 1 ? $sformatf("seg%0d", d.nf) : "");
       F_MASK: s = "mask";
       F_WHOLE: s = $sformatf("whole%0d", d.whole_n);
       default: s = d.nf > 1 ? $sformatf("ffseg%0d", d.nf) : "ff";
     endcase
     return $sformatf("%s %s e%0d sew%0d lmul%0d/8 vl%0d vstart%0d vm%0b rs1 %h rs2 %h",
-                     d.store ? "store" : "load", s, 8 * d.eew, 8 * d.sew, lmul8(d.lmul), d.vl,
+                     d.store ? "store" : "load", s, 8 * d.eew, 8 * d.sew, lmul_eighths(d.lmul), d.vl,
                      d.vstart, d.vm, d.rs1, d.rs2);
   endfunction
 
   // Run d and compare everything with the model. Returns 1 if the case stays clean.
-  task automatic run_instr(desc_t d, string name);
+  task automatic run_instr(instruction_t d, string name);
     bit [31:0] start_rf[NREGS][4];
-    ereq_t cand[$];
+    expected_request_t candidates[$];
     int policies[$];
     int matched_policy;
     int taken;
     int waited;
     string why;
-    bit [31:0] exp_buserr[$];
+    bit [31:0] expected_buserr[$];
     int words[$];
 
     case_name = name;
@@ -998,8 +998,8 @@ module tb_vlsu;
     // Probe words: every element word of the access, its neighbours and masked or tail elements
     probe_words.delete();
     if (d.form == F_INDEXED) begin
-      for (int e = 0; e < VLENB * 8 / d.idx_eew && e < 128; e++) begin
-        if (d.vs2 + (e * d.idx_eew) / VLENB >= NREGS) break;
+      for (int e = 0; e < VLENB * 8 / d.index_eew && e < 128; e++) begin
+        if (d.vs2 + (e * d.index_eew) / VLENB >= NREGS) break;
         for (int f = 0; f < d.nf; f++) begin
           bit [31:0] a;
           a = elem_addr(d, e, f);
@@ -1026,12 +1026,12 @@ module tb_vlsu;
       waited++;
     end
     s_req_valid = 1'b0;
-    s_req_instr = rnd();
-    s_req_rs1 = rnd();
-    s_req_rs2 = rnd();
-    s_req_vtype = rnd();
-    s_req_vl = 8'(rnd());
-    s_req_vstart = 8'(rnd());
+    s_req_instr = random_word();
+    s_req_rs1 = random_word();
+    s_req_rs2 = random_word();
+    s_req_vtype = random_word();
+    s_req_vl = 8'(random_word());
+    s_req_vstart = 8'(random_word());
     if (waited > INSTR_TIMEOUT) error("instruction never accepted");
 
     // Wait for both completion reports
@@ -1049,46 +1049,46 @@ module tb_vlsu;
     // Completion reports
     if (done_count != 1) error($sformatf("%0d done pulses", done_count));
     if (done_valid_count != 1) error($sformatf("%0d done_valid pulses", done_valid_count));
-    if (pend_at_done != 0) error($sformatf("done_valid with %0d requests unanswered", pend_at_done));
+    if (pending_at_done != 0) error($sformatf("done_valid with %0d requests unanswered", pending_at_done));
     if (drain_cycles >= 12 && s_req_ready !== 1'b1) error("not ready for a new instruction while idle");
-    if (got_fault !== exp_fault || got_trim !== exp_trim)
-      error($sformatf("done fault %0b trim %0b, expected fault %0b trim %0b", got_fault, got_trim,
-                      exp_fault, exp_trim));
-    if (exp_fault || exp_trim) begin
-      if (got_vstart !== exp_vstart)
-        error($sformatf("done vstart %0d, expected %0d", got_vstart, exp_vstart));
+    if (seen_fault !== expected_fault || seen_trim !== expected_trim)
+      error($sformatf("done fault %0b trim %0b, expected fault %0b trim %0b", seen_fault, seen_trim,
+                      expected_fault, expected_trim));
+    if (expected_fault || expected_trim) begin
+      if (seen_vstart !== expected_vstart)
+        error($sformatf("done vstart %0d, expected %0d", seen_vstart, expected_vstart));
     end
-    if (exp_fault) begin
-      if (got_tval !== exp_tval) error($sformatf("done tval %h, expected %h", got_tval, exp_tval));
-      if (got_misaligned !== exp_misaligned)
-        error($sformatf("done misaligned %0b, expected %0b", got_misaligned, exp_misaligned));
-      if (got_store !== d.store) error($sformatf("done store %0b", got_store));
+    if (expected_fault) begin
+      if (seen_tval !== expected_tval) error($sformatf("done tval %h, expected %h", seen_tval, expected_tval));
+      if (seen_misaligned !== expected_misaligned)
+        error($sformatf("done misaligned %0b, expected %0b", seen_misaligned, expected_misaligned));
+      if (seen_store !== d.store) error($sformatf("done store %0b", seen_store));
     end
     // An instruction without elements may leave both reports to done_valid
-    if (exp_fault && clean_count != 0) error("reported clean and then faulted");
-    if (!exp_fault && !exp_trim && accs.size() != 0 && clean_count != 1)
+    if (expected_fault && clean_count != 0) error("reported clean and then faulted");
+    if (!expected_fault && !expected_trim && accesses.size() != 0 && clean_count != 1)
       error($sformatf("%0d clean reports for an access without a fault", clean_count));
     if (clean_count > 1) error($sformatf("%0d clean reports", clean_count));
     if (clean_after_done) error("clean reported after done");
-    if (range_count > 1 || (range_count == 0 && accs.size() != 0))
+    if (range_count > 1 || (range_count == 0 && accesses.size() != 0))
       error($sformatf("%0d range reports", range_count));
     if (range_after_done) error("range reported after done");
     if (range_count != 0) begin
-      if (got_range_store !== d.store || got_range_indexed !== (d.form == F_INDEXED))
-        error($sformatf("range kind store %0b indexed %0b", got_range_store, got_range_indexed));
-      for (int i = 0; i < accs.size(); i++) begin
-        if (accs[i].addr < got_range_first || accs[i].addr + accs[i].nbytes - 1 > got_range_last) begin
-          error($sformatf("range %h..%h misses element %0d field %0d at %h", got_range_first,
-                          got_range_last, accs[i].e, accs[i].f, accs[i].addr));
+      if (seen_range_store !== d.store || seen_range_indexed !== (d.form == F_INDEXED))
+        error($sformatf("range kind store %0b indexed %0b", seen_range_store, seen_range_indexed));
+      for (int i = 0; i < accesses.size(); i++) begin
+        if (accesses[i].addr < seen_range_first || accesses[i].addr + accesses[i].nbytes - 1 > seen_range_last) begin
+          error($sformatf("range %h..%h misses element %0d field %0d at %h", seen_range_first,
+                          seen_range_last, accesses[i].e, accesses[i].f, accesses[i].addr));
           break;
         end
       end
     end
 
-    if (want_rate && log_reqs.size() > 1 &&
-        log_reqs[$].cycle - log_reqs[0].cycle > log_reqs.size() - 1 + RATE_SLACK)
-      error($sformatf("%0d requests took %0d cycles from the first to the last", log_reqs.size(),
-                      log_reqs[$].cycle - log_reqs[0].cycle + 1));
+    if (want_rate && sent_requests.size() > 1 &&
+        sent_requests[$].cycle - sent_requests[0].cycle > sent_requests.size() - 1 + RATE_SLACK)
+      error($sformatf("%0d requests took %0d cycles from the first to the last", sent_requests.size(),
+                      sent_requests[$].cycle - sent_requests[0].cycle + 1));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 
@@ -1103,27 +1103,27 @@ module tb_vlsu;
     matched_policy = -1;
     taken = 0;
     why = "";
-    foreach (policies[pi]) begin
+    foreach (policies[policy_index]) begin
       string w;
-      pack(policies[pi], n_mandatory, cand);
+      pack(policies[policy_index], mandatory, candidates);
       w = "";
-      if (log_reqs.size() < cand.size() || log_reqs.size() > cand.size() + (accs.size() - n_mandatory))
-        w = $sformatf("%0d requests, expected %0d", log_reqs.size(), cand.size());
-      for (int i = 0; i < log_reqs.size() && w == ""; i++) begin
-        ereq_t r;
+      if (sent_requests.size() < candidates.size() || sent_requests.size() > candidates.size() + (accesses.size() - mandatory))
+        w = $sformatf("%0d requests, expected %0d", sent_requests.size(), candidates.size());
+      for (int i = 0; i < sent_requests.size() && w == ""; i++) begin
+        expected_request_t r;
         bit [`TRI_REQ_W-1:0] q;
-        if (i < cand.size()) r = cand[i];
+        if (i < candidates.size()) r = candidates[i];
         else begin
-          r.w = accs[n_mandatory+i-cand.size()].w;
-          r.be = accs[n_mandatory+i-cand.size()].be;
-          r.data = accs[n_mandatory+i-cand.size()].data;
+          r.w = accesses[mandatory+i-candidates.size()].w;
+          r.be = accesses[mandatory+i-candidates.size()].be;
+          r.data = accesses[mandatory+i-candidates.size()].data;
         end
-        q = log_reqs[i].req;
+        q = sent_requests[i].req;
         if (int'(q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) != map_index(r.w))
           w = $sformatf("request %0d index %h, expected %h (offset %h)", i,
                         q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W], map_index(r.w), r.w * 4);
-        else if (log_reqs[i].dest !== dest_of(map_index(r.w)))
-          w = $sformatf("request %0d dest %0d", i, log_reqs[i].dest);
+        else if (sent_requests[i].dest !== dest_of(map_index(r.w)))
+          w = $sformatf("request %0d dest %0d", i, sent_requests[i].dest);
         else if (q[`TRI_REQ_OP_LSB+:`TRI_OP_W] !== (d.store ? `TRI_OP_WRITE : `TRI_OP_READ))
           w = $sformatf("request %0d op %0d", i, q[`TRI_REQ_OP_LSB+:`TRI_OP_W]);
         else if (q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] !== `TRI_SRC_VLSU_BASE + HART_ID ||
@@ -1141,8 +1141,8 @@ module tb_vlsu;
         end
       end
       if (w == "") begin
-        matched_policy = policies[pi];
-        taken = log_reqs.size() - cand.size();
+        matched_policy = policies[policy_index];
+        taken = sent_requests.size() - candidates.size();
         break;
       end
       if (why == "") why = w;
@@ -1153,20 +1153,20 @@ module tb_vlsu;
     end
 
     // Expected registers and scratchpad
-    for (int i = 0; i < n_mandatory + taken; i++) begin
+    for (int i = 0; i < mandatory + taken; i++) begin
       int w;
-      w = accs[i].w;
+      w = accesses[i].w;
       if (d.store) begin
-        for (int b = 0; b < 4; b++) if (accs[i].be[b]) ref_mem[w][8*b+:8] = accs[i].data[8*b+:8];
+        for (int b = 0; b < 4; b++) if (accesses[i].be[b]) ref_mem[w][8*b+:8] = accesses[i].data[8*b+:8];
       end else begin
         bit err;
         bit [31:0] value;
         err = 1'b0;
-        foreach (err_words[j]) if (err_words[j] == w) err = 1'b1;
+        foreach (error_words[j]) if (error_words[j] == w) err = 1'b1;
         value = err ? (ref_mem[w] ^ JUNK) : ref_mem[w];
-        for (int b = 0; b < accs[i].nbytes; b++)
-        start_rf[accs[i].rreg][(accs[i].rbyte+b)/4][8*((accs[i].rbyte+b)%4)+:8] =
-            value[8*((accs[i].addr%4)+b)+:8];
+        for (int b = 0; b < accesses[i].nbytes; b++)
+        start_rf[accesses[i].data_reg][(accesses[i].data_byte+b)/4][8*((accesses[i].data_byte+b)%4)+:8] =
+            value[8*((accesses[i].addr%4)+b)+:8];
       end
     end
     for (int r = 0; r < NREGS; r++) begin
@@ -1178,36 +1178,36 @@ module tb_vlsu;
       end
     end
     if (!d.store) begin
-      for (int i = 0; i < n_mandatory + taken; i++) begin
-        for (int b = 0; b < accs[i].nbytes; b++)
-        if (wr_count[accs[i].rreg*VLENB+accs[i].rbyte+b] == 0) begin
-          error($sformatf("v%0d byte %0d of element %0d never written", accs[i].rreg,
-                          accs[i].rbyte + b, accs[i].e));
+      for (int i = 0; i < mandatory + taken; i++) begin
+        for (int b = 0; b < accesses[i].nbytes; b++)
+        if (wr_count[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] == 0) begin
+          error($sformatf("v%0d byte %0d of element %0d never written", accesses[i].data_reg,
+                          accesses[i].data_byte + b, accesses[i].e));
           break;
         end
       end
     end
     words.delete();
-    foreach (accs[i]) words.push_back(accs[i].w);
-    foreach (accs[i]) begin
-      if (phys[map_index(accs[i].w)] !== ref_mem[accs[i].w]) begin
-        error($sformatf("scratchpad offset %h is %h, expected %h", accs[i].w * 4,
-                        phys[map_index(accs[i].w)], ref_mem[accs[i].w]));
-        phys[map_index(accs[i].w)] = ref_mem[accs[i].w];
+    foreach (accesses[i]) words.push_back(accesses[i].w);
+    foreach (accesses[i]) begin
+      if (phys[map_index(accesses[i].w)] !== ref_mem[accesses[i].w]) begin
+        error($sformatf("scratchpad offset %h is %h, expected %h", accesses[i].w * 4,
+                        phys[map_index(accesses[i].w)], ref_mem[accesses[i].w]));
+        phys[map_index(accesses[i].w)] = ref_mem[accesses[i].w];
       end
     end
 
     // Bus errors
-    exp_buserr.delete();
-    foreach (log_reqs[i]) begin
+    expected_buserr.delete();
+    foreach (sent_requests[i]) begin
       int index;
-      index = int'(log_reqs[i].req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
-      if (err_phys[index]) exp_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
+      index = int'(sent_requests[i].req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
+      if (error_phys[index]) expected_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
     end
-    exp_buserr.sort();
+    expected_buserr.sort();
     buserr_seen.sort();
-    if (exp_buserr != buserr_seen)
-      error($sformatf("%0d bus errors reported, expected %0d", buserr_seen.size(), exp_buserr.size()));
+    if (expected_buserr != buserr_seen)
+      error($sformatf("%0d bus errors reported, expected %0d", buserr_seen.size(), expected_buserr.size()));
 
     if (case_errors == 0) passed++;
     else begin

@@ -11,48 +11,48 @@
 
   // LMUL legal at this SEW (SEW <= LMUL x 32)
   function automatic bit lmul_legal(int sew, bit [2:0] lmul);
-    return 8 * sew * 8 <= lmul8(lmul) * 32;
+    return 8 * sew * 8 <= lmul_eighths(lmul) * 32;
   endfunction
 
-  function automatic int vlmax(desc_t d);
-    return lmul8(d.lmul) * VLENB / (8 * d.sew);
+  function automatic int vlmax(instruction_t d);
+    return lmul_eighths(d.lmul) * VLENB / (8 * d.sew);
   endfunction
 
   // EMUL of data and index legal, and the fields fit in eight registers
-  function automatic bit shape_legal(desc_t d);
-    int emul8;
-    emul8 = d.eew * lmul8(d.lmul) / d.sew;
-    if (d.eew * lmul8(d.lmul) < d.sew) return 1'b0;
-    if (emul8 > 64) return 1'b0;
+  function automatic bit shape_legal(instruction_t d);
+    int emul_eighths;
+    emul_eighths = d.eew * lmul_eighths(d.lmul) / d.sew;
+    if (d.eew * lmul_eighths(d.lmul) < d.sew) return 1'b0;
+    if (emul_eighths > 64) return 1'b0;
     if (field_regs(d) * d.nf > 8) return 1'b0;
     if (d.form == F_INDEXED) begin
-      if (d.idx_eew * lmul8(d.lmul) < d.sew) return 1'b0;
-      if (d.idx_eew * lmul8(d.lmul) / d.sew > 64) return 1'b0;
+      if (d.index_eew * lmul_eighths(d.lmul) < d.sew) return 1'b0;
+      if (d.index_eew * lmul_eighths(d.lmul) / d.sew > 64) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   // Place the data and index groups, aligned and apart, away from v0 when masked
-  function automatic bit place_regs(ref desc_t d);
+  function automatic bit place_regs(ref instruction_t d);
     int span;
     int align;
-    int iregs;
+    int index_group;
     align = (d.form == F_WHOLE) ? d.whole_n : field_regs(d);
     span = (d.form == F_WHOLE) ? d.whole_n : (d.form == F_MASK ? 1 : field_regs(d) * d.nf);
-    iregs = index_regs(d);
+    index_group = index_regs(d);
     for (int tries = 0; tries < 200; tries++) begin
       int vd;
       int vs2;
-      vd = rnd_range(0, NREGS - span);
+      vd = random_range(0, NREGS - span);
       vd = vd - vd % align;
       if (!d.vm && vd == 0) continue;
       if (vd + span > NREGS) continue;
       d.vd = vd;
       if (d.form != F_INDEXED) return 1'b1;
-      vs2 = rnd_range(0, NREGS - iregs);
-      vs2 = vs2 - vs2 % iregs;
+      vs2 = random_range(0, NREGS - index_group);
+      vs2 = vs2 - vs2 % index_group;
       if (!d.vm && vs2 == 0) continue;
-      if (vs2 < vd + span && vd < vs2 + iregs) continue;
+      if (vs2 < vd + span && vd < vs2 + index_group) continue;
       d.vs2 = vs2;
       return 1'b1;
     end
@@ -63,22 +63,22 @@
     rf[r][b/4][8*(b%4)+:8] = v;
   endfunction
 
-  function automatic void set_index(desc_t d, int e, bit [31:0] v);
-    for (int b = 0; b < d.idx_eew; b++) begin
+  function automatic void set_index(instruction_t d, int e, bit [31:0] v);
+    for (int b = 0; b < d.index_eew; b++) begin
       int pos;
-      pos = e * d.idx_eew + b;
+      pos = e * d.index_eew + b;
       set_rf_byte(d.vs2 + pos / VLENB, pos % VLENB, v[8*b+:8]);
     end
   endfunction
 
-  function automatic bit [31:0] idx_max(desc_t d);
-    if (d.idx_eew == 1) return 32'hff;
-    if (d.idx_eew == 2) return 32'hffff;
+  function automatic bit [31:0] index_max(instruction_t d);
+    if (d.index_eew == 1) return 32'hff;
+    if (d.index_eew == 2) return 32'hffff;
     return SPM_BYTES - 1;
   endfunction
 
   // Byte offsets of the lowest and the highest element field from rs1
-  function automatic void footprint(desc_t d, output longint lo, output longint hi);
+  function automatic void footprint(instruction_t d, output longint lo, output longint hi);
     longint n;
     n = evl_of(d) > 0 ? evl_of(d) : 1;
     case (d.form)
@@ -100,7 +100,7 @@
   endfunction
 
   // Pick rs1 so that every element lies inside [lo_off, hi_off) of the scratchpad
-  function automatic void place_base(ref desc_t d, input int lo_off, input int hi_off);
+  function automatic void place_base(ref instruction_t d, input int lo_off, input int hi_off);
     longint lo;
     longint hi;
     longint first;
@@ -114,38 +114,38 @@
     first = lo_off - lo;
     last = hi_off - 1 - hi;
     if (last < first) last = first;
-    off = first + longint'(rnd()) % (last - first + 1);
+    off = first + longint'(random_word()) % (last - first + 1);
     off = off - off % d.eew;
     if (off < first) off += d.eew;
     d.rs1 = WINDOW_BASE + 32'(off);
   endfunction
 
   // Random vl, vstart, mask and index values for a shaped descriptor
-  function automatic void fill_random(ref desc_t d, input int idx_span);
-    int vmax;
-    vmax = vlmax(d);
-    case (rnd_range(0, 5))
-      0: d.vl = vmax;
-      1: d.vl = rnd_range(0, vmax);
-      2: d.vl = vmax > 1 ? vmax - 1 : vmax;
-      default: d.vl = rnd_range(1, vmax);
+  function automatic void fill_random(ref instruction_t d, input int span);
+    int vl_max;
+    vl_max = vlmax(d);
+    case (random_range(0, 5))
+      0: d.vl = vl_max;
+      1: d.vl = random_range(0, vl_max);
+      2: d.vl = vl_max > 1 ? vl_max - 1 : vl_max;
+      default: d.vl = random_range(1, vl_max);
     endcase
     d.vstart = 0;
-    if (chance(25)) d.vstart = rnd_range(0, evl_of(d) > 0 ? evl_of(d) - 1 : 0);
-    if (chance(3)) d.vstart = rnd_range(0, 127);
+    if (chance(25)) d.vstart = random_range(0, evl_of(d) > 0 ? evl_of(d) - 1 : 0);
+    if (chance(3)) d.vstart = random_range(0, 127);
     for (int j = 0; j < 4; j++) begin
-      case (rnd_range(0, 3))
+      case (random_range(0, 3))
         0: rf[0][j] = 32'hffff_ffff;
-        1: rf[0][j] = rnd() & rnd();
-        default: rf[0][j] = rnd();
+        1: rf[0][j] = random_word() & random_word();
+        default: rf[0][j] = random_word();
       endcase
     end
     if (d.form == F_INDEXED) begin
       int elements;
-      elements = index_regs(d) * VLENB / d.idx_eew;
+      elements = index_regs(d) * VLENB / d.index_eew;
       for (int e = 0; e < elements; e++) begin
         bit [31:0] v;
-        v = rnd() % idx_span;
+        v = random_word() % span;
         v = v - v % d.eew;
         set_index(d, e, v);
       end
@@ -153,19 +153,19 @@
   endfunction
 
   // A random legal descriptor of the given form
-  function automatic bit make_desc(ref desc_t d, input int form, input bit store);
+  function automatic bit make_desc(ref instruction_t d, input int form, input bit store);
     for (int tries = 0; tries < 100; tries++) begin
       d.form = form;
       d.store = store;
       d.ordered = chance(50);
-      d.sew = EEWS[rnd_range(0, 2)];
-      d.lmul = LMULS[rnd_range(0, 6)];
+      d.sew = EEWS[random_range(0, 2)];
+      d.lmul = LMULS[random_range(0, 6)];
       if (!lmul_legal(d.sew, d.lmul)) continue;
-      d.eew = EEWS[rnd_range(0, 2)];
-      d.idx_eew = EEWS[rnd_range(0, 2)];
-      d.nf = chance(30) ? rnd_range(2, 8) : 1;
+      d.eew = EEWS[random_range(0, 2)];
+      d.index_eew = EEWS[random_range(0, 2)];
+      d.nf = chance(30) ? random_range(2, 8) : 1;
       d.vm = chance(40);
-      d.whole_n = 1 << rnd_range(0, 3);
+      d.whole_n = 1 << random_range(0, 3);
       d.rs2 = 32'd0;
       if (form == F_INDEXED) d.eew = d.sew;
       if (form == F_MASK) begin
@@ -187,25 +187,25 @@
   endfunction
 
   // Stride for a strided descriptor: positive, zero or negative, sometimes large
-  function automatic void pick_stride(ref desc_t d);
+  function automatic void pick_stride(ref instruction_t d);
     int unit;
     unit = d.eew;
-    case (rnd_range(0, 5))
+    case (random_range(0, 5))
       0: d.rs2 = 32'd0;
-      1: d.rs2 = 32'(unit * rnd_range(1, 8));
-      2: d.rs2 = -32'(unit * rnd_range(1, 8));
+      1: d.rs2 = 32'(unit * random_range(1, 8));
+      2: d.rs2 = -32'(unit * random_range(1, 8));
       3: d.rs2 = 32'(d.nf * d.eew);
-      4: d.rs2 = 32'(128 * rnd_range(1, 32));
-      default: d.rs2 = -32'(4 * unit * rnd_range(1, 512));
+      4: d.rs2 = 32'(128 * random_range(1, 32));
+      default: d.rs2 = -32'(4 * unit * random_range(1, 512));
     endcase
   endfunction
 
   // Complete a descriptor with operands that stay inside the scratchpad
-  function automatic void complete_desc(ref desc_t d, input int lo_off, input int hi_off);
+  function automatic void complete_desc(ref instruction_t d, input int lo_off, input int hi_off);
     int span;
     if (d.form == F_STRIDED) pick_stride(d);
-    span = int'(idx_max(d)) + 1;
-    if (d.idx_eew == 4) span = chance(50) ? 4096 : (hi_off - lo_off) / 2;
+    span = int'(index_max(d)) + 1;
+    if (d.index_eew == 4) span = chance(50) ? 4096 : (hi_off - lo_off) / 2;
     if (chance(10)) span = 64;
     index_span = span;
     fill_random(d, span);
@@ -214,7 +214,7 @@
 
   // Fresh contents for the data registers outside the groups an instruction reads
   task automatic scramble_regs();
-    for (int r = 1; r < NREGS; r++) for (int j = 0; j < 4; j++) rf[r][j] = rnd();
+    for (int r = 1; r < NREGS; r++) for (int j = 0; j < 4; j++) rf[r][j] = random_word();
   endtask
 
   // CONFIGURATION DRIVERS
@@ -260,42 +260,42 @@
   endtask
 
   task automatic random_knobs();
-    case (rnd_range(0, 5))
+    case (random_range(0, 5))
       0: bus_knobs(100, 0, 0, 0, 0);
-      1: bus_knobs(rnd_range(20, 90), rnd_range(0, 20), rnd_range(0, 30), rnd_range(0, 4),
-                   rnd_range(0, 4));
-      2: bus_knobs(rnd_range(60, 100), rnd_range(10, 60), rnd_range(10, 60), 0, rnd_range(0, 8));
-      3: bus_knobs(rnd_range(50, 100), rnd_range(0, 6), rnd_range(0, 10), rnd_range(0, 20),
-                   rnd_range(0, 20));
-      4: bus_knobs(rnd_range(5, 20), rnd_range(0, 3), rnd_range(0, 3), 0, 0);
+      1: bus_knobs(random_range(20, 90), random_range(0, 20), random_range(0, 30), random_range(0, 4),
+                   random_range(0, 4));
+      2: bus_knobs(random_range(60, 100), random_range(10, 60), random_range(10, 60), 0, random_range(0, 8));
+      3: bus_knobs(random_range(50, 100), random_range(0, 6), random_range(0, 10), random_range(0, 20),
+                   random_range(0, 20));
+      4: bus_knobs(random_range(5, 20), random_range(0, 3), random_range(0, 3), 0, 0);
       default: bus_knobs(70, 6, 10, 3, 3);
     endcase
   endtask
 
   // Name of a directed case from its shape
-  function automatic string shape_name(string prefix, desc_t d);
+  function automatic string shape_name(string prefix, instruction_t d);
     return $sformatf("%s_%s_sew%0d_lmul%0d_e%0d", prefix, d.store ? "st" : "ld", 8 * d.sew,
-                     lmul8(d.lmul), 8 * d.eew);
+                     lmul_eighths(d.lmul), 8 * d.eew);
   endfunction
 
   // DIRECTED CASES
   task automatic run_forms_sweep();
-    desc_t d;
+    instruction_t d;
     // Unit-stride, strided and fault-only-first over every SEW, LMUL and EEW
-    foreach (EEWS[si]) foreach (LMULS[li]) foreach (EEWS[ei]) begin
+    foreach (EEWS[sew_index]) foreach (LMULS[lmul_index]) foreach (EEWS[eew_index]) begin
       for (int form = 0; form <= F_FOF; form++) begin
         if (form == F_INDEXED || form == F_MASK || form == F_WHOLE) continue;
-        for (int st = 0; st < 2; st++) begin
-          if (form == F_FOF && st == 1) continue;
+        for (int is_store = 0; is_store < 2; is_store++) begin
+          if (form == F_FOF && is_store == 1) continue;
           d.form = form;
-          d.store = st[0];
-          d.sew = EEWS[si];
-          d.lmul = LMULS[li];
-          d.eew = EEWS[ei];
+          d.store = is_store[0];
+          d.sew = EEWS[sew_index];
+          d.lmul = LMULS[lmul_index];
+          d.eew = EEWS[eew_index];
           d.nf = 1;
           d.vm = chance(50);
           d.ordered = 1'b0;
-          d.idx_eew = 1;
+          d.index_eew = 1;
           d.whole_n = 1;
           d.rs2 = 32'd0;
           if (!lmul_legal(d.sew, d.lmul) || !shape_legal(d)) continue;
@@ -308,16 +308,16 @@
     end
 
     // Indexed, ordered and unordered, with every index width
-    foreach (EEWS[si]) foreach (LMULS[li]) foreach (EEWS[ii]) begin
-      for (int st = 0; st < 2; st++) begin
-        for (int ord = 0; ord < 2; ord++) begin
+    foreach (EEWS[sew_index]) foreach (LMULS[lmul_index]) foreach (EEWS[index_eew_index]) begin
+      for (int is_store = 0; is_store < 2; is_store++) begin
+        for (int order = 0; order < 2; order++) begin
           d.form = F_INDEXED;
-          d.store = st[0];
-          d.ordered = ord[0];
-          d.sew = EEWS[si];
-          d.eew = EEWS[si];
-          d.lmul = LMULS[li];
-          d.idx_eew = EEWS[ii];
+          d.store = is_store[0];
+          d.ordered = order[0];
+          d.sew = EEWS[sew_index];
+          d.eew = EEWS[sew_index];
+          d.lmul = LMULS[lmul_index];
+          d.index_eew = EEWS[index_eew_index];
           d.nf = 1;
           d.vm = chance(50);
           d.whole_n = 1;
@@ -326,30 +326,30 @@
           if (!place_regs(d)) continue;
           scramble_regs();
           complete_desc(d, 0, SPM_BYTES);
-          run_instr(d, $sformatf("%s_ei%0d", shape_name(ord ? "ordered" : "unordered", d),
-                                 8 * d.idx_eew));
+          run_instr(d, $sformatf("%s_ei%0d", shape_name(order ? "ordered" : "unordered", d),
+                                 8 * d.index_eew));
         end
       end
     end
   endtask
 
   task automatic run_segments();
-    desc_t d;
+    instruction_t d;
     // Two to eight fields in unit-stride, strided and indexed forms
     for (int nf = 2; nf <= 8; nf++) begin
-      foreach (EEWS[ei]) begin
+      foreach (EEWS[eew_index]) begin
         for (int form = 0; form < 3; form++) begin
-          for (int st = 0; st < 2; st++) begin
+          for (int is_store = 0; is_store < 2; is_store++) begin
             bit ok;
             ok = 1'b0;
             for (int tries = 0; tries < 50 && !ok; tries++) begin
               d.form = form;
-              d.store = st[0];
+              d.store = is_store[0];
               d.ordered = chance(50);
-              d.sew = EEWS[rnd_range(0, 2)];
-              d.eew = form == F_INDEXED ? d.sew : EEWS[ei];
-              d.idx_eew = form == F_INDEXED ? EEWS[ei] : 1;
-              d.lmul = LMULS[rnd_range(0, 6)];
+              d.sew = EEWS[random_range(0, 2)];
+              d.eew = form == F_INDEXED ? d.sew : EEWS[eew_index];
+              d.index_eew = form == F_INDEXED ? EEWS[eew_index] : 1;
+              d.lmul = LMULS[random_range(0, 6)];
               d.nf = nf;
               d.vm = chance(50);
               d.whole_n = 1;
@@ -361,7 +361,7 @@
             complete_desc(d, 0, SPM_BYTES);
             run_instr(d, $sformatf("seg%0d_%s_%s_e%0d", nf,
                                    form == F_UNIT ? "unit" : form == F_STRIDED ? "strided" : "indexed",
-                                   st ? "st" : "ld", 8 * EEWS[ei]));
+                                   is_store ? "st" : "ld", 8 * EEWS[eew_index]));
           end
         end
       end
@@ -369,57 +369,57 @@
   endtask
 
   task automatic run_mask_and_whole();
-    desc_t d;
-    for (int st = 0; st < 2; st++) begin
-      foreach (EEWS[si]) foreach (LMULS[li]) begin
-        if (!lmul_legal(EEWS[si], LMULS[li])) continue;
+    instruction_t d;
+    for (int is_store = 0; is_store < 2; is_store++) begin
+      foreach (EEWS[sew_index]) foreach (LMULS[lmul_index]) begin
+        if (!lmul_legal(EEWS[sew_index], LMULS[lmul_index])) continue;
         d.form = F_MASK;
-        d.store = st[0];
-        d.sew = EEWS[si];
-        d.lmul = LMULS[li];
+        d.store = is_store[0];
+        d.sew = EEWS[sew_index];
+        d.lmul = LMULS[lmul_index];
         d.eew = 1;
         d.nf = 1;
         d.vm = 1'b1;
         d.whole_n = 1;
-        d.idx_eew = 1;
+        d.index_eew = 1;
         d.rs2 = 32'd0;
         void'(place_regs(d));
         scramble_regs();
         complete_desc(d, 0, SPM_BYTES);
-        run_instr(d, $sformatf("mask_%s_sew%0d_lmul%0d", st ? "st" : "ld", 8 * d.sew, lmul8(d.lmul)));
+        run_instr(d, $sformatf("mask_%s_sew%0d_lmul%0d", is_store ? "st" : "ld", 8 * d.sew, lmul_eighths(d.lmul)));
       end
       for (int n = 1; n <= 8; n = n * 2) begin
-        foreach (EEWS[ei]) begin
-          if (st == 1 && ei != 0) continue;
+        foreach (EEWS[eew_index]) begin
+          if (is_store == 1 && eew_index != 0) continue;
           d.form = F_WHOLE;
-          d.store = st[0];
-          d.sew = EEWS[rnd_range(0, 2)];
+          d.store = is_store[0];
+          d.sew = EEWS[random_range(0, 2)];
           d.lmul = `TRI_VLMUL_1;
-          d.eew = EEWS[ei];
+          d.eew = EEWS[eew_index];
           d.nf = 1;
           d.vm = 1'b1;
           d.whole_n = n;
-          d.idx_eew = 1;
+          d.index_eew = 1;
           d.rs2 = 32'd0;
           void'(place_regs(d));
           scramble_regs();
           complete_desc(d, 0, SPM_BYTES);
-          run_instr(d, $sformatf("whole%0d_%s_e%0d", n, st ? "st" : "ld", 8 * d.eew));
+          run_instr(d, $sformatf("whole%0d_%s_e%0d", n, is_store ? "st" : "ld", 8 * d.eew));
         end
       end
     end
   endtask
 
   // Plain unit-stride shape used by several directed cases
-  function automatic desc_t plain(bit store, int sew, bit [2:0] lmul, int vl, bit [31:0] rs1);
-    desc_t d;
+  function automatic instruction_t plain(bit store, int sew, bit [2:0] lmul, int vl, bit [31:0] rs1);
+    instruction_t d;
     d.form = F_UNIT;
     d.store = store;
     d.ordered = 1'b0;
     d.sew = sew;
     d.eew = sew;
     d.lmul = lmul;
-    d.idx_eew = 1;
+    d.index_eew = 1;
     d.nf = 1;
     d.vm = 1'b1;
     d.whole_n = 1;
@@ -433,16 +433,16 @@
   endfunction
 
   task automatic run_tags_in_flight();
-    desc_t d;
+    instruction_t d;
     // 32 word requests with slow responses fill all 16 tags
-    for (int st = 0; st < 2; st++) begin
+    for (int is_store = 0; is_store < 2; is_store++) begin
       bus_knobs(100, 10, 10, 0, 0);
       lat_min = 40;
       want_inflight = TAGS;
-      d = plain(st[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h0400);
+      d = plain(is_store[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h0400);
       scramble_regs();
-      run_instr(d, $sformatf("tags_in_flight_%s", st ? "st" : "ld"));
-      $display("tags_in_flight_%s: %0d requests in flight at most", st ? "st" : "ld", max_inflight);
+      run_instr(d, $sformatf("tags_in_flight_%s", is_store ? "st" : "ld"));
+      $display("tags_in_flight_%s: %0d requests in flight at most", is_store ? "st" : "ld", max_inflight);
       want_inflight = 0;
       lat_min = 0;
     end
@@ -456,37 +456,37 @@
 
   // One request per cycle with an always-ready crossbar, immediate grants and no mask
   task automatic run_rate();
-    desc_t d;
+    instruction_t d;
     bus_knobs(100, 0, 0, 0, 0);
     want_rate = 1'b1;
-    for (int st = 0; st < 2; st++) begin
-      d = plain(st[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'hb000);
+    for (int is_store = 0; is_store < 2; is_store++) begin
+      d = plain(is_store[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'hb000);
       scramble_regs();
-      run_instr(d, $sformatf("rate_unit_%s", st ? "st" : "ld"));
-      d = plain(st[0], 1, `TRI_VLMUL_4, 64, WINDOW_BASE + 32'hb200);
-      run_instr(d, $sformatf("rate_unit_sew8_%s", st ? "st" : "ld"));
-      d = plain(st[0], 2, `TRI_VLMUL_4, 32, WINDOW_BASE + 32'hb400);
+      run_instr(d, $sformatf("rate_unit_%s", is_store ? "st" : "ld"));
+      d = plain(is_store[0], 1, `TRI_VLMUL_4, 64, WINDOW_BASE + 32'hb200);
+      run_instr(d, $sformatf("rate_unit_sew8_%s", is_store ? "st" : "ld"));
+      d = plain(is_store[0], 2, `TRI_VLMUL_4, 32, WINDOW_BASE + 32'hb400);
       d.form = F_STRIDED;
       d.rs2 = -32'd36;
-      run_instr(d, $sformatf("rate_strided_%s", st ? "st" : "ld"));
-      d = plain(st[0], 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'hb800);
+      run_instr(d, $sformatf("rate_strided_%s", is_store ? "st" : "ld"));
+      d = plain(is_store[0], 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'hb800);
       d.form = F_STRIDED;
       d.rs2 = 32'd64;
       d.nf = 4;
-      run_instr(d, $sformatf("rate_segment4_%s", st ? "st" : "ld"));
-      d = plain(st[0], 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'hc000);
+      run_instr(d, $sformatf("rate_segment4_%s", is_store ? "st" : "ld"));
+      d = plain(is_store[0], 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'hc000);
       d.form = F_INDEXED;
-      d.idx_eew = 2;
+      d.index_eew = 2;
       d.vs2 = 2;
       for (int e = 0; e < 16; e++) set_index(d, e, 32'(4 * ((e * 37) % 512)));
-      run_instr(d, $sformatf("rate_indexed_%s", st ? "st" : "ld"));
+      run_instr(d, $sformatf("rate_indexed_%s", is_store ? "st" : "ld"));
     end
     want_rate = 1'b0;
     random_knobs();
   endtask
 
   task automatic run_vstart_and_tail();
-    desc_t d;
+    instruction_t d;
     bus_knobs(70, 6, 10, 3, 3);
     d = plain(1'b0, 2, `TRI_VLMUL_2, 11, WINDOW_BASE + 32'h2000);
     d.vstart = 5;
@@ -521,7 +521,7 @@
   endtask
 
   task automatic run_faults();
-    desc_t d;
+    instruction_t d;
     bus_knobs(70, 6, 10, 2, 2);
 
     // Misaligned base, stride and index
@@ -537,7 +537,7 @@
     run_instr(d, "misaligned_stride_st");
     d = plain(1'b0, 2, `TRI_VLMUL_1, 8, WINDOW_BASE + 32'h3300);
     d.form = F_INDEXED;
-    d.idx_eew = 1;
+    d.index_eew = 1;
     d.vs2 = 2;
     for (int e = 0; e < 16; e++) set_index(d, e, 32'(2 * e));
     set_index(d, 5, 32'd11);
@@ -556,7 +556,7 @@
     run_instr(d, "below_window_st");
     d = plain(1'b0, 2, `TRI_VLMUL_1, 8, WINDOW_BASE + 32'h7_ff00);
     d.form = F_INDEXED;
-    d.idx_eew = 4;
+    d.index_eew = 4;
     d.vs2 = 2;
     for (int e = 0; e < 8; e++) set_index(d, e, 32'(2 * e));
     set_index(d, 6, 32'h0010_0000);
@@ -610,7 +610,7 @@
     scramble_regs();
     run_instr(d, "resume_fault_st");
     pmp_cfg[8*0+:8] = 8'b0001_0011;
-    d.vstart = exp_vstart;
+    d.vstart = expected_vstart;
     run_instr(d, "resume_from_vstart_st");
 
     // U mode without any matching entry, and TOR entries
@@ -662,13 +662,13 @@
   endtask
 
   task automatic run_buserr();
-    desc_t d;
+    instruction_t d;
     bus_knobs(70, 8, 12, 2, 2);
-    err_words.delete();
-    err_words.push_back(32'h7000 >> 2);
-    err_words.push_back((32'h7000 >> 2) + 5);
-    err_words.push_back((32'h7000 >> 2) + 6);
-    err_words.push_back((32'h7000 >> 2) + 40);
+    error_words.delete();
+    error_words.push_back(32'h7000 >> 2);
+    error_words.push_back((32'h7000 >> 2) + 5);
+    error_words.push_back((32'h7000 >> 2) + 6);
+    error_words.push_back((32'h7000 >> 2) + 40);
     load_phys();
     d = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h7000);
     scramble_regs();
@@ -681,12 +681,12 @@
     d.form = F_STRIDED;
     d.rs2 = 32'd20;
     run_instr(d, "buserr_strided_ld");
-    err_words.delete();
+    error_words.delete();
     load_phys();
   endtask
 
   task automatic run_regions();
-    desc_t d;
+    instruction_t d;
     bus_knobs(70, 6, 10, 2, 2);
     // Region 0 with a 64-byte pitch over blocks 0x80..0x90, region 1 with 1 KiB from 0x90
     set_region(0, 1'b1, 6, 12'h080, 12'h090);
@@ -715,7 +715,7 @@
   endtask
 
   task automatic run_probe();
-    desc_t d;
+    instruction_t d;
     int answered;
     // Slow responses keep the access in progress while probes arrive
     bus_knobs(30, 30, 40, 1, 1);
@@ -726,7 +726,7 @@
       d.ordered = i[0];
       d.sew = EEWS[i % 3];
       d.eew = d.sew;
-      d.idx_eew = EEWS[(i / 3) % 3];
+      d.index_eew = EEWS[(i / 3) % 3];
       d.lmul = `TRI_VLMUL_2;
       d.nf = i % 4 == 3 ? 2 : 1;
       d.vm = i % 2 == 0;
@@ -737,7 +737,7 @@
       scramble_regs();
       complete_desc(d, 0, SPM_BYTES);
       // Indices in a small window so that probe words often hit masked and tail elements
-      for (int e = 0; e < index_regs(d) * VLENB / d.idx_eew; e++) set_index(d, e, 32'((rnd() % 96) & ~(d.eew - 1)));
+      for (int e = 0; e < index_regs(d) * VLENB / d.index_eew; e++) set_index(d, e, 32'((random_word() % 96) & ~(d.eew - 1)));
       d.rs1 = WINDOW_BASE + 32'h9000;
       run_instr(d, $sformatf("probe_%0d_%s", i, d.store ? "st" : "ld"));
     end
@@ -750,12 +750,12 @@
 
   // Register groups that legally share registers
   task automatic run_overlap();
-    desc_t d;
+    instruction_t d;
     bus_knobs(70, 6, 10, 3, 3);
     // Indexed load over its own index group (index EEW equals SEW)
     d = plain(1'b0, 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'hd000);
     d.form = F_INDEXED;
-    d.idx_eew = 4;
+    d.index_eew = 4;
     d.vd = 6;
     d.vs2 = 6;
     scramble_regs();
@@ -793,36 +793,36 @@
 
   // Index and base sums that wrap around the address space back into the scratchpad
   task automatic run_wrapping_indices();
-    desc_t d;
+    instruction_t d;
     bus_knobs(40, 20, 30, 1, 1);
-    for (int st = 0; st < 2; st++) begin
-      d = plain(st[0], 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'h8000);
+    for (int is_store = 0; is_store < 2; is_store++) begin
+      d = plain(is_store[0], 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'h8000);
       d.form = F_INDEXED;
-      d.idx_eew = 4;
+      d.index_eew = 4;
       d.vs2 = 2;
       scramble_regs();
       for (int e = 0; e < 8; e++) set_index(d, e, -32'(16 * (e + 1)));
-      run_instr(d, $sformatf("index_negative_%s", st ? "st" : "ld"));
+      run_instr(d, $sformatf("index_negative_%s", is_store ? "st" : "ld"));
       d.rs1 = 32'hffff_ff00;
       for (int e = 0; e < 8; e++) set_index(d, e, WINDOW_BASE + 32'h100 + 32'(4 * e));
-      run_instr(d, $sformatf("index_base_outside_wraps_in_%s", st ? "st" : "ld"));
+      run_instr(d, $sformatf("index_base_outside_wraps_in_%s", is_store ? "st" : "ld"));
       d.nf = 2;
       d.vd = 8;
       d.eew = 4;
       for (int e = 0; e < 8; e++) set_index(d, e, WINDOW_BASE + 32'h108 + 32'(8 * e));
       set_index(d, 3, 32'd0);
-      run_instr(d, $sformatf("index_segment_wrap_fault_%s", st ? "st" : "ld"));
+      run_instr(d, $sformatf("index_segment_wrap_fault_%s", is_store ? "st" : "ld"));
     end
     random_knobs();
   endtask
 
   task automatic run_one_bank();
-    desc_t d;
+    instruction_t d;
     // Indexed store with every element in one bank, then loads of the same words
     bus_knobs(50, 10, 10, 1, 1);
     d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'ha000);
     d.form = F_INDEXED;
-    d.idx_eew = 2;
+    d.index_eew = 2;
     d.vs2 = 2;
     d.vd = 4;
     for (int e = 0; e < 16; e++) set_index(d, e, 32'(128 * (e % 5)));
@@ -838,11 +838,11 @@
   endtask
 
   task automatic run_random(int count);
-    desc_t d;
+    instruction_t d;
     for (int i = 0; i < count; i++) begin
       int form;
       int region_case;
-      form = rnd_range(0, 9);
+      form = random_range(0, 9);
       if (form > F_FOF) form = chance(50) ? F_UNIT : F_INDEXED;
       if (!make_desc(d, form, form == F_FOF ? 1'b0 : chance(50))) continue;
       if (i % 25 == 0) random_knobs();
@@ -850,33 +850,33 @@
       complete_desc(d, 0, SPM_BYTES);
 
       // Occasional faults and error words
-      case (rnd_range(0, 11))
+      case (random_range(0, 11))
         0: if (d.eew > 1) d.rs1 += 1;
         1: begin
           pmp_user_window();
           pmp_cfg[8*0+:8] = 8'b0001_0000;
-          pmp_addr[32*0+:32] = (d.rs1 + 32'(rnd_range(0, 64))) >> 2;
+          pmp_addr[32*0+:32] = (d.rs1 + 32'(random_range(0, 64))) >> 2;
         end
         2: begin
-          err_words.delete();
-          for (int j = 0; j < 4; j++) err_words.push_back(32'(((d.rs1 - WINDOW_BASE) >> 2) + rnd_range(0, 24)));
+          error_words.delete();
+          for (int j = 0; j < 4; j++) error_words.push_back(32'(((d.rs1 - WINDOW_BASE) >> 2) + random_range(0, 24)));
           load_phys();
         end
         3: if (d.form == F_STRIDED) d.rs2 = d.rs2 ^ 32'h8000_0000;
         default: ;
       endcase
-      region_case = rnd_range(0, 30);
+      region_case = random_range(0, 30);
       if (region_case == 0) begin
-        set_region(0, 1'b1, rnd_range(4, 14), rnd_range(0, 64), rnd_range(0, 200));
-        set_region(1, chance(50), rnd_range(3, 15), rnd_range(0, 4095), rnd_range(0, 4095));
+        set_region(0, 1'b1, random_range(4, 14), random_range(0, 64), random_range(0, 200));
+        set_region(1, chance(50), random_range(3, 15), random_range(0, 4095), random_range(0, 4095));
         load_phys();
       end
-      drain_cycles = (err_words.size() == 0 && chance(30)) ? 0 : 12;
+      drain_cycles = (error_words.size() == 0 && chance(30)) ? 0 : 12;
       run_instr(d, $sformatf("random_%0d", i));
       drain_cycles = 12;
       if (pmp_machine == 1'b0) pmp_clear(1'b1);
-      if (err_words.size() != 0) begin
-        err_words.delete();
+      if (error_words.size() != 0) begin
+        error_words.delete();
         load_phys();
       end
     end
@@ -899,8 +899,8 @@
     region_cfg = '0;
     pmp_clear(1'b1);
     for (int b = 0; b < `TRI_NUM_BANKS; b++) bank_last[b] = 0;
-    for (int w = 0; w < SPM_WORDS; w++) ref_mem[w] = rnd();
-    for (int r = 0; r < NREGS; r++) for (int j = 0; j < 4; j++) rf[r][j] = rnd();
+    for (int w = 0; w < SPM_WORDS; w++) ref_mem[w] = random_word();
+    for (int r = 0; r < NREGS; r++) for (int j = 0; j < 4; j++) rf[r][j] = random_word();
     load_phys();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
