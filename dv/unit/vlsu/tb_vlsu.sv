@@ -1,4 +1,4 @@
-// Unit testbench of tri_vlsu against a reference model of the V memory rules and the interface notes.
+// Unit testbench of tri_vlsu against a reference model of the V memory rules.
 `include "tri_defs.vh"
 `include "tri_vec_defs.vh"
 
@@ -29,22 +29,22 @@ module tb_vlsu;
   localparam int F_FOF = 5;
 
   typedef struct {
-    int form;
-    bit store;
-    bit ordered;
-    int nf;
-    int eew;        // data element bytes
-    int index_eew;    // index element bytes
-    int sew;        // bytes
-    bit [2:0] lmul;
-    bit vm;
-    int vd;
-    int vs2;
-    int whole_n;
+    int        form;
+    bit        store;
+    bit        ordered;
+    int        nf;
+    int        eew;        // data element bytes
+    int        index_eew;  // index element bytes
+    int        sew;        // bytes
+    bit [2:0]  lmul;
+    bit        vm;
+    int        vd;
+    int        vs2;
+    int        whole_n;
     bit [31:0] rs1;
     bit [31:0] rs2;
-    int vl;
-    int vstart;
+    int        vl;
+    int        vstart;
   } instruction_t;
 
   // One element field as the model accesses it
@@ -110,57 +110,57 @@ module tb_vlsu;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic                                     rst_n;
-  logic                                     s_req_valid;
-  logic                                     s_req_ready;
-  logic [                             31:0] s_req_instr;
-  logic [                             31:0] s_req_rs1;
-  logic [                             31:0] s_req_rs2;
-  logic [                             31:0] s_req_vtype;
-  logic [                              7:0] s_req_vl;
-  logic [                              7:0] s_req_vstart;
-  logic                                     m_rd_valid;
-  logic                                     s_rd_grant;
-  logic [                              4:0] m_rd_reg;
-  logic                                     m_rd_last;
-  logic [                            127:0] s_rd_data;
-  logic                                     m_wr_valid;
-  logic                                     s_wr_grant;
-  logic [                              4:0] m_wr_reg;
-  logic [                            127:0] m_wr_data;
-  logic [                             15:0] m_wr_be;
-  logic                                     m_wr_last;
-  logic                                     m_done;
-  logic                                     m_clean_valid;
-  logic                                     m_done_valid;
-  logic                                     m_done_fault;
-  logic                                     m_done_trim;
-  logic                                     m_done_misaligned;
-  logic                                     m_done_store;
-  logic [                             31:0] m_done_vstart;
-  logic [                             31:0] m_done_tval;
-  logic                                     m_range_valid;
-  logic                                     m_range_store;
-  logic                                     m_range_indexed;
-  logic [                             31:0] m_range_first;
-  logic [                             31:0] m_range_last;
-  logic                                     s_probe_valid;
-  logic [                             29:0] s_probe_word;
-  logic                                     s_probe_store;
-  logic                                     m_probe_done;
-  logic                                     m_probe_hit;
-  logic [                             63:0] pmp_cfg;
-  logic [                            255:0] pmp_addr;
-  logic                                     pmp_machine;
+  logic                                      rst_n;
+  logic                                      s_req_valid;
+  logic                                      s_req_ready;
+  logic [                              31:0] s_req_instr;
+  logic [                              31:0] s_req_rs1;
+  logic [                              31:0] s_req_rs2;
+  logic [                              31:0] s_req_vtype;
+  logic [                               7:0] s_req_vl;
+  logic [                               7:0] s_req_vstart;
+  logic                                      m_rd_valid;
+  logic                                      s_rd_grant;
+  logic [                               4:0] m_rd_reg;
+  logic                                      m_rd_last;
+  logic [                             127:0] s_rd_data;
+  logic                                      m_wr_valid;
+  logic                                      s_wr_grant;
+  logic [                               4:0] m_wr_reg;
+  logic [                             127:0] m_wr_data;
+  logic [                              15:0] m_wr_be;
+  logic                                      m_wr_last;
+  logic                                      m_done;
+  logic                                      m_clean_valid;
+  logic                                      m_done_valid;
+  logic                                      m_done_fault;
+  logic                                      m_done_trim;
+  logic                                      m_done_misaligned;
+  logic                                      m_done_store;
+  logic [                              31:0] m_done_vstart;
+  logic [                              31:0] m_done_tval;
+  logic                                      m_range_valid;
+  logic                                      m_range_store;
+  logic                                      m_range_indexed;
+  logic [                              31:0] m_range_first;
+  logic [                              31:0] m_range_last;
+  logic                                      s_probe_valid;
+  logic [                              29:0] s_probe_word;
+  logic                                      s_probe_store;
+  logic                                      m_probe_done;
+  logic                                      m_probe_hit;
+  logic [                              63:0] pmp_cfg;
+  logic [                             255:0] pmp_addr;
+  logic                                      pmp_machine;
   logic [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg;
-  logic                                     m_mem_req_valid;
-  logic                                     m_mem_req_ready;
-  logic [                  `TRI_DEST_W-1:0] m_mem_req_dest;
-  logic [                   `TRI_REQ_W-1:0] m_mem_req;
-  logic [                        LANES-1:0] s_mem_rsp_valid;
+  logic                                      m_mem_req_valid;
+  logic                                      m_mem_req_ready;
+  logic [                   `TRI_DEST_W-1:0] m_mem_req_dest;
+  logic [                    `TRI_REQ_W-1:0] m_mem_req;
+  logic [                         LANES-1:0] s_mem_rsp_valid;
   logic [              LANES*`TRI_RSP_W-1:0] s_mem_rsp;
-  logic                                     buserr_valid;
-  logic [                             31:0] buserr_addr;
+  logic                                      buserr_valid;
+  logic [                              31:0] buserr_addr;
 
   tri_vlsu #(
       .HART_ID    (HART_ID),
@@ -256,7 +256,7 @@ module tb_vlsu;
     int bank;
     int row;
     bank = w & 31;
-    row = w >> 5;
+    row  = w >> 5;
     for (int r = 0; r < `TRI_NUM_REGIONS; r++) begin
       bit [`TRI_REGION_W-1:0] cfg;
       int base;
@@ -304,16 +304,16 @@ module tb_vlsu;
         bit [33:0] lo;
         bit [33:0] hi;
         bit hit;
-        a = {2'b00, addr + b};
+        a   = {2'b00, addr + b};
         hit = 1'b0;
         case (cfg[4:3])
           2'd1: begin
-            lo = (i == 0) ? 34'd0 : {pmp_addr[32*(i-1)+:32], 2'b00};
-            hi = {pmp_addr[32*i+:32], 2'b00};
+            lo  = (i == 0) ? 34'd0 : {pmp_addr[32*(i-1)+:32], 2'b00};
+            hi  = {pmp_addr[32*i+:32], 2'b00};
             hit = a >= lo && a < hi;
           end
           2'd2: begin
-            lo = {pmp_addr[32*i+:32], 2'b00};
+            lo  = {pmp_addr[32*i+:32], 2'b00};
             hit = a >= lo && a < lo + 4;
           end
           2'd3: begin
@@ -322,8 +322,8 @@ module tb_vlsu;
             t = 0;
             while (t < 32 && pmp_addr[32*i+t]) t++;
             size = 34'd8 << t;
-            lo = {pmp_addr[32*i+:32], 2'b00} & ~(size - 1);
-            hit = a >= lo && a < lo + size;
+            lo   = {pmp_addr[32*i+:32], 2'b00} & ~(size - 1);
+            hit  = a >= lo && a < lo + size;
           end
           default: hit = 1'b0;
         endcase
@@ -364,6 +364,7 @@ module tb_vlsu;
     bit [1:0] mop;
     bit [2:0] nf;
     bit [2:0] width;
+    bit [6:0] opcode;
     width = width_code(d.eew);
     nf = 3'(d.nf - 1);
     mop = 2'b00;
@@ -386,11 +387,12 @@ module tb_vlsu;
         field_rs2 = 5'b01000;
         nf = 3'(d.whole_n - 1);
       end
-      F_FOF: field_rs2 = 5'b10000;
+      F_FOF:   field_rs2 = 5'b10000;
       default: field_rs2 = 5'b00000;
     endcase
-    return {nf, 1'b0, mop, d.vm, field_rs2, 5'd10, width, 5'(d.vd),
-            d.store ? `TRI_OPC_STORE_FP : `TRI_OPC_LOAD_FP};
+    opcode = `TRI_OPC_LOAD_FP;
+    if (d.store) opcode = `TRI_OPC_STORE_FP;
+    return {nf, 1'b0, mop, d.vm, field_rs2, 5'd10, width, 5'(d.vd), opcode};
   endfunction
 
   function automatic bit [31:0] vtype_of(instruction_t d);
@@ -418,7 +420,7 @@ module tb_vlsu;
 
   function automatic int evl_of(instruction_t d);
     case (d.form)
-      F_MASK: return (d.vl + 7) / 8;
+      F_MASK:  return (d.vl + 7) / 8;
       F_WHOLE: return d.whole_n * VLENB / d.eew;
       default: return d.vl;
     endcase
@@ -431,7 +433,7 @@ module tb_vlsu;
   function automatic bit [31:0] index_value(instruction_t d, int e);
     bit [31:0] v;
     int pos;
-    v = 32'd0;
+    v   = 32'd0;
     pos = e * d.index_eew;
     for (int b = 0; b < d.index_eew; b++) begin
       v[8*b+:8] = rf_byte(d.vs2 + (pos + b) / VLENB, (pos + b) % VLENB);
@@ -528,7 +530,8 @@ module tb_vlsu;
       if (kind != 0) begin
         // Fields ahead of the faulting one may or may not be performed
         mandatory = accesses.size();
-        for (int i = 0; i < accesses.size(); i++) if (accesses[i].e == e) begin
+        for (int i = 0; i < accesses.size(); i++)
+        if (accesses[i].e == e) begin
           accesses[i].optional = 1'b1;
           mandatory--;
         end
@@ -539,7 +542,8 @@ module tb_vlsu;
     for (int i = 0; i < NREGS * VLENB; i++) access_of_byte[i] = -1;
     if (!d.store) begin
       foreach (accesses[i]) begin
-        for (int b = 0; b < accesses[i].nbytes; b++) access_of_byte[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] = i;
+        for (int b = 0; b < accesses[i].nbytes; b++)
+        access_of_byte[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] = i;
       end
     end
   endtask
@@ -564,7 +568,8 @@ module tb_vlsu;
       end
       if (merge) begin
         out[$].be |= accesses[i].be;
-        for (int b = 0; b < 4; b++) if (accesses[i].be[b]) out[$].data[8*b+:8] = accesses[i].data[8*b+:8];
+        for (int b = 0; b < 4; b++)
+        if (accesses[i].be[b]) out[$].data[8*b+:8] = accesses[i].data[8*b+:8];
         out[$].count++;
       end else begin
         expected_request_t r;
@@ -620,7 +625,8 @@ module tb_vlsu;
           int tag;
           tag = int'(s_mem_rsp[i*`TRI_RSP_W+`TRI_RSP_TAG_LSB+:4]);
           if (tag_order.size() != 0 && tag_order[0] != tag) out_of_order++;
-          foreach (tag_order[j]) if (tag_order[j] == tag) begin
+          foreach (tag_order[j])
+          if (tag_order[j] == tag) begin
             tag_order.delete(j);
             break;
           end
@@ -651,8 +657,8 @@ module tb_vlsu;
         bit [3:0] be;
         bit [`TRI_OP_W-1:0] op;
         if (done_valid_count != 0) error("request after done_valid");
-        a.dest = m_mem_req_dest;
-        a.req = m_mem_req;
+        a.dest  = m_mem_req_dest;
+        a.req   = m_mem_req;
         a.cycle = cycle;
         sent_requests.push_back(a);
         index = int'(m_mem_req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
@@ -696,7 +702,7 @@ module tb_vlsu;
 
       // Responses for the next cycle
       valid_next = '0;
-      rsp_next = '0;
+      rsp_next   = '0;
       for (int i = pending.size() - 1; i >= 0; i--) begin
         if (pending[i].due == cycle + 1) begin
           valid_next[pending[i].lane] = 1'b1;
@@ -744,7 +750,8 @@ module tb_vlsu;
       if (m_rd_valid) begin
         if (rd_wait == 0) begin
           reads++;
-          if (!in_footprint(cur, m_rd_reg)) error($sformatf("read of v%0d outside the footprint", m_rd_reg));
+          if (!in_footprint(cur, m_rd_reg))
+            error($sformatf("read of v%0d outside the footprint", m_rd_reg));
           if (rd_last_seen[m_rd_reg]) error($sformatf("v%0d read after its last read", m_rd_reg));
           if (m_rd_last) rd_last_seen[m_rd_reg] = 1'b1;
           rd_wait <= random_range(0, rd_delay_max);
@@ -757,13 +764,15 @@ module tb_vlsu;
           lo = 1 << 30;
           hi = -1;
           if (done_count != 0) error($sformatf("write of v%0d after done", m_wr_reg));
-          if (wr_last_seen[m_wr_reg]) error($sformatf("v%0d written after its last write", m_wr_reg));
+          if (wr_last_seen[m_wr_reg])
+            error($sformatf("v%0d written after its last write", m_wr_reg));
           if (m_wr_last) wr_last_seen[m_wr_reg] = 1'b1;
           for (int b = 0; b < VLENB; b++) begin
             if (m_wr_be[b]) begin
               int s;
               s = access_of_byte[m_wr_reg*VLENB+b];
-              if (s < 0) error($sformatf("write of v%0d byte %0d, which no element loads", m_wr_reg, b));
+              if (s < 0)
+                error($sformatf("write of v%0d byte %0d, which no element loads", m_wr_reg, b));
               else begin
                 if (s < lo) lo = s;
                 if (s > hi) hi = s;
@@ -775,8 +784,12 @@ module tb_vlsu;
             end
           end
           if (hi >= 0 && lo <= write_max_access)
-            error($sformatf("write of v%0d out of element order (access %0d after %0d)", m_wr_reg, lo,
-                            write_max_access));
+            error($sformatf(
+                  "write of v%0d out of element order (access %0d after %0d)",
+                  m_wr_reg,
+                  lo,
+                  write_max_access
+                  ));
           if (hi > write_max_access) write_max_access = hi;
           wr_wait <= random_range(0, wr_delay_max);
         end else wr_wait <= wr_wait - 1;
@@ -896,18 +909,20 @@ module tb_vlsu;
 
   initial begin
     s_probe_valid = 1'b0;
-    s_probe_word = '0;
+    s_probe_word  = '0;
     s_probe_store = 1'b0;
     forever begin
       @(negedge clk);
       if (probe_enable && range_count != 0 && done_valid_count == 0 && probe_words.size() != 0 &&
-          chance(50)) begin
+          chance(
+              50
+          )) begin
         bit [29:0] word;
         bit store;
         int expect_hit;
         int waited;
         probe_busy = 1'b1;
-        word = probe_words[random_range(0, probe_words.size() - 1)];
+        word = probe_words[random_range(0, probe_words.size()-1)];
         store = chance(50);
         expect_hit = probe_expect(word, store);
         probe_answer = 1'b0;
@@ -928,9 +943,16 @@ module tb_vlsu;
           probes_answered++;
           if (probe_answer_hit) probes_hit++;
           if (expect_hit != 2 && probe_answer_hit !== expect_hit[0])
-            error($sformatf("probe of word %h (%s) answered hit %0b, expected %0b (%s)", word,
-                            store ? "store" : "load", probe_answer_hit, expect_hit,
-                            probe_witness(word)));
+            error($sformatf(
+                  "probe of word %h (%s) answered hit %0b, expected %0b (%s)",
+                  word,
+                  store ? "store" : "load",
+                  probe_answer_hit,
+                  expect_hit,
+                  probe_witness(
+                      word
+                  )
+                  ));
         end
         s_probe_valid = 1'b0;
         probe_busy = 1'b0;
@@ -963,15 +985,34 @@ module tb_vlsu;
     case (d.form)
       F_UNIT: s = d.nf > 1 ? $sformatf("seg%0d", d.nf) : "unit";
       F_STRIDED: s = d.nf > 1 ? $sformatf("sseg%0d", d.nf) : "strided";
-      F_INDEXED: s = $sformatf("%s%0d%s", d.ordered ? "ox" : "ux", 8 * d.index_eew,
-                               d.nf > 1 ? $sformatf("seg%0d", d.nf) : "");
+      F_INDEXED:
+      s = $sformatf(
+          "%s%0d%s",
+          d.ordered ? "ox" : "ux",
+          8 * d.index_eew,
+          d.nf > 1 ? $sformatf(
+              "seg%0d", d.nf
+          ) : ""
+      );
       F_MASK: s = "mask";
       F_WHOLE: s = $sformatf("whole%0d", d.whole_n);
       default: s = d.nf > 1 ? $sformatf("ffseg%0d", d.nf) : "ff";
     endcase
-    return $sformatf("%s %s e%0d sew%0d lmul%0d/8 vl%0d vstart%0d vm%0b rs1 %h rs2 %h",
-                     d.store ? "store" : "load", s, 8 * d.eew, 8 * d.sew, lmul_eighths(d.lmul), d.vl,
-                     d.vstart, d.vm, d.rs1, d.rs2);
+    return $sformatf(
+        "%s %s e%0d sew%0d lmul%0d/8 vl%0d vstart%0d vm%0b rs1 %h rs2 %h",
+        d.store ? "store" : "load",
+        s,
+        8 * d.eew,
+        8 * d.sew,
+        lmul_eighths(
+            d.lmul
+        ),
+        d.vl,
+        d.vstart,
+        d.vm,
+        d.rs1,
+        d.rs2
+    );
   endfunction
 
   // Run d and compare everything with the model. Returns 1 if the case stays clean.
@@ -986,7 +1027,7 @@ module tb_vlsu;
     bit [31:0] expected_buserr[$];
     int words[$];
 
-    case_name = name;
+    case_name   = name;
     case_errors = 0;
     if (verbose) $display("[%0t] %s: %s", $time, name, form_name(d));
     cur = d;
@@ -1040,8 +1081,13 @@ module tb_vlsu;
       @(negedge clk);
       waited++;
     end
-    if (waited >= INSTR_TIMEOUT) error($sformatf("no completion in %0d cycles (done %0d, done_valid %0d)",
-                                                 INSTR_TIMEOUT, done_count, done_valid_count));
+    if (waited >= INSTR_TIMEOUT)
+      error($sformatf(
+            "no completion in %0d cycles (done %0d, done_valid %0d)",
+            INSTR_TIMEOUT,
+            done_count,
+            done_valid_count
+            ));
     probe_enable = 1'b0;
     while (probe_busy) @(negedge clk);
     repeat (drain_cycles) @(negedge clk);
@@ -1049,17 +1095,25 @@ module tb_vlsu;
     // Completion reports
     if (done_count != 1) error($sformatf("%0d done pulses", done_count));
     if (done_valid_count != 1) error($sformatf("%0d done_valid pulses", done_valid_count));
-    if (pending_at_done != 0) error($sformatf("done_valid with %0d requests unanswered", pending_at_done));
-    if (drain_cycles >= 12 && s_req_ready !== 1'b1) error("not ready for a new instruction while idle");
+    if (pending_at_done != 0)
+      error($sformatf("done_valid with %0d requests unanswered", pending_at_done));
+    if (drain_cycles >= 12 && s_req_ready !== 1'b1)
+      error("not ready for a new instruction while idle");
     if (seen_fault !== expected_fault || seen_trim !== expected_trim)
-      error($sformatf("done fault %0b trim %0b, expected fault %0b trim %0b", seen_fault, seen_trim,
-                      expected_fault, expected_trim));
+      error($sformatf(
+            "done fault %0b trim %0b, expected fault %0b trim %0b",
+            seen_fault,
+            seen_trim,
+            expected_fault,
+            expected_trim
+            ));
     if (expected_fault || expected_trim) begin
       if (seen_vstart !== expected_vstart)
         error($sformatf("done vstart %0d, expected %0d", seen_vstart, expected_vstart));
     end
     if (expected_fault) begin
-      if (seen_tval !== expected_tval) error($sformatf("done tval %h, expected %h", seen_tval, expected_tval));
+      if (seen_tval !== expected_tval)
+        error($sformatf("done tval %h, expected %h", seen_tval, expected_tval));
       if (seen_misaligned !== expected_misaligned)
         error($sformatf("done misaligned %0b, expected %0b", seen_misaligned, expected_misaligned));
       if (seen_store !== d.store) error($sformatf("done store %0b", seen_store));
@@ -1077,9 +1131,16 @@ module tb_vlsu;
       if (seen_range_store !== d.store || seen_range_indexed !== (d.form == F_INDEXED))
         error($sformatf("range kind store %0b indexed %0b", seen_range_store, seen_range_indexed));
       for (int i = 0; i < accesses.size(); i++) begin
-        if (accesses[i].addr < seen_range_first || accesses[i].addr + accesses[i].nbytes - 1 > seen_range_last) begin
-          error($sformatf("range %h..%h misses element %0d field %0d at %h", seen_range_first,
-                          seen_range_last, accesses[i].e, accesses[i].f, accesses[i].addr));
+        if (accesses[i].addr < seen_range_first ||
+            accesses[i].addr + accesses[i].nbytes - 1 > seen_range_last) begin
+          error($sformatf(
+                "range %h..%h misses element %0d field %0d at %h",
+                seen_range_first,
+                seen_range_last,
+                accesses[i].e,
+                accesses[i].f,
+                accesses[i].addr
+                ));
           break;
         end
       end
@@ -1087,8 +1148,11 @@ module tb_vlsu;
 
     if (want_rate && sent_requests.size() > 1 &&
         sent_requests[$].cycle - sent_requests[0].cycle > sent_requests.size() - 1 + RATE_SLACK)
-      error($sformatf("%0d requests took %0d cycles from the first to the last", sent_requests.size(),
-                      sent_requests[$].cycle - sent_requests[0].cycle + 1));
+      error($sformatf(
+            "%0d requests took %0d cycles from the first to the last",
+            sent_requests.size(),
+            sent_requests[$].cycle - sent_requests[0].cycle + 1
+            ));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 
@@ -1107,7 +1171,8 @@ module tb_vlsu;
       string w;
       pack(policies[policy_index], mandatory, candidates);
       w = "";
-      if (sent_requests.size() < candidates.size() || sent_requests.size() > candidates.size() + (accesses.size() - mandatory))
+      if (sent_requests.size() < candidates.size() ||
+          sent_requests.size() > candidates.size() + (accesses.size() - mandatory))
         w = $sformatf("%0d requests, expected %0d", sent_requests.size(), candidates.size());
       for (int i = 0; i < sent_requests.size() && w == ""; i++) begin
         expected_request_t r;
@@ -1120,24 +1185,38 @@ module tb_vlsu;
         end
         q = sent_requests[i].req;
         if (int'(q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) != map_index(r.w))
-          w = $sformatf("request %0d index %h, expected %h (offset %h)", i,
-                        q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W], map_index(r.w), r.w * 4);
+          w = $sformatf(
+              "request %0d index %h, expected %h (offset %h)",
+              i,
+              q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W],
+              map_index(
+                  r.w
+              ),
+              r.w * 4
+          );
         else if (sent_requests[i].dest !== dest_of(map_index(r.w)))
           w = $sformatf("request %0d dest %0d", i, sent_requests[i].dest);
         else if (q[`TRI_REQ_OP_LSB+:`TRI_OP_W] !== (d.store ? `TRI_OP_WRITE : `TRI_OP_READ))
           w = $sformatf("request %0d op %0d", i, q[`TRI_REQ_OP_LSB+:`TRI_OP_W]);
         else if (q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] !== `TRI_SRC_VLSU_BASE + HART_ID ||
                  q[`TRI_REQ_CLS_LSB] !== `TRI_CLS_BULK)
-          w = $sformatf("request %0d src %0d cls %0b", i, q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W],
-                        q[`TRI_REQ_CLS_LSB]);
+          w = $sformatf(
+              "request %0d src %0d cls %0b", i, q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W], q[`TRI_REQ_CLS_LSB]
+          );
         else if (d.store && q[`TRI_REQ_BE_LSB+:4] !== r.be)
-          w = $sformatf("request %0d be %b, expected %b (offset %h)", i, q[`TRI_REQ_BE_LSB+:4], r.be,
-                        r.w * 4);
+          w = $sformatf(
+              "request %0d be %b, expected %b (offset %h)", i, q[`TRI_REQ_BE_LSB+:4], r.be, r.w * 4
+          );
         else if (d.store) begin
           for (int b = 0; b < 4; b++)
           if (r.be[b] && q[`TRI_REQ_DATA_LSB+8*b+:8] !== r.data[8*b+:8])
-            w = $sformatf("request %0d data %h, expected %h on be %b", i,
-                          q[`TRI_REQ_DATA_LSB+:32], r.data, r.be);
+            w = $sformatf(
+                "request %0d data %h, expected %h on be %b",
+                i,
+                q[`TRI_REQ_DATA_LSB+:32],
+                r.data,
+                r.be
+            );
         end
       end
       if (w == "") begin
@@ -1157,7 +1236,8 @@ module tb_vlsu;
       int w;
       w = accesses[i].w;
       if (d.store) begin
-        for (int b = 0; b < 4; b++) if (accesses[i].be[b]) ref_mem[w][8*b+:8] = accesses[i].data[8*b+:8];
+        for (int b = 0; b < 4; b++)
+        if (accesses[i].be[b]) ref_mem[w][8*b+:8] = accesses[i].data[8*b+:8];
       end else begin
         bit err;
         bit [31:0] value;
@@ -1165,7 +1245,8 @@ module tb_vlsu;
         foreach (error_words[j]) if (error_words[j] == w) err = 1'b1;
         value = err ? (ref_mem[w] ^ JUNK) : ref_mem[w];
         for (int b = 0; b < accesses[i].nbytes; b++)
-        start_rf[accesses[i].data_reg][(accesses[i].data_byte+b)/4][8*((accesses[i].data_byte+b)%4)+:8] =
+        start_rf[accesses[i].data_reg][(accesses[i].data_byte+b)/4]
+            [8*((accesses[i].data_byte+b)%4)+:8] =
             value[8*((accesses[i].addr%4)+b)+:8];
       end
     end
@@ -1181,8 +1262,12 @@ module tb_vlsu;
       for (int i = 0; i < mandatory + taken; i++) begin
         for (int b = 0; b < accesses[i].nbytes; b++)
         if (wr_count[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] == 0) begin
-          error($sformatf("v%0d byte %0d of element %0d never written", accesses[i].data_reg,
-                          accesses[i].data_byte + b, accesses[i].e));
+          error($sformatf(
+                "v%0d byte %0d of element %0d never written",
+                accesses[i].data_reg,
+                accesses[i].data_byte + b,
+                accesses[i].e
+                ));
           break;
         end
       end
@@ -1191,8 +1276,14 @@ module tb_vlsu;
     foreach (accesses[i]) words.push_back(accesses[i].w);
     foreach (accesses[i]) begin
       if (phys[map_index(accesses[i].w)] !== ref_mem[accesses[i].w]) begin
-        error($sformatf("scratchpad offset %h is %h, expected %h", accesses[i].w * 4,
-                        phys[map_index(accesses[i].w)], ref_mem[accesses[i].w]));
+        error($sformatf(
+              "scratchpad offset %h is %h, expected %h",
+              accesses[i].w * 4,
+              phys[map_index(
+                  accesses[i].w
+              )],
+              ref_mem[accesses[i].w]
+              ));
         phys[map_index(accesses[i].w)] = ref_mem[accesses[i].w];
       end
     end
@@ -1202,12 +1293,14 @@ module tb_vlsu;
     foreach (sent_requests[i]) begin
       int index;
       index = int'(sent_requests[i].req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
-      if (error_phys[index]) expected_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
+      if (error_phys[index])
+        expected_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
     end
     expected_buserr.sort();
     buserr_seen.sort();
     if (expected_buserr != buserr_seen)
-      error($sformatf("%0d bus errors reported, expected %0d", buserr_seen.size(), expected_buserr.size()));
+      error($sformatf(
+            "%0d bus errors reported, expected %0d", buserr_seen.size(), expected_buserr.size()));
 
     if (case_errors == 0) passed++;
     else begin
@@ -1223,7 +1316,7 @@ module tb_vlsu;
     return 0;
   endfunction
 
-`include "vlsu_cases.svh"
+  `include "vlsu_cases.svh"
 
   // WATCHDOG
   initial begin

@@ -2,8 +2,15 @@
   // Included by tb_vlsu. Every generated instruction is legal for Zve32x with VLEN 128.
 
   localparam int EEWS[3] = '{1, 2, 4};
-  localparam bit [2:0] LMULS[7] = '{`TRI_VLMUL_F8, `TRI_VLMUL_F4, `TRI_VLMUL_F2, `TRI_VLMUL_1,
-                                    `TRI_VLMUL_2, `TRI_VLMUL_4, `TRI_VLMUL_8};
+  localparam bit [2:0] LMULS[7] = '{
+      `TRI_VLMUL_F8,
+      `TRI_VLMUL_F4,
+      `TRI_VLMUL_F2,
+      `TRI_VLMUL_1,
+      `TRI_VLMUL_2,
+      `TRI_VLMUL_4,
+      (`TRI_VLMUL_8)
+  };
 
   int random_count = 300;
   int index_span = 256;
@@ -84,7 +91,7 @@
     case (d.form)
       F_STRIDED: begin
         longint s;
-        s = longint'(signed'(d.rs2));
+        s  = longint'(signed'(d.rs2));
         lo = s < 0 ? s * (n - 1) : 0;
         hi = (s < 0 ? 0 : s * (n - 1)) + d.nf * d.eew - 1;
       end
@@ -112,7 +119,7 @@
       lo = 0;
     end
     first = lo_off - lo;
-    last = hi_off - 1 - hi;
+    last  = hi_off - 1 - hi;
     if (last < first) last = first;
     off = first + longint'(random_word()) % (last - first + 1);
     off = off - off % d.eew;
@@ -124,7 +131,9 @@
   function automatic void fill_random(ref instruction_t d, input int span);
     int vl_max;
     vl_max = vlmax(d);
-    case (random_range(0, 5))
+    case (random_range(
+        0, 5
+    ))
       0: d.vl = vl_max;
       1: d.vl = random_range(0, vl_max);
       2: d.vl = vl_max > 1 ? vl_max - 1 : vl_max;
@@ -134,7 +143,9 @@
     if (chance(25)) d.vstart = random_range(0, evl_of(d) > 0 ? evl_of(d) - 1 : 0);
     if (chance(3)) d.vstart = random_range(0, 127);
     for (int j = 0; j < 4; j++) begin
-      case (random_range(0, 3))
+      case (random_range(
+          0, 3
+      ))
         0: rf[0][j] = 32'hffff_ffff;
         1: rf[0][j] = random_word() & random_word();
         default: rf[0][j] = random_word();
@@ -170,8 +181,8 @@
       if (form == F_INDEXED) d.eew = d.sew;
       if (form == F_MASK) begin
         d.eew = 1;
-        d.nf = 1;
-        d.vm = 1'b1;
+        d.nf  = 1;
+        d.vm  = 1'b1;
       end
       if (form == F_WHOLE) begin
         d.nf = 1;
@@ -190,7 +201,9 @@
   function automatic void pick_stride(ref instruction_t d);
     int unit;
     unit = d.eew;
-    case (random_range(0, 5))
+    case (random_range(
+        0, 5
+    ))
       0: d.rs2 = 32'd0;
       1: d.rs2 = 32'(unit * random_range(1, 8));
       2: d.rs2 = -32'(unit * random_range(1, 8));
@@ -252,21 +265,27 @@
   endtask
 
   task automatic bus_knobs(int ready, int lat_local, int lat_remote, int rd_delay, int wr_delay);
-    ready_percent = ready;
-    lat_local_max = lat_local;
+    ready_percent  = ready;
+    lat_local_max  = lat_local;
     lat_remote_max = lat_remote;
-    rd_delay_max = rd_delay;
-    wr_delay_max = wr_delay;
+    rd_delay_max   = rd_delay;
+    wr_delay_max   = wr_delay;
   endtask
 
   task automatic random_knobs();
-    case (random_range(0, 5))
+    case (random_range(
+        0, 5
+    ))
       0: bus_knobs(100, 0, 0, 0, 0);
-      1: bus_knobs(random_range(20, 90), random_range(0, 20), random_range(0, 30), random_range(0, 4),
-                   random_range(0, 4));
-      2: bus_knobs(random_range(60, 100), random_range(10, 60), random_range(10, 60), 0, random_range(0, 8));
-      3: bus_knobs(random_range(50, 100), random_range(0, 6), random_range(0, 10), random_range(0, 20),
-                   random_range(0, 20));
+      1:
+      bus_knobs(random_range(20, 90), random_range(0, 20), random_range(0, 30), random_range(0, 4),
+                random_range(0, 4));
+      2:
+      bus_knobs(random_range(60, 100), random_range(10, 60), random_range(10, 60), 0, random_range(
+                0, 8));
+      3:
+      bus_knobs(random_range(50, 100), random_range(0, 6), random_range(0, 10), random_range(0, 20),
+                random_range(0, 20));
       4: bus_knobs(random_range(5, 20), random_range(0, 3), random_range(0, 3), 0, 0);
       default: bus_knobs(70, 6, 10, 3, 3);
     endcase
@@ -274,63 +293,77 @@
 
   // Name of a directed case from its shape
   function automatic string shape_name(string prefix, instruction_t d);
-    return $sformatf("%s_%s_sew%0d_lmul%0d_e%0d", prefix, d.store ? "st" : "ld", 8 * d.sew,
-                     lmul_eighths(d.lmul), 8 * d.eew);
+    return $sformatf(
+        "%s_%s_sew%0d_lmul%0d_e%0d",
+        prefix,
+        d.store ? "st" : "ld",
+        8 * d.sew,
+        lmul_eighths(
+            d.lmul
+        ),
+        8 * d.eew
+    );
   endfunction
 
   // DIRECTED CASES
   task automatic run_forms_sweep();
     instruction_t d;
     // Unit-stride, strided and fault-only-first over every SEW, LMUL and EEW
-    foreach (EEWS[sew_index]) foreach (LMULS[lmul_index]) foreach (EEWS[eew_index]) begin
-      for (int form = 0; form <= F_FOF; form++) begin
-        if (form == F_INDEXED || form == F_MASK || form == F_WHOLE) continue;
-        for (int is_store = 0; is_store < 2; is_store++) begin
-          if (form == F_FOF && is_store == 1) continue;
-          d.form = form;
-          d.store = is_store[0];
-          d.sew = EEWS[sew_index];
-          d.lmul = LMULS[lmul_index];
-          d.eew = EEWS[eew_index];
-          d.nf = 1;
-          d.vm = chance(50);
-          d.ordered = 1'b0;
-          d.index_eew = 1;
-          d.whole_n = 1;
-          d.rs2 = 32'd0;
-          if (!lmul_legal(d.sew, d.lmul) || !shape_legal(d)) continue;
-          if (!place_regs(d)) continue;
-          scramble_regs();
-          complete_desc(d, 0, SPM_BYTES);
-          run_instr(d, shape_name(form == F_UNIT ? "unit" : form == F_STRIDED ? "strided" : "fof", d));
+    foreach (EEWS[sew_index])
+      foreach (LMULS[lmul_index])
+        foreach (EEWS[eew_index]) begin
+          for (int form = 0; form <= F_FOF; form++) begin
+            if (form == F_INDEXED || form == F_MASK || form == F_WHOLE) continue;
+            for (int is_store = 0; is_store < 2; is_store++) begin
+              if (form == F_FOF && is_store == 1) continue;
+              d.form = form;
+              d.store = is_store[0];
+              d.sew = EEWS[sew_index];
+              d.lmul = LMULS[lmul_index];
+              d.eew = EEWS[eew_index];
+              d.nf = 1;
+              d.vm = chance(50);
+              d.ordered = 1'b0;
+              d.index_eew = 1;
+              d.whole_n = 1;
+              d.rs2 = 32'd0;
+              if (!lmul_legal(d.sew, d.lmul) || !shape_legal(d)) continue;
+              if (!place_regs(d)) continue;
+              scramble_regs();
+              complete_desc(d, 0, SPM_BYTES);
+              run_instr(d, shape_name(
+                        form == F_UNIT ? "unit" : form == F_STRIDED ? "strided" : "fof", d));
+            end
+          end
         end
-      end
-    end
 
     // Indexed, ordered and unordered, with every index width
-    foreach (EEWS[sew_index]) foreach (LMULS[lmul_index]) foreach (EEWS[index_eew_index]) begin
-      for (int is_store = 0; is_store < 2; is_store++) begin
-        for (int order = 0; order < 2; order++) begin
-          d.form = F_INDEXED;
-          d.store = is_store[0];
-          d.ordered = order[0];
-          d.sew = EEWS[sew_index];
-          d.eew = EEWS[sew_index];
-          d.lmul = LMULS[lmul_index];
-          d.index_eew = EEWS[index_eew_index];
-          d.nf = 1;
-          d.vm = chance(50);
-          d.whole_n = 1;
-          d.rs2 = 32'd0;
-          if (!lmul_legal(d.sew, d.lmul) || !shape_legal(d)) continue;
-          if (!place_regs(d)) continue;
-          scramble_regs();
-          complete_desc(d, 0, SPM_BYTES);
-          run_instr(d, $sformatf("%s_ei%0d", shape_name(order ? "ordered" : "unordered", d),
-                                 8 * d.index_eew));
+    foreach (EEWS[sew_index])
+      foreach (LMULS[lmul_index])
+        foreach (EEWS[index_eew_index]) begin
+          for (int is_store = 0; is_store < 2; is_store++) begin
+            for (int order = 0; order < 2; order++) begin
+              d.form = F_INDEXED;
+              d.store = is_store[0];
+              d.ordered = order[0];
+              d.sew = EEWS[sew_index];
+              d.eew = EEWS[sew_index];
+              d.lmul = LMULS[lmul_index];
+              d.index_eew = EEWS[index_eew_index];
+              d.nf = 1;
+              d.vm = chance(50);
+              d.whole_n = 1;
+              d.rs2 = 32'd0;
+              if (!lmul_legal(d.sew, d.lmul) || !shape_legal(d)) continue;
+              if (!place_regs(d)) continue;
+              scramble_regs();
+              complete_desc(d, 0, SPM_BYTES);
+              run_instr(d, $sformatf(
+                        "%s_ei%0d", shape_name(order ? "ordered" : "unordered", d), 8 * d.index_eew
+                        ));
+            end
+          end
         end
-      end
-    end
   endtask
 
   task automatic run_segments();
@@ -359,9 +392,13 @@
             if (!ok) continue;
             scramble_regs();
             complete_desc(d, 0, SPM_BYTES);
-            run_instr(d, $sformatf("seg%0d_%s_%s_e%0d", nf,
-                                   form == F_UNIT ? "unit" : form == F_STRIDED ? "strided" : "indexed",
-                                   is_store ? "st" : "ld", 8 * EEWS[eew_index]));
+            run_instr(d, $sformatf(
+                      "seg%0d_%s_%s_e%0d",
+                      nf,
+                      form == F_UNIT ? "unit" : form == F_STRIDED ? "strided" : "indexed",
+                      is_store ? "st" : "ld",
+                      8 * EEWS[eew_index]
+                      ));
           end
         end
       end
@@ -371,7 +408,8 @@
   task automatic run_mask_and_whole();
     instruction_t d;
     for (int is_store = 0; is_store < 2; is_store++) begin
-      foreach (EEWS[sew_index]) foreach (LMULS[lmul_index]) begin
+      foreach (EEWS[sew_index])
+      foreach (LMULS[lmul_index]) begin
         if (!lmul_legal(EEWS[sew_index], LMULS[lmul_index])) continue;
         d.form = F_MASK;
         d.store = is_store[0];
@@ -386,7 +424,9 @@
         void'(place_regs(d));
         scramble_regs();
         complete_desc(d, 0, SPM_BYTES);
-        run_instr(d, $sformatf("mask_%s_sew%0d_lmul%0d", is_store ? "st" : "ld", 8 * d.sew, lmul_eighths(d.lmul)));
+        run_instr(d, $sformatf(
+                  "mask_%s_sew%0d_lmul%0d", is_store ? "st" : "ld", 8 * d.sew, lmul_eighths(d.lmul)
+                  ));
       end
       for (int n = 1; n <= 8; n = n * 2) begin
         foreach (EEWS[eew_index]) begin
@@ -411,7 +451,8 @@
   endtask
 
   // Plain unit-stride shape used by several directed cases
-  function automatic instruction_t plain(bit store, int sew, bit [2:0] lmul, int vl, bit [31:0] rs1);
+  function automatic instruction_t plain(bit store, int sew, bit [2:0] lmul, int vl,
+                                         bit [31:0] rs1);
     instruction_t d;
     d.form = F_UNIT;
     d.store = store;
@@ -442,7 +483,8 @@
       d = plain(is_store[0], 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h0400);
       scramble_regs();
       run_instr(d, $sformatf("tags_in_flight_%s", is_store ? "st" : "ld"));
-      $display("tags_in_flight_%s: %0d requests in flight at most", is_store ? "st" : "ld", max_inflight);
+      $display("tags_in_flight_%s: %0d requests in flight at most", is_store ? "st" : "ld",
+               max_inflight);
       want_inflight = 0;
       lat_min = 0;
     end
@@ -568,7 +610,7 @@
     d.rs2 = 32'h4000_0000;
     run_instr(d, "wrapping_stride_ld");
     d.store = 1'b1;
-    d.rs2 = 32'hc000_0000;
+    d.rs2   = 32'hc000_0000;
     run_instr(d, "wrapping_negative_stride_st");
     d = plain(1'b1, 4, `TRI_VLMUL_1, 3, WINDOW_BASE + 32'h600);
     d.form = F_STRIDED;
@@ -622,7 +664,7 @@
     run_instr(d, "pmp_tor_inside_ld");
     d.rs1 = WINDOW_BASE + 32'h5010;
     run_instr(d, "pmp_tor_past_end_ld");
-    d.rs1 = WINDOW_BASE + 32'h4ff8;
+    d.rs1   = WINDOW_BASE + 32'h4ff8;
     d.store = 1'b1;
     run_instr(d, "pmp_unmatched_user_st");
 
@@ -724,9 +766,9 @@
       d.form = F_INDEXED;
       d.store = i % 3 != 0;
       d.ordered = i[0];
-      d.sew = EEWS[i % 3];
+      d.sew = EEWS[i%3];
       d.eew = d.sew;
-      d.index_eew = EEWS[(i / 3) % 3];
+      d.index_eew = EEWS[(i/3)%3];
       d.lmul = `TRI_VLMUL_2;
       d.nf = i % 4 == 3 ? 2 : 1;
       d.vm = i % 2 == 0;
@@ -737,7 +779,8 @@
       scramble_regs();
       complete_desc(d, 0, SPM_BYTES);
       // Indices in a small window so that probe words often hit masked and tail elements
-      for (int e = 0; e < index_regs(d) * VLENB / d.index_eew; e++) set_index(d, e, 32'((random_word() % 96) & ~(d.eew - 1)));
+      for (int e = 0; e < index_regs(d) * VLENB / d.index_eew; e++)
+      set_index(d, e, 32'((random_word() % 96) & ~(d.eew - 1)));
       d.rs1 = WINDOW_BASE + 32'h9000;
       run_instr(d, $sformatf("probe_%0d_%s", i, d.store ? "st" : "ld"));
     end
@@ -806,8 +849,8 @@
       d.rs1 = 32'hffff_ff00;
       for (int e = 0; e < 8; e++) set_index(d, e, WINDOW_BASE + 32'h100 + 32'(4 * e));
       run_instr(d, $sformatf("index_base_outside_wraps_in_%s", is_store ? "st" : "ld"));
-      d.nf = 2;
-      d.vd = 8;
+      d.nf  = 2;
+      d.vd  = 8;
       d.eew = 4;
       for (int e = 0; e < 8; e++) set_index(d, e, WINDOW_BASE + 32'h108 + 32'(8 * e));
       set_index(d, 3, 32'd0);
@@ -850,7 +893,9 @@
       complete_desc(d, 0, SPM_BYTES);
 
       // Occasional faults and error words
-      case (random_range(0, 11))
+      case (random_range(
+          0, 11
+      ))
         0: if (d.eew > 1) d.rs1 += 1;
         1: begin
           pmp_user_window();
@@ -859,7 +904,8 @@
         end
         2: begin
           error_words.delete();
-          for (int j = 0; j < 4; j++) error_words.push_back(32'(((d.rs1 - WINDOW_BASE) >> 2) + random_range(0, 24)));
+          for (int j = 0; j < 4; j++)
+          error_words.push_back(32'(((d.rs1 - WINDOW_BASE) >> 2) + random_range(0, 24)));
           load_phys();
         end
         3: if (d.form == F_STRIDED) d.rs2 = d.rs2 ^ 32'h8000_0000;
@@ -868,7 +914,8 @@
       region_case = random_range(0, 30);
       if (region_case == 0) begin
         set_region(0, 1'b1, random_range(4, 14), random_range(0, 64), random_range(0, 200));
-        set_region(1, chance(50), random_range(3, 15), random_range(0, 4095), random_range(0, 4095));
+        set_region(1, chance(50), random_range(3, 15), random_range(0, 4095), random_range(0, 4095
+                   ));
         load_phys();
       end
       drain_cycles = (error_words.size() == 0 && chance(30)) ? 0 : 12;
