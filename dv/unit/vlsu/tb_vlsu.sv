@@ -717,7 +717,16 @@ module tb_vlsu;
   end
 
   // Bus errors reported by the unit
-  always @(posedge clk) if (rst_n && buserr_valid) buserr_seen.push_back(buserr_addr);
+  // Bus errors come in request order, no later than the done report
+  bit done_before_buserr = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && buserr_valid) begin
+      if (done_before_buserr) error($sformatf("bus error for %h reported after done", buserr_addr));
+      buserr_seen.push_back(buserr_addr);
+    end
+    if (rst_n && m_done_valid) done_before_buserr = 1'b1;
+  end
 
   // Registers tri_vec reserves for the instruction: the data group, the index group and v0
   function automatic bit in_footprint(instruction_t d, int r);
@@ -972,6 +981,7 @@ module tb_vlsu;
     range_after_done = 1'b0;
     sent_requests.delete();
     buserr_seen.delete();
+    done_before_buserr = 1'b0;
     rd_last_seen = '0;
     wr_last_seen = '0;
     max_inflight = 0;
@@ -1296,11 +1306,9 @@ module tb_vlsu;
       if (error_phys[index])
         expected_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
     end
-    expected_buserr.sort();
-    buserr_seen.sort();
     if (expected_buserr != buserr_seen)
-      error($sformatf(
-            "%0d bus errors reported, expected %0d", buserr_seen.size(), expected_buserr.size()));
+      error($sformatf("%0d bus errors reported, expected %0d in request order",
+                      buserr_seen.size(), expected_buserr.size()));
 
     if (case_errors == 0) passed++;
     else begin
