@@ -223,6 +223,11 @@ module tb_vlsu;
 
   // TEST STATE
   bit verbose = $test$plusargs("verbose");
+
+  // Instructions run, by form and kind, and by their ending
+  int form_count[F_FOF+1][2];
+  int segment_count[9];
+  int ending_count[4];
   int passed = 0;
   int failed = 0;
   string case_name = "reset";
@@ -1043,6 +1048,9 @@ module tb_vlsu;
     cur = d;
     last_desc = d;
     build_reference(d);
+    form_count[d.form][d.store]++;
+    segment_count[d.nf]++;
+    ending_count[expected_trim ? 3 : expected_fault ? (expected_misaligned ? 2 : 1) : 0]++;
     for (int r = 0; r < NREGS; r++) start_rf[r] = rf[r];
     reset_monitors();
 

@@ -970,6 +970,17 @@
 
     $display("responses: %0d cycles with several, %0d out of issue order", multi_rsp_cycles,
              out_of_order);
+    $display("loads and stores: unit %0d %0d, strided %0d %0d, indexed %0d %0d",
+             form_count[F_UNIT][0], form_count[F_UNIT][1], form_count[F_STRIDED][0],
+             form_count[F_STRIDED][1], form_count[F_INDEXED][0], form_count[F_INDEXED][1]);
+    $display("loads and stores: mask %0d %0d, whole %0d %0d, fault-only-first %0d",
+             form_count[F_MASK][0], form_count[F_MASK][1], form_count[F_WHOLE][0],
+             form_count[F_WHOLE][1], form_count[F_FOF][0]);
+    $display("fields 2 to 8: %0d %0d %0d %0d %0d %0d %0d", segment_count[2], segment_count[3],
+             segment_count[4], segment_count[5], segment_count[6], segment_count[7],
+             segment_count[8]);
+    $display("endings: %0d clean, %0d access faults, %0d misaligned, %0d trimmed",
+             ending_count[0], ending_count[1], ending_count[2], ending_count[3]);
     $display("vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
