@@ -194,7 +194,8 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
      - Answered within 9 cycles. Hit when a performed element touches the word and the
        access or the probe is a store, miss when no active element touches it
    * - Bus errors
-     - One report with the word's byte address per error response
+     - One report with the word's byte address per error response, in request order and no
+       later than done
    * - Rate
      - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
        accesses send one request per cycle, with 3 cycles of slack over the whole access
@@ -216,8 +217,8 @@ accesses into one bank, groups shared between data, index and v0, and a sweep of
 over every SEW, legal LMUL, EEW and index EEW, with 2 to 8 fields in unit-stride, strided
 and indexed segments. A random part of 300 instructions (``+random_count``) mixes all forms
 with random bus and register delays, occasional faults, error words, region settings and
-back-to-back hand-over. The run prints the tags reached, the probes answered and how many
-responses came back out of issue order.
+back-to-back hand-over. The run prints the tags reached, the probes answered, how many
+responses came back out of issue order, and the instructions run by form and by ending.
 
 ``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
 and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0).
