@@ -112,6 +112,12 @@ does not trap. The core writes the returned data to rd as usual, sets mip bit 16
 ``buserr_valid`` one cycle later with the word address of the request. If both lanes return an
 error in one cycle, lane 0 is reported first and lane 1 in the next cycle.
 
+The vector load-store unit reports its own error responses on ``m_vec_buserr_valid``. The core
+sets mip bit 16 for them as well and passes the report on to ``buserr_valid`` and
+``buserr_addr`` in the same cycle. When the scalar side reports an error in that cycle, the
+scalar address is passed on and the vector report is dropped, so the bus error address shows
+only one of the two. mip bit 16 is set either way.
+
 Load-to-use, counted from the load's execute cycle t to the dependent's execute cycle, is 2
 for a response in t+1, because the response lane is bypassed into the decode operand flops
 while the load is in memory. A remote response in t+4 gives 5. A dependent that uses the
@@ -309,9 +315,9 @@ mstatus.VS. An encoding is an illegal instruction when any of these holds:
 
 We chose an illegal instruction for every encoding that the V extension calls reserved. The
 vector loads and stores (LOAD-FP and STORE-FP with widths 8, 16, 32 and 64) are decoded with
-their own rules (EEW, EMUL, fields, alignment), but they stay illegal until tri_vlsu is built.
-The core parameter ENABLE_VLSU=1 makes them legal and turns on the ordering logic below. The
-tile leaves it at 0.
+their own rules (EEW, EMUL, fields, alignment). The core parameter ENABLE_VLSU (1 by default)
+makes them legal and turns on the ordering logic below. With ENABLE_VLSU=0 they are illegal.
+The tile sets it to ENABLE_VECTOR, so the build without vector units has no ordering table.
 
 A vector instruction in decode waits one cycle behind a vset in execute, so that it is checked
 against the new vtype. A vector instruction in execute clears vstart as it leaves, and decode
@@ -385,6 +391,13 @@ fields and the EEW. vstart is ignored, so the range can only be larger.
   own copy of the element addresses, and on a miss the access stops waiting for them. A hit
   keeps it waiting until those entries are done.
 
+The probe is asked once per scalar access, from a register in the cycle after the access
+finds that only reported indexed entries hold it. ``m_vec_probe_store`` is set for every access
+but a load, so an LR or AMO also waits behind an overlapping indexed load. A miss releases the
+access from the entries that were reported when it asked. The answer is dropped if the access
+has left execute in the meantime, for example because the entries finished or an interrupt was
+taken, and no new probe is raised before it arrives.
+
 .. list-table::
    :header-rows: 1
 
@@ -406,11 +419,19 @@ release it before the vector access is done. Interrupts are
 not taken while a vector memory instruction is unchecked.
 
 A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
-and takes no trap. A fault (``m_vec_done_fault``) is taken as a trap on the next instruction in execute, which
-is younger and has waited. mepc is the pc of the vector instruction, mcause is 5 or 7
-(``m_vec_done_store``), or 4 or 6 with ``m_vec_done_misaligned``, mtval is
-``m_vec_done_tval`` and vstart becomes ``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
+and vstart to 0, and takes no trap. Because its vl is known only then, such a load counts as
+unchecked until it is done, even after ``m_vec_clean_valid``, so no younger instruction leaves
+execute with the old vl. A fault (``m_vec_done_fault``) is taken as a trap on the next
+instruction in execute, which is younger and has waited. mepc is the pc of the vector
+instruction, mcause is 5 or 7 (``m_vec_done_store``), or 4 or 6 with
+``m_vec_done_misaligned``, mtval is ``m_vec_done_tval`` and vstart becomes
+``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
 trace shows it followed by the trap record with its pc.
+
+``pmp_cfg`` and ``pmp_addr`` are the PMP registers as the CSR file holds them, and
+``pmp_machine`` is the privilege of data accesses after MPRV and MPP. The unit checks every access
+against the live values. A vector access is always checked with the values of its own program
+point, because a younger CSR write cannot leave execute while an older access is unchecked.
 
 Vector ports
 ------------
@@ -512,7 +533,8 @@ Vector ports
      - 64, 256, 1
      - PMP registers and whether data accesses run at M privilege, for the unit's checks
 
-The tile ties the clean, done and range inputs low while tri_vlsu is not built.
+The tile connects these ports to the hart's own tri_vlsu. In the build without vector units it
+ties the inputs low.
 
 Trace signals
 -------------
@@ -591,10 +613,28 @@ Timing
 ------
 
 tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core``) and timed
-on the synthesized netlist without wires at 3.0 ns, with 43,528 standard cells. At the slow
-corner the worst setup slack was 1168 ps, from the fetch-to-decode instruction register
-through the vector decoder to ``perf_event[5]``, and 1170 ps between registers. The default
-parameters leave ``ENABLE_VLSU`` at 0, so the vector memory ordering table is not in that
-netlist. A second run with the default of ``ENABLE_VLSU`` set to 1 in the flow's source copy
-had 49,921 cells and 1033 ps of slack at the slow corner on the same output path, and 1176 ps
-between registers, on the stride multiply into the ordering table. Hold was not checked, because there is no clock tree at that stage.
+on the synthesized netlist without wires at 3.0 ns. The run uses the default parameters, so
+``ENABLE_VLSU`` is 1 and the ordering table, the probe and the trim are in the netlist. It has
+51,132 standard cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path (slow corner)
+     - Setup slack (ps)
+   * - Worst path, decode-stage registers through the address adder to ``m_map_addr``
+     - 1074.3
+   * - ``m_map_dest`` and ``m_map_index`` to the request registers
+     - 2464.8
+   * - Address adder through PMP and the window check to the exception registers
+     - 1253.0
+   * - Address adder through the ordering table compare to ``e_vmem_match``
+     - 1274.3
+   * - Worst path between registers (``e_rs2_value`` into the multiplier)
+     - 1215.8
+
+The block cuts the decode path at the mapper port. Both ports are given 600 ps for the tile's
+side, so the adder reaches ``m_map_addr`` 1196 ps after the clock and the returned destination
+needs about 65 ps to its register. The mapper and its wires in the tile therefore have about
+1.4 ns before the 300 ps margin is used up. Hold was not checked, because there is no clock tree
+at that stage.

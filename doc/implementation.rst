@@ -185,11 +185,11 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - 3.9
      - met
    * - ``tri_core``
-     - 43639
-     - 5573
-     - 1172.6
+     - 51132
+     - 6494
+     - 1074.3
      - 15.5
-     - 1501.2
+     - 1577.1
      - 7.3
      - met
    * - ``tri_icache``
@@ -310,14 +310,19 @@ Core (``tri_core``)
 The core was run with its decode-stage mapping port (``m_map_addr`` out, ``m_map_dest`` and
 ``m_map_index`` in).
 
-- The worst path runs from the input ``m_fetch_rsp_valid`` through the fetch unit to
-  ``m_fetch_req_valid`` (slack 1172.6). Between registers the worst path is the fetch pc
-  increment from ``u_fetch.pc_reg[7]`` to ``u_fetch.pc_reg[31]`` (slack 1239.2).
+- With the decode-stage mapping port, the probe, trim and vector bus error ports and
+  ``ENABLE_VLSU`` at 1 by default, the core has 51,132 cells. The worst path runs from the
+  decode-stage registers through the address adder to ``m_map_addr[18]`` (slack 1074.3, BC
+  1577.1). The mapper's answer reaches the request registers with 2464.8 ps to spare, the PMP
+  and window checks reach the exception registers with 1253.0 and the ordering table compare
+  reaches ``e_vmem_match`` with 1274.3. Between registers the worst path is from
+  ``e_rs2_value`` into the multiplier (1215.8). The decode path through the tile's mapper is
+  cut at the port, with 600 ps given to the tile on each side.
 - ``m_data_req_ready`` reaches ``perf_event[2]`` without a register, which gives the tightest
   hold at BC (7.3).
-- The vector memory ordering table is not in this netlist, because ``ENABLE_VLSU`` is 0 by
-  default. Before the mapping port, with ``ENABLE_VLSU`` at 1, the core had 49,921 cells and
-  1176.2 ps of slack between registers, on the stride multiply into the ordering table.
+- Without the ordering table (``ENABLE_VLSU`` at 0, before the load-store ports) the core had
+  43,639 cells and 1172.6 ps of slack, on the fetch path from ``m_fetch_rsp_valid`` to
+  ``m_fetch_req_valid``.
 
 The decode path is reported by ``make paths BLOCK=tri_core``. Outside the tile the mapper is
 not in the netlist, so the path is cut at the mapping port, where the port delays of
