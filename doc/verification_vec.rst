@@ -221,7 +221,8 @@ back-to-back hand-over. The run prints the tags reached, the probes answered, ho
 responses came back out of issue order, and the instructions run by form and by ending.
 
 ``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
-and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0).
+and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0) for
+hart 14 in tile 3.
 
 The testbench does not cover a region change while an access is in flight, reset in the
 middle of an instruction, or the unit together with the real tri_vec and crossbar.

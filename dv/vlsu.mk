@@ -1,12 +1,12 @@
 # LONG RANDOM RUN OF THE VECTOR LOAD-STORE UNIT (outside CI)
 # Several seeds with many more random instructions than the CI run of unit-vlsu, on the
-# default build and on a second testbench build without PMP.
+# default build and on a second testbench build without PMP for hart 14 (tile 3).
 VLSU_SEEDS  ?= 1 2 3 4 5 6 7 8
 VLSU_RANDOM ?= 4000
 
 build-unit-vlsu-nopmp:
 	@mkdir -p $(BUILD)/unit/vlsu_nopmp
-	$(VERILATOR) $(VFLAGS_TB) $(INC) -GENABLE_PMP=0 -Mdir $(BUILD)/unit/vlsu_nopmp \
+	$(VERILATOR) $(VFLAGS_TB) $(INC) -GENABLE_PMP=0 -GHART_ID=14 -Mdir $(BUILD)/unit/vlsu_nopmp \
 	  --top-module tb_vlsu -f dv/unit/vlsu/tb.f -o tb_vlsu > $(BUILD)/unit/vlsu_nopmp/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/vlsu_nopmp/build.log; exit 1; }
 

@@ -5,7 +5,7 @@
 module tb_vlsu;
 
   parameter int ENABLE_PMP = 1;
-  localparam int HART_ID = 5;
+  parameter int HART_ID = 5;
   localparam int TILE_ID = HART_ID / `TRI_CORES_PER_TILE;
   localparam bit [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT;
   localparam int SPM_BYTES = 1 << `TRI_SPM_OFS_W;
