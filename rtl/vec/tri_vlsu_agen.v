@@ -301,7 +301,7 @@ module tri_vlsu_agen (
   assign step_first_elem = s_elem_reg + {{(VLW - 2) {1'b0}}, first_index};
   assign step_reg        = rel_reg;
   assign step_reg_offset = reg_offset + first_byte;
-  assign step_bytes      = packing ? count_bytes[2:0] : (3'd1 << eew_log);
+  assign step_bytes      = packing ? (count_bytes[2:0] - first_byte[2:0]) : (3'd1 << eew_log);
   assign step_be         = byte_bits << s_addr_reg[1:0];
   assign step_wdata      = data_twice[31:0];
   assign step_reg_last   = (reg_end == 5'd16) || (elem_after >= evl);
@@ -310,7 +310,7 @@ module tri_vlsu_agen (
   /* verilator lint_off UNUSEDSIGNAL */  // positions stay below 128 bytes and the sums below 2^41
   wire unused_agen = ^{elem_pos[8:7], index_pos[8:7], evl_left[8:3], reg_room[4:3],
                        start_sum_reg[41:32], end_sum_reg[41:32], data_twice[2*VLEN-1:32],
-                       index_shift[VLEN-1:32], count_bytes[4:3], first_byte[3:2]};
+                       index_shift[VLEN-1:32], count_bytes[4:3], first_byte[3]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
