@@ -156,9 +156,16 @@ VEC_RE = re.compile(r"^vec\s+(\d+) 0x([0-9a-f]+)((?: v\d+ 0x[0-9a-f]+)*)( pendin
 
 
 def is_vector_dispatch(instr):
-    """An instruction the core hands to the vector unit (OP-V except vset*)."""
+    """An instruction the core hands to the vector unit (OP-V except vset*, and every
+    LOAD-FP and STORE-FP encoding, since the hart has no floating point)."""
     word = int(instr, 16)
+    if word & 0x7F in (0x07, 0x27):
+        return True
     return word & 0x7F == 0x57 and (word >> 12) & 7 != 7
+
+
+def is_vector_memory(instr):
+    return int(instr, 16) & 0x7F in (0x07, 0x27)
 
 
 def parse_vector_log(path):
@@ -181,22 +188,37 @@ def parse_vector_log(path):
     return entries
 
 
-def compare_vector(ref, dut):
+def compare_vector(ref, dut, faulted=()):
     """Compare the vector register writes of each vector instruction.
 
     The reference logs only registers in which it wrote an element, while the
     design may also write a register of the group whose elements all stay
     undisturbed. Both sides therefore keep a copy of the register file, and
     after every instruction each register written by either side must hold the
-    same value in both copies."""
+    same value in both copies.
+
+    faulted holds the positions in ref of vector memory instructions that
+    trapped. The reference logs such an instruction with the elements before
+    the fault. When the design's log has no entry for them, those writes only
+    update the reference copy, and the resumed instruction is compared."""
     ref_file, dut_file = [0] * 32, [0] * 32
+    expected = sum(1 for r in ref if r[0] == "commit" and is_vector_dispatch(r[2]))
+    skip = set()
+    if faulted and len(dut) == expected - len(faulted):
+        skip = set(faulted)
     count = 0
-    for r in ref:
+    position = 0
+    for n, r in enumerate(ref):
         if r[0] != "commit" or not is_vector_dispatch(r[2]):
             continue
-        if count >= len(dut):
+        if n in skip:
+            for reg, value in r[6]:
+                ref_file[reg] = value
+            continue
+        if position >= len(dut):
             return "vector log ends after %d instructions, expected %s" % (count, show(r)), count
-        instr, writes, finished = dut[count]
+        instr, writes, finished = dut[position]
+        position += 1
         if instr != int(r[2], 16):
             return ("vector instruction %d: expected 0x%s at pc 0x%08x, observed 0x%08x" %
                     (count, r[2], r[1], instr)), count
@@ -216,7 +238,7 @@ def compare_vector(ref, dut):
                         "observed 0x%032x" % (count, r[2], r[1], reg, ref_file[reg],
                                               dut_file[reg])), count
         count += 1
-    if count < len(dut):
+    if len(dut) > count:
         return "vector log has %d instructions, expected %d" % (len(dut), count), count
     return None, count
 

@@ -104,6 +104,22 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
             errors += 1
             continue
         dut = commit_compare.parse_commit_log(path, False)
+        # Spike run from debug commands logs no exception lines. It logs a vector
+        # memory instruction that faults, with the elements before the fault, and
+        # nothing for other trapping instructions, so the design's trap entries
+        # are turned into the same form.
+        faulted = set()
+        if not any(entry[0] == "trap" for entry in cut):
+            commits = {entry[1]: entry for entry in dut if entry[0] == "commit"}
+            converted = []
+            for entry in dut:
+                if entry[0] != "trap":
+                    converted.append(entry)
+                elif entry[1] in commits and commit_compare.is_vector_memory(commits[entry[1]][2]):
+                    faulted.add(len(converted))
+                    converted.append(("commit", entry[1], commits[entry[1]][2], commits[entry[1]][3],
+                                      [], [], []))
+            dut = converted
         diff = commit_compare.compare(cut, dut)
         vectors = sum(1 for e in cut if e[0] == "commit" and commit_compare.is_vector_dispatch(e[2]))
         if not diff and vectors:
@@ -111,7 +127,8 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
             if not vec_path or not os.path.exists(vec_path):
                 diff = "%d vector instructions but no vector write log" % vectors
             else:
-                diff, _ = commit_compare.compare_vector(cut, commit_compare.parse_vector_log(vec_path))
+                diff, _ = commit_compare.compare_vector(cut, commit_compare.parse_vector_log(vec_path),
+                                                        faulted)
         if diff:
             print("hart %d: %s" % (hart, diff))
             errors += 1
