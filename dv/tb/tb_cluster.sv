@@ -19,6 +19,7 @@ module tb_cluster #(
   localparam int ACT_IRQ_SET = 9;
   localparam int ACT_INJECT = 10;
   localparam int ACT_NONE = 11;
+  localparam int ACT_REPORT = 12;
   localparam logic [19:0] MBOX_REQ_ADDR = MBOX + 20'h140;
   localparam logic [19:0] MBOX_REQ_DATA = MBOX + 20'h180;
 
@@ -505,6 +506,16 @@ module tb_cluster #(
   // HART REQUESTS
   logic [7:0] served_seq[16];
 
+  // Figures a program measures with rdcycle and reports (ACT_REPORT)
+  function automatic string report_name(int code);
+    case (code)
+      1: return "vlse32.v into the hammered bank then lw from another bank, worst issue to result";
+      2: return "vsuxei32.v into the hammered bank then amoadd.w.aqrl, worst issue to AMO result";
+      3: return "amoadd.w.aqrl behind vsuxei32.v, worst issue to result (ordering wait and AMO)";
+      default: return $sformatf("report %0d", code);
+    endcase
+  endfunction
+
   task automatic serve_requests();
     logic [ 7:0] bytes[$];
     logic [ 1:0] resp [$];
@@ -559,6 +570,7 @@ module tb_cluster #(
           inject_word(addr, value, data, 7'd0, applied);
         end
         ACT_NONE: ;
+        ACT_REPORT: $display("ORDER hart %0d, %s: %0d cycles", h, report_name(int'(addr)), data);
         default: tb_error($sformatf("hart %0d: unknown request %h", h, req));
       endcase
       served_seq[h] = req[31:24];

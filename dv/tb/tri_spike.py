@@ -105,17 +105,18 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
             continue
         dut = commit_compare.parse_commit_log(path, False)
         # Spike run from debug commands logs no exception lines. It logs a vector
-        # memory instruction that faults, with the elements before the fault, and
-        # nothing for other trapping instructions, so the design's trap entries
-        # are turned into the same form.
+        # memory instruction that takes an address or access fault, with the
+        # elements before the fault, and nothing for other trapping instructions,
+        # so the design's trap entries are turned into the same form.
         faulted = set()
         if not any(entry[0] == "trap" for entry in cut):
-            commits = {entry[1]: entry for entry in dut if entry[0] == "commit"}
+            commits = {entry[1]: entry for entry in dut + cut if entry[0] == "commit"}
             converted = []
             for entry in dut:
                 if entry[0] != "trap":
                     converted.append(entry)
-                elif entry[1] in commits and commit_compare.is_vector_memory(commits[entry[1]][2]):
+                elif entry[2] in (4, 5, 6, 7) and entry[1] in commits and \
+                        commit_compare.is_vector_memory(commits[entry[1]][2]):
                     faulted.add(len(converted))
                     converted.append(("commit", entry[1], commits[entry[1]][2], commits[entry[1]][3],
                                       [], [], []))

@@ -45,6 +45,7 @@
 #define ACT_IRQ_SET 9
 #define ACT_INJECT 10
 #define ACT_NONE 11
+#define ACT_REPORT 12
 
 #define MCAUSE_INSN_FAULT 1
 #define MCAUSE_MSI 0x80000003

@@ -5,8 +5,9 @@
 // field of segment 3, a fault-only-first load stops at the hole with vl
 // trimmed, and a strided segment store faults at segment 5. The handler logs
 // mcause, mtval and vstart, opens the hole and returns, so each access resumes
-// from vstart. An ecall with a7 = 1 closes the hole again, a7 = 0 leaves user
-// mode.
+// from vstart. Last, a strided load whose stride of 0x8000_0000 wraps its
+// element 1 out of the window faults there, and the handler skips it. An ecall
+// with a7 = 1 closes the hole again, a7 = 0 leaves user mode.
 #define AREA (WINDOW_BASE + 0x10000)
 #define RESULT (WINDOW_BASE + 0x30000)
 #define HOLE (AREA + 0x40)
@@ -46,7 +47,7 @@ main:
     bnez t3, 1b
 
     li t1, RESULT
-    li t2, RESULT + 0x1A0
+    li t2, RESULT + 0x1C0
 2:
     sw zero, 0(t1)
     addi t1, t1, 4
@@ -91,6 +92,14 @@ user:
     addi t1, s1, 4
     li t2, 12
     vssseg2e16.v v20, (t1), t2
+
+    // strided load that wraps out of the window at element 1
+    vsetivli t0, 3, e32, m1, tu, mu
+    vmv.v.i v24, 0
+    li t2, 0x80000000
+    vlse32.v v24, (s1), t2
+    addi t1, s2, 0x140
+    vse32.v v24, (t1)
     li a7, 0
     ecall
 
@@ -104,7 +113,7 @@ user_done:
     addi t1, t1, 4
     bne t1, t2, 2b
     li t1, RESULT
-    li t2, RESULT + 0x1A0
+    li t2, RESULT + 0x1C0
 3:
     lw t3, 0(t1)
     add t4, t4, t3
@@ -132,8 +141,17 @@ trap_entry:
     csrr s9, vstart
     sw s9, 8(s10)
     addi s10, s10, 12
+    csrr s9, mtval
+    li s8, HOLE
+    bne s9, s8, 7f
     li s9, PMP_OPEN
     csrw pmpcfg0, s9
+    mret
+7:
+    csrwi vstart, 0
+    csrr s9, mepc
+    addi s9, s9, 4
+    csrw mepc, s9
     mret
 5:
     beqz a7, 6f
