@@ -237,6 +237,86 @@ Tests
        a new chain
      - doc/interface.rst abort rules, model for the restart
 
+Vector loads and stores
+-----------------------
+
+These tests need tri_vlsu in the tile. Programs that Spike can follow are compared with it
+commit by commit, vector register writes included. Spike runs from debug commands and logs
+no exception lines, so ``tri_spike.py`` turns a trap of the design at a vector memory
+instruction that Spike logged with its elements before the fault into that same entry and
+drops the design's other trap entries, and the handler's own commits (mcause, mtval, vstart)
+stand for the trap. The vector write log of a faulting instruction is compared when the design
+logs one, and otherwise its elements only update the reference copy of the register file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Expected values from
+   * - vec_mem
+     - Every hart runs a program of ``gen_vec.py --top --mem`` (seed 1, 400 items) in a 4 KiB
+       data area of its own. The forms are unit-stride, strided (zero, negative and 128-byte
+       strides included), ordered and unordered indexed with 8, 16 and 32-bit indices, segment
+       loads and stores with 2 to 8 fields in all three forms, vlm.v and vsm.v, whole-register
+       loads and stores and fault-only-first loads. The program starts with each of these 40
+       forms of load or store, masked and unmasked, and the main forms at each of the 15 legal
+       SEW and LMUL pairs, then mixes random accesses with the arithmetic items, with repeated
+       indices and scalar loads and stores of the words just accessed. The area is read back
+       with scalar loads at the end
+     - Spike commit logs, vector register writes
+   * - vidx_bank
+     - Every hart gathers 32 words of its own that all lie in bank 7 with vluxei32.v and a
+       masked vloxei32.v, their upper halves with vluxei16.v and bytes of two rows with
+       vloxei8.v, and stores them elsewhere
+     - Spike commit logs, model
+   * - vregion
+     - Two adjacent 2D regions (pitches 512 and 32 bytes) are set before the start. Unit-stride,
+       strided, byte and indexed loads and stores each cross a region boundary (into region 0,
+       from region 0 to region 1, out of region 1) inside one access. The words are written
+       with scalar stores first and read back with scalar loads and by the host
+     - Spike commit logs, model (words placed through the regions)
+   * - vseg_fault
+     - In user mode PMP entry 0 denies 32 bytes inside the range of a vlseg4e32.v whose first
+       and last bytes are granted. The load faults on field 2 of segment 3, the handler opens
+       the hole and the load resumes from vstart 3. A vle32ff.v stops at the hole with vl 8, a
+       vssseg2e16.v faults at segment 5 and resumes, and a vlse32.v whose stride of
+       0x8000_0000 wraps element 1 out of the window faults at element 1
+     - Spike commit logs (cause, mtval and vstart in the handler), model
+   * - vamo_fault
+     - Every hart, in user mode, runs eight rounds of a vlseg2e32.v that faults on a PMP hole
+       at segment 5 followed by amoadd.w on a shared counter. The counter must end at 128 and
+       each hart must count eight faults
+     - Model, Spike commit logs
+   * - vorder_pair
+     - Hart 0 runs ``vse32.v v8,(a0); lw t0,0(a1)``,
+       ``vsoxei32.v v8,(a0),v4; vmv.v.i v4,0; lw t0,0(a1)``, ``vle32.v v16,(a0); sw t1,0(a1)``
+       and ``vle32.v v16,(a0); amoadd.w t2,t1,(a1)`` with a1 inside and outside the access
+       (for the indexed store, a1 = a0 overlaps only the zeroed indices), while harts 1 to 15
+       keep banks 8 to 15 busy
+     - Spike commit logs
+   * - vrelease
+     - Hart 0 writes a buffer in bank 5 with vsse32.v and releases it with amoswap.w.rl, six
+       times, while 14 harts keep bank 5 busy. Hart 1 takes each flag value with amoor.w.aq
+       and must read the new buffer
+     - Program, model
+   * - vhammer
+     - The bank 5 hammer with host bursts, every hart adding a strided load and a strided
+       store in bank 5 each round. Hart 0 runs vlse32.v over bank 5 and then lw from bank 20.
+       Hart 1 runs vsuxei32.v of 32 words into bank 5, then lw from bank 20 and
+       amoadd.w.aqrl. Every scalar load, LR, SC and AMO must finish within 40 cycles of its
+       presentation (assertion), the worst is printed, and the two harts print their worst
+       time from issue to result (``ORDER`` lines), which for the AMO includes its ordering
+       wait
+     - Model, latency bound
+
+All eight are in the default ``test-top`` list and take a few seconds each. ``make
+test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
+(``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
+of CI. The core testbench cannot run these programs, because its hart has tri_vec with idle
+load-store ports and ``ENABLE_VLSU`` at 0, so vector loads and stores are compared at the top
+level only.
+
 DMA unit testbench
 ------------------
 
@@ -361,28 +441,14 @@ Tests waiting for the vector units and the DMA
 ----------------------------------------------
 
 These cases come from the design reviews. The rules they check are in ``interface.rst``, and
-each test is written when its unit is built.
+each test is written when its unit is built. The other vector cases of the reviews are in
+the table of vector load and store tests above.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Expected outcome
-   * - U-mode ``vle32.v`` over 128 bytes whose middle 32 bytes are denied by PMP entry 0 while
-       entry 1 grants the scratchpad
-     - Load access fault at element 16, with vstart 16; elements 0 to 15 written; the load
-       completes when resumed after the handler opens the hole
-   * - ``vlse32.v`` with base 0x1000_0000, stride 0x8000_0000 and vl 3
-     - Load access fault at element 1 (the address wraps out of the window), vstart 1
-   * - ``vle32.v v1,(a0)`` then ``sw t1,0(a0)``; ``vse32.v`` then ``lw`` of an overlapping word
-     - The vector load returns the old word and the scalar load returns the vector data,
-       compared with Spike
-   * - ``vlseg2e32.v`` that faults at element 5, followed by ``amoadd.w`` to an unrelated
-       counter, resumed after the handler
-     - The counter rises by exactly 1
-   * - ``vse32.v`` to a buffer at a bank busy with scalar traffic, then ``amoswap.w.rl`` to a
-       lock word, and a second hart taking the lock with ``amoswap.w.aq`` and reading the buffer
-     - The second hart reads the new buffer contents
    * - 15 harts and both DMA channels hammering bank 5, hart 0 running ``vlse32.v`` with every
        element in bank 5 and then ``lw`` from another bank
      - The ``lw`` completes within 40 cycles
@@ -399,7 +465,7 @@ Known limits
   two cycles of the tri_sync pulse flop and the tile register. It does not see inside tri_sync.
 - Load-to-use is measured at the core's data port, from request to response lane, plus one
   cycle for the dependent instruction.
-- The vector load-store unit is not built, so vector traffic is not part of the hammer tests,
-  and dma_accept runs a scalar kernel instead of the interpolation kernel.
+- The hammer with vector traffic (vhammer) runs without the DMA channels, and dma_accept runs
+  a scalar kernel instead of the interpolation kernel.
 - The ECC injection tests do not compare the number of corrections with the number of
   injections, for the reason given in the table.

@@ -512,6 +512,7 @@ module tb_cluster #(
       1: return "vlse32.v into the hammered bank then lw from another bank, worst issue to result";
       2: return "vsuxei32.v into the hammered bank then amoadd.w.aqrl, worst issue to AMO result";
       3: return "amoadd.w.aqrl behind vsuxei32.v, worst issue to result (ordering wait and AMO)";
+      4: return "lw from another bank behind vsuxei32.v, worst issue to result";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

@@ -317,577 +317,1089 @@ main:
   li x28, 0x8a0f4283
   vmerge.vxm v13, v21, x28, v0
   vsetvli x18, x0, e32, m2, ta, mu
-  li x15, 0xe6
-  vdivu.vx v28, v18, x15
-  vmsif.m v4, v18
-  vnmsac.vv v10, v0, v26
-  vmsbc.vxm v10, v2, x18, v0
-  li x12, 0x3579c67e
-  vmsle.vx v10, v10, x12
-  addi x30, x8, 1916
-  vle32.v v22, (x30)
-  vsetvli x29, x0, e8, m4, ta, ma
-  li x22, 0xc910c201
-  vmin.vx v12, v12, x22, v0.t
-  li x9, 3744
-  add x30, x8, x9
-  vs2r.v v16, (x30)
-  li x9, 3752
-  add x9, x9, x8
-  sw x28, 0(x9)
-  li x17, 0x1
-  vminu.vx v16, v16, x17
-  li x28, 0x3f
-  vsetvli x0, x28, e16, m4, tu, mu
-  li x28, 0x8000
-  vmsgt.vx v14, v28, x28, v0.t
-  csrr x16, vl
-  csrr x10, vtype
-  vsetvli x0, x16, e16, m4, tu, mu
-  la x9, vec_index_0
-  vle16.v v20, (x9)
-  vsetvl x0, x16, x10
-  addi x29, x8, 0
-  vluxei16.v v28, (x29), v20
-  vnmsac.vv v16, v12, v16
-  vnsra.wi v0, v24, 12
-  li x9, 3840
-  add x30, x8, x9
-  vs1r.v v5, (x30)
-  csrr x13, vl
-  csrr x23, vtype
-  vsetvli x0, x13, e16, m4, tu, mu
-  la x9, vec_index_1
-  vle16.v v28, (x9)
-  vsetvl x0, x13, x23
-  addi x21, x8, 0
-  vluxei16.v v16, (x21), v28, v0.t
-  vsetvli x30, x0, e32, m4, ta, ma
-  vmv.v.v v20, v28
-  vid.v v4
-  vmadc.vx v31, v16, x17
-  addi x18, x8, 607
-  vsseg4e8.v v1, (x18)
-  vmv.v.v v0, v16
-  li x9, 2418
-  add x21, x8, x9
-  vlseg8e8.v v1, (x21)
-  vminu.vv v12, v12, v16
-  csrr x31, vl
-  csrr x15, vtype
-  vsetvli x0, x31, e8, m1, tu, mu
-  la x9, vec_index_2
-  vle8.v v25, (x9)
-  vsetvl x0, x31, x15
-  li x9, 2816
-  add x18, x8, x9
-  vluxei8.v v0, (x18), v25
-  li x10, 0x5f64e0d2
-  vmsle.vx v1, v4, x10
-  vremu.vv v4, v4, v20
-  vmadc.vv v13, v28, v24
-  addi x15, x8, 1634
-  vlseg4e8ff.v v6, (x15), v0.t
-  li x11, 0x23
-  li x16, 0x100
-  vsetvl x23, x11, x16
-  csrr x21, vtype
-  csrr x11, vl
-  li x16, 0x40
-  vsetvli x11, x16, e16, m8, ta, mu
-  li x9, 4032
-  add x31, x8, x9
-  vl4re16.v v16, (x31)
-  vredmaxu.vs v22, v16, v22, v0.t
-  addi x14, x8, 1686
-  vse16.v v8, (x14)
-  lw x23, 1732(x8)
-  li x29, 0x7fffffff
-  vsbc.vxm v16, v16, x29, v0
-  li x16, 0x20bf8361
-  vsadd.vx v16, v16, x16, v0.t
-  li x23, 0xd27c3a5b
-  vmsleu.vx v12, v16, x23, v0.t
-  csrr x14, vl
-  csrr x18, vtype
-  vsetvli x0, x14, e8, m4, tu, mu
-  la x9, vec_index_3
-  vle8.v v4, (x9)
-  vsetvl x0, x14, x18
-  li x9, 2560
-  add x19, x8, x9
-  vluxei8.v v16, (x19), v4, v0.t
-  li x18, 0x0
-  vsetvli x23, x18, e32, m4, ta, mu
-  vmul.vx v8, v16, x21
-  li x9, 2568
-  add x23, x8, x9
-  li x21, 0x0
-  vsse16.v v10, (x23), x21
-  li x9, 2568
-  add x9, x9, x8
-  sw x23, 0(x9)
-  csrr x20, vl
-  csrr x17, vtype
-  vsetvli x0, x20, e32, m4, tu, mu
-  la x9, vec_index_4
-  vle32.v v8, (x9)
-  vsetvl x0, x20, x17
-  addi x28, x8, 0
-  vsoxei32.v v0, (x28), v8
-  li x14, 0xa703caef
-  vslideup.vx v4, v8, x14
-  li x13, 0xf
-  li x18, 0xc0
-  vsetvl x0, x13, x18
-  li x15, 0x4
-  vsetvli x0, x15, e16, mf2, ta, mu
-  addi x22, x8, 1438
-  vlm.v v10, (x22)
-  vrgather.vv v20, v26, v24
-  vsrl.vv v17, v5, v9, v0.t
-  addi x14, x8, 0
-  li x29, 0x554
-  vlsseg4e8.v v12, (x14), x29, v0.t
-  add x12, x14, x11
-  addi x16, x8, 1170
-  vsseg2e16.v v8, (x16), v0.t
-  addi x30, x8, 368
-  li x19, 0xfffffffe
-  vsse16.v v31, (x30), x19
-  sw x10, 368(x8)
-  vwsub.wv v16, v16, v8
-  vadc.vvm v15, v25, v15, v0
-  vid.v v8
-  li x18, 0x8000
-  vdiv.vx v24, v14, x18
-  vremu.vv v31, v31, v31
-  addi x13, x8, 1994
-  vlm.v v21, (x13)
-  sw x23, 1992(x8)
-  mul x15, x30, x16
-  li x9, 3744
-  add x11, x8, x9
-  vl1re16.v v3, (x11)
-  li x14, 0x781a9da0
-  vmsltu.vx v0, v4, x14
-  vnsrl.wi v19, v22, 0
-  vaadd.vx v20, v17, x12
-  vasub.vv v7, v7, v7
-  vwsub.wv v31, v31, v0
-  vsll.vi v9, v26, 31
-  li x31, 0x2b9e
-  vand.vx v15, v25, x31
-  li x13, 0x4d238065
-  vsadd.vx v16, v16, x13, v0.t
-  vmadc.vi v4, v21, 15
-  csrr x21, vlenb
-  li x16, 0x7f
-  li x17, 0x3
-  vsetvl x0, x16, x17
-  csrwi vxsat, 0
-  li x28, 0x3
-  csrw vcsr, x28
-  addi x11, x8, 2001
-  vle8ff.v v0, (x11)
-  lw x10, 2008(x8)
-  addi x17, x8, 1182
-  vse8.v v24, (x17)
-  addi x29, x8, 23
-  li x10, 0x1c
-  vsse8.v v24, (x29), x10, v0.t
-  vnmsac.vx v16, x30, v8
-  li x29, 0xff
-  vnmsub.vx v24, x29, v24
-  vsmul.vv v24, v8, v0, v0.t
-  vmadc.vi v20, v0, -3
-  li x12, 0x13
-  li x14, 0x17
-  vsetvl x23, x12, x14
-  csrr x20, vtype
-  csrr x17, vl
-  li x28, 0x8
-  vsetvli x30, x28, e8, mf4, ta, ma
-  vmv.s.x v14, x11
-  addi x29, x8, 1824
-  li x15, 0xfffffffe
-  vlse16.v v23, (x29), x15, v0.t
-  li x31, 0x1
-  li x18, 0xc3
-  vsetvl x19, x31, x18
-  li x23, 0x2
-  vremu.vx v8, v16, x23, v0.t
-  vrsub.vi v0, v0, 1
-  li x16, 0x7fff
-  vadd.vx v16, v16, x16, v0.t
-  addi x20, x8, 1357
-  vle8.v v0, (x20)
-  vsetvli x11, x0, e8, m1, tu, mu
-  vmadc.vvm v9, v18, v3, v0
-  vmnand.mm v7, v7, v7
-  addi x21, x8, 1334
-  li x22, 0x1
-  vssseg6e8.v v2, (x21), x22
-  vwmacc.vx v4, x29, v15
-  vand.vi v27, v21, 1
-  csrr x31, vl
-  csrr x21, vtype
-  vsetvli x0, x31, e8, m1, tu, mu
-  la x9, vec_index_5
-  vle8.v v19, (x9)
-  vsetvl x0, x31, x21
-  li x9, 2304
+  li x9, 4040
   add x28, x8, x9
-  vluxei8.v v10, (x28), v19, v0.t
-  li x9, 3514
-  add x30, x8, x9
-  vlseg3e16.v v22, (x30)
-  addi x19, x8, 1011
-  vlseg6e8ff.v v3, (x19), v0.t
-  addi x30, x8, 1510
-  vlseg2e8ff.v v14, (x30)
-  csrr x12, vcsr
-  vrgather.vx v27, v30, x15
-  li x16, 0x15
-  vminu.vx v9, v9, x16, v0.t
-  vredmin.vs v12, v10, v1
-  add x29, x31, x11
-  vmsbc.vxm v4, v19, x20, v0
-  vsaddu.vi v20, v20, 0, v0.t
-  addi x19, x8, 1280
-  vs8r.v v16, (x19)
-  lw x23, 1388(x8)
-  li x13, 0xdfbc323d
-  vmadd.vx v16, x13, v22
-  xor x28, x14, x29
-  li x20, 0x9
-  vsetvli x29, x20, e16, m8, tu, mu
-  vmadd.vx v24, x15, v24
-  vmadc.vvm v15, v16, v24, v0
-  csrr x31, vl
-  csrr x17, vtype
-  vsetvli x0, x31, e16, m8, tu, mu
-  la x9, vec_index_6
+  vle32.v v12, (x28)
+  li x10, 0x1c
+  li x22, 0x49
+  vsetvl x30, x10, x22
+  addi x12, x8, 1760
+  li x30, 0x8c
+  vlse32.v v24, (x12), x30
+  vsetivli x15, 31, e8, m2, tu, ma
+  csrr x11, vl
+  csrr x15, vtype
+  vsetvli x0, x11, e8, m2, tu, mu
+  la x9, vec_index_0
+  vle8.v v0, (x9)
+  vsetvl x0, x11, x15
+  li x9, 2048
+  add x19, x8, x9
+  vluxei8.v v22, (x19), v0
+  vsetvli x15, x0, e32, m1, ta, ma
+  csrr x22, vl
+  csrr x20, vtype
+  vsetvli x0, x22, e16, mf2, tu, mu
+  la x9, vec_index_1
   vle16.v v16, (x9)
-  vsetvl x0, x31, x17
-  addi x28, x8, 0
-  vloxei16.v v8, (x28), v16
-  csrr x23, vl
-  csrr x16, vtype
-  vsetvli x0, x23, e16, m8, tu, mu
-  la x9, vec_index_7
-  vle16.v v16, (x9)
-  vsetvl x0, x23, x16
-  addi x19, x8, 0
-  vluxei16.v v0, (x19), v16
-  addi x12, x8, 958
-  vse16.v v8, (x12)
-  li x9, 3898
-  add x14, x8, x9
-  vse16.v v24, (x14), v0.t
-  li x9, 3940
-  add x9, x9, x8
-  lw x20, 0(x9)
-  xor x15, x31, x15
-  csrr x14, vxrm
-  vmacc.vv v0, v8, v0
-  vsub.vv v8, v0, v16
-  li x9, 3272
-  add x20, x8, x9
-  vsm.v v7, (x20)
-  li x9, 3276
-  add x9, x9, x8
-  lw x18, 0(x9)
-  vid.v v16
-  vsll.vi v24, v24, 0
-  li x30, 0x95b14b06
-  vssubu.vx v16, v0, x30
-  li x19, 0x0
-  vsetvli x14, x19, e8, mf2, tu, ma
+  vsetvl x0, x22, x20
+  addi x23, x8, 0
+  vloxei16.v v21, (x23), v16
+  vsetivli x14, 31, e8, m2, tu, mu
+  li x17, 0xffffffff
+  li x13, 0x2
+  vsetvl x22, x17, x13
+  vsetivli x13, 31, e8, m2, tu, mu
+  li x9, 3315
+  add x10, x8, x9
+  vlseg3e8.v v2, (x10)
+  li x13, 0x20
+  vsetvli x15, x13, e8, m2, ta, ma
+  li x9, 4093
+  add x15, x8, x9
+  li x18, 0xffffff7c
+  vlsseg3e8.v v14, (x15), x18
+  sw x28, 1160(x8)
+  li x12, 0x1
+  li x11, 0xc1
+  vsetvl x0, x12, x11
+  csrr x30, vl
+  csrr x14, vtype
+  vsetvli x0, x30, e8, m2, tu, mu
+  la x9, vec_index_2
+  vle8.v v30, (x9)
+  vsetvl x0, x30, x14
+  li x9, 3072
+  add x11, x8, x9
+  vluxseg2ei8.v v20, (x11), v30
+  li x18, 0x0
+  vsetvli x14, x18, e32, m2, ta, mu
+  li x17, 0x10
+  vsetvli x0, x17, e32, m4, ta, ma
+  vsetvli x21, x0, e8, mf4, tu, ma
+  csrr x12, vl
+  csrr x18, vtype
+  vsetvli x0, x12, e16, mf2, tu, mu
+  la x9, vec_index_3
+  vle16.v v12, (x9)
+  vsetvl x0, x12, x18
+  addi x15, x8, 0
+  vloxseg6ei16.v v4, (x15), v12
+  li x29, 0x0
+  vsetvli x30, x29, e8, m1, tu, ma
+  addi x20, x8, 404
+  vle32ff.v v20, (x20)
+  lw x28, 408(x8)
+  li x12, 0x1
+  li x19, 0x53
+  vsetvl x20, x12, x19
+  li x9, 3000
+  add x18, x8, x9
+  vlseg2e16ff.v v0, (x18)
+  vsetivli x17, 1, e8, m1, ta, mu
+  li x30, 0x56b2a3e4
+  vmv.s.x v0, x30
+  addi x14, x8, 428
+  vle16.v v30, (x14), v0.t
+  vsetvli x20, x0, e16, m1, tu, ma
   li x13, 0x1
-  vsetvli x30, x13, e16, m8, ta, mu
-  csrwi vstart, 31
-  li x21, 0xffffffff
-  vsetvli x16, x21, e16, mf2, ta, ma
-  csrr x31, vstart
-  csrwi vstart, 29
-  csrr x13, vstart
-  csrwi vstart, 0
-  addi x29, x8, 1258
-  vse8.v v5, (x29)
-  li x17, 0xf89696cc
-  vrsub.vx v1, v28, x17
-  vmadc.vv v11, v28, v11
-  vmsle.vi v25, v14, -16
-  li x19, 0x10
+  vmsltu.vx v0, v20, x13
+  addi x20, x8, 1116
+  li x31, 0x44
+  vlse16.v v19, (x20), x31, v0.t
+  li x18, 0x11
+  vsetvli x28, x18, e16, m2, tu, ma
+  li x29, 0xbddbf0ca
+  vmv.s.x v0, x29
+  csrr x15, vl
+  csrr x23, vtype
+  vsetvli x0, x15, e8, m1, tu, mu
+  la x9, vec_index_4
+  vle8.v v3, (x9)
+  vsetvl x0, x15, x23
+  addi x11, x8, 256
+  vluxei8.v v8, (x11), v3, v0.t
+  vsetivli x30, 1, e16, m2, tu, mu
+  li x12, 0x37a6437b
+  vmv.s.x v0, x12
+  csrr x29, vl
+  csrr x12, vtype
+  vsetvli x0, x29, e8, m1, tu, mu
+  la x9, vec_index_5
+  vle8.v v27, (x9)
+  vsetvl x0, x29, x12
+  li x9, 3840
+  add x22, x8, x9
+  vloxei8.v v22, (x22), v27, v0.t
+  vsetvli x10, x0, e16, m2, ta, mu
+  li x31, 0xff
+  vmv.s.x v0, x31
+  li x9, 2152
+  add x23, x8, x9
+  vlseg7e8.v v18, (x23), v0.t
+  vsetvli x14, x0, e32, m4, ta, ma
+  li x31, 0x40b3d0c6
+  vmv.s.x v0, x31
+  addi x10, x8, 4
+  li x13, 0x110
+  vlsseg5e8.v v23, (x10), x13, v0.t
+  li x29, 0x10
+  vsetvli x21, x29, e32, m4, ta, ma
+  li x20, 0x7bd55800
+  vmsltu.vx v0, v24, x20
+  li x23, 0x4
+  vsetvli x0, x23, e8, mf4, ta, ma
+  li x18, 0xb0
+  vmsltu.vx v0, v21, x18
+  csrr x13, vl
+  csrr x18, vtype
+  vsetvli x0, x13, e16, mf2, tu, mu
+  la x9, vec_index_6
+  vle16.v v13, (x9)
+  vsetvl x0, x13, x18
+  addi x14, x8, 0
+  vluxseg8ei16.v v5, (x14), v13, v0.t
+  li x31, 0x10
+  li x16, 0x7
+  vsetvl x11, x31, x16
+  li x31, 0xf837
+  vmv.s.x v0, x31
+  csrr x11, vl
+  csrr x16, vtype
+  vsetvli x0, x11, e32, m2, tu, mu
+  la x9, vec_index_7
+  vle32.v v26, (x9)
+  vsetvl x0, x11, x16
+  addi x12, x8, 0
+  vloxseg7ei32.v v7, (x12), v26, v0.t
+  li x13, 0x1
+  li x14, 0xc7
+  vsetvl x29, x13, x14
+  li x22, 0x2ac899d7
+  vmv.s.x v0, x22
+  li x9, 3558
+  add x29, x8, x9
+  vle16ff.v v18, (x29), v0.t
+  vsetvli x18, x0, e32, m2, tu, ma
+  li x11, 0xc285df1a
+  vmv.s.x v0, x11
+  addi x17, x8, 1107
+  vlseg2e8ff.v v17, (x17), v0.t
+  vsetivli x0, 3, e8, m1, tu, ma
+  li x9, 3388
+  add x18, x8, x9
+  vlm.v v9, (x18)
+  li x9, 3388
+  add x9, x9, x8
+  sw x18, 0(x9)
+  li x28, 0x21
+  li x14, 0xc1
+  vsetvl x15, x28, x14
+  addi x16, x8, 1104
+  vl1re32.v v20, (x16)
+  li x12, 0x7
+  li x11, 0x48
+  vsetvl x17, x12, x11
+  li x9, 2804
+  add x13, x8, x9
+  vse32.v v10, (x13)
+  li x9, 2816
+  add x9, x9, x8
+  sw x30, 0(x9)
+  vsetivli x17, 4, e16, mf2, tu, mu
+  addi x10, x8, 1552
   li x14, 0x80
-  vsetvl x31, x19, x14
-  csrwi vxsat, 0
-  vrem.vx v8, v8, x18
-  vsetivli x13, 0, e16, m1, tu, ma
-  csrwi vstart, 3
-  csrr x28, vstart
-  csrwi vstart, 0
-  vwmulu.vx v18, v12, x15, v0.t
-  li x9, 2304
-  add x17, x8, x9
-  vl8re16.v v8, (x17)
-  li x9, 2368
+  vsse16.v v21, (x10), x14
+  li x19, 0x11
+  vsetvli x13, x19, e8, m1, ta, mu
+  csrr x18, vl
+  csrr x22, vtype
+  vsetvli x0, x18, e16, m2, tu, mu
+  la x9, vec_index_8
+  vle16.v v14, (x9)
+  vsetvl x0, x18, x22
+  addi x12, x8, 0
+  vsuxei16.v v17, (x12), v14
+  vsetvli x19, x0, e16, m4, ta, ma
+  csrr x22, vl
+  csrr x13, vtype
+  vsetvli x0, x22, e32, m8, tu, mu
+  la x9, vec_index_9
+  vle32.v v8, (x9)
+  vsetvl x0, x22, x13
+  addi x14, x8, 0
+  vsoxei32.v v0, (x14), v8
+  li x9, 2892
+  add x9, x9, x8
+  lw x10, 0(x9)
+  li x18, 0x0
+  vsetvli x23, x18, e32, m8, ta, mu
+  li x9, 2481
+  add x28, x8, x9
+  vsseg4e8.v v24, (x28)
+  li x9, 2600
   add x9, x9, x8
   lw x11, 0(x9)
-  li x23, 0xfd8aafc6
-  vslideup.vx v2, v27, x23
-  li x17, 0x1
-  vmsltu.vx v0, v28, x17
-  addi x19, x8, 1100
-  li x16, 0xfffffffc
-  vlsseg2e32.v v0, (x19), x16
-  addi x17, x8, 1079
-  vlm.v v1, (x17)
-  li x17, 0xfffffffe
-  vnmsac.vx v21, x17, v21, v0.t
-  vwmaccsu.vv v24, v26, v1
-  vsll.vv v24, v12, v27, v0.t
-  vsrl.vv v16, v1, v6
-  vrem.vv v5, v1, v25, v0.t
-  vsub.vv v3, v3, v3
-  li x9, 2200
-  add x29, x8, x9
-  vle16.v v5, (x29)
-  vmsleu.vv v15, v14, v13
-  vmsbf.m v0, v14
-  csrr x15, vcsr
-  li x16, 0xb
-  li x14, 0x4
-  vsetvl x31, x16, x14
-  csrr x12, vtype
-  csrr x20, vl
-  li x19, 0x4
-  vsetvli x13, x19, e16, mf2, tu, mu
-  vmsle.vv v5, v5, v5
-  li x17, 0x43
-  vmulhu.vx v7, v7, x17
-  addi x20, x8, 512
-  vl8re8.v v8, (x20)
-  addi x29, x8, 1862
-  li x15, 0x0
-  vsse8.v v1, (x29), x15, v0.t
-  li x9, 2116
-  add x31, x8, x9
-  vle32.v v5, (x31), v0.t
-  li x9, 2128
-  add x9, x9, x8
-  sw x10, 0(x9)
-  vnsrl.wi v29, v11, 30
-  csrr x30, vcsr
-  vsetivli x23, 8, e8, mf4, tu, mu
-  vredminu.vs v2, v2, v2
-  add x19, x22, x19
-  csrr x13, vl
-  csrr x11, vtype
-  vsetvli x0, x13, e16, mf2, tu, mu
-  la x9, vec_index_8
-  vle16.v v10, (x9)
-  vsetvl x0, x13, x11
-  addi x23, x8, 0
-  vloxseg3ei16.v v3, (x23), v10
-  addi x30, x8, 1384
-  vlseg5e8.v v8, (x30), v0.t
-  addi x21, x8, 740
-  li x12, 0x14
-  vssseg5e32.v v14, (x21), x12
-  lw x29, 812(x8)
-  vmsleu.vi v14, v5, 5
-  vsetvli x17, x0, e32, m4, ta, mu
-  addi x17, x8, 741
-  li x20, 0x80
-  vsse8.v v5, (x17), x20, v0.t
-  li x21, 0xf6b540af
-  vmsltu.vx v0, v28, x21
-  li x11, 0xff
-  vmsbc.vxm v5, v0, x11, v0
-  li x29, 0x45ca97e
-  vmsltu.vx v0, v20, x29
-  li x12, 0x0
-  vmerge.vxm v12, v12, x12, v0
-  vsaddu.vx v12, v28, x16
-  vasub.vv v28, v4, v24
-  li x23, 0x7fffffff
-  vmsltu.vx v0, v24, x23
-  addi x22, x8, 1078
-  li x15, 0x4
-  vlsseg4e8.v v16, (x22), x15
-  lw x29, 1108(x8)
-  li x29, 0x80000000
-  vmsltu.vx v0, v0, x29
-  li x13, 0x77e29bc3
-  vmv.s.x v0, x13
-  vsetvli x22, x0, e8, mf4, ta, mu
-  li x9, 3501
-  add x23, x8, x9
-  vlm.v v22, (x23)
-  vsrl.vv v21, v4, v20
-  vmerge.vim v7, v14, 15, v0
-  vminu.vx v8, v22, x11, v0.t
-  li x20, 0x38
-  vsetvli x23, x20, e8, m2, tu, ma
-  vmslt.vv v8, v30, v4, v0.t
-  li x18, 0x8
-  vsetvli x30, x18, e8, mf4, ta, mu
-  li x20, 0x60e94127
-  vnmsub.vx v6, x20, v4
-  li x9, 2560
-  add x22, x8, x9
-  vs8r.v v0, (x22)
-  csrr x31, vl
-  csrr x23, vtype
-  vsetvli x0, x31, e32, m1, tu, mu
-  la x9, vec_index_9
-  vle32.v v6, (x9)
-  vsetvl x0, x31, x23
-  addi x21, x8, 0
-  vsuxei32.v v27, (x21), v6
-  vsetivli x18, 31, e32, m8, ta, mu
-  li x9, 2478
-  add x22, x8, x9
-  li x18, 0x4
-  vssseg4e8.v v8, (x22), x18
-  vdivu.vv v16, v16, v0
-  addi x18, x8, 179
-  li x28, 0x1
-  vlse8.v v6, (x18), x28, v0.t
-  lw x13, 200(x8)
-  vmv2r.v v14, v14
-  vmand.mm v22, v10, v3
-  vsbc.vvm v16, v16, v16, v0
-  vssra.vi v16, v24, 31
-  li x16, 0x5
-  csrw vcsr, x16
-  addi x28, x8, 1750
-  vlseg4e8.v v20, (x28), v0.t
-  sw x30, 1760(x8)
-  li x9, 4030
-  add x30, x8, x9
-  li x14, 0x0
-  vsse16.v v20, (x30), x14
-  vredmaxu.vs v27, v0, v13, v0.t
-  li x18, 0x58eb76e4
-  vmv.s.x v0, x18
-  addi x15, x8, 68
-  vle8ff.v v20, (x15)
-  vmsgt.vx v23, v8, x13
-  li x9, 3296
-  add x18, x8, x9
-  vlm.v v16, (x18)
-  vslideup.vx v24, v0, x13, v0.t
-  li x9, 3464
-  add x22, x8, x9
-  vsm.v v18, (x22)
-  vsetvli x29, x0, e8, m1, tu, ma
-  sub x19, x31, x11
-  csrr x22, vl
-  csrr x11, vtype
-  vsetvli x0, x22, e16, m2, tu, mu
-  la x9, vec_index_10
-  vle16.v v20, (x9)
-  vsetvl x0, x22, x11
-  addi x12, x8, 0
-  vsuxei16.v v13, (x12), v20
-  vnsra.wx v20, v20, x17
-  vor.vv v1, v1, v13, v0.t
-  li x22, 0xa
-  vmul.vx v24, v7, x22, v0.t
-  vwmul.vv v4, v25, v11
-  addi x18, x8, 893
-  vlseg7e8ff.v v25, (x18)
-  addi x14, x8, 855
-  li x11, 0x80
-  vlsseg4e8.v v11, (x14), x11
-  vmv.v.v v24, v12
-  vsetvli x30, x0, e32, m2, ta, mu
-  vmnand.mm v3, v26, v3
-  vmacc.vv v16, v16, v14
-  vmv4r.v v16, v12
-  addi x15, x8, 896
-  vse32.v v20, (x15), v0.t
-  li x14, 0x20
-  li x29, 0xc1
-  vsetvl x11, x14, x29
-  csrr x21, vl
-  csrr x23, vtype
-  vsetvli x0, x21, e32, m8, tu, mu
-  la x9, vec_index_11
-  vle32.v v8, (x9)
-  vsetvl x0, x21, x23
-  addi x22, x8, 0
-  vsuxei32.v v18, (x22), v8
-  vmaxu.vv v30, v14, v20
-  vid.v v30
-  vsetivli x15, 31, e8, m8, tu, mu
-  addi x22, x8, 887
-  vse8.v v24, (x22), v0.t
-  vmnor.mm v13, v13, v13
-  vmulhu.vv v0, v16, v16
-  li x29, 0x93615477
-  vmv.s.x v0, x29
-  li x9, 3008
-  add x17, x8, x9
-  vsm.v v27, (x17)
-  addi x28, x8, 661
-  vle8ff.v v24, (x28), v0.t
-  li x17, 0x1b
-  vnmsub.vx v8, x17, v8, v0.t
-  csrr x20, vl
-  csrr x16, vtype
-  vsetvli x0, x20, e8, m8, tu, mu
-  la x9, vec_index_12
-  vle8.v v16, (x9)
-  vsetvl x0, x20, x16
-  li x9, 3328
-  add x14, x8, x9
-  vsuxei8.v v8, (x14), v16, v0.t
-  li x28, 0x7
-  li x21, 0xd1
-  vsetvl x21, x28, x21
-  vredsum.vs v3, v0, v3
-  addi x16, x8, 776
-  li x15, 0xfffffffc
-  vsse32.v v24, (x16), x15
-  lw x21, 768(x8)
-  csrr x17, vxrm
-  add x31, x31, x28
-  li x9, 4095
-  add x16, x8, x9
-  li x12, 0xfffffdb7
-  vsse8.v v31, (x16), x12, v0.t
-  li x9, 2060
+  li x18, 0x10
+  vsetvli x31, x18, e32, m2, tu, mu
+  li x9, 2302
+  add x21, x8, x9
+  li x15, 0x10
+  vssseg8e16.v v15, (x21), x15
+  li x9, 2312
   add x9, x9, x8
   sw x20, 0(x9)
+  vsetivli x19, 31, e32, m8, ta, mu
+  vsetivli x13, 15, e32, m4, ta, mu
+  vsetvli x22, x0, e8, m1, ta, ma
+  csrr x16, vl
+  csrr x23, vtype
+  vsetvli x0, x16, e8, m1, tu, mu
+  la x9, vec_index_10
+  vle8.v v25, (x9)
+  vsetvl x0, x16, x23
+  addi x28, x8, 768
+  vsuxseg7ei8.v v14, (x28), v25
+  vsetvli x13, x0, e8, mf2, ta, ma
+  csrr x18, vl
+  csrr x10, vtype
+  vsetvli x0, x18, e8, mf2, tu, mu
+  la x9, vec_index_11
+  vle8.v v4, (x9)
+  vsetvl x0, x18, x10
+  li x9, 3584
+  add x28, x8, x9
+  vsoxseg8ei8.v v11, (x28), v4
+  li x15, 0x80
+  vsetvli x0, x15, e16, m8, ta, mu
+  li x20, 0xef78
+  vmv.s.x v0, x20
+  addi x10, x8, 1538
+  vse8.v v8, (x10), v0.t
+  li x28, 0x8
+  vsetvli x22, x28, e16, mf2, tu, mu
+  li x13, 0x11
+  vmsltu.vx v0, v30, x13
+  li x9, 2555
+  add x28, x8, x9
+  li x18, 0x0
+  vsse8.v v15, (x28), x18, v0.t
+  vsetvli x31, x0, e8, m1, tu, ma
+  li x15, 0xcef1bdf6
+  vmsltu.vx v0, v17, x15
+  csrr x17, vl
+  csrr x16, vtype
+  vsetvli x0, x17, e16, m2, tu, mu
+  la x9, vec_index_12
+  vle16.v v8, (x9)
+  vsetvl x0, x17, x16
+  addi x12, x8, 0
+  vsuxei16.v v16, (x12), v8, v0.t
+  vsetvli x16, x0, e16, m2, tu, ma
+  li x12, 0xeb9
+  vmsltu.vx v0, v24, x12
+  csrr x16, vl
+  csrr x28, vtype
+  vsetvli x0, x16, e16, m2, tu, mu
+  la x9, vec_index_13
+  vle16.v v26, (x9)
+  vsetvl x0, x16, x28
+  addi x10, x8, 0
+  vsoxei16.v v8, (x10), v26, v0.t
+  li x9, 3924
+  add x9, x9, x8
+  sw x13, 0(x9)
+  li x13, 0x9
+  li x31, 0x51
+  vsetvl x14, x13, x31
+  li x23, 0x10
+  vmv.s.x v0, x23
+  li x9, 3352
+  add x22, x8, x9
+  vsseg2e32.v v12, (x22), v0.t
+  li x22, 0x10
+  vsetvli x0, x22, e16, m2, ta, mu
+  li x29, 0x14
+  vmsltu.vx v0, v14, x29
+  addi x29, x8, 4
+  li x13, 0x110
+  vssseg8e8.v v17, (x29), x13, v0.t
+  li x31, 0x0
+  vsetvli x22, x31, e32, m4, tu, mu
+  li x20, 0xbf00
+  vmsltu.vx v0, v24, x20
+  li x17, 0x10
+  vsetvli x16, x17, e16, m1, tu, mu
+  li x21, 0xc1d431ff
+  vmv.s.x v0, x21
+  csrr x29, vl
+  csrr x11, vtype
+  vsetvli x0, x29, e16, m1, tu, mu
+  la x9, vec_index_14
+  vle16.v v3, (x9)
+  vsetvl x0, x29, x11
+  addi x30, x8, 0
+  vsuxseg2ei16.v v29, (x30), v3, v0.t
+  li x9, 3600
+  add x9, x9, x8
+  lw x22, 0(x9)
+  vsetvli x31, x0, e16, mf2, ta, ma
+  li x29, 0xff
+  vmv.s.x v0, x29
+  csrr x11, vl
+  csrr x30, vtype
+  vsetvli x0, x11, e8, mf4, tu, mu
+  la x9, vec_index_15
+  vle8.v v17, (x9)
+  vsetvl x0, x11, x30
+  li x9, 2816
+  add x10, x8, x9
+  vsoxseg4ei8.v v4, (x10), v17, v0.t
+  li x9, 2956
+  add x9, x9, x8
+  sw x20, 0(x9)
+  vsetvli x12, x0, e32, m2, tu, ma
+  li x9, 2740
+  add x30, x8, x9
+  vsm.v v28, (x30)
+  li x13, 0x10
+  vsetvli x14, x13, e16, m2, tu, ma
+  li x9, 2944
+  add x20, x8, x9
+  vs8r.v v24, (x20)
+  vsetvli x18, x0, e8, mf4, ta, mu
+  li x9, 2350
+  add x12, x8, x9
+  vle16.v v18, (x12)
+  li x9, 2352
+  add x9, x9, x8
+  sw x18, 0(x9)
+  addi x16, x8, 960
+  vse16.v v16, (x16), v0.t
+  sw x11, 964(x8)
+  addi x19, x8, 695
+  li x31, 0x37a
+  vlse8.v v4, (x19), x31
+  li x9, 2504
+  add x9, x9, x8
+  lw x21, 0(x9)
+  addi x30, x8, 166
+  li x23, 0x80
+  vsse16.v v26, (x30), x23, v0.t
+  lw x17, 264(x8)
+  csrr x20, vl
+  csrr x21, vtype
+  vsetvli x0, x20, e32, m1, tu, mu
+  la x9, vec_index_16
+  vle32.v v7, (x9)
+  vsetvl x0, x20, x21
+  addi x17, x8, 0
+  vluxei32.v v17, (x17), v7
+  csrr x12, vl
+  csrr x30, vtype
+  vsetvli x0, x12, e8, mf4, tu, mu
+  la x9, vec_index_17
+  vle8.v v31, (x9)
+  vsetvl x0, x12, x30
+  addi x15, x8, 1280
+  vsoxei8.v v2, (x15), v31
+  lw x16, 1348(x8)
+  addi x22, x8, 1330
+  vlseg3e16.v v23, (x22)
+  li x9, 3916
+  add x23, x8, x9
+  li x30, 0xffffffff
+  vssseg6e8.v v12, (x23), x30, v0.t
+  li x9, 3388
+  add x20, x8, x9
+  vle8ff.v v27, (x20)
+  addi x30, x8, 1599
+  vlm.v v26, (x30)
+  vsetvli x30, x0, e8, mf2, ta, ma
+  addi x19, x8, 1046
+  vle16.v v16, (x19)
+  sw x28, 1044(x8)
+  addi x29, x8, 856
+  vse8.v v28, (x29)
+  addi x13, x8, 0
+  li x22, 0x248
+  vlse32.v v8, (x13), x22
+  addi x20, x8, 0
+  li x21, 0x248
+  vsse16.v v3, (x20), x21
+  csrr x15, vl
+  csrr x30, vtype
+  vsetvli x0, x15, e8, mf2, tu, mu
+  la x9, vec_index_18
+  vle8.v v13, (x9)
+  vsetvl x0, x15, x30
+  li x9, 2560
+  add x21, x8, x9
+  vluxei8.v v5, (x21), v13
+  csrr x14, vl
+  csrr x19, vtype
+  vsetvli x0, x14, e32, m2, tu, mu
+  la x9, vec_index_19
+  vle32.v v28, (x9)
+  vsetvl x0, x14, x19
+  addi x21, x8, 0
+  vsoxei32.v v4, (x21), v28
+  li x9, 3228
+  add x9, x9, x8
+  sw x19, 0(x9)
+  addi x23, x8, 1518
+  vlseg7e8.v v1, (x23)
+  li x9, 3332
+  add x31, x8, x9
+  li x18, 0xfffffffe
+  vssseg6e16.v v20, (x31), x18
+  addi x30, x8, 470
+  vle8ff.v v31, (x30)
+  sw x23, 472(x8)
+  addi x13, x8, 444
+  vlm.v v14, (x13)
+  vsetvli x12, x0, e8, m1, tu, mu
+  li x9, 2996
+  add x10, x8, x9
+  vle32.v v24, (x10), v0.t
+  li x9, 2996
+  add x9, x9, x8
+  sw x11, 0(x9)
+  li x9, 2289
+  add x16, x8, x9
+  vse8.v v0, (x16)
+  addi x22, x8, 920
+  li x11, 0xfffffffc
+  vlse32.v v16, (x22), x11, v0.t
+  sw x11, 916(x8)
+  addi x15, x8, 383
+  li x17, 0x80
+  vsse8.v v1, (x15), x17
+  lw x13, 1004(x8)
+  csrr x13, vl
+  csrr x12, vtype
+  vsetvli x0, x13, e32, m4, tu, mu
+  la x9, vec_index_20
+  vle32.v v8, (x9)
+  vsetvl x0, x13, x12
+  addi x17, x8, 0
+  vluxei32.v v4, (x17), v8
+  csrr x18, vl
+  csrr x19, vtype
+  vsetvli x0, x18, e32, m4, tu, mu
+  la x9, vec_index_21
+  vle32.v v24, (x9)
+  vsetvl x0, x18, x19
+  addi x20, x8, 0
+  vsoxei32.v v15, (x20), v24
+  addi x22, x8, 1293
+  vlseg5e8.v v22, (x22)
+  li x9, 2336
+  add x14, x8, x9
+  li x15, 0xffffffff
+  vssseg4e8.v v19, (x14), x15
+  li x9, 2324
+  add x9, x9, x8
+  lw x14, 0(x9)
+  addi x21, x8, 964
+  vle32ff.v v16, (x21), v0.t
+  li x9, 2270
+  add x29, x8, x9
+  vlm.v v10, (x29)
+  li x20, 0x1
+  li x12, 0x81
+  vsetvl x0, x20, x12
+  addi x16, x8, 190
+  vle16.v v0, (x16)
+  li x9, 3514
+  add x30, x8, x9
+  vse16.v v20, (x30)
+  addi x18, x8, 0
+  li x16, 0x84
+  vlse16.v v4, (x18), x16
+  li x9, 3428
+  add x9, x9, x8
+  sw x19, 0(x9)
+  li x9, 3857
+  add x19, x8, x9
+  li x10, 0x1
+  vsse8.v v22, (x19), x10
+  li x9, 3864
+  add x9, x9, x8
+  sw x17, 0(x9)
+  csrr x31, vl
+  csrr x11, vtype
+  vsetvli x0, x31, e16, m4, tu, mu
+  la x9, vec_index_22
+  vle16.v v8, (x9)
+  vsetvl x0, x31, x11
+  addi x11, x8, 0
+  vluxei16.v v14, (x11), v8
+  csrr x29, vl
+  csrr x19, vtype
+  vsetvli x0, x29, e16, m4, tu, mu
+  la x9, vec_index_23
+  vle16.v v8, (x9)
+  vsetvl x0, x29, x19
+  addi x18, x8, 0
+  vsoxei16.v v30, (x18), v8
+  addi x30, x8, 1461
+  vlseg4e8.v v24, (x30)
+  addi x17, x8, 154
+  li x12, 0x1
+  vssseg3e8.v v8, (x17), x12
+  li x9, 2332
+  add x29, x8, x9
+  vle32ff.v v24, (x29), v0.t
+  li x9, 4072
+  add x22, x8, x9
+  vlm.v v10, (x22)
+  li x9, 4072
+  add x9, x9, x8
+  sw x15, 0(x9)
+  li x19, 0x40
+  vsetvli x31, x19, e8, m4, ta, ma
+  addi x15, x8, 798
+  vle16.v v16, (x15)
+  sw x21, 808(x8)
+  addi x10, x8, 1959
+  vse8.v v28, (x10)
+  addi x28, x8, 1639
+  li x13, 0x1
+  vlse8.v v28, (x28), x13
+  li x9, 3362
+  add x30, x8, x9
+  li x19, 0xffffffff
+  vsse8.v v20, (x30), x19, v0.t
+  li x9, 3352
+  add x9, x9, x8
+  sw x28, 0(x9)
+  csrr x14, vl
+  csrr x13, vtype
+  vsetvli x0, x14, e16, m8, tu, mu
+  la x9, vec_index_24
+  vle16.v v8, (x9)
+  vsetvl x0, x14, x13
+  addi x13, x8, 0
+  vluxei16.v v16, (x13), v8
+  csrr x14, vl
+  csrr x13, vtype
+  vsetvli x0, x14, e16, m8, tu, mu
+  la x9, vec_index_25
+  vle16.v v16, (x9)
+  vsetvl x0, x14, x13
+  addi x31, x8, 0
+  vsoxei16.v v24, (x31), v16
+  li x9, 3858
+  add x16, x8, x9
+  vle16ff.v v16, (x16)
+  li x9, 3900
+  add x9, x9, x8
+  lw x31, 0(x9)
+  addi x28, x8, 976
+  vlm.v v9, (x28)
+  li x21, 0x81
+  vsetvli x10, x21, e8, m8, ta, mu
+  li x9, 2838
+  add x29, x8, x9
+  vle8.v v8, (x29)
+  li x9, 2182
+  add x29, x8, x9
+  vse8.v v8, (x29), v0.t
+  addi x22, x8, 265
+  li x30, 0x3
+  vlse8.v v8, (x22), x30, v0.t
+  lw x16, 500(x8)
+  li x9, 3484
+  add x30, x8, x9
+  li x16, 0xffffffff
+  vsse8.v v16, (x30), x16, v0.t
+  li x9, 3384
+  add x9, x9, x8
+  sw x13, 0(x9)
+  csrr x10, vl
+  csrr x16, vtype
+  vsetvli x0, x10, e8, m8, tu, mu
+  la x9, vec_index_26
+  vle8.v v24, (x9)
+  vsetvl x0, x10, x16
+  addi x18, x8, 1024
+  vluxei8.v v16, (x18), v24
+  csrr x23, vl
+  csrr x12, vtype
+  vsetvli x0, x23, e8, m8, tu, mu
+  la x9, vec_index_27
+  vle8.v v16, (x9)
+  vsetvl x0, x23, x12
+  addi x17, x8, 768
+  vsoxei8.v v24, (x17), v16, v0.t
+  addi x11, x8, 299
+  vle8ff.v v0, (x11)
+  li x9, 2512
+  add x12, x8, x9
+  vlm.v v22, (x12)
+  vsetvli x17, x0, e16, mf2, ta, ma
+  li x9, 2598
+  add x16, x8, x9
+  vle8.v v15, (x16)
+  li x9, 2924
+  add x19, x8, x9
+  vse32.v v20, (x19)
+  li x9, 3526
+  add x15, x8, x9
+  li x12, 0x2
+  vlse16.v v14, (x15), x12
+  li x9, 3528
+  add x9, x9, x8
+  lw x14, 0(x9)
+  addi x15, x8, 0
+  li x11, 0x554
+  vsse32.v v4, (x15), x11
+  csrr x13, vl
+  csrr x30, vtype
+  vsetvli x0, x13, e8, mf4, tu, mu
+  la x9, vec_index_28
+  vle8.v v19, (x9)
+  vsetvl x0, x13, x30
+  li x9, 2304
+  add x28, x8, x9
+  vluxei8.v v14, (x28), v19
+  csrr x30, vl
+  csrr x19, vtype
+  vsetvli x0, x30, e8, mf4, tu, mu
+  la x9, vec_index_29
+  vle8.v v10, (x9)
+  vsetvl x0, x30, x19
+  li x9, 3328
+  add x19, x8, x9
+  vsoxei8.v v29, (x19), v10
+  li x9, 3376
+  add x9, x9, x8
+  sw x18, 0(x9)
+  addi x12, x8, 844
+  vlseg8e8.v v2, (x12), v0.t
+  addi x14, x8, 797
+  li x10, 0x0
+  vssseg2e8.v v7, (x14), x10
+  li x9, 3400
+  add x29, x8, x9
+  vle32ff.v v14, (x29)
+  li x9, 3400
+  add x9, x9, x8
+  lw x17, 0(x9)
+  addi x14, x8, 130
+  vlm.v v4, (x14)
+  vsetvli x21, x0, e16, m1, tu, ma
+  li x9, 3576
+  add x22, x8, x9
+  vle32.v v24, (x22), v0.t
+  addi x29, x8, 736
+  vse16.v v5, (x29)
+  addi x20, x8, 420
+  li x14, 0x0
+  vlse32.v v12, (x20), x14, v0.t
+  sw x11, 420(x8)
+  li x9, 3268
+  add x11, x8, x9
+  li x15, 0x4
+  vsse32.v v30, (x11), x15
+  csrr x31, vl
+  csrr x15, vtype
+  vsetvli x0, x31, e32, m2, tu, mu
+  la x9, vec_index_30
+  vle32.v v16, (x9)
+  vsetvl x0, x31, x15
+  addi x17, x8, 0
+  vluxei32.v v2, (x17), v16
+  li x9, 2152
+  add x9, x9, x8
+  lw x15, 0(x9)
+  csrr x13, vl
+  csrr x22, vtype
+  vsetvli x0, x13, e16, m1, tu, mu
+  la x9, vec_index_31
+  vle16.v v18, (x9)
+  vsetvl x0, x13, x22
+  addi x17, x8, 0
+  vsoxei16.v v0, (x17), v18
+  sw x30, 1708(x8)
+  li x9, 3466
+  add x28, x8, x9
+  vlseg7e16.v v15, (x28)
+  li x9, 3516
+  add x9, x9, x8
+  sw x21, 0(x9)
+  li x9, 2855
+  add x21, x8, x9
+  li x12, 0xfffffffa
+  vssseg6e8.v v24, (x21), x12
+  li x9, 2848
+  add x9, x9, x8
+  lw x29, 0(x9)
+  li x9, 2562
+  add x17, x8, x9
+  vle16ff.v v7, (x17)
+  li x9, 2745
+  add x11, x8, x9
+  vlm.v v5, (x11)
+  li x9, 2744
+  add x9, x9, x8
+  lw x14, 0(x9)
+  li x30, 0xffffffff
+  li x18, 0xc9
+  vsetvl x10, x30, x18
+  addi x30, x8, 1328
+  vle16.v v4, (x30), v0.t
+  addi x28, x8, 696
+  vse32.v v4, (x28), v0.t
+  li x9, 4082
+  add x11, x8, x9
+  li x12, 0xfffffef0
+  vlse16.v v30, (x11), x12
+  sw x18, 148(x8)
+  li x9, 4090
+  add x17, x8, x9
+  li x18, 0xfffffef0
+  vsse16.v v20, (x17), x18, v0.t
+  csrr x18, vl
+  csrr x30, vtype
+  vsetvli x0, x18, e32, m4, tu, mu
+  la x9, vec_index_32
+  vle32.v v0, (x9)
+  vsetvl x0, x18, x30
+  addi x28, x8, 0
+  vluxei32.v v28, (x28), v0
+  sw x22, 204(x8)
+  csrr x19, vl
+  csrr x17, vtype
+  vsetvli x0, x19, e16, m2, tu, mu
+  la x9, vec_index_33
+  vle16.v v16, (x9)
+  vsetvl x0, x19, x17
+  addi x21, x8, 0
+  vsoxei16.v v28, (x21), v16
+  addi x12, x8, 82
+  vlseg7e8.v v16, (x12)
+  sw x15, 128(x8)
+  li x9, 4081
+  add x17, x8, x9
+  li x14, 0xfffffef0
+  vssseg8e8.v v1, (x17), x14
+  lw x15, 232(x8)
+  li x9, 3216
+  add x10, x8, x9
+  vle32ff.v v28, (x10), v0.t
+  li x9, 3220
+  add x9, x9, x8
+  sw x30, 0(x9)
+  li x9, 2914
+  add x28, x8, x9
+  vlm.v v13, (x28)
+  li x9, 2912
+  add x9, x9, x8
+  sw x22, 0(x9)
+  vsetivli x23, 31, e16, m4, tu, mu
+  li x9, 2404
+  add x18, x8, x9
+  vle32.v v24, (x18)
+  li x9, 2416
+  add x9, x9, x8
+  sw x20, 0(x9)
+  li x9, 2358
+  add x15, x8, x9
+  vse8.v v20, (x15)
+  li x9, 2364
+  add x9, x9, x8
+  lw x31, 0(x9)
+  addi x16, x8, 40
+  li x20, 0x80
+  vlse32.v v8, (x16), x20
+  li x9, 3108
+  add x9, x9, x8
+  sw x14, 0(x9)
+  li x9, 3014
+  add x17, x8, x9
+  li x14, 0x0
+  vsse16.v v0, (x17), x14
+  li x9, 3012
+  add x9, x9, x8
+  sw x28, 0(x9)
+  csrr x31, vl
+  csrr x20, vtype
+  vsetvli x0, x31, e16, m4, tu, mu
+  la x9, vec_index_34
+  vle16.v v28, (x9)
+  vsetvl x0, x31, x20
+  addi x22, x8, 0
+  vluxei16.v v20, (x22), v28
+  csrr x22, vl
+  csrr x18, vtype
+  vsetvli x0, x22, e8, m2, tu, mu
+  la x9, vec_index_35
+  vle8.v v28, (x9)
+  vsetvl x0, x22, x18
+  li x9, 3328
+  add x13, x8, x9
+  vsoxei8.v v4, (x13), v28
+  li x9, 3332
+  add x9, x9, x8
+  lw x13, 0(x9)
+  li x9, 3204
+  add x17, x8, x9
+  vlseg3e8.v v14, (x17)
+  li x9, 3212
+  add x9, x9, x8
+  lw x13, 0(x9)
+  addi x14, x8, 1699
+  vle8ff.v v16, (x14)
+  addi x22, x8, 408
+  vlm.v v7, (x22)
+  vsetvli x30, x0, e16, m8, tu, mu
+  li x9, 2171
+  add x12, x8, x9
+  vle8.v v20, (x12)
+  li x9, 3310
+  add x19, x8, x9
+  vse8.v v0, (x19)
+  li x9, 3320
+  add x9, x9, x8
+  lw x10, 0(x9)
+  addi x17, x8, 14
+  li x20, 0x40
+  vlse16.v v16, (x17), x20
+  addi x14, x8, 1765
+  li x19, 0x1
+  vsse8.v v20, (x14), x19
+  sw x16, 1796(x8)
+  csrr x23, vl
+  csrr x20, vtype
+  vsetvli x0, x23, e8, m4, tu, mu
+  la x9, vec_index_36
+  vle8.v v12, (x9)
+  vsetvl x0, x23, x20
+  addi x18, x8, 1792
+  vluxei8.v v0, (x18), v12
+  csrr x20, vl
+  csrr x14, vtype
+  vsetvli x0, x20, e16, m8, tu, mu
+  la x9, vec_index_37
+  vle16.v v16, (x9)
+  vsetvl x0, x20, x14
+  addi x10, x8, 0
+  vsoxei16.v v0, (x10), v16
+  addi x28, x8, 77
+  vle8ff.v v20, (x28), v0.t
+  sw x16, 112(x8)
+  addi x11, x8, 1344
+  vlm.v v18, (x11)
+  lw x31, 1348(x8)
+  li x16, 0x4
+  li x30, 0xd0
+  vsetvl x29, x16, x30
+  li x9, 3546
+  add x15, x8, x9
+  vle16.v v25, (x15)
+  li x9, 3286
+  add x23, x8, x9
+  vse16.v v4, (x23), v0.t
+  li x9, 3201
+  add x12, x8, x9
+  li x16, 0xffffffff
+  vlse8.v v18, (x12), x16, v0.t
+  addi x11, x8, 1216
+  li x30, 0x4
+  vsse32.v v27, (x11), x30
+  lw x31, 1224(x8)
+  csrr x12, vl
+  csrr x15, vtype
+  vsetvli x0, x12, e32, m1, tu, mu
+  la x9, vec_index_38
+  vle32.v v25, (x9)
+  vsetvl x0, x12, x15
+  addi x22, x8, 0
+  vluxei32.v v19, (x22), v25, v0.t
+  csrr x16, vl
+  csrr x15, vtype
+  vsetvli x0, x16, e8, mf4, tu, mu
+  la x9, vec_index_39
+  vle8.v v25, (x9)
+  vsetvl x0, x16, x15
+  addi x17, x8, 0
+  vsoxei8.v v1, (x17), v25
+  sw x31, 136(x8)
+  li x9, 2076
+  add x18, x8, x9
+  vlseg7e16.v v12, (x18)
+  addi x18, x8, 1492
+  li x31, 0xfffffffc
+  vssseg4e32.v v16, (x18), x31, v0.t
+  addi x16, x8, 431
+  vle8ff.v v1, (x16)
+  lw x17, 432(x8)
+  addi x22, x8, 1795
+  vlm.v v2, (x22)
+  sw x18, 1792(x8)
+  li x22, 0x10
+  vsetvli x21, x22, e32, m2, tu, mu
+  addi x18, x8, 1172
+  vle16.v v12, (x18)
+  li x9, 3212
+  add x21, x8, x9
+  vse32.v v8, (x21), v0.t
+  li x9, 3212
+  add x9, x9, x8
+  sw x12, 0(x9)
+  addi x18, x8, 178
+  li x21, 0xfffffffe
+  vlse16.v v13, (x18), x21, v0.t
+  addi x21, x8, 4
+  li x30, 0x248
+  vsse32.v v30, (x21), x30
+  csrr x13, vl
+  csrr x17, vtype
+  vsetvli x0, x13, e16, m1, tu, mu
+  la x9, vec_index_40
+  vle16.v v18, (x9)
+  vsetvl x0, x13, x17
+  addi x29, x8, 0
+  vluxei16.v v6, (x29), v18
+  csrr x13, vl
+  csrr x18, vtype
+  vsetvli x0, x13, e8, mf2, tu, mu
+  la x9, vec_index_41
+  vle8.v v6, (x9)
+  vsetvl x0, x13, x18
+  li x9, 2560
+  add x31, x8, x9
+  vsoxei8.v v22, (x31), v6
+  li x9, 2668
+  add x9, x9, x8
+  lw x19, 0(x9)
+  addi x12, x8, 520
+  vlseg4e32.v v8, (x12), v0.t
+  li x9, 2493
+  add x23, x8, x9
+  li x16, 0xfffffffc
+  vssseg4e8.v v4, (x23), x16
+  li x9, 2470
+  add x12, x8, x9
+  vle16ff.v v11, (x12)
+  addi x12, x8, 1670
+  vlm.v v15, (x12)
+  li x21, 0x1
+  vsetvli x0, x21, e32, m4, tu, mu
+  addi x29, x8, 734
+  vle16.v v16, (x29)
+  li x9, 3796
+  add x14, x8, x9
+  vse32.v v12, (x14)
+  addi x31, x8, 1816
+  li x22, 0x2
+  vlse16.v v26, (x31), x22, v0.t
+  li x9, 3993
+  add x28, x8, x9
+  li x15, 0xffffff20
+  vsse8.v v3, (x28), x15
+  csrr x11, vl
+  csrr x19, vtype
+  vsetvli x0, x11, e16, m2, tu, mu
+  la x9, vec_index_42
+  vle16.v v22, (x9)
+  vsetvl x0, x11, x19
+  addi x19, x8, 0
+  vluxei16.v v8, (x19), v22
+  csrr x11, vl
+  csrr x16, vtype
+  vsetvli x0, x11, e16, m2, tu, mu
+  la x9, vec_index_43
+  vle16.v v20, (x9)
+  vsetvl x0, x11, x16
+  addi x20, x8, 0
+  vsoxei16.v v24, (x20), v20
+  li x9, 3532
+  add x9, x9, x8
+  sw x14, 0(x9)
+  addi x18, x8, 588
+  vlseg3e16.v v8, (x18)
+  addi x21, x8, 4
+  li x16, 0x110
+  vssseg2e32.v v4, (x21), x16
+  sw x17, 1680(x8)
+  addi x30, x8, 807
+  vle8ff.v v15, (x30)
+  li x9, 2446
+  add x29, x8, x9
+  vlm.v v21, (x29)
+  vsetvli x10, x0, e32, m8, tu, mu
+  addi x30, x8, 364
+  vle32.v v16, (x30)
+  li x9, 2953
+  add x14, x8, x9
+  vse8.v v26, (x14)
+  addi x16, x8, 1848
+  li x23, 0x1c
+  vlse32.v v8, (x16), x23, v0.t
+  addi x21, x8, 928
+  li x22, 0xfffffffe
+  vsse16.v v20, (x21), x22
+  csrr x29, vl
+  csrr x14, vtype
+  vsetvli x0, x29, e8, m2, tu, mu
+  la x9, vec_index_44
+  vle8.v v28, (x9)
+  vsetvl x0, x29, x14
+  addi x21, x8, 1280
+  vluxei8.v v16, (x21), v28
+  lw x17, 1436(x8)
+  csrr x12, vl
+  csrr x28, vtype
+  vsetvli x0, x12, e16, m4, tu, mu
+  la x9, vec_index_45
+  vle16.v v8, (x9)
+  vsetvl x0, x12, x28
+  addi x10, x8, 0
+  vsoxei16.v v16, (x10), v8
+  addi x18, x8, 911
+  vlseg3e8.v v24, (x18)
+  lw x15, 936(x8)
+  addi x16, x8, 29
+  li x21, 0x80
+  vssseg4e8.v v4, (x16), x21
+  addi x21, x8, 1764
+  vle32ff.v v0, (x21)
+  addi x13, x8, 1480
+  vlm.v v10, (x13)
+  li x20, 0x10
+  li x22, 0x80
+  vsetvl x18, x20, x22
   li x23, 0x1e8f78f3
   vssrl.vx v4, v4, x23
-  csrr x17, vl
-  csrr x28, vtype
-  vsetvli x0, x17, e8, mf2, tu, mu
-  la x9, vec_index_13
-  vle8.v v12, (x9)
-  vsetvl x0, x17, x28
-  addi x23, x8, 256
-  vsuxei8.v v16, (x23), v12
-  sw x30, 376(x8)
-  vmulhu.vv v14, v14, v10
-  li x23, 0x20
-  vsetvli x30, x23, e8, m2, tu, ma
-  addi x31, x8, 1165
-  li x18, 0x0
-  vlse8.v v8, (x31), x18
-  lw x14, 1164(x8)
-  li x20, 0xffffff80
-  vrsub.vx v28, v28, x20
-  li x9, 2924
-  add x13, x8, x9
-  vle32.v v0, (x13)
-  add x10, x17, x29
-  vwadd.vv v28, v12, v24, v0.t
+  csrr x23, vl
+  csrr x14, vtype
+  vsetvli x0, x23, e8, m1, tu, mu
+  la x9, vec_index_46
+  vle8.v v17, (x9)
+  vsetvl x0, x23, x14
+  addi x30, x8, 1280
+  vsuxei8.v v2, (x30), v17
+  sw x12, 1428(x8)
+  li x9, 3230
+  add x17, x8, x9
+  li x10, 0xffffffff
+  vsse8.v v26, (x17), x10
+  li x9, 3216
+  add x9, x9, x8
+  lw x14, 0(x9)
+  csrr x10, vl
+  csrr x17, vtype
+  vsetvli x0, x10, e8, m1, tu, mu
+  la x9, vec_index_47
+  vle8.v v16, (x9)
+  vsetvl x0, x10, x17
+  li x9, 2816
+  add x29, x8, x9
+  vluxei8.v v26, (x29), v16
+  vwadd.vv v28, v13, v24, v0.t
   li x12, 0x1d
   li x19, 0x17
   vsetvl x16, x12, x19
@@ -907,141 +1419,145 @@ main:
   vsub.vv v25, v25, v25
   li x22, 0x4ac972ee
   vmv.s.x v0, x22
-  li x9, 2228
-  add x29, x8, x9
-  li x23, 0xfffffff9
-  vlsseg7e8.v v9, (x29), x23, v0.t
-  li x9, 2128
-  add x9, x9, x8
-  sw x21, 0(x9)
-  vsbc.vvm v2, v13, v10, v0
-  li x14, 0xfffffffe
-  vor.vx v2, v2, x14
-  li x10, 0xa34b
-  vmv.s.x v0, x10
-  li x10, 0x1
-  li x22, 0x89
-  vsetvl x0, x10, x22
-  li x21, 0x1b
-  li x11, 0x18
-  vsetvl x29, x21, x11
-  csrr x31, vtype
-  csrr x20, vl
-  li x13, 0x20
-  vsetvli x30, x13, e8, m2, tu, ma
-  vor.vx v26, v26, x21, v0.t
-  vwsub.vx v20, v6, x16, v0.t
-  li x15, 0xffffffff
-  vmsltu.vx v0, v18, x15
-  vasubu.vv v28, v30, v8
-  li x14, 0x40
-  vsetvli x0, x14, e8, m4, tu, mu
-  li x30, 0x1a
-  li x22, 0x4
-  vsetvl x23, x30, x22
-  csrr x31, vtype
+  csrr x19, vl
+  csrr x28, vtype
+  vsetvli x0, x19, e16, m2, tu, mu
+  la x9, vec_index_48
+  vle16.v v2, (x9)
+  vsetvl x0, x19, x28
+  addi x11, x8, 0
+  vluxseg7ei16.v v9, (x11), v2, v0.t
+  addi x14, x8, 1052
+  li x23, 0x0
+  vsse32.v v20, (x14), x23
+  vwaddu.vv v12, v2, v30, v0.t
+  addi x28, x8, 1704
+  vse16.v v6, (x28)
   csrr x30, vl
-  li x22, 0x3f
-  li x11, 0xcb
-  vsetvl x16, x22, x11
-  csrr x17, vl
-  csrr x15, vtype
-  vsetvli x0, x17, e16, m8, tu, mu
-  la x9, vec_index_14
-  vle16.v v24, (x9)
-  vsetvl x0, x17, x15
-  addi x15, x8, 0
-  vsuxei16.v v16, (x15), v24, v0.t
-  addi x17, x8, 1230
-  li x23, 0x1
-  vsse8.v v16, (x17), x23
-  addi x22, x8, 1802
-  li x13, 0x1
-  vlse8.v v16, (x22), x13
-  lw x29, 1852(x8)
-  vsadd.vi v8, v8, 1, v0.t
-  li x11, 0xffff8000
-  vmadd.vx v8, x11, v0, v0.t
-  vmv1r.v v28, v16
-  csrr x13, vxrm
-  vmsbf.m v19, v14
-  vmv1r.v v17, v7
-  csrr x11, vl
-  csrr x19, vtype
-  vsetvli x0, x11, e8, m4, tu, mu
-  la x9, vec_index_15
-  vle8.v v12, (x9)
-  vsetvl x0, x11, x19
-  addi x18, x8, 1024
-  vloxei8.v v24, (x18), v12, v0.t
-  li x30, 0xf
-  vsetvli x23, x30, e16, m2, tu, ma
-  csrr x12, vl
-  csrr x21, vtype
-  vsetvli x0, x12, e8, m1, tu, mu
-  la x9, vec_index_16
-  vle8.v v27, (x9)
-  vsetvl x0, x12, x21
-  addi x19, x8, 1024
-  vsoxei8.v v22, (x19), v27
-  csrr x17, vl
-  csrr x20, vtype
-  vsetvli x0, x17, e32, m4, tu, mu
-  la x9, vec_index_17
-  vle32.v v24, (x9)
-  vsetvl x0, x17, x20
-  addi x12, x8, 0
-  vloxei32.v v8, (x12), v24
-  li x9, 2116
-  add x9, x9, x8
-  sw x23, 0(x9)
-  vslidedown.vi v16, v2, 31
-  li x9, 3606
-  add x11, x8, x9
-  li x17, 0xfffffff8
-  vlsseg4e16.v v8, (x11), x17, v0.t
-  li x20, 0xff
-  vsaddu.vx v12, v12, x20
-  li x9, 2364
+  csrr x29, vtype
+  vsetvli x0, x30, e8, m1, tu, mu
+  la x9, vec_index_49
+  vle8.v v5, (x9)
+  vsetvl x0, x30, x29
+  li x9, 2816
+  add x15, x8, x9
+  vsoxei8.v v29, (x15), v5
+  li x9, 4095
+  add x12, x8, x9
+  li x30, 0xfffffeef
+  vlse8.v v8, (x12), x30
+  vremu.vv v30, v30, v17
+  addi x19, x8, 1264
+  vl1re16.v v14, (x19)
+  vaaddu.vv v4, v4, v4, v0.t
+  vwredsumu.vs v3, v27, v22
+  sub x15, x23, x12
+  csrr x20, vlenb
+  vredxor.vs v13, v10, v1, v0.t
+  li x19, 0x6183a73
+  vwmulu.vx v8, v2, x19
+  li x9, 4088
   add x16, x8, x9
-  li x13, 0x0
-  vlse16.v v6, (x16), x13
-  addi x29, x8, 590
-  li x11, 0xe
-  vsse16.v v18, (x29), x11
-  lw x20, 700(x8)
-  vssubu.vx v8, v8, x15, v0.t
-  vwmaccsu.vv v20, v4, v14
-  csrr x22, vl
-  csrr x13, vtype
-  vsetvli x0, x22, e16, m2, tu, mu
-  la x9, vec_index_18
-  vle16.v v20, (x9)
-  vsetvl x0, x22, x13
-  addi x23, x8, 0
-  vluxei16.v v8, (x23), v20
-  vsetvli x21, x0, e16, m8, tu, mu
-  li x9, 2456
+  vlm.v v31, (x16)
+  csrwi vxrm, 1
+  csrr x13, vl
+  csrr x10, vtype
+  vsetvli x0, x13, e32, m4, tu, mu
+  la x9, vec_index_50
+  vle32.v v20, (x9)
+  vsetvl x0, x13, x10
+  addi x22, x8, 0
+  vsuxei32.v v10, (x22), v20, v0.t
+  vmadd.vx v13, x30, v12
+  addi x17, x8, 384
+  vl4re16.v v12, (x17)
+  csrr x21, vl
+  csrr x17, vtype
+  vsetvli x0, x21, e16, m2, tu, mu
+  la x9, vec_index_51
+  vle16.v v28, (x9)
+  vsetvl x0, x21, x17
+  addi x10, x8, 0
+  vloxei16.v v23, (x10), v28
+  vmsle.vi v0, v9, 1
+  vmor.mm v22, v22, v22
+  sub x14, x22, x22
+  csrr x23, vl
+  csrr x28, vtype
+  vsetvli x0, x23, e32, m4, tu, mu
+  la x9, vec_index_52
+  vle32.v v20, (x9)
+  vsetvl x0, x23, x28
+  addi x31, x8, 0
+  vsuxseg4ei32.v v0, (x31), v20
+  vssubu.vv v7, v16, v7
+  csrr x14, vl
+  csrr x11, vtype
+  vsetvli x0, x14, e16, m2, tu, mu
+  la x9, vec_index_53
+  vle16.v v8, (x9)
+  vsetvl x0, x14, x11
+  addi x16, x8, 0
+  vsuxei16.v v26, (x16), v8
+  li x23, 0x2
+  csrw vcsr, x23
+  li x20, 0xf
+  li x19, 0x89
+  vsetvl x22, x20, x19
+  vsaddu.vv v12, v22, v12
+  li x9, 2804
+  add x18, x8, x9
+  vse32.v v16, (x18)
+  csrr x21, vl
+  csrr x15, vtype
+  vsetvli x0, x21, e8, m1, tu, mu
+  la x9, vec_index_54
+  vle8.v v8, (x9)
+  vsetvl x0, x21, x15
+  li x9, 2048
+  add x23, x8, x9
+  vloxei8.v v30, (x23), v8
+  li x13, 0x78118dee
+  vmax.vx v8, v24, x13
+  vrgather.vv v30, v12, v16, v0.t
+  addi x19, x8, 1008
+  vle16.v v18, (x19)
+  vmsgtu.vi v7, v2, -1
+  li x13, 0x5f6bdd02
+  vwmulsu.vx v16, v20, x13, v0.t
+  csrwi vxrm, 3
+  li x19, 0xe338098c
+  vslidedown.vx v8, v10, x19
+  mul x11, x28, x18
+  li x9, 2738
+  add x22, x8, x9
+  vle16ff.v v6, (x22), v0.t
+  vminu.vv v16, v20, v16, v0.t
+  vmsne.vv v8, v4, v24
+  csrr x16, vxrm
+  addi x31, x8, 509
+  vse8.v v21, (x31)
+  li x9, 2458
   add x23, x8, x9
   vlm.v v28, (x23)
   vmsltu.vx v6, v8, x18
   li x28, 0x9
   vsetvli x23, x28, e32, m2, tu, mu
-  csrr x14, vl
-  csrr x31, vtype
-  vsetvli x0, x14, e16, m1, tu, mu
-  la x9, vec_index_19
-  vle16.v v3, (x9)
-  vsetvl x0, x14, x31
-  addi x14, x8, 0
-  vluxei16.v v0, (x14), v3
-  vmxor.mm v31, v23, v0
-  vsmul.vv v0, v6, v14
-  li x9, 2912
-  add x21, x8, x9
-  vlseg2e32.v v4, (x21)
-  li x17, 0x7fffffff
-  vasubu.vx v0, v20, x17
+  csrr x17, vl
+  csrr x16, vtype
+  vsetvli x0, x17, e8, mf2, tu, mu
+  la x9, vec_index_55
+  vle8.v v1, (x9)
+  vsetvl x0, x17, x16
+  addi x10, x8, 1792
+  vloxei8.v v8, (x10), v1
+  mul x31, x28, x21
+  vmnor.mm v24, v1, v6
+  vmnor.mm v27, v29, v23
+  addi x28, x8, 1656
+  vle32ff.v v22, (x28)
+  li x13, 0x7fffffff
+  vasub.vx v2, v14, x13, v0.t
   li x9, 3872
   add x21, x8, x9
   vl2re32.v v16, (x21)
@@ -1051,124 +1567,147 @@ main:
   li x16, 0x7fffffff
   vmulhsu.vx v30, v30, x16, v0.t
   vrem.vv v10, v4, v22
-  addi x20, x8, 1378
-  vsseg3e16.v v9, (x20)
-  lw x14, 1376(x8)
-  vmsleu.vi v29, v6, 15, v0.t
-  csrr x15, vcsr
-  vrsub.vi v22, v2, -16
-  vsadd.vv v8, v6, v8
-  vsetvli x18, x0, e8, m8, tu, mu
-  vssra.vi v24, v24, 31
+  li x22, 0x2
+  csrw vcsr, x22
+  li x9, 3804
+  add x11, x8, x9
+  vle32.v v2, (x11), v0.t
+  vredmax.vs v9, v10, v10
+  csrr x18, vl
+  csrr x13, vtype
+  vsetvli x0, x18, e32, m2, tu, mu
+  la x9, vec_index_56
+  vle32.v v2, (x9)
+  vsetvl x0, x18, x13
+  addi x10, x8, 0
+  vluxei32.v v14, (x10), v2
+  vsrl.vx v30, v30, x12
   csrr x28, vcsr
-  li x9, 2140
-  add x21, x8, x9
-  vse8.v v16, (x21), v0.t
-  li x9, 2232
-  add x9, x9, x8
-  sw x17, 0(x9)
-  vxor.vi v24, v24, -1
-  vmsne.vv v19, v24, v0, v0.t
-  csrwi vstart, 16
-  csrr x28, vstart
-  csrwi vstart, 0
-  li x9, 3296
-  add x18, x8, x9
-  li x21, 0x0
-  vlse8.v v16, (x18), x21, v0.t
+  li x9, 2994
+  add x19, x8, x9
+  vse8.v v5, (x19), v0.t
+  li x21, 0x24
+  li x17, 0x100
+  vsetvl x19, x21, x17
+  csrr x19, vtype
+  csrr x13, vl
+  li x23, 0x1f
+  vsetvli x12, x23, e32, m8, ta, mu
+  vsetvli x29, x0, e8, m1, tu, ma
   csrr x30, vl
-  vsrl.vv v16, v16, v24, v0.t
-  add x14, x30, x31
-  csrr x12, vl
-  csrr x29, vtype
-  vsetvli x0, x12, e8, m8, tu, mu
-  la x9, vec_index_20
-  vle8.v v8, (x9)
-  vsetvl x0, x12, x29
-  addi x12, x8, 1792
-  vluxei8.v v0, (x12), v8
-  sw x29, 1828(x8)
-  li x11, 0xd35820fa
-  vmul.vx v8, v24, x11, v0.t
-  li x12, 0x10
-  li x22, 0xd1
-  vsetvl x0, x12, x22
-  vadd.vv v6, v24, v6
-  vmax.vv v28, v2, v28, v0.t
-  addi x20, x8, 611
-  li x23, 0xffffffff
-  vlse8.v v31, (x20), x23
-  li x10, 0x7f
-  vmacc.vx v24, x10, v4
-  vredmin.vs v14, v20, v14, v0.t
-  vnmsub.vv v18, v20, v22, v0.t
-  li x9, 3734
-  add x16, x8, x9
-  vlseg2e16ff.v v23, (x16), v0.t
-  mul x17, x23, x16
-  addi x14, x8, 1192
-  vse8.v v3, (x14)
-  li x9, 3714
-  add x28, x8, x9
-  vsseg8e16.v v5, (x28), v0.t
-  li x9, 3784
-  add x9, x9, x8
-  sw x18, 0(x9)
-  vmaxu.vv v16, v16, v16
-  addi x17, x8, 352
-  vs2r.v v20, (x17)
-  lw x23, 360(x8)
-  li x16, 0xffff
-  vslide1down.vx v28, v28, x16
-  vssrl.vx v30, v6, x22
-  csrr x22, vl
-  csrr x21, vtype
-  vsetvli x0, x22, e16, m1, tu, mu
-  la x9, vec_index_21
-  vle16.v v15, (x9)
-  vsetvl x0, x22, x21
-  addi x22, x8, 0
-  vsoxei16.v v12, (x22), v15
-  li x19, 0x2b
-  vsetvli x0, x19, e32, m8, tu, mu
-  vssra.vv v16, v16, v16
-  vmulhu.vv v8, v24, v8, v0.t
-  csrr x16, vxsat
-  addi x17, x8, 123
-  li x29, 0x80
-  vssseg3e8.v v6, (x17), x29
-  csrr x11, vl
   csrr x16, vtype
-  vsetvli x0, x11, e32, m8, tu, mu
-  la x9, vec_index_22
-  vle32.v v24, (x9)
-  vsetvl x0, x11, x16
-  addi x22, x8, 0
-  vloxei32.v v8, (x22), v24, v0.t
-  vmulh.vv v8, v0, v16, v0.t
-  vdivu.vx v8, v8, x12
-  li x9, 3968
-  add x14, x8, x9
-  vs8r.v v24, (x14)
-  li x9, 4064
+  vsetvli x0, x30, e8, m1, tu, mu
+  la x9, vec_index_57
+  vle8.v v21, (x9)
+  vsetvl x0, x30, x16
+  li x9, 2048
+  add x18, x8, x9
+  vsoxei8.v v9, (x18), v21
+  li x9, 2108
   add x9, x9, x8
-  sw x15, 0(x9)
-  addi x19, x8, 1823
-  vsseg3e8.v v22, (x19)
-  sw x30, 1828(x8)
-  li x11, 0xeb7b
-  vmv.s.x v0, x11
-  li x13, 0x8
-  vsetvli x15, x13, e8, mf4, ta, ma
-  addi x28, x8, 454
-  li x14, 0xfffffffe
-  vlse16.v v31, (x28), x14
-  sw x31, 452(x8)
-  vsetivli x0, 31, e8, m2, ta, mu
-  csrwi vstart, 9
-  li x11, 0x8
-  vsetvli x0, x11, e8, mf4, ta, ma
-  csrr x21, vstart
+  lw x19, 0(x9)
+  addi x14, x8, 1580
+  li x23, 0x0
+  vlsseg5e8.v v5, (x14), x23
+  li x9, 2298
+  add x10, x8, x9
+  li x31, 0xffffffff
+  vlsseg8e8.v v24, (x10), x31
+  vdiv.vv v25, v25, v25
+  vssrl.vv v21, v21, v16, v0.t
+  vremu.vv v2, v2, v11
+  vremu.vv v21, v23, v14, v0.t
+  vadc.vxm v8, v5, x28, v0
+  csrr x11, vl
+  csrr x15, vtype
+  vsetvli x0, x11, e32, m4, tu, mu
+  la x9, vec_index_58
+  vle32.v v0, (x9)
+  vsetvl x0, x11, x15
+  addi x22, x8, 0
+  vloxei32.v v23, (x22), v0
+  vwmul.vv v18, v31, v5
+  vasub.vv v5, v5, v5
+  add x11, x28, x14
+  addi x19, x8, 1962
+  vse16.v v26, (x19), v0.t
+  lw x31, 1976(x8)
+  csrr x29, vl
+  csrr x12, vtype
+  vsetvli x0, x29, e8, m1, tu, mu
+  la x9, vec_index_59
+  vle8.v v9, (x9)
+  vsetvl x0, x29, x12
+  li x9, 3072
+  add x22, x8, x9
+  vsuxseg2ei8.v v1, (x22), v9
+  addi x22, x8, 53
+  vsseg4e8.v v24, (x22)
+  lw x17, 64(x8)
+  vnclip.wv v2, v2, v13
+  vssra.vv v9, v9, v29
+  li x12, 0x80
+  vnsrl.wx v22, v6, x12, v0.t
+  vasub.vx v10, v10, x18, v0.t
+  csrr x16, vl
+  csrr x13, vtype
+  vsetvli x0, x16, e32, m4, tu, mu
+  la x9, vec_index_60
+  vle32.v v28, (x9)
+  vsetvl x0, x16, x13
+  addi x11, x8, 0
+  vsuxei32.v v8, (x11), v28
+  li x9, 2256
+  add x9, x9, x8
+  sw x22, 0(x9)
+  xor x15, x15, x30
+  vmnand.mm v18, v2, v13
+  li x17, 0x6930cca4
+  vdivu.vx v27, v17, x17
+  li x23, 0xffff8000
+  vwmaccu.vx v14, x23, v9
+  vmulh.vx v3, v13, x23
+  vmv1r.v v30, v6
+  li x16, 0x7fff
+  vrem.vx v11, v15, x16
+  vssub.vv v25, v26, v25
+  addi x21, x8, 8
+  li x20, 0x110
+  vlse32.v v16, (x21), x20
+  sw x22, 1864(x8)
+  li x30, 0x9
+  vsetvli x0, x30, e32, m2, tu, mu
+  li x16, 0x77dd
+  vadd.vx v8, v24, x16
+  csrr x11, vl
+  csrr x20, vtype
+  vsetvli x0, x11, e16, m1, tu, mu
+  la x9, vec_index_61
+  vle16.v v30, (x9)
+  vsetvl x0, x11, x20
+  addi x16, x8, 0
+  vsuxei16.v v4, (x16), v30, v0.t
+  vasub.vv v2, v2, v2
+  vsub.vv v8, v18, v18
+  vsra.vi v12, v22, 0
+  csrr x18, vl
+  csrr x19, vtype
+  vsetvli x0, x18, e32, m2, tu, mu
+  la x9, vec_index_62
+  vle32.v v30, (x9)
+  vsetvl x0, x18, x19
+  addi x31, x8, 0
+  vluxei32.v v28, (x31), v30
+  vsaddu.vv v30, v30, v12
+  vredand.vs v30, v22, v30, v0.t
+  vrsub.vi v14, v2, -16
+  vasubu.vv v14, v14, v14
+  csrwi vstart, 29
+  vsetivli x19, 7, e16, m1, ta, mu
+  csrr x19, vstart
+  li x10, 0x40
+  vwadd.vx v28, v14, x10, v0.t
+  vsetvli x11, x0, e32, m1, ta, ma
   li x9, 3261
   add x13, x8, x9
   vsm.v v27, (x13)
@@ -1177,147 +1716,761 @@ main:
   vmulhsu.vx v19, v29, x18, v0.t
   li x17, 0xff
   vmulhu.vx v31, v16, x17
-  csrr x15, vl
-  csrr x14, vtype
-  vsetvli x0, x15, e8, mf4, tu, mu
-  la x9, vec_index_23
-  vle8.v v5, (x9)
-  vsetvl x0, x15, x14
-  addi x23, x8, 256
-  vloxei8.v v12, (x23), v5
-  vdivu.vv v12, v12, v12
-  vsrl.vx v27, v27, x11, v0.t
-  csrwi vstart, 27
-  csrr x31, vstart
-  csrwi vstart, 0
-  addi x21, x8, 0
-  li x31, 0x554
-  vlsseg2e16.v v5, (x21), x31
-  li x9, 3260
+  csrr x20, vl
+  csrr x16, vtype
+  vsetvli x0, x20, e8, mf4, tu, mu
+  la x9, vec_index_63
+  vle8.v v12, (x9)
+  vsetvl x0, x20, x16
+  li x9, 2560
+  add x28, x8, x9
+  vluxei8.v v3, (x28), v12
+  vdiv.vv v24, v12, v27, v0.t
+  li x14, 0x5
+  li x22, 0x86
+  vsetvl x0, x14, x22
+  csrr x22, vl
+  csrr x21, vtype
+  vsetvli x0, x22, e8, mf4, tu, mu
+  la x9, vec_index_64
+  vle8.v v27, (x9)
+  vsetvl x0, x22, x21
+  li x9, 2816
+  add x11, x8, x9
+  vloxseg6ei8.v v1, (x11), v27
+  vwredsum.vs v9, v26, v23
+  li x9, 3001
+  add x19, x8, x9
+  vlseg8e8.v v3, (x19), v0.t
+  li x9, 3000
   add x9, x9, x8
-  sw x29, 0(x9)
-  vaadd.vx v10, v9, x29
-  viota.m v5, v24
+  lw x12, 0(x9)
+  csrwi vstart, 25
+  csrr x16, vstart
+  csrwi vstart, 0
+  li x16, 0x2ef1
+  vmsltu.vx v0, v11, x16
+  vsll.vi v18, v4, 31
+  vssrl.vv v5, v5, v13
+  vnsrl.wi v14, v13, 1
+  vremu.vv v1, v31, v18
+  li x29, 0x80
+  vmsltu.vx v0, v16, x29
+  vmsgtu.vx v3, v9, x30, v0.t
   csrwi vxrm, 0
-  addi x16, x8, 1818
-  vle8.v v10, (x16), v0.t
-  csrwi vxsat, 0
-  li x11, 0x10
-  vsetvli x16, x11, e8, m1, tu, mu
-  vasub.vv v27, v28, v5
-  addi x22, x8, 1466
-  vlm.v v13, (x22)
-  vmor.mm v13, v9, v7
-  li x9, 4080
-  add x20, x8, x9
-  li x12, 0xfffffef0
-  vlsseg2e16.v v10, (x20), x12
-  vwredsumu.vs v3, v9, v8
-  li x10, 0x18
-  vmv.s.x v0, x10
-  addi x28, x8, 1457
-  vsseg6e8.v v17, (x28)
-  lw x15, 1464(x8)
-  csrr x31, vl
-  csrr x28, vtype
-  vsetvli x0, x31, e16, m2, tu, mu
-  la x9, vec_index_24
-  vle16.v v30, (x9)
-  vsetvl x0, x31, x28
-  addi x19, x8, 0
-  vloxseg2ei16.v v6, (x19), v30, v0.t
-  li x9, 2432
+  vsetvli x12, x0, e32, m2, ta, ma
+  vredand.vs v28, v28, v28, v0.t
+  vmsle.vi v9, v22, 15, v0.t
+  csrr x15, vxrm
+  li x9, 2201
+  add x28, x8, x9
+  vse8.v v20, (x28)
+  vremu.vx v28, v16, x12
+  addi x11, x8, 1064
+  li x19, 0xfffffffc
+  vlse32.v v4, (x11), x19
+  vsll.vv v30, v4, v2, v0.t
+  addi x22, x8, 1091
+  vsm.v v8, (x22)
+  li x20, 0x58
+  vsetvli x0, x20, e16, m8, ta, mu
+  addi x28, x8, 1584
+  li x18, 0x22
+  vsse8.v v12, (x28), x18
+  li x9, 2812
   add x9, x9, x8
-  sw x28, 0(x9)
-  addi x29, x8, 1024
-  vl4re8.v v24, (x29)
-  vmsbf.m v7, v15
-  li x22, 0xfffffffe
-  vsadd.vx v16, v16, x22, v0.t
-  vmsne.vx v2, v25, x18
-  addi x21, x8, 15
-  vle8ff.v v28, (x21), v0.t
-  vmsle.vi v28, v13, 1
-  vssub.vv v5, v4, v15, v0.t
-  csrr x28, vxsat
-  addi x18, x8, 1950
-  li x31, 0x6
-  vssseg6e8.v v14, (x18), x31
-  li x9, 3676
+  lw x12, 0(x9)
+  li x30, 0x1f
+  vmulhsu.vx v16, v8, x30
+  vredand.vs v24, v8, v30
+  li x22, 0x73d89750
+  vrgather.vx v24, v8, x22
+  li x16, 0x80
+  vsetvli x28, x16, e16, m8, tu, mu
+  vadd.vi v24, v24, 15
+  li x9, 4026
+  add x15, x8, x9
+  vle8ff.v v28, (x15)
+  li x9, 4064
+  add x9, x9, x8
+  lw x19, 0(x9)
+  addi x28, x8, 1080
+  vle16.v v24, (x28), v0.t
+  csrr x21, vl
+  csrr x19, vtype
+  vsetvli x0, x21, e8, m4, tu, mu
+  la x9, vec_index_65
+  vle8.v v4, (x9)
+  vsetvl x0, x21, x19
+  li x9, 2304
+  add x11, x8, x9
+  vsuxei8.v v8, (x11), v4
+  vmsle.vx v28, v0, x30
+  vsrl.vv v8, v8, v8
+  vredmaxu.vs v13, v0, v13, v0.t
+  vsrl.vv v16, v16, v24
+  li x9, 3824
+  add x17, x8, x9
+  li x18, 0xffffffff
+  vlse8.v v4, (x17), x18, v0.t
+  vmadc.vv v31, v8, v16
+  li x31, 0x89f0da61
+  vmsltu.vx v0, v16, x31
+  vrgather.vx v16, v24, x20, v0.t
+  li x22, 0xee81e0f0
+  vdivu.vx v24, v24, x22, v0.t
+  vsbc.vvm v8, v8, v24, v0
+  li x28, 0x10
+  li x29, 0x49
+  vsetvl x16, x28, x29
+  vmulh.vx v18, v14, x15
+  vsadd.vv v28, v6, v28, v0.t
+  li x15, 0x1
+  vadd.vx v24, v4, x15, v0.t
+  sub x21, x15, x15
+  addi x14, x8, 1194
+  vsm.v v10, (x14)
+  li x9, 4090
+  add x30, x8, x9
+  li x16, 0xffffffa3
+  vsse8.v v12, (x30), x16
+  li x9, 4020
+  add x9, x9, x8
+  lw x23, 0(x9)
+  li x20, 0x7fff
+  vmulhu.vx v18, v4, x20, v0.t
+  csrr x11, vl
+  csrr x28, vtype
+  vsetvli x0, x11, e32, m4, tu, mu
+  la x9, vec_index_66
+  vle32.v v4, (x9)
+  vsetvl x0, x11, x28
+  addi x18, x8, 0
+  vloxei32.v v10, (x18), v4, v0.t
+  li x9, 3517
   add x12, x8, x9
-  vsm.v v9, (x12)
-  vrgatherei16.vv v7, v17, v2
-  csrwi vstart, 13
-  csrr x12, vstart
+  vse8.v v22, (x12)
+  li x9, 3520
+  add x9, x9, x8
+  lw x16, 0(x9)
+  vnmsub.vv v0, v2, v14
+  li x22, 0x29e70220
+  vsaddu.vx v24, v24, x22
+  vssub.vv v0, v24, v28
+  li x30, 0x7fffffff
+  vmsltu.vx v0, v0, x30
+  mul x22, x12, x30
+  li x11, 0x1
+  vsetvli x20, x11, e8, m1, ta, ma
+  addi x19, x8, 1780
+  vle32ff.v v16, (x19)
+  li x28, 0x8433855c
+  vslide1down.vx v0, v14, x28
+  vmnand.mm v25, v25, v18
+  vxor.vi v24, v6, 0
+  li x13, 0x0
+  li x31, 0x83
+  vsetvl x31, x13, x31
+  csrr x16, vl
+  csrr x11, vtype
+  vsetvli x0, x16, e8, m8, tu, mu
+  la x9, vec_index_67
+  vle8.v v24, (x9)
+  vsetvl x0, x16, x11
+  li x9, 3584
+  add x11, x8, x9
+  vloxei8.v v16, (x11), v24, v0.t
+  csrr x21, vcsr
+  vsetvli x19, x0, e16, m4, tu, ma
+  vxor.vi v24, v24, 0
+  vrsub.vi v4, v20, 0
+  addi x23, x8, 1811
+  li x18, 0xffffffff
+  vlse8.v v8, (x23), x18, v0.t
+  vmacc.vx v28, x10, v24
+  csrr x15, vxrm
+  csrr x14, vl
+  csrr x22, vtype
+  vsetvli x0, x14, e16, m4, tu, mu
+  la x9, vec_index_68
+  vle16.v v4, (x9)
+  vsetvl x0, x14, x22
+  addi x18, x8, 0
+  vluxei16.v v8, (x18), v4
+  li x15, 0x12
+  vsetvli x19, x15, e16, m2, tu, mu
+  li x20, 0x3
+  li x14, 0x87
+  vsetvl x12, x20, x14
+  addi x18, x8, 539
+  vsm.v v0, (x18)
+  csrr x29, vl
+  csrr x31, vtype
+  vsetvli x0, x29, e8, mf2, tu, mu
+  la x9, vec_index_69
+  vle8.v v0, (x9)
+  vsetvl x0, x29, x31
+  li x9, 2816
+  add x21, x8, x9
+  vluxseg6ei8.v v10, (x21), v0
+  csrr x13, vxsat
+  li x9, 2428
+  add x21, x8, x9
+  vle32.v v2, (x21)
+  li x9, 2452
+  add x9, x9, x8
+  lw x22, 0(x9)
+  vcompress.vm v17, v23, v6
+  li x9, 3664
+  add x16, x8, x9
+  vle32.v v30, (x16), v0.t
+  li x9, 3672
+  add x9, x9, x8
+  lw x16, 0(x9)
+  vdiv.vv v28, v28, v15, v0.t
+  addi x15, x8, 1356
+  vle16.v v28, (x15)
+  addi x18, x8, 802
+  vle16.v v0, (x18)
+  li x9, 3556
+  add x31, x8, x9
+  li x11, 0x4
+  vlse32.v v28, (x31), x11
+  sub x20, x12, x23
+  vor.vi v9, v5, -16
+  addi x22, x8, 16
+  li x20, 0x244
+  vssseg4e32.v v4, (x22), x20, v0.t
+  li x9, 2988
+  add x29, x8, x9
+  vse16.v v6, (x29)
+  vsub.vx v3, v8, x15, v0.t
+  vnclipu.wv v26, v26, v23
+  vrem.vv v17, v17, v17, v0.t
+  csrr x11, vxsat
+  csrr x10, vl
+  csrr x22, vtype
+  vsetvli x0, x10, e16, m1, tu, mu
+  la x9, vec_index_70
+  vle16.v v10, (x9)
+  vsetvl x0, x10, x22
+  addi x21, x8, 0
+  vluxei16.v v3, (x21), v10
+  addi x29, x8, 218
+  li x13, 0x0
+  vlse16.v v10, (x29), x13, v0.t
+  sw x13, 216(x8)
+  addi x21, x8, 1368
+  li x23, 0x4
+  vsse32.v v18, (x21), x23
+  lw x14, 1384(x8)
+  li x12, 0x0
+  vsetvli x28, x12, e16, m1, ta, mu
+  li x23, 0x0
+  vsetvli x17, x23, e16, m2, tu, mu
+  vmerge.vim v12, v12, -1, v0
+  li x9, 3956
+  add x21, x8, x9
+  vse16.v v16, (x21)
+  li x9, 3964
+  add x9, x9, x8
+  sw x17, 0(x9)
+  vsetvli x31, x0, e16, m2, tu, mu
+  vmandn.mm v7, v16, v7
+  li x21, 0x80000000
+  vslide1up.vx v4, v24, x21, v0.t
+  vrgatherei16.vv v20, v6, v6
+  li x31, 0x7f8d4e7c
+  vrem.vx v20, v20, x31, v0.t
+  addi x29, x8, 1986
+  vsm.v v31, (x29)
+  li x21, 0x10
+  vsetvli x17, x21, e32, m4, tu, ma
+  csrr x16, vxsat
+  li x22, 0x2cc47c6c
+  vmsltu.vx v0, v28, x22
+  li x20, 0x2
+  csrw vcsr, x20
+  vrgatherei16.vv v0, v8, v10
+  li x9, 4060
+  add x30, x8, x9
+  vle16.v v2, (x30), v0.t
+  li x29, 0x772d815f
+  vmv.s.x v0, x29
+  vsext.vf2 v12, v10
+  xor x16, x21, x31
+  vmsbf.m v29, v1, v0.t
+  csrr x31, vl
+  csrr x30, vtype
+  vsetvli x0, x31, e8, m1, tu, mu
+  la x9, vec_index_71
+  vle8.v v4, (x9)
+  vsetvl x0, x31, x30
+  addi x10, x8, 0
+  vloxei8.v v24, (x10), v4
+  csrr x18, vl
+  csrr x15, vtype
+  vsetvli x0, x18, e16, m2, tu, mu
+  la x9, vec_index_72
+  vle16.v v22, (x9)
+  vsetvl x0, x18, x15
+  addi x11, x8, 0
+  vloxei16.v v0, (x11), v22
+  li x9, 2176
+  add x9, x9, x8
+  lw x12, 0(x9)
+  vdivu.vv v20, v16, v16
+  csrr x13, vl
+  csrr x22, vtype
+  vsetvli x0, x13, e16, m2, tu, mu
+  la x9, vec_index_73
+  vle16.v v14, (x9)
+  vsetvl x0, x13, x22
+  addi x20, x8, 0
+  vluxei16.v v8, (x20), v14, v0.t
+  csrr x30, vl
+  csrr x13, vtype
+  vsetvli x0, x30, e32, m4, tu, mu
+  la x9, vec_index_74
+  vle32.v v24, (x9)
+  vsetvl x0, x30, x13
+  addi x15, x8, 0
+  vsuxei32.v v20, (x15), v24
+  li x9, 4080
+  add x19, x8, x9
+  li x11, 0xfffffef0
+  vsse16.v v6, (x19), x11
+  csrr x10, vl
+  csrr x20, vtype
+  vsetvli x0, x10, e16, m2, tu, mu
+  la x9, vec_index_75
+  vle16.v v16, (x9)
+  vsetvl x0, x10, x20
+  addi x15, x8, 0
+  vsoxei16.v v8, (x15), v16, v0.t
+  li x9, 3704
+  add x9, x9, x8
+  lw x17, 0(x9)
+  vmv.s.x v10, x20
+  vmsleu.vi v30, v8, 15
+  addi x18, x8, 1160
+  vlseg2e32.v v16, (x18), v0.t
+  vmsleu.vv v27, v12, v8
+  vsetivli x21, 16, e32, m4, tu, mu
+  vdiv.vx v12, v4, x11, v0.t
+  vmslt.vv v4, v28, v16
+  vmadc.vv v13, v24, v8
+  csrr x17, vl
+  csrr x29, vtype
+  vsetvli x0, x17, e8, m1, tu, mu
+  la x9, vec_index_76
+  vle8.v v13, (x9)
+  vsetvl x0, x17, x29
+  li x9, 2560
+  add x28, x8, x9
+  vsuxei8.v v8, (x28), v13
+  vsetvli x12, x0, e16, mf2, ta, ma
+  csrr x18, vl
+  csrr x12, vtype
+  vsetvli x0, x18, e32, m1, tu, mu
+  la x9, vec_index_77
+  vle32.v v25, (x9)
+  vsetvl x0, x18, x12
+  addi x22, x8, 0
+  vsoxei32.v v12, (x22), v25, v0.t
+  li x9, 2372
+  add x9, x9, x8
+  lw x11, 0(x9)
+  vremu.vv v31, v16, v31
+  vmor.mm v15, v24, v15
+  vmsgt.vi v30, v3, 0, v0.t
+  vsetvli x30, x0, e32, m4, ta, mu
+  vsetivli x16, 0, e8, m1, tu, mu
+  li x9, 3336
+  add x30, x8, x9
+  vsseg2e32.v v20, (x30)
+  addi x15, x8, 820
+  li x21, 0x80
+  vlsseg4e8.v v26, (x15), x21
+  sw x19, 1996(x8)
+  sub x30, x13, x10
+  li x21, 0x1
+  vdivu.vx v20, v6, x21
+  li x19, 0x10
+  vsetvli x11, x19, e16, m1, tu, mu
+  li x9, 3373
+  add x28, x8, x9
+  li x10, 0x0
+  vlse8.v v9, (x28), x10
+  li x9, 3372
+  add x9, x9, x8
+  sw x19, 0(x9)
+  vsetivli x12, 8, e16, m1, ta, mu
+  csrwi vstart, 18
+  csrr x22, vstart
   csrwi vstart, 0
-  vssra.vv v10, v25, v10
-  addi x22, x8, 804
-  vle32.v v28, (x22)
+  li x16, 0xffffffff
+  vrem.vx v31, v31, x16
+  vmul.vv v4, v4, v11, v0.t
+  add x23, x12, x28
+  vnmsac.vv v23, v23, v23
+  vrgather.vv v25, v28, v27, v0.t
+  vcompress.vm v31, v23, v1
+  li x15, 0xb3afee0e
+  vmsltu.vx v0, v28, x15
+  li x9, 2432
+  add x23, x8, x9
+  vl8re8.v v24, (x23)
+  li x9, 2480
+  add x9, x9, x8
+  lw x28, 0(x9)
+  vnmsub.vx v14, x29, v14
+  sub x13, x10, x19
+  li x9, 2080
+  add x19, x8, x9
+  vle32ff.v v2, (x19)
+  li x9, 2092
+  add x9, x9, x8
+  lw x15, 0(x9)
+  vmadd.vx v17, x18, v17, v0.t
+  li x30, 0xfe
+  vmv.s.x v0, x30
+  csrr x11, vl
+  csrr x13, vtype
+  vsetvli x0, x11, e8, mf2, tu, mu
+  la x9, vec_index_78
+  vle8.v v13, (x9)
+  vsetvl x0, x11, x13
+  li x9, 2304
+  add x11, x8, x9
+  vsoxei8.v v9, (x11), v13
+  li x9, 2408
+  add x9, x9, x8
+  lw x19, 0(x9)
+  li x17, 0x86
+  vmv.s.x v0, x17
+  vmulhu.vv v8, v8, v11
+  li x9, 2665
+  add x15, x8, x9
+  vlm.v v14, (x15)
+  csrr x11, vl
+  csrr x13, vtype
+  vsetvli x0, x11, e8, mf2, tu, mu
+  la x9, vec_index_79
+  vle8.v v13, (x9)
+  vsetvl x0, x11, x13
+  li x9, 2560
+  add x19, x8, x9
+  vsuxei8.v v2, (x19), v13
+  li x9, 3541
+  add x20, x8, x9
+  li x22, 0xffffffff
+  vsse8.v v10, (x20), x22, v0.t
+  li x21, 0x0
+  vsetvli x22, x21, e32, m4, ta, ma
+  vmv1r.v v0, v3
+  vmerge.vvm v24, v24, v4, v0
+  csrr x17, vl
+  csrr x10, vtype
+  vsetvli x0, x17, e16, m2, tu, mu
+  la x9, vec_index_80
+  vle16.v v0, (x9)
+  vsetvl x0, x17, x10
+  addi x22, x8, 0
+  vloxei16.v v12, (x22), v0
+  li x21, 0x13
+  vdivu.vx v24, v20, x21, v0.t
+  csrr x19, vl
+  csrr x14, vtype
+  vsetvli x0, x19, e32, m4, tu, mu
+  la x9, vec_index_81
+  vle32.v v12, (x9)
+  vsetvl x0, x19, x14
+  addi x30, x8, 0
+  vloxei32.v v20, (x30), v12, v0.t
+  li x17, 0x89237144
+  vmadc.vxm v9, v12, x17, v0
+  li x9, 4080
+  add x10, x8, x9
+  vl1re8.v v30, (x10)
+  li x9, 4092
+  add x9, x9, x8
+  lw x23, 0(x9)
+  mul x23, x21, x23
+  addi x22, x8, 736
+  li x21, 0x4
+  vlsseg2e32.v v24, (x22), x21, v0.t
+  vmaxu.vv v12, v4, v12, v0.t
+  vmin.vx v24, v28, x17
+  vmandn.mm v18, v18, v7
+  li x9, 3032
+  add x10, x8, x9
+  li x28, 0x2
+  vlse16.v v12, (x10), x28, v0.t
+  vssrl.vi v16, v4, 25, v0.t
+  csrwi vstart, 12
+  csrr x21, vstart
+  csrwi vstart, 0
+  vmv8r.v v8, v8
+  li x9, 2070
+  add x17, x8, x9
+  vsm.v v9, (x17)
+  li x9, 2068
+  add x9, x9, x8
+  sw x30, 0(x9)
+  vmadc.vx v29, v20, x16
+  csrr x20, vl
+  csrr x16, vtype
+  vsetvli x0, x20, e8, m1, tu, mu
+  la x9, vec_index_82
+  vle8.v v1, (x9)
+  vsetvl x0, x20, x16
+  li x9, 2816
+  add x14, x8, x9
+  vloxei8.v v24, (x14), v1
+  li x9, 4094
+  add x18, x8, x9
+  li x10, 0xfffffef0
+  vlse16.v v30, (x18), x10
+  vdivu.vx v24, v24, x15
+  vmul.vv v4, v4, v4
+  addi x17, x8, 1095
+  li x31, 0x1
+  vsse8.v v15, (x17), x31, v0.t
+  vsetivli x11, 31, e8, m4, ta, mu
+  li x21, 0xedee
+  vwmul.vx v24, v8, x21, v0.t
+  addi x17, x8, 1024
+  vs8r.v v16, (x17)
+  li x10, 0xffff
+  vmsltu.vx v0, v0, x10
+  csrr x28, vl
+  csrr x23, vtype
+  vsetvli x0, x28, e16, m8, tu, mu
+  la x9, vec_index_83
+  vle16.v v16, (x9)
+  vsetvl x0, x28, x23
+  addi x14, x8, 0
+  vluxei16.v v8, (x14), v16, v0.t
+  li x11, 0xd052139b
+  vmsltu.vx v0, v16, x11
+  vaadd.vv v12, v20, v4
+  addi x28, x8, 664
+  vsm.v v10, (x28)
+  csrr x22, vl
+  csrr x21, vtype
+  vsetvli x0, x22, e16, m8, tu, mu
+  la x9, vec_index_84
+  vle16.v v16, (x9)
+  vsetvl x0, x22, x21
+  addi x17, x8, 0
+  vsuxei16.v v8, (x17), v16, v0.t
+  lw x22, 972(x8)
+  vsetivli x28, 31, e8, m8, ta, mu
+  li x20, 0x23
+  vasubu.vx v0, v0, x20
+  csrr x23, vl
+  csrr x11, vtype
+  vsetvli x0, x23, e8, m8, tu, mu
+  la x9, vec_index_85
+  vle8.v v0, (x9)
+  vsetvl x0, x23, x11
+  addi x11, x8, 1280
+  vluxei8.v v16, (x11), v0
+  vmseq.vi v14, v16, 8, v0.t
+  csrr x22, vtype
+  vmv4r.v v12, v12
+  li x9, 2755
+  add x12, x8, x9
+  li x10, 0xffffffff
+  vlse8.v v0, (x12), x10
+  addi x16, x8, 916
+  vse8.v v8, (x16), v0.t
+  li x10, 0xb0d4133d
+  vmacc.vx v16, x10, v16, v0.t
+  vmv.x.s x13, v8
+  add x15, x13, x18
+  li x9, 2924
+  add x11, x8, x9
+  li x15, 0xffffffff
+  vsse8.v v24, (x11), x15
+  addi x10, x8, 1766
+  vle8.v v0, (x10)
+  lw x11, 1784(x8)
+  vsmul.vv v0, v8, v0
+  vmsne.vv v1, v16, v8, v0.t
+  csrr x29, vl
+  csrr x23, vtype
+  vsetvli x0, x29, e8, m8, tu, mu
+  la x9, vec_index_86
+  vle8.v v24, (x9)
+  vsetvl x0, x29, x23
+  li x9, 3072
+  add x21, x8, x9
+  vsoxei8.v v8, (x21), v24
+  vcpop.m x29, v4
+  add x14, x29, x12
+  csrr x22, vxrm
+  vdivu.vv v24, v24, v0, v0.t
+  li x9, 4082
+  add x16, x8, x9
+  li x19, 0xffffffe0
+  vsse8.v v24, (x16), x19, v0.t
+  li x28, 0xffff
+  vssub.vx v24, v16, x28
+  vand.vi v24, v16, 1
+  vsadd.vx v16, v16, x12, v0.t
+  li x21, 0x656d11e5
+  vmsltu.vx v0, v16, x21
+  li x29, 0x40
+  vsetvli x21, x29, e16, m8, ta, ma
+  vmadd.vv v8, v24, v8
+  li x17, 0x40
+  vsetvli x11, x17, e16, m8, ta, ma
+  vremu.vv v16, v16, v24
+  vsmul.vv v8, v8, v8
+  addi x30, x8, 1344
+  vsm.v v12, (x30)
+  vsetvli x29, x0, e16, mf2, tu, ma
+  vredmin.vs v27, v22, v27
+  addi x22, x8, 1910
+  vle16.v v8, (x22), v0.t
+  li x28, 0xf
+  li x22, 0x91
+  vsetvl x29, x28, x22
+  vmseq.vv v8, v26, v8
+  li x9, 2624
+  add x21, x8, x9
+  vl2re32.v v24, (x21)
+  addi x11, x8, 616
+  vle32.v v4, (x11)
+  addi x16, x8, 1922
+  vsm.v v15, (x16)
+  vsext.vf2 v18, v15
+  addi x23, x8, 1600
+  vl4re8.v v16, (x23)
+  lw x14, 1652(x8)
+  addi x12, x8, 1964
+  vsseg6e16.v v15, (x12)
+  li x18, 0xb7b51881
+  vmv.s.x v0, x18
+  vmulh.vx v16, v28, x18, v0.t
+  xor x15, x31, x16
+  li x21, 0x80000000
+  vand.vx v14, v14, x21
+  vmsne.vi v12, v8, -16, v0.t
+  li x11, 0xffffffff
+  vsetvli x0, x11, e16, m8, tu, mu
+  li x13, 0x3765da56
+  vor.vx v8, v16, x13, v0.t
+  vrem.vv v24, v0, v24
+  li x9, 3786
+  add x21, x8, x9
+  vle16.v v0, (x21)
+  csrr x28, vl
+  csrr x10, vtype
+  vsetvli x0, x28, e8, m4, tu, mu
+  la x9, vec_index_87
+  vle8.v v0, (x9)
+  vsetvl x0, x28, x10
+  addi x31, x8, 1280
+  vloxei8.v v16, (x31), v0
+  li x29, 0x5
+  li x18, 0x86
+  vsetvl x28, x29, x18
+  vdivu.vv v5, v5, v25
+  addi x13, x8, 852
+  li x14, 0x80
+  vlse16.v v28, (x13), x14, v0.t
+  sw x23, 1172(x8)
+  li x9, 4066
+  add x14, x8, x9
+  li x13, 0xfffffb66
+  vsse8.v v7, (x14), x13, v0.t
+  vwmul.vv v14, v19, v19, v0.t
+  li x15, 0x4
+  vmv.s.x v0, x15
+  vredsum.vs v25, v25, v31
+  li x9, 3605
+  add x12, x8, x9
+  vsm.v v3, (x12)
+  csrr x12, vl
+  csrr x10, vtype
+  vsetvli x0, x12, e8, mf4, tu, mu
+  la x9, vec_index_88
+  vle8.v v31, (x9)
+  vsetvl x0, x12, x10
+  li x9, 3328
+  add x16, x8, x9
+  vloxseg7ei8.v v21, (x16), v31
+  addi x30, x8, 90
+  li x15, 0x2
+  vssseg5e16.v v23, (x30), x15
   vsetivli x0, 4, e32, m1, tu, mu
   vor.vv v0, v0, v0
-  vmv.x.s x23, v0
+  vmv.x.s x15, v0
   vor.vv v1, v1, v1
-  vmv.x.s x10, v1
+  vmv.x.s x28, v1
   vor.vv v2, v2, v2
-  vmv.x.s x18, v2
+  vmv.x.s x15, v2
   vor.vv v3, v3, v3
-  vmv.x.s x10, v3
+  vmv.x.s x17, v3
   vor.vv v4, v4, v4
-  vmv.x.s x11, v4
+  vmv.x.s x13, v4
   vor.vv v5, v5, v5
-  vmv.x.s x29, v5
+  vmv.x.s x11, v5
   vor.vv v6, v6, v6
-  vmv.x.s x23, v6
+  vmv.x.s x22, v6
   vor.vv v7, v7, v7
-  vmv.x.s x14, v7
+  vmv.x.s x30, v7
   vor.vv v8, v8, v8
-  vmv.x.s x15, v8
+  vmv.x.s x11, v8
   vor.vv v9, v9, v9
   vmv.x.s x16, v9
   vor.vv v10, v10, v10
-  vmv.x.s x30, v10
+  vmv.x.s x20, v10
   vor.vv v11, v11, v11
-  vmv.x.s x22, v11
+  vmv.x.s x14, v11
   vor.vv v12, v12, v12
-  vmv.x.s x19, v12
+  vmv.x.s x16, v12
   vor.vv v13, v13, v13
-  vmv.x.s x12, v13
+  vmv.x.s x14, v13
   vor.vv v14, v14, v14
-  vmv.x.s x31, v14
+  vmv.x.s x22, v14
   vor.vv v15, v15, v15
-  vmv.x.s x11, v15
+  vmv.x.s x12, v15
   vor.vv v16, v16, v16
-  vmv.x.s x23, v16
+  vmv.x.s x14, v16
   vor.vv v17, v17, v17
-  vmv.x.s x14, v17
+  vmv.x.s x28, v17
   vor.vv v18, v18, v18
-  vmv.x.s x28, v18
+  vmv.x.s x18, v18
   vor.vv v19, v19, v19
-  vmv.x.s x15, v19
+  vmv.x.s x29, v19
   vor.vv v20, v20, v20
-  vmv.x.s x19, v20
+  vmv.x.s x21, v20
   vor.vv v21, v21, v21
-  vmv.x.s x11, v21
+  vmv.x.s x31, v21
   vor.vv v22, v22, v22
-  vmv.x.s x19, v22
+  vmv.x.s x31, v22
   vor.vv v23, v23, v23
-  vmv.x.s x19, v23
+  vmv.x.s x17, v23
   vor.vv v24, v24, v24
   vmv.x.s x11, v24
   vor.vv v25, v25, v25
-  vmv.x.s x30, v25
+  vmv.x.s x15, v25
   vor.vv v26, v26, v26
-  vmv.x.s x20, v26
+  vmv.x.s x21, v26
   vor.vv v27, v27, v27
-  vmv.x.s x19, v27
+  vmv.x.s x18, v27
   vor.vv v28, v28, v28
-  vmv.x.s x11, v28
+  vmv.x.s x31, v28
   vor.vv v29, v29, v29
-  vmv.x.s x29, v29
+  vmv.x.s x14, v29
   vor.vv v30, v30, v30
-  vmv.x.s x12, v30
+  vmv.x.s x30, v30
   vor.vv v31, v31, v31
-  vmv.x.s x15, v31
+  vmv.x.s x20, v31
   add x10, x10, x0
   add x11, x11, x0
   add x12, x12, x0
@@ -1353,162 +2506,465 @@ main:
   .data
   .balign 16
 vec_index_0:
-  .half 908, 1750, 644, 378, 126, 42, 3934, 2616
-  .half 3138, 2352, 1604, 3276, 1310, 1246, 248, 124
-  .half 3172, 1188, 466, 3108, 2082, 1064, 650, 3790
-  .half 2484, 118, 290, 498, 1056, 350, 2240, 962
+  .byte 210, 155, 77, 236, 132, 248, 86, 239
+  .byte 23, 138, 50, 216, 35, 181, 34, 226
+  .byte 10, 84, 82, 47, 205, 141, 155, 106
+  .byte 106, 121, 170, 137, 35, 38, 188, 239
   .balign 16
 vec_index_1:
-  .half 740, 2048, 2664, 702, 2472, 280, 3146, 476
-  .half 2138, 2564, 1064, 2132, 3114, 958, 2488, 770
-  .half 3480, 2010, 1682, 2704, 2774, 3202, 3940, 856
-  .half 1062, 3674, 246, 2386, 1286, 1638, 3032, 3188
+  .half 1820, 2116, 2000, 248
   .balign 16
 vec_index_2:
-  .byte 232, 0, 96, 152, 0, 60, 152, 160
-  .byte 144, 208, 208, 156, 228, 152, 64, 224
+  .byte 217, 148, 73, 217, 50, 102, 40, 225
+  .byte 211, 194, 165, 38, 203, 233, 7, 3
+  .byte 99, 37, 224, 170, 138, 14, 144, 97
+  .byte 65, 33, 20, 118, 166, 215, 77, 231
   .balign 16
 vec_index_3:
-  .byte 126, 136, 24, 184, 14, 40, 70, 204
-  .byte 190, 122, 48, 168, 140, 4, 164, 56
-  .byte 180, 64, 138, 206, 46, 242, 214, 200
-  .byte 154, 112, 154, 68, 26, 56, 88, 122
-  .byte 110, 222, 140, 10, 128, 138, 134, 242
-  .byte 64, 206, 52, 190, 34, 184, 14, 156
-  .byte 228, 66, 78, 38, 72, 110, 246, 170
-  .byte 186, 148, 80, 78, 194, 224, 206, 60
+  .half 2922, 1094, 3044, 2501
   .balign 16
 vec_index_4:
-  .word 2796, 928, 1408, 3992, 2792, 992, 176, 3932
-  .word 1712, 3136, 1428, 3252, 1864, 816, 2032, 2748
+  .byte 250, 128, 124, 172, 184, 188, 206, 156
+  .byte 236, 174, 84, 14, 74, 128, 112, 68
   .balign 16
 vec_index_5:
-  .byte 64, 76, 85, 234, 64, 69, 82, 40
-  .byte 129, 120, 182, 161, 87, 141, 242, 158
+  .byte 144, 112, 102, 252, 120, 216, 230, 186
+  .byte 96, 246, 36, 130, 208, 102, 4, 194
   .balign 16
 vec_index_6:
-  .half 4016, 3918, 68, 1916, 486, 3638, 1338, 1706
-  .half 3278, 3816, 1010, 2578, 2146, 1132, 1386, 2702
-  .half 1078, 1478, 2524, 1918, 3500, 3834, 3750, 2548
-  .half 1390, 2528, 1692, 2314, 1266, 52, 2788, 974
-  .half 3484, 3112, 1464, 3600, 3680, 3622, 2978, 1690
-  .half 442, 696, 878, 796, 3174, 1124, 3632, 3252
-  .half 1490, 3890, 3676, 298, 1588, 3686, 4000, 3192
-  .half 2380, 2856, 1420, 2238, 1476, 224, 496, 530
+  .half 263, 530, 844, 3958
   .balign 16
 vec_index_7:
-  .half 1344, 3286, 3498, 3912, 1220, 2616, 1194, 2866
-  .half 1124, 1584, 1842, 1770, 3718, 1274, 846, 842
-  .half 3482, 430, 3714, 1242, 3068, 2634, 2294, 3260
-  .half 116, 3174, 3990, 3648, 2470, 2482, 3170, 2564
-  .half 2372, 1426, 820, 4008, 1472, 3650, 1256, 3756
-  .half 864, 1010, 2608, 2590, 4048, 2792, 2618, 3788
-  .half 2648, 3968, 3228, 1786, 1360, 1974, 1638, 2008
-  .half 422, 2628, 504, 2688, 3438, 242, 2820, 2944
+  .word 4076, 1086, 2803, 1141, 733, 1964, 3297, 3249
   .balign 16
 vec_index_8:
-  .half 2694, 2694, 1648, 3640
+  .half 407, 2963, 255, 641, 1138, 3271, 3047, 1982
+  .half 768, 2693, 2241, 65, 2636, 919, 2886, 1031
   .balign 16
 vec_index_9:
-  .word 3327, 1009, 143, 94
+  .word 900, 1434, 1970, 1760, 3560, 2248, 162, 2050
+  .word 2218, 2144, 3876, 1032, 3302, 848, 3058, 564
+  .word 2974, 248, 2524, 3648, 1082, 1276, 608, 1162
+  .word 1770, 3964, 2748, 2990, 2394, 1308, 1274, 3126
   .balign 16
 vec_index_10:
-  .half 2276, 325, 2544, 2413, 4073, 2449, 2164, 1308
-  .half 2373, 2155, 2736, 1220, 2120, 3172, 3620, 4054
+  .byte 63, 85, 249, 248, 84, 168, 62, 200
+  .byte 173, 118, 190, 120, 94, 126, 166, 197
   .balign 16
 vec_index_11:
-  .word 2295, 2164, 3959, 1250, 2921, 1159, 3192, 501
-  .word 591, 2131, 617, 4043, 1705, 3717, 2519, 329
-  .word 2202, 2761, 35, 4058, 3534, 3533, 3470, 3003
-  .word 3980, 1585, 3543, 3207, 2369, 787, 662, 1319
+  .byte 196, 196, 170, 128, 204, 208, 73, 234
   .balign 16
 vec_index_12:
-  .byte 6, 233, 166, 214, 124, 53, 86, 26
-  .byte 195, 83, 8, 253, 248, 188, 218, 14
-  .byte 223, 199, 121, 4, 22, 102, 161, 18
-  .byte 69, 224, 91, 231, 74, 73, 128, 195
-  .byte 47, 63, 36, 196, 247, 187, 107, 19
-  .byte 209, 112, 246, 101, 86, 121, 100, 173
-  .byte 152, 244, 120, 109, 144, 63, 5, 18
-  .byte 161, 45, 91, 233, 41, 209, 71, 22
-  .byte 71, 163, 183, 231, 97, 204, 237, 43
-  .byte 201, 187, 5, 145, 108, 182, 191, 3
-  .byte 48, 228, 207, 157, 88, 153, 112, 168
-  .byte 170, 108, 20, 26, 9, 93, 236, 166
-  .byte 18, 136, 139, 33, 127, 6, 66, 211
-  .byte 177, 138, 255, 19, 197, 56, 156, 214
-  .byte 127, 117, 223, 135, 5, 2, 77, 243
-  .byte 76, 179, 39, 126, 79, 67, 205, 71
+  .half 2289, 1434, 685, 2953, 2753, 1169, 2117, 2089
+  .half 2066, 2861, 3147, 2286, 3831, 110, 1220, 1067
   .balign 16
 vec_index_13:
-  .byte 80, 156, 28, 56, 136, 56, 92, 228
+  .half 1058, 606, 1976, 3126, 1142, 2340, 1658, 3252
+  .half 2922, 1058, 1844, 2438, 1178, 2848, 4030, 2390
   .balign 16
 vec_index_14:
-  .half 1850, 1278, 2340, 1850, 2708, 1254, 528, 3222
-  .half 598, 606, 0, 246, 614, 714, 1072, 2060
-  .half 502, 1706, 3528, 2766, 2280, 2910, 1640, 1298
-  .half 3356, 656, 2902, 944, 3462, 3692, 2732, 832
-  .half 84, 458, 1214, 3340, 1728, 1652, 558, 1312
-  .half 3730, 194, 2678, 2412, 2542, 1256, 3704, 428
-  .half 358, 2360, 1304, 198, 2586, 194, 1210, 2064
-  .half 872, 1912, 2100, 4052, 4088, 1570, 632, 1072
+  .half 180, 3416, 2500, 724, 3650, 604, 3496, 3712
   .balign 16
 vec_index_15:
-  .byte 192, 204, 180, 42, 18, 232, 180, 146
-  .byte 190, 168, 190, 4, 58, 198, 154, 138
-  .byte 28, 244, 140, 26, 250, 162, 218, 232
-  .byte 112, 86, 20, 204, 130, 98, 160, 102
-  .byte 56, 84, 214, 214, 128, 66, 46, 132
-  .byte 122, 142, 94, 232, 216, 8, 74, 156
-  .byte 70, 72, 210, 18, 238, 252, 22, 198
-  .byte 54, 150, 210, 236, 54, 218, 210, 12
+  .byte 106, 100, 132, 202
   .balign 16
 vec_index_16:
-  .byte 234, 206, 166, 144, 254, 38, 68, 8
-  .byte 44, 104, 186, 244, 74, 88, 66, 216
+  .word 3754, 1608, 452, 2959
   .balign 16
 vec_index_17:
-  .word 1086, 3914, 2050, 2070, 3498, 3862, 396, 2408
-  .word 4040, 2822, 4054, 1076, 3660, 1186, 3884, 1238
+  .byte 129, 20, 4, 117
   .balign 16
 vec_index_18:
-  .half 1662, 560, 2196, 4070, 3984, 3838, 2610, 3812
-  .half 656, 4034, 2294, 928, 1078, 3412, 762, 1184
+  .byte 61, 33, 65, 150, 209, 174, 119, 13
   .balign 16
 vec_index_19:
-  .half 1116, 1964, 3980, 3196, 2568, 1048, 2360, 1140
+  .word 1630, 3339, 1897, 345, 1972, 1839, 1994, 3233
   .balign 16
 vec_index_20:
-  .byte 102, 249, 242, 193, 162, 129, 4, 133
-  .byte 12, 195, 201, 74, 87, 132, 50, 208
-  .byte 58, 244, 206, 27, 249, 41, 40, 113
-  .byte 172, 197, 175, 182, 128, 123, 209, 70
-  .byte 113, 205, 23, 126, 96, 75, 173, 95
-  .byte 55, 106, 215, 26, 170, 185, 178, 223
-  .byte 116, 179, 194, 36, 115, 239, 65, 182
-  .byte 188, 47, 237, 214, 193, 134, 37, 234
-  .byte 239, 76, 134, 7, 185, 216, 121, 179
-  .byte 238, 169, 225, 5, 74, 123, 50, 115
-  .byte 139, 186, 114, 94, 227, 183, 188, 19
-  .byte 93, 199, 180, 177, 209, 154, 133, 234
-  .byte 42, 27, 53, 137, 158, 108, 218, 102
-  .byte 125, 142, 47, 213, 200, 147, 149, 248
-  .byte 47, 211, 114, 102, 246, 62, 183, 42
-  .byte 16, 41, 165, 125, 226, 46, 98, 16
+  .word 3630, 1229, 1891, 353, 2344, 2820, 477, 731
+  .word 3625, 1640, 1866, 1516, 976, 470, 1657, 442
   .balign 16
 vec_index_21:
-  .half 612, 1856, 700, 2084, 3440, 1824, 4032, 2096
+  .word 264, 2062, 1595, 2668, 2866, 2926, 3721, 3133
+  .word 3166, 732, 3490, 2002, 4008, 264, 1463, 932
   .balign 16
 vec_index_22:
-  .word 4092, 3140, 1652, 1544, 500, 2784, 1608, 3920
-  .word 2296, 1460, 4072, 3416, 392, 1268, 1572, 80
-  .word 2516, 3428, 584, 1508, 196, 3084, 2368, 1212
-  .word 2336, 1128, 1396, 2444, 1912, 2524, 3672, 1732
+  .half 617, 2551, 3539, 3599, 3891, 1498, 2913, 1601
+  .half 3547, 607, 2268, 1681, 1875, 1165, 1094, 1705
+  .half 173, 1340, 3978, 2972, 1506, 403, 2951, 675
+  .half 1944, 1731, 713, 3614, 1608, 2805, 617, 147
   .balign 16
 vec_index_23:
-  .byte 173, 146, 33, 115
+  .half 559, 2611, 2552, 2603, 733, 3939, 2768, 3404
+  .half 585, 2146, 515, 2645, 156, 1476, 2682, 1849
+  .half 2564, 2150, 2067, 2508, 3994, 3407, 98, 2412
+  .half 1330, 2382, 398, 948, 3534, 3527, 1780, 2279
   .balign 16
 vec_index_24:
-  .half 2947, 3538, 2550, 2213, 2785, 724, 2048, 3743
-  .half 1265, 398, 2947, 1228, 361, 3689, 3838, 2542
+  .half 1693, 2314, 1266, 52, 2789, 975, 3485, 3113
+  .half 1465, 3600, 3681, 3623, 2979, 1690, 442, 697
+  .half 879, 797, 3174, 1124, 3632, 3253, 1490, 3891
+  .half 3677, 298, 1588, 3686, 4000, 3192, 2381, 2857
+  .half 1421, 2238, 1477, 225, 496, 531, 1882, 3650
+  .half 2613, 3617, 2746, 832, 3181, 440, 3836, 2279
+  .half 3353, 3811, 2713, 786, 1345, 3287, 3499, 3913
+  .half 1220, 2617, 1195, 2866, 1124, 1585, 1842, 1770
+  .balign 16
+vec_index_25:
+  .half 116, 3174, 3990, 3648, 2471, 2482, 3170, 2565
+  .half 2372, 1426, 821, 4008, 1472, 3651, 1256, 3757
+  .half 864, 1010, 2609, 2591, 4049, 2793, 2619, 3789
+  .half 2648, 3968, 3228, 1786, 1360, 1974, 1639, 2009
+  .half 422, 2629, 504, 2689, 3438, 243, 2820, 2945
+  .half 2961, 3349, 1713, 2364, 1839, 2568, 3255, 3150
+  .half 1438, 68, 3184, 2868, 1820, 1916, 539, 2623
+  .half 3151, 1669, 2405, 784, 3555, 32, 2875, 763
+  .balign 16
+vec_index_26:
+  .byte 220, 190, 178, 196, 210, 223, 188, 105
+  .byte 100, 33, 74, 121, 122, 10, 123, 201
+  .byte 233, 225, 48, 27, 88, 3, 22, 220
+  .byte 142, 212, 67, 120, 191, 212, 175, 24
+  .byte 232, 66, 186, 30, 178, 60, 125, 63
+  .byte 223, 76, 9, 187, 66, 77, 147, 12
+  .byte 241, 13, 247, 34, 220, 47, 240, 49
+  .byte 65, 201, 209, 123, 194, 244, 162, 224
+  .byte 59, 34, 107, 189, 53, 49, 181, 54
+  .byte 100, 56, 44, 1, 221, 120, 46, 157
+  .byte 249, 31, 219, 152, 200, 20, 14, 141
+  .byte 244, 224, 112, 137, 164, 244, 226, 28
+  .byte 137, 88, 224, 233, 151, 93, 164, 203
+  .byte 211, 203, 244, 112, 156, 8, 32, 75
+  .byte 252, 59, 184, 132, 158, 155, 70, 54
+  .byte 70, 233, 19, 228, 240, 166, 190, 64
+  .balign 16
+vec_index_27:
+  .byte 50, 164, 229, 46, 255, 175, 22, 96
+  .byte 86, 28, 59, 21, 60, 156, 102, 82
+  .byte 76, 116, 111, 45, 180, 222, 136, 68
+  .byte 146, 127, 35, 135, 29, 11, 221, 144
+  .byte 243, 216, 223, 34, 94, 109, 17, 219
+  .byte 212, 181, 181, 75, 91, 115, 117, 30
+  .byte 187, 34, 228, 164, 111, 112, 131, 79
+  .byte 195, 54, 244, 0, 241, 159, 134, 149
+  .byte 106, 67, 194, 17, 195, 234, 12, 67
+  .byte 118, 252, 50, 151, 223, 102, 170, 50
+  .byte 127, 124, 251, 59, 91, 254, 183, 221
+  .byte 204, 215, 12, 204, 72, 217, 65, 31
+  .byte 149, 198, 220, 48, 103, 138, 245, 216
+  .byte 135, 54, 166, 78, 132, 12, 49, 189
+  .byte 232, 135, 48, 145, 71, 43, 208, 194
+  .byte 14, 245, 66, 200, 251, 119, 14, 192
+  .balign 16
+vec_index_28:
+  .byte 228, 228, 42, 34
+  .balign 16
+vec_index_29:
+  .byte 56, 98, 6, 124
+  .balign 16
+vec_index_30:
+  .word 1782, 1590, 2492, 3114, 2454, 186, 2184, 1562
+  .balign 16
+vec_index_31:
+  .half 1236, 810, 324, 3522, 3890, 1434, 1786, 3838
+  .balign 16
+vec_index_32:
+  .word 1622, 3224, 1254, 1468, 1900, 666, 3234, 334
+  .word 1426, 2622, 38, 3720, 1330, 312, 3460, 1818
+  .balign 16
+vec_index_33:
+  .half 2760, 194, 640, 3870, 3434, 1326, 3526, 1312
+  .half 1408, 2188, 3382, 3942, 2338, 2844, 3740, 3256
+  .balign 16
+vec_index_34:
+  .half 664, 448, 1140, 3848, 1442, 744, 66, 532
+  .half 196, 1502, 2282, 1590, 3772, 3294, 2222, 2162
+  .half 3148, 862, 3238, 3794, 1976, 582, 2560, 1100
+  .half 216, 3100, 460, 2378, 2826, 138, 3596, 2598
+  .balign 16
+vec_index_35:
+  .byte 206, 62, 8, 4, 208, 178, 88, 206
+  .byte 20, 72, 146, 210, 84, 240, 150, 130
+  .byte 16, 206, 210, 74, 164, 86, 232, 200
+  .byte 64, 40, 200, 132, 200, 250, 16, 148
+  .balign 16
+vec_index_36:
+  .byte 246, 182, 64, 208, 174, 218, 224, 56
+  .byte 128, 26, 150, 162, 100, 106, 116, 122
+  .byte 192, 176, 130, 0, 250, 70, 218, 246
+  .byte 46, 140, 50, 112, 54, 218, 206, 72
+  .byte 58, 224, 110, 82, 110, 138, 186, 166
+  .byte 176, 128, 76, 14, 112, 130, 246, 8
+  .byte 174, 8, 88, 102, 132, 116, 36, 218
+  .byte 188, 188, 96, 54, 2, 200, 172, 168
+  .balign 16
+vec_index_37:
+  .half 3582, 1826, 3866, 2834, 2316, 238, 868, 440
+  .half 1400, 1844, 3598, 2406, 3466, 3582, 36, 556
+  .half 3250, 1250, 1700, 3884, 3224, 4044, 808, 3358
+  .half 1350, 4036, 1760, 2528, 296, 2446, 2400, 1136
+  .half 2056, 2488, 3898, 1092, 3574, 2730, 2630, 1726
+  .half 2276, 324, 2544, 2412, 4072, 2448, 2164, 1308
+  .half 2372, 2154, 2736, 1220, 2120, 3172, 3620, 4054
+  .half 1380, 3142, 324, 758, 1684, 2596, 418, 2502
+  .balign 16
+vec_index_38:
+  .word 20, 20, 2784, 792
+  .balign 16
+vec_index_39:
+  .byte 212, 88, 24, 200
+  .balign 16
+vec_index_40:
+  .half 660, 1316, 2760, 660, 3516, 3128, 1008, 3080
+  .balign 16
+vec_index_41:
+  .byte 224, 84, 192, 244, 92, 16, 100, 124
+  .balign 16
+vec_index_42:
+  .half 3744, 1644, 3908, 2308, 1704, 1040, 1804, 2312
+  .half 864, 720, 1856, 3476, 1752, 2460, 4032, 504
+  .balign 16
+vec_index_43:
+  .half 1996, 860, 1380, 416, 3128, 1332, 140, 4060
+  .half 3972, 3020, 3492, 232, 3568, 3188, 1944, 64
+  .balign 16
+vec_index_44:
+  .byte 152, 112, 168, 168, 108, 20, 24, 8
+  .byte 92, 152, 164, 16, 136, 136, 32, 124
+  .byte 4, 64, 208, 176, 136, 252, 16, 196
+  .byte 56, 156, 212, 124, 116, 220, 132, 4
+  .balign 16
+vec_index_45:
+  .half 1588, 1060, 1120, 952, 1040, 272, 2276, 2236
+  .half 2884, 60, 1188, 68, 520, 3736, 3544, 3256
+  .half 2532, 1092, 3208, 3488, 2948, 3668, 2864, 2392
+  .half 3892, 1520, 2200, 64, 2548, 1880, 432, 4088
+  .balign 16
+vec_index_46:
+  .byte 158, 29, 56, 136, 57, 92, 231, 126
+  .byte 239, 220, 27, 72, 252, 184, 149, 192
+  .balign 16
+vec_index_47:
+  .byte 21, 31, 234, 21, 161, 159, 153, 199
+  .byte 157, 197, 247, 150, 61, 5, 54, 217
+  .balign 16
+vec_index_48:
+  .half 398, 3670, 3164, 678, 2123, 1996, 3336, 1773
+  .half 454, 3792, 235, 1469, 2648, 1303, 1258, 147
+  .balign 16
+vec_index_49:
+  .byte 56, 169, 51, 104, 162, 81, 82, 169
+  .byte 41, 106, 150, 33, 251, 236, 227, 197
+  .balign 16
+vec_index_50:
+  .word 2212, 776, 660, 2460, 1900, 3086, 2438, 1111
+  .word 2468, 1141, 2438, 987, 2452, 822, 1709, 3604
+  .balign 16
+vec_index_51:
+  .half 321, 1667, 2126, 1067, 886, 3400, 1638, 2683
+  .half 844, 42, 1829, 1625, 3147, 1596, 2482, 2531
+  .balign 16
+vec_index_52:
+  .word 3819, 3500, 468, 1584, 1235, 3921, 1119, 239
+  .word 2741, 3452, 3118, 2095, 1965, 1132, 213, 2013
+  .balign 16
+vec_index_53:
+  .half 300, 3826, 4059, 366, 3169, 868, 2409, 3386
+  .half 3795, 880, 3500, 3362, 218, 2150, 506, 2386
+  .balign 16
+vec_index_54:
+  .byte 128, 218, 240, 24, 150, 252, 176, 252
+  .byte 66, 228, 74, 242, 76, 118, 170, 34
+  .balign 16
+vec_index_55:
+  .byte 248, 196, 160, 64, 144, 68, 68, 72
+  .balign 16
+vec_index_56:
+  .word 928, 3704, 4024, 1880, 2592, 912, 928, 1236
+  .balign 16
+vec_index_57:
+  .byte 166, 100, 23, 206, 136, 164, 55, 67
+  .byte 104, 191, 240, 166, 22, 28, 234, 68
+  .balign 16
+vec_index_58:
+  .word 3471, 1936, 2876, 3815, 2714, 3610, 94, 1185
+  .word 1969, 810, 1845, 2233, 2991, 1834, 1510, 3643
+  .balign 16
+vec_index_59:
+  .byte 10, 33, 85, 171, 98, 142, 205, 211
+  .byte 18, 154, 199, 115, 78, 83, 52, 253
+  .balign 16
+vec_index_60:
+  .word 1463, 3122, 16, 1493, 137, 2170, 2997, 1788
+  .word 3333, 1550, 1994, 3425, 1662, 3402, 3108, 353
+  .balign 16
+vec_index_61:
+  .half 1324, 44, 2888, 1324, 3764, 1116, 4092, 3140
+  .balign 16
+vec_index_62:
+  .word 2916, 2824, 2844, 1780, 1092, 1976, 3392, 516
+  .balign 16
+vec_index_63:
+  .byte 144, 32, 112, 144
+  .balign 16
+vec_index_64:
+  .byte 131, 75, 59, 101
+  .balign 16
+vec_index_65:
+  .byte 160, 252, 242, 10, 196, 194, 120, 72
+  .byte 160, 212, 196, 114, 4, 160, 208, 198
+  .byte 110, 66, 222, 90, 56, 56, 152, 88
+  .byte 180, 240, 254, 82, 136, 122, 134, 36
+  .byte 166, 124, 112, 134, 82, 66, 28, 236
+  .byte 182, 66, 126, 154, 20, 216, 228, 252
+  .byte 26, 88, 192, 254, 160, 156, 142, 80
+  .byte 182, 188, 46, 218, 124, 186, 48, 180
+  .balign 16
+vec_index_66:
+  .word 2104, 2534, 3360, 2410, 2446, 1632, 2924, 1066
+  .word 1760, 852, 3530, 1774, 2146, 1938, 1080, 556
+  .balign 16
+vec_index_67:
+  .byte 239, 123, 106, 98, 67, 31, 141, 7
+  .byte 226, 229, 89, 106, 148, 154, 74, 43
+  .byte 94, 46, 85, 87, 208, 86, 109, 215
+  .byte 129, 173, 78, 118, 212, 168, 5, 118
+  .byte 87, 149, 29, 57, 115, 15, 218, 2
+  .byte 17, 89, 9, 225, 216, 75, 186, 205
+  .byte 115, 253, 143, 62, 147, 12, 150, 31
+  .byte 146, 28, 47, 189, 182, 58, 230, 140
+  .byte 17, 28, 139, 173, 178, 125, 143, 250
+  .byte 135, 34, 117, 209, 194, 240, 83, 211
+  .byte 234, 222, 113, 233, 41, 202, 194, 96
+  .byte 102, 68, 19, 73, 233, 179, 180, 48
+  .byte 129, 123, 163, 158, 9, 130, 222, 232
+  .byte 135, 174, 42, 6, 137, 217, 79, 118
+  .byte 190, 197, 2, 120, 89, 113, 61, 98
+  .byte 48, 98, 118, 21, 211, 175, 73, 6
+  .balign 16
+vec_index_68:
+  .half 4004, 2714, 1900, 2886, 308, 456, 962, 1504
+  .half 4070, 3726, 764, 3326, 500, 1228, 592, 2488
+  .half 90, 3758, 1986, 1890, 1768, 1068, 3324, 1082
+  .half 1220, 1282, 2898, 458, 4004, 240, 4064, 3702
+  .balign 16
+vec_index_69:
+  .byte 147, 201, 129, 219, 220, 93, 176, 195
+  .balign 16
+vec_index_70:
+  .half 2380, 3721, 367, 1272, 1563, 1704, 2380, 1750
+  .balign 16
+vec_index_71:
+  .byte 224, 0, 68, 148, 140, 152, 28, 240
+  .byte 240, 28, 76, 0, 224, 208, 16, 124
+  .balign 16
+vec_index_72:
+  .half 1744, 3512, 1748, 3704, 404, 1056, 2212, 276
+  .half 792, 3244, 780, 392, 4052, 4012, 1224, 912
+  .balign 16
+vec_index_73:
+  .half 2960, 876, 3680, 812, 2644, 540, 3656, 3556
+  .half 712, 916, 3832, 3868, 2100, 3120, 3808, 3872
+  .balign 16
+vec_index_74:
+  .word 324, 220, 4, 3692, 1432, 3704, 2476, 3328
+  .word 632, 1672, 3496, 2604, 4028, 3516, 3204, 252
+  .balign 16
+vec_index_75:
+  .half 1752, 888, 1280, 2064, 988, 1656, 360, 1124
+  .half 3712, 940, 2024, 1452, 3420, 3452, 1356, 324
+  .balign 16
+vec_index_76:
+  .byte 104, 160, 116, 132, 176, 200, 160, 24
+  .byte 232, 100, 56, 236, 76, 196, 192, 104
+  .balign 16
+vec_index_77:
+  .word 3932, 112, 2398, 2174
+  .balign 16
+vec_index_78:
+  .byte 38, 38, 122, 58, 156, 4, 66, 206
+  .balign 16
+vec_index_79:
+  .byte 126, 206, 234, 134, 92, 58, 22, 126
+  .balign 16
+vec_index_80:
+  .half 1828, 1136, 2712, 1960, 2156, 2712, 292, 3152
+  .half 2372, 140, 3832, 208, 3480, 128, 892, 1416
+  .balign 16
+vec_index_81:
+  .word 2492, 2492, 1612, 2872, 2640, 2192, 3332, 732
+  .word 3088, 1560, 3676, 1612, 1772, 2664, 3924, 3596
+  .balign 16
+vec_index_82:
+  .byte 20, 236, 232, 148, 204, 204, 168, 128
+  .byte 248, 40, 8, 76, 20, 32, 184, 24
+  .balign 16
+vec_index_83:
+  .half 2734, 823, 3629, 701, 100, 1582, 2947, 3599
+  .half 937, 1546, 140, 201, 855, 2496, 175, 3414
+  .half 1412, 2143, 1441, 382, 188, 1548, 1540, 1416
+  .half 990, 2944, 394, 2528, 905, 1371, 1772, 2734
+  .half 413, 1913, 1405, 3455, 1917, 1156, 40, 3827
+  .half 4029, 258, 1208, 4083, 2088, 3804, 2915, 2770
+  .half 3794, 3411, 1934, 3057, 3817, 3927, 4048, 53
+  .half 1537, 2723, 1569, 819, 2743, 3818, 368, 1528
+  .balign 16
+vec_index_84:
+  .half 1358, 1568, 1675, 1691, 259, 3396, 1540, 3764
+  .half 3361, 2711, 236, 2586, 1467, 1033, 1895, 3427
+  .half 3989, 1418, 968, 1020, 803, 131, 3817, 1460
+  .half 684, 722, 1145, 105, 3343, 2277, 1560, 2828
+  .half 3593, 4005, 3797, 4045, 3830, 2143, 837, 2757
+  .half 2788, 520, 3740, 3176, 2296, 3230, 2716, 557
+  .half 2476, 1121, 2126, 163, 1202, 1477, 1534, 3133
+  .half 1022, 2027, 3307, 1399, 2391, 2834, 1051, 3260
+  .balign 16
+vec_index_85:
+  .byte 248, 150, 35, 98, 63, 94, 2, 164
+  .byte 67, 75, 26, 100, 86, 114, 77, 114
+  .byte 124, 127, 146, 216, 119, 76, 193, 64
+  .byte 89, 197, 196, 79, 59, 65, 98, 85
+  .byte 247, 118, 240, 33, 165, 30, 254, 64
+  .byte 228, 73, 203, 200, 57, 15, 84, 99
+  .byte 127, 136, 194, 142, 21, 18, 246, 228
+  .byte 41, 221, 67, 222, 108, 9, 0, 137
+  .byte 11, 121, 77, 104, 241, 136, 81, 98
+  .byte 141, 190, 199, 8, 192, 36, 222, 151
+  .byte 0, 153, 60, 100, 242, 63, 183, 113
+  .byte 84, 4, 197, 192, 23, 81, 78, 129
+  .byte 245, 201, 69, 50, 184, 228, 125, 143
+  .byte 95, 85, 229, 227, 99, 202, 35, 98
+  .byte 219, 95, 224, 26, 38, 24, 78, 73
+  .byte 221, 97, 200, 50, 164, 223, 196, 145
+  .balign 16
+vec_index_86:
+  .byte 185, 191, 155, 135, 99, 181, 59, 181
+  .byte 84, 75, 141, 89, 134, 125, 114, 238
+  .byte 105, 128, 138, 251, 161, 87, 188, 158
+  .byte 2, 6, 195, 209, 145, 181, 74, 65
+  .byte 59, 43, 45, 53, 92, 114, 184, 28
+  .byte 112, 189, 210, 212, 129, 224, 199, 6
+  .byte 176, 235, 197, 36, 183, 54, 179, 228
+  .byte 144, 59, 216, 147, 246, 221, 235, 73
+  .byte 96, 191, 96, 204, 71, 163, 16, 86
+  .byte 54, 39, 107, 185, 248, 160, 240, 215
+  .byte 88, 169, 124, 16, 150, 43, 12, 17
+  .byte 2, 228, 112, 163, 161, 164, 49, 67
+  .byte 147, 135, 39, 205, 162, 240, 164, 89
+  .byte 159, 21, 144, 216, 8, 108, 70, 49
+  .byte 232, 134, 171, 50, 53, 182, 215, 227
+  .byte 221, 197, 18, 173, 3, 58, 97, 198
+  .balign 16
+vec_index_87:
+  .byte 170, 228, 166, 4, 232, 18, 28, 206
+  .byte 54, 216, 50, 178, 196, 220, 52, 74
+  .byte 152, 196, 114, 194, 230, 194, 242, 210
+  .byte 84, 62, 26, 112, 62, 30, 244, 188
+  .byte 86, 116, 248, 28, 212, 238, 190, 142
+  .byte 88, 106, 254, 112, 236, 174, 108, 62
+  .byte 90, 88, 26, 48, 222, 54, 96, 206
+  .byte 112, 206, 38, 222, 190, 224, 228, 214
+  .balign 16
+vec_index_88:
+  .byte 50, 70, 151, 102
   .balign 16

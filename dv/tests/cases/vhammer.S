@@ -4,9 +4,10 @@
 // strided load of the hart's four hammered words and a strided store of eight
 // words of its own in bank 5. Hart 0 also runs vlse32.v over its eight vector
 // words followed by a load from bank 20, and hart 1 an indexed store of 32
-// words into bank 5 followed by amoadd.w.aqrl on the counter. Both report
-// their worst time from the vector instruction to the scalar result, and
-// hart 1 also from the AMO alone, through the testbench.
+// words into bank 5 followed by an unrelated load from bank 20 and
+// amoadd.w.aqrl on the counter. Both report their worst time from the vector
+// instruction to the scalar result, and hart 1 also from the load alone and
+// from the AMO alone, through the testbench.
 #define BANK5 (WINDOW_BASE + 0x14)
 #define COUNTER (BANK5 + 128 * 1000)
 #define VECTOR_ROWS (BANK5 + 128 * 256)
@@ -43,6 +44,7 @@ main:
     li s8, 128
     li s9, 0                  // worst vector-to-result time
     li s10, 0                 // worst AMO time (hart 1)
+    li s11, 0                 // worst load time behind the indexed store (hart 1)
     la t0, scatter_index
     li t1, 32
     vsetvli x0, t1, e32, m8, tu, mu
@@ -101,6 +103,16 @@ main:
     rdcycle t3
     vsuxei32.v v16, (t1), v24
     rdcycle t5
+    li t1, OTHER
+    lw t2, 0(t1)
+    add t2, t2, x0
+    rdcycle t6
+    bnez t2, fail
+    sub t6, t6, t5
+    bgeu s11, t6, 7f
+    mv s11, t6
+7:
+    rdcycle t5
     amoadd.w.aqrl t2, s3, (s1)
     add t2, t2, x0
     rdcycle t4
@@ -127,6 +139,10 @@ main:
     li a0, ACT_REPORT
     li a1, 3
     mv a2, s10
+    call tb_request
+    li a0, ACT_REPORT
+    li a1, 4
+    mv a2, s11
     call tb_request
 8:
     li a0, 0

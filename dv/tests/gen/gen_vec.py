@@ -281,13 +281,51 @@ class Generator:
             return base
         return None
 
-    def memory(self):
-        load = self.rnd.random() < 0.55
-        form = self.rnd.choices(list(MEM_FORMS), list(MEM_FORMS.values()))[0]
-        if form == "ff":
-            load = True
+    def memory_sweep(self):
+        """Every form once, loads and stores, masked and unmasked, each at a
+        random vtype that allows it."""
+        sweep = []
+        for load in (True, False):
+            for masked in (False, True):
+                sweep += [(load, "unit", masked, None), (load, "strided", masked, None)]
+                sweep += [(load, "indexed", masked, order) for order in "uo"]
+                sweep += [(load, "segment", masked, variant)
+                          for variant in ("unit", "strided", "u", "o")]
+                if load:
+                    sweep += [(load, "ff", masked, variant) for variant in ("unit", "segment")]
+            sweep += [(load, "mask", False, None), (load, "whole", False, None)]
+        for load, form, masked, variant in sweep:
+            for _ in range(20):
+                self.random_vtype()
+                if masked:
+                    self.mask_refresh()
+                if self.memory(load, form, masked, variant):
+                    break
+        # the main forms at every SEW and LMUL
+        for sew, lmul in COMBOS:
+            self.set_vtype(sew, lmul)
+            for load, form, variant in [(True, "unit", None), (False, "unit", None),
+                                        (True, "strided", None), (False, "strided", None),
+                                        (True, "indexed", "u"), (False, "indexed", "o"),
+                                        (True, "segment", "unit"), (False, "segment", "strided"),
+                                        (True, "ff", "unit"), (True, "mask", None)]:
+                self.memory(load, form, form != "mask" and self.rnd.random() < 0.3, variant)
+
+    def memory(self, load=None, form=None, masked=None, variant=None):
+        """One vector load or store; False when the vtype does not allow the form."""
+        if form is None:
+            load = self.rnd.random() < 0.55
+            form = self.rnd.choices(list(MEM_FORMS), list(MEM_FORMS.values()))[0]
+            if form == "ff":
+                load = True
+            masked = self.rnd.random() < 0.3 and form not in ("mask", "whole")
+            if form == "segment":
+                variant = self.rnd.choice(["unit", "strided", "u", "o"])
+            elif form == "indexed":
+                variant = self.rnd.choice("uo")
+            elif form == "ff":
+                variant = "segment" if self.rnd.random() < 0.3 else "unit"
         top = vlmax(self.sew, self.lmul)
-        masked = self.rnd.random() < 0.3 and form not in ("mask", "whole")
         suffix = ", v0.t" if masked else ""
         if form == "mask":
             d = self.rnd.randrange(32)
@@ -295,7 +333,7 @@ class Generator:
             reg = self.base_reg(start)
             self.emit("%s v%d, (x%d)" % ("vlm.v" if load else "vsm.v", d, reg))
             self.after_access(start, start + (top + 7) // 8)
-            return
+            return True
         if form == "whole":
             nr = self.rnd.choice([1, 2, 4, 8])
             eew = self.rnd.choice([8, 16, 32])
@@ -307,22 +345,20 @@ class Generator:
             else:
                 self.emit("vs%dr.v v%d, (x%d)" % (nr, d, reg))
             self.after_access(start, start + 16 * nr)
-            return
-        if form == "indexed" or (form == "segment" and self.rnd.random() < 0.35):
-            self.indexed(load, form == "segment", masked, suffix, top)
-            return
-        nf = self.rnd.randrange(2, 9) if form == "segment" or (form == "ff" and
-                                                                self.rnd.random() < 0.3) else 1
-        strided = form == "strided" or (form == "segment" and self.rnd.random() < 0.5)
+            return True
+        if variant in ("u", "o"):
+            return self.indexed(load, form == "segment", masked, suffix, top, variant)
+        nf = self.rnd.randrange(2, 9) if "segment" in (form, variant) else 1
+        strided = form == "strided" or variant == "strided"
         choices = [e for e in (8, 16, 32) if self.data_emul(e) and self.data_emul(e) * nf <= 8]
         if not choices:
-            return
+            return False
         eew = self.rnd.choice(choices)
         regs = self.data_emul(eew)
         size = eew // 8
         d = self.data_group(regs, nf, masked)
         if d is None:
-            return
+            return False
         stride = nf * size
         if strided:
             bound = (AREA_SIZE - nf * size) // max(1, top - 1) // size
@@ -332,7 +368,7 @@ class Generator:
         offsets = [i * stride + f * size for i in (0, top - 1) for f in range(nf)]
         start = self.place(offsets, size)
         if start is None:
-            return
+            return False
         reg = self.base_reg(start)
         name = ("vl" if load else "vs") + ("s" if strided else "")
         name += ("seg%de%d" % (nf, eew)) if nf > 1 else ("e%d" % eew)
@@ -344,13 +380,14 @@ class Generator:
         else:
             self.emit("%s v%d, (x%d)%s" % (name, d, reg, suffix))
         self.after_access(start + min(offsets), start + max(offsets) + size)
+        return True
 
-    def indexed(self, load, segment, masked, suffix, top):
+    def indexed(self, load, segment, masked, suffix, top, order):
         regs = max(1, self.lmul[0] // self.lmul[1])
         size = self.sew // 8
         nf = self.rnd.randrange(2, 9) if segment else 1
         if regs * nf > 8:
-            return
+            return False
         choices = [e for e in (8, 16, 32) if self.data_emul(e)]
         index_eew = self.rnd.choice(choices)
         index_regs = self.data_emul(index_eew)
@@ -360,7 +397,7 @@ class Generator:
             if d is not None and not (masked and i == 0):
                 break
         else:
-            return
+            return False
         reach = min(AREA_SIZE, 1 << index_eew) - nf * size
         start = self.place([0], reach + nf * size) if reach < AREA_SIZE - nf * size else 0
         offsets = [size * self.rnd.randrange(reach // size + 1) for _ in range(top)]
@@ -383,11 +420,11 @@ class Generator:
         self.emit("vsetvl x0, x%d, x%d" % (count, vtype))
 
         reg = self.base_reg(start)
-        order = self.rnd.choice("uo")
         name = ("vl" if load else "vs") + order + "x"
         name += ("seg%dei%d.v" % (nf, index_eew)) if nf > 1 else ("ei%d.v" % index_eew)
         self.emit("%s v%d, (x%d), v%d%s" % (name, d, reg, i, suffix))
         self.after_access(start + min(offsets), start + max(offsets) + nf * size)
+        return True
 
     def after_access(self, low, high):
         # a scalar access to a word the vector access may have touched
@@ -436,6 +473,8 @@ class Generator:
         for r in FREE:
             self.li(r, self.value())
         self.fill()
+        if self.mem:
+            self.memory_sweep()
         self.random_vtype()
         for _ in range(self.length):
             p = self.rnd.random()
