@@ -292,8 +292,9 @@ logs one, and otherwise its elements only update the reference copy of the regis
      - Hart 0 runs ``vse32.v v8,(a0); lw t0,0(a1)``,
        ``vsoxei32.v v8,(a0),v4; vmv.v.i v4,0; lw t0,0(a1)``, ``vle32.v v16,(a0); sw t1,0(a1)``
        and ``vle32.v v16,(a0); amoadd.w t2,t1,(a1)`` with a1 inside and outside the access
-       (for the indexed store, a1 = a0 overlaps only the zeroed indices), while harts 1 to 15
-       keep banks 8 to 15 busy
+       (for the indexed store, a1 = a0 overlaps only the zeroed indices), then ``vse32.v v8``
+       followed by ``vmv.v.i v8,0`` and ``vle32.v v8`` followed by ``vadd.vv v8``, while harts
+       1 to 15 keep banks 8 to 15 busy
      - Spike commit logs
    * - vrelease
      - Hart 0 writes a buffer in bank 5 with vsse32.v and releases it with amoswap.w.rl, six
@@ -455,8 +456,6 @@ the table of vector load and store tests above.
    * - As above with ``vsuxei32.v`` (32 elements, all in the hammered bank) followed by an
        unrelated scalar load
      - The load completes within 40 cycles
-   * - ``vse32.v v8`` then ``vmv.v.i v8,0``; ``vle32.v v8`` then ``vadd.vv v8``
-     - Memory and v8 match Spike
 
 Known limits
 ------------

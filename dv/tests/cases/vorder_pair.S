@@ -7,7 +7,8 @@
 //   vsoxei32.v v8,(a0),v4; vmv.v.i v4,0; lw t0,0(a1)
 //   vle32.v v16,(a0); sw t1,0(a1)
 //   vle32.v v16,(a0); amoadd.w t2,t1,(a1)
-// Spike gives every loaded value and vector register.
+// and then vse32.v v8 followed by vmv.v.i v8,0, and vle32.v v8 followed by
+// vadd.vv v8. Spike gives every loaded value and vector register.
 #define BUFFER (WINDOW_BASE + 0x10020)
 #define BUSY (WINDOW_BASE + 0x20020)
 #define BUSY_ROUNDS 400
@@ -94,6 +95,17 @@ main:
     vadd.vv v20, v16, v20
     addi s7, s7, 4
     bne s7, s8, 6b
+
+    // VECTOR STORE THEN OVERWRITE, VECTOR LOAD THEN USE
+    li s7, 4
+9:
+    vadd.vi v8, v8, 3
+    vse32.v v8, (s0)
+    vmv.v.i v8, 0
+    vle32.v v8, (s0)
+    vadd.vv v8, v8, v8
+    addi s7, s7, -1
+    bnez s7, 9b
 
     // READBACK
     li t1, BUFFER
