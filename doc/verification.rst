@@ -255,7 +255,7 @@ logs one, and otherwise its elements only update the reference copy of the regis
      - What it checks
      - Expected values from
    * - vec_mem
-     - Every hart runs a program of ``gen_vec.py --top --mem`` (seed 1, 400 items) in a 4 KiB
+     - Every hart runs a program of ``gen_vec.py --top --mem`` (seed 1, 400 items) in a 2 KiB
        data area of its own. The forms are unit-stride, strided (zero, negative and 128-byte
        strides included), ordered and unordered indexed with 8, 16 and 32-bit indices, segment
        loads and stores with 2 to 8 fields in all three forms, vlm.v and vsm.v, whole-register

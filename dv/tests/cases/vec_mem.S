@@ -9,18 +9,23 @@ main:
   li t0, 0x200
   csrs mstatus, t0
   li x8, 0x10040000
-  slli x9, a0, 12
+  slli x9, a0, 11
   add x8, x8, x9
   mv x5, x8
-  li x6, 1024
+  li x6, 128
   li x7, 0x2545f491
   add x7, x7, a0
-  li x9, 1664525
+  li x9, 0x9e3779b9
 1:
-  mul x7, x7, x9
-  addi x7, x7, 0x3b9
+  add x7, x7, x9
   sw x7, 0(x5)
-  addi x5, x5, 4
+  add x7, x7, x9
+  sw x7, 4(x5)
+  add x7, x7, x9
+  sw x7, 8(x5)
+  add x7, x7, x9
+  sw x7, 12(x5)
+  addi x5, x5, 16
   addi x6, x6, -1
   bnez x6, 1b
   li x10, 0xffffffff
@@ -317,1089 +322,913 @@ main:
   li x28, 0x8a0f4283
   vmerge.vxm v13, v21, x28, v0
   vsetvli x18, x0, e32, m2, ta, mu
-  li x9, 4040
-  add x28, x8, x9
+  addi x28, x8, 1888
   vle32.v v12, (x28)
   li x10, 0x1c
   li x22, 0x49
   vsetvl x30, x10, x22
-  addi x12, x8, 1760
-  li x30, 0x8c
-  vlse32.v v24, (x12), x30
-  vsetivli x15, 31, e8, m2, tu, ma
-  csrr x11, vl
-  csrr x15, vtype
-  vsetvli x0, x11, e8, m2, tu, mu
+  addi x29, x8, 136
+  li x17, 0x44
+  vlse32.v v24, (x29), x17
+  vsetivli x15, 31, e16, m8, tu, ma
+  csrr x22, vl
+  csrr x17, vtype
+  vsetvli x0, x22, e8, m4, tu, mu
   la x9, vec_index_0
   vle8.v v0, (x9)
-  vsetvl x0, x11, x15
-  li x9, 2048
-  add x19, x8, x9
-  vluxei8.v v22, (x19), v0
-  vsetvli x15, x0, e32, m1, ta, ma
-  csrr x22, vl
-  csrr x20, vtype
-  vsetvli x0, x22, e16, mf2, tu, mu
+  vsetvl x0, x22, x17
+  addi x13, x8, 1024
+  vluxei8.v v16, (x13), v0
+  vsetivli x13, 8, e32, m1, tu, mu
+  csrr x18, vl
+  csrr x13, vtype
+  vsetvli x0, x18, e8, mf4, tu, mu
   la x9, vec_index_1
-  vle16.v v16, (x9)
-  vsetvl x0, x22, x20
-  addi x23, x8, 0
-  vloxei16.v v21, (x23), v16
-  vsetivli x14, 31, e8, m2, tu, mu
-  li x17, 0xffffffff
-  li x13, 0x2
-  vsetvl x22, x17, x13
-  vsetivli x13, 31, e8, m2, tu, mu
-  li x9, 3315
-  add x10, x8, x9
-  vlseg3e8.v v2, (x10)
-  li x13, 0x20
-  vsetvli x15, x13, e8, m2, ta, ma
-  li x9, 4093
-  add x15, x8, x9
-  li x18, 0xffffff7c
-  vlsseg3e8.v v14, (x15), x18
-  sw x28, 1160(x8)
-  li x12, 0x1
-  li x11, 0xc1
-  vsetvl x0, x12, x11
-  csrr x30, vl
-  csrr x14, vtype
-  vsetvli x0, x30, e8, m2, tu, mu
-  la x9, vec_index_2
-  vle8.v v30, (x9)
-  vsetvl x0, x30, x14
-  li x9, 3072
-  add x11, x8, x9
-  vluxseg2ei8.v v20, (x11), v30
-  li x18, 0x0
-  vsetvli x14, x18, e32, m2, ta, mu
-  li x17, 0x10
-  vsetvli x0, x17, e32, m4, ta, ma
-  vsetvli x21, x0, e8, mf4, tu, ma
-  csrr x12, vl
-  csrr x18, vtype
-  vsetvli x0, x12, e16, mf2, tu, mu
-  la x9, vec_index_3
-  vle16.v v12, (x9)
-  vsetvl x0, x12, x18
+  vle8.v v2, (x9)
+  vsetvl x0, x18, x13
   addi x15, x8, 0
-  vloxseg6ei16.v v4, (x15), v12
-  li x29, 0x0
-  vsetvli x30, x29, e8, m1, tu, ma
-  addi x20, x8, 404
-  vle32ff.v v20, (x20)
-  lw x28, 408(x8)
-  li x12, 0x1
-  li x19, 0x53
-  vsetvl x20, x12, x19
-  li x9, 3000
-  add x18, x8, x9
-  vlseg2e16ff.v v0, (x18)
-  vsetivli x17, 1, e8, m1, ta, mu
-  li x30, 0x56b2a3e4
-  vmv.s.x v0, x30
-  addi x14, x8, 428
-  vle16.v v30, (x14), v0.t
-  vsetvli x20, x0, e16, m1, tu, ma
-  li x13, 0x1
-  vmsltu.vx v0, v20, x13
-  addi x20, x8, 1116
-  li x31, 0x44
-  vlse16.v v19, (x20), x31, v0.t
-  li x18, 0x11
-  vsetvli x28, x18, e16, m2, tu, ma
-  li x29, 0xbddbf0ca
-  vmv.s.x v0, x29
-  csrr x15, vl
-  csrr x23, vtype
-  vsetvli x0, x15, e8, m1, tu, mu
-  la x9, vec_index_4
-  vle8.v v3, (x9)
-  vsetvl x0, x15, x23
-  addi x11, x8, 256
-  vluxei8.v v8, (x11), v3, v0.t
+  vloxei8.v v3, (x15), v2
+  sw x17, 116(x8)
+  li x16, 0x8
+  li x28, 0x8
+  vsetvl x22, x16, x28
+  addi x13, x8, 1016
+  vlseg7e16.v v21, (x13)
+  li x19, 0x9
+  vsetvli x0, x19, e8, mf2, tu, mu
+  addi x22, x8, 30
+  li x14, 0x0
+  vlsseg3e16.v v10, (x22), x14
+  li x10, 0x1
+  vsetvli x19, x10, e16, m2, ta, ma
+  csrr x28, vl
+  csrr x22, vtype
+  vsetvli x0, x28, e32, m4, tu, mu
+  la x9, vec_index_2
+  vle32.v v0, (x9)
+  vsetvl x0, x28, x22
+  addi x20, x8, 0
+  vluxseg2ei32.v v8, (x20), v0
+  li x30, 0x41
+  vsetvli x31, x30, e8, m4, tu, mu
+  csrr x11, vl
+  csrr x18, vtype
+  vsetvli x0, x11, e16, m8, tu, mu
+  la x9, vec_index_3
+  vle16.v v24, (x9)
+  vsetvl x0, x11, x18
+  addi x20, x8, 0
+  vloxseg2ei16.v v12, (x20), v24
+  li x30, 0x80
+  li x16, 0x82
+  vsetvl x0, x30, x16
+  addi x22, x8, 1042
+  vle16ff.v v16, (x22)
+  li x30, 0x39
+  li x10, 0xa
+  vsetvl x0, x30, x10
+  li x21, 0x63
+  vsetvli x23, x21, e8, m4, tu, ma
+  li x18, 0x40
+  vsetvli x21, x18, e16, m4, tu, ma
+  addi x20, x8, 304
+  vlseg4e8ff.v v6, (x20)
+  vsetivli x21, 31, e8, m8, tu, ma
+  li x22, 0xec1b2724
+  vmv.s.x v0, x22
+  addi x30, x8, 99
+  vle8.v v8, (x30), v0.t
+  vsetivli x28, 17, e32, m4, tu, ma
+  li x20, 0x8
+  vmv.s.x v0, x20
+  addi x23, x8, 1628
+  li x11, 0xfffffffc
+  vlse32.v v8, (x23), x11, v0.t
   vsetivli x30, 1, e16, m2, tu, mu
   li x12, 0x37a6437b
   vmv.s.x v0, x12
   csrr x29, vl
   csrr x12, vtype
   vsetvli x0, x29, e8, m1, tu, mu
-  la x9, vec_index_5
+  la x9, vec_index_4
   vle8.v v27, (x9)
   vsetvl x0, x29, x12
-  li x9, 3840
-  add x22, x8, x9
-  vloxei8.v v22, (x22), v27, v0.t
+  addi x22, x8, 1792
+  vluxei8.v v22, (x22), v27, v0.t
   vsetvli x10, x0, e16, m2, ta, mu
   li x31, 0xff
   vmv.s.x v0, x31
-  li x9, 2152
-  add x23, x8, x9
-  vlseg7e8.v v18, (x23), v0.t
-  vsetvli x14, x0, e32, m4, ta, ma
-  li x31, 0x40b3d0c6
-  vmv.s.x v0, x31
-  addi x10, x8, 4
-  li x13, 0x110
-  vlsseg5e8.v v23, (x10), x13, v0.t
-  li x29, 0x10
-  vsetvli x21, x29, e32, m4, ta, ma
-  li x20, 0x7bd55800
-  vmsltu.vx v0, v24, x20
-  li x23, 0x4
-  vsetvli x0, x23, e8, mf4, ta, ma
-  li x18, 0xb0
-  vmsltu.vx v0, v21, x18
-  csrr x13, vl
-  csrr x18, vtype
-  vsetvli x0, x13, e16, mf2, tu, mu
-  la x9, vec_index_6
-  vle16.v v13, (x9)
-  vsetvl x0, x13, x18
-  addi x14, x8, 0
-  vluxseg8ei16.v v5, (x14), v13, v0.t
-  li x31, 0x10
-  li x16, 0x7
-  vsetvl x11, x31, x16
-  li x31, 0xf837
-  vmv.s.x v0, x31
-  csrr x11, vl
-  csrr x16, vtype
-  vsetvli x0, x11, e32, m2, tu, mu
-  la x9, vec_index_7
-  vle32.v v26, (x9)
-  vsetvl x0, x11, x16
-  addi x12, x8, 0
-  vloxseg7ei32.v v7, (x12), v26, v0.t
-  li x13, 0x1
-  li x14, 0xc7
-  vsetvl x29, x13, x14
-  li x22, 0x2ac899d7
+  csrr x12, vl
+  csrr x31, vtype
+  vsetvli x0, x12, e32, m4, tu, mu
+  la x9, vec_index_5
+  vle32.v v20, (x9)
+  vsetvl x0, x12, x31
+  addi x10, x8, 0
+  vloxei32.v v18, (x10), v20, v0.t
+  vsetivli x13, 16, e16, m1, ta, ma
+  li x29, 0x4a65e39
+  vmv.s.x v0, x29
+  addi x14, x8, 1756
+  vlseg8e16.v v23, (x14), v0.t
+  li x16, 0x40
+  li x29, 0xc2
+  vsetvl x29, x16, x29
+  li x22, 0x6
   vmv.s.x v0, x22
-  li x9, 3558
-  add x29, x8, x9
-  vle16ff.v v18, (x29), v0.t
-  vsetvli x18, x0, e32, m2, tu, ma
-  li x11, 0xc285df1a
-  vmv.s.x v0, x11
-  addi x17, x8, 1107
-  vlseg2e8ff.v v17, (x17), v0.t
-  vsetivli x0, 3, e8, m1, tu, ma
-  li x9, 3388
-  add x18, x8, x9
-  vlm.v v9, (x18)
-  li x9, 3388
-  add x9, x9, x8
-  sw x18, 0(x9)
-  li x28, 0x21
-  li x14, 0xc1
-  vsetvl x15, x28, x14
-  addi x16, x8, 1104
-  vl1re32.v v20, (x16)
-  li x12, 0x7
-  li x11, 0x48
-  vsetvl x17, x12, x11
-  li x9, 2804
-  add x13, x8, x9
-  vse32.v v10, (x13)
-  li x9, 2816
-  add x9, x9, x8
-  sw x30, 0(x9)
-  vsetivli x17, 4, e16, mf2, tu, mu
-  addi x10, x8, 1552
-  li x14, 0x80
-  vsse16.v v21, (x10), x14
-  li x19, 0x11
-  vsetvli x13, x19, e8, m1, ta, mu
-  csrr x18, vl
-  csrr x22, vtype
-  vsetvli x0, x18, e16, m2, tu, mu
+  li x22, 0xffffffff
+  vsetvli x13, x22, e32, m1, tu, ma
+  li x15, 0xf46e
+  vmv.s.x v0, x15
+  addi x31, x8, 1504
+  li x23, 0x6
+  vlsseg6e8.v v22, (x31), x23, v0.t
+  li x11, 0xffffffff
+  vsetvli x0, x11, e32, m1, ta, ma
+  li x16, 0x1f
+  vmv.s.x v0, x16
+  csrr x16, vl
+  csrr x15, vtype
+  vsetvli x0, x16, e32, m1, tu, mu
+  la x9, vec_index_6
+  vle32.v v31, (x9)
+  vsetvl x0, x16, x15
+  addi x30, x8, 0
+  vluxseg4ei32.v v25, (x30), v31, v0.t
+  sw x31, 1756(x8)
+  li x18, 0x1
+  li x11, 0x92
+  vsetvl x21, x18, x11
+  li x31, 0x7
+  vmv.s.x v0, x31
+  li x11, 0x4
+  vsetvli x31, x11, e32, m1, ta, mu
+  li x31, 0xf2242639
+  vmsltu.vx v0, v17, x31
+  csrr x15, vl
+  csrr x28, vtype
+  vsetvli x0, x15, e32, m1, tu, mu
+  la x9, vec_index_7
+  vle32.v v19, (x9)
+  vsetvl x0, x15, x28
+  addi x31, x8, 0
+  vloxseg5ei32.v v13, (x31), v19, v0.t
+  lw x20, 1216(x8)
+  li x18, 0x41
+  vsetvli x14, x18, e16, m8, ta, ma
+  li x17, 0x1
+  vmv.s.x v0, x17
+  addi x16, x8, 1153
+  vle8ff.v v12, (x16), v0.t
+  vsetivli x0, 0, e16, m8, ta, ma
+  li x17, 0x8000
+  vmsltu.vx v0, v16, x17
+  vsetvli x18, x0, e16, m4, ta, mu
+  li x14, 0x2
+  vmv.s.x v0, x14
+  addi x18, x8, 508
+  vlseg2e16ff.v v20, (x18), v0.t
+  li x17, 0x81
+  vsetvli x0, x17, e8, m8, tu, mu
+  addi x18, x8, 1344
+  vlm.v v6, (x18)
+  sw x13, 1352(x8)
+  li x31, 0xb
+  vsetvli x23, x31, e32, m8, ta, ma
+  addi x31, x8, 1152
+  vl8re16.v v8, (x31)
+  lw x15, 1180(x8)
+  li x18, 0x20
+  li x29, 0x41
+  vsetvl x30, x18, x29
+  addi x13, x8, 1451
+  vse8.v v24, (x13)
+  vsetvli x12, x0, e8, mf2, ta, mu
+  addi x21, x8, 2044
+  li x19, 0xfffffedc
+  vsse32.v v8, (x21), x19
+  sw x28, 1560(x8)
+  vsetvli x14, x0, e8, mf2, tu, ma
+  csrr x11, vl
+  csrr x10, vtype
+  vsetvli x0, x11, e16, m1, tu, mu
   la x9, vec_index_8
-  vle16.v v14, (x9)
-  vsetvl x0, x18, x22
-  addi x12, x8, 0
-  vsuxei16.v v17, (x12), v14
-  vsetvli x19, x0, e16, m4, ta, ma
-  csrr x22, vl
-  csrr x13, vtype
-  vsetvli x0, x22, e32, m8, tu, mu
+  vle16.v v6, (x9)
+  vsetvl x0, x11, x10
+  addi x11, x8, 0
+  vsuxei16.v v29, (x11), v6
+  li x17, 0xffffffff
+  vsetvli x0, x17, e16, m4, ta, ma
+  csrr x20, vl
+  csrr x17, vtype
+  vsetvli x0, x20, e32, m8, tu, mu
   la x9, vec_index_9
   vle32.v v8, (x9)
-  vsetvl x0, x22, x13
-  addi x14, x8, 0
-  vsoxei32.v v0, (x14), v8
-  li x9, 2892
-  add x9, x9, x8
-  lw x10, 0(x9)
-  li x18, 0x0
-  vsetvli x23, x18, e32, m8, ta, mu
-  li x9, 2481
-  add x28, x8, x9
-  vsseg4e8.v v24, (x28)
-  li x9, 2600
-  add x9, x9, x8
-  lw x11, 0(x9)
-  li x18, 0x10
-  vsetvli x31, x18, e32, m2, tu, mu
-  li x9, 2302
-  add x21, x8, x9
-  li x15, 0x10
-  vssseg8e16.v v15, (x21), x15
-  li x9, 2312
-  add x9, x9, x8
-  sw x20, 0(x9)
-  vsetivli x19, 31, e32, m8, ta, mu
-  vsetivli x13, 15, e32, m4, ta, mu
-  vsetvli x22, x0, e8, m1, ta, ma
-  csrr x16, vl
-  csrr x23, vtype
-  vsetvli x0, x16, e8, m1, tu, mu
-  la x9, vec_index_10
-  vle8.v v25, (x9)
-  vsetvl x0, x16, x23
-  addi x28, x8, 768
-  vsuxseg7ei8.v v14, (x28), v25
-  vsetvli x13, x0, e8, mf2, ta, ma
-  csrr x18, vl
-  csrr x10, vtype
-  vsetvli x0, x18, e8, mf2, tu, mu
-  la x9, vec_index_11
-  vle8.v v4, (x9)
-  vsetvl x0, x18, x10
-  li x9, 3584
-  add x28, x8, x9
-  vsoxseg8ei8.v v11, (x28), v4
-  li x15, 0x80
-  vsetvli x0, x15, e16, m8, ta, mu
-  li x20, 0xef78
-  vmv.s.x v0, x20
-  addi x10, x8, 1538
-  vse8.v v8, (x10), v0.t
+  vsetvl x0, x20, x17
+  addi x28, x8, 0
+  vsoxei32.v v4, (x28), v8
+  li x18, 0x100
+  li x14, 0x83
+  vsetvl x29, x18, x14
+  li x28, 0x1
+  li x22, 0x46
+  vsetvl x0, x28, x22
+  addi x14, x8, 1876
+  vsseg7e32.v v18, (x14)
+  sw x13, 1940(x8)
+  li x31, 0x8
+  li x17, 0x46
+  vsetvl x0, x31, x17
+  addi x31, x8, 155
+  li x15, 0x1
+  vssseg5e8.v v11, (x31), x15
+  lw x30, 152(x8)
   li x28, 0x8
   vsetvli x22, x28, e16, mf2, tu, mu
-  li x13, 0x11
-  vmsltu.vx v0, v30, x13
-  li x9, 2555
-  add x28, x8, x9
-  li x18, 0x0
-  vsse8.v v15, (x28), x18, v0.t
-  vsetvli x31, x0, e8, m1, tu, ma
-  li x15, 0xcef1bdf6
-  vmsltu.vx v0, v17, x15
-  csrr x17, vl
-  csrr x16, vtype
-  vsetvli x0, x17, e16, m2, tu, mu
-  la x9, vec_index_12
-  vle16.v v8, (x9)
-  vsetvl x0, x17, x16
-  addi x12, x8, 0
-  vsuxei16.v v16, (x12), v8, v0.t
-  vsetvli x16, x0, e16, m2, tu, ma
-  li x12, 0xeb9
-  vmsltu.vx v0, v24, x12
-  csrr x16, vl
-  csrr x28, vtype
-  vsetvli x0, x16, e16, m2, tu, mu
-  la x9, vec_index_13
-  vle16.v v26, (x9)
-  vsetvl x0, x16, x28
-  addi x10, x8, 0
-  vsoxei16.v v8, (x10), v26, v0.t
-  li x9, 3924
-  add x9, x9, x8
-  sw x13, 0(x9)
-  li x13, 0x9
-  li x31, 0x51
-  vsetvl x14, x13, x31
-  li x23, 0x10
-  vmv.s.x v0, x23
-  li x9, 3352
-  add x22, x8, x9
-  vsseg2e32.v v12, (x22), v0.t
-  li x22, 0x10
-  vsetvli x0, x22, e16, m2, ta, mu
-  li x29, 0x14
-  vmsltu.vx v0, v14, x29
-  addi x29, x8, 4
-  li x13, 0x110
-  vssseg8e8.v v17, (x29), x13, v0.t
-  li x31, 0x0
-  vsetvli x22, x31, e32, m4, tu, mu
-  li x20, 0xbf00
-  vmsltu.vx v0, v24, x20
-  li x17, 0x10
-  vsetvli x16, x17, e16, m1, tu, mu
-  li x21, 0xc1d431ff
-  vmv.s.x v0, x21
-  csrr x29, vl
-  csrr x11, vtype
-  vsetvli x0, x29, e16, m1, tu, mu
-  la x9, vec_index_14
-  vle16.v v3, (x9)
-  vsetvl x0, x29, x11
-  addi x30, x8, 0
-  vsuxseg2ei16.v v29, (x30), v3, v0.t
-  li x9, 3600
-  add x9, x9, x8
-  lw x22, 0(x9)
-  vsetvli x31, x0, e16, mf2, ta, ma
-  li x29, 0xff
-  vmv.s.x v0, x29
   csrr x11, vl
   csrr x30, vtype
-  vsetvli x0, x11, e8, mf4, tu, mu
-  la x9, vec_index_15
-  vle8.v v17, (x9)
+  vsetvli x0, x11, e32, m1, tu, mu
+  la x9, vec_index_10
+  vle32.v v3, (x9)
   vsetvl x0, x11, x30
-  li x9, 2816
-  add x10, x8, x9
-  vsoxseg4ei8.v v4, (x10), v17, v0.t
-  li x9, 2956
-  add x9, x9, x8
-  sw x20, 0(x9)
-  vsetvli x12, x0, e32, m2, tu, ma
-  li x9, 2740
-  add x30, x8, x9
-  vsm.v v28, (x30)
-  li x13, 0x10
-  vsetvli x14, x13, e16, m2, tu, ma
-  li x9, 2944
-  add x20, x8, x9
-  vs8r.v v24, (x20)
-  vsetvli x18, x0, e8, mf4, ta, mu
-  li x9, 2350
-  add x12, x8, x9
-  vle16.v v18, (x12)
-  li x9, 2352
-  add x9, x9, x8
-  sw x18, 0(x9)
+  addi x17, x8, 0
+  vsuxseg2ei32.v v24, (x17), v3
+  vsetivli x31, 3, e8, mf4, ta, ma
+  csrr x29, vl
+  csrr x18, vtype
+  vsetvli x0, x29, e16, mf2, tu, mu
+  la x9, vec_index_11
+  vle16.v v28, (x9)
+  vsetvl x0, x29, x18
+  addi x21, x8, 0
+  vsoxseg7ei16.v v10, (x21), v28
+  vsetvli x18, x0, e8, m4, ta, mu
+  li x18, 0xffffff80
+  vmsltu.vx v0, v28, x18
+  addi x14, x8, 1953
+  vse8.v v8, (x14), v0.t
+  li x28, 0x20
+  vsetvli x31, x28, e8, m2, tu, mu
+  li x22, 0x4
+  vmv.s.x v0, x22
+  addi x14, x8, 0
+  li x12, 0x42
+  vsse8.v v24, (x14), x12, v0.t
+  li x17, 0x20
+  li x19, 0x92
+  vsetvl x15, x17, x19
+  li x14, 0xff
+  vmsltu.vx v0, v16, x14
+  csrr x22, vl
+  csrr x30, vtype
+  vsetvli x0, x22, e8, m1, tu, mu
+  la x9, vec_index_12
+  vle8.v v29, (x9)
+  vsetvl x0, x22, x30
+  addi x14, x8, 256
+  vsuxei8.v v16, (x14), v29, v0.t
+  vsetivli x31, 31, e16, m4, tu, mu
+  li x17, 0x7fffffff
+  vmv.s.x v0, x17
+  csrr x15, vl
+  csrr x14, vtype
+  vsetvli x0, x15, e32, m8, tu, mu
+  la x9, vec_index_13
+  vle32.v v8, (x9)
+  vsetvl x0, x15, x14
+  addi x19, x8, 0
+  vsoxei32.v v24, (x19), v8, v0.t
+  vsetvli x22, x0, e16, m4, tu, ma
+  li x18, 0xef44b596
+  vmsltu.vx v0, v28, x18
+  addi x20, x8, 1204
+  vsseg2e16.v v16, (x20), v0.t
+  vsetvli x10, x0, e16, m4, ta, mu
+  li x13, 0x0
+  vmsltu.vx v0, v20, x13
+  addi x12, x8, 993
+  li x29, 0x4
+  vssseg4e8.v v2, (x12), x29, v0.t
+  vsetvli x13, x0, e32, m8, tu, mu
+  li x22, 0xffff8000
+  vmv.s.x v0, x22
+  vsetivli x0, 16, e32, m4, ta, mu
+  li x18, 0x48aac7b6
+  vmv.s.x v0, x18
+  li x18, 0x1
+  vsetvli x31, x18, e8, mf2, tu, ma
+  li x17, 0x7fff
+  vmv.s.x v0, x17
+  csrr x14, vl
+  csrr x11, vtype
+  vsetvli x0, x14, e32, m2, tu, mu
+  la x9, vec_index_14
+  vle32.v v18, (x9)
+  vsetvl x0, x14, x11
+  addi x28, x8, 0
+  vsuxseg2ei32.v v13, (x28), v18, v0.t
+  li x11, 0x7
+  vsetvli x0, x11, e32, m2, tu, ma
+  li x30, 0x328a7f0c
+  vmsltu.vx v0, v8, x30
+  li x20, 0x0
+  vsetvli x28, x20, e16, m2, ta, ma
+  li x21, 0x0
+  vmsltu.vx v0, v30, x21
+  csrr x20, vl
+  csrr x22, vtype
+  vsetvli x0, x20, e8, m1, tu, mu
+  la x9, vec_index_15
+  vle8.v v16, (x9)
+  vsetvl x0, x20, x22
+  addi x12, x8, 0
+  vsoxseg2ei8.v v2, (x12), v16, v0.t
+  sw x16, 52(x8)
+  vsetvli x23, x0, e32, m8, ta, ma
+  addi x12, x8, 1388
+  vsm.v v21, (x12)
+  vsetvli x30, x0, e8, m2, ta, ma
+  addi x18, x8, 1024
+  vs4r.v v24, (x18)
+  vsetvli x16, x0, e8, mf4, tu, ma
+  addi x23, x8, 786
+  vle16.v v9, (x23)
+  lw x21, 784(x8)
+  addi x22, x8, 624
+  vse32.v v3, (x22), v0.t
+  lw x19, 632(x8)
+  addi x19, x8, 262
+  li x28, 0x1
+  vlse8.v v21, (x19), x28, v0.t
+  addi x19, x8, 308
+  li x23, 0x160
+  vsse32.v v11, (x19), x23, v0.t
+  csrr x17, vl
+  csrr x22, vtype
+  vsetvli x0, x17, e16, mf2, tu, mu
+  la x9, vec_index_16
+  vle16.v v4, (x9)
+  vsetvl x0, x17, x22
+  addi x22, x8, 0
+  vluxei16.v v12, (x22), v4
+  sw x19, 480(x8)
+  csrr x23, vl
+  csrr x20, vtype
+  vsetvli x0, x23, e32, m1, tu, mu
+  la x9, vec_index_17
+  vle32.v v19, (x9)
+  vsetvl x0, x23, x20
+  addi x30, x8, 0
+  vsoxei32.v v28, (x30), v19, v0.t
+  addi x31, x8, 1656
+  vlseg2e32.v v18, (x31)
+  addi x30, x8, 2028
+  li x17, 0xfffffd5c
+  vssseg8e16.v v5, (x30), x17
+  addi x21, x8, 892
+  vle32ff.v v16, (x21)
+  addi x30, x8, 419
+  vlm.v v3, (x30)
+  li x23, 0x1
+  vsetvli x11, x23, e8, mf2, tu, ma
+  addi x10, x8, 112
+  vle8.v v4, (x10)
+  lw x20, 116(x8)
   addi x16, x8, 960
-  vse16.v v16, (x16), v0.t
-  sw x11, 964(x8)
-  addi x19, x8, 695
-  li x31, 0x37a
-  vlse8.v v4, (x19), x31
-  li x9, 2504
-  add x9, x9, x8
-  lw x21, 0(x9)
-  addi x30, x8, 166
-  li x23, 0x80
-  vsse16.v v26, (x30), x23, v0.t
-  lw x17, 264(x8)
+  vse32.v v12, (x16)
+  lw x17, 976(x8)
+  addi x20, x8, 2044
+  li x21, 0xfffffedc
+  vlse8.v v15, (x20), x21, v0.t
+  addi x15, x8, 460
+  li x20, 0x1
+  vsse8.v v5, (x15), x20, v0.t
+  csrr x17, vl
+  csrr x15, vtype
+  vsetvli x0, x17, e16, m1, tu, mu
+  la x9, vec_index_18
+  vle16.v v9, (x9)
+  vsetvl x0, x17, x15
+  addi x13, x8, 0
+  vluxei16.v v4, (x13), v9, v0.t
+  lw x13, 284(x8)
+  csrr x22, vl
+  csrr x31, vtype
+  vsetvli x0, x22, e32, m2, tu, mu
+  la x9, vec_index_19
+  vle32.v v14, (x9)
+  vsetvl x0, x22, x31
+  addi x12, x8, 0
+  vsoxei32.v v18, (x12), v14
+  addi x15, x8, 1864
+  vlseg8e16.v v21, (x15), v0.t
+  addi x20, x8, 1898
+  li x22, 0xfffffffe
+  vssseg2e16.v v17, (x20), x22, v0.t
+  addi x29, x8, 1962
+  vle16ff.v v25, (x29)
+  addi x19, x8, 521
+  vlm.v v23, (x19)
+  lw x31, 520(x8)
+  li x17, 0xf
+  vsetvli x18, x17, e8, m1, ta, mu
+  addi x29, x8, 566
+  vle16.v v10, (x29)
+  addi x28, x8, 1812
+  vse32.v v20, (x28)
+  addi x31, x8, 1040
+  li x11, 0xfffffffc
+  vlse32.v v20, (x31), x11
+  addi x30, x8, 90
+  li x21, 0x80
+  vsse8.v v22, (x30), x21
+  csrr x18, vl
+  csrr x14, vtype
+  vsetvli x0, x18, e16, m2, tu, mu
+  la x9, vec_index_20
+  vle16.v v2, (x9)
+  vsetvl x0, x18, x14
+  addi x15, x8, 0
+  vluxei16.v v17, (x15), v2, v0.t
+  sw x30, 664(x8)
+  csrr x12, vl
+  csrr x17, vtype
+  vsetvli x0, x12, e16, m2, tu, mu
+  la x9, vec_index_21
+  vle16.v v30, (x9)
+  vsetvl x0, x12, x17
+  addi x16, x8, 0
+  vsoxei16.v v11, (x16), v30
+  sw x16, 1404(x8)
+  addi x29, x8, 647
+  vlseg7e8.v v13, (x29), v0.t
+  addi x30, x8, 2040
+  li x20, 0xffffff78
+  vssseg8e8.v v22, (x30), x20
+  addi x20, x8, 1236
+  vle32ff.v v16, (x20)
+  addi x20, x8, 1968
+  vlm.v v5, (x20)
+  li x20, 0x0
+  vsetvli x0, x20, e8, m2, ta, mu
+  addi x19, x8, 1780
+  vle16.v v16, (x19), v0.t
+  addi x19, x8, 332
+  vse8.v v18, (x19)
+  lw x23, 356(x8)
+  addi x15, x8, 1504
+  li x21, 0xfffffffc
+  vlse32.v v24, (x15), x21, v0.t
+  sw x22, 1404(x8)
+  addi x29, x8, 2000
+  li x17, 0xffffffc0
+  vsse32.v v8, (x29), x17
+  lw x17, 1324(x8)
+  csrr x28, vl
+  csrr x13, vtype
+  vsetvli x0, x28, e8, m2, tu, mu
+  la x9, vec_index_22
+  vle8.v v30, (x9)
+  vsetvl x0, x28, x13
+  addi x20, x8, 512
+  vluxei8.v v20, (x20), v30
+  lw x20, 556(x8)
+  csrr x28, vl
+  csrr x29, vtype
+  vsetvli x0, x28, e32, m8, tu, mu
+  la x9, vec_index_23
+  vle32.v v16, (x9)
+  vsetvl x0, x28, x29
+  addi x22, x8, 0
+  vsoxei32.v v14, (x22), v16, v0.t
+  sw x15, 740(x8)
+  addi x20, x8, 452
+  li x13, 0x30
+  vssseg2e8.v v14, (x20), x13, v0.t
+  addi x20, x8, 952
+  vle16ff.v v24, (x20)
+  addi x31, x8, 1640
+  vlm.v v10, (x31)
+  vsetvli x16, x0, e8, m4, ta, mu
+  addi x14, x8, 1330
+  vle8.v v28, (x14), v0.t
+  lw x23, 1340(x8)
+  addi x18, x8, 1920
+  vse16.v v16, (x18)
+  addi x19, x8, 20
+  li x15, 0x20
+  vlse16.v v16, (x19), x15
+  lw x28, 388(x8)
+  addi x20, x8, 2037
+  li x29, 0xffffffe0
+  vsse8.v v20, (x20), x29
+  csrr x14, vl
+  csrr x29, vtype
+  vsetvli x0, x14, e8, m4, tu, mu
+  la x9, vec_index_24
+  vle8.v v8, (x9)
+  vsetvl x0, x14, x29
+  addi x14, x8, 768
+  vluxei8.v v12, (x14), v8
+  sw x14, 948(x8)
+  csrr x14, vl
+  csrr x19, vtype
+  vsetvli x0, x14, e16, m8, tu, mu
+  la x9, vec_index_25
+  vle16.v v0, (x9)
+  vsetvl x0, x14, x19
+  addi x10, x8, 0
+  vsoxei16.v v24, (x10), v0
+  addi x31, x8, 962
+  vlseg2e8.v v4, (x31), v0.t
+  addi x30, x8, 494
+  vle16ff.v v24, (x30)
+  addi x13, x8, 1792
+  vlm.v v20, (x13)
+  lw x13, 1796(x8)
+  vsetivli x23, 1, e8, m8, tu, mu
+  addi x29, x8, 629
+  vle8.v v0, (x29)
+  addi x11, x8, 1286
+  vse8.v v24, (x11)
+  addi x20, x8, 1989
+  li x30, 0xffffffff
+  vlse8.v v24, (x20), x30, v0.t
+  addi x15, x8, 1325
+  li x21, 0xffffffff
+  vsse8.v v24, (x15), x21, v0.t
+  csrr x13, vl
+  csrr x16, vtype
+  vsetvli x0, x13, e8, m8, tu, mu
+  la x9, vec_index_26
+  vle8.v v24, (x9)
+  vsetvl x0, x13, x16
+  addi x18, x8, 1024
+  vluxei8.v v8, (x18), v24
+  csrr x20, vl
+  csrr x12, vtype
+  vsetvli x0, x20, e8, m8, tu, mu
+  la x9, vec_index_27
+  vle8.v v16, (x9)
+  vsetvl x0, x20, x12
+  addi x30, x8, 1024
+  vsoxei8.v v8, (x30), v16
+  addi x30, x8, 1085
+  vle8ff.v v24, (x30), v0.t
+  addi x15, x8, 352
+  vlm.v v17, (x15)
+  vsetvli x11, x0, e16, mf2, ta, mu
+  addi x22, x8, 652
+  vle8.v v14, (x22)
+  lw x29, 652(x8)
+  addi x23, x8, 1137
+  vse8.v v8, (x23)
+  addi x22, x8, 620
+  li x19, 0x4
+  vlse32.v v2, (x22), x19
+  addi x31, x8, 1064
+  li x15, 0x80
+  vsse32.v v17, (x31), x15, v0.t
+  lw x29, 1168(x8)
+  csrr x16, vl
+  csrr x28, vtype
+  vsetvli x0, x16, e16, mf2, tu, mu
+  la x9, vec_index_28
+  vle16.v v18, (x9)
+  vsetvl x0, x16, x28
+  addi x13, x8, 0
+  vluxei16.v v9, (x13), v18, v0.t
+  csrr x17, vl
+  csrr x28, vtype
+  vsetvli x0, x17, e8, mf4, tu, mu
+  la x9, vec_index_29
+  vle8.v v4, (x9)
+  vsetvl x0, x17, x28
+  addi x18, x8, 1280
+  vsoxei8.v v8, (x18), v4
+  addi x13, x8, 772
+  vlseg8e32.v v14, (x13)
+  lw x12, 860(x8)
+  addi x17, x8, 1280
+  li x29, 0xc
+  vssseg6e16.v v3, (x17), x29
+  addi x30, x8, 566
+  vle16ff.v v2, (x30), v0.t
+  addi x15, x8, 531
+  vlm.v v21, (x15)
+  vsetivli x30, 16, e16, m1, ta, mu
+  addi x12, x8, 50
+  vle16.v v16, (x12), v0.t
+  addi x12, x8, 601
+  vse8.v v14, (x12)
+  sw x22, 604(x8)
+  addi x11, x8, 2044
+  li x12, 0xfffffedc
+  vlse32.v v30, (x11), x12
+  sw x18, 148(x8)
+  addi x17, x8, 2046
+  li x18, 0xfffffedc
+  vsse16.v v21, (x17), x18, v0.t
+  csrr x10, vl
+  csrr x28, vtype
+  vsetvli x0, x10, e32, m2, tu, mu
+  la x9, vec_index_30
+  vle32.v v2, (x9)
+  vsetvl x0, x10, x28
+  addi x31, x8, 0
+  vluxei32.v v1, (x31), v2
+  csrr x10, vl
+  csrr x12, vtype
+  vsetvli x0, x10, e8, mf2, tu, mu
+  la x9, vec_index_31
+  vle8.v v27, (x9)
+  vsetvl x0, x10, x12
+  addi x29, x8, 1024
+  vsoxei8.v v14, (x29), v27
+  addi x31, x8, 1710
+  vlseg3e16.v v10, (x31)
+  addi x21, x8, 2039
+  li x29, 0xfffffedd
+  vssseg6e8.v v17, (x21), x29
+  addi x31, x8, 734
+  vle16ff.v v15, (x31)
+  addi x10, x8, 1084
+  vlm.v v14, (x10)
+  li x18, 0x10
+  vsetvli x0, x18, e16, m2, ta, ma
+  addi x17, x8, 226
+  vle8.v v30, (x17)
+  lw x11, 236(x8)
+  addi x10, x8, 1608
+  vse16.v v28, (x10), v0.t
+  sw x30, 1608(x8)
+  addi x20, x8, 2040
+  li x21, 0xffffff78
+  vlse32.v v12, (x20), x21
+  addi x28, x8, 1674
+  li x21, 0x2
+  vsse16.v v18, (x28), x21
+  csrr x19, vl
+  csrr x15, vtype
+  vsetvli x0, x19, e32, m4, tu, mu
+  la x9, vec_index_32
+  vle32.v v24, (x9)
+  vsetvl x0, x19, x15
+  addi x14, x8, 0
+  vluxei32.v v16, (x14), v24
+  csrr x12, vl
+  csrr x10, vtype
+  vsetvli x0, x12, e16, m2, tu, mu
+  la x9, vec_index_33
+  vle16.v v2, (x9)
+  vsetvl x0, x12, x10
+  addi x12, x8, 0
+  vsoxei16.v v4, (x12), v2
+  sw x16, 668(x8)
+  addi x22, x8, 1140
+  vlseg6e8.v v16, (x22)
+  addi x10, x8, 1479
+  li x23, 0xfffffffb
+  vssseg5e8.v v4, (x10), x23
+  addi x10, x8, 648
+  vle32ff.v v28, (x10), v0.t
+  addi x11, x8, 1604
+  vlm.v v20, (x11)
+  li x10, 0x1
+  li x31, 0x8a
+  vsetvl x0, x10, x31
+  addi x21, x8, 1560
+  vle32.v v24, (x21)
+  sw x14, 1568(x8)
+  addi x15, x8, 1684
+  vse32.v v24, (x15)
+  addi x14, x8, 0
+  li x21, 0x42
+  vlse16.v v16, (x14), x21
+  lw x31, 1608(x8)
+  addi x29, x8, 924
+  li x11, 0xfffffffc
+  vsse32.v v0, (x29), x11
+  csrr x12, vl
+  csrr x11, vtype
+  vsetvli x0, x12, e8, m2, tu, mu
+  la x9, vec_index_34
+  vle8.v v16, (x9)
+  vsetvl x0, x12, x11
+  addi x10, x8, 1024
+  vluxei8.v v24, (x10), v16
+  csrr x30, vl
+  csrr x20, vtype
+  vsetvli x0, x30, e16, m4, tu, mu
+  la x9, vec_index_35
+  vle16.v v4, (x9)
+  vsetvl x0, x30, x20
+  addi x16, x8, 0
+  vsoxei16.v v16, (x16), v4, v0.t
+  addi x30, x8, 2017
+  li x18, 0xffffffbf
+  vssseg4e8.v v8, (x30), x18, v0.t
+  sw x23, 224(x8)
+  addi x30, x8, 1684
+  vle32ff.v v24, (x30), v0.t
+  addi x16, x8, 660
+  vlm.v v13, (x16)
+  sw x21, 660(x8)
+  vsetvli x31, x0, e16, m8, tu, mu
+  addi x16, x8, 1429
+  vle8.v v8, (x16), v0.t
+  sw x12, 1456(x8)
+  addi x10, x8, 216
+  vse16.v v8, (x10)
+  addi x18, x8, 950
+  li x22, 0xfffffffe
+  vlse16.v v24, (x18), x22
+  addi x10, x8, 144
+  li x14, 0x1c
+  vsse16.v v8, (x10), x14
+  csrr x28, vl
+  csrr x10, vtype
+  vsetvli x0, x28, e8, m4, tu, mu
+  la x9, vec_index_36
+  vle8.v v12, (x9)
+  vsetvl x0, x28, x10
+  addi x15, x8, 1024
+  vluxei8.v v24, (x15), v12
+  csrr x15, vl
+  csrr x11, vtype
+  vsetvli x0, x15, e16, m8, tu, mu
+  la x9, vec_index_37
+  vle16.v v8, (x9)
+  vsetvl x0, x15, x11
+  addi x22, x8, 0
+  vsoxei16.v v24, (x22), v8
+  addi x30, x8, 392
+  vle16ff.v v16, (x30)
+  addi x19, x8, 1008
+  vlm.v v24, (x19)
+  li x16, 0x4
+  vsetvli x17, x16, e32, m1, ta, ma
+  addi x18, x8, 447
+  vle8.v v6, (x18)
+  lw x17, 448(x8)
+  addi x18, x8, 794
+  vse8.v v14, (x18)
+  lw x22, 796(x8)
+  addi x21, x8, 1950
+  li x23, 0xffffffff
+  vlse8.v v31, (x21), x23
+  addi x14, x8, 992
+  li x22, 0xffffffff
+  vsse8.v v18, (x14), x22
+  sw x12, 988(x8)
+  csrr x29, vl
+  csrr x23, vtype
+  vsetvli x0, x29, e16, mf2, tu, mu
+  la x9, vec_index_38
+  vle16.v v13, (x9)
+  vsetvl x0, x29, x23
+  addi x23, x8, 0
+  vluxei16.v v29, (x23), v13, v0.t
   csrr x20, vl
   csrr x21, vtype
   vsetvli x0, x20, e32, m1, tu, mu
-  la x9, vec_index_16
-  vle32.v v7, (x9)
-  vsetvl x0, x20, x21
-  addi x17, x8, 0
-  vluxei32.v v17, (x17), v7
-  csrr x12, vl
-  csrr x30, vtype
-  vsetvli x0, x12, e8, mf4, tu, mu
-  la x9, vec_index_17
-  vle8.v v31, (x9)
-  vsetvl x0, x12, x30
-  addi x15, x8, 1280
-  vsoxei8.v v2, (x15), v31
-  lw x16, 1348(x8)
-  addi x22, x8, 1330
-  vlseg3e16.v v23, (x22)
-  li x9, 3916
-  add x23, x8, x9
-  li x30, 0xffffffff
-  vssseg6e8.v v12, (x23), x30, v0.t
-  li x9, 3388
-  add x20, x8, x9
-  vle8ff.v v27, (x20)
-  addi x30, x8, 1599
-  vlm.v v26, (x30)
-  vsetvli x30, x0, e8, mf2, ta, ma
-  addi x19, x8, 1046
-  vle16.v v16, (x19)
-  sw x28, 1044(x8)
-  addi x29, x8, 856
-  vse8.v v28, (x29)
-  addi x13, x8, 0
-  li x22, 0x248
-  vlse32.v v8, (x13), x22
-  addi x20, x8, 0
-  li x21, 0x248
-  vsse16.v v3, (x20), x21
-  csrr x15, vl
-  csrr x30, vtype
-  vsetvli x0, x15, e8, mf2, tu, mu
-  la x9, vec_index_18
-  vle8.v v13, (x9)
-  vsetvl x0, x15, x30
-  li x9, 2560
-  add x21, x8, x9
-  vluxei8.v v5, (x21), v13
-  csrr x14, vl
-  csrr x19, vtype
-  vsetvli x0, x14, e32, m2, tu, mu
-  la x9, vec_index_19
-  vle32.v v28, (x9)
-  vsetvl x0, x14, x19
-  addi x21, x8, 0
-  vsoxei32.v v4, (x21), v28
-  li x9, 3228
-  add x9, x9, x8
-  sw x19, 0(x9)
-  addi x23, x8, 1518
-  vlseg7e8.v v1, (x23)
-  li x9, 3332
-  add x31, x8, x9
-  li x18, 0xfffffffe
-  vssseg6e16.v v20, (x31), x18
-  addi x30, x8, 470
-  vle8ff.v v31, (x30)
-  sw x23, 472(x8)
-  addi x13, x8, 444
-  vlm.v v14, (x13)
-  vsetvli x12, x0, e8, m1, tu, mu
-  li x9, 2996
-  add x10, x8, x9
-  vle32.v v24, (x10), v0.t
-  li x9, 2996
-  add x9, x9, x8
-  sw x11, 0(x9)
-  li x9, 2289
-  add x16, x8, x9
-  vse8.v v0, (x16)
-  addi x22, x8, 920
-  li x11, 0xfffffffc
-  vlse32.v v16, (x22), x11, v0.t
-  sw x11, 916(x8)
-  addi x15, x8, 383
-  li x17, 0x80
-  vsse8.v v1, (x15), x17
-  lw x13, 1004(x8)
-  csrr x13, vl
-  csrr x12, vtype
-  vsetvli x0, x13, e32, m4, tu, mu
-  la x9, vec_index_20
-  vle32.v v8, (x9)
-  vsetvl x0, x13, x12
-  addi x17, x8, 0
-  vluxei32.v v4, (x17), v8
-  csrr x18, vl
-  csrr x19, vtype
-  vsetvli x0, x18, e32, m4, tu, mu
-  la x9, vec_index_21
-  vle32.v v24, (x9)
-  vsetvl x0, x18, x19
-  addi x20, x8, 0
-  vsoxei32.v v15, (x20), v24
-  addi x22, x8, 1293
-  vlseg5e8.v v22, (x22)
-  li x9, 2336
-  add x14, x8, x9
-  li x15, 0xffffffff
-  vssseg4e8.v v19, (x14), x15
-  li x9, 2324
-  add x9, x9, x8
-  lw x14, 0(x9)
-  addi x21, x8, 964
-  vle32ff.v v16, (x21), v0.t
-  li x9, 2270
-  add x29, x8, x9
-  vlm.v v10, (x29)
-  li x20, 0x1
-  li x12, 0x81
-  vsetvl x0, x20, x12
-  addi x16, x8, 190
-  vle16.v v0, (x16)
-  li x9, 3514
-  add x30, x8, x9
-  vse16.v v20, (x30)
-  addi x18, x8, 0
-  li x16, 0x84
-  vlse16.v v4, (x18), x16
-  li x9, 3428
-  add x9, x9, x8
-  sw x19, 0(x9)
-  li x9, 3857
-  add x19, x8, x9
-  li x10, 0x1
-  vsse8.v v22, (x19), x10
-  li x9, 3864
-  add x9, x9, x8
-  sw x17, 0(x9)
-  csrr x31, vl
-  csrr x11, vtype
-  vsetvli x0, x31, e16, m4, tu, mu
-  la x9, vec_index_22
-  vle16.v v8, (x9)
-  vsetvl x0, x31, x11
-  addi x11, x8, 0
-  vluxei16.v v14, (x11), v8
-  csrr x29, vl
-  csrr x19, vtype
-  vsetvli x0, x29, e16, m4, tu, mu
-  la x9, vec_index_23
-  vle16.v v8, (x9)
-  vsetvl x0, x29, x19
-  addi x18, x8, 0
-  vsoxei16.v v30, (x18), v8
-  addi x30, x8, 1461
-  vlseg4e8.v v24, (x30)
-  addi x17, x8, 154
-  li x12, 0x1
-  vssseg3e8.v v8, (x17), x12
-  li x9, 2332
-  add x29, x8, x9
-  vle32ff.v v24, (x29), v0.t
-  li x9, 4072
-  add x22, x8, x9
-  vlm.v v10, (x22)
-  li x9, 4072
-  add x9, x9, x8
-  sw x15, 0(x9)
-  li x19, 0x40
-  vsetvli x31, x19, e8, m4, ta, ma
-  addi x15, x8, 798
-  vle16.v v16, (x15)
-  sw x21, 808(x8)
-  addi x10, x8, 1959
-  vse8.v v28, (x10)
-  addi x28, x8, 1639
-  li x13, 0x1
-  vlse8.v v28, (x28), x13
-  li x9, 3362
-  add x30, x8, x9
-  li x19, 0xffffffff
-  vsse8.v v20, (x30), x19, v0.t
-  li x9, 3352
-  add x9, x9, x8
-  sw x28, 0(x9)
-  csrr x14, vl
-  csrr x13, vtype
-  vsetvli x0, x14, e16, m8, tu, mu
-  la x9, vec_index_24
-  vle16.v v8, (x9)
-  vsetvl x0, x14, x13
-  addi x13, x8, 0
-  vluxei16.v v16, (x13), v8
-  csrr x14, vl
-  csrr x13, vtype
-  vsetvli x0, x14, e16, m8, tu, mu
-  la x9, vec_index_25
-  vle16.v v16, (x9)
-  vsetvl x0, x14, x13
-  addi x31, x8, 0
-  vsoxei16.v v24, (x31), v16
-  li x9, 3858
-  add x16, x8, x9
-  vle16ff.v v16, (x16)
-  li x9, 3900
-  add x9, x9, x8
-  lw x31, 0(x9)
-  addi x28, x8, 976
-  vlm.v v9, (x28)
-  li x21, 0x81
-  vsetvli x10, x21, e8, m8, ta, mu
-  li x9, 2838
-  add x29, x8, x9
-  vle8.v v8, (x29)
-  li x9, 2182
-  add x29, x8, x9
-  vse8.v v8, (x29), v0.t
-  addi x22, x8, 265
-  li x30, 0x3
-  vlse8.v v8, (x22), x30, v0.t
-  lw x16, 500(x8)
-  li x9, 3484
-  add x30, x8, x9
-  li x16, 0xffffffff
-  vsse8.v v16, (x30), x16, v0.t
-  li x9, 3384
-  add x9, x9, x8
-  sw x13, 0(x9)
-  csrr x10, vl
-  csrr x16, vtype
-  vsetvli x0, x10, e8, m8, tu, mu
-  la x9, vec_index_26
-  vle8.v v24, (x9)
-  vsetvl x0, x10, x16
-  addi x18, x8, 1024
-  vluxei8.v v16, (x18), v24
-  csrr x23, vl
-  csrr x12, vtype
-  vsetvli x0, x23, e8, m8, tu, mu
-  la x9, vec_index_27
-  vle8.v v16, (x9)
-  vsetvl x0, x23, x12
-  addi x17, x8, 768
-  vsoxei8.v v24, (x17), v16, v0.t
-  addi x11, x8, 299
-  vle8ff.v v0, (x11)
-  li x9, 2512
-  add x12, x8, x9
-  vlm.v v22, (x12)
-  vsetvli x17, x0, e16, mf2, ta, ma
-  li x9, 2598
-  add x16, x8, x9
-  vle8.v v15, (x16)
-  li x9, 2924
-  add x19, x8, x9
-  vse32.v v20, (x19)
-  li x9, 3526
-  add x15, x8, x9
-  li x12, 0x2
-  vlse16.v v14, (x15), x12
-  li x9, 3528
-  add x9, x9, x8
-  lw x14, 0(x9)
-  addi x15, x8, 0
-  li x11, 0x554
-  vsse32.v v4, (x15), x11
-  csrr x13, vl
-  csrr x30, vtype
-  vsetvli x0, x13, e8, mf4, tu, mu
-  la x9, vec_index_28
-  vle8.v v19, (x9)
-  vsetvl x0, x13, x30
-  li x9, 2304
-  add x28, x8, x9
-  vluxei8.v v14, (x28), v19
-  csrr x30, vl
-  csrr x19, vtype
-  vsetvli x0, x30, e8, mf4, tu, mu
-  la x9, vec_index_29
-  vle8.v v10, (x9)
-  vsetvl x0, x30, x19
-  li x9, 3328
-  add x19, x8, x9
-  vsoxei8.v v29, (x19), v10
-  li x9, 3376
-  add x9, x9, x8
-  sw x18, 0(x9)
-  addi x12, x8, 844
-  vlseg8e8.v v2, (x12), v0.t
-  addi x14, x8, 797
-  li x10, 0x0
-  vssseg2e8.v v7, (x14), x10
-  li x9, 3400
-  add x29, x8, x9
-  vle32ff.v v14, (x29)
-  li x9, 3400
-  add x9, x9, x8
-  lw x17, 0(x9)
-  addi x14, x8, 130
-  vlm.v v4, (x14)
-  vsetvli x21, x0, e16, m1, tu, ma
-  li x9, 3576
-  add x22, x8, x9
-  vle32.v v24, (x22), v0.t
-  addi x29, x8, 736
-  vse16.v v5, (x29)
-  addi x20, x8, 420
-  li x14, 0x0
-  vlse32.v v12, (x20), x14, v0.t
-  sw x11, 420(x8)
-  li x9, 3268
-  add x11, x8, x9
-  li x15, 0x4
-  vsse32.v v30, (x11), x15
-  csrr x31, vl
-  csrr x15, vtype
-  vsetvli x0, x31, e32, m2, tu, mu
-  la x9, vec_index_30
-  vle32.v v16, (x9)
-  vsetvl x0, x31, x15
-  addi x17, x8, 0
-  vluxei32.v v2, (x17), v16
-  li x9, 2152
-  add x9, x9, x8
-  lw x15, 0(x9)
-  csrr x13, vl
-  csrr x22, vtype
-  vsetvli x0, x13, e16, m1, tu, mu
-  la x9, vec_index_31
-  vle16.v v18, (x9)
-  vsetvl x0, x13, x22
-  addi x17, x8, 0
-  vsoxei16.v v0, (x17), v18
-  sw x30, 1708(x8)
-  li x9, 3466
-  add x28, x8, x9
-  vlseg7e16.v v15, (x28)
-  li x9, 3516
-  add x9, x9, x8
-  sw x21, 0(x9)
-  li x9, 2855
-  add x21, x8, x9
-  li x12, 0xfffffffa
-  vssseg6e8.v v24, (x21), x12
-  li x9, 2848
-  add x9, x9, x8
-  lw x29, 0(x9)
-  li x9, 2562
-  add x17, x8, x9
-  vle16ff.v v7, (x17)
-  li x9, 2745
-  add x11, x8, x9
-  vlm.v v5, (x11)
-  li x9, 2744
-  add x9, x9, x8
-  lw x14, 0(x9)
-  li x30, 0xffffffff
-  li x18, 0xc9
-  vsetvl x10, x30, x18
-  addi x30, x8, 1328
-  vle16.v v4, (x30), v0.t
-  addi x28, x8, 696
-  vse32.v v4, (x28), v0.t
-  li x9, 4082
-  add x11, x8, x9
-  li x12, 0xfffffef0
-  vlse16.v v30, (x11), x12
-  sw x18, 148(x8)
-  li x9, 4090
-  add x17, x8, x9
-  li x18, 0xfffffef0
-  vsse16.v v20, (x17), x18, v0.t
-  csrr x18, vl
-  csrr x30, vtype
-  vsetvli x0, x18, e32, m4, tu, mu
-  la x9, vec_index_32
-  vle32.v v0, (x9)
-  vsetvl x0, x18, x30
-  addi x28, x8, 0
-  vluxei32.v v28, (x28), v0
-  sw x22, 204(x8)
-  csrr x19, vl
-  csrr x17, vtype
-  vsetvli x0, x19, e16, m2, tu, mu
-  la x9, vec_index_33
-  vle16.v v16, (x9)
-  vsetvl x0, x19, x17
-  addi x21, x8, 0
-  vsoxei16.v v28, (x21), v16
-  addi x12, x8, 82
-  vlseg7e8.v v16, (x12)
-  sw x15, 128(x8)
-  li x9, 4081
-  add x17, x8, x9
-  li x14, 0xfffffef0
-  vssseg8e8.v v1, (x17), x14
-  lw x15, 232(x8)
-  li x9, 3216
-  add x10, x8, x9
-  vle32ff.v v28, (x10), v0.t
-  li x9, 3220
-  add x9, x9, x8
-  sw x30, 0(x9)
-  li x9, 2914
-  add x28, x8, x9
-  vlm.v v13, (x28)
-  li x9, 2912
-  add x9, x9, x8
-  sw x22, 0(x9)
-  vsetivli x23, 31, e16, m4, tu, mu
-  li x9, 2404
-  add x18, x8, x9
-  vle32.v v24, (x18)
-  li x9, 2416
-  add x9, x9, x8
-  sw x20, 0(x9)
-  li x9, 2358
-  add x15, x8, x9
-  vse8.v v20, (x15)
-  li x9, 2364
-  add x9, x9, x8
-  lw x31, 0(x9)
-  addi x16, x8, 40
-  li x20, 0x80
-  vlse32.v v8, (x16), x20
-  li x9, 3108
-  add x9, x9, x8
-  sw x14, 0(x9)
-  li x9, 3014
-  add x17, x8, x9
-  li x14, 0x0
-  vsse16.v v0, (x17), x14
-  li x9, 3012
-  add x9, x9, x8
-  sw x28, 0(x9)
-  csrr x31, vl
-  csrr x20, vtype
-  vsetvli x0, x31, e16, m4, tu, mu
-  la x9, vec_index_34
-  vle16.v v28, (x9)
-  vsetvl x0, x31, x20
-  addi x22, x8, 0
-  vluxei16.v v20, (x22), v28
-  csrr x22, vl
-  csrr x18, vtype
-  vsetvli x0, x22, e8, m2, tu, mu
-  la x9, vec_index_35
-  vle8.v v28, (x9)
-  vsetvl x0, x22, x18
-  li x9, 3328
-  add x13, x8, x9
-  vsoxei8.v v4, (x13), v28
-  li x9, 3332
-  add x9, x9, x8
-  lw x13, 0(x9)
-  li x9, 3204
-  add x17, x8, x9
-  vlseg3e8.v v14, (x17)
-  li x9, 3212
-  add x9, x9, x8
-  lw x13, 0(x9)
-  addi x14, x8, 1699
-  vle8ff.v v16, (x14)
-  addi x22, x8, 408
-  vlm.v v7, (x22)
-  vsetvli x30, x0, e16, m8, tu, mu
-  li x9, 2171
-  add x12, x8, x9
-  vle8.v v20, (x12)
-  li x9, 3310
-  add x19, x8, x9
-  vse8.v v0, (x19)
-  li x9, 3320
-  add x9, x9, x8
-  lw x10, 0(x9)
-  addi x17, x8, 14
-  li x20, 0x40
-  vlse16.v v16, (x17), x20
-  addi x14, x8, 1765
-  li x19, 0x1
-  vsse8.v v20, (x14), x19
-  sw x16, 1796(x8)
-  csrr x23, vl
-  csrr x20, vtype
-  vsetvli x0, x23, e8, m4, tu, mu
-  la x9, vec_index_36
-  vle8.v v12, (x9)
-  vsetvl x0, x23, x20
-  addi x18, x8, 1792
-  vluxei8.v v0, (x18), v12
-  csrr x20, vl
-  csrr x14, vtype
-  vsetvli x0, x20, e16, m8, tu, mu
-  la x9, vec_index_37
-  vle16.v v16, (x9)
-  vsetvl x0, x20, x14
-  addi x10, x8, 0
-  vsoxei16.v v0, (x10), v16
-  addi x28, x8, 77
-  vle8ff.v v20, (x28), v0.t
-  sw x16, 112(x8)
-  addi x11, x8, 1344
-  vlm.v v18, (x11)
-  lw x31, 1348(x8)
-  li x16, 0x4
-  li x30, 0xd0
-  vsetvl x29, x16, x30
-  li x9, 3546
-  add x15, x8, x9
-  vle16.v v25, (x15)
-  li x9, 3286
-  add x23, x8, x9
-  vse16.v v4, (x23), v0.t
-  li x9, 3201
-  add x12, x8, x9
-  li x16, 0xffffffff
-  vlse8.v v18, (x12), x16, v0.t
-  addi x11, x8, 1216
-  li x30, 0x4
-  vsse32.v v27, (x11), x30
-  lw x31, 1224(x8)
-  csrr x12, vl
-  csrr x15, vtype
-  vsetvli x0, x12, e32, m1, tu, mu
-  la x9, vec_index_38
-  vle32.v v25, (x9)
-  vsetvl x0, x12, x15
-  addi x22, x8, 0
-  vluxei32.v v19, (x22), v25, v0.t
-  csrr x16, vl
-  csrr x15, vtype
-  vsetvli x0, x16, e8, mf4, tu, mu
   la x9, vec_index_39
-  vle8.v v25, (x9)
-  vsetvl x0, x16, x15
-  addi x17, x8, 0
-  vsoxei8.v v1, (x17), v25
-  sw x31, 136(x8)
-  li x9, 2076
-  add x18, x8, x9
-  vlseg7e16.v v12, (x18)
-  addi x18, x8, 1492
-  li x31, 0xfffffffc
-  vssseg4e32.v v16, (x18), x31, v0.t
-  addi x16, x8, 431
-  vle8ff.v v1, (x16)
-  lw x17, 432(x8)
-  addi x22, x8, 1795
-  vlm.v v2, (x22)
-  sw x18, 1792(x8)
-  li x22, 0x10
-  vsetvli x21, x22, e32, m2, tu, mu
-  addi x18, x8, 1172
-  vle16.v v12, (x18)
-  li x9, 3212
-  add x21, x8, x9
-  vse32.v v8, (x21), v0.t
-  li x9, 3212
-  add x9, x9, x8
-  sw x12, 0(x9)
-  addi x18, x8, 178
-  li x21, 0xfffffffe
-  vlse16.v v13, (x18), x21, v0.t
-  addi x21, x8, 4
-  li x30, 0x248
-  vsse32.v v30, (x21), x30
-  csrr x13, vl
-  csrr x17, vtype
-  vsetvli x0, x13, e16, m1, tu, mu
+  vle32.v v31, (x9)
+  vsetvl x0, x20, x21
+  addi x23, x8, 0
+  vsoxei32.v v12, (x23), v31
+  addi x16, x8, 888
+  vlseg8e16.v v3, (x16), v0.t
+  sw x29, 916(x8)
+  addi x28, x8, 1035
+  li x15, 0x1d
+  vssseg3e8.v v6, (x28), x15, v0.t
+  addi x30, x8, 76
+  vle32ff.v v11, (x30)
+  lw x14, 80(x8)
+  addi x10, x8, 53
+  vlm.v v17, (x10)
+  li x23, 0x7
+  vsetvli x15, x23, e32, m2, tu, ma
+  addi x16, x8, 1844
+  vle8.v v4, (x16), v0.t
+  addi x22, x8, 1600
+  vse16.v v13, (x22), v0.t
+  addi x12, x8, 416
+  li x15, 0x4
+  vlse32.v v4, (x12), x15
+  sw x14, 428(x8)
+  addi x18, x8, 2024
+  li x15, 0xffffff2c
+  vsse32.v v22, (x18), x15
+  csrr x15, vl
+  csrr x11, vtype
+  vsetvli x0, x15, e32, m2, tu, mu
   la x9, vec_index_40
-  vle16.v v18, (x9)
-  vsetvl x0, x13, x17
-  addi x29, x8, 0
-  vluxei16.v v6, (x29), v18
-  csrr x13, vl
-  csrr x18, vtype
-  vsetvli x0, x13, e8, mf2, tu, mu
+  vle32.v v14, (x9)
+  vsetvl x0, x15, x11
+  addi x11, x8, 0
+  vluxei32.v v8, (x11), v14
+  csrr x19, vl
+  csrr x13, vtype
+  vsetvli x0, x19, e16, m1, tu, mu
   la x9, vec_index_41
-  vle8.v v6, (x9)
-  vsetvl x0, x13, x18
-  li x9, 2560
-  add x31, x8, x9
-  vsoxei8.v v22, (x31), v6
-  li x9, 2668
-  add x9, x9, x8
-  lw x19, 0(x9)
-  addi x12, x8, 520
-  vlseg4e32.v v8, (x12), v0.t
-  li x9, 2493
-  add x23, x8, x9
-  li x16, 0xfffffffc
-  vssseg4e8.v v4, (x23), x16
-  li x9, 2470
-  add x12, x8, x9
-  vle16ff.v v11, (x12)
-  addi x12, x8, 1670
-  vlm.v v15, (x12)
-  li x21, 0x1
-  vsetvli x0, x21, e32, m4, tu, mu
-  addi x29, x8, 734
-  vle16.v v16, (x29)
-  li x9, 3796
-  add x14, x8, x9
-  vse32.v v12, (x14)
-  addi x31, x8, 1816
-  li x22, 0x2
-  vlse16.v v26, (x31), x22, v0.t
-  li x9, 3993
-  add x28, x8, x9
-  li x15, 0xffffff20
-  vsse8.v v3, (x28), x15
-  csrr x11, vl
-  csrr x19, vtype
-  vsetvli x0, x11, e16, m2, tu, mu
+  vle16.v v10, (x9)
+  vsetvl x0, x19, x13
+  addi x12, x8, 0
+  vsoxei16.v v28, (x12), v10
+  addi x11, x8, 1008
+  vlseg6e8.v v19, (x11)
+  addi x28, x8, 0
+  li x20, 0x124
+  vssseg2e16.v v19, (x28), x20
+  addi x22, x8, 1513
+  vle8ff.v v3, (x22)
+  addi x29, x8, 2031
+  vlm.v v1, (x29)
+  li x31, 0x10
+  li x11, 0x92
+  vsetvl x10, x31, x11
+  addi x20, x8, 1324
+  vle32.v v12, (x20)
+  lw x28, 1340(x8)
+  addi x22, x8, 1032
+  vse8.v v16, (x22)
+  addi x11, x8, 107
+  li x31, 0x6f
+  vlse8.v v24, (x11), x31
+  addi x20, x8, 1085
+  li x19, 0x1
+  vsse8.v v10, (x20), x19
+  csrr x28, vl
+  csrr x12, vtype
+  vsetvli x0, x28, e32, m4, tu, mu
   la x9, vec_index_42
-  vle16.v v22, (x9)
-  vsetvl x0, x11, x19
-  addi x19, x8, 0
-  vluxei16.v v8, (x19), v22
-  csrr x11, vl
-  csrr x16, vtype
-  vsetvli x0, x11, e16, m2, tu, mu
-  la x9, vec_index_43
-  vle16.v v20, (x9)
-  vsetvl x0, x11, x16
-  addi x20, x8, 0
-  vsoxei16.v v24, (x20), v20
-  li x9, 3532
-  add x9, x9, x8
-  sw x14, 0(x9)
-  addi x18, x8, 588
-  vlseg3e16.v v8, (x18)
-  addi x21, x8, 4
-  li x16, 0x110
-  vssseg2e32.v v4, (x21), x16
-  sw x17, 1680(x8)
-  addi x30, x8, 807
-  vle8ff.v v15, (x30)
-  li x9, 2446
-  add x29, x8, x9
-  vlm.v v21, (x29)
-  vsetvli x10, x0, e32, m8, tu, mu
-  addi x30, x8, 364
-  vle32.v v16, (x30)
-  li x9, 2953
-  add x14, x8, x9
-  vse8.v v26, (x14)
-  addi x16, x8, 1848
-  li x23, 0x1c
-  vlse32.v v8, (x16), x23, v0.t
-  addi x21, x8, 928
-  li x22, 0xfffffffe
-  vsse16.v v20, (x21), x22
-  csrr x29, vl
-  csrr x14, vtype
-  vsetvli x0, x29, e8, m2, tu, mu
-  la x9, vec_index_44
-  vle8.v v28, (x9)
-  vsetvl x0, x29, x14
-  addi x21, x8, 1280
-  vluxei8.v v16, (x21), v28
-  lw x17, 1436(x8)
+  vle32.v v12, (x9)
+  vsetvl x0, x28, x12
+  addi x22, x8, 0
+  vluxei32.v v16, (x22), v12
   csrr x12, vl
-  csrr x28, vtype
-  vsetvli x0, x12, e16, m4, tu, mu
-  la x9, vec_index_45
-  vle16.v v8, (x9)
-  vsetvl x0, x12, x28
-  addi x10, x8, 0
-  vsoxei16.v v16, (x10), v8
-  addi x18, x8, 911
-  vlseg3e8.v v24, (x18)
-  lw x15, 936(x8)
-  addi x16, x8, 29
-  li x21, 0x80
-  vssseg4e8.v v4, (x16), x21
-  addi x21, x8, 1764
-  vle32ff.v v0, (x21)
-  addi x13, x8, 1480
-  vlm.v v10, (x13)
-  li x20, 0x10
-  li x22, 0x80
-  vsetvl x18, x20, x22
-  li x23, 0x1e8f78f3
-  vssrl.vx v4, v4, x23
-  csrr x23, vl
-  csrr x14, vtype
-  vsetvli x0, x23, e8, m1, tu, mu
-  la x9, vec_index_46
-  vle8.v v17, (x9)
-  vsetvl x0, x23, x14
-  addi x30, x8, 1280
-  vsuxei8.v v2, (x30), v17
-  sw x12, 1428(x8)
-  li x9, 3230
-  add x17, x8, x9
-  li x10, 0xffffffff
-  vsse8.v v26, (x17), x10
-  li x9, 3216
-  add x9, x9, x8
-  lw x14, 0(x9)
-  csrr x10, vl
   csrr x17, vtype
-  vsetvli x0, x10, e8, m1, tu, mu
-  la x9, vec_index_47
-  vle8.v v16, (x9)
-  vsetvl x0, x10, x17
-  li x9, 2816
-  add x29, x8, x9
-  vluxei8.v v26, (x29), v16
-  vwadd.vv v28, v13, v24, v0.t
+  vsetvli x0, x12, e32, m4, tu, mu
+  la x9, vec_index_43
+  vle32.v v20, (x9)
+  vsetvl x0, x12, x17
+  addi x10, x8, 0
+  vsoxei32.v v4, (x10), v20, v0.t
+  sw x23, 1612(x8)
+  addi x13, x8, 790
+  vlseg8e8.v v2, (x13), v0.t
+  addi x14, x8, 11
+  li x30, 0x0
+  vssseg3e8.v v27, (x14), x30
+  addi x17, x8, 158
+  vle8ff.v v22, (x17)
+  addi x22, x8, 542
+  vlm.v v9, (x22)
+  lw x16, 540(x8)
+  li x21, 0x20
+  vsetvli x0, x21, e32, m8, tu, mu
+  addi x28, x8, 1634
+  vle8.v v4, (x28), v0.t
+  addi x14, x8, 1402
+  vse16.v v16, (x14)
+  addi x18, x8, 2046
+  li x10, 0xffffffbe
+  vlse16.v v20, (x18), x10
+  addi x28, x8, 324
+  li x10, 0x0
+  vsse8.v v30, (x28), x10
+  csrr x12, vl
+  csrr x16, vtype
+  vsetvli x0, x12, e8, m2, tu, mu
+  la x9, vec_index_44
+  vle8.v v24, (x9)
+  vsetvl x0, x12, x16
+  addi x23, x8, 1024
+  vluxei8.v v8, (x23), v24
+  csrr x31, vl
+  csrr x30, vtype
+  vsetvli x0, x31, e16, m4, tu, mu
+  la x9, vec_index_45
+  vle16.v v4, (x9)
+  vsetvl x0, x31, x30
+  addi x15, x8, 0
+  vsoxei16.v v24, (x15), v4
+  lw x16, 448(x8)
+  addi x17, x8, 338
+  vlseg3e8.v v26, (x17)
+  lw x31, 400(x8)
+  addi x18, x8, 1115
+  vle8ff.v v8, (x18)
+  lw x14, 1136(x8)
+  addi x21, x8, 1688
+  vlm.v v16, (x21)
+  vsetvli x22, x0, e8, mf4, tu, ma
+  addi x13, x8, 1460
+  vle32.v v0, (x13)
+  add x10, x17, x29
+  vwadd.vv v29, v13, v24, v0.t
   li x12, 0x1d
   li x19, 0x17
   vsetvl x16, x12, x19
@@ -1409,12 +1238,9 @@ main:
   vmsof.m v13, v11
   vwsub.wv v4, v2, v13
   vrem.vv v8, v8, v22
-  li x9, 4024
-  add x23, x8, x9
+  addi x23, x8, 2012
   vle16ff.v v16, (x23), v0.t
-  li x9, 4052
-  add x9, x9, x8
-  lw x12, 0(x9)
+  lw x12, 2040(x8)
   vwmaccsu.vv v14, v20, v10, v0.t
   vsub.vv v25, v25, v25
   li x22, 0x4ac972ee
@@ -1422,32 +1248,30 @@ main:
   csrr x19, vl
   csrr x28, vtype
   vsetvli x0, x19, e16, m2, tu, mu
-  la x9, vec_index_48
+  la x9, vec_index_46
   vle16.v v2, (x9)
   vsetvl x0, x19, x28
   addi x11, x8, 0
   vluxseg7ei16.v v9, (x11), v2, v0.t
-  addi x14, x8, 1052
+  addi x14, x8, 524
   li x23, 0x0
   vsse32.v v20, (x14), x23
   vwaddu.vv v12, v2, v30, v0.t
-  addi x28, x8, 1704
+  addi x28, x8, 852
   vse16.v v6, (x28)
   csrr x30, vl
   csrr x29, vtype
   vsetvli x0, x30, e8, m1, tu, mu
-  la x9, vec_index_49
+  la x9, vec_index_47
   vle8.v v5, (x9)
   vsetvl x0, x30, x29
-  li x9, 2816
-  add x15, x8, x9
+  addi x15, x8, 1280
   vsoxei8.v v29, (x15), v5
-  li x9, 4095
-  add x12, x8, x9
-  li x30, 0xfffffeef
+  addi x12, x8, 2042
+  li x30, 0xffffff78
   vlse8.v v8, (x12), x30
   vremu.vv v30, v30, v17
-  addi x19, x8, 1264
+  addi x19, x8, 624
   vl1re16.v v14, (x19)
   vaaddu.vv v4, v4, v4, v0.t
   vwredsumu.vs v3, v27, v22
@@ -1456,25 +1280,24 @@ main:
   vredxor.vs v13, v10, v1, v0.t
   li x19, 0x6183a73
   vwmulu.vx v8, v2, x19
-  li x9, 4088
-  add x16, x8, x9
+  addi x16, x8, 2044
   vlm.v v31, (x16)
   csrwi vxrm, 1
   csrr x13, vl
   csrr x10, vtype
   vsetvli x0, x13, e32, m4, tu, mu
-  la x9, vec_index_50
+  la x9, vec_index_48
   vle32.v v20, (x9)
   vsetvl x0, x13, x10
   addi x22, x8, 0
   vsuxei32.v v10, (x22), v20, v0.t
   vmadd.vx v13, x30, v12
-  addi x17, x8, 384
+  addi x17, x8, 192
   vl4re16.v v12, (x17)
   csrr x21, vl
   csrr x17, vtype
   vsetvli x0, x21, e16, m2, tu, mu
-  la x9, vec_index_51
+  la x9, vec_index_49
   vle16.v v28, (x9)
   vsetvl x0, x21, x17
   addi x10, x8, 0
@@ -1485,7 +1308,7 @@ main:
   csrr x23, vl
   csrr x28, vtype
   vsetvli x0, x23, e32, m4, tu, mu
-  la x9, vec_index_52
+  la x9, vec_index_50
   vle32.v v20, (x9)
   vsetvl x0, x23, x28
   addi x31, x8, 0
@@ -1494,7 +1317,7 @@ main:
   csrr x14, vl
   csrr x11, vtype
   vsetvli x0, x14, e16, m2, tu, mu
-  la x9, vec_index_53
+  la x9, vec_index_51
   vle16.v v8, (x9)
   vsetvl x0, x14, x11
   addi x16, x8, 0
@@ -1505,22 +1328,20 @@ main:
   li x19, 0x89
   vsetvl x22, x20, x19
   vsaddu.vv v12, v22, v12
-  li x9, 2804
-  add x18, x8, x9
+  addi x18, x8, 1400
   vse32.v v16, (x18)
   csrr x21, vl
   csrr x15, vtype
   vsetvli x0, x21, e8, m1, tu, mu
-  la x9, vec_index_54
+  la x9, vec_index_52
   vle8.v v8, (x9)
   vsetvl x0, x21, x15
-  li x9, 2048
-  add x23, x8, x9
+  addi x23, x8, 1024
   vloxei8.v v30, (x23), v8
   li x13, 0x78118dee
   vmax.vx v8, v24, x13
   vrgather.vv v30, v12, v16, v0.t
-  addi x19, x8, 1008
+  addi x19, x8, 504
   vle16.v v18, (x19)
   vmsgtu.vi v7, v2, -1
   li x13, 0x5f6bdd02
@@ -1529,16 +1350,14 @@ main:
   li x19, 0xe338098c
   vslidedown.vx v8, v10, x19
   mul x11, x28, x18
-  li x9, 2738
-  add x22, x8, x9
+  addi x22, x8, 1368
   vle16ff.v v6, (x22), v0.t
   vminu.vv v16, v20, v16, v0.t
   vmsne.vv v8, v4, v24
   csrr x16, vxrm
-  addi x31, x8, 509
+  addi x31, x8, 254
   vse8.v v21, (x31)
-  li x9, 2458
-  add x23, x8, x9
+  addi x23, x8, 1228
   vlm.v v28, (x23)
   vmsltu.vx v6, v8, x18
   li x28, 0x9
@@ -1546,45 +1365,40 @@ main:
   csrr x17, vl
   csrr x16, vtype
   vsetvli x0, x17, e8, mf2, tu, mu
-  la x9, vec_index_55
+  la x9, vec_index_53
   vle8.v v1, (x9)
   vsetvl x0, x17, x16
-  addi x10, x8, 1792
+  addi x10, x8, 768
   vloxei8.v v8, (x10), v1
   mul x31, x28, x21
   vmnor.mm v24, v1, v6
   vmnor.mm v27, v29, v23
-  addi x28, x8, 1656
+  addi x28, x8, 828
   vle32ff.v v22, (x28)
   li x13, 0x7fffffff
   vasub.vx v2, v14, x13, v0.t
-  li x9, 3872
-  add x21, x8, x9
+  addi x21, x8, 1920
   vl2re32.v v16, (x21)
-  li x9, 3872
-  add x9, x9, x8
-  sw x19, 0(x9)
+  sw x19, 1920(x8)
   li x16, 0x7fffffff
   vmulhsu.vx v30, v30, x16, v0.t
   vrem.vv v10, v4, v22
   li x22, 0x2
   csrw vcsr, x22
-  li x9, 3804
-  add x11, x8, x9
+  addi x11, x8, 1900
   vle32.v v2, (x11), v0.t
   vredmax.vs v9, v10, v10
   csrr x18, vl
   csrr x13, vtype
   vsetvli x0, x18, e32, m2, tu, mu
-  la x9, vec_index_56
+  la x9, vec_index_54
   vle32.v v2, (x9)
   vsetvl x0, x18, x13
   addi x10, x8, 0
   vluxei32.v v14, (x10), v2
   vsrl.vx v30, v30, x12
   csrr x28, vcsr
-  li x9, 2994
-  add x19, x8, x9
+  addi x19, x8, 1497
   vse8.v v5, (x19), v0.t
   li x21, 0x24
   li x17, 0x100
@@ -1597,20 +1411,16 @@ main:
   csrr x30, vl
   csrr x16, vtype
   vsetvli x0, x30, e8, m1, tu, mu
-  la x9, vec_index_57
+  la x9, vec_index_55
   vle8.v v21, (x9)
   vsetvl x0, x30, x16
-  li x9, 2048
-  add x18, x8, x9
+  addi x18, x8, 1024
   vsoxei8.v v9, (x18), v21
-  li x9, 2108
-  add x9, x9, x8
-  lw x19, 0(x9)
-  addi x14, x8, 1580
+  lw x19, 1084(x8)
+  addi x14, x8, 790
   li x23, 0x0
   vlsseg5e8.v v5, (x14), x23
-  li x9, 2298
-  add x10, x8, x9
+  addi x10, x8, 1156
   li x31, 0xffffffff
   vlsseg8e8.v v24, (x10), x31
   vdiv.vv v25, v25, v25
@@ -1621,7 +1431,7 @@ main:
   csrr x11, vl
   csrr x15, vtype
   vsetvli x0, x11, e32, m4, tu, mu
-  la x9, vec_index_58
+  la x9, vec_index_56
   vle32.v v0, (x9)
   vsetvl x0, x11, x15
   addi x22, x8, 0
@@ -1629,21 +1439,20 @@ main:
   vwmul.vv v18, v31, v5
   vasub.vv v5, v5, v5
   add x11, x28, x14
-  addi x19, x8, 1962
+  addi x19, x8, 980
   vse16.v v26, (x19), v0.t
-  lw x31, 1976(x8)
+  lw x31, 996(x8)
   csrr x29, vl
   csrr x12, vtype
   vsetvli x0, x29, e8, m1, tu, mu
-  la x9, vec_index_59
+  la x9, vec_index_57
   vle8.v v9, (x9)
   vsetvl x0, x29, x12
-  li x9, 3072
-  add x22, x8, x9
+  addi x22, x8, 1536
   vsuxseg2ei8.v v1, (x22), v9
-  addi x22, x8, 53
+  addi x22, x8, 26
   vsseg4e8.v v24, (x22)
-  lw x17, 64(x8)
+  lw x17, 36(x8)
   vnclip.wv v2, v2, v13
   vssra.vv v9, v9, v29
   li x12, 0x80
@@ -1652,14 +1461,12 @@ main:
   csrr x16, vl
   csrr x13, vtype
   vsetvli x0, x16, e32, m4, tu, mu
-  la x9, vec_index_60
+  la x9, vec_index_58
   vle32.v v28, (x9)
   vsetvl x0, x16, x13
   addi x11, x8, 0
   vsuxei32.v v8, (x11), v28
-  li x9, 2256
-  add x9, x9, x8
-  sw x22, 0(x9)
+  sw x22, 1128(x8)
   xor x15, x15, x30
   vmnand.mm v18, v2, v13
   li x17, 0x6930cca4
@@ -1671,10 +1478,10 @@ main:
   li x16, 0x7fff
   vrem.vx v11, v15, x16
   vssub.vv v25, v26, v25
-  addi x21, x8, 8
-  li x20, 0x110
+  addi x21, x8, 4
+  li x20, 0x88
   vlse32.v v16, (x21), x20
-  sw x22, 1864(x8)
+  sw x22, 932(x8)
   li x30, 0x9
   vsetvli x0, x30, e32, m2, tu, mu
   li x16, 0x77dd
@@ -1682,7 +1489,7 @@ main:
   csrr x11, vl
   csrr x20, vtype
   vsetvli x0, x11, e16, m1, tu, mu
-  la x9, vec_index_61
+  la x9, vec_index_59
   vle16.v v30, (x9)
   vsetvl x0, x11, x20
   addi x16, x8, 0
@@ -1693,7 +1500,7 @@ main:
   csrr x18, vl
   csrr x19, vtype
   vsetvli x0, x18, e32, m2, tu, mu
-  la x9, vec_index_62
+  la x9, vec_index_60
   vle32.v v30, (x9)
   vsetvl x0, x18, x19
   addi x31, x8, 0
@@ -1708,10 +1515,9 @@ main:
   li x10, 0x40
   vwadd.vx v28, v14, x10, v0.t
   vsetvli x11, x0, e32, m1, ta, ma
-  li x9, 3261
-  add x13, x8, x9
+  addi x13, x8, 1630
   vsm.v v27, (x13)
-  addi x10, x8, 512
+  addi x10, x8, 256
   vl8re16.v v8, (x10)
   vmulhsu.vx v19, v29, x18, v0.t
   li x17, 0xff
@@ -1719,11 +1525,10 @@ main:
   csrr x20, vl
   csrr x16, vtype
   vsetvli x0, x20, e8, mf4, tu, mu
-  la x9, vec_index_63
+  la x9, vec_index_61
   vle8.v v12, (x9)
   vsetvl x0, x20, x16
-  li x9, 2560
-  add x28, x8, x9
+  addi x28, x8, 1280
   vluxei8.v v3, (x28), v12
   vdiv.vv v24, v12, v27, v0.t
   li x14, 0x5
@@ -1732,19 +1537,15 @@ main:
   csrr x22, vl
   csrr x21, vtype
   vsetvli x0, x22, e8, mf4, tu, mu
-  la x9, vec_index_64
+  la x9, vec_index_62
   vle8.v v27, (x9)
   vsetvl x0, x22, x21
-  li x9, 2816
-  add x11, x8, x9
+  addi x11, x8, 1280
   vloxseg6ei8.v v1, (x11), v27
   vwredsum.vs v9, v26, v23
-  li x9, 3001
-  add x19, x8, x9
+  addi x19, x8, 1500
   vlseg8e8.v v3, (x19), v0.t
-  li x9, 3000
-  add x9, x9, x8
-  lw x12, 0(x9)
+  lw x12, 1500(x8)
   csrwi vstart, 25
   csrr x16, vstart
   csrwi vstart, 0
@@ -1762,24 +1563,21 @@ main:
   vredand.vs v28, v28, v28, v0.t
   vmsle.vi v9, v22, 15, v0.t
   csrr x15, vxrm
-  li x9, 2201
-  add x28, x8, x9
+  addi x28, x8, 1100
   vse8.v v20, (x28)
   vremu.vx v28, v16, x12
-  addi x11, x8, 1064
+  addi x11, x8, 544
   li x19, 0xfffffffc
   vlse32.v v4, (x11), x19
   vsll.vv v30, v4, v2, v0.t
-  addi x22, x8, 1091
+  addi x22, x8, 545
   vsm.v v8, (x22)
   li x20, 0x58
   vsetvli x0, x20, e16, m8, ta, mu
-  addi x28, x8, 1584
-  li x18, 0x22
+  addi x28, x8, 792
+  li x18, 0x11
   vsse8.v v12, (x28), x18
-  li x9, 2812
-  add x9, x9, x8
-  lw x12, 0(x9)
+  lw x12, 1404(x8)
   li x30, 0x1f
   vmulhsu.vx v16, v8, x30
   vredand.vs v24, v8, v30
@@ -1788,29 +1586,24 @@ main:
   li x16, 0x80
   vsetvli x28, x16, e16, m8, tu, mu
   vadd.vi v24, v24, 15
-  li x9, 4026
-  add x15, x8, x9
-  vle8ff.v v28, (x15)
-  li x9, 4064
-  add x9, x9, x8
-  lw x19, 0(x9)
-  addi x28, x8, 1080
+  addi x19, x8, 325
+  vle8ff.v v28, (x19)
+  lw x19, 360(x8)
+  addi x28, x8, 540
   vle16.v v24, (x28), v0.t
   csrr x21, vl
   csrr x19, vtype
   vsetvli x0, x21, e8, m4, tu, mu
-  la x9, vec_index_65
+  la x9, vec_index_63
   vle8.v v4, (x9)
   vsetvl x0, x21, x19
-  li x9, 2304
-  add x11, x8, x9
+  addi x11, x8, 1024
   vsuxei8.v v8, (x11), v4
   vmsle.vx v28, v0, x30
   vsrl.vv v8, v8, v8
   vredmaxu.vs v13, v0, v13, v0.t
   vsrl.vv v16, v16, v24
-  li x9, 3824
-  add x17, x8, x9
+  addi x17, x8, 1943
   li x18, 0xffffffff
   vlse8.v v4, (x17), x18, v0.t
   vmadc.vv v31, v8, v16
@@ -1828,31 +1621,25 @@ main:
   li x15, 0x1
   vadd.vx v24, v4, x15, v0.t
   sub x21, x15, x15
-  addi x14, x8, 1194
+  addi x14, x8, 596
   vsm.v v10, (x14)
-  li x9, 4090
-  add x30, x8, x9
-  li x16, 0xffffffa3
+  addi x30, x8, 2037
+  li x16, 0xffffffd2
   vsse8.v v12, (x30), x16
-  li x9, 4020
-  add x9, x9, x8
-  lw x23, 0(x9)
+  lw x23, 2008(x8)
   li x20, 0x7fff
   vmulhu.vx v18, v4, x20, v0.t
   csrr x11, vl
   csrr x28, vtype
   vsetvli x0, x11, e32, m4, tu, mu
-  la x9, vec_index_66
+  la x9, vec_index_64
   vle32.v v4, (x9)
   vsetvl x0, x11, x28
   addi x18, x8, 0
   vloxei32.v v10, (x18), v4, v0.t
-  li x9, 3517
-  add x12, x8, x9
+  addi x12, x8, 1758
   vse8.v v22, (x12)
-  li x9, 3520
-  add x9, x9, x8
-  lw x16, 0(x9)
+  lw x16, 1760(x8)
   vnmsub.vv v0, v2, v14
   li x22, 0x29e70220
   vsaddu.vx v24, v24, x22
@@ -1862,7 +1649,7 @@ main:
   mul x22, x12, x30
   li x11, 0x1
   vsetvli x20, x11, e8, m1, ta, ma
-  addi x19, x8, 1780
+  addi x19, x8, 888
   vle32ff.v v16, (x19)
   li x28, 0x8433855c
   vslide1down.vx v0, v14, x28
@@ -1874,17 +1661,16 @@ main:
   csrr x16, vl
   csrr x11, vtype
   vsetvli x0, x16, e8, m8, tu, mu
-  la x9, vec_index_67
+  la x9, vec_index_65
   vle8.v v24, (x9)
   vsetvl x0, x16, x11
-  li x9, 3584
-  add x11, x8, x9
+  addi x11, x8, 1792
   vloxei8.v v16, (x11), v24, v0.t
   csrr x21, vcsr
   vsetvli x19, x0, e16, m4, tu, ma
   vxor.vi v24, v24, 0
   vrsub.vi v4, v20, 0
-  addi x23, x8, 1811
+  addi x23, x8, 921
   li x18, 0xffffffff
   vlse8.v v8, (x23), x18, v0.t
   vmacc.vx v28, x10, v24
@@ -1892,7 +1678,7 @@ main:
   csrr x14, vl
   csrr x22, vtype
   vsetvli x0, x14, e16, m4, tu, mu
-  la x9, vec_index_68
+  la x9, vec_index_66
   vle16.v v4, (x9)
   vsetvl x0, x14, x22
   addi x18, x8, 0
@@ -1902,47 +1688,38 @@ main:
   li x20, 0x3
   li x14, 0x87
   vsetvl x12, x20, x14
-  addi x18, x8, 539
+  addi x18, x8, 269
   vsm.v v0, (x18)
   csrr x29, vl
   csrr x31, vtype
   vsetvli x0, x29, e8, mf2, tu, mu
-  la x9, vec_index_69
+  la x9, vec_index_67
   vle8.v v0, (x9)
   vsetvl x0, x29, x31
-  li x9, 2816
-  add x21, x8, x9
+  addi x21, x8, 1280
   vluxseg6ei8.v v10, (x21), v0
   csrr x13, vxsat
-  li x9, 2428
-  add x21, x8, x9
+  addi x21, x8, 1212
   vle32.v v2, (x21)
-  li x9, 2452
-  add x9, x9, x8
-  lw x22, 0(x9)
+  lw x22, 1236(x8)
   vcompress.vm v17, v23, v6
-  li x9, 3664
-  add x16, x8, x9
+  addi x16, x8, 1832
   vle32.v v30, (x16), v0.t
-  li x9, 3672
-  add x9, x9, x8
-  lw x16, 0(x9)
+  lw x16, 1840(x8)
   vdiv.vv v28, v28, v15, v0.t
-  addi x15, x8, 1356
+  addi x15, x8, 678
   vle16.v v28, (x15)
-  addi x18, x8, 802
+  addi x18, x8, 400
   vle16.v v0, (x18)
-  li x9, 3556
-  add x31, x8, x9
+  addi x31, x8, 1776
   li x11, 0x4
   vlse32.v v28, (x31), x11
   sub x20, x12, x23
   vor.vi v9, v5, -16
   addi x22, x8, 16
-  li x20, 0x244
+  li x20, 0x120
   vssseg4e32.v v4, (x22), x20, v0.t
-  li x9, 2988
-  add x29, x8, x9
+  addi x29, x8, 1494
   vse16.v v6, (x29)
   vsub.vx v3, v8, x15, v0.t
   vnclipu.wv v26, v26, v23
@@ -1951,30 +1728,27 @@ main:
   csrr x10, vl
   csrr x22, vtype
   vsetvli x0, x10, e16, m1, tu, mu
-  la x9, vec_index_70
+  la x9, vec_index_68
   vle16.v v10, (x9)
   vsetvl x0, x10, x22
   addi x21, x8, 0
   vluxei16.v v3, (x21), v10
-  addi x29, x8, 218
+  addi x29, x8, 108
   li x13, 0x0
   vlse16.v v10, (x29), x13, v0.t
-  sw x13, 216(x8)
-  addi x21, x8, 1368
+  sw x13, 108(x8)
+  addi x21, x8, 684
   li x23, 0x4
   vsse32.v v18, (x21), x23
-  lw x14, 1384(x8)
+  lw x14, 700(x8)
   li x12, 0x0
   vsetvli x28, x12, e16, m1, ta, mu
   li x23, 0x0
   vsetvli x17, x23, e16, m2, tu, mu
   vmerge.vim v12, v12, -1, v0
-  li x9, 3956
-  add x21, x8, x9
+  addi x21, x8, 1978
   vse16.v v16, (x21)
-  li x9, 3964
-  add x9, x9, x8
-  sw x17, 0(x9)
+  sw x17, 1988(x8)
   vsetvli x31, x0, e16, m2, tu, mu
   vmandn.mm v7, v16, v7
   li x21, 0x80000000
@@ -1982,7 +1756,7 @@ main:
   vrgatherei16.vv v20, v6, v6
   li x31, 0x7f8d4e7c
   vrem.vx v20, v20, x31, v0.t
-  addi x29, x8, 1986
+  addi x29, x8, 992
   vsm.v v31, (x29)
   li x21, 0x10
   vsetvli x17, x21, e32, m4, tu, ma
@@ -1992,262 +1766,182 @@ main:
   li x20, 0x2
   csrw vcsr, x20
   vrgatherei16.vv v0, v8, v10
-  li x9, 4060
-  add x30, x8, x9
-  vle16.v v2, (x30), v0.t
-  li x29, 0x772d815f
-  vmv.s.x v0, x29
-  vsext.vf2 v12, v10
-  xor x16, x21, x31
-  vmsbf.m v29, v1, v0.t
-  csrr x31, vl
-  csrr x30, vtype
-  vsetvli x0, x31, e8, m1, tu, mu
-  la x9, vec_index_71
-  vle8.v v4, (x9)
-  vsetvl x0, x31, x30
-  addi x10, x8, 0
-  vloxei8.v v24, (x10), v4
-  csrr x18, vl
-  csrr x15, vtype
-  vsetvli x0, x18, e16, m2, tu, mu
-  la x9, vec_index_72
-  vle16.v v22, (x9)
-  vsetvl x0, x18, x15
-  addi x11, x8, 0
-  vloxei16.v v0, (x11), v22
-  li x9, 2176
-  add x9, x9, x8
-  lw x12, 0(x9)
-  vdivu.vv v20, v16, v16
+  addi x19, x8, 1060
+  vle16.v v2, (x19), v0.t
+  li x10, 0xb
+  vsaddu.vx v28, v4, x10
+  xor x28, x11, x11
+  addi x14, x8, 1491
+  li x13, 0x1
+  vsse8.v v23, (x14), x13
+  li x13, 0xe0a6b393
+  vslide1up.vx v20, v8, x13
+  vmv8r.v v0, v24
+  vsetvli x11, x0, e32, m2, tu, ma
+  vaadd.vx v6, v0, x19, v0.t
   csrr x13, vl
-  csrr x22, vtype
-  vsetvli x0, x13, e16, m2, tu, mu
-  la x9, vec_index_73
-  vle16.v v14, (x9)
-  vsetvl x0, x13, x22
-  addi x20, x8, 0
-  vluxei16.v v8, (x20), v14, v0.t
-  csrr x30, vl
-  csrr x13, vtype
-  vsetvli x0, x30, e32, m4, tu, mu
-  la x9, vec_index_74
-  vle32.v v24, (x9)
-  vsetvl x0, x30, x13
-  addi x15, x8, 0
-  vsuxei32.v v20, (x15), v24
-  li x9, 4080
-  add x19, x8, x9
-  li x11, 0xfffffef0
-  vsse16.v v6, (x19), x11
-  csrr x10, vl
-  csrr x20, vtype
-  vsetvli x0, x10, e16, m2, tu, mu
-  la x9, vec_index_75
-  vle16.v v16, (x9)
-  vsetvl x0, x10, x20
-  addi x15, x8, 0
-  vsoxei16.v v8, (x15), v16, v0.t
-  li x9, 3704
-  add x9, x9, x8
-  lw x17, 0(x9)
-  vmv.s.x v10, x20
-  vmsleu.vi v30, v8, 15
-  addi x18, x8, 1160
-  vlseg2e32.v v16, (x18), v0.t
-  vmsleu.vv v27, v12, v8
-  vsetivli x21, 16, e32, m4, tu, mu
-  vdiv.vx v12, v4, x11, v0.t
-  vmslt.vv v4, v28, v16
-  vmadc.vv v13, v24, v8
-  csrr x17, vl
+  csrr x28, vtype
+  vsetvli x0, x13, e8, mf2, tu, mu
+  la x9, vec_index_69
+  vle8.v v17, (x9)
+  vsetvl x0, x13, x28
+  addi x12, x8, 256
+  vsuxei8.v v2, (x12), v17
+  lw x28, 364(x8)
+  vmsgt.vx v19, v30, x15
+  csrr x28, vl
   csrr x29, vtype
-  vsetvli x0, x17, e8, m1, tu, mu
-  la x9, vec_index_76
-  vle8.v v13, (x9)
-  vsetvl x0, x17, x29
-  li x9, 2560
-  add x28, x8, x9
-  vsuxei8.v v8, (x28), v13
-  vsetvli x12, x0, e16, mf2, ta, ma
-  csrr x18, vl
-  csrr x12, vtype
-  vsetvli x0, x18, e32, m1, tu, mu
-  la x9, vec_index_77
-  vle32.v v25, (x9)
-  vsetvl x0, x18, x12
-  addi x22, x8, 0
-  vsoxei32.v v12, (x22), v25, v0.t
-  li x9, 2372
-  add x9, x9, x8
-  lw x11, 0(x9)
-  vremu.vv v31, v16, v31
-  vmor.mm v15, v24, v15
-  vmsgt.vi v30, v3, 0, v0.t
-  vsetvli x30, x0, e32, m4, ta, mu
-  vsetivli x16, 0, e8, m1, tu, mu
-  li x9, 3336
-  add x30, x8, x9
-  vsseg2e32.v v20, (x30)
-  addi x15, x8, 820
-  li x21, 0x80
-  vlsseg4e8.v v26, (x15), x21
-  sw x19, 1996(x8)
-  sub x30, x13, x10
-  li x21, 0x1
-  vdivu.vx v20, v6, x21
-  li x19, 0x10
-  vsetvli x11, x19, e16, m1, tu, mu
-  li x9, 3373
-  add x28, x8, x9
-  li x10, 0x0
-  vlse8.v v9, (x28), x10
-  li x9, 3372
-  add x9, x9, x8
-  sw x19, 0(x9)
-  vsetivli x12, 8, e16, m1, ta, mu
-  csrwi vstart, 18
-  csrr x22, vstart
+  vsetvli x0, x28, e16, m1, tu, mu
+  la x9, vec_index_70
+  vle16.v v14, (x9)
+  vsetvl x0, x28, x29
+  addi x18, x8, 0
+  vluxei16.v v10, (x18), v14, v0.t
+  addi x29, x8, 711
+  vlm.v v4, (x29)
+  li x30, 0x0
+  li x15, 0x50
+  vsetvl x28, x30, x15
+  vmerge.vim v13, v27, 9, v0
+  li x16, 0x2
+  vdiv.vx v25, v16, x16, v0.t
+  li x29, 0xff
+  vmsltu.vx v0, v6, x29
+  vssub.vv v20, v13, v6
+  csrr x11, vl
+  csrr x20, vtype
+  vsetvli x0, x11, e32, m1, tu, mu
+  la x9, vec_index_71
+  vle32.v v7, (x9)
+  vsetvl x0, x11, x20
+  addi x10, x8, 0
+  vloxseg7ei32.v v15, (x10), v7, v0.t
+  addi x20, x8, 640
+  vl1re32.v v26, (x20)
+  vmsleu.vi v30, v10, 15
+  addi x29, x8, 1252
+  vlseg2e32.v v3, (x29), v0.t
+  vmv.v.v v24, v19
+  addi x13, x8, 1628
+  li x22, 0x1
+  vlse8.v v4, (x13), x22
+  csrwi vstart, 6
+  csrr x21, vstart
   csrwi vstart, 0
-  li x16, 0xffffffff
-  vrem.vx v31, v31, x16
-  vmul.vv v4, v4, v11, v0.t
-  add x23, x12, x28
-  vnmsac.vv v23, v23, v23
-  vrgather.vv v25, v28, v27, v0.t
-  vcompress.vm v31, v23, v1
+  vmv.v.v v12, v4
+  vsetvli x20, x0, e8, m8, ta, mu
+  addi x10, x8, 41
+  vse8.v v8, (x10)
+  lw x19, 148(x8)
+  csrr x16, vl
+  csrr x17, vtype
+  vsetvli x0, x16, e8, m8, tu, mu
+  la x9, vec_index_72
+  vle8.v v8, (x9)
+  vsetvl x0, x16, x17
+  addi x31, x8, 768
+  vsuxei8.v v16, (x31), v8
+  csrr x22, vl
+  csrr x15, vtype
+  vsetvli x0, x22, e8, m8, tu, mu
+  la x9, vec_index_73
+  vle8.v v0, (x9)
+  vsetvl x0, x22, x15
+  addi x14, x8, 1024
+  vsuxei8.v v24, (x14), v0
+  vcompress.vm v24, v16, v1
   li x15, 0xb3afee0e
-  vmsltu.vx v0, v28, x15
-  li x9, 2432
-  add x23, x8, x9
+  vmsltu.vx v0, v24, x15
+  addi x23, x8, 1152
   vl8re8.v v24, (x23)
-  li x9, 2480
-  add x9, x9, x8
-  lw x28, 0(x9)
-  vnmsub.vx v14, x29, v14
+  lw x28, 1200(x8)
+  vnmsub.vx v8, x29, v8
   sub x13, x10, x19
-  li x9, 2080
-  add x19, x8, x9
-  vle32ff.v v2, (x19)
-  li x9, 2092
-  add x9, x9, x8
-  lw x15, 0(x9)
-  vmadd.vx v17, x18, v17, v0.t
-  li x30, 0xfe
-  vmv.s.x v0, x30
-  csrr x11, vl
-  csrr x13, vtype
-  vsetvli x0, x11, e8, mf2, tu, mu
-  la x9, vec_index_78
-  vle8.v v13, (x9)
-  vsetvl x0, x11, x13
-  li x9, 2304
-  add x11, x8, x9
-  vsoxei8.v v9, (x11), v13
-  li x9, 2408
-  add x9, x9, x8
-  lw x19, 0(x9)
-  li x17, 0x86
-  vmv.s.x v0, x17
-  vmulhu.vv v8, v8, v11
-  li x9, 2665
-  add x15, x8, x9
-  vlm.v v14, (x15)
-  csrr x11, vl
-  csrr x13, vtype
-  vsetvli x0, x11, e8, mf2, tu, mu
-  la x9, vec_index_79
-  vle8.v v13, (x9)
-  vsetvl x0, x11, x13
-  li x9, 2560
-  add x19, x8, x9
-  vsuxei8.v v2, (x19), v13
-  li x9, 3541
-  add x20, x8, x9
-  li x22, 0xffffffff
-  vsse8.v v10, (x20), x22, v0.t
-  li x21, 0x0
-  vsetvli x22, x21, e32, m4, ta, ma
-  vmv1r.v v0, v3
-  vmerge.vvm v24, v24, v4, v0
-  csrr x17, vl
-  csrr x10, vtype
-  vsetvli x0, x17, e16, m2, tu, mu
-  la x9, vec_index_80
-  vle16.v v0, (x9)
-  vsetvl x0, x17, x10
-  addi x22, x8, 0
-  vloxei16.v v12, (x22), v0
-  li x21, 0x13
-  vdivu.vx v24, v20, x21, v0.t
-  csrr x19, vl
+  addi x28, x8, 171
+  vle8ff.v v16, (x28)
+  sw x30, 224(x8)
+  vssra.vv v16, v8, v16, v0.t
+  csrr x28, vl
   csrr x14, vtype
-  vsetvli x0, x19, e32, m4, tu, mu
-  la x9, vec_index_81
-  vle32.v v12, (x9)
-  vsetvl x0, x19, x14
-  addi x30, x8, 0
-  vloxei32.v v20, (x30), v12, v0.t
-  li x17, 0x89237144
-  vmadc.vxm v9, v12, x17, v0
-  li x9, 4080
-  add x10, x8, x9
-  vl1re8.v v30, (x10)
-  li x9, 4092
-  add x9, x9, x8
-  lw x23, 0(x9)
-  mul x23, x21, x23
-  addi x22, x8, 736
-  li x21, 0x4
-  vlsseg2e32.v v24, (x22), x21, v0.t
-  vmaxu.vv v12, v4, v12, v0.t
-  vmin.vx v24, v28, x17
+  vsetvli x0, x28, e8, m8, tu, mu
+  la x9, vec_index_74
+  vle8.v v8, (x9)
+  vsetvl x0, x28, x14
+  addi x12, x8, 256
+  vsoxei8.v v16, (x12), v8
+  sw x23, 452(x8)
+  addi x23, x8, 8
+  li x21, 0x10
+  vsse8.v v16, (x23), x21, v0.t
+  li x21, 0x9
+  vsetvli x0, x21, e32, m2, ta, mu
+  li x28, 0xe
+  li x16, 0x18
+  vsetvl x20, x28, x16
+  csrr x29, vtype
+  csrr x28, vl
+  li x14, 0x8
+  vsetvli x31, x14, e8, mf4, ta, mu
+  vssrl.vi v9, v24, 0
+  vmsof.m v27, v13
+  li x21, 0xcd653297
+  vslideup.vx v11, v22, x21
+  vwmacc.vx v4, x16, v5
+  vmin.vx v27, v30, x17
   vmandn.mm v18, v18, v7
-  li x9, 3032
-  add x10, x8, x9
+  addi x10, x8, 1516
   li x28, 0x2
   vlse16.v v12, (x10), x28, v0.t
-  vssrl.vi v16, v4, 25, v0.t
+  vssrl.vi v17, v5, 25, v0.t
   csrwi vstart, 12
   csrr x21, vstart
   csrwi vstart, 0
   vmv8r.v v8, v8
-  li x9, 2070
-  add x17, x8, x9
-  vsm.v v9, (x17)
-  li x9, 2068
-  add x9, x9, x8
-  sw x30, 0(x9)
-  vmadc.vx v29, v20, x16
-  csrr x20, vl
-  csrr x16, vtype
-  vsetvli x0, x20, e8, m1, tu, mu
-  la x9, vec_index_82
-  vle8.v v1, (x9)
-  vsetvl x0, x20, x16
-  li x9, 2816
-  add x14, x8, x9
-  vloxei8.v v24, (x14), v1
-  li x9, 4094
-  add x18, x8, x9
-  li x10, 0xfffffef0
-  vlse16.v v30, (x18), x10
-  vdivu.vx v24, v24, x15
-  vmul.vv v4, v4, v4
-  addi x17, x8, 1095
+  csrr x31, vl
+  csrr x14, vtype
+  vsetvli x0, x31, e16, mf2, tu, mu
+  la x9, vec_index_75
+  vle16.v v19, (x9)
+  vsetvl x0, x31, x14
+  addi x18, x8, 0
+  vsoxseg4ei16.v v5, (x18), v19
+  vmsbc.vv v26, v22, v29
+  vmv.v.i v21, 15
+  li x11, 0x0
+  csrw vcsr, x11
+  csrr x10, vl
+  csrr x14, vtype
+  vsetvli x0, x10, e32, m1, tu, mu
+  la x9, vec_index_76
+  vle32.v v29, (x9)
+  vsetvl x0, x10, x14
+  addi x20, x8, 0
+  vsoxei32.v v18, (x20), v29, v0.t
+  lw x11, 1404(x8)
+  csrr x28, vl
+  csrr x18, vtype
+  vsetvli x0, x28, e16, mf2, tu, mu
+  la x9, vec_index_77
+  vle16.v v13, (x9)
+  vsetvl x0, x28, x18
+  addi x10, x8, 0
+  vloxei16.v v16, (x10), v13, v0.t
+  vdivu.vx v27, v27, x15
+  vmul.vv v7, v7, v7
+  addi x17, x8, 547
   li x31, 0x1
   vsse8.v v15, (x17), x31, v0.t
   vsetivli x11, 31, e8, m4, ta, mu
   li x21, 0xedee
   vwmul.vx v24, v8, x21, v0.t
-  addi x17, x8, 1024
+  addi x17, x8, 512
   vs8r.v v16, (x17)
   li x10, 0xffff
   vmsltu.vx v0, v0, x10
   csrr x28, vl
   csrr x23, vtype
   vsetvli x0, x28, e16, m8, tu, mu
-  la x9, vec_index_83
+  la x9, vec_index_78
   vle16.v v16, (x9)
   vsetvl x0, x28, x23
   addi x14, x8, 0
@@ -2255,66 +1949,62 @@ main:
   li x11, 0xd052139b
   vmsltu.vx v0, v16, x11
   vaadd.vv v12, v20, v4
-  addi x28, x8, 664
+  addi x28, x8, 328
   vsm.v v10, (x28)
   csrr x22, vl
   csrr x21, vtype
   vsetvli x0, x22, e16, m8, tu, mu
-  la x9, vec_index_84
+  la x9, vec_index_79
   vle16.v v16, (x9)
   vsetvl x0, x22, x21
   addi x17, x8, 0
   vsuxei16.v v8, (x17), v16, v0.t
-  lw x22, 972(x8)
+  lw x22, 484(x8)
   vsetivli x28, 31, e8, m8, ta, mu
   li x20, 0x23
   vasubu.vx v0, v0, x20
   csrr x23, vl
   csrr x11, vtype
   vsetvli x0, x23, e8, m8, tu, mu
-  la x9, vec_index_85
+  la x9, vec_index_80
   vle8.v v0, (x9)
   vsetvl x0, x23, x11
-  addi x11, x8, 1280
+  addi x11, x8, 512
   vluxei8.v v16, (x11), v0
   vmseq.vi v14, v16, 8, v0.t
   csrr x22, vtype
   vmv4r.v v12, v12
-  li x9, 2755
-  add x12, x8, x9
+  addi x12, x8, 1441
   li x10, 0xffffffff
   vlse8.v v0, (x12), x10
-  addi x16, x8, 916
+  addi x16, x8, 458
   vse8.v v8, (x16), v0.t
   li x10, 0xb0d4133d
   vmacc.vx v16, x10, v16, v0.t
   vmv.x.s x13, v8
   add x15, x13, x18
-  li x9, 2924
-  add x11, x8, x9
+  addi x11, x8, 1525
   li x15, 0xffffffff
   vsse8.v v24, (x11), x15
-  addi x10, x8, 1766
+  addi x10, x8, 883
   vle8.v v0, (x10)
-  lw x11, 1784(x8)
+  lw x11, 900(x8)
   vsmul.vv v0, v8, v0
   vmsne.vv v1, v16, v8, v0.t
   csrr x29, vl
   csrr x23, vtype
   vsetvli x0, x29, e8, m8, tu, mu
-  la x9, vec_index_86
+  la x9, vec_index_81
   vle8.v v24, (x9)
   vsetvl x0, x29, x23
-  li x9, 3072
-  add x21, x8, x9
+  addi x21, x8, 1536
   vsoxei8.v v8, (x21), v24
   vcpop.m x29, v4
   add x14, x29, x12
   csrr x22, vxrm
   vdivu.vv v24, v24, v0, v0.t
-  li x9, 4082
-  add x16, x8, x9
-  li x19, 0xffffffe0
+  addi x16, x8, 2041
+  li x19, 0xfffffff0
   vsse8.v v24, (x16), x19, v0.t
   li x28, 0xffff
   vssub.vx v24, v16, x28
@@ -2329,28 +2019,27 @@ main:
   vsetvli x11, x17, e16, m8, ta, ma
   vremu.vv v16, v16, v24
   vsmul.vv v8, v8, v8
-  addi x30, x8, 1344
+  addi x30, x8, 672
   vsm.v v12, (x30)
   vsetvli x29, x0, e16, mf2, tu, ma
   vredmin.vs v27, v22, v27
-  addi x22, x8, 1910
+  addi x22, x8, 954
   vle16.v v8, (x22), v0.t
   li x28, 0xf
   li x22, 0x91
   vsetvl x29, x28, x22
   vmseq.vv v8, v26, v8
-  li x9, 2624
-  add x21, x8, x9
+  addi x21, x8, 1312
   vl2re32.v v24, (x21)
-  addi x11, x8, 616
+  addi x11, x8, 308
   vle32.v v4, (x11)
-  addi x16, x8, 1922
+  addi x16, x8, 961
   vsm.v v15, (x16)
   vsext.vf2 v18, v15
-  addi x23, x8, 1600
+  addi x23, x8, 768
   vl4re8.v v16, (x23)
-  lw x14, 1652(x8)
-  addi x12, x8, 1964
+  lw x14, 820(x8)
+  addi x12, x8, 982
   vsseg6e16.v v15, (x12)
   li x18, 0xb7b51881
   vmv.s.x v0, x18
@@ -2364,113 +2053,162 @@ main:
   li x13, 0x3765da56
   vor.vx v8, v16, x13, v0.t
   vrem.vv v24, v0, v24
-  li x9, 3786
-  add x21, x8, x9
+  addi x21, x8, 1892
   vle16.v v0, (x21)
   csrr x28, vl
   csrr x10, vtype
   vsetvli x0, x28, e8, m4, tu, mu
-  la x9, vec_index_87
+  la x9, vec_index_82
   vle8.v v0, (x9)
   vsetvl x0, x28, x10
-  addi x31, x8, 1280
+  addi x31, x8, 512
   vloxei8.v v16, (x31), v0
   li x29, 0x5
   li x18, 0x86
   vsetvl x28, x29, x18
   vdivu.vv v5, v5, v25
-  addi x13, x8, 852
+  addi x13, x8, 426
   li x14, 0x80
   vlse16.v v28, (x13), x14, v0.t
-  sw x23, 1172(x8)
-  li x9, 4066
-  add x14, x8, x9
-  li x13, 0xfffffb66
+  sw x23, 744(x8)
+  addi x14, x8, 2033
+  li x13, 0xfffffdb3
   vsse8.v v7, (x14), x13, v0.t
   vwmul.vv v14, v19, v19, v0.t
   li x15, 0x4
   vmv.s.x v0, x15
   vredsum.vs v25, v25, v31
-  li x9, 3605
-  add x12, x8, x9
+  addi x12, x8, 1802
   vsm.v v3, (x12)
   csrr x12, vl
   csrr x10, vtype
   vsetvli x0, x12, e8, mf4, tu, mu
-  la x9, vec_index_88
+  la x9, vec_index_83
   vle8.v v31, (x9)
   vsetvl x0, x12, x10
-  li x9, 3328
-  add x16, x8, x9
+  addi x16, x8, 1536
   vloxseg7ei8.v v21, (x16), v31
-  addi x30, x8, 90
+  addi x30, x8, 44
   li x15, 0x2
   vssseg5e16.v v23, (x30), x15
+  li x15, 0xc1107fb
+  vmsltu.vx v0, v2, x15
+  addi x29, x8, 2036
+  li x21, 0xfffffd5a
+  vssseg6e16.v v4, (x29), x21
+  vmsof.m v8, v20, v0.t
+  vmax.vv v22, v22, v7, v0.t
+  vrgather.vv v14, v3, v16
+  add x13, x21, x29
+  csrr x21, vl
+  csrr x11, vtype
+  vsetvli x0, x21, e32, m1, tu, mu
+  la x9, vec_index_84
+  vle32.v v11, (x9)
+  vsetvl x0, x21, x11
+  addi x15, x8, 0
+  vluxei32.v v6, (x15), v11, v0.t
+  sw x16, 1620(x8)
+  li x15, 0x2a
+  li x29, 0xb
+  vsetvl x21, x15, x29
+  vdiv.vx v24, v24, x13
+  vssra.vv v16, v16, v16
+  csrr x30, vl
+  csrr x15, vtype
+  vsetvli x0, x30, e16, m8, tu, mu
+  la x9, vec_index_85
+  vle16.v v16, (x9)
+  vsetvl x0, x30, x15
+  addi x23, x8, 0
+  vsuxei16.v v24, (x23), v16, v0.t
+  vsaddu.vi v16, v8, -16, v0.t
+  vmor.mm v9, v9, v9
+  vsaddu.vi v0, v0, -5
+  li x31, 0x60
+  vmsltu.vx v0, v16, x31
+  csrr x22, vl
+  csrr x23, vtype
+  vsetvli x0, x22, e16, m8, tu, mu
+  la x9, vec_index_86
+  vle16.v v16, (x9)
+  vsetvl x0, x22, x23
+  addi x16, x8, 0
+  vloxei16.v v24, (x16), v16
+  vnmsub.vv v24, v24, v24
+  li x12, 0x80000000
+  vadc.vxm v8, v0, x12, v0
+  vmulh.vx v24, v8, x29
+  csrr x13, vlenb
+  li x14, 0x7f
+  vaaddu.vx v16, v8, x14, v0.t
+  vmv1r.v v22, v22
+  vdivu.vv v0, v16, v16
   vsetivli x0, 4, e32, m1, tu, mu
   vor.vv v0, v0, v0
-  vmv.x.s x15, v0
+  vmv.x.s x12, v0
   vor.vv v1, v1, v1
   vmv.x.s x28, v1
   vor.vv v2, v2, v2
-  vmv.x.s x15, v2
+  vmv.x.s x23, v2
   vor.vv v3, v3, v3
-  vmv.x.s x17, v3
+  vmv.x.s x11, v3
   vor.vv v4, v4, v4
-  vmv.x.s x13, v4
+  vmv.x.s x22, v4
   vor.vv v5, v5, v5
-  vmv.x.s x11, v5
+  vmv.x.s x16, v5
   vor.vv v6, v6, v6
-  vmv.x.s x22, v6
+  vmv.x.s x31, v6
   vor.vv v7, v7, v7
-  vmv.x.s x30, v7
+  vmv.x.s x19, v7
   vor.vv v8, v8, v8
   vmv.x.s x11, v8
   vor.vv v9, v9, v9
-  vmv.x.s x16, v9
+  vmv.x.s x20, v9
   vor.vv v10, v10, v10
-  vmv.x.s x20, v10
+  vmv.x.s x17, v10
   vor.vv v11, v11, v11
-  vmv.x.s x14, v11
+  vmv.x.s x22, v11
   vor.vv v12, v12, v12
-  vmv.x.s x16, v12
+  vmv.x.s x10, v12
   vor.vv v13, v13, v13
-  vmv.x.s x14, v13
+  vmv.x.s x22, v13
   vor.vv v14, v14, v14
-  vmv.x.s x22, v14
+  vmv.x.s x29, v14
   vor.vv v15, v15, v15
-  vmv.x.s x12, v15
+  vmv.x.s x23, v15
   vor.vv v16, v16, v16
-  vmv.x.s x14, v16
+  vmv.x.s x19, v16
   vor.vv v17, v17, v17
   vmv.x.s x28, v17
   vor.vv v18, v18, v18
-  vmv.x.s x18, v18
+  vmv.x.s x16, v18
   vor.vv v19, v19, v19
-  vmv.x.s x29, v19
+  vmv.x.s x22, v19
   vor.vv v20, v20, v20
-  vmv.x.s x21, v20
+  vmv.x.s x18, v20
   vor.vv v21, v21, v21
-  vmv.x.s x31, v21
+  vmv.x.s x12, v21
   vor.vv v22, v22, v22
-  vmv.x.s x31, v22
+  vmv.x.s x14, v22
   vor.vv v23, v23, v23
-  vmv.x.s x17, v23
+  vmv.x.s x10, v23
   vor.vv v24, v24, v24
-  vmv.x.s x11, v24
+  vmv.x.s x17, v24
   vor.vv v25, v25, v25
-  vmv.x.s x15, v25
+  vmv.x.s x29, v25
   vor.vv v26, v26, v26
-  vmv.x.s x21, v26
+  vmv.x.s x20, v26
   vor.vv v27, v27, v27
-  vmv.x.s x18, v27
+  vmv.x.s x20, v27
   vor.vv v28, v28, v28
-  vmv.x.s x31, v28
+  vmv.x.s x12, v28
   vor.vv v29, v29, v29
-  vmv.x.s x14, v29
+  vmv.x.s x19, v29
   vor.vv v30, v30, v30
-  vmv.x.s x30, v30
+  vmv.x.s x14, v30
   vor.vv v31, v31, v31
-  vmv.x.s x20, v31
+  vmv.x.s x15, v31
   add x10, x10, x0
   add x11, x11, x0
   add x12, x12, x0
@@ -2492,12 +2230,18 @@ main:
   csrr x10, vxsat
   csrr x11, vcsr
   mv x5, x8
-  li x6, 1024
+  li x6, 128
   li x7, 0
 2:
   lw x9, 0(x5)
   add x7, x7, x9
-  addi x5, x5, 4
+  lw x9, 4(x5)
+  add x7, x7, x9
+  lw x9, 8(x5)
+  add x7, x7, x9
+  lw x9, 12(x5)
+  add x7, x7, x9
+  addi x5, x5, 16
   addi x6, x6, -1
   bnez x6, 2b
   li a0, 0
@@ -2506,311 +2250,313 @@ main:
   .data
   .balign 16
 vec_index_0:
-  .byte 210, 155, 77, 236, 132, 248, 86, 239
-  .byte 23, 138, 50, 216, 35, 181, 34, 226
-  .byte 10, 84, 82, 47, 205, 141, 155, 106
-  .byte 106, 121, 170, 137, 35, 38, 188, 239
+  .byte 210, 154, 76, 236, 132, 248, 86, 238
+  .byte 22, 138, 50, 216, 34, 180, 34, 226
+  .byte 10, 84, 82, 46, 204, 140, 154, 106
+  .byte 106, 120, 170, 136, 34, 38, 188, 238
+  .byte 24, 86, 152, 138, 182, 118, 200, 204
+  .byte 88, 246, 132, 168, 112, 132, 124, 14
+  .byte 206, 162, 220, 126, 136, 96, 36, 84
+  .byte 226, 74, 134, 234, 82, 70, 70, 224
   .balign 16
 vec_index_1:
-  .half 1820, 2116, 2000, 248
+  .byte 108, 16, 252, 224
   .balign 16
 vec_index_2:
-  .byte 217, 148, 73, 217, 50, 102, 40, 225
-  .byte 211, 194, 165, 38, 203, 233, 7, 3
-  .byte 99, 37, 224, 170, 138, 14, 144, 97
-  .byte 65, 33, 20, 118, 166, 215, 77, 231
+  .word 86, 1910, 560, 1598, 240, 884, 186, 388
+  .word 56, 1022, 1304, 266, 1524, 570, 1406, 1672
   .balign 16
 vec_index_3:
-  .half 2922, 1094, 3044, 2501
+  .half 1457, 1802, 1098, 868, 1883, 1356, 143, 1461
+  .half 547, 1522, 1250, 1476, 1991, 1540, 148, 515
+  .half 363, 1999, 197, 309, 120, 1881, 416, 1750
+  .half 876, 1745, 91, 108, 1304, 186, 1868, 1665
+  .half 1050, 960, 1026, 758, 203, 2016, 640, 82
+  .half 259, 1088, 67, 907, 1360, 262, 1833, 809
+  .half 1563, 1449, 1840, 1806, 913, 50, 1508, 1074
+  .half 552, 185, 512, 1639, 666, 175, 618, 70
   .balign 16
 vec_index_4:
-  .byte 250, 128, 124, 172, 184, 188, 206, 156
-  .byte 236, 174, 84, 14, 74, 128, 112, 68
-  .balign 16
-vec_index_5:
   .byte 144, 112, 102, 252, 120, 216, 230, 186
   .byte 96, 246, 36, 130, 208, 102, 4, 194
   .balign 16
+vec_index_5:
+  .word 1684, 1672, 1260, 1852, 1236, 536, 1818, 574
+  .word 666, 1034, 38, 1736, 148, 1508, 1722, 1646
+  .balign 16
 vec_index_6:
-  .half 263, 530, 844, 3958
+  .word 236, 1240, 1748, 236
   .balign 16
 vec_index_7:
-  .word 4076, 1086, 2803, 1141, 733, 1964, 3297, 3249
+  .word 1020, 1020, 1224, 960
   .balign 16
 vec_index_8:
-  .half 407, 2963, 255, 641, 1138, 3271, 3047, 1982
-  .half 768, 2693, 2241, 65, 2636, 919, 2886, 1031
+  .half 124, 1769, 1729, 1130, 1516, 1672, 1663, 124
   .balign 16
 vec_index_9:
-  .word 900, 1434, 1970, 1760, 3560, 2248, 162, 2050
-  .word 2218, 2144, 3876, 1032, 3302, 848, 3058, 564
-  .word 2974, 248, 2524, 3648, 1082, 1276, 608, 1162
-  .word 1770, 3964, 2748, 2990, 2394, 1308, 1274, 3126
+  .word 1464, 648, 476, 166, 1284, 1730, 1418, 1038
+  .word 228, 1780, 1698, 1540, 1468, 1202, 1396, 1806
+  .word 974, 590, 228, 1398, 464, 1464, 1996, 1396
+  .word 496, 88, 1966, 856, 1568, 714, 1626, 932
   .balign 16
 vec_index_10:
-  .byte 63, 85, 249, 248, 84, 168, 62, 200
-  .byte 173, 118, 190, 120, 94, 126, 166, 197
+  .word 182, 1146, 192, 1312
   .balign 16
 vec_index_11:
-  .byte 196, 196, 170, 128, 204, 208, 73, 234
+  .half 1431, 809, 1430, 796
   .balign 16
 vec_index_12:
-  .half 2289, 1434, 685, 2953, 2753, 1169, 2117, 2089
-  .half 2066, 2861, 3147, 2286, 3831, 110, 1220, 1067
+  .byte 188, 224, 128, 28, 24, 160, 80, 64
+  .byte 52, 56, 220, 124, 104, 200, 60, 108
   .balign 16
 vec_index_13:
-  .half 1058, 606, 1976, 3126, 1142, 2340, 1658, 3252
-  .half 2922, 1058, 1844, 2438, 1178, 2848, 4030, 2390
+  .word 1120, 1724, 1632, 1114, 2022, 400, 530, 764
+  .word 64, 1858, 182, 2000, 876, 1612, 1376, 996
+  .word 384, 314, 174, 1730, 1808, 772, 708, 778
+  .word 1576, 1476, 806, 952, 1472, 264, 1396, 212
   .balign 16
 vec_index_14:
-  .half 180, 3416, 2500, 724, 3650, 604, 3496, 3712
+  .word 1683, 1113, 153, 1127, 646, 695, 1896, 606
   .balign 16
 vec_index_15:
-  .byte 106, 100, 132, 202
+  .byte 58, 194, 226, 20, 134, 208, 44, 8
+  .byte 242, 134, 50, 52, 112, 72, 62, 124
   .balign 16
 vec_index_16:
-  .word 3754, 1608, 452, 2959
+  .half 1669, 948, 172, 986
   .balign 16
 vec_index_17:
-  .byte 129, 20, 4, 117
+  .word 2039, 699, 599, 127
   .balign 16
 vec_index_18:
-  .byte 61, 33, 65, 150, 209, 174, 119, 13
+  .half 1815, 614, 945, 176, 1172, 1410, 238, 365
   .balign 16
 vec_index_19:
-  .word 1630, 3339, 1897, 345, 1972, 1839, 1994, 3233
+  .word 1032, 1731, 1018, 132, 1031, 797, 1334, 1433
   .balign 16
 vec_index_20:
-  .word 3630, 1229, 1891, 353, 2344, 2820, 477, 731
-  .word 3625, 1640, 1866, 1516, 976, 470, 1657, 442
+  .half 860, 255, 1011, 1246, 1339, 1650, 1000, 1473
+  .half 202, 949, 1190, 27, 800, 397, 554, 912
   .balign 16
 vec_index_21:
-  .word 264, 2062, 1595, 2668, 2866, 2926, 3721, 3133
-  .word 3166, 732, 3490, 2002, 4008, 264, 1463, 932
+  .half 1456, 800, 1773, 303, 1134, 840, 937, 582
+  .half 547, 852, 86, 670, 1989, 1486, 753, 201
   .balign 16
 vec_index_22:
-  .half 617, 2551, 3539, 3599, 3891, 1498, 2913, 1601
-  .half 3547, 607, 2268, 1681, 1875, 1165, 1094, 1705
-  .half 173, 1340, 3978, 2972, 1506, 403, 2951, 675
-  .half 1944, 1731, 713, 3614, 1608, 2805, 617, 147
+  .byte 254, 203, 6, 197, 230, 84, 191, 26
+  .byte 188, 180, 224, 121, 155, 45, 226, 182
+  .byte 99, 82, 68, 226, 23, 186, 172, 88
+  .byte 251, 244, 4, 119, 30, 227, 83, 106
   .balign 16
 vec_index_23:
-  .half 559, 2611, 2552, 2603, 733, 3939, 2768, 3404
-  .half 585, 2146, 515, 2645, 156, 1476, 2682, 1849
-  .half 2564, 2150, 2067, 2508, 3994, 3407, 98, 2412
-  .half 1330, 2382, 398, 948, 3534, 3527, 1780, 2279
+  .word 1750, 1917, 1875, 1274, 695, 1264, 846, 1157
+  .word 633, 26, 1394, 487, 1742, 1556, 732, 1800
+  .word 1840, 1811, 1489, 845, 221, 348, 439, 398
+  .word 1587, 562, 1816, 1626, 745, 1945, 1838, 149
   .balign 16
 vec_index_24:
-  .half 1693, 2314, 1266, 52, 2789, 975, 3485, 3113
-  .half 1465, 3600, 3681, 3623, 2979, 1690, 442, 697
-  .half 879, 797, 3174, 1124, 3632, 3253, 1490, 3891
-  .half 3677, 298, 1588, 3686, 4000, 3192, 2381, 2857
-  .half 1421, 2238, 1477, 225, 496, 531, 1882, 3650
-  .half 2613, 3617, 2746, 832, 3181, 440, 3836, 2279
-  .half 3353, 3811, 2713, 786, 1345, 3287, 3499, 3913
-  .half 1220, 2617, 1195, 2866, 1124, 1585, 1842, 1770
+  .byte 125, 26, 164, 31, 168, 214, 15, 176
+  .byte 184, 185, 209, 125, 147, 114, 160, 203
+  .byte 196, 89, 4, 199, 179, 113, 119, 33
+  .byte 163, 196, 104, 150, 49, 222, 2, 179
+  .byte 47, 208, 78, 57, 91, 174, 73, 192
+  .byte 223, 166, 141, 106, 99, 81, 84, 82
+  .byte 75, 61, 226, 66, 220, 68, 170, 162
+  .byte 70, 10, 183, 89, 115, 120, 254, 250
   .balign 16
 vec_index_25:
-  .half 116, 3174, 3990, 3648, 2471, 2482, 3170, 2565
-  .half 2372, 1426, 821, 4008, 1472, 3651, 1256, 3757
-  .half 864, 1010, 2609, 2591, 4049, 2793, 2619, 3789
-  .half 2648, 3968, 3228, 1786, 1360, 1974, 1639, 2009
-  .half 422, 2629, 504, 2689, 3438, 243, 2820, 2945
-  .half 2961, 3349, 1713, 2364, 1839, 2568, 3255, 3150
-  .half 1438, 68, 3184, 2868, 1820, 1916, 539, 2623
-  .half 3151, 1669, 2405, 784, 3555, 32, 2875, 763
+  .half 1946, 122, 1891, 806, 986, 844, 20, 1245
+  .half 172, 1093, 775, 294, 433, 451, 1639, 1359
+  .half 429, 1824, 1977, 1149, 584, 1766, 1521, 1429
+  .half 1571, 1685, 1786, 1507, 843, 801, 267, 593
+  .half 974, 982, 85, 987, 1612, 1870, 1805, 390
+  .half 221, 705, 31, 181, 1762, 1140, 1701, 543
+  .half 965, 1533, 1698, 1400, 193, 1861, 529, 1491
+  .half 246, 1430, 480, 1005, 510, 1788, 609, 78
   .balign 16
 vec_index_26:
-  .byte 220, 190, 178, 196, 210, 223, 188, 105
-  .byte 100, 33, 74, 121, 122, 10, 123, 201
-  .byte 233, 225, 48, 27, 88, 3, 22, 220
-  .byte 142, 212, 67, 120, 191, 212, 175, 24
-  .byte 232, 66, 186, 30, 178, 60, 125, 63
-  .byte 223, 76, 9, 187, 66, 77, 147, 12
-  .byte 241, 13, 247, 34, 220, 47, 240, 49
-  .byte 65, 201, 209, 123, 194, 244, 162, 224
-  .byte 59, 34, 107, 189, 53, 49, 181, 54
-  .byte 100, 56, 44, 1, 221, 120, 46, 157
-  .byte 249, 31, 219, 152, 200, 20, 14, 141
-  .byte 244, 224, 112, 137, 164, 244, 226, 28
-  .byte 137, 88, 224, 233, 151, 93, 164, 203
-  .byte 211, 203, 244, 112, 156, 8, 32, 75
-  .byte 252, 59, 184, 132, 158, 155, 70, 54
-  .byte 70, 233, 19, 228, 240, 166, 190, 64
+  .byte 8, 32, 75, 252, 59, 184, 132, 158
+  .byte 155, 70, 54, 70, 233, 19, 228, 240
+  .byte 166, 190, 64, 7, 103, 137, 33, 236
+  .byte 145, 6, 136, 11, 205, 57, 50, 164
+  .byte 229, 46, 255, 175, 22, 96, 86, 28
+  .byte 59, 21, 60, 156, 102, 82, 76, 116
+  .byte 111, 45, 180, 222, 136, 68, 146, 127
+  .byte 35, 135, 29, 11, 221, 144, 243, 216
+  .byte 223, 34, 94, 109, 17, 219, 212, 181
+  .byte 181, 75, 91, 115, 117, 30, 187, 34
+  .byte 228, 164, 111, 112, 131, 79, 195, 54
+  .byte 244, 0, 241, 159, 134, 149, 106, 67
+  .byte 194, 17, 195, 234, 12, 67, 118, 252
+  .byte 50, 151, 223, 102, 170, 50, 127, 124
+  .byte 251, 59, 91, 254, 183, 221, 204, 215
+  .byte 12, 204, 72, 217, 65, 31, 149, 198
   .balign 16
 vec_index_27:
-  .byte 50, 164, 229, 46, 255, 175, 22, 96
-  .byte 86, 28, 59, 21, 60, 156, 102, 82
-  .byte 76, 116, 111, 45, 180, 222, 136, 68
-  .byte 146, 127, 35, 135, 29, 11, 221, 144
-  .byte 243, 216, 223, 34, 94, 109, 17, 219
-  .byte 212, 181, 181, 75, 91, 115, 117, 30
-  .byte 187, 34, 228, 164, 111, 112, 131, 79
-  .byte 195, 54, 244, 0, 241, 159, 134, 149
-  .byte 106, 67, 194, 17, 195, 234, 12, 67
-  .byte 118, 252, 50, 151, 223, 102, 170, 50
-  .byte 127, 124, 251, 59, 91, 254, 183, 221
-  .byte 204, 215, 12, 204, 72, 217, 65, 31
-  .byte 149, 198, 220, 48, 103, 138, 245, 216
-  .byte 135, 54, 166, 78, 132, 12, 49, 189
-  .byte 232, 135, 48, 145, 71, 43, 208, 194
-  .byte 14, 245, 66, 200, 251, 119, 14, 192
+  .byte 12, 49, 189, 232, 135, 48, 145, 71
+  .byte 43, 208, 194, 14, 245, 66, 200, 251
+  .byte 119, 14, 192, 31, 210, 43, 127, 20
+  .byte 232, 42, 150, 20, 177, 21, 34, 37
+  .byte 23, 157, 181, 12, 46, 240, 183, 167
+  .byte 87, 181, 127, 167, 119, 127, 111, 159
+  .byte 156, 165, 154, 2, 246, 129, 117, 75
+  .byte 123, 82, 43, 132, 204, 103, 70, 84
+  .byte 37, 161, 197, 108, 81, 19, 228, 110
+  .byte 205, 57, 159, 112, 148, 228, 172, 42
+  .byte 35, 36, 118, 61, 237, 234, 5, 85
+  .byte 234, 221, 56, 98, 7, 124, 157, 109
+  .byte 150, 157, 135, 178, 136, 147, 24, 14
+  .byte 5, 225, 21, 105, 39, 161, 231, 155
+  .byte 58, 126, 56, 98, 15, 99, 69, 13
+  .byte 225, 14, 116, 243, 88, 4, 114, 70
   .balign 16
 vec_index_28:
-  .byte 228, 228, 42, 34
+  .half 404, 162, 1760, 1944
   .balign 16
 vec_index_29:
-  .byte 56, 98, 6, 124
+  .byte 242, 252, 188, 220
   .balign 16
 vec_index_30:
-  .word 1782, 1590, 2492, 3114, 2454, 186, 2184, 1562
+  .word 1804, 810, 1612, 626, 734, 1804, 332, 1616
   .balign 16
 vec_index_31:
-  .half 1236, 810, 324, 3522, 3890, 1434, 1786, 3838
+  .byte 224, 96, 20, 192, 210, 204, 218, 138
   .balign 16
 vec_index_32:
-  .word 1622, 3224, 1254, 1468, 1900, 666, 3234, 334
-  .word 1426, 2622, 38, 3720, 1330, 312, 3460, 1818
+  .word 764, 616, 216, 1352, 1440, 1542, 274, 1302
+  .word 724, 594, 468, 836, 1954, 954, 1468, 660
   .balign 16
 vec_index_33:
-  .half 2760, 194, 640, 3870, 3434, 1326, 3526, 1312
-  .half 1408, 2188, 3382, 3942, 2338, 2844, 3740, 3256
+  .half 98, 1506, 1018, 636, 874, 1622, 1816, 1116
+  .half 1744, 1384, 1974, 1394, 332, 224, 570, 1924
   .balign 16
 vec_index_34:
-  .half 664, 448, 1140, 3848, 1442, 744, 66, 532
-  .half 196, 1502, 2282, 1590, 3772, 3294, 2222, 2162
-  .half 3148, 862, 3238, 3794, 1976, 582, 2560, 1100
-  .half 216, 3100, 460, 2378, 2826, 138, 3596, 2598
+  .byte 62, 130, 4, 60, 54, 238, 76, 238
+  .byte 122, 120, 20, 114, 40, 54, 48, 18
+  .byte 58, 22, 128, 212, 74, 176, 58, 24
+  .byte 198, 114, 80, 250, 86, 180, 202, 86
   .balign 16
 vec_index_35:
-  .byte 206, 62, 8, 4, 208, 178, 88, 206
-  .byte 20, 72, 146, 210, 84, 240, 150, 130
-  .byte 16, 206, 210, 74, 164, 86, 232, 200
-  .byte 64, 40, 200, 132, 200, 250, 16, 148
+  .half 1248, 1042, 1878, 1568, 480, 914, 1252, 514
+  .half 98, 1498, 1828, 386, 1764, 636, 1124, 466
+  .half 1528, 1032, 1248, 1344, 576, 912, 30, 942
+  .half 1976, 1468, 520, 1672, 1404, 1750, 1802, 458
   .balign 16
 vec_index_36:
-  .byte 246, 182, 64, 208, 174, 218, 224, 56
-  .byte 128, 26, 150, 162, 100, 106, 116, 122
-  .byte 192, 176, 130, 0, 250, 70, 218, 246
-  .byte 46, 140, 50, 112, 54, 218, 206, 72
-  .byte 58, 224, 110, 82, 110, 138, 186, 166
-  .byte 176, 128, 76, 14, 112, 130, 246, 8
-  .byte 174, 8, 88, 102, 132, 116, 36, 218
-  .byte 188, 188, 96, 54, 2, 200, 172, 168
+  .byte 216, 204, 216, 34, 202, 78, 106, 242
+  .byte 200, 252, 50, 208, 84, 252, 110, 158
+  .byte 18, 152, 150, 70, 128, 154, 242, 68
+  .byte 222, 170, 164, 106, 142, 20, 158, 150
+  .byte 254, 152, 134, 80, 148, 134, 170, 76
+  .byte 132, 198, 226, 252, 86, 196, 20, 46
+  .byte 104, 162, 26, 156, 20, 212, 54, 164
+  .byte 66, 4, 176, 122, 180, 222, 122, 42
   .balign 16
 vec_index_37:
-  .half 3582, 1826, 3866, 2834, 2316, 238, 868, 440
-  .half 1400, 1844, 3598, 2406, 3466, 3582, 36, 556
-  .half 3250, 1250, 1700, 3884, 3224, 4044, 808, 3358
-  .half 1350, 4036, 1760, 2528, 296, 2446, 2400, 1136
-  .half 2056, 2488, 3898, 1092, 3574, 2730, 2630, 1726
-  .half 2276, 324, 2544, 2412, 4072, 2448, 2164, 1308
-  .half 2372, 2154, 2736, 1220, 2120, 3172, 3620, 4054
-  .half 1380, 3142, 324, 758, 1684, 2596, 418, 2502
+  .half 1184, 674, 178, 158, 2036, 1598, 456, 1556
+  .half 1178, 1786, 204, 938, 1366, 1716, 1994, 832
+  .half 364, 1378, 1656, 734, 964, 1986, 294, 1716
+  .half 1618, 892, 1046, 6, 1154, 132, 1064, 348
+  .half 736, 1034, 1838, 1780, 1250, 410, 1216, 220
+  .half 1954, 718, 1042, 854, 516, 172, 1634, 40
+  .half 1216, 10, 1562, 1392, 396, 1050, 662, 818
+  .half 296, 716, 1544, 94, 902, 1662, 72, 16
   .balign 16
 vec_index_38:
-  .word 20, 20, 2784, 792
+  .half 1256, 164, 1100, 1380
   .balign 16
 vec_index_39:
-  .byte 212, 88, 24, 200
+  .word 1768, 1768, 1184, 392
   .balign 16
 vec_index_40:
-  .half 660, 1316, 2760, 660, 3516, 3128, 1008, 3080
+  .word 480, 1780, 1752, 1504, 916, 1816, 1604, 1360
   .balign 16
 vec_index_41:
-  .byte 224, 84, 192, 244, 92, 16, 100, 124
+  .half 1528, 1440, 636, 1528, 820, 1952, 1152, 852
   .balign 16
 vec_index_42:
-  .half 3744, 1644, 3908, 2308, 1704, 1040, 1804, 2312
-  .half 864, 720, 1856, 3476, 1752, 2460, 4032, 504
+  .word 504, 40, 148, 1288, 364, 728, 1868, 328
+  .word 1676, 572, 176, 572, 1308, 1468, 1848, 780
   .balign 16
 vec_index_43:
-  .half 1996, 860, 1380, 416, 3128, 1332, 140, 4060
-  .half 3972, 3020, 3492, 232, 3568, 3188, 1944, 64
+  .word 1824, 1660, 1256, 708, 1224, 896, 1348, 1360
+  .word 1824, 164, 208, 76, 744, 1892, 1328, 148
   .balign 16
 vec_index_44:
-  .byte 152, 112, 168, 168, 108, 20, 24, 8
-  .byte 92, 152, 164, 16, 136, 136, 32, 124
-  .byte 4, 64, 208, 176, 136, 252, 16, 196
-  .byte 56, 156, 212, 124, 116, 220, 132, 4
+  .byte 92, 108, 80, 44, 168, 176, 44, 60
+  .byte 116, 104, 168, 228, 40, 220, 180, 84
+  .byte 92, 52, 180, 92, 252, 40, 232, 220
+  .byte 108, 32, 32, 128, 168, 200, 188, 164
   .balign 16
 vec_index_45:
-  .half 1588, 1060, 1120, 952, 1040, 272, 2276, 2236
-  .half 2884, 60, 1188, 68, 520, 3736, 3544, 3256
-  .half 2532, 1092, 3208, 3488, 2948, 3668, 2864, 2392
-  .half 3892, 1520, 2200, 64, 2548, 1880, 432, 4088
+  .half 1348, 32, 920, 1244, 1680, 572, 784, 1136
+  .half 188, 664, 1268, 232, 452, 1088, 456, 736
+  .half 1852, 1012, 1916, 1764, 220, 576, 2016, 1348
+  .half 1192, 1536, 364, 1788, 528, 952, 1752, 1992
   .balign 16
 vec_index_46:
-  .byte 158, 29, 56, 136, 57, 92, 231, 126
-  .byte 239, 220, 27, 72, 252, 184, 149, 192
+  .half 199, 1835, 1582, 339, 1061, 998, 1668, 886
+  .half 227, 1896, 117, 734, 1324, 651, 629, 73
   .balign 16
 vec_index_47:
-  .byte 21, 31, 234, 21, 161, 159, 153, 199
-  .byte 157, 197, 247, 150, 61, 5, 54, 217
-  .balign 16
-vec_index_48:
-  .half 398, 3670, 3164, 678, 2123, 1996, 3336, 1773
-  .half 454, 3792, 235, 1469, 2648, 1303, 1258, 147
-  .balign 16
-vec_index_49:
   .byte 56, 169, 51, 104, 162, 81, 82, 169
   .byte 41, 106, 150, 33, 251, 236, 227, 197
   .balign 16
+vec_index_48:
+  .word 1106, 388, 330, 1230, 950, 1543, 1219, 555
+  .word 1234, 570, 1219, 493, 1226, 411, 854, 1802
+  .balign 16
+vec_index_49:
+  .half 160, 833, 1063, 533, 443, 1700, 819, 1341
+  .half 422, 21, 914, 812, 1573, 798, 1241, 1265
+  .balign 16
 vec_index_50:
-  .word 2212, 776, 660, 2460, 1900, 3086, 2438, 1111
-  .word 2468, 1141, 2438, 987, 2452, 822, 1709, 3604
+  .word 1909, 1750, 234, 792, 617, 1960, 559, 119
+  .word 1370, 1726, 1559, 1047, 982, 566, 106, 1006
   .balign 16
 vec_index_51:
-  .half 321, 1667, 2126, 1067, 886, 3400, 1638, 2683
-  .half 844, 42, 1829, 1625, 3147, 1596, 2482, 2531
+  .half 150, 1913, 2029, 183, 1584, 434, 1204, 1693
+  .half 1897, 440, 1750, 1681, 109, 1075, 253, 1193
   .balign 16
 vec_index_52:
-  .word 3819, 3500, 468, 1584, 1235, 3921, 1119, 239
-  .word 2741, 3452, 3118, 2095, 1965, 1132, 213, 2013
-  .balign 16
-vec_index_53:
-  .half 300, 3826, 4059, 366, 3169, 868, 2409, 3386
-  .half 3795, 880, 3500, 3362, 218, 2150, 506, 2386
-  .balign 16
-vec_index_54:
   .byte 128, 218, 240, 24, 150, 252, 176, 252
   .byte 66, 228, 74, 242, 76, 118, 170, 34
   .balign 16
-vec_index_55:
+vec_index_53:
   .byte 248, 196, 160, 64, 144, 68, 68, 72
   .balign 16
-vec_index_56:
-  .word 928, 3704, 4024, 1880, 2592, 912, 928, 1236
+vec_index_54:
+  .word 464, 1852, 2012, 940, 1296, 456, 464, 616
   .balign 16
-vec_index_57:
+vec_index_55:
   .byte 166, 100, 23, 206, 136, 164, 55, 67
   .byte 104, 191, 240, 166, 22, 28, 234, 68
   .balign 16
-vec_index_58:
-  .word 3471, 1936, 2876, 3815, 2714, 3610, 94, 1185
-  .word 1969, 810, 1845, 2233, 2991, 1834, 1510, 3643
+vec_index_56:
+  .word 1735, 968, 1438, 1907, 1357, 1805, 47, 592
+  .word 984, 405, 922, 1116, 1495, 917, 755, 1821
   .balign 16
-vec_index_59:
+vec_index_57:
   .byte 10, 33, 85, 171, 98, 142, 205, 211
   .byte 18, 154, 199, 115, 78, 83, 52, 253
   .balign 16
+vec_index_58:
+  .word 731, 1561, 8, 746, 68, 1085, 1498, 894
+  .word 1666, 775, 997, 1712, 831, 1701, 1554, 176
+  .balign 16
+vec_index_59:
+  .half 660, 20, 1444, 660, 1880, 556, 2044, 1568
+  .balign 16
 vec_index_60:
-  .word 1463, 3122, 16, 1493, 137, 2170, 2997, 1788
-  .word 3333, 1550, 1994, 3425, 1662, 3402, 3108, 353
+  .word 1456, 1412, 1420, 888, 544, 988, 1696, 256
   .balign 16
 vec_index_61:
-  .half 1324, 44, 2888, 1324, 3764, 1116, 4092, 3140
-  .balign 16
-vec_index_62:
-  .word 2916, 2824, 2844, 1780, 1092, 1976, 3392, 516
-  .balign 16
-vec_index_63:
   .byte 144, 32, 112, 144
   .balign 16
-vec_index_64:
+vec_index_62:
   .byte 131, 75, 59, 101
   .balign 16
-vec_index_65:
+vec_index_63:
   .byte 160, 252, 242, 10, 196, 194, 120, 72
   .byte 160, 212, 196, 114, 4, 160, 208, 198
   .byte 110, 66, 222, 90, 56, 56, 152, 88
@@ -2820,11 +2566,11 @@ vec_index_65:
   .byte 26, 88, 192, 254, 160, 156, 142, 80
   .byte 182, 188, 46, 218, 124, 186, 48, 180
   .balign 16
-vec_index_66:
-  .word 2104, 2534, 3360, 2410, 2446, 1632, 2924, 1066
-  .word 1760, 852, 3530, 1774, 2146, 1938, 1080, 556
+vec_index_64:
+  .word 1052, 1266, 1680, 1204, 1222, 816, 1462, 532
+  .word 880, 426, 1764, 886, 1072, 968, 540, 278
   .balign 16
-vec_index_67:
+vec_index_65:
   .byte 239, 123, 106, 98, 67, 31, 141, 7
   .byte 226, 229, 89, 106, 148, 154, 74, 43
   .byte 94, 46, 85, 87, 208, 86, 109, 215
@@ -2842,84 +2588,111 @@ vec_index_67:
   .byte 190, 197, 2, 120, 89, 113, 61, 98
   .byte 48, 98, 118, 21, 211, 175, 73, 6
   .balign 16
-vec_index_68:
-  .half 4004, 2714, 1900, 2886, 308, 456, 962, 1504
-  .half 4070, 3726, 764, 3326, 500, 1228, 592, 2488
-  .half 90, 3758, 1986, 1890, 1768, 1068, 3324, 1082
-  .half 1220, 1282, 2898, 458, 4004, 240, 4064, 3702
+vec_index_66:
+  .half 2002, 1356, 950, 1442, 154, 228, 480, 752
+  .half 2034, 1862, 382, 1662, 250, 614, 296, 1244
+  .half 44, 1878, 992, 944, 884, 534, 1662, 540
+  .half 610, 640, 1448, 228, 2002, 120, 2032, 1850
   .balign 16
-vec_index_69:
+vec_index_67:
   .byte 147, 201, 129, 219, 220, 93, 176, 195
   .balign 16
+vec_index_68:
+  .half 1190, 1860, 183, 636, 781, 852, 1190, 875
+  .balign 16
+vec_index_69:
+  .byte 200, 48, 24, 252, 248, 76, 56, 248
+  .balign 16
 vec_index_70:
-  .half 2380, 3721, 367, 1272, 1563, 1704, 2380, 1750
+  .half 1480, 1480, 1840, 404, 1320, 268, 1828, 1776
   .balign 16
 vec_index_71:
-  .byte 224, 0, 68, 148, 140, 152, 28, 240
-  .byte 240, 28, 76, 0, 224, 208, 16, 124
+  .word 360, 852, 860, 1228
   .balign 16
 vec_index_72:
-  .half 1744, 3512, 1748, 3704, 404, 1056, 2212, 276
-  .half 792, 3244, 780, 392, 4052, 4012, 1224, 912
+  .byte 162, 117, 134, 177, 200, 162, 25, 233
+  .byte 102, 56, 236, 79, 199, 193, 106, 160
+  .byte 173, 121, 253, 239, 204, 2, 238, 180
+  .byte 246, 172, 28, 226, 200, 243, 249, 147
+  .byte 30, 236, 118, 47, 154, 83, 230, 108
+  .byte 136, 83, 154, 200, 3, 96, 245, 7
+  .byte 149, 135, 132, 39, 199, 23, 19, 100
+  .byte 242, 110, 202, 165, 153, 249, 131, 134
+  .byte 82, 202, 206, 255, 115, 120, 208, 228
+  .byte 38, 198, 28, 0, 97, 180, 100, 54
+  .byte 19, 241, 97, 27, 91, 161, 21, 130
+  .byte 105, 97, 208, 33, 91, 130, 23, 74
+  .byte 7, 30, 110, 89, 167, 71, 88, 206
+  .byte 0, 1, 170, 13, 110, 40, 246, 237
+  .byte 37, 87, 138, 9, 211, 149, 102, 92
+  .byte 163, 50, 149, 155, 102, 57, 6, 143
   .balign 16
 vec_index_73:
-  .half 2960, 876, 3680, 812, 2644, 540, 3656, 3556
-  .half 712, 916, 3832, 3868, 2100, 3120, 3808, 3872
+  .byte 243, 30, 10, 170, 244, 5, 126, 64
+  .byte 25, 202, 49, 118, 27, 153, 189, 52
+  .byte 49, 141, 143, 78, 120, 79, 244, 28
+  .byte 210, 225, 15, 6, 169, 222, 152, 249
+  .byte 26, 225, 162, 217, 13, 86, 143, 185
+  .byte 123, 34, 74, 163, 202, 158, 165, 187
+  .byte 249, 72, 107, 213, 110, 53, 41, 87
+  .byte 7, 10, 42, 232, 37, 95, 183, 88
+  .byte 93, 213, 38, 236, 55, 1, 246, 186
+  .byte 206, 73, 186, 71, 121, 199, 167, 96
+  .byte 51, 158, 225, 105, 232, 77, 131, 27
+  .byte 83, 100, 251, 100, 21, 204, 176, 244
+  .byte 212, 113, 99, 41, 7, 79, 253, 110
+  .byte 254, 137, 201, 63, 35, 50, 177, 86
+  .byte 101, 218, 158, 209, 131, 125, 193, 208
+  .byte 17, 20, 98, 190, 207, 164, 209, 141
   .balign 16
 vec_index_74:
-  .word 324, 220, 4, 3692, 1432, 3704, 2476, 3328
-  .word 632, 1672, 3496, 2604, 4028, 3516, 3204, 252
+  .byte 38, 122, 59, 156, 5, 67, 207, 202
+  .byte 28, 63, 26, 67, 238, 202, 149, 122
+  .byte 81, 240, 119, 115, 128, 213, 235, 144
+  .byte 67, 66, 16, 66, 78, 4, 129, 89
+  .byte 17, 177, 246, 95, 118, 166, 94, 108
+  .byte 88, 252, 126, 64, 106, 23, 171, 126
+  .byte 207, 234, 135, 93, 59, 22, 44, 18
+  .byte 146, 255, 25, 61, 159, 189, 177, 122
+  .byte 108, 131, 97, 83, 173, 142, 165, 185
+  .byte 18, 39, 109, 88, 201, 234, 107, 6
+  .byte 237, 203, 193, 178, 189, 252, 4, 129
+  .byte 39, 29, 207, 208, 191, 205, 94, 155
+  .byte 100, 45, 155, 15, 217, 19, 234, 2
+  .byte 206, 103, 243, 131, 12, 107, 114, 71
+  .byte 169, 122, 134, 169, 18, 197, 148, 8
+  .byte 239, 13, 217, 8, 55, 88, 127, 9
   .balign 16
 vec_index_75:
-  .half 1752, 888, 1280, 2064, 988, 1656, 360, 1124
-  .half 3712, 940, 2024, 1452, 3420, 3452, 1356, 324
+  .half 1684, 430, 1591, 1426
   .balign 16
 vec_index_76:
-  .byte 104, 160, 116, 132, 176, 200, 160, 24
-  .byte 232, 100, 56, 236, 76, 196, 192, 104
+  .word 1635, 1655, 1353, 1037
   .balign 16
 vec_index_77:
-  .word 3932, 112, 2398, 2174
+  .half 1656, 1231, 1927, 1660
   .balign 16
 vec_index_78:
-  .byte 38, 38, 122, 58, 156, 4, 66, 206
+  .half 1367, 411, 1814, 350, 50, 791, 1473, 1799
+  .half 468, 773, 70, 100, 427, 1248, 87, 1707
+  .half 706, 1071, 720, 191, 94, 774, 770, 708
+  .half 495, 1472, 197, 1264, 452, 685, 886, 1367
+  .half 206, 956, 702, 1727, 958, 578, 20, 1913
+  .half 2014, 129, 604, 2041, 1044, 1902, 1457, 1385
+  .half 1897, 1705, 967, 1528, 1908, 1963, 2024, 26
+  .half 768, 1361, 784, 409, 1371, 1909, 184, 764
   .balign 16
 vec_index_79:
-  .byte 126, 206, 234, 134, 92, 58, 22, 126
+  .half 679, 784, 837, 845, 129, 1698, 770, 1882
+  .half 1680, 1355, 118, 1293, 733, 516, 947, 1713
+  .half 1994, 709, 484, 510, 401, 65, 1908, 730
+  .half 342, 361, 572, 52, 1671, 1138, 780, 1414
+  .half 1796, 2002, 1898, 2022, 1915, 1071, 418, 1378
+  .half 1394, 260, 1870, 1588, 1148, 1615, 1358, 278
+  .half 1238, 560, 1063, 81, 601, 738, 767, 1566
+  .half 511, 1013, 1653, 699, 1195, 1417, 525, 1630
   .balign 16
 vec_index_80:
-  .half 1828, 1136, 2712, 1960, 2156, 2712, 292, 3152
-  .half 2372, 140, 3832, 208, 3480, 128, 892, 1416
-  .balign 16
-vec_index_81:
-  .word 2492, 2492, 1612, 2872, 2640, 2192, 3332, 732
-  .word 3088, 1560, 3676, 1612, 1772, 2664, 3924, 3596
-  .balign 16
-vec_index_82:
-  .byte 20, 236, 232, 148, 204, 204, 168, 128
-  .byte 248, 40, 8, 76, 20, 32, 184, 24
-  .balign 16
-vec_index_83:
-  .half 2734, 823, 3629, 701, 100, 1582, 2947, 3599
-  .half 937, 1546, 140, 201, 855, 2496, 175, 3414
-  .half 1412, 2143, 1441, 382, 188, 1548, 1540, 1416
-  .half 990, 2944, 394, 2528, 905, 1371, 1772, 2734
-  .half 413, 1913, 1405, 3455, 1917, 1156, 40, 3827
-  .half 4029, 258, 1208, 4083, 2088, 3804, 2915, 2770
-  .half 3794, 3411, 1934, 3057, 3817, 3927, 4048, 53
-  .half 1537, 2723, 1569, 819, 2743, 3818, 368, 1528
-  .balign 16
-vec_index_84:
-  .half 1358, 1568, 1675, 1691, 259, 3396, 1540, 3764
-  .half 3361, 2711, 236, 2586, 1467, 1033, 1895, 3427
-  .half 3989, 1418, 968, 1020, 803, 131, 3817, 1460
-  .half 684, 722, 1145, 105, 3343, 2277, 1560, 2828
-  .half 3593, 4005, 3797, 4045, 3830, 2143, 837, 2757
-  .half 2788, 520, 3740, 3176, 2296, 3230, 2716, 557
-  .half 2476, 1121, 2126, 163, 1202, 1477, 1534, 3133
-  .half 1022, 2027, 3307, 1399, 2391, 2834, 1051, 3260
-  .balign 16
-vec_index_85:
   .byte 248, 150, 35, 98, 63, 94, 2, 164
   .byte 67, 75, 26, 100, 86, 114, 77, 114
   .byte 124, 127, 146, 216, 119, 76, 193, 64
@@ -2937,7 +2710,7 @@ vec_index_85:
   .byte 219, 95, 224, 26, 38, 24, 78, 73
   .byte 221, 97, 200, 50, 164, 223, 196, 145
   .balign 16
-vec_index_86:
+vec_index_81:
   .byte 185, 191, 155, 135, 99, 181, 59, 181
   .byte 84, 75, 141, 89, 134, 125, 114, 238
   .byte 105, 128, 138, 251, 161, 87, 188, 158
@@ -2955,7 +2728,7 @@ vec_index_86:
   .byte 232, 134, 171, 50, 53, 182, 215, 227
   .byte 221, 197, 18, 173, 3, 58, 97, 198
   .balign 16
-vec_index_87:
+vec_index_82:
   .byte 170, 228, 166, 4, 232, 18, 28, 206
   .byte 54, 216, 50, 178, 196, 220, 52, 74
   .byte 152, 196, 114, 194, 230, 194, 242, 210
@@ -2965,6 +2738,29 @@ vec_index_87:
   .byte 90, 88, 26, 48, 222, 54, 96, 206
   .byte 112, 206, 38, 222, 190, 224, 228, 214
   .balign 16
-vec_index_88:
+vec_index_83:
   .byte 50, 70, 151, 102
+  .balign 16
+vec_index_84:
+  .word 1884, 1019, 952, 12
+  .balign 16
+vec_index_85:
+  .half 1158, 1776, 1128, 184, 1594, 862, 150, 848
+  .half 434, 404, 148, 1286, 894, 1272, 1668, 1942
+  .half 250, 1390, 468, 286, 28, 1506, 1440, 158
+  .half 514, 1768, 726, 458, 1120, 1682, 626, 2
+  .half 806, 1716, 1744, 1252, 1344, 1786, 640, 1072
+  .half 508, 582, 194, 182, 1826, 260, 1070, 1184
+  .half 732, 1954, 990, 696, 2, 1260, 1052, 454
+  .half 246, 738, 86, 1460, 256, 26, 1464, 604
+  .balign 16
+vec_index_86:
+  .half 1264, 84, 16, 1446, 1112, 646, 1636, 1666
+  .half 1668, 1946, 1986, 204, 1010, 982, 1792, 968
+  .half 244, 498, 1914, 1710, 1776, 1468, 1096, 224
+  .half 1446, 1752, 1364, 1552, 1626, 50, 2032, 198
+  .half 566, 1396, 1278, 116, 1600, 320, 1694, 1574
+  .half 282, 790, 1366, 308, 332, 200, 186, 1204
+  .half 1316, 264, 1086, 322, 492, 38, 764, 1090
+  .half 168, 242, 1364, 670, 836, 92, 1028, 1668
   .balign 16

@@ -33,7 +33,7 @@ WEIGHTS = {"alu": 30, "fxp": 10, "mul": 14, "div": 5, "perm": 16}
 # Hart h owns AREA_SIZE bytes at AREA_BASE + h * AREA_SIZE, so the harts share
 # no written word. x8 holds the area and x9 is the address scratch register.
 AREA_BASE = 0x1004_0000
-AREA_SIZE = 0x1000
+AREA_SIZE = 0x800
 AREA_REG = 8
 SCRATCH = 9
 # The V extension reserves memory EMUL only below 1/8 and above 8.
@@ -218,32 +218,33 @@ class Generator:
 
     # MEMORY
     def area_init(self):
-        # a linear congruential sequence seeded with the hart number fills the area
+        # a Weyl sequence seeded with the hart number fills the area, four words a step
         self.emit("li x%d, 0x%x" % (AREA_REG, AREA_BASE))
         self.emit("slli x%d, a0, %d" % (SCRATCH, AREA_SIZE.bit_length() - 1))
         self.emit("add x%d, x%d, x%d" % (AREA_REG, AREA_REG, SCRATCH))
         self.emit("mv x5, x%d" % AREA_REG)
-        self.emit("li x6, %d" % (AREA_SIZE // 4))
+        self.emit("li x6, %d" % (AREA_SIZE // 16))
         self.emit("li x7, 0x2545f491")
         self.emit("add x7, x7, a0")
-        self.emit("li x%d, 1664525" % SCRATCH)
+        self.emit("li x%d, 0x9e3779b9" % SCRATCH)
         self.lines.append("1:")
-        self.emit("mul x7, x7, x%d" % SCRATCH)
-        self.emit("addi x7, x7, 0x3b9")
-        self.emit("sw x7, 0(x5)")
-        self.emit("addi x5, x5, 4")
+        for word in range(4):
+            self.emit("add x7, x7, x%d" % SCRATCH)
+            self.emit("sw x7, %d(x5)" % (4 * word))
+        self.emit("addi x5, x5, 16")
         self.emit("addi x6, x6, -1")
         self.emit("bnez x6, 1b")
 
     def area_readback(self):
         # every word of the area goes through a compared scalar load
         self.emit("mv x5, x%d" % AREA_REG)
-        self.emit("li x6, %d" % (AREA_SIZE // 4))
+        self.emit("li x6, %d" % (AREA_SIZE // 16))
         self.emit("li x7, 0")
         self.lines.append("2:")
-        self.emit("lw x%d, 0(x5)" % SCRATCH)
-        self.emit("add x7, x7, x%d" % SCRATCH)
-        self.emit("addi x5, x5, 4")
+        for word in range(4):
+            self.emit("lw x%d, %d(x5)" % (SCRATCH, 4 * word))
+            self.emit("add x7, x7, x%d" % SCRATCH)
+        self.emit("addi x5, x5, 16")
         self.emit("addi x6, x6, -1")
         self.emit("bnez x6, 2b")
 
