@@ -312,8 +312,9 @@ logs one, and otherwise its elements only update the reference copy of the regis
      - Model, latency bound
 
 All eight are in the default ``test-top`` list. Every program was also run on Spike alone
-(16 harts where the test uses 16), and for the tests with an operation list Spike's final
-words matched the model's image. ``make
+(16 harts where the test uses 16), and vidx_bank, vregion, vseg_fault, vamo_fault and
+vrelease are in ``make -f dv/top.mk top-spike``, where Spike's final words match the model's
+image. ``make
 test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
 (``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
 of CI. The core testbench cannot run these programs, because its hart has tri_vec with idle

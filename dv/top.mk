@@ -194,16 +194,21 @@ test-top: $(TOP_BUILD)/obj/tb_cluster top-programs
 
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
-# Spike, whose final words must agree with the model.
+# Spike, whose final words must agree with the model (program:harts:steps:expectation,
+# and "vector" last for Zve32x).
 TOP_SPIKE := smoke:1:100000:smoke order:16:1000000:order hammer:16:300000:hammer \
-             amo:16:300000:amo amo_lrsc:16:300000:amo waw:16:300000: lat_local:1:100000:
+             amo:16:300000:amo amo_lrsc:16:300000:amo waw:16:300000: lat_local:1:100000: \
+             vidx_bank:16:400000:vidx_bank:vector vregion:1:100000:vregion:vector \
+             vseg_fault:1:100000:vseg_fault:vector vamo_fault:16:400000:vamo_fault:vector \
+             vrelease:16:400000:vrelease:vector
 
 top-spike: top-programs
 	@passed=0; failed=0; \
 	for entry in $(TOP_SPIKE); do \
-	  IFS=: read -r prog harts steps expect <<< "$$entry"; \
+	  IFS=: read -r prog harts steps expect option <<< "$$entry"; \
 	  if $(PYTHON) dv/tb/tri_spike.py $(TOP_BUILD)/prog/$$prog.elf --harts $$harts --steps $$steps \
-	     $${expect:+--expect $(TOP_BUILD)/expect/$$expect.txt}; then passed=$$((passed+1)); \
+	     $${expect:+--expect $(TOP_BUILD)/expect/$$expect.txt} $${option:+--$$option}; then \
+	    passed=$$((passed+1)); \
 	  else failed=$$((failed+1)); fi; \
 	done; \
 	echo "top-spike: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
