@@ -248,9 +248,10 @@ Vector loads and stores
 
 These tests need tri_vlsu in the tile. Programs that Spike can follow are compared with it
 commit by commit, vector register writes included. Spike runs from debug commands and logs
-no exception lines, so ``tri_spike.py`` turns a trap of the design at a vector memory
-instruction that Spike logged with its elements before the fault into that same entry and
-drops the design's other trap entries, and the handler's own commits (mcause, mtval, vstart)
+no exception lines. It logs a vector memory instruction that faults, with its elements
+before the fault, as the design's commit monitor does, so ``tri_spike.py`` drops the
+design's trap entries (and makes a trap entry at such an instruction into its commit when
+the design did not log one), and the handler's own commits (mcause, mtval, vstart)
 stand for the trap. The vector write log of a faulting instruction is compared when the design
 logs one, and otherwise its elements only update the reference copy of the register file.
 

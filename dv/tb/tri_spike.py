@@ -115,6 +115,9 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
             for entry in dut:
                 if entry[0] != "trap":
                     converted.append(entry)
+                elif converted and converted[-1][0] == "commit" and converted[-1][1] == entry[1]:
+                    # the design logged the faulting instruction itself
+                    faulted.add(len(converted) - 1)
                 elif entry[2] in (4, 5, 6, 7) and entry[1] in commits and \
                         commit_compare.is_vector_memory(commits[entry[1]][2]):
                     faulted.add(len(converted))
