@@ -321,7 +321,15 @@ logs one, and otherwise its elements only update the reference copy of the regis
 All eight are in the default ``test-top`` list. Every program was also run on Spike alone
 (16 harts where the test uses 16), and vidx_bank, vregion, vseg_fault, vamo_fault and
 vrelease are in ``make -f dv/top.mk top-spike``, where Spike's final words match the model's
-image. ``make
+image.
+
+On the cluster with tri_vlsu in every tile (seed 1) vidx_bank, vregion, vorder_pair, vrelease
+and vhammer pass, and vseg_fault and vamo_fault match Spike and the model. In vhammer the
+worst scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind its vlse32.v
+took at most 161 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 45
+cycles from its own issue (ordering wait and AMO) and 493 from the vsuxei32.v's issue. vec_mem
+stops on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a masked
+vse8.v on hart 8 and is a known failure. ``make
 test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
 (``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
 of CI. The core testbench cannot run these programs, because its hart has tri_vec with idle
