@@ -329,8 +329,9 @@ worst scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind it
 took at most 161 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 45
 cycles from its own issue (ordering wait and AMO) and 493 from the vsuxei32.v's issue. vec_mem
 stops on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a masked
-vse8.v on hart 8 and is a known failure. ``make
-test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
+vse8.v on hart 8, so it fails.
+
+``make test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
 (``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
 of CI. The core testbench cannot run these programs, because its hart has tri_vec with idle
 load-store ports and ``ENABLE_VLSU`` at 0, so vector loads and stores are compared at the top
