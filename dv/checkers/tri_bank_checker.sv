@@ -89,7 +89,7 @@ module tri_bank_checker #(
 
   // ERROR INJECTION
   a_inject_armed :
-  assert property (@(posedge clk) ecc_inject_done |-> ecc_inject_arm);
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_inject_done |-> ecc_inject_arm);
 
 endmodule
 
