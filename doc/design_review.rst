@@ -39,7 +39,9 @@ First review
      - The two-cycle fast check passes only without wrap, inside one window region, and
        inside one granting PMP entry with no higher-priority entry overlapping. Everything
        else is checked element by element.
-     - Vector load-store unit not built; both cases are in the test plan
+     - ``test-top``: vseg_fault (a U-mode PMP hole inside a segment load, trapped at the
+       hole's element and resumed from vstart, and a strided load whose stride wraps out of
+       the window); ``unit-vlsu``: PMP hole inside a range whose ends pass, wrapping stride
    * - 3
      - A next-line prefetch in flight returns old code after FENCE.I and installs it.
      - serious
@@ -70,15 +72,16 @@ First review
        younger scalar access in execute.
      - ``test-core``, ordering build with a behavioural load-store unit: vorder (store and AMO
        behind a vector load and store), vorder_fault (AMO behind a faulting vector store
-       performed once). The top-level cases wait for tri_vlsu
+       performed once); ``test-top``: vorder_pair (store and amoadd behind a vector load,
+       compared with Spike), vamo_fault (AMO after a faulting segment load, 16 x 8 exactly)
    * - 7
      - A remote load followed by a local load (or li) to the same rd leaves the older value,
        and vector writers overtake older readers of the same group.
      - serious
      - The core stalls on WAW with a pending load. The vector scoreboard orders WAR and WAW
        per element group.
-     - ``test-core`` and ``test-top``: waw, compared with Spike; the vector part waits for
-       the vector units
+     - ``test-core`` and ``test-top``: waw, compared with Spike; ``test-top``: vorder_pair
+       (vse32.v v8 then vmv.v.i v8, vle32.v v8 then vadd.vv v8, compared with Spike)
    * - 8
      - A barrier's event bit cleared through registered paths releases the hart's next WFI
        before the other harts arrive.
@@ -100,7 +103,8 @@ First review
        hammered bank, about 320 cycles.
      - serious
      - Scalar accesses are held only by overlapping vector accesses.
-     - Vector load-store unit not built; hammer case is in the test plan
+     - ``test-top``: vhammer (hart 0 runs vlse32.v into the hammered bank and then lw to
+       another bank; the lw stays within 40 cycles of presentation with the assertion on)
    * - 11
      - A drain bubble after a full write FIFO, and an aged bulk request taking a link lane
        a scalar request needed, bring the worst case to 42 cycles.
@@ -149,15 +153,17 @@ Second review
      - An AMO, LR or SC with rl set waits, as FENCE does, until every older vector access of
        the hart is acknowledged.
      - ``test-core``, ordering build with a behavioural load-store unit: vorder (amoswap.w.rl,
-       lr.w.rl and sc.w.rl behind a vector store). The top-level case waits for tri_vlsu
+       lr.w.rl and sc.w.rl behind a vector store); ``test-top``: vrelease (amoswap.w.rl behind a
+       vector store held at a busy bank, and a second hart that takes the lock reads the new
+       buffer)
    * - 16
      - An AMO behind a vector access that later faults has already been performed, so it
        runs again after the trap handler returns.
      - serious
      - Younger stores, AMOs, SCs and register accesses wait before issue until every older
        vector access is reported clean.
-     - ``test-core``, ordering build with a behavioural load-store unit: vorder_fault. The
-       top-level case with a segment load waits for tri_vlsu
+     - ``test-core``, ordering build with a behavioural load-store unit: vorder_fault;
+       ``test-top``: vamo_fault (segment load faulting at an element, then amoadd, resumed)
    * - 17
      - An SC that fails locally leaves the reservation, so a later SC of another thread on
        the same hart succeeds (LR A, SC B, SC A).
@@ -179,7 +185,10 @@ Second review
      - serious
      - The scalar address is compared with the element addresses of a pending indexed
        store, and the load waits only on a real match.
-     - Vector load-store unit not built; rule in the specification, case in the test plan
+     - ``test-top``: vorder_pair (vsoxei32.v, vmv.v.i on the index register, lw with and
+       without overlap, compared with Spike), vhammer (vsuxei32.v into the hammered bank,
+       then an unrelated lw within 40 cycles); ``test-core``: vlsu_vprobe; ``unit-vlsu``:
+       probe cases
 
 Review of the request-path change
 ---------------------------------
@@ -268,8 +277,8 @@ and worked through the cases again, which added rows 30 to 35.
      - The bound counts from the cycle the request is first presented to the crossbar. The
        waits imposed by the hart's own program order are listed in the specification.
      - ``test-top``: hammer (assertion from presentation, maximum printed); ``unit-xbar``
-       hammers. The vector part has no test that can run before the vector load-store unit
-       exists and is listed as a known issue
+       hammers; ``test-top``: vhammer (hart 1 runs vsuxei32.v into the hammered bank and then
+       amoadd.w.aqrl, its ordering wait printed apart from the figure from presentation)
    * - 29
      - ``csrs mstatus`` (MPRV with MPP=U) or a locking ``pmpcfg`` write followed at once by
        an access. The access is checked in decode while the CSR write is in execute.
@@ -310,7 +319,8 @@ and worked through the cases again, which added rows 30 to 35.
      - The tile crossbar already keeps such a response in the tile and raises the unit's bit
        of ``s_vlsu_rsp_valid``. The note states the rule, and the checker asserts that no
        response for a local hart or vector unit leaves the tile.
-     - ``unit-xbar``: local vector read on tile 0. The tile ties the vector ports off
+     - ``unit-xbar``: local vector read on tile 0; ``test-top``: vmem_smoke and every vector
+       memory test, with the crossbar checker bound
    * - 34
      - The bulk share of the 40-cycle budget is 4 port cycles when two bulk sub-word writes
        are granted in consecutive cycles before any scalar request is pending and an aged
