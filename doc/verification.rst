@@ -487,6 +487,29 @@ the table of vector load and store tests above.
        unrelated scalar load
      - The load completes within 40 cycles
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults drawn by
+``dv/mutants/draw.sh``, which picks lines with a seeded ``shuf`` and a fault from a fixed
+operator list, half of them in control logic. Each row names the test that is expected to
+kill it. ``make mutants`` (``dv/mutants/run.sh``) applies every row of the units listed in
+``dv/mutants/ci_units.txt`` to a copy of the tree and runs that test. A test failure or the
+testbench's cycle watchdog counts as a kill, and a row whose copy does not build or whose line
+is gone is dropped from the count.
+
+A row that survives needs a new test, an equivalence proof or a waiver. A row with a proof in
+``dv/mutants/equiv`` runs the proof first and its test only if the proof fails.
+
+- eqy proves rows whose change is combinational or cut back by the logic around it (M05,
+  M10, M14, M24, M39 and M40).
+- A changed reset value cannot be proved by eqy, because its partitions start from an
+  undefined state. Such rows (M31 and M47) are proved by SymbiYosys (abc pdr) on a miter of the
+  original and the mutated module that starts in reset, closes the loops tri_vec wraps around
+  the module and compares every output whenever its consumer reads it.
+- At most two rows are waived, each with its reason in ``dv/mutants/waivers.tsv`` (M28 and
+  M50). The miter of M50 ran 40 minutes without a result.
+
 Known limits
 ------------
 

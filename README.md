@@ -122,7 +122,7 @@ make ci
 | Worst scalar load or AMO from presentation, 16 harts and host bursts on one bank | 40 cycles | 32 | `make test-top` (hammer) |
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
-@@VHAMMER@@
+| Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 88.7% (miss, best of two attempts) | `make test-top` (dma_accept) |
@@ -142,49 +142,59 @@ The synthesis figures are from the netlist before placement and are described in
 
 ## Known issues
 
-- The vector load-store unit (tri_vlsu) is not built. Vector loads and stores trap as illegal
-  instructions, the crossbar's vector ports are tied off in the tile, and the interpolation
-  kernel has not been run. The core's ordering of scalar accesses behind vector accesses is
-  built behind the core parameter `ENABLE_VLSU`, which the tile leaves at 0, and is tested only
-  in `make test-core` against a behavioural load-store model. The review cases on scalar and
-  vector ordering wait for the load-store unit.
-- Chaining is per register for the ALU, multiplier and divider, but the permutation unit
-  releases its registers only when its instruction is done, and a vector memory instruction
-  reserves eight registers from vd and runs alone, so chaining with those two is per
-  instruction.
+@@KERNEL_ISSUE@@
+- The DMA misses its read bandwidth target after two attempts: 88.7% against 90% on rows of
+  8x8 access units (`make test-top`, dma_accept), up from 79.0% with 128 staging entries per
+  channel. The DMA testbench reaches 91.7 to 93.9% on the same workload, and the gaps between
+  descriptors (drain, status write, fetch and check) cost about 3.5 points. The rest of the
+  top-level shortfall has not been analysed. While the DMA runs, the 16 harts run a scalar
+  load and store kernel, not the interpolation kernel. The case is listed in
+  `dv/known_failures.txt` for both builds.
+@@VECMEM_ISSUE@@
+- tri_dma synthesizes to 264,713 cells (two 128-entry flop staging buffers and the response
+  FIFOs) and tri_vlsu to 55,243 cells (about 40% in the capture of 24 response lanes into 16
+  tags), both above the 40,000 cells up to which a block is laid out whole.
+- tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
+  budget, mostly in the eight bank multiplexers and fanout buffers. Its path from the network
+  ingress to the bank port has 1,069 ps of logic, about 70 ps over the 1,000 ps budget, with
+  634.5 ps of slack.
+- The tile was synthesized without its vector units, because a tile with four tri_vec and four
+  tri_vlsu is too large for one synthesis run on our machines. The vector units were
+  synthesized alone, and the full cluster has not been synthesized.
+- A vector memory instruction is handed to tri_vlsu only after the previous one is done, so
+  back-to-back vector memory instructions are separated by the response latency and about four
+  cycles. An indexed access reports the whole address space as its range, so every younger
+  scalar access behind it waits for the overlap probe (up to 9 cycles), and a fault-only-first
+  load holds younger instructions until it is done.
+- The permutation unit releases its read reservations only when its instruction is done, so a
+  younger writer of one of its source registers waits for the whole instruction. Its writes
+  are released register by register.
+- The hammer with vector traffic (`make test-top`, vhammer) runs without the DMA channels. In
+  it, hart 0's load behind its own starved vlse32.v waited 161 cycles from the vector
+  instruction's issue, all of it before presentation (the vector access must be reported
+  clean first), and 21 cycles from presentation.
+- A vector bus error reported in the same cycle as a scalar one sets mip bit 16, but only the
+  scalar address reaches ERR_ADDR.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
 - When AVL lies between VLMAX and 2 x VLMAX, vsetvl sets vl to VLMAX, as Spike does.
-- Three mutant rows of tri_vec survive (M47 and M50 change reset values that every instruction
-  overwrites before use, M52 drops an immediate form that the permutation unit decodes itself).
-  eqy did not finish on tri_vec within two minutes, no waiver is left, so the tri_vec rows are
-  not in `dv/mutants/ci_units.txt` yet.
-- Mutant M57 of tri_dma survives: it only sends a descriptor with a fetch error or an abort
-  through an empty transfer state, one cycle slower, which the specification does not time.
-  No waiver is left, so the tri_dma rows are not in `dv/mutants/ci_units.txt` yet.
-- The DMA misses its read bandwidth target: 79.0% against 90% on rows of 8x8 access units
-  (`make test-top`, dma_accept, memory without random stalls). One quad per cycle is shared by
-  both channels, and a channel whose write data is late blocks the other channel's write
-  beats. The cause of the miss has not been analysed yet. The case is listed in
-  `dv/known_failures.txt`, so it does not fail `make test`.
-- After some aborts of a scratchpad-to-external chain a DMA channel stays busy and aborting with
-  nothing in flight (`make unit-dma-long`, seeds 4 and 8). The trigger is not known.
-- tri_dma synthesizes to 174,867 cells, mostly flop staging buffers and response FIFOs, well
-  above the 40,000 cells up to which a block is laid out whole.
 - A load or store whose address register is the value just loaded executes one cycle later
   (3 cycles in the own tile, 6 in another), because its address is added and mapped in decode.
-- tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
-  budget, mostly in the eight bank multiplexers and fanout buffers.
-- tri_tile has 173 ps of setup slack against the 300 ps target, in the instruction cache's
-  pseudo-LRU update, in its one run on the changed request path. That run had no vector units
-  and came before the second crossbar attempt. The tile with
-  its vector units, the decode path on its own, tri_core after the mapping port and the full
-  cluster have not been synthesized.
+- Two mutants are waived, with their reasons in `dv/mutants/waivers.tsv`: M28 changes a decoder
+  default that the decode exception always masks, and M50 changes the reset value of a
+  sequencer register that is loaded before it is read, whose miter proof ran 40 minutes without
+  a result.
+@@VLSUMUT_ISSUE@@
+- The tri_vlsu testbench's reference model was written from the specification by the same
+  team that ran it against the RTL early, and it does not cover a region change or a reset
+  during an access. Its build without PMP and for a hart of tile 3 runs only in
+  `make unit-vlsu-long`. The top-level vector memory programs are compared with Spike.
 - `make pnr` has routed only an earlier revision of tri_bank. The current bank, the tiles and the
   network have not been routed, and no synthesized netlist has been simulated.
-- Coverage collection and the formal proofs of ordering and ownership are not set up. Only the
-  address mapper has a proof.
+- Coverage collection and the formal proofs of ordering and ownership are not set up. The
+  address mapper has a proof, and the response side of tri_vlsu a bounded check of 22 cycles
+  (`make formal-vlsu-rsp`).
 - The AXI slave completes read bursts in one order and write bursts in one order, whatever their
   IDs, so a slow burst delays other IDs. The host stream moves one word per cycle, and the host
   keeps at most two responses pending per bank.
@@ -197,13 +207,9 @@ The synthesis figures are from the netlist before placement and are described in
   scratchpad can never be inside a 2D region.
 - Link aging never changes a grant in the current network, since an aged bulk request is
   already first in round-robin order.
-- Review rows without a directed test yet (`doc/design_review.rst`): the second worst mix of
-  the 40-cycle sum (row 34) and an interrupt swept over every cycle offset of an AMO loop
-  (row 35). A re-arm of error injection in the done cycle is tested in `make unit-bank` only,
-  and `make model` was not rerun after the bank's injection change.
-- Two mutants are waived, with their reasons in `dv/mutants/waivers.tsv`: M28 changes a decoder
-  default that the decode exception always masks, and M31 changes the reset value of a
-  multiplier register that is loaded before it is read. Neither has an equivalence proof.
+- The full mix of review row 34 (two bulk sub-word writes granted back to back, then an aged
+  bulk sub-word write, ahead of one scalar request) probably cannot happen, because any bulk
+  grant resets the age counter. `make unit-xbar` reaches each part of it separately.
 - Spike from PyPI places a UART at 0x1000_0000, inside the cluster window, so the test flow
   hands Spike a device tree without it, and core-level programs keep their data above the
   window's first 4 KiB. This Spike build takes VLEN only from the ISA string (`zvl128b`).
