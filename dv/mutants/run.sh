@@ -8,7 +8,7 @@ waivers=$root/dv/mutants/waivers.tsv
 work=${MUTANT_BUILD:-$root/build/mutants}
 limit=${MUTANT_TIMEOUT:-900}
 cores=$(nproc)
-workers=$(( cores >= 8 ? cores / 4 : 1 ))
+workers=$(( cores >= 4 ? cores / 2 : 1 ))
 mkdir -p "$work"
 
 # One row: prints "ID UNIT VERDICT" and leaves its logs in the copy
