@@ -689,6 +689,65 @@ module tb_cluster #(
     join
     if (exp_word_addr.size() > 0) check_words();
     report_monitors();
+    report_rate();
+  endtask
+
+  // MULTIPLY-ACCUMULATE RATE
+  // Every hart stores four mtime stamps at rate_stamps + 16h: its start, the
+  // end of its horizontal pass, its start of the vertical pass and its finish.
+  // The rate counts rate_macs over the cycles from the first start to the last
+  // finish, against 4 MACs per hart and cycle.
+  localparam int PEAK_MACS = 64;
+
+  task automatic report_rate();
+    int macs;
+    int target;
+    logic [19:0] stamps;
+    logic [31:0] stamp[16][4];
+    logic [31:0] first[4];
+    logic [31:0] last[4];
+    longint unsigned span;
+    real percent;
+    macs = 0;
+    target = 0;
+    stamps = '0;
+    void'($value$plusargs("rate_macs=%d", macs));
+    void'($value$plusargs("rate_target=%d", target));
+    void'($value$plusargs("rate_stamps=%h", stamps));
+    if (macs == 0) return;
+    for (int h = 0; h < 16; h++) begin
+      if (!hart_mask[h]) continue;
+      for (int k = 0; k < 4; k++) begin
+        host.read32(stamps + 20'(16 * h + 4 * k), stamp[h][k]);
+        if (k > 0 && stamp[h][k] < stamp[h][k-1])
+          tb_error($sformatf("hart %0d: stamp %0d (%0d) before stamp %0d", h, k, stamp[h][k], k - 1));
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      first[k] = '1;
+      last[k]  = '0;
+      for (int h = 0; h < 16; h++) begin
+        if (!hart_mask[h]) continue;
+        if (stamp[h][k] < first[k]) first[k] = stamp[h][k];
+        if (stamp[h][k] > last[k]) last[k] = stamp[h][k];
+      end
+    end
+    span = longint'(last[3] - first[0]);
+    if (span == 0) begin
+      tb_error("no cycles between the first start and the last finish");
+      return;
+    end
+    percent = 100.0 * real'(macs) / (real'(PEAK_MACS) * real'(span));
+    $display("RATE horizontal pass: %0d cycles from the first start to the last end",
+             last[1] - first[0]);
+    $display("RATE barrier: last end of the horizontal pass to the last vertical start: %0d cycles",
+             last[2] - last[1]);
+    $display("RATE vertical pass: %0d cycles from the first vertical start to the last finish",
+             last[3] - first[2]);
+    $display("RATE kernel: %0d MACs over %0d cycles, %0.1f%% of %0d MACs per cycle (target %0d%%)",
+             macs, span, percent, PEAK_MACS, target);
+    if (percent < real'(target))
+      tb_error($sformatf("MAC rate %0.1f%% below %0d%%", percent, target));
   endtask
 
   task automatic report_monitors();
