@@ -236,6 +236,11 @@ Tests
        must show ABORTED, the flipped word must read corrected, and the channel must then run
        a new chain
      - doc/interface.rst abort rules, model for the restart
+   * - kernel
+     - The 16 harts run the 8-tap interpolation kernel of ``kernel.rst`` on a generated
+       71x71 input. Every output word is compared, and the pass times and the MAC rate are
+       printed against 60% of the peak. The same program runs on Spike in ``make top-spike``
+     - NumPy reference (``dv/scripts/kernel_ref.py``), rate target
 
 DMA unit testbench
 ------------------

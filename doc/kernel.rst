@@ -1,0 +1,145 @@
+Interpolation kernel
+====================
+
+The acceptance kernel is a separable 8-tap interpolation of a 64x64 block of 16-bit pixels,
+run on all 16 harts with their vector units. It reads a 71x71 input, which is the block with
+3 pixels of border before it and 4 after it in each direction, filters every row of the input
+(the horizontal pass) and then every column of the result (the vertical pass). Both passes use
+the taps {-1, 4, -11, 40, 40, -11, 4, -1}, whose sum is 64.
+
+Arithmetic
+----------
+
+Input pixels are unsigned 16-bit values. We follow the HEVC scheme for high bit depths and
+keep a signed 16-bit intermediate, with a rounding shift after each pass. For a bit depth of
+16 the first shift is 16 - 8 = 8, and the second shift brings the gain of 64 x 64 back to one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Definition
+     - Range
+   * - Horizontal sum
+     - ``A1[y][x] = sum over k of c[k] * X[y][x + k]``, for y in 0 to 70 and x in 0 to 63
+     - -1,572,840 to 5,767,080, 32-bit signed
+   * - Intermediate
+     - ``H[y][x] = sat16((A1[y][x] + 128) >> 8)``
+     - -6,144 to 22,528, so the saturation never acts
+   * - Vertical sum
+     - ``A2[y][x] = sum over k of c[k] * H[y + k][x]``, for y and x in 0 to 63
+     - within 32-bit signed
+   * - Output
+     - ``O[y][x] = min(max((A2[y][x] + 8) >> 4, 0), 65535)``
+     - unsigned 16-bit
+
+``>>`` is an arithmetic shift, so the rounding is half up for both signs. The sums are exact,
+because every product and partial sum fits in 32 bits. On the vector unit the horizontal pass
+is vwmulu.vx for the first tap and vwmaccsu.vx for the others (signed tap, unsigned pixel),
+narrowed by vnclip.wi with shift 8. The vertical pass is vwmul.vx and vwmacc.vx, then
+vmax.vx with zero at 32 bits and vnclipu.wi with shift 4. vxrm is 0 (round to nearest up),
+which gives the rounding of the table.
+
+Input
+-----
+
+The harts write the input before the timed part starts. Pixel ``X[y][x]`` takes the low 16
+bits of a 32-bit integer hash of its index ``i = 128 y + x``, all arithmetic modulo 2^32:
+
+.. code-block:: text
+
+   v = (i + 0x1D2C3B4A) * 0x9E3779B1
+   v = v ^ (v >> 15)
+   v = v * 0x85EBCA77
+   v = v ^ (v >> 13)
+   X[y][x] = v & 0xFFFF
+
+Hart h writes the rows h, h + 16 and so on, including the pad pixel at x = 71. With this input
+175 of the 4,096 outputs are clipped to 0 or 65535, so the clip is exercised at both ends.
+
+Data layout
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Window offset
+     - Row pitch
+     - Element
+   * - Input X, 71 rows of 72 pixels
+     - 0x4_0000
+     - 256 bytes
+     - X[y][x] at 0x4_0000 + 256 y + 2 x
+   * - Intermediate H, 71 rows of 64 values
+     - 0x4_8000
+     - 128 bytes
+     - H[y][x] at 0x4_8000 + 128 y + 2 x
+   * - Output O, 64 rows of 64 pixels
+     - 0x4_C000
+     - 128 bytes
+     - O[y][x] at 0x4_C000 + 128 y + 2 x
+   * - Arrival count of the barriers
+     - in ``.data``
+     -
+     - one word
+   * - Time stamps of hart h
+     - 0x4_E100 + 16 h
+     -
+     - four words
+
+No 2D region is used. With word interleaving, bytes 32c to 32c + 31 of every 128-byte line lie
+in the banks of tile c, so each 16-pixel chunk of a row of H or O belongs to one tile.
+
+Work split
+----------
+
+- Horizontal pass. The 142 half rows of H (32 outputs each) are shared out so that harts 0
+  to 7 (tiles 0 and 1) compute the left halves and harts 8 to 15 (tiles 2 and 3) the right
+  halves. Hart h takes the rows y = h mod 8, h mod 8 + 8 and so on, nine half rows for most
+  harts and eight for harts 7 and 15. The half rows of H land in the hart's own pair of tiles,
+  and most of their input does too.
+- Vertical pass. Hart h computes the 16 columns of chunk h / 4, which lie in its own tile,
+  for the output rows 16 (h mod 4) to 16 (h mod 4) + 15. It reads rows 16 (h mod 4) to
+  16 (h mod 4) + 22 of H in the same chunk, so every access of this pass stays in its tile.
+
+A barrier separates the passes. Each hart executes FENCE, so its stores of H are
+acknowledged, adds one to the arrival count with amoadd.w and polls the count until all 16
+harts have arrived. The same barrier also follows the input generation.
+
+Schedule
+--------
+
+The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls both passes.
+
+- Horizontal pass. A half row is one vl = 32 group at SEW 16 and LMUL 4. Each tap loads its
+  shifted operand with a unit-stride load, alternately into v16 and v24, and the multiply-add
+  of one buffer follows the load of the other. A load reserves eight registers from its
+  destination, so the two buffers are eight registers apart. The sum is in v0 to v7 and is
+  narrowed into v28.
+- Vertical pass. A row of the hart's chunk is one vl = 16 group at SEW 16 and LMUL 2. The last
+  eight rows of H stay in a ring of register pairs v16 to v30, so each row is loaded once and
+  feeds the eight outputs that need it. Output rows alternate between the accumulators v0 and
+  v4 and are narrowed into v8. After the load of a new row the taps whose ring registers fall
+  inside that load's reservation are ordered last.
+
+Rate
+----
+
+The useful work is 8 multiply-accumulates per output of both passes, 8 x 64 x 71 + 8 x 64 x
+64 = 69,120. The peak of the cluster is 64 16-bit multiply-accumulates per cycle (4 per vector
+unit), and the target is at least 60% of it. Every hart reads the ``time`` CSR (mtime, which
+counts every cycle) after the first barrier, after its horizontal pass, after the second
+barrier and after a final FENCE. The rate is 69,120 / (64 x span), where the span runs from
+the earliest start stamp to the latest finish stamp.
+
+Verification
+------------
+
+``dv/scripts/kernel_ref.py`` computes the input and the output from the definitions above
+with NumPy and writes the expected output words. It also checks 64 outputs against a plain
+per-pixel loop and the input against the hash written as scalar code. The same program runs
+on Spike (``make top-spike``, 16 harts with Zve32x), whose final output words must all match
+the reference, and on the cluster testbench (``make test-top TESTS=kernel``), which reads back
+every output word, prints the pass times and the rate as lines starting with ``RATE`` and
+fails when the rate is below 60%.
