@@ -30,7 +30,7 @@ main:
     li s4, 0x85ebca77
     li s5, 0xffff
     mv t0, s0
-    li t6, 71
+    li t6, 72
 1:
     bge t0, t6, 4f
     slli t1, t0, 7

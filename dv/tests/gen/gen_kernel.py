@@ -27,6 +27,7 @@ TAP_REG = {-1: "s6", 4: "s7", -11: "s8", 40: "s9"}
 class Program:
     def __init__(self, schedule):
         self.schedule = schedule
+        self.vtype = None
         self.lines = []
 
     def emit(self, text=""):
@@ -68,7 +69,8 @@ class Program:
         self.blank()
 
     # INPUT
-    # Hart h writes rows h, h + 16, ... of the input, two pixels per word.
+    # Hart h writes rows h, h + 16, ... of the input, two pixels per word. Row
+    # 71 is padding, read only by the spare ninth half row of harts 7 and 15.
     def generate_input(self):
         self.comment("Input rows of this hart")
         self.emit("li s2, SEED")
@@ -76,7 +78,7 @@ class Program:
         self.emit("li s4, 0x85ebca77")
         self.emit("li s5, 0xffff")
         self.emit("mv t0, s0")
-        self.emit("li t6, %d" % SIDE)
+        self.emit("li t6, %d" % (SIDE + 1))
         self.lines.append("1:")
         self.emit("bge t0, t6, 4f")
         self.emit("slli t1, t0, 7")
@@ -132,6 +134,9 @@ class Program:
     # Hart h computes the half rows (y, h / 8) for y = h mod 8, h mod 8 + 8, ...
     # Each half row is 32 outputs, one widening multiply-add per tap.
     def horizontal(self):
+        if self.schedule == "slides":
+            self.horizontal_slides()
+            return
         self.comment("Horizontal pass, half rows of this hart")
         self.emit("andi t0, s0, 7")
         self.emit("srli t1, s0, 3")
@@ -189,6 +194,9 @@ class Program:
     # 16 columns in its own tile's chunk (h / 4). The last eight rows read
     # stay in a ring of register pairs v16 to v30, so each row is loaded once.
     def vertical(self):
+        if self.schedule == "slides":
+            self.vertical_staggered()
+            return
         self.comment("Vertical pass, 16 x 16 outputs of this hart")
         self.emit("andi t0, s0, 3")
         self.emit("srli t1, s0, 2")
@@ -239,6 +247,164 @@ class Program:
             self.emit("add t0, s1, t0")
         self.emit("vle16.v %s, (t0)" % register)
 
+    # HORIZONTAL PASS WITH SLIDES
+    # Every hart computes nine half rows. Harts 7 and 15 have only eight real
+    # ones and compute row 71 as a spare, which costs them nothing on the
+    # critical path. Only the operands of taps 0 and 1 are loaded. The others
+    # come from vslide1down.vx at SEW 32, which shifts by two pixels and takes
+    # the two new top pixels from a scalar register, so the even taps follow
+    # from tap 0 and the odd taps from tap 1. The loads of the next half row
+    # are issued once the current operands in v24 and v28 have been read.
+    def horizontal_slides(self):
+        self.comment("Horizontal pass, nine half rows of this hart")
+        self.emit("andi t0, s0, 7")
+        self.emit("srli t1, s0, 3")
+        self.emit("slli t2, t0, 8")
+        self.emit("slli t3, t1, 6")
+        self.emit("li s1, INPUT")
+        self.emit("add s1, s1, t2")
+        self.emit("add s1, s1, t3")
+        self.emit("slli t2, t0, 7")
+        self.emit("li s2, MIDDLE")
+        self.emit("add s2, s2, t2")
+        self.emit("add s2, s2, t3")
+        self.emit("li s5, 32")
+        self.emit("li s4, %d" % (8 * INPUT_PITCH))
+        self.e16()
+        self.emit("vle16.v v24, (s1)")
+        self.emit("addi t0, s1, 2")
+        self.emit("vle16.v v28, (t0)")
+        units = 9
+        for unit in range(units):
+            self.blank()
+            self.comment("Half row %d" % unit)
+            self.slide_pairs()
+            self.e32()
+            self.emit("vslide1down.vx v8, v24, a0")
+            self.e16()
+            self.emit("vwmulu.vx v0, v28, %s" % TAP_REG[TAPS[1]])
+            self.emit("vwmaccsu.vx v0, %s, v24" % TAP_REG[TAPS[0]])
+            self.e32()
+            self.emit("vslide1down.vx v12, v28, a1")
+            if unit + 1 < units:
+                self.e16()
+                self.emit("add s1, s1, s4")
+                self.emit("vle16.v v24, (s1)")
+                self.emit("addi t0, s1, 2")
+                self.emit("vle16.v v28, (t0)")
+            steps = [("v8", 2, "v16", "v8", "a2"), ("v12", 3, "v20", "v12", "a3"),
+                     ("v16", 4, "v8", "v16", "a4"), ("v20", 5, "v12", "v20", "a6"),
+                     ("v8", 6, None, None, None), ("v12", 7, None, None, None)]
+            for operand, tap, target, source, scalar in steps:
+                self.e16()
+                self.emit("vwmaccsu.vx v0, %s, %s" % (TAP_REG[TAPS[tap]], operand))
+                if target:
+                    self.e32()
+                    self.emit("vslide1down.vx %s, %s, %s" % (target, source, scalar))
+            self.e16()
+            self.emit("vnclip.wi v20, v0, 8")
+            self.emit("vse16.v v20, (s2)")
+            self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
+        self.vtype = None
+        self.blank()
+
+    # The new top pixel pairs of the six slides: (32, 33), (34, 35), (36, 37)
+    # are whole words, (33, 34), (35, 36), (37, 38) are put together from
+    # halfwords. They are read from the half row that s1 points to before
+    # the next half row's loads move it.
+    def slide_pairs(self):
+        for reg, pixel in (("a0", 32), ("a2", 34), ("a4", 36)):
+            self.emit("lw %s, %d(s1)" % (reg, 2 * pixel))
+        for reg, pixel in (("a1", 33), ("a3", 35), ("a6", 37)):
+            self.emit("lhu %s, %d(s1)" % (reg, 2 * pixel))
+            self.emit("lhu t4, %d(s1)" % (2 * pixel + 2))
+            self.emit("slli t4, t4, 16")
+            self.emit("or %s, %s, t4" % (reg, reg))
+
+    def e16(self):
+        if self.vtype != "e16":
+            self.emit("vsetvli zero, s5, e16, m4, ta, ma")
+            self.vtype = "e16"
+
+    def e32(self):
+        if self.vtype != "e32":
+            self.emit("vsetivli zero, 16, e32, m4, ta, ma")
+            self.vtype = "e32"
+
+    # VERTICAL PASS, STAGGERED
+    # Two outputs are in flight at any time: the second half of the taps of
+    # output o - 1 alternates with the first half of output o, so that no
+    # multiply-add waits for the one before it on the same accumulator. Three
+    # accumulators v0, v4 and v8 rotate, so the narrowing of an output can
+    # trail by a whole block. A new row is loaded as soon as its ring slot is
+    # free, and the taps that read registers inside that load's reservation
+    # are ordered last in the next block.
+    def vertical_staggered(self):
+        self.comment("Vertical pass, 16 x 16 outputs of this hart")
+        self.emit("andi t0, s0, 3")
+        self.emit("srli t1, s0, 2")
+        self.emit("slli t2, t0, 11")
+        self.emit("slli t3, t1, 5")
+        self.emit("li s1, MIDDLE")
+        self.emit("add s1, s1, t2")
+        self.emit("add s1, s1, t3")
+        self.emit("li s2, OUTPUT")
+        self.emit("add s2, s2, t2")
+        self.emit("add s2, s2, t3")
+        self.emit("vsetivli zero, 16, e16, m2, ta, ma")
+        outputs = 16
+        rows = outputs + 7
+        slot = lambda row: 16 + 2 * (row % 8)
+        accumulator = lambda out: "v%d" % (4 * (out % 3))
+        for row in range(8):
+            self.load_row(row, "v%d" % slot(row))
+        started = set()
+        window = set()
+        pending = []
+        for block in range(outputs + 1):
+            older = [(block - 1, k) for k in range(4, 8)] if block > 0 else []
+            newer = [(block, k) for k in range(4)] if block < outputs else []
+            inside = lambda item: slot(item[0] + item[1]) in window
+            older.sort(key=inside)
+            newer.sort(key=inside)
+            macs = []
+            for n in range(4):
+                macs += older[n : n + 1] + newer[n : n + 1]
+            narrow = pending
+            pending = []
+            for n, (out, k) in enumerate(macs):
+                acc = accumulator(out)
+                reg = "v%d" % slot(out + k)
+                if out not in started:
+                    self.emit("vwmul.vx %s, %s, %s" % (acc, reg, TAP_REG[TAPS[k]]))
+                    started.add(out)
+                else:
+                    self.emit("vwmacc.vx %s, %s, %s" % (acc, TAP_REG[TAPS[k]], reg))
+                if n % 2 == 1 and narrow:
+                    for line in narrow.pop(0):
+                        self.emit(line)
+            for item in narrow:
+                for line in item:
+                    self.emit(line)
+            window = set()
+            if block < outputs and block + 8 < rows:
+                row = block + 8
+                self.load_row(row, "v%d" % slot(row))
+                window = set(range(slot(row), min(slot(row) + 8, 32), 2))
+            if block > 0:
+                out = block - 1
+                acc = accumulator(out)
+                pending = [
+                    ["vsetivli zero, 16, e32, m4, ta, ma", "vmax.vx %s, %s, zero" % (acc, acc),
+                     "vsetivli zero, 16, e16, m2, ta, ma"],
+                    ["vnclipu.wi v12, %s, 4" % acc],
+                    ["addi t0, s2, %d" % (out * OUTPUT_PITCH), "vse16.v v12, (t0)"],
+                ]
+        for item in pending:
+            for line in item:
+                self.emit(line)
+        self.blank()
+
     # EPILOGUE
     def finish(self):
         self.comment("Finish stamp after every store is acknowledged")
@@ -272,7 +438,7 @@ class Program:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--schedule", choices=["loads"], default="loads")
+    parser.add_argument("--schedule", choices=["loads", "slides"], default="loads")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     with open(args.out, "w") as out:
