@@ -732,7 +732,7 @@ module tb_cluster #(
         if (stamp[h][k] > last[k]) last[k] = stamp[h][k];
       end
     end
-    span = longint'(last[3] - first[0]);
+    span = 64'(last[3] - first[0]);
     if (span == 0) begin
       tb_error("no cycles between the first start and the last finish");
       return;
