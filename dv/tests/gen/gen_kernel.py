@@ -134,7 +134,7 @@ class Program:
     # Hart h computes the half rows (y, h / 8) for y = h mod 8, h mod 8 + 8, ...
     # Each half row is 32 outputs, one widening multiply-add per tap.
     def horizontal(self):
-        if self.schedule == "slides":
+        if self.schedule in ("slides", "pairs"):
             self.horizontal_slides()
             return
         self.comment("Horizontal pass, half rows of this hart")
@@ -196,6 +196,9 @@ class Program:
     def vertical(self):
         if self.schedule == "slides":
             self.vertical_staggered()
+            return
+        if self.schedule == "pairs":
+            self.vertical_paired()
             return
         self.comment("Vertical pass, 16 x 16 outputs of this hart")
         self.emit("andi t0, s0, 3")
@@ -274,6 +277,7 @@ class Program:
         self.emit("vle16.v v24, (s1)")
         self.emit("addi t0, s1, 2")
         self.emit("vle16.v v28, (t0)")
+        self.pair_words()
         units = 9
         for unit in range(units):
             self.blank()
@@ -292,6 +296,7 @@ class Program:
                 self.emit("vle16.v v24, (s1)")
                 self.emit("addi t0, s1, 2")
                 self.emit("vle16.v v28, (t0)")
+                self.pair_words()
             steps = [("v8", 2, "v16", "v8", "a2"), ("v12", 3, "v20", "v12", "a3"),
                      ("v16", 4, "v8", "v16", "a4"), ("v20", 5, "v12", "v20", "a6"),
                      ("v8", 6, None, None, None), ("v12", 7, None, None, None)]
@@ -308,18 +313,22 @@ class Program:
         self.vtype = None
         self.blank()
 
-    # The new top pixel pairs of the six slides: (32, 33), (34, 35), (36, 37)
-    # are whole words, (33, 34), (35, 36), (37, 38) are put together from
-    # halfwords. They are read from the half row that s1 points to before
-    # the next half row's loads move it.
-    def slide_pairs(self):
-        for reg, pixel in (("a0", 32), ("a2", 34), ("a4", 36)):
+    # The new top pixel pairs of the six slides are (32, 33), (34, 35) and
+    # (36, 37) for the even taps and (33, 34), (35, 36) and (37, 38) for the
+    # odd ones. The four words holding pixels 32 to 39 of a half row are
+    # loaded one half row ahead, so the pairs are ready without a load stall.
+    def pair_words(self):
+        for reg, pixel in (("t4", 32), ("t5", 34), ("t6", 36), ("a7", 38)):
             self.emit("lw %s, %d(s1)" % (reg, 2 * pixel))
-        for reg, pixel in (("a1", 33), ("a3", 35), ("a6", 37)):
-            self.emit("lhu %s, %d(s1)" % (reg, 2 * pixel))
-            self.emit("lhu t4, %d(s1)" % (2 * pixel + 2))
-            self.emit("slli t4, t4, 16")
-            self.emit("or %s, %s, t4" % (reg, reg))
+
+    def slide_pairs(self):
+        self.emit("mv a0, t4")
+        self.emit("mv a2, t5")
+        self.emit("mv a4, t6")
+        for reg, low, high in (("a1", "t4", "t5"), ("a3", "t5", "t6"), ("a6", "t6", "a7")):
+            self.emit("srli t1, %s, 16" % low)
+            self.emit("slli t2, %s, 16" % high)
+            self.emit("or %s, t1, t2" % reg)
 
     def e16(self):
         if self.vtype != "e16":
@@ -405,6 +414,92 @@ class Program:
                 self.emit(line)
         self.blank()
 
+    # VERTICAL PASS IN PAIRS
+    # Outputs 2b and 2b + 1 form pair b and accumulate in v8 and v12 (b even)
+    # or v0 and v4 (b odd), so both are narrowed by one vmax and one in-place
+    # vnclipu over the eight registers of the pair while the next pair runs.
+    # The taps of pair b are ordered so that rows 2b to 2b + 2, whose ring
+    # slots lie inside the reservation of the load issued just before the
+    # pair, come after the other rows. Row 2b + 8 replaces row 2b once tap 0
+    # of output 2b has read it, and the tap of output 2b + 1 that reads it
+    # starts the next pair. The store of the second row of an odd pair reads
+    # v2 and v3, and its reservation would reach v8, so it waits for the end
+    # of the even pair that follows.
+    def vertical_paired(self):
+        self.comment("Vertical pass, 16 x 16 outputs of this hart in pairs of rows")
+        self.emit("andi t0, s0, 3")
+        self.emit("srli t1, s0, 2")
+        self.emit("slli t2, t0, 11")
+        self.emit("slli t3, t1, 5")
+        self.emit("li s1, MIDDLE")
+        self.emit("add s1, s1, t2")
+        self.emit("add s1, s1, t3")
+        self.emit("li s2, OUTPUT")
+        self.emit("add s2, s2, t2")
+        self.emit("add s2, s2, t3")
+        self.emit("li s5, 32")
+        self.emit("vsetivli zero, 16, e16, m2, ta, ma")
+        last_row = 16 + 7 - 1
+        slot = lambda row: "v%d" % (16 + 2 * (row % 8))
+        base = lambda pair: 8 if pair % 2 == 0 else 0
+        acc = lambda out: "v%d" % (base(out // 2) + 4 * (out % 2))
+        started = set()
+
+        def mac(out, k):
+            if out not in started:
+                started.add(out)
+                self.emit("vwmul.vx %s, %s, %s" % (acc(out), slot(out + k), TAP_REG[TAPS[k]]))
+            else:
+                self.emit("vwmacc.vx %s, %s, %s" % (acc(out), TAP_REG[TAPS[k]], slot(out + k)))
+
+        def narrowing(pair):
+            group = base(pair)
+            return [
+                ["vsetvli zero, s5, e32, m8, ta, ma", "vmax.vx v%d, v%d, zero" % (group, group),
+                 "vsetivli zero, 16, e16, m2, ta, ma"],
+                ["vsetvli zero, s5, e16, m4, ta, ma", "vnclipu.wi v%d, v%d, 4" % (group, group),
+                 "vsetivli zero, 16, e16, m2, ta, ma"],
+                ["addi t0, s2, %d" % (2 * pair * OUTPUT_PITCH), "vse16.v v%d, (t0)" % group],
+                ["addi t0, s2, %d" % ((2 * pair + 1) * OUTPUT_PITCH),
+                 "vse16.v v%d, (t0)" % (group + 2)],
+            ]
+
+        for row in range(8):
+            self.load_row(row, slot(row))
+        carry = []
+        pending = []
+        for pair in range(8):
+            first, second = 2 * pair, 2 * pair + 1
+            self.comment("Rows %d and %d" % (first, second))
+            spread = [(first, 3), (second, 2), (first, 4), (second, 3),
+                      (first, 5), (second, 4), (first, 6), (second, 5)]
+            for out, k in carry:
+                mac(out, k)
+            for n, (out, k) in enumerate(spread):
+                mac(out, k)
+                if n % 2 == 1 and len(pending) > 1:
+                    for line in pending.pop(0):
+                        self.emit(line)
+            for out, k in [(first, 0), (second, 0), (first, 1), (second, 1), (first, 2)]:
+                mac(out, k)
+            if first + 8 <= last_row:
+                self.load_row(first + 8, slot(first + 8))
+            for out, k in [(first, 7), (second, 6)]:
+                mac(out, k)
+            for item in pending:
+                for line in item:
+                    self.emit(line)
+            if first + 9 <= last_row:
+                self.load_row(first + 9, slot(first + 9))
+            carry = [(second, 7)]
+            pending = narrowing(pair)
+        for out, k in carry:
+            mac(out, k)
+        for item in pending:
+            for line in item:
+                self.emit(line)
+        self.blank()
+
     # EPILOGUE
     def finish(self):
         self.comment("Finish stamp after every store is acknowledged")
@@ -438,7 +533,7 @@ class Program:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--schedule", choices=["loads", "slides"], default="loads")
+    parser.add_argument("--schedule", choices=["loads", "slides", "pairs"], default="loads")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     with open(args.out, "w") as out:
