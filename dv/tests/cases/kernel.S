@@ -10,7 +10,7 @@
     .data
     .balign 4
 arrivals:
-    .word 0
+    .word 0, 0, 0
 
     .text
     .globl main
@@ -73,7 +73,7 @@ main:
 1:
     lw t1, 0(t0)
     bge t1, t2, 2f
-    li t3, 4
+    li t3, 16
 3:
     addi t3, t3, -1
     bnez t3, 3b
@@ -140,13 +140,17 @@ main:
     // Barrier 2
     fence
     la t0, arrivals
+    srli t1, s0, 3
+    slli t1, t1, 2
+    add t0, t0, t1
+    addi t0, t0, 4
     li t1, 1
     amoadd.w zero, t1, (t0)
-    li t2, 32
+    li t2, 8
 1:
     lw t1, 0(t0)
     bge t1, t2, 2f
-    li t3, 4
+    li t3, 16
 3:
     addi t3, t3, -1
     bnez t3, 3b

@@ -54,7 +54,7 @@ class Program:
             "    .data",
             "    .balign 4",
             "arrivals:",
-            "    .word 0",
+            "    .word 0, 0, 0",
             "",
             "    .text",
             "    .globl main",
@@ -108,21 +108,32 @@ class Program:
         self.lines.append("4:")
         self.blank()
 
-    # BARRIER
-    # Every hart adds one to the arrival count and waits for 16 more arrivals
-    # than at the previous barrier. The pause between polls keeps the polled
-    # bank free for vector traffic of the harts still working.
+    # BARRIERS
+    # A hart executes FENCE, adds one to an arrival count and polls it until
+    # every hart of the group has arrived. The first barrier joins all 16 harts
+    # on the first count. At the second, harts 0 to 7 and harts 8 to 15 meet
+    # on counts of their own, because each vertical pass reads only the half
+    # rows of its own half of the harts. The pause between polls keeps the
+    # polled bank free for the vector traffic of the harts still working.
     def barrier(self, number):
         self.comment("Barrier %d" % number)
         self.emit("fence")
         self.emit("la t0, arrivals")
+        if number == 1:
+            harts = 16
+        else:
+            harts = 8
+            self.emit("srli t1, s0, 3")
+            self.emit("slli t1, t1, 2")
+            self.emit("add t0, t0, t1")
+            self.emit("addi t0, t0, 4")
         self.emit("li t1, 1")
         self.emit("amoadd.w zero, t1, (t0)")
-        self.emit("li t2, %d" % (16 * number))
+        self.emit("li t2, %d" % harts)
         self.lines.append("1:")
         self.emit("lw t1, 0(t0)")
         self.emit("bge t1, t2, 2f")
-        self.emit("li t3, 4")
+        self.emit("li t3, 16")
         self.lines.append("3:")
         self.emit("addi t3, t3, -1")
         self.emit("bnez t3, 3b")
