@@ -54,8 +54,9 @@ bits of a 32-bit integer hash of its index ``i = 128 y + x``, all arithmetic mod
    v = v ^ (v >> 13)
    X[y][x] = v & 0xFFFF
 
-Hart h writes the rows h, h + 16 and so on, including the pad pixel at x = 71. With this input
-175 of the 4,096 outputs are clipped to 0 or 65535, so the clip is exercised at both ends.
+Hart h writes the rows h, h + 16 and so on up to row 71, including the pad pixel at x = 71.
+Row 71 is padding as well (see the work split). With this input 175 of the 4,096 outputs are
+clipped to 0 or 65535, so the clip is exercised at both ends.
 
 Data layout
 -----------
@@ -67,7 +68,7 @@ Data layout
      - Window offset
      - Row pitch
      - Element
-   * - Input X, 71 rows of 72 pixels
+   * - Input X, 72 rows of 72 pixels
      - 0x4_0000
      - 256 bytes
      - X[y][x] at 0x4_0000 + 256 y + 2 x
@@ -79,10 +80,10 @@ Data layout
      - 0x4_C000
      - 128 bytes
      - O[y][x] at 0x4_C000 + 128 y + 2 x
-   * - Arrival count of the barriers
+   * - Arrival counts of the barriers
      - in ``.data``
      -
-     - one word
+     - three words
    * - Time stamps of hart h
      - 0x4_E100 + 16 h
      -
@@ -103,9 +104,11 @@ Work split
   for the output rows 16 (h mod 4) to 16 (h mod 4) + 15. It reads rows 16 (h mod 4) to
   16 (h mod 4) + 22 of H in the same chunk, so every access of this pass stays in its tile.
 
-A barrier separates the passes. Each hart executes FENCE, so its stores of H are
-acknowledged, adds one to the arrival count with amoadd.w and polls the count until all 16
-harts have arrived. The same barrier also follows the input generation.
+At a barrier each hart executes FENCE, so its stores are acknowledged, adds one to an arrival
+count with amoadd.w and polls the count until the whole group has arrived. The first barrier
+follows the input generation and joins all 16 harts. The second separates the passes. Since
+tiles 0 and 1 read only the left halves of H and tiles 2 and 3 only the right halves, harts 0
+to 7 and harts 8 to 15 meet there on counts of their own.
 
 Schedule
 --------
