@@ -268,7 +268,10 @@ class Program:
     # come from vslide1down.vx at SEW 32, which shifts by two pixels and takes
     # the two new top pixels from a scalar register, so the even taps follow
     # from tap 0 and the odd taps from tap 1. The loads of the next half row
-    # are issued once the current operands in v24 and v28 have been read.
+    # are issued once the current operands in v24 and v28 have been read, and
+    # the store of a half row waits for the next one. The memory instructions
+    # are kept apart because the core holds every younger instruction until
+    # the load-store unit has started and checked a vector memory instruction.
     def horizontal_slides(self):
         self.comment("Horizontal pass, nine half rows of this hart")
         self.emit("andi t0, s0, 7")
@@ -291,36 +294,38 @@ class Program:
         self.pair_words()
         units = 9
         for unit in range(units):
+            more = unit + 1 < units
             self.blank()
             self.comment("Half row %d" % unit)
             self.slide_pairs()
-            self.e32()
-            self.emit("vslide1down.vx v8, v24, a0")
-            self.e16()
-            self.emit("vwmulu.vx v0, v28, %s" % TAP_REG[TAPS[1]])
-            self.emit("vwmaccsu.vx v0, %s, v24" % TAP_REG[TAPS[0]])
-            self.e32()
-            self.emit("vslide1down.vx v12, v28, a1")
-            if unit + 1 < units:
+            self.slide("v8", "v24", "a0")
+            self.mac_first("v28", 1)
+            self.mac("v24", 0)
+            if unit > 0:
+                self.emit("vse16.v v20, (s2)")
+                self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
+            self.slide("v12", "v28", "a1")
+            self.mac("v8", 2)
+            self.slide("v16", "v8", "a2")
+            if more:
                 self.e16()
                 self.emit("add s1, s1, s4")
                 self.emit("vle16.v v24, (s1)")
+            self.mac("v12", 3)
+            self.slide("v20", "v12", "a3")
+            self.mac("v16", 4)
+            self.slide("v8", "v16", "a4")
+            if more:
+                self.e16()
                 self.emit("addi t0, s1, 2")
                 self.emit("vle16.v v28, (t0)")
                 self.pair_words()
-            steps = [("v8", 2, "v16", "v8", "a2"), ("v12", 3, "v20", "v12", "a3"),
-                     ("v16", 4, "v8", "v16", "a4"), ("v20", 5, "v12", "v20", "a6"),
-                     ("v8", 6, None, None, None), ("v12", 7, None, None, None)]
-            for operand, tap, target, source, scalar in steps:
-                self.e16()
-                self.emit("vwmaccsu.vx v0, %s, %s" % (TAP_REG[TAPS[tap]], operand))
-                if target:
-                    self.e32()
-                    self.emit("vslide1down.vx %s, %s, %s" % (target, source, scalar))
-            self.e16()
+            self.mac("v20", 5)
+            self.slide("v12", "v20", "a6")
+            self.mac("v8", 6)
+            self.mac("v12", 7)
             self.emit("vnclip.wi v20, v0, 8")
-            self.emit("vse16.v v20, (s2)")
-            self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
+        self.emit("vse16.v v20, (s2)")
         self.vtype = None
         self.blank()
 
@@ -340,6 +345,18 @@ class Program:
             self.emit("srli t1, %s, 16" % low)
             self.emit("slli t2, %s, 16" % high)
             self.emit("or %s, t1, t2" % reg)
+
+    def slide(self, target, source, scalar):
+        self.e32()
+        self.emit("vslide1down.vx %s, %s, %s" % (target, source, scalar))
+
+    def mac_first(self, operand, tap):
+        self.e16()
+        self.emit("vwmulu.vx v0, %s, %s" % (operand, TAP_REG[TAPS[tap]]))
+
+    def mac(self, operand, tap):
+        self.e16()
+        self.emit("vwmaccsu.vx v0, %s, %s" % (TAP_REG[TAPS[tap]], operand))
 
     def e16(self):
         if self.vtype != "e16":
@@ -429,13 +446,15 @@ class Program:
     # Outputs 2b and 2b + 1 form pair b and accumulate in v8 and v12 (b even)
     # or v0 and v4 (b odd), so both are narrowed by one vmax and one in-place
     # vnclipu over the eight registers of the pair while the next pair runs.
-    # The taps of pair b are ordered so that rows 2b to 2b + 2, whose ring
-    # slots lie inside the reservation of the load issued just before the
-    # pair, come after the other rows. Row 2b + 8 replaces row 2b once tap 0
-    # of output 2b has read it, and the tap of output 2b + 1 that reads it
-    # starts the next pair. The store of the second row of an odd pair reads
-    # v2 and v3, and its reservation would reach v8, so it waits for the end
-    # of the even pair that follows.
+    # Row 2b + 7 is loaded early in pair b, and the taps that read rows 2b to
+    # 2b + 2, whose ring slots lie inside that load's reservation, come after
+    # the other rows. Row 2b + 8 replaces row 2b once tap 0 of output 2b has
+    # read it, and the tap of output 2b + 1 that reads it starts the next
+    # pair. The store of the second row of an odd pair reads v2 and v3, and
+    # its reservation would reach v8, so it waits for the end of the even pair
+    # that follows. Loads and stores are spread over the pair, because the
+    # core holds every younger instruction until the load-store unit has
+    # started and checked a vector memory instruction.
     def vertical_paired(self):
         self.comment("Vertical pass, 16 x 16 outputs of this hart in pairs of rows")
         self.emit("andi t0, s0, 3")
@@ -475,7 +494,7 @@ class Program:
                  "vse16.v v%d, (t0)" % (group + 2)],
             ]
 
-        for row in range(8):
+        for row in range(7):
             self.load_row(row, slot(row))
         carry = []
         pending = []
@@ -488,7 +507,9 @@ class Program:
                 mac(out, k)
             for n, (out, k) in enumerate(spread):
                 mac(out, k)
-                if n % 2 == 1 and len(pending) > 1:
+                if n == 1 and first + 7 <= last_row:
+                    self.load_row(first + 7, slot(first + 7))
+                if n in (3, 5, 7) and len(pending) > 1:
                     for line in pending.pop(0):
                         self.emit(line)
             for out, k in [(first, 0), (second, 0), (first, 1), (second, 1), (first, 2)]:
@@ -500,8 +521,6 @@ class Program:
             for item in pending:
                 for line in item:
                     self.emit(line)
-            if first + 9 <= last_row:
-                self.load_row(first + 9, slot(first + 9))
             carry = [(second, 7)]
             pending = narrowing(pair)
         for out, k in carry:
