@@ -20,13 +20,28 @@ OUTPUT = 0x4_C000
 OUTPUT_PITCH = 128
 STAMPS = 0x4_E100
 
+# Operand registers of the slide schedule and the scalar pair each slide
+# takes in at the top
+OPERAND = {0: "v24", 1: "v28", 2: "v8", 3: "v12", 4: "v16", 5: "v20", 6: "v8", 7: "v12"}
+PAIR_REG = {2: "a0", 3: "a1", 4: "a2", 5: "a3", 6: "a4", 7: "a6"}
+# Order of one half row: S slides, M multiply-adds, L loads of the next half
+# row, ST the store of the previous one, N the narrowing
+UNIT_ORDER = "S2 M1 S3 M0 L0 M2 S4 ST M3 S5 L1 M4 S6 M5 S7 M6 M7 N"
+
+# Order of one pair of the vertical pass: A and B taps of its two outputs, C
+# the last tap of the previous pair, L7 and L8 the loads of rows 2b + 7 and
+# 2b + 8, X, N, SA and SB the vmax, vnclipu and stores of the previous pair
+PAIR_ORDER = "C A3 B2 L7 A4 B3 X A5 B4 N A6 B5 SA A0 B0 A1 B1 A2 L8 A7 B6 SB"
+
 # Scalar registers holding the taps
 TAP_REG = {-1: "s6", 4: "s7", -11: "s8", 40: "s9"}
 
 
 class Program:
-    def __init__(self, schedule):
+    def __init__(self, schedule, unit_order=UNIT_ORDER, pair_order=PAIR_ORDER):
         self.schedule = schedule
+        self.unit_order = unit_order.split()
+        self.pair_order = pair_order.split()
         self.vtype = None
         self.lines = []
 
@@ -148,6 +163,9 @@ class Program:
         if self.schedule in ("slides", "pairs"):
             self.horizontal_slides()
             return
+        if self.schedule == "chains":
+            self.horizontal_chains()
+            return
         self.comment("Horizontal pass, half rows of this hart")
         self.emit("andi t0, s0, 7")
         self.emit("srli t1, s0, 3")
@@ -208,7 +226,7 @@ class Program:
         if self.schedule == "slides":
             self.vertical_staggered()
             return
-        if self.schedule == "pairs":
+        if self.schedule in ("pairs", "chains"):
             self.vertical_paired()
             return
         self.comment("Vertical pass, 16 x 16 outputs of this hart")
@@ -298,34 +316,105 @@ class Program:
             self.blank()
             self.comment("Half row %d" % unit)
             self.slide_pairs()
-            self.slide("v8", "v24", "a0")
-            self.mac_first("v28", 1)
-            self.mac("v24", 0)
-            if unit > 0:
-                self.emit("vse16.v v20, (s2)")
-                self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
-            self.slide("v12", "v28", "a1")
-            self.mac("v8", 2)
-            self.slide("v16", "v8", "a2")
+            for token in self.unit_order:
+                if token == "ST":
+                    if unit > 0:
+                        self.e16()
+                        self.emit("vse16.v v20, (s2)")
+                        self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
+                elif token == "L0":
+                    if more:
+                        self.e16()
+                        self.emit("add s1, s1, s4")
+                        self.emit("vle16.v v24, (s1)")
+                elif token == "L1":
+                    if more:
+                        self.e16()
+                        self.emit("addi t0, s1, 2")
+                        self.emit("vle16.v v28, (t0)")
+                        self.pair_words()
+                elif token == "N":
+                    self.e16()
+                    self.emit("vnclip.wi v20, v0, 8")
+                elif token[0] == "M":
+                    tap = int(token[1])
+                    operand = OPERAND[tap]
+                    if tap == 1:
+                        self.mac_first(operand, tap)
+                    else:
+                        self.mac(operand, tap)
+                else:
+                    tap = int(token[1])
+                    self.slide(OPERAND[tap], OPERAND[tap - 2], PAIR_REG[tap])
+        self.emit("vse16.v v20, (s2)")
+        self.vtype = None
+        self.blank()
+
+    # HORIZONTAL PASS WITH SLIDE CHAINS
+    # As above, but each slide works in place, so the even taps follow one
+    # chain in the register group of tap 0 and the odd taps one in that of
+    # tap 1. Two sets of these groups (v8 and v12, v24 and v28) alternate
+    # between half rows, so both loads of the next half row are issued at the
+    # start of the current one and run while it computes. A load's
+    # reservation of eight registers covers only its own set.
+    def horizontal_chains(self):
+        self.comment("Horizontal pass, nine half rows of this hart")
+        self.emit("andi t0, s0, 7")
+        self.emit("srli t1, s0, 3")
+        self.emit("slli t2, t0, 8")
+        self.emit("slli t3, t1, 6")
+        self.emit("li s1, INPUT")
+        self.emit("add s1, s1, t2")
+        self.emit("add s1, s1, t3")
+        self.emit("slli t2, t0, 7")
+        self.emit("li s2, MIDDLE")
+        self.emit("add s2, s2, t2")
+        self.emit("add s2, s2, t3")
+        self.emit("li s5, 32")
+        self.emit("li s4, %d" % (8 * INPUT_PITCH))
+        sets = [("v24", "v28"), ("v8", "v12")]
+        self.e16()
+        self.emit("vle16.v v24, (s1)")
+        self.emit("addi t0, s1, 2")
+        self.emit("vle16.v v28, (t0)")
+        self.pair_words()
+        units = 9
+        for unit in range(units):
+            more = unit + 1 < units
+            even, odd = sets[unit % 2]
+            next_even, next_odd = sets[(unit + 1) % 2]
+            self.blank()
+            self.comment("Half row %d" % unit)
+            self.slide_pairs()
+            self.mac_first(odd, 1)
+            self.mac(even, 0)
             if more:
                 self.e16()
                 self.emit("add s1, s1, s4")
-                self.emit("vle16.v v24, (s1)")
-            self.mac("v12", 3)
-            self.slide("v20", "v12", "a3")
-            self.mac("v16", 4)
-            self.slide("v8", "v16", "a4")
+                self.emit("vle16.v %s, (s1)" % next_even)
+            self.slide(even, even, "a0")
+            self.slide(odd, odd, "a1")
+            self.mac(even, 2)
             if more:
                 self.e16()
                 self.emit("addi t0, s1, 2")
-                self.emit("vle16.v v28, (t0)")
+                self.emit("vle16.v %s, (t0)" % next_odd)
                 self.pair_words()
-            self.mac("v20", 5)
-            self.slide("v12", "v20", "a6")
-            self.mac("v8", 6)
-            self.mac("v12", 7)
-            self.emit("vnclip.wi v20, v0, 8")
-        self.emit("vse16.v v20, (s2)")
+            self.mac(odd, 3)
+            self.slide(even, even, "a2")
+            self.slide(odd, odd, "a3")
+            if unit > 0:
+                self.e16()
+                self.emit("vse16.v v16, (s2)")
+                self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
+            self.mac(even, 4)
+            self.mac(odd, 5)
+            self.slide(even, even, "a4")
+            self.slide(odd, odd, "a6")
+            self.mac(even, 6)
+            self.mac(odd, 7)
+            self.emit("vnclip.wi v16, v0, 8")
+        self.emit("vse16.v v16, (s2)")
         self.vtype = None
         self.blank()
 
@@ -501,26 +590,20 @@ class Program:
         for pair in range(8):
             first, second = 2 * pair, 2 * pair + 1
             self.comment("Rows %d and %d" % (first, second))
-            spread = [(first, 3), (second, 2), (first, 4), (second, 3),
-                      (first, 5), (second, 4), (first, 6), (second, 5)]
-            for out, k in carry:
-                mac(out, k)
-            for n, (out, k) in enumerate(spread):
-                mac(out, k)
-                if n == 1 and first + 7 <= last_row:
-                    self.load_row(first + 7, slot(first + 7))
-                if n in (3, 5, 7) and len(pending) > 1:
-                    for line in pending.pop(0):
+            items = dict(zip(["X", "N", "SA", "SB"], pending))
+            for token in self.pair_order:
+                if token == "C":
+                    for out, k in carry:
+                        mac(out, k)
+                elif token in ("L7", "L8"):
+                    row = first + int(token[1])
+                    if row <= last_row:
+                        self.load_row(row, slot(row))
+                elif token in ("X", "N", "SA", "SB"):
+                    for line in items.get(token, []):
                         self.emit(line)
-            for out, k in [(first, 0), (second, 0), (first, 1), (second, 1), (first, 2)]:
-                mac(out, k)
-            if first + 8 <= last_row:
-                self.load_row(first + 8, slot(first + 8))
-            for out, k in [(first, 7), (second, 6)]:
-                mac(out, k)
-            for item in pending:
-                for line in item:
-                    self.emit(line)
+                else:
+                    mac(first if token[0] == "A" else second, int(token[1]))
             carry = [(second, 7)]
             pending = narrowing(pair)
         for out, k in carry:
@@ -563,11 +646,13 @@ class Program:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--schedule", choices=["loads", "slides", "pairs"], default="loads")
+    parser.add_argument("--schedule", choices=["loads", "slides", "pairs", "chains"], default="loads")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--unit-order", default=UNIT_ORDER, help=argparse.SUPPRESS)
+    parser.add_argument("--pair-order", default=PAIR_ORDER, help=argparse.SUPPRESS)
     args = parser.parse_args()
     with open(args.out, "w") as out:
-        out.write(Program(args.schedule).build())
+        out.write(Program(args.schedule, args.unit_order, args.pair_order).build())
     return 0
 
 
