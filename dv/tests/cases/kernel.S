@@ -73,10 +73,6 @@ main:
 1:
     lw t1, 0(t0)
     bge t1, t2, 2f
-    li t3, 16
-3:
-    addi t3, t3, -1
-    bnez t3, 3b
     j 1b
 2:
 
@@ -150,7 +146,7 @@ main:
 1:
     lw t1, 0(t0)
     bge t1, t2, 2f
-    li t3, 16
+    li t3, 4
 3:
     addi t3, t3, -1
     bnez t3, 3b

@@ -128,8 +128,8 @@ class Program:
     # every hart of the group has arrived. The first barrier joins all 16 harts
     # on the first count. At the second, harts 0 to 7 and harts 8 to 15 meet
     # on counts of their own, because each vertical pass reads only the half
-    # rows of its own half of the harts. The pause between polls keeps the
-    # polled bank free for the vector traffic of the harts still working.
+    # rows of its own half of the harts. There the pause between polls keeps
+    # the polled bank free for the vector traffic of the harts still working.
     def barrier(self, number):
         self.comment("Barrier %d" % number)
         self.emit("fence")
@@ -148,10 +148,11 @@ class Program:
         self.lines.append("1:")
         self.emit("lw t1, 0(t0)")
         self.emit("bge t1, t2, 2f")
-        self.emit("li t3, 16")
-        self.lines.append("3:")
-        self.emit("addi t3, t3, -1")
-        self.emit("bnez t3, 3b")
+        if number > 1:
+            self.emit("li t3, 4")
+            self.lines.append("3:")
+            self.emit("addi t3, t3, -1")
+            self.emit("bnez t3, 3b")
         self.emit("j 1b")
         self.lines.append("2:")
         self.blank()
