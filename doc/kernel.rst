@@ -97,9 +97,9 @@ Work split
 
 - Horizontal pass. The 142 half rows of H (32 outputs each) are shared out so that harts 0
   to 7 (tiles 0 and 1) compute the left halves and harts 8 to 15 (tiles 2 and 3) the right
-  halves. Hart h takes the rows y = h mod 8, h mod 8 + 8 and so on, nine half rows for most
-  harts and eight for harts 7 and 15. The half rows of H land in the hart's own pair of tiles,
-  and most of their input does too.
+  halves. Hart h takes the rows y = h mod 8, h mod 8 + 8 and so on, nine half rows for harts
+  0 to 6 and 8 to 14 and eight for harts 7 and 15. The half rows of H land in the hart's own
+  pair of tiles, and most of their input does too.
 - Vertical pass. Hart h computes the 16 columns of chunk h / 4, which lie in its own tile,
   for the output rows 16 (h mod 4) to 16 (h mod 4) + 15. It reads rows 16 (h mod 4) to
   16 (h mod 4) + 22 of H in the same chunk, so every access of this pass stays in its tile.
@@ -110,21 +110,40 @@ follows the input generation and joins all 16 harts. The second separates the pa
 tiles 0 and 1 read only the left halves of H and tiles 2 and 3 only the right halves, harts 0
 to 7 and harts 8 to 15 meet there on counts of their own.
 
-Schedule
---------
+Schedules
+---------
 
-The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls both passes.
+The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls the passes and offers
+two schedules. Every vector memory instruction reserves eight registers from its first
+register and runs alone in tri_vlsu, and the core holds every younger instruction until the
+unit has checked it, so both schedules keep loads and stores few and apart.
+
+The load schedule (``--schedule loads``) is the direct form.
 
 - Horizontal pass. A half row is one vl = 32 group at SEW 16 and LMUL 4. Each tap loads its
   shifted operand with a unit-stride load, alternately into v16 and v24, and the multiply-add
-  of one buffer follows the load of the other. A load reserves eight registers from its
-  destination, so the two buffers are eight registers apart. The sum is in v0 to v7 and is
+  of one buffer follows the load of the other. The two buffers are eight registers apart, so
+  the reservation of one load never covers the other buffer. The sum is in v0 to v7 and is
   narrowed into v28.
 - Vertical pass. A row of the hart's chunk is one vl = 16 group at SEW 16 and LMUL 2. The last
   eight rows of H stay in a ring of register pairs v16 to v30, so each row is loaded once and
   feeds the eight outputs that need it. Output rows alternate between the accumulators v0 and
   v4 and are narrowed into v8. After the load of a new row the taps whose ring registers fall
   inside that load's reservation are ordered last.
+
+The pair schedule (``--schedule pairs``) loads two operands per half row and pairs the
+output rows of the vertical pass.
+
+- Horizontal pass. Only the operands of taps 0 and 1 are loaded. vslide1down.vx at SEW 32
+  moves an operand down by two pixels and takes the two new top pixels from a scalar
+  register, so taps 2, 4 and 6 follow from tap 0 and taps 3, 5 and 7 from tap 1. The scalar
+  pairs come from four words loaded one half row ahead. Every hart computes nine half rows,
+  and harts 7 and 15 compute the unused row 71 of H from the padding row of the input, which
+  costs them nothing on the critical path.
+- Vertical pass. Output rows 2b and 2b + 1 accumulate in v8 and v12 or in v0 and v4, so one
+  vmax and one in-place vnclipu narrow both, and the next pair runs in the other registers
+  meanwhile. The ring is the same as above. Row 2b + 8 replaces row 2b once tap 0 of row 2b
+  has read it.
 
 Rate
 ----
