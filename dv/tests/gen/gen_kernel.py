@@ -9,7 +9,6 @@ import sys
 TAPS = [-1, 4, -11, 40, 40, -11, 4, -1]
 SEED = 0x1D2C3B4A
 SIDE = 71
-BLOCK = 64
 
 # Window offsets of the data (doc/kernel.rst)
 INPUT = 0x4_0000
@@ -161,11 +160,8 @@ class Program:
     # Hart h computes the half rows (y, h / 8) for y = h mod 8, h mod 8 + 8, ...
     # Each half row is 32 outputs, one widening multiply-add per tap.
     def horizontal(self):
-        if self.schedule in ("slides", "pairs"):
+        if self.schedule == "pairs":
             self.horizontal_slides()
-            return
-        if self.schedule == "chains":
-            self.horizontal_chains()
             return
         self.comment("Horizontal pass, half rows of this hart")
         self.emit("andi t0, s0, 7")
@@ -224,10 +220,7 @@ class Program:
     # 16 columns in its own tile's chunk (h / 4). The last eight rows read
     # stay in a ring of register pairs v16 to v30, so each row is loaded once.
     def vertical(self):
-        if self.schedule == "slides":
-            self.vertical_staggered()
-            return
-        if self.schedule in ("pairs", "chains"):
+        if self.schedule == "pairs":
             self.vertical_paired()
             return
         self.comment("Vertical pass, 16 x 16 outputs of this hart")
@@ -351,74 +344,6 @@ class Program:
         self.vtype = None
         self.blank()
 
-    # HORIZONTAL PASS WITH SLIDE CHAINS
-    # As above, but each slide works in place, so the even taps follow one
-    # chain in the register group of tap 0 and the odd taps one in that of
-    # tap 1. Two sets of these groups (v8 and v12, v24 and v28) alternate
-    # between half rows, so both loads of the next half row are issued at the
-    # start of the current one and run while it computes. A load's
-    # reservation of eight registers covers only its own set.
-    def horizontal_chains(self):
-        self.comment("Horizontal pass, nine half rows of this hart")
-        self.emit("andi t0, s0, 7")
-        self.emit("srli t1, s0, 3")
-        self.emit("slli t2, t0, 8")
-        self.emit("slli t3, t1, 6")
-        self.emit("li s1, INPUT")
-        self.emit("add s1, s1, t2")
-        self.emit("add s1, s1, t3")
-        self.emit("slli t2, t0, 7")
-        self.emit("li s2, MIDDLE")
-        self.emit("add s2, s2, t2")
-        self.emit("add s2, s2, t3")
-        self.emit("li s5, 32")
-        self.emit("li s4, %d" % (8 * INPUT_PITCH))
-        sets = [("v24", "v28"), ("v8", "v12")]
-        self.e16()
-        self.emit("vle16.v v24, (s1)")
-        self.emit("addi t0, s1, 2")
-        self.emit("vle16.v v28, (t0)")
-        self.pair_words()
-        units = 9
-        for unit in range(units):
-            more = unit + 1 < units
-            even, odd = sets[unit % 2]
-            next_even, next_odd = sets[(unit + 1) % 2]
-            self.blank()
-            self.comment("Half row %d" % unit)
-            self.slide_pairs()
-            self.mac_first(odd, 1)
-            self.mac(even, 0)
-            if more:
-                self.e16()
-                self.emit("add s1, s1, s4")
-                self.emit("vle16.v %s, (s1)" % next_even)
-            self.slide(even, even, "a0")
-            self.slide(odd, odd, "a1")
-            self.mac(even, 2)
-            if more:
-                self.e16()
-                self.emit("addi t0, s1, 2")
-                self.emit("vle16.v %s, (t0)" % next_odd)
-                self.pair_words()
-            self.mac(odd, 3)
-            self.slide(even, even, "a2")
-            self.slide(odd, odd, "a3")
-            if unit > 0:
-                self.e16()
-                self.emit("vse16.v v16, (s2)")
-                self.emit("addi s2, s2, %d" % (8 * MIDDLE_PITCH))
-            self.mac(even, 4)
-            self.mac(odd, 5)
-            self.slide(even, even, "a4")
-            self.slide(odd, odd, "a6")
-            self.mac(even, 6)
-            self.mac(odd, 7)
-            self.emit("vnclip.wi v16, v0, 8")
-        self.emit("vse16.v v16, (s2)")
-        self.vtype = None
-        self.blank()
-
     # The new top pixel pairs of the six slides are (32, 33), (34, 35) and
     # (36, 37) for the even taps and (33, 34), (35, 36) and (37, 38) for the
     # odd ones. The four words holding pixels 32 to 39 of a half row are
@@ -457,80 +382,6 @@ class Program:
         if self.vtype != "e32":
             self.emit("vsetivli zero, 16, e32, m4, ta, ma")
             self.vtype = "e32"
-
-    # VERTICAL PASS, STAGGERED
-    # Two outputs are in flight at any time: the second half of the taps of
-    # output o - 1 alternates with the first half of output o, so that no
-    # multiply-add waits for the one before it on the same accumulator. Three
-    # accumulators v0, v4 and v8 rotate, so the narrowing of an output can
-    # trail by a whole block. A new row is loaded as soon as its ring slot is
-    # free, and the taps that read registers inside that load's reservation
-    # are ordered last in the next block.
-    def vertical_staggered(self):
-        self.comment("Vertical pass, 16 x 16 outputs of this hart")
-        self.emit("andi t0, s0, 3")
-        self.emit("srli t1, s0, 2")
-        self.emit("slli t2, t0, 11")
-        self.emit("slli t3, t1, 5")
-        self.emit("li s1, MIDDLE")
-        self.emit("add s1, s1, t2")
-        self.emit("add s1, s1, t3")
-        self.emit("li s2, OUTPUT")
-        self.emit("add s2, s2, t2")
-        self.emit("add s2, s2, t3")
-        self.emit("vsetivli zero, 16, e16, m2, ta, ma")
-        outputs = 16
-        rows = outputs + 7
-        slot = lambda row: 16 + 2 * (row % 8)
-        accumulator = lambda out: "v%d" % (4 * (out % 3))
-        for row in range(8):
-            self.load_row(row, "v%d" % slot(row))
-        started = set()
-        window = set()
-        pending = []
-        for block in range(outputs + 1):
-            older = [(block - 1, k) for k in range(4, 8)] if block > 0 else []
-            newer = [(block, k) for k in range(4)] if block < outputs else []
-            inside = lambda item: slot(item[0] + item[1]) in window
-            older.sort(key=inside)
-            newer.sort(key=inside)
-            macs = []
-            for n in range(4):
-                macs += older[n : n + 1] + newer[n : n + 1]
-            narrow = pending
-            pending = []
-            for n, (out, k) in enumerate(macs):
-                acc = accumulator(out)
-                reg = "v%d" % slot(out + k)
-                if out not in started:
-                    self.emit("vwmul.vx %s, %s, %s" % (acc, reg, TAP_REG[TAPS[k]]))
-                    started.add(out)
-                else:
-                    self.emit("vwmacc.vx %s, %s, %s" % (acc, TAP_REG[TAPS[k]], reg))
-                if n % 2 == 1 and narrow:
-                    for line in narrow.pop(0):
-                        self.emit(line)
-            for item in narrow:
-                for line in item:
-                    self.emit(line)
-            window = set()
-            if block < outputs and block + 8 < rows:
-                row = block + 8
-                self.load_row(row, "v%d" % slot(row))
-                window = set(range(slot(row), min(slot(row) + 8, 32), 2))
-            if block > 0:
-                out = block - 1
-                acc = accumulator(out)
-                pending = [
-                    ["vsetivli zero, 16, e32, m4, ta, ma", "vmax.vx %s, %s, zero" % (acc, acc),
-                     "vsetivli zero, 16, e16, m2, ta, ma"],
-                    ["vnclipu.wi v12, %s, 4" % acc],
-                    ["addi t0, s2, %d" % (out * OUTPUT_PITCH), "vse16.v v12, (t0)"],
-                ]
-        for item in pending:
-            for line in item:
-                self.emit(line)
-        self.blank()
 
     # VERTICAL PASS IN PAIRS
     # Outputs 2b and 2b + 1 form pair b and accumulate in v8 and v12 (b even)
@@ -647,7 +498,7 @@ class Program:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--schedule", choices=["loads", "slides", "pairs", "chains"], default="loads")
+    parser.add_argument("--schedule", choices=["loads", "pairs"], default="loads")
     parser.add_argument("--out", required=True)
     parser.add_argument("--unit-order", default=UNIT_ORDER, help=argparse.SUPPRESS)
     parser.add_argument("--pair-order", default=PAIR_ORDER, help=argparse.SUPPRESS)
