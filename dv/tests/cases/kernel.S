@@ -587,12 +587,6 @@ main:
     add s2, s2, t3
     li s5, 32
     vsetivli zero, 16, e16, m2, ta, ma
-    addi t0, s1, 0
-    vle16.v v16, (t0)
-    addi t0, s1, 128
-    vle16.v v18, (t0)
-    addi t0, s1, 256
-    vle16.v v20, (t0)
     addi t0, s1, 384
     vle16.v v22, (t0)
     addi t0, s1, 512
@@ -604,14 +598,20 @@ main:
     // Rows 0 and 1
     vwmul.vx v8, v22, s9
     vwmul.vx v12, v22, s8
-    addi t0, s1, 896
-    vle16.v v30, (t0)
+    addi t0, s1, 0
+    vle16.v v16, (t0)
     vwmacc.vx v8, s9, v24
     vwmacc.vx v12, s9, v24
+    addi t0, s1, 128
+    vle16.v v18, (t0)
     vwmacc.vx v8, s8, v26
     vwmacc.vx v12, s9, v26
+    addi t0, s1, 256
+    vle16.v v20, (t0)
     vwmacc.vx v8, s7, v28
     vwmacc.vx v12, s8, v28
+    addi t0, s1, 896
+    vle16.v v30, (t0)
     vwmacc.vx v8, s6, v16
     vwmacc.vx v12, s6, v18
     vwmacc.vx v8, s7, v18

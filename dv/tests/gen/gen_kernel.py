@@ -31,6 +31,8 @@ UNIT_ORDER = "S2 M1 S3 M0 L0 M2 S4 ST M3 S5 L1 M4 S6 M5 S7 M6 M7 N"
 # the last tap of the previous pair, L7 and L8 the loads of rows 2b + 7 and
 # 2b + 8, X, N, SA and SB the vmax, vnclipu and stores of the previous pair
 PAIR_ORDER = "C A3 B2 L7 A4 B3 X A5 B4 N A6 B5 SA A0 B0 A1 B1 A2 L8 A7 B6 SB"
+# The first pair starts on rows 3 to 6 and loads rows 0 to 2 in between.
+FIRST_PAIR_ORDER = "A3 B2 L0 A4 B3 L1 A5 B4 L2 A6 B5 L7 A0 B0 A1 B1 A2 L8 A7 B6"
 
 # Scalar registers holding the taps
 TAP_REG = {-1: "s6", 4: "s7", -11: "s8", 40: "s9"}
@@ -435,7 +437,7 @@ class Program:
                  "vse16.v v%d, (t0)" % (group + 2)],
             ]
 
-        for row in range(7):
+        for row in range(3, 7):
             self.load_row(row, slot(row))
         carry = []
         pending = []
@@ -443,11 +445,11 @@ class Program:
             first, second = 2 * pair, 2 * pair + 1
             self.comment("Rows %d and %d" % (first, second))
             items = dict(zip(["X", "N", "SA", "SB"], pending))
-            for token in self.pair_order:
+            for token in FIRST_PAIR_ORDER.split() if pair == 0 else self.pair_order:
                 if token == "C":
                     for out, k in carry:
                         mac(out, k)
-                elif token in ("L7", "L8"):
+                elif token[0] == "L":
                     row = first + int(token[1])
                     if row <= last_row:
                         self.load_row(row, slot(row))
