@@ -143,7 +143,8 @@ output rows of the vertical pass.
 - Vertical pass. Output rows 2b and 2b + 1 accumulate in v8 and v12 or in v0 and v4, so one
   vmax and one in-place vnclipu narrow both, and the next pair runs in the other registers
   meanwhile. The ring is the same as above. Row 2b + 8 replaces row 2b once tap 0 of row 2b
-  has read it.
+  has read it. The pass starts on rows 3 to 6 and loads rows 0 to 2 between the first
+  multiply-adds.
 
 Rate
 ----
