@@ -114,7 +114,8 @@ Schedules
 ---------
 
 The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls the passes and offers
-two schedules. Every vector memory instruction reserves eight registers from its first
+two schedules. ``dv/tests/cases/kernel.S`` holds the load schedule, the faster of the two on
+the cluster (see Rate). Every vector memory instruction reserves eight registers from its first
 register and runs alone in tri_vlsu, and the core holds every younger instruction until the
 unit has checked it, so both schedules keep loads and stores few and apart.
 
@@ -155,6 +156,30 @@ unit), and the target is at least 60% of it. Every hart reads the ``time`` CSR (
 counts every cycle) after the first barrier, after its horizontal pass, after the second
 barrier and after a final FENCE. The rate is 69,120 / (64 x span), where the span runs from
 the earliest start stamp to the latest finish stamp.
+
+.. list-table:: Measured on the cluster testbench, seed 1
+   :header-rows: 1
+
+   * - Schedule
+     - Cycles
+     - Horizontal pass
+     - Vertical pass
+     - Rate
+   * - Load schedule
+     - 7,617
+     - 3,856
+     - 3,831
+     - 14.2%
+   * - Pair schedule
+     - 8,932
+     - 5,376
+     - 3,508
+     - 12.1%
+
+Both miss the target by far. A single hart issues independent widening multiply-adds of 32
+elements only every 13.5 cycles on the cluster, where the multiplier needs 8, and a 16-word
+vector load takes 31 cycles. The pair schedule has fewer loads but more instructions, so it
+loses on the cluster although a model of tri_vec with prompt credits ranks it first.
 
 Verification
 ------------

@@ -367,6 +367,9 @@ figures are:
    * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer)
      - 32 cycles
      - 40 cycles
+   * - Interpolation kernel MAC rate, load schedule (kernel, outputs match NumPy)
+     - 14.2 %
+     - 60 %
 
 Tests waiting for the vector units and the DMA
 ----------------------------------------------
