@@ -176,10 +176,8 @@ the earliest start stamp to the latest finish stamp.
      - 3,508
      - 12.1%
 
-Both miss the target by far. A single hart issues independent widening multiply-adds of 32
-elements only every 13.5 cycles on the cluster, where the multiplier needs 8, and a 16-word
-vector load takes 31 cycles. The pair schedule has fewer loads but more instructions, so it
-loses on the cluster although a model of tri_vec with prompt credits ranks it first.
+Both miss the target by far. The pair schedule has fewer loads but more instructions, and it
+is the slower of the two on the cluster.
 
 Verification
 ------------
