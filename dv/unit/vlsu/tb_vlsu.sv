@@ -1,9 +1,10 @@
-// Unit testbench of tri_vlsu against a reference model of the V memory rules and the interface notes.
+// Unit testbench of tri_vlsu against a reference model of the V memory rules.
 `include "tri_defs.vh"
 `include "tri_vec_defs.vh"
 
 module tb_vlsu;
 
+  parameter int ENABLE_PMP = 1;
   localparam int HART_ID = 5;
   localparam int TILE_ID = HART_ID / `TRI_CORES_PER_TILE;
   localparam bit [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT;
@@ -14,7 +15,8 @@ module tb_vlsu;
   localparam int LANES = `TRI_VLSU_RSP_LANES;
   localparam int TAGS = 16;
   localparam int INSTR_TIMEOUT = 20000;
-  localparam int PROBE_TIMEOUT = 32;
+  localparam int PROBE_TIMEOUT = 10;
+  localparam int RATE_SLACK = 3;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
 
@@ -27,23 +29,23 @@ module tb_vlsu;
   localparam int F_FOF = 5;
 
   typedef struct {
-    int form;
-    bit store;
-    bit ordered;
-    int nf;
-    int eew;        // data element bytes
-    int idx_eew;    // index element bytes
-    int sew;        // bytes
-    bit [2:0] lmul;
-    bit vm;
-    int vd;
-    int vs2;
-    int whole_n;
+    int        form;
+    bit        store;
+    bit        ordered;
+    int        nf;
+    int        eew;        // data element bytes
+    int        index_eew;  // index element bytes
+    int        sew;        // bytes
+    bit [2:0]  lmul;
+    bit        vm;
+    int        vd;
+    int        vs2;
+    int        whole_n;
     bit [31:0] rs1;
     bit [31:0] rs2;
-    int vl;
-    int vstart;
-  } desc_t;
+    int        vl;
+    int        vstart;
+  } instruction_t;
 
   // One element field as the model accesses it
   typedef struct {
@@ -52,12 +54,12 @@ module tb_vlsu;
     bit [31:0] addr;
     int w;
     int nbytes;
-    int rreg;
-    int rbyte;
+    int data_reg;
+    int data_byte;
     bit optional;
     bit [3:0] be;
     bit [31:0] data;
-  } acc_t;
+  } access_t;
 
   // One word request as the model expects it
   typedef struct {
@@ -66,40 +68,40 @@ module tb_vlsu;
     bit [31:0] data;
     int first;
     int count;
-  } ereq_t;
+  } expected_request_t;
 
   // One word request as the unit sent it
   typedef struct {
     bit [`TRI_DEST_W-1:0] dest;
     bit [`TRI_REQ_W-1:0] req;
     longint cycle;
-  } areq_t;
+  } sent_request_t;
 
   typedef struct {
     longint due;
     int lane;
     bit [`TRI_RSP_W-1:0] rsp;
     int tag;
-  } prsp_t;
+  } pending_response_t;
 
   // RANDOM NUMBERS
   // A private xorshift generator keeps every run reproducible from +seed alone.
   bit [31:0] rng_state = 32'h1234_5678;
 
-  function automatic bit [31:0] rnd();
+  function automatic bit [31:0] random_word();
     rng_state ^= rng_state << 13;
     rng_state ^= rng_state >> 17;
     rng_state ^= rng_state << 5;
     return rng_state;
   endfunction
 
-  function automatic int rnd_range(int lo, int hi);
+  function automatic int random_range(int lo, int hi);
     if (hi <= lo) return lo;
-    return lo + int'(rnd() % (hi - lo + 1));
+    return lo + int'(random_word() % (hi - lo + 1));
   endfunction
 
   function automatic bit chance(int percent);
-    return int'(rnd() % 100) < percent;
+    return int'(random_word() % 100) < percent;
   endfunction
 
   // CLOCK AND DUT
@@ -108,62 +110,62 @@ module tb_vlsu;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic                                     rst_n;
-  logic                                     s_req_valid;
-  logic                                     s_req_ready;
-  logic [                             31:0] s_req_instr;
-  logic [                             31:0] s_req_rs1;
-  logic [                             31:0] s_req_rs2;
-  logic [                             31:0] s_req_vtype;
-  logic [                              7:0] s_req_vl;
-  logic [                              7:0] s_req_vstart;
-  logic                                     m_rd_valid;
-  logic                                     s_rd_grant;
-  logic [                              4:0] m_rd_reg;
-  logic                                     m_rd_last;
-  logic [                            127:0] s_rd_data;
-  logic                                     m_wr_valid;
-  logic                                     s_wr_grant;
-  logic [                              4:0] m_wr_reg;
-  logic [                            127:0] m_wr_data;
-  logic [                             15:0] m_wr_be;
-  logic                                     m_wr_last;
-  logic                                     m_done;
-  logic                                     m_clean_valid;
-  logic                                     m_done_valid;
-  logic                                     m_done_fault;
-  logic                                     m_done_trim;
-  logic                                     m_done_misaligned;
-  logic                                     m_done_store;
-  logic [                             31:0] m_done_vstart;
-  logic [                             31:0] m_done_tval;
-  logic                                     m_range_valid;
-  logic                                     m_range_store;
-  logic                                     m_range_indexed;
-  logic [                             31:0] m_range_first;
-  logic [                             31:0] m_range_last;
-  logic                                     s_probe_valid;
-  logic [                             29:0] s_probe_word;
-  logic                                     s_probe_store;
-  logic                                     m_probe_done;
-  logic                                     m_probe_hit;
-  logic [                             63:0] pmp_cfg;
-  logic [                            255:0] pmp_addr;
-  logic                                     pmp_machine;
+  logic                                      rst_n;
+  logic                                      s_req_valid;
+  logic                                      s_req_ready;
+  logic [                              31:0] s_req_instr;
+  logic [                              31:0] s_req_rs1;
+  logic [                              31:0] s_req_rs2;
+  logic [                              31:0] s_req_vtype;
+  logic [                               7:0] s_req_vl;
+  logic [                               7:0] s_req_vstart;
+  logic                                      m_rd_valid;
+  logic                                      s_rd_grant;
+  logic [                               4:0] m_rd_reg;
+  logic                                      m_rd_last;
+  logic [                             127:0] s_rd_data;
+  logic                                      m_wr_valid;
+  logic                                      s_wr_grant;
+  logic [                               4:0] m_wr_reg;
+  logic [                             127:0] m_wr_data;
+  logic [                              15:0] m_wr_be;
+  logic                                      m_wr_last;
+  logic                                      m_done;
+  logic                                      m_clean_valid;
+  logic                                      m_done_valid;
+  logic                                      m_done_fault;
+  logic                                      m_done_trim;
+  logic                                      m_done_misaligned;
+  logic                                      m_done_store;
+  logic [                              31:0] m_done_vstart;
+  logic [                              31:0] m_done_tval;
+  logic                                      m_range_valid;
+  logic                                      m_range_store;
+  logic                                      m_range_indexed;
+  logic [                              31:0] m_range_first;
+  logic [                              31:0] m_range_last;
+  logic                                      s_probe_valid;
+  logic [                              29:0] s_probe_word;
+  logic                                      s_probe_store;
+  logic                                      m_probe_done;
+  logic                                      m_probe_hit;
+  logic [                              63:0] pmp_cfg;
+  logic [                             255:0] pmp_addr;
+  logic                                      pmp_machine;
   logic [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg;
-  logic                                     m_mem_req_valid;
-  logic                                     m_mem_req_ready;
-  logic [                  `TRI_DEST_W-1:0] m_mem_req_dest;
-  logic [                   `TRI_REQ_W-1:0] m_mem_req;
-  logic [                        LANES-1:0] s_mem_rsp_valid;
+  logic                                      m_mem_req_valid;
+  logic                                      m_mem_req_ready;
+  logic [                   `TRI_DEST_W-1:0] m_mem_req_dest;
+  logic [                    `TRI_REQ_W-1:0] m_mem_req;
+  logic [                         LANES-1:0] s_mem_rsp_valid;
   logic [              LANES*`TRI_RSP_W-1:0] s_mem_rsp;
-  logic                                     buserr_valid;
-  logic [                             31:0] buserr_addr;
+  logic                                      buserr_valid;
+  logic [                              31:0] buserr_addr;
 
   tri_vlsu #(
       .HART_ID    (HART_ID),
       .WINDOW_BASE(WINDOW_BASE),
-      .ENABLE_PMP (1)
+      .ENABLE_PMP (ENABLE_PMP)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -220,6 +222,12 @@ module tb_vlsu;
   );
 
   // TEST STATE
+  bit verbose = $test$plusargs("verbose");
+
+  // Instructions run, by form and kind, and by their ending
+  int form_count[F_FOF+1][2];
+  int segment_count[9];
+  int ending_count[4];
   int passed = 0;
   int failed = 0;
   string case_name = "reset";
@@ -239,20 +247,21 @@ module tb_vlsu;
   int rd_delay_max = 3;
   int wr_delay_max = 3;
   int drain_cycles = 12;
+  int lat_min = 0;
 
   // Scratchpad: the model keeps logical words, the bank model physical {row, bank} words
   bit [31:0] ref_mem[SPM_WORDS];
   bit [31:0] phys[SPM_WORDS];
-  bit err_phys[SPM_WORDS];
+  bit error_phys[SPM_WORDS];
   bit [31:0] rf[NREGS][4];
-  int unsigned err_words[$];
+  int unsigned error_words[$];
 
   // REGION MAP
   function automatic int map_index(int w);
     int bank;
     int row;
     bank = w & 31;
-    row = w >> 5;
+    row  = w >> 5;
     for (int r = 0; r < `TRI_NUM_REGIONS; r++) begin
       bit [`TRI_REGION_W-1:0] cfg;
       int base;
@@ -281,14 +290,15 @@ module tb_vlsu;
   task automatic load_phys();
     for (int w = 0; w < SPM_WORDS; w++) begin
       phys[map_index(w)] = ref_mem[w];
-      err_phys[w] = 1'b0;
+      error_phys[w] = 1'b0;
     end
-    foreach (err_words[i]) err_phys[map_index(int'(err_words[i]))] = 1'b1;
+    foreach (error_words[i]) error_phys[map_index(int'(error_words[i]))] = 1'b1;
   endtask
 
   // PMP MODEL
   // Priority, TOR, NA4 and NAPOT with a 4-byte grain, and M mode passing without a locked match.
   function automatic bit pmp_allows(bit [31:0] addr, int nbytes, bit store);
+    if (ENABLE_PMP == 0) return 1'b1;
     for (int i = 0; i < 8; i++) begin
       bit [7:0] cfg;
       int matched;
@@ -299,16 +309,16 @@ module tb_vlsu;
         bit [33:0] lo;
         bit [33:0] hi;
         bit hit;
-        a = {2'b00, addr + b};
+        a   = {2'b00, addr + b};
         hit = 1'b0;
         case (cfg[4:3])
           2'd1: begin
-            lo = (i == 0) ? 34'd0 : {pmp_addr[32*(i-1)+:32], 2'b00};
-            hi = {pmp_addr[32*i+:32], 2'b00};
+            lo  = (i == 0) ? 34'd0 : {pmp_addr[32*(i-1)+:32], 2'b00};
+            hi  = {pmp_addr[32*i+:32], 2'b00};
             hit = a >= lo && a < hi;
           end
           2'd2: begin
-            lo = {pmp_addr[32*i+:32], 2'b00};
+            lo  = {pmp_addr[32*i+:32], 2'b00};
             hit = a >= lo && a < lo + 4;
           end
           2'd3: begin
@@ -317,8 +327,8 @@ module tb_vlsu;
             t = 0;
             while (t < 32 && pmp_addr[32*i+t]) t++;
             size = 34'd8 << t;
-            lo = {pmp_addr[32*i+:32], 2'b00} & ~(size - 1);
-            hit = a >= lo && a < lo + size;
+            lo   = {pmp_addr[32*i+:32], 2'b00} & ~(size - 1);
+            hit  = a >= lo && a < lo + size;
           end
           default: hit = 1'b0;
         endcase
@@ -342,7 +352,7 @@ module tb_vlsu;
     endcase
   endfunction
 
-  function automatic int lmul8(bit [2:0] code);
+  function automatic int lmul_eighths(bit [2:0] code);
     case (code)
       `TRI_VLMUL_1: return 8;
       `TRI_VLMUL_2: return 16;
@@ -354,11 +364,12 @@ module tb_vlsu;
     endcase
   endfunction
 
-  function automatic bit [31:0] encode(desc_t d);
+  function automatic bit [31:0] encode(instruction_t d);
     bit [4:0] field_rs2;
     bit [1:0] mop;
     bit [2:0] nf;
     bit [2:0] width;
+    bit [6:0] opcode;
     width = width_code(d.eew);
     nf = 3'(d.nf - 1);
     mop = 2'b00;
@@ -371,7 +382,7 @@ module tb_vlsu;
       F_INDEXED: begin
         mop = d.ordered ? 2'b11 : 2'b01;
         field_rs2 = 5'(d.vs2);
-        width = width_code(d.idx_eew);
+        width = width_code(d.index_eew);
       end
       F_MASK: begin
         field_rs2 = 5'b01011;
@@ -381,14 +392,15 @@ module tb_vlsu;
         field_rs2 = 5'b01000;
         nf = 3'(d.whole_n - 1);
       end
-      F_FOF: field_rs2 = 5'b10000;
+      F_FOF:   field_rs2 = 5'b10000;
       default: field_rs2 = 5'b00000;
     endcase
-    return {nf, 1'b0, mop, d.vm, field_rs2, 5'd10, width, 5'(d.vd),
-            d.store ? `TRI_OPC_STORE_FP : `TRI_OPC_LOAD_FP};
+    opcode = `TRI_OPC_LOAD_FP;
+    if (d.store) opcode = `TRI_OPC_STORE_FP;
+    return {nf, 1'b0, mop, d.vm, field_rs2, 5'd10, width, 5'(d.vd), opcode};
   endfunction
 
-  function automatic bit [31:0] vtype_of(desc_t d);
+  function automatic bit [31:0] vtype_of(instruction_t d);
     bit [31:0] v;
     v = 32'd0;
     v[`TRI_VTYPE_VLMUL_LSB+:3] = d.lmul;
@@ -399,21 +411,21 @@ module tb_vlsu;
   endfunction
 
   // Registers of one field group of the data, at least one
-  function automatic int field_regs(desc_t d);
-    int emul8;
-    emul8 = d.eew * lmul8(d.lmul) / d.sew;
-    return emul8 < 8 ? 1 : emul8 / 8;
+  function automatic int field_regs(instruction_t d);
+    int emul_eighths;
+    emul_eighths = d.eew * lmul_eighths(d.lmul) / d.sew;
+    return emul_eighths < 8 ? 1 : emul_eighths / 8;
   endfunction
 
-  function automatic int index_regs(desc_t d);
-    int emul8;
-    emul8 = d.idx_eew * lmul8(d.lmul) / d.sew;
-    return emul8 < 8 ? 1 : emul8 / 8;
+  function automatic int index_regs(instruction_t d);
+    int emul_eighths;
+    emul_eighths = d.index_eew * lmul_eighths(d.lmul) / d.sew;
+    return emul_eighths < 8 ? 1 : emul_eighths / 8;
   endfunction
 
-  function automatic int evl_of(desc_t d);
+  function automatic int evl_of(instruction_t d);
     case (d.form)
-      F_MASK: return (d.vl + 7) / 8;
+      F_MASK:  return (d.vl + 7) / 8;
       F_WHOLE: return d.whole_n * VLENB / d.eew;
       default: return d.vl;
     endcase
@@ -423,24 +435,24 @@ module tb_vlsu;
     return rf[r][b/4][8*(b%4)+:8];
   endfunction
 
-  function automatic bit [31:0] index_value(desc_t d, int e);
+  function automatic bit [31:0] index_value(instruction_t d, int e);
     bit [31:0] v;
     int pos;
-    v = 32'd0;
-    pos = e * d.idx_eew;
-    for (int b = 0; b < d.idx_eew; b++) begin
+    v   = 32'd0;
+    pos = e * d.index_eew;
+    for (int b = 0; b < d.index_eew; b++) begin
       v[8*b+:8] = rf_byte(d.vs2 + (pos + b) / VLENB, (pos + b) % VLENB);
     end
     return v;
   endfunction
 
-  function automatic bit active(desc_t d, int e);
+  function automatic bit active(instruction_t d, int e);
     if (e < d.vstart || e >= evl_of(d)) return 1'b0;
     if (d.vm) return 1'b1;
     return rf[0][(e/8)/4][8*((e/8)%4)+(e%8)];
   endfunction
 
-  function automatic bit [31:0] elem_addr(desc_t d, int e, int f);
+  function automatic bit [31:0] elem_addr(instruction_t d, int e, int f);
     case (d.form)
       F_STRIDED: return d.rs1 + d.rs2 * e + f * d.eew;
       F_INDEXED: return d.rs1 + index_value(d, e) + f * d.eew;
@@ -449,12 +461,12 @@ module tb_vlsu;
     endcase
   endfunction
 
-  function automatic int fields_of(desc_t d);
+  function automatic int fields_of(instruction_t d);
     return (d.form == F_MASK || d.form == F_WHOLE) ? 1 : d.nf;
   endfunction
 
   // Misaligned (2) or access fault (1) of one element field, or 0
-  function automatic int check_field(desc_t d, bit [31:0] addr);
+  function automatic int check_field(instruction_t d, bit [31:0] addr);
     if (addr % d.eew != 0) return 2;
     if (addr < WINDOW_BASE || addr + d.eew - 1 > WINDOW_BASE + SPM_BYTES - 1) return 1;
     if (!pmp_allows(addr, d.eew, d.store)) return 1;
@@ -463,26 +475,26 @@ module tb_vlsu;
 
   // REFERENCE OF ONE INSTRUCTION
   // The element accesses in order, and the fault the instruction ends with.
-  acc_t accs[$];
-  int n_mandatory;
-  bit exp_fault;
-  bit exp_trim;
-  bit exp_misaligned;
-  int exp_vstart;
-  bit [31:0] exp_tval;
-  int seq_of_byte[NREGS*VLENB];
+  access_t accesses[$];
+  int mandatory;
+  bit expected_fault;
+  bit expected_trim;
+  bit expected_misaligned;
+  int expected_vstart;
+  bit [31:0] expected_tval;
+  int access_of_byte[NREGS*VLENB];
 
-  task automatic build_reference(desc_t d);
+  task automatic build_reference(instruction_t d);
     int evl;
     int fields;
     int regs;
-    accs.delete();
-    exp_fault = 1'b0;
-    exp_trim = 1'b0;
-    exp_misaligned = 1'b0;
-    exp_vstart = 0;
-    exp_tval = 32'd0;
-    n_mandatory = 0;
+    accesses.delete();
+    expected_fault = 1'b0;
+    expected_trim = 1'b0;
+    expected_misaligned = 1'b0;
+    expected_vstart = 0;
+    expected_tval = 32'd0;
+    mandatory = 0;
     evl = evl_of(d);
     fields = fields_of(d);
     regs = field_regs(d);
@@ -491,7 +503,7 @@ module tb_vlsu;
       if (!active(d, e)) continue;
       kind = 0;
       for (int f = 0; f < fields; f++) begin
-        acc_t a;
+        access_t a;
         int pos;
         a.e = e;
         a.f = f;
@@ -499,73 +511,76 @@ module tb_vlsu;
         a.nbytes = d.eew;
         kind = check_field(d, a.addr);
         if (kind != 0) begin
-          exp_misaligned = (kind == 2);
-          exp_vstart = e;
-          exp_tval = a.addr;
-          if (d.form == F_FOF && e > 0) exp_trim = 1'b1;
-          else exp_fault = 1'b1;
+          expected_misaligned = (kind == 2);
+          expected_vstart = e;
+          expected_tval = a.addr;
+          if (d.form == F_FOF && e > 0) expected_trim = 1'b1;
+          else expected_fault = 1'b1;
           break;
         end
         a.w = int'((a.addr - WINDOW_BASE) >> 2);
         pos = e * d.eew;
-        if (d.form == F_WHOLE || d.form == F_MASK) a.rreg = d.vd + pos / VLENB;
-        else a.rreg = d.vd + f * regs + pos / VLENB;
-        a.rbyte = pos % VLENB;
+        if (d.form == F_WHOLE || d.form == F_MASK) a.data_reg = d.vd + pos / VLENB;
+        else a.data_reg = d.vd + f * regs + pos / VLENB;
+        a.data_byte = pos % VLENB;
         a.optional = 1'b0;
         a.be = 4'd0;
         a.data = 32'd0;
         for (int b = 0; b < d.eew; b++) begin
           a.be[(a.addr%4)+b] = 1'b1;
-          a.data[8*((a.addr%4)+b)+:8] = rf_byte(a.rreg, a.rbyte + b);
+          a.data[8*((a.addr%4)+b)+:8] = rf_byte(a.data_reg, a.data_byte + b);
         end
-        accs.push_back(a);
+        accesses.push_back(a);
       end
       if (kind != 0) begin
         // Fields ahead of the faulting one may or may not be performed
-        n_mandatory = accs.size();
-        for (int i = 0; i < accs.size(); i++) if (accs[i].e == e) begin
-          accs[i].optional = 1'b1;
-          n_mandatory--;
+        mandatory = accesses.size();
+        for (int i = 0; i < accesses.size(); i++)
+        if (accesses[i].e == e) begin
+          accesses[i].optional = 1'b1;
+          mandatory--;
         end
         break;
       end
     end
-    if (!exp_fault && !exp_trim) n_mandatory = accs.size();
-    for (int i = 0; i < NREGS * VLENB; i++) seq_of_byte[i] = -1;
+    if (!expected_fault && !expected_trim) mandatory = accesses.size();
+    for (int i = 0; i < NREGS * VLENB; i++) access_of_byte[i] = -1;
     if (!d.store) begin
-      foreach (accs[i]) begin
-        for (int b = 0; b < accs[i].nbytes; b++) seq_of_byte[accs[i].rreg*VLENB+accs[i].rbyte+b] = i;
+      foreach (accesses[i]) begin
+        for (int b = 0; b < accesses[i].nbytes; b++)
+        access_of_byte[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] = i;
       end
     end
   endtask
 
   // Request lists allowed for the accesses 0..n-1: one per element field, or, for plain
   // unit-stride forms, one per word and register (with byte enables) or one per contiguous run.
-  function automatic bit plain_unit(desc_t d);
+  function automatic bit plain_unit(instruction_t d);
     return ((d.form == F_UNIT || d.form == F_FOF) && d.nf == 1) || d.form == F_MASK ||
         d.form == F_WHOLE;
   endfunction
 
-  task automatic pack(int policy, int n, ref ereq_t out[$]);
+  task automatic pack(int policy, int n, ref expected_request_t out[$]);
     out.delete();
     for (int i = 0; i < n; i++) begin
       bit merge;
       merge = 1'b0;
       if (policy != 0 && out.size() != 0) begin
-        acc_t p;
-        p = accs[i-1];
-        merge = out[$].w == accs[i].w && p.rreg == accs[i].rreg &&
-            (policy == 1 || accs[i].e == p.e + 1);
+        access_t p;
+        p = accesses[i-1];
+        merge = out[$].w == accesses[i].w && p.data_reg == accesses[i].data_reg &&
+            (policy == 1 || accesses[i].e == p.e + 1);
       end
       if (merge) begin
-        out[$].be |= accs[i].be;
-        for (int b = 0; b < 4; b++) if (accs[i].be[b]) out[$].data[8*b+:8] = accs[i].data[8*b+:8];
+        out[$].be |= accesses[i].be;
+        for (int b = 0; b < 4; b++)
+        if (accesses[i].be[b]) out[$].data[8*b+:8] = accesses[i].data[8*b+:8];
         out[$].count++;
       end else begin
-        ereq_t r;
-        r.w = accs[i].w;
-        r.be = accs[i].be;
-        r.data = accs[i].data;
+        expected_request_t r;
+        r.w = accesses[i].w;
+        r.be = accesses[i].be;
+        r.data = accesses[i].data;
         r.first = i;
         r.count = 1;
         out.push_back(r);
@@ -574,30 +589,34 @@ module tb_vlsu;
   endtask
 
   // BANK AND CROSSBAR MODEL
-  areq_t log_reqs[$];
-  prsp_t pend[$];
+  sent_request_t sent_requests[$];
+  pending_response_t pending[$];
   longint bank_last[`TRI_NUM_BANKS];
   bit [TAGS-1:0] tag_busy = '0;
   int inflight = 0;
   int max_inflight = 0;
   int want_inflight = 0;
+  bit want_rate = 1'b0;
+  int multi_rsp_cycles = 0;
+  int out_of_order = 0;
+  int tag_order[$];
   bit [31:0] buserr_seen[$];
-  bit mem_ready_reg = 1'b0;
+  bit crossbar_ready = 1'b0;
   int req_hold_cycles = 0;
-  bit [`TRI_REQ_W-1:0] held_req;
-  bit [`TRI_DEST_W-1:0] held_dest;
-  bit req_pending_prev = 1'b0;
+  bit [`TRI_REQ_W-1:0] held_request;
+  bit [`TRI_DEST_W-1:0] held_destination;
+  bit request_waiting = 1'b0;
 
-  assign m_mem_req_ready = mem_ready_reg;
+  assign m_mem_req_ready = crossbar_ready;
 
   function automatic bit lane_taken(longint due, int lane);
-    foreach (pend[i]) if (pend[i].due == due && pend[i].lane == lane) return 1'b1;
+    foreach (pending[i]) if (pending[i].due == due && pending[i].lane == lane) return 1'b1;
     return 1'b0;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mem_ready_reg <= 1'b0;
+      crossbar_ready <= 1'b0;
       s_mem_rsp_valid <= '0;
       s_mem_rsp <= '0;
     end else begin
@@ -605,29 +624,36 @@ module tb_vlsu;
       bit [LANES*`TRI_RSP_W-1:0] rsp_next;
 
       // Responses delivered in this cycle
+      if ($countones(s_mem_rsp_valid) > 1) multi_rsp_cycles++;
       for (int i = 0; i < LANES; i++) begin
         if (s_mem_rsp_valid[i]) begin
           int tag;
           tag = int'(s_mem_rsp[i*`TRI_RSP_W+`TRI_RSP_TAG_LSB+:4]);
+          if (tag_order.size() != 0 && tag_order[0] != tag) out_of_order++;
+          foreach (tag_order[j])
+          if (tag_order[j] == tag) begin
+            tag_order.delete(j);
+            break;
+          end
           tag_busy[tag] = 1'b0;
           inflight--;
         end
       end
 
       // Stability of a request that was not taken
-      if (req_pending_prev) begin
+      if (request_waiting) begin
         if (!m_mem_req_valid) error("request withdrawn before it was accepted");
-        else if (m_mem_req !== held_req || m_mem_req_dest !== held_dest)
+        else if (m_mem_req !== held_request || m_mem_req_dest !== held_destination)
           error("request changed before it was accepted");
       end
-      req_pending_prev = m_mem_req_valid && !mem_ready_reg;
-      held_req = m_mem_req;
-      held_dest = m_mem_req_dest;
+      request_waiting = m_mem_req_valid && !crossbar_ready;
+      held_request = m_mem_req;
+      held_destination = m_mem_req_dest;
 
       // Accepted request
-      if (m_mem_req_valid && mem_ready_reg) begin
-        areq_t a;
-        prsp_t p;
+      if (m_mem_req_valid && crossbar_ready) begin
+        sent_request_t a;
+        pending_response_t p;
         int index;
         int bank;
         int tag;
@@ -636,10 +662,10 @@ module tb_vlsu;
         bit [3:0] be;
         bit [`TRI_OP_W-1:0] op;
         if (done_valid_count != 0) error("request after done_valid");
-        a.dest = m_mem_req_dest;
-        a.req = m_mem_req;
+        a.dest  = m_mem_req_dest;
+        a.req   = m_mem_req;
         a.cycle = cycle;
-        log_reqs.push_back(a);
+        sent_requests.push_back(a);
         index = int'(m_mem_req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
         bank = index & 31;
         tag = int'(m_mem_req[`TRI_REQ_TAG_LSB+:4]);
@@ -647,6 +673,7 @@ module tb_vlsu;
         be = m_mem_req[`TRI_REQ_BE_LSB+:4];
         if (tag_busy[tag]) error($sformatf("tag %0d issued while in flight", tag));
         tag_busy[tag] = 1'b1;
+        tag_order.push_back(tag);
         inflight++;
         if (inflight > max_inflight) max_inflight = inflight;
         if (inflight > TAGS) error($sformatf("%0d requests in flight", inflight));
@@ -659,43 +686,61 @@ module tb_vlsu;
         p.rsp[`TRI_RSP_TAG_LSB+:`TRI_TAG_W] = m_mem_req[`TRI_REQ_TAG_LSB+:`TRI_TAG_W];
         p.rsp[`TRI_RSP_SRC_LSB+:`TRI_SRC_W] = m_mem_req[`TRI_REQ_SRC_LSB+:`TRI_SRC_W];
         p.rsp[`TRI_RSP_CLS_LSB] = m_mem_req[`TRI_REQ_CLS_LSB];
-        p.rsp[`TRI_RSP_ERR_LSB] = err_phys[index];
-        p.rsp[`TRI_RSP_DATA_LSB+:32] = err_phys[index] ? (word ^ JUNK) :
+        p.rsp[`TRI_RSP_ERR_LSB] = error_phys[index];
+        p.rsp[`TRI_RSP_DATA_LSB+:32] = error_phys[index] ? (word ^ JUNK) :
             (op == `TRI_OP_WRITE ? 32'd0 : word);
         p.tag = tag;
         if (bank / `TRI_BANKS_PER_TILE == TILE_ID) begin
-          lat = rnd_range(1, 1 + lat_local_max);
+          lat = random_range(1 + lat_min, 1 + lat_min + lat_local_max);
           p.lane = bank % `TRI_BANKS_PER_TILE;
         end else begin
-          lat = rnd_range(4, 4 + lat_remote_max);
+          lat = random_range(4 + lat_min, 4 + lat_min + lat_remote_max);
           p.lane = `TRI_BANKS_PER_TILE + (bank / `TRI_BANKS_PER_TILE) * `TRI_LINK_LANES +
-              rnd_range(0, `TRI_LINK_LANES - 1);
+              random_range(0, `TRI_LINK_LANES - 1);
         end
         p.due = cycle + lat;
         if (p.due <= bank_last[bank]) p.due = bank_last[bank] + 1;
         while (lane_taken(p.due, p.lane)) p.due++;
         bank_last[bank] = p.due;
-        pend.push_back(p);
+        pending.push_back(p);
       end
 
       // Responses for the next cycle
       valid_next = '0;
-      rsp_next = '0;
-      for (int i = pend.size() - 1; i >= 0; i--) begin
-        if (pend[i].due == cycle + 1) begin
-          valid_next[pend[i].lane] = 1'b1;
-          rsp_next[pend[i].lane*`TRI_RSP_W+:`TRI_RSP_W] = pend[i].rsp;
-          pend.delete(i);
+      rsp_next   = '0;
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if (pending[i].due == cycle + 1) begin
+          valid_next[pending[i].lane] = 1'b1;
+          rsp_next[pending[i].lane*`TRI_RSP_W+:`TRI_RSP_W] = pending[i].rsp;
+          pending.delete(i);
         end
       end
       s_mem_rsp_valid <= valid_next;
       s_mem_rsp <= rsp_next;
-      mem_ready_reg <= chance(ready_percent);
+      crossbar_ready <= chance(ready_percent);
     end
   end
 
   // Bus errors reported by the unit
-  always @(posedge clk) if (rst_n && buserr_valid) buserr_seen.push_back(buserr_addr);
+  // Bus errors come in request order, no later than the done report
+  bit done_before_buserr = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && buserr_valid) begin
+      if (done_before_buserr) error($sformatf("bus error for %h reported after done", buserr_addr));
+      buserr_seen.push_back(buserr_addr);
+    end
+    if (rst_n && m_done_valid) done_before_buserr = 1'b1;
+  end
+
+  // Registers tri_vec reserves for the instruction: the data group, the index group and v0
+  function automatic bit in_footprint(instruction_t d, int r);
+    int span;
+    span = (d.form == F_WHOLE) ? d.whole_n : (d.form == F_MASK ? 1 : field_regs(d) * d.nf);
+    if (r >= d.vd && r < d.vd + span) return 1'b1;
+    if (d.form == F_INDEXED && r >= d.vs2 && r < d.vs2 + index_regs(d)) return 1'b1;
+    return !d.vm && r == 0;
+  endfunction
 
   // REGISTER FILE MODEL
   int rd_wait = 0;
@@ -703,7 +748,7 @@ module tb_vlsu;
   bit [NREGS-1:0] rd_last_seen;
   bit [NREGS-1:0] wr_last_seen;
   int wr_count[NREGS*VLENB];
-  int wr_max_seq;
+  int write_max_access;
   int reads = 0;
 
   assign s_rd_grant = m_rd_valid && rd_wait == 0;
@@ -719,9 +764,11 @@ module tb_vlsu;
       if (m_rd_valid) begin
         if (rd_wait == 0) begin
           reads++;
+          if (!in_footprint(cur, m_rd_reg))
+            error($sformatf("read of v%0d outside the footprint", m_rd_reg));
           if (rd_last_seen[m_rd_reg]) error($sformatf("v%0d read after its last read", m_rd_reg));
           if (m_rd_last) rd_last_seen[m_rd_reg] = 1'b1;
-          rd_wait <= rnd_range(0, rd_delay_max);
+          rd_wait <= random_range(0, rd_delay_max);
         end else rd_wait <= rd_wait - 1;
       end
       if (m_wr_valid) begin
@@ -731,13 +778,15 @@ module tb_vlsu;
           lo = 1 << 30;
           hi = -1;
           if (done_count != 0) error($sformatf("write of v%0d after done", m_wr_reg));
-          if (wr_last_seen[m_wr_reg]) error($sformatf("v%0d written after its last write", m_wr_reg));
+          if (wr_last_seen[m_wr_reg])
+            error($sformatf("v%0d written after its last write", m_wr_reg));
           if (m_wr_last) wr_last_seen[m_wr_reg] = 1'b1;
           for (int b = 0; b < VLENB; b++) begin
             if (m_wr_be[b]) begin
               int s;
-              s = seq_of_byte[m_wr_reg*VLENB+b];
-              if (s < 0) error($sformatf("write of v%0d byte %0d, which no element loads", m_wr_reg, b));
+              s = access_of_byte[m_wr_reg*VLENB+b];
+              if (s < 0)
+                error($sformatf("write of v%0d byte %0d, which no element loads", m_wr_reg, b));
               else begin
                 if (s < lo) lo = s;
                 if (s > hi) hi = s;
@@ -748,11 +797,15 @@ module tb_vlsu;
               rf[m_wr_reg][b/4][8*(b%4)+:8] <= m_wr_data[8*b+:8];
             end
           end
-          if (hi >= 0 && lo <= wr_max_seq)
-            error($sformatf("write of v%0d out of element order (access %0d after %0d)", m_wr_reg, lo,
-                            wr_max_seq));
-          if (hi > wr_max_seq) wr_max_seq = hi;
-          wr_wait <= rnd_range(0, wr_delay_max);
+          if (hi >= 0 && lo <= write_max_access)
+            error($sformatf(
+                  "write of v%0d out of element order (access %0d after %0d)",
+                  m_wr_reg,
+                  lo,
+                  write_max_access
+                  ));
+          if (hi > write_max_access) write_max_access = hi;
+          wr_wait <= random_range(0, wr_delay_max);
         end else wr_wait <= wr_wait - 1;
       end
     end
@@ -765,17 +818,17 @@ module tb_vlsu;
   int range_count = 0;
   bit clean_after_done = 1'b0;
   bit range_after_done = 1'b0;
-  bit got_fault;
-  bit got_trim;
-  bit got_misaligned;
-  bit got_store;
-  bit [31:0] got_vstart;
-  bit [31:0] got_tval;
-  bit got_range_store;
-  bit got_range_indexed;
-  bit [31:0] got_range_first;
-  bit [31:0] got_range_last;
-  int pend_at_done = 0;
+  bit seen_fault;
+  bit seen_trim;
+  bit seen_misaligned;
+  bit seen_store;
+  bit [31:0] seen_vstart;
+  bit [31:0] seen_tval;
+  bit seen_range_store;
+  bit seen_range_indexed;
+  bit [31:0] seen_range_first;
+  bit [31:0] seen_range_last;
+  int pending_at_done = 0;
   int accept_count = 0;
 
   always @(posedge clk) if (rst_n && s_req_valid && s_req_ready) accept_count++;
@@ -790,20 +843,20 @@ module tb_vlsu;
       if (m_range_valid) begin
         if (done_valid_count != 0) range_after_done = 1'b1;
         range_count++;
-        got_range_store = m_range_store;
-        got_range_indexed = m_range_indexed;
-        got_range_first = m_range_first;
-        got_range_last = m_range_last;
+        seen_range_store = m_range_store;
+        seen_range_indexed = m_range_indexed;
+        seen_range_first = m_range_first;
+        seen_range_last = m_range_last;
       end
       if (m_done_valid) begin
         done_valid_count++;
-        pend_at_done = inflight;
-        got_fault = m_done_fault;
-        got_trim = m_done_trim;
-        got_misaligned = m_done_misaligned;
-        got_store = m_done_store;
-        got_vstart = m_done_vstart;
-        got_tval = m_done_tval;
+        pending_at_done = inflight;
+        seen_fault = m_done_fault;
+        seen_trim = m_done_trim;
+        seen_misaligned = m_done_misaligned;
+        seen_store = m_done_store;
+        seen_vstart = m_done_vstart;
+        seen_tval = m_done_tval;
       end
     end
   end
@@ -814,47 +867,76 @@ module tb_vlsu;
   int probes_answered = 0;
   int probes_hit = 0;
   bit [29:0] probe_words[$];
-  desc_t cur;
+  instruction_t cur;
 
-  function automatic bit probe_expect(bit [29:0] word, bit store);
-    int fields;
-    if (!store && !cur.store) return 1'b0;
-    fields = fields_of(cur);
+  // 1: a performed element field touches the word, 2: only fields that fault or follow a
+  // fault do, so either answer is safe, 0: nothing of the access touches it
+  function automatic int probe_expect(bit [29:0] word, bit store);
+    int result;
+    if (!store && !cur.store) return 0;
+    result = 0;
     for (int e = 0; e < evl_of(cur); e++) begin
       if (!active(cur, e)) continue;
-      for (int f = 0; f < fields; f++) begin
+      for (int f = 0; f < fields_of(cur); f++) begin
         bit [31:0] a;
         a = elem_addr(cur, e, f);
-        for (int b = 0; b < cur.eew; b++) if (((a + b) >> 2) == {2'b00, word}) return 1'b1;
+        for (int b = 0; b < cur.eew; b++) if (((a + b) >> 2) == {2'b00, word}) result = 2;
       end
     end
-    return 1'b0;
+    foreach (accesses[i]) begin
+      if (accesses[i].optional) continue;
+      if ((accesses[i].addr >> 2) == {2'b00, word}) return 1;
+    end
+    return result;
   endfunction
 
   bit probe_answer = 1'b0;
   bit probe_answer_hit = 1'b0;
+  bit probe_answer_late = 1'b0;
+  bit probe_busy = 1'b0;
+  bit done_before_probe = 1'b0;
 
+  // An answer after done_valid concerns an access the core no longer waits for
   always @(posedge clk) begin
     if (rst_n && m_probe_done) begin
       if (!s_probe_valid) error("probe answer without a probe");
       probe_answer = 1'b1;
       probe_answer_hit = m_probe_hit;
+      probe_answer_late = done_before_probe;
     end
+    if (rst_n && m_done_valid) done_before_probe = 1'b1;
   end
+
+  // The first active element field touching the word, for the failure line
+  function automatic string probe_witness(bit [29:0] word);
+    for (int e = 0; e < evl_of(cur); e++) begin
+      if (!active(cur, e)) continue;
+      for (int f = 0; f < fields_of(cur); f++) begin
+        bit [31:0] a;
+        a = elem_addr(cur, e, f);
+        if ((a >> 2) == {2'b00, word} || ((a + cur.eew - 1) >> 2) == {2'b00, word})
+          return $sformatf("element %0d field %0d at %h", e, f, a);
+      end
+    end
+    return "no active element touches it";
+  endfunction
 
   initial begin
     s_probe_valid = 1'b0;
-    s_probe_word = '0;
+    s_probe_word  = '0;
     s_probe_store = 1'b0;
     forever begin
       @(negedge clk);
       if (probe_enable && range_count != 0 && done_valid_count == 0 && probe_words.size() != 0 &&
-          chance(50)) begin
+          chance(
+              50
+          )) begin
         bit [29:0] word;
         bit store;
-        bit expect_hit;
+        int expect_hit;
         int waited;
-        word = probe_words[rnd_range(0, probe_words.size() - 1)];
+        probe_busy = 1'b1;
+        word = probe_words[random_range(0, probe_words.size()-1)];
         store = chance(50);
         expect_hit = probe_expect(word, store);
         probe_answer = 1'b0;
@@ -864,27 +946,36 @@ module tb_vlsu;
         waited = 0;
         forever begin
           @(negedge clk);
-          if (probe_answer || done_valid_count != 0) break;
+          if (probe_answer) break;
           waited++;
           if (waited > PROBE_TIMEOUT) begin
             error($sformatf("probe of word %h not answered in %0d cycles", word, PROBE_TIMEOUT));
             break;
           end
         end
-        if (probe_answer) begin
+        if (probe_answer && !probe_answer_late) begin
           probes_answered++;
           if (probe_answer_hit) probes_hit++;
-          if (probe_answer_hit !== expect_hit)
-            error($sformatf("probe of word %h (%s) answered hit %0b, expected %0b", word,
-                            store ? "store" : "load", probe_answer_hit, expect_hit));
+          if (expect_hit != 2 && probe_answer_hit !== expect_hit[0])
+            error($sformatf(
+                  "probe of word %h (%s) answered hit %0b, expected %0b (%s)",
+                  word,
+                  store ? "store" : "load",
+                  probe_answer_hit,
+                  expect_hit,
+                  probe_witness(
+                      word
+                  )
+                  ));
         end
         s_probe_valid = 1'b0;
+        probe_busy = 1'b0;
       end
     end
   end
 
   // RUN ONE INSTRUCTION
-  desc_t last_desc;
+  instruction_t last_desc;
 
   task automatic reset_monitors();
     done_count = 0;
@@ -893,56 +984,81 @@ module tb_vlsu;
     range_count = 0;
     clean_after_done = 1'b0;
     range_after_done = 1'b0;
-    log_reqs.delete();
+    sent_requests.delete();
     buserr_seen.delete();
+    done_before_buserr = 1'b0;
     rd_last_seen = '0;
     wr_last_seen = '0;
     max_inflight = 0;
-    wr_max_seq = -1;
+    done_before_probe = 1'b0;
+    write_max_access = -1;
     for (int i = 0; i < NREGS * VLENB; i++) wr_count[i] = 0;
   endtask
 
-  function automatic string form_name(desc_t d);
+  function automatic string form_name(instruction_t d);
     string s;
     case (d.form)
       F_UNIT: s = d.nf > 1 ? $sformatf("seg%0d", d.nf) : "unit";
       F_STRIDED: s = d.nf > 1 ? $sformatf("sseg%0d", d.nf) : "strided";
-      F_INDEXED: s = $sformatf("%s%0d%s", d.ordered ? "ox" : "ux", 8 * d.idx_eew,
-                               d.nf > 1 ? $sformatf("seg%0d", d.nf) : "");
+      F_INDEXED:
+      s = $sformatf(
+          "%s%0d%s",
+          d.ordered ? "ox" : "ux",
+          8 * d.index_eew,
+          d.nf > 1 ? $sformatf(
+              "seg%0d", d.nf
+          ) : ""
+      );
       F_MASK: s = "mask";
       F_WHOLE: s = $sformatf("whole%0d", d.whole_n);
       default: s = d.nf > 1 ? $sformatf("ffseg%0d", d.nf) : "ff";
     endcase
-    return $sformatf("%s %s e%0d sew%0d lmul%0d/8 vl%0d vstart%0d vm%0b rs1 %h rs2 %h",
-                     d.store ? "store" : "load", s, 8 * d.eew, 8 * d.sew, lmul8(d.lmul), d.vl,
-                     d.vstart, d.vm, d.rs1, d.rs2);
+    return $sformatf(
+        "%s %s e%0d sew%0d lmul%0d/8 vl%0d vstart%0d vm%0b rs1 %h rs2 %h",
+        d.store ? "store" : "load",
+        s,
+        8 * d.eew,
+        8 * d.sew,
+        lmul_eighths(
+            d.lmul
+        ),
+        d.vl,
+        d.vstart,
+        d.vm,
+        d.rs1,
+        d.rs2
+    );
   endfunction
 
   // Run d and compare everything with the model. Returns 1 if the case stays clean.
-  task automatic run_instr(desc_t d, string name);
+  task automatic run_instr(instruction_t d, string name);
     bit [31:0] start_rf[NREGS][4];
-    ereq_t cand[$];
+    expected_request_t candidates[$];
     int policies[$];
     int matched_policy;
     int taken;
     int waited;
     string why;
-    bit [31:0] exp_buserr[$];
+    bit [31:0] expected_buserr[$];
     int words[$];
 
-    case_name = name;
+    case_name   = name;
     case_errors = 0;
+    if (verbose) $display("[%0t] %s: %s", $time, name, form_name(d));
     cur = d;
     last_desc = d;
     build_reference(d);
+    form_count[d.form][d.store]++;
+    segment_count[d.nf]++;
+    ending_count[expected_trim ? 3 : expected_fault ? (expected_misaligned ? 2 : 1) : 0]++;
     for (int r = 0; r < NREGS; r++) start_rf[r] = rf[r];
     reset_monitors();
 
     // Probe words: every element word of the access, its neighbours and masked or tail elements
     probe_words.delete();
     if (d.form == F_INDEXED) begin
-      for (int e = 0; e < VLENB * 8 / d.idx_eew && e < 128; e++) begin
-        if (d.vs2 + (e * d.idx_eew) / VLENB >= NREGS) break;
+      for (int e = 0; e < VLENB * 8 / d.index_eew && e < 128; e++) begin
+        if (d.vs2 + (e * d.index_eew) / VLENB >= NREGS) break;
         for (int f = 0; f < d.nf; f++) begin
           bit [31:0] a;
           a = elem_addr(d, e, f);
@@ -969,12 +1085,12 @@ module tb_vlsu;
       waited++;
     end
     s_req_valid = 1'b0;
-    s_req_instr = rnd();
-    s_req_rs1 = rnd();
-    s_req_rs2 = rnd();
-    s_req_vtype = rnd();
-    s_req_vl = 8'(rnd());
-    s_req_vstart = 8'(rnd());
+    s_req_instr = random_word();
+    s_req_rs1 = random_word();
+    s_req_rs2 = random_word();
+    s_req_vtype = random_word();
+    s_req_vl = 8'(random_word());
+    s_req_vstart = 8'(random_word());
     if (waited > INSTR_TIMEOUT) error("instruction never accepted");
 
     // Wait for both completion reports
@@ -983,50 +1099,78 @@ module tb_vlsu;
       @(negedge clk);
       waited++;
     end
-    if (waited >= INSTR_TIMEOUT) error($sformatf("no completion in %0d cycles (done %0d, done_valid %0d)",
-                                                 INSTR_TIMEOUT, done_count, done_valid_count));
+    if (waited >= INSTR_TIMEOUT)
+      error($sformatf(
+            "no completion in %0d cycles (done %0d, done_valid %0d)",
+            INSTR_TIMEOUT,
+            done_count,
+            done_valid_count
+            ));
     probe_enable = 1'b0;
+    while (probe_busy) @(negedge clk);
     repeat (drain_cycles) @(negedge clk);
 
     // Completion reports
     if (done_count != 1) error($sformatf("%0d done pulses", done_count));
     if (done_valid_count != 1) error($sformatf("%0d done_valid pulses", done_valid_count));
-    if (pend_at_done != 0) error($sformatf("done_valid with %0d requests unanswered", pend_at_done));
-    if (s_req_ready !== 1'b1) error("not ready for the next instruction after done");
-    if (got_fault !== exp_fault || got_trim !== exp_trim)
-      error($sformatf("done fault %0b trim %0b, expected fault %0b trim %0b", got_fault, got_trim,
-                      exp_fault, exp_trim));
-    if (exp_fault || exp_trim) begin
-      if (got_vstart !== exp_vstart)
-        error($sformatf("done vstart %0d, expected %0d", got_vstart, exp_vstart));
+    if (pending_at_done != 0)
+      error($sformatf("done_valid with %0d requests unanswered", pending_at_done));
+    if (drain_cycles >= 12 && s_req_ready !== 1'b1)
+      error("not ready for a new instruction while idle");
+    if (seen_fault !== expected_fault || seen_trim !== expected_trim)
+      error($sformatf(
+            "done fault %0b trim %0b, expected fault %0b trim %0b",
+            seen_fault,
+            seen_trim,
+            expected_fault,
+            expected_trim
+            ));
+    if (expected_fault || expected_trim) begin
+      if (seen_vstart !== expected_vstart)
+        error($sformatf("done vstart %0d, expected %0d", seen_vstart, expected_vstart));
     end
-    if (exp_fault) begin
-      if (got_tval !== exp_tval) error($sformatf("done tval %h, expected %h", got_tval, exp_tval));
-      if (got_misaligned !== exp_misaligned)
-        error($sformatf("done misaligned %0b, expected %0b", got_misaligned, exp_misaligned));
-      if (got_store !== d.store) error($sformatf("done store %0b", got_store));
+    if (expected_fault) begin
+      if (seen_tval !== expected_tval)
+        error($sformatf("done tval %h, expected %h", seen_tval, expected_tval));
+      if (seen_misaligned !== expected_misaligned)
+        error($sformatf("done misaligned %0b, expected %0b", seen_misaligned, expected_misaligned));
+      if (seen_store !== d.store) error($sformatf("done store %0b", seen_store));
     end
     // An instruction without elements may leave both reports to done_valid
-    if (exp_fault && clean_count != 0) error("reported clean and then faulted");
-    if (!exp_fault && !exp_trim && accs.size() != 0 && clean_count != 1)
+    if (expected_fault && clean_count != 0) error("reported clean and then faulted");
+    if (!expected_fault && !expected_trim && accesses.size() != 0 && clean_count != 1)
       error($sformatf("%0d clean reports for an access without a fault", clean_count));
     if (clean_count > 1) error($sformatf("%0d clean reports", clean_count));
     if (clean_after_done) error("clean reported after done");
-    if (range_count > 1 || (range_count == 0 && accs.size() != 0))
+    if (range_count > 1 || (range_count == 0 && accesses.size() != 0))
       error($sformatf("%0d range reports", range_count));
     if (range_after_done) error("range reported after done");
     if (range_count != 0) begin
-      if (got_range_store !== d.store || got_range_indexed !== (d.form == F_INDEXED))
-        error($sformatf("range kind store %0b indexed %0b", got_range_store, got_range_indexed));
-      for (int i = 0; i < accs.size(); i++) begin
-        if (accs[i].addr < got_range_first || accs[i].addr + accs[i].nbytes - 1 > got_range_last) begin
-          error($sformatf("range %h..%h misses element %0d field %0d at %h", got_range_first,
-                          got_range_last, accs[i].e, accs[i].f, accs[i].addr));
+      if (seen_range_store !== d.store || seen_range_indexed !== (d.form == F_INDEXED))
+        error($sformatf("range kind store %0b indexed %0b", seen_range_store, seen_range_indexed));
+      for (int i = 0; i < accesses.size(); i++) begin
+        if (accesses[i].addr < seen_range_first ||
+            accesses[i].addr + accesses[i].nbytes - 1 > seen_range_last) begin
+          error($sformatf(
+                "range %h..%h misses element %0d field %0d at %h",
+                seen_range_first,
+                seen_range_last,
+                accesses[i].e,
+                accesses[i].f,
+                accesses[i].addr
+                ));
           break;
         end
       end
     end
 
+    if (want_rate && sent_requests.size() > 1 &&
+        sent_requests[$].cycle - sent_requests[0].cycle > sent_requests.size() - 1 + RATE_SLACK)
+      error($sformatf(
+            "%0d requests took %0d cycles from the first to the last",
+            sent_requests.size(),
+            sent_requests[$].cycle - sent_requests[0].cycle + 1
+            ));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 
@@ -1041,46 +1185,61 @@ module tb_vlsu;
     matched_policy = -1;
     taken = 0;
     why = "";
-    foreach (policies[pi]) begin
+    foreach (policies[policy_index]) begin
       string w;
-      pack(policies[pi], n_mandatory, cand);
+      pack(policies[policy_index], mandatory, candidates);
       w = "";
-      if (log_reqs.size() < cand.size() || log_reqs.size() > cand.size() + (accs.size() - n_mandatory))
-        w = $sformatf("%0d requests, expected %0d", log_reqs.size(), cand.size());
-      for (int i = 0; i < log_reqs.size() && w == ""; i++) begin
-        ereq_t r;
+      if (sent_requests.size() < candidates.size() ||
+          sent_requests.size() > candidates.size() + (accesses.size() - mandatory))
+        w = $sformatf("%0d requests, expected %0d", sent_requests.size(), candidates.size());
+      for (int i = 0; i < sent_requests.size() && w == ""; i++) begin
+        expected_request_t r;
         bit [`TRI_REQ_W-1:0] q;
-        if (i < cand.size()) r = cand[i];
+        if (i < candidates.size()) r = candidates[i];
         else begin
-          r.w = accs[n_mandatory+i-cand.size()].w;
-          r.be = accs[n_mandatory+i-cand.size()].be;
-          r.data = accs[n_mandatory+i-cand.size()].data;
+          r.w = accesses[mandatory+i-candidates.size()].w;
+          r.be = accesses[mandatory+i-candidates.size()].be;
+          r.data = accesses[mandatory+i-candidates.size()].data;
         end
-        q = log_reqs[i].req;
+        q = sent_requests[i].req;
         if (int'(q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) != map_index(r.w))
-          w = $sformatf("request %0d index %h, expected %h (offset %h)", i,
-                        q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W], map_index(r.w), r.w * 4);
-        else if (log_reqs[i].dest !== dest_of(map_index(r.w)))
-          w = $sformatf("request %0d dest %0d", i, log_reqs[i].dest);
+          w = $sformatf(
+              "request %0d index %h, expected %h (offset %h)",
+              i,
+              q[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W],
+              map_index(
+                  r.w
+              ),
+              r.w * 4
+          );
+        else if (sent_requests[i].dest !== dest_of(map_index(r.w)))
+          w = $sformatf("request %0d dest %0d", i, sent_requests[i].dest);
         else if (q[`TRI_REQ_OP_LSB+:`TRI_OP_W] !== (d.store ? `TRI_OP_WRITE : `TRI_OP_READ))
           w = $sformatf("request %0d op %0d", i, q[`TRI_REQ_OP_LSB+:`TRI_OP_W]);
         else if (q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] !== `TRI_SRC_VLSU_BASE + HART_ID ||
                  q[`TRI_REQ_CLS_LSB] !== `TRI_CLS_BULK)
-          w = $sformatf("request %0d src %0d cls %0b", i, q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W],
-                        q[`TRI_REQ_CLS_LSB]);
+          w = $sformatf(
+              "request %0d src %0d cls %0b", i, q[`TRI_REQ_SRC_LSB+:`TRI_SRC_W], q[`TRI_REQ_CLS_LSB]
+          );
         else if (d.store && q[`TRI_REQ_BE_LSB+:4] !== r.be)
-          w = $sformatf("request %0d be %b, expected %b (offset %h)", i, q[`TRI_REQ_BE_LSB+:4], r.be,
-                        r.w * 4);
+          w = $sformatf(
+              "request %0d be %b, expected %b (offset %h)", i, q[`TRI_REQ_BE_LSB+:4], r.be, r.w * 4
+          );
         else if (d.store) begin
           for (int b = 0; b < 4; b++)
           if (r.be[b] && q[`TRI_REQ_DATA_LSB+8*b+:8] !== r.data[8*b+:8])
-            w = $sformatf("request %0d data %h, expected %h on be %b", i,
-                          q[`TRI_REQ_DATA_LSB+:32], r.data, r.be);
+            w = $sformatf(
+                "request %0d data %h, expected %h on be %b",
+                i,
+                q[`TRI_REQ_DATA_LSB+:32],
+                r.data,
+                r.be
+            );
         end
       end
       if (w == "") begin
-        matched_policy = policies[pi];
-        taken = log_reqs.size() - cand.size();
+        matched_policy = policies[policy_index];
+        taken = sent_requests.size() - candidates.size();
         break;
       end
       if (why == "") why = w;
@@ -1091,20 +1250,22 @@ module tb_vlsu;
     end
 
     // Expected registers and scratchpad
-    for (int i = 0; i < n_mandatory + taken; i++) begin
+    for (int i = 0; i < mandatory + taken; i++) begin
       int w;
-      w = accs[i].w;
+      w = accesses[i].w;
       if (d.store) begin
-        for (int b = 0; b < 4; b++) if (accs[i].be[b]) ref_mem[w][8*b+:8] = accs[i].data[8*b+:8];
+        for (int b = 0; b < 4; b++)
+        if (accesses[i].be[b]) ref_mem[w][8*b+:8] = accesses[i].data[8*b+:8];
       end else begin
         bit err;
         bit [31:0] value;
         err = 1'b0;
-        foreach (err_words[j]) if (err_words[j] == w) err = 1'b1;
+        foreach (error_words[j]) if (error_words[j] == w) err = 1'b1;
         value = err ? (ref_mem[w] ^ JUNK) : ref_mem[w];
-        for (int b = 0; b < accs[i].nbytes; b++)
-        start_rf[accs[i].rreg][(accs[i].rbyte+b)/4][8*((accs[i].rbyte+b)%4)+:8] =
-            value[8*((accs[i].addr%4)+b)+:8];
+        for (int b = 0; b < accesses[i].nbytes; b++)
+        start_rf[accesses[i].data_reg][(accesses[i].data_byte+b)/4]
+            [8*((accesses[i].data_byte+b)%4)+:8] =
+            value[8*((accesses[i].addr%4)+b)+:8];
       end
     end
     for (int r = 0; r < NREGS; r++) begin
@@ -1116,36 +1277,46 @@ module tb_vlsu;
       end
     end
     if (!d.store) begin
-      for (int i = 0; i < n_mandatory + taken; i++) begin
-        for (int b = 0; b < accs[i].nbytes; b++)
-        if (wr_count[accs[i].rreg*VLENB+accs[i].rbyte+b] == 0) begin
-          error($sformatf("v%0d byte %0d of element %0d never written", accs[i].rreg,
-                          accs[i].rbyte + b, accs[i].e));
+      for (int i = 0; i < mandatory + taken; i++) begin
+        for (int b = 0; b < accesses[i].nbytes; b++)
+        if (wr_count[accesses[i].data_reg*VLENB+accesses[i].data_byte+b] == 0) begin
+          error($sformatf(
+                "v%0d byte %0d of element %0d never written",
+                accesses[i].data_reg,
+                accesses[i].data_byte + b,
+                accesses[i].e
+                ));
           break;
         end
       end
     end
     words.delete();
-    foreach (accs[i]) words.push_back(accs[i].w);
-    foreach (accs[i]) begin
-      if (phys[map_index(accs[i].w)] !== ref_mem[accs[i].w]) begin
-        error($sformatf("scratchpad offset %h is %h, expected %h", accs[i].w * 4,
-                        phys[map_index(accs[i].w)], ref_mem[accs[i].w]));
-        phys[map_index(accs[i].w)] = ref_mem[accs[i].w];
+    foreach (accesses[i]) words.push_back(accesses[i].w);
+    foreach (accesses[i]) begin
+      if (phys[map_index(accesses[i].w)] !== ref_mem[accesses[i].w]) begin
+        error($sformatf(
+              "scratchpad offset %h is %h, expected %h",
+              accesses[i].w * 4,
+              phys[map_index(
+                  accesses[i].w
+              )],
+              ref_mem[accesses[i].w]
+              ));
+        phys[map_index(accesses[i].w)] = ref_mem[accesses[i].w];
       end
     end
 
     // Bus errors
-    exp_buserr.delete();
-    foreach (log_reqs[i]) begin
+    expected_buserr.delete();
+    foreach (sent_requests[i]) begin
       int index;
-      index = int'(log_reqs[i].req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
-      if (err_phys[index]) exp_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
+      index = int'(sent_requests[i].req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
+      if (error_phys[index])
+        expected_buserr.push_back(WINDOW_BASE + 32'(inverse_hint(index, words) * 4));
     end
-    exp_buserr.sort();
-    buserr_seen.sort();
-    if (exp_buserr != buserr_seen)
-      error($sformatf("%0d bus errors reported, expected %0d", buserr_seen.size(), exp_buserr.size()));
+    if (expected_buserr != buserr_seen)
+      error($sformatf("%0d bus errors reported, expected %0d in request order",
+                      buserr_seen.size(), expected_buserr.size()));
 
     if (case_errors == 0) passed++;
     else begin
@@ -1161,7 +1332,7 @@ module tb_vlsu;
     return 0;
   endfunction
 
-`include "vlsu_cases.svh"
+  `include "vlsu_cases.svh"
 
   // WATCHDOG
   initial begin
