@@ -85,9 +85,9 @@ Data layout
      -
      - three words
    * - Time stamps of hart h
-     - 0x4_E100 + 16 h
+     - 0x4_E100 + 32 h
      -
-     - four words
+     - four words per run
 
 No 2D region is used. With word interleaving, bytes 32c to 32c + 31 of every 128-byte line lie
 in the banks of tile c, so each 16-pixel chunk of a row of H or O belongs to one tile.
@@ -109,6 +109,12 @@ count with amoadd.w and polls the count until the whole group has arrived. The f
 follows the input generation and joins all 16 harts. The second separates the passes. Since
 tiles 0 and 1 read only the left halves of H and tiles 2 and 3 only the right halves, harts 0
 to 7 and harts 8 to 15 meet there on counts of their own.
+
+Every hart runs the kernel twice from the same code, and the first barrier of the second run
+also separates the runs. Both runs compute the same H and O. The first run fills the
+instruction caches, because the unrolled code of about 1.9 KB would otherwise be fetched from
+memory a line at a time during the timed pass. The counts are never cleared, so run r waits
+until a count reaches r times the size of its group.
 
 Schedules
 ---------

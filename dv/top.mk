@@ -143,7 +143,8 @@ args_dma_raster   := +test=dma $(call P,dma_kernel) $(call E,dma_raster) +harts=
 args_dma_abort_ecc := +test=dma_abort_ecc $(call P,dma_abort) $(call E,dma_abort) +harts=ffff
 # 8 taps x (64 x 71 + 64 x 64) outputs, against 60% of 64 MACs per cycle
 args_kernel       := +test=program $(call P,kernel) $(call E,kernel) +harts=ffff \
-                     +rate_macs=69120 +rate_stamps=4e100 +rate_target=60 +timeout=400000
+                     +rate_macs=69120 +rate_stamps=4e100 +rate_runs=2 +rate_target=60 \
+                     +timeout=400000
 ifneq ($(TOP_CONFIG),minimal)
 TOP_TESTS += kernel
 endif

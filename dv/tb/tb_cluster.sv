@@ -693,61 +693,88 @@ module tb_cluster #(
   endtask
 
   // MULTIPLY-ACCUMULATE RATE
-  // Every hart stores four mtime stamps at rate_stamps + 16h: its start, the
-  // end of its horizontal pass, its start of the vertical pass and its finish.
-  // The rate counts rate_macs over the cycles from the first start to the last
-  // finish, against 4 MACs per hart and cycle.
+  // Every hart stores four mtime stamps per run at rate_stamps + 16 rate_runs h
+  // + 16 r: its start, the end of its horizontal pass, its start of the
+  // vertical pass and its finish. A run's rate counts rate_macs over the cycles
+  // from its first start to its last finish, against 4 MACs per hart and
+  // cycle. With two runs the first runs on cold instruction caches, and only
+  // the last run is held to the target.
   localparam int PEAK_MACS = 64;
+  localparam int MAX_RUNS = 2;
 
   task automatic report_rate();
     int macs;
     int target;
+    int runs;
     logic [19:0] stamps;
-    logic [31:0] stamp[16][4];
+    logic [31:0] stamp[16][MAX_RUNS][4];
     logic [31:0] first[4];
     logic [31:0] last[4];
     longint unsigned span;
     real percent;
+    string name;
     macs = 0;
     target = 0;
+    runs = 1;
     stamps = '0;
     void'($value$plusargs("rate_macs=%d", macs));
     void'($value$plusargs("rate_target=%d", target));
     void'($value$plusargs("rate_stamps=%h", stamps));
+    void'($value$plusargs("rate_runs=%d", runs));
     if (macs == 0) return;
-    for (int h = 0; h < 16; h++) begin
-      if (!hart_mask[h]) continue;
-      for (int k = 0; k < 4; k++) begin
-        host.read32(stamps + 20'(16 * h + 4 * k), stamp[h][k]);
-        if (k > 0 && stamp[h][k] < stamp[h][k-1])
-          tb_error($sformatf("hart %0d: stamp %0d (%0d) before stamp %0d", h, k, stamp[h][k], k - 1));
-      end
-    end
-    for (int k = 0; k < 4; k++) begin
-      first[k] = '1;
-      last[k]  = '0;
-      for (int h = 0; h < 16; h++) begin
-        if (!hart_mask[h]) continue;
-        if (stamp[h][k] < first[k]) first[k] = stamp[h][k];
-        if (stamp[h][k] > last[k]) last[k] = stamp[h][k];
-      end
-    end
-    span = 64'(last[3] - first[0]);
-    if (span == 0) begin
-      tb_error("no cycles between the first start and the last finish");
+    if (runs < 1 || runs > MAX_RUNS) begin
+      tb_error($sformatf("rate_runs=%0d outside 1 to %0d", runs, MAX_RUNS));
       return;
     end
-    percent = 100.0 * real'(macs) / (real'(PEAK_MACS) * real'(span));
-    $display("RATE horizontal pass: %0d cycles from the first start to the last end",
-             last[1] - first[0]);
-    $display("RATE barrier: last end of the horizontal pass to the last vertical start: %0d cycles",
-             last[2] - last[1]);
-    $display("RATE vertical pass: %0d cycles from the first vertical start to the last finish",
-             last[3] - first[2]);
-    $display("RATE kernel: %0d MACs over %0d cycles, %0.1f%% of %0d MACs per cycle (target %0d%%)",
-             macs, span, percent, PEAK_MACS, target);
-    if (percent < real'(target))
-      tb_error($sformatf("MAC rate %0.1f%% below %0d%%", percent, target));
+    for (int h = 0; h < 16; h++) begin
+      if (!hart_mask[h]) continue;
+      for (int r = 0; r < runs; r++) begin
+        for (int k = 0; k < 4; k++) begin
+          host.read32(stamps + 20'(16 * runs * h + 16 * r + 4 * k), stamp[h][r][k]);
+          if (k > 0 && stamp[h][r][k] < stamp[h][r][k-1])
+            tb_error($sformatf("hart %0d run %0d: stamp %0d (%0d) before stamp %0d", h, r, k,
+                               stamp[h][r][k], k - 1));
+        end
+        if (r > 0 && stamp[h][r][0] < stamp[h][r-1][3])
+          tb_error($sformatf("hart %0d: run %0d starts before run %0d ends", h, r, r - 1));
+      end
+    end
+
+    for (int r = 0; r < runs; r++) begin
+      if (runs == 1) name = "";
+      else if (r == runs - 1) name = "warm ";
+      else name = "cold ";
+      for (int k = 0; k < 4; k++) begin
+        first[k] = '1;
+        last[k]  = '0;
+        for (int h = 0; h < 16; h++) begin
+          if (!hart_mask[h]) continue;
+          if (stamp[h][r][k] < first[k]) first[k] = stamp[h][r][k];
+          if (stamp[h][r][k] > last[k]) last[k] = stamp[h][r][k];
+        end
+      end
+      span = 64'(last[3] - first[0]);
+      if (span == 0) begin
+        tb_error($sformatf("run %0d: no cycles between the first start and the last finish", r));
+        continue;
+      end
+      percent = 100.0 * real'(macs) / (real'(PEAK_MACS) * real'(span));
+      $display("RATE %shorizontal pass: %0d cycles from the first start to the last end", name,
+               last[1] - first[0]);
+      $display("RATE %sbarrier: last end of the horizontal pass to the last vertical start: %0d cycles",
+               name, last[2] - last[1]);
+      $display("RATE %svertical pass: %0d cycles from the first vertical start to the last finish",
+               name, last[3] - first[2]);
+      if (r == runs - 1) begin
+        $display("RATE %skernel: %0d MACs over %0d cycles, %0.1f%% of %0d MACs per cycle (target %0d%%)",
+                 name, macs, span, percent, PEAK_MACS, target);
+        if (percent < real'(target))
+          tb_error($sformatf("MAC rate %0.1f%% below %0d%%", percent, target));
+      end else begin
+        $display("RATE %skernel: %0d MACs over %0d cycles, %0.1f%% of %0d MACs per cycle", name,
+                 macs, span, percent, PEAK_MACS);
+      end
+    end
   endtask
 
   task automatic report_monitors();

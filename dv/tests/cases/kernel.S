@@ -64,12 +64,14 @@ main:
     j 1b
 4:
 
+    li tp, 1
+9:
     // Barrier 1
     fence
     la t0, arrivals
     li t1, 1
     amoadd.w zero, t1, (t0)
-    li t2, 16
+    slli t2, tp, 4
 1:
     lw t1, 0(t0)
     bge t1, t2, 2f
@@ -142,7 +144,7 @@ main:
     addi t0, t0, 4
     li t1, 1
     amoadd.w zero, t1, (t0)
-    li t2, 8
+    slli t2, tp, 3
 1:
     lw t1, 0(t0)
     bge t1, t2, 2f
@@ -448,11 +450,19 @@ main:
     fence
     csrr t1, time
     li t0, STAMPS
-    slli t2, s0, 4
+    slli t2, s0, 5
     add t0, t0, t2
+    addi t3, tp, -1
+    slli t3, t3, 4
+    add t0, t0, t3
     sw s10, 0(t0)
     sw s11, 4(t0)
     sw a5, 8(t0)
     sw t1, 12(t0)
+
+    // Next run
+    addi tp, tp, 1
+    li t0, 3
+    bne tp, t0, 9b
     li a0, 0
     ret

@@ -9,6 +9,7 @@ import sys
 TAPS = [-1, 4, -11, 40, 40, -11, 4, -1]
 SEED = 0x1D2C3B4A
 SIDE = 71
+RUNS = 2
 
 # Window offsets of the data (doc/kernel.rst)
 INPUT = 0x4_0000
@@ -131,21 +132,22 @@ class Program:
     # on counts of their own, because each vertical pass reads only the half
     # rows of its own half of the harts. There the pause between polls keeps
     # the polled bank free for the vector traffic of the harts still working.
+    # The counts are never cleared, so run r waits for r times the group.
     def barrier(self, number):
         self.comment("Barrier %d" % number)
         self.emit("fence")
         self.emit("la t0, arrivals")
         if number == 1:
-            harts = 16
+            group_shift = 4
         else:
-            harts = 8
+            group_shift = 3
             self.emit("srli t1, s0, 3")
             self.emit("slli t1, t1, 2")
             self.emit("add t0, t0, t1")
             self.emit("addi t0, t0, 4")
         self.emit("li t1, 1")
         self.emit("amoadd.w zero, t1, (t0)")
-        self.emit("li t2, %d" % harts)
+        self.emit("slli t2, tp, %d" % group_shift)
         self.lines.append("1:")
         self.emit("lw t1, 0(t0)")
         self.emit("bge t1, t2, 2f")
@@ -468,23 +470,32 @@ class Program:
         self.blank()
 
     # EPILOGUE
+    # Hart h keeps the four stamps of run r at STAMPS + 32 h + 16 (r - 1).
     def finish(self):
         self.comment("Finish stamp after every store is acknowledged")
         self.emit("fence")
         self.emit("csrr t1, time")
         self.emit("li t0, STAMPS")
-        self.emit("slli t2, s0, 4")
+        self.emit("slli t2, s0, 5")
         self.emit("add t0, t0, t2")
+        self.emit("addi t3, tp, -1")
+        self.emit("slli t3, t3, 4")
+        self.emit("add t0, t0, t3")
         self.emit("sw s10, 0(t0)")
         self.emit("sw s11, 4(t0)")
         self.emit("sw a5, 8(t0)")
         self.emit("sw t1, 12(t0)")
-        self.emit("li a0, 0")
-        self.emit("ret")
+        self.blank()
 
+    # RUNS
+    # The kernel runs twice from the same code. The first run fills the
+    # instruction caches and the second is the timed one. tp counts the runs,
+    # because the passes use every other free register.
     def build(self):
         self.prologue()
         self.generate_input()
+        self.emit("li tp, 1")
+        self.lines.append("9:")
         self.barrier(1)
         self.comment("Start stamp")
         self.emit("csrr s10, time")
@@ -495,6 +506,12 @@ class Program:
         self.emit("csrr a5, time")
         self.vertical()
         self.finish()
+        self.comment("Next run")
+        self.emit("addi tp, tp, 1")
+        self.emit("li t0, %d" % (RUNS + 1))
+        self.emit("bne tp, t0, 9b")
+        self.emit("li a0, 0")
+        self.emit("ret")
         return "\n".join(self.lines) + "\n"
 
 
