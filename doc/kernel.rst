@@ -120,8 +120,8 @@ Schedules
 ---------
 
 The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls the passes and offers
-two schedules. ``dv/tests/cases/kernel.S`` holds the load schedule, the faster of the two on
-the cluster (see Rate). Every vector memory instruction reserves eight registers from its first
+two schedules. ``dv/tests/cases/kernel.S`` holds the pair schedule, the faster of the two on
+the cluster once the instruction caches are warm (see Rate). Every vector memory instruction reserves eight registers from its first
 register and runs alone in tri_vlsu, and the core holds every younger instruction until the
 unit has checked it, so both schedules keep loads and stores few and apart.
 
@@ -163,27 +163,49 @@ counts every cycle) after the first barrier, after its horizontal pass, after th
 barrier and after a final FENCE. The rate is 69,120 / (64 x span), where the span runs from
 the earliest start stamp to the latest finish stamp.
 
+The program runs the kernel twice, and each run has its own four stamps per hart. The rate
+of the kernel is measured on the second run, with the instruction caches warm. The first run
+is reported beside it as the cold figure, in which every tile fetches the code from memory a
+line at a time.
+
 .. list-table:: Measured on the cluster testbench, seed 1
    :header-rows: 1
 
    * - Schedule
+     - Run
      - Cycles
      - Horizontal pass
      - Vertical pass
      - Rate
-   * - Load schedule
-     - 7,617
-     - 3,856
-     - 3,831
-     - 14.2%
    * - Pair schedule
-     - 8,932
-     - 5,376
-     - 3,508
-     - 12.1%
+     - warm
+     - 2,705
+     - 1,627
+     - 1,093
+     - 39.9%
+   * - Pair schedule
+     - cold
+     - 8,966
+     - 5,383
+     - 3,509
+     - 12.0%
+   * - Load schedule
+     - warm
+     - 4,781
+     - 3,556
+     - 1,250
+     - 22.6%
+   * - Load schedule
+     - cold
+     - 7,554
+     - 3,787
+     - 3,868
+     - 14.3%
 
-Both miss the target by far. The pair schedule has fewer loads but more instructions, and it
-is the slower of the two on the cluster.
+Both schedules miss the target. With warm caches the horizontal pass of the load schedule
+hardly speeds up, because its eight loads per half row keep tri_vlsu busy for most of the
+pass. The pair schedule loads two operands per half row and is faster when warm, although its
+larger code makes it the slower of the two when cold.
 
 Verification
 ------------
@@ -194,4 +216,4 @@ per-pixel loop and the input against the hash written as scalar code. The same p
 on Spike (``make top-spike``, 16 harts with Zve32x), whose final output words must all match
 the reference, and on the cluster testbench (``make test-top TESTS=kernel``), which reads back
 every output word, prints the pass times and the rate as lines starting with ``RATE`` and
-fails when the rate is below 60%.
+fails when the rate of the second run is below 60%.

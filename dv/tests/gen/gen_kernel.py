@@ -517,7 +517,7 @@ class Program:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--schedule", choices=["loads", "pairs"], default="loads")
+    parser.add_argument("--schedule", choices=["loads", "pairs"], default="pairs")
     parser.add_argument("--out", required=True)
     parser.add_argument("--unit-order", default=UNIT_ORDER, help=argparse.SUPPRESS)
     parser.add_argument("--pair-order", default=PAIR_ORDER, help=argparse.SUPPRESS)
