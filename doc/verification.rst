@@ -242,6 +242,11 @@ Tests
        must show ABORTED, the flipped word must read corrected, and the channel must then run
        a new chain
      - doc/interface.rst abort rules, model for the restart
+   * - kernel
+     - The 16 harts run the 8-tap interpolation kernel of ``kernel.rst`` on a generated
+       71x71 input. Every output word is compared, and the pass times and the MAC rate are
+       printed against 60% of the peak. The same program runs on Spike in ``make top-spike``
+     - NumPy reference (``dv/scripts/kernel_ref.py``), rate target
 
 Vector loads and stores
 -----------------------
@@ -467,6 +472,9 @@ figures are:
    * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer)
      - 32 cycles
      - 40 cycles
+   * - Interpolation kernel MAC rate, load schedule (kernel, outputs match NumPy)
+     - 14.2 %
+     - 60 %
 
 Tests waiting for the vector units and the DMA
 ----------------------------------------------
