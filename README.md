@@ -128,7 +128,7 @@ make ci
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 88.7% (miss, best of two attempts) | `make test-top` (dma_accept) |
 | DMA read bandwidth, same workload in the DMA testbench, seeds 1 to 8 | 90% | 91.7 to 93.9% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-@@KERNEL@@
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 39.9% on warm instruction caches (2,705 cycles), 12.0% cold (8,966 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1074 / +1019 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu / tri_vlsu_rsp | 300 ps or more | +1163 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
@@ -142,7 +142,12 @@ The synthesis figures are from the netlist before placement and are described in
 
 ## Known issues
 
-@@KERNEL_ISSUE@@
+- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 39.9% of the peak of
+  64 MACs per cycle against 60%, after three schedules. The first two reached 14.2% and 12.1%
+  with cold instruction caches. The third is timed on a second run with warm caches (the first
+  run gives 12.0%, bound by instruction fetch from the 120-cycle memory). Its horizontal pass
+  takes 1,627 of the 2,705 cycles, because each vector load or store runs alone in tri_vlsu.
+  The case is listed in `dv/known_failures.txt`.
 - The DMA misses its read bandwidth target after two attempts: 88.7% against 90% on rows of
   8x8 access units (`make test-top`, dma_accept), up from 79.0% with 128 staging entries per
   channel. The DMA testbench reaches 91.7 to 93.9% on the same workload, and the gaps between
