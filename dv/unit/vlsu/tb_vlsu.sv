@@ -17,6 +17,8 @@ module tb_vlsu;
   localparam int INSTR_TIMEOUT = 20000;
   localparam int PROBE_TIMEOUT = 10;
   localparam int RATE_SLACK = 3;
+  localparam int RANGE_CYCLE = 5;
+  localparam int CLEAN_CYCLE = 7;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
 
@@ -831,7 +833,17 @@ module tb_vlsu;
   int pending_at_done = 0;
   int accept_count = 0;
 
-  always @(posedge clk) if (rst_n && s_req_valid && s_req_ready) accept_count++;
+  longint accept_cycle = 0;
+  longint clean_cycle = 0;
+  longint range_cycle = 0;
+  bit want_fast_clean = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_req_valid && s_req_ready) begin
+      accept_count++;
+      accept_cycle = cycle;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -839,10 +851,12 @@ module tb_vlsu;
       if (m_clean_valid) begin
         if (done_valid_count != 0) clean_after_done = 1'b1;
         clean_count++;
+        clean_cycle = cycle;
       end
       if (m_range_valid) begin
         if (done_valid_count != 0) range_after_done = 1'b1;
         range_count++;
+        range_cycle = cycle;
         seen_range_store = m_range_store;
         seen_range_indexed = m_range_indexed;
         seen_range_first = m_range_first;
@@ -1171,6 +1185,10 @@ module tb_vlsu;
             sent_requests.size(),
             sent_requests[$].cycle - sent_requests[0].cycle + 1
             ));
+    if (want_fast_clean && (range_count != 1 || range_cycle - accept_cycle != RANGE_CYCLE))
+      error($sformatf("range in cycle %0d, expected %0d", range_cycle - accept_cycle, RANGE_CYCLE));
+    if (want_fast_clean && (clean_count != 1 || clean_cycle - accept_cycle != CLEAN_CYCLE))
+      error($sformatf("clean in cycle %0d, expected %0d", clean_cycle - accept_cycle, CLEAN_CYCLE));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 

@@ -527,6 +527,30 @@
     random_knobs();
   endtask
 
+  // Range and clean on their stated cycles when a PMP entry lies below or above the range
+  task automatic run_fast_check();
+    instruction_t d;
+    string mode;
+    bus_knobs(100, 0, 0, 0, 0);
+    want_fast_clean = 1'b1;
+    for (int machine = 0; machine < 2; machine++) begin
+      mode = "user";
+      if (machine != 0) begin
+        mode = "machine";
+        pmp_clear(1'b1);
+      end else pmp_user_window();
+      pmp_cfg[8*0+:8] = 8'b0001_1000;
+      pmp_addr[32*0+:32] = napot(WINDOW_BASE + 32'h7000, 32);
+      d = plain(1'b0, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h6f00);
+      scramble_regs();
+      run_instr(d, {"fast_check_below_", mode, "_ld"});
+      d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h7020);
+      run_instr(d, {"fast_check_above_", mode, "_st"});
+    end
+    want_fast_clean = 1'b0;
+    pmp_clear(1'b1);
+  endtask
+
   task automatic run_vstart_and_tail();
     instruction_t d;
     bus_knobs(70, 6, 10, 3, 3);
@@ -967,6 +991,7 @@
     run_forms_sweep();
     run_segments();
     run_random(random_count);
+    run_fast_check();
 
     $display("responses: %0d cycles with several, %0d out of issue order", multi_rsp_cycles,
              out_of_order);
