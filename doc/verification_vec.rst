@@ -199,6 +199,9 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
    * - Rate
      - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
        accesses send one request per cycle, with 3 cycles of slack over the whole access
+   * - Report cycles
+     - For accesses that pass the fast check, range and clean in exactly the cycles that
+       ``vlsu.rst`` gives under Cycle costs, counted from the accept
 
 Where the rules leave a choice, the testbench accepts either outcome. Fields of a faulting
 segment element ahead of the faulting field may or may not be performed, and the model then
@@ -211,7 +214,8 @@ The directed part covers vstart, vl 0 and tail cases, the request rate, 16 tags 
 responses out of order, misaligned base, stride and index, accesses leaving the scratchpad
 into the register block and below or above the window, wrapping strides whose first and last
 elements pass, a PMP hole inside a range whose ends pass, read-only, TOR, unmatched U-mode
-and locked M-mode entries, resuming a store from the reported vstart, fault-only-first trims,
+and locked M-mode entries, NAPOT entries below and above a range that passes the fast check
+in U and M mode, resuming a store from the reported vstart, fault-only-first trims,
 bus errors on loads and stores, accesses across 2D region boundaries, probes, indexed
 accesses into one bank, groups shared between data, index and v0, and a sweep of every form
 over every SEW, legal LMUL, EEW and index EEW, with 2 to 8 fields in unit-stride, strided
@@ -226,6 +230,20 @@ hart 14 in tile 3.
 
 The testbench does not cover a region change while an access is in flight, reset in the
 middle of an instruction, or the unit together with the real tri_vec and crossbar.
+
+The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63, M64 and
+M66. M68 runs the copy loop of tri_vlsu_operand once past the last register, where the write
+falls outside both copies, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
+
+M65 and M67 survive. We believe both are equivalent, but neither has a proof yet.
+
+- M65 changes the byte count of a packed step that starts past its first element. Only a
+  store step does, and only a load entry of tri_vlsu_rsp uses the byte count.
+- M67 changes the reset value of ``vs2_reg``, which every accepted instruction loads before
+  the operand reader uses it.
+
+A SymbiYosys miter of the whole tri_vlsu from reset (abc pdr) ran for about fifteen minutes
+on each row without a result, so it is not part of the mutant flow.
 
 Targets
 -------
