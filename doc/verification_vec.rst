@@ -200,7 +200,7 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
      - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
        accesses send one request per cycle, with 3 cycles of slack over the whole access
    * - Report cycles
-     - For accesses that pass the fast check, range and clean in exactly the cycles that
+     - In the directed fast check cases, range and clean in exactly the cycles that
        ``vlsu.rst`` gives under Cycle costs, counted from the accept
 
 Where the rules leave a choice, the testbench accepts either outcome. Fields of a faulting
