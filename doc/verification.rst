@@ -510,13 +510,16 @@ A row that survives needs a new test, an equivalence proof or a waiver. A row wi
 ``dv/mutants/equiv`` runs the proof first and its test only if the proof fails.
 
 - eqy proves rows whose change is combinational or cut back by the logic around it (M05,
-  M10, M14, M24, M39 and M40).
+  M10, M14, M24, M39, M40 and M68).
 - A changed reset value cannot be proved by eqy, because its partitions start from an
   undefined state. Such rows (M31 and M47) are proved by SymbiYosys (abc pdr) on a miter of the
   original and the mutated module that starts in reset, closes the loops tri_vec wraps around
   the module and compares every output whenever its consumer reads it.
 - At most two rows are waived, each with its reason in ``dv/mutants/waivers.tsv`` (M28 and
   M50). The miter of M50 ran 40 minutes without a result.
+
+The rows of tri_vlsu (M63 to M68) are not in ``dv/mutants/ci_units.txt``, because M65 and M67
+survive without a proof (``verification_vec.rst``).
 
 Known limits
 ------------
