@@ -48,11 +48,11 @@ run_one() {
     local build_target=build-$test run_target=run-$test
     if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
     local jobs=$(( cores / workers ))
-    if ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs CXX_OPT=-O0 "$build_target" \
+    if ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "$build_target" \
          > "$copy/build.log" 2>&1; then
       echo "$id $unit no-build"; return
     fi
-    timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs CXX_OPT=-O0 "${test_vars[@]}" "$run_target" \
+    timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "${test_vars[@]}" "$run_target" \
       > "$copy/run.log" 2>&1
     local rc=$?
     if [ $rc -eq 124 ]; then

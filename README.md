@@ -155,7 +155,6 @@ The synthesis figures are from the netlist before placement and are described in
   top-level shortfall has not been analysed. While the DMA runs, the 16 harts run a scalar
   load and store kernel, not the interpolation kernel. The case is listed in
   `dv/known_failures.txt` for both builds.
-@@VECMEM_ISSUE@@
 - tri_dma synthesizes to 264,713 cells (two 128-entry flop staging buffers and the response
   FIFOs) and tri_vlsu to 55,243 cells (about 40% in the capture of 24 response lanes into 16
   tags), both above the 40,000 cells up to which a block is laid out whole.
