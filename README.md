@@ -108,7 +108,7 @@ make ci
 | `make unit-vlsu`, `make unit-vlsursp` | the vector load-store unit against a reference model of the V rules with a crossbar and bank model, and its response side alone |
 | `make test-top`, `make test-top-minimal` | cluster-level programs and host traffic in both builds |
 | `make model` | the Murphi protocol models (not part of CI) |
-| `make unit-dma-long`, `make test-vec-long`, `make unit-vlsu-long` | longer random DMA, vector and load-store suites on more seeds (not part of CI) |
+| `make unit-dma-long`, `make test-vec-long`, `make unit-vlsu-long`, `make test-top-vec-long` | longer random DMA, vector, load-store and top-level vector memory suites on more seeds (not part of CI) |
 | `make formal-vlsu-rsp` | bounded check (22 cycles) of the load-store unit's response side (not part of CI) |
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
 | `make paths BLOCK=top` | OpenSTA path groups on the synthesized netlist of a block (not part of CI) |
@@ -123,6 +123,8 @@ make ci
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
 | Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
+| Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
+| Vector load-store unit against its reference model, every form, faults, probe, 16 tags in flight | no failure | 936 passed, 0 failed | `make unit-vlsu` |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 88.7% (miss, best of two attempts) | `make test-top` (dma_accept) |
