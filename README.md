@@ -176,9 +176,10 @@ The synthesis figures are from the netlist before placement and are described in
   younger writer of one of its source registers waits for the whole instruction. Its writes
   are released register by register.
 - The hammer with vector traffic (`make test-top`, vhammer) runs without the DMA channels. In
-  it, hart 0's load behind its own starved vlse32.v waited 161 cycles from the vector
-  instruction's issue, all of it before presentation (the vector access must be reported
-  clean first), and 21 cycles from presentation.
+  it, hart 0's load behind its own starved vlse32.v completed up to 161 cycles after the
+  vector instruction's issue, most of it spent waiting before presentation until the vector
+  access was reported clean. From presentation every scalar load or AMO stayed within 32
+  cycles.
 - A vector bus error reported in the same cycle as a scalar one sets mip bit 16, but only the
   scalar address reaches ERR_ADDR.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
