@@ -181,7 +181,7 @@ The synthesis figures are from the netlist before placement and are described in
   access was reported clean. From presentation every scalar load or AMO stayed within 32
   cycles.
 - A vector bus error reported in the same cycle as a scalar one sets mip bit 16, but only the
-  scalar address reaches ERR_ADDR.
+  scalar address reaches BUSERR_ADDR.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
