@@ -332,9 +332,10 @@ On the cluster with tri_vlsu in every tile (seed 1) vidx_bank, vregion, vorder_p
 and vhammer pass, and vseg_fault and vamo_fault match Spike and the model. In vhammer the
 worst scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind its vlse32.v
 took at most 161 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 45
-cycles from its own issue (ordering wait and AMO) and 493 from the vsuxei32.v's issue. vec_mem
-stops on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a masked
-vse8.v on hart 8, so it fails.
+cycles from its own issue (ordering wait and AMO) and 493 from the vsuxei32.v's issue. In that
+first run vec_mem stopped on the bound checker of the response side of tri_vlsu
+(a_alloc_bytes) at a masked vse8.v on hart 8. After the unit's byte count of packed stores was
+fixed, vec_mem, vseg_fault and vamo_fault pass in ``make test-top`` with the Spike comparison.
 
 ``make test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
 (``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
