@@ -326,7 +326,8 @@ The core was run with its decode-stage mapping port (``m_map_addr`` out, ``m_map
 
 The decode path is reported by ``make paths BLOCK=tri_core``. Outside the tile the mapper is
 not in the netlist, so the path is cut at the mapping port, where the port delays of
-``constraint.sdc`` stand in for the mapper.
+``constraint.sdc`` stand in for the mapper. The table below comes from the run without the
+ordering table (43,639 cells). The tile run of the next section times the whole path.
 
 .. list-table:: Core decode path, ``make paths BLOCK=tri_core`` at WC
    :header-rows: 1
