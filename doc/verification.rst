@@ -328,14 +328,13 @@ All eight are in the default ``test-top`` list. Every program was also run on Sp
 vrelease are in ``make -f dv/top.mk top-spike``, where Spike's final words match the model's
 image.
 
-On the cluster with tri_vlsu in every tile (seed 1) vidx_bank, vregion, vorder_pair, vrelease
-and vhammer pass, and vseg_fault and vamo_fault match Spike and the model. In vhammer the
-worst scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind its vlse32.v
-took at most 161 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 45
-cycles from its own issue (ordering wait and AMO) and 493 from the vsuxei32.v's issue. In that
-first run vec_mem stopped on the bound checker of the response side of tri_vlsu
-(a_alloc_bytes) at a masked vse8.v on hart 8. After the unit's byte count of packed stores was
-fixed, vec_mem, vseg_fault and vamo_fault pass in ``make test-top`` with the Spike comparison.
+On the cluster with tri_vlsu in every tile (seed 1) every test of the table passes in
+``make test-top``, with the Spike comparison where the table gives one. In vhammer the worst
+scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind its vlse32.v took at
+most 165 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 58 cycles from
+its own issue (ordering wait and AMO) and 491 from the vsuxei32.v's issue. An earlier run
+stopped vec_mem on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a
+masked vse8.v, before the unit's byte count of packed stores was fixed.
 
 ``make test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
 (``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part

@@ -176,7 +176,7 @@ The synthesis figures are from the netlist before placement and are described in
   younger writer of one of its source registers waits for the whole instruction. Its writes
   are released register by register.
 - The hammer with vector traffic (`make test-top`, vhammer) runs without the DMA channels. In
-  it, hart 0's load behind its own starved vlse32.v completed up to 161 cycles after the
+  it, hart 0's load behind its own starved vlse32.v completed up to 165 cycles after the
   vector instruction's issue, most of it spent waiting before presentation until the vector
   access was reported clean. From presentation every scalar load or AMO stayed within 32
   cycles.
