@@ -247,24 +247,6 @@ module tri_vec_decode (
     end
   end
 
-  function [31:0] group_mask;
-    input [4:0] base;
-    input signed [3:0] log2_regs;
-    reg [7:0] fill;
-    begin
-      if (log2_regs >= 4'sd3) begin
-        fill = 8'hff;
-      end else if (log2_regs == 4'sd2) begin
-        fill = 8'h0f;
-      end else if (log2_regs == 4'sd1) begin
-        fill = 8'h03;
-      end else begin
-        fill = 8'h01;
-      end
-      group_mask = {24'd0, fill} << base;
-    end
-  endfunction
-
   function [31:0] count_mask;
     input [4:0] base;
     input [3:0] regs;
@@ -281,6 +263,21 @@ module tri_vec_decode (
         default: fill = 8'hff;
       endcase
       count_mask = {24'd0, fill} << base;
+    end
+  endfunction
+
+  // A group of 2^log2_regs registers, at least one and at most eight
+  function [31:0] group_mask;
+    input [4:0] base;
+    input signed [3:0] log2_regs;
+    begin
+      if (log2_regs >= 4'sd3) begin
+        group_mask = count_mask(base, 4'd8);
+      end else if (log2_regs > 4'sd0) begin
+        group_mask = count_mask(base, 4'd1 << log2_regs[1:0]);
+      end else begin
+        group_mask = count_mask(base, 4'd1);
+      end
     end
   endfunction
 
