@@ -17,12 +17,8 @@ BUILDS             := default minimal
 PARAMS_default     := ENABLE_VECTOR=1 ENABLE_SECDED=1 ENABLE_PMP=1
 PARAMS_minimal     := ENABLE_VECTOR=0 ENABLE_SECDED=0 ENABLE_PMP=0
 
-# Optimization of the generated C++ (empty keeps Verilator's default, -Os). -O0 compiles a
-# unit testbench about a third faster but runs the DMA testbench past the mutant time limit.
-CXX_OPT     ?=
 VFLAGS_TB   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -O2 -j $(JOBS) \
-               $(if $(CXX_OPT),$(foreach v,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(v)=$(CXX_OPT)))
+               --x-assign unique --x-initial unique -O2 -j $(JOBS)
 
 # Units whose testbenches run in CI
 CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
