@@ -515,11 +515,12 @@ A row that survives needs a new test, an equivalence proof or a waiver. A row wi
   undefined state. Such rows (M31 and M47) are proved by SymbiYosys (abc pdr) on a miter of the
   original and the mutated module that starts in reset, closes the loops tri_vec wraps around
   the module and compares every output whenever its consumer reads it.
+- A change whose effect the rest of the unit ignores cannot be proved at the module's ports.
+  M65 and M67 are proved by SymbiYosys on a miter of the whole tri_vlsu that starts in reset
+  and compares every output in every cycle (ABC ``scorr`` followed by ``pdr``, 11 to 13
+  minutes each, see ``verification_vec.rst``).
 - At most two rows are waived, each with its reason in ``dv/mutants/waivers.tsv`` (M28 and
   M50). The miter of M50 ran 40 minutes without a result.
-
-The rows of tri_vlsu (M63 to M68) are not in ``dv/mutants/ci_units.txt``, because M65 and M67
-survive without a proof (``verification_vec.rst``).
 
 Known limits
 ------------

@@ -235,15 +235,18 @@ The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63
 M66. M68 runs the copy loop of tri_vlsu_operand once past the last register, where the write
 falls outside both copies, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
 
-M65 and M67 survive. We believe both are equivalent, but neither has a proof yet.
+M65 and M67 survive the testbench and are proved equivalent by SymbiYosys on a miter of the
+whole tri_vlsu (``dv/mutants/equiv/tri_vlsu_miter.sv``), in which the original and the mutated
+unit get the same inputs, start in reset and have every output compared in every cycle.
+Registers without a reset and undefined constants start at zero in both copies. The engine
+first merges the registers that the two copies share by signal correspondence (ABC ``scorr``)
+and then runs ``pdr`` on what is left, which takes 11 to 13 minutes for each row. The same
+miter with ``pdr`` alone ran for about fifteen minutes without a result.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
   store step does, and only a load entry of tri_vlsu_rsp uses the byte count.
 - M67 changes the reset value of ``vs2_reg``, which every accepted instruction loads before
   the operand reader uses it.
-
-A SymbiYosys miter of the whole tri_vlsu from reset (abc pdr) ran for about fifteen minutes
-on each row without a result, so it is not part of the mutant flow.
 
 Targets
 -------

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Prove one surviving mutant equivalent: equiv.sh ID MUTATED_FILE WORKDIR
 # The mutated file comes from run.sh, which has already located and changed the line.
-# A row with an .eqy file is proved by eqy. A row with an .sby file differs only in a reset
-# value, which eqy cannot take because its partitions start from an undefined state, so it is
-# proved by SymbiYosys on a miter of the original and the mutated module that starts in reset.
+# A row with an .eqy file is proved by eqy. A row with an .sby file differs
+# only in a reset value or in a value that the logic around the module ignores, which eqy cannot
+# take because its partitions start from an undefined state and end at the module's ports, so it
+# is proved by SymbiYosys on a miter that starts in reset. The miter takes either the renamed
+# module (gate.v) or the mutated file under its own name (mutated.v).
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1; mutated=$2; work=$3
@@ -21,8 +23,10 @@ if [ -f "$proofs/$id.eqy" ]; then
 elif [ -f "$proofs/$id.sby" ]; then
   sed "s/^module $top\b/module ${top}_mutant/" "$mutated" > "$work/gate.v"
   grep -q "^module ${top}_mutant" "$work/gate.v" || { echo "$id: module $top not found"; exit 1; }
-  cp "$proofs/${id}_miter.sv" "$work/miter.sv"
-  sed "s#@INC@#$root/rtl/include#g; s#@RTL@#$root/rtl#g" "$proofs/$id.sby" > "$work/$id.sby"
+  cp "$mutated" "$work/mutated.v"
+  if [ -f "$proofs/${id}_miter.sv" ]; then cp "$proofs/${id}_miter.sv" "$work/miter.sv"; fi
+  sed "s#@INC@#$root/rtl/include#g; s#@RTL@#$root/rtl#g; s#@PROOFS@#$proofs#g" \
+    "$proofs/$id.sby" > "$work/$id.sby"
   cd "$work" && sby -f "$id.sby" > sby.log 2>&1
   [ "$(awk '{ print $1 }' "$id/status")" = PASS ]
 else

@@ -192,12 +192,6 @@ The synthesis figures are from the netlist before placement and are described in
   default that the decode exception always masks, and M50 changes the reset value of a
   sequencer register that is loaded before it is read, whose miter proof ran 40 minutes without
   a result.
-- Two of the six mutant rows of tri_vlsu survive (M65 changes a byte count that only store
-  steps with a leading masked-off element reach and only load entries read, M67 the reset
-  value of a register that every accept loads). Both are believed equivalent, but miters of
-  the whole tri_vlsu ran 15 to 20 minutes without a result and no waiver is left, so the
-  tri_vlsu rows are not in `dv/mutants/ci_units.txt`. M63, M64 and M66 are killed and M68 is
-  proved equivalent by eqy.
 - The tri_vlsu testbench's reference model was written from the specification by the same
   team that ran it against the RTL early, and it does not cover a region change or a reset
   during an access. Its build without PMP and for a hart of tile 3 runs only in
