@@ -186,34 +186,14 @@ spike_vorder_pair := 16 ffff 400000
 $(foreach p,vec_mem vidx_bank vregion vseg_fault vamo_fault vorder_pair,\
   $(eval spikeopt_$(p) := --vector))
 
-define top_case
-$(1)) args="$(args_$(1))"; spike="$(spike_$(1))"; spikeopt="$(spikeopt_$(1))";;
-endef
+# One line of the case table: name, plusargs, Spike comparison and Spike options
+top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args_$(1)))' \
+  '$(spike_$(1))' '$(spikeopt_$(1))';
 
-# Each test runs in its own simulation; a test without a PASS line failed.
+# Each test runs in its own simulation, JOBS at a time; a test without a PASS line failed.
 test-top: $(TOP_BUILD)/obj/tb_cluster top-programs
-	@cd $(TOP_BUILD) && passed=0; failed=0; \
-	for t in $(or $(TESTS),$(TOP_TESTS)); do \
-	  case $$t in $(foreach t,$(TOP_TESTS),$(call top_case,$(t))) \
-	    *) echo "CASE $$t: FAIL (no such test)"; failed=$$((failed+1)); continue;; esac; \
-	  start=$$SECONDS; mkdir -p commit; \
-	  [ -n "$$spike" ] && args="$$args +commit_log=commit/$${t}_hart +vec_log=commit/$${t}_vec"; \
-	  ./obj/tb_cluster +verilator+seed+$(SEED) +seed=$(SEED) $$args > $$t.log 2>&1; rc=$$?; \
-	  grep -E '^(LATENCY|BARRIER|BANDWIDTH|RATE|DMA abort|ORDER)' $$t.log; \
-	  if [ $$rc -eq 0 ] && [ -n "$$spike" ]; then \
-	    read -r harts mask steps <<< "$$spike"; \
-	    prog=$$(sed -E 's/.*\+hex=([^ ]*).*/\1/' <<< "$$args"); \
-	    $(PYTHON) $(abspath dv/tb/tri_spike.py) $${prog%.hex}.elf --harts $$harts --hart-mask $$mask \
-	      --steps $$steps --rtl-prefix commit/$${t}_hart --vec-prefix commit/$${t}_vec \
-	      --name $$t $$spikeopt >> $$t.log 2>&1 || rc=1; \
-	  fi; \
-	  if [ $$rc -eq 0 ] && grep -qE "^CASE [^ ]+: PASS" $$t.log; then \
-	    echo "CASE $$t: PASS ($$((SECONDS-start)) s)"; passed=$$((passed+1)); \
-	  else \
-	    echo "CASE $$t: FAIL (exit $$rc, log $(TOP_BUILD)/$$t.log)"; grep -m3 ERROR $$t.log; \
-	    failed=$$((failed+1)); fi; \
-	done; \
-	echo "top: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	@{ $(foreach t,$(or $(TESTS),$(TOP_TESTS)),$(call top_row,$(t))) } > $(TOP_BUILD)/cases.txt
+	@PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_BUILD)/cases.txt $(JOBS) $(SEED)
 
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
