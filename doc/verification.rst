@@ -421,9 +421,10 @@ Running
 -------
 
 ``make -f dv/top.mk test-top`` builds the programs, the expectation files and the testbench
-under ``build/top`` and runs every test in its own simulation. Each run writes
-``build/top/<test>.log``, the make target prints one ``CASE <test>: PASS`` or ``FAIL`` line per
-test, the latency and barrier figures, and a closing line ``top: N passed, M failed``.
+under ``build/top`` and runs every test in its own simulation, ``JOBS`` of them at a time
+(``dv/scripts/run_top.sh``). Each run writes ``build/top/<test>.log``, and once all have ended
+the make target prints, in list order, one ``CASE <test>: PASS`` or ``FAIL`` line per test with
+its latency and barrier figures, and a closing line ``top: N passed, M failed``.
 ``TESTS="smoke order"`` selects tests and ``SEED=n`` changes every random stream. A test that
 does not print its PASS line, ends early, or hits the watchdog counts as failed.
 

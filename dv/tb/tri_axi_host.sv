@@ -15,9 +15,7 @@ module tri_axi_host #(
   longint unsigned seed = 1;
   tb_rng rng;
 
-  axi_burst aw_q[$];  // waiting for the AW handshake
-  axi_burst w_q[$];  // waiting for their W beats, in AW order
-  axi_burst ar_q[$];
+  axi_host_port port = new(BUS_BYTES);
   axi_burst wr_out[$];  // waiting for B
   axi_burst rd_out[$];  // waiting for R beats
   int w_beat;
@@ -41,149 +39,43 @@ module tri_axi_host #(
   task automatic write(input logic [31:0] addr, input logic [2:0] size, input logic [7:0] len,
                        input logic [1:0] burst, input logic [7:0] bytes[$], input int id,
                        output logic [1:0] resp, input bit lock = 0);
-    bit enables[$];
-    for (int k = 0; k < bytes.size(); k++) enables.push_back(1'b1);
-    write_strobed(addr, size, len, burst, bytes, enables, id, resp, lock);
+    port.write(addr, size, len, burst, bytes, id, resp, lock);
   endtask
 
-  // As write, with one enable per data byte (sparse and empty strobes).
   task automatic write_strobed(input logic [31:0] addr, input logic [2:0] size,
                                input logic [7:0] len, input logic [1:0] burst,
                                input logic [7:0] bytes[$], input bit enables[$], input int id,
                                output logic [1:0] resp, input bit lock = 0);
-    axi_burst b;
-    int n;
-    if ((addr & ((32'd1 << size) - 1)) != 0)
-      tb_error($sformatf("host write at %h not aligned to its size %0d", addr, size));
-    b = new();
-    b.id = id;
-    b.addr = addr;
-    b.size = size;
-    b.len = len;
-    b.burst = burst;
-    b.lock = lock;
-    b.issued = cycle;
-    n = 1 << size;
-    for (int beat = 0; beat <= int'(len); beat++) begin
-      logic [ 31:0] a;
-      logic [127:0] data;
-      logic [ 15:0] strb;
-      a = beat_addr(addr, size, len, burst, beat);
-      data = '0;
-      strb = '0;
-      for (int k = 0; k < n; k++) begin
-        int lane;
-        lane = int'(((a & ~(32'(n) - 1)) + k) % BUS_BYTES);
-        data[8*lane+:8] = bytes[beat*n+k];
-        strb[lane] = enables[beat*n+k];
-      end
-      b.data.push_back(data);
-      b.strb.push_back(strb);
-    end
-    aw_q.push_back(b);
-    w_q.push_back(b);
-    while (!b.complete) @(posedge clk);
-    resp = b.aborted ? 2'bxx : b.resp[0];
+    port.write_strobed(addr, size, len, burst, bytes, enables, id, resp, lock);
   endtask
 
   task automatic read(input logic [31:0] addr, input logic [2:0] size, input logic [7:0] len,
                       input logic [1:0] burst, output logic [7:0] bytes[$], input int id,
                       output logic [1:0] resp[$], input bit lock = 0);
-    axi_burst b;
-    int n;
-    b = new();
-    b.id = id;
-    b.addr = addr;
-    b.size = size;
-    b.len = len;
-    b.burst = burst;
-    b.lock = lock;
-    b.issued = cycle;
-    ar_q.push_back(b);
-    while (!b.complete) @(posedge clk);
-    n = 1 << size;
-    bytes.delete();
-    resp = b.resp;
-    if (b.aborted) return;
-    for (int beat = 0; beat <= int'(len); beat++) begin
-      logic [31:0] a;
-      a = beat_addr(addr, size, len, burst, beat);
-      for (int k = 0; k < n; k++) begin
-        int lane;
-        lane = int'(((a & ~(32'(n) - 1)) + k) % BUS_BYTES);
-        bytes.push_back(b.data[beat][8*lane+:8]);
-      end
-    end
+    port.read(addr, size, len, burst, bytes, id, resp, lock);
   endtask
 
-  // Word access at a window offset; an unexpected response is an error.
   task automatic write32(input logic [19:0] offset, input logic [31:0] value,
                          input logic [1:0] expect_resp = RESP_OKAY);
-    logic [7:0] bytes[$];
-    logic [1:0] resp;
-    for (int k = 0; k < 4; k++) bytes.push_back(value[8*k+:8]);
-    write(WINDOW_BASE | 32'(offset), 3'd2, 8'd0, BURST_INCR, bytes, 0, resp);
-    if (resp !== expect_resp)
-      tb_error($sformatf("s_axi write %h: resp %0d, expected %0d", offset, resp, expect_resp));
+    port.write32(offset, value, expect_resp);
   endtask
 
   task automatic read32(input logic [19:0] offset, output logic [31:0] value,
                         input logic [1:0] expect_resp = RESP_OKAY);
-    logic [7:0] bytes[$];
-    logic [1:0] resp [$];
-    read(WINDOW_BASE | 32'(offset), 3'd2, 8'd0, BURST_INCR, bytes, 0, resp);
-    value = 'x;
-    if (bytes.size() == 4) value = {bytes[3], bytes[2], bytes[1], bytes[0]};
-    if (resp.size() != 1 || resp[0] !== expect_resp)
-      tb_error($sformatf(
-               "s_axi read %h: resp %0d, expected %0d",
-               offset,
-               resp.size() ? resp[0] : 2'bxx,
-               expect_resp
-               ));
+    port.read32(offset, value, expect_resp);
   endtask
 
-  // Writes a byte image with 64-bit INCR bursts of up to 16 beats, and
-  // single transfers of the widest aligned size at the edges. A block that
-  // starts or ends inside a word writes that word partly, which the bank
-  // performs as a read-modify-write.
   task automatic write_block(input logic [19:0] offset, input logic [7:0] bytes[$]);
-    int pos;
-    pos = 0;
-    while (pos < bytes.size()) begin
-      logic [31:0] a;
-      logic [7:0] chunk[$];
-      logic [1:0] resp;
-      int beats;
-      int size;
-      a = WINDOW_BASE | 32'(offset) + pos;
-      chunk.delete();
-      if ((a & 7) == 0 && bytes.size() - pos >= 16) begin
-        beats = (bytes.size() - pos) / 8;
-        if (beats > 16) beats = 16;
-        if (beats > (4096 - (a & 12'hFFF)) / 8) beats = (4096 - (a & 12'hFFF)) / 8;
-        for (int k = 0; k < beats * 8; k++) chunk.push_back(bytes[pos+k]);
-        write(a, 3'd3, 8'(beats - 1), BURST_INCR, chunk, 1, resp);
-        pos += beats * 8;
-      end else begin
-        size = 3;
-        while (size > 0 && ((a & ((1 << size) - 1)) != 0 || bytes.size() - pos < (1 << size)))
-        size--;
-        for (int k = 0; k < (1 << size); k++) chunk.push_back(bytes[pos+k]);
-        write(a, 3'(size), 8'd0, BURST_INCR, chunk, 1, resp);
-        pos += 1 << size;
-      end
-      if (resp !== RESP_OKAY) tb_error($sformatf("s_axi block write at %h: resp %0d", a, resp));
-    end
+    port.write_block(offset, bytes);
   endtask
 
   function automatic bit idle();
-    return aw_q.size() == 0 && w_q.size() == 0 && ar_q.size() == 0 && wr_out.size() == 0
-        && rd_out.size() == 0;
+    return port.aw_q.size() == 0 && port.w_q.size() == 0 && port.ar_q.size() == 0
+        && wr_out.size() == 0 && rd_out.size() == 0;
   endfunction
 
   function automatic int outstanding();
-    return wr_out.size() + rd_out.size() + aw_q.size() + ar_q.size();
+    return wr_out.size() + rd_out.size() + port.aw_q.size() + port.ar_q.size();
   endfunction
 
   // CHANNELS
@@ -192,13 +84,13 @@ module tri_axi_host #(
     bit found;
     if (!rst_n) begin
       // Transfers in flight are abandoned together with the cluster.
-      foreach (aw_q[i]) begin
-        aw_q[i].aborted  = 1;
-        aw_q[i].complete = 1;
+      foreach (port.aw_q[i]) begin
+        port.aw_q[i].aborted  = 1;
+        port.aw_q[i].complete = 1;
       end
-      foreach (ar_q[i]) begin
-        ar_q[i].aborted  = 1;
-        ar_q[i].complete = 1;
+      foreach (port.ar_q[i]) begin
+        port.ar_q[i].aborted  = 1;
+        port.ar_q[i].complete = 1;
       end
       foreach (wr_out[i]) begin
         wr_out[i].aborted  = 1;
@@ -208,9 +100,9 @@ module tri_axi_host #(
         rd_out[i].aborted  = 1;
         rd_out[i].complete = 1;
       end
-      aw_q.delete();
-      w_q.delete();
-      ar_q.delete();
+      port.aw_q.delete();
+      port.w_q.delete();
+      port.ar_q.delete();
       wr_out.delete();
       rd_out.delete();
       w_beat = 0;
@@ -239,11 +131,11 @@ module tri_axi_host #(
       // WRITE ADDRESS
       if (axi.awvalid && axi.awready) begin
         if (aw_accept_cycle == 0) aw_accept_cycle = cycle;
-        wr_out.push_back(aw_q.pop_front());
+        wr_out.push_back(port.aw_q.pop_front());
       end
       if (!(axi.awvalid && !axi.awready)) begin
-        if (aw_q.size() > 0 && !rng.percent(gap)) begin
-          b = aw_q[0];
+        if (port.aw_q.size() > 0 && !rng.percent(gap)) begin
+          b = port.aw_q[0];
           axi.awvalid <= 1'b1;
           axi.awid <= ID_W'(b.id);
           axi.awaddr <= b.addr;
@@ -259,14 +151,14 @@ module tri_axi_host #(
       // WRITE DATA
       if (axi.wvalid && axi.wready) begin
         w_beat++;
-        if (w_beat > int'(w_q[0].len)) begin
-          void'(w_q.pop_front());
+        if (w_beat > int'(port.w_q[0].len)) begin
+          void'(port.w_q.pop_front());
           w_beat = 0;
         end
       end
       if (!(axi.wvalid && !axi.wready)) begin
-        if (w_q.size() > 0 && !rng.percent(gap)) begin
-          b = w_q[0];
+        if (port.w_q.size() > 0 && !rng.percent(gap)) begin
+          b = port.w_q[0];
           axi.wvalid <= 1'b1;
           axi.wdata  <= DATA_W'(b.data[w_beat]);
           axi.wstrb  <= (DATA_W / 8)'(b.strb[w_beat]);
@@ -297,11 +189,11 @@ module tri_axi_host #(
       // READ ADDRESS
       if (axi.arvalid && axi.arready) begin
         if (ar_accept_cycle == 0) ar_accept_cycle = cycle;
-        rd_out.push_back(ar_q.pop_front());
+        rd_out.push_back(port.ar_q.pop_front());
       end
       if (!(axi.arvalid && !axi.arready)) begin
-        if (ar_q.size() > 0 && !rng.percent(gap)) begin
-          b = ar_q[0];
+        if (port.ar_q.size() > 0 && !rng.percent(gap)) begin
+          b = port.ar_q[0];
           axi.arvalid <= 1'b1;
           axi.arid <= ID_W'(b.id);
           axi.araddr <= b.addr;
@@ -339,6 +231,7 @@ module tri_axi_host #(
       end
       axi.rready <= !rng.percent(stall);
     end
+    ->port.clock_done;
   end
 
   // SLAVE HANDSHAKE RULES

@@ -58,16 +58,28 @@ package tri_tb_pkg;
   int total_errors;
   longint unsigned cycle;
 
+  // The simulator copies package functions and module tasks into every call site, but keeps
+  // class methods as one body, so the reports and the host transactions live in classes.
+  class tb_log;
+    static function void error(string msg);
+      case_errors++;
+      total_errors++;
+      if (case_errors <= 20) $display("[%0d] ERROR: %s", cycle, msg);
+      $fflush();
+    endfunction
+
+    static function void info(string msg);
+      $display("[%0d] %s", cycle, msg);
+      $fflush();
+    endfunction
+  endclass
+
   function automatic void tb_error(string msg);
-    case_errors++;
-    total_errors++;
-    if (case_errors <= 20) $display("[%0d] ERROR: %s", cycle, msg);
-    $fflush();
+    tb_log::error(msg);
   endfunction
 
   function automatic void tb_info(string msg);
-    $display("[%0d] %s", cycle, msg);
-    $fflush();
+    tb_log::info(msg);
   endfunction
 
   // AXI BEAT ADDRESS
@@ -176,6 +188,162 @@ package tri_tb_pkg;
     logic [127:0] data[$];
     logic [15:0] strb[$];
     logic [1:0] resp[$];
+
+    // Lays the bytes of every beat into their lanes of a bus of bus_bytes bytes.
+    function void pack(logic [7:0] bytes[$], bit enables[$], int bus_bytes);
+      int n;
+      n = 1 << size;
+      for (int beat = 0; beat <= int'(len); beat++) begin
+        logic [ 31:0] a;
+        logic [127:0] beat_data;
+        logic [ 15:0] beat_strb;
+        a = beat_addr(addr, size, len, burst, beat);
+        beat_data = '0;
+        beat_strb = '0;
+        for (int k = 0; k < n; k++) begin
+          int lane;
+          lane = int'(((a & ~(32'(n) - 1)) + k) % bus_bytes);
+          beat_data[8*lane+:8] = bytes[beat*n+k];
+          beat_strb[lane] = enables[beat*n+k];
+        end
+        data.push_back(beat_data);
+        strb.push_back(beat_strb);
+      end
+    endfunction
+
+    // The bytes of every beat in address order, as a read returned them.
+    function void unpack(int bus_bytes, output logic [7:0] bytes[$]);
+      int n;
+      n = 1 << size;
+      bytes.delete();
+      for (int beat = 0; beat <= int'(len); beat++) begin
+        logic [31:0] a;
+        a = beat_addr(addr, size, len, burst, beat);
+        for (int k = 0; k < n; k++) begin
+          int lane;
+          lane = int'(((a & ~(32'(n) - 1)) + k) % bus_bytes);
+          bytes.push_back(data[beat][8*lane+:8]);
+        end
+      end
+    endfunction
+  endclass
+
+  // HOST TRANSACTIONS
+  // tri_axi_host drives its channels from these queues and raises clock_done once it has
+  // handled each clock edge, so a transaction sees its completion in the same cycle.
+  class axi_host_port;
+    int bus_bytes;
+    axi_burst aw_q[$];  // waiting for the AW handshake
+    axi_burst w_q[$];  // waiting for their W beats, in AW order
+    axi_burst ar_q[$];
+    event clock_done;
+
+    function new(int bus_bytes);
+      this.bus_bytes = bus_bytes;
+    endfunction
+
+    function axi_burst burst_of(logic [31:0] addr, logic [2:0] size, logic [7:0] len,
+                                logic [1:0] burst, int id, bit lock);
+      axi_burst b;
+      b = new();
+      b.id = id;
+      b.addr = addr;
+      b.size = size;
+      b.len = len;
+      b.burst = burst;
+      b.lock = lock;
+      b.issued = cycle;
+      return b;
+    endfunction
+
+    // As write, with one enable per data byte (sparse and empty strobes).
+    task write_strobed(logic [31:0] addr, logic [2:0] size, logic [7:0] len, logic [1:0] burst,
+                       logic [7:0] bytes[$], bit enables[$], int id, output logic [1:0] resp,
+                       input bit lock = 0);
+      axi_burst b;
+      if ((addr & ((32'd1 << size) - 1)) != 0)
+        tb_error($sformatf("host write at %h not aligned to its size %0d", addr, size));
+      b = burst_of(addr, size, len, burst, id, lock);
+      b.pack(bytes, enables, bus_bytes);
+      aw_q.push_back(b);
+      w_q.push_back(b);
+      while (!b.complete) @(clock_done);
+      resp = b.aborted ? 2'bxx : b.resp[0];
+    endtask
+
+    task write(logic [31:0] addr, logic [2:0] size, logic [7:0] len, logic [1:0] burst,
+               logic [7:0] bytes[$], int id, output logic [1:0] resp, input bit lock = 0);
+      bit enables[$];
+      for (int k = 0; k < bytes.size(); k++) enables.push_back(1'b1);
+      write_strobed(addr, size, len, burst, bytes, enables, id, resp, lock);
+    endtask
+
+    task read(logic [31:0] addr, logic [2:0] size, logic [7:0] len, logic [1:0] burst,
+              output logic [7:0] bytes[$], input int id, output logic [1:0] resp[$],
+              input bit lock = 0);
+      axi_burst b;
+      b = burst_of(addr, size, len, burst, id, lock);
+      ar_q.push_back(b);
+      while (!b.complete) @(clock_done);
+      bytes.delete();
+      resp = b.resp;
+      if (b.aborted) return;
+      b.unpack(bus_bytes, bytes);
+    endtask
+
+    // Word access at a window offset; an unexpected response is an error.
+    task write32(logic [19:0] offset, logic [31:0] value, logic [1:0] expect_resp);
+      logic [7:0] bytes[$];
+      logic [1:0] resp;
+      for (int k = 0; k < 4; k++) bytes.push_back(value[8*k+:8]);
+      write(WINDOW_BASE | 32'(offset), 3'd2, 8'd0, BURST_INCR, bytes, 0, resp);
+      if (resp !== expect_resp)
+        tb_error($sformatf("s_axi write %h: resp %0d, expected %0d", offset, resp, expect_resp));
+    endtask
+
+    task read32(logic [19:0] offset, output logic [31:0] value, input logic [1:0] expect_resp);
+      logic [7:0] bytes[$];
+      logic [1:0] resp [$];
+      read(WINDOW_BASE | 32'(offset), 3'd2, 8'd0, BURST_INCR, bytes, 0, resp);
+      value = 'x;
+      if (bytes.size() == 4) value = {bytes[3], bytes[2], bytes[1], bytes[0]};
+      if (resp.size() != 1 || resp[0] !== expect_resp)
+        tb_error($sformatf("s_axi read %h: resp %0d, expected %0d", offset,
+                           resp.size() ? resp[0] : 2'bxx, expect_resp));
+    endtask
+
+    // Writes a byte image with 64-bit INCR bursts of up to 16 beats, and single transfers of
+    // the widest aligned size at the edges. A block that starts or ends inside a word writes
+    // that word partly, which the bank performs as a read-modify-write.
+    task write_block(logic [19:0] offset, logic [7:0] bytes[$]);
+      int pos;
+      pos = 0;
+      while (pos < bytes.size()) begin
+        logic [31:0] a;
+        logic [7:0] chunk[$];
+        logic [1:0] resp;
+        int beats;
+        int size;
+        a = WINDOW_BASE | 32'(offset) + pos;
+        chunk.delete();
+        if ((a & 7) == 0 && bytes.size() - pos >= 16) begin
+          beats = (bytes.size() - pos) / 8;
+          if (beats > 16) beats = 16;
+          if (beats > (4096 - (a & 12'hFFF)) / 8) beats = (4096 - (a & 12'hFFF)) / 8;
+          for (int k = 0; k < beats * 8; k++) chunk.push_back(bytes[pos+k]);
+          write(a, 3'd3, 8'(beats - 1), BURST_INCR, chunk, 1, resp);
+          pos += beats * 8;
+        end else begin
+          size = 3;
+          while (size > 0 && ((a & ((1 << size) - 1)) != 0 || bytes.size() - pos < (1 << size)))
+          size--;
+          for (int k = 0; k < (1 << size); k++) chunk.push_back(bytes[pos+k]);
+          write(a, 3'(size), 8'd0, BURST_INCR, chunk, 1, resp);
+          pos += 1 << size;
+        end
+        if (resp !== RESP_OKAY) tb_error($sformatf("s_axi block write at %h: resp %0d", a, resp));
+      end
+    endtask
   endclass
 
   // DETERMINISTIC RANDOM SOURCE
