@@ -11,9 +11,9 @@ cores=$(nproc)
 workers=$(( cores >= 4 ? cores / 2 : 1 ))
 mkdir -p "$work"
 
-# One row: prints "ID UNIT VERDICT" and leaves its logs in the copy
+# One row: prints "ID UNIT VERDICT SECONDS s" and leaves its logs in the copy
 run_one() {
-  local id=$1 unit file line cls op old new test
+  local id=$1 unit file line cls op old new test start=$SECONDS
   IFS=$'\t' read -r _ unit file line cls op old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
@@ -68,7 +68,7 @@ run_one() {
     verdict=waived
   fi
   [ "$verdict" = killed ] && rm -rf "$copy"
-  echo "$id $unit $verdict"
+  echo "$id $unit $verdict $((SECONDS - start)) s"
 }
 export -f run_one
 export root table waivers work limit cores workers
