@@ -405,7 +405,8 @@ def check_mapping():
 
 def main():
     parser = argparse.ArgumentParser(description="Expected scratchpad image from an operation list")
-    parser.add_argument("ops", nargs="?", help="operation list (Python, the model is bound to m)")
+    parser.add_argument("ops", nargs="*",
+                        help="operation lists (Python, the model is bound to m), run in order in one namespace")
     parser.add_argument("-o", "--output", help="expectation file for the testbench")
     parser.add_argument("--check-mapping", action="store_true", help="check the 2D map properties")
     args = parser.parse_args()
@@ -420,8 +421,9 @@ def main():
     model = Model()
     dma = DmaModel(model)
     namespace = {"m": model, "dma": dma, "WINDOW_BASE": WINDOW_BASE}
-    with open(args.ops) as source:
-        exec(compile(source.read(), args.ops, "exec"), namespace)
+    for path in args.ops:
+        with open(path) as source:
+            exec(compile(source.read(), path, "exec"), namespace)
     lines = model.image() + dma.image()
     text = "\n".join(lines) + "\n"
     if args.output:
