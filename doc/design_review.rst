@@ -104,7 +104,8 @@ First review
      - serious
      - Scalar accesses are held only by overlapping vector accesses.
      - ``test-top``: vhammer (hart 0 runs vlse32.v into the hammered bank and then lw to
-       another bank; the lw stays within 40 cycles of presentation with the assertion on)
+       another bank; the lw stays within 40 cycles of presentation with the assertion on),
+       vdma_hammer (the same with both DMA channels on the hammered bank)
    * - 11
      - A drain bubble after a full write FIFO, and an aged bulk request taking a link lane
        a scalar request needed, bring the worst case to 42 cycles.

@@ -59,7 +59,9 @@ Reference model
 seen at the ports, atomics and LR/SC reservations. A test's operation list
 (``dv/tests/cases/*.ops``) is a short Python file that states what the host and the harts do.
 The model turns it into an expectation file with the expected final words, the host fill
-words, the region settings, and the bank and row of words that tests probe.
+words, the region settings, and the bank and row of words that tests probe. Several lists
+given together run in order over one model, which is how vdma_hammer adds its DMA chains to
+the vhammer list.
 ``tri_model.py --check-mapping`` checks the properties the 2D map relies on for every pitch.
 These are a bijection inside a region, 32 distinct banks for any 32 consecutive rows of a
 column, and quads that stay on one quad of banks.
@@ -322,17 +324,30 @@ logs one, and otherwise its elements only update the reference copy of the regis
        time from issue to result (``ORDER`` lines), which for the AMO includes its ordering
        wait
      - Model, latency bound
+   * - vdma_hammer
+     - The vhammer program (built with ``WITH_DMA``) and host bursts, while channel 0 writes
+       one word of bank 5 per row from external memory and channel 1 reads one word of bank 5
+       per row out to it, four chains of 150 rows each. Each hart waits for the stop word
+       after its 40 rounds, and harts 0 and 1 print the cycle their last round ended. The
+       latency assertion, the printed worst case and the ``ORDER`` lines are those of
+       vhammer, and scratchpad words, external words and the channel registers are compared
+     - Model (vhammer list and the DMA chains), latency bound
 
-All eight are in the default ``test-top`` list. Every program was also run on Spike alone
-(16 harts where the test uses 16), and vidx_bank, vregion, vseg_fault, vamo_fault and
-vrelease are in ``make -f dv/top.mk top-spike``, where Spike's final words match the model's
-image.
+All nine are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+for the testbench's stop word, was also run on Spike alone (16 harts where the test uses 16),
+and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in
+``make -f dv/top.mk top-spike``, where Spike's final words match the model's image.
 
 On the cluster with tri_vlsu in every tile (seed 1) every test of the table passes in
 ``make test-top``, with the Spike comparison where the table gives one. In vhammer the worst
 scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind its vlse32.v took at
 most 165 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 58 cycles from
-its own issue (ordering wait and AMO) and 491 from the vsuxei32.v's issue. An earlier run
+its own issue (ordering wait and AMO) and 491 from the vsuxei32.v's issue. In vdma_hammer
+the channels started at cycle 11,116 with the harts and were seen idle at cycles 25,434 and
+25,919, while the hammer rounds ended at cycle 22,754 on hart 0 and 29,716 on hart 1. The
+worst scalar load or AMO took 30 cycles from presentation, hart 0's lw at most 223 cycles
+from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 76 cycles from its own issue
+and 512 from the vsuxei32.v's issue. With seed 2 the worst case was 32 cycles. An earlier run
 stopped vec_mem on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a
 masked vse8.v, before the unit's byte count of packed stores was fixed.
 

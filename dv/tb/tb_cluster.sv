@@ -513,6 +513,7 @@ module tb_cluster #(
       2: return "vsuxei32.v into the hammered bank then amoadd.w.aqrl, worst issue to AMO result";
       3: return "amoadd.w.aqrl behind vsuxei32.v, worst issue to result (ordering wait and AMO)";
       4: return "lw from another bank behind vsuxei32.v, worst issue to result";
+      5: return "end of the last hammer round, counted from reset";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

@@ -94,12 +94,18 @@ endtask
 // Starts every chain of the model's list at once and waits for all of them
 task automatic dma_run_chains();
   logic [31:0] status;
+  longint unsigned begin_cycle;
+  begin_cycle = cycle;
   foreach (dma_start_channel[i]) dma_start(dma_start_channel[i], dma_start_ptr[i]);
   foreach (dma_start_channel[i]) begin
     dma_wait(dma_start_channel[i], 400000, status);
-    if (!status[0]) dma_check_done(dma_start_channel[i], status);
+    if (!status[0]) begin
+      tb_info($sformatf("DMA channel %0d seen idle", dma_start_channel[i]));
+      dma_check_done(dma_start_channel[i], status);
+    end
   end
-  tb_info($sformatf("DMA chains done on %0d channels", dma_start_channel.size()));
+  tb_info($sformatf("DMA chains done on %0d channels, started at cycle %0d",
+                    dma_start_channel.size(), begin_cycle));
 endtask
 
 task automatic check_ext();

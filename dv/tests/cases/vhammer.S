@@ -8,12 +8,17 @@
 // amoadd.w.aqrl on the counter. Both report their worst time from the vector
 // instruction to the scalar result, and hart 1 also from the load alone and
 // from the AMO alone, through the testbench.
+//
+// Built with WITH_DMA, harts 0 and 1 also report the cycle their last round
+// ended, and every hart then waits for the stop word, which the testbench
+// writes once both DMA channels have finished their chains on bank 5.
 #define BANK5 (WINDOW_BASE + 0x14)
 #define COUNTER (BANK5 + 128 * 1000)
 #define VECTOR_ROWS (BANK5 + 128 * 256)
 #define SCATTER (BANK5 + 128 * 512)
 #define OTHER (WINDOW_BASE + 0x50 + 128 * 2000)
 #define ITERATIONS 40
+#define STOP MBOX_ARG
 
     .text
     .globl main
@@ -127,6 +132,9 @@ main:
     addi s4, s4, -1
     bnez s4, 2b
     fence
+#ifdef WITH_DMA
+    rdcycle a5
+#endif
 
     // REPORTS
     li t1, 1
@@ -135,6 +143,12 @@ main:
     mv a2, s9
     li a0, ACT_REPORT
     call tb_request
+#ifdef WITH_DMA
+    li a0, ACT_REPORT
+    li a1, 5
+    mv a2, a5
+    call tb_request
+#endif
     beqz s5, 8f
     li a0, ACT_REPORT
     li a1, 3
@@ -145,6 +159,12 @@ main:
     mv a2, s11
     call tb_request
 8:
+#ifdef WITH_DMA
+    li t0, STOP
+9:
+    lw t1, 0(t0)
+    beqz t1, 9b
+#endif
     li a0, 0
     j tri_finish
 fail:
