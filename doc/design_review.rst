@@ -279,7 +279,8 @@ and worked through the cases again, which added rows 30 to 35.
        waits imposed by the hart's own program order are listed in the specification.
      - ``test-top``: hammer (assertion from presentation, maximum printed); ``unit-xbar``
        hammers; ``test-top``: vhammer (hart 1 runs vsuxei32.v into the hammered bank and then
-       amoadd.w.aqrl, its ordering wait printed apart from the figure from presentation)
+       amoadd.w.aqrl, its ordering wait printed apart from the figure from presentation) and
+       vdma_hammer (the same with both DMA channels on the hammered bank)
    * - 29
      - ``csrs mstatus`` (MPRV with MPP=U) or a locking ``pmpcfg`` write followed at once by
        an access. The access is checked in decode while the CSR write is in execute.

@@ -492,25 +492,6 @@ figures are:
      - 14.2 %
      - 60 %
 
-Tests waiting for the vector units and the DMA
-----------------------------------------------
-
-These cases come from the design reviews. The rules they check are in ``interface.rst``, and
-each test is written when its unit is built. The other vector cases of the reviews are in
-the table of vector load and store tests above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Expected outcome
-   * - 15 harts and both DMA channels hammering bank 5, hart 0 running ``vlse32.v`` with every
-       element in bank 5 and then ``lw`` from another bank
-     - The ``lw`` completes within 40 cycles
-   * - As above with ``vsuxei32.v`` (32 elements, all in the hammered bank) followed by an
-       unrelated scalar load
-     - The load completes within 40 cycles
-
 Mutants
 -------
 
@@ -545,7 +526,6 @@ Known limits
   two cycles of the tri_sync pulse flop and the tile register. It does not see inside tri_sync.
 - Load-to-use is measured at the core's data port, from request to response lane, plus one
   cycle for the dependent instruction.
-- The hammer with vector traffic (vhammer) runs without the DMA channels, and dma_accept runs
-  a scalar kernel instead of the interpolation kernel.
+- dma_accept runs a scalar kernel instead of the interpolation kernel.
 - The ECC injection tests do not compare the number of corrections with the number of
   injections, for the reason given in the table.
