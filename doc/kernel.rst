@@ -179,10 +179,10 @@ line at a time.
      - Rate
    * - Pair schedule
      - warm
-     - 2,705
-     - 1,627
-     - 1,093
-     - 39.9%
+     - 2,684
+     - 1,634
+     - 1,060
+     - 40.2%
    * - Pair schedule
      - cold
      - 8,966

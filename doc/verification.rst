@@ -341,15 +341,16 @@ and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in
 On the cluster with tri_vlsu in every tile (seed 1) every test of the table passes in
 ``make test-top``, with the Spike comparison where the table gives one. In vhammer the worst
 scalar load or AMO took 32 cycles from presentation. Hart 0's lw behind its vlse32.v took at
-most 165 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 58 cycles from
-its own issue (ordering wait and AMO) and 491 from the vsuxei32.v's issue. In vdma_hammer
-the channels started at cycle 11,116 with the harts and were seen idle at cycles 25,434 and
-25,919, while the hammer rounds ended at cycle 22,754 on hart 0 and 29,716 on hart 1. The
-worst scalar load or AMO took 30 cycles from presentation, hart 0's lw at most 223 cycles
+most 192 cycles from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 40 cycles from
+its own issue (ordering wait and AMO) and 480 from the vsuxei32.v's issue. In vdma_hammer
+the channels started at cycle 11,115 with the harts and were seen idle at cycles 25,524 and
+25,828, while the hammer rounds ended at cycle 22,773 on hart 0 and 29,705 on hart 1. The
+worst scalar load or AMO took 30 cycles from presentation, hart 0's lw at most 196 cycles
 from the vlse32.v's issue, and hart 1's amoadd.w.aqrl at most 76 cycles from its own issue
-and 512 from the vsuxei32.v's issue. With seed 2 the worst case was 32 cycles. An earlier run
-stopped vec_mem on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a
-masked vse8.v, before the unit's byte count of packed stores was fixed.
+and 500 from the vsuxei32.v's issue. With seed 2, on the build before the host transactions
+moved into the testbench package, the worst case was 32 cycles. An earlier run stopped
+vec_mem on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at a masked
+vse8.v, before the unit's byte count of packed stores was fixed.
 
 ``make test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
 (``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
@@ -480,7 +481,7 @@ figures are:
      - 4 cycles
      - 4 cycles
    * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running (dma_accept)
-     - 88.7 %
+     - 89.6 %
      - 90 %
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
@@ -514,10 +515,15 @@ A row that survives needs a new test, an equivalence proof or a waiver. A row wi
   the module and compares every output whenever its consumer reads it.
 - A change whose effect the rest of the unit ignores cannot be proved at the module's ports.
   M65 and M67 are proved by SymbiYosys on a miter of the whole tri_vlsu that starts in reset
-  and compares every output in every cycle (ABC ``scorr`` followed by ``pdr``, 11 to 13
-  minutes each, see ``verification_vec.rst``).
+  and compares every output in every cycle (ABC ``scorr`` followed by ``pdr``, 9 and 12
+  minutes, see ``verification_vec.rst``).
 - At most two rows are waived, each with its reason in ``dv/mutants/waivers.tsv`` (M28 and
   M50). The miter of M50 ran 40 minutes without a result.
+
+``make mutants`` runs the 66 rows of the units in ``dv/mutants/ci_units.txt``: 53 are killed,
+11 proved equivalent and 2 waived, with none surviving. Each row prints its time. The longest
+are the proofs of M65, M67 (tri_vlsu) and M24 (tri_sysnode, eqy), then the two DMA rows whose
+test runs the whole DMA testbench.
 
 Known limits
 ------------

@@ -240,8 +240,9 @@ whole tri_vlsu (``dv/mutants/equiv/tri_vlsu_miter.sv``), in which the original a
 unit get the same inputs, start in reset and have every output compared in every cycle.
 Registers without a reset and undefined constants start at zero in both copies. The engine
 first merges the registers that the two copies share by signal correspondence (ABC ``scorr``)
-and then runs ``pdr`` on what is left, which takes 11 to 13 minutes for each row. The same
-miter with ``pdr`` alone ran for about fifteen minutes without a result.
+and then runs ``pdr`` on what is left. In ``make mutants`` the proof took 9 minutes for M67
+and 12 for M65. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
+minutes on each row without a result.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
   store step does, and only a load entry of tri_vlsu_rsp uses the byte count.

@@ -93,6 +93,10 @@ missing and then runs the test command:
 make ci
 ```
 
+On an 8-core machine `.ci/run` takes about 68 minutes from a clean clone and about 260
+CPU-minutes, of which the mutant rows take about 150. Builds, mutant rows and top-level
+cases use `nproc` jobs.
+
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with vector units, SECDED and PMP removed |
@@ -123,14 +127,16 @@ make ci
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
 | Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
+| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 30 | `make test-top` (vdma_hammer) |
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags in flight | no failure | 936 passed, 0 failed | `make unit-vlsu` |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 88.7% (miss, best of two attempts) | `make test-top` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 89.6% (miss, best of two attempts) | `make test-top` (dma_accept) |
 | DMA read bandwidth, same workload in the DMA testbench, seeds 1 to 8 | 90% | 91.7 to 93.9% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 39.9% on warm instruction caches (2,705 cycles), 12.0% cold (8,966 cycles); every output matches NumPy | `make test-top` (kernel) |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 40.2% on warm instruction caches (2,684 cycles), 12.0% cold (8,966 cycles); every output matches NumPy | `make test-top` (kernel) |
+| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 53 killed, 11 proved equivalent, 2 waived of 66 | `make mutants` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1074 / +1019 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu / tri_vlsu_rsp | 300 ps or more | +1163 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
@@ -144,13 +150,13 @@ The synthesis figures are from the netlist before placement and are described in
 
 ## Known issues
 
-- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 39.9% of the peak of
+- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 40.2% of the peak of
   64 MACs per cycle against 60%, after three schedules. The first two reached 14.2% and 12.1%
   with cold instruction caches. The third is timed on a second run with warm caches (the first
   run gives 12.0%, bound by instruction fetch from the 120-cycle memory). Its horizontal pass
-  takes 1,627 of the 2,705 cycles, because each vector load or store runs alone in tri_vlsu.
+  takes 1,634 of the 2,684 cycles, because each vector load or store runs alone in tri_vlsu.
   The case is listed in `dv/known_failures.txt`.
-- The DMA misses its read bandwidth target after two attempts: 88.7% against 90% on rows of
+- The DMA misses its read bandwidth target after two attempts: 89.6% against 90% on rows of
   8x8 access units (`make test-top`, dma_accept), up from 79.0% with 128 staging entries per
   channel. The DMA testbench reaches 91.7 to 93.9% on the same workload, and the gaps between
   descriptors (drain, status write, fetch and check) cost about 3.5 points. The rest of the
@@ -175,13 +181,16 @@ The synthesis figures are from the netlist before placement and are described in
 - The permutation unit releases its read reservations only when its instruction is done, so a
   younger writer of one of its source registers waits for the whole instruction. Its writes
   are released register by register.
-- The hammer with vector traffic (`make test-top`, vhammer) runs without the DMA channels. In
-  it, hart 0's load behind its own starved vlse32.v completed up to 165 cycles after the
-  vector instruction's issue, most of it spent waiting before presentation until the vector
-  access was reported clean. From presentation every scalar load or AMO stayed within 32
-  cycles.
+- In the hammers with vector traffic (`make test-top`, vhammer, and vdma_hammer with both DMA
+  channels on the bank), hart 0's load behind its own starved vlse32.v completed up to
+  192 and 196 cycles after the vector instruction's issue, most of it spent waiting before
+  presentation until the vector access was reported clean. From presentation every scalar load
+  or AMO stayed within 32 cycles.
 - A vector bus error reported in the same cycle as a scalar one sets mip bit 16, but only the
   scalar address reaches BUSERR_ADDR.
+- `make ci` needs about 260 CPU-minutes, so on a 2-core machine it would run past two hours.
+  The mutant rows take about 150 of them, the longest being the whole-unit proofs of M65 and
+  M67 (9 and 12 minutes) and the eqy proof of M24.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
