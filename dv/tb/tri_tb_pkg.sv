@@ -189,6 +189,13 @@ package tri_tb_pkg;
     logic [15:0] strb[$];
     logic [1:0] resp[$];
 
+    // Bus lane of byte k of the beat at beat_address, on a bus of bus_bytes bytes
+    function int lane(logic [31:0] beat_address, int k, int bus_bytes);
+      int n;
+      n = 1 << size;
+      return int'(((beat_address & ~(32'(n) - 1)) + k) % bus_bytes);
+    endfunction
+
     // Lays the bytes of every beat into their lanes of a bus of bus_bytes bytes.
     function void pack(logic [7:0] bytes[$], bit enables[$], int bus_bytes);
       int n;
@@ -201,10 +208,8 @@ package tri_tb_pkg;
         beat_data = '0;
         beat_strb = '0;
         for (int k = 0; k < n; k++) begin
-          int lane;
-          lane = int'(((a & ~(32'(n) - 1)) + k) % bus_bytes);
-          beat_data[8*lane+:8] = bytes[beat*n+k];
-          beat_strb[lane] = enables[beat*n+k];
+          beat_data[8*lane(a, k, bus_bytes)+:8] = bytes[beat*n+k];
+          beat_strb[lane(a, k, bus_bytes)] = enables[beat*n+k];
         end
         data.push_back(beat_data);
         strb.push_back(beat_strb);
@@ -219,11 +224,7 @@ package tri_tb_pkg;
       for (int beat = 0; beat <= int'(len); beat++) begin
         logic [31:0] a;
         a = beat_addr(addr, size, len, burst, beat);
-        for (int k = 0; k < n; k++) begin
-          int lane;
-          lane = int'(((a & ~(32'(n) - 1)) + k) % bus_bytes);
-          bytes.push_back(data[beat][8*lane+:8]);
-        end
+        for (int k = 0; k < n; k++) bytes.push_back(data[beat][8*lane(a, k, bus_bytes)+:8]);
       end
     endfunction
   endclass
