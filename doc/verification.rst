@@ -19,7 +19,9 @@ Testbench
   address range (``+mem_slverr_lo/hi``, ``+mem_decerr_lo/hi``) and by rate
   (``+mem_err_rate``, per 10,000 bursts). Read data is taken when the address is accepted, so a
   later write to the memory never leaks into a read in flight. A read can be held back, and
-  the testbench lets it go four cycles after the next FENCE.I pulse of any hart.
+  the testbench lets it go four cycles after the next FENCE.I pulse of any hart. The B
+  response of a write burst can be held too, by address range, which also holds every later
+  B of its ID.
 - ``tri_axi_host`` is the host master on ``s_axi``. It issues single and burst reads and writes
   of every size and burst type, with several transfers in flight on different IDs, random
   VALID gaps and random RREADY and BREADY backpressure (``+host_gap``, ``+host_stall``).
@@ -29,6 +31,12 @@ Testbench
   presented to the cycle its response lane is valid, and asserts the 40-cycle bound on loads,
   LR, SC and AMOs as a concurrent assertion. It also watches ``event_pulse`` and the core's
   trace signals to time barrier releases.
+- ``tri_dma_quad_mon`` is bound into ``tri_dma``. It follows every quad the channels put on
+  the lanes to its bank responses, which a bank returns in issue order for each source. For
+  the read quads it counts those whose words came back out of lane order, those that came
+  back in exactly reverse lane order, and the cycles with read responses from all four tiles.
+  It also records when each scratchpad word was last read by a channel, which the window
+  tests use to see a descriptor read ahead.
 - A watchdog ends the run with a failure after ``+timeout`` cycles (150,000 by default).
 
 All random choices come from seeded generators (``+seed``, 1 by default), so a run repeats
@@ -62,6 +70,19 @@ The model turns it into an expectation file with the expected final words, the h
 words, the region settings, and the bank and row of words that tests probe. Several lists
 given together run in order over one model, which is how vdma_hammer adds its DMA chains to
 the vhammer list.
+The DMA part walks each chain in chain order over the model's scratchpad and a byte map of
+external memory. A descriptor is read when the channel gets to it in that walk, which is what
+the read-ahead rules of ``interface.rst`` (DMA chains) guarantee for a descriptor that an
+earlier descriptor of the chain writes, and for the second pass of a ring. For an error or an
+abort that the test provokes while later descriptors have started, the operation list names
+the window: the descriptor that is finishing and how many after it have issued a write. The
+model then gives the statuses in chain order as the specification does (the failing
+descriptor its own code, or OK after an abort when all its writes were issued, each started
+descriptor after it ABORTED), leaves the descriptor read ahead untouched, status word
+included, and gives the final CODE and CUR_DESC. Destination bytes that may hold their old or
+their new value (a failing burst and what follows it, a started descriptor that was stopped)
+go to the expectation as ``extor`` or ``wordor`` lines, and the testbench accepts either value
+for each of their bytes.
 ``tri_model.py --check-mapping`` checks the properties the 2D map relies on for every pitch.
 These are a bijection inside a region, 32 distinct banks for any 32 consecutive rows of a
 column, and quads that stay on one quad of banks.
@@ -226,11 +247,15 @@ Tests
      - Model, latency bound
    * - dma_accept
      - Both channels move four blocks of 8 by 16 access units (128 contiguous bytes each, rows
-       of 1 KiB) into the scratchpad with 2D descriptors while 16 harts run the scalar kernel.
-       The read bandwidth is printed against 90 % and the worst scalar latency against 40
-       cycles. The memory model runs without its random R stall, which alone would keep the
-       channel below 90 %
-     - Model, bandwidth and latency targets
+       of 1 KiB) into the scratchpad with 2D descriptors while the 16 harts run the
+       interpolation kernel of ``kernel.S`` over and over (``dma_vkernel.S``). The chains start
+       once every hart has finished its first kernel call. The read bandwidth is printed
+       against 90 % and the worst scalar latency against 40 cycles (assertion) in the same
+       run, and the kernel's output is compared with NumPy. The memory model runs without its
+       random R stall, which alone would keep the channel below 90 %. The build without vector
+       units runs the scalar kernel (``dma_kernel.S``) instead and prints so in its
+       ``WORKLOAD`` line
+     - Model, NumPy reference, bandwidth and latency targets
    * - dma_raster
      - Each channel moves 1024 aligned 16-byte pieces of raster lines (one-beat bursts). The
        read bandwidth is printed against the bound 16 / (120 + 1) of the DMA specification
@@ -244,6 +269,37 @@ Tests
        must show ABORTED, the flipped word must read corrected, and the channel must then run
        a new chain
      - doc/interface.rst abort rules, model for the restart
+   * - dma_spm_tiles
+     - Channel 0 reads an 8 KiB row and channel 1 16 rows of 1000 bytes at an odd address out
+       of the scratchpad to external memory, while harts 0 to 7 load from the lane 0 banks of
+       every tile, harts 8 to 11 from a lane 1 bank and harts 12 to 15 from a lane 2 bank of
+       each tile (``dma_tiles.S``). The quad monitor must see read quads whose four words came
+       back in reverse lane order and cycles with read responses from all four tiles, and
+       prints both counts. External words and the channel registers are compared
+     - Model, quad monitor
+   * - dma_err_window
+     - Channel 0 runs D1, D2 and D3 from the scratchpad to external memory. The memory holds
+       the B of D1's last burst, answered with SLVERR, until D2 has write bursts accepted on
+       the same ID and D3 has been read. D1 must end with WR_SLVERR, D2 with ABORTED, D3 must
+       keep its words and its status word and write nothing, and STATUS, CUR_DESC and
+       IRQ_STATUS must show WR_SLVERR on D2. D1's last burst and D2's bytes may be old or new
+     - Model (statuses in chain order), doc/interface.rst outcome rules
+   * - dma_abort_window
+     - The same window, with ABORT written before the held B is let go with OKAY. D1 must end
+       with OK (with its DONE interrupt), D2 with ABORTED and D3 untouched, and the channel
+       with ABORTED
+     - Model (statuses in chain order), doc/interface.rst outcome rules
+   * - dma_self_chain
+     - A descriptor copies 16 rows of 32 bytes from external memory into the scratchpad, and
+       its last row is its own next descriptor. The old next descriptor names another
+       transfer. The chain must go on with the fresh descriptor, whose 2D transfer at odd
+       alignment must land, and the old one's destination must stay as it was
+     - Model (descriptor read after the write, as the read-ahead rules give)
+   * - dma_ring
+     - A ring of two: D1 copies data and links to D2, D2 writes a new D1 (words 0 to 6) over
+       the old one and links back to it. The chain must run D1, D2 and the new D1, which ends
+       it, with both status words OK and the DONE interrupt of the new D1
+     - Model (second pass read after D2's writes and D1's status write)
    * - kernel
      - The 16 harts run the 8-tap interpolation kernel of ``kernel.rst`` on a generated
        71x71 input. Every output word is compared, and the pass times and the MAC rate are
@@ -332,9 +388,24 @@ logs one, and otherwise its elements only update the reference copy of the regis
        latency assertion, the printed worst case and the ``ORDER`` lines are those of
        vhammer, and scratchpad words, external words and the channel registers are compared
      - Model (vhammer list and the DMA chains), latency bound
+   * - vbuserr_fast
+     - Hart 0 in M mode with every PMP entry off runs a vle32.v of eight words that passes the
+       fast check, with a double-bit error injected into element 3. The error must come as
+       the bus-error interrupt (mip bit 16) with BUSERR_ADDR and BUSERR_HART set, vstart must
+       read 0 in the handler and after it, no synchronous trap may be taken, and the other
+       seven elements must hold their words
+     - doc/interface.rst vector memory and SECDED rules
+   * - vfast_hold
+     - Hart 0 times ``rdcycle; vle32.v; four addi; rdcycle`` against the same lines with
+       vadd.vv in place of the load, the lowest of eight passes, in M mode with every PMP entry
+       off and in U mode under one granting NAPOT entry, and the same for vluxei32.v. The
+       retirement holds are printed (``ORDER`` lines), the fast-checked load must hold nothing
+       and the indexed load must show a hold
+     - Fast check rules of doc/interface.rst and doc/core.rst
 
-All nine are in the default ``test-top`` list. Every program except vdma_hammer, which waits
-for the testbench's stop word, was also run on Spike alone (16 harts where the test uses 16),
+All eleven are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+for the testbench's stop word, vbuserr_fast, which needs the testbench's injection, and
+vfast_hold, whose figures are cycle counts, was also run on Spike alone (16 harts where the test uses 16),
 and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in
 ``make -f dv/top.mk top-spike``, where Spike's final words match the model's image.
 
@@ -532,6 +603,11 @@ Known limits
   two cycles of the tri_sync pulse flop and the tile register. It does not see inside tri_sync.
 - Load-to-use is measured at the core's data port, from request to response lane, plus one
   cycle for the dependent instruction.
-- dma_accept runs a scalar kernel instead of the interpolation kernel.
+- dma_accept on the build without vector units runs the scalar kernel, since that build has
+  no interpolation kernel.
+- dma_spm_tiles provokes quads from all four tiles and reversed quads with hart traffic, so
+  how many it gets depends on timing. It fails when it gets none.
+- The window tests reach their window by holding a B response, so the error or abort always
+  meets D2 with at most seven of its bursts accepted.
 - The ECC injection tests do not compare the number of corrections with the number of
   injections, for the reason given in the table.

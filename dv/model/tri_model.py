@@ -195,9 +195,11 @@ class Model:
         bank, _ = self.map(addr)
         self.directives.append("inject %d %08x %08x %d" % (bank, data_mask, check_mask, count))
 
-    def image(self):
+    def image(self, either=()):
+        """Directives and expected words; words listed in either are left to
+        the DMA model's old-or-new lines."""
         lines = list(self.directives)
-        for addr in sorted(self.expected):
+        for addr in sorted(set(self.expected) - set(either)):
             value, status = self.read(addr)
             if status == "uncorrectable":
                 raise ModelError("expected word %08x is uncorrectable" % addr)
@@ -215,6 +217,9 @@ DMA_SPM_ERR = 0x06
 DMA_BAD_DESC = 0x07
 DMA_ABORTED = 0x08
 DESC_BYTES = 32
+# Status of a descriptor that had issued writes when an earlier one failed or
+# the channel was aborted
+DMA_STARTED_CODE = DMA_ABORTED
 
 
 class Descriptor:
@@ -257,6 +262,8 @@ class DmaModel:
         self.slverr = []  # (lo, hi) byte ranges of the memory model
         self.decerr = []
         self.status = {}  # channel -> (code, last descriptor offset, done irq)
+        self.ext_either = {}  # byte address -> new value, the old one is in ext
+        self.spm_either = {}  # byte address -> new value, the old one is in the model
 
     def ext_fill(self, addr, value):
         for byte in range(4):
@@ -295,36 +302,77 @@ class DmaModel:
                 return DMA_RD_SLVERR
         return None
 
-    def _transfer(self, desc):
-        """Copies every row in order and returns the code."""
+    def set_slverr(self, lo, hi):
+        """External range answered with SLVERR by the memory model."""
+        self.slverr = [(lo, hi)]
+        self.model.directives.append("slverr %08x %08x" % (lo, hi))
+
+    def _rows(self, desc):
+        """Source and destination byte addresses of every row, in transfer order."""
         for row in range(desc.rows):
             src = (desc.src + row * desc.src_stride) & 0xFFFF_FFFF
             dst = (desc.dst + row * desc.dst_stride) & 0xFFFF_FFFF
-            data = []
-            for index in range(desc.row_bytes):
-                if desc.to_external:
-                    value = self._spm_byte(src + index)
-                    if value is None:
-                        return DMA_SPM_ERR
-                else:
-                    if index == 0 or (src + index) & 15 == 0:
-                        error = self._ext_error((src + index) & ~15)
-                        if error is not None:
-                            return error
-                    value = self.ext.get((src + index) & 0xFFFF_FFFF, 0)
-                data.append(value)
+            yield [((src + i) & 0xFFFF_FFFF, (dst + i) & 0xFFFF_FFFF) for i in range(desc.row_bytes)]
+
+    def _read_row(self, desc, pairs):
+        """Source bytes of one row, or the code of the first failing source beat."""
+        data = []
+        for index, (src, _) in enumerate(pairs):
             if desc.to_external:
-                for index, value in enumerate(data):
-                    if index == 0 or (dst + index) & 15 == 0:
-                        error = self._ext_error((dst + index) & ~15)
+                value = self._spm_byte(src)
+                if value is None:
+                    return DMA_SPM_ERR
+            else:
+                if index == 0 or src & 15 == 0:
+                    error = self._ext_error(src & ~15)
+                    if error is not None:
+                        return error
+                value = self.ext.get(src, 0)
+            data.append(value)
+        return data
+
+    def _either_byte(self, desc, dst, value):
+        """A destination byte that may hold its old or its new value."""
+        if desc.to_external:
+            if self.ext.get(dst, 0) != value:
+                self.ext_either[dst] = value
+            self.ext_expect(dst)
+            return
+        old, _ = self.model.read(dst & ~3)
+        if old is None:
+            raise ModelError("destination word %08x of an interrupted descriptor is uncorrectable" % dst)
+        if (old >> 8 * (dst & 3)) & 0xFF != value:
+            self.spm_either[dst] = value
+        self.model.expect(dst & ~3)
+
+    def _transfer(self, desc, exact=True):
+        """Copies every row in order and returns the code. With exact False the
+        descriptor was interrupted after its first write, so every destination
+        byte may hold its old or its new value."""
+        for pairs in self._rows(desc):
+            data = self._read_row(desc, pairs)
+            if not isinstance(data, list):
+                # the row of the failing source beat may be partly written
+                for (_, dst), value in zip(pairs, self._peek_row(desc, pairs)):
+                    self._either_byte(desc, dst, value)
+                return data
+            if not exact:
+                for (_, dst), value in zip(pairs, data):
+                    self._either_byte(desc, dst, value)
+            elif desc.to_external:
+                for index, ((_, dst), value) in enumerate(zip(pairs, data)):
+                    if index == 0 or dst & 15 == 0:
+                        error = self._ext_error(dst & ~15)
                         if error is not None:
+                            # the failing burst and every later write of the descriptor
+                            # may have been performed
+                            self._either_from(desc, dst)
                             return error + 2
-                    self.ext[(dst + index) & 0xFFFF_FFFF] = value
-                    self.ext_expect(dst + index)
+                    self.ext[dst] = value
+                    self.ext_expect(dst)
             else:
                 words = {}
-                for index, value in enumerate(data):
-                    addr = dst + index
+                for (_, addr), value in zip(pairs, data):
                     word_value, be = words.get(addr & ~3, (0, 0))
                     words[addr & ~3] = (word_value | value << 8 * (addr & 3), be | 1 << (addr & 3))
                 for addr, (value, be) in sorted(words.items()):
@@ -333,36 +381,144 @@ class DmaModel:
                     self.model.expect(addr)
         return DMA_OK
 
-    def run(self, channel, offset):
-        """Walks the chain from offset as channel does and records its start."""
+    def _peek_row(self, desc, pairs):
+        """Source bytes that exist of a failing row (undefined ones read as their old value)."""
+        values = []
+        for src, dst in pairs:
+            if desc.to_external:
+                value = self._spm_byte(src)
+                values.append(self.ext.get(dst, 0) if value is None else value)
+            else:
+                values.append(self.ext.get(src, 0))
+        return values
+
+    def _either_from(self, desc, first_dst):
+        """Every destination byte from first_dst on, in transfer order, becomes old or new."""
+        started = False
+        for pairs in self._rows(desc):
+            data = self._peek_row(desc, pairs)
+            for (_, dst), value in zip(pairs, data):
+                started = started or dst == first_dst
+                if started:
+                    self._either_byte(desc, dst, value)
+
+    def _fetch(self, offset):
+        words = []
+        code = None
+        for index in range(7):
+            value, status = self.model.read(WINDOW_BASE + offset + 4 * index)
+            if status == "uncorrectable":
+                code = DMA_SPM_ERR
+            words.append(value or 0)
+        return Descriptor(words + [0]), code
+
+    def _finish(self, offset, code):
+        status_addr = WINDOW_BASE + offset + 0x1C
+        self.model.write(status_addr, code)
+        self.model.expect(status_addr)
+
+    def run(self, channel, offset, window=None):
+        """Walks the chain from offset as the channel does and records its start.
+
+        window names an error or abort that the test provokes while later
+        descriptors of the chain have started, as a dict: "at" is the chain
+        position of the descriptor that is finishing when it happens, "started"
+        the number of descriptors after it that have issued a write, "prefetched"
+        whether the one after those has been fetched, and "abort" True for an
+        abort (the descriptor at "at" then completes). An error comes from the
+        memory ranges of the model and must fall on descriptor "at".
+        """
         self.model.directives.append("dma %d %05x" % (channel, offset))
         done_irq = False
+        position = 0
+        chain = []
         for _ in range(4096):
-            words = []
-            code = None
-            for index in range(7):
-                value, status = self.model.read(WINDOW_BASE + offset + 4 * index)
-                if status == "uncorrectable":
-                    code = DMA_SPM_ERR
-                words.append(value or 0)
-            desc = Descriptor(words + [0])
+            desc, code = self._fetch(offset)
             if code is None:
-                code = DMA_BAD_DESC if desc.bad() else self._transfer(desc)
-            status_addr = WINDOW_BASE + offset + 0x1C
-            self.model.write(status_addr, code)
-            self.model.expect(status_addr)
+                code = DMA_BAD_DESC if desc.bad() else None
+            chain.append(offset)
+            if window is not None and position == window["at"]:
+                code = self._window(offset, desc, code, window)
+                code, offset, irq = code
+                done_irq = done_irq or irq
+                break
+            if code is None:
+                code = self._transfer(desc)
+            self._finish(offset, code)
             if code == DMA_OK and desc.irq:
                 done_irq = True
             if code != DMA_OK or not desc.next & 1:
                 break
             offset = desc.next & 0x7FFE0
+            position += 1
         else:
             raise ModelError("descriptor chain does not end")
         self.status[channel] = (code, offset, done_irq)
         self.model.directives.append("dmadone %d %02x %05x %d" % (channel, code, offset, int(done_irq)))
 
+    def _window(self, offset, desc, code, window):
+        """Statuses in chain order for an error or abort while later descriptors
+        have started: returns the channel's final code, CUR_DESC and DONE."""
+        if code is not None:
+            raise ModelError("the descriptor at the window failed before its transfer")
+        code = self._transfer(desc)
+        if window.get("abort"):
+            if code != DMA_OK:
+                raise ModelError("an abort window needs a descriptor that completes")
+        elif code == DMA_OK:
+            raise ModelError("no error falls on the descriptor at the window")
+        self._finish(offset, code)
+        done_irq = code == DMA_OK and desc.irq
+        last_code = code
+        for _ in range(window["started"]):
+            if not desc.next & 1:
+                raise ModelError("the chain ends before its started descriptors")
+            offset = desc.next & 0x7FFE0
+            desc, fetch_code = self._fetch(offset)
+            if fetch_code is not None or desc.bad():
+                raise ModelError("a started descriptor must be good")
+            self._transfer(desc, exact=False)
+            last_code = DMA_STARTED_CODE
+            self._finish(offset, last_code)
+        # a prefetched descriptor with no write issued keeps its words, status included
+        final = DMA_ABORTED if window.get("abort") else code
+        return final, offset, done_irq
+
+    def window_marks(self, hold_lo, hold_hi, next_lo, next_hi, prefetched):
+        """Tells the testbench which B to hold (the finishing descriptor's last
+        burst), where the next descriptor writes and which descriptor must have
+        been read before the window closes (a scratchpad offset)."""
+        self.model.probe(WINDOW_BASE + prefetched)
+        self.model.directives.append("dmawindow %08x %08x %08x %08x %08x" % (
+            hold_lo, hold_hi, next_lo, next_hi, WINDOW_BASE + prefetched))
+
+    def either_image(self):
+        """Words with bytes that may hold the old or the new value, as
+        (kind, address, old word, new word)."""
+        lines = []
+        words = sorted({addr & ~3 for addr in self.spm_either})
+        for word in words:
+            old, _ = self.model.read(word)
+            new = old
+            for byte in range(4):
+                if word + byte in self.spm_either:
+                    new = (new & ~(0xFF << 8 * byte)) | self.spm_either[word + byte] << 8 * byte
+            lines.append("wordor %08x %08x %08x" % (word, old, new))
+        words = sorted({addr & ~3 for addr in self.ext_either})
+        for word in words:
+            old = self.ext_word(word)
+            new = old
+            for byte in range(4):
+                if word + byte in self.ext_either:
+                    new = (new & ~(0xFF << 8 * byte)) | self.ext_either[word + byte] << 8 * byte
+            lines.append("extor %08x %08x %08x" % (word, old, new))
+        return lines
+
     def image(self):
-        return ["ext %08x %08x" % (addr, self.ext_word(addr)) for addr in sorted(self.ext_expected)]
+        either = {addr & ~3 for addr in self.ext_either}
+        lines = ["ext %08x %08x" % (addr, self.ext_word(addr))
+                 for addr in sorted(self.ext_expected) if addr not in either]
+        return lines + self.either_image()
 
 
 # MAPPING PROPERTIES
@@ -424,7 +580,7 @@ def main():
     for path in args.ops:
         with open(path) as source:
             exec(compile(source.read(), path, "exec"), namespace)
-    lines = model.image() + dma.image()
+    lines = model.image(either={addr & ~3 for addr in dma.spm_either}) + dma.image()
     text = "\n".join(lines) + "\n"
     if args.output:
         with open(args.output, "w") as out:

@@ -30,7 +30,7 @@ run_case() {
       --name "$name" $spike_options >> "$name.log" 2>&1 || rc=1
   fi
   {
-    grep -E '^(LATENCY|BARRIER|BANDWIDTH|RATE|DMA abort|ORDER)' "$name.log"
+    grep -E '^(LATENCY|BARRIER|BANDWIDTH|RATE|DMA abort|DMA window|ORDER|WORKLOAD|QUADS|HOLD)' "$name.log"
     if [ $rc -eq 0 ] && grep -qE "^CASE [^ ]+: PASS" "$name.log"; then
       echo "CASE $name: PASS ($((SECONDS - start)) s)"
     else

@@ -202,6 +202,15 @@ module tb_cluster #(
   int inject_bank = -1;
   logic [31:0] exp_ext_addr[$];  // external memory words after the DMA
   logic [31:0] exp_ext_value[$];
+  // words whose every byte holds either its old or its new value (interrupted DMA)
+  logic [31:0] either_addr[$];
+  logic [31:0] either_old[$];
+  logic [31:0] either_new[$];
+  bit either_ext[$];
+  // error or abort window: held B range, write range of the next descriptor,
+  // the descriptor that should be prefetched
+  bit window_set;
+  logic [31:0] window_hold_lo, window_hold_hi, window_next_lo, window_next_hi, window_prefetch;
   int dma_start_channel[$];
   logic [31:0] dma_start_ptr[$];
   int dma_done_code[2] = '{-1, -1};
@@ -347,6 +356,23 @@ module tb_cluster #(
           void'($fscanf(fd, "%h %h", a, b));
           exp_ext_addr.push_back(a);
           exp_ext_value.push_back(b);
+        end
+        "extor", "wordor": begin
+          void'($fscanf(fd, "%h %h %h", a, b, c));
+          either_addr.push_back(a);
+          either_old.push_back(b);
+          either_new.push_back(c);
+          either_ext.push_back(kind == "extor");
+        end
+        "dmawindow": begin
+          void'($fscanf(fd, "%h %h %h %h %h", window_hold_lo, window_hold_hi, window_next_lo,
+                        window_next_hi, window_prefetch));
+          window_set = 1;
+        end
+        "slverr": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          mem.slverr_lo = a;
+          mem.slverr_hi = b;
         end
         "dma": begin
           void'($fscanf(fd, "%d %h", a, b));
@@ -514,6 +540,10 @@ module tb_cluster #(
       3: return "amoadd.w.aqrl behind vsuxei32.v, worst issue to result (ordering wait and AMO)";
       4: return "lw from another bank behind vsuxei32.v, worst issue to result";
       5: return "end of the last hammer round, counted from reset";
+      6: return "retirement hold of a fast-checked vle32.v, M mode with PMP off";
+      7: return "retirement hold of vluxei32.v, M mode with PMP off";
+      8: return "retirement hold of a fast-checked vle32.v, U mode under a granting PMP entry";
+      9: return "retirement hold of vluxei32.v, U mode under a granting PMP entry";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction
@@ -885,6 +915,7 @@ module tb_cluster #(
       "reset": test_reset();
       "dma": test_dma();
       "dma_abort_ecc": test_dma_abort_ecc();
+      "dma_window": test_dma_window();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();

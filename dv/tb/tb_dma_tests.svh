@@ -16,6 +16,17 @@ bind tri_bank_wfifo tri_wfifo_mon u_tb_wfifo_mon (
     .valid_reg(valid_reg)
 );
 
+bind tri_dma tri_dma_quad_mon u_tb_dma_quad_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_quad_valid(m_quad_valid),
+    .m_quad_ready(m_quad_ready),
+    .m_quad_lane_valid(m_quad_lane_valid),
+    .m_quad_req(m_quad_req),
+    .s_sys_rsp_valid(s_sys_rsp_valid),
+    .s_sys_rsp(s_sys_rsp)
+);
+
 // DMA READ BANDWIDTH
 // Beats with a DMA read ID over the cycles from the first DMA AR handshake to
 // the last DMA R beat, as seen on the cluster's AXI master.
@@ -123,6 +134,45 @@ task automatic check_ext();
                     exp_ext_addr.size(), mismatches));
 endtask
 
+// Words of an interrupted descriptor: every byte old or new
+task automatic check_either();
+  int mismatches;
+  mismatches = 0;
+  foreach (either_addr[i]) begin
+    logic [31:0] got;
+    if (either_ext[i]) got = mem.read_word(either_addr[i]);
+    else host.read32(either_addr[i][19:0], got);
+    for (int k = 0; k < 4; k++) begin
+      if (got[8*k+:8] !== either_old[i][8*k+:8] && got[8*k+:8] !== either_new[i][8*k+:8]) begin
+        mismatches++;
+        tb_error($sformatf("%s byte %h: %h, neither old %h nor new %h",
+                           either_ext[i] ? "external" : "scratchpad", either_addr[i] + k,
+                           got[8*k+:8], either_old[i][8*k+:8], either_new[i][8*k+:8]));
+      end
+    end
+  end
+  if (either_addr.size() > 0)
+    tb_info($sformatf("checked %0d words of interrupted descriptors (old or new bytes), %0d mismatches",
+                      either_addr.size(), mismatches));
+endtask
+
+// Read quads of both channels: words that came back out of lane order, and
+// cycles with read responses from all four tiles
+task automatic report_quads(bit required);
+  for (int c = 0; c < 2; c++) begin
+    if (dma_quad_reads[c] == 0) continue;
+    $display("QUADS DMA channel %0d: %0d read quads, %0d with a word before a lower lane's, %0d in reverse lane order, %0d cycles with read responses from all four tiles",
+             c, dma_quad_reads[c], dma_quad_disordered[c], dma_quad_reversed[c],
+             dma_four_tile_cycles[c]);
+  end
+  if (required) begin
+    if (dma_quad_reversed[0] + dma_quad_reversed[1] == 0)
+      tb_error("no DMA read quad had its words return in reverse lane order");
+    if (dma_four_tile_cycles[0] + dma_four_tile_cycles[1] == 0)
+      tb_error("no cycle had DMA read responses from all four tiles");
+  end
+endtask
+
 task automatic report_bandwidth(int target, int bound);
   longint unsigned span;
   real percent;
@@ -155,10 +205,22 @@ endtask
 task automatic test_dma();
   int target;
   int bound;
+  string workload;
+  logic [19:0] start_word;
+  bit wait_start;
   target = 0;
   bound  = 0;
   void'($value$plusargs("bandwidth_target=%d", target));
   void'($value$plusargs("bandwidth_bound=%d", bound));
+  wait_start = $value$plusargs("dma_start_word=%h", start_word);
+  if ($value$plusargs("workload=%s", workload)) begin
+    case (workload)
+      "vector": $display("WORKLOAD the harts run the vector interpolation kernel (kernel.S) until the stop word");
+      "scalar":
+      $display("WORKLOAD the harts run the scalar load and store kernel (dma_kernel.S), since this build has no vector units");
+      default: tb_error($sformatf("unknown workload %s", workload));
+    endcase
+  end
   if (dma_start_channel.size() == 0) begin
     tb_error("the expectation starts no DMA channel");
     return;
@@ -170,13 +232,27 @@ task automatic test_dma();
     wait_program();
     if (host_traffic_on) host_traffic_loop();
     begin
+      // The program sets the word once it is running its workload
+      if (wait_start) begin
+        logic [31:0] value;
+        longint unsigned begin_cycle;
+        begin_cycle = cycle;
+        do begin
+          repeat (200) @(posedge clk);
+          host.read32(start_word, value);
+        end while (value == 0 && cycle - begin_cycle < 400000);
+        if (value == 0) tb_error("the program never set the DMA start word");
+        tb_info("the program is running its workload, DMA chains start");
+      end
       dma_run_chains();
       host.write32(MBOX_ARG, 32'h1);
     end
   join
   if (exp_word_addr.size() > 0) check_words();
   check_ext();
+  check_either();
   report_monitors();
+  report_quads($test$plusargs("check_quads"));
   report_bandwidth(target, bound);
 endtask
 
@@ -287,5 +363,80 @@ task automatic test_dma_abort_ecc();
   host.read32(LOADED, value);
   if (value !== VALUE) tb_error($sformatf("hart 0 loaded %h from the flipped word, expected %h", value, VALUE));
   if (exp_word_addr.size() > 0) check_words();
+  report_monitors();
+endtask
+
+// ERROR OR ABORT WHILE THE NEXT DESCRIPTOR WRITES
+// The memory holds the B response of the first descriptor's last burst, so
+// the chain's later bursts, which share its AXI ID, cannot be answered either.
+// Once the second descriptor has write bursts accepted and the third has been
+// read, the test lets the B go (SLVERR by the model's range) or first writes
+// ABORT. Status words, registers and destination bytes are compared with the
+// model, which gives every started descriptor its status in chain order.
+task automatic test_dma_window();
+  bit abort_mode;
+  int c;
+  int p;
+  int key;
+  int next_writes;
+  longint unsigned begin_cycle;
+  longint unsigned held_cycle;
+  logic [31:0] status;
+  abort_mode = $test$plusargs("window_abort");
+  if (!window_set || dma_start_channel.size() != 1) begin
+    tb_error("dma_window needs one chain and the window of the model");
+    return;
+  end
+  c = dma_start_channel[0];
+  p = probe_index(window_prefetch);
+  if (p < 0) begin
+    tb_error("no model bank for the prefetched descriptor");
+    return;
+  end
+  key = (probe_bank[p] << 16) | probe_row[p];
+  start_program();
+  fork
+    wait_program();
+    begin
+      mem.clear_log();
+      mem.hold_b(window_hold_lo, window_hold_hi);
+      dma_word_read_cycle[c].delete();
+      dma_start(c, dma_start_ptr[0]);
+
+      // The held burst, then the next descriptor's writes and the prefetch
+      begin_cycle = cycle;
+      while (mem.b_pending_in(window_hold_lo, window_hold_hi) == 0 && cycle - begin_cycle < 20000)
+        @(posedge clk);
+      held_cycle = cycle;
+      if (mem.b_pending_in(window_hold_lo, window_hold_hi) == 0)
+        tb_error("the first descriptor's last write burst never reached the memory");
+      while ((mem.writes_in(window_next_lo, window_next_hi) < 2 || !dma_word_read_cycle[c].exists(key))
+             && cycle - held_cycle < 5000)
+        @(posedge clk);
+      next_writes = mem.writes_in(window_next_lo, window_next_hi);
+      $display("DMA window: last burst of the first descriptor held from cycle %0d, %0d write bursts of the next accepted, descriptor %h %s",
+               held_cycle, next_writes, window_prefetch,
+               dma_word_read_cycle[c].exists(key) ?
+                   $sformatf("read at cycle %0d", dma_word_read_cycle[c][key]) : "not read");
+      if (next_writes == 0) tb_error("the next descriptor issued no write while the B was held");
+      if (!dma_word_read_cycle[c].exists(key))
+        tb_error("the descriptor after it was not read while the B was held");
+
+      // Abort or error in the window
+      if (abort_mode) begin
+        host.write32(dma_reg(c, DMA_CTRL), 32'h2);
+        $display("DMA window: ABORT written at cycle %0d", cycle);
+        repeat (20) @(posedge clk);
+      end
+      mem.release_b();
+      dma_wait(c, 60000, status);
+      if (!status[0]) dma_check_done(c, status);
+      if (!abort_mode && mem.bursts_errored == 0) tb_error("no write burst was answered with an error");
+      host.write32(MBOX_ARG, 32'h1);
+    end
+  join
+  if (exp_word_addr.size() > 0) check_words();
+  check_ext();
+  check_either();
   report_monitors();
 endtask

@@ -31,9 +31,14 @@ module tri_axi_mem #(
   bit hold_on = 0;
   longint unsigned hold_cycle;
 
+  // B HOLD (write responses of bursts starting in this range wait for release)
+  logic [31:0] bhold_lo = 0, bhold_hi = 0;
+  bit bhold_on = 0;
+
   // LOG
   logic [31:0] ar_log_addr[$];
   longint unsigned ar_log_cycle[$];
+  logic [31:0] aw_log_addr[$];
   int reads_accepted, writes_accepted, bursts_errored;
   int max_reads_outstanding;
 
@@ -97,6 +102,34 @@ module tri_axi_mem #(
   function automatic void clear_log();
     ar_log_addr.delete();
     ar_log_cycle.delete();
+    aw_log_addr.delete();
+  endfunction
+
+  function automatic void hold_b(logic [31:0] lo, logic [31:0] hi);
+    bhold_lo = lo;
+    bhold_hi = hi;
+    bhold_on = 1;
+  endfunction
+
+  function automatic void release_b();
+    bhold_on = 0;
+  endfunction
+
+  // Accepted AWs starting in the range, since the last clear_log
+  function automatic int writes_in(logic [31:0] lo, logic [31:0] hi);
+    int n;
+    n = 0;
+    foreach (aw_log_addr[i]) if (aw_log_addr[i] >= lo && aw_log_addr[i] < hi) n++;
+    return n;
+  endfunction
+
+  // Write bursts of the range whose B is still owed
+  function automatic int b_pending_in(logic [31:0] lo, logic [31:0] hi);
+    int n;
+    n = 0;
+    foreach (b_list[i]) if (b_list[i].addr >= lo && b_list[i].addr < hi) n++;
+    foreach (aw_list[i]) if (aw_list[i].addr >= lo && aw_list[i].addr < hi) n++;
+    return n;
   endfunction
 
   function automatic int reads_in(logic [31:0] lo, logic [31:0] hi);
@@ -148,6 +181,10 @@ module tri_axi_mem #(
     return hold_on && last >= hold_lo && b.addr < hold_hi;
   endfunction
 
+  function automatic bit b_held(axi_burst b);
+    return bhold_on && b.addr >= bhold_lo && b.addr < bhold_hi;
+  endfunction
+
   // Oldest burst of each ID that is due, picked at random among IDs.
   function automatic int pick(ref axi_burst list[$], input bit check_hold);
     int candidates[$];
@@ -155,7 +192,8 @@ module tri_axi_mem #(
     foreach (list[i]) begin
       if (!seen.exists(list[i].id) && list[i].complete) begin
         seen[list[i].id] = 1;
-        if (list[i].due <= cycle && !(check_hold && held(list[i]))) candidates.push_back(i);
+        if (list[i].due <= cycle && !(check_hold && held(list[i])) && !(!check_hold && b_held(list[i])))
+          candidates.push_back(i);
       end else begin
         seen[list[i].id] = 1;
       end
@@ -274,6 +312,7 @@ module tri_axi_mem #(
         b.complete = 0;
         b.resp.push_back(burst_resp());
         aw_list.push_back(b);
+        aw_log_addr.push_back(axi.awaddr);
         writes_accepted++;
       end
 

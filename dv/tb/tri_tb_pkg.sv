@@ -171,6 +171,12 @@ package tri_tb_pkg;
   longint unsigned dma_abort_cycle[2];
   int dma_abort_corr_banks[2];  // banks with a queued correction when the abort was performed
   int corr_pending_banks;
+  // DMA read quads, from tri_dma_quad_mon
+  int dma_quad_reads[2];
+  int dma_quad_disordered[2];  // some word before a lower lane's word
+  int dma_quad_reversed[2];  // four words, each lane strictly before the one below it
+  int dma_four_tile_cycles[2];  // read responses from all four tiles in one cycle
+  longint unsigned dma_word_read_cycle[2][int];  // {bank, row} -> last read quad grant
 
   // ONE AXI BURST (memory model and host master bookkeeping)
   class axi_burst;
