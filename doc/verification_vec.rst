@@ -264,7 +264,11 @@ Targets
    * - ``make test-top``
      - ``vec_random``, the program ``dv/tests/cases/vec_random.S`` (gen_vec.py seed 7, 400
        items, committed) on all 16 harts, each hart's commit log and vector log compared with
-       Spike (CI, default build only)
+       Spike (CI, default build only). The vector load and store tests of
+       ``verification.rst``, among them vbuserr_fast (a double-bit error under a
+       fast-checked vle32.v: bus-error interrupt, vstart unchanged) and vfast_hold (the
+       retirement hold of a fast-checked load in M mode with PMP off and in U mode under a
+       granting PMP entry, printed and required to be zero)
    * - ``make test-vec-long``
      - The long suites above (not in CI)
 
