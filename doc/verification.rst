@@ -270,12 +270,14 @@ Tests
        a new chain
      - doc/interface.rst abort rules, model for the restart
    * - dma_spm_tiles
-     - Channel 0 reads an 8 KiB row and channel 1 16 rows of 1000 bytes at an odd address out
-       of the scratchpad to external memory, while harts 0 to 7 load from the lane 0 banks of
-       every tile, harts 8 to 11 from a lane 1 bank and harts 12 to 15 from a lane 2 bank of
-       each tile (``dma_tiles.S``). The quad monitor must see read quads whose four words came
-       back in reverse lane order and cycles with read responses from all four tiles, and
-       prints both counts. External words and the channel registers are compared
+     - Channel 0 reads an 8 KiB row out of the scratchpad, whose quads go round the tiles two
+       at a time, and channel 1 reads 16 rows of 1000 bytes at an odd address, both to
+       external memory. In every tile one hart keeps the lane
+       0 bank busy with scalar loads, two harts the lane 1 bank and one hart the lane 2 bank
+       with strided vector loads, and the lane 3 bank stays free (``dma_tiles.S``). The quad
+       monitor must see read quads whose four words came back in reverse lane order and cycles
+       with read responses from all four tiles, and prints both counts. External words and the
+       channel registers are compared
      - Model, quad monitor
    * - dma_err_window
      - Channel 0 runs D1, D2 and D3 from the scratchpad to external memory. The memory holds

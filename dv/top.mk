@@ -53,6 +53,7 @@ $(foreach p,$(TOP_VMEM),$(eval def_$(p) := $(VEC_MARCH)))
 src_vdma_hammer := vhammer.S
 def_vdma_hammer += -DWITH_DMA
 def_dma_vkernel := $(VEC_MARCH)
+def_dma_tiles   := $(VEC_MARCH)
 
 $(TOP_BUILD)/prog/%.elf: $(TOP_CASES)/crt0.S $(TOP_CASES)/tri_test.h $(TOP_CASES)/link.ld \
                          $(wildcard $(TOP_CASES)/*.S $(TOP_CASES)/*.c)
@@ -122,7 +123,7 @@ TOP_TESTS := host_regs host_bursts smoke addrmap order order_stress amo_add amo_
 ifeq ($(TOP_CONFIG),minimal)
 # These inject ECC errors, which need SECDED, or run vector instructions.
 TOP_TESTS := $(filter-out addrmap amo_add_ecc amo_lrsc_ecc buserr secded vec_random \
-                          dma_abort_ecc vmem_smoke $(TOP_VMEM),$(TOP_TESTS))
+                          dma_abort_ecc dma_spm_tiles vmem_smoke $(TOP_VMEM),$(TOP_TESTS))
 endif
 
 args_host_regs    := +test=host_regs
