@@ -553,9 +553,13 @@ figures are:
    * - Barrier release after the last arrival (barrier, 651 waiting WFIs)
      - 4 cycles
      - 4 cycles
-   * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running (dma_accept)
-     - 89.6 %
+   * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running the
+       interpolation kernel (dma_accept)
+     - 81.3 %
      - 90 %
+   * - Worst scalar load or AMO in the same run (dma_accept)
+     - 25 cycles
+     - 40 cycles
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
      - at most 13 %
@@ -565,6 +569,21 @@ figures are:
    * - Interpolation kernel MAC rate, load schedule (kernel, outputs match NumPy)
      - 14.2 %
      - 60 %
+
+The cases added for the descriptor read-ahead, the chain-order statuses and the fast check
+in the core were run with seed 1 on the RTL of this tree, in which the DMA reads no descriptor
+ahead and tri_vlsu runs the fast check. dma_self_chain, dma_ring and vbuserr_fast pass.
+dma_err_window and dma_abort_window fail because D2 issues no write while D1's last B is
+held, so the window is never reached. vfast_hold fails with a retirement hold of 11 cycles for
+the fast-checked vle32.v in M mode (15 for vluxei32.v). dma_spm_tiles saw 1 quad in reverse
+lane order (channel 1, 246 of 1010 quads out of lane order) and no cycle with read responses
+from all four tiles, since the channel reads about one quad every three cycles. dma_accept
+with the interpolation kernel reached 81.3 % against 90 %, with its kernel output equal to
+NumPy's. These are listed in ``dv/known_failures.txt`` with their reasons. dma_mixed,
+dma_hammer, dma_abort_ecc, vhammer, vdma_hammer, vec_mem and the vector corner cases pass
+with the new testbench, with the worst scalar load or AMO at 32 cycles in vhammer and 30 in
+vdma_hammer. dma_accept on the build without vector units was not run with the new
+testbench.
 
 Mutants
 -------
