@@ -109,32 +109,43 @@ user:
 
     .balign 4
 back:
-    // M mode again: report and check
+    // M mode again: report every hold, then check them
     csrw pmpcfg0, zero
     li s5, RESULT
     li s6, 6
-    li s7, 0
 5:
     lw t1, 0(s5)
     lw t2, 4(s5)
     lw t3, 8(s5)
-    sub s8, t2, t1            // hold of the fast-checked load
-    sub s9, t3, t1            // hold of the indexed load
     li a0, ACT_REPORT
     mv a1, s6
-    mv a2, s8
+    sub a2, t2, t1            // hold of the fast-checked load
     call tb_request
+    lw t1, 0(s5)
+    lw t3, 8(s5)
     li a0, ACT_REPORT
     addi a1, s6, 1
-    mv a2, s9
+    sub a2, t3, t1            // hold of the indexed load
     call tb_request
+    addi s5, s5, 12
+    addi s6, s6, 2
+    li t0, 10
+    bne s6, t0, 5b
+
+    li s5, RESULT
+    li s7, 0
+6:
+    lw t1, 0(s5)
+    lw t2, 4(s5)
+    lw t3, 8(s5)
+    sub s8, t2, t1
+    sub s9, t3, t1
     bgtz s8, 7f
     blez s9, 8f
     addi s5, s5, 12
-    addi s6, s6, 2
     addi s7, s7, 1
     li t0, 2
-    bne s7, t0, 5b
+    bne s7, t0, 6b
     li a0, 0
     j 9f
 7:
