@@ -422,11 +422,16 @@ class DmaModel:
 
         window names an error or abort that the test provokes while later
         descriptors of the chain have started, as a dict: "at" is the chain
-        position of the descriptor that is finishing when it happens, "started"
-        the number of descriptors after it that have issued a write, "prefetched"
-        whether the one after those has been fetched, and "abort" True for an
-        abort (the descriptor at "at" then completes). An error comes from the
-        memory ranges of the model and must fall on descriptor "at".
+        position of the descriptor whose writes have all been issued and wait
+        for their acknowledges, "started" the number of descriptors after it
+        that have issued a write but not all of them, "prefetched" whether the
+        one after those has been read ahead, and "abort" True for an abort.
+        An error comes from the memory ranges of the model and must fall on
+        descriptor "at". The statuses follow the DMA specification: the
+        descriptor at "at" gets its own code (OK after an abort), every started
+        one ABORTED, and a descriptor read ahead keeps its words. The final
+        code is the failing descriptor's, or ABORTED, and CUR_DESC names the
+        last descriptor that got a status.
         """
         self.model.directives.append("dma %d %05x" % (channel, offset))
         done_irq = False
@@ -480,7 +485,9 @@ class DmaModel:
             self._transfer(desc, exact=False)
             last_code = DMA_STARTED_CODE
             self._finish(offset, last_code)
-        # a prefetched descriptor with no write issued keeps its words, status included
+        # a descriptor read ahead with no write issued keeps its words, status included
+        if window.get("prefetched") and not desc.next & 1:
+            raise ModelError("no descriptor follows the started ones to be read ahead")
         final = DMA_ABORTED if window.get("abort") else code
         return final, offset, done_irq
 
