@@ -576,8 +576,9 @@ ahead and tri_vlsu runs the fast check. dma_self_chain, dma_ring and vbuserr_fas
 dma_err_window and dma_abort_window fail because D2 issues no write while D1's last B is
 held, so the window is never reached. vfast_hold fails with a retirement hold of 11 cycles for
 the fast-checked vle32.v in M mode and 10 in U mode (15 and 16 for vluxei32.v). dma_spm_tiles saw 1 quad in reverse
-lane order (channel 1, 246 of 1010 quads out of lane order) and no cycle with read responses
-from all four tiles, since the channel reads about one quad every three cycles. dma_accept
+lane order (channel 1, 246 of 1010 quads out of lane order, none with seed 2) and no cycle
+with read responses from all four tiles, since the channel reads about one quad every three
+cycles. dma_accept
 with the interpolation kernel reached 81.3 % against 90 %, with its kernel output equal to
 NumPy's. These are listed in ``dv/known_failures.txt`` with their reasons. dma_mixed,
 dma_hammer, dma_abort_ecc, vhammer, vdma_hammer, vec_mem and the vector corner cases pass
