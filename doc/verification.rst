@@ -591,8 +591,9 @@ The same testbench was also run with seed 1 on a merge of this tree with the DMA
 load-store branches (fast check in the core, overlapping vector memory instructions).
 dma_err_window and dma_abort_window pass there (D2 had two write bursts accepted and D3 was
 read 32 cycles after D1's last burst was held), as do dma_self_chain, dma_ring,
-vbuserr_fast, dma_mixed, dma_abort_ecc, vhammer (worst 32 cycles), vdma_hammer (worst 24
-cycles) and vec_mem. vfast_hold measured a hold of 1 cycle in M mode and 0 in U mode (16 and
+vbuserr_fast, dma_mixed, dma_abort_ecc, dma_hammer (worst 32 cycles), vhammer (worst 32
+cycles), vdma_hammer (worst 24 cycles), vec_mem and the vector corner cases (vidx_bank,
+vregion, vseg_fault, vamo_fault, vorder_pair, vrelease, vmem_smoke). vfast_hold measured a hold of 1 cycle in M mode and 0 in U mode (16 and
 17 for vluxei32.v) and fails on the M-mode cycle. dma_accept reached 82.6 % with a worst
 scalar load of 25 cycles, and dma_spm_tiles again found 1 reversed quad and no cycle with
 responses from all four tiles.
