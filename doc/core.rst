@@ -27,9 +27,11 @@ Pipeline
    * - Execute
      - ALU, branch compare and redirect, CSR access, vset instructions, traps and interrupts,
        first multiplier stage, divider, data request from the decode flops, WFI wait, vector
-       credits and ordering holds
+       credits and ordering holds, byte range and fast check of a vector access, stride
+       product of a strided one
    * - Memory
-     - Second multiplier stage, local load response
+     - Second multiplier stage, local load response, byte range and fast check of a strided
+       vector access
    * - Writeback
      - Register write, vector dispatch, trace
 
@@ -42,6 +44,8 @@ File layout:
      - Contents
    * - ``tri_core``
      - Decode stage, pipeline registers, execute control, trace wires
+   * - ``tri_core_hazard``
+     - Operand bypass, load scoreboard, interlocks and the busy rd of a vector scalar result
    * - ``tri_core_fetch``
      - Line buffer, alignment buffer, BHT, BTB, line requests
    * - ``tri_core_rvc``
@@ -66,6 +70,8 @@ File layout:
      - vtype, vl, vstart, vxrm, vxsat, the vector CSRs and the vset instructions
    * - ``tri_core_vmem``
      - Pending vector memory instructions, their byte ranges, reports and faults
+   * - ``tri_core_vcheck``
+     - Fast check of a vector access range against the window and the PMP entries
    * - ``tri_pmp``
      - PMP check of one word (three copies: fetch low half, fetch high half, data)
 
@@ -113,10 +119,18 @@ does not trap. The core writes the returned data to rd as usual, sets mip bit 16
 error in one cycle, lane 0 is reported first and lane 1 in the next cycle.
 
 The vector load-store unit reports its own error responses on ``m_vec_buserr_valid``. The core
-sets mip bit 16 for them as well and passes the report on to ``buserr_valid`` and
-``buserr_addr`` in the same cycle. When the scalar side reports an error in that cycle, the
-scalar address is passed on and the vector report is dropped, so the bus error address shows
-only one of the two. mip bit 16 is set either way.
+sets mip bit 16 for them in that cycle as well and passes the address on to ``buserr_addr``,
+one report per cycle:
+
+- A vector report in a cycle without a scalar report is passed on in the same cycle.
+- A vector report that meets a scalar one (lane 0, or lane 1 a cycle later) waits in a
+  one-entry register and is passed on in the first cycle without a scalar report, so the
+  scalar address is recorded first and the vector address after it.
+- A vector report that arrives while an older one still waits replaces it. The older address
+  is then never recorded, though mip bit 16 was set for it.
+
+A vector error is never delayed by more than two cycles, because the scalar side reports at
+most two in a row.
 
 Load-to-use, counted from the load's execute cycle t to the dependent's execute cycle, is 2
 for a response in t+1, because the response lane is bypassed into the decode operand flops
@@ -126,7 +140,7 @@ loaded value as a load or store base waits one more cycle, for the register writ
 Scoreboard
 ~~~~~~~~~~
 
-Decode stalls an instruction that reads or writes the rd of a load, AMO, LR or SC in
+The bypass network, the scoreboard and the interlocks are in ``tri_core_hazard``. Decode stalls an instruction that reads or writes the rd of a load, AMO, LR or SC in
 execute or pending in a slot (RAW and WAW). A read waits only until the response lane is
 valid, because the lane is bypassed. Two pending accesses never have the same nonzero rd.
 
@@ -356,7 +370,8 @@ Dispatch
 The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset. A vector instruction takes a
 credit as it leaves execute and waits in execute while none is left. It reaches writeback two
 cycles later and is presented on ``m_vec_req_*`` for that one cycle with rs1, rs2 and the
-vtype, vl, vstart and vxrm it saw in execute. Each ``m_vec_credit`` pulse returns a credit.
+vtype, vl, vstart and vxrm it saw in execute. A vector load or store also carries the result
+of its fast check on ``m_vec_req_checked``. Each ``m_vec_credit`` pulse returns a credit.
 
 vmv.x.s, vcpop.m and vfirst.m retire without writing rd. Their rd stays busy in the scoreboard
 until ``m_vec_rsp_valid``, when the register file takes ``m_vec_rsp_data``. One of them is
@@ -404,7 +419,9 @@ taken, and no new probe is raised before it arrives.
    * - Instruction in execute
      - Waits (and presents no request) until
    * - Any instruction
-     - Every older vector memory instruction is reported clean or faulting
+     - Every older vector memory instruction that did not pass the fast check, and every
+       older fault-only-first load, is reported clean or faulting (a fault-only-first load:
+       done)
    * - Load
      - No older vector store overlapping its word is pending
    * - Store, AMO, LR, SC
@@ -429,9 +446,51 @@ instruction, mcause is 5 or 7 (``m_vec_done_store``), or 4 or 6 with
 trace shows it followed by the trap record with its pc.
 
 ``pmp_cfg`` and ``pmp_addr`` are the PMP registers as the CSR file holds them, and
-``pmp_machine`` is the privilege of data accesses after MPRV and MPP. The unit checks every access
-against the live values. A vector access is always checked with the values of its own program
-point, because a younger CSR write cannot leave execute while an older access is unchecked.
+``pmp_machine`` is the privilege of data accesses after MPRV and MPP. The unit checks the
+elements of every access that did not pass the fast check against the live values. Such an
+access is checked with the values of its own program point too, because a younger CSR write
+cannot leave execute while an older access is unchecked.
+
+Fast check
+~~~~~~~~~~
+
+``tri_core_vcheck`` checks the byte range of a unit-stride, strided, segment, whole-register or
+mask access as a whole, so that most accesses need no element checks and never hold the
+younger instructions. An access passes when all of these hold:
+
+- The range does not wrap past the top of the address space.
+- rs1, and for a strided access rs2, is a multiple of the EEW in bytes, so every element and
+  segment field is aligned.
+- The first and the last byte lie in the scratchpad part of the window (offsets 0 to
+  0x7_FFFF).
+- The PMP term holds: ``ENABLE_PMP`` is 0, or data accesses run at M privilege (after MPRV)
+  and no locked entry overlaps the range, or the lowest-numbered entry that overlaps the range
+  contains all of it and grants the access (R for a load, W for a store, everything for an
+  unlocked entry at M privilege).
+
+An access with an empty range (vl 0, except for whole-register accesses) passes, and an
+indexed access never passes. The range of a unit-stride, segment, whole-register or mask access
+is formed and checked in execute, and the result is written into the access's ordering entry
+as it leaves execute, so the instruction behind it is not held at all. A strided access forms
+its stride product in execute and its range and check in memory, so the instruction behind it
+waits exactly one cycle in execute. Either way the result travels with the instruction and
+reaches tri_vlsu on ``m_vec_req_checked``, which then sends no element checks for it.
+
+An access that passes counts as clean from then on. Accesses that fail, indexed accesses and
+fault-only-first loads hold the younger instructions until tri_vlsu reports them, as below.
+A data error on any vector access raises mip bit 16 and leaves vstart alone.
+
+The check reads the PMP registers and the privilege after MPRV in the cycle in which it runs.
+A CSR write before the access flushes the younger instructions, so the access reaches execute
+after the write is performed. A younger CSR write cannot leave execute before the check has
+finished, because the check of a strided access holds the next instruction for its cycle.
+Each access is therefore checked with the values of its own program point.
+
+vl is an operand of the range like a register. The size is computed in decode from vl, and a
+vector instruction in decode waits one cycle behind a vset in execute, so an access right
+behind a vsetvli uses the new vl. A vector load or store also waits in decode while an older
+fault-only-first load is pending, because that load can still shorten vl. vtype does not
+enter the range, since the EEW comes from the encoding.
 
 Vector ports
 ------------
@@ -463,6 +522,10 @@ Vector ports
      - out
      - 2
      - Rounding mode when the instruction left execute
+   * - m_vec_req_checked
+     - out
+     - 1
+     - A vector load or store passed the fast check. 0 for every other instruction
    * - m_vec_credit
      - in
      - 1
@@ -483,7 +546,7 @@ Vector ports
      - in
      - 1
      - The oldest vector memory instruction not yet reported clean passed its checks and will
-       not fault
+       not fault. Sent for accesses that passed the fast check as well
    * - m_vec_done_valid
      - in
      - 1
@@ -527,7 +590,7 @@ Vector ports
      - in
      - 1, 32
      - A vector response came back with err set. Raises mip bit 16 and is passed on to
-       ``buserr_*`` when the scalar side reports nothing in that cycle
+       ``buserr_*`` in the first cycle in which the scalar side reports nothing
    * - pmp_cfg, pmp_addr, pmp_machine
      - out
      - 64, 256, 1

@@ -209,7 +209,7 @@ tri_ctrl (0x8_0000)
      - BUSERR_ADDR
      - RO
      - 0
-     - Window offset of the last error response to a hart
+     - Window offset of the last error response recorded for a hart (see below)
    * - 0x024
      - BUSERR_HART
      - RO
@@ -264,6 +264,20 @@ at the end of cycle t+1. A software write to ECC_CE_COUNT, ECC_UE_COUNT or a PER
 over an increment in the same cycle, and an error reported in the cycle of a clearing write to
 ERR_STATUS leaves its bit set. When several harts report a bus error in one cycle, the lowest
 hart is recorded. ERR_IRQ_EN implements bits [2:0].
+
+A hart reports at most one error address per cycle, in this order: the scalar error of response
+lane 0, that of lane 1 in the next cycle, and then a vector error. A vector error that arrives in
+the same cycle as a scalar one is therefore recorded one or two cycles after it, and when no
+other hart reports in between, BUSERR_ADDR keeps the vector address and BUSERR_HART that hart.
+The scalar address was recorded first and is overwritten. A hart whose vector error is waiting
+and gets a newer one records only the newer address. The hart's mip bit 16 is set for every
+error in the cycle it arrives.
+
+An error response to a scratchpad access comes from an uncorrectable word, which stays
+uncorrectable until it is written again and returns an error on every read. Software that
+needs the overwritten address reads ECC_UE_COUNT, and when it has grown by more than one since
+the handler last ran, reads again the scratchpad words the interrupted code had loaded, one at
+a time, and checks BUSERR_ADDR after each read.
 
 tri_sync (0x8_1000)
 ~~~~~~~~~~~~~~~~~~~
@@ -621,15 +635,18 @@ of the instruction is granted, in element order:
 
 On a fault at element i the elements before i are performed, vstart becomes i, mtval holds
 the element's byte address and mepc the vector instruction, and no younger instruction has
-executed. A fault-only-first load that faults at an element i above 0 sets vl to i instead
+executed. Most accesses are known to be free of faults before they start, because the core
+checks their whole byte range at once (``core.rst``). Such an access never delays a younger
+instruction, and the trap rules above are unchanged by it, since it cannot fault. A fault-only-first load that faults at an element i above 0 sets vl to i instead
 and takes no trap. Masked-off and tail elements are not accessed and never fault. An
 instruction started with vstart above 0 begins at element vstart.
 
 Elements of one instruction are performed in element order to any one word, and a segment's
 fields in field order. Between different words the order is free, for ordered indexed
-accesses too, because the scratchpad has no side effects. A vector load that gets an error
-response writes an undefined value into that element and raises the hart's bus-error local
-interrupt (mip bit 16) with the address recorded, as for a scalar load.
+accesses too, because the scratchpad has no side effects. A vector load or store that gets an
+error response raises the hart's bus-error local interrupt (mip bit 16) with the address
+recorded, as for a scalar load, and takes no trap: vstart is left unchanged and the younger
+instructions may already have executed. A load writes an undefined value into that element.
 
 Latency bound
 ~~~~~~~~~~~~~

@@ -234,6 +234,10 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - in
      - 2
      - Rounding mode at dispatch
+   * - s_vec_req_checked
+     - in
+     - 1
+     - A vector load or store passed the core's fast check (``core.rst``)
    * - s_vec_credit
      - out
      - 1
@@ -265,6 +269,10 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - out
      - 8, 8
      - vl and vstart, at most 128
+   * - m_vlsu_req_checked
+     - out
+     - 1
+     - The core's fast-check result for the instruction, for tri_vlsu's ``s_req_checked``
    * - s_vlsu_rd_valid / grant
      - in / out
      - 1

@@ -159,8 +159,13 @@ The permutation unit runs one instruction at a time. It reads registers through 
 port and writes through its own write port with byte enables, and each access asks the
 scoreboard for a grant as the load-store port does. It writes every destination register
 exactly once, in order, so each write releases that register's write reservation and a
-consumer chains from it. Its read reservations are released when it signals done, because an
-old destination read can follow a source read of the same register. Its scalar results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
+consumer chains from it. With each read it tells the scoreboard whether it will read that
+register again later in the instruction (as v0, a source, an index or the old destination), and
+its last read of a register releases that register's read reservation. vrgather and
+vrgatherei16 are the exception, because any destination element can read any source element:
+their reads of the vs2 group release nothing, so the group stays reserved until done, which
+follows the last destination write. Their index group and v0 are released as read. Its scalar
+results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
 
 Scoreboard
 ----------
@@ -180,7 +185,9 @@ A unit working for entry n may
 
 A unit never checks its own entry, so an instruction may read and write the same register.
 The ALU and the multiply-divide sequencer clear a read bit when a step reads a register for the
-last time and a write bit when the last write to a register lands. Two exceptions keep read
+last time and a write bit when the last write to a register lands. The permutation unit clears a
+read bit with its last read of the register, except for the data source group of vrgather and
+vrgatherei16, and a write bit with each write. Two exceptions keep read
 bits until done. A masked instruction whose source group contains v0 still needs v0 for the
 mask of its later steps, so v0 stays reserved. When the vs2 and vs1 groups overlap (a wide vs2
 group holding the narrow vs1 group, for example), the two operands reach a shared register at
@@ -260,7 +267,8 @@ Load-store port
 ---------------
 
 A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue
-and no other load-store instruction is in progress. tri_vlsu reads store data, indices and v0
+and no other load-store instruction is in progress. The queue entry keeps the core's fast-check
+result from ``s_vec_req_checked`` and offers it on ``m_vlsu_req_checked``. tri_vlsu reads store data, indices and v0
 through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, each
 access granted by the scoreboard for the entry of that instruction. A write lands at the end of
 its grant cycle, so a younger reader of that register chains from the next cycle once the write

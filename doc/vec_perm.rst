@@ -59,6 +59,11 @@ Ports
      - out / in
      - 1, 5, 128
      - Register read. The data is taken in the cycle of the grant
+   * - m_rd_last
+     - out
+     - 1
+     - With m_rd_valid: the instruction will not read m_rd_reg again and does not need it
+       kept, so the grant releases its read reservation
    * - m_wr_valid / s_wr_grant, m_wr_reg, m_wr_data, m_wr_be
      - out / in
      - 1, 5, 128, 16
@@ -105,6 +110,14 @@ The reads come in a fixed order before any computation starts.
    * - 4
      - vd (one register)
      - Mask logical, vmsbf, vmsif, vmsof, which merge bits into the old value
+
+A read carries ``m_rd_last`` when no later read of the instruction names the same register.
+The unit works this out from the read order above: a read in one phase is the last unless the
+register also lies in a group read in a later phase (the index group of vrgather.vv counts as
+read after vs2). Reads of the vs2 group of vrgather and vrgatherei16 never carry it, so that
+group stays reserved until ``m_done``, which follows the last destination write. Every other
+source register is released by its last read, so a long slide or reduction does not hold a
+younger writer of its sources until it finishes.
 
 The index group of vrgather.vv and vrgatherei16.vv is not buffered whole. The engine reads
 index register k while it runs, when it first needs the indices of that register, so these
