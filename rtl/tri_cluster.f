@@ -52,6 +52,9 @@ rtl/core/tri_core_rvc.v
 rtl/core/tri_core_vcfg.v
 rtl/core/tri_core_vdec.v
 rtl/core/tri_core_vmem.v
+rtl/core/tri_core_vcheck.v
+rtl/core/tri_core_hazard.v
+rtl/core/tri_core_vdisp.v
 rtl/core/tri_pmp.v
 rtl/vec/tri_vec_mul.v
 rtl/vec/tri_vec_div.v

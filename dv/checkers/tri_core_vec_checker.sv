@@ -5,6 +5,7 @@ module tri_core_vec_checker #(
     input logic        clk,
     input logic        rst_n,
     input logic        m_vec_req_valid,
+    input logic        m_vec_req_checked,
     input logic [31:0] m_vec_req_instr,
     input logic [31:0] m_vec_req_vl,
     input logic [31:0] m_vec_req_vstart,
@@ -20,6 +21,8 @@ module tri_core_vec_checker #(
     input logic        m_vec_probe_done,
     input logic        m_data_req_valid,
     input logic        e_fire,
+    input logic        e_is_vmem,
+    input logic        stride_check_valid,
     input logic        vmem_unclean,
     input logic        vmem_empty
 );
@@ -85,6 +88,33 @@ module tri_core_vec_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_done_valid && m_vec_done_trim |-> !m_vec_done_fault);
 
+  // FAST CHECK
+  // The checker is shared between execute and the strided range, which never meet. An access
+  // that passed can neither fault nor trim, and only unit-stride, strided and segment forms
+  // pass.
+  logic checked_fifo[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_fifo.delete();
+    end else begin
+      if (m_vec_done_valid && checked_fifo.size() != 0) begin
+        assert (!(checked_fifo[0] && (m_vec_done_fault || m_vec_done_trim)))
+        else $error("tri_core: a vector access that passed the fast check faulted or trimmed");
+        void'(checked_fifo.pop_front());
+      end
+      if (m_vec_req_valid && memory_access(m_vec_req_instr)) begin
+        checked_fifo.push_back(m_vec_req_checked);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_fire && e_is_vmem |-> !stride_check_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_req_checked |-> m_vec_req_valid && memory_access(m_vec_req_instr) &&
+                                         m_vec_req_instr[26] == 1'b0);
+
   // OVERLAP PROBE
   // A question stays unchanged until its answer, and answers come only to a question.
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,6 +130,7 @@ bind tri_core tri_core_vec_checker #(
     .clk              (clk),
     .rst_n            (rst_n),
     .m_vec_req_valid  (m_vec_req_valid),
+    .m_vec_req_checked(m_vec_req_checked),
     .m_vec_req_instr  (m_vec_req_instr),
     .m_vec_req_vl     (m_vec_req_vl),
     .m_vec_req_vstart (m_vec_req_vstart),
@@ -115,6 +146,8 @@ bind tri_core tri_core_vec_checker #(
     .m_vec_probe_done (m_vec_probe_done),
     .m_data_req_valid (m_data_req_valid),
     .e_fire           (e_fire),
+    .e_is_vmem        (e_is_vmem),
+    .stride_check_valid(stride_check_valid),
     .vmem_unclean     (vmem_unclean),
     .vmem_empty       (vmem_empty)
 );

@@ -10,5 +10,8 @@ rtl/core/tri_core_csr.v
 rtl/core/tri_core_vcfg.v
 rtl/core/tri_core_vdec.v
 rtl/core/tri_core_vmem.v
+rtl/core/tri_core_vcheck.v
+rtl/core/tri_core_hazard.v
+rtl/core/tri_core_vdisp.v
 rtl/core/tri_pmp.v
 rtl/core/tri_core.v

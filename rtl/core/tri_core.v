@@ -8,90 +8,91 @@ module tri_core #(
     parameter                ENABLE_VECTOR = 1,
     parameter                ENABLE_VLSU   = 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
+    input  wire                    clk,
+    input  wire                    rst_n,
     // start
-    input  wire [           31:0] boot_addr,
-    input  wire                   fetch_enable,
+    input  wire [            31:0] boot_addr,
+    input  wire                    fetch_enable,
     // instruction fetch
-    output wire                   m_fetch_req_valid,
-    input  wire                   m_fetch_req_ready,
-    output wire [           31:0] m_fetch_req_addr,
-    input  wire                   m_fetch_rsp_valid,
-    input  wire [`TRI_LINE_W-1:0] m_fetch_rsp_data,
-    input  wire                   m_fetch_rsp_err,
-    output wire                   fence_i,
+    output wire                    m_fetch_req_valid,
+    input  wire                    m_fetch_req_ready,
+    output wire [            31:0] m_fetch_req_addr,
+    input  wire                    m_fetch_rsp_valid,
+    input  wire [ `TRI_LINE_W-1:0] m_fetch_rsp_data,
+    input  wire                    m_fetch_rsp_err,
+    output wire                    fence_i,
     // data
-    output wire                   m_data_req_valid,
-    input  wire                   m_data_req_ready,
-    output wire [           31:0] m_data_req_addr,
-    output wire [  `TRI_OP_W-1:0] m_data_req_op,
-    output wire [            3:0] m_data_req_be,
-    output wire [           31:0] m_data_req_wdata,
-    output wire                   m_data_req_tag,
-    output wire [  `TRI_DEST_W-1:0] m_data_req_dest,
-    output wire [ `TRI_INDEX_W-1:0] m_data_req_index,
+    output wire                    m_data_req_valid,
+    input  wire                    m_data_req_ready,
+    output wire [            31:0] m_data_req_addr,
+    output wire [   `TRI_OP_W-1:0] m_data_req_op,
+    output wire [             3:0] m_data_req_be,
+    output wire [            31:0] m_data_req_wdata,
+    output wire                    m_data_req_tag,
+    output wire [ `TRI_DEST_W-1:0] m_data_req_dest,
+    output wire [`TRI_INDEX_W-1:0] m_data_req_index,
     // decode-stage mapping
-    output wire [           31:0] m_map_addr,
-    input  wire [  `TRI_DEST_W-1:0] m_map_dest,
-    input  wire [ `TRI_INDEX_W-1:0] m_map_index,
-    input  wire [            1:0] m_data_rsp_valid,
-    input  wire [           63:0] m_data_rsp_data,
-    input  wire [            1:0] m_data_rsp_err,
+    output wire [            31:0] m_map_addr,
+    input  wire [ `TRI_DEST_W-1:0] m_map_dest,
+    input  wire [`TRI_INDEX_W-1:0] m_map_index,
+    input  wire [             1:0] m_data_rsp_valid,
+    input  wire [            63:0] m_data_rsp_data,
+    input  wire [             1:0] m_data_rsp_err,
     // interrupts and events
-    input  wire                   irq_software,
-    input  wire                   irq_timer,
-    input  wire                   irq_external,
-    input  wire                   irq_dma,
-    input  wire                   event_pulse,
-    input  wire [           63:0] mtime,
+    input  wire                    irq_software,
+    input  wire                    irq_timer,
+    input  wire                    irq_external,
+    input  wire                    irq_dma,
+    input  wire                    event_pulse,
+    input  wire [            63:0] mtime,
     // status
-    output wire [`TRI_PERF_W-1:0] perf_event,
-    output wire                   buserr_valid,
-    output wire [           31:0] buserr_addr,
+    output wire [ `TRI_PERF_W-1:0] perf_event,
+    output wire                    buserr_valid,
+    output wire [            31:0] buserr_addr,
     // vector dispatch at writeback
-    output wire                   m_vec_req_valid,
-    output wire [           31:0] m_vec_req_instr,
-    output wire [           31:0] m_vec_req_rs1,
-    output wire [           31:0] m_vec_req_rs2,
-    output wire [           31:0] m_vec_req_vtype,
-    output wire [           31:0] m_vec_req_vl,
-    output wire [           31:0] m_vec_req_vstart,
-    output wire [            1:0] m_vec_req_vxrm,
-    input  wire                   m_vec_credit,
+    output wire                    m_vec_req_valid,
+    output wire [            31:0] m_vec_req_instr,
+    output wire [            31:0] m_vec_req_rs1,
+    output wire [            31:0] m_vec_req_rs2,
+    output wire [            31:0] m_vec_req_vtype,
+    output wire [            31:0] m_vec_req_vl,
+    output wire [            31:0] m_vec_req_vstart,
+    output wire [             1:0] m_vec_req_vxrm,
+    output wire                    m_vec_req_checked,
+    input  wire                    m_vec_credit,
     // vector scalar result, saturation and idle
-    input  wire                   m_vec_rsp_valid,
-    input  wire [           31:0] m_vec_rsp_data,
-    input  wire                   m_vec_sat,
-    input  wire                   m_vec_idle,
+    input  wire                    m_vec_rsp_valid,
+    input  wire [            31:0] m_vec_rsp_data,
+    input  wire                    m_vec_sat,
+    input  wire                    m_vec_idle,
     // vector memory instruction checked and completed
-    input  wire                   m_vec_clean_valid,
-    input  wire                   m_vec_done_valid,
-    input  wire                   m_vec_done_fault,
-    input  wire                   m_vec_done_store,
-    input  wire [           31:0] m_vec_done_vstart,
-    input  wire [           31:0] m_vec_done_tval,
-    input  wire                   m_vec_done_trim,
-    input  wire                   m_vec_done_misaligned,
+    input  wire                    m_vec_clean_valid,
+    input  wire                    m_vec_done_valid,
+    input  wire                    m_vec_done_fault,
+    input  wire                    m_vec_done_store,
+    input  wire [            31:0] m_vec_done_vstart,
+    input  wire [            31:0] m_vec_done_tval,
+    input  wire                    m_vec_done_trim,
+    input  wire                    m_vec_done_misaligned,
     // vector memory byte range
-    input  wire                   m_vec_range_valid,
-    input  wire                   m_vec_range_store,
-    input  wire                   m_vec_range_indexed,
-    input  wire [           31:0] m_vec_range_first,
-    input  wire [           31:0] m_vec_range_last,
+    input  wire                    m_vec_range_valid,
+    input  wire                    m_vec_range_store,
+    input  wire                    m_vec_range_indexed,
+    input  wire [            31:0] m_vec_range_first,
+    input  wire [            31:0] m_vec_range_last,
     // overlap probe of indexed vector accesses
-    output wire                   m_vec_probe_valid,
-    output wire [           29:0] m_vec_probe_word,
-    output wire                   m_vec_probe_store,
-    input  wire                   m_vec_probe_done,
-    input  wire                   m_vec_probe_hit,
+    output wire                    m_vec_probe_valid,
+    output wire [            29:0] m_vec_probe_word,
+    output wire                    m_vec_probe_store,
+    input  wire                    m_vec_probe_done,
+    input  wire                    m_vec_probe_hit,
     // vector bus error
-    input  wire                   m_vec_buserr_valid,
-    input  wire [           31:0] m_vec_buserr_addr,
+    input  wire                    m_vec_buserr_valid,
+    input  wire [            31:0] m_vec_buserr_addr,
     // permission state for the vector load-store unit
-    output wire [           63:0] pmp_cfg,
-    output wire [          255:0] pmp_addr,
-    output wire                   pmp_machine
+    output wire [            63:0] pmp_cfg,
+    output wire [           255:0] pmp_addr,
+    output wire                    pmp_machine
 );
 
   // OPERAND SELECTS
@@ -254,11 +255,11 @@ module tri_core #(
       .is_fence_i  (dec_is_fence_i)
   );
 
-  wire [ 4:0] d_rs1 = fd_instr[19:15];
-  wire [ 4:0] d_rs2 = fd_instr[24:20];
-  wire [ 4:0] d_rd = fd_instr[11:7];
-  wire        d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
-  wire        d_uses_agu = d_is_mem || dec_is_jalr;
+  wire [4:0] d_rs1 = fd_instr[19:15];
+  wire [4:0] d_rs2 = fd_instr[24:20];
+  wire [4:0] d_rd = fd_instr[11:7];
+  wire       d_is_mem = dec_is_load || dec_is_store || dec_is_amo;
+  wire       d_uses_agu = d_is_mem || dec_is_jalr;
 
   // VECTOR DECODE
   wire       vs_off;
@@ -360,14 +361,12 @@ module tri_core #(
       .vector_data(vector_data)
   );
 
-  // BYPASS SOURCES
-  // Execute results are bypassed into the decode operand flops. The load and store address
-  // adder takes only flop-based sources, so a base register written by the instruction in
-  // execute costs one interlock cycle.
+  // HAZARDS AND BYPASS
   reg         e_rd_we;
   reg  [ 4:0] e_rd;
   reg         e_late;
   reg         e_is_mul;
+  reg         e_vmem_first;
   wire [31:0] e_result;
   reg         m_valid;
   reg         m_rd_we;
@@ -376,62 +375,72 @@ module tri_core #(
   reg  [31:0] m_result;
   wire [31:0] mul_result;
   wire [31:0] m_value = m_is_mul ? mul_result : m_result;
-
-  wire        e_bypass = e_valid && e_rd_we && !e_late && !e_is_mul;
   wire        w_bypass = w_valid && w_rd_we && !w_trap;
-  wire        m_bypass = m_valid && m_rd_we;
 
-  function automatic [31:0] bypass_full(input [4:0] r, input [31:0] rf_value);
-    begin
-      if (e_bypass && e_rd == r) begin
-        bypass_full = e_result;
-      end else if (m_bypass && m_rd == r) begin
-        bypass_full = m_value;
-      end else if (late_we[0] && late_rd[4:0] == r) begin
-        bypass_full = late_data[31:0];
-      end else if (late_we[1] && late_rd[9:5] == r) begin
-        bypass_full = late_data[63:32];
-      end else if (w_bypass && w_rd == r) begin
-        bypass_full = w_value;
-      end else begin
-        bypass_full = rf_value;
-      end
-    end
-  endfunction
+  wire [ 1:0] pending_valid;
+  wire [ 9:0] pending_rd;
+  wire [ 1:0] slot_busy;
+  wire [31:0] d_rs1_value;
+  wire [31:0] d_rs2_value;
+  wire [31:0] d_base;
+  wire        d_hazard;
+  wire        e_fire;
+  wire        vmem_range_pending;
+  wire        vmem_first_pending;
 
-  wire [31:0] d_rs1_value = bypass_full(d_rs1, rf_rs1_data);
-  wire [31:0] d_rs2_value = bypass_full(d_rs2, rf_rs2_data);
-  wire [31:0] d_base = (m_bypass && !m_is_mul && m_rd == d_rs1) ? m_result :
-                       (w_bypass && w_rd == d_rs1) ? w_value : rf_rs1_data;
+  tri_core_hazard u_hazard (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fd_fault          (fd_fault),
+      .d_rs1             (d_rs1),
+      .d_rs2             (d_rs2),
+      .d_rd              (d_rd),
+      .d_uses_rs1        (d_uses_rs1),
+      .d_uses_rs2        (d_uses_rs2),
+      .d_uses_agu        (d_uses_agu),
+      .d_writes_rd       (d_writes_rd),
+      .d_is_mem          (d_is_mem),
+      .d_vector          (vdec_vector),
+      .d_vmem            (vdec_memory),
+      .d_vec_scalar      (vdec_scalar_result),
+      .rf_rs1_data       (rf_rs1_data),
+      .rf_rs2_data       (rf_rs2_data),
+      .e_valid           (e_valid),
+      .e_rd_we           (e_rd_we),
+      .e_rd              (e_rd),
+      .e_late            (e_late),
+      .e_is_mul          (e_is_mul),
+      .e_result          (e_result),
+      .e_is_vset         (e_is_vset),
+      .e_is_vmem         (e_is_vmem),
+      .e_vmem_first      (e_vmem_first),
+      .e_vec_scalar      (e_vec_scalar),
+      .e_fire            (e_fire),
+      .m_valid           (m_valid),
+      .m_rd_we           (m_rd_we),
+      .m_rd              (m_rd),
+      .m_is_mul          (m_is_mul),
+      .m_result          (m_result),
+      .m_value           (m_value),
+      .w_bypass          (w_bypass),
+      .w_rd              (w_rd),
+      .w_value           (w_value),
+      .pending_valid     (pending_valid),
+      .pending_rd        (pending_rd),
+      .late_we           (late_we),
+      .late_rd           (late_rd),
+      .late_data         (late_data),
+      .vmem_range_pending(vmem_range_pending),
+      .vmem_first_pending(vmem_first_pending),
+      .vec_rsp_valid     (m_vec_rsp_valid),
+      .vec_result_we     (vector_we),
+      .vec_result_rd     (vector_rd),
+      .d_rs1_value       (d_rs1_value),
+      .d_rs2_value       (d_rs2_value),
+      .d_base            (d_base),
+      .d_hazard          (d_hazard)
+  );
 
-  // HAZARDS
-  wire [1:0] pending_valid;
-  wire [9:0] pending_rd;
-  wire [1:0] slot_busy;
-
-  wire pending0_rs1 = pending_valid[0] && pending_rd[4:0] == d_rs1;
-  wire pending1_rs1 = pending_valid[1] && pending_rd[9:5] == d_rs1;
-  wire pending0_rs2 = pending_valid[0] && pending_rd[4:0] == d_rs2;
-  wire pending1_rs2 = pending_valid[1] && pending_rd[9:5] == d_rs2;
-  wire pending0_rd = pending_valid[0] && pending_rd[4:0] == d_rd;
-  wire pending1_rd = pending_valid[1] && pending_rd[9:5] == d_rd;
-
-  wire e_slow = e_valid && e_rd_we && (e_late || e_is_mul);
-  wire        wait_rs1 = (e_slow && e_rd == d_rs1) || (pending0_rs1 && !late_we[0]) ||
-                         (pending1_rs1 && !late_we[1]);
-  wire        wait_rs2 = (e_slow && e_rd == d_rs2) || (pending0_rs2 && !late_we[0]) ||
-                         (pending1_rs2 && !late_we[1]);
-  wire        wait_base = (e_valid && e_rd_we && e_rd == d_rs1) ||
-                          (m_valid && m_rd_we && m_is_mul && m_rd == d_rs1) ||
-                          pending0_rs1 || pending1_rs1;
-  wire        wait_rd = d_writes_rd && (d_rd != 5'd0) &&
-                        ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
-                         (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
-
-  wire d_vec_wait;
-  wire        d_hazard = !fd_fault &&
-                         ((d_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
-                          (d_uses_rs2 && wait_rs2) || wait_rd || d_vec_wait);
   wire d_scoreboard_stall = fd_valid && d_hazard;
 
   // ADDRESSES AND TARGETS
@@ -568,7 +577,6 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // DECODE TO EXECUTE REGISTER
   // ---------------------------------------------------------------------------------------
-  wire e_fire;
   wire e_trap;
   wire d_go = fd_valid && !d_hazard && (!e_valid || e_fire) && !e_redirect;
 
@@ -693,7 +701,7 @@ module tri_core #(
 
   reg e_vmem_store;
   reg e_vmem_indexed;
-  reg e_vmem_first;
+  reg [1:0] e_vmem_eew;
   reg e_vmem_known;
   reg e_vmem_empty;
   reg [12:0] e_vmem_span;
@@ -714,6 +722,7 @@ module tri_core #(
       e_vmem_store   <= vdec_mem_store;
       e_vmem_indexed <= vdec_mem_indexed;
       e_vmem_first   <= vdec_mem_first;
+      e_vmem_eew     <= d_vmem_eew;
       e_vmem_known   <= !vdec_mem_indexed && !vdec_mem_strided;
       e_vmem_empty   <= (d_vmem_bytes == 13'd0);
       e_vmem_span    <= d_vmem_bytes - 13'd1;
@@ -848,7 +857,7 @@ module tri_core #(
   wire [31:0] vmem_fault_tval;
   wire vs_dirty;
 
-  wire [ 4:0] e_trap_code = vmem_fault ? vmem_fault_code : e_interrupt ? irq_code : e_exc_code;
+  wire [4:0] e_trap_code = vmem_fault ? vmem_fault_code : e_interrupt ? irq_code : e_exc_code;
   wire [31:0] e_trap_pc = vmem_fault ? vmem_fault_pc : e_pc;
   wire [31:0] e_trap_tval = vmem_fault ? vmem_fault_tval : e_interrupt ? 32'd0 : e_exc_tval;
 
@@ -941,10 +950,28 @@ module tri_core #(
   );
 
   // BUS ERROR REPORT
-  // A vector error in the cycle of a scalar one sets mip but is not passed on, because the
-  // report carries a single address.
-  assign buserr_valid = lsu_buserr_valid || vec_buserr_valid;
-  assign buserr_addr  = lsu_buserr_valid ? lsu_buserr_addr : m_vec_buserr_addr;
+  // One address is reported per cycle. A vector error that meets a scalar report waits in a
+  // register for the first free cycle, and a newer vector error replaces a waiting one.
+  reg        vec_buserr_wait_reg;
+  reg [31:0] vec_buserr_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vec_buserr_wait_reg <= 1'b0;
+      vec_buserr_addr_reg <= 32'd0;
+    end else begin
+      if (vec_buserr_valid && (lsu_buserr_valid || vec_buserr_wait_reg)) begin
+        vec_buserr_wait_reg <= 1'b1;
+        vec_buserr_addr_reg <= m_vec_buserr_addr;
+      end else if (!lsu_buserr_valid) begin
+        vec_buserr_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign buserr_valid = lsu_buserr_valid || vec_buserr_wait_reg || vec_buserr_valid;
+  assign buserr_addr  = lsu_buserr_valid ? lsu_buserr_addr :
+                        vec_buserr_wait_reg ? vec_buserr_addr_reg : m_vec_buserr_addr;
 
   // ---------------------------------------------------------------------------------------
   // MEMORY
@@ -1095,13 +1122,57 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // VECTOR MEMORY ORDERING
   // ---------------------------------------------------------------------------------------
-  wire        vmem_empty;
-  wire        vmem_full;
+  wire vmem_empty;
+  wire vmem_full;
   wire [32:0] e_vmem_last = {1'b0, e_rs1_value} + {20'd0, e_vmem_span};
-  wire        e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
+  wire e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
   wire [40:0] e_vmem_stride_span = $signed(e_rs2_value) * $signed({1'b0, e_vmem_count});
-  wire        vmem_range_pending;
-  wire [ 3:0] vmem_block;
+  wire [3:0] vmem_block;
+
+  // FAST CHECK
+  // Execute checks the range of every access but a strided one, whose range is formed in
+  // the next cycle from the stride product. The instruction behind a strided access waits in
+  // execute for that cycle, so the two never need the checker at once.
+  wire [1:0] e_vmem_size_mask = {e_vmem_eew[1], e_vmem_eew != 2'd0};
+  wire        e_vmem_aligned = ((e_rs1_value[1:0] & e_vmem_size_mask) == 2'b00) &&
+                               (!e_vmem_strided || ((e_rs2_value[1:0] & e_vmem_size_mask) == 2'b00));
+  wire stride_check_valid;
+  wire stride_check_fits;
+  wire [31:0] stride_check_first;
+  wire [31:0] stride_check_last;
+  wire vcheck_pass;
+  reg mv_store_reg;
+  reg mv_aligned_reg;
+
+  tri_core_vcheck #(
+      .WINDOW_BASE(WINDOW_BASE),
+      .ENABLE_PMP (ENABLE_PMP)
+  ) u_vcheck (
+      .pmp_cfg (pmp_cfg),
+      .pmp_addr(pmp_addr),
+      .machine (data_machine),
+      .store   (stride_check_valid ? mv_store_reg : e_vmem_store),
+      .empty   (!stride_check_valid && e_vmem_empty),
+      .wrap    (stride_check_valid ? !stride_check_fits : e_vmem_last[32]),
+      .aligned (stride_check_valid ? mv_aligned_reg : e_vmem_aligned),
+      .first   (stride_check_valid ? stride_check_first : e_rs1_value),
+      .last    (stride_check_valid ? stride_check_last : e_vmem_last[31:0]),
+      .pass    (vcheck_pass)
+  );
+
+  wire e_vmem_checked = vcheck_pass && !stride_check_valid && !e_vmem_indexed &&
+                        !(e_vmem_strided && !e_vmem_empty);
+
+  // The strided check in the next cycle needs the kind and the alignment of the access.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mv_store_reg   <= 1'b0;
+      mv_aligned_reg <= 1'b0;
+    end else begin
+      mv_store_reg   <= e_vmem_store;
+      mv_aligned_reg <= e_vmem_aligned;
+    end
+  end
 
   tri_core_vmem #(
       .ENABLE_VLSU(ENABLE_VLSU)
@@ -1113,12 +1184,18 @@ module tri_core #(
       .alloc_indexed      (e_vmem_indexed),
       .alloc_first_only   (e_vmem_first),
       .alloc_range_known  (e_vmem_range_known),
+      .alloc_clean        (e_vmem_checked),
       .alloc_first        (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
       .alloc_last         (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
       .alloc_pc           (e_pc),
       .alloc_strided      (e_vmem_strided && !e_vmem_empty),
       .alloc_stride_span  (e_vmem_stride_span),
       .alloc_element_bytes(e_vmem_element),
+      .stride_check_valid (stride_check_valid),
+      .stride_check_fits  (stride_check_fits),
+      .stride_check_first (stride_check_first),
+      .stride_check_last  (stride_check_last),
+      .stride_check_pass  (vcheck_pass),
       .check_word         (d_agu[31:2]),
       .match_any          (vmem_match_any),
       .match_store        (vmem_match_store),
@@ -1137,6 +1214,7 @@ module tri_core #(
       .empty              (vmem_empty),
       .full               (vmem_full),
       .range_pending      (vmem_range_pending),
+      .first_pending      (vmem_first_pending),
       .clean_valid        (m_vec_clean_valid),
       .range_valid        (m_vec_range_valid),
       .range_first        (m_vec_range_first),
@@ -1161,7 +1239,7 @@ module tri_core #(
   // behind stores), an AMO, LR or SC with rl while any is pending, and every instruction while
   // an older vector access is not yet checked. A probe miss removes reported indexed accesses
   // from the overlap.
-  assign vmem_hold = vmem_unclean || (|vmem_block) || (e_is_rl && !vmem_empty);
+  assign vmem_hold   = vmem_unclean || (|vmem_block) || (e_is_rl && !vmem_empty);
 
   assign pmp_machine = data_machine;
 
@@ -1172,155 +1250,54 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // VECTOR DISPATCH
   // ---------------------------------------------------------------------------------------
-  localparam [2:0] VEC_CREDITS = 3'd4;
+  wire credit_wait;
 
-  // CREDITS
-  // A credit is taken when the instruction leaves execute, so dispatch from writeback is
-  // never refused.
-  reg  [2:0] credit_reg;
-  reg        quiet_reg;
-  wire       take_credit = e_fire && (e_is_vector || e_is_vmem);
+  tri_core_vdisp u_vdisp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .e_fire           (e_fire),
+      .e_is_vector      (e_is_vector),
+      .e_is_vmem        (e_is_vmem),
+      .e_is_vset        (e_is_vset),
+      .e_vec_scalar     (e_vec_scalar),
+      .e_vec_sync       (e_vec_sync),
+      .e_checked        (e_vmem_checked),
+      .e_rs1_value      (e_rs1_value),
+      .e_rs2_value      (e_rs2_value),
+      .vtype            (vec_vtype),
+      .vl               (vec_vl),
+      .vstart           (vec_vstart),
+      .vxrm             (vec_vxrm),
+      .m_checked        (stride_check_valid && vcheck_pass),
+      .w_raw            (w_raw),
+      .vec_credit       (m_vec_credit),
+      .vec_idle         (m_vec_idle),
+      .credit_wait      (credit_wait),
+      .w_vector         (w_vector),
+      .w_vec_scalar     (w_vec_scalar),
+      .m_vec_req_valid  (m_vec_req_valid),
+      .m_vec_req_instr  (m_vec_req_instr),
+      .m_vec_req_rs1    (m_vec_req_rs1),
+      .m_vec_req_rs2    (m_vec_req_rs2),
+      .m_vec_req_vtype  (m_vec_req_vtype),
+      .m_vec_req_vl     (m_vec_req_vl),
+      .m_vec_req_vstart (m_vec_req_vstart),
+      .m_vec_req_vxrm   (m_vec_req_vxrm),
+      .m_vec_req_checked(m_vec_req_checked)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_reg <= VEC_CREDITS;
-    end else begin
-      credit_reg <= credit_reg - {2'd0, take_credit} + {2'd0, m_vec_credit};
-    end
-  end
-
-  // The idle flag is registered in the vector unit, so it must stay high for two cycles with
-  // every credit back before vxsat is read or written.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_reg <= 1'b0;
-    end else begin
-      quiet_reg <= m_vec_idle && (credit_reg == VEC_CREDITS);
-    end
-  end
-
-  wire vec_quiet = quiet_reg && m_vec_idle && (credit_reg == VEC_CREDITS);
-
-  assign wait_vector = wait_vmem || ((e_is_vector || e_is_vmem) && credit_reg == 3'd0) ||
-                       (e_vec_sync && !vec_quiet);
-
-  // SCALAR RESULT
-  // One vmv.x.s, vcpop.m or vfirst.m is outstanding at a time. Its rd is busy from decode
-  // until the result is written.
-  reg       scalar_busy_reg;
-  reg [4:0] scalar_rd_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scalar_busy_reg <= 1'b0;
-      scalar_rd_reg   <= 5'd0;
-    end else if (e_fire && e_vec_scalar) begin
-      scalar_busy_reg <= 1'b1;
-      scalar_rd_reg   <= e_rd;
-    end else if (m_vec_rsp_valid) begin
-      scalar_busy_reg <= 1'b0;
-    end
-  end
-
-  wire e_scalar_busy = e_valid && e_vec_scalar;
-
-  function automatic scalar_pending(input [4:0] r);
-    begin
-      scalar_pending = (r != 5'd0) && ((scalar_busy_reg && scalar_rd_reg == r) ||
-                                       (e_scalar_busy && e_rd == r));
-    end
-  endfunction
-
-  assign d_vec_wait = (d_uses_rs1 && scalar_pending(
-      d_rs1
-  )) || (d_uses_rs2 && scalar_pending(
-      d_rs2
-  )) || (d_writes_rd && scalar_pending(
-      d_rd
-  )) || (vdec_scalar_result && (scalar_busy_reg || e_scalar_busy)) ||
-      (vdec_vector && e_valid && e_is_vset) ||
-      (d_is_mem && ((e_valid && e_is_vmem) || vmem_range_pending));
-
-  assign vector_we = m_vec_rsp_valid && scalar_busy_reg && (scalar_rd_reg != 5'd0);
-  assign vector_rd = scalar_rd_reg;
+  assign wait_vector = wait_vmem || credit_wait;
   assign vector_data = m_vec_rsp_data;
 
-  // DISPATCH PAYLOAD
-  // vtype, vl, vstart and vxrm are taken as the instruction leaves execute, since a younger
-  // vset or CSR write may change them before it reaches writeback.
-  reg        mv_valid_reg;
-  reg        mv_vector_reg;
-  reg        mv_scalar_reg;
-  reg [31:0] mv_rs1_reg;
-  reg [31:0] mv_rs2_reg;
-  reg [ 8:0] mv_vtype_reg;
-  reg [ 7:0] mv_vl_reg;
-  reg [ 6:0] mv_vstart_reg;
-  reg [ 1:0] mv_vxrm_reg;
-  reg        wv_valid_reg;
-  reg        wv_vector_reg;
-  reg        wv_scalar_reg;
-  reg [31:0] wv_rs1_reg;
-  reg [31:0] wv_rs2_reg;
-  reg [ 8:0] wv_vtype_reg;
-  reg [ 7:0] wv_vl_reg;
-  reg [ 6:0] wv_vstart_reg;
-  reg [ 1:0] wv_vxrm_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mv_valid_reg  <= 1'b0;
-      mv_vector_reg <= 1'b0;
-      mv_scalar_reg <= 1'b0;
-      wv_valid_reg  <= 1'b0;
-      wv_vector_reg <= 1'b0;
-      wv_scalar_reg <= 1'b0;
-    end else begin
-      mv_valid_reg  <= e_fire && (e_is_vector || e_is_vmem);
-      mv_vector_reg <= e_fire && (e_is_vector || e_is_vmem || e_is_vset);
-      mv_scalar_reg <= e_fire && e_vec_scalar;
-      wv_valid_reg  <= mv_valid_reg;
-      wv_vector_reg <= mv_vector_reg;
-      wv_scalar_reg <= mv_scalar_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    mv_rs1_reg    <= e_rs1_value;
-    mv_rs2_reg    <= e_rs2_value;
-    mv_vtype_reg  <= {vec_vtype[31], vec_vtype[7:0]};
-    mv_vl_reg     <= vec_vl;
-    mv_vstart_reg <= vec_vstart;
-    mv_vxrm_reg   <= vec_vxrm;
-    wv_rs1_reg    <= mv_rs1_reg;
-    wv_rs2_reg    <= mv_rs2_reg;
-    wv_vtype_reg  <= mv_vtype_reg;
-    wv_vl_reg     <= mv_vl_reg;
-    wv_vstart_reg <= mv_vstart_reg;
-    wv_vxrm_reg   <= mv_vxrm_reg;
-  end
-
-  assign m_vec_req_valid  = wv_valid_reg;
-  assign m_vec_req_instr  = w_raw;
-  assign m_vec_req_rs1    = wv_rs1_reg;
-  assign m_vec_req_rs2    = wv_rs2_reg;
-  assign m_vec_req_vtype  = {wv_vtype_reg[8], 23'd0, wv_vtype_reg[7:0]};
-  assign m_vec_req_vl     = {24'd0, wv_vl_reg};
-  assign m_vec_req_vstart = {25'd0, wv_vstart_reg};
-  assign m_vec_req_vxrm   = wv_vxrm_reg;
-
-  assign w_vector         = wv_vector_reg;
-
   /* verilator lint_off UNUSEDSIGNAL */  // the core knows the kind of every pending access
-  wire unused_range_kind = ^{m_vec_range_store, m_vec_range_indexed, vec_vtype[30:8]};
+  wire        unused_range_kind = ^{m_vec_range_store, m_vec_range_indexed};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign w_vec_scalar = wv_scalar_reg;
 
   // TRACE OF THE SCALAR RESULT WRITE
   /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
-  reg        trace_vwb_valid;
-  reg [ 4:0] trace_vwb_rd;
-  reg [31:0] trace_vwb_data;
+  reg         trace_vwb_valid;
+  reg  [ 4:0] trace_vwb_rd;
+  reg  [31:0] trace_vwb_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

@@ -10,6 +10,7 @@ module tri_core_vmem #(
     input  wire        alloc_indexed,
     input  wire        alloc_first_only,
     input  wire        alloc_range_known,
+    input  wire        alloc_clean,
     input  wire [31:0] alloc_first,
     input  wire [31:0] alloc_last,
     input  wire [31:0] alloc_pc,
@@ -17,6 +18,12 @@ module tri_core_vmem #(
     input  wire        alloc_strided,
     input  wire [40:0] alloc_stride_span,
     input  wire [ 5:0] alloc_element_bytes,
+    // range of a strided access for the fast check, in the cycle after it is entered
+    output wire        stride_check_valid,
+    output wire        stride_check_fits,
+    output wire [31:0] stride_check_first,
+    output wire [31:0] stride_check_last,
+    input  wire        stride_check_pass,
     // overlap with the scalar access in decode
     input  wire [31:2] check_word,
     output wire [ 3:0] match_any,
@@ -39,6 +46,7 @@ module tri_core_vmem #(
     output wire        empty,
     output wire        full,
     output wire        range_pending,
+    output wire        first_pending,
     // reports from the vector load-store unit
     input  wire        clean_valid,
     input  wire        range_valid,
@@ -121,6 +129,11 @@ module tri_core_vmem #(
                                 {36'd0, stride_element_reg} - 42'd1;
       wire stride_fits = (stride_first[41:32] == 10'd0) && (stride_last[41:32] == 10'd0);
 
+      assign stride_check_valid = stride_valid_reg;
+      assign stride_check_fits  = stride_fits;
+      assign stride_check_first = stride_first[31:0];
+      assign stride_check_last  = stride_last[31:0];
+
       // ENTRIES
       // An entry whose range the core cannot compute covers every address until the unit
       // reports its range.
@@ -144,7 +157,7 @@ module tri_core_vmem #(
             if (alloc_valid && tail_reg == i[PTR_W-1:0]) begin
               valid_reg[i] <= 1'b1;
               store_reg[i] <= alloc_store;
-              clean_reg[i] <= 1'b0;
+              clean_reg[i] <= alloc_clean;
               known_reg[i] <= alloc_range_known;
               indexed_reg[i] <= alloc_indexed;
               first_only_reg[i] <= alloc_first_only;
@@ -156,6 +169,9 @@ module tri_core_vmem #(
                 valid_reg[i] <= 1'b0;
               end
               if (clean_valid && clean_ptr_reg == i[PTR_W-1:0]) begin
+                clean_reg[i] <= 1'b1;
+              end
+              if (stride_valid_reg && stride_index_reg == i[PTR_W-1:0] && stride_check_pass) begin
                 clean_reg[i] <= 1'b1;
               end
               if (stride_valid_reg && stride_index_reg == i[PTR_W-1:0]) begin
@@ -294,27 +310,33 @@ module tri_core_vmem #(
       assign empty         = (valid_reg == {DEPTH{1'b0}});
       assign full          = valid_reg[tail_reg];
       assign range_pending = stride_valid_reg;
+      assign first_pending = |(valid_reg & first_only_reg);
 
       /* verilator lint_off UNUSEDSIGNAL */  // the upper vstart bits are never set with VLEN 128
       wire unused_vstart = ^done_vstart[31:7];
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_none
-      assign match_any        = 4'd0;
-      assign match_store      = 4'd0;
-      assign unclean          = 1'b0;
-      assign empty            = 1'b1;
-      assign full             = 1'b0;
-      assign range_pending    = 1'b0;
-      assign fault_valid      = 1'b0;
-      assign fault_store      = 1'b0;
-      assign fault_misaligned = 1'b0;
-      assign exec_block       = 4'd0;
-      assign probe_valid      = 1'b0;
-      assign probe_word       = 30'd0;
-      assign probe_store      = 1'b0;
-      assign fault_pc         = 32'd0;
-      assign fault_tval       = 32'd0;
-      assign fault_vstart     = 7'd0;
+      assign match_any          = 4'd0;
+      assign match_store        = 4'd0;
+      assign unclean            = 1'b0;
+      assign empty              = 1'b1;
+      assign full               = 1'b0;
+      assign range_pending      = 1'b0;
+      assign first_pending      = 1'b0;
+      assign stride_check_valid = 1'b0;
+      assign stride_check_fits  = 1'b0;
+      assign stride_check_first = 32'd0;
+      assign stride_check_last  = 32'd0;
+      assign fault_valid        = 1'b0;
+      assign fault_store        = 1'b0;
+      assign fault_misaligned   = 1'b0;
+      assign exec_block         = 4'd0;
+      assign probe_valid        = 1'b0;
+      assign probe_word         = 30'd0;
+      assign probe_store        = 1'b0;
+      assign fault_pc           = 32'd0;
+      assign fault_tval         = 32'd0;
+      assign fault_vstart       = 7'd0;
 
       /* verilator lint_off UNUSEDSIGNAL */  // nothing is pending without a load-store unit
       wire unused_inputs = ^{
@@ -325,6 +347,8 @@ module tri_core_vmem #(
         alloc_indexed,
         alloc_first_only,
         alloc_range_known,
+        alloc_clean,
+        stride_check_pass,
         alloc_first,
         alloc_last,
         alloc_pc,

@@ -122,6 +122,7 @@ module tri_tile #(
   wire [       CORES*32-1:0] vec_req_vl;
   wire [       CORES*32-1:0] vec_req_vstart;
   wire [        CORES*2-1:0] vec_req_vxrm;
+  wire [          CORES-1:0] vec_req_checked;
   wire [          CORES-1:0] vec_credit;
   wire [          CORES-1:0] vec_rsp_valid;
   wire [       CORES*32-1:0] vec_rsp_data;
@@ -213,6 +214,7 @@ module tri_tile #(
           .m_vec_req_vl       (vec_req_vl[c*32+:32]),
           .m_vec_req_vstart   (vec_req_vstart[c*32+:32]),
           .m_vec_req_vxrm     (vec_req_vxrm[c*2+:2]),
+          .m_vec_req_checked  (vec_req_checked[c]),
           .m_vec_credit       (vec_credit[c]),
           .m_vec_rsp_valid    (vec_rsp_valid[c]),
           .m_vec_rsp_data     (vec_rsp_data[c*32+:32]),
@@ -253,6 +255,10 @@ module tri_tile #(
         wire [ 31:0] unit_req_vtype;
         wire [  7:0] unit_req_vl;
         wire [  7:0] unit_req_vstart;
+        wire         unit_req_checked;
+        wire [  1:0] unit_rd_slot;
+        wire [  1:0] unit_wr_slot;
+        wire [  1:0] unit_done_slot;
         wire         unit_rd_valid;
         wire         unit_rd_grant;
         wire [  4:0] unit_rd_reg;
@@ -277,6 +283,7 @@ module tri_tile #(
             .s_vec_req_vl     (vec_req_vl[c*32+:32]),
             .s_vec_req_vstart (vec_req_vstart[c*32+:32]),
             .s_vec_req_vxrm   (vec_req_vxrm[c*2+:2]),
+            .s_vec_req_checked(vec_req_checked[c]),
             .s_vec_credit     (vec_credit[c]),
             .s_vec_rsp_valid  (vec_rsp_valid[c]),
             .s_vec_rsp_data   (vec_rsp_data[c*32+:32]),
@@ -290,6 +297,10 @@ module tri_tile #(
             .m_vlsu_req_vtype (unit_req_vtype),
             .m_vlsu_req_vl    (unit_req_vl),
             .m_vlsu_req_vstart(unit_req_vstart),
+            .m_vlsu_req_checked(unit_req_checked),
+            .s_vlsu_rd_slot   (unit_rd_slot),
+            .s_vlsu_wr_slot   (unit_wr_slot),
+            .s_vlsu_done_slot (unit_done_slot),
             .s_vlsu_rd_valid  (unit_rd_valid),
             .s_vlsu_rd_grant  (unit_rd_grant),
             .s_vlsu_rd_reg    (unit_rd_reg),
@@ -303,6 +314,26 @@ module tri_tile #(
             .s_vlsu_wr_last   (unit_wr_last),
             .s_vlsu_done      (unit_done)
         );
+
+        // This tri_vlsu takes one instruction at a time and does not take the fast-check
+        // result yet, so every register access and done belongs to the newest instruction.
+        reg [1:0] unit_slot_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            unit_slot_reg <= 2'd0;
+          end else if (unit_req_valid && unit_req_ready) begin
+            unit_slot_reg <= unit_slot_reg + 2'd1;
+          end
+        end
+
+        assign unit_rd_slot   = unit_slot_reg - 2'd1;
+        assign unit_wr_slot   = unit_slot_reg - 2'd1;
+        assign unit_done_slot = unit_slot_reg - 2'd1;
+
+        /* verilator lint_off UNUSEDSIGNAL */  // taken by the multi-instruction tri_vlsu
+        wire unused_checked = unit_req_checked;
+        /* verilator lint_on UNUSEDSIGNAL */
 
         tri_vlsu #(
             .HART_ID    (TILE_ID * CORES + c),
@@ -400,6 +431,7 @@ module tri_tile #(
           vec_req_vl[c*32+:32],
           vec_req_vstart[c*32+:32],
           vec_req_vxrm[c*2+:2],
+          vec_req_checked[c],
           vlsu_probe_valid[c],
           vlsu_probe_word[c*30+:30],
           vlsu_probe_store[c],

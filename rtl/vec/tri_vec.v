@@ -14,6 +14,7 @@ module tri_vec (
     input  wire [31:0] s_vec_req_vl,
     input  wire [31:0] s_vec_req_vstart,
     input  wire [ 1:0] s_vec_req_vxrm,
+    input  wire        s_vec_req_checked,
     output wire        s_vec_credit,
     output wire        s_vec_rsp_valid,
     output wire [31:0] s_vec_rsp_data,
@@ -29,6 +30,10 @@ module tri_vec (
     output wire [                 31:0] m_vlsu_req_vtype,
     output wire [  `TRI_VEC_VL_W-1:0]   m_vlsu_req_vl,
     output wire [  `TRI_VEC_VL_W-1:0]   m_vlsu_req_vstart,
+    output wire                         m_vlsu_req_checked,
+    input  wire [                  1:0] s_vlsu_rd_slot,
+    input  wire [                  1:0] s_vlsu_wr_slot,
+    input  wire [                  1:0] s_vlsu_done_slot,
     input  wire                         s_vlsu_rd_valid,
     output wire                         s_vlsu_rd_grant,
     input  wire [ `TRI_VEC_REG_W-1:0]   s_vlsu_rd_reg,
@@ -82,6 +87,7 @@ module tri_vec (
   reg [`TRI_VEC_VL_W-1:0] q_vstart_reg[0:DEPTH-1];
   reg [           1:0] q_vxrm_reg   [0:DEPTH-1];
   reg [     SEQ_W-1:0] q_seq_reg    [0:DEPTH-1];
+  reg [     DEPTH-1:0] q_checked_reg;
   reg [     DEPTH-1:0] q_valid_reg;
   reg [     DEPTH-1:0] q_issued_reg;
   reg [     DEPTH-1:0] q_done_reg;
@@ -105,6 +111,7 @@ module tri_vec (
       q_vstart_reg[tail_reg] <= s_vec_req_vstart[`TRI_VEC_VL_W-1:0];
       q_vxrm_reg[tail_reg]   <= s_vec_req_vxrm;
       q_seq_reg[tail_reg]    <= seq_reg;
+      q_checked_reg[tail_reg] <= s_vec_req_checked;
     end
   end
 
@@ -200,14 +207,27 @@ module tri_vec (
   wire md_ready;
   wire perm_ready;
   reg  perm_busy_reg;
-  reg  vlsu_busy_reg;
   reg  [QW-1:0] perm_entry_reg;
-  reg  [QW-1:0] vlsu_entry_reg;
+
+  // LOAD-STORE SLOTS
+  // tri_vlsu numbers the instructions it accepts modulo four and names the slot with every
+  // register access and done, so several can be in flight. Each slot remembers its entry.
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
+
+  reg  [SLOT_W-1:0] vlsu_slot_reg;
+  reg  [    QW-1:0] vlsu_slot_entry_reg[0:SLOTS-1];
+  reg  [       2:0] vlsu_count_reg;
+  wire [    QW-1:0] vlsu_rd_entry = vlsu_slot_entry_reg[s_vlsu_rd_slot];
+  wire [    QW-1:0] vlsu_wr_entry = vlsu_slot_entry_reg[s_vlsu_wr_slot];
+  wire [    QW-1:0] vlsu_done_entry = vlsu_slot_entry_reg[s_vlsu_done_slot];
+  wire              vlsu_busy = vlsu_count_reg != 3'd0;
 
   wire to_alu = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_ALU);
   wire to_md = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_MD);
   wire to_perm = cand_valid && (dec_unit == `TRI_VEC_UNIT_PERM) && ~perm_busy_reg;
-  wire to_vlsu = cand_valid && (dec_unit == `TRI_VEC_UNIT_VLSU) && ~vlsu_busy_reg;
+  wire to_vlsu = cand_valid && (dec_unit == `TRI_VEC_UNIT_VLSU);
+  wire vlsu_take = to_vlsu && m_vlsu_req_ready;
 
   assign issue_no_work = cand_valid && dec_no_work;
   assign issue_fire = issue_no_work || (to_alu && alu_ready) || (to_md && md_ready) ||
@@ -216,9 +236,12 @@ module tri_vec (
   always @(posedge clk) begin
     if (!rst_n) begin
       perm_busy_reg  <= 1'b0;
-      vlsu_busy_reg  <= 1'b0;
       perm_entry_reg <= {QW{1'b0}};
-      vlsu_entry_reg <= {QW{1'b0}};
+      vlsu_slot_reg  <= {SLOT_W{1'b0}};
+      vlsu_count_reg <= 3'd0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        vlsu_slot_entry_reg[i] <= {QW{1'b0}};
+      end
     end else begin
       if (to_perm && perm_ready) begin
         perm_busy_reg  <= 1'b1;
@@ -226,12 +249,11 @@ module tri_vec (
       end else if (perm_done) begin
         perm_busy_reg <= 1'b0;
       end
-      if (to_vlsu && m_vlsu_req_ready) begin
-        vlsu_busy_reg  <= 1'b1;
-        vlsu_entry_reg <= issue_reg;
-      end else if (s_vlsu_done) begin
-        vlsu_busy_reg <= 1'b0;
+      if (vlsu_take) begin
+        vlsu_slot_entry_reg[vlsu_slot_reg] <= issue_reg;
+        vlsu_slot_reg <= vlsu_slot_reg + 1'b1;
       end
+      vlsu_count_reg <= vlsu_count_reg + {2'd0, vlsu_take} - {2'd0, s_vlsu_done};
     end
   end
 
@@ -284,6 +306,7 @@ module tri_vec (
   wire [RW-1:0] md_rd_d_reg;
   wire          perm_rd_valid;
   wire [RW-1:0] perm_rd_reg;
+  wire          perm_rd_last;
   wire          perm_wr_valid;
   wire [RW-1:0] perm_wr_reg;
 
@@ -293,8 +316,8 @@ module tri_vec (
   wire [NUM_REGS-1:0] md_oa = older_any[md_sb_entry];
   wire [NUM_REGS-1:0] perm_ow = older_write[perm_entry_reg];
   wire [NUM_REGS-1:0] perm_oa = older_any[perm_entry_reg];
-  wire [NUM_REGS-1:0] vlsu_ow = older_write[vlsu_entry_reg];
-  wire [NUM_REGS-1:0] vlsu_oa = older_any[vlsu_entry_reg];
+  wire [NUM_REGS-1:0] vlsu_ow = older_write[vlsu_rd_entry];
+  wire [NUM_REGS-1:0] vlsu_oa = older_any[vlsu_wr_entry];
 
   wire alu_sb_ok = ~(alu_sb_rd_a && alu_ow[alu_rd_a_reg]) && ~(alu_sb_rd_b && alu_ow[alu_rd_b_reg]) &&
       ~(alu_sb_rd_v0 && alu_ow[0]) && ~alu_oa[alu_sb_wr_reg];
@@ -303,8 +326,8 @@ module tri_vec (
   wire perm_rd_grant = perm_rd_valid && perm_busy_reg && ~perm_ow[perm_rd_reg];
   wire perm_wr_grant = perm_wr_valid && perm_busy_reg && ~perm_oa[perm_wr_reg];
 
-  assign s_vlsu_rd_grant = s_vlsu_rd_valid && vlsu_busy_reg && ~vlsu_ow[s_vlsu_rd_reg];
-  assign s_vlsu_wr_grant = s_vlsu_wr_valid && vlsu_busy_reg && ~vlsu_oa[s_vlsu_wr_reg];
+  assign s_vlsu_rd_grant = s_vlsu_rd_valid && vlsu_busy && ~vlsu_ow[s_vlsu_rd_reg];
+  assign s_vlsu_wr_grant = s_vlsu_wr_valid && vlsu_busy && ~vlsu_oa[s_vlsu_wr_reg];
 
   // Releases
   wire          alu_rel_rd_a;
@@ -360,7 +383,7 @@ module tri_vec (
         if (md_rel_wr && (md_rel_wr_entry == entry)) begin
           clear_write[e] = clear_write[e] | one_hot(md_rel_wr_reg);
         end
-        if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_entry_reg == entry)) begin
+        if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_wr_entry == entry)) begin
           clear_write[e] = clear_write[e] | one_hot(s_vlsu_wr_reg);
         end
         // The permutation unit writes every destination register exactly once
@@ -379,8 +402,11 @@ module tri_vec (
         if (md_rel_rd_b && md_release_b && (md_sb_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(md_rd_b_reg);
         end
-        if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_entry_reg == entry)) begin
+        if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_rd_entry == entry)) begin
           clear_read[e] = clear_read[e] | one_hot(s_vlsu_rd_reg);
+        end
+        if (perm_rd_grant && perm_rd_last && (perm_entry_reg == entry)) begin
+          clear_read[e] = clear_read[e] | one_hot(perm_rd_reg);
         end
       end
     end
@@ -389,7 +415,7 @@ module tri_vec (
   assign done_set = ({DEPTH{alu_done}} & (4'b0001 << alu_done_entry)) |
       ({DEPTH{md_done}} & (4'b0001 << md_done_entry)) |
       ({DEPTH{perm_done}} & (4'b0001 << perm_entry_reg)) |
-      ({DEPTH{s_vlsu_done}} & (4'b0001 << vlsu_entry_reg)) |
+      ({DEPTH{s_vlsu_done}} & (4'b0001 << vlsu_done_entry)) |
       ({DEPTH{issue_no_work}} & (4'b0001 << issue_reg));
 
   generate
@@ -590,6 +616,7 @@ module tri_vec (
       .m_rd_valid    (perm_rd_valid),
       .s_rd_grant    (perm_rd_grant),
       .m_rd_reg      (perm_rd_reg),
+      .m_rd_last     (perm_rd_last),
       .s_rd_data     (rf_rd_data[RD_PERM*VLEN+:VLEN]),
       .m_wr_valid    (perm_wr_valid),
       .s_wr_grant    (perm_wr_grant),
@@ -611,6 +638,7 @@ module tri_vec (
   assign m_vlsu_req_vtype  = {24'd0, cand_vtype};
   assign m_vlsu_req_vl     = cand_vl;
   assign m_vlsu_req_vstart = cand_vstart;
+  assign m_vlsu_req_checked = q_checked_reg[issue_reg];
   assign s_vlsu_rd_data    = rf_rd_data[RD_VLSU*VLEN+:VLEN];
 
   // REGISTER FILE CONNECTIONS
@@ -643,7 +671,7 @@ module tri_vec (
       rsp_data_reg  <= perm_scalar_valid ? perm_scalar_data : rsp_data_reg;
       sat_reg       <= alu_sat || md_sat;
       idle_reg      <= ~|q_valid_reg && ~s_vec_req_valid && ~alu_busy && ~md_busy && ~perm_busy_reg &&
-          ~vlsu_busy_reg && ~perm_scalar_valid && ~alu_sat && ~md_sat;
+          ~vlsu_busy && ~perm_scalar_valid && ~alu_sat && ~md_sat;
     end
   end
 
@@ -671,7 +699,7 @@ module tri_vec (
   assign wr_entry[WR_ALU]  = alu_rel_wr_entry;
   assign wr_entry[WR_MD]   = md_rel_wr_entry;
   assign wr_entry[WR_PERM] = perm_entry_reg;
-  assign wr_entry[WR_VLSU] = vlsu_entry_reg;
+  assign wr_entry[WR_VLSU] = vlsu_wr_entry;
 
   always @(*) begin
     for (i = 0; i < WRITES; i = i + 1) begin

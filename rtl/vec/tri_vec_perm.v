@@ -17,6 +17,7 @@ module tri_vec_perm (
     output wire         m_rd_valid,
     input  wire         s_rd_grant,
     output reg  [  4:0] m_rd_reg,
+    output reg          m_rd_last,
     input  wire [127:0] s_rd_data,
     // register write
     output wire         m_wr_valid,
@@ -384,6 +385,46 @@ module tri_vec_perm (
       PH_OLD:    m_rd_reg = vd_reg;
       default:   m_rd_reg = vs1_reg + {2'b00, index_needed};
     endcase
+  end
+
+  // LAST READ OF A REGISTER
+  // A read releases its register unless a later phase reads it again. The index group of
+  // vrgather.vv counts as read after vs2, one register at a time, so an index read is always
+  // the last of its register. The vs2 group of a gather stays reserved until done, because
+  // any destination element can read any source element.
+  reg [2:0] index_last;
+
+  always @(*) begin
+    case (index_sew_reg)
+      SEW_8:   index_last = last_group_reg[4:2];
+      SEW_16:  index_last = last_group_reg[3:1];
+      default: index_last = last_group_reg[2:0];
+    endcase
+  end
+
+  function automatic in_group(input [4:0] r, input [4:0] first, input [3:0] count);
+    begin
+      in_group = ({1'b0, r} >= {1'b0, first}) && ({1'b0, r} < {1'b0, first} + {2'b00, count});
+    end
+  endfunction
+
+  wire is_gather = op_reg == OP_GATHER_VV || op_reg == OP_GATHER_EI16 || op_reg == OP_GATHER_X;
+  wire later_source = read_enable_reg[READ_SOURCE] && in_group(m_rd_reg, vs2_reg, source_regs_reg);
+  wire later_one = read_enable_reg[READ_ONE] && m_rd_reg == vs1_reg;
+  wire later_old = read_enable_reg[READ_OLD] && m_rd_reg == vd_reg;
+  wire later_index = stream_index && in_group(m_rd_reg, vs1_reg, {1'b0, index_last} + 4'd1);
+
+  always @(*) begin
+    if (index_read) begin
+      m_rd_last = 1'b1;
+    end else begin
+      case (phase_reg)
+        PH_MASK:   m_rd_last = !(later_source || later_one || later_old || later_index);
+        PH_SOURCE: m_rd_last = !is_gather && !(later_one || later_old || later_index);
+        PH_ONE:    m_rd_last = !later_old;
+        default:   m_rd_last = 1'b1;
+      endcase
+    end
   end
 
   always @(*) begin

@@ -333,6 +333,35 @@ class Builder:
             self.add_op(case, "vmv.x.s x12, v8", sew, lmul, vlmax(sew, lmul))
             self.cases.append(case)
 
+        # A gather whose last destination register reads the first source register, and a
+        # younger load into the source group. The gather keeps its whole source group until its
+        # last destination write, so the load must not land before.
+        gathers = [
+            ((8, (8, 1)), ["vid.v v16", "vand.vi v16, v16, 15", "vrgather.vv v24, v8, v16",
+                           "vle8.v v8, (x11)"]),
+            ((8, (1, 1)), ["vid.v v2", "vand.vi v2, v2, 3", "vrgather.vv v3, v1, v2",
+                           "vle8.v v1, (x11)"]),
+            ((32, (8, 1)), ["vid.v v16", "vand.vi v16, v16, 3", "vrgatherei16.vv v24, v8, v16",
+                            "vle32.v v8, (x11)"]),
+            ((32, (1, 1)), ["vid.v v2", "vand.vi v2, v2, 1", "vrgatherei16.vv v3, v1, v2",
+                            "vle32.v v1, (x11)"]),
+        ]
+        for (sew, lmul), seq in gathers:
+            case = Case("war_gather_load_e%d%s" % (sew, LMUL_NAME[lmul]), "burst")
+            top = vlmax(sew, lmul)
+            address = MEM_BASE + self.rnd.randrange(0, MEM_BYTES - top * sew // 8, sew // 8)
+            for text in seq:
+                # vid.v writes its index group at SEW 16 for the ei16 form
+                op_sew = 16 if ("vrgatherei16" in seq[2] and text.split()[0] in ("vid.v",
+                                                                                  "vand.vi")) \
+                    else sew
+                op_lmul = lmul
+                if op_sew != sew:
+                    op_lmul = (lmul[0] * op_sew // sew, lmul[1]) if lmul[0] * op_sew // sew >= 1 \
+                        else (1, lmul[1] * sew // op_sew)
+                self.add_op(case, text, op_sew, op_lmul, vlmax(op_sew, op_lmul), rs1=address)
+            self.cases.append(case)
+
     # SPIKE
     def program(self, first, last):
         """One program for cases first to last - 1. It starts from the memory pattern, and so

@@ -57,6 +57,14 @@ module tb_vec;
 
   always #5 clk = ~clk;
 
+  // The load-store model takes one instruction at a time, so every access names the newest
+  logic [1:0] vlsu_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) vlsu_slot <= 2'd0;
+    else if (vlsu_req_valid && vlsu_req_ready) vlsu_slot <= vlsu_slot + 2'd1;
+  end
+
   tri_vec u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -68,6 +76,7 @@ module tb_vec;
       .s_vec_req_vl     (req_vl),
       .s_vec_req_vstart (req_vstart),
       .s_vec_req_vxrm   (req_vxrm),
+      .s_vec_req_checked(1'b0),
       .s_vec_credit     (credit),
       .s_vec_rsp_valid  (rsp_valid),
       .s_vec_rsp_data   (rsp_data),
@@ -81,6 +90,10 @@ module tb_vec;
       .m_vlsu_req_vtype (vlsu_req_vtype),
       .m_vlsu_req_vl    (vlsu_req_vl),
       .m_vlsu_req_vstart(vlsu_req_vstart),
+      .m_vlsu_req_checked(),
+      .s_vlsu_rd_slot   (vlsu_slot - 2'd1),
+      .s_vlsu_wr_slot   (vlsu_slot - 2'd1),
+      .s_vlsu_done_slot (vlsu_slot - 2'd1),
       .s_vlsu_rd_valid  (vlsu_rd_valid),
       .s_vlsu_rd_grant  (vlsu_rd_grant),
       .s_vlsu_rd_reg    (vlsu_rd_reg),
