@@ -129,9 +129,6 @@ one report per cycle:
 - A vector report that arrives while an older one still waits replaces it. The older address
   is then never recorded, though mip bit 16 was set for it.
 
-A vector error is never delayed by more than two cycles, because the scalar side reports at
-most two in a row.
-
 Load-to-use, counted from the load's execute cycle t to the dependent's execute cycle, is 2
 for a response in t+1, because the response lane is bypassed into the decode operand flops
 while the load is in memory. A remote response in t+4 gives 5. A dependent that uses the

@@ -260,7 +260,8 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - out / in
      - 1
      - A vector load or store (LOAD-FP or STORE-FP with a vector width) is handed to tri_vlsu
-       in dispatch order, one at a time
+       in dispatch order. Several can be in flight, and tri_vlsu numbers them modulo four
+       (slots) in the order it takes them
    * - m_vlsu_req_instr, m_vlsu_req_rs1, m_vlsu_req_rs2, m_vlsu_req_vtype
      - out
      - 32 each
@@ -273,6 +274,10 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - out
      - 1
      - The core's fast-check result for the instruction, for tri_vlsu's ``s_req_checked``
+   * - s_vlsu_rd_slot, s_vlsu_wr_slot, s_vlsu_done_slot
+     - in
+     - 2 each
+     - Slot of the instruction that reads, writes or is done
    * - s_vlsu_rd_valid / grant
      - in / out
      - 1
@@ -305,8 +310,8 @@ every instruction tri_vec receives is architecturally committed and nothing is f
    * - s_vlsu_done
      - in
      - 1
-     - The instruction handed over last has finished, every write granted, faulting or not.
-       Registers it did not mark last are released now
+     - The instruction of ``s_vlsu_done_slot`` has finished, every write granted, faulting or
+       not. Registers it did not mark last are released now
 
 The ``s_vlsu_*`` and ``m_vlsu_*`` ports connect to the hart's tri_vlsu in the tile.
 

@@ -266,14 +266,17 @@ Results for the core
 Load-store port
 ---------------
 
-A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue
-and no other load-store instruction is in progress. The queue entry keeps the core's fast-check
-result from ``s_vec_req_checked`` and offers it on ``m_vlsu_req_checked``. tri_vlsu reads store data, indices and v0
-through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, each
-access granted by the scoreboard for the entry of that instruction. A write lands at the end of
+A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue,
+whether or not older load-store instructions are still in progress. tri_vlsu decides when to
+take it. The queue entry keeps the core's fast-check result from ``s_vec_req_checked`` and
+offers it on ``m_vlsu_req_checked``. tri_vlsu numbers the instructions it takes modulo four
+(its slots), and tri_vec remembers the queue entry of each slot. tri_vlsu reads store data,
+indices and v0 through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte
+enables, naming the slot on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``, and each access is
+granted by the scoreboard for the entry of that slot. A write lands at the end of
 its grant cycle, so a younger reader of that register chains from the next cycle once the write
-carries ``s_vlsu_wr_last``. ``s_vlsu_done`` ends the instruction and releases the rest of its
-reservations. Faults and byte ranges go from tri_vlsu to the core directly.
+carries ``s_vlsu_wr_last``. ``s_vlsu_done`` ends the instruction of slot
+``s_vlsu_done_slot`` and releases the rest of its reservations. Faults and byte ranges go from tri_vlsu to the core directly.
 
 Cycle counts
 ------------

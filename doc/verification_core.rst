@@ -56,7 +56,9 @@ Testbench
 - An event pulse that arrives while a WFI waits must retire that WFI within two cycles,
   which is the core's share of the 4-cycle barrier release. The largest delay is printed.
 - Every error response must be reported on ``buserr_valid`` with its word address (two in
-  one cycle are reported once, with either address).
+  one cycle are reported once, with either address). A vector bus error must be reported in
+  its own cycle, or, when it meets a scalar report, in the first cycle without one, unless a
+  newer vector error replaced it while it waited (``core.rst``).
 - A watchdog (``+max_cycles``, 200,000 by default) fails the run.
 
 .. list-table:: Testbench registers (window offsets)
@@ -300,8 +302,28 @@ Directed programs
    * - vbuserr (vlsu build)
      - Vector load and store error responses set mip bit 16 and reach ``buserr_addr``, the
        loaded element keeps the returned data, and at least one vector error arrives in the
-       cycle of a scalar one, which wins the report
+       cycle of a scalar one and is reported after it
      - Self
+   * - vfast (vlsu build)
+     - The fast check at its boundaries: ranges ending on the last byte of the scratchpad, of
+       a TOR entry and of a NAPOT entry, ranges straddling the two entries and a NAPOT entry
+       and entry 7, vl changed by a vset between two accesses, vsetvli right before a store
+       whose new range crosses into a read-only entry (element 1 faults), vsetvli right
+       before a store and a load followed by an overlapping scalar load and store, an MPRV
+       change and a pmpcfg write right before a store
+     - Spike and self
+   * - vfast_fault (vlsu build)
+     - Ranges that fail the fast check and fault element by element: one word past the
+       scratchpad, an address range that wraps, a misaligned base, a misaligned stride and
+       a base misaligned for the EEW. Exactly one access passes
+     - Self
+   * - vhold_mmode, vhold_locked, vhold_user (vlsu build)
+     - The retirement hold after each access, measured and printed (``+hold_trace``): M mode
+       with every PMP entry off, M mode with a locked entry inside and across the range, and
+       U mode with unit-stride, strided, straddling and indexed accesses. The case fixes how
+       many accesses pass and the largest hold after a passing one (0, or 1 with a strided
+       access)
+     - Spike and self
 
 Vector load-store build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,9 +340,12 @@ reports the range, the check result and the completion after random delays
 ``+vlsu_probe_delay_max`` cycles and performs the access at completion. OP-V instructions
 wait behind a load in progress. Elements fault as follows:
 
-- An element in the error page (offset 0x7_E000) or outside the scratchpad raises an access
-  fault, and a misaligned element raises address-misaligned. A fault-only-first load trims
-  instead when the element is not element 0.
+- An element outside the scratchpad, or denied by PMP with the values the core had when the
+  access left execute, raises an access fault, and a misaligned element raises
+  address-misaligned. An element in the error page (offset 0x7_E000) also raises an access
+  fault unless the access passed the core's fast check, since the page stands for a fault the
+  core cannot see. A fault-only-first load trims instead when the element is not element 0.
+- An access that passed the fast check and would fault is an error of the core.
 - An element in the page at offset 0x7_C000 is performed and reported on
   ``m_vec_buserr_valid``, at random or, with ``+vlsu_buserr_collide``, in the cycle of a
   scalar error response.

@@ -139,6 +139,12 @@ The cases in CI are
   unit, the permutation unit and the load-store model in both directions, in burst and gap
   modes, including v0 written behind an instruction that uses it as a mask,
 - queue full, with six divides of a whole group back to back with dependent work behind them.
+- a gather whose last destination register reads the first register of its source group,
+  followed by a load into that group (war_gather_load, vrgather.vv at SEW 8 with LMUL 1 and 8,
+  vrgatherei16.vv at SEW 32 with LMUL 1 and 8), compared with Spike. The gather buffers its
+  source group before its first write, so a wrong release would not change this result. The
+  bound checker of tri_vec_perm therefore checks the release itself: a released register is
+  never read again, and a gather never releases its source group before done.
 
 ``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
 ``VEC_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.

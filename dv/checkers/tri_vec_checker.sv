@@ -121,5 +121,5 @@ bind tri_vec tri_vec_checker u_vec_checker (
     .pend_write      ({pend_write_reg[3], pend_write_reg[2], pend_write_reg[1], pend_write_reg[0]}),
     .wr_valid        (rf_wr_valid),
     .wr_reg          (rf_wr_reg),
-    .wr_entry        ({vlsu_entry_reg, perm_entry_reg, md_rel_wr_entry, alu_rel_wr_entry})
+    .wr_entry        ({vlsu_wr_entry, perm_entry_reg, md_rel_wr_entry, alu_rel_wr_entry})
 );

@@ -123,6 +123,7 @@ module tb_core #(
   logic [           31:0] m_vec_req_vl;
   logic [           31:0] m_vec_req_vstart;
   logic [            1:0] m_vec_req_vxrm;
+  logic                   m_vec_req_checked;
   logic                   m_vec_credit;
   logic                   m_vec_rsp_valid;
   logic [           31:0] m_vec_rsp_data;
@@ -200,6 +201,7 @@ module tb_core #(
       .m_vec_req_vl(m_vec_req_vl),
       .m_vec_req_vstart(m_vec_req_vstart),
       .m_vec_req_vxrm(m_vec_req_vxrm),
+      .m_vec_req_checked(m_vec_req_checked),
       .m_vec_credit(m_vec_credit),
       .m_vec_rsp_valid(m_vec_rsp_valid),
       .m_vec_rsp_data(m_vec_rsp_data),
@@ -850,25 +852,43 @@ module tb_core #(
   endfunction
 
   // BUS ERROR REPORTS
-  // A vector bus error is passed on unless a scalar one is reported in the same cycle.
+  // One address per cycle: a scalar report first, then a vector error that had to wait, then
+  // a vector error of this cycle. A vector error that meets a scalar report waits, and a newer
+  // one replaces it while it waits.
   longint unsigned vec_buserr_passed = 0;
   longint unsigned vec_buserr_dropped = 0;
+  longint unsigned vec_buserr_replaced = 0;
   logic vec_buserr_alone;
+  logic vec_wait_valid = 1'b0;
+  logic [31:0] vec_wait_addr;
 
-  assign vec_buserr_alone = m_vec_buserr_valid && !u_dut.lsu_buserr_valid;
+  assign vec_buserr_alone = !u_dut.lsu_buserr_valid && (vec_wait_valid || m_vec_buserr_valid);
 
   always @(posedge clk) begin
-    if (rst_n && m_vec_buserr_valid) begin
-      if (!vec_buserr_alone) begin
-        vec_buserr_dropped++;
-      end else if (!buserr_valid || buserr_addr != m_vec_buserr_addr) begin
-        $display("tb_core: ERROR cycle %0d vector bus error at 0x%08x not passed on", cycle,
-                 m_vec_buserr_addr);
-        errors++;
-      end else begin
-        vec_buserr_passed++;
+    if (!rst_n) begin
+      vec_wait_valid <= 1'b0;
+    end else begin
+      if (vec_buserr_alone) begin
+        if (!buserr_valid || buserr_addr != (vec_wait_valid ? vec_wait_addr : m_vec_buserr_addr)) begin
+          $display("tb_core: ERROR cycle %0d vector bus error at 0x%08x not passed on", cycle,
+                   vec_wait_valid ? vec_wait_addr : m_vec_buserr_addr);
+          errors++;
+        end else begin
+          vec_buserr_passed++;
+        end
+      end
+      if (m_vec_buserr_valid && (u_dut.lsu_buserr_valid || vec_wait_valid)) begin
+        if (u_dut.lsu_buserr_valid) vec_buserr_dropped++;
+        if (vec_wait_valid && u_dut.lsu_buserr_valid) vec_buserr_replaced++;
+        vec_wait_valid <= 1'b1;
+        vec_wait_addr  <= m_vec_buserr_addr;
+      end else if (!u_dut.lsu_buserr_valid) begin
+        vec_wait_valid <= 1'b0;
       end
     end
+  end
+
+  always @(posedge clk) begin
     if (rst_n && buserr_valid && !vec_buserr_alone) begin
       int found;
       found = -1;
@@ -885,6 +905,98 @@ module tb_core #(
       end
     end
   end
+
+  // RETIREMENT HOLD AFTER VECTOR ACCESSES
+  // For each vector memory access, the cycles in which an instruction waits in execute for an
+  // unchecked vector access, from the cycle the access leaves execute until the next
+  // instruction leaves. The fast-check result comes with the dispatch two cycles later.
+  typedef struct {
+    logic [31:0] pc;
+    int          cycles;
+    logic        measured;
+    logic        checked;
+    logic        known;
+  } hold_t;
+
+  hold_t hold_list[$];
+  int hold_open = -1;
+  longint unsigned hold_count[2] = '{0, 0};
+  longint unsigned hold_total[2] = '{0, 0};
+  int hold_max[2] = '{0, 0};
+  logic hold_trace;
+
+  initial hold_trace = $test$plusargs("hold_trace");
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_list.delete();
+      hold_open = -1;
+    end else begin
+      if (hold_open >= 0) begin
+        if (u_dut.e_valid && !u_dut.e_fire && u_dut.vmem_unclean) hold_list[hold_open].cycles++;
+        if (u_dut.e_fire || u_dut.e_trap) begin
+          hold_list[hold_open].measured = 1'b1;
+          hold_open = -1;
+        end
+      end
+      if (m_vec_req_valid && m_vec_req_instr[6:0] != 7'b1010111) begin
+        foreach (hold_list[i]) begin
+          if (!hold_list[i].known) begin
+            hold_list[i].checked = m_vec_req_checked;
+            hold_list[i].known = 1'b1;
+            break;
+          end
+        end
+      end
+      if (u_dut.e_fire && u_dut.e_is_vmem) begin
+        hold_t h;
+        h.pc = u_dut.e_pc;
+        h.cycles = 0;
+        h.measured = 1'b0;
+        h.checked = 1'b0;
+        h.known = 1'b0;
+        hold_list.push_back(h);
+        hold_open = hold_list.size() - 1;
+      end
+      while (hold_list.size() != 0 && hold_list[0].measured && hold_list[0].known) begin
+        hold_t h;
+        int k;
+        h = hold_list.pop_front();
+        if (hold_open > 0) hold_open--;
+        k = h.checked ? 1 : 0;
+        hold_count[k]++;
+        hold_total[k] += longint'(h.cycles);
+        if (h.cycles > hold_max[k]) hold_max[k] = h.cycles;
+        if (hold_trace)
+          $display("tb_core: vector access at pc 0x%08x %s the fast check, next instruction held %0d cycles",
+                   h.pc, h.checked ? "passed" : "failed", h.cycles);
+      end
+    end
+  end
+
+  task automatic hold_report();
+    int expected;
+    for (int k = 1; k >= 0; k--) begin
+      if (hold_count[k] != 0)
+        $display("tb_core: retirement hold after %0d vector accesses that %s the fast check: %0d cycles in all, at most %0d",
+                 hold_count[k], k ? "passed" : "failed", hold_total[k], hold_max[k]);
+    end
+    if ($value$plusargs("expect_checked_hold_max=%d", expected) && hold_max[1] > expected) begin
+      $display("tb_core: ERROR an access that passed the fast check held the next instruction %0d cycles, expected at most %0d",
+               hold_max[1], expected);
+      errors++;
+    end
+    if ($value$plusargs("expect_checked=%d", expected) && longint'(expected) != hold_count[1]) begin
+      $display("tb_core: ERROR %0d accesses passed the fast check, expected %0d", hold_count[1],
+               expected);
+      errors++;
+    end
+    if ($value$plusargs("expect_unchecked=%d", expected) && longint'(expected) != hold_count[0]) begin
+      $display("tb_core: ERROR %0d accesses failed the fast check, expected %0d", hold_count[0],
+               expected);
+      errors++;
+    end
+  endtask
 
   // VECTOR UNIT
   localparam logic [6:0] OPC_OP_V = 7'b1010111;
@@ -947,6 +1059,7 @@ module tb_core #(
         .s_vec_req_vl(m_vec_req_vl),
         .s_vec_req_vstart(m_vec_req_vstart),
         .s_vec_req_vxrm(m_vec_req_vxrm),
+        .s_vec_req_checked(m_vec_req_checked),
         .s_vec_credit(m_vec_credit),
         .s_vec_rsp_valid(m_vec_rsp_valid),
         .s_vec_rsp_data(m_vec_rsp_data),
@@ -960,6 +1073,10 @@ module tb_core #(
         .m_vlsu_req_vtype(vlsu_req_vtype),
         .m_vlsu_req_vl(vlsu_req_vl),
         .m_vlsu_req_vstart(vlsu_req_vstart),
+        .m_vlsu_req_checked(),
+        .s_vlsu_rd_slot(2'd0),
+        .s_vlsu_wr_slot(2'd0),
+        .s_vlsu_done_slot(2'd0),
         .s_vlsu_rd_valid(1'b0),
         .s_vlsu_rd_grant(vlsu_rd_grant),
         .s_vlsu_rd_reg(5'd0),
@@ -1024,6 +1141,7 @@ module tb_core #(
     perf_check("fetch miss", perf_count[`TRI_PERF_FETCH_MISS], 0, 0);
     perf_check("vector", perf_count[`TRI_PERF_VECTOR], vector_retired_count, 0);
     vec_model_report();
+    hold_report();
     $display("tb_core: retired %0d, memory stall cycles %0d", retired_count,
              perf_count[`TRI_PERF_MEM_STALL]);
     if (store_log_fd != 0) $fclose(store_log_fd);

@@ -21,7 +21,20 @@
     logic [31:0] vtype;
     logic [31:0] vl;
     logic [31:0] vstart;
+    logic        checked;
+    logic [63:0] pmp_cfg;
+    logic [255:0] pmp_addr;
+    logic        pmp_machine;
   } vec_request_t;
+
+  // PMP state of each vector access as it left execute, taken at dispatch
+  typedef struct {
+    logic [63:0]  cfg;
+    logic [255:0] addr;
+    logic         machine;
+  } pmp_snapshot_t;
+
+  pmp_snapshot_t pmp_snapshots[$];
 
   vec_request_t vec_queue[$];
   logic [127:0] vec_regs[32];
@@ -48,6 +61,7 @@
   int vlsu_delay_max, vlsu_done_min, vlsu_probe_delay_max;
   logic vlsu_buserr_collide;
   longint unsigned vlsu_count = 0;
+  longint unsigned vlsu_checked = 0;
   longint unsigned vlsu_faults = 0;
   longint unsigned vlsu_trims = 0;
   longint unsigned vlsu_misaligned = 0;
@@ -222,6 +236,38 @@
     return offset[19:0] >= ERR_OFS && offset[19:0] < ERR_END;
   endfunction
 
+  // PMP check of one aligned element, lowest matching entry first
+  function automatic logic vmem_pmp_fault(vec_request_t req, logic [31:0] addr, logic store);
+    logic [31:0] word, lower, upper, mask;
+    logic [7:0] cfg;
+    logic match;
+    if (ENABLE_PMP == 0) return 1'b0;
+    word = {2'b00, addr[31:2]};
+    for (int r = 0; r < 8; r++) begin
+      cfg = req.pmp_cfg[r*8+:8];
+      upper = req.pmp_addr[r*32+:32];
+      lower = (r == 0) ? 32'd0 : req.pmp_addr[(r-1)*32+:32];
+      mask = upper ^ (upper + 32'd1);
+      case (cfg[4:3])
+        2'd0: match = 1'b0;
+        2'd1: match = word >= lower && word < upper;
+        2'd2: match = word == upper;
+        default: match = ((word ^ upper) & ~mask) == 32'd0;
+      endcase
+      if (match) begin
+        if (req.pmp_machine && !cfg[7]) return 1'b0;
+        return store ? !cfg[1] : !cfg[0];
+      end
+    end
+    return !req.pmp_machine;
+  endfunction
+
+  function automatic logic vmem_error_page(logic [31:0] addr);
+    logic [31:0] offset;
+    offset = addr - WINDOW_BASE;
+    return addr[31:20] == WINDOW_BASE[31:20] && offset[19:0] >= ERR_OFS && offset[19:0] < ERR_END;
+  endfunction
+
   function automatic logic vmem_bus_error(logic [31:0] addr);
     logic [31:0] offset;
     offset = addr - WINDOW_BASE;
@@ -248,10 +294,13 @@
       vlsu_active[i] = i >= int'(req.vstart) && vec_active(req.instr, i);
       vlsu_data[i] = vec_get(req.instr[11:7], i, vlsu_bits);
       if (!vlsu_active[i] || vlsu_fault_element != int'(req.vl)) continue;
+      // The error page stands for a protection fault that the core's fast check cannot see,
+      // so only an access that did not pass it faults there.
       if (vlsu_addr[i] % bytes != 0) begin
         vlsu_fault_element = i;
         vlsu_fault_misaligned = 1'b1;
-      end else if (vmem_faults(vlsu_addr[i])) begin
+      end else if ((vmem_faults(vlsu_addr[i]) && !(req.checked && vmem_error_page(vlsu_addr[i]))) ||
+                   vmem_pmp_fault(req, vlsu_addr[i], vlsu_store)) begin
         vlsu_fault_element = i;
       end else if (vmem_bus_error(vlsu_addr[i]) && vlsu_addr[i][31:2] != last_word[31:2]) begin
         last_word = {vlsu_addr[i][31:2], 2'b00};
@@ -260,6 +309,12 @@
     end
     vlsu_trim = vmem_first_only(req.instr) && vlsu_fault_element != int'(req.vl) &&
                 vlsu_fault_element != 0;
+    if (req.checked && vlsu_fault_element != int'(req.vl)) begin
+      $display("tb_core: ERROR cycle %0d access %08x at 0x%08x passed the fast check and faults at element %0d",
+               cycle, req.instr, req.rs1, vlsu_fault_element);
+      errors++;
+    end
+    if (req.checked) vlsu_checked++;
   endtask
 
   function automatic logic [31:0] vlsu_first();
@@ -331,6 +386,7 @@
       m_vec_probe_done      <= 1'b0;
       m_vec_probe_hit       <= 1'b0;
       vec_queue.delete();
+      pmp_snapshots.delete();
       probe_busy = 1'b0;
       probe_released_armed = 1'b0;
       vlsu_busy = 1'b0;
@@ -360,6 +416,14 @@
         req.vtype = m_vec_req_vtype;
         req.vl = m_vec_req_vl;
         req.vstart = m_vec_req_vstart;
+        req.checked = m_vec_req_checked;
+        if (is_vector_encoding(req.instr) && req.instr[6:0] != OPC_OP_V) begin
+          pmp_snapshot_t snap;
+          snap = pmp_snapshots.pop_front();
+          req.pmp_cfg = snap.cfg;
+          req.pmp_addr = snap.addr;
+          req.pmp_machine = snap.machine;
+        end
         vec_queue.push_back(req);
         vec_dispatched++;
         if (vec_trace)
@@ -367,6 +431,13 @@
                    cycle, req.instr, req.rs1, req.vtype, req.vl, req.vstart);
       end
       if (vec_queue.size() >= VEC_QUEUE_DEPTH) vec_queue_full_cycles++;
+      if (u_dut.e_fire && u_dut.e_is_vmem) begin
+        pmp_snapshot_t snap;
+        snap.cfg = u_dut.pmp_cfg;
+        snap.addr = u_dut.pmp_addr;
+        snap.machine = u_dut.pmp_machine;
+        pmp_snapshots.push_back(snap);
+      end
 
       // scalar accesses never pass an overlapping element still to be performed
       if (vlsu_busy && m_data_req_valid && m_data_req_ready && vlsu_touches(m_data_req_addr[31:2]) &&
@@ -492,21 +563,21 @@
       $display("tb_core: %0d vector instructions dispatched, %0d cycles with the queue full",
                vec_dispatched, vec_queue_full_cycles);
     if (vlsu_count != 0)
-      $display("tb_core: %0d vector memory accesses, %0d faulted (%0d misaligned), %0d trimmed",
-               vlsu_count, vlsu_faults, vlsu_misaligned, vlsu_trims);
+      $display("tb_core: %0d vector memory accesses (%0d passed the fast check), %0d faulted (%0d misaligned), %0d trimmed",
+               vlsu_count, vlsu_checked, vlsu_faults, vlsu_misaligned, vlsu_trims);
     if (probe_hits + probe_misses != 0)
       $display("tb_core: %0d probes hit, %0d missed, %0d scalar accesses released by a miss",
                probe_hits, probe_misses, probe_released);
     if (vec_buserr_sent != 0)
-      $display("tb_core: %0d vector bus errors, %0d passed on, %0d beside a scalar one",
-               vec_buserr_sent, vec_buserr_passed, vec_buserr_dropped);
+      $display("tb_core: %0d vector bus errors, %0d passed on, %0d beside a scalar one, %0d replaced",
+               vec_buserr_sent, vec_buserr_passed, vec_buserr_dropped, vec_buserr_replaced);
     if (vec_queue.size() != 0 || vlsu_busy) begin
       $display("tb_core: ERROR %0d vector instructions left in the queue", vec_queue.size());
       errors++;
     end
-    if (vec_buserr_passed + vec_buserr_dropped != vec_buserr_sent) begin
-      $display("tb_core: ERROR %0d vector bus errors sent, %0d seen by the core", vec_buserr_sent,
-               vec_buserr_passed + vec_buserr_dropped);
+    if (vec_buserr_passed + vec_buserr_replaced != vec_buserr_sent) begin
+      $display("tb_core: ERROR %0d vector bus errors sent, %0d passed on", vec_buserr_sent,
+               vec_buserr_passed + vec_buserr_replaced);
       errors++;
     end
 

@@ -4,6 +4,7 @@
 // WINDOW
 #define WINDOW_BASE     0x10000000
 #define SPM_ERR_BASE    0x1007E000
+#define SPM_END         0x10080000
 #define REG_BASE        0x10080000
 
 // TESTBENCH REGISTERS (tri_sync offsets and spare tri_ctrl offsets)

@@ -19,8 +19,8 @@ test_main:
   li t1, 0x01020304
   vmv.v.x v8, t1
 
-  // store: elements 0 and 1 land in the last two words before the error page
-  li a0, SPM_ERR_BASE - 8
+  // store: elements 0 and 1 land in the last two words of the scratchpad
+  li a0, SPM_END - 8
   li s1, 0
   la t5, amo_word
   li s2, 1
@@ -31,7 +31,7 @@ store_fault:
   amoadd.w zero, s2, (t5)
   TRAP_DONE
   CHECK_CAUSE(CAUSE_STORE_FAULT, 1)
-  CHECK(s9, SPM_ERR_BASE, 2)
+  CHECK(s9, SPM_END, 2)
   CHECK_ADDR(s8, store_fault, 3)
   CHECK(s1, 0, 4)
   csrr t2, vstart
@@ -48,7 +48,7 @@ store_fault:
   CHECK(t2, 1, 8)
 
   // load: faults at element 3, elements 0 to 2 are written
-  li a0, SPM_ERR_BASE - 12
+  li a0, SPM_END - 12
   li t1, 0x77
   sw t1, 0(a0)
   vmv.v.i v9, 0
@@ -58,7 +58,7 @@ load_fault:
   li s1, 98
   TRAP_DONE
   CHECK_CAUSE(CAUSE_LOAD_FAULT, 9)
-  CHECK(s9, SPM_ERR_BASE, 10)
+  CHECK(s9, SPM_END, 10)
   CHECK_ADDR(s8, load_fault, 11)
   CHECK(s1, 0, 12)
   csrr t2, vstart

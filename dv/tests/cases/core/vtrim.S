@@ -15,8 +15,8 @@ test_main:
   csrs mstatus, t0
   vsetivli a1, 4, e32, m1, ta, ma
 
-  // elements 0 to 2 lie before the error page, element 3 faults
-  li a0, SPM_ERR_BASE - 12
+  // elements 0 to 2 lie in the last words of the scratchpad, element 3 faults
+  li a0, SPM_END - 12
   li t1, 0x11
   sw t1, 0(a0)
   li t1, 0x22
@@ -51,21 +51,21 @@ test_main:
 
   // byte elements, the first faulting one is element 5
   vsetivli a1, 16, e8, m1, ta, ma
-  li a0, SPM_ERR_BASE - 5
+  li a0, SPM_END - 5
   vle8ff.v v12, (a0)
   csrr t2, vl
   CHECK(t2, 5, 7)
 
   // element 0 faulting traps with vl unchanged
   vsetivli a1, 4, e32, m1, ta, ma
-  li a0, SPM_ERR_BASE
+  li a0, SPM_END
   EXPECT_TRAP
 first_fault:
   vle32ff.v v9, (a0)
   li s1, 99
   TRAP_DONE
   CHECK_CAUSE(CAUSE_LOAD_FAULT, 8)
-  CHECK(s9, SPM_ERR_BASE, 9)
+  CHECK(s9, SPM_END, 9)
   CHECK_ADDR(s8, first_fault, 10)
   csrr t2, vl
   CHECK(t2, 4, 11)
