@@ -42,6 +42,14 @@ module tb_vsmoke;
   logic [127:0] vlsu_wr_data;
   logic         vlsu_done;
 
+  // The load model takes one instruction at a time, so every access names the newest
+  logic [1:0] vlsu_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) vlsu_slot <= 2'd0;
+    else if (vlsu_req_valid && vlsu_req_ready) vlsu_slot <= vlsu_slot + 2'd1;
+  end
+
   tri_vec u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -53,6 +61,7 @@ module tb_vsmoke;
       .s_vec_req_vl     (req_vl),
       .s_vec_req_vstart (req_vstart),
       .s_vec_req_vxrm   (req_vxrm),
+      .s_vec_req_checked(1'b0),
       .s_vec_credit     (credit),
       .s_vec_rsp_valid  (rsp_valid),
       .s_vec_rsp_data   (rsp_data),
@@ -66,6 +75,10 @@ module tb_vsmoke;
       .m_vlsu_req_vtype (vlsu_req_vtype),
       .m_vlsu_req_vl    (vlsu_req_vl),
       .m_vlsu_req_vstart(vlsu_req_vstart),
+      .m_vlsu_req_checked(),
+      .s_vlsu_rd_slot   (vlsu_slot - 2'd1),
+      .s_vlsu_wr_slot   (vlsu_slot - 2'd1),
+      .s_vlsu_done_slot (vlsu_slot - 2'd1),
       .s_vlsu_rd_valid  (1'b0),
       .s_vlsu_rd_grant  (vlsu_rd_grant),
       .s_vlsu_rd_reg    (5'd0),
