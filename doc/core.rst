@@ -674,27 +674,35 @@ Timing
 
 tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core``) and timed
 on the synthesized netlist without wires at 3.0 ns. The run uses the default parameters, so
-``ENABLE_VLSU`` is 1 and the ordering table, the probe and the trim are in the netlist. It has
-51,132 standard cells.
+``ENABLE_VLSU`` is 1 and the ordering table, the fast check, the probe and the trim are in the
+netlist. It has 58,294 standard cells. The first three rows come from ``make paths
+BLOCK=tri_core``, and the fast-check rows from the same netlist timed with the ordering entries
+and the dispatch check bits as endpoints.
 
 .. list-table::
    :header-rows: 1
 
    * - Path (slow corner)
      - Setup slack (ps)
-   * - Worst path, decode-stage registers through the address adder to ``m_map_addr``
-     - 1074.3
+   * - Worst path, vtype through the decode interlocks to ``perf_event`` (600 ps allowed
+       outside)
+     - 959.5
+   * - Decode-stage registers through the address adder to ``m_map_addr``
+     - 1034.2
    * - ``m_map_dest`` and ``m_map_index`` to the request registers
      - 2464.8
-   * - Address adder through PMP and the window check to the exception registers
-     - 1253.0
-   * - Address adder through the ordering table compare to ``e_vmem_match``
-     - 1274.3
-   * - Worst path between registers (``e_rs2_value`` into the multiplier)
-     - 1215.8
+   * - Worst path between registers (decode through the address adder, PMP and the window
+       check to ``e_exc_tval``)
+     - 1142.0
+   * - Stride product through the strided range and the fast check to the ordering entries
+     - 1249.5
+   * - Same, to the dispatch check bits
+     - 1251.0
+   * - Execute operands through the range adder and the fast check to the ordering entries
+     - 1276.9
 
 The block cuts the decode path at the mapper port. Both ports are given 600 ps for the tile's
-side, so the adder reaches ``m_map_addr`` 1196 ps after the clock and the returned destination
-needs about 65 ps to its register. The mapper and its wires in the tile therefore have about
-1.4 ns before the 300 ps margin is used up. Hold was not checked, because there is no clock tree
+side, so the adder reaches ``m_map_addr`` about 1236 ps after the clock and the returned
+destination needs about 65 ps to its register. The mapper and its wires in the tile therefore
+have about 1.3 ns before the 300 ps margin is used up. Hold was not checked, because there is no clock tree
 at that stage.
