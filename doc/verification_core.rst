@@ -396,8 +396,8 @@ Results
      - Passed
      - Failed
    * - Directed, default build (reset_restart counts four runs)
-     - 30
-     - 30
+     - 34
+     - 34
      - 0
    * - Random, default build
      - 20
@@ -412,18 +412,39 @@ Results
      - 4
      - 0
    * - Directed and random, minimal build
-     - 29
-     - 29
+     - 32
+     - 32
      - 0
    * - Directed, vector load-store build
-     - 2
-     - 2
+     - 11
+     - 11
      - 0
 
-The whole run takes about eight minutes with two jobs, most of it the three builds, which
+These are the counts of the last ``make test-core`` run (111 passed, 0 failed). The whole run
+takes about eight minutes with two jobs on an idle machine, most of it the three builds, which
 now include tri_vec. The largest delay from an event pulse to the retirement
 of a waiting WFI was 2 cycles, and the random programs with interrupts took between 180 and
 621 interrupts each.
+
+The hold programs of ``make test-core`` printed these retirement holds (cycles an instruction
+waited in execute for an unchecked vector access, after each access). The holds after failing
+accesses depend on the model's random report delays (``+vlsu_delay_max=12``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Passed the check, hold (largest)
+     - Failed the check, hold (largest)
+   * - vhold_mmode (M mode, every PMP entry off)
+     - 5 accesses, 0
+     - 1 indexed, 61
+   * - vhold_locked (M mode, locked entry)
+     - 3 accesses, 0
+     - 1 across the locked entry, 16
+   * - vhold_user (U mode)
+     - 3 unit-stride, 0, and 1 strided, 1
+     - 1 across two entries and 1 indexed, 61
 
 Outside CI we also ran 150 random seeds with 60 interrupt seeds, and 60 seeds on the minimal
 build, all passing (``--seeds``, ``--irq-seeds`` and ``--minimal-seeds`` of

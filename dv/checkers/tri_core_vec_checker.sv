@@ -24,6 +24,13 @@ module tri_core_vec_checker #(
     input logic        e_is_vmem,
     input logic        stride_check_valid,
     input logic        vmem_unclean,
+    input logic        lsu_buserr_valid,
+    input logic        vec_buserr_valid,
+    input logic [31:0] m_vec_buserr_addr,
+    input logic        vec_buserr_wait_reg,
+    input logic [31:0] vec_buserr_addr_reg,
+    input logic        buserr_valid,
+    input logic [31:0] buserr_addr,
     input logic        vmem_empty
 );
 
@@ -115,6 +122,18 @@ module tri_core_vec_checker #(
                    m_vec_req_checked |-> m_vec_req_valid && memory_access(m_vec_req_instr) &&
                                          m_vec_req_instr[26] == 1'b0);
 
+  // BUS ERROR REPORT
+  // A scalar report goes first, then a waiting vector report, then one of this cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !lsu_buserr_valid && vec_buserr_wait_reg |->
+                   buserr_valid && buserr_addr == vec_buserr_addr_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !lsu_buserr_valid && !vec_buserr_wait_reg && vec_buserr_valid |->
+                   buserr_valid && buserr_addr == m_vec_buserr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vec_buserr_valid && (lsu_buserr_valid || vec_buserr_wait_reg) |=>
+                   vec_buserr_wait_reg && vec_buserr_addr_reg == $past(m_vec_buserr_addr));
+
   // OVERLAP PROBE
   // A question stays unchanged until its answer, and answers come only to a question.
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,5 +168,12 @@ bind tri_core tri_core_vec_checker #(
     .e_is_vmem        (e_is_vmem),
     .stride_check_valid(stride_check_valid),
     .vmem_unclean     (vmem_unclean),
+    .lsu_buserr_valid (lsu_buserr_valid),
+    .vec_buserr_valid (vec_buserr_valid),
+    .m_vec_buserr_addr(m_vec_buserr_addr),
+    .vec_buserr_wait_reg(vec_buserr_wait_reg),
+    .vec_buserr_addr_reg(vec_buserr_addr_reg),
+    .buserr_valid     (buserr_valid),
+    .buserr_addr      (buserr_addr),
     .vmem_empty       (vmem_empty)
 );
