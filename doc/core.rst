@@ -465,8 +465,8 @@ younger instructions. An access passes when all of these hold:
   contains all of it and grants the access (R for a load, W for a store, everything for an
   unlocked entry at M privilege).
 
-An access with an empty range (vl 0, except for whole-register accesses) passes, and an
-indexed access never passes. The range of a unit-stride, segment, whole-register or mask access
+An access with an empty range (vl 0, except for whole-register accesses) passes. Indexed
+accesses and fault-only-first loads never pass, so tri_vlsu checks them element by element. The range of a unit-stride, segment, whole-register or mask access
 is formed and checked in execute, and the result is written into the access's ordering entry
 as it leaves execute, so the instruction behind it is not held at all. A strided access forms
 its stride product in execute and its range and check in memory, so the instruction behind it

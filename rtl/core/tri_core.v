@@ -1160,7 +1160,7 @@ module tri_core #(
       .pass    (vcheck_pass)
   );
 
-  wire e_vmem_checked = vcheck_pass && !stride_check_valid && !e_vmem_indexed &&
+  wire e_vmem_checked = vcheck_pass && !stride_check_valid && !e_vmem_indexed && !e_vmem_first &&
                         !(e_vmem_strided && !e_vmem_empty);
 
   // The strided check in the next cycle needs the kind and the alignment of the access.
