@@ -332,8 +332,13 @@ logs one, and otherwise its elements only update the reference copy of the regis
        latency assertion, the printed worst case and the ``ORDER`` lines are those of
        vhammer, and scratchpad words, external words and the channel registers are compared
      - Model (vhammer list and the DMA chains), latency bound
+   * - vgather_load
+     - Hart 0 runs vrgather.vv at SEW 8 with LMUL 8 and 1, every destination register reading
+       only the first source register, and then vle8.v into the source group. Every gathered
+       byte must be an old source byte, and the new data must land
+     - Program, Spike commit logs
 
-All nine are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+All ten are in the default ``test-top`` list. Every program except vdma_hammer, which waits
 for the testbench's stop word, was also run on Spike alone (16 harts where the test uses 16),
 and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in
 ``make -f dv/top.mk top-spike``, where Spike's final words match the model's image.
