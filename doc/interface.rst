@@ -603,16 +603,37 @@ Scalar and vector accesses of one hart
   the overlap is checked against the element addresses, not the whole window.
 - A younger scalar store, AMO, LR, SC or register access waits before issue until every older
   vector access of the hart has been reported free of faults, so a trap at element i never
-  follows a performed younger side effect.
+  follows a performed younger side effect. An access that passed the fast check (Vector
+  memory accesses, below) is free of faults from the start.
 - An AMO, LR or SC with the rl bit set waits, as FENCE does, until every older vector access
-  of the hart has been acknowledged.
+  of the hart has been acknowledged, every instruction in flight in the load-store unit
+  included.
 - A vector access starts only after the hart's older scalar accesses are acknowledged.
 
 Vector memory accesses
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Vector loads and stores reach the scratchpad only. Each element is checked before any request
-of the instruction is granted, in element order:
+Vector loads and stores reach the scratchpad only. A unit-stride, strided or segment access
+(fault-only-first loads excepted) first takes the fast check on its whole byte range, the
+lowest to the highest byte of elements vstart to vl - 1 with all their fields, whatever the
+mask. vl and vtype are those written by the closest older vsetvl, never an earlier value. The
+access passes when all of these hold:
+
+- the base address, and for a strided access the stride, are multiples of the element size,
+- the range does not wrap around the address space,
+- the whole range lies in the scratchpad part of the window, and
+- with PMP built in, the lowest-numbered PMP entry that overlaps the range contains all of it
+  and grants the access, or, for an access made at M privilege (after MPRV), no locked entry
+  overlaps the range. With ENABLE_PMP=0 this term always holds.
+
+An access that passes cannot fault, and younger instructions retire without waiting for it.
+It is performed under the PMP and region state of its check: a pmpcfg, pmpaddr or mstatus
+(MPRV) write that follows it in program order does not change it. An access with no element
+in its range passes.
+
+Indexed accesses, fault-only-first loads and accesses that fail the fast check are checked
+element by element before any request of the instruction is granted, in element order, and
+younger instructions retire only after the check is done:
 
 - An element whose address is not a multiple of its size raises address-misaligned (mcause 4
   for a load, 6 for a store).
@@ -627,9 +648,19 @@ instruction started with vstart above 0 begins at element vstart.
 
 Elements of one instruction are performed in element order to any one word, and a segment's
 fields in field order. Between different words the order is free, for ordered indexed
-accesses too, because the scratchpad has no side effects. A vector load that gets an error
-response writes an undefined value into that element and raises the hart's bus-error local
-interrupt (mip bit 16) with the address recorded, as for a scalar load.
+accesses too, because the scratchpad has no side effects. A vector load or store that gets an
+error response (a double-bit error under a load, for example) completes, writes an undefined
+value into a loaded element, leaves vstart unchanged and raises the hart's bus-error local
+interrupt (mip bit 16) with the address recorded, as for a scalar access. This holds whether
+or not the access passed the fast check.
+
+Vector memory instructions of one hart overlap. Up to four are in flight in the hart's
+load-store unit, and the next one starts as soon as the current one has sent its last request.
+They are performed in program order for every word, in either order of load and store, and
+their register writes are made in program order, so a younger load that writes a register
+never writes it before an older load's last write to it. A younger vector load that
+overwrites a register which an older vector instruction still reads (the data of a store, an
+index group, or the data source of a vrgather) waits until that register has been read.
 
 Latency bound
 ~~~~~~~~~~~~~

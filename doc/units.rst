@@ -322,7 +322,8 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
    * - s_req_valid / ready
      - in / out
      - 1
-     - Instruction from tri_vec, in dispatch order
+     - Instruction from tri_vec, in dispatch order. ready is a register, high while the
+       next-instruction register is empty
    * - s_req_instr, s_req_rs1, s_req_rs2, s_req_vtype
      - in
      - 32 each
@@ -331,6 +332,17 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
      - in
      - 8, 8
      - vl and vstart
+   * - s_req_checked
+     - in
+     - 1
+     - The access passed the core's fast check: no element of it stops, and its clean report
+       is not awaited. 0 for indexed accesses, fault-only-first loads and accesses that failed
+       the fast check
+   * - m_rd_slot
+     - out
+     - 2
+     - Slot of the instruction whose register is read (the n-th instruction since reset has
+       slot n mod 4)
    * - m_rd_valid / s_rd_grant
      - out / in
      - 1
@@ -351,16 +363,22 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
      - out
      - 5, 128, 16, 1
      - Register, data, byte enables, last write of the register by this instruction
-   * - m_done
+   * - m_wr_slot
      - out
-     - 1
-     - To tri_vec: the instruction finished. On a fault at element i the elements before i
-       are written first
+     - 2
+     - Slot of the instruction that writes
+   * - m_done, m_done_slot
+     - out
+     - 1, 2
+     - To tri_vec: the oldest instruction in flight finished, and its slot. Up to four
+       instructions are in flight. On a fault at element i the elements before i are written
+       first
    * - m_clean_valid
      - out
      - 1
      - To the core: the oldest instruction not yet reported clean passed its checks and will
-       not fault, oldest first
+       not fault, oldest first. Sent for checked accesses too, which the core does not wait
+       for
    * - m_done_valid
      - out
      - 1
@@ -387,12 +405,13 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
      - in
      - 1, 30, 1
      - From the core: a younger scalar access (word address, store or AMO) asks whether it
-       overlaps an indexed access whose range was reported. Held until answered
+       overlaps an access in flight. Asked while it waits only on indexed accesses whose range
+       was reported. Held until answered
    * - m_probe_done, m_probe_hit
      - out
      - 1, 1
-     - Answer, one cycle. hit means an element of such an access touches the word (for a
-       scalar load, an element of an indexed store)
+     - Answer, one cycle. hit means an element of an instruction in flight that is not yet
+       performed touches the word (for a scalar load, an element of a store)
    * - pmp_cfg, pmp_addr, pmp_machine
      - in
      - 64, 256, 1

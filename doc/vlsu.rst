@@ -1,10 +1,12 @@
 Vector load-store unit (tri_vlsu)
 =================================
 
-Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes one vector
-load or store at a time from tri_vec, reads the registers it needs, checks and maps every
+Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes vector loads
+and stores from tri_vec in order, reads the registers it needs, checks and maps every
 element, sends word requests into the crossbar as bulk traffic and writes load data back in
-element order. Its ports are listed in ``units.rst``. The rules the software sees are in
+element order. Consecutive instructions overlap: the next one starts as soon as the address
+sequencer has sent the last request of the current one, and up to four instructions are in
+flight at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
 ``interface.rst`` (Vector memory accesses).
 
 Design
@@ -18,8 +20,8 @@ We split the unit into seven modules.
    * - Module
      - Role
    * - tri_vlsu
-     - Top. Accepts the instruction, holds the check stage and the request register, and
-       sends the clean, range and done reports
+     - Top. Holds the next instruction, the list of instructions in flight, the check stage
+       and the request register, and sends the clean, range and done reports
    * - tri_vlsu_decode
      - Access form, element sizes, field count, register group sizes and the element count
        (evl) from the encoding, vtype and vl
@@ -28,16 +30,50 @@ We split the unit into seven modules.
    * - tri_vlsu_agen
      - Setup arithmetic for the byte range and the element sequencer with its addresses
    * - tri_vlsu_check
-     - Fast range check, and the element check with the unit's ``tri_xbar_core_map`` and a
-       ``tri_pmp``
+     - Element check with the unit's ``tri_xbar_core_map`` and a ``tri_pmp``
    * - tri_vlsu_probe
      - Compares a scalar word with the held element addresses of an indexed access
    * - tri_vlsu_rsp
-     - Tags, response capture, reordering and register writes (section Responses)
+     - Tags, response capture, reordering and register writes (section Responses), and the
+       compare of a probe with the requests in flight
 
-The unit is busy from the cycle it accepts an instruction until it sends done, so
-``s_req_ready`` is low while an instruction runs. Done goes to tri_vec (``m_done``) and to the
-core (``m_done_valid``) in the same cycle.
+Instructions in flight
+----------------------
+
+An instruction from tri_vec first lands in the next-instruction register, so ``s_req_ready``
+is a register (high while that register is empty). The instruction moves on into the
+sequencer, which we call starting it, when all of these hold:
+
+- the sequencer is free, or the instruction in it is released in this cycle,
+- fewer than four instructions are in flight,
+- no instruction in flight has stopped at a fault, and
+- no probe is raised or being answered, because the probe reads the index copy that the
+  start replaces.
+
+The instruction in the sequencer is released in the cycle its last step leaves the sequencer
+for the check stage, once its register reads are done, its range is reported and its clean
+report is sent (for an unchecked access this is only after its last step has passed the check
+stage). From then on it lives only in its tags and in the list.
+
+Each started instruction takes the next of four slots in turn, so the slot of the n-th
+instruction since reset is n mod 4. A slot holds whether the instruction is a store, whether
+it was released and how many of its tags are still in use (allocated and not yet retired, a
+load counting until its register write is granted). The oldest slot reports done, to tri_vec
+(``m_done`` with ``m_done_slot``) and to the core (``m_done_valid``) in the same cycle, when
+it was released (or stopped) and its count is zero. Done is decoded from registers and comes
+in slot order, at most one per cycle.
+
+Every tag carries its slot, and the register reads and writes carry the slot of their
+instruction on ``m_rd_slot`` and ``m_wr_slot``, so tri_vec can keep each instruction's reads
+and writes apart. Because tags are allocated in request order and tri_vlsu_rsp retires them
+in that order, the register writes of all instructions in flight leave in program order.
+Each instruction's writes are in element order, and no younger write to a register precedes
+an older instruction's last write to it. A load and a store to the same word, in either
+order, reach the bank in program order too, because they come from one source and requests
+from one source to one bank are never reordered.
+
+A step in the check stage or the request register carries its own slot and kind, so the
+older instruction's last steps drain while the next instruction sets up behind them.
 
 Forms
 -----
@@ -105,9 +141,10 @@ skipped in one step.
 
    * - Stage
      - Work
-   * - Accept
-     - Decode into the instruction registers. The first operand read is set up, and an access
-       that is not indexed and starts at element 0 loads its first step from rs1
+   * - Start
+     - Decode of the next-instruction register into the instruction registers. The first
+       operand read is set up, and an access that is not indexed and starts at element 0
+       loads its first step from rs1
    * - Setup 1
      - vstart * stride and (evl - 1) * stride into 42-bit registers
    * - Setup 2
@@ -121,7 +158,7 @@ skipped in one step.
        stride, or rs1 plus the next element's index from the index copy
    * - Check
      - Map, PMP and alignment results of the step's address, the store data rotated into its
-       byte lanes, and the tag allocation
+       byte lanes, the slot and kind of the step's instruction, and the tag allocation
    * - Request
      - The request register drives the crossbar with the mapped destination and index
 
@@ -132,29 +169,29 @@ separate stages.
 Checks
 ------
 
-Fast check
-~~~~~~~~~~
+Checked and unchecked accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The range of an access runs from the lowest to the highest byte of the elements vstart to
-evl - 1 with all their fields, whatever the mask. It takes two cycles after setup. The
-first registers, for every PMP entry, whether the entry contains the range and whether it
-overlaps it. The second picks the lowest overlapping entry. The access passes when
+The core runs the fast check of unit-stride, strided and segment accesses itself, in the two
+stages after decode (``core.rst``), and hands the result over with the instruction on
+``s_req_checked``, which tri_vlsu samples with ``s_req_valid`` and ``s_req_instr``.
 
-- it is not indexed,
-- its base (and stride) are multiples of EEW/8,
-- the range does not wrap around the address space,
-- the lowest and the highest byte lie in the scratchpad part of the window, and
-- the lowest overlapping PMP entry contains the whole range and grants the access, or no
-  entry overlaps it and the hart runs at M privilege. At M privilege an unlocked entry
-  grants everything. With ENABLE_PMP=0 the PMP part always passes.
+- ``s_req_checked`` 1: the access passed the core's fast check. tri_vlsu still maps every
+  step, but it ignores the PMP, window and alignment results of the element check, so the
+  access never stops, and it sends its clean report in the first cycle after the start. The
+  core does not wait for that report. A PMP or MPRV change that the core retires after such
+  an access therefore never turns it into a fault.
+- ``s_req_checked`` 0: indexed accesses, accesses that failed the fast check and
+  fault-only-first loads. Every step is checked as below, and clean is reported only after
+  the last step has passed.
 
-An access that passes reports clean as soon as the result is known.
+The unit has no fast check of its own.
 
 Element check
 ~~~~~~~~~~~~~
 
-Every step is checked in the check stage, in element order, before its request is sent. An
-access that failed the fast check reports clean only when its last step has passed.
+Every step of an unchecked access is checked in the check stage, in element order, before
+its request is sent.
 
 - An element whose address is not a multiple of its size is address-misaligned. A plain
   unit-stride access with a misaligned base is not packed, so its first active element
@@ -172,6 +209,8 @@ performed, which the V extension allows.
 Reports
 -------
 
+Every instruction sends one range, at most one clean and one done, each kind in program order.
+
 .. list-table::
    :header-rows: 1
 
@@ -183,49 +222,65 @@ Reports
        that the core relies on the probe. A wrapping range reports the whole address space
        too, and an access with no element reports first 0xFFFF_FFFF and last 0
    * - m_clean_valid
-     - After a passing fast check, or after the last step passed the element check. Never for
-       an access that faults or trims
+     - A checked access two cycles after its start. An unchecked access after its last step
+       passed the element check. Never for an access that faults or trims
    * - m_done_valid, m_done
-     - In the cycle the sequencer is finished, the request register is empty, every read is
-       done, tri_vlsu_rsp is empty and the range (and the clean, unless it stopped) have been
-       sent. Both are decoded from registers and are not registered again
+     - For the oldest instruction in flight, once it is released (or stopped with the check
+       stage empty and its reads done) and every one of its tags is retired. Both are
+       decoded from registers and are not registered again
 
-Done also waits for the fast check result, so nothing of the setup pipeline outlives its
-instruction.
+An instruction is released only after its range and clean are sent, and a younger one starts
+only then, so the reports of different instructions never cross. A stopped instruction blocks
+the next start until its done, and the fault fields of done (``m_done_fault``, trim,
+misaligned, vstart, tval) belong to it. ``m_done_store`` is the kind of the slot that reports.
 
 Probe
 -----
 
-While an indexed access has reported its range and is not done, a probe from the core
-compares the scalar word w with the element addresses held in the index copy and rs1. One
+A probe from the core asks whether any instruction in flight still has to perform an access
+that touches the scalar word w (for a scalar load, a store access). Two parts answer it
+together:
+
+- the request compare in tri_vlsu_rsp, in the first cycle of the probe: every tag in use
+  whose response has not arrived and whose word is w (for a scalar load only store tags),
+  and the step in the check stage. Every request of a released instruction is in one of
+  these, and a request whose response has arrived is already performed at its bank;
+- the scan of the instruction in the sequencer when it is indexed, has reported its range and
+  either it or the probe is a store, because its later elements are not requested yet.
+
+The scan compares w with the element addresses held in the index copy and rs1. One
 index register is compared per cycle, sixteen, eight or four elements at a time. An element
 of len bytes (the fields times SEW/8) at address a touches w when 4w + 3 - a, taken modulo
 2^32, is below len + 3, so one subtraction per element covers a segment and an address
 that wraps. Only elements from vstart to evl - 1 with their mask bit count. The answer is a
 one-cycle pulse on ``m_probe_done``. It comes in the cycle after the probe is first seen for a
-miss that is known at once (no indexed access held, or a scalar load behind an indexed load).
+probe that needs no scan. The request compare is registered in that first cycle and joins
+the answer of the scan.
 Otherwise the first cycle computes 4w + 3 - rs1, one index register follows per cycle, and
 the answer comes in the cycle after the register that hit or the last register, at most nine
 cycles after the probe is first seen. The probe ignores ``s_probe_valid`` in the cycle after an
 answer, while the core drops the request it has just had answered.
 
-Done releases every scalar access that waits on the access, so no probe is taken or answered
-in the done cycle. A scan still running then ends without an answer, and a probe that stays
-raised after done is answered as a miss.
+Done releases every scalar access that waits on the instruction, so no probe is taken or
+answered in a cycle with a done. A scan still running then ends without an answer, and a
+probe that stays raised is taken again from the start. No instruction starts while a probe
+is raised or answered, so the index copy and rs1 stay those of the scanned instruction.
 
 Requests
 --------
 
 A request carries tag ``{0, alloc_tag}``, source ``TRI_SRC_VLSU_BASE`` + HART_ID, the bulk
 class, the store data in its byte lanes, the byte enables, the mapped index and READ or
-WRITE. The unit issues in element order, one request per cycle while the crossbar is ready
-and tri_vlsu_rsp has a tag, so requests to one bank keep that order.
+WRITE. The unit issues in program and element order, one request per cycle while the crossbar
+is ready and tri_vlsu_rsp has a tag, so requests to one bank keep that order across
+instructions too.
 
 Cycle costs
 -----------
 
-The figures count from the cycle tri_vlsu accepts the instruction (cycle 0), with the
-crossbar always ready, register reads granted at once and no mask.
+The figures count from the cycle tri_vlsu accepts the instruction into its next-instruction
+register (cycle 0) with the sequencer free, so the instruction starts in cycle 1. The crossbar
+is always ready, register reads are granted at once and there is no mask.
 
 .. list-table::
    :header-rows: 1
@@ -234,27 +289,32 @@ crossbar always ready, register reads granted at once and no mask.
      - First request presented
      - Then
    * - Unit-stride load, vstart 0
-     - cycle 3
+     - cycle 4
      - one word per cycle
    * - Unit-stride store, or any masked access
-     - cycle 4 (the data or v0 read comes first)
+     - cycle 5 (the data or v0 read comes first)
      - one word per cycle
    * - Strided, segment
-     - cycle 3 (load) or 4 (store)
+     - cycle 4 (load) or 5 (store)
      - one element field per cycle
    * - Indexed
-     - cycle 5, one cycle later when masked
+     - cycle 6, one cycle later when masked
      - one element field per cycle
    * - Any form with vstart above 0, not indexed
-     - cycle 6
+     - cycle 7
      - as above
 
-Range is reported in cycle 5 and a passing fast check reports clean in cycle 7. A masked-off
+Range is reported in cycle 6 and the clean of a checked access in cycle 3. A masked-off
 element costs one cycle, or one per run in a packed access. A packed load whose mask has
-holes inside a word sends one request per run of active elements. Done is raised as soon as
-tri_vlsu_rsp reports empty after the last retirement, from registers only, and tri_vec offers
-the next instruction in the cycle after done. Two back-to-back unit-stride loads are therefore
-separated by the response latency plus about four cycles.
+holes inside a word sends one request per run of active elements.
+
+Behind a checked unit-stride or strided access, the next one waiting in the next-instruction
+register starts in the cycle the last step of the current one leaves the sequencer, as long
+as the current one has reported its range (setup 3, four cycles after its start). Its first
+step follows in the next cycle, so back-to-back checked loads of one register or more each
+keep one request per cycle without a gap. An unchecked access releases the sequencer two
+cycles after its last step, once that step has passed the check stage. Done no longer paces
+the unit: it only frees the slot.
 
 Responses
 ---------
@@ -263,7 +323,8 @@ tri_vlsu_rsp takes the responses of the unit's requests, which come back in any 
 several in one cycle, and turns them into register writes in request order. It holds one entry
 per tag. The front end allocates the tags in order around the circle of 16, one in each cycle
 at most, and loads the request with the tag into its output register in the same cycle. The
-entry then holds the placement of the access until its response has been written.
+entry then holds the placement of the access and the slot of its instruction until its
+response has been written. Tags of up to four instructions are in use at once.
 
 .. list-table:: Entry of one tag
    :header-rows: 1
@@ -289,9 +350,12 @@ entry then holds the placement of the access until its response has been written
    * - reg_last
      - 1
      - Last write of the register by this instruction
+   * - slot
+     - 2
+     - Slot of the instruction
    * - addr
      - 30
-     - Word address, reported on a bus error
+     - Word address, reported on a bus error and compared with a probe
    * - done
      - 1
      - The response has arrived
@@ -319,9 +383,9 @@ entry then holds the placement of the access until its response has been written
      - 1
      - An entry is allocated for a request with tag ``alloc_tag``. Only while ``alloc_ready``
    * - alloc_load, alloc_reg, alloc_reg_offset, alloc_word_offset, alloc_bytes, alloc_reg_last,
-       alloc_addr
+       alloc_slot, alloc_addr
      - in
-     - 1, 5, 4, 2, 3, 1, 30
+     - 1, 5, 4, 2, 3, 1, 2, 30
      - Entry fields as in the table above
    * - s_mem_rsp_valid, s_mem_rsp
      - in
@@ -331,10 +395,23 @@ entry then holds the placement of the access until its response has been written
      - out / in
      - 1
      - Register write of one load entry, held until granted
-   * - m_wr_reg, m_wr_data, m_wr_be, m_wr_last
+   * - m_wr_reg, m_wr_data, m_wr_be, m_wr_last, m_wr_slot
      - out
-     - 5, 128, 16, 1
-     - Register, data, byte enables and ``reg_last`` of the entry
+     - 5, 128, 16, 1, 2
+     - Register, data, byte enables, ``reg_last`` and slot of the entry
+   * - store_free_valid, store_free_slot
+     - out
+     - 1, 2
+     - A store entry of that slot retires in this cycle (decoded from the head entry)
+   * - probe_word, probe_store
+     - in
+     - 30, 1
+     - Word and kind of the core's probe
+   * - probe_match
+     - out
+     - 1
+     - An entry in use whose response has not arrived holds the probe word (for a load probe,
+       a store entry). Combinational
    * - empty
      - out
      - 1
@@ -383,8 +460,9 @@ enabled carry copies of the word.
 ``empty`` and ``alloc_ready`` are registers computed from the next count of entries in use and
 the next state of the write register. ``empty`` therefore falls in the cycle after an
 allocation, and rises in the cycle after the last store retired or the last write was granted.
-The front end raises its done reports once it has allocated its last request and ``empty`` is
-high in a later cycle.
+The front end counts each slot's tags in use from the allocations, ``store_free_*`` and the
+granted writes with ``m_wr_slot``, and raises done for the oldest slot once its count is
+zero.
 
 Bus errors
 ~~~~~~~~~~
@@ -392,8 +470,8 @@ Bus errors
 A response with ``err`` set is captured like any other, and a load writes whatever data came
 back. When the entry retires, ``buserr_valid`` pulses for one cycle with the byte address of
 the entry's word. The reports come in tag order, at most one per cycle, and at the latest in
-the cycle in which ``empty`` rises, so the core sees the bus error no later than the done
-report.
+the cycle in which the count of the entry's slot reaches zero, so the core sees the bus
+error no later than that instruction's done report.
 
 Timing and size
 ~~~~~~~~~~~~~~~
