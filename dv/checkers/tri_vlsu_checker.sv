@@ -9,9 +9,16 @@ module tri_vlsu_checker (
     input logic         s_wr_grant,
     input logic [127:0] m_wr_data,
     input logic [ 15:0] m_wr_be,
+    input logic [  1:0] m_wr_slot,
 
-    input logic m_done,
-    input logic m_done_valid,
+    input logic       m_done,
+    input logic       m_done_valid,
+    input logic [1:0] m_done_slot,
+
+    // tag allocation inside the unit, for the slot of each request
+    input logic                       alloc_fire,
+    input logic [`TRI_VLSU_TAG_W-1:0] alloc_tag,
+    input logic [                1:0] alloc_slot,
 
     input logic                   m_mem_req_valid,
     input logic                   m_mem_req_ready,
@@ -31,6 +38,7 @@ module tri_vlsu_checker (
   localparam int WriteDepth = 32;
   localparam int WritePtrW = 5;
   localparam int ErrCountW = 6;
+  localparam int Slots = 4;
 
   // REQUEST FIELDS
   wire req_fire = m_mem_req_valid && m_mem_req_ready;
@@ -64,6 +72,8 @@ module tri_vlsu_checker (
   // after its entry retired, which also bounds the accesses in flight to 16.
   logic [Tags-1:0] open_reg;
   logic [Tags-1:0] load_reg;
+  logic [Tags-1:0] err_reg;
+  logic [1:0] slot_reg[Tags];
   logic [Tags-1:0] answered_reg;
   logic [Tags*32-1:0] data_reg;
   logic [TagW-1:0] next_tag_reg;
@@ -79,6 +89,7 @@ module tri_vlsu_checker (
   logic [Tags-1:0] answer;
   logic [Tags-1:0] answer_twice;
   logic [Tags*32-1:0] answer_data;
+  logic [Tags-1:0] answer_err;
   logic [ErrCountW-1:0] answer_errors;
 
   always_comb begin
@@ -86,6 +97,7 @@ module tri_vlsu_checker (
     answer = '0;
     answer_twice = '0;
     answer_data = data_reg;
+    answer_err = err_reg;
     answer_errors = '0;
     for (int l = 0; l < Lanes; l++) begin
       tag = s_mem_rsp[l*RspW+`TRI_RSP_TAG_LSB+:TagW];
@@ -93,6 +105,7 @@ module tri_vlsu_checker (
         answer_twice[tag] = answer_twice[tag] | answer[tag];
         answer[tag] = 1'b1;
         answer_data[tag*32+:32] = s_mem_rsp[l*RspW+`TRI_RSP_DATA_LSB+:32];
+        answer_err[tag] = s_mem_rsp[l*RspW+`TRI_RSP_ERR_LSB];
         answer_errors = answer_errors + ErrCountW'(s_mem_rsp[l*RspW+`TRI_RSP_ERR_LSB]);
       end
     end
@@ -112,6 +125,13 @@ module tri_vlsu_checker (
   logic [Tags-1:0] answered_next;
   logic [TagW-1:0] head_next;
   logic [WriteDepth*32-1:0] write_data_reg;
+  logic [WriteDepth*2-1:0] write_slot_reg;
+  logic [WriteDepth*2-1:0] write_slot_next;
+  logic [WriteDepth*2-1:0] err_slot_reg;
+  logic [WriteDepth*2-1:0] err_slot_next;
+  logic [WritePtrW-1:0] err_head_reg;
+  logic [WritePtrW-1:0] err_tail_reg;
+  logic [WritePtrW-1:0] err_tail_next;
   logic [WritePtrW-1:0] write_head_reg;
   logic [WritePtrW-1:0] write_tail_reg;
   logic [WritePtrW:0] write_count_reg;
@@ -134,13 +154,21 @@ module tri_vlsu_checker (
     write_tail_next = write_tail_reg;
     write_count_next = write_count_reg - (WritePtrW + 1)'(write_fire);
     write_data_next = write_data_reg;
+    write_slot_next = write_slot_reg;
+    err_slot_next = err_slot_reg;
+    err_tail_next = err_tail_reg;
     walking = 1'b1;
     for (int k = 0; k < Tags; k++) begin
       if (walking && open_reg[head_next] && answered_next[head_next]) begin
         if (load_reg[head_next]) begin
           write_data_next[write_tail_next*32+:32] = answer_data[head_next*32+:32];
+          write_slot_next[write_tail_next*2+:2] = slot_reg[head_next];
           write_tail_next = write_tail_next + 1'b1;
           write_count_next = write_count_next + 1'b1;
+        end
+        if (answer_err[head_next]) begin
+          err_slot_next[err_tail_next*2+:2] = slot_reg[head_next];
+          err_tail_next = err_tail_next + 1'b1;
         end
         open_next[head_next] = 1'b0;
         head_next = head_next + 1'b1;
@@ -159,6 +187,8 @@ module tri_vlsu_checker (
       write_head_reg <= '0;
       write_tail_reg <= '0;
       write_count_reg <= '0;
+      err_head_reg <= '0;
+      err_tail_reg <= '0;
     end else begin
       open_reg <= open_next;
       answered_reg <= answered_next;
@@ -167,10 +197,16 @@ module tri_vlsu_checker (
       write_head_reg <= write_head_reg + WritePtrW'(write_fire);
       write_tail_reg <= write_tail_next;
       write_count_reg <= write_count_next;
+      err_head_reg <= err_head_reg + WritePtrW'(buserr_valid);
+      err_tail_reg <= err_tail_next;
     end
     if (req_fire) load_reg[req_tag] <= (req_op == `TRI_OP_READ);
+    if (alloc_fire) slot_reg[alloc_tag] <= alloc_slot;
     data_reg <= answer_data;
+    err_reg <= answer_err;
     write_data_reg <= write_data_next;
+    write_slot_reg <= write_slot_next;
+    err_slot_reg <= err_slot_next;
   end
 
   // REGISTER WRITES
@@ -214,6 +250,10 @@ module tri_vlsu_checker (
       m_wr_be
   ) <= 4 && write_contiguous));
 
+  a_write_slot :
+  assert property (@(posedge clk) !rst_n || !write_fire || write_count_reg == '0 ||
+      m_wr_slot == write_slot_reg[write_head_reg*2+:2]);
+
   a_write_queue_bound :
   assert property (@(posedge clk) !rst_n || write_count_reg <= (WritePtrW + 1)'(Tags + 1));
 
@@ -229,18 +269,42 @@ module tri_vlsu_checker (
   assert property (@(posedge clk) !rst_n || !buserr_valid || err_pending_reg != '0);
 
   // DONE
-  // Both done reports follow the last response and the last register write.
+  // A done follows the last response, the last register write and the last bus error of the
+  // tags of its slot. Younger slots may still have tags in flight.
+  logic [Tags-1:0] slot_open;
+  logic slot_write_left;
+  logic slot_err_left;
+
+  always_comb begin
+    logic [WritePtrW-1:0] p;
+    slot_open = '0;
+    for (int t = 0; t < Tags; t++)
+      slot_open[t] = (open_reg[t] || req_fire && req_tag == TagW'(t)) && slot_reg[t] == m_done_slot;
+    slot_write_left = m_wr_valid && m_wr_slot == m_done_slot;
+    for (int k = 0; k < WriteDepth; k++) begin
+      p = write_head_reg + WritePtrW'(k);
+      if (k < write_count_reg && write_slot_reg[p*2+:2] == m_done_slot) slot_write_left = 1'b1;
+    end
+    slot_err_left = 1'b0;
+    for (int k = 0; k < WriteDepth; k++) begin
+      p = err_head_reg + WritePtrW'(k);
+      if (WritePtrW'(k) < WritePtrW'(err_tail_reg - err_head_reg) && !(k == 0 && buserr_valid) &&
+          err_slot_reg[p*2+:2] == m_done_slot)
+        slot_err_left = 1'b1;
+    end
+  end
+
   a_done_after_responses :
-  assert property (@(posedge clk) !rst_n || !(m_done || m_done_valid) ||
-      (open_reg == '0 && answer == '0));
+  assert property (@(posedge clk) !rst_n || !(m_done || m_done_valid) || slot_open == '0);
 
   a_done_after_writes :
-  assert property (@(posedge clk) !rst_n || !(m_done || m_done_valid) ||
-      (write_count_reg == '0 && !m_wr_valid));
+  assert property (@(posedge clk) !rst_n || !(m_done || m_done_valid) || !slot_write_left);
 
   a_done_after_buserr :
-  assert property (@(posedge clk) !rst_n || !(m_done || m_done_valid) ||
-      err_pending_reg <= ErrCountW'(buserr_valid));
+  assert property (@(posedge clk) !rst_n || !(m_done || m_done_valid) || !slot_err_left);
+
+  a_done_pair :
+  assert property (@(posedge clk) !rst_n || (m_done == m_done_valid));
 
 endmodule
 
@@ -251,8 +315,13 @@ bind tri_vlsu tri_vlsu_checker u_tri_vlsu_checker (
     .s_wr_grant     (s_wr_grant),
     .m_wr_data      (m_wr_data),
     .m_wr_be        (m_wr_be),
+    .m_wr_slot      (m_wr_slot),
     .m_done         (m_done),
     .m_done_valid   (m_done_valid),
+    .m_done_slot    (m_done_slot),
+    .alloc_fire     (c_issue),
+    .alloc_tag      (alloc_tag),
+    .alloc_slot     (c_slot_reg),
     .m_mem_req_valid(m_mem_req_valid),
     .m_mem_req_ready(m_mem_req_ready),
     .m_mem_req_dest (m_mem_req_dest),

@@ -226,6 +226,8 @@
 // LOAD-STORE UNIT
 `define TRI_VLSU_GROUP_REGS      8
 `define TRI_VLSU_GROUP_W         1024
+`define TRI_VLSU_SLOTS           4
+`define TRI_VLSU_SLOT_W          2
 
 // EXECUTION UNITS
 `define TRI_VEC_UNIT_W           2

@@ -18,7 +18,9 @@ module tri_vlsu #(
     input  wire [                              31:0] s_req_vtype,
     input  wire [                 `TRI_VEC_VL_W-1:0] s_req_vl,
     input  wire [                 `TRI_VEC_VL_W-1:0] s_req_vstart,
+    input  wire                                      s_req_checked,
     // register read
+    output wire [              `TRI_VLSU_SLOT_W-1:0] m_rd_slot,
     output wire                                      m_rd_valid,
     input  wire                                      s_rd_grant,
     output wire [                `TRI_VEC_REG_W-1:0] m_rd_reg,
@@ -31,7 +33,9 @@ module tri_vlsu #(
     output wire [                     `TRI_VLEN-1:0] m_wr_data,
     output wire [                `TRI_VEC_BYTES-1:0] m_wr_be,
     output wire                                      m_wr_last,
+    output wire [              `TRI_VLSU_SLOT_W-1:0] m_wr_slot,
     output wire                                      m_done,
+    output wire [              `TRI_VLSU_SLOT_W-1:0] m_done_slot,
     // reports to the core
     output wire                                      m_clean_valid,
     output wire                                      m_done_valid,
@@ -71,6 +75,53 @@ module tri_vlsu #(
   localparam [`TRI_SRC_W-1:0] Source = `TRI_SRC_VLSU_BASE + HART_ID[`TRI_SRC_W-1:0];
   localparam integer VLW = `TRI_VEC_VL_W;
   localparam integer RW = `TRI_VEC_REG_W;
+  localparam integer Slots = `TRI_VLSU_SLOTS;
+  localparam integer SlotW = `TRI_VLSU_SLOT_W;
+  localparam integer CountW = `TRI_VLSU_TAG_W + 1;
+
+  // ---------------------------------------------------------------------------------------
+  // NEXT INSTRUCTION
+  // ---------------------------------------------------------------------------------------
+  // tri_vec hands the instruction into this register, so that ready is a register and the
+  // start below can follow the sequencer's last step in the same cycle.
+  reg            next_valid_reg;
+  reg  [   31:0] next_instr_reg;
+  reg  [   31:0] next_rs1_reg;
+  reg  [   31:0] next_rs2_reg;
+  reg  [   31:0] next_vtype_reg;
+  reg  [VLW-1:0] next_vl_reg;
+  reg  [VLW-1:0] next_vstart_reg;
+  reg            next_checked_reg;
+
+  wire           accept = s_req_valid && s_req_ready;
+  wire           start_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid_reg   <= 1'b0;
+      next_instr_reg   <= 32'd0;
+      next_rs1_reg     <= 32'd0;
+      next_rs2_reg     <= 32'd0;
+      next_vtype_reg   <= 32'd0;
+      next_vl_reg      <= {VLW{1'b0}};
+      next_vstart_reg  <= {VLW{1'b0}};
+      next_checked_reg <= 1'b0;
+    end else if (accept) begin
+      next_valid_reg   <= 1'b1;
+      next_instr_reg   <= s_req_instr;
+      next_rs1_reg     <= s_req_rs1;
+      next_rs2_reg     <= s_req_rs2;
+      next_vtype_reg   <= s_req_vtype;
+      next_vl_reg      <= s_req_vl;
+      next_vstart_reg  <= s_req_vstart;
+      next_checked_reg <= s_req_checked;
+    end else if (start_now) begin
+      next_valid_reg <= 1'b0;
+    end
+  end
+
+  // Nothing is taken while the unit is in reset.
+  assign s_req_ready = ~next_valid_reg && rst_n;
 
   // ---------------------------------------------------------------------------------------
   // INSTRUCTION
@@ -90,10 +141,10 @@ module tri_vlsu #(
   wire [    3:0] dec_index_regs;
 
   tri_vlsu_decode u_decode (
-      .instr         (s_req_instr),
-      .vtype         (s_req_vtype),
-      .vl            (s_req_vl),
-      .base_low      (s_req_rs1[1:0]),
+      .instr         (next_instr_reg),
+      .vtype         (next_vtype_reg),
+      .vl            (next_vl_reg),
+      .base_low      (next_rs1_reg[1:0]),
       .store         (dec_store),
       .masked        (dec_masked),
       .strided       (dec_strided),
@@ -109,8 +160,9 @@ module tri_vlsu #(
       .index_regs    (dec_index_regs)
   );
 
-  reg            busy_reg;
+  reg            front_reg;
   reg            start_reg;
+  reg            checked_reg;
   reg            store_reg;
   reg            masked_reg;
   reg            strided_reg;
@@ -130,25 +182,28 @@ module tri_vlsu #(
   reg  [   31:0] base_reg;
   reg  [   31:0] stride_reg;
 
-  wire           accept = s_req_valid && ~busy_reg;
-  wire           finish;
+  wire           release_now;
+  wire           stop_end;
 
+  // The sequencer holds one instruction from its start until it is released, or until its
+  // stop has drained the check stage.
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg  <= 1'b0;
+      front_reg <= 1'b0;
       start_reg <= 1'b0;
     end else begin
-      start_reg <= accept;
-      if (accept) begin
-        busy_reg <= 1'b1;
-      end else if (finish) begin
-        busy_reg <= 1'b0;
+      start_reg <= start_now;
+      if (start_now) begin
+        front_reg <= 1'b1;
+      end else if (release_now || stop_end) begin
+        front_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      checked_reg        <= 1'b0;
       store_reg          <= 1'b0;
       masked_reg         <= 1'b0;
       strided_reg        <= 1'b0;
@@ -167,7 +222,8 @@ module tri_vlsu #(
       vs2_reg            <= {RW{1'b0}};
       base_reg           <= 32'd0;
       stride_reg         <= 32'd0;
-    end else if (accept) begin
+    end else if (start_now) begin
+      checked_reg        <= next_checked_reg;
       store_reg          <= dec_store;
       masked_reg         <= dec_masked;
       strided_reg        <= dec_strided;
@@ -179,32 +235,30 @@ module tri_vlsu #(
       index_eew_log_reg  <= dec_index_eew_log;
       field_regs_log_reg <= dec_field_regs_log;
       evl_reg            <= dec_evl;
-      vstart_reg         <= s_req_vstart;
+      vstart_reg         <= next_vstart_reg;
       data_regs_reg      <= dec_data_regs;
       index_regs_reg     <= dec_index_regs;
-      vd_reg             <= s_req_instr[`TRI_VVD_LSB+:RW];
-      vs2_reg            <= s_req_instr[`TRI_VVS2_LSB+:RW];
-      base_reg           <= s_req_rs1;
-      stride_reg         <= s_req_rs2;
+      vd_reg             <= next_instr_reg[`TRI_VVD_LSB+:RW];
+      vs2_reg            <= next_instr_reg[`TRI_VVS2_LSB+:RW];
+      base_reg           <= next_rs1_reg;
+      stride_reg         <= next_rs2_reg;
     end
   end
 
-  assign s_req_ready = ~busy_reg;
-
-  // The operand reads and the first step start from the decoder in the accept cycle, and from
+  // The operand reads and the first step start from the decoder in the start cycle, and from
   // the instruction registers after it.
-  wire cur_masked = accept ? dec_masked : masked_reg;
-  wire cur_indexed = accept ? dec_indexed : indexed_reg;
-  wire cur_store = accept ? dec_store : store_reg;
-  wire [RW-1:0] cur_vd = accept ? s_req_instr[`TRI_VVD_LSB+:RW] : vd_reg;
-  wire [RW-1:0] cur_vs2 = accept ? s_req_instr[`TRI_VVS2_LSB+:RW] : vs2_reg;
-  wire [2:0] cur_fields = accept ? dec_fields : fields_reg;
-  wire [1:0] cur_field_regs_log = accept ? dec_field_regs_log : field_regs_log_reg;
-  wire [3:0] cur_data_regs = accept ? dec_data_regs : data_regs_reg;
-  wire [3:0] cur_index_regs = accept ? dec_index_regs : index_regs_reg;
+  wire cur_masked = start_now ? dec_masked : masked_reg;
+  wire cur_indexed = start_now ? dec_indexed : indexed_reg;
+  wire cur_store = start_now ? dec_store : store_reg;
+  wire [RW-1:0] cur_vd = start_now ? next_instr_reg[`TRI_VVD_LSB+:RW] : vd_reg;
+  wire [RW-1:0] cur_vs2 = start_now ? next_instr_reg[`TRI_VVS2_LSB+:RW] : vs2_reg;
+  wire [2:0] cur_fields = start_now ? dec_fields : fields_reg;
+  wire [1:0] cur_field_regs_log = start_now ? dec_field_regs_log : field_regs_log_reg;
+  wire [3:0] cur_data_regs = start_now ? dec_data_regs : data_regs_reg;
+  wire [3:0] cur_index_regs = start_now ? dec_index_regs : index_regs_reg;
 
-  wire launch_some = (s_req_vstart < dec_evl);
-  wire launch_direct = launch_some && ~dec_indexed && (s_req_vstart == {VLW{1'b0}});
+  wire launch_some = (next_vstart_reg < dec_evl);
+  wire launch_direct = launch_some && ~dec_indexed && (next_vstart_reg == {VLW{1'b0}});
   wire launch_pending = launch_some && ~launch_direct;
 
   // ---------------------------------------------------------------------------------------
@@ -222,7 +276,7 @@ module tri_vlsu #(
   tri_vlsu_operand u_operand (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (accept),
+      .start         (start_now),
       .masked        (cur_masked),
       .indexed       (cur_indexed),
       .store         (cur_store),
@@ -263,10 +317,10 @@ module tri_vlsu #(
   wire [   31:0] step_wdata;
   wire           step_reg_last;
   wire           seq_done;
+  wire           seq_last;
   wire           range_valid;
   wire           range_empty;
   wire           range_wrap;
-  wire           range_aligned;
   wire [   31:0] range_low;
   wire [   31:0] range_high;
 
@@ -274,11 +328,11 @@ module tri_vlsu #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start_reg),
-      .launch         (accept),
+      .launch         (start_now),
       .launch_direct  (launch_direct),
       .launch_pending (launch_pending),
-      .launch_addr    (s_req_rs1),
-      .launch_elem    (s_req_vstart),
+      .launch_addr    (next_rs1_reg),
+      .launch_elem    (next_vstart_reg),
       .kill           (kill),
       .base           (base_reg),
       .stride         (stride_reg),
@@ -311,10 +365,10 @@ module tri_vlsu #(
       .step_wdata     (step_wdata),
       .step_reg_last  (step_reg_last),
       .seq_done       (seq_done),
+      .seq_last       (seq_last),
       .range_valid    (range_valid),
       .range_empty    (range_empty),
       .range_wrap     (range_wrap),
-      .range_aligned  (range_aligned),
       .range_low      (range_low),
       .range_high     (range_high)
   );
@@ -322,8 +376,6 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------------------
-  wire                    fast_valid;
-  wire                    fast_pass;
   wire [ `TRI_DEST_W-1:0] elem_dest;
   wire [`TRI_INDEX_W-1:0] elem_index;
   wire                    elem_misaligned;
@@ -334,23 +386,12 @@ module tri_vlsu #(
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP (ENABLE_PMP)
   ) u_check (
-      .clk            (clk),
-      .rst_n          (rst_n),
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
       .pmp_machine    (pmp_machine),
       .region_cfg     (region_cfg),
       .store          (store_reg),
       .eew_log        (eew_log_reg),
-      .range_valid    (range_valid),
-      .range_empty    (range_empty),
-      .range_wrap     (range_wrap),
-      .range_aligned  (range_aligned),
-      .range_indexed  (indexed_reg),
-      .range_low      (range_low),
-      .range_high     (range_high),
-      .fast_valid     (fast_valid),
-      .fast_pass      (fast_pass),
       .elem_addr      (step_addr),
       .elem_dest      (elem_dest),
       .elem_index     (elem_index),
@@ -359,42 +400,69 @@ module tri_vlsu #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // SLOTS
+  // ---------------------------------------------------------------------------------------
+  // One slot per instruction in flight, taken in turn at the start. A slot counts the tags
+  // of its instruction that are still in use and reports done once it is released and its
+  // count is zero. The oldest slot reports first.
+  reg [SlotW-1:0] tail_slot_reg;
+  reg [SlotW-1:0] head_slot_reg;
+  reg [SlotW-1:0] front_slot_reg;
+  reg [2:0] flight_reg;
+  reg [Slots-1:0] slot_valid_reg;
+  reg [Slots-1:0] slot_store_reg;
+  reg [Slots-1:0] slot_released_reg;
+  reg [CountW-1:0] slot_count_reg[0:Slots-1];
+
+  wire done_now;
+
+  // ---------------------------------------------------------------------------------------
   // CHECK STAGE
   // ---------------------------------------------------------------------------------------
-  // A step is held here with its check results. It allocates a tag and moves to the request
-  // register, or it stops the instruction at its element.
-  reg                        c_valid_reg;
-  reg                        c_misaligned_reg;
-  reg                        c_fault_reg;
-  reg  [               31:0] c_addr_reg;
-  reg  [            VLW-1:0] c_elem_reg;
-  reg  [    `TRI_DEST_W-1:0] c_dest_reg;
-  reg  [   `TRI_INDEX_W-1:0] c_index_reg;
-  reg  [             RW-1:0] c_reg_reg;
-  reg  [                3:0] c_reg_offset_reg;
-  reg  [                2:0] c_bytes_reg;
-  reg  [                3:0] c_be_reg;
-  reg  [               31:0] c_wdata_reg;
-  reg                        c_reg_last_reg;
+  // A step is held here with its check results and the slot and kind of its instruction. It
+  // allocates a tag and moves to the request register, or it stops the instruction at its
+  // element. A checked access ignores the results of the element check.
+  reg c_valid_reg;
+  reg c_checked_reg;
+  reg c_store_reg;
+  reg [SlotW-1:0] c_slot_reg;
+  reg c_misaligned_reg;
+  reg c_fault_reg;
+  reg [31:0] c_addr_reg;
+  reg [VLW-1:0] c_elem_reg;
+  reg [`TRI_DEST_W-1:0] c_dest_reg;
+  reg [`TRI_INDEX_W-1:0] c_index_reg;
+  reg [RW-1:0] c_reg_reg;
+  reg [3:0] c_reg_offset_reg;
+  reg [2:0] c_bytes_reg;
+  reg [3:0] c_be_reg;
+  reg [31:0] c_wdata_reg;
+  reg c_reg_last_reg;
 
-  reg                        q_valid_reg;
-  reg  [    `TRI_DEST_W-1:0] q_dest_reg;
-  reg  [     `TRI_REQ_W-1:0] q_req_reg;
+  reg q_valid_reg;
+  reg [`TRI_DEST_W-1:0] q_dest_reg;
+  reg [`TRI_REQ_W-1:0] q_req_reg;
 
-  wire                       alloc_ready;
+  wire alloc_ready;
   wire [`TRI_VLSU_TAG_W-1:0] alloc_tag;
-  wire                       rsp_empty;
 
-  wire                       c_stop = c_valid_reg && (c_misaligned_reg || c_fault_reg);
-  wire                       q_free = ~q_valid_reg || m_mem_req_ready;
-  wire                       c_issue = c_valid_reg && ~c_stop && q_free && alloc_ready;
+  wire c_stop = c_valid_reg && ~c_checked_reg && (c_misaligned_reg || c_fault_reg);
+  wire q_free = ~q_valid_reg || m_mem_req_ready;
+  wire c_issue = c_valid_reg && ~c_stop && q_free && alloc_ready;
 
+  // The last step of a released instruction may still wait in the check stage.
+  assign done_now = slot_valid_reg[head_slot_reg] && slot_released_reg[head_slot_reg] &&
+      (slot_count_reg[head_slot_reg] == {CountW{1'b0}}) &&
+      ~(c_valid_reg && (c_slot_reg == head_slot_reg));
   assign kill = c_stop;
   assign issue_ready = ~c_valid_reg || c_issue;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg      <= 1'b0;
+      c_checked_reg    <= 1'b0;
+      c_store_reg      <= 1'b0;
+      c_slot_reg       <= {SlotW{1'b0}};
       c_misaligned_reg <= 1'b0;
       c_fault_reg      <= 1'b0;
       c_addr_reg       <= 32'd0;
@@ -409,6 +477,9 @@ module tri_vlsu #(
       c_reg_last_reg   <= 1'b0;
     end else if (step_valid) begin
       c_valid_reg      <= 1'b1;
+      c_checked_reg    <= checked_reg;
+      c_store_reg      <= store_reg;
+      c_slot_reg       <= front_slot_reg;
       c_misaligned_reg <= elem_misaligned;
       c_fault_reg      <= elem_fault;
       c_addr_reg       <= step_first_addr;
@@ -436,10 +507,10 @@ module tri_vlsu #(
   };
   assign request[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] = Source;
   assign request[`TRI_REQ_CLS_LSB] = `TRI_CLS_BULK;
-  assign request[`TRI_REQ_DATA_LSB+:32] = store_reg ? c_wdata_reg : 32'd0;
+  assign request[`TRI_REQ_DATA_LSB+:32] = c_store_reg ? c_wdata_reg : 32'd0;
   assign request[`TRI_REQ_BE_LSB+:4] = c_be_reg;
   assign request[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W] = c_index_reg;
-  assign request[`TRI_REQ_OP_LSB+:`TRI_OP_W] = store_reg ? `TRI_OP_WRITE : `TRI_OP_READ;
+  assign request[`TRI_REQ_OP_LSB+:`TRI_OP_W] = c_store_reg ? `TRI_OP_WRITE : `TRI_OP_READ;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -462,18 +533,24 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // RESPONSES
   // ---------------------------------------------------------------------------------------
+  wire             rsp_empty;
+  wire             store_free_valid;
+  wire [SlotW-1:0] store_free_slot;
+  wire             probe_match;
+
   tri_vlsu_rsp u_rsp (
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc_ready      (alloc_ready),
       .alloc_tag        (alloc_tag),
       .alloc_valid      (c_issue),
-      .alloc_load       (~store_reg),
+      .alloc_load       (~c_store_reg),
       .alloc_reg        (c_reg_reg),
       .alloc_reg_offset (c_reg_offset_reg),
       .alloc_word_offset(c_addr_reg[1:0]),
       .alloc_bytes      (c_bytes_reg),
       .alloc_reg_last   (c_reg_last_reg),
+      .alloc_slot       (c_slot_reg),
       .alloc_addr       (c_addr_reg[31:2]),
       .s_mem_rsp_valid  (s_mem_rsp_valid),
       .s_mem_rsp        (s_mem_rsp),
@@ -483,16 +560,22 @@ module tri_vlsu #(
       .m_wr_data        (m_wr_data),
       .m_wr_be          (m_wr_be),
       .m_wr_last        (m_wr_last),
+      .m_wr_slot        (m_wr_slot),
+      .store_free_valid (store_free_valid),
+      .store_free_slot  (store_free_slot),
       .empty            (rsp_empty),
       .buserr_valid     (buserr_valid),
-      .buserr_addr      (buserr_addr)
+      .buserr_addr      (buserr_addr),
+      .probe_word       (s_probe_word),
+      .probe_store      (s_probe_store),
+      .probe_match      (probe_match)
   );
 
   // ---------------------------------------------------------------------------------------
   // REPORTS
   // ---------------------------------------------------------------------------------------
-  // Each instruction sends exactly one range and at most one clean before its done. The done
-  // also waits for the fast check, so that no result of the setup outlives its instruction.
+  // Each instruction sends exactly one range and at most one clean while it is in the
+  // sequencer, so the reports of different instructions keep program order.
   reg stopped_reg;
   reg trim_reg;
   reg misaligned_reg;
@@ -500,21 +583,28 @@ module tri_vlsu #(
   reg [31:0] fault_addr_reg;
   reg clean_sent_reg;
   reg range_sent_reg;
-  reg fast_seen_reg;
   reg clean_reg;
   reg range_reg;
   reg [31:0] range_first_reg;
   reg [31:0] range_last_reg;
 
-  wire running = busy_reg && ~start_reg;
-  wire all_checked = running && seq_done && ~c_valid_reg && ~stopped_reg;
-  wire clean_now = running && ~clean_sent_reg && ~stopped_reg && ~c_stop &&
-      ((fast_valid && fast_pass) || all_checked);
+  wire probe_busy;
+  wire running = front_reg && ~start_reg;
+  wire all_checked = running && seq_done && ~c_valid_reg;
+  wire clean_now = front_reg && ~clean_sent_reg && ~stopped_reg && ~c_stop &&
+      (checked_reg || all_checked);
   wire range_now = running && ~range_sent_reg && (indexed_reg ? index_done : range_valid);
+  wire done_stopped = stopped_reg && (head_slot_reg == front_slot_reg);
 
-  assign finish = running && seq_done && ~c_valid_reg && ~q_valid_reg && reads_done &&
-      rsp_empty && (clean_sent_reg || stopped_reg) && range_sent_reg &&
-      (fast_seen_reg || fast_valid);
+  // The next instruction starts in the cycle the current one sends its last step on, once its
+  // reads, range and clean are through. A stopped instruction blocks the start until its
+  // done, and so does a probe, which reads the index copy that a start replaces.
+  assign release_now = front_reg && ~stopped_reg && ~c_stop && (seq_done || seq_last) &&
+      reads_done && (range_sent_reg || range_now) && (clean_sent_reg || clean_now);
+  assign stop_end = front_reg && stopped_reg && seq_done && ~c_valid_reg && reads_done &&
+      range_sent_reg;
+  assign start_now = next_valid_reg && (~front_reg || release_now) && ~stopped_reg &&
+      (flight_reg != 3'd4) && ~s_probe_valid && ~probe_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -525,8 +615,7 @@ module tri_vlsu #(
       fault_addr_reg <= 32'd0;
       clean_sent_reg <= 1'b0;
       range_sent_reg <= 1'b0;
-      fast_seen_reg  <= 1'b0;
-    end else if (start_reg) begin
+    end else if (start_now) begin
       stopped_reg    <= 1'b0;
       trim_reg       <= 1'b0;
       misaligned_reg <= 1'b0;
@@ -534,7 +623,6 @@ module tri_vlsu #(
       fault_addr_reg <= 32'd0;
       clean_sent_reg <= 1'b0;
       range_sent_reg <= 1'b0;
-      fast_seen_reg  <= 1'b0;
     end else begin
       if (c_stop) begin
         stopped_reg    <= 1'b1;
@@ -542,15 +630,14 @@ module tri_vlsu #(
         misaligned_reg <= c_misaligned_reg;
         fault_elem_reg <= c_elem_reg;
         fault_addr_reg <= c_addr_reg;
+      end else if (done_now && done_stopped) begin
+        stopped_reg <= 1'b0;
       end
       if (clean_now) begin
         clean_sent_reg <= 1'b1;
       end
       if (range_now) begin
         range_sent_reg <= 1'b1;
-      end
-      if (fast_valid) begin
-        fast_seen_reg <= 1'b1;
       end
     end
   end
@@ -578,13 +665,62 @@ module tri_vlsu #(
     end
   end
 
-  assign m_done            = finish;
+  // SLOT UPDATE
+  wire    [SlotW-1:0] one_slot = {{(SlotW - 1) {1'b0}}, 1'b1};
+  wire                wr_fire = m_wr_valid && s_wr_grant;
+  integer             k;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_slot_reg     <= {SlotW{1'b0}};
+      head_slot_reg     <= {SlotW{1'b0}};
+      front_slot_reg    <= {SlotW{1'b0}};
+      flight_reg        <= 3'd0;
+      slot_valid_reg    <= {Slots{1'b0}};
+      slot_store_reg    <= {Slots{1'b0}};
+      slot_released_reg <= {Slots{1'b0}};
+      for (k = 0; k < Slots; k = k + 1) begin
+        slot_count_reg[k] <= {CountW{1'b0}};
+      end
+    end else begin
+      if (start_now) begin
+        tail_slot_reg  <= tail_slot_reg + one_slot;
+        front_slot_reg <= tail_slot_reg;
+      end
+      if (done_now) begin
+        head_slot_reg <= head_slot_reg + one_slot;
+      end
+      flight_reg <= flight_reg + {2'b00, start_now} - {2'b00, done_now};
+      for (k = 0; k < Slots; k = k + 1) begin
+        if (start_now && tail_slot_reg == k[SlotW-1:0]) begin
+          slot_valid_reg[k]    <= 1'b1;
+          slot_store_reg[k]    <= dec_store;
+          slot_released_reg[k] <= 1'b0;
+        end else begin
+          if (done_now && head_slot_reg == k[SlotW-1:0]) begin
+            slot_valid_reg[k] <= 1'b0;
+          end
+          if ((release_now || stop_end) && front_slot_reg == k[SlotW-1:0]) begin
+            slot_released_reg[k] <= 1'b1;
+          end
+        end
+        slot_count_reg[k] <= slot_count_reg[k] +
+            {{(CountW - 1) {1'b0}}, c_issue && (c_slot_reg == k[SlotW-1:0])} -
+            {{(CountW - 1) {1'b0}}, store_free_valid && (store_free_slot == k[SlotW-1:0])} -
+            {{(CountW - 1) {1'b0}}, wr_fire && (m_wr_slot == k[SlotW-1:0])};
+      end
+    end
+  end
+
+  assign m_rd_slot         = front_slot_reg;
+  assign m_done            = done_now;
+  assign m_done_slot       = head_slot_reg;
   assign m_clean_valid     = clean_reg;
-  assign m_done_valid      = finish;
-  assign m_done_fault      = stopped_reg && ~trim_reg;
-  assign m_done_trim       = trim_reg;
+  assign m_done_valid      = done_now;
+  assign m_done_fault      = done_stopped && ~trim_reg;
+  assign m_done_trim       = done_stopped && trim_reg;
   assign m_done_misaligned = misaligned_reg;
-  assign m_done_store      = store_reg;
+  assign m_done_store      = slot_store_reg[head_slot_reg];
   assign m_done_vstart     = {{(32 - VLW) {1'b0}}, fault_elem_reg};
   assign m_done_tval       = fault_addr_reg;
   assign m_range_valid     = range_reg;
@@ -596,12 +732,17 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // PROBE
   // ---------------------------------------------------------------------------------------
+  // Every request of a released instruction is in the check stage or holds a tag, so the
+  // scan covers only the instruction still in the sequencer.
+  wire c_match = c_valid_reg && (c_addr_reg[31:2] == s_probe_word) &&
+      (s_probe_store || c_store_reg);
+
   tri_vlsu_probe u_probe (
       .clk          (clk),
       .rst_n        (rst_n),
       .hold         (running && indexed_reg && range_sent_reg),
       .hold_store   (store_reg),
-      .finishing    (finish),
+      .finishing    (done_now),
       .base         (base_reg),
       .index_copy   (index_copy),
       .index_regs   (index_regs_reg),
@@ -612,11 +753,17 @@ module tri_vlsu #(
       .evl          (evl_reg),
       .masked       (masked_reg),
       .mask         (mask),
+      .flight_hit   (probe_match || c_match),
+      .busy         (probe_busy),
       .s_probe_valid(s_probe_valid),
       .s_probe_word (s_probe_word),
       .s_probe_store(s_probe_store),
       .m_probe_done (m_probe_done),
       .m_probe_hit  (m_probe_hit)
   );
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot counts decide done, the unit test reads empty
+  wire unused_empty = rsp_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -45,11 +45,11 @@ module tri_vlsu_agen (
     output wire [                 31:0] step_wdata,
     output wire                         step_reg_last,
     output wire                         seq_done,
-    // byte range for the fast check and the core
+    output wire                         seq_last,
+    // byte range for the core
     output wire                         range_valid,
     output wire                         range_empty,
     output wire                         range_wrap,
-    output wire                         range_aligned,
     output wire [                 31:0] range_low,
     output wire [                 31:0] range_high
 );
@@ -77,10 +77,8 @@ module tri_vlsu_agen (
   reg [41:0] low_reg;
   reg [41:0] high_reg;
   reg empty_reg;
-  reg aligned_reg;
 
   wire signed [41:0] base_wide = $signed({10'd0, base});
-  wire [1:0] size_mask = (2'd1 << eew_log) - 2'd1;
   wire stride_negative = strided && stride[31];
   wire signed [41:0] low_sum = stride_negative ? end_sum_reg : start_sum_reg;
   wire signed [41:0] high_sum = (stride_negative ? start_sum_reg : end_sum_reg) + $signed(
@@ -93,14 +91,12 @@ module tri_vlsu_agen (
       setup2_reg      <= 1'b0;
       range_valid_reg <= 1'b0;
       empty_reg       <= 1'b0;
-      aligned_reg     <= 1'b0;
     end else begin
       setup1_reg      <= start;
       setup2_reg      <= setup1_reg;
       range_valid_reg <= setup2_reg;
       if (start) begin
-        empty_reg   <= empty;
-        aligned_reg <= ((base[1:0] | (strided ? stride[1:0] : 2'b00)) & size_mask) == 2'b00;
+        empty_reg <= empty;
       end
     end
   end
@@ -120,12 +116,11 @@ module tri_vlsu_agen (
     end
   end
 
-  assign range_valid   = range_valid_reg;
-  assign range_empty   = empty_reg;
-  assign range_wrap    = (low_reg[41:32] != 10'd0) || (high_reg[41:32] != 10'd0);
-  assign range_aligned = aligned_reg;
-  assign range_low     = low_reg[31:0];
-  assign range_high    = high_reg[31:0];
+  assign range_valid = range_valid_reg;
+  assign range_empty = empty_reg;
+  assign range_wrap  = (low_reg[41:32] != 10'd0) || (high_reg[41:32] != 10'd0);
+  assign range_low   = low_reg[31:0];
+  assign range_high  = high_reg[31:0];
 
   // SEQUENCER STATE
   reg pending_reg;
@@ -306,6 +301,7 @@ module tri_vlsu_agen (
   assign step_wdata      = data_twice[31:0];
   assign step_reg_last   = (reg_end == 5'd16) || (elem_after >= evl);
   assign seq_done        = ~pending_reg && ~s_valid_reg;
+  assign seq_last        = fire && last_step;
 
   /* verilator lint_off UNUSEDSIGNAL */  // positions stay below 128 bytes and the sums below 2^41
   wire unused_agen = ^{elem_pos[8:7], index_pos[8:7], evl_left[8:3], reg_room[4:3],

@@ -1,4 +1,4 @@
-// Overlap probe of a scalar word against the held element addresses of an indexed access.
+// Overlap probe of a scalar word against the accesses in flight and the held indexed access.
 `include "tri_vec_defs.vh"
 
 module tri_vlsu_probe (
@@ -18,6 +18,9 @@ module tri_vlsu_probe (
     input  wire [    `TRI_VEC_VL_W-1:0] evl,
     input  wire                         masked,
     input  wire [        `TRI_VLEN-1:0] mask,
+    // requests in flight that match the probe word
+    input  wire                         flight_hit,
+    output wire                         busy,
     // probe from the core
     input  wire                         s_probe_valid,
     input  wire [                 29:0] s_probe_word,
@@ -39,6 +42,7 @@ module tri_vlsu_probe (
   reg  [     2:0] count_reg;
   reg  [    31:0] key_reg;
   reg             hit_reg;
+  reg             flight_reg;
   reg             done_reg;
 
   // ELEMENT MATCH
@@ -97,22 +101,24 @@ module tri_vlsu_probe (
     if (!rst_n) begin
       state_reg <= StateIdle;
       count_reg <= 3'd0;
-      key_reg   <= 32'd0;
-      hit_reg   <= 1'b0;
-      done_reg  <= 1'b0;
+      key_reg <= 32'd0;
+      hit_reg <= 1'b0;
+      flight_reg <= 1'b0;
+      done_reg <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
         StateIdle: begin
           count_reg <= 3'd0;
-          key_reg   <= {s_probe_word, 2'b11} - base;
+          key_reg <= {s_probe_word, 2'b11} - base;
+          flight_reg <= flight_hit;
           if (s_probe_valid && !finishing) begin
             if (relevant) begin
               state_reg <= StateScan;
             end else begin
               state_reg <= StateRest;
               done_reg  <= 1'b1;
-              hit_reg   <= 1'b0;
+              hit_reg   <= flight_hit;
             end
           end
         end
@@ -123,7 +129,7 @@ module tri_vlsu_probe (
           end else if (slice_hit || last_slice) begin
             state_reg <= StateRest;
             done_reg  <= 1'b1;
-            hit_reg   <= slice_hit;
+            hit_reg   <= slice_hit || flight_reg;
           end
         end
         default: begin
@@ -133,6 +139,7 @@ module tri_vlsu_probe (
     end
   end
 
+  assign busy         = (state_reg != StateIdle);
   assign m_probe_done = done_reg;
   assign m_probe_hit  = hit_reg;
 

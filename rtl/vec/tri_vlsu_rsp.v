@@ -7,33 +7,42 @@ module tri_vlsu_rsp (
     input wire rst_n,
 
     // TAG ALLOCATION
-    output wire                       alloc_ready,
-    output wire [`TRI_VLSU_TAG_W-1:0] alloc_tag,
-    input  wire                       alloc_valid,
-    input  wire                       alloc_load,
-    input  wire [ `TRI_VEC_REG_W-1:0] alloc_reg,
-    input  wire [                3:0] alloc_reg_offset,
-    input  wire [                1:0] alloc_word_offset,
-    input  wire [                2:0] alloc_bytes,
-    input  wire                       alloc_reg_last,
-    input  wire [               29:0] alloc_addr,
+    output wire                        alloc_ready,
+    output wire [ `TRI_VLSU_TAG_W-1:0] alloc_tag,
+    input  wire                        alloc_valid,
+    input  wire                        alloc_load,
+    input  wire [  `TRI_VEC_REG_W-1:0] alloc_reg,
+    input  wire [                 3:0] alloc_reg_offset,
+    input  wire [                 1:0] alloc_word_offset,
+    input  wire [                 2:0] alloc_bytes,
+    input  wire                        alloc_reg_last,
+    input  wire [`TRI_VLSU_SLOT_W-1:0] alloc_slot,
+    input  wire [                29:0] alloc_addr,
 
     // RESPONSES
     input wire [           `TRI_VLSU_RSP_LANES-1:0] s_mem_rsp_valid,
     input wire [`TRI_VLSU_RSP_LANES*`TRI_RSP_W-1:0] s_mem_rsp,
 
     // REGISTER WRITES
-    output wire                      m_wr_valid,
-    input  wire                      s_wr_grant,
-    output wire [`TRI_VEC_REG_W-1:0] m_wr_reg,
-    output wire [     `TRI_VLEN-1:0] m_wr_data,
-    output wire [`TRI_VEC_BYTES-1:0] m_wr_be,
-    output wire                      m_wr_last,
+    output wire                        m_wr_valid,
+    input  wire                        s_wr_grant,
+    output wire [  `TRI_VEC_REG_W-1:0] m_wr_reg,
+    output wire [       `TRI_VLEN-1:0] m_wr_data,
+    output wire [  `TRI_VEC_BYTES-1:0] m_wr_be,
+    output wire                        m_wr_last,
+    output wire [`TRI_VLSU_SLOT_W-1:0] m_wr_slot,
 
     // STATUS
-    output wire        empty,
-    output wire        buserr_valid,
-    output wire [31:0] buserr_addr
+    output wire                        store_free_valid,
+    output wire [`TRI_VLSU_SLOT_W-1:0] store_free_slot,
+    output wire                        empty,
+    output wire                        buserr_valid,
+    output wire [                31:0] buserr_addr,
+
+    // PROBE
+    input  wire [29:0] probe_word,
+    input  wire        probe_store,
+    output wire        probe_match
 );
 
   localparam TagW = `TRI_VLSU_TAG_W;
@@ -46,19 +55,21 @@ module tri_vlsu_rsp (
   localparam CountW = TagW + 1;
   localparam [CountW-1:0] CountFull = Tags;
   localparam AddrW = 30;
+  localparam SlotW = `TRI_VLSU_SLOT_W;
 
   // Lane payload: {err, data, tag}
   localparam LaneW = 1 + DataW + TagW;
 
-  // Entry placement: {addr, reg_last, bytes, word_offset, reg_offset, reg, load}
-  localparam PlaceW = AddrW + 1 + 3 + 2 + 4 + RegW + 1;
+  // Entry placement: {addr, slot, reg_last, bytes, word_offset, reg_offset, reg, load}
+  localparam PlaceW = AddrW + SlotW + 1 + 3 + 2 + 4 + RegW + 1;
   localparam PlaceLoad = 0;
   localparam PlaceReg = 1;
   localparam PlaceRegOffset = PlaceReg + RegW;
   localparam PlaceWordOffset = PlaceRegOffset + 4;
   localparam PlaceBytes = PlaceWordOffset + 2;
   localparam PlaceLast = PlaceBytes + 3;
-  localparam PlaceAddr = PlaceLast + 1;
+  localparam PlaceSlot = PlaceLast + 1;
+  localparam PlaceAddr = PlaceSlot + SlotW;
 
   // Entry result: {err, data}
   localparam ResultW = 1 + DataW;
@@ -109,6 +120,7 @@ module tri_vlsu_rsp (
 
   // ENTRIES
   wire [        Tags-1:0] done;
+  wire [        Tags-1:0] match;
   wire [ Tags*PlaceW-1:0] place;
   wire [Tags*ResultW-1:0] result;
   wire                    retire;
@@ -118,6 +130,7 @@ module tri_vlsu_rsp (
       localparam [TagW-1:0] Tag = g;
 
       reg                   done_reg;
+      reg                   used_reg;
       reg     [ PlaceW-1:0] place_reg;
       reg     [ResultW-1:0] result_reg;
 
@@ -148,9 +161,24 @@ module tri_vlsu_rsp (
       end
 
       always @(posedge clk) begin
+        if (!rst_n) begin
+          used_reg <= 1'b0;
+        end else if (allocate) begin
+          used_reg <= 1'b1;
+        end else if (release_entry) begin
+          used_reg <= 1'b0;
+        end
+      end
+
+      // An entry waiting for its response still has to be performed at its bank.
+      assign match[g] = used_reg && !done_reg && (place_reg[PlaceAddr+:AddrW] == probe_word) &&
+          (probe_store || !place_reg[PlaceLoad]);
+
+      always @(posedge clk) begin
         if (allocate) begin
           place_reg <= {
             alloc_addr,
+            alloc_slot,
             alloc_reg_last,
             alloc_bytes,
             alloc_word_offset,
@@ -180,6 +208,7 @@ module tri_vlsu_rsp (
   wire [1:0] head_word_offset = head_place[PlaceWordOffset+:2];
   wire [2:0] head_bytes = head_place[PlaceBytes+:3];
   wire head_last = head_place[PlaceLast];
+  wire [SlotW-1:0] head_slot = head_place[PlaceSlot+:SlotW];
   wire [AddrW-1:0] head_addr = head_place[PlaceAddr+:AddrW];
   wire [DataW-1:0] head_data = head_result[DataW-1:0];
   wire head_err = head_result[DataW];
@@ -205,6 +234,7 @@ module tri_vlsu_rsp (
   reg [`TRI_VLEN-1:0] wr_data_reg;
   reg [VecBytes-1:0] wr_be_reg;
   reg wr_last_reg;
+  reg [SlotW-1:0] wr_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -220,6 +250,7 @@ module tri_vlsu_rsp (
       wr_data_reg <= {(`TRI_VLEN / DataW) {rotated}};
       wr_be_reg   <= reg_be;
       wr_last_reg <= head_last;
+      wr_slot_reg <= head_slot;
     end
   end
 
@@ -262,15 +293,19 @@ module tri_vlsu_rsp (
   end
 
   // OUTPUTS
-  assign alloc_ready  = alloc_ready_reg;
-  assign alloc_tag    = alloc_ptr_reg;
-  assign m_wr_valid   = wr_valid_reg;
-  assign m_wr_reg     = wr_reg_reg;
-  assign m_wr_data    = wr_data_reg;
-  assign m_wr_be      = wr_be_reg;
-  assign m_wr_last    = wr_last_reg;
-  assign empty        = empty_reg;
-  assign buserr_valid = buserr_valid_reg;
-  assign buserr_addr  = buserr_addr_reg;
+  assign alloc_ready      = alloc_ready_reg;
+  assign alloc_tag        = alloc_ptr_reg;
+  assign m_wr_valid       = wr_valid_reg;
+  assign m_wr_reg         = wr_reg_reg;
+  assign m_wr_data        = wr_data_reg;
+  assign m_wr_be          = wr_be_reg;
+  assign m_wr_last        = wr_last_reg;
+  assign m_wr_slot        = wr_slot_reg;
+  assign store_free_valid = retire && !head_load;
+  assign store_free_slot  = head_slot;
+  assign probe_match      = |match;
+  assign empty            = empty_reg;
+  assign buserr_valid     = buserr_valid_reg;
+  assign buserr_addr      = buserr_addr_reg;
 
 endmodule

@@ -17,8 +17,8 @@ module tb_vlsu;
   localparam int INSTR_TIMEOUT = 20000;
   localparam int PROBE_TIMEOUT = 10;
   localparam int RATE_SLACK = 3;
-  localparam int RANGE_CYCLE = 5;
-  localparam int CLEAN_CYCLE = 7;
+  localparam int RANGE_CYCLE = 6;
+  localparam int CLEAN_CYCLE = 3;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
 
@@ -84,6 +84,8 @@ module tb_vlsu;
     int lane;
     bit [`TRI_RSP_W-1:0] rsp;
     int tag;
+    int index;
+    bit write;
   } pending_response_t;
 
   // RANDOM NUMBERS
@@ -121,6 +123,10 @@ module tb_vlsu;
   logic [                              31:0] s_req_vtype;
   logic [                               7:0] s_req_vl;
   logic [                               7:0] s_req_vstart;
+  logic                                      s_req_checked;
+  logic [                               1:0] m_rd_slot;
+  logic [                               1:0] m_wr_slot;
+  logic [                               1:0] m_done_slot;
   logic                                      m_rd_valid;
   logic                                      s_rd_grant;
   logic [                               4:0] m_rd_reg;
@@ -179,6 +185,8 @@ module tb_vlsu;
       .s_req_vtype      (s_req_vtype),
       .s_req_vl         (s_req_vl),
       .s_req_vstart     (s_req_vstart),
+      .s_req_checked    (s_req_checked),
+      .m_rd_slot        (m_rd_slot),
       .m_rd_valid       (m_rd_valid),
       .s_rd_grant       (s_rd_grant),
       .m_rd_reg         (m_rd_reg),
@@ -190,7 +198,9 @@ module tb_vlsu;
       .m_wr_data        (m_wr_data),
       .m_wr_be          (m_wr_be),
       .m_wr_last        (m_wr_last),
+      .m_wr_slot        (m_wr_slot),
       .m_done           (m_done),
+      .m_done_slot      (m_done_slot),
       .m_clean_valid    (m_clean_valid),
       .m_done_valid     (m_done_valid),
       .m_done_fault     (m_done_fault),
@@ -467,8 +477,16 @@ module tb_vlsu;
     return (d.form == F_MASK || d.form == F_WHOLE) ? 1 : d.nf;
   endfunction
 
+  // An access handed over as checked is performed under the core's earlier verdict, so PMP
+  // changed after that check no longer stops it.
+  bit model_checked = 1'b0;
+  // 0: never checked, 1: checked at random when the access cannot fault, 2: always then
+  int checked_mode = 1;
+  bit checked_now = 1'b0;
+
   // Misaligned (2) or access fault (1) of one element field, or 0
   function automatic int check_field(instruction_t d, bit [31:0] addr);
+    if (model_checked) return 0;
     if (addr % d.eew != 0) return 2;
     if (addr < WINDOW_BASE || addr + d.eew - 1 > WINDOW_BASE + SPM_BYTES - 1) return 1;
     if (!pmp_allows(addr, d.eew, d.store)) return 1;
@@ -608,6 +626,10 @@ module tb_vlsu;
   bit [`TRI_REQ_W-1:0] held_request;
   bit [`TRI_DEST_W-1:0] held_destination;
   bit request_waiting = 1'b0;
+  // Responses held until every tag is in use (or requests stop), then sent in reverse order
+  bit reverse_hold = 1'b0;
+  longint last_request_cycle = 0;
+  int reversed_rounds = 0;
 
   assign m_mem_req_ready = crossbar_ready;
 
@@ -663,7 +685,7 @@ module tb_vlsu;
         bit [31:0] word;
         bit [3:0] be;
         bit [`TRI_OP_W-1:0] op;
-        if (done_valid_count != 0) error("request after done_valid");
+        if (done_valid_count != 0 && !multi_mode) error("request after done_valid");
         a.dest  = m_mem_req_dest;
         a.req   = m_mem_req;
         a.cycle = cycle;
@@ -692,6 +714,8 @@ module tb_vlsu;
         p.rsp[`TRI_RSP_DATA_LSB+:32] = error_phys[index] ? (word ^ JUNK) :
             (op == `TRI_OP_WRITE ? 32'd0 : word);
         p.tag = tag;
+        p.index = index;
+        p.write = (op == `TRI_OP_WRITE);
         if (bank / `TRI_BANKS_PER_TILE == TILE_ID) begin
           lat = random_range(1 + lat_min, 1 + lat_min + lat_local_max);
           p.lane = bank % `TRI_BANKS_PER_TILE;
@@ -704,7 +728,14 @@ module tb_vlsu;
         if (p.due <= bank_last[bank]) p.due = bank_last[bank] + 1;
         while (lane_taken(p.due, p.lane)) p.due++;
         bank_last[bank] = p.due;
+        if (reverse_hold) p.due = cycle + 1000000;
+        last_request_cycle = cycle;
         pending.push_back(p);
+      end
+      if (reverse_hold && pending.size() != 0 && pending[0].due > cycle + 100000 &&
+          (inflight == TAGS || cycle - last_request_cycle > 30)) begin
+        for (int i = 0; i < pending.size(); i++) pending[i].due = cycle + 1 + (pending.size() - i);
+        reversed_rounds++;
       end
 
       // Responses for the next cycle
@@ -753,8 +784,46 @@ module tb_vlsu;
   int write_max_access;
   int reads = 0;
 
-  assign s_rd_grant = m_rd_valid && rd_wait == 0;
-  assign s_wr_grant = m_wr_valid && wr_wait == 0;
+  // SEVERAL INSTRUCTIONS IN FLIGHT
+  // Instruction n of a case has slot (slot_base + n) mod 4. Reads and writes are granted as
+  // tri_vec does: a read waits for older writers of the register, a write for older readers.
+  bit multi_mode = 1'b0;
+  instruction_t multi_list[$];
+  bit [NREGS-1:0] multi_reads[$];
+  bit [NREGS-1:0] multi_writes[$];
+  bit [NREGS-1:0] multi_rd_last[$];
+  bit [NREGS-1:0] multi_wr_last[$];
+  int multi_accepted = 0;
+  int multi_done = 0;
+  int slot_base = 0;
+  int starts_total = 0;
+  int multi_last_writer = -1;
+  bit [NREGS-1:0] rd_ok_slot[4];
+  bit [NREGS-1:0] wr_ok_slot[4];
+
+  function automatic int seq_of_slot(int slot);
+    for (int n = multi_done; n < multi_accepted; n++) if ((slot_base + n) % 4 == slot) return n;
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int slot = 0; slot < 4; slot++) begin
+      int n;
+      n = seq_of_slot(slot);
+      rd_ok_slot[slot] = '1;
+      wr_ok_slot[slot] = '1;
+      if (n >= 0) begin
+        for (int m = multi_done; m < n; m++) begin
+          rd_ok_slot[slot] &= ~(multi_writes[m] & ~multi_wr_last[m]);
+          wr_ok_slot[slot] &= ~(multi_reads[m] & ~multi_rd_last[m]);
+          wr_ok_slot[slot] &= ~(multi_writes[m] & ~multi_wr_last[m]);
+        end
+      end
+    end
+  end
+
+  assign s_rd_grant = m_rd_valid && rd_wait == 0 && (!multi_mode || rd_ok_slot[m_rd_slot][m_rd_reg]);
+  assign s_wr_grant = m_wr_valid && wr_wait == 0 && (!multi_mode || wr_ok_slot[m_wr_slot][m_wr_reg]);
   assign s_rd_data = s_rd_grant ? {rf[m_rd_reg][3], rf[m_rd_reg][2], rf[m_rd_reg][1],
                                    rf[m_rd_reg][0]} : 'x;
 
@@ -763,7 +832,21 @@ module tb_vlsu;
       rd_wait <= 0;
       wr_wait <= 0;
     end else begin
-      if (m_rd_valid) begin
+      if (m_rd_valid && multi_mode) begin
+        if (s_rd_grant) begin
+          int n;
+          n = seq_of_slot(int'(m_rd_slot));
+          if (n < 0) error($sformatf("read of v%0d for slot %0d, not in flight", m_rd_reg, m_rd_slot));
+          else begin
+            if (!multi_reads[n][m_rd_reg])
+              error($sformatf("instruction %0d reads v%0d outside its footprint", n, m_rd_reg));
+            if (multi_rd_last[n][m_rd_reg])
+              error($sformatf("instruction %0d reads v%0d after its last read", n, m_rd_reg));
+            if (m_rd_last) multi_rd_last[n][m_rd_reg] = 1'b1;
+          end
+          rd_wait <= random_range(0, rd_delay_max);
+        end else if (rd_wait != 0) rd_wait <= rd_wait - 1;
+      end else if (m_rd_valid) begin
         if (rd_wait == 0) begin
           reads++;
           if (!in_footprint(cur, m_rd_reg))
@@ -773,7 +856,27 @@ module tb_vlsu;
           rd_wait <= random_range(0, rd_delay_max);
         end else rd_wait <= rd_wait - 1;
       end
-      if (m_wr_valid) begin
+      if (m_wr_valid && multi_mode) begin
+        if (s_wr_grant) begin
+          int n;
+          n = seq_of_slot(int'(m_wr_slot));
+          if (n < 0) error($sformatf("write of v%0d for slot %0d, not in flight", m_wr_reg, m_wr_slot));
+          else begin
+            if (n < multi_last_writer)
+              error($sformatf("instruction %0d writes v%0d after instruction %0d wrote", n,
+                              m_wr_reg, multi_last_writer));
+            multi_last_writer = n;
+            if (!multi_writes[n][m_wr_reg])
+              error($sformatf("instruction %0d writes v%0d outside its group", n, m_wr_reg));
+            if (multi_wr_last[n][m_wr_reg])
+              error($sformatf("instruction %0d writes v%0d after its last write", n, m_wr_reg));
+            if (m_wr_last) multi_wr_last[n][m_wr_reg] = 1'b1;
+          end
+          for (int b = 0; b < VLENB; b++)
+          if (m_wr_be[b]) rf[m_wr_reg][b/4][8*(b%4)+:8] <= m_wr_data[8*b+:8];
+          wr_wait <= random_range(0, wr_delay_max);
+        end else if (wr_wait != 0) wr_wait <= wr_wait - 1;
+      end else if (m_wr_valid) begin
         if (wr_wait == 0) begin
           int lo;
           int hi;
@@ -842,7 +945,22 @@ module tb_vlsu;
     if (rst_n && s_req_valid && s_req_ready) begin
       accept_count++;
       accept_cycle = cycle;
+      starts_total++;
+      if (multi_mode) multi_accepted++;
     end
+    if (rst_n && m_done_valid && multi_mode) begin
+      if (multi_done >= multi_accepted) error("done with no instruction in flight");
+      else begin
+        if (int'(m_done_slot) != (slot_base + multi_done) % 4)
+          error($sformatf("done of slot %0d, expected %0d", m_done_slot,
+                          (slot_base + multi_done) % 4));
+        if (m_done_store !== multi_list[multi_done].store || m_done_fault || m_done_trim)
+          error($sformatf("done of instruction %0d: store %0b fault %0b trim %0b", multi_done,
+                          m_done_store, m_done_fault, m_done_trim));
+      end
+      multi_done++;
+    end
+    if (!rst_n) starts_total = 0;
   end
 
   always @(posedge clk) begin
@@ -904,7 +1022,26 @@ module tb_vlsu;
     return result;
   endfunction
 
+  // An element field still to be performed (not requested yet, or requested and not answered)
+  // that touches the word forces a hit. One already answered is performed at its bank.
+  function automatic bit probe_unresolved(bit [29:0] word, bit store);
+    int index;
+    int sent;
+    int wanted;
+    if (!store && !cur.store) return 1'b0;
+    index = map_index(int'(word) - int'(WINDOW_BASE >> 2));
+    foreach (pending[i]) if (pending[i].index == index && (store || pending[i].write)) return 1'b1;
+    sent = 0;
+    foreach (sent_requests[i])
+    if (int'(sent_requests[i].req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]) == index) sent++;
+    wanted = 0;
+    for (int i = 0; i < mandatory; i++)
+    if (accesses[i].w == int'(word) - int'(WINDOW_BASE >> 2)) wanted++;
+    return sent < wanted;
+  endfunction
+
   bit probe_answer = 1'b0;
+  bit probe_must_hit = 1'b0;
   bit probe_answer_hit = 1'b0;
   bit probe_answer_late = 1'b0;
   bit probe_busy = 1'b0;
@@ -916,6 +1053,7 @@ module tb_vlsu;
       if (!s_probe_valid) error("probe answer without a probe");
       probe_answer = 1'b1;
       probe_answer_hit = m_probe_hit;
+      probe_must_hit = probe_unresolved(s_probe_word, s_probe_store);
       probe_answer_late = done_before_probe;
     end
     if (rst_n && m_done_valid) done_before_probe = 1'b1;
@@ -970,6 +1108,7 @@ module tb_vlsu;
         if (probe_answer && !probe_answer_late) begin
           probes_answered++;
           if (probe_answer_hit) probes_hit++;
+          if (expect_hit == 1 && !probe_must_hit) expect_hit = 2;
           if (expect_hit != 2 && probe_answer_hit !== expect_hit[0])
             error($sformatf(
                   "probe of word %h (%s) answered hit %0b, expected %0b (%s)",
@@ -990,6 +1129,7 @@ module tb_vlsu;
 
   // RUN ONE INSTRUCTION
   instruction_t last_desc;
+  bit first_cycle_after_reset = 1'b0;
 
   task automatic reset_monitors();
     done_count = 0;
@@ -1067,6 +1207,9 @@ module tb_vlsu;
     ending_count[expected_trim ? 3 : expected_fault ? (expected_misaligned ? 2 : 1) : 0]++;
     for (int r = 0; r < NREGS; r++) start_rf[r] = rf[r];
     reset_monitors();
+    checked_now = model_checked;
+    if (d.form != F_INDEXED && d.form != F_FOF && !expected_fault && !expected_trim)
+      checked_now = checked_now || checked_mode == 2 || (checked_mode == 1 && chance(50));
 
     // Probe words: every element word of the access, its neighbours and masked or tail elements
     probe_words.delete();
@@ -1084,7 +1227,7 @@ module tb_vlsu;
     probe_enable = d.form == F_INDEXED;
 
     // Hand over the instruction
-    @(negedge clk);
+    if (!first_cycle_after_reset) @(negedge clk);
     s_req_valid = 1'b1;
     s_req_instr = encode(d);
     s_req_rs1 = d.rs1;
@@ -1092,6 +1235,7 @@ module tb_vlsu;
     s_req_vtype = vtype_of(d);
     s_req_vl = 8'(d.vl);
     s_req_vstart = 8'(d.vstart);
+    s_req_checked = checked_now;
     waited = 0;
     accept_count = 0;
     while (accept_count == 0 && waited <= INSTR_TIMEOUT) begin
@@ -1105,6 +1249,7 @@ module tb_vlsu;
     s_req_vtype = random_word();
     s_req_vl = 8'(random_word());
     s_req_vstart = 8'(random_word());
+    s_req_checked = chance(50);
     if (waited > INSTR_TIMEOUT) error("instruction never accepted");
 
     // Wait for both completion reports
@@ -1152,7 +1297,8 @@ module tb_vlsu;
     end
     // An instruction without elements may leave both reports to done_valid
     if (expected_fault && clean_count != 0) error("reported clean and then faulted");
-    if (!expected_fault && !expected_trim && accesses.size() != 0 && clean_count != 1)
+    if (!expected_fault && !expected_trim && (accesses.size() != 0 || checked_now) &&
+        clean_count != 1)
       error($sformatf("%0d clean reports for an access without a fault", clean_count));
     if (clean_count > 1) error($sformatf("%0d clean reports", clean_count));
     if (clean_after_done) error("clean reported after done");
@@ -1349,6 +1495,183 @@ module tb_vlsu;
     foreach (words[i]) if (map_index(words[i]) == index) return words[i];
     return 0;
   endfunction
+
+  // RUN SEVERAL INSTRUCTIONS BACK TO BACK
+  // The reference applies the instructions one after the other. The unit gets them as fast as
+  // it takes them, and the registers and scratchpad must end as the reference says.
+  int multi_max_flight;
+  int multi_max_tags;
+
+  always @(posedge clk) begin
+    if (rst_n && multi_mode) begin
+      if (int'(dut.flight_reg) > multi_max_flight) multi_max_flight = int'(dut.flight_reg);
+      if (inflight > multi_max_tags) multi_max_tags = inflight;
+    end
+  end
+
+  function automatic bit [NREGS-1:0] reads_of(instruction_t d);
+    bit [NREGS-1:0] r;
+    r = '0;
+    for (int k = 0; k < NREGS; k++) begin
+      if (d.store && in_footprint(d, k)) r[k] = 1'b1;
+      if (d.form == F_INDEXED && k >= d.vs2 && k < d.vs2 + index_regs(d)) r[k] = 1'b1;
+    end
+    if (!d.vm) r[0] = 1'b1;
+    return r;
+  endfunction
+
+  function automatic bit [NREGS-1:0] writes_of(instruction_t d);
+    bit [NREGS-1:0] w;
+    int span;
+    w = '0;
+    if (d.store) return w;
+    span = (d.form == F_WHOLE) ? d.whole_n : (d.form == F_MASK ? 1 : field_regs(d) * d.nf);
+    for (int k = d.vd; k < d.vd + span && k < NREGS; k++) w[k] = 1'b1;
+    return w;
+  endfunction
+
+  // Returns 0 when an instruction of the list would fault, so the caller picks another list
+  task automatic run_multi(instruction_t list[$], string name, int want_flight, int want_tags,
+                           output bit usable);
+    bit [31:0] start_rf[NREGS][4];
+    bit [31:0] expect_rf[NREGS][4];
+    bit [31:0] start_mem[int];
+    int touched[$];
+    int waited;
+    int n;
+
+    usable = 1'b0;
+    case_name = name;
+    case_errors = 0;
+    for (int r = 0; r < NREGS; r++) start_rf[r] = rf[r];
+
+    // sequential reference
+    foreach (list[i]) begin
+      build_reference(list[i]);
+      if (expected_fault || expected_trim) begin
+        for (int r = 0; r < NREGS; r++) rf[r] = start_rf[r];
+        foreach (start_mem[w]) ref_mem[w] = start_mem[w];
+        return;
+      end
+      foreach (accesses[a]) begin
+        int w;
+        w = accesses[a].w;
+        if (!start_mem.exists(w)) start_mem[w] = ref_mem[w];
+        touched.push_back(w);
+        if (list[i].store) begin
+          for (int b = 0; b < 4; b++)
+          if (accesses[a].be[b]) ref_mem[w][8*b+:8] = accesses[a].data[8*b+:8];
+        end else begin
+          for (int b = 0; b < accesses[a].nbytes; b++)
+          rf[accesses[a].data_reg][(accesses[a].data_byte+b)/4]
+              [8*((accesses[a].data_byte+b)%4)+:8] =
+              ref_mem[w][8*((accesses[a].addr%4)+b)+:8];
+        end
+      end
+    end
+    for (int r = 0; r < NREGS; r++) begin
+      expect_rf[r] = rf[r];
+      rf[r] = start_rf[r];
+    end
+    usable = 1'b1;
+    if (verbose) $display("[%0t] %s: %0d instructions", $time, name, list.size());
+
+    // monitors
+    reset_monitors();
+    multi_list = list;
+    multi_reads.delete();
+    multi_writes.delete();
+    multi_rd_last.delete();
+    multi_wr_last.delete();
+    foreach (list[i]) begin
+      multi_reads.push_back(reads_of(list[i]));
+      multi_writes.push_back(writes_of(list[i]));
+      multi_rd_last.push_back('0);
+      multi_wr_last.push_back('0);
+    end
+    multi_accepted = 0;
+    multi_done = 0;
+    multi_last_writer = -1;
+    multi_max_flight = 0;
+    multi_max_tags = 0;
+    slot_base = starts_total;
+    multi_mode = 1'b1;
+
+    // hand over back to back
+    foreach (list[i]) begin
+      instruction_t d;
+      d = list[i];
+      @(negedge clk);
+      s_req_valid = 1'b1;
+      s_req_instr = encode(d);
+      s_req_rs1 = d.rs1;
+      s_req_rs2 = d.rs2;
+      s_req_vtype = vtype_of(d);
+      s_req_vl = 8'(d.vl);
+      s_req_vstart = 8'(d.vstart);
+      s_req_checked = d.form != F_INDEXED && d.form != F_FOF &&
+          (checked_mode == 2 || (checked_mode == 1 && chance(50)));
+      n = multi_accepted;
+      waited = 0;
+      @(posedge clk);
+      while (multi_accepted == n && waited < INSTR_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= INSTR_TIMEOUT) error($sformatf("instruction %0d never accepted", i));
+    end
+    @(negedge clk);
+    s_req_valid = 1'b0;
+    s_req_instr = random_word();
+    s_req_checked = chance(50);
+
+    waited = 0;
+    while (multi_done < list.size() && waited < INSTR_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= INSTR_TIMEOUT)
+      error($sformatf("%0d of %0d instructions done", multi_done, list.size()));
+    repeat (drain_cycles) @(negedge clk);
+    multi_mode = 1'b0;
+
+    if (done_count != list.size() || done_valid_count != list.size())
+      error($sformatf("%0d and %0d done reports for %0d instructions", done_count,
+                      done_valid_count, list.size()));
+    if (clean_count != list.size())
+      error($sformatf("%0d clean reports for %0d instructions", clean_count, list.size()));
+    if (range_count != list.size())
+      error($sformatf("%0d range reports for %0d instructions", range_count, list.size()));
+    if (inflight != 0) error($sformatf("%0d requests unanswered", inflight));
+    if (want_flight != 0 && multi_max_flight != want_flight)
+      error($sformatf("%0d instructions in flight at most, expected %0d", multi_max_flight,
+                      want_flight));
+    if (want_rate && sent_requests.size() > 1 &&
+        sent_requests[$].cycle - sent_requests[0].cycle != sent_requests.size() - 1)
+      error($sformatf("%0d requests took %0d cycles from the first to the last",
+                      sent_requests.size(), sent_requests[$].cycle - sent_requests[0].cycle + 1));
+    if (want_tags != 0 && multi_max_tags != want_tags)
+      error($sformatf("%0d requests in flight at most, expected %0d", multi_max_tags, want_tags));
+    for (int r = 0; r < NREGS; r++) begin
+      for (int j = 0; j < 4; j++) begin
+        if (rf[r][j] !== expect_rf[r][j]) begin
+          error($sformatf("v%0d word %0d is %h, expected %h", r, j, rf[r][j], expect_rf[r][j]));
+          rf[r][j] = expect_rf[r][j];
+        end
+      end
+    end
+    foreach (touched[i]) begin
+      if (phys[map_index(touched[i])] !== ref_mem[touched[i]]) begin
+        error($sformatf("scratchpad offset %h is %h, expected %h", touched[i] * 4,
+                        phys[map_index(touched[i])], ref_mem[touched[i]]));
+        phys[map_index(touched[i])] = ref_mem[touched[i]];
+      end
+    end
+    $display("%s: %0d instructions, at most %0d in flight and %0d requests", name, list.size(),
+             multi_max_flight, multi_max_tags);
+    if (case_errors == 0) passed++;
+    else failed++;
+  endtask
 
   `include "vlsu_cases.svh"
 

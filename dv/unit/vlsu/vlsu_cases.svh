@@ -527,28 +527,35 @@
     random_knobs();
   endtask
 
-  // Range and clean on their stated cycles when a PMP entry lies below or above the range
-  task automatic run_fast_check();
+  // Range and clean of checked accesses on their stated cycles, and a checked access that the
+  // PMP denies by now, as after a pmpcfg write that retired behind it
+  task automatic run_checked();
     instruction_t d;
-    string mode;
     bus_knobs(100, 0, 0, 0, 0);
+    checked_mode = 2;
     want_fast_clean = 1'b1;
-    for (int machine = 0; machine < 2; machine++) begin
-      mode = "user";
-      if (machine != 0) begin
-        mode = "machine";
-        pmp_clear(1'b1);
-      end else pmp_user_window();
-      pmp_cfg[8*0+:8] = 8'b0001_1000;
-      pmp_addr[32*0+:32] = napot(WINDOW_BASE + 32'h7000, 32);
-      d = plain(1'b0, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h6f00);
-      scramble_regs();
-      run_instr(d, {"fast_check_below_", mode, "_ld"});
-      d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h7020);
-      run_instr(d, {"fast_check_above_", mode, "_st"});
-    end
+    d = plain(1'b0, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h6f00);
+    scramble_regs();
+    run_instr(d, "checked_clean_ld");
+    d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h7020);
+    run_instr(d, "checked_clean_st");
     want_fast_clean = 1'b0;
+    pmp_user_window();
+    pmp_cfg[8*0+:8] = 8'b0001_1000;
+    pmp_addr[32*0+:32] = napot(WINDOW_BASE + 32'h7000, 32);
+    model_checked = 1'b1;
+    d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h6ff0);
+    run_instr(d, "checked_pmp_denied_now_st");
+    d = plain(1'b0, 2, `TRI_VLMUL_2, 16, WINDOW_BASE + 32'h7000);
+    run_instr(d, "checked_pmp_denied_now_ld");
+    model_checked = 1'b0;
+    // the same access unchecked stops at its first denied element
+    checked_mode = 0;
+    d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h6ff0);
+    run_instr(d, "unchecked_pmp_denied_st");
+    checked_mode = 1;
     pmp_clear(1'b1);
+    random_knobs();
   endtask
 
   task automatic run_vstart_and_tail();
@@ -953,6 +960,213 @@
     end
   endtask
 
+  // SEVERAL INSTRUCTIONS IN FLIGHT
+  function automatic instruction_t gather(bit store, int vd, int vs2, int vl, bit [31:0] rs1);
+    instruction_t d;
+    d = plain(store, 4, `TRI_VLMUL_1, vl, rs1);
+    d.form = F_INDEXED;
+    d.index_eew = 4;
+    d.vd = vd;
+    d.vs2 = vs2;
+    return d;
+  endfunction
+
+  task automatic multi_directed(instruction_t list[$], string name, int want_flight,
+                                int want_tags);
+    bit usable;
+    run_multi(list, name, want_flight, want_tags, usable);
+    if (!usable) begin
+      $display("CASE %s: FAIL the list would fault", name);
+      failed++;
+    end
+  endtask
+
+  task automatic run_several();
+    instruction_t list[$];
+    instruction_t d;
+    bit usable;
+    int made;
+
+    // four loads of four words each hold all 16 tags, answered late and then in reverse order
+    for (int reverse = 0; reverse < 2; reverse++) begin
+      for (int is_store = 0; is_store < 2; is_store++) begin
+        bus_knobs(100, 0, 0, 0, 0);
+        lat_min = 40;
+        reverse_hold = reverse[0];
+        scramble_regs();
+        list.delete();
+        for (int i = 0; i < 4; i++) begin
+          d = plain(is_store[0], 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h2000 + 32'(16 * i));
+          d.vd = 8 + 2 * i;
+          list.push_back(d);
+        end
+        multi_directed(list, $sformatf("%s_four_in_flight_%s", reverse ? "reverse" : "late",
+                                       is_store ? "st" : "ld"), 4, TAGS);
+        lat_min = 0;
+        reverse_hold = 1'b0;
+      end
+    end
+    $display("reverse rounds: %0d", reversed_rounds);
+
+    // a load and a store of the same bytes, in both orders, and two loads into one register
+    for (int k = 0; k < 3; k++) begin
+      bus_knobs(100, 20, 20, 0, 0);
+      scramble_regs();
+      list.delete();
+      d = plain(k == 1, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h3040);
+      d.vd = 8;
+      list.push_back(d);
+      d = plain(k == 0, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + (k == 2 ? 32'h3400 : 32'h3040));
+      d.vd = k == 2 ? 8 : 16;
+      list.push_back(d);
+      multi_directed(list, k == 0 ? "load_then_store_same_bytes" :
+                     k == 1 ? "store_then_load_same_bytes" : "two_loads_one_register", 0, 0);
+    end
+
+    // a load whose destination is the index group of an older gather
+    bus_knobs(100, 30, 30, 4, 0);
+    scramble_regs();
+    for (int e = 0; e < 4; e++) rf[8][e] = 32'(64 * (3 - e));
+    list.delete();
+    list.push_back(gather(1'b0, 16, 8, 4, WINDOW_BASE + 32'h4000));
+    d = plain(1'b0, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h4800);
+    d.vd = 8;
+    list.push_back(d);
+    d = plain(1'b1, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h4010);
+    d.vd = 8;
+    list.push_back(d);
+    multi_directed(list, "load_over_older_gather_index", 0, 0);
+
+    // checked loads and stores of one register each, back to back without a gap
+    for (int is_store = 0; is_store < 2; is_store++) begin
+      bus_knobs(100, 0, 0, 0, 0);
+      checked_mode = 2;
+      want_rate = 1'b1;
+      list.delete();
+      for (int i = 0; i < 4; i++) begin
+        d = plain(is_store[0], 2, `TRI_VLMUL_1, 8, WINDOW_BASE + 32'h5800 + 32'(16 * i));
+        d.vd = 8 + i;
+        list.push_back(d);
+      end
+      multi_directed(list, $sformatf("back_to_back_rate_%s", is_store ? "st" : "ld"), 0, 0);
+      want_rate = 1'b0;
+      checked_mode = 1;
+    end
+
+    // unchecked accesses still overlap
+    checked_mode = 0;
+    bus_knobs(100, 10, 10, 0, 0);
+    list.delete();
+    for (int i = 0; i < 4; i++) begin
+      d = plain(i[0], 2, `TRI_VLMUL_2, 16, WINDOW_BASE + 32'h5000 + 32'(32 * i));
+      d.vd = 8 + 2 * i;
+      list.push_back(d);
+    end
+    multi_directed(list, "unchecked_four", 0, 0);
+    checked_mode = 1;
+
+    // random lists of two to six instructions
+    made = 0;
+    for (int tries = 0; tries < 400 && made < 60; tries++) begin
+      int count;
+      if (made % 10 == 0) random_knobs();
+      count = random_range(2, 6);
+      list.delete();
+      scramble_regs();
+      for (int i = 0; i < count; i++) begin
+        int form;
+        form = random_range(0, F_WHOLE);
+        if (!make_desc(d, form, chance(50))) continue;
+        complete_desc(d, 0, SPM_BYTES);
+        d.vm = 1'b1;
+        list.push_back(d);
+      end
+      if (list.size() < 2) continue;
+      run_multi(list, $sformatf("several_random_%0d", made), 0, 0, usable);
+      if (usable) made++;
+    end
+    random_knobs();
+  endtask
+
+  // Reset with four instructions and 16 requests in flight, then an instruction handed over in
+  // the first cycle after reset
+  task automatic run_reset_in_flight();
+    instruction_t d;
+    int waited;
+    bus_knobs(100, 0, 0, 0, 0);
+    lat_min = 60;
+    case_name = "reset_four_in_flight";
+    case_errors = 0;
+    multi_mode = 1'b1;
+    multi_list.delete();
+    multi_reads.delete();
+    multi_writes.delete();
+    multi_rd_last.delete();
+    multi_wr_last.delete();
+    multi_accepted = 0;
+    multi_done = 0;
+    slot_base = starts_total;
+    for (int i = 0; i < 4; i++) begin
+      d = plain(1'b0, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h6000 + 32'(16 * i));
+      d.vd = 8 + i;
+      multi_list.push_back(d);
+      multi_reads.push_back('0);
+      multi_writes.push_back(writes_of(d));
+      multi_rd_last.push_back('0);
+      multi_wr_last.push_back('0);
+      @(negedge clk);
+      s_req_valid = 1'b1;
+      s_req_instr = encode(d);
+      s_req_rs1 = d.rs1;
+      s_req_rs2 = d.rs2;
+      s_req_vtype = vtype_of(d);
+      s_req_vl = 8'(d.vl);
+      s_req_vstart = 8'(d.vstart);
+      s_req_checked = 1'b1;
+      waited = 0;
+      @(posedge clk);
+      while (multi_accepted == i && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    @(negedge clk);
+    s_req_valid = 1'b0;
+    waited = 0;
+    while ((dut.flight_reg != 3'd4 || inflight != TAGS) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) error($sformatf("%0d instructions and %0d requests in flight before reset",
+                                       dut.flight_reg, inflight));
+    rst_n = 1'b0;
+    @(negedge clk);
+    pending.delete();
+    tag_busy = '0;
+    tag_order.delete();
+    inflight = 0;
+    for (int b = 0; b < `TRI_NUM_BANKS; b++) bank_last[b] = 0;
+    multi_mode = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (m_mem_req_valid || m_wr_valid || m_rd_valid || m_done_valid || m_clean_valid ||
+          m_range_valid || s_req_ready)
+        error("an output is active or ready is high in reset");
+    end
+    // ref_mem keeps what the model holds; the loads wrote no memory
+    lat_min = 0;
+    rst_n = 1'b1;
+    if (case_errors == 0) passed++;
+    else failed++;
+    d = plain(1'b1, 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'h6100);
+    scramble_regs();
+    first_cycle_after_reset = 1'b1;
+    run_instr(d, "store_first_cycle_after_reset");
+    first_cycle_after_reset = 1'b0;
+    d = plain(1'b0, 4, `TRI_VLMUL_2, 8, WINDOW_BASE + 32'h6100);
+    run_instr(d, "load_after_reset");
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -967,6 +1181,7 @@
     s_req_vtype = '0;
     s_req_vl = '0;
     s_req_vstart = '0;
+    s_req_checked = 1'b0;
     region_cfg = '0;
     pmp_clear(1'b1);
     for (int b = 0; b < `TRI_NUM_BANKS; b++) bank_last[b] = 0;
@@ -991,7 +1206,9 @@
     run_forms_sweep();
     run_segments();
     run_random(random_count);
-    run_fast_check();
+    run_checked();
+    run_several();
+    run_reset_in_flight();
 
     $display("responses: %0d cycles with several, %0d out of issue order", multi_rsp_cycles,
              out_of_order);

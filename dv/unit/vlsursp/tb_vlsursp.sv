@@ -23,6 +23,7 @@ module tb_vlsursp;
   logic [1:0] alloc_word_offset;
   logic [2:0] alloc_bytes;
   logic alloc_reg_last;
+  logic [1:0] alloc_slot;
   logic [29:0] alloc_addr;
   logic [Lanes-1:0] s_mem_rsp_valid;
   logic [Lanes*RspW-1:0] s_mem_rsp;
@@ -32,6 +33,10 @@ module tb_vlsursp;
   logic [127:0] m_wr_data;
   logic [15:0] m_wr_be;
   logic m_wr_last;
+  logic [1:0] m_wr_slot;
+  logic store_free_valid;
+  logic [1:0] store_free_slot;
+  logic probe_match;
   logic empty;
   logic buserr_valid;
   logic [31:0] buserr_addr;
@@ -52,6 +57,7 @@ module tb_vlsursp;
       .alloc_word_offset(alloc_word_offset),
       .alloc_bytes      (alloc_bytes),
       .alloc_reg_last   (alloc_reg_last),
+      .alloc_slot       (alloc_slot),
       .alloc_addr       (alloc_addr),
       .s_mem_rsp_valid  (s_mem_rsp_valid),
       .s_mem_rsp        (s_mem_rsp),
@@ -61,9 +67,15 @@ module tb_vlsursp;
       .m_wr_data        (m_wr_data),
       .m_wr_be          (m_wr_be),
       .m_wr_last        (m_wr_last),
+      .m_wr_slot        (m_wr_slot),
+      .store_free_valid (store_free_valid),
+      .store_free_slot  (store_free_slot),
       .empty            (empty),
       .buserr_valid     (buserr_valid),
-      .buserr_addr      (buserr_addr)
+      .buserr_addr      (buserr_addr),
+      .probe_word       (alloc_addr),
+      .probe_store      (1'b1),
+      .probe_match      (probe_match)
   );
 
   // UNIT-LEVEL CHECKER
@@ -80,8 +92,13 @@ module tb_vlsursp;
       .s_wr_grant     (s_wr_grant),
       .m_wr_data      (m_wr_data),
       .m_wr_be        (m_wr_be),
+      .m_wr_slot      (m_wr_slot),
       .m_done         (done_valid),
       .m_done_valid   (done_valid),
+      .m_done_slot    (2'd0),
+      .alloc_fire     (alloc_valid && alloc_ready),
+      .alloc_tag      (alloc_tag),
+      .alloc_slot     (alloc_slot),
       .m_mem_req_valid(req_valid),
       .m_mem_req_ready(1'b1),
       .m_mem_req_dest (`TRI_DEST_BANK),
@@ -102,6 +119,7 @@ module tb_vlsursp;
     int word_offset;
     int bytes;
     bit last;
+    logic [1:0] slot;
     logic [29:0] addr;
     logic [31:0] data;
     bit err;
@@ -114,6 +132,7 @@ module tb_vlsursp;
     logic [127:0] data;
     logic [15:0] be;
     bit last;
+    logic [1:0] slot;
     int number;
   } write_t;
 
@@ -128,6 +147,7 @@ module tb_vlsursp;
   function automatic write_t expected_write(access_t a);
     write_t w;
     w.register = a.register;
+    w.slot = a.slot;
     w.data = '0;
     w.be = '0;
     for (int k = 0; k < a.bytes; k++) begin
@@ -219,6 +239,7 @@ module tb_vlsursp;
     alloc_word_offset = 2'($urandom());
     alloc_bytes = 3'($urandom());
     alloc_reg_last = 1'($urandom());
+    alloc_slot = 2'($urandom());
     alloc_addr = 30'($urandom());
     if (remaining == 0 || !alloc_ready || $urandom_range(0, 99) >= alloc_percent) return;
 
@@ -231,6 +252,7 @@ module tb_vlsursp;
     a.word_offset = $urandom_range(0, 4 - a.bytes);
     a.reg_offset = $urandom_range(0, 16 - a.bytes);
     a.last = 1'($urandom());
+    a.slot = 2'($urandom());
     a.addr = 30'($urandom());
     a.data = $urandom();
     a.err = $urandom_range(0, 99) < err_percent;
@@ -251,6 +273,7 @@ module tb_vlsursp;
     alloc_word_offset = 2'(a.word_offset);
     alloc_bytes = 3'(a.bytes);
     alloc_reg_last = a.last;
+    alloc_slot = a.slot;
     alloc_addr = a.addr;
 
     if (tag_busy[expected_tag]) fail($sformatf("tag %0d allocated twice", expected_tag));
@@ -317,6 +340,7 @@ module tb_vlsursp;
       return;
     end
     w = writes.pop_front();
+    if (m_wr_slot !== w.slot) fail($sformatf("load %0d wrote with slot %0d", w.number, m_wr_slot));
     if (m_wr_reg !== w.register || m_wr_be !== w.be || m_wr_last !== w.last ||
         (m_wr_data & bytes_to_bits(
             w.be
@@ -412,6 +436,7 @@ module tb_vlsursp;
     alloc_word_offset = 0;
     alloc_bytes = 0;
     alloc_reg_last = 0;
+    alloc_slot = 0;
     alloc_addr = 0;
     s_mem_rsp_valid = 0;
     s_mem_rsp = 0;
