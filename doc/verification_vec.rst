@@ -149,9 +149,13 @@ Load-store unit testbench
 ``make unit-vlsu`` builds ``dv/unit/vlsu/tb_vlsu`` around tri_vlsu alone, with its bound
 checkers, for hart 5 (tile 1). The testbench plays tri_vec, the core and the crossbar:
 
-- an instruction driver that hands over one encoded load or store with rs1, rs2, vtype, vl
-  and vstart, and scrambles those inputs once the unit has taken them,
-- a register file that grants reads and writes after random delays,
+- an instruction driver that hands over one encoded load or store with rs1, rs2, vtype, vl,
+  vstart and the checked flag, and scrambles those inputs once the unit has taken them. An
+  access that cannot fault is handed over as checked at random, as the core would after its
+  fast check,
+- a register file that grants reads and writes after random delays, and, while several
+  instructions are in flight, only as tri_vec would: a read waits for older writers of the
+  register and a write for older readers and writers, told apart by the slots,
 - a crossbar and bank model with a random ready, a random latency per request (1 cycle and
   up for a bank of the tile, 4 and up for another tile), one response per lane and cycle on
   the 24 lanes, and the issue order kept per bank. Chosen words answer with err set and
@@ -191,8 +195,9 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
      - At most one each and never after done. Clean for an access with elements that does
        not fault, never for a fault. The range contains every accessed byte
    * - Probe
-     - Answered within 9 cycles. Hit when a performed element touches the word and the
-       access or the probe is a store, miss when no active element touches it
+     - Answered within 9 cycles. Hit when an element that touches the word is not requested
+       yet or still waits for its response, and the access or the probe is a store. Miss when
+       no active element touches it. Either answer for an element already answered
    * - Bus errors
      - One report with the word's byte address per error response, in request order and no
        later than done
@@ -200,8 +205,14 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
      - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
        accesses send one request per cycle, with 3 cycles of slack over the whole access
    * - Report cycles
-     - In the directed fast check cases, range and clean in exactly the cycles that
+     - In the directed checked cases, range and clean in exactly the cycles that
        ``vlsu.rst`` gives under Cycle costs, counted from the accept
+   * - Several in flight
+     - Lists of instructions handed over back to back end with the registers and scratchpad
+       of the instructions applied one after the other. One done, clean and range per
+       instruction, done in slot order with the kind of its instruction, register writes in
+       program order, reads and writes only in the footprint of the slot's instruction, and
+       nothing after its last read or write
 
 Where the rules leave a choice, the testbench accepts either outcome. Fields of a faulting
 segment element ahead of the faulting field may or may not be performed, and the model then
@@ -214,25 +225,37 @@ The directed part covers vstart, vl 0 and tail cases, the request rate, 16 tags 
 responses out of order, misaligned base, stride and index, accesses leaving the scratchpad
 into the register block and below or above the window, wrapping strides whose first and last
 elements pass, a PMP hole inside a range whose ends pass, read-only, TOR, unmatched U-mode
-and locked M-mode entries, NAPOT entries below and above a range that passes the fast check
-in U and M mode, resuming a store from the reported vstart, fault-only-first trims,
+and locked M-mode entries, checked accesses (their report cycles, and a checked access that the PMP
+denies by the time it runs, which completes, beside the same access unchecked, which stops),
+resuming a store from the reported vstart, fault-only-first trims,
 bus errors on loads and stores, accesses across 2D region boundaries, probes, indexed
 accesses into one bank, groups shared between data, index and v0, and a sweep of every form
 over every SEW, legal LMUL, EEW and index EEW, with 2 to 8 fields in unit-stride, strided
 and indexed segments. A random part of 300 instructions (``+random_count``) mixes all forms
 with random bus and register delays, occasional faults, error words, region settings and
-back-to-back hand-over. The run prints the tags reached, the probes answered, how many
-responses came back out of issue order, and the instructions run by form and by ending.
+back-to-back hand-over.
+
+The cases with several instructions in flight are: four loads and four stores of four words
+each holding all 16 tags and four slots, with late responses and with responses held until
+every tag is in use and then sent in reverse order; a load and a store of the same bytes in
+both orders; two loads into one register; a load into the index group of an older gather,
+followed by a store from that register; four unchecked accesses; checked loads back to back
+with no gap between their requests and stores with one cycle between instructions; and 60
+random lists of two to six instructions of every form. Reset is asserted with four
+instructions and 16 requests in flight, every output and ``s_req_ready`` must stay low in
+reset, and a store is handed over in the first cycle after reset. The run prints the tags
+reached, the probes answered, how many responses came back out of issue order, and the
+instructions run by form and by ending.
 
 ``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
 and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0) for
 hart 14 in tile 3.
 
-The testbench does not cover a region change while an access is in flight, reset in the
-middle of an instruction, or the unit together with the real tri_vec and crossbar.
+The testbench does not cover a region change while an access is in flight, probes while
+several instructions are in flight, or the unit together with the real tri_vec and crossbar.
 
-The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63, M64 and
-M66. M68 runs the copy loop of tri_vlsu_operand once past the last register, where the write
+The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63 and M64.
+M66 mutated the fast check of tri_vlsu_check, which moved into the core. M68 runs the copy loop of tri_vlsu_operand once past the last register, where the write
 falls outside both copies, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
 
 M65 and M67 survive the testbench and are proved equivalent by SymbiYosys on a miter of the

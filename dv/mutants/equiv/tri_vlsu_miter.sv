@@ -12,6 +12,7 @@ module tri_mutant_miter (
     input logic [31:0] s_req_vtype,
     input logic [`TRI_VEC_VL_W-1:0] s_req_vl,
     input logic [`TRI_VEC_VL_W-1:0] s_req_vstart,
+    input logic s_req_checked,
     input logic s_rd_grant,
     input logic [`TRI_VLEN-1:0] s_rd_data,
     input logic s_wr_grant,
@@ -28,12 +29,15 @@ module tri_mutant_miter (
 );
   localparam integer OutW = 1 + 1 + `TRI_VEC_REG_W + 1 + 1 + `TRI_VEC_REG_W + `TRI_VLEN + `TRI_VEC_BYTES
       + 1 + 1 + 1 + 1 + 1 + 1 + 1 + 1 + 32 + 32 + 1 + 1 + 1 + 32 + 32 + 1 + 1 + 1 + `TRI_DEST_W
-      + `TRI_REQ_W + 1 + 32;
+      + `TRI_REQ_W + 1 + 32 + 3 * `TRI_VLSU_SLOT_W;
+  localparam integer SlotLsb = 333 + `TRI_DEST_W + `TRI_REQ_W;
 
 `define VLSU_PORTS(out) \
       .clk(clk), .rst_n(rst_n), .s_req_valid(s_req_valid), .s_req_ready(out[0]), \
       .s_req_instr(s_req_instr), .s_req_rs1(s_req_rs1), .s_req_rs2(s_req_rs2), \
       .s_req_vtype(s_req_vtype), .s_req_vl(s_req_vl), .s_req_vstart(s_req_vstart), \
+      .s_req_checked(s_req_checked), .m_rd_slot(out[SlotLsb+:2]), .m_wr_slot(out[SlotLsb+2+:2]), \
+      .m_done_slot(out[SlotLsb+4+:2]), \
       .m_rd_valid(out[1]), .s_rd_grant(s_rd_grant), .m_rd_reg(out[2+:5]), .m_rd_last(out[7]), \
       .s_rd_data(s_rd_data), .m_wr_valid(out[8]), .s_wr_grant(s_wr_grant), .m_wr_reg(out[9+:5]), \
       .m_wr_data(out[14+:128]), .m_wr_be(out[142+:16]), .m_wr_last(out[158]), .m_done(out[159]), \

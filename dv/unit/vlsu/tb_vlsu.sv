@@ -1647,7 +1647,8 @@ module tb_vlsu;
       error($sformatf("%0d instructions in flight at most, expected %0d", multi_max_flight,
                       want_flight));
     if (want_rate && sent_requests.size() > 1 &&
-        sent_requests[$].cycle - sent_requests[0].cycle != sent_requests.size() - 1)
+        sent_requests[$].cycle - sent_requests[0].cycle != sent_requests.size() - 1 +
+        (list[0].store ? list.size() - 1 : 0))
       error($sformatf("%0d requests took %0d cycles from the first to the last",
                       sent_requests.size(), sent_requests[$].cycle - sent_requests[0].cycle + 1));
     if (want_tags != 0 && multi_max_tags != want_tags)

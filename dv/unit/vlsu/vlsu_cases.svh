@@ -1037,7 +1037,8 @@
     list.push_back(d);
     multi_directed(list, "load_over_older_gather_index", 0, 0);
 
-    // checked loads and stores of one register each, back to back without a gap
+    // checked loads of one register each back to back without a gap, and stores with one cycle
+    // between instructions for the first data read
     for (int is_store = 0; is_store < 2; is_store++) begin
       bus_knobs(100, 0, 0, 0, 0);
       checked_mode = 2;
