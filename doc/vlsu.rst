@@ -316,6 +316,28 @@ keep one request per cycle without a gap. An unchecked access releases the seque
 cycles after its last step, once that step has passed the check stage. Done no longer paces
 the unit: it only frees the slot.
 
+Timing and size
+---------------
+
+The start of the next instruction is the longest new path: it follows the sequencer's fire
+decision (the crossbar's ready, the tag count, the mask and index readiness) through the
+release condition into the enables of the instruction registers, the operand reader and the
+sequencer. Done is decoded from the slot registers only.
+
+.. list-table:: ``make synth BLOCK=tri_vlsu`` (ASAP7, 3.0 ns)
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Setup slack, slow corner (WC)
+     - 1164.8 ps
+   * - Hold slack, fast corner (BC)
+     - 23.2 ps
+   * - Standard cells
+     - 54,135, of which 5,476 flops
+   * - Area
+     - 6,859 um2
+
 Responses
 ---------
 
@@ -497,8 +519,10 @@ registers, and the retire path is a 16-way select of the head entry and the byte
    * - Area
      - 2,799 um2
 
-Most of the area is the capture, 16 entries by 24 lanes by 33 bits of AND-OR. tri_vlsu_rsp
-is about 40% of the 55,459 cells of the whole unit (``make synth BLOCK=tri_vlsu``). The lane
+The table was measured before the slot field, the used bits and the probe compare were
+added to the entries, and ``make synth BLOCK=tri_vlsu_rsp`` was not run again since. Most of
+the area is the capture, 16 entries by 24 lanes by 33 bits of AND-OR, about 40% of the whole
+unit. The lane
 registers add 888 flops and one cycle of latency. They end the path that starts at a bank
 response and passes the crossbar's source compare, which the four units of a tile share, so
 the capture starts from flops.
@@ -508,11 +532,12 @@ Verification
 
 Two bound checkers watch the responses. ``tri_vlsu_rsp_checker`` sits on tri_vlsu_rsp
 (allocation rules, one response per tag, entry count, empty, write hold). ``tri_vlsu_checker``
-sits on tri_vlsu and sees only its ports. It holds the request while ``m_mem_req_ready`` is
-low, reuses a tag only after its entry retired, issues tags in sequence, accepts one response
-per request and none for a tag not in flight, writes the loads in tag order with the data of
-their responses, and reports done only after the last response, the last write and the last
-bus error. Every property is a single clocked expression, so a formal tool can read both
+sits on tri_vlsu and sees its ports and the tag allocation with its slot. It holds the
+request while ``m_mem_req_ready`` is low, reuses a tag only after its entry retired, issues
+tags in sequence, accepts one response per request and none for a tag not in flight, writes
+the loads in tag order with the data and slot of their responses, and reports the done of a
+slot only after the last response, the last write and the last bus error of that slot's
+tags. Every property is a single clocked expression, so a formal tool can read both
 checkers.
 
 ``make unit-vlsursp`` runs tri_vlsu_rsp alone against a model in the testbench, with both
