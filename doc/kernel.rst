@@ -89,8 +89,15 @@ Data layout
      -
      - four words per run
 
-No 2D region is used. With word interleaving, bytes 32c to 32c + 31 of every 128-byte line lie
-in the banks of tile c, so each 16-pixel chunk of a row of H or O belongs to one tile.
+The input and H each lie in a 2D region whose pitch is their row pitch (region 0 over the
+input with k = 8, region 1 over H with k = 7). Every hart writes the same region registers
+before it writes its input rows, followed by a FENCE. Inside a region the bank of a word is
+its default bank XOR the row number modulo 32, so the eight rows that a filter window of the
+vertical pass reads, and the rows the harts of the horizontal pass read together, sit on
+distinct banks. An aligned quad and an aligned group of eight words stay together, but the
+tile of a 16-pixel chunk of H now changes with the row, so the vertical pass reads some of its
+rows from other tiles. O is not in a region, so bytes 32c to 32c + 31 of every 128-byte line
+of O lie in the banks of tile c.
 
 Work split
 ----------
@@ -120,10 +127,13 @@ Schedules
 ---------
 
 The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls the passes and offers
-two schedules. ``dv/tests/cases/kernel.S`` holds the pair schedule, the faster of the two on
-the cluster once the instruction caches are warm (see Rate). Every vector memory instruction reserves eight registers from its first
-register and runs alone in tri_vlsu, and the core holds every younger instruction until the
-unit has checked it, so both schedules keep loads and stores few and apart.
+two schedules and the placement in 2D regions (``--regions``). ``dv/tests/cases/kernel.S``
+holds the pair schedule with regions (``--schedule pairs --regions``), the fastest on the
+cluster once the instruction caches are warm (see Rate). Every vector memory instruction
+reserves eight registers from its first register. Since the core runs the fast check itself
+and tri_vlsu overlaps up to four vector memory instructions, an access that passes the check
+no longer holds younger instructions, and the loads of one half row follow each other without
+a gap in tri_vlsu.
 
 The load schedule (``--schedule loads``) is the direct form.
 
@@ -168,7 +178,7 @@ of the kernel is measured on the second run, with the instruction caches warm. T
 is reported beside it as the cold figure, in which every tile fetches the code from memory a
 line at a time.
 
-.. list-table:: Measured on the cluster testbench, seed 1
+.. list-table:: Measured with ``make test-top TESTS=kernel``, seed 1
    :header-rows: 1
 
    * - Schedule
@@ -177,35 +187,52 @@ line at a time.
      - Horizontal pass
      - Vertical pass
      - Rate
-   * - Pair schedule
+   * - Pair schedule, regions
      - warm
-     - 2,684
-     - 1,634
-     - 1,060
-     - 40.2%
-   * - Pair schedule
+     - 2,382
+     - 1,299
+     - 1,030
+     - 45.3%
+   * - Pair schedule, regions
      - cold
-     - 8,966
-     - 5,383
-     - 3,509
-     - 12.0%
-   * - Load schedule
+     - 8,800
+     - 5,183
+     - 3,434
+     - 12.3%
+   * - Pair schedule, no region
      - warm
-     - 4,781
-     - 3,556
-     - 1,250
-     - 22.6%
-   * - Load schedule
+     - 2,594
+     - 1,591
+     - 960
+     - 41.6%
+   * - Pair schedule, no region
      - cold
-     - 7,554
-     - 3,787
-     - 3,868
-     - 14.3%
+     - 8,792
+     - 5,283
+     - 3,479
+     - 12.3%
+   * - Load schedule, no region
+     - warm
+     - 4,357
+     - 3,288
+     - 1,057
+     - 24.8%
+   * - Load schedule, no region
+     - cold
+     - 7,121
+     - not kept
+     - not kept
+     - 15.2%
 
-Both schedules miss the target. With warm caches the horizontal pass of the load schedule
-hardly speeds up, because its eight loads per half row keep tri_vlsu busy for most of the
-pass. The pair schedule loads two operands per half row and is faster when warm, although its
-larger code makes it the slower of the two when cold.
+The figures were measured on the merge of the load-store overlap with the core's fast check
+and tri_vec's several load-store instructions in flight. Every schedule misses the 60% target.
+The overlap and the fast check moved the pair schedule from 40.2% to 41.6%, and the regions
+to 45.3%, mostly in the horizontal pass, whose harts no longer read their half rows from the
+same banks. The vertical pass gets slightly slower with the regions, because three quarters
+of its rows of H now come from other tiles. The instruction orders of the schedules were not
+changed for the overlap. With warm caches the horizontal pass takes about 144 cycles per half
+row against the 64 cycles of its eight multiply-adds, and where the rest goes was not
+analysed.
 
 Verification
 ------------
