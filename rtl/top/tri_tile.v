@@ -315,26 +315,6 @@ module tri_tile #(
             .s_vlsu_done      (unit_done)
         );
 
-        // This tri_vlsu takes one instruction at a time and does not take the fast-check
-        // result yet, so every register access and done belongs to the newest instruction.
-        reg [1:0] unit_slot_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            unit_slot_reg <= 2'd0;
-          end else if (unit_req_valid && unit_req_ready) begin
-            unit_slot_reg <= unit_slot_reg + 2'd1;
-          end
-        end
-
-        assign unit_rd_slot   = unit_slot_reg - 2'd1;
-        assign unit_wr_slot   = unit_slot_reg - 2'd1;
-        assign unit_done_slot = unit_slot_reg - 2'd1;
-
-        /* verilator lint_off UNUSEDSIGNAL */  // taken by the multi-instruction tri_vlsu
-        wire unused_checked = unit_req_checked;
-        /* verilator lint_on UNUSEDSIGNAL */
-
         tri_vlsu #(
             .HART_ID    (TILE_ID * CORES + c),
             .WINDOW_BASE(WINDOW_BASE),
@@ -350,6 +330,10 @@ module tri_tile #(
             .s_req_vtype      (unit_req_vtype),
             .s_req_vl         (unit_req_vl),
             .s_req_vstart     (unit_req_vstart),
+            .s_req_checked    (unit_req_checked),
+            .m_rd_slot        (unit_rd_slot),
+            .m_wr_slot        (unit_wr_slot),
+            .m_done_slot      (unit_done_slot),
             .m_rd_valid       (unit_rd_valid),
             .s_rd_grant       (unit_rd_grant),
             .m_rd_reg         (unit_rd_reg),
