@@ -16,32 +16,50 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
    * - tri_dma
      - Register block, interrupts, lane arbitration, write burst order, shared burst limits
    * - tri_dma_chan
-     - One channel: sequencer, descriptor check, source and destination walkers
+     - One channel: walkers, quad requests, write counts, errors and the status sequence
+   * - tri_dma_desc
+     - Descriptor slots of one channel: reads, the check and the prefetch wait
    * - tri_dma_stage
      - Staging buffer and realigner of one channel
+   * - tri_dma_buffer
+     - Staging entries in two register-file macros per half (even and odd beats), with the
+       error kinds of the entries in flops
    * - tri_dma_rsp
-     - Per-bank response FIFOs of one channel, reassembling quads in issue order
+     - Scratchpad read responses of one channel, collected by tag, and write acknowledges
    * - tri_dma_walk
      - Row and beat walker, three per channel (source, destination, AW)
-   * - tri_dma_buffer
-     - Flop register file of the staging buffer, split into even and odd halves so that two
-       consecutive entries are read with one multiplexer per half
+   * - tri_rf_64x64 (rtl/lib)
+     - Wrapper of the platform's 64 x 64 two-port register file (one read, one write port)
 
-Channel operation
------------------
+Descriptor pipeline
+-------------------
 
-A channel is started by a write of START to its CTRL register. It then repeats four phases
-for every descriptor of the chain:
+A channel is started by a write of START to its CTRL register. It keeps up to three
+descriptors of the chain in slots, used in ring order. Every descriptor goes through four
+steps, and each step takes the slots in chain order:
 
-#. Fetch. The channel reads words 0 to 6 of the descriptor as two quad reads and waits for
-   all seven words.
-#. Check. The descriptor is checked (``interface.rst`` lists the cases). The range check of
-   the scratchpad side computes the start of the last row with a shift-and-add multiplier,
-   one bit of the row count per cycle, so it takes about 20 cycles.
-#. Transfer. The source walker issues reads and the destination walker issues writes, row by
-   row, until every write of the descriptor is acknowledged.
-#. Status. The channel writes the status word of the descriptor and waits for its
-   acknowledge. It then raises its interrupt bits and follows the next pointer, or stops.
+#. Read. The channel reads words 0 to 6 as two quad reads into a free slot.
+#. Check. One checker per channel checks the slots in order (``interface.rst`` lists the
+   cases). The range check of the scratchpad side computes the start of the last row with a
+   shift-and-add multiplier, one bit of the row count per cycle, so it takes about 20 cycles.
+   It also keeps the destination span of a DIR 0 descriptor for the prefetch wait.
+#. Transfer. The source walker loads the next checked slot as soon as it has issued every read
+   of the previous one, and the destination and AW walkers do the same on the write side, so
+   the read side runs on while the previous descriptor still writes.
+#. Status. The oldest slot writes its status word once every write of it has been acknowledged
+   and the previous status write has been acknowledged. The slot is then free.
+
+The next descriptor is read as soon as the one before it has passed its check, unless one of
+the waits of ``interface.rst`` applies: a third slot is used only after the status write of the
+descriptor before the oldest one, and the read waits for a status write when the next pointer
+lies in the destination span of a DIR 0 descriptor that is still under way, or is the address
+of such a descriptor. Those are compares of the 32-byte descriptor address against two spans
+and two addresses, made once when the read is about to be issued.
+
+The walkers take the direction of their own slot, so a chain may mix both directions. When the
+source walker changes direction it waits until every source beat of the previous slot is in
+the staging buffer, so that beats enter the buffer in chain order. Every destination beat
+carries its slot number and direction from the realigner to the lanes or the W channel.
 
 Both directions move the same way. Every row is cut into 16-byte aligned beats on each side,
 starting with the beat that holds the row's first byte. The source walker produces source
@@ -51,50 +69,64 @@ Destination bytes outside the row are masked off with their byte enables or writ
 Row start addresses are kept in accumulators that add the stride once per row, so no
 multiplier is on the transfer path.
 
+Staging buffer
+--------------
+
+Each channel has 128 staging entries (2 KiB) of one source beat each. Even entries sit in one
+pair of ``fakeregfile_64x64`` macros and odd entries in another pair, each pair holding the
+128 data bits of its 64 entries. The two error-kind bits of every entry are flops. Beats are
+written as they arrive, one per cycle. The realigner needs two consecutive entries, which are
+always one even and one odd, so each half is read once per cycle. The read address is the next
+head of the buffer, computed in the cycle before, and the macros deliver the two entries
+registered. An entry written in one cycle can be read from the next cycle on, so the realigner
+counts a beat as present one cycle after it is written.
+
 External to scratchpad
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The source walker issues AXI read bursts. A burst is INCR with 16-byte beats, stays inside one
 row and never crosses a 256-byte boundary, so it has at most 16 beats and never crosses
 4 KiB. Before a burst is requested the channel reserves one staging entry per beat, so R beats
-are always accepted. Each channel has 128 staging entries (2 KiB), so the two channels
-together can keep all 16 read bursts in flight at 16 beats each.
+are always accepted. The two channels together can keep all 16 read bursts in flight at 16
+beats each. A burst's slot among the 16 is free again when its last beat arrives.
 
 The destination walker turns each destination beat into one quad write. The four words of an
 aligned quad lie on four banks of one tile, which are the four quad lanes of that tile, so a
 quad leaves in one cycle. Words with no enabled byte are not sent, and a word with one to three
-enabled bytes is a sub-word write. The channel counts the word writes it has issued and the
-acknowledges it has received. The status write waits until the two counts are equal.
+enabled bytes is a sub-word write. Every write carries the slot number in its tag, and the
+channel counts the acknowledges of each slot.
 
 Scratchpad to external
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The source walker issues quad reads, one per cycle, requesting only the words that hold bytes
-of the row. Every response lands in a per-bank FIFO of the channel. A bank returns the
-responses of one source in issue order, so the oldest quad in flight always finds its words at
-the heads of its banks' FIFOs, and no tag is needed. A channel keeps at most four reads in
-flight per bank, which bounds each FIFO at four entries and still allows 32 quads in flight
-when consecutive quads rotate through the eight bank groups. The reassembled quads enter the
-staging buffer.
+of the row. A quad read takes one of six response slots of the channel, which are shared with
+descriptor reads, and its tag names the slot and the word. Responses from different tiles can
+arrive in one cycle, and the words of one quad in any order, so every response is written into
+its slot and word with a valid bit. The oldest slot leaves when all its requested words are
+valid, one quad per cycle, into the staging buffer or into the descriptor being read.
 
 A third walker issues the AW requests of the destination rows with the same burst rule as the
 read side. AW may be issued before the burst's data is in the staging buffer. The W channel
 carries the beats of the bursts in AW order. A channel's W beats come from its realigner, and
-WSTRB marks exactly the destination bytes of the row.
+WSTRB marks exactly the destination bytes of the row. B responses of one channel arrive in AW
+order, so each is counted for the oldest slot with a write burst in flight.
 
 Shared resources
 ----------------
 
 - AR. The two channels take turns round-robin, and one of them presents a read burst to the
   AXI master until it is accepted. The master arbitrates its AR channel round-robin among the
-  four tile refill slots and the two DMA read slots, one AR per cycle. At most 16 DMA read bursts are in flight, counted from AR acceptance to the last
-  R beat, across both channels.
+  four tile refill slots and the two DMA read slots, one AR per cycle. At most 16 DMA read
+  bursts are in flight, counted from AR acceptance to the last R beat, across both channels.
 - AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma, which
-  keeps a presented AW until it is accepted. A
-  write-order FIFO of eight entries records the channel and length of every accepted AW, and
-  the W sequencer takes beats from the channel at its head and drives WLAST. At most eight
-  write bursts are in flight, counted from AW acceptance to B.
-- Quad lanes. The channels' quad requests meet in a round-robin arbiter, one quad per cycle.
+  keeps a presented AW until it is accepted. A write-order FIFO of eight entries records the
+  channel and length of every accepted AW, and the W sequencer takes beats from the channel at
+  its head and drives WLAST. At most eight write bursts are in flight, counted from AW
+  acceptance to B.
+- Quad lanes. Inside a channel one quad register carries descriptor reads, data reads, data
+  writes and status writes, with status writes first, then data writes, descriptor reads and
+  data reads. The channels' quad requests meet in a round-robin arbiter, one quad per cycle.
   The host port and the DMA share the 16 lanes and the credits of every bank (four lane
   entries per bank). A host word leaves whenever its bank has a credit. A DMA quad leaves in
   the same cycle when every bank it needs has a credit and the host does not use any of its
@@ -105,36 +137,41 @@ Shared resources
 Errors and abort
 ----------------
 
-An error stops the walkers from issuing, and the channel drains everything in flight in the
-same way as an abort. A quad that is already in the channel's lane register still leaves,
-and so does a destination beat already built in the staging output register, as a quad write
-or as a W beat with its data. The only exception is a W beat that no accepted AW covers, which
-is dropped, since its AW is never issued. The channel tells the two apart by counting the W
-beats it owes to accepted AWs, and zero-strobe beats count as sent like any other.
-Zero-strobe W beats start after that beat, so a presented W beat never changes before WREADY.
-Read bursts in flight are received and dropped, scratchpad reads in flight are received and
-dropped, and an AW that was already accepted gets its remaining W beats with WSTRB of zero.
-Scratchpad writes and write bursts in flight are completed and acknowledged. When nothing of
-the descriptor is in flight the channel writes the code into the status word and stops.
+Every slot keeps the first error code found for it. An R beat with SLVERR or DECERR and a
+scratchpad response with ``err`` are acted on when the realigner reaches them, in transfer
+order, so no destination beat is built from a failed source beat or from one after it. A B
+with SLVERR or DECERR and a failed write acknowledge are acted on when they arrive, for the
+slot they belong to. A failed descriptor read or check is kept in its slot and acted on when
+the slot becomes the oldest.
 
-An R beat with SLVERR or DECERR and a scratchpad response with ``err`` are acted on when the
-realigner reaches them, in transfer order, so no destination beat is built from a failed
-source beat or from one after it. A B with SLVERR or DECERR is acted on when it arrives.
+An error or an abort stops the walkers and the descriptor reads, and the channel drains
+everything in flight. A quad that is already in the channel's lane register still leaves, and
+so does a destination beat already built in the staging output register, as a quad write or as
+a W beat with its data. The only exception is a W beat that no accepted AW covers, which is
+dropped, since its AW is never issued. The channel tells the two apart by counting the W beats
+it owes to accepted AWs, and zero-strobe beats count as sent like any other. Zero-strobe W
+beats start after that beat, so a presented W beat never changes before WREADY. Read bursts
+in flight are received and dropped, scratchpad reads in flight are received and dropped, and
+an AW that was already accepted gets its remaining W beats with WSTRB of zero. Scratchpad
+writes and write bursts in flight are completed and acknowledged.
+
+When nothing is in flight the status sequence goes on from the oldest slot. Each slot records
+whether it has started (its first write presented) and whether all its writes had been
+presented when the channel stopped, and the code of each status follows the rules of
+``interface.rst`` from these two flags, its own error code and its place before or after the
+slot whose error stopped the channel. A slot that gets no status is freed without a write.
 
 Bandwidth
 ---------
 
-A read burst holds one of the 16 burst slots and its beats hold staging entries from AR until
-the data leaves the staging buffer. With a round trip of L cycles from AR to the first R beat
-and bursts of n beats, the read channel carries at most ``min(1, 16n / (L + n))`` beats per
-cycle, and one channel alone at most ``min(1, 128 / (L + n))``. For the 120-cycle memory
-model, rows of 128-byte access units (n = 8) give at most 100% with both channels and with one.
-Raster rows of 16 bytes (n = 1) give at most 13%.
-
-Every beat of a burst holds its staging entry for the whole round trip, which is the memory
-latency plus a few cycles in the master's AR slice, its R register and the realigner. The
-acceptance workload (rows of 1 KiB, bursts of 16 beats) therefore needs more than 64 entries
-per channel to keep the read channel 90% busy with both channels.
+A read burst holds one of the 16 burst slots from AR to its last R beat, and its beats hold
+staging entries from AR until the realigner has used them. With a round trip of L cycles from
+AR to the first R beat and bursts of n beats, the read channel carries at most
+``min(1, 16n / (L + n))`` beats per cycle, and one channel alone at most
+``min(1, 128 / (L + n))``. For the 120-cycle memory model, rows of 128-byte access units
+(n = 8) give at most 100% with both channels and with one. Raster rows of 16 bytes (n = 1)
+give at most 13%. Because the next descriptor is read and checked while the current one is
+moving, consecutive descriptors keep the read channel busy across descriptor boundaries.
 
 Verification
 ------------
@@ -144,6 +181,8 @@ bytes and hold 1 to 16 beats, at most 16 read and 8 write bursts in flight, one 
 per cycle, W beats against the accepted AW lengths and WLAST, the lane and source of every
 quad word, one response per lane request, that beats only enter reserved staging entries,
 that a channel owes no W beat once it leaves a transfer, and, bound to ``tri_sysnode_host``,
-that no bank's lane credits are overdrawn or taken by the host and the DMA in one cycle. The AXI handshake rules of the master port are checked by the
-tri_axi checker. The unit testbench and the top-level tests are written from
-``interface.rst`` and are described with the DMA verification.
+that no bank's lane credits are overdrawn or taken by the host and the DMA in one cycle. The
+AXI handshake rules of the master port are checked by the tri_axi checker. The simulation
+models of the register-file macros in ``rtl/sim`` drive X on a read of an entry that was never
+written or that is written in the same cycle. The unit testbench and the top-level tests are
+written from ``interface.rst`` and are described with the DMA verification.

@@ -380,16 +380,22 @@ Channel c (c = 0 or 1) has its registers at ``0x040 * c`` inside the block.
 
 A START written while the channel is idle (BUSY low) copies DESC_PTR into CUR_DESC, sets BUSY
 and starts the chain. A START while BUSY is high is ignored, and so is an ABORT while BUSY is
-low. A write with both bits set is an ABORT while BUSY is high and does nothing while it is low. An ABORT sets ABORTING, which
-stays set until BUSY falls. BUSY falls in the cycle the channel has finished the last status
-write of the chain, and CODE, CUR_DESC and IRQ_STATUS take their new values in that cycle.
-CODE is also updated after every descriptor of a chain.
+low. A write with both bits set is an ABORT while BUSY is high and does nothing while it is
+low. An ABORT sets ABORTING, which stays set until BUSY falls.
+
+CUR_DESC names the current descriptor, which is the oldest descriptor of the chain whose status
+write has not been acknowledged. When a status write is acknowledged, STATUS.CODE takes the
+code written, and CUR_DESC moves to the next descriptor of the chain if that descriptor is still
+to get a status. BUSY falls in the cycle the last status write of the chain is acknowledged,
+and CODE, CUR_DESC and IRQ_STATUS take their final values in that cycle. When the chain was
+stopped by an error, the final CODE is the code of the descriptor whose error stopped it, and
+after an ABORT it is ABORTED, even when the last status written holds another code.
 
 ``irq_host_dma[c]`` is high while ``IRQ_STATUS[c] & IRQ_EN[c]`` is not zero. Every hart's DMA
 local interrupt (mip bit 17) is high while either ``irq_host_dma`` line is high. Both follow
-the registers one cycle later. DONE is set when a descriptor with its IRQ bit finishes with code
-OK. ERROR is set when the channel stops with any other code. A W1C write in the cycle a bit is
-set leaves it set.
+the registers one cycle later. DONE is set in the cycle the status write of a descriptor with
+its IRQ bit and code OK is acknowledged. ERROR is set when the channel stops with a final CODE
+other than OK. A W1C write in the cycle a bit is set leaves it set.
 
 DMA descriptor
 ~~~~~~~~~~~~~~
@@ -438,10 +444,66 @@ before the start if it wants to poll for completion.
 
 Rows are transferred in order, and the bytes of a row in increasing address order. The
 channel writes DESC_STATUS only after every write of the descriptor has been acknowledged by
-its bank or by a B response, so a descriptor whose DESC_STATUS reads OK has all its data in
-place. Software must not change a descriptor, or the scratchpad source of a DIR 1 transfer,
-while its channel is busy with it. Scratchpad bytes written by the DMA and by harts or the host
-in the same period end in the order the banks perform the word requests, which is free.
+its bank or by a B response, and after the status write of the previous descriptor of the
+chain has been acknowledged. A descriptor whose DESC_STATUS reads OK therefore has all its
+data in place, and every earlier descriptor of the chain has its status written.
+
+DMA chains
+~~~~~~~~~~
+
+A channel reads the next descriptor of a chain while the current one is still moving data, and
+it can have three descriptors under way, for example one whose writes wait for their
+acknowledges, one being transferred and the next one, read ahead. Every descriptor goes
+through four steps, and each step is taken by the descriptors of a chain in chain order:
+
+#. Read. Words 0 to 6 are read as two quad reads. DESC_STATUS is never read.
+#. Check. The descriptor is checked (DMA status codes) in a fixed time.
+#. Transfer. Reads and writes of the rows. The reads of a descriptor may be issued while the
+   previous descriptor is still writing, and its writes may be issued while the writes of the
+   previous descriptor wait for their acknowledges.
+#. Status. DESC_STATUS is written as given above.
+
+The first descriptor is read after START. When descriptor n has LINK set, descriptor n+1 at
+its NEXT is read no earlier than the cycle in which all of these hold:
+
+- descriptor n has passed its check;
+- the status write of descriptor n-2 has been acknowledged (from the fourth descriptor of the
+  chain on), so at most three descriptors of a chain are read and without an acknowledged
+  status;
+- for each of descriptors n-1 and n whose status write has not been acknowledged: when it is
+  DIR 0 and the 32 bytes at NEXT overlap its destination span, from its lowest to its highest
+  destination byte, or when NEXT is its own address, that status write has been acknowledged;
+- the channel has not stopped on an error or an ABORT.
+
+So every descriptor that an earlier DIR 0 descriptor of the same chain writes is read after
+that write has been acknowledged, and in a ring a descriptor is read again only after the
+status write of its previous pass has been acknowledged. A DIR 1 destination is external even
+if the SoC routes it back into the scratchpad, and such a write is not waited for.
+
+A descriptor counts as started once its first write has been presented, as a quad write on
+the lanes or as an AW. Its writes have all been issued once every quad write of it has been
+presented on the lanes, or every AW of it has been accepted and every W beat of it has been
+sent with its data. A descriptor that has been read but has not started can still be discarded
+without any status write (Errors and aborts in a chain, below).
+
+Software and the channel meet on descriptor words and on the data as follows:
+
+- A hart or the host may change a descriptor, NEXT included, until the channel reads it. A
+  descriptor word written in the same period as the channel reads it is seen old or new, and
+  the order is free for each word, so the channel may see some words of a descriptor old and
+  others new. While CUR_DESC names descriptor n, descriptors after n+2 have not been read.
+- To append to a running chain, software writes the new descriptors first and sets LINK in
+  NEXT of the last descriptor last. If the channel read that descriptor before the write, the
+  chain ends there, BUSY falls with CUR_DESC naming it, and software starts the new part with
+  START.
+- DESC_STATUS is written by the channel with one full-word write. A write by a hart or the
+  host to the same word in the same period ends in the order the bank performs the two, which
+  is free. A read returns the earlier value until the status write is performed and the code
+  after it.
+- A descriptor, and the scratchpad source bytes of a DIR 1 descriptor, must not be changed
+  from the read of the descriptor until its status write is acknowledged, apart from
+  DESC_STATUS. Scratchpad bytes written by the DMA and by harts or the host in the same period
+  end in the order the banks perform the word requests, which is free.
 
 DMA status codes
 ~~~~~~~~~~~~~~~~
@@ -492,16 +554,47 @@ A descriptor is bad when any of these holds:
   below or past the scratchpad are both bad. Because row starts are linear in r, the check
   covers the first and the last row.
 
-A descriptor is checked in a fixed time. When it is not transferred (BAD_DESC, SPM_ERR on a
-descriptor word, or an ABORT that arrives before its check ends), its status write is presented
-to the lanes 24 cycles after the cycle in which its last descriptor word returns, provided the
-two quads of the descriptor return in the order they were read.
+A descriptor is checked in a fixed time. When the first descriptor of a chain is not
+transferred (BAD_DESC, SPM_ERR on a descriptor word, or an ABORT that arrives before its check
+ends), its status write is presented to the lanes 24 cycles after the cycle in which its last
+descriptor word returns, provided the two quads of the descriptor return in the order they
+were read.
 
-When the channel finishes a descriptor with a code other than OK, it writes the code into
-DESC_STATUS, puts it into STATUS.CODE, sets ERROR, clears BUSY and does not follow NEXT. If
-several errors are detected in one cycle the lowest code is kept. Only the first error of a
-descriptor is reported, and an ABORT during the drain of an error, or an error during the
-drain of an ABORT, does not change the code.
+Errors and aborts in a chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An error is detected for a descriptor when the realigner reaches a source beat of it that
+failed (an R beat with SLVERR or DECERR, a scratchpad data read with an error), when a B
+response or a scratchpad write acknowledge of one of its writes carries an error, or when its
+check fails or a word of it is read with an error (SPM_ERR). If several errors of one
+descriptor are detected in one cycle the lowest code is kept, and only the first error of a
+descriptor counts.
+
+A descriptor that fails its read or its check is not transferred, and its error stops nothing
+until it becomes the current descriptor. The channel then stops with that code. Any other
+error, and an ABORT, stops the channel at once: it issues no new read, write or descriptor
+read, drains what is in flight (DMA abort) and then writes, in chain order, each status write
+after the previous one has been acknowledged, the status of
+
+- the current descriptor, unless its status write had already been issued, and
+- every later descriptor that has started or for which the error that stopped the channel was
+  detected.
+
+Every other descriptor already read is discarded untouched. The code written for each is
+
+- its own first error, when that error was detected before the stop, or during the drain for a
+  descriptor whose writes had all been issued before the stop;
+- otherwise OK, for a descriptor ahead of the one whose error stopped the channel, and after
+  an ABORT for a descriptor whose writes had all been issued before the ABORT;
+- otherwise ABORTED.
+
+The channel then puts the final code into STATUS.CODE, sets ERROR, clears BUSY and does not
+follow NEXT. If an ABORT arrives before the current descriptor's check ends, its code is SPM_ERR
+when one of its words was read with an error and ABORTED otherwise. For example, in a chain of
+D1, D2 and D3 to external memory in which D2 issues writes while D3 has been read ahead, a
+SLVERR on D1's last B response gives D1 WR_SLVERR and D2 ABORTED, and D3 is not touched. An
+ABORT in the same window instead gives D1 OK once its B responses return without error, and D2
+ABORTED.
 
 After an error or abort, every destination byte of the descriptor holds either its value from
 before the descriptor or the value of its source byte, never anything else. Further:
@@ -518,22 +611,22 @@ before the descriptor or the value of its source byte, never anything else. Furt
 DMA abort
 ~~~~~~~~~
 
-From the cycle after the ABORT write is performed the channel issues no new AR or AW and no
-new scratchpad request, apart from the status write and at most two quads that were already
-built (one registered toward the lanes, one in the staging output). It then drains:
+From the cycle after the ABORT write is performed the channel issues no new AR or AW, no new
+scratchpad request and no descriptor read, apart from the status writes and at most two quads
+that were already built (one registered toward the lanes, one in the staging output). It then
+drains:
 
 - Read bursts in flight are received and their data is dropped.
-- Scratchpad reads in flight are received and dropped. A SECDED correction that a bank makes
-  for such a read is still written back by the bank.
+- Scratchpad reads in flight, descriptor reads included, are received and dropped. A SECDED
+  correction that a bank makes for such a read is still written back by the bank.
 - Every write burst whose AW was accepted gets all its W beats. Beats that do not yet carry
   data are sent with WSTRB zero. The channel waits for every B.
 - Scratchpad writes in flight complete and are acknowledged.
 
-When nothing is in flight the channel writes ABORTED into DESC_STATUS of the current
-descriptor, including one that was still being fetched, and stops with code ABORTED and ERROR
-set. If the abort arrives after the status write of the current descriptor was issued, that
-descriptor keeps the code being written, the chain is not followed, and STATUS.CODE becomes
-ABORTED with ERROR set. A new START is accepted once BUSY is low.
+When nothing is in flight the channel writes the statuses given in Errors and aborts in a
+chain and stops with final code ABORTED and ERROR set. When the current descriptor's status
+write had already been issued and no later descriptor had started, only that status write
+completes, with the code it carries. A new START is accepted once BUSY is low.
 
 DMA bursts and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -573,7 +666,8 @@ rows of 16 aligned bytes (n = 1) reach at most 13%.
 On the scratchpad side a channel sends each destination beat as one quad on the four lanes of
 one tile, as bulk requests from source 33 + c. A word without enabled bytes is not sent, and a
 word with fewer than four enabled bytes is a sub-word write. For DIR 1 a channel reads only the
-words that hold row bytes, with at most four reads in flight per bank.
+words that hold row bytes. A channel has at most six quad reads in flight, descriptor reads
+included, so a DIR 1 transfer moves at most six quads per scratchpad round trip.
 
 Memory ordering and outcomes
 ----------------------------
