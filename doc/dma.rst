@@ -100,11 +100,14 @@ Scratchpad to external
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The source walker issues quad reads, one per cycle, requesting only the words that hold bytes
-of the row. A quad read takes one of six response slots of the channel, which are shared with
-descriptor reads, and its tag names the slot and the word. Responses from different tiles can
-arrive in one cycle, and the words of one quad in any order, so every response is written into
-its slot and word with a valid bit. The oldest slot leaves when all its requested words are
-valid, one quad per cycle, into the staging buffer or into the descriptor being read.
+of the row. A quad read is tagged with its bank group (bank bits [4:2]), and a channel keeps at
+most one read in flight per group, descriptor reads included. Responses from different tiles
+can arrive in one cycle, and the words of one quad in any order, so every word is written into
+a flop buffer of one word per bank, with a valid bit, where it lands. An order FIFO of eight
+entries names the groups in issue order, and the oldest quad leaves when all its requested
+words are valid, one quad per cycle, into the staging buffer or into the descriptor being read.
+Consecutive quads of a row rotate through the eight groups, so a row keeps up to eight quads
+in flight.
 
 A third walker issues the AW requests of the destination rows with the same burst rule as the
 read side. AW may be issued before the burst's data is in the staging buffer. The W channel

@@ -666,8 +666,9 @@ rows of 16 aligned bytes (n = 1) reach at most 13%.
 On the scratchpad side a channel sends each destination beat as one quad on the four lanes of
 one tile, as bulk requests from source 33 + c. A word without enabled bytes is not sent, and a
 word with fewer than four enabled bytes is a sub-word write. For DIR 1 a channel reads only the
-words that hold row bytes. A channel has at most six quad reads in flight, descriptor reads
-included, so a DIR 1 transfer moves at most six quads per scratchpad round trip.
+words that hold row bytes. A channel has at most one quad read in flight to each group of four
+banks (bank bits [4:2]), descriptor reads included, so at most eight quads per scratchpad round
+trip.
 
 Memory ordering and outcomes
 ----------------------------

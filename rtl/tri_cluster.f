@@ -2,6 +2,7 @@
 rtl/lib/tri_rst_sync.v
 rtl/lib/tri_sram_2048x39.v
 rtl/lib/tri_sram_256x256.v
+rtl/lib/tri_rf_64x64.v
 rtl/mem/tri_amo_alu.v
 rtl/mem/tri_bank.v
 rtl/mem/tri_bank_resv.v

@@ -23,7 +23,7 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE =
 
 # MACROS
-RAM_MACROS = fakeram7_2048x39 fakeram7_256x256
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)

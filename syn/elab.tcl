@@ -3,7 +3,8 @@ yosys -import
 
 # The RAM macros stay black boxes, as in synthesis
 set args [list -f rtl/tri_cluster.f -f rtl/sim_models.f +incdir+rtl/include --top tri_cluster \
-  --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeram7_256x256]
+  --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeram7_256x256 \
+  --blackboxed-module fakeregfile_64x64]
 foreach param $::env(PARAMS) {
   lappend args -G $param
 }

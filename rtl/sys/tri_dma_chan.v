@@ -238,18 +238,16 @@ module tri_dma_chan #(
   );
 
   // RESPONSES
-  wire                      reads_expected = (state_reg == S_FETCH) ||
-                                             ((state_reg == S_XFER) && dir_from_spm);
   wire                      rsp_issue;
   wire [               2:0] rsp_issue_group;
   wire [               3:0] rsp_issue_lanes;
   wire [               1:0] rsp_issue_swap;
-  wire [`TRI_NUM_BANKS-1:0] bank_full;
-  wire                      order_full;
+  wire [               7:0] group_busy;
   wire                      reads_idle;
   wire                      rsp_quad_valid;
   wire [             127:0] rsp_quad_data;
   wire                      rsp_quad_err;
+  wire                      rsp_quad_desc;
   wire [               5:0] ack_count;
   wire                      ack_err;
   wire                      ack_idle;
@@ -259,19 +257,19 @@ module tri_dma_chan #(
   ) u_rsp (
       .clk            (clk),
       .rst_n          (rst_n),
-      .reads_expected (reads_expected),
       .issue          (rsp_issue),
       .issue_group    (rsp_issue_group),
       .issue_lanes    (rsp_issue_lanes),
       .issue_swap     (rsp_issue_swap),
-      .bank_full      (bank_full),
-      .order_full     (order_full),
+      .issue_desc     (state_reg == S_FETCH),
+      .group_busy     (group_busy),
       .reads_idle     (reads_idle),
       .s_sys_rsp_valid(s_sys_rsp_valid),
       .s_sys_rsp      (s_sys_rsp),
       .m_quad_valid   (rsp_quad_valid),
       .m_quad_data    (rsp_quad_data),
       .m_quad_err     (rsp_quad_err),
+      .m_quad_desc    (rsp_quad_desc),
       .ack_count      (ack_count),
       .ack_err        (ack_err),
       .ack_idle       (ack_idle)
@@ -331,7 +329,7 @@ module tri_dma_chan #(
 
   // Read beats and rebuilt quads arrive only into reserved entries
   wire [1:0] r_kind = s_r_decerr ? KIND_DECERR : KIND_SLVERR;
-  assign stage_push = dir_from_spm ? (rsp_quad_valid && (state_reg != S_FETCH)) : s_r_valid;
+  assign stage_push = dir_from_spm ? (rsp_quad_valid && !rsp_quad_desc) : s_r_valid;
   assign stage_push_data = dir_from_spm ? rsp_quad_data : s_r_data;
   assign stage_push_err = dir_from_spm ? (rsp_quad_err ? KIND_SPM : KIND_NONE) :
                                          (s_r_err ? r_kind : KIND_NONE);
@@ -427,6 +425,11 @@ module tri_dma_chan #(
     endcase
   end
 
+  // TAGS
+  // A read is tagged with its bank group, a write with its kind.
+  localparam [`TRI_TAG_W-1:0] TAG_DATA_WRITE = 5'b01000;
+  localparam [`TRI_TAG_W-1:0] TAG_STATUS_WRITE = 5'b10000;
+
   // MAPPING
   // The four words of an aligned quad share tile, bank bits [4:2] and row, and
   // word k lands on lane k ^ swap.
@@ -454,6 +457,8 @@ module tri_dma_chan #(
 
   wire [2:0] quad_group = quad_bank[4:2];
   wire [1:0] quad_swap = quad_bank[1:0];
+  wire [`TRI_TAG_W-1:0] cand_tag = !cand_write ? {2'b00, quad_group} :
+                                   (state_reg == S_STATUS) ? TAG_STATUS_WRITE : TAG_DATA_WRITE;
 
   reg  [3:0] lane_valid;
   reg  [4*REQ_W-1:0] lane_req;
@@ -472,14 +477,14 @@ module tri_dma_chan #(
         cand_data[lane_word*32+:32],
         `TRI_CLS_BULK,
         SOURCE,
-        {3'd0, lane_word}
+        cand_tag
       };
     end
   end
 
   // A read reserves its bank response slots before it is registered
-  wire banks_free = ((bank_full[quad_group*4+:4] & lane_valid) == 4'd0);
-  wire cand_ok = cand_valid && quad_free && (cand_write || (banks_free && !order_full));
+  wire group_free = !group_busy[quad_group];
+  wire cand_ok = cand_valid && quad_free && (cand_write || group_free);
   wire quad_load = cand_ok;
 
   assign rsp_issue = quad_load && !cand_write;
@@ -666,7 +671,7 @@ module tri_dma_chan #(
           if (quad_load) begin
             fetch_issued_reg <= fetch_issued_reg + 2'd1;
           end
-          if (rsp_quad_valid) begin
+          if (rsp_quad_valid && rsp_quad_desc) begin
             fetch_got_reg <= fetch_got_reg + 2'd1;
             fetch_err_reg <= fetch_err_reg | rsp_quad_err;
             if (fetch_got_reg[0]) begin

@@ -1,162 +1,147 @@
-// DMA channel responses: per-bank FIFOs that rebuild read quads in issue order, and write acknowledge counts.
+// DMA channel responses: read words collected by tag into quads in issue order, and write acknowledge counts.
 `include "tri_defs.vh"
 
 module tri_dma_rsp #(
     parameter [`TRI_SRC_W-1:0] SOURCE = `TRI_SRC_DMA0
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 reads_expected,
+    input wire clk,
+    input wire rst_n,
 
     // ISSUED READS
-    input  wire                                 issue,
-    input  wire [                          2:0] issue_group,      // bank bits [4:2]
-    input  wire [                          3:0] issue_lanes,      // lanes that carry a read
-    input  wire [                          1:0] issue_swap,       // word k uses lane k ^ swap
-    output wire [               `TRI_NUM_BANKS-1:0] bank_full,
-    output wire                                 order_full,
-    output wire                                 reads_idle,
+    input  wire       issue,
+    input  wire [2:0] issue_group,  // bank bits [4:2], the read tag
+    input  wire [3:0] issue_lanes,  // lanes that carry a read
+    input  wire [1:0] issue_swap,   // word k uses lane k ^ swap
+    input  wire       issue_desc,   // descriptor quad
+    output wire [7:0] group_busy,
+    output wire       reads_idle,
 
     // BANK RESPONSES
-    input  wire [           `TRI_NUM_BANKS-1:0] s_sys_rsp_valid,
-    input  wire [`TRI_NUM_BANKS*`TRI_RSP_W-1:0] s_sys_rsp,
+    input wire [           `TRI_NUM_BANKS-1:0] s_sys_rsp_valid,
+    input wire [`TRI_NUM_BANKS*`TRI_RSP_W-1:0] s_sys_rsp,
 
     // REBUILT QUADS
-    output wire                                 m_quad_valid,
-    output wire [                        127:0] m_quad_data,
-    output wire                                 m_quad_err,
+    output wire         m_quad_valid,
+    output wire [127:0] m_quad_data,
+    output wire         m_quad_err,
+    output wire         m_quad_desc,
 
     // WRITE ACKNOWLEDGES
-    output wire [                          5:0] ack_count,
-    output wire                                 ack_err,
-    output wire                                 ack_idle
+    output wire [5:0] ack_count,
+    output wire       ack_err,
+    output wire       ack_idle
 );
 
   localparam NUM_BANKS = `TRI_NUM_BANKS;
+  localparam NUM_GROUPS = 8;
   localparam RSP_W = `TRI_RSP_W;
-  localparam FIFO_DEPTH = 4;
-  localparam COUNT_W = 3;
-  localparam [COUNT_W-1:0] PENDING_MAX = FIFO_DEPTH;
-  localparam ORDER_DEPTH = 32;
-  localparam ORDER_W = 5;
-  localparam ORDER_ENTRY_W = 9;
+  localparam ORDER_W = 3;
+  localparam ORDER_ENTRY_W = 10;
+  localparam WORD_W = 33;  // error flag and data
 
   // RESPONSE SELECTION
+  // Read tags are the bank group of the quad, with the top two bits clear.
   reg [NUM_BANKS-1:0] rsp_mine;
+  reg [NUM_BANKS-1:0] rsp_read;
   integer b;
   always @(*) begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       rsp_mine[b] = s_sys_rsp_valid[b] &&
           (s_sys_rsp[b*RSP_W+`TRI_RSP_SRC_LSB+:`TRI_SRC_W] == SOURCE);
+      rsp_read[b] = (s_sys_rsp[b*RSP_W+`TRI_RSP_TAG_LSB+3+:2] == 2'b00);
     end
   end
 
-  wire [NUM_BANKS-1:0] read_push = rsp_mine & {NUM_BANKS{reads_expected}};
-  wire [NUM_BANKS-1:0] ack_mask = rsp_mine & {NUM_BANKS{!reads_expected}};
+  wire [NUM_BANKS-1:0] read_push = rsp_mine & rsp_read;
+  wire [NUM_BANKS-1:0] ack_mask = rsp_mine & ~rsp_read;
 
   // ORDER FIFO
-  reg  [ORDER_ENTRY_W-1:0] order_reg       [0:ORDER_DEPTH-1];
-  reg  [      ORDER_W-1:0] order_head_reg;
-  reg  [      ORDER_W-1:0] order_tail_reg;
-  reg  [        ORDER_W:0] order_count_reg;
+  // At most one read per group is in flight, so eight entries never fill up.
+  reg [ORDER_ENTRY_W-1:0] order_reg[0:NUM_GROUPS-1];
+  reg [ORDER_W-1:0] order_head_reg;
+  reg [ORDER_W-1:0] order_tail_reg;
+  reg [NUM_GROUPS-1:0] busy_reg;
 
   wire [ORDER_ENTRY_W-1:0] order_head = order_reg[order_head_reg];
-  wire [              2:0] head_group = order_head[8:6];
-  wire [              3:0] head_lanes = order_head[5:2];
-  wire [              1:0] head_swap = order_head[1:0];
-  wire                     order_valid = (order_count_reg != {(ORDER_W + 1) {1'b0}});
+  wire head_desc = order_head[9];
+  wire [2:0] head_group = order_head[8:6];
+  wire [3:0] head_lanes = order_head[5:2];
+  wire [1:0] head_swap = order_head[1:0];
+  wire order_valid = busy_reg[head_group];
 
-  // BANK FIFOS
-  wire [NUM_BANKS-1:0] fifo_nonempty;
-  wire [NUM_BANKS*33-1:0] fifo_head;
-  reg  [NUM_BANKS-1:0] fifo_pop;
-  reg  [NUM_BANKS-1:0] pending_add;
+  // WORD BUFFER
+  // One word per bank with a valid bit. A bank's word belongs to the single
+  // read in flight to its group, so responses are written where they land.
+  reg [WORD_W-1:0] word_reg[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] valid_reg;
+  wire [3:0] head_valid = valid_reg[head_group*4+:4];
+  wire head_ready = order_valid && ((head_valid & head_lanes) == head_lanes);
 
-  genvar g;
-  generate
-    for (g = 0; g < NUM_BANKS; g = g + 1) begin : gen_bank
-      reg  [         32:0] entry_reg   [0:FIFO_DEPTH-1];
-      reg  [          1:0] write_ptr_reg;
-      reg  [          1:0] read_ptr_reg;
-      reg  [  COUNT_W-1:0] count_reg;
-      reg  [  COUNT_W-1:0] pending_reg;
-
-      wire [COUNT_W-1:0] push_wide = {{(COUNT_W - 1) {1'b0}}, read_push[g]};
-      wire [COUNT_W-1:0] pop_wide = {{(COUNT_W - 1) {1'b0}}, fifo_pop[g]};
-      wire [COUNT_W-1:0] add_wide = {{(COUNT_W - 1) {1'b0}}, pending_add[g]};
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          write_ptr_reg <= 2'd0;
-          read_ptr_reg  <= 2'd0;
-          count_reg     <= {COUNT_W{1'b0}};
-          pending_reg   <= {COUNT_W{1'b0}};
-        end else begin
-          write_ptr_reg <= write_ptr_reg + {1'b0, read_push[g]};
-          read_ptr_reg  <= read_ptr_reg + {1'b0, fifo_pop[g]};
-          count_reg     <= count_reg + push_wide - pop_wide;
-          pending_reg   <= pending_reg + add_wide - pop_wide;
-        end
+  always @(posedge clk) begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (read_push[b]) begin
+        word_reg[b] <= {
+          s_sys_rsp[b*RSP_W+`TRI_RSP_ERR_LSB], s_sys_rsp[b*RSP_W+`TRI_RSP_DATA_LSB+:32]
+        };
       end
-
-      always @(posedge clk) begin
-        if (read_push[g]) begin
-          entry_reg[write_ptr_reg] <= {
-            s_sys_rsp[g*RSP_W+`TRI_RSP_ERR_LSB], s_sys_rsp[g*RSP_W+`TRI_RSP_DATA_LSB+:32]
-          };
-        end
-      end
-
-      assign fifo_nonempty[g] = (count_reg != {COUNT_W{1'b0}});
-      assign fifo_head[g*33+:33] = entry_reg[read_ptr_reg];
-      assign bank_full[g] = (pending_reg == PENDING_MAX);
     end
-  endgenerate
+  end
+
+  reg [NUM_BANKS-1:0] pop_mask;
+  always @(*) begin
+    pop_mask = {NUM_BANKS{1'b0}};
+    if (head_ready) begin
+      pop_mask[head_group*4+:4] = 4'hF;
+    end
+  end
 
   // QUAD REBUILD
-  wire [  3:0] group_nonempty = fifo_nonempty[head_group*4+:4];
-  wire [131:0] group_head = fifo_head[head_group*132+:132];
-  wire         head_ready = order_valid && ((group_nonempty & head_lanes) == head_lanes);
-
-  reg  [127:0] quad_data;
-  reg          quad_err;
-  reg  [  1:0] lane;
-  integer k;
+  reg     [     127:0] quad_data;
+  reg                  quad_err;
+  reg     [       1:0] lane;
+  reg     [WORD_W-1:0] lane_word;
+  integer              k;
   always @(*) begin
-    quad_err = 1'b0;
+    quad_err  = 1'b0;
     quad_data = 128'd0;
     for (k = 0; k < 4; k = k + 1) begin
       lane = k[1:0] ^ head_swap;
+      lane_word = word_reg[{head_group, lane}];
       if (head_lanes[lane]) begin
-        quad_data[k*32+:32] = group_head[lane*33+:32];
-        quad_err = quad_err | group_head[lane*33+32];
+        quad_data[k*32+:32] = lane_word[31:0];
+        quad_err = quad_err | lane_word[32];
       end
     end
   end
 
+  reg                  out_valid_reg;
+  reg [         127:0] out_data_reg;
+  reg                  out_err_reg;
+  reg                  out_desc_reg;
+
+  reg [NUM_GROUPS-1:0] issue_mask;
+  reg [NUM_GROUPS-1:0] done_mask;
   always @(*) begin
-    fifo_pop = {NUM_BANKS{1'b0}};
-    if (head_ready) begin
-      fifo_pop[head_group*4+:4] = head_lanes;
-    end
-    pending_add = {NUM_BANKS{1'b0}};
+    issue_mask = {NUM_GROUPS{1'b0}};
+    done_mask  = {NUM_GROUPS{1'b0}};
     if (issue) begin
-      pending_add[issue_group*4+:4] = issue_lanes;
+      issue_mask[issue_group] = 1'b1;
+    end
+    if (head_ready) begin
+      done_mask[head_group] = 1'b1;
     end
   end
 
-  reg         out_valid_reg;
-  reg [127:0] out_data_reg;
-  reg         out_err_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      order_head_reg  <= {ORDER_W{1'b0}};
-      order_tail_reg  <= {ORDER_W{1'b0}};
-      order_count_reg <= {(ORDER_W + 1) {1'b0}};
-      out_valid_reg   <= 1'b0;
+      order_head_reg <= {ORDER_W{1'b0}};
+      order_tail_reg <= {ORDER_W{1'b0}};
+      busy_reg       <= {NUM_GROUPS{1'b0}};
+      valid_reg      <= {NUM_BANKS{1'b0}};
+      out_valid_reg  <= 1'b0;
     end else begin
-      order_count_reg <= order_count_reg + {{ORDER_W{1'b0}}, issue} - {{ORDER_W{1'b0}}, head_ready};
+      busy_reg  <= (busy_reg & ~done_mask) | issue_mask;
+      valid_reg <= (valid_reg & ~pop_mask) | read_push;
       if (issue) begin
         order_tail_reg <= order_tail_reg + 1'b1;
       end
@@ -169,19 +154,21 @@ module tri_dma_rsp #(
 
   always @(posedge clk) begin
     if (issue) begin
-      order_reg[order_tail_reg] <= {issue_group, issue_lanes, issue_swap};
+      order_reg[order_tail_reg] <= {issue_desc, issue_group, issue_lanes, issue_swap};
     end
     if (head_ready) begin
       out_data_reg <= quad_data;
       out_err_reg  <= quad_err;
+      out_desc_reg <= head_desc;
     end
   end
 
-  assign order_full   = (order_count_reg == ORDER_DEPTH[ORDER_W:0]);
-  assign reads_idle   = !order_valid && !out_valid_reg;
+  assign group_busy   = busy_reg;
+  assign reads_idle   = (busy_reg == {NUM_GROUPS{1'b0}}) && !out_valid_reg;
   assign m_quad_valid = out_valid_reg;
   assign m_quad_data  = out_data_reg;
   assign m_quad_err   = out_err_reg;
+  assign m_quad_desc  = out_desc_reg;
 
   // ACKNOWLEDGE COUNT
   // Up to 32 acknowledges arrive per cycle, so they are registered and counted in the next cycle.
@@ -218,5 +205,7 @@ module tri_dma_rsp #(
   assign ack_count = ack_count_reg;
   assign ack_err   = ack_err_out_reg;
   assign ack_idle  = (ack_mask_reg == {NUM_BANKS{1'b0}}) && (ack_count_reg == 6'd0);
+
+  wire unused_head = |order_head;
 
 endmodule

@@ -40,7 +40,6 @@ module tri_dma_stage #(
     output wire [ 27:0] m_beat
 );
 
-  localparam ENTRY_W = 130;
   localparam COUNT_W = ADDR_W + 1;
   localparam [COUNT_W-1:0] CAPACITY = DEPTH;
   localparam [1:0] ERR_NONE = 2'd0;
@@ -48,24 +47,32 @@ module tri_dma_stage #(
   // FIFO STATE
   reg  [ ADDR_W-1:0] head_reg;
   reg  [ ADDR_W-1:0] tail_reg;
-  reg  [COUNT_W-1:0] count_reg;  // beats present
+  reg  [COUNT_W-1:0] count_reg;  // beats readable from the macros
+  reg                push_reg;  // beat written at the last edge, readable one cycle later
   reg  [COUNT_W-1:0] reserved_reg;  // beats present or on their way
 
-  wire [ENTRY_W-1:0] head_entry;
-  wire [ENTRY_W-1:0] next_entry;
+  wire [        127:0] head_data;
+  wire [          1:0] head_err;
+  wire [        127:0] next_data;
+  wire [          1:0] next_err;
+  wire [ ADDR_W-1:0] head_next;
 
+  // The entries are read at the head of the next cycle and come out
+  // registered, so the realigner sees the head entry and the one after it.
   tri_dma_buffer #(
       .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W),
-      .WIDTH (ENTRY_W)
+      .ADDR_W(ADDR_W)
   ) u_buffer (
       .clk           (clk),
       .write_enable  (push),
       .write_addr    (tail_reg),
-      .write_data    ({push_err, push_data}),
-      .read_addr     (head_reg),
-      .read_data     (head_entry),
-      .read_data_next(next_entry)
+      .write_data    (push_data),
+      .write_err     (push_err),
+      .read_addr     (head_next),
+      .read_data     (head_data),
+      .read_err      (head_err),
+      .read_data_next(next_data),
+      .read_err_next (next_err)
   );
 
   // WINDOW SELECTION
@@ -83,10 +90,10 @@ module tri_dma_stage #(
   wire        have = need_two ? (count_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1}) :
                                 (count_reg != {COUNT_W{1'b0}});
 
-  wire [127:0] low_half = lead ? 128'd0 : head_entry[127:0];
-  wire [127:0] high_half = lead ? head_entry[127:0] : next_entry[127:0];
-  wire [  1:0] low_err = lead ? ERR_NONE : head_entry[129:128];
-  wire [  1:0] high_err = lead ? head_entry[129:128] : (need_two ? next_entry[129:128] : ERR_NONE);
+  wire [127:0] low_half = lead ? 128'd0 : head_data;
+  wire [127:0] high_half = lead ? head_data : next_data;
+  wire [  1:0] low_err = lead ? ERR_NONE : head_err;
+  wire [  1:0] high_err = lead ? head_err : (need_two ? next_err : ERR_NONE);
   wire [  1:0] window_err = (low_err != ERR_NONE) ? low_err : high_err;
 
   // FUNNEL SHIFT
@@ -121,7 +128,9 @@ module tri_dma_stage #(
   wire [  1:0] pop = drain ? pop_drain : (fire_good ? pop_row : 2'd0);
 
   wire [COUNT_W-1:0] pop_wide = {{(COUNT_W - 2) {1'b0}}, pop};
-  wire [COUNT_W-1:0] push_wide = {{(COUNT_W - 1) {1'b0}}, push};
+  wire [COUNT_W-1:0] push_wide = {{(COUNT_W - 1) {1'b0}}, push_reg};
+  assign head_next = head_reg + pop_wide[ADDR_W-1:0];
+
   wire [COUNT_W-1:0] reserve_wide = reserve ? {{(COUNT_W - 5) {1'b0}}, reserve_beats} :
                                               {COUNT_W{1'b0}};
 
@@ -130,12 +139,14 @@ module tri_dma_stage #(
       head_reg        <= {ADDR_W{1'b0}};
       tail_reg        <= {ADDR_W{1'b0}};
       count_reg       <= {COUNT_W{1'b0}};
+      push_reg        <= 1'b0;
       reserved_reg    <= {COUNT_W{1'b0}};
       source_left_reg <= 13'd0;
       out_valid_reg   <= 1'b0;
     end else begin
-      head_reg     <= head_reg + pop_wide[ADDR_W-1:0];
-      tail_reg     <= tail_reg + push_wide[ADDR_W-1:0];
+      head_reg     <= head_next;
+      tail_reg     <= tail_reg + {{(ADDR_W - 1) {1'b0}}, push};
+      push_reg     <= push;
       count_reg    <= count_reg + push_wide - pop_wide;
       reserved_reg <= reserved_reg + reserve_wide - pop_wide;
       if (fire_good) begin

@@ -3,6 +3,7 @@
 -y rtl/sys
 -y rtl/xbar
 -y rtl/lib
+-y rtl/sim
 dv/tb/tri_tb_pkg.sv
 dv/tb/tri_axi_if.sv
 dv/tb/tri_axi_mem.sv
