@@ -72,6 +72,7 @@ rtl/sys/tri_ctrl.v
 rtl/sys/tri_dma.v
 rtl/sys/tri_dma_buffer.v
 rtl/sys/tri_dma_chan.v
+rtl/sys/tri_dma_desc.v
 rtl/sys/tri_dma_rsp.v
 rtl/sys/tri_dma_stage.v
 rtl/sys/tri_dma_walk.v

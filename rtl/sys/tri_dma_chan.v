@@ -59,15 +59,8 @@ module tri_dma_chan #(
   localparam REQ_W = `TRI_REQ_W;
   localparam STAGE_DEPTH = 128;
   localparam STAGE_ADDR_W = 7;
-
-  // STATES
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] S_IDLE = 3'd0;
-  localparam [STATE_W-1:0] S_FETCH = 3'd1;
-  localparam [STATE_W-1:0] S_CHECK = 3'd2;
-  localparam [STATE_W-1:0] S_XFER = 3'd3;
-  localparam [STATE_W-1:0] S_STATUS = 3'd4;
-  localparam [STATE_W-1:0] S_STATUS_WAIT = 3'd5;
+  localparam NUM_SLOTS = 3;
+  localparam FIELDS_W = 191;
 
   // STATUS CODES
   localparam [7:0] CODE_NONE = 8'h00;
@@ -77,7 +70,6 @@ module tri_dma_chan #(
   localparam [7:0] CODE_WR_SLVERR = 8'h04;
   localparam [7:0] CODE_WR_DECERR = 8'h05;
   localparam [7:0] CODE_SPM_ERR = 8'h06;
-  localparam [7:0] CODE_BAD_DESC = 8'h07;
   localparam [7:0] CODE_ABORTED = 8'h08;
 
   // STAGING ERROR KINDS
@@ -86,98 +78,188 @@ module tri_dma_chan #(
   localparam [1:0] KIND_DECERR = 2'd2;
   localparam [1:0] KIND_SPM = 2'd3;
 
-  // CHECK SEQUENCE
-  localparam [4:0] CHECK_MULTIPLY_END = 5'd16;
-  localparam [4:0] CHECK_SUM = 5'd17;
-  localparam [4:0] CHECK_RANGE = 5'd18;
-  localparam [4:0] CHECK_DECIDE = 5'd19;
-  localparam [48:0] SPM_LAST = 49'h7_FFFF;
+  // QUAD KINDS
+  localparam [1:0] QUAD_STATUS = 2'd0;
+  localparam [1:0] QUAD_WRITE = 2'd1;
+  localparam [1:0] QUAD_DESC = 2'd2;
+  localparam [1:0] QUAD_READ = 2'd3;
 
+  // SLOT RING
+  function automatic [1:0] ring_next;
+    input [1:0] slot;
+    ring_next = (slot == 2'd2) ? 2'd0 : slot + 2'd1;
+  endfunction
 
-  reg  [STATE_W-1:0] state_reg;
-  reg  [       13:0] cur_desc_reg;
-  reg  [        7:0] code_reg;  // code of the current descriptor, NONE while it runs
-  reg  [        7:0] last_code_reg;
-  reg                abort_reg;
+  // CHANNEL STATE
+  reg         busy_reg;
+  reg         abort_reg;
+  reg  [ 7:0] last_code_reg;
+  reg  [13:0] cur_desc_reg;
+  reg         stop_reg;  // error or abort, issue nothing new
+  reg         stop_abort_reg;
+  reg  [ 1:0] stop_slot_reg;  // slot whose error stopped the channel
+  reg  [ 7:0] stop_code_reg;
+  reg  [ 1:0] stop_head_reg;  // current slot when the channel stopped
+  reg         stop_head_done_reg;  // its status write was already issued
+  reg         passed_stop_reg;
+  reg         status_busy_reg;  // status write issued, not yet acknowledged
+  reg  [ 1:0] status_slot_reg;
+  reg  [ 7:0] status_code_reg;
 
-  // DESCRIPTOR FIELDS
-  reg  [       31:0] desc_src_reg;
-  reg  [       31:0] desc_dst_reg;
-  reg  [       31:0] desc_size_reg;
-  reg  [       31:0] desc_src_stride_reg;
-  reg  [       31:0] desc_dst_stride_reg;
-  reg  [       31:0] desc_ctrl_reg;
-  reg  [       31:0] desc_next_reg;
-  reg                fetch_err_reg;
-  reg  [        1:0] fetch_issued_reg;
-  reg  [        1:0] fetch_got_reg;
-  reg                status_issued_reg;
+  wire        abort_now = abort_reg || abort;
+  reg         stop_empty_reg;  // the current descriptor was not yet read at the stop
+  wire        stop_read;
 
-  wire               dir_from_spm = desc_ctrl_reg[0];
-  wire               desc_irq = desc_ctrl_reg[1];
-  wire               next_link = desc_next_reg[0];
-  wire [       15:0] row_bytes = desc_size_reg[15:0];
-  wire [       15:0] rows = desc_size_reg[31:16];
-  wire [       15:0] row_bytes_m1 = row_bytes - 16'd1;
-  wire [       15:0] rows_m1 = rows - 16'd1;
-  wire [       31:0] spm_addr = dir_from_spm ? desc_src_reg : desc_dst_reg;
-  wire [       31:0] spm_stride = dir_from_spm ? desc_src_stride_reg : desc_dst_stride_reg;
+  // DESCRIPTOR SLOTS
+  wire                  desc_read_valid;
+  wire [          15:0] desc_read_quad;
+  wire [           3:0] desc_read_words;
+  wire                  desc_read_taken;
+  wire [           1:0] head;
+  wire [           1:0] count;
+  wire                  desc_busy;
+  wire [NUM_SLOTS-1:0] slot_ready;
+  wire [NUM_SLOTS-1:0] slot_failed;
+  wire [           23:0] slot_code;
+  wire [3*FIELDS_W-1:0] slot_fields;
+  wire                  release_head;
+  wire                  rsp_quad_valid;
+  wire [         127:0] rsp_quad_data;
+  wire                  rsp_quad_err;
+  wire                  rsp_quad_desc;
 
-  // IN-FLIGHT COUNTS
-  reg  [        9:0] writes_out_reg;
-  reg  [        3:0] bursts_out_reg;
-  reg                stop_reg;  // error or abort, issue nothing new
+  tri_dma_desc #(
+      .WINDOW_BASE(WINDOW_BASE),
+      .FIELDS_W   (FIELDS_W)
+  ) u_desc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active      (busy_reg),
+      .start       (start && !busy_reg && !abort),
+      .start_ptr   (desc_ptr),
+      .stop        (stop_reg || abort_now),
+      .stop_read   (stop_read),
+      .release_head(release_head),
+      .read_valid  (desc_read_valid),
+      .read_quad   (desc_read_quad),
+      .read_words  (desc_read_words),
+      .read_taken  (desc_read_taken),
+      .quad_valid  (rsp_quad_valid && rsp_quad_desc),
+      .quad_data   (rsp_quad_data),
+      .quad_err    (rsp_quad_err),
+      .head        (head),
+      .count       (count),
+      .busy        (desc_busy),
+      .slot_ready  (slot_ready),
+      .slot_failed (slot_failed),
+      .slot_code   (slot_code),
+      .slot_fields (slot_fields)
+  );
+
+  // Fields of every slot
+  wire [31:0] f_src       [0:NUM_SLOTS-1];
+  wire [31:0] f_dst       [0:NUM_SLOTS-1];
+  wire [15:0] f_row_bytes [0:NUM_SLOTS-1];
+  wire [15:0] f_rows      [0:NUM_SLOTS-1];
+  wire [31:0] f_src_stride[0:NUM_SLOTS-1];
+  wire [31:0] f_dst_stride[0:NUM_SLOTS-1];
+  wire        f_dir       [0:NUM_SLOTS-1];
+  wire        f_irq       [0:NUM_SLOTS-1];
+  wire        f_link      [0:NUM_SLOTS-1];
+  wire [13:0] f_next      [0:NUM_SLOTS-1];
+  wire [13:0] f_addr      [0:NUM_SLOTS-1];
+  wire [ 7:0] f_code      [0:NUM_SLOTS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_SLOTS; g = g + 1) begin : gen_fields
+      wire [FIELDS_W-1:0] fields = slot_fields[g*FIELDS_W+:FIELDS_W];
+      assign f_src[g]        = fields[31:0];
+      assign f_dst[g]        = fields[63:32];
+      assign f_row_bytes[g]  = fields[79:64];
+      assign f_rows[g]       = fields[95:80];
+      assign f_src_stride[g] = fields[127:96];
+      assign f_dst_stride[g] = fields[159:128];
+      assign f_dir[g]        = fields[160];
+      assign f_irq[g]        = fields[161];
+      assign f_link[g]       = fields[162];
+      assign f_next[g]       = fields[176:163];
+      assign f_addr[g]       = fields[190:177];
+      assign f_code[g]       = slot_code[g*8+:8];
+    end
+  endgenerate
+
+  // WALKER SLOTS
+  reg  [ 1:0] src_slot_reg;
+  reg         src_active_reg;
+  reg         src_dir_reg;  // 1: scratchpad reads
+  reg  [ 1:0] dst_slot_reg;
+  reg         dst_active_reg;
+  reg         dst_dir_reg;  // 1: AXI writes
+  reg  [15:0] dst_row_bytes_m1_reg;
+
+  wire        stage_filled;
+  wire [ 1:0] ss = src_slot_reg;
+  wire [ 1:0] ds = dst_slot_reg;
+
+  // The source side changes direction only once every earlier beat is in the
+  // staging buffer, so beats enter it in chain order.
+  reg  [NUM_SLOTS-1:0] src_taken_reg;  // loaded into the source walker
+  reg  [NUM_SLOTS-1:0] dst_taken_reg;
+  wire        src_load = busy_reg && !stop_reg && !src_active_reg && slot_ready[ss] &&
+                         !src_taken_reg[ss] && ((f_dir[ss] == src_dir_reg) || stage_filled);
+  wire        dst_load = busy_reg && !stop_reg && !dst_active_reg && slot_ready[ds] &&
+                         !dst_taken_reg[ds];
 
   // WALKERS
-  wire               walk_load;
-  wire               walk_clear = (state_reg == S_IDLE);
+  wire        walk_clear = !busy_reg;
 
-  wire               src_valid;
-  wire               src_done;
-  wire [       27:0] src_beat;
-  wire [        4:0] src_burst;
-  wire               src_first;
-  wire               src_last;
-  wire [        3:0] src_first_byte;
-  wire [        3:0] src_last_byte;
-  wire               src_step;
-  wire [        3:0] unused_src_aux;
+  wire        src_valid;
+  wire        src_done;
+  wire [27:0] src_beat;
+  wire [ 4:0] src_burst;
+  wire        src_first;
+  wire        src_last;
+  wire [ 3:0] src_first_byte;
+  wire [ 3:0] src_last_byte;
+  wire        src_step;
+  wire [ 3:0] unused_src_aux;
 
-  wire               dst_valid;
-  wire               dst_done;
-  wire [       27:0] dst_beat;
-  wire               dst_first;
-  wire               dst_last;
-  wire [        3:0] dst_first_byte;
-  wire [        3:0] dst_last_byte;
-  wire [        3:0] dst_aux;
-  wire               dst_step;
-  wire [        4:0] unused_dst_burst;
+  wire        dst_valid;
+  wire        dst_done;
+  wire [27:0] dst_beat;
+  wire        dst_first;
+  wire        dst_last;
+  wire [ 3:0] dst_first_byte;
+  wire [ 3:0] dst_last_byte;
+  wire [ 3:0] dst_aux;
+  wire        dst_step;
+  wire [ 4:0] unused_dst_burst;
 
-  wire               aw_valid;
-  wire               aw_done;
-  wire [       27:0] aw_beat;
-  wire [        4:0] aw_burst;
-  wire               aw_step;
-  wire               unused_aw_first;
-  wire               unused_aw_last;
-  wire [        3:0] unused_aw_first_byte;
-  wire [        3:0] unused_aw_last_byte;
-  wire [        3:0] unused_aw_aux;
+  wire        aw_valid;
+  wire        aw_done;
+  wire [27:0] aw_beat;
+  wire [ 4:0] aw_burst;
+  wire        aw_step;
+  wire        unused_aw_first;
+  wire        unused_aw_last;
+  wire [ 3:0] unused_aw_first_byte;
+  wire [ 3:0] unused_aw_last_byte;
+  wire [ 3:0] unused_aw_aux;
 
   tri_dma_walk u_src_walk (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load        (walk_load),
+      .load        (src_load),
       .clear       (walk_clear),
-      .start_addr  (desc_src_reg),
-      .stride      (desc_src_stride_reg),
-      .row_bytes_m1(row_bytes_m1),
-      .rows_m1     (rows_m1),
+      .start_addr  (f_src[ss]),
+      .stride      (f_src_stride[ss]),
+      .row_bytes_m1(f_row_bytes[ss] - 16'd1),
+      .rows_m1     (f_rows[ss] - 16'd1),
       .aux_start   (4'd0),
       .aux_stride  (4'd0),
       .step        (src_step),
-      .step_burst  (!dir_from_spm),
+      .step_burst  (!src_dir_reg),
       .valid       (src_valid),
       .done        (src_done),
       .beat        (src_beat),
@@ -192,14 +274,14 @@ module tri_dma_chan #(
   tri_dma_walk u_dst_walk (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load        (walk_load),
+      .load        (dst_load),
       .clear       (walk_clear),
-      .start_addr  (desc_dst_reg),
-      .stride      (desc_dst_stride_reg),
-      .row_bytes_m1(row_bytes_m1),
-      .rows_m1     (rows_m1),
-      .aux_start   (desc_src_reg[3:0]),
-      .aux_stride  (desc_src_stride_reg[3:0]),
+      .start_addr  (f_dst[ds]),
+      .stride      (f_dst_stride[ds]),
+      .row_bytes_m1(f_row_bytes[ds] - 16'd1),
+      .rows_m1     (f_rows[ds] - 16'd1),
+      .aux_start   (f_src[ds][3:0]),
+      .aux_stride  (f_src_stride[ds][3:0]),
       .step        (dst_step),
       .step_burst  (1'b0),
       .valid       (dst_valid),
@@ -216,12 +298,12 @@ module tri_dma_chan #(
   tri_dma_walk u_aw_walk (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load        (walk_load && dir_from_spm),
+      .load        (dst_load && f_dir[ds]),
       .clear       (walk_clear),
-      .start_addr  (desc_dst_reg),
-      .stride      (desc_dst_stride_reg),
-      .row_bytes_m1(row_bytes_m1),
-      .rows_m1     (rows_m1),
+      .start_addr  (f_dst[ds]),
+      .stride      (f_dst_stride[ds]),
+      .row_bytes_m1(f_row_bytes[ds] - 16'd1),
+      .rows_m1     (f_rows[ds] - 16'd1),
       .aux_start   (4'd0),
       .aux_stride  (4'd0),
       .step        (aw_step),
@@ -237,19 +319,20 @@ module tri_dma_chan #(
       .aux         (unused_aw_aux)
   );
 
+  wire src_finish = src_active_reg && src_done;
+  wire dst_finish = dst_active_reg && dst_done && (!dst_dir_reg || aw_done);
+
   // RESPONSES
   wire                      rsp_issue;
   wire [               2:0] rsp_issue_group;
   wire [               3:0] rsp_issue_lanes;
   wire [               1:0] rsp_issue_swap;
+  wire                      rsp_issue_desc;
   wire [               7:0] group_busy;
   wire                      reads_idle;
-  wire                      rsp_quad_valid;
-  wire [             127:0] rsp_quad_data;
-  wire                      rsp_quad_err;
-  wire                      rsp_quad_desc;
-  wire [               5:0] ack_count;
-  wire                      ack_err;
+  wire [              17:0] ack_count;
+  wire [     NUM_SLOTS-1:0] ack_err;
+  wire                      status_ack;
   wire                      ack_idle;
 
   tri_dma_rsp #(
@@ -261,7 +344,7 @@ module tri_dma_chan #(
       .issue_group    (rsp_issue_group),
       .issue_lanes    (rsp_issue_lanes),
       .issue_swap     (rsp_issue_swap),
-      .issue_desc     (state_reg == S_FETCH),
+      .issue_desc     (rsp_issue_desc),
       .group_busy     (group_busy),
       .reads_idle     (reads_idle),
       .s_sys_rsp_valid(s_sys_rsp_valid),
@@ -272,27 +355,30 @@ module tri_dma_chan #(
       .m_quad_desc    (rsp_quad_desc),
       .ack_count      (ack_count),
       .ack_err        (ack_err),
+      .status_ack     (status_ack),
       .ack_idle       (ack_idle)
   );
 
   // STAGING BUFFER
-  wire         in_xfer = (state_reg == S_XFER);
-  wire         stage_drain = in_xfer && stop_reg;
-  wire         stage_discard;
-  wire         stage_reserve;
-  wire [  4:0] stage_reserve_beats;
+  wire                  stage_drain = busy_reg && stop_reg;
+  wire                  stage_discard;
+  wire                  stage_reserve;
+  wire [           4:0] stage_reserve_beats;
   wire [STAGE_ADDR_W:0] stage_space;
-  wire         stage_empty;
-  wire         stage_push;
-  wire [127:0] stage_push_data;
-  wire [  1:0] stage_push_err;
-  wire         stage_error;
-  wire [  1:0] stage_error_kind;
-  wire         stage_out_valid;
-  wire         stage_out_ready;
-  wire [127:0] stage_out_data;
-  wire [ 15:0] stage_out_strb;
-  wire [ 27:0] stage_out_beat;
+  wire                  stage_empty;
+  wire                  stage_push;
+  wire [         127:0] stage_push_data;
+  wire [           1:0] stage_push_err;
+  wire                  stage_error;
+  wire [           1:0] stage_error_kind;
+  wire                  stage_out_valid;
+  wire                  stage_out_ready;
+  wire [         127:0] stage_out_data;
+  wire [          15:0] stage_out_strb;
+  wire [          27:0] stage_out_beat;
+  wire [           2:0] stage_out_tag;
+  wire                  stage_out_dir = stage_out_tag[2];
+  wire [           1:0] stage_out_slot = stage_out_tag[1:0];
 
   tri_dma_stage #(
       .DEPTH (STAGE_DEPTH),
@@ -309,14 +395,15 @@ module tri_dma_chan #(
       .push             (stage_push),
       .push_data        (stage_push_data),
       .push_err         (stage_push_err),
-      .dest_valid       (dst_valid && in_xfer && !stop_reg),
+      .dest_valid       (dst_active_reg && dst_valid && !stop_reg),
       .dest_first       (dst_first),
       .dest_last        (dst_last),
       .dest_first_byte  (dst_first_byte),
       .dest_last_byte   (dst_last_byte),
       .dest_beat        (dst_beat),
       .source_first_byte(dst_aux),
-      .row_bytes_m1     (row_bytes_m1),
+      .row_bytes_m1     (dst_row_bytes_m1_reg),
+      .dest_tag         ({dst_dir_reg, ds}),
       .dest_step        (dst_step),
       .error_valid      (stage_error),
       .error_kind       (stage_error_kind),
@@ -324,32 +411,38 @@ module tri_dma_chan #(
       .m_ready          (stage_out_ready),
       .m_data           (stage_out_data),
       .m_strb           (stage_out_strb),
-      .m_beat           (stage_out_beat)
+      .m_beat           (stage_out_beat),
+      .m_tag            (stage_out_tag),
+      .filled           (stage_filled)
   );
 
-  // Read beats and rebuilt quads arrive only into reserved entries
+  // Read beats and rebuilt quads arrive only into reserved entries, and never
+  // in one cycle, because the source side changes direction only when filled.
   wire [1:0] r_kind = s_r_decerr ? KIND_DECERR : KIND_SLVERR;
-  assign stage_push = dir_from_spm ? (rsp_quad_valid && !rsp_quad_desc) : s_r_valid;
-  assign stage_push_data = dir_from_spm ? rsp_quad_data : s_r_data;
-  assign stage_push_err = dir_from_spm ? (rsp_quad_err ? KIND_SPM : KIND_NONE) :
-                                         (s_r_err ? r_kind : KIND_NONE);
+  wire       spm_push = rsp_quad_valid && !rsp_quad_desc;
+  assign stage_push      = s_r_valid || spm_push;
+  assign stage_push_data = s_r_valid ? s_r_data : rsp_quad_data;
+  assign stage_push_err  = s_r_valid ? (s_r_err ? r_kind : KIND_NONE) :
+                                       (rsp_quad_err ? KIND_SPM : KIND_NONE);
 
   // AXI READ BURSTS
   // A presented request stays up through an error or abort until it is taken
-  assign m_ar_valid = in_xfer && !dir_from_spm && src_valid &&
-                      ((!stop_reg && ({{(STAGE_ADDR_W - 4) {1'b0}}, src_burst} <= stage_space)) || ar_hold);
+  assign m_ar_valid = busy_reg && src_active_reg && !src_dir_reg && src_valid &&
+                      ((!stop_reg && ({{(STAGE_ADDR_W - 4) {1'b0}}, src_burst} <= stage_space)) ||
+                       ar_hold);
   assign m_ar_addr = {src_beat, 4'h0};
   assign m_ar_len = {3'd0, src_burst - 5'd1};
 
   wire ar_accept = m_ar_valid && m_ar_ready;
 
   // AXI WRITE BURSTS
-  assign m_aw_valid = in_xfer && dir_from_spm && aw_valid && (!stop_reg || aw_hold);
+  assign m_aw_valid = busy_reg && dst_active_reg && dst_dir_reg && aw_valid &&
+                      (!stop_reg || aw_hold);
   assign m_aw_addr = {aw_beat, 4'h0};
   assign m_aw_len = {3'd0, aw_burst - 5'd1};
   assign aw_step = m_aw_valid && m_aw_ready;
 
-  assign m_w_valid = in_xfer && dir_from_spm && stage_out_valid;
+  assign m_w_valid = stage_out_valid && stage_out_dir;
   assign m_w_data = stage_out_data;
   assign m_w_strb = stage_out_strb;
   // A beat already in the output register still goes out with its data, so a
@@ -357,16 +450,18 @@ module tri_dma_chan #(
   assign draining = stage_drain && !stage_out_valid;
 
   // QUAD CANDIDATE
-  // One quad register carries descriptor reads, data reads, data writes and
-  // the status write, since the phases never overlap.
+  // One quad register carries status writes, data writes, descriptor reads
+  // and data reads, in that order of priority.
+  reg  [  1:0] cand_kind;
   reg          cand_valid;
-  reg          cand_write;
   reg  [ 15:0] cand_quad;  // window offset bits [19:4]
   reg  [  3:0] cand_words;
   reg  [127:0] cand_data;
   reg  [ 15:0] cand_be;
-  reg          cand_is_data_read;
 
+  wire         status_req;
+  wire [  1:0] status_slot;
+  wire [  7:0] status_code;
   wire         quad_valid_reg_out;
   wire         quad_free = !quad_valid_reg_out || m_quad_ready;
 
@@ -383,52 +478,37 @@ module tri_dma_chan #(
     end
   end
 
+  wire data_read_valid = src_active_reg && src_dir_reg && src_valid && !stop_reg &&
+                         (stage_space != {(STAGE_ADDR_W + 1) {1'b0}});
 
   always @(*) begin
-    cand_valid = 1'b0;
-    cand_write = 1'b0;
-    cand_quad = {1'b0, cur_desc_reg, fetch_issued_reg[0]};
-    cand_words = 4'hF;
-    cand_data = 128'd0;
-    cand_be = 16'hFFFF;
-    cand_is_data_read = 1'b0;
-    case (state_reg)
-      S_FETCH: begin
-        cand_valid = (fetch_issued_reg != 2'd2);
-        cand_words = fetch_issued_reg[0] ? 4'b0111 : 4'b1111;
-      end
-      S_XFER: begin
-        if (dir_from_spm) begin
-          cand_valid = !stop_reg && src_valid && (stage_space != {(STAGE_ADDR_W + 1) {1'b0}});
-          cand_quad = src_beat[15:0];
-          cand_words = read_words;
-          cand_is_data_read = 1'b1;
-        end else begin
-          cand_valid = stage_out_valid;
-          cand_write = 1'b1;
-          cand_quad = stage_out_beat[15:0];
-          cand_words = write_words;
-          cand_data = stage_out_data;
-          cand_be = stage_out_strb;
-        end
-      end
-      S_STATUS: begin
-        cand_valid = !status_issued_reg;
-        cand_write = 1'b1;
-        cand_quad = {1'b0, cur_desc_reg, 1'b1};
-        cand_words = 4'b1000;
-        cand_data = {24'd0, code_reg, 96'd0};
-      end
-      default: begin
-        cand_valid = 1'b0;
-      end
-    endcase
+    cand_kind  = QUAD_READ;
+    cand_valid = 1'b1;
+    cand_quad  = src_beat[15:0];
+    cand_words = read_words;
+    cand_data  = 128'd0;
+    cand_be    = 16'hFFFF;
+    if (status_req) begin
+      cand_kind  = QUAD_STATUS;
+      cand_quad  = {1'b0, f_addr[status_slot], 1'b1};
+      cand_words = 4'b1000;
+      cand_data  = {24'd0, status_code, 96'd0};
+    end else if (stage_out_valid && !stage_out_dir) begin
+      cand_kind  = QUAD_WRITE;
+      cand_quad  = stage_out_beat[15:0];
+      cand_words = write_words;
+      cand_data  = stage_out_data;
+      cand_be    = stage_out_strb;
+    end else if (desc_read_valid) begin
+      cand_kind  = QUAD_DESC;
+      cand_quad  = desc_read_quad;
+      cand_words = desc_read_words;
+    end else begin
+      cand_valid = data_read_valid;
+    end
   end
 
-  // TAGS
-  // A read is tagged with its bank group, a write with its kind.
-  localparam [`TRI_TAG_W-1:0] TAG_DATA_WRITE = 5'b01000;
-  localparam [`TRI_TAG_W-1:0] TAG_STATUS_WRITE = 5'b10000;
+  wire cand_write = (cand_kind == QUAD_STATUS) || (cand_kind == QUAD_WRITE);
 
   // MAPPING
   // The four words of an aligned quad share tile, bank bits [4:2] and row, and
@@ -436,8 +516,8 @@ module tri_dma_chan #(
   wire                    unused_is_spm;
   wire                    unused_is_reg;
   wire                    unused_is_reserved;
-  wire [`TRI_BANK_W-1:0]  quad_bank;
-  wire [ `TRI_ROW_W-1:0]  quad_row;
+  wire [ `TRI_BANK_W-1:0] quad_bank;
+  wire [  `TRI_ROW_W-1:0] quad_row;
   wire [`TRI_INDEX_W-1:0] unused_index;
   wire                    unused_region_match;
   wire [             1:0] unused_region_index;
@@ -457,12 +537,22 @@ module tri_dma_chan #(
 
   wire [2:0] quad_group = quad_bank[4:2];
   wire [1:0] quad_swap = quad_bank[1:0];
-  wire [`TRI_TAG_W-1:0] cand_tag = !cand_write ? {2'b00, quad_group} :
-                                   (state_reg == S_STATUS) ? TAG_STATUS_WRITE : TAG_DATA_WRITE;
 
-  reg  [3:0] lane_valid;
+  // TAGS
+  // A read is tagged with its bank group, a data write with its descriptor
+  // slot and the status write with its own kind.
+  reg  [`TRI_TAG_W-1:0] cand_tag;
+  always @(*) begin
+    case (cand_kind)
+      QUAD_STATUS: cand_tag = 5'b10000;
+      QUAD_WRITE:  cand_tag = {3'b010, stage_out_slot};
+      default:     cand_tag = {2'b00, quad_group};
+    endcase
+  end
+
+  reg  [        3:0] lane_valid;
   reg  [4*REQ_W-1:0] lane_req;
-  reg  [1:0] lane_word;
+  reg  [        1:0] lane_word;
   integer l;
   always @(*) begin
     for (l = 0; l < 4; l = l + 1) begin
@@ -482,26 +572,30 @@ module tri_dma_chan #(
     end
   end
 
-  // A read reserves its bank response slots before it is registered
-  wire group_free = !group_busy[quad_group];
-  wire cand_ok = cand_valid && quad_free && (cand_write || group_free);
+  // A read waits while its bank group has a read in flight
+  wire cand_ok = cand_valid && quad_free && (cand_write || !group_busy[quad_group]);
   wire quad_load = cand_ok;
+  wire status_issue = quad_load && (cand_kind == QUAD_STATUS);
+  wire write_issue = quad_load && (cand_kind == QUAD_WRITE);
+  wire data_read_issue = quad_load && (cand_kind == QUAD_READ);
 
+  assign desc_read_taken = quad_load && (cand_kind == QUAD_DESC);
   assign rsp_issue = quad_load && !cand_write;
   assign rsp_issue_group = quad_group;
   assign rsp_issue_lanes = lane_valid;
   assign rsp_issue_swap = quad_swap;
-  assign stage_reserve = (quad_load && cand_is_data_read) || ar_accept;
+  assign rsp_issue_desc = (cand_kind == QUAD_DESC);
+  assign stage_reserve = data_read_issue || ar_accept;
   assign stage_reserve_beats = ar_accept ? src_burst : 5'd1;
-  assign src_step = (quad_load && cand_is_data_read) || ar_accept;
-  assign stage_out_ready = dir_from_spm ? m_w_ready : quad_free;
+  assign src_step = data_read_issue || ar_accept;
+  assign stage_out_ready = stage_out_dir ? m_w_ready : write_issue;
 
   // W BEATS OWED
   // Beats of accepted AWs not yet sent, zero-strobe beats included. During a
   // drain an output beat that no accepted AW covers is dropped, because its AW
   // will never be issued.
   reg  [7:0] w_owed_reg;
-  wire       w_taken = dir_from_spm && (stage_out_valid || draining) && m_w_ready;
+  wire       w_taken = ((stage_out_valid && stage_out_dir) || draining) && m_w_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -511,7 +605,7 @@ module tri_dma_chan #(
     end
   end
 
-  assign stage_discard = stage_drain && dir_from_spm && (w_owed_reg == 8'd0);
+  assign stage_discard = stage_drain && stage_out_dir && (w_owed_reg == 8'd0);
 
   // QUAD REGISTER
   reg               quad_valid_reg;
@@ -541,19 +635,33 @@ module tri_dma_chan #(
   assign m_quad_lane_valid = quad_lane_valid_reg;
   assign m_quad_req = quad_req_reg;
 
-  // WRITE AND BURST COUNTS
-  wire [2:0] load_words = {2'd0, lane_valid[0]} + {2'd0, lane_valid[1]} +
-                          {2'd0, lane_valid[2]} + {2'd0, lane_valid[3]};
-  wire       write_load = quad_load && cand_write;
+  // SLOT TRANSFER STATE
+  reg  [NUM_SLOTS-1:0] started_reg;  // first write presented
+  reg  [NUM_SLOTS-1:0] walk_done_reg;  // every destination beat built
+  reg  [NUM_SLOTS-1:0] issued_at_stop_reg;
+  reg  [          7:0] err_code_reg [0:NUM_SLOTS-1];  // first error of the slot
+  reg  [          9:0] writes_out_reg[0:NUM_SLOTS-1];
+  reg  [          3:0] bursts_out_reg[0:NUM_SLOTS-1];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      writes_out_reg <= 10'd0;
-      bursts_out_reg <= 4'd0;
-    end else begin
-      writes_out_reg <= writes_out_reg + (write_load ? {7'd0, load_words} : 10'd0) -
-                        {4'd0, ack_count};
-      bursts_out_reg <= bursts_out_reg + {3'd0, aw_step} - {3'd0, s_b_valid};
+  wire [          2:0] load_words = {2'd0, lane_valid[0]} + {2'd0, lane_valid[1]} +
+                                    {2'd0, lane_valid[2]} + {2'd0, lane_valid[3]};
+
+  // B responses of the channel come in AW order, so each belongs to the
+  // oldest slot with a write burst in flight.
+  wire [          1:0] head_1 = ring_next(head);
+  wire [          1:0] head_2 = ring_next(head_1);
+  wire [          1:0] b_slot = (bursts_out_reg[head] != 4'd0) ? head :
+                                (bursts_out_reg[head_1] != 4'd0) ? head_1 : head_2;
+
+  // Every write of a slot presented: its beats are built and none waits in
+  // the staging output
+  reg  [NUM_SLOTS-1:0] all_issued;
+  reg  [NUM_SLOTS-1:0] slot_idle;  // no write of the slot in flight
+  integer k;
+  always @(*) begin
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      all_issued[k] = walk_done_reg[k] && !(stage_out_valid && (stage_out_slot == k[1:0]));
+      slot_idle[k]  = (writes_out_reg[k] == 10'd0) && (bursts_out_reg[k] == 4'd0);
     end
   end
 
@@ -569,228 +677,250 @@ module tri_dma_chan #(
 
   wire       b_error = s_b_valid && s_b_err;
   wire [7:0] b_code = s_b_decerr ? CODE_WR_DECERR : CODE_WR_SLVERR;
-  // The lowest code wins when several errors meet in one cycle
-  reg  [7:0] new_error;
+
+  // The lowest code wins when several errors of one slot meet in one cycle
+  reg  [7:0] new_error [0:NUM_SLOTS-1];
+  reg  [NUM_SLOTS-1:0] error_seen;
+  reg  [NUM_SLOTS-1:0] error_allowed;
   always @(*) begin
-    new_error = CODE_NONE;
-    if (ack_err) begin
-      new_error = CODE_SPM_ERR;
-    end
-    if (b_error && ((new_error == CODE_NONE) || (b_code < new_error))) begin
-      new_error = b_code;
-    end
-    if (stage_error && ((new_error == CODE_NONE) || (stage_code < new_error))) begin
-      new_error = stage_code;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      new_error[k] = CODE_NONE;
+      if (ack_err[k]) begin
+        new_error[k] = CODE_SPM_ERR;
+      end
+      if (b_error && (b_slot == k[1:0]) &&
+          ((new_error[k] == CODE_NONE) || (b_code < new_error[k]))) begin
+        new_error[k] = b_code;
+      end
+      if (stage_error && (ds == k[1:0]) &&
+          ((new_error[k] == CODE_NONE) || (stage_code < new_error[k]))) begin
+        new_error[k] = stage_code;
+      end
+      error_seen[k] = (new_error[k] != CODE_NONE);
+      // After a stop only a slot whose writes were all presented before it
+      // keeps its own error
+      error_allowed[k] = stop_reg ? issued_at_stop_reg[k] : (!abort_now || all_issued[k]);
     end
   end
 
-  // MULTIPLY AND RANGE CHECK
-  // The last row start is found by shift and add, one bit of the row count
-  // per cycle, since the check is not on the transfer path.
-  reg  [ 4:0] check_step_reg;
-  reg  [47:0] multiplicand_reg;
-  reg  [15:0] multiplier_reg;
-  reg  [47:0] product_reg;
-  reg  [48:0] first_reg;
-  reg  [48:0] last_reg;
-  reg         range_bad_reg;
+  // Oldest slot with an error in this cycle
+  wire        stop_by_error = !stop_reg && !abort_now && (|error_seen);
+  wire [ 1:0] error_slot = error_seen[head] ? head : error_seen[head_1] ? head_1 : head_2;
 
-  wire [48:0] window_base_wide = {17'd0, WINDOW_BASE};
-  wire [48:0] spm_offset = {17'd0, spm_addr} - window_base_wide;
-  wire [48:0] low_start = ($signed(first_reg) < $signed(last_reg)) ? first_reg : last_reg;
-  wire [48:0] high_start = ($signed(first_reg) < $signed(last_reg)) ? last_reg : first_reg;
-  wire [48:0] high_end = high_start + {33'd0, row_bytes_m1};
-  wire        range_bad = low_start[48] || ($signed(high_end) > $signed(SPM_LAST));
-  wire        fields_bad = (row_bytes == 16'd0) || (rows == 16'd0) ||
-                           (next_link && ((desc_next_reg[31:19] != 13'd0) ||
-                                          (desc_next_reg[4:1] != 4'd0)));
-  wire        desc_bad = fields_bad || range_bad_reg;
-  wire        check_done = (check_step_reg == CHECK_DECIDE);
+  // STATUS SEQUENCE
+  // In a run the oldest slot writes its status once every write of it is
+  // acknowledged, or at once when it failed its read or check. After a stop
+  // and the drain, the oldest slots are written or dropped one by one.
+  // A presented AR or AW stays up until it is taken, so it is waited for too
+  wire        drained = !m_ar_valid && !m_aw_valid &&
+                        stage_empty && !stage_out_valid && !quad_valid_reg && ack_idle &&
+                        reads_idle && !desc_busy && slot_idle[0] && slot_idle[1] && slot_idle[2];
+  wire        used = (count != 2'd0);
+  wire        head_complete = slot_ready[head] && all_issued[head] && slot_idle[head];
+  wire        head_current = (head == stop_head_reg) && !stop_head_done_reg;
+  wire        head_gets_status = head_current || started_reg[head] ||
+                                 (!stop_abort_reg && (head == stop_slot_reg));
+  wire        head_ok = (!stop_abort_reg && !passed_stop_reg && (head != stop_slot_reg)) ||
+                        (stop_abort_reg && issued_at_stop_reg[head]);
+  wire [ 7:0] stopped_code = slot_failed[head] ? f_code[head] :
+                             (err_code_reg[head] != CODE_NONE) ? err_code_reg[head] :
+                             head_ok ? CODE_OK : CODE_ABORTED;
+  wire        sequence_ready = used && !status_busy_reg && !status_ack;
+  wire        stopped_turn = stop_reg && drained && sequence_ready;
+  wire        run_turn = !stop_reg && sequence_ready && (slot_failed[head] || head_complete);
+
+  assign status_req  = run_turn || (stopped_turn && head_gets_status);
+  assign status_slot = head;
+  assign status_code = stop_reg ? stopped_code : (slot_failed[head] ? f_code[head] : CODE_OK);
+
+  wire        discard = stopped_turn && !head_gets_status;
+  wire        stopped_finish = stop_reg && drained && !used && !status_busy_reg && !status_ack;
+
+  // After a status acknowledge in a run the chain goes on unless the slot
+  // failed or was the last one
+  wire        run_last = (status_code_reg != CODE_OK) || !f_link[status_slot_reg];
+  wire        run_finish = !stop_reg && status_ack && run_last;
+  wire [ 1:0] after_status = ring_next(status_slot_reg);
+  wire        next_gets_status = count[1] &&
+                                 (started_reg[after_status] ||
+                                  (!stop_abort_reg && (after_status == stop_slot_reg)));
+  wire        move_cur = status_ack && (stop_reg ? next_gets_status : !run_last);
+
+  assign release_head = status_ack || discard;
+
+  // After a stop only the current descriptor is still read, when its read
+  // had not begun
+  wire        keep_current = (count == 2'd0) && (stop_reg ? stop_empty_reg : 1'b1);
+  assign stop_read = (stop_reg || abort_now) && !keep_current;
 
   // SEQUENCER
-  wire        xfer_drained = stage_empty && !stage_out_valid && !quad_valid_reg &&
-                             (writes_out_reg == 10'd0) && ack_idle &&
-                             (bursts_out_reg == 4'd0) && reads_idle;
-  wire        xfer_complete = src_done && dst_done && (!dir_from_spm || aw_done) && xfer_drained;
-  wire        status_acked = status_issued_reg && !quad_valid_reg &&
-                             (writes_out_reg == 10'd0) && ack_idle;
-  wire        fetch_complete = (fetch_got_reg == 2'd2);
-  wire [ 7:0] final_code = (code_reg == CODE_NONE) ? CODE_OK : code_reg;
-  wire        follow = (code_reg == CODE_OK) && next_link && !abort_reg;
-
-  assign walk_load = (state_reg == S_CHECK) && check_done && !desc_bad &&
-                     !fetch_err_reg && !abort_reg;
-
+  integer t;
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg           <= S_IDLE;
-      cur_desc_reg        <= 14'd0;
-      code_reg            <= CODE_NONE;
-      last_code_reg       <= CODE_NONE;
-      abort_reg           <= 1'b0;
-      stop_reg            <= 1'b0;
-      fetch_err_reg       <= 1'b0;
-      fetch_issued_reg    <= 2'd0;
-      fetch_got_reg       <= 2'd0;
-      status_issued_reg   <= 1'b0;
-      check_step_reg      <= 5'd0;
-      desc_src_reg        <= 32'd0;
-      desc_dst_reg        <= 32'd0;
-      desc_size_reg       <= 32'd0;
-      desc_src_stride_reg <= 32'd0;
-      desc_dst_stride_reg <= 32'd0;
-      desc_ctrl_reg       <= 32'd0;
-      desc_next_reg       <= 32'd0;
-      multiplicand_reg    <= 48'd0;
-      multiplier_reg      <= 16'd0;
-      product_reg         <= 48'd0;
-      first_reg           <= 49'd0;
-      last_reg            <= 49'd0;
-      range_bad_reg       <= 1'b0;
+      busy_reg             <= 1'b0;
+      abort_reg            <= 1'b0;
+      last_code_reg        <= CODE_NONE;
+      cur_desc_reg         <= 14'd0;
+      stop_reg             <= 1'b0;
+      stop_abort_reg       <= 1'b0;
+      stop_slot_reg        <= 2'd0;
+      stop_code_reg        <= CODE_NONE;
+      stop_head_reg        <= 2'd0;
+      stop_head_done_reg   <= 1'b0;
+      stop_empty_reg       <= 1'b0;
+      passed_stop_reg      <= 1'b0;
+      status_busy_reg      <= 1'b0;
+      status_slot_reg      <= 2'd0;
+      status_code_reg      <= CODE_NONE;
+      src_slot_reg         <= 2'd0;
+      src_active_reg       <= 1'b0;
+      src_dir_reg          <= 1'b0;
+      dst_slot_reg         <= 2'd0;
+      dst_active_reg       <= 1'b0;
+      dst_dir_reg          <= 1'b0;
+      dst_row_bytes_m1_reg <= 16'd0;
+      started_reg          <= {NUM_SLOTS{1'b0}};
+      walk_done_reg        <= {NUM_SLOTS{1'b0}};
+      issued_at_stop_reg   <= {NUM_SLOTS{1'b0}};
+      src_taken_reg        <= {NUM_SLOTS{1'b0}};
+      dst_taken_reg        <= {NUM_SLOTS{1'b0}};
+      for (t = 0; t < NUM_SLOTS; t = t + 1) begin
+        err_code_reg[t]   <= CODE_NONE;
+        writes_out_reg[t] <= 10'd0;
+        bursts_out_reg[t] <= 4'd0;
+      end
     end else begin
-      if (abort && (state_reg != S_IDLE)) begin
+      // Start
+      if (!busy_reg) begin
+        abort_reg <= 1'b0;
+        if (start && !abort) begin
+          busy_reg           <= 1'b1;
+          cur_desc_reg       <= desc_ptr;
+          stop_reg           <= 1'b0;
+          passed_stop_reg    <= 1'b0;
+          src_slot_reg       <= 2'd0;
+          src_active_reg     <= 1'b0;
+          dst_slot_reg       <= 2'd0;
+          dst_active_reg     <= 1'b0;
+          started_reg        <= {NUM_SLOTS{1'b0}};
+          walk_done_reg      <= {NUM_SLOTS{1'b0}};
+          issued_at_stop_reg <= {NUM_SLOTS{1'b0}};
+          src_taken_reg      <= {NUM_SLOTS{1'b0}};
+          dst_taken_reg      <= {NUM_SLOTS{1'b0}};
+          for (t = 0; t < NUM_SLOTS; t = t + 1) begin
+            err_code_reg[t] <= CODE_NONE;
+          end
+        end
+      end else if (abort) begin
         abort_reg <= 1'b1;
       end
 
-      case (state_reg)
-        S_IDLE: begin
-          abort_reg <= 1'b0;
-          if (start && !abort) begin
-            cur_desc_reg      <= desc_ptr;
-            state_reg         <= S_FETCH;
-            code_reg          <= CODE_NONE;
-            stop_reg          <= 1'b0;
-            fetch_err_reg     <= 1'b0;
-            fetch_issued_reg  <= 2'd0;
-            fetch_got_reg     <= 2'd0;
-            status_issued_reg <= 1'b0;
-          end
-        end
+      // Walker slots
+      if (src_load) begin
+        src_active_reg    <= 1'b1;
+        src_taken_reg[ss] <= 1'b1;
+        src_dir_reg    <= f_dir[ss];
+      end else if (src_finish) begin
+        src_active_reg <= 1'b0;
+        src_slot_reg   <= ring_next(ss);
+      end
+      if (dst_load) begin
+        dst_active_reg       <= 1'b1;
+        dst_taken_reg[ds]    <= 1'b1;
+        dst_dir_reg          <= f_dir[ds];
+        dst_row_bytes_m1_reg <= f_row_bytes[ds] - 16'd1;
+      end else if (dst_finish) begin
+        dst_active_reg    <= 1'b0;
+        dst_slot_reg      <= ring_next(ds);
+        walk_done_reg[ds] <= 1'b1;
+      end
 
-        S_FETCH: begin
-          if (quad_load) begin
-            fetch_issued_reg <= fetch_issued_reg + 2'd1;
-          end
-          if (rsp_quad_valid && rsp_quad_desc) begin
-            fetch_got_reg <= fetch_got_reg + 2'd1;
-            fetch_err_reg <= fetch_err_reg | rsp_quad_err;
-            if (fetch_got_reg[0]) begin
-              desc_dst_stride_reg <= rsp_quad_data[31:0];
-              desc_ctrl_reg       <= rsp_quad_data[63:32];
-              desc_next_reg       <= rsp_quad_data[95:64];
-            end else begin
-              desc_src_reg        <= rsp_quad_data[31:0];
-              desc_dst_reg        <= rsp_quad_data[63:32];
-              desc_size_reg       <= rsp_quad_data[95:64];
-              desc_src_stride_reg <= rsp_quad_data[127:96];
-            end
-          end
-          if (fetch_complete) begin
-            state_reg      <= S_CHECK;
-            check_step_reg <= 5'd0;
-          end
+      // Writes in flight, starts and errors of every slot
+      for (t = 0; t < NUM_SLOTS; t = t + 1) begin
+        writes_out_reg[t] <= writes_out_reg[t] +
+                             ((write_issue && (stage_out_slot == t[1:0])) ? {7'd0, load_words} :
+                                                                            10'd0) -
+                             {4'd0, ack_count[t*6+:6]};
+        bursts_out_reg[t] <= bursts_out_reg[t] + {3'd0, aw_step && (ds == t[1:0])} -
+                             {3'd0, s_b_valid && (b_slot == t[1:0])};
+        if ((write_issue && (stage_out_slot == t[1:0])) || (aw_step && (ds == t[1:0]))) begin
+          started_reg[t] <= 1'b1;
         end
+        if (error_seen[t] && error_allowed[t] && (err_code_reg[t] == CODE_NONE)) begin
+          err_code_reg[t] <= new_error[t];
+        end
+      end
 
-        S_CHECK: begin
-          check_step_reg <= check_step_reg + 5'd1;
-          if (check_step_reg == 5'd0) begin
-            multiplicand_reg <= {{16{spm_stride[31]}}, spm_stride};
-            multiplier_reg   <= rows_m1;
-            product_reg      <= 48'd0;
-          end else if (check_step_reg <= CHECK_MULTIPLY_END) begin
-            if (multiplier_reg[0]) begin
-              product_reg <= product_reg + multiplicand_reg;
-            end
-            multiplicand_reg <= {multiplicand_reg[46:0], 1'b0};
-            multiplier_reg   <= {1'b0, multiplier_reg[15:1]};
-          end else if (check_step_reg == CHECK_SUM) begin
-            first_reg <= spm_offset;
-            last_reg  <= spm_offset + {product_reg[47], product_reg};
-          end else if (check_step_reg == CHECK_RANGE) begin
-            range_bad_reg <= range_bad;
-          end
-          if (check_done) begin
-            if (fetch_err_reg) begin
-              code_reg <= CODE_SPM_ERR;
-            end else if (abort_reg) begin
-              code_reg <= CODE_ABORTED;
-            end else if (desc_bad) begin
-              code_reg <= CODE_BAD_DESC;
-            end
-            if (fetch_err_reg || abort_reg || desc_bad) begin
-              state_reg         <= S_STATUS;
-              status_issued_reg <= 1'b0;
-            end else begin
-              state_reg <= S_XFER;
-              stop_reg  <= 1'b0;
-            end
-          end
-        end
+      // Stop
+      if (busy_reg && !stop_reg && (abort_now || stop_by_error)) begin
+        stop_reg           <= 1'b1;
+        stop_abort_reg     <= !stop_by_error;
+        stop_slot_reg      <= error_slot;
+        stop_code_reg      <= new_error[error_slot];
+        stop_head_reg      <= head;
+        stop_head_done_reg <= status_busy_reg;
+        stop_empty_reg     <= (count == 2'd0);
+        issued_at_stop_reg <= all_issued;
+      end
 
-        S_XFER: begin
-          if (!stop_reg && (abort || abort_reg)) begin
-            stop_reg <= 1'b1;
-            code_reg <= CODE_ABORTED;
-          end else if (!stop_reg && (new_error != CODE_NONE)) begin
-            stop_reg <= 1'b1;
-            code_reg <= new_error;
-          end
-          if ((stop_reg && xfer_drained) || (!stop_reg && xfer_complete)) begin
-            state_reg         <= S_STATUS;
-            status_issued_reg <= 1'b0;
-            code_reg          <= final_code;
-          end
+      // Status writes
+      if (status_issue) begin
+        status_busy_reg <= 1'b1;
+        status_slot_reg <= head;
+        status_code_reg <= status_code;
+      end
+      if (status_ack) begin
+        status_busy_reg <= 1'b0;
+        last_code_reg   <= status_code_reg;
+      end
+      if (move_cur) begin
+        cur_desc_reg <= f_next[status_slot_reg];
+      end
+      if (release_head) begin
+        if (stop_reg && (head == stop_slot_reg)) begin
+          passed_stop_reg <= 1'b1;
         end
+        started_reg[head]        <= 1'b0;
+        src_taken_reg[head]      <= 1'b0;
+        dst_taken_reg[head]      <= 1'b0;
+        walk_done_reg[head]      <= 1'b0;
+        issued_at_stop_reg[head] <= 1'b0;
+        err_code_reg[head]       <= CODE_NONE;
+      end
 
-        S_STATUS: begin
-          if (abort && (code_reg == CODE_OK)) begin
-            code_reg <= CODE_ABORTED;
-          end
-          if (quad_load) begin
-            status_issued_reg <= 1'b1;
-            state_reg         <= S_STATUS_WAIT;
-          end
-        end
-
-        S_STATUS_WAIT: begin
-          if (status_acked) begin
-            if (follow) begin
-              cur_desc_reg      <= desc_next_reg[18:5];
-              last_code_reg     <= code_reg;
-              state_reg         <= S_FETCH;
-              code_reg          <= CODE_NONE;
-              stop_reg          <= 1'b0;
-              fetch_err_reg     <= 1'b0;
-              fetch_issued_reg  <= 2'd0;
-              fetch_got_reg     <= 2'd0;
-              status_issued_reg <= 1'b0;
-            end else begin
-              last_code_reg <= abort_reg ? CODE_ABORTED : code_reg;
-              abort_reg     <= 1'b0;
-              state_reg     <= S_IDLE;
-            end
-          end
-        end
-
-        default: begin
-          state_reg <= S_IDLE;
-        end
-      endcase
+      // End of the chain
+      if (run_finish || stopped_finish) begin
+        src_active_reg <= 1'b0;
+        dst_active_reg <= 1'b0;
+      end
+      if (run_finish) begin
+        busy_reg      <= 1'b0;
+        abort_reg     <= 1'b0;
+        last_code_reg <= abort_reg ? CODE_ABORTED : status_code_reg;
+      end
+      if (stopped_finish) begin
+        busy_reg      <= 1'b0;
+        abort_reg     <= 1'b0;
+        stop_reg      <= 1'b0;
+        last_code_reg <= stop_abort_reg ? CODE_ABORTED : stop_code_reg;
+      end
     end
   end
 
-  assign busy        = (state_reg != S_IDLE);
+
+  wire in_xfer = busy_reg;
+
+  assign busy        = busy_reg;
   assign aborting    = abort_reg;
   assign code        = last_code_reg;
   assign cur_desc    = cur_desc_reg;
   // The interrupt bits change in the same cycle as BUSY and CODE
-  wire finishing = (state_reg == S_STATUS_WAIT) && status_acked;
-  assign done_pulse  = finishing && (code_reg == CODE_OK) && desc_irq;
-  assign error_pulse = finishing && !follow && (abort_reg || (code_reg != CODE_OK));
+  assign done_pulse  = status_ack && (status_code_reg == CODE_OK) && f_irq[status_slot_reg];
+  assign error_pulse = (run_finish && (abort_reg || (status_code_reg != CODE_OK))) ||
+                       stopped_finish;
 
   wire unused_signals = &{1'b0, src_first_byte[1:0], src_last_byte[1:0], stage_out_beat[27:16],
-                          low_start[47:0], unused_index, unused_is_spm, unused_is_reg,
-                          unused_is_reserved, unused_region_match, unused_region_index,
-                          desc_ctrl_reg[31:2]};
+                          unused_index, unused_is_spm, unused_is_reg, unused_is_reserved,
+                          unused_region_match, unused_region_index, in_xfer};
 
 endmodule

@@ -27,9 +27,10 @@ module tri_dma_rsp #(
     output wire         m_quad_desc,
 
     // WRITE ACKNOWLEDGES
-    output wire [5:0] ack_count,
-    output wire       ack_err,
-    output wire       ack_idle
+    output wire [17:0] ack_count,   // per descriptor slot
+    output wire [ 2:0] ack_err,
+    output wire        status_ack,
+    output wire        ack_idle
 );
 
   localparam NUM_BANKS = `TRI_NUM_BANKS;
@@ -170,41 +171,88 @@ module tri_dma_rsp #(
   assign m_quad_err   = out_err_reg;
   assign m_quad_desc  = out_desc_reg;
 
-  // ACKNOWLEDGE COUNT
-  // Up to 32 acknowledges arrive per cycle, so they are registered and counted in the next cycle.
-  reg [NUM_BANKS-1:0] ack_mask_reg;
-  reg                 ack_err_reg;
-  reg [          5:0] ack_count_reg;
-  reg                 ack_err_out_reg;
-  reg [          5:0] ack_sum;
-  reg                 ack_err_any;
+  // ACKNOWLEDGE COUNTS
+  // A data write is tagged with its descriptor slot, the status write with
+  // its own kind. Up to 32 acknowledges arrive per cycle, so they are
+  // registered and counted per slot in the next cycle.
+  localparam NUM_SLOTS = 3;
+
+  reg [NUM_BANKS-1:0] slot_mask      [0:NUM_SLOTS-1];
+  reg [NUM_BANKS-1:0] slot_mask_reg  [0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] slot_err;
+  reg [NUM_SLOTS-1:0] slot_err_reg;
+  reg [NUM_SLOTS-1:0] slot_err_out_reg;
+  reg [          5:0] slot_sum       [0:NUM_SLOTS-1];
+  reg [          5:0] slot_count_reg [0:NUM_SLOTS-1];
+  reg                 status_seen;
+  reg                 status_seen_reg;
+  reg                 status_ack_reg;
+  integer s;
 
   always @(*) begin
-    ack_sum = 6'd0;
-    ack_err_any = 1'b0;
+    status_seen = 1'b0;
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+      slot_mask[s] = {NUM_BANKS{1'b0}};
+      slot_err[s]  = 1'b0;
+      slot_sum[s]  = 6'd0;
+    end
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      ack_sum = ack_sum + {5'd0, ack_mask_reg[b]};
-      ack_err_any = ack_err_any | (ack_mask[b] && s_sys_rsp[b*RSP_W+`TRI_RSP_ERR_LSB]);
+      if (ack_mask[b]) begin
+        if (s_sys_rsp[b*RSP_W+`TRI_RSP_TAG_LSB+3+:2] == 2'b10) begin
+          status_seen = 1'b1;
+        end else begin
+          for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+            if (s_sys_rsp[b*RSP_W+`TRI_RSP_TAG_LSB+:2] == s[1:0]) begin
+              slot_mask[s][b] = 1'b1;
+              slot_err[s] = slot_err[s] | s_sys_rsp[b*RSP_W+`TRI_RSP_ERR_LSB];
+            end
+          end
+        end
+      end
+    end
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        slot_sum[s] = slot_sum[s] + {5'd0, slot_mask_reg[s][b]};
+      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ack_mask_reg    <= {NUM_BANKS{1'b0}};
-      ack_err_reg     <= 1'b0;
-      ack_count_reg   <= 6'd0;
-      ack_err_out_reg <= 1'b0;
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        slot_mask_reg[s]  <= {NUM_BANKS{1'b0}};
+        slot_count_reg[s] <= 6'd0;
+      end
+      slot_err_reg     <= {NUM_SLOTS{1'b0}};
+      slot_err_out_reg <= {NUM_SLOTS{1'b0}};
+      status_seen_reg  <= 1'b0;
+      status_ack_reg   <= 1'b0;
     end else begin
-      ack_mask_reg    <= ack_mask;
-      ack_err_reg     <= ack_err_any;
-      ack_count_reg   <= ack_sum;
-      ack_err_out_reg <= ack_err_reg;
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        slot_mask_reg[s]  <= slot_mask[s];
+        slot_count_reg[s] <= slot_sum[s];
+      end
+      slot_err_reg     <= slot_err;
+      slot_err_out_reg <= slot_err_reg;
+      status_seen_reg  <= status_seen;
+      status_ack_reg   <= status_seen_reg;
     end
   end
 
-  assign ack_count = ack_count_reg;
-  assign ack_err   = ack_err_out_reg;
-  assign ack_idle  = (ack_mask_reg == {NUM_BANKS{1'b0}}) && (ack_count_reg == 6'd0);
+  genvar n;
+  generate
+    for (n = 0; n < NUM_SLOTS; n = n + 1) begin : gen_ack
+      assign ack_count[n*6+:6] = slot_count_reg[n];
+    end
+  endgenerate
+
+  assign ack_err = slot_err_out_reg;
+  assign status_ack = status_ack_reg;
+  assign ack_idle = (slot_mask_reg[0] == {NUM_BANKS{1'b0}}) &&
+                    (slot_mask_reg[1] == {NUM_BANKS{1'b0}}) &&
+                    (slot_mask_reg[2] == {NUM_BANKS{1'b0}}) &&
+                    (slot_count_reg[0] == 6'd0) && (slot_count_reg[1] == 6'd0) &&
+                    (slot_count_reg[2] == 6'd0) && !status_seen_reg;
 
   wire unused_head = |order_head;
 

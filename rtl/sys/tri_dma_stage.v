@@ -26,6 +26,7 @@ module tri_dma_stage #(
     input  wire [ 27:0] dest_beat,
     input  wire [  3:0] source_first_byte,
     input  wire [ 15:0] row_bytes_m1,
+    input  wire [  2:0] dest_tag,  // direction and descriptor slot
     output wire         dest_step,
 
     // ERROR IN TRANSFER ORDER
@@ -37,7 +38,9 @@ module tri_dma_stage #(
     input  wire         m_ready,
     output wire [127:0] m_data,
     output wire [ 15:0] m_strb,
-    output wire [ 27:0] m_beat
+    output wire [ 27:0] m_beat,
+    output wire [  2:0] m_tag,
+    output wire         filled  // every reserved beat readable
 );
 
   localparam COUNT_W = ADDR_W + 1;
@@ -116,6 +119,7 @@ module tri_dma_stage #(
   reg  [127:0] out_data_reg;
   reg  [ 15:0] out_strb_reg;
   reg  [ 27:0] out_beat_reg;
+  reg  [  2:0] out_tag_reg;
 
   wire         out_free = !out_valid_reg || m_ready;
   wire         fire = !drain && dest_valid && have && out_free;
@@ -165,6 +169,7 @@ module tri_dma_stage #(
       out_data_reg <= shifted[127:0];
       out_strb_reg <= strb;
       out_beat_reg <= dest_beat;
+      out_tag_reg  <= dest_tag;
     end
   end
 
@@ -177,6 +182,8 @@ module tri_dma_stage #(
   assign m_data      = out_data_reg;
   assign m_strb      = out_strb_reg;
   assign m_beat      = out_beat_reg;
+  assign m_tag       = out_tag_reg;
+  assign filled      = (reserved_reg == count_reg);
 
   wire unused_bits = |{shifted[255:128], row_span[3:0]};
 

@@ -32,6 +32,8 @@ module tb_dma;
   localparam int C_SPM_ERR = 6;
   localparam int C_BAD_DESC = 7;
   localparam int C_ABORTED = 8;
+  // Read after the descriptor that failed: ABORTED once started, else untouched
+  localparam int C_PENDING = -1;
 
   // Outcome rule of a descriptor that did not finish OK
   localparam int K_OK = 0;
@@ -389,6 +391,8 @@ module tb_dma;
         check_burst_shape($sformatf("channel %0d AW", c), axi.awaddr, axi.awlen);
         wr_bursts[c]++;
         aw_count[c]++;
+        for (int a = 0; a < 16 * (int'(axi.awlen) + 1); a++)
+        if (ext_owner[c].exists(axi.awaddr + 32'(a))) desc_started[c][ext_owner[c][axi.awaddr+32'(a)]] = 1;
         if (wr_bursts[0] + wr_bursts[1] > 8)
           tb_error($sformatf("%0d write bursts in flight", wr_bursts[0] + wr_bursts[1]));
         if (wr_bursts[0] + wr_bursts[1] > wr_bursts_max) wr_bursts_max = wr_bursts[0] + wr_bursts[1];
@@ -442,6 +446,11 @@ module tb_dma;
   logic [REQ_W-1:0] arrive_q[$];
   logic [15:0] host_lanes = '0;
   bit spm_written[int];  // byte key index * 4 + byte
+  // Descriptor that owns each destination byte, and descriptors with a write
+  // presented (started)
+  int spm_owner[2][int];  // byte key index * 4 + byte
+  int ext_owner[2][logic [31:0]];
+  bit desc_started[2][int];
   int lane_pending[2][NB];  // DMA requests without a response, per channel
   int quads_accepted;
   int host_words;
@@ -552,7 +561,12 @@ module tb_dma;
         if (req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_WRITE) begin
           int index;
           index = int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
-          for (int j = 0; j < 4; j++) if (req[`TRI_REQ_BE_LSB+j]) spm_written[4*index+j] = 1;
+          for (int j = 0; j < 4; j++) begin
+            if (req[`TRI_REQ_BE_LSB+j]) begin
+              spm_written[4*index+j] = 1;
+              if (spm_owner[c].exists(4 * index + j)) desc_started[c][spm_owner[c][4*index+j]] = 1;
+            end
+          end
         end
         lane_q[b].push_back(req);
       end
@@ -739,6 +753,9 @@ module tb_dma;
     spm_written.delete();
     ext_strobed.delete();
     for (int c = 0; c < 2; c++) begin
+      spm_owner[c].delete();
+      ext_owner[c].delete();
+      desc_started[c].delete();
       chain_ptr[c].delete();
       chain_code[c].delete();
       chain_kind[c].delete();
@@ -766,8 +783,10 @@ module tb_dma;
   function automatic void model_chain(int c, logic [31:0] first_ptr);
     logic [31:0] ptr;
     int guard;
+    int pending;  // descriptors read after a transfer error, at most two
     ptr = WINDOW_BASE + first_ptr;
     guard = 0;
+    pending = 0;
     forever begin
       logic [31:0] word[8];
       logic [31:0] src, dst, next_word;
@@ -801,13 +820,20 @@ module tb_dma;
         if (dir == 0) bad = !spm_range_ok(dst, row_bytes, rows, dst_stride);
         else bad = !spm_range_ok(src, row_bytes, rows, src_stride);
       end
-      if (desc_err) begin
+      if (pending > 0 && (desc_err || bad)) begin
+        code = C_PENDING;
+        kind = K_NONE;
+      end else if (desc_err) begin
         code = C_SPM_ERR;
         kind = K_NONE;
       end else if (bad) begin
         code = C_BAD_DESC;
         kind = K_NONE;
       end else begin
+        if (pending > 0) begin
+          code = C_PENDING;
+          kind = K_NONE;
+        end
         // First failing source beat or destination burst, in transfer order
         for (int r = 0; r < rows && code == C_OK; r++) begin
           logic [31:0] s, t;
@@ -879,6 +905,8 @@ module tb_dma;
             e.old_value = (dir == 0) ? model_spm_byte(t + 32'(i)) : model_ext_byte(t + 32'(i));
             e.new_value = value;
             e.row = r;
+            if (e.on_spm) spm_owner[c][4*spm_index(e.addr)+int'(e.addr[1:0])] = d;
+            else ext_owner[c][e.addr] = d;
             if (code == C_OK) begin
               if (dir == 0) begin
                 int index;
@@ -900,10 +928,18 @@ module tb_dma;
       chain_code[c].push_back(code);
       chain_kind[c].push_back(kind);
       chain_fail_row[c].push_back(fail_row);
-      model_spm[spm_index(ptr + 32'h1C)] = 32'(code);
-      model_poison.delete(spm_index(ptr + 32'h1C));
+      if (code != C_PENDING) begin
+        model_spm[spm_index(ptr + 32'h1C)] = 32'(code);
+        model_poison.delete(spm_index(ptr + 32'h1C));
+      end
       guard++;
-      if (code != C_OK || !next_word[0] || guard > 64) break;
+      // After an error in a transfer the next two descriptors may have been
+      // read ahead and started, so they are followed as pending.
+      if (code != C_OK) begin
+        if (code == C_PENDING || kind == K_READ || kind == K_WRITE) pending++;
+        else break;
+      end
+      if (pending > 2 || !next_word[0] || guard > 64) break;
       ptr = WINDOW_BASE + {13'd0, next_word[18:5], 5'd0};
     end
   endfunction
@@ -1123,6 +1159,9 @@ module tb_dma;
     logic [31:0] status, cur, irq_status, irq_en;
     int stop;
     int last;
+    int fail;
+    int first_aborted;
+    int expect_stop;
     bit done_irq;
     reg_read(c, R_STATUS, status);
     reg_read(c, R_CUR_DESC, cur);
@@ -1136,29 +1175,58 @@ module tb_dma;
       tb_error($sformatf("channel %0d CUR_DESC %h names no descriptor of the chain", c, cur));
       return;
     end
-    if (!aborted && stop != last)
-      tb_error($sformatf("channel %0d stopped at descriptor %0d of %0d", c, stop, last + 1));
-    if (aborted && stop > last) return;
 
-    // Descriptor status words
+    // First descriptor that fails in the model
+    fail = -1;
+    foreach (chain_code[c][d]) if (fail < 0 && chain_code[c][d] != C_OK) fail = d;
+
+    // Descriptor status words, in chain order. Every started descriptor gets
+    // its status: OK up to the failing one, its code there, ABORTED after it.
+    // After an abort the written ones read OK up to some descriptor and
+    // ABORTED from there on, and only started ones follow the first ABORTED.
     done_irq = 0;
+    first_aborted = -1;
+    expect_stop = fail < 0 ? last : fail;
     for (int d = 0; d < chain_ptr[c].size(); d++) begin
       logic [31:0] got;
-      int expect_code;
+      bit started;
       got = spm_word(spm_index(WINDOW_BASE + chain_ptr[c][d] + 32'h1C));
-      expect_code = chain_code[c][d];
-      if (aborted && d == stop) begin
-        if (got != 32'(C_ABORTED) && !(got == 32'(chain_code[c][d]) && chain_code[c][d] == C_OK))
-          tb_error($sformatf("channel %0d descriptor %0d aborted: DESC_STATUS %h", c, d, got));
-        if (got == 32'(C_OK)) begin
-          chain_kind[c][d] = K_OK;
-          if (chain_irq[c][d]) done_irq = 1;
-        end else chain_kind[c][d] = K_EITHER;
-      end else if (aborted && d > stop) begin
-        if (got != chain_status_old[c][d])
-          tb_error($sformatf("channel %0d descriptor %0d after the abort: DESC_STATUS %h", c, d, got));
-        chain_kind[c][d] = K_NONE;
+      started = desc_started[c].exists(d);
+      if (aborted) begin
+        if (d <= stop) begin
+          if (got == 32'(C_ABORTED)) begin
+            if (first_aborted < 0) first_aborted = d;
+            else if (!started)
+              tb_error($sformatf("channel %0d descriptor %0d ABORTED after descriptor %0d without a write",
+                                 c, d, first_aborted));
+            chain_kind[c][d] = K_EITHER;
+          end else if (got == 32'(chain_code[c][d]) && first_aborted < 0) begin
+            if (got == 32'(C_OK) && chain_irq[c][d]) done_irq = 1;
+          end else begin
+            tb_error($sformatf("channel %0d descriptor %0d aborted: DESC_STATUS %h", c, d, got));
+          end
+        end else begin
+          if (got != chain_status_old[c][d])
+            tb_error($sformatf("channel %0d descriptor %0d after the abort: DESC_STATUS %h", c, d, got));
+          if (started) tb_error($sformatf("channel %0d descriptor %0d started but got no status", c, d));
+          chain_kind[c][d] = K_NONE;
+        end
       end else begin
+        int expect_code;
+        expect_code = chain_code[c][d];
+        if (expect_code == C_PENDING) begin
+          if (started) begin
+            expect_code = C_ABORTED;
+            chain_kind[c][d] = K_EITHER;
+            expect_stop = d;
+          end else begin
+            chain_kind[c][d] = K_NONE;
+            if (got != chain_status_old[c][d])
+              tb_error($sformatf("channel %0d descriptor %0d read ahead, not started: DESC_STATUS %h",
+                                 c, d, got));
+            continue;
+          end
+        end
         if (got != 32'(expect_code))
           tb_error($sformatf(
                    "channel %0d descriptor %0d at %h: DESC_STATUS %h, expected %h",
@@ -1171,11 +1239,13 @@ module tb_dma;
         if (expect_code == C_OK && chain_irq[c][d]) done_irq = 1;
       end
     end
+    if (!aborted && stop != expect_stop)
+      tb_error($sformatf("channel %0d CUR_DESC names descriptor %0d, expected %0d", c, stop, expect_stop));
 
     // Channel registers
     begin
       int final_code;
-      final_code = aborted ? C_ABORTED : chain_code[c][last];
+      final_code = aborted ? C_ABORTED : (fail < 0 ? C_OK : chain_code[c][fail]);
       if (int'(status[15:8]) != final_code)
         tb_error($sformatf("channel %0d STATUS.CODE %0d, expected %0d", c, status[15:8], final_code));
       if (irq_status[0] != done_irq)
