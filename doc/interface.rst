@@ -572,9 +572,10 @@ descriptor counts.
 
 A descriptor that fails its read or its check is not transferred, and its error stops nothing
 until it becomes the current descriptor. The channel then stops with that code. Any other
-error, and an ABORT, stops the channel at once: it issues no new read, write or descriptor
-read, drains what is in flight (DMA abort) and then writes, in chain order, each status write
-after the previous one has been acknowledged, the status of
+error, and an ABORT, stops the channel at once: it issues no new read or write, begins no
+descriptor read other than that of the current descriptor, drains what is in flight (DMA
+abort) and then writes, in chain order, each status write after the previous one has been
+acknowledged, the status of
 
 - the current descriptor, unless its status write had already been issued, and
 - every later descriptor that has started or for which the error that stopped the channel was
@@ -611,9 +612,11 @@ before the descriptor or the value of its source byte, never anything else. Furt
 DMA abort
 ~~~~~~~~~
 
-From the cycle after the ABORT write is performed the channel issues no new AR or AW, no new
-scratchpad request and no descriptor read, apart from the status writes and at most two quads
-that were already built (one registered toward the lanes, one in the staging output). It then
+From the cycle after the ABORT write is performed the channel issues no new AR or AW and no
+new scratchpad request, apart from the status writes, at most two quads that were already
+built (one registered toward the lanes, one in the staging output) and the reads of the
+current descriptor. A descriptor read that has begun is completed, and a current descriptor
+that has not been read yet is read and checked, so that its status can be written. It then
 drains:
 
 - Read bursts in flight are received and their data is dropped.
