@@ -1,9 +1,10 @@
 // DMA staging entries: even and odd beats in register-file macros, two consecutive entries read per cycle.
 module tri_dma_buffer #(
-    parameter DEPTH  = 128,  // two halves of 64, fixed by the macros
-    parameter ADDR_W = 7
+    parameter ADDR_W = 7  // 128 entries, two halves of 64 fixed by the macros
 ) (
     input  wire              clk,
+    input  wire              rst_n,
+    input  wire              clear_err,
     input  wire              write_enable,
     input  wire [ADDR_W-1:0] write_addr,
     input  wire [     127:0] write_data,
@@ -15,7 +16,6 @@ module tri_dma_buffer #(
     output wire [       1:0] read_err_next
 );
 
-  localparam HALF = DEPTH / 2;
   localparam HALF_W = ADDR_W - 1;
   localparam WORD_W = 64;
 
@@ -59,33 +59,39 @@ module tri_dma_buffer #(
     end
   endgenerate
 
-  // ERROR KINDS
-  // Two bits per entry stay in flops, read through a register like the
-  // macros. Entries carry no reset, since the FIFO count covers only
-  // written entries.
-  reg [1:0] even_err_reg     [0:HALF-1];
-  reg [1:0] odd_err_reg      [0:HALF-1];
-  reg [1:0] even_err_out_reg;
-  reg [1:0] odd_err_out_reg;
-  reg       odd_first_reg;
+  // ERROR KIND
+  // The realigner stops at the first failed beat in transfer order and
+  // never uses a beat after it, so only the first failed entry is kept.
+  reg              err_valid_reg;
+  reg [ADDR_W-1:0] err_index_reg;
+  reg [       1:0] err_kind_reg;
+  reg [ADDR_W-1:0] read_addr_reg;
+  reg              odd_first_reg;
 
   always @(posedge clk) begin
-    if (write_even) begin
-      even_err_reg[write_index] <= write_err;
+    if (!rst_n || clear_err) begin
+      err_valid_reg <= 1'b0;
+      err_index_reg <= {ADDR_W{1'b0}};
+      err_kind_reg  <= 2'd0;
+    end else if (write_enable && (write_err != 2'd0) && !err_valid_reg) begin
+      err_valid_reg <= 1'b1;
+      err_index_reg <= write_addr;
+      err_kind_reg  <= write_err;
     end
-    if (write_odd) begin
-      odd_err_reg[write_index] <= write_err;
-    end
-    even_err_out_reg <= even_err_reg[even_index];
-    odd_err_out_reg  <= odd_err_reg[odd_index];
-    odd_first_reg    <= odd_first;
   end
+
+  always @(posedge clk) begin
+    read_addr_reg <= read_addr;
+    odd_first_reg <= odd_first;
+  end
+
+  wire [ADDR_W-1:0] read_next_reg = read_addr_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
 
   // ORDER
   assign read_data      = odd_first_reg ? odd_data : even_data;
   assign read_data_next = odd_first_reg ? even_data : odd_data;
-  assign read_err       = odd_first_reg ? odd_err_out_reg : even_err_out_reg;
-  assign read_err_next  = odd_first_reg ? even_err_out_reg : odd_err_out_reg;
+  assign read_err       = (err_valid_reg && (err_index_reg == read_addr_reg)) ? err_kind_reg : 2'd0;
+  assign read_err_next  = (err_valid_reg && (err_index_reg == read_next_reg)) ? err_kind_reg : 2'd0;
 
   wire unused_next_low = next_addr[0];
 

@@ -63,10 +63,11 @@ module tri_dma_stage #(
   // The entries are read at the head of the next cycle and come out
   // registered, so the realigner sees the head entry and the one after it.
   tri_dma_buffer #(
-      .DEPTH (DEPTH),
       .ADDR_W(ADDR_W)
   ) u_buffer (
       .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_err     (drain),
       .write_enable  (push),
       .write_addr    (tail_reg),
       .write_data    (push_data),
