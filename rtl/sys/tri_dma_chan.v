@@ -857,9 +857,10 @@ module tri_dma_chan #(
         stop_abort_reg     <= !stop_by_error;
         stop_slot_reg      <= error_slot;
         stop_code_reg      <= new_error[error_slot];
-        stop_head_reg      <= head;
-        stop_head_done_reg <= status_busy_reg;
-        stop_empty_reg     <= (count == 2'd0);
+        // A status acknowledged in this cycle makes the next slot current
+        stop_head_reg      <= status_ack ? head_1 : head;
+        stop_head_done_reg <= status_busy_reg && !status_ack;
+        stop_empty_reg     <= (count == {1'b0, status_ack});
         issued_at_stop_reg <= all_issued;
       end
 

@@ -440,6 +440,7 @@ module tb_dma;
   typedef struct {
     longint unsigned due;
     logic [RSP_W-1:0] rsp;
+    bit is_read;
   } bank_rsp_t;
   bank_rsp_t rsp_q[NB][$];
   longint unsigned last_due[NB];
@@ -462,6 +463,15 @@ module tb_dma;
   int credit_delay = 0;
   int host_pct = 10;
   int rsp_min_delay = 1;
+  // Response shaping: release due responses only every rsp_batch cycles, and
+  // delay lane l by 3 * (3 - l) cycles so a quad's words arrive in reverse
+  int rsp_batch = 0;
+  bit rsp_reverse = 0;
+  int all_tile_cycles = 0;  // cycles with DMA read responses from all four tiles
+  logic [3:0] read_tiles;
+  // DMA reads and writes seen at the banks, by word index
+  longint read_seen[int][$];
+  longint write_seen[int][$];
   int status_watch = -1;  // index of a DESC_STATUS word whose write triggers an abort
   event status_write;
   event dma_err_rsp;
@@ -558,6 +568,9 @@ module tb_dma;
         credit[b]--;
         lane_pending[c][b]++;
         if (credit[b] < 0) tb_error($sformatf("bank %0d lane buffer overflow", b));
+        if (req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_READ)
+          read_seen[int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W])].push_back(cycle);
+        else write_seen[int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W])].push_back(cycle);
         if (req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_WRITE) begin
           int index;
           index = int'(req[`TRI_REQ_INDEX_LSB+:`TRI_INDEX_W]);
@@ -624,20 +637,25 @@ module tb_dma;
             err  = poisoned.exists(index);
           end
           r.due = cycle + rsp_min_delay + rng.below(max_delay + 1);
+          if (rsp_reverse) r.due += 3 * (3 - (b & 3));
           if (r.due <= last_due[b]) r.due = last_due[b] + 1;
           last_due[b] = r.due;
           r.rsp = make_rsp(req, data, err);
+          r.is_read = (req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_READ);
           rsp_q[b].push_back(r);
         end
       end
 
       // Responses, one per bank and cycle
+      read_tiles = '0;
       for (int b = 0; b < NB; b++) begin
-        if (rsp_q[b].size() > 0 && rsp_q[b][0].due <= cycle) begin
+        if (rsp_q[b].size() > 0 && rsp_q[b][0].due <= cycle &&
+            (rsp_batch == 0 || cycle % rsp_batch == 0)) begin
           bank_rsp_t r;
           logic [5:0] src;
           r = rsp_q[b].pop_front();
           rsp_valid[b] = 1'b1;
+          if (r.is_read && r.rsp[`TRI_RSP_SRC_LSB+:`TRI_SRC_W] != `TRI_SRC_HOST) read_tiles[b>>3] = 1'b1;
           rsp[b*RSP_W+:RSP_W] = r.rsp;
           src = r.rsp[`TRI_RSP_SRC_LSB+:`TRI_SRC_W];
           if (src != `TRI_SRC_HOST) begin
@@ -647,6 +665,9 @@ module tb_dma;
           end
         end
       end
+
+      // Read responses to the DMA from every tile in one cycle
+      if (read_tiles == 4'hF) all_tile_cycles++;
 
       // Credits return one per bank and cycle
       for (int b = 0; b < NB; b++) begin
@@ -1021,6 +1042,11 @@ module tb_dma;
 
   // Default settings and clean memories between cases
   task automatic case_setup();
+    rsp_batch = 0;
+    rsp_reverse = 0;
+    all_tile_cycles = 0;
+    read_seen.delete();
+    write_seen.delete();
     accept_pct = 70;
     max_delay = 6;
     credit_delay = 0;
@@ -2042,6 +2068,271 @@ module tb_dma;
   endtask
 
   // Reset in the middle of transfers, then a transfer from the first cycle
+
+  // PREFETCH AND CHAIN ORDER
+  // Status word of descriptor ptr, and whether its first word was read
+  function automatic logic [31:0] desc_status(logic [31:0] ptr);
+    return spm_word(spm_index(WINDOW_BASE + ptr + 32'h1C));
+  endfunction
+
+  function automatic bit desc_read(logic [31:0] ptr);
+    return read_seen.exists(spm_index(WINDOW_BASE + ptr));
+  endfunction
+
+  // Runs the chain of channel 0 and aborts it delay cycles after D2 first
+  // writes, if it does
+  bit abort_armed;
+  bit d2_started;
+  always @(negedge clk) d2_started = desc_started[0].exists(1);
+
+  task automatic run_abort_at_d2(int delay);
+    bit done;
+    apply_setup();
+    model_snapshot();
+    model_chain(0, DESC0);
+    abort_armed = 1;
+    start(0, DESC0);
+    fork
+      begin
+        wait (d2_started || !abort_armed);
+        repeat (delay) @(negedge clk);
+        if (abort_armed) abort(0);
+      end
+    join_none
+    wait_idle(0, 200000, done);
+    abort_armed = 0;
+    repeat (4) @(negedge clk);
+    if (done) begin
+      check_chain(0, abort_cycle[0] != 64'hFFFF_FFFF_FFFF);
+      check_images();
+    end
+    abort_cycle[0] = 64'hFFFF_FFFF_FFFF;
+  endtask
+
+  // An R error in D1 while D2 and D3 have been read ahead: D1 gets the error
+  // and the two others, never started, are left untouched.
+  task automatic case_prefetch_read_error();
+    for (int i = 0; i < 3; i++) begin
+      logic [31:0] ptr;
+      ptr = DESC0 + 32'(32 * i);
+      fill_rows(0, EXT0 + 32'h1_0000 * i, 700, 10, 1024);
+      put_desc(ptr, EXT0 + 32'h1_0000 * i, WINDOW_BASE + 32'h1_0000 * i + 3, 700, 10, 1024, 1024, 0,
+               1, i == 2 ? 0 : link(ptr + 32));
+    end
+    mem.slverr_lo = EXT0 + 32'h2000;
+    mem.slverr_hi = mem.slverr_lo + 16;
+    run_chains(DESC0, NONE);
+    if (!desc_read(DESC0 + 32)) tb_error("D2 was not read ahead during D1");
+    if (desc_status(DESC0) != 32'(C_RD_SLVERR)) tb_error("D1 does not hold RD_SLVERR");
+  endtask
+
+  // Review row 24: SLVERR on the last B of D1 while D2 writes and D3 has
+  // been read ahead. D1 gets WR_SLVERR, D2 ABORTED, D3 nothing. With
+  // abort_at_d2 the chain is aborted instead when D2 first writes, and D1
+  // then gets OK.
+  task automatic case_b_error_window(bit abort_at_d2);
+    logic [31:0] d1_dst;
+    d1_dst = EXT0 + 32'h3000;
+    fill_rows(1, WINDOW_BASE + 32'h1_0000, 64, 1, 0);
+    put_desc(DESC0, WINDOW_BASE + 32'h1_0000, d1_dst, 64, 1, 0, 0, 1, 1, link(DESC0 + 32));
+    fill_rows(1, WINDOW_BASE + 32'h2_0000, 1000, 8, 1024);
+    put_desc(DESC0 + 32, WINDOW_BASE + 32'h2_0000, EXT0 + 32'h1_0000, 1000, 8, 1024, 1024, 1, 1,
+             link(DESC0 + 64));
+    fill_rows(1, WINDOW_BASE + 32'h3_0000, 200, 2, 256);
+    put_desc(DESC0 + 64, WINDOW_BASE + 32'h3_0000, EXT0 + 32'h3_0000, 200, 2, 256, 256, 1, 1, 0);
+    mem.stall = 0;
+    if (!abort_at_d2) begin
+      mem.slverr_lo = d1_dst + 32'd48;
+      mem.slverr_hi = mem.slverr_lo + 16;
+      run_chains(DESC0, NONE);
+    end else begin
+      run_abort_at_d2(40);
+    end
+    if (!desc_started[0].exists(1)) tb_error("D2 wrote nothing before D1's last B");
+    if (desc_started[0].exists(2)) tb_error("D3 started");
+    if (!desc_read(DESC0 + 64)) tb_error("D3 was not read ahead");
+    if (desc_status(DESC0) != 32'(abort_at_d2 ? C_OK : C_WR_SLVERR))
+      tb_error($sformatf("D1 DESC_STATUS %h", desc_status(DESC0)));
+    if (desc_status(DESC0 + 32) != 32'(C_ABORTED))
+      tb_error($sformatf("D2 DESC_STATUS %h", desc_status(DESC0 + 32)));
+  endtask
+
+  // Aborts while D2 has been read ahead and waits behind a long D1
+  task automatic case_abort_prefetched();
+    for (int k = 0; k < 6; k++) begin
+      case_setup();
+      for (int i = 0; i < 3; i++) begin
+        logic [31:0] ptr;
+        ptr = DESC0 + 32'(32 * i);
+        fill_rows(0, EXT0 + 32'h1_0000 * i, 700, 12, 1024);
+        put_desc(ptr, EXT0 + 32'h1_0000 * i, WINDOW_BASE + 32'h1_0000 * i, 700, 12, 1024, 1024, 0,
+                 1, i == 2 ? 0 : link(ptr + 32));
+      end
+      run_chains(DESC0, NONE, 150 + 60 * k);
+      if (!desc_read(DESC0 + 32)) tb_error("D2 was not read ahead before the abort");
+      if (desc_status(DESC0) != 32'(C_ABORTED))
+        tb_error($sformatf("D1 DESC_STATUS %h", desc_status(DESC0)));
+      if (case_errors > 0) break;
+    end
+  endtask
+
+  // Aborts 0 to 11 cycles after D1's status write is presented, while D2
+  // runs and D3 may have been read
+  task automatic case_abort_status_pending(bit dir);
+    for (int k = 0; k < 12; k++) begin
+      case_setup();
+      for (int i = 0; i < 3; i++) begin
+        logic [31:0] ptr, ext, sp;
+        ptr = DESC0 + 32'(32 * i);
+        ext = EXT0 + 32'h1_0000 * i + 32'(k);
+        sp = WINDOW_BASE + 32'h1_0000 * i + 32'(i);
+        fill_rows(dir, dir ? sp : ext, i == 0 ? 40 : 600, i == 0 ? 1 : 6, 1024);
+        put_desc(ptr, dir ? sp : ext, dir ? ext : sp, i == 0 ? 40 : 600, i == 0 ? 1 : 6, 1024, 1024,
+                 dir, 1, i == 2 ? 0 : link(ptr + 32));
+      end
+      status_watch = spm_index(WINDOW_BASE + DESC0 + 32'h1C);
+      run_chains(DESC0, NONE, -2 - k);
+      if (desc_status(DESC0) != 32'(C_OK)) tb_error($sformatf("D1 DESC_STATUS %h", desc_status(DESC0)));
+      if (case_errors > 0) break;
+    end
+  endtask
+
+  // Chains of 1-byte descriptors in both directions, mixed, at every offset
+  task automatic case_chain_one_byte();
+    for (int i = 0; i < 32; i++) begin
+      logic [31:0] ptr, ext, sp;
+      bit dir;
+      dir = (i % 3) == 1;
+      ptr = DESC0 + 32'(32 * i);
+      ext = EXT0 + 32'(64 * i) + 32'(i % 16);
+      sp = WINDOW_BASE + 32'h1_0000 + 32'(64 * i) + 32'((5 * i) % 16);
+      fill_rows(dir, dir ? sp : ext, 1, 1, 0);
+      put_desc(ptr, dir ? sp : ext, dir ? ext : sp, 1, 1, 0, 0, dir, i == 31,
+               i == 31 ? 0 : link(ptr + 32));
+    end
+    run_chains(DESC0, NONE);
+  endtask
+
+  // Chains of maximum-length rows (65535 bytes) back to back
+  task automatic case_chain_max_length(bit dir);
+    for (int i = 0; i < 3; i++) begin
+      logic [31:0] ptr, ext, sp;
+      ptr = DESC0 + 32'(32 * i);
+      ext = EXT0 + 32'h10_0000 * i + 32'(3 * i);
+      sp = WINDOW_BASE + 32'h1_0000 * i + 32'(7 * i);
+      fill_rows(dir, dir ? sp : ext, 65535, 1, 0);
+      put_desc(ptr, dir ? sp : ext, dir ? ext : sp, 65535, 1, 0, 0, dir, 1,
+               i == 2 ? 0 : link(ptr + 32));
+    end
+    host_pct = 0;
+    run_chains(DESC0, NONE, -1, -1, 2000000);
+    tb_info($sformatf("three 65535-byte descriptors in %0d cycles", cycle - case_start));
+  endtask
+
+  // Review row 23: scratchpad reads whose responses come from all four tiles
+  // in one cycle, or with the words of each quad in reverse order
+  task automatic case_rsp_shape(bit reverse);
+    for (int i = 0; i < 3; i++) begin
+      logic [31:0] ptr, sp;
+      ptr = DESC0 + 32'(32 * i);
+      sp = WINDOW_BASE + 32'h1_0000 * i + 32'(5 * i);
+      fill_rows(1, sp, 900, 4, 1024);
+      put_desc(ptr, sp, EXT0 + 32'h1_0000 * i + 32'(i), 900, 4, 1024, 1024, 1, 1,
+               i == 2 ? 0 : link(ptr + 32));
+    end
+    accept_pct = 100;
+    host_pct = 0;
+    if (reverse) rsp_reverse = 1;
+    else rsp_batch = 8;
+    run_chains(DESC0, NONE);
+    if (!reverse && all_tile_cycles == 0) tb_error("no cycle with responses from all four tiles");
+    tb_info($sformatf("%0d cycles with read responses from all four tiles", all_tile_cycles));
+  endtask
+
+  // Review row 25: D1 copies a fresh D2 over the old one, which must not be
+  // read before D1's status write
+  task automatic case_self_writing_chain();
+    logic [31:0] d2, fresh, words[8];
+    d2 = DESC0 + 32;
+    fresh = EXT0 + 32'h5000;
+    // Old D2 points elsewhere, the fresh one at its own rows
+    fill_rows(0, EXT0 + 32'h6000, 80, 2, 128);
+    put_desc(d2, EXT0 + 32'h6000, WINDOW_BASE + 32'h2_0000, 80, 2, 128, 128, 0, 1, 0);
+    fill_rows(0, EXT0 + 32'h7000, 50, 3, 64);
+    words = '{EXT0 + 32'h7000, WINDOW_BASE + 32'h3_0001, {16'd3, 16'd50}, 64, 96, 32'h2, 0, 0};
+    for (int i = 0; i < 32; i++) mem.write_byte(fresh + 32'(i), words[i/4][8*(i%4)+:8]);
+    put_desc(DESC0, fresh, WINDOW_BASE + d2, 28, 1, 0, 0, 0, 1, link(d2));
+    run_chains(DESC0, NONE);
+  endtask
+
+  // Review row 25: a ring of two. D1 writes LINK 0 into its own NEXT, so the
+  // ring ends after D1's second pass, which must read D1 only after the
+  // status write of its first pass.
+  task automatic case_ring_of_two();
+    logic [31:0] d1, d2, zero;
+    longint status_cycle, reread_cycle;
+    d1 = DESC0;
+    d2 = DESC0 + 32;
+    zero = EXT0 + 32'h4000;
+    for (int i = 0; i < 4; i++) mem.write_byte(zero + 32'(i), 8'h00);
+    put_desc(d1, zero, WINDOW_BASE + d1 + 32'h18, 4, 1, 0, 0, 0, 1, link(d2));
+    fill_rows(0, EXT0 + 32'h8000, 300, 2, 512);
+    put_desc(d2, EXT0 + 32'h8000, WINDOW_BASE + 32'h2_0000, 300, 2, 512, 512, 0, 1, link(d1));
+    run_chains(DESC0, NONE);
+    status_cycle = write_seen.exists(spm_index(WINDOW_BASE + d1 + 32'h1C)) ?
+        write_seen[spm_index(WINDOW_BASE + d1 + 32'h1C)][0] : -1;
+    reread_cycle = (read_seen.exists(spm_index(WINDOW_BASE + d1)) &&
+                    read_seen[spm_index(WINDOW_BASE + d1)].size() > 1) ?
+        read_seen[spm_index(WINDOW_BASE + d1)][1] : -1;
+    if (status_cycle < 0 || reread_cycle < 0) tb_error("D1 was not read twice with a status between");
+    else if (reread_cycle <= status_cycle)
+      tb_error($sformatf("D1 read again in cycle %0d, its status written in cycle %0d", reread_cycle,
+                         status_cycle));
+  endtask
+
+  // REGISTER-FILE MODEL
+  // A read of an entry never written, or written in the same cycle, is X
+  logic rf_we = 1'b0;
+  logic [5:0] rf_waddr = '0;
+  logic [63:0] rf_wdata = '0;
+  logic rf_re = 1'b0;
+  logic [5:0] rf_raddr = '0;
+  logic [63:0] rf_rdata;
+
+  tri_rf_64x64 u_rf_probe (
+      .clk         (clk),
+      .write_enable(rf_we),
+      .write_addr  (rf_waddr),
+      .write_data  (rf_wdata),
+      .read_enable (rf_re),
+      .read_addr   (rf_raddr),
+      .read_data   (rf_rdata)
+  );
+
+  task automatic rf_cycle(bit we, int waddr, logic [63:0] wdata, bit re, int raddr);
+    @(negedge clk);
+    rf_we = we;
+    rf_waddr = 6'(waddr);
+    rf_wdata = wdata;
+    rf_re = re;
+    rf_raddr = 6'(raddr);
+    @(negedge clk);
+    rf_we = 0;
+    rf_re = 0;
+  endtask
+
+  task automatic case_rf_unknown_read();
+    rf_cycle(0, 0, 0, 1, 17);
+    if (!u_rf_probe.u_macro.unknown_read_reg) tb_error("read of an unwritten entry is not unknown");
+    rf_cycle(1, 17, 64'h0123_4567_89AB_CDEF, 1, 17);
+    if (!u_rf_probe.u_macro.unknown_read_reg) tb_error("read of an entry written in the same cycle is not unknown");
+    rf_cycle(0, 0, 0, 1, 17);
+    if (u_rf_probe.u_macro.unknown_read_reg || rf_rdata !== 64'h0123_4567_89AB_CDEF)
+      tb_error($sformatf("written entry reads %h", rf_rdata));
+    rf_cycle(0, 0, 0, 1, 18);
+    if (!u_rf_probe.u_macro.unknown_read_reg) tb_error("read of entry 18 is not unknown");
+  endtask
+
   task automatic case_reset();
     logic [31:0] value;
     random_chain(0, 4, 500, 6);
@@ -2102,6 +2393,20 @@ module tb_dma;
       "start_busy",
       "reset_mid_transfer",
       "abort_rounds_to_ext",
+      "prefetch_rd_error",
+      "b_error_window",
+      "abort_in_b_window",
+      "abort_prefetched",
+      "abort_status_pending_to_spm",
+      "abort_status_pending_to_ext",
+      "chain_one_byte",
+      "chain_max_to_spm",
+      "chain_max_to_ext",
+      "rsp_all_tiles",
+      "rsp_reverse_words",
+      "self_writing_chain",
+      "ring_of_two",
+      "rf_unknown_read",
       "reset_first_cycle"
   };
 
@@ -2145,6 +2450,20 @@ module tb_dma;
       "start_busy": case_start_busy();
       "reset_mid_transfer": case_reset();
       "abort_rounds_to_ext": case_abort_rounds();
+      "prefetch_rd_error": case_prefetch_read_error();
+      "b_error_window": case_b_error_window(0);
+      "abort_in_b_window": case_b_error_window(1);
+      "abort_prefetched": case_abort_prefetched();
+      "abort_status_pending_to_spm": case_abort_status_pending(0);
+      "abort_status_pending_to_ext": case_abort_status_pending(1);
+      "chain_one_byte": case_chain_one_byte();
+      "chain_max_to_spm": case_chain_max_length(0);
+      "chain_max_to_ext": case_chain_max_length(1);
+      "rsp_all_tiles": case_rsp_shape(0);
+      "rsp_reverse_words": case_rsp_shape(1);
+      "self_writing_chain": case_self_writing_chain();
+      "ring_of_two": case_ring_of_two();
+      "rf_unknown_read": case_rf_unknown_read();
       "reset_first_cycle":
       if (first_cycle_high != 0)
         tb_error($sformatf(
