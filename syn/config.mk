@@ -44,11 +44,6 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
 
-# tri_dma meets the clock with more than a nanosecond to spare, so ABC maps
-# it for area to keep it small enough to be laid out whole.
-ifeq ($(BLOCK),tri_dma)
-  export ABC_AREA = 1
-endif
 
 # The bank is two 166.6 um tall RAMs side by side, so its core is made tall.
 ifeq ($(BLOCK),tri_bank)
