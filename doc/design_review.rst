@@ -345,3 +345,56 @@ and worked through the cases again, which added rows 30 to 35.
        must end at exactly 640, the old values returned must sum as for 0 to 639, every
        interrupt is taken once, and an interrupt must have been taken on each of the eight
        AMOs)
+
+Review of the vector memory overlap and DMA changes
+---------------------------------------------------
+
+A reviewer worked cases through the overlap of vector memory instructions, the DMA staging
+macros and descriptor prefetch. The DMA rows are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - Scratchpad to external memory. Quads 0 and 2 sit in tiles 0 and 1, and their responses
+       arrive on two links in one cycle, both for the even macro. A quad's four words also
+       arrive from four banks in different cycles. Response paths cannot be stalled, so data
+       would be lost in a one-port macro.
+     - serious
+     - Responses land in a flop buffer of one word per bank with a valid bit, indexed by the
+       read tag (the bank group). A channel keeps one read per group in flight, so the buffer
+       caps its outstanding reads at eight quads. Complete quads move into the staging macros
+       in issue order, one per cycle.
+     - ``unit-dma``: rsp_all_tiles (responses released every eight cycles, 103 cycles with
+       responses from all four tiles), rsp_reverse_words (lane l delayed by 3 * (3 - l)
+       cycles), align_to_ext, lengths_to_ext
+   * - 24
+     - Chain D1, D2, D3 to external memory. D2 issues writes while D3 is read ahead, and D1's
+       last B returns SLVERR later. D2 has written memory but would get no status, and an
+       abort in that window would write one ABORTED where D1 needs OK and D2 ABORTED.
+     - serious
+     - A descriptor counts as started at its first write. An error or abort gives every
+       started descriptor its status in chain order (OK before the failing one, its code,
+       ABORTED after it), and only a descriptor read ahead with no write is left untouched.
+       ``interface.rst`` (Errors and aborts in a chain) states the rules.
+     - ``unit-dma``: b_error_window (D1 WR_SLVERR, D2 ABORTED, D3 read and untouched),
+       abort_in_b_window (D1 OK, D2 ABORTED, D3 untouched), wr_slverr, wr_decerr,
+       prefetch_rd_error, abort_prefetched, abort_status_pending_to_spm and _to_ext. The
+       top-level case is written by the verification from ``interface.rst``
+   * - 25
+     - D1 copies fresh descriptors into the scratchpad and its next pointer names one of them,
+       so a prefetch would read the old D2. In a ring of two, D1 would be read again before
+       its status is written.
+     - minor
+     - The next descriptor waits for the status write of a descriptor still under way when it
+       lies in that descriptor's DIR 0 destination span or is that descriptor. A third
+       descriptor is read only after the status of the one two places back.
+       ``interface.rst`` (DMA chains) states when each descriptor is read.
+     - ``unit-dma``: self_writing_chain (the fresh D2 moves its rows, the old one is never
+       used), ring_of_two (D1's second read follows its first status write)

@@ -22,8 +22,8 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
    * - tri_dma_stage
      - Staging buffer and realigner of one channel
    * - tri_dma_buffer
-     - Staging entries in two register-file macros per half (even and odd beats), with the
-       error kinds of the entries in flops
+     - Staging entries in two register-file macros per half (even and odd beats), and the
+       first failed entry
    * - tri_dma_rsp
      - Scratchpad read responses of one channel, collected by tag, and write acknowledges
    * - tri_dma_walk
@@ -54,7 +54,7 @@ the waits of ``interface.rst`` applies: a third slot is used only after the stat
 descriptor before the oldest one, and the read waits for a status write when the next pointer
 lies in the destination span of a DIR 0 descriptor that is still under way, or is the address
 of such a descriptor. Those are compares of the 32-byte descriptor address against two spans
-and two addresses, made once when the read is about to be issued.
+and two addresses, made in every cycle while the read waits.
 
 The walkers take the direction of their own slot, so a chain may mix both directions. When the
 source walker changes direction it waits until every source beat of the previous slot is in
@@ -74,8 +74,9 @@ Staging buffer
 
 Each channel has 128 staging entries (2 KiB) of one source beat each. Even entries sit in one
 pair of ``fakeregfile_64x64`` macros and odd entries in another pair, each pair holding the
-128 data bits of its 64 entries. The two error-kind bits of every entry are flops. Beats are
-written as they arrive, one per cycle. The realigner needs two consecutive entries, which are
+128 data bits of its 64 entries. Beats are written as they arrive, one per cycle. The
+realigner stops at the first failed beat in transfer order and never uses a beat after it, so
+the buffer keeps only the index and error kind of the first failed entry, cleared by a drain. The realigner needs two consecutive entries, which are
 always one even and one odd, so each half is read once per cycle. The read address is the next
 head of the buffer, computed in the cycle before, and the macros deliver the two entries
 registered. An entry written in one cycle can be read from the next cycle on, so the realigner
