@@ -177,6 +177,12 @@ AR to the first R beat and bursts of n beats, the read channel carries at most
 give at most 13%. Because the next descriptor is read and checked while the current one is
 moving, consecutive descriptors keep the read channel busy across descriptor boundaries.
 
+The bandwidth case of ``make unit-dma`` moves four 2D descriptors per channel, both channels
+at once, each 16 rows of 1 KiB at a 4 KiB pitch, from the 120-cycle memory model. The R
+channel carries 8192 beats in 8700 cycles from the first AR, 94.2%. Three back-to-back
+descriptors of one 65535-byte row take 15736 cycles to the scratchpad and 18310 cycles to
+external memory (chain_max_to_spm and chain_max_to_ext of the same run).
+
 Verification
 ------------
 
