@@ -183,6 +183,16 @@ channel carries 8192 beats in 8700 cycles from the first AR, 94.2%. Three back-t
 descriptors of one 65535-byte row take 15736 cycles to the scratchpad and 18310 cycles to
 external memory (chain_max_to_spm and chain_max_to_ext of the same run).
 
+Synthesis
+---------
+
+``make synth BLOCK=tri_dma`` gives 62,167 standard cells and eight ``fakeregfile_64x64``
+macros, with 1164.4 ps of setup slack at WC and 31.0 ps of hold slack. The block misses its
+target of 40,000 cells, so it cannot yet be laid out whole. Of the cells, 7,252 are flops
+(descriptor slots, walkers, the response word buffers and the quad registers) and 6,701 are
+buffers. The same run before descriptor prefetch, with the staging macros and the response
+word buffers, gave 52,383 cells and 1319.9 ps.
+
 Verification
 ------------
 
