@@ -386,8 +386,11 @@ low. An ABORT sets ABORTING, which stays set until BUSY falls.
 CUR_DESC names the current descriptor, which is the oldest descriptor of the chain whose status
 write has not been acknowledged. When a status write is acknowledged, STATUS.CODE takes the
 code written, and CUR_DESC moves to the next descriptor of the chain if that descriptor is still
-to get a status. BUSY falls in the cycle the last status write of the chain is acknowledged,
-and CODE, CUR_DESC and IRQ_STATUS take their final values in that cycle. When the chain was
+to get a status. BUSY falls in the cycle the last status write of the chain is acknowledged
+when the chain ends without a stop. When an error or an ABORT stopped it, the descriptors read
+ahead that get no status are dropped one per cycle after that acknowledge, and BUSY falls in
+the cycle after the last of them (or after the acknowledge when there is none). CODE, CUR_DESC
+and IRQ_STATUS take their final values in the cycle BUSY falls. When the chain was
 stopped by an error, the final CODE is the code of the descriptor whose error stopped it, and
 after an ABORT it is ABORTED, even when the last status written holds another code.
 
