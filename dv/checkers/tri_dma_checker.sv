@@ -291,3 +291,60 @@ bind tri_dma_chan tri_dma_chan_checker u_chan_checker (
     .in_xfer(in_xfer),
     .w_owed (w_owed_reg)
 );
+
+// Response words: a read lands only in the group it was issued to and never
+// over a word that is still waiting.
+module tri_dma_rsp_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] read_push,
+    input logic [31:0] valid,
+    input logic [ 7:0] busy
+);
+
+  logic [31:0] busy_words;
+  always_comb for (int g = 0; g < 8; g++) busy_words[g*4+:4] = {4{busy[g]}};
+
+  assert property (@(posedge clk) disable iff (!rst_n) (read_push & ~busy_words) == '0)
+  else $error("tri_dma_rsp: read response for a group with no read in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (read_push & valid) == '0)
+  else $error("tri_dma_rsp: read response over a waiting word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (valid & ~busy_words) == '0)
+  else $error("tri_dma_rsp: valid word in an idle group");
+
+endmodule
+
+bind tri_dma_rsp tri_dma_rsp_checker u_rsp_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .read_push(read_push),
+    .valid    (valid_reg),
+    .busy     (busy_reg)
+);
+
+// Descriptor slots: at most three, each read and checked in ring order.
+module tri_dma_desc_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] count,
+    input logic [1:0] head,
+    input logic [1:0] tail
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) count != 2'd3 || head == tail)
+  else $error("tri_dma_desc: three slots used with head %0d and tail %0d", head, tail);
+
+  assert property (@(posedge clk) disable iff (!rst_n) head != 2'd3 && tail != 2'd3)
+  else $error("tri_dma_desc: slot pointer out of the ring");
+
+endmodule
+
+bind tri_dma_desc tri_dma_desc_checker u_desc_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(count_reg),
+    .head (head_reg),
+    .tail (tail_reg)
+);
