@@ -200,7 +200,9 @@ The bound checkers in ``dv/checkers/tri_dma_checker.sv`` check bursts that stay 
 bytes and hold 1 to 16 beats, at most 16 read and 8 write bursts in flight, one AR and one B
 per cycle, W beats against the accepted AW lengths and WLAST, the lane and source of every
 quad word, one response per lane request, that beats only enter reserved staging entries,
-that a channel owes no W beat once it leaves a transfer, and, bound to ``tri_sysnode_host``,
+that a channel owes no W beat once it leaves a transfer, that a read response lands only in a
+group with a read in flight and never over a waiting word, that the descriptor slots stay a
+ring of three, and, bound to ``tri_sysnode_host``,
 that no bank's lane credits are overdrawn or taken by the host and the DMA in one cycle. The
 AXI handshake rules of the master port are checked by the tri_axi checker. The simulation
 models of the register-file macros in ``rtl/sim`` drive X on a read of an entry that was never
