@@ -2,6 +2,7 @@
 rtl/lib/tri_rst_sync.v
 rtl/lib/tri_sram_2048x39.v
 rtl/lib/tri_sram_256x256.v
+rtl/lib/tri_rf_64x64.v
 rtl/mem/tri_amo_alu.v
 rtl/mem/tri_bank.v
 rtl/mem/tri_bank_resv.v
@@ -74,6 +75,7 @@ rtl/sys/tri_ctrl.v
 rtl/sys/tri_dma.v
 rtl/sys/tri_dma_buffer.v
 rtl/sys/tri_dma_chan.v
+rtl/sys/tri_dma_desc.v
 rtl/sys/tri_dma_rsp.v
 rtl/sys/tri_dma_stage.v
 rtl/sys/tri_dma_walk.v

@@ -23,7 +23,7 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE =
 
 # MACROS
-RAM_MACROS = fakeram7_2048x39 fakeram7_256x256
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
@@ -43,6 +43,7 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
+
 
 # The bank is two 166.6 um tall RAMs side by side, so its core is made tall.
 ifeq ($(BLOCK),tri_bank)
