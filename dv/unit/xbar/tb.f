@@ -15,3 +15,5 @@ dv/unit/xbar/tb_bank_model.sv
 dv/unit/xbar/tb_xbar.sv
 dv/checkers/tri_tilexbar_checker.sv
 dv/checkers/tri_net_checker.sv
+dv/checkers/tri_xbar_bank_arb_checker.sv
+dv/checkers/tri_xbar_order_checker.sv

@@ -15,6 +15,8 @@ rtl/net/tri_net.v
 dv/unit/xbar/tb_xbar.sv
 dv/checkers/tri_tilexbar_checker.sv
 dv/checkers/tri_net_checker.sv
+dv/checkers/tri_xbar_bank_arb_checker.sv
+dv/checkers/tri_xbar_order_checker.sv
 rtl/lib/tri_sram_2048x39.v
 rtl/sim/fakeram7_2048x39.v
 rtl/mem/tri_secded_enc.v
@@ -24,3 +26,5 @@ rtl/mem/tri_bank_wfifo.v
 rtl/mem/tri_bank_resv.v
 rtl/mem/tri_bank.v
 dv/checkers/tri_bank_checker.sv
+dv/checkers/tri_bank_wfifo_checker.sv
+dv/checkers/tri_bank_resv_checker.sv
