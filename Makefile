@@ -93,9 +93,26 @@ test:
 	@bash dv/run_tests.sh $(CI_UNITS)
 
 # FORMAL
+# Every proof must end in PASS. A failure, an error or an undecided proof
+# (sby status other than PASS, or the time limit) fails the target.
+FORMAL_PROOFS := addr_map bank_arb bank_resv bank_wfifo path vlsu_tags dma_stage
+FORMAL_LIMIT ?= 300
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/addr_map dv/formal/addr_map/addr_map.sby
+	@mkdir -p $(BUILD)/formal; failed=0; \
+	for p in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$$p dv/formal/$$p/$$p.sby \
+	    > $(BUILD)/formal/$$p.log 2>&1; rc=$$?; \
+	  secs=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q "DONE (PASS" $(BUILD)/formal/$$p.log; then \
+	    echo "formal $$p: PASS ($$secs s)"; \
+	  else \
+	    failed=$$((failed+1)); echo "formal $$p: FAIL rc=$$rc ($$secs s)"; \
+	    tail -5 $(BUILD)/formal/$$p.log; \
+	  fi; \
+	done; \
+	echo "formal: $$failed failed of $(words $(FORMAL_PROOFS))"; [ $$failed -eq 0 ]
 
 # Bounded check and covers of the vector response unit, outside CI (about seven minutes)
 formal-vlsu-rsp:
