@@ -52,9 +52,19 @@ module bank_arb_env #(
   end
 
   // WATCHED REQUESTERS
-  (* anyconst *) logic [HartW-1:0] watched;
-  (* anyconst *) logic [HartW-1:0] other;
-  (* anyconst *) logic [BulkW-1:0] watched_bulk;
+  // Free choices, sampled in the first cycle and held
+  wire [2*HartW+BulkW-1:0] choice_in;
+  logic [2*HartW+BulkW-1:0] choice;
+
+  always_ff @(posedge clk) begin
+    if (init_reg) choice <= choice_in;
+  end
+
+  logic [HartW-1:0] watched;
+  logic [HartW-1:0] other;
+  logic [BulkW-1:0] watched_bulk;
+
+  assign {watched, other, watched_bulk} = choice;
 
   // A crossbar request stays until it is granted, and a follower is a second
   // request behind a valid first one.

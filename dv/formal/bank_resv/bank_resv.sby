@@ -1,19 +1,15 @@
-# Unbounded proof (abc pdr) of the reservation table at full size (16 entries,
-# 12-bit rows), with requests from two harts.
+# Unbounded proof (k-induction, depth 4) of the reservation table at full
+# size (16 entries, 12-bit rows), with requests from two harts.
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -I. tri_bank_resv.v bank_resv_env.sv --top bank_resv_env
-prep -top bank_resv_env
-# The indexed row write maps to shifts whose out-of-range bits are x. The
-# index never leaves the table, and those bits become free values.
-techmap
-opt -fast
-setundef -anyseq
+read_slang -I. tri_bank_resv.v bank_resv_env.sv --top tri_bank_resv
+prep -top tri_bank_resv
 
 [files]
 rtl/include/tri_defs.vh

@@ -56,7 +56,18 @@ module bank_wfifo_env (
   // Each word has at most one pending value, the newest one written or
   // corrected, until it drains or is taken. first_older tells whether the
   // first word's entry was allocated before the second's.
-  (* anyconst *) logic [RowW-1:0] word[2];
+  // Free choices, sampled in the first cycle and held
+  wire [2*RowW-1:0] choice_in;
+  logic [2*RowW-1:0] choice;
+
+  always_ff @(posedge clk) begin
+    if (init_reg) choice <= choice_in;
+  end
+
+  wire [RowW-1:0] word[2];
+
+  assign word[0] = choice[RowW-1:0];
+  assign word[1] = choice[2*RowW-1:RowW];
 
   logic [     1:0] pending_reg;
   logic [DataW-1:0] value_reg [2];
