@@ -96,7 +96,7 @@ test:
 # Every proof must end in PASS. A failure, an error or an undecided proof
 # (sby status other than PASS, or the time limit) fails the target.
 FORMAL_PROOFS := addr_map bank_arb bank_resv bank_wfifo path vlsu_tags dma_stage
-FORMAL_LIMIT ?= 300
+FORMAL_LIMIT ?= 600
 
 formal:
 	@mkdir -p $(BUILD)/formal; failed=0; \

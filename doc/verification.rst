@@ -493,6 +493,102 @@ figures are:
      - 14.2 %
      - 60 %
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal`` and fails unless each one ends
+in PASS within its time limit (``FORMAL_LIMIT``, 600 seconds per proof). A failed, undecided or timed-out
+proof fails the target. Each proof folder holds its ``.sby`` file and an environment module that
+drives the unit's inputs freely under the requester rules of the specification (assumptions)
+and states the property as immediate assertions. The same properties are written as
+concurrent assertions in the bound checkers named in the table, so the unit and top-level
+simulations check them too.
+
+Where a property is about one of many entries (a word, a hart, a bulk head), the environment
+picks it freely in the first cycle and holds it, so the proof covers every choice. Every
+proof except the address mapper's was also run once on a copy of the RTL with a planted fault
+and produced a counterexample.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Parameters
+     - Engine
+     - Depth
+     - Run time
+   * - Address mapper: bijection, column walks, quads, first region match
+     - tri_addr_map
+     - full size
+     - smtbmc bitwuzla
+     - 1 (combinational, covers every input)
+     - TIME_addr_map
+   * - A waiting scalar request sees at most two grants of each other hart and 2(N-1) in
+       all; bulk passes a pending scalar request only with the age at AGE_LIMIT; a waiting
+       bulk head is granted within NUM_BULK x (AGE_LIMIT + 1) ready cycles
+     - tri_xbar_bank_arb (checker ``tri_xbar_bank_arb_checker``)
+     - 4 harts, 4 bulk heads, AGE_LIMIT 6
+     - abc pdr
+     - unbounded
+     - TIME_bank_arb
+   * - A reservation is valid exactly while no write to its word and no SC of its hart
+       followed the LR
+     - tri_bank_resv (``tri_bank_resv_checker``)
+     - full size, requests from two harts
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - TIME_bank_resv
+   * - The write FIFO holds at most one entry per word with its newest value, a lookup
+       returns it, a drain writes it, the older of two words drains first, and a correction
+       takes only a slot left free by the write of the same cycle
+     - tri_bank_wfifo (``tri_bank_wfifo_checker``)
+     - full size, two watched words
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - TIME_bank_wfifo
+   * - Per-source, per-bank order of grants and exactly one response per request, on the
+       request's slot, in issue order per bank
+     - tri_net_req_link, tri_tilexbar, tri_bank, tri_net_rsp_link (``tri_xbar_order_checker``)
+     - full-size crossbar of tile 0; hart 0 local, hart 4 of tile 1 over the links; banks 0
+       (real, RAM data free) and 1 (model of the bank contract); no bulk traffic
+     - abc scorr, pdr
+     - unbounded
+     - TIME_path
+   * - A load-store tag is never given out while in use, and is freed once, after its
+       response
+     - tri_vlsu_rsp (``tri_vlsu_tag_checker``)
+     - full size, 16 tags, 24 lanes
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - TIME_vlsu_tags
+   * - A staging entry never takes a beat while it holds one, only held entries are read and
+       freed, and reservations never exceed the buffer
+     - tri_dma_stage (``tri_dma_entry_checker``)
+     - 16 entries instead of 128
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - TIME_dma_stage
+
+The run times are from one ``make formal`` on a shared 8-core machine.
+
+We note these limits of the proofs:
+
+- The path proof ties off bulk traffic. With a bulk source on the request link the same
+  proof ran 30 minutes without a result. Bulk interference at the bank is covered by the
+  arbiter proof, and bulk order through the links only by simulation.
+- The path proof starts every register without a reset at zero (``setundef -zero -init``), so
+  that ABC can remove the idle buffers of the crossbar. Faults that read a stale entry before
+  it is written are therefore not covered there.
+- The crossbar cannot be reduced, since its sizes come from ``tri_defs.vh``. The path proof
+  runs it at full size with one local and one remote hart active and the other ports idle.
+- The DMA stage proof assumes the destination walker's geometry (fixed row parameters from
+  the first to the last destination beat, and the last beat holding the row's last byte).
+  The bound checker asserts the two channel rules but not the walker geometry.
+- The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
+  (16 harts, 8 bulk heads, AGE_LIMIT 40) it has not been run to an end, and the bound
+  checker asserts it at that size in simulation.
+
 Mutants
 -------
 

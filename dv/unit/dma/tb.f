@@ -8,4 +8,5 @@ dv/tb/tri_axi_if.sv
 dv/tb/tri_axi_mem.sv
 rtl/sys/tri_dma.v
 dv/checkers/tri_dma_checker.sv
+dv/checkers/tri_dma_entry_checker.sv
 dv/unit/dma/tb_dma.sv

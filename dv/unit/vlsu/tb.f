@@ -8,3 +8,4 @@
 dv/unit/vlsu/tb_vlsu.sv
 dv/checkers/tri_vlsu_checker.sv
 dv/checkers/tri_vlsu_rsp_checker.sv
+dv/checkers/tri_vlsu_tag_checker.sv

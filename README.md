@@ -101,7 +101,7 @@ cases use `nproc` jobs.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with vector units, SECDED and PMP removed |
 | `make elab` | Yosys reads the whole cluster in both builds and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proof of the address mapper properties |
+| `make formal` | SymbiYosys proofs of the address mapper, the bank arbiter's wait bound and aging, reservations, the write FIFO, per-source order and one response per request through links, crossbar and bank, load-store tags and DMA staging entries (`doc/verification.rst`) |
 | `make mutants` | the mutant rows of every unit listed in `dv/mutants/ci_units.txt`, each on a copy of the tree |
 | `make test` | every testbench and suite listed in `dv/ci_units.txt`, with known failures from `dv/known_failures.txt` reported but not counted |
 | `make unit-NAME` | one unit testbench from `dv/unit/NAME` |
@@ -207,9 +207,11 @@ The synthesis figures are from the netlist before placement and are described in
   `make unit-vlsu-long`. The top-level vector memory programs are compared with Spike.
 - `make pnr` has routed only an earlier revision of tri_bank. The current bank, the tiles and the
   network have not been routed, and no synthesized netlist has been simulated.
-- Coverage collection and the formal proofs of ordering and ownership are not set up. The
-  address mapper has a proof, and the response side of tri_vlsu a bounded check of 22 cycles
-  (`make formal-vlsu-rsp`).
+- Coverage collection is not set up. The response side of tri_vlsu has a bounded check of 22
+  cycles (`make formal-vlsu-rsp`).
+- The formal proof of order and one response per request (`make formal`, path) runs without
+  bulk traffic and starts registers without reset at zero, and the arbiter proof runs at 4
+  harts, 4 bulk heads and AGE_LIMIT 6. The limits are listed in `doc/verification.rst`.
 - The AXI slave completes read bursts in one order and write bursts in one order, whatever their
   IDs, so a slow burst delays other IDs. The host stream moves one word per cycle, and the host
   keeps at most two responses pending per bank.
