@@ -497,10 +497,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys proof in ``dv/formal`` and fails unless each one ends
-in PASS within its time limit (``FORMAL_LIMIT``, 600 seconds per proof). A failed, undecided or timed-out
-proof fails the target. Each proof folder holds its ``.sby`` file and an environment module that
-drives the unit's inputs freely under the requester rules of the specification (assumptions)
-and states the property as immediate assertions. The same properties are written as
+in PASS within its time limit (``FORMAL_LIMIT``, 600 seconds per proof). A failed, undecided
+or timed-out proof fails the target. Each proof folder holds its ``.sby`` file and an
+environment module that drives the unit's inputs freely under the requester rules of the
+specification (assumptions) and states the property as immediate assertions. The same properties are written as
 concurrent assertions in the bound checkers named in the table, so the unit and top-level
 simulations check them too.
 

@@ -2,27 +2,27 @@
 `include "tri_defs.vh"
 
 module tri_bank_wfifo_checker (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [                      `TRI_ROW_W-1:0] lookup_row,
-    input logic                                        lookup_hit,
-    input logic [                     `TRI_DATA_W-1:0] lookup_data,
-    input logic                                        write_valid,
-    input logic [                     `TRI_DATA_W-1:0] write_data,
-    input logic                                        take_valid,
-    input logic [                      `TRI_ROW_W-1:0] check_row,
-    input logic                                        check_hit,
-    input logic                                        corr_valid,
-    input logic [                     `TRI_DATA_W-1:0] corr_data,
-    input logic                                        drain_enable,
-    input logic                                        drain_valid,
-    input logic [                      `TRI_ROW_W-1:0] drain_row,
-    input logic [                     `TRI_DATA_W-1:0] drain_data,
-    input logic                                        full,
-    input logic                                        write_alloc,
-    input logic                                        corr_taken,
-    input logic [                `TRI_WFIFO_DEPTH-1:0] valid_reg,
-    input logic [     `TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] row_reg
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                 `TRI_ROW_W-1:0] lookup_row,
+    input logic                                   lookup_hit,
+    input logic [                `TRI_DATA_W-1:0] lookup_data,
+    input logic                                   write_valid,
+    input logic [                `TRI_DATA_W-1:0] write_data,
+    input logic                                   take_valid,
+    input logic [                 `TRI_ROW_W-1:0] check_row,
+    input logic                                   check_hit,
+    input logic                                   corr_valid,
+    input logic [                `TRI_DATA_W-1:0] corr_data,
+    input logic                                   drain_enable,
+    input logic                                   drain_valid,
+    input logic [                 `TRI_ROW_W-1:0] drain_row,
+    input logic [                `TRI_DATA_W-1:0] drain_data,
+    input logic                                   full,
+    input logic                                   write_alloc,
+    input logic                                   corr_taken,
+    input logic [           `TRI_WFIFO_DEPTH-1:0] valid_reg,
+    input logic [`TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] row_reg
 );
 
   localparam int Depth = `TRI_WFIFO_DEPTH;

@@ -23,8 +23,8 @@ module tri_dma_entry_checker #(
   // The same properties are proved in dv/formal/dma_stage, where the two
   // channel rules below are the assumptions.
   logic [ADDR_W+4:0] on_way_reg;
-  logic [DEPTH-1:0] held_reg;
-  logic [DEPTH-1:0] popped;
+  logic [ DEPTH-1:0] held_reg;
+  logic [ DEPTH-1:0] popped;
   logic [ADDR_W-1:0] second;
 
   assign second = head_reg + 1'b1;

@@ -4,21 +4,21 @@
 module tri_xbar_order_checker #(
     parameter int TILE_ID = 0
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  3:0] s_core_req_valid,
-    input logic [  3:0] s_core_req_ready,
-    input logic [  7:0] s_core_req_dest,
-    input logic [ 67:0] s_core_req_index,
-    input logic [  3:0] s_core_req_tag,
-    input logic [  7:0] s_core_rsp_valid,
-    input logic [ 15:0] src_in_valid,
-    input logic [127:0] src_in_sel,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [             3:0] s_core_req_valid,
+    input logic [             3:0] s_core_req_ready,
+    input logic [             7:0] s_core_req_dest,
+    input logic [            67:0] s_core_req_index,
+    input logic [             3:0] s_core_req_tag,
+    input logic [             7:0] s_core_rsp_valid,
+    input logic [            15:0] src_in_valid,
+    input logic [           127:0] src_in_sel,
     /* verilator lint_off UNUSEDSIGNAL */  // only the slot tag of each payload
-    input logic [16*58-1:0] src_in_pay,
+    input logic [       16*58-1:0] src_in_pay,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [  7:0] m_bank_req_valid,
-    input logic [  7:0] m_bank_req_ready,
+    input logic [             7:0] m_bank_req_valid,
+    input logic [             7:0] m_bank_req_ready,
     input logic [8*`TRI_REQ_W-1:0] m_bank_req
 );
 
@@ -62,7 +62,7 @@ module tri_xbar_order_checker #(
       for (int b = 0; b < Banks; b++) begin
         logic [1:0] count;
         logic tags[3];
-        count = queue_count_reg[h][b];
+        count   = queue_count_reg[h][b];
         tags[0] = queue_tag_reg[h][b][0];
         tags[1] = queue_tag_reg[h][b][1];
         tags[2] = 1'b0;
@@ -73,9 +73,9 @@ module tri_xbar_order_checker #(
         if (granted[b][h] && count != 2'd0) begin
           tags[0] = tags[1];
           tags[1] = tags[2];
-          count = count - 2'd1;
+          count   = count - 2'd1;
         end
-        queue_count_reg[h][b] <= rst_n ? count : 2'd0;
+        queue_count_reg[h][b]  <= rst_n ? count : 2'd0;
         queue_tag_reg[h][b][0] <= tags[0];
         queue_tag_reg[h][b][1] <= tags[1];
       end
@@ -98,8 +98,8 @@ module tri_xbar_order_checker #(
   // RESPONSES OF THE LOCAL HARTS
   // Each slot holds one request until its response; two requests of a hart
   // to one bank, local or remote, are answered in issue order.
-  logic [1:0] busy_reg[4];
-  logic [4:0] bank_reg[4][2];
+  logic [1:0] busy_reg [4];
+  logic [4:0] bank_reg [4] [2];
   logic [1:0] first_reg[4];
 
   always_ff @(posedge clk) begin
@@ -115,7 +115,7 @@ module tri_xbar_order_checker #(
           // a register or faulting access never shares a bank key
           bank_reg[c][t] <= (s_core_req_dest[c*2+:2] inside {`TRI_DEST_BANK, `TRI_DEST_REMOTE}) ?
               s_core_req_index[c*17+:5] : 5'h1f;
-          first_reg[c][t] <= !busy_reg[c][!t] || s_core_rsp_valid[c*2+(t ? 0 : 1)];
+          first_reg[c][t] <= !busy_reg[c][!t] || s_core_rsp_valid[c*2+(t?0 : 1)];
           first_reg[c][!t] <= 1'b1;
         end
       end

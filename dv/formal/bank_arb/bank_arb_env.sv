@@ -53,7 +53,7 @@ module bank_arb_env #(
 
   // WATCHED REQUESTERS
   // Free choices, sampled in the first cycle and held
-  wire [2*HartW+BulkW-1:0] choice_in;
+  wire  [2*HartW+BulkW-1:0] choice_in;
   logic [2*HartW+BulkW-1:0] choice;
 
   always_ff @(posedge clk) begin
@@ -91,8 +91,8 @@ module bank_arb_env #(
   // SCALAR WAIT
   // Grants to other harts and bulk grants in the cycles before the watched
   // hart's request is granted.
-  logic       waiting;
-  logic [2:0] other_grants_reg;
+  logic              waiting;
+  logic [       2:0] other_grants_reg;
   logic [CountW-1:0] scalar_grants_reg;
   logic [CountW-1:0] since_bulk_reg;
 
@@ -103,7 +103,8 @@ module bank_arb_env #(
       other_grants_reg  <= '0;
       scalar_grants_reg <= '0;
     end else begin
-      if (scalar_grant[other] && other_grants_reg != '1) other_grants_reg <= other_grants_reg + 1'b1;
+      if (scalar_grant[other] && other_grants_reg != '1)
+        other_grants_reg <= other_grants_reg + 1'b1;
       if (scalar_grant != '0 && scalar_grants_reg != '1)
         scalar_grants_reg <= scalar_grants_reg + 1'b1;
     end
@@ -115,7 +116,7 @@ module bank_arb_env #(
   end
 
   // BULK WAIT
-  logic        bulk_waiting;
+  logic              bulk_waiting;
   logic [CountW-1:0] bulk_wait_reg;
 
   assign bulk_waiting = rst_n && bulk_valid[watched_bulk] && !bulk_grant[watched_bulk];

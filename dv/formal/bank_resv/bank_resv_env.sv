@@ -4,13 +4,13 @@
 module bank_resv_env (
     input logic                                 clk,
     input logic                                 rst_n,
-    input logic [            `TRI_HART_W-1:0]   req_hart,
-    input logic [             `TRI_ROW_W-1:0]   req_row,
+    input logic [              `TRI_HART_W-1:0] req_hart,
+    input logic [               `TRI_ROW_W-1:0] req_row,
     input logic                                 set_valid,
     input logic                                 own_clear_valid,
     input logic                                 row_clear_valid,
     input logic                                 hart_hit,
-    input logic [         `TRI_NUM_HARTS-1:0]   entry_valid,
+    input logic [           `TRI_NUM_HARTS-1:0] entry_valid,
     input logic [`TRI_NUM_HARTS*`TRI_ROW_W-1:0] entry_row
 );
 

@@ -2,28 +2,28 @@
 `include "tri_defs.vh"
 
 module bank_wfifo_env (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic [                  `TRI_ROW_W-1:0] lookup_row,
-    input logic                                    lookup_hit,
-    input logic [                 `TRI_DATA_W-1:0] lookup_data,
-    input logic                                    write_valid,
-    input logic [                 `TRI_DATA_W-1:0] write_data,
-    input logic                                    take_valid,
-    input logic [                  `TRI_ROW_W-1:0] check_row,
-    input logic                                    check_hit,
-    input logic                                    corr_valid,
-    input logic [                 `TRI_DATA_W-1:0] corr_data,
-    input logic                                    drain_enable,
-    input logic                                    drain_valid,
-    input logic [                  `TRI_ROW_W-1:0] drain_row,
-    input logic [                 `TRI_DATA_W-1:0] drain_data,
-    input logic                                    full,
-    input logic                                    write_alloc,
-    input logic                                    corr_taken,
-    input logic [            `TRI_WFIFO_DEPTH-1:0] valid_reg,
-    input logic [ `TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] row_reg,
-    input logic [`TRI_WFIFO_DEPTH*`TRI_DATA_W-1:0] data_reg,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic [                       `TRI_ROW_W-1:0] lookup_row,
+    input logic                                         lookup_hit,
+    input logic [                      `TRI_DATA_W-1:0] lookup_data,
+    input logic                                         write_valid,
+    input logic [                      `TRI_DATA_W-1:0] write_data,
+    input logic                                         take_valid,
+    input logic [                       `TRI_ROW_W-1:0] check_row,
+    input logic                                         check_hit,
+    input logic                                         corr_valid,
+    input logic [                      `TRI_DATA_W-1:0] corr_data,
+    input logic                                         drain_enable,
+    input logic                                         drain_valid,
+    input logic [                       `TRI_ROW_W-1:0] drain_row,
+    input logic [                      `TRI_DATA_W-1:0] drain_data,
+    input logic                                         full,
+    input logic                                         write_alloc,
+    input logic                                         corr_taken,
+    input logic [                 `TRI_WFIFO_DEPTH-1:0] valid_reg,
+    input logic [      `TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] row_reg,
+    input logic [     `TRI_WFIFO_DEPTH*`TRI_DATA_W-1:0] data_reg,
     input logic [`TRI_WFIFO_DEPTH*`TRI_WFIFO_DEPTH-1:0] older_reg
 );
 
@@ -57,7 +57,7 @@ module bank_wfifo_env (
   // corrected, until it drains or is taken. first_older tells whether the
   // first word's entry was allocated before the second's.
   // Free choices, sampled in the first cycle and held
-  wire [2*RowW-1:0] choice_in;
+  wire  [2*RowW-1:0] choice_in;
   logic [2*RowW-1:0] choice;
 
   always_ff @(posedge clk) begin
@@ -69,8 +69,8 @@ module bank_wfifo_env (
   assign word[0] = choice[RowW-1:0];
   assign word[1] = choice[2*RowW-1:RowW];
 
-  logic [     1:0] pending_reg;
-  logic [DataW-1:0] value_reg [2];
+  logic [      1:0] pending_reg;
+  logic [DataW-1:0] value_reg       [2];
   logic             first_older_reg;
 
   logic [1:0] written, corrected, drained, taken, alloc;
@@ -129,7 +129,7 @@ module bank_wfifo_env (
         assert ((on_word[w] & (on_word[w] - 1'b1)) == '0);
         assert ((on_word[w] != '0) == pending_reg[w]);
         for (int k = 0; k < Depth; k++)
-          if (on_word[w][k]) assert (data_reg[k*DataW+:DataW] == value_reg[w]);
+        if (on_word[w][k]) assert (data_reg[k*DataW+:DataW] == value_reg[w]);
       end
       // the older of two pending words drains first
       if (word[0] != word[1] && pending_reg[0] && pending_reg[1]) begin
@@ -137,23 +137,23 @@ module bank_wfifo_env (
         if (drained[1]) assert (!first_older_reg);
       end
       for (int i = 0; i < Depth; i++)
-        for (int j = 0; j < Depth; j++)
-          if (word[0] != word[1] && on_word[0][i] && on_word[1][j])
-            assert (older_reg[i*Depth+j] == first_older_reg);
+      for (int j = 0; j < Depth; j++)
+      if (word[0] != word[1] && on_word[0][i] && on_word[1][j])
+        assert (older_reg[i*Depth+j] == first_older_reg);
       // a correction is kept only in a slot still free after this cycle's write
       assert (corr_taken == (corr_valid && 3'(Depth) - used > 3'(write_alloc)));
       assert (full == (used == 3'(Depth)));
       // entry age is a strict order on the valid entries
       for (int i = 0; i < Depth; i++)
-        for (int j = 0; j < Depth; j++)
-          if (i != j && valid_reg[i] && valid_reg[j])
-            assert (older_reg[i*Depth+j] != older_reg[j*Depth+i]);
+      for (int j = 0; j < Depth; j++)
+      if (i != j && valid_reg[i] && valid_reg[j])
+        assert (older_reg[i*Depth+j] != older_reg[j*Depth+i]);
       for (int i = 0; i < Depth; i++)
-        for (int j = 0; j < Depth; j++)
-          for (int k = 0; k < Depth; k++)
-            if (valid_reg[i] && valid_reg[j] && valid_reg[k] && older_reg[i*Depth+j] &&
+      for (int j = 0; j < Depth; j++)
+      for (int k = 0; k < Depth; k++)
+      if (valid_reg[i] && valid_reg[j] && valid_reg[k] && older_reg[i*Depth+j] &&
                 older_reg[j*Depth+k])
-              assert (older_reg[i*Depth+k]);
+        assert (older_reg[i*Depth+k]);
     end
   end
 

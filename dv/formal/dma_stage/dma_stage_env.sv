@@ -45,7 +45,8 @@ module dma_stage_env #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) on_way_reg <= '0;
-    else on_way_reg <= on_way_reg + (reserve ? (ADDR_W + 5)'(reserve_beats) : '0) - (ADDR_W + 5)'(push);
+    else
+      on_way_reg <= on_way_reg + (reserve ? (ADDR_W + 5)'(reserve_beats) : '0) - (ADDR_W + 5)'(push);
   end
 
   always_comb begin
@@ -90,8 +91,8 @@ module dma_stage_env #(
 
   // REFERENCE
   // Entries holding a beat that has not been read out.
-  logic [DEPTH-1:0] held_reg;
-  logic [DEPTH-1:0] popped;
+  logic [ DEPTH-1:0] held_reg;
+  logic [ DEPTH-1:0] popped;
   logic [ADDR_W-1:0] second;
 
   assign second = head_reg + 1'b1;
@@ -151,20 +152,20 @@ bind tri_dma_stage dma_stage_env #(
     .DEPTH (DEPTH),
     .ADDR_W(ADDR_W)
 ) u_dma_stage_env (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .reserve      (reserve),
-    .reserve_beats(reserve_beats),
-    .space        (space),
-    .push         (push),
-    .head_reg     (head_reg),
-    .tail_reg     (tail_reg),
-    .count_reg    (count_reg),
-    .reserved_reg (reserved_reg),
-    .pop          (pop),
-    .fire_good    (fire_good),
-    .need_two     (need_two),
-    .lead         (lead),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reserve          (reserve),
+    .reserve_beats    (reserve_beats),
+    .space            (space),
+    .push             (push),
+    .head_reg         (head_reg),
+    .tail_reg         (tail_reg),
+    .count_reg        (count_reg),
+    .reserved_reg     (reserved_reg),
+    .pop              (pop),
+    .fire_good        (fire_good),
+    .need_two         (need_two),
+    .lead             (lead),
     .drain            (drain),
     .dest_valid       (dest_valid),
     .dest_first       (dest_first),

@@ -4,29 +4,29 @@
 module path_env #(
     parameter bit BULK = 1'b1
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
     // local hart 0 (core 0 of tile 0)
-    input logic                      core_valid,
-    input logic [    `TRI_OP_W-1:0]  core_op,
-    input logic [              3:0]  core_be,
-    input logic                      core_tag,
-    input logic                      core_bank,
-    input logic [   `TRI_ROW_W-1:0]  core_row,
+    input logic                  core_valid,
+    input logic [ `TRI_OP_W-1:0] core_op,
+    input logic [           3:0] core_be,
+    input logic                  core_tag,
+    input logic                  core_bank,
+    input logic [`TRI_ROW_W-1:0] core_row,
     // remote hart 4 (core 0 of tile 1) and vector unit 20 on the request link
-    input logic                      remote_valid,
-    input logic [    `TRI_OP_W-1:0]  remote_op,
-    input logic [              3:0]  remote_be,
-    input logic                      remote_tag,
-    input logic                      remote_bank,
-    input logic [   `TRI_ROW_W-1:0]  remote_row,
-    input logic                      bulk_valid,
-    input logic [    `TRI_OP_W-1:0]  bulk_op,
-    input logic [   `TRI_TAG_W-1:0]  bulk_tag,
-    input logic                      bulk_bank,
-    input logic [   `TRI_ROW_W-1:0]  bulk_row,
+    input logic                  remote_valid,
+    input logic [ `TRI_OP_W-1:0] remote_op,
+    input logic [           3:0] remote_be,
+    input logic                  remote_tag,
+    input logic                  remote_bank,
+    input logic [`TRI_ROW_W-1:0] remote_row,
+    input logic                  bulk_valid,
+    input logic [ `TRI_OP_W-1:0] bulk_op,
+    input logic [`TRI_TAG_W-1:0] bulk_tag,
+    input logic                  bulk_bank,
+    input logic [`TRI_ROW_W-1:0] bulk_row,
     // bank 1 model
-    input logic                      bank1_ready
+    input logic                  bank1_ready
 );
 
   localparam int Cores = `TRI_CORES_PER_TILE;
@@ -64,8 +64,8 @@ module path_env #(
   logic [1:0] slot_first_reg[2];  // the slot's request is older than the other slot's
 
   logic core_ready;
-  wire  core_issue = rst_n && core_valid && core_ready;
-  wire  remote_issue = rst_n && remote_valid;
+  wire core_issue = rst_n && core_valid && core_ready;
+  wire remote_issue = rst_n && remote_valid;
 
   always_comb begin
     if (core_valid) assume (!busy_reg[0][core_tag]);
@@ -114,11 +114,10 @@ module path_env #(
   logic [Lanes*ReqW-1:0] link_lane_req;
   logic [2:0] rsp_release;
 
-  function automatic logic [ReqW-1:0] request(input logic [`TRI_OP_W-1:0] op,
-                                              input logic [`TRI_ROW_W-1:0] row, input logic bank,
-                                              input logic [3:0] be, input logic [31:0] data,
-                                              input logic cls, input logic [`TRI_SRC_W-1:0] src,
-                                              input logic [`TRI_TAG_W-1:0] tag);
+  function automatic logic [ReqW-1:0] request(
+      input logic [`TRI_OP_W-1:0] op, input logic [`TRI_ROW_W-1:0] row, input logic bank,
+      input logic [3:0] be, input logic [31:0] data, input logic cls,
+      input logic [`TRI_SRC_W-1:0] src, input logic [`TRI_TAG_W-1:0] tag);
     return {op, row, 2'd0, 2'd0, bank, be, data, cls, src, tag};
   endfunction
 
@@ -127,12 +126,23 @@ module path_env #(
     link_dst = '0;
     link_req = '0;
     link_valid[0] = remote_issue;
-    link_req[0+:ReqW] = request(remote_op, remote_row, remote_bank, remote_be,
-                                {30'd0, issue_seq_reg[1][remote_bank]}, `TRI_CLS_SCALAR,
-                                RemoteHart, {4'd0, remote_tag});
+    link_req[0+:ReqW] = request(
+      remote_op,
+      remote_row,
+      remote_bank,
+      remote_be,
+      {
+        30'd0, issue_seq_reg[1][remote_bank]
+      },
+      `TRI_CLS_SCALAR,
+      RemoteHart,
+      {
+        4'd0, remote_tag
+      }
+    );
     link_valid[Cores] = rst_n && bulk_valid && BULK;
-    link_req[Cores*ReqW+:ReqW] = request(bulk_op, bulk_row, bulk_bank, 4'hf, 32'd0,
-                                         `TRI_CLS_BULK, BulkSrc, bulk_tag);
+    link_req[Cores*ReqW+:ReqW] =
+        request(bulk_op, bulk_row, bulk_bank, 4'hf, 32'd0, `TRI_CLS_BULK, BulkSrc, bulk_tag);
   end
 
   tri_net_req_link #(
@@ -214,9 +224,9 @@ module path_env #(
   );
 
   // BANK 0 (RAM read data free)
-  logic       bank0_inject_done;
-  logic       bank0_corrected;
-  logic       bank0_uncorrectable;
+  logic        bank0_inject_done;
+  logic        bank0_corrected;
+  logic        bank0_uncorrectable;
   logic [11:0] bank0_ecc_row;
 
   tri_bank #(
@@ -283,8 +293,8 @@ module path_env #(
 
   // OBSERVED RESPONSES
   // Hart 0 on its two slot lanes, hart 4 on the response link lanes.
-  logic [1:0] rsp_seen[2];
-  logic [2:0] rsp_count[2][2];
+  logic [1:0] rsp_seen [2];
+  logic [2:0] rsp_count[2] [2];
 
   always_comb begin
     rsp_seen[0] = core_rsp_valid[1:0];

@@ -2,21 +2,21 @@
 `include "tri_defs.vh"
 
 module vlsu_tags_env (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        alloc_valid,
-    input logic                                        alloc_ready,
-    input logic [                 `TRI_VLSU_TAG_W-1:0] alloc_tag,
-    input logic [             `TRI_VLSU_RSP_LANES-1:0] s_mem_rsp_valid,
-    input logic [`TRI_VLSU_RSP_LANES*`TRI_RSP_W-1:0] s_mem_rsp,
-    input logic                                        free_valid,
-    input logic [                 `TRI_VLSU_TAG_W-1:0] free_tag,
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           alloc_valid,
+    input logic                                                           alloc_ready,
+    input logic [                                    `TRI_VLSU_TAG_W-1:0] alloc_tag,
+    input logic [                                `TRI_VLSU_RSP_LANES-1:0] s_mem_rsp_valid,
+    input logic [                     `TRI_VLSU_RSP_LANES*`TRI_RSP_W-1:0] s_mem_rsp,
+    input logic                                                           free_valid,
+    input logic [                                    `TRI_VLSU_TAG_W-1:0] free_tag,
     // bookkeeping used by the induction invariants
-    input logic [                   `TRI_VLSU_TAG_W:0] count_reg,
-    input logic [                 `TRI_VLSU_TAG_W-1:0] head_ptr_reg,
-    input logic [                 `TRI_VLSU_TAG_W-1:0] alloc_ptr_reg,
-    input logic [        (1<<`TRI_VLSU_TAG_W)-1:0] done,
-    input logic [             `TRI_VLSU_RSP_LANES-1:0] lane_valid_reg,
+    input logic [                                      `TRI_VLSU_TAG_W:0] count_reg,
+    input logic [                                    `TRI_VLSU_TAG_W-1:0] head_ptr_reg,
+    input logic [                                    `TRI_VLSU_TAG_W-1:0] alloc_ptr_reg,
+    input logic [                               (1<<`TRI_VLSU_TAG_W)-1:0] done,
+    input logic [                                `TRI_VLSU_RSP_LANES-1:0] lane_valid_reg,
     input logic [`TRI_VLSU_RSP_LANES*(1+`TRI_DATA_W+`TRI_VLSU_TAG_W)-1:0] lane_payload_reg
 );
 
@@ -124,19 +124,19 @@ module vlsu_tags_env (
 endmodule
 
 bind tri_vlsu_rsp vlsu_tags_env u_vlsu_tags_env (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .alloc_valid    (alloc_valid),
-    .alloc_ready    (alloc_ready),
-    .alloc_tag      (alloc_tag),
-    .s_mem_rsp_valid(s_mem_rsp_valid),
-    .s_mem_rsp      (s_mem_rsp),
-    .free_valid     (retire),
-    .free_tag       (head_ptr_reg),
-    .count_reg      (count_reg),
-    .head_ptr_reg   (head_ptr_reg),
-    .alloc_ptr_reg  (alloc_ptr_reg),
-    .done           (done),
-    .lane_valid_reg (lane_valid_reg),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .alloc_valid     (alloc_valid),
+    .alloc_ready     (alloc_ready),
+    .alloc_tag       (alloc_tag),
+    .s_mem_rsp_valid (s_mem_rsp_valid),
+    .s_mem_rsp       (s_mem_rsp),
+    .free_valid      (retire),
+    .free_tag        (head_ptr_reg),
+    .count_reg       (count_reg),
+    .head_ptr_reg    (head_ptr_reg),
+    .alloc_ptr_reg   (alloc_ptr_reg),
+    .done            (done),
+    .lane_valid_reg  (lane_valid_reg),
     .lane_payload_reg(lane_payload_reg)
 );
