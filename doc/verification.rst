@@ -523,7 +523,7 @@ and produced a counterexample.
      - full size
      - smtbmc bitwuzla
      - 1 (combinational, covers every input)
-     - TIME_addr_map
+     - 8 s
    * - A waiting scalar request sees at most two grants of each other hart and 2(N-1) in
        all; bulk passes a pending scalar request only with the age at AGE_LIMIT; a waiting
        bulk head is granted within NUM_BULK x (AGE_LIMIT + 1) ready cycles
@@ -531,14 +531,14 @@ and produced a counterexample.
      - 4 harts, 4 bulk heads, AGE_LIMIT 6
      - abc pdr
      - unbounded
-     - TIME_bank_arb
+     - 13 s
    * - A reservation is valid exactly while no write to its word and no SC of its hart
        followed the LR
      - tri_bank_resv (``tri_bank_resv_checker``)
      - full size, requests from two harts
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - TIME_bank_resv
+     - 15 s
    * - The write FIFO holds at most one entry per word with its newest value, a lookup
        returns it, a drain writes it, the older of two words drains first, and a correction
        takes only a slot left free by the write of the same cycle
@@ -546,7 +546,7 @@ and produced a counterexample.
      - full size, two watched words
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - TIME_bank_wfifo
+     - 42 s
    * - Per-source, per-bank order of grants and exactly one response per request, on the
        request's slot, in issue order per bank
      - tri_net_req_link, tri_tilexbar, tri_bank, tri_net_rsp_link (``tri_xbar_order_checker``)
@@ -554,23 +554,25 @@ and produced a counterexample.
        (real, RAM data free) and 1 (model of the bank contract); no bulk traffic
      - abc scorr, pdr
      - unbounded
-     - TIME_path
+     - 286 s
    * - A load-store tag is never given out while in use, and is freed once, after its
        response
      - tri_vlsu_rsp (``tri_vlsu_tag_checker``)
      - full size, 16 tags, 24 lanes
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - TIME_vlsu_tags
+     - 117 s
    * - A staging entry never takes a beat while it holds one, only held entries are read and
        freed, and reservations never exceed the buffer
      - tri_dma_stage (``tri_dma_entry_checker``)
      - 16 entries instead of 128
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - TIME_dma_stage
+     - 29 s
 
-The run times are from one ``make formal`` on a shared 8-core machine.
+The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
+load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and
+3 minutes 43 seconds of CPU time, on one CPU, since the proofs run one after another.
 
 We note these limits of the proofs:
 

@@ -101,7 +101,7 @@ cases use `nproc` jobs.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with vector units, SECDED and PMP removed |
 | `make elab` | Yosys reads the whole cluster in both builds and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the address mapper, the bank arbiter's wait bound and aging, reservations, the write FIFO, per-source order and one response per request through links, crossbar and bank, load-store tags and DMA staging entries (`doc/verification.rst`) |
+| `make formal` | SymbiYosys proofs of the address mapper, the bank arbiter's wait bound and aging, reservations, the write FIFO, per-source order and one response per request through links, crossbar and bank, load-store tags and DMA staging entries (`doc/verification.rst`); 7 proofs, 8.5 minutes wall-clock and 3.7 CPU-minutes on a shared machine |
 | `make mutants` | the mutant rows of every unit listed in `dv/mutants/ci_units.txt`, each on a copy of the tree |
 | `make test` | every testbench and suite listed in `dv/ci_units.txt`, with known failures from `dv/known_failures.txt` reported but not counted |
 | `make unit-NAME` | one unit testbench from `dv/unit/NAME` |
