@@ -52,7 +52,7 @@ module bank_arb_env #(
   end
 
   // WATCHED REQUESTERS
-  // Free choices, sampled in the first cycle and held
+  // Free choices (choice_in is undriven, so free), sampled in the first cycle and held
   wire  [2*HartW+BulkW-1:0] choice_in;
   logic [2*HartW+BulkW-1:0] choice;
 

@@ -56,7 +56,7 @@ module bank_wfifo_env (
   // Each word has at most one pending value, the newest one written or
   // corrected, until it drains or is taken. first_older tells whether the
   // first word's entry was allocated before the second's.
-  // Free choices, sampled in the first cycle and held
+  // Free choices (choice_in is undriven, so free), sampled in the first cycle and held
   wire  [2*RowW-1:0] choice_in;
   logic [2*RowW-1:0] choice;
 
