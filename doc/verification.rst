@@ -588,8 +588,8 @@ We note these limits of the proofs:
   the first to the last destination beat, and the last beat holding the row's last byte).
   The bound checker asserts the two channel rules but not the walker geometry.
 - The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
-  (16 harts, 8 bulk heads, AGE_LIMIT 40) it has not been run to an end, and the bound
-  checker asserts it at that size in simulation.
+  (16 harts, 8 bulk heads, AGE_LIMIT 40) abc pdr ran 18 minutes without a result. The bound
+  checker asserts the same properties at that size in simulation.
 
 Mutants
 -------
