@@ -6,8 +6,9 @@ BUILD      ?= $(ROOT)/build
 BLOCK_F    ?= rtl/tri_cluster.f
 FLOW_CORES ?= 2
 TIMING_FROM ?=
+BLOCK_PARAMS ?=
 
-ifneq ($(filter synth pnr paths,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr pnr-check paths xstart,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
     $(error name the top module, for example make synth BLOCK=tri_bank)
   endif
@@ -28,13 +29,15 @@ define take_snapshot
 	date -u > $(1)/src/revision.txt
 	git -C $(ROOT) rev-parse HEAD >> $(1)/src/revision.txt || true
 	git -C $(ROOT) status --short -- rtl syn >> $(1)/src/revision.txt || true
+	echo "parameters $(strip $(BLOCK_PARAMS))" >> $(1)/src/revision.txt
 endef
 
-flow_make = TMPDIR=/tmp TIMING_FROM="$(TIMING_FROM)" $(MAKE) --no-print-directory \
+flow_make = TMPDIR=/tmp TIMING_FROM="$(TIMING_FROM)" VERILOG_TOP_PARAMS="$(BLOCK_PARAMS)" \
+  $(MAKE) --no-print-directory \
   -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/src/syn/config.mk FLOW_SRC=$(1)/src \
   WORK_HOME=$(1) BLOCK=$(BLOCK) BLOCK_F=$(BLOCK_F) NUM_CORES=$(FLOW_CORES)
 
-flow_timing = TIMING_STAGE=$(2) $(call flow_make,$(1)) run RUN_SCRIPT=$(1)/src/syn/timing.tcl \
+flow_timing = TIMING_STAGE=$(2) $(call flow_make,$(1)) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl \
   RUN_LOG_NAME_STEM=timing_$(2)
 
 # A negative slack in the summary fails the target. $(1) is the summary
@@ -46,7 +49,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr paths flow-check
+.PHONY: synth pnr pnr-check pnr-results paths xstart flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -74,12 +77,33 @@ paths: flow-check
 	$(call flow_make,$(SYN_DIR)) run RUN_SCRIPT=$(ROOT)/syn/paths.tcl RUN_LOG_NAME_STEM=paths
 
 # PLACE AND ROUTE
+# pnr-check times the routed design of the last make pnr of the block again
+# and checks it, and pnr-results prints the figures of every routed block.
 pnr: flow-check
 	$(call take_snapshot,$(PNR_DIR))
 	$(call flow_make,$(PNR_DIR)) finish
+	$(MAKE) --no-print-directory -f $(ROOT)/syn/flow.mk ROOT=$(ROOT) BUILD=$(BUILD) \
+	  BLOCK=$(BLOCK) pnr-check
+
+pnr-check: flow-check
+	@test -f $(PNR_DIR)/results/$(FLOW_RESULT_PATH)/6_final.odb || \
+	  { echo "no routed design of $(BLOCK), run make pnr BLOCK=$(BLOCK)"; exit 1; }
 	$(call flow_timing,$(PNR_DIR),final)
 	@cat $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
-	@drc=$$(grep -c "violation type" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/5_route_drc.rpt); \
-	  echo "router DRC violations $$drc"; test "$$drc" -eq 0
-	@grep -qx "unrouted_nets 0" $(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt
-	$(call check_slack,$(PNR_DIR)/reports/$(FLOW_RESULT_PATH)/timing_final.txt,setup_ws hold_ws)
+	$(ROOT)/syn/results.sh $(PNR_DIR)
+
+pnr-results:
+	$(ROOT)/syn/results.sh $(wildcard $(BUILD)/pnr/*)
+
+# X START
+# The routed netlist of the block starts from X in Icarus with the
+# platform's cell models and our RAM models, and its control outputs must be
+# known once reset ends (dv/gate/xstart.py).
+XSTART_NETLIST ?= $(PNR_DIR)/results/$(FLOW_RESULT_PATH)/6_final.v
+
+xstart: flow-check
+	@test -f $(XSTART_NETLIST) || { echo "no netlist $(XSTART_NETLIST)"; exit 1; }
+	python3 $(ROOT)/dv/gate/xstart.py --top $(BLOCK) --netlist $(XSTART_NETLIST) \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
+	  $(foreach model,$(wildcard $(ROOT)/rtl/sim/fakeram*.v),--model $(model)) \
+	  --work $(BUILD)/gate/$(BLOCK)

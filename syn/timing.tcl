@@ -38,20 +38,33 @@ foreach corner $::env(CORNERS) {
 }
 
 # CELLS AND AREA
+# Fill, decap and tap cells carry no logic and are left out of both figures.
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set std_cells 0
 set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
-  if { [[$inst getMaster] getType] == "BLOCK" } {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if { $type == "CORE_SPACER" || $type == "CORE_WELLTAP" } {
+    continue
+  }
+  if { $type == "BLOCK" } {
     incr macros
   } else {
     incr std_cells
   }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
 puts $summary "instances std_cells $std_cells macros $macros"
+puts $summary [format "area_um2 %.1f" $area]
 
 # ROUTING
 if { $stage == "final" } {
+  set die [$block getDieArea]
+  puts $summary [format "die_um %.1f %.1f" [expr {double([$die dx]) / $dbu}] \
+    [expr {double([$die dy]) / $dbu}]]
   set unrouted 0
   foreach net [$block getNets] {
     if { [$net getSigType] != "SIGNAL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
