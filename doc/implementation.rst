@@ -31,9 +31,21 @@ holding its ``Makefile``).
      - no synthesized netlist, a group that matches no object or has no path
    * - ``make pnr BLOCK=<top>``
      - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
-       ``syn/timing.tcl`` on the routed design with extracted parasitics and propagated clocks
-     - a flow step fails, the router leaves a DRC violation or an unrouted net, or the worst
-       setup or hold slack is negative at either corner
+       ``make pnr-check``
+     - a flow step fails, or ``make pnr-check`` fails
+   * - ``make pnr-check BLOCK=<top>``
+     - ``syn/timing.tcl`` on the routed design of the last ``make pnr`` of the block, with
+       extracted parasitics and propagated clocks, then ``syn/results.sh`` on its work folder
+     - no routed design, a missing or unparsed report, a router DRC violation, an unrouted
+       net, or a negative setup or hold slack at either corner
+   * - ``make pnr-results``
+     - ``syn/results.sh`` on every work folder under ``build/pnr``, which prints one line per
+       block (cells, area, slack at both corners, unrouted nets, router violations)
+     - the same as ``make pnr-check``, for any of the blocks
+   * - ``make xstart BLOCK=<top>``
+     - the routed netlist (``6_final.v``) started from X in Icarus with the platform's cell
+       models and the RAM models of ``rtl/sim``, by ``dv/gate/xstart.py``
+     - a control output is X or Z in one of the 32 cycles after reset, or the netlist is missing
 
 .. list-table::
    :header-rows: 1
@@ -54,6 +66,10 @@ holding its ``Makefile``).
      - empty
      - register name patterns whose worst path is reported as well (for example
        ``"p2_old_reg* p2_operand_reg*"`` for the AMO operands of the bank)
+   * - ``BLOCK_PARAMS``
+     - empty
+     - parameters of the top module, as name and value pairs (for example
+       ``"ENABLE_VECTOR 0"``), recorded in ``src/revision.txt`` and printed by ``syn/results.sh``
 
 Every run starts by copying ``rtl/`` and ``syn/`` into ``src/`` of its work folder
 (``build/syn/<top>/`` or ``build/pnr/<top>/``), with the time and the git revision in
@@ -476,11 +492,10 @@ mapping now ends in the core's decode register, the SC lookup no longer steers t
 ``ecc_inject_done`` is registered.
 
 After the request-path change the tile was synthesized three times, each with
-``VERILOG_TOP_PARAMS="ENABLE_VECTOR 0" make synth BLOCK=tri_tile`` from a clean copy of the
-committed RTL. The tile leaves out its four ``tri_vec`` instances, because a tile with them is
-too large for one synthesis run on our build machines, so the tile has not been synthesized as
-it is built by default. ``VERILOG_TOP_PARAMS`` is read by the flow's Yosys step and passed to
-the top module. Hold at BC is -0.9 ps in each run, before the clock tree and the flow's hold
+the flow's ``VERILOG_TOP_PARAMS="ENABLE_VECTOR 0"`` from a clean copy of the committed RTL
+(now ``make synth BLOCK=tri_tile BLOCK_PARAMS="ENABLE_VECTOR 0"``). The tile leaves out its
+four ``tri_vec`` instances, because a tile with them is too large for one synthesis run on our
+build machines, so the tile has not been synthesized as it is built by default. Hold at BC is -0.9 ps in each run, before the clock tree and the flow's hold
 repair.
 
 .. list-table:: Tile runs after the request-path change, ``make synth BLOCK=tri_tile``

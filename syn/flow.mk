@@ -8,7 +8,7 @@ FLOW_CORES ?= 2
 TIMING_FROM ?=
 BLOCK_PARAMS ?=
 
-ifneq ($(filter synth pnr pnr-check paths xstart,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr pnr-resume pnr-check paths xstart,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
     $(error name the top module, for example make synth BLOCK=tri_bank)
   endif
@@ -49,7 +49,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr pnr-check pnr-results paths xstart flow-check
+.PHONY: synth pnr pnr-resume pnr-check pnr-results paths xstart flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -81,6 +81,14 @@ paths: flow-check
 # and checks it, and pnr-results prints the figures of every routed block.
 pnr: flow-check
 	$(call take_snapshot,$(PNR_DIR))
+	$(call flow_make,$(PNR_DIR)) finish
+	$(MAKE) --no-print-directory -f $(ROOT)/syn/flow.mk ROOT=$(ROOT) BUILD=$(BUILD) \
+	  BLOCK=$(BLOCK) pnr-check
+
+# The flow keeps every finished step, so a run that stopped (a killed router,
+# for example) continues from its last finished step with the same snapshot.
+pnr-resume: flow-check
+	@test -d $(PNR_DIR)/src || { echo "no run of $(BLOCK) to resume"; exit 1; }
 	$(call flow_make,$(PNR_DIR)) finish
 	$(MAKE) --no-print-directory -f $(ROOT)/syn/flow.mk ROOT=$(ROOT) BUILD=$(BUILD) \
 	  BLOCK=$(BLOCK) pnr-check
