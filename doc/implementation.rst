@@ -259,30 +259,60 @@ The tile run before the request-path change (376,154 cells) failed setup at WC b
   as committed, but it has not been rerun. With ``SYNTH_HIERARCHICAL = 1`` the tile keeps its cores, banks, cache and crossbar
   as modules, and its cell count includes every instance.
 
-.. list-table:: Routed bank, ``make pnr BLOCK=tri_bank``
+Layouts
+-------
+
+A block is laid out whole by ``make pnr BLOCK=<top>`` with its default parameters, and
+``make pnr-results`` prints its routed figures. A layout is met when every net is routed, the
+detailed router leaves no violation, and the setup and hold slack at WC and BC are not
+negative, all timed after routing with extracted parasitics. The blocks of up to 40,000 cells
+are laid out whole and the larger ones unit by unit, each below about 60,000 cells, because
+60,000 cells take about 18 GB to route on ASAP7.
+
+.. list-table:: Layouts, ``make pnr BLOCK=<top>``
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - die
-     - 100.8 um x 197.5 um, 41 % of the core used by cells and RAMs
-   * - router DRC violations, unrouted nets
-     - 0, 0
-   * - setup WC, hold WC
-     - 824.5, 71.4
-   * - setup BC, hold BC
-     - 1365.0, 27.0
+   * - Block
+     - Size
+     - Result
+   * - ``tri_bank``
+     - default (4,999 cells after synthesis, 2 RAMs)
+     - not finished, see below
+   * - ``tri_axi``, ``tri_ctrl``, ``tri_sync``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
+       ``tri_sysnode_hostrsp``
+     - default
+     - not run, see below
+   * - ``tri_icache``
+     - default (50,292 cells after synthesis)
+     - not run
+   * - ``tri_tilexbar``
+     - no reduced size exists (88,945 cells at full size)
+     - not run
+   * - ``tri_net``
+     - no reduced size exists
+     - not run
+   * - ``tri_core``, ``tri_vec`` by its submodules, ``tri_vlsu``, ``tri_dma``
+     - default
+     - not run, their RTL was still changing
 
-The routed bank above is an earlier revision of ``tri_bank`` and ``tri_bank_wfifo``, before the
-write FIFO lookup was split from the write match. It ran with the first minimum port delays
-(20 ps in, -20 ps out). The slack check of ``syn/flow.mk`` had a fault in that run, so we read
-the slack from ``timing_final.txt``. Routed, the RAM-to-response path arrives at 1286.9 ps and
-the AMO path to ``m_rsp`` at 1278.1 ps, both with more than 1100 ps of slack.
+Routed bank
+~~~~~~~~~~~
 
-The current bank RTL with the current constraints went through placement, the clock tree
-(246 hold endpoints repaired with 292 buffers) and global routing with no setup or hold
-violation. Its detailed routing has not been completed, so it has no routed figures
-yet.
+An earlier revision of ``tri_bank`` and ``tri_bank_wfifo``, before the write FIFO lookup was
+split from the write match, was routed with the first minimum port delays (20 ps in, -20 ps
+out). Its die was 100.8 um x 197.5 um with 41 % of the core used by cells and RAMs, the router
+left no violation and no unrouted net, and the slack was 824.5 (setup) and 71.4 (hold) at WC
+and 1365.0 and 27.0 at BC. The slack check of ``syn/flow.mk`` had a fault in that run, so we
+read the slack from ``timing_final.txt``. Routed, the RAM-to-response path arrived at
+1286.9 ps and the AMO path to ``m_rsp`` at 1278.1 ps, both with more than 1100 ps of slack.
+
+The current bank RTL with the current constraints has been taken through placement, the clock
+tree and global routing twice. In the second run the clock tree step repaired 233 hold
+endpoints with 186 buffers and found no setup violation, and after global routing the worst
+setup slack was 909.0 ps with no hold violation. Its detailed router reached 80 % of the first
+pass in 27 minutes, with a peak of 4.9 GB, and was then killed when the build machine ran out
+of memory. ``make pnr-resume BLOCK=tri_bank`` continues such a run from the routed global
+result.
 
 Every flip-flop comes out of this flow's mapping as ``DFFHQx4_ASAP7_75t_R``, so the
 sequential area is large (29 % of the core, 19 % of the crossbar).
