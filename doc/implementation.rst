@@ -617,16 +617,61 @@ keeps 1008.9 ps. The core's decode path through the mapper and the PMP keeps 100
 slack, so the carry-save compares named as the fallback for this path are not needed. In run 2
 the same groups had 592.2, 1043.5, 816.8 and 858.2 ps.
 
+Gate-level simulation
+---------------------
+
+``make xstart BLOCK=<top>`` starts the routed netlist of a block from X in Icarus. The
+testbench is written by ``dv/gate/xstart.py`` from the ports of the netlist. Every input but
+``clk`` and ``rst_n`` is X during the eight reset cycles, as the neighbouring blocks start
+from X as well, and 0 afterwards, so only the reset can make the control outputs known. The
+control outputs are those whose names contain ``valid``, ``ready``, ``credit``, ``irq``,
+``drained``, ``enable``, ``inject``, ``corrected``, ``uncorrectable``, ``pulse``,
+``region_cfg``, ``boot_addr`` or ``mtime``. Each is checked in every one of the 32 cycles after
+reset, and one X or Z bit fails the run. Payload outputs (data, addresses, tags) are not
+checked, because they may stay unknown until a transfer loads them. ``XSTART_NETLIST`` names
+another netlist, for example the synthesized one.
+
+.. list-table:: X start, ``make xstart BLOCK=<top>``
+   :header-rows: 1
+
+   * - Block and netlist
+     - Control outputs
+     - Result
+   * - ``tri_bank``, synthesized netlist of the second layout run (``1_2_yosys.v``)
+     - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
+       ``ecc_uncorrectable``
+     - pass
+
+With ``rst_n`` held high from the start, the same testbench on the same netlist fails with
+eight unknown samples, all five outputs in the first cycle and three in the second, so the
+check sees state that only the reset defines. The idle inputs make every output known from
+the third cycle on, which is why the check starts in the first cycle after reset.
+
+No routed netlist exists yet, so no laid-out unit has been started from X. The short
+top-level test on the assembled netlist has not been attempted, because no cluster netlist
+exists. From the measured blocks it would have more than 4.7 million cells flattened (four
+tiles of 373,421 cells without their vector units and 16 vector units of 200,698), far more than
+Verilator compiles on our build machines. A tile with its vector units has not been
+synthesized either, so the fallback of one tile as a netlist is not available yet.
+
 Not run
 -------
 
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
-  the full-size design is synthesized and timed, and this is still open.
-- ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,
-  including the tile and the network at reduced size.
+  the full-size design is synthesized and timed, and this is still open. The build machine had
+  between 1 and 6 GB of memory available while we could run it. The parameters ``HART_ID``,
+  ``BANK_ID`` and ``TILE_ID`` also make each core, load-store unit, bank, cache and crossbar
+  instance a distinct module, so hierarchical synthesis would synthesize 16 cores (about
+  818,000 cells at 51,132 each), 32 banks, four caches and four crossbars rather than one of
+  each. Only ``tri_vec`` has no parameter and would be synthesized once for its 16 instances.
+- ``make pnr`` to completion of any block. The current bank stopped in detailed routing, and
+  the system node's units waited for memory that the build machine did not have.
+- ``tri_tilexbar`` and ``tri_net`` at reduced size. Both take their sizes from
+  ``tri_defs.vh`` and have no size parameter, so the flow cannot build a smaller one.
+- ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
+  than an hour on two threads.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
-- Simulation of a synthesized or routed netlist (one top-level test, and leaving reset from X
-  in Icarus).
+- The short top-level test on the assembled netlist, and the X start of any routed netlist.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.
