@@ -33,6 +33,11 @@ holding its ``Makefile``).
      - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
        ``make pnr-check``
      - a flow step fails, or ``make pnr-check`` fails
+   * - ``make pnr-resume BLOCK=<top>``
+     - the flow of the last ``make pnr`` of the block from its last finished step, with the
+       same source copy (the run's ``BLOCK_PARAMS`` must be given again), then
+       ``make pnr-check``
+     - the same as ``make pnr``
    * - ``make pnr-check BLOCK=<top>``
      - ``syn/timing.tcl`` on the routed design of the last ``make pnr`` of the block, with
        extracted parasitics and propagated clocks, then ``syn/results.sh`` on its work folder
