@@ -35,7 +35,7 @@ holding its ``Makefile``).
      - a flow step fails, or ``make pnr-check`` fails
    * - ``make pnr-resume BLOCK=<top>``
      - the flow of the last ``make pnr`` of the block from its last finished step, with the
-       same source copy (the run's ``BLOCK_PARAMS`` must be given again), then
+       same source copy and ``BLOCK_PARAMS``, then
        ``make pnr-check``
      - the same as ``make pnr``
    * - ``make pnr-check BLOCK=<top>``

@@ -87,6 +87,7 @@ pnr: flow-check
 
 # The flow keeps every finished step, so a run that stopped (a killed router,
 # for example) continues from its last finished step with the same snapshot.
+pnr-resume: BLOCK_PARAMS = $(shell sed -n 's/^parameters //p' $(PNR_DIR)/src/revision.txt 2>/dev/null)
 pnr-resume: flow-check
 	@test -d $(PNR_DIR)/src || { echo "no run of $(BLOCK) to resume"; exit 1; }
 	$(call flow_make,$(PNR_DIR)) finish
