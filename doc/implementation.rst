@@ -282,11 +282,15 @@ are laid out whole and the larger ones unit by unit, each below about 60,000 cel
      - Result
    * - ``tri_bank``
      - default (4,999 cells after synthesis, 2 RAMs)
-     - not finished, see below
-   * - ``tri_axi``, ``tri_ctrl``, ``tri_sync``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
+     - not finished, in detailed routing (see below)
+   * - ``tri_sync``
+     - default (13,571 cells and 1647 um\ :sup:`2` after synthesis)
+     - placed, with 881.9 ps of setup slack at WC after detailed placement and 39 % of the
+       core used, then stopped so that only one layout ran at a time
+   * - ``tri_axi``, ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
        ``tri_sysnode_hostrsp``
      - default
-     - not run, see below
+     - not run, the build machine had too little free memory
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
      - not run
@@ -317,7 +321,8 @@ endpoints with 186 buffers and found no setup violation, and after global routin
 setup slack was 909.0 ps with no hold violation. Its detailed router reached 80 % of the first
 pass in 27 minutes, with a peak of 4.9 GB, and was then killed when the build machine ran out
 of memory. ``make pnr-resume BLOCK=tri_bank`` continues such a run from the routed global
-result.
+result. The bank's detailed routing was resumed in this way with one thread, and it had not
+finished when the figures of this note were taken.
 
 Every flip-flop comes out of this flow's mapping as ``DFFHQx4_ASAP7_75t_R``, so the
 sequential area is large (29 % of the core, 19 % of the crossbar).
@@ -669,8 +674,9 @@ Not run
   instance a distinct module, so hierarchical synthesis would synthesize 16 cores (about
   818,000 cells at 51,132 each), 32 banks, four caches and four crossbars rather than one of
   each. Only ``tri_vec`` has no parameter and would be synthesized once for its 16 instances.
-- ``make pnr`` to completion of any block. The current bank stopped in detailed routing, and
-  the system node's units waited for memory that the build machine did not have.
+- ``make pnr`` to completion of any block. The current bank stopped in detailed routing,
+  ``tri_sync`` was stopped after placement, and the other units of the system node waited for
+  memory that the build machine did not have.
 - ``tri_tilexbar`` and ``tri_net`` at reduced size. Both take their sizes from
   ``tri_defs.vh`` and have no size parameter, so the flow cannot build a smaller one.
 - ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
