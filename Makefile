@@ -32,7 +32,7 @@ all: lint elab test
 ci: lint elab formal mutants test
 
 help:
-	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | clean"
+	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | xstart BLOCK=<top> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Prints the routed figures of each make pnr work folder given (default: every
-# folder under build/pnr) and fails when a report is missing or a block misses.
 set -u
 
 folders=("$@")

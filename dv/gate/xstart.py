@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Start a block's gate-level netlist from X in Icarus and check its control outputs after reset."""
-
 import argparse
 import os
 import re
