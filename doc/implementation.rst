@@ -321,8 +321,9 @@ endpoints with 186 buffers and found no setup violation, and after global routin
 setup slack was 909.0 ps with no hold violation. Its detailed router reached 80 % of the first
 pass in 27 minutes, with a peak of 4.9 GB, and was then killed when the build machine ran out
 of memory. ``make pnr-resume BLOCK=tri_bank`` continues such a run from the routed global
-result. The bank's detailed routing was resumed in this way with one thread, and it had not
-finished when the figures of this note were taken.
+result. The bank's detailed routing was resumed in this way with one thread. Its first pass ended
+with 1320 violations after 42 minutes, which the later passes of the router repair, and it
+was in its second pass when the figures of this note were taken.
 
 Every flip-flop comes out of this flow's mapping as ``DFFHQx4_ASAP7_75t_R``, so the
 sequential area is large (29 % of the core, 19 % of the crossbar).
