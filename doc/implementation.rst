@@ -31,9 +31,26 @@ holding its ``Makefile``).
      - no synthesized netlist, a group that matches no object or has no path
    * - ``make pnr BLOCK=<top>``
      - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
-       ``syn/timing.tcl`` on the routed design with extracted parasitics and propagated clocks
-     - a flow step fails, the router leaves a DRC violation or an unrouted net, or the worst
-       setup or hold slack is negative at either corner
+       ``make pnr-check``
+     - a flow step fails, or ``make pnr-check`` fails
+   * - ``make pnr-resume BLOCK=<top>``
+     - the flow of the last ``make pnr`` of the block from its last finished step, with the
+       same source copy and ``BLOCK_PARAMS``, then
+       ``make pnr-check``
+     - the same as ``make pnr``
+   * - ``make pnr-check BLOCK=<top>``
+     - ``syn/timing.tcl`` on the routed design of the last ``make pnr`` of the block, with
+       extracted parasitics and propagated clocks, then ``syn/results.sh`` on its work folder
+     - no routed design, a missing or unparsed report, a router DRC violation, an unrouted
+       net, or a negative setup or hold slack at either corner
+   * - ``make pnr-results``
+     - ``syn/results.sh`` on every work folder under ``build/pnr``, which prints one line per
+       block (cells, area, slack at both corners, unrouted nets, router violations)
+     - the same as ``make pnr-check``, for any of the blocks
+   * - ``make xstart BLOCK=<top>``
+     - the routed netlist (``6_final.v``) started from X in Icarus with the platform's cell
+       models and the RAM models of ``rtl/sim``, by ``dv/gate/xstart.py``
+     - a control output is X or Z in one of the 32 cycles after reset, or the netlist is missing
 
 .. list-table::
    :header-rows: 1
@@ -54,6 +71,10 @@ holding its ``Makefile``).
      - empty
      - register name patterns whose worst path is reported as well (for example
        ``"p2_old_reg* p2_operand_reg*"`` for the AMO operands of the bank)
+   * - ``BLOCK_PARAMS``
+     - empty
+     - parameters of the top module, as name and value pairs (for example
+       ``"ENABLE_VECTOR 0"``), recorded in ``src/revision.txt`` and printed by ``syn/results.sh``
 
 Every run starts by copying ``rtl/`` and ``syn/`` into ``src/`` of its work folder
 (``build/syn/<top>/`` or ``build/pnr/<top>/``), with the time and the git revision in
@@ -243,30 +264,66 @@ The tile run before the request-path change (376,154 cells) failed setup at WC b
   as committed, but it has not been rerun. With ``SYNTH_HIERARCHICAL = 1`` the tile keeps its cores, banks, cache and crossbar
   as modules, and its cell count includes every instance.
 
-.. list-table:: Routed bank, ``make pnr BLOCK=tri_bank``
+Layouts
+-------
+
+A block is laid out whole by ``make pnr BLOCK=<top>`` with its default parameters, and
+``make pnr-results`` prints its routed figures. A layout is met when every net is routed, the
+detailed router leaves no violation, and the setup and hold slack at WC and BC are not
+negative, all timed after routing with extracted parasitics. The blocks of up to 40,000 cells
+are laid out whole and the larger ones unit by unit, each below about 60,000 cells, because
+60,000 cells take about 18 GB to route on ASAP7.
+
+.. list-table:: Layouts, ``make pnr BLOCK=<top>``
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - die
-     - 100.8 um x 197.5 um, 41 % of the core used by cells and RAMs
-   * - router DRC violations, unrouted nets
-     - 0, 0
-   * - setup WC, hold WC
-     - 824.5, 71.4
-   * - setup BC, hold BC
-     - 1365.0, 27.0
+   * - Block
+     - Size
+     - Result
+   * - ``tri_bank``
+     - default (4,999 cells after synthesis, 2 RAMs)
+     - not finished, in detailed routing (see below)
+   * - ``tri_sync``
+     - default (13,571 cells and 1647 um\ :sup:`2` after synthesis)
+     - placed, with 881.9 ps of setup slack at WC after detailed placement and 39 % of the
+       core used, then stopped so that only one layout ran at a time
+   * - ``tri_axi``, ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
+       ``tri_sysnode_hostrsp``
+     - default
+     - not run, the build machine had too little free memory
+   * - ``tri_icache``
+     - default (50,292 cells after synthesis)
+     - not run
+   * - ``tri_tilexbar``
+     - no reduced size exists (88,945 cells at full size)
+     - not run
+   * - ``tri_net``
+     - no reduced size exists
+     - not run
+   * - ``tri_core``, ``tri_vec`` by its submodules, ``tri_vlsu``, ``tri_dma``
+     - default
+     - not run, their RTL was still changing
 
-The routed bank above is an earlier revision of ``tri_bank`` and ``tri_bank_wfifo``, before the
-write FIFO lookup was split from the write match. It ran with the first minimum port delays
-(20 ps in, -20 ps out). The slack check of ``syn/flow.mk`` had a fault in that run, so we read
-the slack from ``timing_final.txt``. Routed, the RAM-to-response path arrives at 1286.9 ps and
-the AMO path to ``m_rsp`` at 1278.1 ps, both with more than 1100 ps of slack.
+Routed bank
+~~~~~~~~~~~
 
-The current bank RTL with the current constraints went through placement, the clock tree
-(246 hold endpoints repaired with 292 buffers) and global routing with no setup or hold
-violation. Its detailed routing has not been completed, so it has no routed figures
-yet.
+An earlier revision of ``tri_bank`` and ``tri_bank_wfifo``, before the write FIFO lookup was
+split from the write match, was routed with the first minimum port delays (20 ps in, -20 ps
+out). Its die was 100.8 um x 197.5 um with 41 % of the core used by cells and RAMs, the router
+left no violation and no unrouted net, and the slack was 824.5 (setup) and 71.4 (hold) at WC
+and 1365.0 and 27.0 at BC. The slack check of ``syn/flow.mk`` had a fault in that run, so we
+read the slack from ``timing_final.txt``. Routed, the RAM-to-response path arrived at
+1286.9 ps and the AMO path to ``m_rsp`` at 1278.1 ps, both with more than 1100 ps of slack.
+
+The current bank RTL with the current constraints has been taken through placement, the clock
+tree and global routing twice. In the second run the clock tree step repaired 233 hold
+endpoints with 186 buffers and found no setup violation, and after global routing the worst
+setup slack was 909.0 ps with no hold violation. Its detailed router reached 80 % of the first
+pass in 27 minutes, with a peak of 4.9 GB, and was then killed when the build machine ran out
+of memory. ``make pnr-resume BLOCK=tri_bank`` continues such a run from the routed global
+result. The bank's detailed routing was resumed in this way with one thread. Its first pass ended
+with 1320 violations after 42 minutes, which the later passes of the router repair, and it
+was in its second pass when the figures of this note were taken.
 
 Every flip-flop comes out of this flow's mapping as ``DFFHQx4_ASAP7_75t_R``, so the
 sequential area is large (29 % of the core, 19 % of the crossbar).
@@ -476,11 +533,10 @@ mapping now ends in the core's decode register, the SC lookup no longer steers t
 ``ecc_inject_done`` is registered.
 
 After the request-path change the tile was synthesized three times, each with
-``VERILOG_TOP_PARAMS="ENABLE_VECTOR 0" make synth BLOCK=tri_tile`` from a clean copy of the
-committed RTL. The tile leaves out its four ``tri_vec`` instances, because a tile with them is
-too large for one synthesis run on our build machines, so the tile has not been synthesized as
-it is built by default. ``VERILOG_TOP_PARAMS`` is read by the flow's Yosys step and passed to
-the top module. Hold at BC is -0.9 ps in each run, before the clock tree and the flow's hold
+the flow's ``VERILOG_TOP_PARAMS="ENABLE_VECTOR 0"`` from a clean copy of the committed RTL
+(now ``make synth BLOCK=tri_tile BLOCK_PARAMS="ENABLE_VECTOR 0"``). The tile leaves out its
+four ``tri_vec`` instances, because a tile with them is too large for one synthesis run on our
+build machines, so the tile has not been synthesized as it is built by default. Hold at BC is -0.9 ps in each run, before the clock tree and the flow's hold
 repair.
 
 .. list-table:: Tile runs after the request-path change, ``make synth BLOCK=tri_tile``
@@ -572,16 +628,62 @@ keeps 1008.9 ps. The core's decode path through the mapper and the PMP keeps 100
 slack, so the carry-save compares named as the fallback for this path are not needed. In run 2
 the same groups had 592.2, 1043.5, 816.8 and 858.2 ps.
 
+Gate-level simulation
+---------------------
+
+``make xstart BLOCK=<top>`` starts the routed netlist of a block from X in Icarus. The
+testbench is written by ``dv/gate/xstart.py`` from the ports of the netlist. Every input but
+``clk`` and ``rst_n`` is X during the eight reset cycles, as the neighbouring blocks start
+from X as well, and 0 afterwards, so only the reset can make the control outputs known. The
+control outputs are those whose names contain ``valid``, ``ready``, ``credit``, ``irq``,
+``drained``, ``enable``, ``inject``, ``corrected``, ``uncorrectable``, ``pulse``,
+``region_cfg``, ``boot_addr`` or ``mtime``. Each is checked in every one of the 32 cycles after
+reset, and one X or Z bit fails the run. Payload outputs (data, addresses, tags) are not
+checked, because they may stay unknown until a transfer loads them. ``XSTART_NETLIST`` names
+another netlist, for example the synthesized one.
+
+.. list-table:: X start, ``make xstart BLOCK=<top>``
+   :header-rows: 1
+
+   * - Block and netlist
+     - Control outputs
+     - Result
+   * - ``tri_bank``, synthesized netlist of the second layout run (``1_2_yosys.v``)
+     - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
+       ``ecc_uncorrectable``
+     - pass
+
+With ``rst_n`` held high from the start, the same testbench on the same netlist fails with
+eight unknown samples, all five outputs in the first cycle and three in the second, so the
+check sees state that only the reset defines. The idle inputs make every output known from
+the third cycle on, which is why the check starts in the first cycle after reset.
+
+No routed netlist exists yet, so no laid-out unit has been started from X. The short
+top-level test on the assembled netlist has not been attempted, because no cluster netlist
+exists. From the measured blocks it would have more than 4.7 million cells flattened (four
+tiles of 373,421 cells without their vector units and 16 vector units of 200,698), far more than
+Verilator compiles on our build machines. A tile with its vector units has not been
+synthesized either, so the fallback of one tile as a netlist is not available yet.
+
 Not run
 -------
 
 - Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
-  the full-size design is synthesized and timed, and this is still open.
-- ``make pnr`` to completion on the current bank RTL, and ``make pnr`` of any other block,
-  including the tile and the network at reduced size.
+  the full-size design is synthesized and timed, and this is still open. The build machine had
+  between 1 and 6 GB of memory available while we could run it. The parameters ``HART_ID``,
+  ``BANK_ID`` and ``TILE_ID`` also make each core, load-store unit, bank, cache and crossbar
+  instance a distinct module, so hierarchical synthesis would synthesize 16 cores (about
+  818,000 cells at 51,132 each), 32 banks, four caches and four crossbars rather than one of
+  each. Only ``tri_vec`` has no parameter and would be synthesized once for its 16 instances.
+- ``make pnr`` to completion of any block. The current bank stopped in detailed routing,
+  ``tri_sync`` was stopped after placement, and the other units of the system node waited for
+  memory that the build machine did not have.
+- ``tri_tilexbar`` and ``tri_net`` at reduced size. Both take their sizes from
+  ``tri_defs.vh`` and have no size parameter, so the flow cannot build a smaller one.
+- ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
+  than an hour on two threads.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
-- Simulation of a synthesized or routed netlist (one top-level test, and leaving reset from X
-  in Icarus).
+- The short top-level test on the assembled netlist, and the X start of any routed netlist.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.
