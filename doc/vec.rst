@@ -159,8 +159,13 @@ The permutation unit runs one instruction at a time. It reads registers through 
 port and writes through its own write port with byte enables, and each access asks the
 scoreboard for a grant as the load-store port does. It writes every destination register
 exactly once, in order, so each write releases that register's write reservation and a
-consumer chains from it. Its read reservations are released when it signals done, because an
-old destination read can follow a source read of the same register. Its scalar results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
+consumer chains from it. With each read it tells the scoreboard whether it will read that
+register again later in the instruction (as v0, a source, an index or the old destination), and
+its last read of a register releases that register's read reservation. vrgather and
+vrgatherei16 are the exception, because any destination element can read any source element:
+their reads of the vs2 group release nothing, so the group stays reserved until done, which
+follows the last destination write. Their index group and v0 are released as read. Its scalar
+results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
 
 Scoreboard
 ----------
@@ -180,7 +185,9 @@ A unit working for entry n may
 
 A unit never checks its own entry, so an instruction may read and write the same register.
 The ALU and the multiply-divide sequencer clear a read bit when a step reads a register for the
-last time and a write bit when the last write to a register lands. Two exceptions keep read
+last time and a write bit when the last write to a register lands. The permutation unit clears a
+read bit with its last read of the register, except for the data source group of vrgather and
+vrgatherei16, and a write bit with each write. Two exceptions keep read
 bits until done. A masked instruction whose source group contains v0 still needs v0 for the
 mask of its later steps, so v0 stays reserved. When the vs2 and vs1 groups overlap (a wide vs2
 group holding the narrow vs1 group, for example), the two operands reach a shared register at
@@ -259,13 +266,17 @@ Results for the core
 Load-store port
 ---------------
 
-A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue
-and no other load-store instruction is in progress. tri_vlsu reads store data, indices and v0
-through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, each
-access granted by the scoreboard for the entry of that instruction. A write lands at the end of
+A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue,
+whether or not older load-store instructions are still in progress. tri_vlsu decides when to
+take it. The queue entry keeps the core's fast-check result from ``s_vec_req_checked`` and
+offers it on ``m_vlsu_req_checked``. tri_vlsu numbers the instructions it takes modulo four
+(its slots), and tri_vec remembers the queue entry of each slot. tri_vlsu reads store data,
+indices and v0 through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte
+enables, naming the slot on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``, and each access is
+granted by the scoreboard for the entry of that slot. A write lands at the end of
 its grant cycle, so a younger reader of that register chains from the next cycle once the write
-carries ``s_vlsu_wr_last``. ``s_vlsu_done`` ends the instruction and releases the rest of its
-reservations. Faults and byte ranges go from tri_vlsu to the core directly.
+carries ``s_vlsu_wr_last``. ``s_vlsu_done`` ends the instruction of slot
+``s_vlsu_done_slot`` and releases the rest of its reservations. Faults and byte ranges go from tri_vlsu to the core directly.
 
 Cycle counts
 ------------
@@ -321,6 +332,15 @@ tri_vec carries these wires for bound monitors. Port n is write port n of the re
    * - trace_regs
      - 32 x 128
      - The register file, register r in bits [128r+127:128r]
+
+Synthesis
+---------
+
+``make synth BLOCK=tri_vec`` gives 950.6 ps of setup slack at the slow corner with 205,357
+cells (23,683 um\ :sup:`2`). The worst path runs from ``s_vlsu_wr_slot`` through the slot's
+queue entry and the scoreboard to ``s_vlsu_wr_grant``, with 600 ps allowed on each side for
+tri_vlsu. The worst path between registers runs from the multiply-divide sequencer's funct6
+register into the multiplier's partial products (1081.6 ps).
 
 Verification
 ------------

@@ -390,6 +390,12 @@ logs one, and otherwise its elements only update the reference copy of the regis
        latency assertion, the printed worst case and the ``ORDER`` lines are those of
        vhammer, and scratchpad words, external words and the channel registers are compared
      - Model (vhammer list and the DMA chains), latency bound
+   * - vgather_load
+     - Hart 0 runs vrgather.vv at SEW 8 with LMUL 8 and 1, every destination register reading
+       only the first source register, and then vle8.v into the source group. Every gathered
+       byte must be an old source byte, and the new data must land
+     - Program, Spike commit logs
+
    * - vbuserr_fast
      - Hart 0 in M mode with every PMP entry off runs a vle32.v of eight words that passes the
        fast check, with a double-bit error injected into element 3. The error must come as
@@ -405,9 +411,10 @@ logs one, and otherwise its elements only update the reference copy of the regis
        and the indexed load must show a hold
      - Fast check rules of doc/interface.rst and doc/core.rst
 
-All eleven are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+All twelve are in the default ``test-top`` list. Every program except vdma_hammer, which waits
 for the testbench's stop word, vbuserr_fast, which needs the testbench's injection, and
-vfast_hold, whose figures are cycle counts, was also run on Spike alone (16 harts where the test uses 16),
+vfast_hold, whose figures are cycle counts, was also run on Spike alone (16 harts where the
+test uses 16),
 and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in
 ``make -f dv/top.mk top-spike``, where Spike's final words match the model's image.
 
@@ -571,8 +578,8 @@ figures are:
      - 60 %
 
 The cases added for the descriptor read-ahead, the chain-order statuses and the fast check
-in the core were run with seed 1 on the RTL of this tree, in which the DMA reads no descriptor
-ahead and tri_vlsu runs the fast check. dma_self_chain, dma_ring and vbuserr_fast pass.
+in the core were first run with seed 1 on the RTL from before those changes, in which the DMA
+reads no descriptor ahead and tri_vlsu runs the fast check. dma_self_chain, dma_ring and vbuserr_fast pass.
 dma_err_window and dma_abort_window fail because D2 issues no write while D1's last B is
 held, so the window is never reached. vfast_hold fails with a retirement hold of 11 cycles for
 the fast-checked vle32.v in M mode and 10 in U mode (15 and 16 for vluxei32.v). dma_spm_tiles saw 1 quad in reverse
@@ -580,15 +587,16 @@ lane order (channel 1, 246 of 1010 quads out of lane order, none with seed 2) an
 with read responses from all four tiles, since the channel reads about one quad every three
 cycles. dma_accept
 with the interpolation kernel reached 81.3 % against 90 %, with its kernel output equal to
-NumPy's. These are listed in ``dv/known_failures.txt`` with their reasons. dma_mixed,
+NumPy's. dma_mixed,
 dma_hammer, dma_abort_ecc, vhammer, vdma_hammer, vec_mem and the vector corner cases pass
 with the new testbench, with the worst scalar load or AMO at 32 cycles in vhammer and 30 in
 vdma_hammer. dma_accept on the build without vector units was not run with the new
 testbench.
 
-The same testbench was also run with seed 1 on a merge of this tree with the DMA branch
-(descriptor read-ahead, chain-order statuses, staging macros) and the integrated core and
-load-store branches (fast check in the core, overlapping vector memory instructions).
+The same testbench was then run with seed 1 on a merge of the DMA changes (descriptor
+read-ahead, chain-order statuses, staging macros) with the integrated core and load-store
+changes (fast check in the core, overlapping vector memory instructions), taken before
+they reached this tree.
 dma_err_window and dma_abort_window pass there (D2 had two write bursts accepted and D3 was
 read 32 cycles after D1's last burst was held), as do dma_self_chain, dma_ring,
 vbuserr_fast, dma_mixed, dma_abort_ecc, dma_hammer (worst 32 cycles), vhammer (worst 32
@@ -596,7 +604,105 @@ cycles), vdma_hammer (worst 24 cycles), vec_mem and the vector corner cases (vid
 vregion, vseg_fault, vamo_fault, vorder_pair, vrelease, vmem_smoke). vfast_hold measured a hold of 1 cycle in M mode and 0 in U mode (16 and
 17 for vluxei32.v) and fails on the M-mode cycle. dma_accept reached 82.6 % with a worst
 scalar load of 25 cycles, and dma_spm_tiles again found 1 reversed quad and no cycle with
-responses from all four tiles.
+responses from all four tiles. These three are listed in ``dv/known_failures.txt``.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal`` and fails unless each one ends
+in PASS within its time limit (``FORMAL_LIMIT``, 600 seconds per proof). A failed, undecided
+or timed-out proof fails the target. Each proof folder holds its ``.sby`` file and an
+environment module that drives the unit's inputs freely under the requester rules of the
+specification (assumptions) and states the property as immediate assertions. The same properties are written as
+concurrent assertions in the bound checkers named in the table, so the unit and top-level
+simulations check them too.
+
+Where a property is about one of many entries (a word, a hart, a bulk head), the environment
+picks it freely in the first cycle and holds it, so the proof covers every choice. Every
+proof except the address mapper's was also run once on a copy of the RTL with a planted fault
+and produced a counterexample.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Parameters
+     - Engine
+     - Depth
+     - Run time
+   * - Address mapper: bijection, column walks, quads, first region match
+     - tri_addr_map
+     - full size
+     - smtbmc bitwuzla
+     - 1 (combinational, covers every input)
+     - 8 s
+   * - A waiting scalar request sees at most two grants of each other hart and 2(N-1) in
+       all; bulk passes a pending scalar request only with the age at AGE_LIMIT; a waiting
+       bulk head is granted within NUM_BULK x (AGE_LIMIT + 1) ready cycles
+     - tri_xbar_bank_arb (checker ``tri_xbar_bank_arb_checker``)
+     - 4 harts, 4 bulk heads, AGE_LIMIT 6
+     - abc pdr
+     - unbounded
+     - 13 s
+   * - A reservation is valid exactly while no write to its word and no SC of its hart
+       followed the LR
+     - tri_bank_resv (``tri_bank_resv_checker``)
+     - full size, requests from two harts
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - 15 s
+   * - The write FIFO holds at most one entry per word with its newest value, a lookup
+       returns it, a drain writes it, the older of two words drains first, and a correction
+       takes only a slot left free by the write of the same cycle
+     - tri_bank_wfifo (``tri_bank_wfifo_checker``)
+     - full size, two watched words
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - 42 s
+   * - Per-source, per-bank order of grants and exactly one response per request, on the
+       request's slot, in issue order per bank
+     - tri_net_req_link, tri_tilexbar, tri_bank, tri_net_rsp_link (``tri_xbar_order_checker``)
+     - full-size crossbar of tile 0; hart 0 local, hart 4 of tile 1 over the links; banks 0
+       (real, RAM data free) and 1 (model of the bank contract); no bulk traffic
+     - abc scorr, pdr
+     - unbounded
+     - 286 s
+   * - A load-store tag is never given out while in use, and is freed once, after its
+       response
+     - tri_vlsu_rsp (``tri_vlsu_tag_checker``)
+     - full size, 16 tags, 24 lanes
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - 117 s
+   * - A staging entry never takes a beat while it holds one, only held entries are read and
+       freed, and reservations never exceed the buffer
+     - tri_dma_stage (``tri_dma_entry_checker``)
+     - 16 entries instead of 128
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - 29 s
+
+The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
+load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and
+3 minutes 43 seconds of CPU time, on one CPU, since the proofs run one after another.
+
+We note these limits of the proofs:
+
+- The path proof ties off bulk traffic. With a bulk source on the request link the same
+  proof ran 30 minutes without a result. Bulk interference at the bank is covered by the
+  arbiter proof, and bulk order through the links only by simulation.
+- The path proof starts every register without a reset at zero (``setundef -zero -init``), so
+  that ABC can remove the idle buffers of the crossbar. Faults that read a stale entry before
+  it is written are therefore not covered there.
+- The crossbar cannot be reduced, since its sizes come from ``tri_defs.vh``. The path proof
+  runs it at full size with one local and one remote hart active and the other ports idle.
+- The DMA stage proof assumes the destination walker's geometry (fixed row parameters from
+  the first to the last destination beat, and the last beat holding the row's last byte).
+  The bound checker asserts the two channel rules but not the walker geometry.
+- The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
+  (16 harts, 8 bulk heads, AGE_LIMIT 40) abc pdr ran 18 minutes without a result. The bound
+  checker asserts the same properties at that size in simulation.
 
 Mutants
 -------

@@ -56,7 +56,9 @@ Testbench
 - An event pulse that arrives while a WFI waits must retire that WFI within two cycles,
   which is the core's share of the 4-cycle barrier release. The largest delay is printed.
 - Every error response must be reported on ``buserr_valid`` with its word address (two in
-  one cycle are reported once, with either address).
+  one cycle are reported once, with either address). A vector bus error must be reported in
+  its own cycle, or, when it meets a scalar report, in the first cycle without one, unless a
+  newer vector error replaced it while it waited (``core.rst``).
 - A watchdog (``+max_cycles``, 200,000 by default) fails the run.
 
 .. list-table:: Testbench registers (window offsets)
@@ -300,8 +302,28 @@ Directed programs
    * - vbuserr (vlsu build)
      - Vector load and store error responses set mip bit 16 and reach ``buserr_addr``, the
        loaded element keeps the returned data, and at least one vector error arrives in the
-       cycle of a scalar one, which wins the report
+       cycle of a scalar one and is reported after it
      - Self
+   * - vfast (vlsu build)
+     - The fast check at its boundaries: ranges ending on the last byte of the scratchpad, of
+       a TOR entry and of a NAPOT entry, ranges straddling the two entries and a NAPOT entry
+       and entry 7, vl changed by a vset between two accesses, vsetvli right before a store
+       whose new range crosses into a read-only entry (element 1 faults), vsetvli right
+       before a store and a load followed by an overlapping scalar load and store, an MPRV
+       change and a pmpcfg write right before a store
+     - Spike and self
+   * - vfast_fault (vlsu build)
+     - Ranges that fail the fast check and fault element by element: one word past the
+       scratchpad, an address range that wraps, a misaligned base, a misaligned stride and
+       a base misaligned for the EEW. Exactly one access passes
+     - Self
+   * - vhold_mmode, vhold_locked, vhold_user (vlsu build)
+     - The retirement hold after each access, measured and printed (``+hold_trace``): M mode
+       with every PMP entry off, M mode with a locked entry inside and across the range, and
+       U mode with unit-stride, strided, straddling and indexed accesses. The case fixes how
+       many accesses pass and the largest hold after a passing one (0, or 1 with a strided
+       access)
+     - Spike and self
 
 Vector load-store build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,9 +340,12 @@ reports the range, the check result and the completion after random delays
 ``+vlsu_probe_delay_max`` cycles and performs the access at completion. OP-V instructions
 wait behind a load in progress. Elements fault as follows:
 
-- An element in the error page (offset 0x7_E000) or outside the scratchpad raises an access
-  fault, and a misaligned element raises address-misaligned. A fault-only-first load trims
-  instead when the element is not element 0.
+- An element outside the scratchpad, or denied by PMP with the values the core had when the
+  access left execute, raises an access fault, and a misaligned element raises
+  address-misaligned. An element in the error page (offset 0x7_E000) also raises an access
+  fault unless the access passed the core's fast check, since the page stands for a fault the
+  core cannot see. A fault-only-first load trims instead when the element is not element 0.
+- An access that passed the fast check and would fault is an error of the core.
 - An element in the page at offset 0x7_C000 is performed and reported on
   ``m_vec_buserr_valid``, at random or, with ``+vlsu_buserr_collide``, in the cycle of a
   scalar error response.
@@ -371,8 +396,8 @@ Results
      - Passed
      - Failed
    * - Directed, default build (reset_restart counts four runs)
-     - 30
-     - 30
+     - 34
+     - 34
      - 0
    * - Random, default build
      - 20
@@ -387,18 +412,39 @@ Results
      - 4
      - 0
    * - Directed and random, minimal build
-     - 29
-     - 29
+     - 32
+     - 32
      - 0
    * - Directed, vector load-store build
-     - 2
-     - 2
+     - 11
+     - 11
      - 0
 
-The whole run takes about eight minutes with two jobs, most of it the three builds, which
+These are the counts of the last ``make test-core`` run (111 passed, 0 failed). The whole run
+takes about eight minutes with two jobs on an idle machine, most of it the three builds, which
 now include tri_vec. The largest delay from an event pulse to the retirement
 of a waiting WFI was 2 cycles, and the random programs with interrupts took between 180 and
 621 interrupts each.
+
+The hold programs of ``make test-core`` printed these retirement holds (cycles an instruction
+waited in execute for an unchecked vector access, after each access). The holds after failing
+accesses depend on the model's random report delays (``+vlsu_delay_max=12``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Passed the check, hold (largest)
+     - Failed the check, hold (largest)
+   * - vhold_mmode (M mode, every PMP entry off)
+     - 5 accesses, 0
+     - 1 indexed, 61
+   * - vhold_locked (M mode, locked entry)
+     - 3 accesses, 0
+     - 1 across the locked entry, 16
+   * - vhold_user (U mode)
+     - 3 unit-stride, 0, and 1 strided, 1
+     - 1 across two entries and 1 indexed, 61
 
 Outside CI we also ran 150 random seeds with 60 interrupt seeds, and 60 seeds on the minimal
 build, all passing (``--seeds``, ``--irq-seeds`` and ``--minimal-seeds`` of
