@@ -561,8 +561,8 @@ figures are:
      - 4 cycles
      - 4 cycles
    * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running the
-       interpolation kernel (dma_accept)
-     - 81.3 %
+       interpolation kernel (dma_accept, DMA and vector changes merged)
+     - 82.6 %
      - 90 %
    * - Worst scalar load or AMO in the same run (dma_accept)
      - 25 cycles
