@@ -12,6 +12,7 @@ module dma_stage_env #(
     input logic [ADDR_W-1:0] head_reg,
     input logic [ADDR_W-1:0] tail_reg,
     input logic [  ADDR_W:0] count_reg,
+    input logic              push_reg,
     input logic [  ADDR_W:0] reserved_reg,
     input logic [       1:0] pop,
     input logic              fire_good,
@@ -90,8 +91,12 @@ module dma_stage_env #(
   end
 
   // REFERENCE
-  // Entries holding a beat that has not been read out.
+  // Entries holding a beat that has not been freed, and among them the
+  // entries written before the last edge, which the macros can deliver.
   logic [ DEPTH-1:0] held_reg;
+  logic [ DEPTH-1:0] readable_reg;
+  logic              fresh_reg;
+  logic [ADDR_W-1:0] fresh_index_reg;
   logic [ DEPTH-1:0] popped;
   logic [ADDR_W-1:0] second;
 
@@ -104,23 +109,37 @@ module dma_stage_env #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) held_reg <= '0;
-    else held_reg <= (held_reg & ~popped) | (push ? (DEPTH'(1) << tail_reg) : '0);
+    if (!rst_n) begin
+      held_reg     <= '0;
+      readable_reg <= '0;
+      fresh_reg    <= 1'b0;
+    end else begin
+      held_reg <= (held_reg & ~popped) | (push ? (DEPTH'(1) << tail_reg) : '0);
+      readable_reg <= (readable_reg & ~popped) | (fresh_reg ? (DEPTH'(1) << fresh_index_reg) : '0);
+      fresh_reg <= push;
+      fresh_index_reg <= tail_reg;
+    end
   end
 
   // INDUCTION INVARIANTS
-  // The FIFO holds the count entries from the head, and inside a row the
-  // realigner has consumed one source beat per destination beat, less one
-  // when the row leads.
-  wire [16:0] row_dest_span = {1'b0, row_bytes_reg} + {13'd0, row_dest_byte_reg};
-  wire [16:0] row_source_span = {1'b0, row_bytes_reg} + {13'd0, row_source_byte_reg};
-  wire        row_lead = row_source_byte_reg < row_dest_byte_reg;
+  // The macros hold the count readable entries from the head and then the
+  // entry written at the last edge, and inside a row the realigner has
+  // consumed one source beat per destination beat, less one when the row
+  // leads.
+  wire [      16:0] row_dest_span = {1'b0, row_bytes_reg} + {13'd0, row_dest_byte_reg};
+  wire [      16:0] row_source_span = {1'b0, row_bytes_reg} + {13'd0, row_source_byte_reg};
+  wire              row_lead = row_source_byte_reg < row_dest_byte_reg;
+  wire [ADDR_W+1:0] held_count = (ADDR_W + 2)'(count_reg) + (ADDR_W + 2)'(push_reg);
 
   always_comb begin
     if (!init_reg && rst_n) begin
-      assert (tail_reg == ADDR_W'(head_reg + count_reg[ADDR_W-1:0]));
-      for (int e = 0; e < DEPTH; e++)
-      assert (held_reg[e] == ((ADDR_W + 1)'(ADDR_W'(e - head_reg)) < count_reg));
+      assert (tail_reg == ADDR_W'(head_reg + count_reg[ADDR_W-1:0] + ADDR_W'(push_reg)));
+      assert (push_reg == fresh_reg);
+      if (push_reg) assert (fresh_index_reg == ADDR_W'(head_reg + count_reg[ADDR_W-1:0]));
+      for (int e = 0; e < DEPTH; e++) begin
+        assert (held_reg[e] == ((ADDR_W + 2)'(ADDR_W'(e - head_reg)) < held_count));
+        assert (readable_reg[e] == ((ADDR_W + 1)'(ADDR_W'(e - head_reg)) < count_reg));
+      end
       if (in_row_reg) begin
         assert (row_index_reg != 13'd0 && row_index_reg <= row_dest_span[16:4]);
         assert (source_left_reg == row_source_span[16:4] + 13'd1 - row_index_reg +
@@ -134,15 +153,15 @@ module dma_stage_env #(
     if (!init_reg && rst_n) begin
       // a beat never lands in an entry that still holds one
       if (push) assert (!held_reg[tail_reg]);
-      // only entries holding a beat are read and freed
-      if (pop != 2'd0) assert (held_reg[head_reg]);
-      if (pop == 2'd2) assert (held_reg[second]);
-      if (fire_good) assert (held_reg[head_reg]);
-      if (fire_good && need_two && !lead) assert (held_reg[second]);
+      // only entries holding a beat written before the last edge are read and freed
+      if (pop != 2'd0) assert (readable_reg[head_reg]);
+      if (pop == 2'd2) assert (readable_reg[second]);
+      if (fire_good) assert (readable_reg[head_reg]);
+      if (fire_good && need_two && !lead) assert (readable_reg[second]);
       // reservations never exceed the buffer
       assert (reserved_reg <= (ADDR_W + 1)'(DEPTH));
-      assert (count_reg <= reserved_reg);
-      assert ((ADDR_W + 5)'(reserved_reg) == (ADDR_W + 5)'(count_reg) + on_way_reg);
+      assert ((ADDR_W + 2)'(reserved_reg) >= held_count);
+      assert ((ADDR_W + 5)'(reserved_reg) == (ADDR_W + 5)'(held_count) + on_way_reg);
     end
   end
 
@@ -161,6 +180,7 @@ bind tri_dma_stage dma_stage_env #(
     .head_reg         (head_reg),
     .tail_reg         (tail_reg),
     .count_reg        (count_reg),
+    .push_reg         (push_reg),
     .reserved_reg     (reserved_reg),
     .pop              (pop),
     .fire_good        (fire_good),
