@@ -567,13 +567,15 @@ and produced a counterexample.
      - smtbmc yices, k-induction
      - unbounded (k = 2)
      - 117 s
-   * - A staging entry never takes a beat while it holds one, only held entries are read and
-       freed, and reservations never exceed the buffer
-     - tri_dma_stage (``tri_dma_entry_checker``)
-     - 16 entries instead of 128
+   * - A staging entry never takes a beat while it holds one, only entries holding a beat
+       written before the last edge are read and freed, and reservations never exceed the
+       buffer
+     - tri_dma_stage, tri_dma_buffer (``tri_dma_entry_checker``)
+     - 16 entries instead of 128, register-file macros replaced by a model with free read
+       data
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 29 s
+     - 13 s
 
 The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
 load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and
@@ -591,7 +593,9 @@ We note these limits of the proofs:
   runs it at full size with one local and one remote hart active and the other ports idle.
 - The DMA stage proof assumes the destination walker's geometry (fixed row parameters from
   the first to the last destination beat, and the last beat holding the row's last byte).
-  The bound checker asserts the two channel rules but not the walker geometry.
+  The bound checker asserts the two channel rules but not the walker geometry. The proof
+  replaces the register-file macros by a model whose read data is free in every cycle, so it
+  covers the entry bookkeeping but not the data path.
 - The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
   (16 harts, 8 bulk heads, AGE_LIMIT 40) abc pdr ran 18 minutes without a result. The bound
   checker asserts the same properties at that size in simulation.
