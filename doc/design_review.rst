@@ -349,8 +349,13 @@ and worked through the cases again, which added rows 30 to 35.
 Review of the vector memory overlap and DMA changes
 ---------------------------------------------------
 
-A reviewer worked cases through the overlap of vector memory instructions, the DMA staging
-macros and descriptor prefetch. The DMA rows are below.
+The plan was changed so that the load-store unit overlaps consecutive vector memory
+instructions, the core runs the fast check itself, the permutation unit releases its sources
+as it reads them, and the DMA stages data in register-file macros and reads descriptors ahead.
+A reviewer who had no part in the change worked cases through it and recomputed the budgets.
+The scalar bound stays 40 cycles, because descriptor reads and status writes are bulk accesses
+inside the one bulk turn, and the DMA read side can reach about 97% once a read burst's slot
+is freed on its last beat.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +366,36 @@ macros and descriptor prefetch. The DMA rows are below.
      - Severity
      - Fix
      - Covered by
-   * - 23
+   * - 36
+     - SEW 8, LMUL 8, ``vrgather.vv v16,v8,v24`` whose indices in v23 point into v8, then
+       ``vle8.v v8,(a0)``. If v8 is released after the first destination register, the load,
+       which holds nothing after its fast check, overwrites v8 before v23's elements read it.
+     - serious
+     - vrgather and vrgatherei16 hold their whole data source group until their last
+       destination register is written and release only the index group as it is read.
+       Slides and reductions release their sources as read.
+     - ``unit-vec``: war_gather_load cases at LMUL 1 and 8; ``test-top``: vgather_load
+       (compared with Spike)
+   * - 37
+     - A bare-metal kernel in M mode with every pmpcfg off. No entry contains the range, so
+       every vector access took the per-element check and held retirement, which caps the
+       kernel near 50% of peak. A build without PMP could never pass the check.
+     - serious
+     - The PMP term also passes for an M-mode access (after MPRV) with no locked entry
+       overlapping the range, and always when PMP is built out.
+     - ``test-core``: vhold_mmode, vhold_locked, vhold_user (retirement hold printed);
+       ``test-top``: vfast_hold (listed as a known failure: a fast-checked access in M mode
+       holds retirement one cycle)
+   * - 38
+     - vl is 1 from the previous strip. ``vsetvli`` sets vl to 4 in execute while
+       ``vse32.v v1,(a0)`` builds its range in decode from vl 1. A younger ``lw 12(a0)`` is
+       not held, and with a0+4 to a0+15 denied to U mode the store passes the fast check.
+     - serious
+     - vl and vtype are operands of the range computation. An access right behind a vset
+       waits one cycle, and one behind a pending fault-only-first load waits in decode.
+     - ``test-core``: vfast (vsetvli right before a vector store and a vector load, then an
+       overlapping scalar access, and with a PMP boundary inside the new range)
+   * - 39
      - Scratchpad to external memory. Quads 0 and 2 sit in tiles 0 and 1, and their responses
        arrive on two links in one cycle, both for the even macro. A quad's four words also
        arrive from four banks in different cycles. Response paths cannot be stalled, so data
@@ -373,8 +407,10 @@ macros and descriptor prefetch. The DMA rows are below.
        in issue order, one per cycle.
      - ``unit-dma``: rsp_all_tiles (responses released every eight cycles, 103 cycles with
        responses from all four tiles), rsp_reverse_words (lane l delayed by 3 * (3 - l)
-       cycles), align_to_ext, lengths_to_ext
-   * - 24
+       cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (listed as a known
+       failure, because the harts' traffic never returns one channel's reads from all four
+       tiles in one cycle)
+   * - 40
      - Chain D1, D2, D3 to external memory. D2 issues writes while D3 is read ahead, and D1's
        last B returns SLVERR later. D2 has written memory but would get no status, and an
        abort in that window would write one ABORTED where D1 needs OK and D2 ABORTED.
@@ -385,9 +421,9 @@ macros and descriptor prefetch. The DMA rows are below.
        ``interface.rst`` (Errors and aborts in a chain) states the rules.
      - ``unit-dma``: b_error_window (D1 WR_SLVERR, D2 ABORTED, D3 read and untouched),
        abort_in_b_window (D1 OK, D2 ABORTED, D3 untouched), wr_slverr, wr_decerr,
-       prefetch_rd_error, abort_prefetched, abort_status_pending_to_spm and _to_ext. The
-       top-level case is written by the verification from ``interface.rst``
-   * - 25
+       prefetch_rd_error, abort_prefetched, abort_status_pending_to_spm and _to_ext;
+       ``test-top``: dma_err_window, dma_abort_window, checked against the reference model's status words
+   * - 41
      - D1 copies fresh descriptors into the scratchpad and its next pointer names one of them,
        so a prefetch would read the old D2. In a ring of two, D1 would be read again before
        its status is written.
@@ -397,4 +433,22 @@ macros and descriptor prefetch. The DMA rows are below.
        descriptor is read only after the status of the one two places back.
        ``interface.rst`` (DMA chains) states when each descriptor is read.
      - ``unit-dma``: self_writing_chain (the fresh D2 moves its rows, the old one is never
-       used), ring_of_two (D1's second read follows its first status write)
+       used), ring_of_two (D1's second read follows its first status write); ``test-top``:
+       dma_self_chain, dma_ring
+   * - 42
+     - A ``vle32.v`` that passed the fast check gets a double-bit error on element 3 after
+       younger instructions retired, so a trap through vstart is impossible. A misaligned
+       element would be the same.
+     - minor
+     - Vector data errors raise the bus-error interrupt (mip bit 16) and leave vstart alone.
+       The fast check requires base and stride aligned to the element width.
+     - ``test-top``: vbuserr_fast; ``test-core``: vfast_fault (misaligned base and stride)
+   * - 43
+     - A synthesis mismatch in the DMA's macro wrapper (a read and a write of one entry in
+       the same cycle) or in tri_net is unseen when only tile 0 is simulated as a netlist.
+     - minor
+     - The short top-level test and the X-start check run on the whole assembled netlist
+       where it fits the machine, outside CI.
+     - Not run yet: the cluster has not been synthesized whole, so there is no assembled
+       netlist (``doc/implementation.rst``, Not run). The X-start check runs on
+       single blocks (``make xstart``)
