@@ -17,8 +17,16 @@ BUILDS             := default minimal
 PARAMS_default     := ENABLE_VECTOR=1 ENABLE_SECDED=1 ENABLE_PMP=1
 PARAMS_minimal     := ENABLE_VECTOR=0 ENABLE_SECDED=0 ENABLE_PMP=0
 
+# COVERAGE DATA
+# The test builds carry line (with branch) and user coverage, and every run writes its own
+# data file into $(COV_DIR), named by suite and case, for make coverage to merge.
+COVERAGE    ?= 1
+COV_DIR     := $(BUILD)/cov
+VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_ARG      = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
 VFLAGS_TB   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -O2 -j $(JOBS)
+               --x-assign unique --x-initial unique -O2 -j $(JOBS) $(VFLAGS_COV)
 
 # Units whose testbenches run in CI
 CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
@@ -64,8 +72,9 @@ build-unit-%:
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 run-unit-%:
+	@mkdir -p $(COV_DIR)
 	cd $(BUILD)/unit/$* && ./tb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
+	  $(call COV_ARG,unit_$*) $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
 
 # The tri_vec smoke test reads its generated program from dv/tests/cases
 run-unit-vsmoke: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
@@ -80,8 +89,9 @@ unit-%: build-unit-%
 # More seeds, abort points and random chains than the CI run of unit-dma
 DMA_SEEDS ?= 1 2 3 4 5 6 7 8
 unit-dma-long: build-unit-dma
-	@cd $(BUILD)/unit/dma && passed=0; failed=0; for s in $(DMA_SEEDS); do \
-	  if ./tb_dma +seed=$$s +abort_rounds=20 +random_rounds=4 > long_$$s.log 2>&1; then \
+	@mkdir -p $(COV_DIR); cd $(BUILD)/unit/dma && passed=0; failed=0; for s in $(DMA_SEEDS); do \
+	  if ./tb_dma +seed=$$s +abort_rounds=20 +random_rounds=4 \
+	       $(call COV_ARG,unit_dma_long_$$s) > long_$$s.log 2>&1; then \
 	    passed=$$((passed+1)); \
 	  else \
 	    failed=$$((failed+1)); echo "FAIL seed_$$s"; grep -E "^CASE [^ ]+: FAIL" long_$$s.log; \

@@ -7,10 +7,13 @@ SPIKE       ?= spike
 JOBS        ?= $(shell nproc)
 CORE_SEEDS  ?= 20
 CORE_LENGTH ?= 4000
+COVERAGE    ?= 1
+COV_DIR     ?= $(BUILD)/cov
 
 # Builds tb_core through build-unit-core, then runs every case in build/unit/core/runs
 test-core:
 	$(PYTHON) dv/scripts/core_tests.py --build $(BUILD)/unit/core --spike $(SPIKE) --jobs $(JOBS) \
-	  --seeds $(CORE_SEEDS) --length $(CORE_LENGTH) $(if $(CASES),--only '$(CASES)')
+	  --seeds $(CORE_SEEDS) --length $(CORE_LENGTH) $(if $(CASES),--only '$(CASES)') \
+	  $(if $(filter 1,$(COVERAGE)),--coverage $(COV_DIR)/core_)
 
 .PHONY: test-core

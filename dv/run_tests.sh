@@ -8,6 +8,9 @@ passed=0; failed=0; known_failed=0
 
 is_known() { [ -f "$known" ] && grep -v '^#' "$known" | awk '{print $1" "$2}' | grep -qxF "$1 $2"; }
 
+# Every run writes its coverage data afresh
+rm -rf "$build/cov"
+
 if [ $# -eq 0 ]; then
   echo "no testbench is listed in dv/ci_units.txt"
   echo "test: 0 passed, 1 failed"

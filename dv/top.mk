@@ -9,16 +9,21 @@ SEED        ?= 1
 RTL_F       ?= rtl/tri_cluster.f
 SIM_F       ?= rtl/sim_models.f
 INC         ?= +incdir+rtl/include
+COVERAGE    ?= 1
+COV_DIR     ?= $(BUILD)/cov
 VFLAGS_TB   ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -O2 -j $(JOBS)
+               --x-assign unique --x-initial unique -O2 -j $(JOBS) \
+               $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 # TOP_CONFIG=minimal builds the cluster without vector units, SECDED and PMP.
 TOP_CONFIG  ?= default
 ifeq ($(TOP_CONFIG),minimal)
 TOP_BUILD   := $(BUILD)/top-minimal
+TOP_SUITE   := top-minimal
 TOP_GFLAGS  := -GENABLE_VECTOR=0 -GENABLE_SECDED=0 -GENABLE_PMP=0
 else
 TOP_BUILD   := $(BUILD)/top
+TOP_SUITE   := top
 TOP_GFLAGS  :=
 endif
 TOP_CASES   := dv/tests/cases
@@ -203,9 +208,11 @@ top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args
   '$(spike_$(1))' '$(spikeopt_$(1))';
 
 # Each test runs in its own simulation, JOBS at a time; a test without a PASS line failed.
+# With COVERAGE=1 each case writes $(COV_DIR)/<suite>_<case>.dat.
+TOP_COV_PREFIX = $(if $(filter 1,$(COVERAGE)),$(COV_DIR)/$(TOP_SUITE)_)
 test-top: $(TOP_BUILD)/obj/tb_cluster top-programs
 	@{ $(foreach t,$(or $(TESTS),$(TOP_TESTS)),$(call top_row,$(t))) } > $(TOP_BUILD)/cases.txt
-	@PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_BUILD)/cases.txt $(JOBS) $(SEED)
+	@$(if $(TOP_COV_PREFIX),mkdir -p $(COV_DIR);) COV_PREFIX=$(TOP_COV_PREFIX) PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_BUILD)/cases.txt $(JOBS) $(SEED)
 
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
@@ -235,7 +242,7 @@ VEC_LONG_SEEDS  ?= 1 2 3 4 5 6 7 8 9 10 11 12
 VEC_LONG_LENGTH ?= 1500
 VEC_LONG_DIR    := $(TOP_BUILD)/vec_long
 test-top-vec-long: $(TOP_BUILD)/obj/tb_cluster
-	@mkdir -p $(VEC_LONG_DIR); passed=0; failed=0; \
+	@mkdir -p $(VEC_LONG_DIR) $(COV_DIR); passed=0; failed=0; \
 	for seed in $(VEC_LONG_SEEDS); do \
 	  t=vec_mem_$$seed; d=$(VEC_LONG_DIR)/$$t; start=$$SECONDS; \
 	  if ! { $(PYTHON) dv/tests/gen/gen_vec.py --seed $$seed --length $(VEC_LONG_LENGTH) --top --mem \
@@ -244,7 +251,7 @@ test-top-vec-long: $(TOP_BUILD)/obj/tb_cluster
 	         $(RISCV_OBJCOPY) -O verilog $$d.elf $$d.hex; }; then \
 	    echo "CASE $$t: FAIL (program build)"; failed=$$((failed+1)); continue; fi; \
 	  $(TOP_BUILD)/obj/tb_cluster +verilator+seed+$$seed +seed=$$seed +test=program +hex=$$d.hex \
-	    +harts=ffff +timeout=3000000 +commit_log=$${d}_hart +vec_log=$${d}_vec > $$d.log 2>&1; rc=$$?; \
+	    $(if $(TOP_COV_PREFIX),+verilator+coverage+file+$(TOP_COV_PREFIX)vec_long_$$seed.dat) +harts=ffff +timeout=3000000 +commit_log=$${d}_hart +vec_log=$${d}_vec > $$d.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ]; then \
 	    $(PYTHON) dv/tb/tri_spike.py $$d.elf --harts 16 --hart-mask ffff --steps 8000000 \
 	      --rtl-prefix $${d}_hart --vec-prefix $${d}_vec --name $$t --vector >> $$d.log 2>&1 || rc=1; \

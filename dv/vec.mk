@@ -19,7 +19,7 @@ run-unit-vec: PLUSARGS += +cases=$(BUILD)/unit/vec/cases.txt
 # LONG SUITE (outside CI)
 # Every instruction on every vtype for several seeds, then long random programs on tb_core.
 test-vec-long: build-unit-vec
-	@mkdir -p $(BUILD)/unit/vec/long
+	@mkdir -p $(BUILD)/unit/vec/long $(COV_DIR)
 	@passed=0; failed=0; \
 	for seed in $$(seq 1 $(VEC_LONG_SEEDS)); do \
 	  cases=$(BUILD)/unit/vec/long/cases_$$seed.txt; log=$(BUILD)/unit/vec/long/run_$$seed.log; \
@@ -27,7 +27,7 @@ test-vec-long: build-unit-vec
 	       --out $$cases > /dev/null; then \
 	    echo "CASE unit_full_$$seed: FAIL generator"; failed=$$((failed+1)); continue; fi; \
 	  (cd $(BUILD)/unit/vec && ./tb_vec +cases=$$cases +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 > $$log 2>&1); \
+	    +verilator+rand+reset+2 $(call COV_ARG,unit_vec_long_$$seed) > $$log 2>&1); \
 	  grep -E '^CASE .*FAIL' $$log | head -20; \
 	  if grep -qE '^vec: [0-9]+ passed, 0 failed' $$log; then \
 	    echo "CASE unit_full_$$seed: PASS $$(grep -E '^vec: ' $$log)"; passed=$$((passed+1)); \
@@ -36,7 +36,8 @@ test-vec-long: build-unit-vec
 	done; \
 	if $(PYTHON) dv/scripts/core_tests.py --build $(BUILD)/unit/core --spike $(SPIKE) \
 	     --jobs $(JOBS) --seeds 0 --irq-seeds 0 --minimal-seeds 0 --vec-seeds 40 \
-	     --vec-length 2000 --only 'random_vec' > $(BUILD)/unit/vec/long/core.log 2>&1; then \
+	     --vec-length 2000 --only 'random_vec' $(if $(filter 1,$(COVERAGE)),--coverage $(COV_DIR)/core_vec_long_) \
+	     > $(BUILD)/unit/vec/long/core.log 2>&1; then \
 	  passed=$$((passed+1)); echo "CASE core_random_vec: PASS"; \
 	else failed=$$((failed+1)); grep -E '^CASE .*FAIL' $(BUILD)/unit/vec/long/core.log; \
 	  echo "CASE core_random_vec: FAIL $$(tail -1 $(BUILD)/unit/vec/long/core.log)"; fi; \

@@ -11,10 +11,11 @@ build-unit-vlsu-nopmp:
 	  || { tail -40 $(BUILD)/unit/vlsu_nopmp/build.log; exit 1; }
 
 unit-vlsu-long: build-unit-vlsu build-unit-vlsu-nopmp
-	@passed=0; failed=0; \
+	@mkdir -p $(COV_DIR); passed=0; failed=0; \
 	for run in $(addprefix vlsu:,$(VLSU_SEEDS)) vlsu_nopmp:1 vlsu_nopmp:2; do \
 	  dir=$(BUILD)/unit/$${run%%:*}; s=$${run##*:}; log=$$dir/long_$$s.log; \
-	  if (cd $$dir && ./tb_vlsu +seed=$$s +random_count=$(VLSU_RANDOM) > $$log 2>&1) && \
+	  if (cd $$dir && ./tb_vlsu +seed=$$s +random_count=$(VLSU_RANDOM) \
+	        $(call COV_ARG,unit_$${run%%:*}_long_$$s) > $$log 2>&1) && \
 	     grep -qE '^vlsu: [0-9]+ passed, 0 failed' $$log; then \
 	    passed=$$((passed+1)); echo "CASE $${run%%:*}_seed_$$s: PASS $$(grep -E '^vlsu: ' $$log)"; \
 	  else \

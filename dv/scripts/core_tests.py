@@ -140,7 +140,7 @@ CONFIGS = {
 }
 
 
-def run_test(name, source, work, config, spike, seed, extra=()):
+def run_test(name, source, work, config, spike, seed, extra=(), coverage=""):
     os.makedirs(work, exist_ok=True)
     tb = config["tb"]
     opts = header_options(source)
@@ -185,6 +185,8 @@ def run_test(name, source, work, config, spike, seed, extra=()):
                 "+store_log=" + os.path.join(work, "rtl_stores.log"),
                 "+vec_log=" + os.path.join(work, "rtl_vec"),
                 "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + opts["plusargs"]
+    if coverage:
+        plusargs.append("+verilator+coverage+file+%s%s.dat" % (coverage, name))
     if opts["max_cycles"]:
         plusargs.append("+max_cycles=%d" % opts["max_cycles"])
     try:
@@ -242,6 +244,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--only", default="", help="regular expression on test names")
     ap.add_argument("--no-build", action="store_true")
+    ap.add_argument("--coverage", default="",
+                    help="coverage data file prefix; each test writes PREFIX<test>.dat")
     args = ap.parse_args()
 
     CONFIGS["default"]["tb"] = os.path.join(args.build, "tb_core")
@@ -289,6 +293,8 @@ def main():
                         tests.append(("%s%s_%d" % (prefix, f[:-2], n), path, 1, plusargs, config))
                 else:
                     tests.append((prefix + f[:-2], path, 1, [], config))
+    if args.coverage:
+        os.makedirs(os.path.dirname(os.path.abspath(args.coverage)), exist_ok=True)
     gen_dir = os.path.join(args.build, "gen")
     os.makedirs(gen_dir, exist_ok=True)
     for seed in range(1, args.seeds + 1):
@@ -331,7 +337,7 @@ def main():
         name, src, seed, extra, config = t
         try:
             ok, why = run_test(name, src, os.path.join(args.build, "runs", name),
-                               CONFIGS[config], args.spike, seed, extra)
+                               CONFIGS[config], args.spike, seed, extra, args.coverage)
         except Exception as exc:  # a crash of the flow is a failure
             ok, why = False, "flow error: %r" % exc
         return name, ok, why

@@ -7,6 +7,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$1; table=$2; jobs=$3; seed=$4
 python=${PYTHON:-python3}
+# COV_PREFIX, when set, names each case's coverage data file (prefix, case name, .dat)
+cov_prefix=${COV_PREFIX:-}
 cd "$build" || exit 1
 rm -rf result
 mkdir -p commit result
@@ -18,6 +20,7 @@ run_case() {
     echo "CASE $name: FAIL (no such test)" > "$out"; return
   fi
   [ -n "$spike" ] && args="$args +commit_log=commit/${name}_hart +vec_log=commit/${name}_vec"
+  [ -n "$cov_prefix" ] && args="$args +verilator+coverage+file+$cov_prefix$name.dat"
   # shellcheck disable=SC2086  # plusargs are split on spaces
   ./obj/tb_cluster +verilator+seed+"$seed" +seed="$seed" $args > "$name.log" 2>&1
   rc=$?
@@ -40,7 +43,7 @@ run_case() {
   } > "$out"
 }
 export -f run_case
-export seed python root build
+export seed python root build cov_prefix
 
 # CASES
 names=()
