@@ -30,14 +30,20 @@ VFLAGS_TB   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 # Units whose testbenches run in CI
 CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
-# Units whose mutants run in CI
+# Units whose mutants run in CI, the costly ones first
 CI_MUTANTS  := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
-.PHONY: all ci lint elab test formal model mutants clean help
+# Verilator compiles through ccache when it is installed, so mutant copies and repeated builds
+# reuse the objects of unchanged files
+export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(BUILD)/ccache
+
+.PHONY: all ci lint elab test formal model mutants mutants-equiv clean help
 
 all: lint elab test
 
-ci: lint elab formal mutants test
+# The coverage stage reads the data files of the test stage
+ci: lint elab formal test coverage mutants
 
 help:
 	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
@@ -114,8 +120,13 @@ formal-vlsu-rsp:
 	sby -f -d $(BUILD)/formal/vlsu_rsp_cover dv/formal/vlsu_rsp/vlsu_rsp.sby cover
 
 # MUTANTS
+# Rows with an equivalence proof report its committed result in CI, and make mutants-equiv
+# reruns the proofs (IDS= for some of them) and rewrites dv/mutants/equiv/status.tsv.
 mutants:
 	bash dv/mutants/run.sh $(CI_MUTANTS)
+
+mutants-equiv:
+	bash dv/mutants/run.sh --equiv $(IDS)
 
 # PROTOCOL MODELS (outside CI)
 model:

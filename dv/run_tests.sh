@@ -18,22 +18,43 @@ if [ $# -eq 0 ]; then
 fi
 
 # An entry NAME runs the testbench dv/unit/NAME; an entry test-NAME runs that
-# make target, which builds and runs a whole suite.
-for unit in "$@"; do
+# make target, which builds and runs a whole suite. Entries run several at a time, in the
+# order given, so the longest should come first; each leaves its exit code in a file. A suite
+# spreads its own cases over the cores and a unit testbench builds on one, so the cores stay
+# busy until the last entry ends.
+cores=$(nproc)
+workers=${TEST_WORKERS:-$cores}
+mkdir -p "$build/suite"
+run_entry() {
+  local unit=$1 rc
   if [[ $unit == test-* ]]; then
-    mkdir -p "$build/suite"
-    log=$build/suite/$unit.log
-    make -C "$root" --no-print-directory "$unit" > "$log" 2>&1
+    make -C "$root" --no-print-directory JOBS="$cores" "$unit" > "$build/suite/$unit.log" 2>&1
     rc=$?
   else
     mkdir -p "$build/unit/$unit"
-    if ! make -C "$root" --no-print-directory "build-unit-$unit" > "$build/unit/$unit/make.log" 2>&1; then
-      echo "$unit: build failed"; tail -20 "$build/unit/$unit/make.log"; failed=$((failed+1)); continue
+    if ! make -C "$root" --no-print-directory JOBS=1 "build-unit-$unit" \
+         > "$build/unit/$unit/make.log" 2>&1; then
+      echo build > "$build/suite/$unit.rc"; return
     fi
     make -C "$root" --no-print-directory "run-unit-$unit" > /dev/null 2>&1
     rc=$?
-    log=$build/unit/$unit/run.log
   fi
+  echo $rc > "$build/suite/$unit.rc"
+}
+export -f run_entry
+export root build cores
+rm -f "$build"/suite/*.rc
+printf '%s\n' "$@" | xargs -r -P "$workers" -n 1 bash -c 'run_entry "$0"'
+
+for unit in "$@"; do
+  rc=$(cat "$build/suite/$unit.rc" 2>/dev/null || echo missing)
+  if [ "$rc" = build ]; then
+    echo "$unit: build failed"; tail -20 "$build/unit/$unit/make.log"; failed=$((failed+1)); continue
+  fi
+  if [ "$rc" = missing ]; then
+    echo "$unit: no result"; failed=$((failed+1)); continue
+  fi
+  if [[ $unit == test-* ]]; then log=$build/suite/$unit.log; else log=$build/unit/$unit/run.log; fi
   closing=$(grep -E '^[A-Za-z_-]+: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   name=${unit#test-}
   if [ -z "$closing" ]; then

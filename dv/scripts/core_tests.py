@@ -252,30 +252,9 @@ def main():
     CONFIGS["minimal"]["tb"] = os.path.join(args.build, "minimal", "unit", "core", "tb_core")
     CONFIGS["vlsu"]["tb"] = os.path.join(args.build, "vlsu", "unit", "core", "tb_core")
     results = []
-    if not args.no_build:
-        build_root = os.path.dirname(os.path.dirname(os.path.abspath(args.build)))
-        vflags = run(["make", "-C", ROOT, "-s", "--no-print-directory", "--eval",
-                      "print-vflags: ; @echo $(VFLAGS_TB)", "print-vflags"], 60).stdout.strip()
-        builds = [("default", build_root),
-                  ("minimal", os.path.join(os.path.abspath(args.build), "minimal")),
-                  ("vlsu", os.path.join(os.path.abspath(args.build), "vlsu"))]
-        for config, root in builds:
-            cmd = ["make", "-C", ROOT, "--no-print-directory", "build-unit-core",
-                   "BUILD=" + root]
-            if CONFIGS[config]["params"]:
-                cmd.append("VFLAGS_TB=" + " ".join([vflags] + CONFIGS[config]["params"]))
-            r = run(cmd, 1200)
-            if r.returncode != 0:
-                print(r.stdout[-3000:])
-                results.append(("build_" + config, False, "testbench build failed"))
-    for config in CONFIGS.values():
-        if not os.access(config["tb"], os.X_OK):
-            results.append(("build", False, "testbench %s missing" % config["tb"]))
-    if any(not ok for _, ok, _ in results):
-        for name, _, why in results:
-            print("CASE %s: FAIL %s" % (name, why))
-        print("core: 0 passed, %d failed" % len(results))
-        return 1
+
+    def wanted(name):
+        return not args.only or re.search(args.only, name)
 
     tests = []
     for f in sorted(os.listdir(CASES)):
@@ -299,6 +278,8 @@ def main():
     os.makedirs(gen_dir, exist_ok=True)
     for seed in range(1, args.seeds + 1):
         name = "random_%02d" % seed
+        if not (wanted(name) or wanted("minimal_" + name)):
+            continue
         src = os.path.join(gen_dir, name + ".S")
         r = run([sys.executable, GEN, "--seed", str(seed), "--length", str(args.length),
                  "--out", src], 120)
@@ -312,6 +293,8 @@ def main():
             PROFILE["minimal_" + name] = PROFILE[name]
     for seed in range(1, args.irq_seeds + 1):
         name = "random_irq_%02d" % seed
+        if not wanted(name):
+            continue
         src = os.path.join(gen_dir, name + ".S")
         r = run([sys.executable, GEN, "--seed", str(100 + seed), "--length", str(args.length),
                  "--interrupts", "--out", src], 120)
@@ -322,6 +305,8 @@ def main():
         PROFILE[name] = PROFILES[seed % len(PROFILES)]
     for seed in range(1, args.vec_seeds + 1):
         name = "random_vec_%02d" % seed
+        if not wanted(name):
+            continue
         src = os.path.join(gen_dir, name + ".S")
         r = run([sys.executable, VEC_GEN, "--seed", str(seed), "--length", str(args.vec_length),
                  "--out", src], 120)
@@ -330,8 +315,37 @@ def main():
             continue
         tests.append((name, src, seed, [], "default"))
         PROFILE[name] = PROFILES[seed % len(PROFILES)]
-    if args.only:
-        tests = [t for t in tests if re.search(args.only, t[0])]
+    tests = [t for t in tests if wanted(t[0])]
+
+    # Only the testbench builds that the chosen tests use
+    if not args.no_build:
+        build_root = os.path.dirname(os.path.dirname(os.path.abspath(args.build)))
+        vflags = run(["make", "-C", ROOT, "-s", "--no-print-directory", "--eval",
+                      "print-vflags: ; @echo $(VFLAGS_TB)", "print-vflags"], 60).stdout.strip()
+        builds = [("default", build_root),
+                  ("minimal", os.path.join(os.path.abspath(args.build), "minimal")),
+                  ("vlsu", os.path.join(os.path.abspath(args.build), "vlsu"))]
+        used = set(t[4] for t in tests)
+        for config, root in [b for b in builds if b[0] in used]:
+            cmd = ["make", "-C", ROOT, "--no-print-directory", "build-unit-core",
+                   "BUILD=" + root]
+            if CONFIGS[config]["params"]:
+                cmd.append("VFLAGS_TB=" + " ".join([vflags] + CONFIGS[config]["params"]))
+            r = run(cmd, 1200)
+            if r.returncode != 0:
+                print(r.stdout[-3000:])
+                results.append(("build_" + config, False, "testbench build failed"))
+    for name in set(t[4] for t in tests):
+        if not os.access(CONFIGS[name]["tb"], os.X_OK):
+            results.append(("build", False, "testbench %s missing" % CONFIGS[name]["tb"]))
+    if any(not ok for _, ok, _ in results):
+        for name, _, why in results:
+            print("CASE %s: FAIL %s" % (name, why))
+        print("core: 0 passed, %d failed" % len(results))
+        return 1
+    if not tests:
+        print("core: 0 passed, 1 failed (no test matches %s)" % args.only)
+        return 1
 
     def one(t):
         name, src, seed, extra, config = t
