@@ -22,11 +22,11 @@ fi
 # order given, so the longest should come first; each leaves its exit code in a file. A suite
 # spreads its own cases over the cores and a unit testbench builds on one, so the cores stay
 # busy until the last entry ends.
-cores=$(nproc)
+cores=${JOBS:-$(nproc)}
 workers=${TEST_WORKERS:-$cores}
 mkdir -p "$build/suite"
 run_entry() {
-  local unit=$1 rc
+  local unit=$1 rc start=$SECONDS
   if [[ $unit == test-* ]]; then
     make -C "$root" --no-print-directory JOBS="$cores" "$unit" > "$build/suite/$unit.log" 2>&1
     rc=$?
@@ -40,6 +40,7 @@ run_entry() {
     rc=$?
   fi
   echo $rc > "$build/suite/$unit.rc"
+  echo "$unit: $((SECONDS - start)) s, CPU $(times | tail -1)" >&2
 }
 export -f run_entry
 export root build cores

@@ -13,7 +13,7 @@ narrow=$root/dv/mutants/cases.tsv
 status=$root/dv/mutants/equiv/status.tsv
 work=${MUTANT_BUILD:-$root/build/mutants}
 limit=${MUTANT_TIMEOUT:-900}
-cores=$(nproc)
+cores=${JOBS:-$(nproc)}
 workers=${MUTANT_WORKERS:-$cores}
 jobs=$(( cores / workers > 0 ? cores / workers : 1 ))
 # Mutant copies share the compiled objects of unchanged files through ccache
