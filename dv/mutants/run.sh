@@ -91,17 +91,17 @@ run_one() {
   extra=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$narrow" 2>/dev/null)
   [ -n "$extra" ] && test_vars+=("$extra")
 
-  # A suite target builds its testbench through the unit of the same name. The copies build
-  # without coverage, which only the test stage collects.
+  # A suite target builds its testbench through the unit of the same name. The copies keep the
+  # test builds' flags, coverage included, so ccache serves every file the mutant leaves alone.
   local build_target=build-$test run_target=run-$test verdict
   if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
   if [ "$test" = test-core ]; then build_target=; fi
   if [ -n "$build_target" ] &&
-     ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs COVERAGE=0 \
+     ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs \
        "$build_target" > "$copy/build.log" 2>&1; then
     echo "$id $unit no-build $((SECONDS - start)) s"; return
   fi
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs COVERAGE=0 \
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs \
     "${test_vars[@]}" "$run_target" > "$copy/run.log" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
