@@ -40,7 +40,8 @@ run_entry() {
     rc=$?
   fi
   echo $rc > "$build/suite/$unit.rc"
-  echo "$unit: $((SECONDS - start)) s, CPU $(times | tail -1)" >&2
+  times > "$build/suite/$unit.cpu"
+  echo "$unit: $((SECONDS - start)) s, CPU user and system $(tail -1 "$build/suite/$unit.cpu")" >&2
 }
 export -f run_entry
 export root build cores
