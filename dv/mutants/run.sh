@@ -118,9 +118,11 @@ run_one() {
   echo "$id $unit $verdict $((SECONDS - start)) s"
 }
 
-# One proof: prints "ID UNIT PASS|FAIL SECONDS s" and the fingerprint of the files it read
+# One proof: prints "ID FINGERPRINT RESULT SECONDS", the fingerprint being that of the files
+# it read, and records the line in the status file at once, so an interrupted run keeps the
+# proofs that ended
 prove_one() {
-  local id=$1 unit file line cls op old new test start=$SECONDS target result=FAIL
+  local id=$1 unit file line cls op old new test start=$SECONDS target result=FAIL row
   IFS=$'\t' read -r _ unit file line cls op old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if target=$(make_copy "$id" "$file" "$line" "$old" "$new"); then
     if bash "$root/dv/mutants/equiv.sh" "$id" "$target" "$work/$id/equiv"; then result=PASS; fi
@@ -128,8 +130,18 @@ prove_one() {
     result=line-gone
   fi
   [ $result = PASS ] && rm -rf "$work/$id"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$(bash "$root/dv/mutants/equiv.sh" --fingerprint "$id")" "$result" \
-    "$((SECONDS - start))"
+  row=$(printf '%s\t%s\t%s\t%s' "$id" "$(bash "$root/dv/mutants/equiv.sh" --fingerprint "$id")" \
+        "$result" "$((SECONDS - start))")
+  (
+    flock 9
+    {
+      echo "# id	fingerprint	result	seconds (written by make mutants-equiv)"
+      { grep -v '^#' "$status" 2>/dev/null; echo "$row"; } |
+        awk -F'\t' '{ row[$1] = $0 } END { for (id in row) print row[id] }' | sort
+    } > "$status.new"
+    mv "$status.new" "$status"
+  ) 9> "$work/status.lock"
+  echo "$row"
 }
 export -f run_one prove_one make_copy line_present has_proof is_waived
 export root table waivers narrow status work limit jobs
@@ -145,14 +157,7 @@ if [ "${1:-}" = --equiv ]; then
           echo "${seconds:-0} $id"
         done | sort -rn | awk '{ print $2 }')
   export EQUIV_JOBS=${EQUIV_JOBS:-1}
-  xargs -r -P "$workers" -n 1 bash -c 'prove_one "$0"' <<<"$ids" > "$work/equiv.txt"
-  {
-    echo "# id	fingerprint	result	seconds (written by make mutants-equiv)"
-    { grep -v '^#' "$status" 2>/dev/null; cat "$work/equiv.txt"; } |
-      awk -F'\t' '{ row[$1] = $0 } END { for (id in row) print row[id] }' | sort
-  } > "$status.new"
-  mv "$status.new" "$status"
-  cat "$work/equiv.txt"
+  xargs -r -P "$workers" -n 1 bash -c 'prove_one "$0"' <<<"$ids" | tee "$work/equiv.txt"
   proved=$(awk -F'\t' '$3 == "PASS"' "$work/equiv.txt" | wc -l)
   echo "mutants-equiv: $proved proved, $(( $(wc -w <<<"$ids") - proved )) not proved"
   [ "$proved" -eq "$(wc -w <<<"$ids")" ]

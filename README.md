@@ -102,8 +102,9 @@ cases use `nproc` jobs.
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with vector units, SECDED and PMP removed |
 | `make elab` | Yosys reads the whole cluster in both builds and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proof of the address mapper properties |
-| `make mutants` | the mutant rows of every unit listed in `dv/mutants/ci_units.txt`, each on a copy of the tree |
-| `make test` | every testbench and suite listed in `dv/ci_units.txt`, with known failures from `dv/known_failures.txt` reported but not counted |
+| `make mutants` | the mutant rows of every unit listed in `dv/mutants/ci_units.txt`, each on a copy of the tree built with the test flags, running only the test that kills it; rows with an equivalence proof report its committed result without rerunning it, and waived rows are not run |
+| `make mutants-equiv` | reruns the equivalence proofs of the mutant rows (`IDS=` for some) and rewrites `dv/mutants/equiv/status.tsv`; run it before a release and whenever a file a proof reads changes, which `make mutants` reports as a stale proof (not part of CI) |
+| `make test` | every testbench and suite listed in `dv/ci_units.txt`, `nproc` at a time, with known failures from `dv/known_failures.txt` reported but not counted; every run writes its coverage data to `build/cov` |
 | `make unit-NAME` | one unit testbench from `dv/unit/NAME` |
 | `make test-core` | core-level directed and random programs, scalar and vector, compared with Spike commit by commit |
 | `make unit-vec`, `make unit-vsmoke` | the tri_vec testbench on cases computed by Spike in the flow, and a short random smoke set |
