@@ -35,8 +35,11 @@ CI_MUTANTS  := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
 # Verilator compiles through ccache when it is installed, so mutant copies and repeated builds
 # reuse the objects of unchanged files
-export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
-export CCACHE_DIR ?= $(BUILD)/ccache
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE    := $(if $(shell command -v ccache),ccache)
+endif
+CCACHE_DIR  ?= $(BUILD)/ccache
+export OBJCACHE CCACHE_DIR
 
 .PHONY: all ci lint elab test formal model mutants mutants-equiv clean help
 
