@@ -93,21 +93,23 @@ run_one() {
 
   # A suite target builds its testbench through the unit of the same name. The copies keep the
   # test builds' flags, coverage included, so ccache serves every file the mutant leaves alone.
-  local build_target=build-$test run_target=run-$test verdict
-  if [[ $test == test-* ]]; then build_target=build-unit-${test#test-}; run_target=$test; fi
-  if [ "$test" = test-core ]; then build_target=; fi
-  if [ -n "$build_target" ] &&
-     ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs \
-       "$build_target" > "$copy/build.log" 2>&1; then
+  # test-core builds the testbench configurations its cases use, and the time limit covers
+  # only the run
+  local build_cmd=("build-$test") run_cmd=("run-$test") verdict
+  if [[ $test == test-* ]]; then build_cmd=("build-unit-${test#test-}"); run_cmd=("$test"); fi
+  if [ "$test" = test-core ]; then
+    build_cmd=(test-core "${test_vars[@]}" CORE_FLAGS=--build-only)
+    run_cmd=(test-core CORE_FLAGS=--no-build)
+  fi
+  if ! make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs "${build_cmd[@]}" \
+       > "$copy/build.log" 2>&1; then
     echo "$id $unit no-build $((SECONDS - start)) s"; return
   fi
   timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs \
-    "${test_vars[@]}" "$run_target" > "$copy/run.log" 2>&1
+    "${test_vars[@]}" "${run_cmd[@]}" > "$copy/run.log" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     verdict=timeout
-  elif [ "$test" = test-core ] && grep -q "testbench build failed" "$copy/run.log"; then
-    echo "$id $unit no-build $((SECONDS - start)) s"; return
   elif [ $rc -ne 0 ]; then
     verdict=killed
   else

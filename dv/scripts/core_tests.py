@@ -244,6 +244,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--only", default="", help="regular expression on test names")
     ap.add_argument("--no-build", action="store_true")
+    ap.add_argument("--build-only", action="store_true",
+                    help="build the testbenches that the chosen tests use, run nothing")
     ap.add_argument("--coverage", default="",
                     help="coverage data file prefix; each test writes PREFIX<test>.dat")
     args = ap.parse_args()
@@ -343,6 +345,9 @@ def main():
             print("CASE %s: FAIL %s" % (name, why))
         print("core: 0 passed, %d failed" % len(results))
         return 1
+    if args.build_only:
+        print("core: testbenches built for %d tests" % len(tests))
+        return 0
     if not tests:
         print("core: 0 passed, 1 failed (no test matches %s)" % args.only)
         return 1
