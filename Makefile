@@ -74,9 +74,12 @@ elab-%:
 # UNIT TESTBENCHES
 # dv/unit/<name>/tb.f lists the sources, tb_<name> is the top, and the
 # testbench prints a closing line and ends through $$finish or $$fatal.
+# The generated files are compiled one by one rather than in groups, so a mutant copy
+# recompiles only the files of the module it changes and takes the rest from ccache.
+UNIT_GROUPS := --output-groups 0
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS_TB) $(INC) -Mdir $(BUILD)/unit/$* \
+	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/$* \
 	  --top-module tb_$* -f dv/unit/$*/tb.f -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
