@@ -202,8 +202,8 @@ The synthesis figures are from the netlist before placement and are described in
 - The CI time on two CPUs has not been measured from a clean clone since the test builds carry
   coverage and the mutant proofs left CI, so the 100-minute budget is not yet shown to hold.
 - A change to a file that a mutant proof reads fails `make mutants` until
-  `make mutants-equiv` has been rerun and `dv/mutants/equiv/status.tsv` committed. On one core
-  per proof the proofs of M67 and M68 took 55 and 26 minutes on a busy machine.
+  `make mutants-equiv` has been rerun and `dv/mutants/equiv/status.tsv` committed. With one core
+  per proof, `make mutants-equiv` took 55 minutes for M67 and 26 for M68 on a busy machine.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
