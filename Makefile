@@ -49,7 +49,7 @@ all: lint elab test
 ci: lint elab formal test coverage mutants
 
 help:
-	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
+	@echo "make ci | lint | elab | formal | test | coverage | mutants | mutants-equiv | unit-<name> | model | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
