@@ -17,22 +17,39 @@ BUILDS             := default minimal
 PARAMS_default     := ENABLE_VECTOR=1 ENABLE_SECDED=1 ENABLE_PMP=1
 PARAMS_minimal     := ENABLE_VECTOR=0 ENABLE_SECDED=0 ENABLE_PMP=0
 
+# COVERAGE DATA
+# The test builds carry line (with branch) and user coverage, and every run writes its own
+# data file into $(COV_DIR), named by suite and case, for make coverage to merge.
+COVERAGE    ?= 1
+COV_DIR     := $(BUILD)/cov
+VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_ARG      = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
 VFLAGS_TB   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -O2 -j $(JOBS)
+               --x-assign unique --x-initial unique -O2 -j $(JOBS) $(VFLAGS_COV)
 
 # Units whose testbenches run in CI
 CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
-# Units whose mutants run in CI
+# Units whose mutants run in CI, the costly ones first
 CI_MUTANTS  := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
-.PHONY: all ci lint elab test formal model mutants clean help
+# Verilator compiles through ccache when it is installed, so mutant copies and repeated builds
+# reuse the objects of unchanged files
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE    := $(if $(shell command -v ccache),ccache)
+endif
+CCACHE_DIR  ?= $(BUILD)/ccache
+export OBJCACHE CCACHE_DIR
+
+.PHONY: all ci lint elab test formal model mutants mutants-equiv clean help
 
 all: lint elab test
 
-ci: lint elab formal mutants test
+# The coverage stage reads the data files of the test stage
+ci: lint elab formal test coverage mutants
 
 help:
-	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | xstart BLOCK=<top> | clean"
+	@echo "make ci | lint | elab | formal | test | coverage | mutants | mutants-equiv | unit-<name> | model | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | xstart BLOCK=<top> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -57,15 +74,19 @@ elab-%:
 # UNIT TESTBENCHES
 # dv/unit/<name>/tb.f lists the sources, tb_<name> is the top, and the
 # testbench prints a closing line and ends through $$finish or $$fatal.
+# The generated files are compiled one by one rather than in groups, so a mutant copy
+# recompiles only the files of the module it changes and takes the rest from ccache.
+UNIT_GROUPS := --output-groups 0
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS_TB) $(INC) -Mdir $(BUILD)/unit/$* \
+	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/$* \
 	  --top-module tb_$* -f dv/unit/$*/tb.f -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 run-unit-%:
+	@mkdir -p $(COV_DIR)
 	cd $(BUILD)/unit/$* && ./tb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
+	  $(call COV_ARG,unit_$*) $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
 
 # The tri_vec smoke test reads its generated program from dv/tests/cases
 run-unit-vsmoke: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
@@ -80,8 +101,9 @@ unit-%: build-unit-%
 # More seeds, abort points and random chains than the CI run of unit-dma
 DMA_SEEDS ?= 1 2 3 4 5 6 7 8
 unit-dma-long: build-unit-dma
-	@cd $(BUILD)/unit/dma && passed=0; failed=0; for s in $(DMA_SEEDS); do \
-	  if ./tb_dma +seed=$$s +abort_rounds=20 +random_rounds=4 > long_$$s.log 2>&1; then \
+	@mkdir -p $(COV_DIR); cd $(BUILD)/unit/dma && passed=0; failed=0; for s in $(DMA_SEEDS); do \
+	  if ./tb_dma +seed=$$s +abort_rounds=20 +random_rounds=4 \
+	       $(call COV_ARG,unit_dma_long_$$s) > long_$$s.log 2>&1; then \
 	    passed=$$((passed+1)); \
 	  else \
 	    failed=$$((failed+1)); echo "FAIL seed_$$s"; grep -E "^CASE [^ ]+: FAIL" long_$$s.log; \
@@ -121,8 +143,13 @@ formal-vlsu-rsp:
 	sby -f -d $(BUILD)/formal/vlsu_rsp_cover dv/formal/vlsu_rsp/vlsu_rsp.sby cover
 
 # MUTANTS
+# Rows with an equivalence proof report its committed result in CI, and make mutants-equiv
+# reruns the proofs (IDS= for some of them) and rewrites dv/mutants/equiv/status.tsv.
 mutants:
 	bash dv/mutants/run.sh $(CI_MUTANTS)
+
+mutants-equiv:
+	bash dv/mutants/run.sh --equiv $(IDS)
 
 # PROTOCOL MODELS (outside CI)
 model:
