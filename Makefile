@@ -40,7 +40,7 @@ all: lint elab test
 ci: lint elab formal mutants test
 
 help:
-	@echo "make lint | elab | test | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
+	@echo "make lint | elab | test | coverage | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -129,6 +129,7 @@ include dv/core.mk
 include dv/top.mk
 include dv/vec.mk
 include dv/vlsu.mk
+include dv/coverage/coverage.mk
 
 # The cluster without vector units, SECDED and PMP
 test-top-minimal:

@@ -525,6 +525,147 @@ A row that survives needs a new test, an equivalence proof or a waiver. A row wi
 are the proofs of M65, M67 (tri_vlsu) and M24 (tri_sysnode, eqy), then the two DMA rows whose
 test runs the whole DMA testbench.
 
+Coverage
+--------
+
+Every testbench of the CI list is built with Verilator's line and user coverage
+(``--coverage-line --coverage-user``), and every run writes its own data file into
+``build/cov``: ``unit_<name>.dat`` for a unit testbench, ``core_<case>.dat`` for a core case,
+and ``top_<case>.dat`` and ``top-minimal_<case>.dat`` for the top-level cases of the two
+builds. ``make coverage`` runs after ``make test`` and calls ``dv/coverage/report.sh``, which
+
+- fails unless every unit testbench, core case and top-level case of the CI list left its file,
+- merges the files with ``verilator_coverage --write``,
+- keeps the line and branch points of ``rtl/`` outside ``rtl/sim`` and gives each point its
+  module as instance path, so that one source line counts once over all instances,
+  testbenches and both builds,
+- removes the points listed in ``dv/coverage/exclusions.txt``,
+- reports line and branch coverage per module and in total (``verilator_coverage --report``)
+  against 90 % each,
+- reports the hit count of every cover point of the bound checkers.
+
+A line point is one block of statements and a branch point one arm of an ``if`` or of a
+conditional operator. Case items count as line points. Each check prints one line, for
+example ``CASE line_coverage: PASS 93.1% (...)`` or ``CASE cover_bank_write_through: FAIL 0
+hits``, and the stage ends with ``coverage: N passed, M failed``. Failures listed in
+``dv/known_failures.txt`` under the suite ``coverage`` are printed but not counted. A missing
+data file, a data line that does not parse, an exclusion whose source line has changed or whose
+point is gone, and a tool error each fail the stage.
+
+Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file and line, the point
+type, the text expected on that line and the reason. A hole that a test can reach gets a test
+instead. ``build/coverage/annotate`` holds the sources annotated by ``verilator_coverage`` with
+every point below one hit marked, and ``build/coverage/rtl.info`` the same data for lcov's
+``genhtml``.
+
+Cover points
+------------
+
+The cover points of the top-level plan are cover properties in ``dv/checkers``, each in a
+module of its own that the checker file binds beside its checker. They are counted in every
+testbench that binds them, and ``make coverage`` prints each one's hits, summed over all
+instances and runs (``cover_<name>``). A point with no hit fails the stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - bank_write_through
+     - A full-word write goes past a full write FIFO straight to the RAM
+   * - bank_forward_fifo
+     - A read takes its word from the write FIFO
+   * - bank_forward_rmw
+     - A read-modify-write takes the result of the one just ahead
+   * - bank_sc_success
+     - A successful SC
+   * - bank_ecc_inject
+     - An armed ECC injection is applied
+   * - bank_ecc_corrected
+     - A single-bit error is corrected
+   * - bank_ecc_uncorrectable
+     - A double-bit error is reported
+   * - xbar_four_cores
+     - All four cores of a tile present a request in one cycle
+   * - xbar_core_stall
+     - A core request is held back
+   * - xbar_vlsu_stall
+     - A tri_vlsu request is held back
+   * - xbar_bank_stall
+     - A bank request is held back by the bank
+   * - xbar_net_stall
+     - A request to the network is held back
+   * - xbar_bulk_aged
+     - A bulk request wins a bank by aging while a scalar request waits
+   * - xbar_turn_kept
+     - A core's second word keeps the bank for the rest of its turn
+   * - net_req_stall
+     - A tile's request is held back at the network
+   * - net_bulk_aged
+     - A bulk request on a link reaches the age limit
+   * - net_no_credit
+     - A link has no bulk credit left
+   * - axi_read_interleave
+     - An R beat of another ID arrives inside a burst on ``m_axi``
+   * - axi_read_slverr
+     - An R beat with SLVERR on ``m_axi``
+   * - axi_read_decerr
+     - An R beat with DECERR on ``m_axi``
+   * - axi_write_error
+     - A B response with SLVERR or DECERR on ``m_axi``
+   * - axi_refill_error
+     - A refill beat reaches a tile with its error flag
+   * - axi_host_wrap_read
+     - A WRAP read burst is taken on ``s_axi``
+   * - axi_host_fixed_write
+     - A FIXED write burst is taken on ``s_axi``
+   * - axi_host_exclusive
+     - An exclusive read is taken on ``s_axi``
+   * - axi_host_read_decerr
+     - A host read is answered DECERR
+   * - axi_host_write_slverr
+     - A host write is answered SLVERR
+   * - axi_host_first_cycle
+     - A host address is taken in the first cycle after reset
+   * - dma_end_ok
+     - A descriptor ends OK
+   * - dma_end_rd_slverr
+     - A descriptor ends with RD_SLVERR
+   * - dma_end_rd_decerr
+     - A descriptor ends with RD_DECERR
+   * - dma_end_wr_slverr
+     - A descriptor ends with WR_SLVERR
+   * - dma_end_wr_decerr
+     - A descriptor ends with WR_DECERR
+   * - dma_end_spm_err
+     - A descriptor ends with SPM_ERR
+   * - dma_end_bad_desc
+     - A descriptor ends with BAD_DESC
+   * - dma_end_aborted
+     - A descriptor ends ABORTED
+   * - dma_abort_in_xfer
+     - ABORT is written while a channel transfers
+   * - dma_abort_writes_out
+     - ABORT is written while write bursts are unanswered
+   * - dma_both_reading
+     - Both channels have a read burst to present
+   * - icache_attach_prefetch
+     - A miss joins the refill of the next-line prefetch
+   * - icache_park
+     - A miss waits because the demand refill slot is busy
+   * - icache_fence_during_refill
+     - FENCE.I arrives while a refill is outstanding
+   * - icache_fetch_error
+     - A fetch is answered with an error
+   * - sync_release_all
+     - One barrier releases all 16 harts in one cycle
+   * - sync_timer_irq
+     - A timer interrupt is raised
+   * - ctrl_host_err_irq
+     - ``irq_host_err`` is raised
+   * - ctrl_err_status_clear
+     - ERR_STATUS is written while ``irq_host_err`` is high
+
 Known limits
 ------------
 

@@ -348,6 +348,39 @@ five random seeds on it, with Spike at ``--pmpregions=0``. Spike makes the PMP r
 illegal when it has no regions, while this build reads them as 0, so ``crt.S`` leaves them
 alone there (``-DNO_PMP``). These cases carry the prefix ``minimal_``.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the core are cover properties in ``dv/checkers/tri_core_checker.sv``,
+bound to every ``tri_core`` of ``tb_core`` and of the cluster. ``make coverage`` prints the
+hits of each, summed over all runs (see the Coverage section of ``verification.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - core_irq_loads_out
+     - An interrupt is taken while a data request is outstanding
+   * - core_two_loads_out
+     - Both data slots are busy
+   * - core_data_stall
+     - A data request is held back by the tile
+   * - core_fence_wait
+     - A FENCE or FENCE.I waits in execute for outstanding requests
+   * - core_wfi_event
+     - An event pulse reaches a WFI that waits in execute
+   * - core_fetch_stall
+     - A fetch request is held back by the cache
+   * - core_vmem_fault
+     - A vector access fault is taken
+   * - core_vec_trim
+     - A fault-only-first load is trimmed
+   * - core_probe_hit
+     - An overlap probe of an indexed access hits
+   * - core_probe_miss
+     - An overlap probe of an indexed access misses
+
 Running
 ~~~~~~~
 

@@ -249,6 +249,42 @@ minutes on each row without a result.
 - M67 changes the reset value of ``vs2_reg``, which every accepted instruction loads before
   the operand reader uses it.
 
+Cover points
+------------
+
+The cover points of the vector units are cover properties in the checkers of tri_vec, its
+multiplier, fixed-point unit and divider, tri_vlsu and its response side
+(``dv/checkers``). ``make coverage`` prints the hits of each, summed over every testbench
+that binds them (see the Coverage section of ``verification.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - vec_queue_full
+     - Every entry of the instruction queue is taken
+   * - vec_vlsu_stall
+     - tri_vec holds an access for tri_vlsu that is not yet taken
+   * - vec_mul_sat
+     - A multiplier result saturates
+   * - vec_fxp_sat
+     - A fixed-point result saturates
+   * - vec_div_busy
+     - The divider refuses an operand while busy
+   * - vlsu_fault
+     - A vector access ends with a fault
+   * - vlsu_misaligned
+     - A vector access ends with a misaligned fault
+   * - vlsu_buserr
+     - A vector access gets an error response
+   * - vlsu_request_stall
+     - A tri_vlsu request is held back by the crossbar
+   * - vlsu_tags_full
+     - All 16 tags of tri_vlsu are in flight
+   * - vlsu_rsp_lanes
+     - Responses arrive on more than one lane in one cycle
+
 Targets
 -------
 

@@ -554,3 +554,126 @@ bind tri_axi tri_axi_checker #(
     .m_host_rsp_data(m_host_rsp_data),
     .m_host_rsp_err(m_host_rsp_err)
 );
+
+// COVER POINTS
+module tri_axi_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] m_axi_rid,
+    input logic [1:0] m_axi_rresp,
+    input logic       m_axi_rlast,
+    input logic       m_axi_rvalid,
+    input logic       m_axi_rready,
+    input logic [1:0] m_axi_bresp,
+    input logic       m_axi_bvalid,
+    input logic       m_axi_bready,
+    input logic [3:0] s_refill_rsp_valid,
+    input logic [3:0] s_refill_rsp_err,
+    input logic [1:0] s_axi_awburst,
+    input logic       s_axi_awvalid,
+    input logic       s_axi_awready,
+    input logic [1:0] s_axi_arburst,
+    input logic       s_axi_arlock,
+    input logic       s_axi_arvalid,
+    input logic       s_axi_arready,
+    input logic [1:0] s_axi_bresp,
+    input logic       s_axi_bvalid,
+    input logic       s_axi_bready,
+    input logic [1:0] s_axi_rresp,
+    input logic       s_axi_rvalid,
+    input logic       s_axi_rready
+);
+
+  localparam logic [1:0] BurstFixed = 2'b00;
+  localparam logic [1:0] BurstWrap = 2'b10;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] RespDecerr = 2'b11;
+
+  // An R beat of another ID between two beats of one burst
+  logic       burst_open_reg;
+  logic [3:0] burst_id_reg;
+  logic       reset_reg;
+  wire        r_beat = m_axi_rvalid && m_axi_rready;
+
+  always_ff @(posedge clk) begin
+    reset_reg <= !rst_n;
+    if (!rst_n) begin
+      burst_open_reg <= 1'b0;
+      burst_id_reg   <= 4'd0;
+    end else if (r_beat) begin
+      burst_open_reg <= !m_axi_rlast;
+      burst_id_reg   <= m_axi_rid;
+    end
+  end
+
+  c_axi_read_interleave :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_beat && burst_open_reg && m_axi_rid != burst_id_reg);
+
+  c_axi_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) r_beat && m_axi_rresp == RespSlverr);
+
+  c_axi_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) r_beat && m_axi_rresp == RespDecerr);
+
+  c_axi_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid && m_axi_bready && m_axi_bresp[1]);
+
+  c_axi_refill_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |(s_refill_rsp_valid & s_refill_rsp_err));
+
+  c_axi_host_wrap_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axi_arvalid && s_axi_arready && s_axi_arburst == BurstWrap);
+
+  c_axi_host_fixed_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axi_awvalid && s_axi_awready && s_axi_awburst == BurstFixed);
+
+  c_axi_host_exclusive :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axi_arvalid && s_axi_arready && s_axi_arlock);
+
+  c_axi_host_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid && s_axi_rready && s_axi_rresp == RespDecerr);
+
+  c_axi_host_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid && s_axi_bready && s_axi_bresp == RespSlverr);
+
+  // An address taken in the first cycle after reset
+  c_axi_host_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    reset_reg && (s_axi_arvalid && s_axi_arready || s_axi_awvalid && s_axi_awready));
+
+endmodule
+
+bind tri_axi tri_axi_cover u_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .m_axi_rid         (m_axi_rid),
+    .m_axi_rresp       (m_axi_rresp),
+    .m_axi_rlast       (m_axi_rlast),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_bresp       (m_axi_bresp),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .s_refill_rsp_valid(s_refill_rsp_valid),
+    .s_refill_rsp_err  (s_refill_rsp_err),
+    .s_axi_awburst     (s_axi_awburst),
+    .s_axi_awvalid     (s_axi_awvalid),
+    .s_axi_awready     (s_axi_awready),
+    .s_axi_arburst     (s_axi_arburst),
+    .s_axi_arlock      (s_axi_arlock),
+    .s_axi_arvalid     (s_axi_arvalid),
+    .s_axi_arready     (s_axi_arready),
+    .s_axi_bresp       (s_axi_bresp),
+    .s_axi_bvalid      (s_axi_bvalid),
+    .s_axi_bready      (s_axi_bready),
+    .s_axi_rresp       (s_axi_rresp),
+    .s_axi_rvalid      (s_axi_rvalid),
+    .s_axi_rready      (s_axi_rready)
+);

@@ -116,3 +116,51 @@ bind tri_bank tri_bank_checker #(
     .fifo_valid      (u_wfifo.valid_reg),
     .fifo_row        (u_wfifo.row_reg)
 );
+
+// COVER POINTS
+module tri_bank_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic port_through,
+    input logic fwd_fifo,
+    input logic fwd_rmw,
+    input logic sc_success,
+    input logic ecc_inject_done,
+    input logic ecc_corrected,
+    input logic ecc_uncorrectable
+);
+
+  c_bank_write_through :
+  cover property (@(posedge clk) disable iff (!rst_n) port_through);
+
+  c_bank_forward_fifo :
+  cover property (@(posedge clk) disable iff (!rst_n) fwd_fifo);
+
+  c_bank_forward_rmw :
+  cover property (@(posedge clk) disable iff (!rst_n) fwd_rmw);
+
+  c_bank_sc_success :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_success);
+
+  c_bank_ecc_inject :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_inject_done);
+
+  c_bank_ecc_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_corrected);
+
+  c_bank_ecc_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_uncorrectable);
+
+endmodule
+
+bind tri_bank tri_bank_cover u_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .port_through     (port_through),
+    .fwd_fifo         (p1_valid_reg && p1_fwd_fifo_reg),
+    .fwd_rmw          (p1_valid_reg && p1_fwd_rmw_reg),
+    .sc_success       (accept && sc_success),
+    .ecc_inject_done  (ecc_inject_done),
+    .ecc_corrected    (ecc_corrected),
+    .ecc_uncorrectable(ecc_uncorrectable)
+);

@@ -166,3 +166,66 @@ bind tri_core tri_core_checker u_core_checker (
     .trace_pc         (trace_pc),
     .trace_wfi_wait   (trace_wfi_wait)
 );
+
+// COVER POINTS
+module tri_core_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic irq_loads_out,
+    input logic two_loads_out,
+    input logic data_stall,
+    input logic fence_wait,
+    input logic wfi_event,
+    input logic fetch_stall,
+    input logic vmem_fault,
+    input logic vec_trim,
+    input logic probe_hit,
+    input logic probe_miss
+);
+
+  c_core_irq_loads_out :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_loads_out);
+
+  c_core_two_loads_out :
+  cover property (@(posedge clk) disable iff (!rst_n) two_loads_out);
+
+  c_core_data_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) data_stall);
+
+  c_core_fence_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_wait);
+
+  c_core_wfi_event :
+  cover property (@(posedge clk) disable iff (!rst_n) wfi_event);
+
+  c_core_fetch_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_stall);
+
+  c_core_vmem_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) vmem_fault);
+
+  c_core_vec_trim :
+  cover property (@(posedge clk) disable iff (!rst_n) vec_trim);
+
+  c_core_probe_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_hit);
+
+  c_core_probe_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_miss);
+
+endmodule
+
+bind tri_core tri_core_cover u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .irq_loads_out(e_valid && e_trap && e_interrupt && !slots_empty),
+    .two_loads_out(slot_busy == 2'b11),
+    .data_stall   (m_data_req_valid && !m_data_req_ready),
+    .fence_wait   (e_valid && wait_fence),
+    .wfi_event    (trace_wfi_wait && event_pulse),
+    .fetch_stall  (m_fetch_req_valid && !m_fetch_req_ready),
+    .vmem_fault   (vmem_fault_taken),
+    .vec_trim     (m_vec_done_valid && m_vec_done_trim),
+    .probe_hit    (m_vec_probe_done && m_vec_probe_hit),
+    .probe_miss   (m_vec_probe_done && !m_vec_probe_hit)
+);

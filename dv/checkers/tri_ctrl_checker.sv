@@ -80,3 +80,26 @@ bind tri_ctrl tri_ctrl_checker u_tri_ctrl_checker (
     .inj_arm_reg     (inj_arm_reg),
     .irq_host_err    (irq_host_err)
 );
+
+// COVER POINTS
+module tri_ctrl_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic irq_host_err,
+    input logic write_err_status
+);
+
+  c_ctrl_host_err_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_host_err);
+
+  c_ctrl_err_status_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) write_err_status && irq_host_err);
+
+endmodule
+
+bind tri_ctrl tri_ctrl_cover u_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .irq_host_err    (irq_host_err),
+    .write_err_status(write_err_status)
+);

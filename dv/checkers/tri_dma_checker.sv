@@ -291,3 +291,81 @@ bind tri_dma_chan tri_dma_chan_checker u_chan_checker (
     .in_xfer(in_xfer),
     .w_owed (w_owed_reg)
 );
+
+// COVER POINTS
+module tri_dma_chan_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       finishing,
+    input logic [7:0] code,
+    input logic       abort_in_xfer,
+    input logic       abort_writes_out
+);
+
+  localparam logic [7:0] CodeOk = 8'h01;
+  localparam logic [7:0] CodeRdSlverr = 8'h02;
+  localparam logic [7:0] CodeRdDecerr = 8'h03;
+  localparam logic [7:0] CodeWrSlverr = 8'h04;
+  localparam logic [7:0] CodeWrDecerr = 8'h05;
+  localparam logic [7:0] CodeSpmErr = 8'h06;
+  localparam logic [7:0] CodeBadDesc = 8'h07;
+  localparam logic [7:0] CodeAborted = 8'h08;
+
+  c_dma_end_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeOk);
+
+  c_dma_end_rd_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeRdSlverr);
+
+  c_dma_end_rd_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeRdDecerr);
+
+  c_dma_end_wr_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeWrSlverr);
+
+  c_dma_end_wr_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeWrDecerr);
+
+  c_dma_end_spm_err :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeSpmErr);
+
+  c_dma_end_bad_desc :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeBadDesc);
+
+  c_dma_end_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) finishing && code == CodeAborted);
+
+  c_dma_abort_in_xfer :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_in_xfer);
+
+  c_dma_abort_writes_out :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_writes_out);
+
+endmodule
+
+bind tri_dma_chan tri_dma_chan_cover u_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .finishing       (finishing),
+    .code            (final_code),
+    .abort_in_xfer   (abort && in_xfer),
+    .abort_writes_out(abort && bursts_out_reg != 4'd0)
+);
+
+// Both channels with a read burst to present
+module tri_dma_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] channel_ar_valid
+);
+
+  c_dma_both_reading :
+  cover property (@(posedge clk) disable iff (!rst_n) channel_ar_valid == 2'b11);
+
+endmodule
+
+bind tri_dma tri_dma_cover u_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .channel_ar_valid(ch_ar_valid)
+);

@@ -207,3 +207,36 @@ bind tri_icache tri_icache_checker #(
     .fill_valid        (fill_valid),
     .fill_line         (fill_line)
 );
+
+// COVER POINTS
+module tri_icache_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic attach_prefetch,
+    input logic park,
+    input logic fence_during_refill,
+    input logic fetch_error
+);
+
+  c_icache_attach_prefetch :
+  cover property (@(posedge clk) disable iff (!rst_n) attach_prefetch);
+
+  c_icache_park :
+  cover property (@(posedge clk) disable iff (!rst_n) park);
+
+  c_icache_fence_during_refill :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_during_refill);
+
+  c_icache_fetch_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_error);
+
+endmodule
+
+bind tri_icache tri_icache_cover u_cover (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .attach_prefetch    (lookup_valid && lookup_miss && match_prefetch),
+    .park               (lookup_valid && lookup_park),
+    .fence_during_refill(fence_any && (|slot_busy)),
+    .fetch_error        (|(s_fetch_rsp_valid & s_fetch_rsp_err))
+);

@@ -217,3 +217,50 @@ bind tri_net_reg_link tri_net_reg_link_checker u_tri_net_reg_link_checker (
     .accept         (accept),
     .out_count_reg  (out_count_reg)
 );
+
+// COVER POINTS
+module tri_net_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] s_net_req_valid,
+    input logic [31:0] s_net_req_ready
+);
+
+  c_net_req_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) |(s_net_req_valid & ~s_net_req_ready));
+
+endmodule
+
+bind tri_net tri_net_cover u_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_net_req_valid(s_net_req_valid),
+    .s_net_req_ready(s_net_req_ready)
+);
+
+// Bulk requests that waited for a lane until they aged
+module tri_net_req_link_cover #(
+    parameter int AGE_LIMIT = `TRI_AGE_LIMIT_DEFAULT
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [6:0] age,
+    input logic [3:0] credit_avail
+);
+
+  c_net_bulk_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) age >= 7'(AGE_LIMIT));
+
+  c_net_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_avail == 4'd0);
+
+endmodule
+
+bind tri_net_req_link tri_net_req_link_cover #(
+    .AGE_LIMIT(AGE_LIMIT)
+) u_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .age         (age),
+    .credit_avail(credit_avail)
+);

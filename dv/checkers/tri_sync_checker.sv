@@ -87,3 +87,26 @@ bind tri_sync tri_sync_checker u_tri_sync_checker (
     .bar_arrived_reg(bar_arrived_reg),
     .bar_gen_reg    (bar_gen_reg)
 );
+
+// COVER POINTS
+module tri_sync_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] event_pulse,
+    input logic [15:0] irq_timer
+);
+
+  c_sync_release_all :
+  cover property (@(posedge clk) disable iff (!rst_n) event_pulse == 16'hffff);
+
+  c_sync_timer_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_timer != 16'd0);
+
+endmodule
+
+bind tri_sync tri_sync_cover u_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .event_pulse(event_pulse_reg),
+    .irq_timer  (irq_timer_reg)
+);

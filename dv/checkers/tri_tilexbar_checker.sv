@@ -222,3 +222,70 @@ bind tri_tilexbar tri_tilexbar_checker #(
     .err_valid_reg   (err_valid_reg),
     .err_tag_reg     (err_tag_reg)
 );
+
+// COVER POINTS
+module tri_tilexbar_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] s_core_req_valid,
+    input logic [3:0] s_core_req_ready,
+    input logic [3:0] s_vlsu_req_valid,
+    input logic [3:0] s_vlsu_req_ready,
+    input logic [7:0] m_bank_req_valid,
+    input logic [7:0] m_bank_req_ready,
+    input logic [7:0] m_net_req_valid,
+    input logic [7:0] m_net_req_ready
+);
+
+  c_xbar_four_cores :
+  cover property (@(posedge clk) disable iff (!rst_n) &s_core_req_valid);
+
+  c_xbar_core_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) |(s_core_req_valid & ~s_core_req_ready));
+
+  c_xbar_vlsu_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) |(s_vlsu_req_valid & ~s_vlsu_req_ready));
+
+  c_xbar_bank_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) |(m_bank_req_valid & ~m_bank_req_ready));
+
+  c_xbar_net_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) |(m_net_req_valid & ~m_net_req_ready));
+
+endmodule
+
+bind tri_tilexbar tri_tilexbar_cover u_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_core_req_valid(s_core_req_valid),
+    .s_core_req_ready(s_core_req_ready),
+    .s_vlsu_req_valid(s_vlsu_req_valid),
+    .s_vlsu_req_ready(s_vlsu_req_ready),
+    .m_bank_req_valid(m_bank_req_valid),
+    .m_bank_req_ready(m_bank_req_ready),
+    .m_net_req_valid (m_net_req_valid),
+    .m_net_req_ready (m_net_req_ready)
+);
+
+// Aging and turn completion of the per-bank arbiter
+module tri_xbar_bank_arb_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic aged_bulk_grant,
+    input logic turn_kept
+);
+
+  c_xbar_bulk_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) aged_bulk_grant);
+
+  c_xbar_turn_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_kept);
+
+endmodule
+
+bind tri_xbar_bank_arb tri_xbar_bank_arb_cover u_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .aged_bulk_grant(aged && (|scalar_valid) && (|bulk_grant)),
+    .turn_kept      (grant_valid && stay_hit)
+);

@@ -123,3 +123,26 @@ bind tri_vec tri_vec_checker u_vec_checker (
     .wr_reg          (rf_wr_reg),
     .wr_entry        ({vlsu_entry_reg, perm_entry_reg, md_rel_wr_entry, alu_rel_wr_entry})
 );
+
+// COVER POINTS
+module tri_vec_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] q_valid,
+    input logic       vlsu_stall
+);
+
+  c_vec_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &q_valid);
+
+  c_vec_vlsu_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) vlsu_stall);
+
+endmodule
+
+bind tri_vec tri_vec_cover u_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .q_valid   (q_valid_reg),
+    .vlsu_stall(m_vlsu_req_valid && !m_vlsu_req_ready)
+);

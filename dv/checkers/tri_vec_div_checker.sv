@@ -59,3 +59,21 @@ bind tri_vec_div tri_vec_div_checker u_tri_vec_div_checker (
     .m_valid(m_valid),
     .m_tag  (m_tag)
 );
+
+// COVER POINTS
+module tri_vec_div_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic busy_refused
+);
+
+  c_vec_div_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) busy_refused);
+
+endmodule
+
+bind tri_vec_div tri_vec_div_cover u_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .busy_refused(s_valid && !s_ready)
+);

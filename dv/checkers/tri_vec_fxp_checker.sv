@@ -31,3 +31,21 @@ bind tri_vec_fxp tri_vec_fxp_checker u_tri_vec_fxp_checker (
     .m_sat  (m_sat),
     .m_tag  (m_tag)
 );
+
+// COVER POINTS
+module tri_vec_fxp_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic saturated
+);
+
+  c_vec_fxp_sat :
+  cover property (@(posedge clk) disable iff (!rst_n) saturated);
+
+endmodule
+
+bind tri_vec_fxp tri_vec_fxp_cover u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .saturated(m_valid && m_sat)
+);

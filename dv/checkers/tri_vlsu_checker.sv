@@ -261,3 +261,36 @@ bind tri_vlsu tri_vlsu_checker u_tri_vlsu_checker (
     .s_mem_rsp      (s_mem_rsp),
     .buserr_valid   (buserr_valid)
 );
+
+// COVER POINTS
+module tri_vlsu_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic fault,
+    input logic misaligned,
+    input logic buserr,
+    input logic request_stall
+);
+
+  c_vlsu_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) fault);
+
+  c_vlsu_misaligned :
+  cover property (@(posedge clk) disable iff (!rst_n) misaligned);
+
+  c_vlsu_buserr :
+  cover property (@(posedge clk) disable iff (!rst_n) buserr);
+
+  c_vlsu_request_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) request_stall);
+
+endmodule
+
+bind tri_vlsu tri_vlsu_cover u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fault        (m_done_valid && m_done_fault),
+    .misaligned   (m_done_valid && m_done_fault && m_done_misaligned),
+    .buserr       (buserr_valid),
+    .request_stall(m_mem_req_valid && !m_mem_req_ready)
+);

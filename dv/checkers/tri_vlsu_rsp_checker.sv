@@ -138,3 +138,26 @@ bind tri_vlsu_rsp tri_vlsu_rsp_checker u_tri_vlsu_rsp_checker (
     .head_ptr_reg     (head_ptr_reg),
     .alloc_ptr_reg    (alloc_ptr_reg)
 );
+
+// COVER POINTS
+module tri_vlsu_rsp_cover (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [                    4:0] count,
+    input logic [`TRI_VLSU_RSP_LANES-1:0] rsp_valid
+);
+
+  c_vlsu_tags_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count == 5'd16);
+
+  c_vlsu_rsp_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(rsp_valid) > 1);
+
+endmodule
+
+bind tri_vlsu_rsp tri_vlsu_rsp_cover u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .count    (count_reg),
+    .rsp_valid(s_mem_rsp_valid)
+);
