@@ -74,8 +74,9 @@ if ! verilator_coverage --write "$out/all.dat" "${files[@]}" > "$out/merge.log" 
 fi
 
 # SHIPPED RTL AND COVER POINTS
-# Line and branch points of rtl/ outside rtl/sim take their module as instance path, so that
-# the tool merges every instance and testbench of one source point. Excluded points go to excluded.txt.
+# Line and branch points of rtl/ outside rtl/sim take their module, without the suffix of a
+# parameter set, as page and instance path, so that the tool merges every instance, testbench
+# and build of one source point. Excluded points go to excluded.txt.
 # Cover properties and covergroup bins of dv/checkers go to covers.txt with their hits.
 awk -v exfile="$exclusions" -v out="$out" -v q="'" '
   function fail(text) { print text > (out "/errors.txt"); errors++ }
@@ -113,9 +114,12 @@ awk -v exfile="$exclusions" -v out="$out" -v q="'" '
       printf "%s %s %s %s\n", v["f"] ":" v["l"], v["t"], v["o"], count > (out "/excluded.txt")
       next
     }
+    unit = v["page"]; sub(/^[^\/]*\//, "", unit); sub(/__.*/, "", unit)
     line = "C " q
-    for (i = 2; i <= nf; i++) if (field[i] !~ /^h\002/) line = line "\001" field[i]
-    unit = v["page"]; sub(/^[^\/]*\//, "", unit)
+    for (i = 2; i <= nf; i++) {
+      if (field[i] ~ /^page\002/) line = line "\001page\002v_" v["t"] "/" unit
+      else if (field[i] !~ /^h\002/) line = line "\001" field[i]
+    }
     line = line "\001h\002" unit
     print line q " " count > (out "/rtl_points.dat")
   }
@@ -174,6 +178,17 @@ for kind in line branch; do
     check "${kind}_coverage" 0 "$figure against ${!target}%"
   fi
 done
+# Every shipped file with procedural code must have points in the data
+absent=()
+for file in $(grep -E '^rtl/.*\.v$' rtl/tri_cluster.f | grep -v '^rtl/sim/'); do
+  grep -q 'always' "$file" && ! grep -qF "f${file}" <(tr '\001\002' '  ' < "$out/rtl_points.dat" | grep -o 'f[^ ]*') &&
+    absent+=("$file")
+done
+if [ ${#absent[@]} -gt 0 ]; then
+  check rtl_files 0 "${#absent[@]} files without points: ${absent[*]:0:8}"
+else
+  check rtl_files 1 "every shipped file with procedural code has points"
+fi
 touch "$out/excluded.txt"
 echo "excluded points: $(wc -l < "$out/excluded.txt") (dv/coverage/exclusions.txt)"
 
