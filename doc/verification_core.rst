@@ -208,6 +208,10 @@ Directed programs
      - minstret counts, writes, carry into minstreth, mcountinhibit on minstret and mcycle,
        rdinstret
      - Spike and self
+   * - mcycle
+     - mcycle and mcycleh take written words while mcountinhibit.CY holds them, the low word
+       carries into mcycleh once counting resumes, rdcycle reads the same counter
+     - Self
    * - time_csr
      - time and timeh follow the ``mtime`` input across a carry and ignore mcountinhibit
      - Self
