@@ -170,6 +170,10 @@ Directed programs
        RV64-only opcodes, missing and read-only CSRs,
        sret, machine CSRs, mret, rdcycle and WFI with mstatus.TW from U mode
      - Spike and self
+   * - trap_reserved
+     - An AMO with a reserved funct5 (the word is left unchanged), MISC-MEM with funct3 010 and
+       SYSTEM with funct3 100 raise illegal instruction
+     - Spike and self
    * - trap_ecall
      - ECALL from M and U, EBREAK and C.EBREAK, mepc
      - Spike and self
