@@ -30,17 +30,26 @@ VFLAGS_TB   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 # Units whose testbenches run in CI
 CI_UNITS    := $(shell cat dv/ci_units.txt 2>/dev/null)
-# Units whose mutants run in CI
+# Units whose mutants run in CI, the costly ones first
 CI_MUTANTS  := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
-.PHONY: all ci lint elab test formal model mutants clean help
+# Verilator compiles through ccache when it is installed, so mutant copies and repeated builds
+# reuse the objects of unchanged files
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE    := $(if $(shell command -v ccache),ccache)
+endif
+CCACHE_DIR  ?= $(BUILD)/ccache
+export OBJCACHE CCACHE_DIR
+
+.PHONY: all ci lint elab test formal model mutants mutants-equiv clean help
 
 all: lint elab test
 
-ci: lint elab formal mutants test
+# The coverage stage reads the data files of the test stage
+ci: lint elab formal test coverage mutants
 
 help:
-	@echo "make lint | elab | test | coverage | unit-<name> | model | mutants | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
+	@echo "make ci | lint | elab | formal | test | coverage | mutants | mutants-equiv | unit-<name> | model | synth BLOCK=<top> | pnr BLOCK=<top> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -65,9 +74,12 @@ elab-%:
 # UNIT TESTBENCHES
 # dv/unit/<name>/tb.f lists the sources, tb_<name> is the top, and the
 # testbench prints a closing line and ends through $$finish or $$fatal.
+# The generated files are compiled one by one rather than in groups, so a mutant copy
+# recompiles only the files of the module it changes and takes the rest from ccache.
+UNIT_GROUPS := --output-groups 0
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS_TB) $(INC) -Mdir $(BUILD)/unit/$* \
+	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/$* \
 	  --top-module tb_$* -f dv/unit/$*/tb.f -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
@@ -114,8 +126,13 @@ formal-vlsu-rsp:
 	sby -f -d $(BUILD)/formal/vlsu_rsp_cover dv/formal/vlsu_rsp/vlsu_rsp.sby cover
 
 # MUTANTS
+# Rows with an equivalence proof report its committed result in CI, and make mutants-equiv
+# reruns the proofs (IDS= for some of them) and rewrites dv/mutants/equiv/status.tsv.
 mutants:
 	bash dv/mutants/run.sh $(CI_MUTANTS)
+
+mutants-equiv:
+	bash dv/mutants/run.sh --equiv $(IDS)
 
 # PROTOCOL MODELS (outside CI)
 model:
