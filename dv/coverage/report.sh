@@ -47,7 +47,7 @@ cd "$root" || exit 1
 expected=()
 for suite in $(cat dv/ci_units.txt); do
   case $suite in
-    test-core) names=$(ls "$build/unit/core/runs" 2> /dev/null) ;;
+    test-core) names=$(sed -nE 's/^CASE ([^ :]+): .*/\1/p' "$build/suite/test-core.log" 2> /dev/null) ;;
     test-*) names=$(cut -d'|' -f1 "$build/${suite#test-}/cases.txt" 2> /dev/null) ;;
     *) names=$suite ;;
   esac
