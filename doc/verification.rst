@@ -558,13 +558,15 @@ instead. ``build/coverage/annotate`` holds the sources annotated by ``verilator_
 every point below one hit marked, and ``build/coverage/rtl.info`` the same data for lcov's
 ``genhtml``.
 
-The report has so far been run on the data of the core cases alone (106 cases of
-``make test-core`` on the instrumented builds, before ``mcycle`` and ``trap_reserved`` were
-added). Over the modules that ``tb_core`` contains (tri_core with its parts, tri_pmp, and
-tri_vec with its units) they reach 99.2 % of line points (825 of 832) and 98.5 % of branch
-points (881 of 894). The unit testbenches and the two top-level suites have not yet been run
-with instrumentation here, so the figure of the whole shipped RTL and the hit counts of the
-cover points are not yet measured. No point is excluded yet.
+The report has so far been run on the data of the core cases alone: the 106 cases of
+``make test-core`` on the instrumented builds, and ``mcycle`` and ``trap_reserved``, which were
+added for holes in tri_core_csr and tri_core_decode. Over the modules that ``tb_core``
+contains (tri_core with its parts, tri_pmp, and tri_vec with its units) they reach 99.8 % of
+line points (830 of 832) and 98.5 % of branch points (881 of 894). The two lines left are the
+tri_vlsu side of tri_vec, which the core testbench leaves idle. The unit testbenches and the
+two top-level suites have not yet been run with instrumentation here, so the figure of the
+whole shipped RTL and the hit counts of the cover points are not yet measured. No point is
+excluded yet.
 
 Cover points
 ------------
