@@ -15,7 +15,9 @@ passed=0
 failed=0
 known_failed=0
 
-is_known() { [ -f "$known" ] && grep -v '^#' "$known" | awk '{print $1" "$2}' | grep -qxF "coverage $1"; }
+# Same rule as dv/run_tests.sh: a line "coverage CASE reason" lists a known failure
+is_known() { [ -f "$known" ] && awk -v c="$1" '!/^#/ && $1 == "coverage" && $2 == c { found = 1 }
+  END { exit !found }' "$known"; }
 
 # One check: name, 1 for pass, text
 check() {
@@ -180,9 +182,9 @@ for kind in line branch; do
 done
 # Every shipped file with procedural code must have points in the data
 absent=()
+with_points=$(tr '\001\002' '|=' < "$out/rtl_points.dat" | grep -o '|f=[^|]*' | sort -u)
 for file in $(grep -E '^rtl/.*\.v$' rtl/tri_cluster.f | grep -v '^rtl/sim/'); do
-  grep -q 'always' "$file" && ! grep -qF "f${file}" <(tr '\001\002' '  ' < "$out/rtl_points.dat" | grep -o 'f[^ ]*') &&
-    absent+=("$file")
+  grep -q 'always' "$file" && ! grep -qxF "|f=$file" <<< "$with_points" && absent+=("$file")
 done
 if [ ${#absent[@]} -gt 0 ]; then
   check rtl_files 0 "${#absent[@]} files without points: ${absent[*]:0:8}"
