@@ -558,15 +558,22 @@ instead. ``build/coverage/annotate`` holds the sources annotated by ``verilator_
 every point below one hit marked, and ``build/coverage/rtl.info`` the same data for lcov's
 ``genhtml``.
 
-The report has so far been run on the data of the core cases alone: the 106 cases of
+The report has so far been run on part of the CI data. The core data are the 106 cases of
 ``make test-core`` on the instrumented builds, and ``mcycle`` and ``trap_reserved``, which were
 added for holes in tri_core_csr and tri_core_decode. Over the modules that ``tb_core``
 contains (tri_core with its parts, tri_pmp, and tri_vec with its units) they reach 99.8 % of
 line points (830 of 832) and 98.5 % of branch points (881 of 894). The two lines left are the
-tri_vlsu side of tri_vec, which the core testbench leaves idle. The unit testbenches and the
+tri_vlsu side of tri_vec, which the core testbench leaves idle.
+
+Of the unit testbenches, bank, sysnode, icache, axi and addr_map were run with
+instrumentation. Their modules reach every line point, and every
+branch point except in tri_axi_slave (6 of 8), tri_sysnode_host (15 of 18) and
+tri_sysnode_regbus (13 of 14). In those runs every cover point of the bank, icache, ctrl and
+AXI checkers was hit except ``axi_write_error``, which needs a write error on ``m_axi``, and
+``sync_release_all`` had no hit in the sysnode testbench. The other unit testbenches and the
 two top-level suites have not yet been run with instrumentation here, so the figure of the
-whole shipped RTL and the hit counts of the cover points are not yet measured. No point is
-excluded yet.
+whole shipped RTL and the hit counts of the other cover points are not yet measured. No point
+is excluded yet.
 
 Cover points
 ------------
