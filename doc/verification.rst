@@ -565,15 +565,16 @@ contains (tri_core with its parts, tri_pmp, and tri_vec with its units) they rea
 line points (830 of 832) and 98.5 % of branch points (881 of 894). The two lines left are the
 tri_vlsu side of tri_vec, which the core testbench leaves idle.
 
-Of the unit testbenches, bank, sysnode, icache, axi and addr_map were run with
-instrumentation. Their modules reach every line point, and every
-branch point except in tri_axi_slave (6 of 8), tri_sysnode_host (15 of 18) and
-tri_sysnode_regbus (13 of 14). In those runs every cover point of the bank, icache, ctrl and
-AXI checkers was hit except ``axi_write_error``, which needs a write error on ``m_axi``, and
-``sync_release_all`` had no hit in the sysnode testbench. The other unit testbenches and the
-two top-level suites have not yet been run with instrumentation here, so the figure of the
-whole shipped RTL and the hit counts of the other cover points are not yet measured. No point
-is excluded yet.
+Of the unit testbenches, bank, sysnode, icache, axi, addr_map, xbar, vmul, vdiv, vfxp, vperm,
+vsmoke and dma were run with instrumentation. With the core data they reach 99.9 % of line
+points (1187 of 1188) and 99.0 % of branch points (1665 of 1682) over the modules they
+contain. That is not the figure of the shipped RTL: tri_tile, tri_rst_sync and the tri_vlsu
+modules have no points yet, because vec, vlsursp, vlsu and the two top-level suites were not
+run here. The cover points of the bank, icache, ctrl, DMA and AXI checkers were hit except
+``axi_write_error``, and these had no hit in the unit runs: ``sync_release_all``,
+``net_bulk_aged``, ``xbar_bank_stall``, ``xbar_core_stall``, ``xbar_net_stall``,
+``xbar_vlsu_stall`` and ``vec_vlsu_stall``. The core points were counted in four core cases
+only. No point is excluded yet.
 
 Cover points
 ------------
