@@ -163,6 +163,7 @@ include dv/core.mk
 include dv/top.mk
 include dv/vec.mk
 include dv/vlsu.mk
+include dv/coverage/coverage.mk
 
 # The cluster without vector units, SECDED and PMP
 test-top-minimal:
