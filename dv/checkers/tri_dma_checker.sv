@@ -403,10 +403,10 @@ endmodule
 bind tri_dma_chan tri_dma_chan_cover u_cover (
     .clk             (clk),
     .rst_n           (rst_n),
-    .finishing       (finishing),
-    .code            (final_code),
+    .finishing       (status_issue),
+    .code            (status_code),
     .abort_in_xfer   (abort && in_xfer),
-    .abort_writes_out(abort && bursts_out_reg != 4'd0)
+    .abort_writes_out(abort && !(&slot_idle))
 );
 
 // Both channels with a read burst to present
