@@ -130,10 +130,10 @@ The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls the pass
 two schedules and the placement in 2D regions (``--regions``). ``dv/tests/cases/kernel.S``
 holds the pair schedule with regions (``--schedule pairs --regions``), the fastest on the
 cluster once the instruction caches are warm (see Rate). Every vector memory instruction
-reserves eight registers from its first register. Since the core runs the fast check itself
-and tri_vlsu overlaps up to four vector memory instructions, an access that passes the check
-no longer holds younger instructions, and the loads of one half row follow each other without
-a gap in tri_vlsu.
+reserves eight registers from its first register. Since the core runs the fast check itself,
+an access that passes the check no longer holds younger instructions. tri_vlsu could overlap
+up to four vector memory instructions, but each also holds an entry of tri_vec's four-entry
+queue until it is done, which limits the overlap (see Rate).
 
 The load schedule (``--schedule loads``) is the direct form.
 
@@ -229,10 +229,148 @@ and tri_vec's several load-store instructions in flight. Every schedule misses t
 The overlap and the fast check moved the pair schedule from 40.2% to 41.6%, and the regions
 to 45.3%, mostly in the horizontal pass, whose harts no longer read their half rows from the
 same banks. The vertical pass gets slightly slower with the regions, because three quarters
-of its rows of H now come from other tiles. The instruction orders of the schedules were not
-changed for the overlap. With warm caches the horizontal pass takes about 144 cycles per half
-row against the 64 cycles of its eight multiply-adds, and where the rest goes was not
-analysed.
+of its rows of H now come from other tiles.
+
+Where the cycles go
+~~~~~~~~~~~~~~~~~~~
+
+We traced the warm run of hart 0 with the dispatch log of the testbench's vector monitor
+(``+vec_log`` and ``+vec_log_detail``), which gives the cycle in which tri_vec takes each
+instruction from the core. A half row of the horizontal pass repeats every 142 to 146 cycles,
+of which the multiplier is busy for 64 (eight multiply-adds of eight slot groups). A pair of
+rows of the vertical pass repeats every 109 to 112 cycles, of which the multiplier is busy for
+64 (sixteen multiply-adds of four slot groups).
+
+The limit is tri_vec's instruction queue. It holds four instructions, frees them in program
+order, and a vector load or store keeps its entry from dispatch until tri_vlsu reports it
+done. The core takes a credit per instruction, so an instruction is dispatched only when the
+instruction four places older has been freed, together with everything older than it. The
+time from the dispatch of an instruction to the dispatch of the fourth younger one is the
+longest its entry can have been held.
+
+.. list-table:: Hart 0, warm run, dispatch to the dispatch of the fourth younger instruction
+   :header-rows: 1
+
+   * - Pass
+     - Instruction
+     - Count
+     - Median
+     - Range
+     - Own work
+   * - Horizontal
+     - vle16.v, 16 words
+     - 18
+     - 43
+     - 35 to 102
+     - 16 requests
+   * - Horizontal
+     - vse16.v, 16 words
+     - 9
+     - 37
+     - 35 to 127
+     - 16 requests
+   * - Horizontal
+     - vslide1down.vx, SEW 32, LMUL 4
+     - 54
+     - 26
+     - 20 to 78
+     - 4 slot groups
+   * - Horizontal
+     - vwmaccsu.vx, SEW 16, LMUL 4
+     - 63
+     - 28
+     - 18 to 145
+     - 8 slot groups
+   * - Vertical
+     - vle16.v, 8 words
+     - 19
+     - 27
+     - 23 to 29
+     - 8 requests
+   * - Vertical
+     - vse16.v, 8 words
+     - 14
+     - 23
+     - 23 to 27
+     - 8 requests
+   * - Vertical
+     - vwmacc.vx, SEW 16, LMUL 2
+     - 112
+     - 17
+     - 14 to 30
+     - 4 slot groups
+
+With four entries the period of a half row is about the sum of the medians over its 18
+vector instructions divided by four, 130 cycles, and that of a pair about 103 cycles over its
+22 instructions, close to what is measured (the narrowing, vmax and first multiplies, not in
+the table, count with their own medians of 17 to 27 cycles). A load or store holds its entry two to three
+times as long as its own requests take, because the entry also covers the queue write, the
+start of tri_vlsu, the response latency (other tiles for three quarters of the rows of H),
+the done report and the free. Behind it only three younger instructions fit. In the
+vertical pass these are multiply-adds of four cycles, so a load or store stalls dispatch for
+about 12 cycles, and the four of a pair cost about 49 of its 110 cycles. In the horizontal
+pass the three loads and stores of a half row stall dispatch for 62 cycles in total, the
+slides, which run one at a time in the permutation unit, for 48, and the multiply-adds for
+35. tri_vlsu could hold four instructions at once, but at most one or two reach it, because
+the queue is shared with the arithmetic.
+
+The core's retirement holds, bank conflicts and the scalar instructions (about 30 per half
+row, the slide pairs, vsetvli and address updates) were not separated in this trace. The
+dispatch gaps account for the whole period, so they are hidden behind the queue. The
+vertical pass span (1,030 cycles) is longer than hart 0's own (895 cycles from its first to
+its last dispatch), because harts that read more of H from other tiles finish later.
+
+We tried other instruction orders with the same registers (``--unit-order`` and
+``--pair-order`` of the generator), each checked against NumPy on the cluster and on Spike.
+None is better than the committed one. With the horizontal code unchanged, the horizontal
+pass varied by up to 70 cycles between these runs, so differences of about 3% are within the
+variation of one run.
+
+.. list-table:: Warm runs on the cluster testbench with the arguments of ``make test-top TESTS=kernel``, seed 1
+   :header-rows: 1
+
+   * - Change
+     - Horizontal
+     - Vertical
+     - Rate
+   * - Committed orders
+     - 1,299
+     - 1,030
+     - 45.3%
+   * - Store first in the half row, loads spread over it
+     - 1,480
+     - 1,054
+     - 42.2%
+   * - Store after tap 0, loads one place later each
+     - 1,424
+     - 1,094
+     - 42.2%
+   * - Store and the second load one place later
+     - 1,428
+     - 1,097
+     - 42.8%
+   * - Second load after the third slide
+     - 1,390
+     - 1,105
+     - 43.0%
+   * - Loads and store four places apart
+     - 1,491
+     - 1,059
+     - 41.6%
+   * - Both loads together
+     - 1,610
+     - 1,088
+     - 39.4%
+   * - Stores of a pair later in the pair
+     - 1,353 to 1,368
+     - 1,025 to 1,132
+     - 43.7 to 45.4%
+
+Reaching 60% (a span of 1,800 cycles) needs the queue limit removed rather than another
+order. Either a deeper queue (``TRI_VEC_QUEUE_DEPTH`` 8 with the credits and the slot map
+widened) or a load or store leaving the in-order free once tri_vlsu owns it would let the
+multiply-adds behind a memory instruction be dispatched. Neither has been built or
+simulated.
 
 Verification
 ------------

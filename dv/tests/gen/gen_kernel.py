@@ -311,8 +311,8 @@ class Program:
     # from tap 0 and the odd taps from tap 1. The loads of the next half row
     # are issued once the current operands in v24 and v28 have been read, and
     # the store of a half row waits for the next one. The memory instructions
-    # are kept apart because the core holds every younger instruction until
-    # the load-store unit has started and checked a vector memory instruction.
+    # are kept apart because each holds one of the four entries of tri_vec's
+    # queue until it is done, and entries are freed in program order.
     def horizontal_slides(self):
         self.comment("Horizontal pass, nine half rows of this hart")
         self.emit("andi t0, s0, 7")
@@ -422,9 +422,8 @@ class Program:
     # read it, and the tap of output 2b + 1 that reads it starts the next
     # pair. The store of the second row of an odd pair reads v2 and v3, and
     # its reservation would reach v8, so it waits for the end of the even pair
-    # that follows. Loads and stores are spread over the pair, because the
-    # core holds every younger instruction until the load-store unit has
-    # started and checked a vector memory instruction.
+    # that follows. Loads and stores are spread over the pair, because each
+    # holds one of the four entries of tri_vec's queue until it is done.
     def vertical_paired(self):
         self.comment("Vertical pass, 16 x 16 outputs of this hart in pairs of rows")
         self.emit("andi t0, s0, 3")
