@@ -34,15 +34,19 @@ clock on ASAP7.
   writeback with credits, an ALU that handles one 128-bit register per cycle, a three-stage
   multiplier and an iterative divider on four elements at a time, a permutation, reduction and
   mask unit, a flop register file with a write port per unit and a per-register scoreboard for
-  chaining, WAR and WAW. The core owns vtype, vl, vstart, vxrm, vxsat, vlenb and mstatus.VS
+  chaining, WAR and WAW. Every unit releases a source register once it has read it (vrgather
+  keeps its data source until done). The core owns vtype, vl, vstart, vxrm, vxsat, vlenb and mstatus.VS
   and executes vsetvli, vsetivli and vsetvl.
 - One vector load-store unit per hart for every Zve32x memory form: unit-stride, strided (zero
   and negative strides included), indexed ordered and unordered with 8, 16 and 32-bit indices,
   segments of 2 to 8 fields, vlm.v and vsm.v, whole-register and fault-only-first accesses, with
-  masks and vstart. A two-cycle fast range check and per-element checks (alignment, window,
-  PMP) run ahead of the requests, so traps are precise through vstart. It issues one word
-  request per cycle as bulk traffic, packs the elements of a word for unit-stride accesses,
-  keeps up to 16 tagged requests in flight and writes the register file in element order from
+  masks and vstart. The core runs a fast range check (no wrap, aligned base and stride, one
+  window region, one granting PMP entry or M mode without a locked entry in the way) in the two
+  stages after decode, and an access that passes never holds retirement. Indexed accesses and
+  those that fail take per-element checks ahead of the requests, so traps are precise through
+  vstart. The unit issues one word request per cycle as bulk traffic, packs the elements of a
+  word for unit-stride accesses, overlaps up to four consecutive instructions that share 16
+  tagged requests in flight, and writes the register file in element and program order from
   responses that arrive in any order. The core keeps younger scalar accesses behind
   overlapping older vector accesses, checking indexed accesses through an overlap probe.
 - 512 KiB of scratchpad in 32 banks. Each bank has a four-entry write FIFO with forwarding, an
@@ -55,9 +59,11 @@ clock on ASAP7.
   load.
 - Two-channel DMA engine walking descriptor chains in the scratchpad: 1D and 2D transfers in
   both directions, any byte alignment, signed strides, up to 16 read and 8 write bursts in
-  flight, a staging buffer that writes aligned quads to four banks per cycle, per-descriptor
-  error codes, abort with bursts in flight, and completion and error interrupts to the host
-  lines and to every hart (mip bit 17).
+  flight, a staging buffer in two-port register-file macros that writes aligned quads to four
+  banks per cycle, descriptors read and checked ahead while the previous one's bursts are in
+  flight, per-descriptor error codes given in chain order on an error or abort, abort with
+  bursts in flight, and completion and error interrupts to the host lines and to every hart
+  (mip bit 17).
 - Per-tile 8 KiB 4-way instruction cache with next-line prefetch and FENCE.I that discards
   refills in flight.
 - 128-bit AXI4 master shared by cache refills and the DMA with ID remapping, and a 64-bit AXI4
@@ -138,72 +144,93 @@ not been measured since.
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
 | Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
-| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 30 | `make test-top` (vdma_hammer) |
+| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 35 | `make test-top` (vdma_hammer) |
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
-| Vector load-store unit against its reference model, every form, faults, probe, 16 tags in flight | no failure | 936 passed, 0 failed | `make unit-vlsu` |
+| Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
+| Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode / strided | 0 cycles | 0 / 1 | `make test-core` (vhold_mmode, vhold_locked, vhold_user) |
+| The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 1 / 0 (miss in M mode) | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running a scalar load and store kernel | 90% | 89.6% (miss, best of two attempts) | `make test-top` (dma_accept) |
-| DMA read bandwidth, same workload in the DMA testbench, seeds 1 to 8 | 90% | 91.7 to 93.9% | `make unit-dma` (bandwidth) |
+| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 82.6% (miss) | `make test-top` (dma_accept) |
+| Worst scalar load or AMO in that run | 40 cycles | 25 | `make test-top` (dma_accept) |
+| DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 40.2% on warm instruction caches (2,684 cycles), 12.0% cold (8,966 cycles); every output matches NumPy | `make test-top` (kernel) |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 53 killed, 11 proved equivalent, 2 waived of 66 | `make mutants`, proofs by `make mutants-equiv` |
-| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1074 / +1019 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
+| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +959.5 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
-| Setup slack, WC: tri_vlsu / tri_vlsu_rsp | 300 ps or more | +1163 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
-| Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +783 / +1222 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
-| Setup slack, WC: tri_tile without its vector units (`ENABLE_VECTOR` 0) | 300 ps or more | +553.5 ps | `make synth BLOCK=tri_tile` |
+| Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
+| Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +783 / +1164.4 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
+| Setup slack, WC: tri_tile without its vector units (`ENABLE_VECTOR` 0), before the fast check moved into the core | 300 ps or more | +553.5 ps | `make synth BLOCK=tri_tile` |
 | In that tile: core decode path / crossbar to bank port / bank port to RAM pins | 300 ps or more of slack; about 1,000 and 600 ps of logic | +1006 ps / +634.5 ps with 1,069 ps of logic / +861 ps with 555 ps of logic | `make paths BLOCK=tri_tile` |
 | tri_tilexbar cells | under 60,000 | 88,945 (best of two attempts 84,883) | `make synth BLOCK=tri_tilexbar` |
+| tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 62,167 (miss, best of three runs) | `make synth BLOCK=tri_dma` |
+| Core decode path to the mapper port | 300 ps or more of slack | +1034.2 ps | `make paths BLOCK=tri_core` |
+| Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
+| Control outputs known after reset from X, tri_bank synthesized netlist in Icarus | all known | 5 of 5 for 32 cycles | `make xstart BLOCK=tri_bank XSTART_NETLIST=<synthesized netlist>` |
 
 The synthesis figures are from the netlist before placement and are described in
 `doc/implementation.rst`.
 
 ## Known issues
 
-- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 40.2% of the peak of
-  64 MACs per cycle against 60%, after three schedules. The first two reached 14.2% and 12.1%
-  with cold instruction caches. The third is timed on a second run with warm caches (the first
-  run gives 12.0%, bound by instruction fetch from the 120-cycle memory). Its horizontal pass
-  takes 1,634 of the 2,684 cycles, because each vector load or store runs alone in tri_vlsu.
-  The case is listed in `dv/known_failures.txt`.
-- The DMA misses its read bandwidth target after two attempts: 89.6% against 90% on rows of
-  8x8 access units (`make test-top`, dma_accept), up from 79.0% with 128 staging entries per
-  channel. The DMA testbench reaches 91.7 to 93.9% on the same workload, and the gaps between
-  descriptors (drain, status write, fetch and check) cost about 3.5 points. The rest of the
-  top-level shortfall has not been analysed. While the DMA runs, the 16 harts run a scalar
-  load and store kernel, not the interpolation kernel. The case is listed in
-  `dv/known_failures.txt` for both builds.
-- tri_dma synthesizes to 264,713 cells (two 128-entry flop staging buffers and the response
-  FIFOs) and tri_vlsu to 55,243 cells (about 40% in the capture of 24 response lanes into 16
-  tags), both above the 40,000 cells up to which a block is laid out whole.
+- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 45.3% of the peak of
+  64 MACs per cycle against 60% on warm instruction caches (2,382 cycles), and 12.3% on the
+  cold first run, bound by instruction fetch from the 120-cycle memory. With the overlapping
+  load-store unit and the fast check in the core it rose from 40.2%, and ten other instruction
+  orders reached 39.4 to 45.4%. The limit is tri_vec's four-entry instruction queue, which frees
+  entries in program order while a vector load or store keeps its entry until tri_vlsu reports
+  it done, so only one or two memory instructions reach tri_vlsu at a time (`doc/kernel.rst`,
+  Where the cycles go). A deeper queue, or freeing a memory instruction's entry once tri_vlsu
+  owns it, has not been built. The case is listed in `dv/known_failures.txt`.
+- The DMA misses its read bandwidth target at the top level: 82.6% against 90% on rows of 8x8
+  access units while the 16 harts run the vector interpolation kernel (`make test-top`,
+  dma_accept), after the staging macros and descriptor read-ahead. Its own testbench reaches
+  94.2% on a like workload (`make unit-dma`). Before the change, with a scalar kernel on the
+  harts, the figure was 89.6%. The case is listed for both builds (the minimal build runs a
+  scalar kernel).
+- tri_dma synthesizes to 62,167 cells and eight register-file macros after three runs, against
+  the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
 - tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
   budget, mostly in the eight bank multiplexers and fanout buffers. Its path from the network
   ingress to the bank port has 1,069 ps of logic, about 70 ps over the 1,000 ps budget, with
   634.5 ps of slack.
-- The tile was synthesized without its vector units, because a tile with four tri_vec and four
-  tri_vlsu is too large for one synthesis run on our machines. The vector units were
-  synthesized alone, and the full cluster has not been synthesized.
-- A vector memory instruction is handed to tri_vlsu only after the previous one is done, so
-  back-to-back vector memory instructions are separated by the response latency and about four
-  cycles. An indexed access reports the whole address space as its range, so every younger
-  scalar access behind it waits for the overlap probe (up to 9 cycles), and a fault-only-first
-  load holds younger instructions until it is done.
-- The permutation unit releases its read reservations only when its instruction is done, so a
-  younger writer of one of its source registers waits for the whole instruction. Its writes
-  are released register by register.
-- In the hammers with vector traffic (`make test-top`, vhammer, and vdma_hammer with both DMA
-  channels on the bank), hart 0's load behind its own starved vlse32.v completed up to
-  192 and 196 cycles after the vector instruction's issue, most of it spent waiting before
-  presentation until the vector access was reported clean. From presentation every scalar load
-  or AMO stayed within 32 cycles.
-- A vector bus error reported in the same cycle as a scalar one sets mip bit 16, but only the
-  scalar address reaches BUSERR_ADDR.
-- The CI time on two CPUs has not been measured from a clean clone since the test builds carry
-  coverage and the mutant proofs left CI, so the 100-minute budget is not yet shown to hold.
+- The full cluster and the tile with its vector units have not been synthesized, and no block
+  has been laid out on the current RTL: the routing of tri_bank was stopped once by lack of
+  memory on a shared machine, and tri_sync was stopped after placement (`doc/implementation.rst`,
+  Layouts). Two RTL changes are needed first: tri_tilexbar and tri_net take their sizes from
+  `tri_defs.vh` and have no parameter for a reduced layout, and the hart, bank and tile numbers
+  are module parameters, so a hierarchical synthesis would map every core and bank separately
+  instead of once. The gate-level top-level test has not been run, and the X-start check has run
+  only on the synthesized netlist of tri_bank.
+- A vle32.v that passes the fast check holds retirement one cycle in M mode with PMP off at the
+  top level (`make test-top`, vfast_hold), where the specification allows none. The core-level
+  cases measure no hold. The case is listed in `dv/known_failures.txt`. A strided access that
+  passes holds one cycle, because its range is formed in the memory stage after the stride
+  product.
+- The top-level case dma_spm_tiles never sees one channel's scratchpad reads answered by all
+  four tiles in one cycle, and quads whose words return in reverse order are rare (1 of 1,524),
+  because the harts' traffic does not provoke them. `make unit-dma` covers both shapes
+  (rsp_all_tiles, rsp_reverse_words). The case is listed in `dv/known_failures.txt`.
+- An indexed access reports the whole address space as its range, so every younger scalar
+  access behind it waits for the overlap probe (up to 9 cycles), and a fault-only-first load
+  holds younger instructions until it is done.
+- The vector ALU and multiplier hold their source registers until the instruction is done when
+  the vs1 and vs2 groups overlap.
+- When a vector and a scalar bus error meet in one cycle, BUSERR_ADDR keeps the vector address
+  and the scalar one is overwritten, as `doc/interface.rst` specifies. Software finds the other
+  word by reading the loaded words again.
+- The mutant rows M57, M59 (tri_dma) and M66 (tri_vlsu) left the table because the DMA
+  read-ahead and the fast check in the core removed their lines. No new rows were drawn.
 - A change to a file that a mutant proof reads fails `make mutants` until
-  `make mutants-equiv` has been rerun and `dv/mutants/equiv/status.tsv` committed. With one core
-  per proof, `make mutants-equiv` took 55 minutes for M67 and 26 for M68 on a busy machine.
+  `make mutants-equiv` has been rerun and `dv/mutants/equiv/status.tsv` committed. Every proof
+  reads `rtl/include`, so a change there makes all eleven stale.
+- The formal proofs run at reduced sizes where the full size did not finish: order and one
+  response per request without bulk traffic (30 minutes without a result with it), the
+  arbiter at 4 harts, 4 bulk heads and AGE_LIMIT 6 (18 minutes without a result at full size),
+  and the DMA staging entries at 16 of 128 with the macros returning free data. The limits are
+  listed in `doc/verification.rst`.
+- `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
@@ -218,13 +245,8 @@ The synthesis figures are from the netlist before placement and are described in
   team that ran it against the RTL early, and it does not cover a region change or a reset
   during an access. Its build without PMP and for a hart of tile 3 runs only in
   `make unit-vlsu-long`. The top-level vector memory programs are compared with Spike.
-- `make pnr` has routed only an earlier revision of tri_bank. The current bank, the tiles and the
-  network have not been routed, and no synthesized netlist has been simulated.
-- Coverage collection is not set up. The response side of tri_vlsu has a bounded check of 22
-  cycles (`make formal-vlsu-rsp`).
-- The formal proof of order and one response per request (`make formal`, path) runs without
-  bulk traffic and starts registers without reset at zero, and the arbiter proof runs at 4
-  harts, 4 bulk heads and AGE_LIMIT 6. The limits are listed in `doc/verification.rst`.
+- The response side of tri_vlsu also has a bounded check of 22 cycles (`make formal-vlsu-rsp`),
+  run before the overlap change and not since.
 - The AXI slave completes read bursts in one order and write bursts in one order, whatever their
   IDs, so a slow burst delays other IDs. The host stream moves one word per cycle, and the host
   keeps at most two responses pending per bank.
