@@ -206,13 +206,13 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - 3.9
      - met
    * - ``tri_core``
-     - 51132
-     - 6494
-     - 1074.3
-     - 15.5
-     - 1577.1
+     - 58294
+     - 7250
+     - 959.5
+     - 13.4
+     - 1521.1
      - 7.3
-     - met
+     - met, with the fast check of vector accesses
    * - ``tri_icache``
      - 50292 (1 RAM)
      - 9014
@@ -222,13 +222,29 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - -0.9
      - met
    * - ``tri_vec``
-     - 200698
-     - 23166
-     - 1018.8
-     - 39.2
-     - 1563.5
+     - 205357
+     - 23683
+     - 950.6
+     - 42.4
+     - 1394.7
+     - 19.8
+     - met, with several load-store instructions in flight
+   * - ``tri_vlsu``
+     - 54135
+     - 6859
+     - 1164.8
+     - not read
+     - not read
      - 23.2
-     - met
+     - met, with four instructions in flight
+   * - ``tri_dma``
+     - 62167 (8 register files)
+     - not read
+     - 1164.4
+     - 31.0
+     - 1664.0
+     - 23.6
+     - met, above the 40,000 cells of a block laid out whole
    * - ``tri_tilexbar``
      - 88945
      - 10134
