@@ -719,8 +719,14 @@ kill it. ``make mutants`` (``dv/mutants/run.sh``) applies every row of the units
 testbench's cycle watchdog counts as a kill, and a row whose copy does not build or whose line
 is gone is dropped from the count.
 
-A row that survives needs a new test, an equivalence proof or a waiver. A row with a proof in
-``dv/mutants/equiv`` runs the proof first and its test only if the proof fails.
+A row that survives needs a new test, an equivalence proof or a waiver. The proofs in
+``dv/mutants/equiv`` run in ``make mutants-equiv``, outside CI, which records each result in
+``dv/mutants/equiv/status.tsv`` with a hash of every file the proof reads (the row's file,
+``rtl/include``, the proof's own files and the RTL files they name). ``make mutants`` reports a
+proved row as equivalent by its committed proof without rerunning it, and fails on a row whose
+proof is missing, failed or older than its files. A copy of the tree for a killed row builds
+with the test flags through ccache, so it compiles only the files of the module it changes, and
+runs only its test, narrowed to the killing cases where the suite allows it.
 
 - eqy proves rows whose change is combinational or cut back by the logic around it (M05,
   M10, M14, M24, M39, M40 and M68).
@@ -735,10 +741,11 @@ A row that survives needs a new test, an equivalence proof or a waiver. A row wi
 - At most two rows are waived, each with its reason in ``dv/mutants/waivers.tsv`` (M28 and
   M50). The miter of M50 ran 40 minutes without a result.
 
-``make mutants`` runs the 66 rows of the units in ``dv/mutants/ci_units.txt``: 53 are killed,
-11 proved equivalent and 2 waived, with none surviving. Each row prints its time. The longest
-are the proofs of M65, M67 (tri_vlsu) and M24 (tri_sysnode, eqy), then the two DMA rows whose
-test runs the whole DMA testbench.
+M57 and M59 (tri_dma) and M66 (tri_vlsu) left the table, because the DMA read-ahead and the
+fast check in the core removed their lines, which leaves 63 rows. The proofs were rerun on the
+merged tree with ``make mutants-equiv``: M65 880 s, M67 847 s, M68 594 s, M14 550 s and M47
+491 s, each on one core of a busy machine. The eqy proof of M24 splits tri_ctrl into 7,328
+partitions and needs several cores (``EQUIV_JOBS``).
 
 Coverage
 --------
