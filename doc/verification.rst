@@ -744,8 +744,8 @@ runs only its test, narrowed to the killing cases where the suite allows it.
 M57 and M59 (tri_dma) and M66 (tri_vlsu) left the table, because the DMA read-ahead and the
 fast check in the core removed their lines, which leaves 63 rows. The proofs were rerun on the
 merged tree with ``make mutants-equiv``: M65 880 s, M67 847 s, M68 594 s, M14 550 s and M47
-491 s, each on one core of a busy machine. The eqy proof of M24 splits tri_ctrl into 7,328
-partitions and needs several cores (``EQUIV_JOBS``).
+491 s, each on one core of a busy machine. M24's eqy proof splits tri_ctrl into 7,328
+partitions and took 669 s with six jobs (``EQUIV_JOBS=6``).
 
 Coverage
 --------
