@@ -17,8 +17,12 @@
 // entry 0 the data area (4 KiB), entry 1 the code
 #define PMP_USER ((PMP_NAPOT | PMP_R | PMP_X) << 8 | (PMP_NAPOT | PMP_R | PMP_W))
 
-// One timed pass: \insn between two cycle reads, elapsed time into \out
+// One timed pass: \insn between two cycle reads, elapsed time into \out. The fetch stage
+// holds one 32-byte line, and an instruction that crosses into the next line waits a cycle
+// longer for it than one that starts there. Each pass therefore starts a line and stays in
+// it (20 bytes), so every form is fetched alike.
 .macro timed out, insn:vararg
+    .balign 32
     rdcycle t5
     \insn
     addi t1, t1, 1
