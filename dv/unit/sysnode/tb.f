@@ -1,6 +1,8 @@
 +incdir+rtl/include
 -y rtl/sys
 -y rtl/xbar
+-y rtl/lib
+-y rtl/sim
 rtl/sys/tri_sysnode.v
 dv/checkers/tri_sync_checker.sv
 dv/checkers/tri_ctrl_checker.sv
