@@ -109,9 +109,13 @@ equivalence proofs of the mutant rows run in `make mutants-equiv`, outside CI, b
 and whenever a file a proof reads changes; `make mutants` reports their committed results as not
 rerun, and fails on a proof whose files have changed since. The two waived rows are not run.
 
-Before these changes `.ci/run` took about 68 minutes on 8 cores and about 260 CPU-minutes, of
-which the mutant rows took about 150. The time on two CPUs (`taskset -c 0,1 bash .ci/run`) has
-not been measured since.
+The budget is 100 minutes for `.ci/run` from a clean clone pinned to two CPUs
+(`taskset -c 0,1 bash .ci/run`), and it is not met yet. In that run lint, elab and formal took
+17 minutes and the core suite 7 more, and the two instrumented cluster testbench builds were
+still compiling 58 minutes later, when the run was stopped at 81 minutes without reaching a
+top-level case. The mutant stage alone takes 18 minutes on six cores with a cold compiler cache
+(`make mutants`, 60 rows and 3 more in 3 minutes). The whole `.ci/run` on eight cores has not
+been timed since these changes.
 
 | Target | What it runs |
 |---|---|
@@ -231,6 +235,8 @@ The synthesis figures are from the netlist before placement and are described in
   and the DMA staging entries at 16 of 128 with the macros returning free data. The limits are
   listed in `doc/verification.rst`.
 - `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
+- `.ci/run` does not fit its budget of 100 minutes on two CPUs: the two cluster testbench
+  builds with coverage instrumentation alone take more than an hour there (see Running).
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
