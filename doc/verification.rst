@@ -742,7 +742,9 @@ runs only its test, narrowed to the killing cases where the suite allows it.
   M50). The miter of M50 ran 40 minutes without a result.
 
 M57 and M59 (tri_dma) and M66 (tri_vlsu) left the table, because the DMA read-ahead and the
-fast check in the core removed their lines, which leaves 63 rows. The proofs were rerun on the
+fast check in the core removed their lines, which leaves 63 rows. ``make mutants`` on the merged
+tree gives 50 killed, 11 equivalent by their committed proofs and 2 waived, with none
+surviving. The proofs were rerun on the
 merged tree with ``make mutants-equiv``: M65 880 s, M67 847 s, M68 594 s, M14 550 s and M47
 491 s, each on one core of a busy machine. M24's eqy proof splits tri_ctrl into 7,328
 partitions and took 669 s with six jobs (``EQUIV_JOBS=6``).

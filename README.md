@@ -160,7 +160,7 @@ been timed since these changes.
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
-| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 53 killed, 11 proved equivalent, 2 waived of 66 | `make mutants`, proofs by `make mutants-equiv` |
+| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +959.5 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
