@@ -332,6 +332,13 @@ Directed programs
        many accesses pass and the largest hold after a passing one (0, or 1 with a strided
        access)
      - Spike and self
+   * - vhold_nopmp (build without PMP)
+     - The same measurement with PMP built out: unit-stride and strided loads and stores, one
+       with a negative stride, in M mode, in M mode with MPRV and MPP at U, and in U mode,
+       then an indexed load. All 15 unit-stride and strided accesses must pass and hold
+       nothing. Listed in ``dv/known_failures.txt``, because each strided access holds one
+       cycle
+     - Spike and self
 
 Vector load-store build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -381,6 +388,18 @@ five random seeds on it, with Spike at ``--pmpregions=0``. Spike makes the PMP r
 illegal when it has no regions, while this build reads them as 0, so ``crt.S`` leaves them
 alone there (``-DNO_PMP``). These cases carry the prefix ``minimal_``.
 
+Build without PMP
+~~~~~~~~~~~~~~~~~
+
+A fourth build (``build/unit/core/nopmp``) is the vector load-store build with ``ENABLE_PMP``
+at 0, as in a cluster built without PMP and with its vector units. Cases ask for it with
+``config: nopmp`` and carry the prefix ``nopmp_``. Spike and ``crt.S`` run as for the minimal
+build, with ``--pmpregions=0`` and ``-DNO_PMP``, and a case in this build leaves the PMP
+registers alone. Its only case is vhold_nopmp. The build takes about 32 s with two jobs (51 s
+of CPU time) after the vector load-store build has filled the compiler cache, and the case
+runs in under a second (``make test-core JOBS=2 CASES=vhold_nopmp``, with
+``CORE_FLAGS=--build-only`` for the build alone).
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -417,7 +436,7 @@ hits of each, summed over all runs (see the Coverage section of ``verification.r
 Running
 ~~~~~~~
 
-``make test-core`` (``dv/core.mk``) builds the three testbenches through ``make build-unit-core``
+``make test-core`` (``dv/core.mk``) builds the four testbenches through ``make build-unit-core``
 and runs ``dv/scripts/core_tests.py``, which needs ``spike`` on the path (PyPI package
 ``spike``, which calls ``dtc`` from the Debian package ``device-tree-compiler``). Each case runs
 in ``build/unit/core/runs/<case>`` with its ELF, disassembly, Spike log, commit log, store log
@@ -463,9 +482,9 @@ Results
 
 These are the counts of the last ``make test-core`` run (111 passed, 0 failed). The whole run
 takes about eight minutes with two jobs on an idle machine, most of it the three builds, which
-now include tri_vec. The largest delay from an event pulse to the retirement
-of a waiting WFI was 2 cycles, and the random programs with interrupts took between 180 and
-621 interrupts each.
+now include tri_vec. The build without PMP and its case came after that run. The largest delay
+from an event pulse to the retirement of a waiting WFI was 2 cycles, and the random programs
+with interrupts took between 180 and 621 interrupts each.
 
 The hold programs of ``make test-core`` printed these retirement holds (cycles an instruction
 waited in execute for an unchecked vector access, after each access). The holds after failing
@@ -486,6 +505,13 @@ accesses depend on the model's random report delays (``+vlsu_delay_max=12``).
    * - vhold_user (U mode)
      - 3 unit-stride, 0, and 1 strided, 1
      - 1 across two entries and 1 indexed, 61
+   * - vhold_nopmp (no PMP, M mode, MPRV, U mode)
+     - 9 unit-stride, 0, and 6 strided, 1
+     - 1 indexed, 69
+
+The vhold_nopmp row comes from ``make test-core CASES='vhold_(nopmp|mmode|user|locked)'``,
+which printed the same holds for the other three cases, except 34 cycles after the failing
+access of vhold_locked.
 
 Outside CI we also ran 150 random seeds with 60 interrupt seeds, and 60 seeds on the minimal
 build, all passing (``--seeds``, ``--irq-seeds`` and ``--minimal-seeds`` of

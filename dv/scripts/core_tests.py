@@ -130,13 +130,16 @@ PROFILE = {}
 
 # Shipped builds: the default one and the one with PMP and the vector units removed. The
 # vlsu build adds the core's vector memory ordering and a behavioural vector unit in the
-# testbench, for the ordering tests ahead of the vector load-store unit.
+# testbench, for the ordering tests ahead of the vector load-store unit. The nopmp build is the
+# vlsu build with PMP removed, the cluster built with ENABLE_PMP=0 and the vector units on.
 CONFIGS = {
     "default": {"params": [], "pmp_regions": 8, "cflags": [], "vector": True},
     "minimal": {"params": ["-GENABLE_PMP=0", "-GENABLE_VECTOR=0"], "pmp_regions": 0,
                 "cflags": ["-DNO_PMP"], "vector": False},
     "vlsu": {"params": ["-GENABLE_VLSU=1", "+define+TB_VEC_MODEL"], "pmp_regions": 8,
              "cflags": [], "vector": True},
+    "nopmp": {"params": ["-GENABLE_PMP=0", "-GENABLE_VLSU=1", "+define+TB_VEC_MODEL"],
+              "pmp_regions": 0, "cflags": ["-DNO_PMP"], "vector": True},
 }
 
 
@@ -253,6 +256,7 @@ def main():
     CONFIGS["default"]["tb"] = os.path.join(args.build, "tb_core")
     CONFIGS["minimal"]["tb"] = os.path.join(args.build, "minimal", "unit", "core", "tb_core")
     CONFIGS["vlsu"]["tb"] = os.path.join(args.build, "vlsu", "unit", "core", "tb_core")
+    CONFIGS["nopmp"]["tb"] = os.path.join(args.build, "nopmp", "unit", "core", "tb_core")
     results = []
 
     def wanted(name):
@@ -326,7 +330,8 @@ def main():
                       "print-vflags: ; @echo $(VFLAGS_TB)", "print-vflags"], 60).stdout.strip()
         builds = [("default", build_root),
                   ("minimal", os.path.join(os.path.abspath(args.build), "minimal")),
-                  ("vlsu", os.path.join(os.path.abspath(args.build), "vlsu"))]
+                  ("vlsu", os.path.join(os.path.abspath(args.build), "vlsu")),
+                  ("nopmp", os.path.join(os.path.abspath(args.build), "nopmp"))]
         used = set(t[4] for t in tests)
         for config, root in [b for b in builds if b[0] in used]:
             cmd = ["make", "-C", ROOT, "--no-print-directory", "build-unit-core",
