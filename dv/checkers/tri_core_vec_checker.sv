@@ -22,7 +22,7 @@ module tri_core_vec_checker #(
     input logic        m_data_req_valid,
     input logic        e_fire,
     input logic        e_is_vmem,
-    input logic        stride_check_valid,
+    input logic        e_vmem_checked,
     input logic        vmem_unclean,
     input logic        lsu_buserr_valid,
     input logic        vec_buserr_valid,
@@ -96,9 +96,8 @@ module tri_core_vec_checker #(
                    m_vec_done_valid && m_vec_done_trim |-> !m_vec_done_fault);
 
   // FAST CHECK
-  // The checker is shared between execute and the strided range, which never meet. An access
-  // that passed can neither fault nor trim, and only unit-stride, strided and segment forms
-  // pass.
+  // An access that passed holds nothing behind it and can neither fault nor trim, and only
+  // unit-stride, strided and segment forms pass.
   logic checked_fifo[$];
 
   always_ff @(posedge clk) begin
@@ -117,7 +116,7 @@ module tri_core_vec_checker #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   e_fire && e_is_vmem |-> !stride_check_valid);
+                   e_fire && e_is_vmem && e_vmem_checked |=> !vmem_unclean);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_req_checked |-> m_vec_req_valid && memory_access(m_vec_req_instr) &&
                                          m_vec_req_instr[26] == 1'b0);
@@ -166,7 +165,7 @@ bind tri_core tri_core_vec_checker #(
     .m_data_req_valid (m_data_req_valid),
     .e_fire           (e_fire),
     .e_is_vmem        (e_is_vmem),
-    .stride_check_valid(stride_check_valid),
+    .e_vmem_checked   (e_vmem_checked),
     .vmem_unclean     (vmem_unclean),
     .lsu_buserr_valid (lsu_buserr_valid),
     .vec_buserr_valid (vec_buserr_valid),

@@ -383,9 +383,9 @@ module tri_core #(
   wire [31:0] d_rs1_value;
   wire [31:0] d_rs2_value;
   wire [31:0] d_base;
+  wire [31:0] d_stride;
   wire        d_hazard;
   wire        e_fire;
-  wire        vmem_range_pending;
   wire        vmem_first_pending;
 
   tri_core_hazard u_hazard (
@@ -403,6 +403,7 @@ module tri_core #(
       .d_vector          (vdec_vector),
       .d_vmem            (vdec_memory),
       .d_vec_scalar      (vdec_scalar_result),
+      .d_strided         ((ENABLE_VLSU != 0) && vdec_mem_strided),
       .rf_rs1_data       (rf_rs1_data),
       .rf_rs2_data       (rf_rs2_data),
       .e_valid           (e_valid),
@@ -430,7 +431,6 @@ module tri_core #(
       .late_we           (late_we),
       .late_rd           (late_rd),
       .late_data         (late_data),
-      .vmem_range_pending(vmem_range_pending),
       .vmem_first_pending(vmem_first_pending),
       .vec_rsp_valid     (m_vec_rsp_valid),
       .vec_result_we     (vector_we),
@@ -438,6 +438,7 @@ module tri_core #(
       .d_rs1_value       (d_rs1_value),
       .d_rs2_value       (d_rs2_value),
       .d_base            (d_base),
+      .d_stride          (d_stride),
       .d_hazard          (d_hazard)
   );
 
@@ -683,8 +684,9 @@ module tri_core #(
   end
 
   // VECTOR DECODE TO EXECUTE
-  // Vector memory instructions carry the size of their byte range, or for a strided access
-  // the element count and size that execute multiplies out.
+  // Vector memory instructions carry the offsets of the first and the last byte of their
+  // range from rs1. A strided access multiplies its stride by vl - 1 here, so execute checks
+  // every form alike.
   localparam [2:0] WIDTH_8 = 3'b000;
   localparam [2:0] WIDTH_16 = 3'b101;
 
@@ -695,6 +697,19 @@ module tri_core #(
   wire [12:0] d_vmem_bytes = vdec_mem_whole ? {5'd0, d_vmem_fields, 4'd0} :
                              vdec_mem_mask ? {8'd0, vec_vl[7:3]} + {12'd0, vec_vl[2:0] != 3'd0} :
                              {1'b0, d_vmem_elements} << d_vmem_eew;
+  wire [12:0] d_vmem_span = d_vmem_bytes - 13'd1;
+
+  // STRIDED RANGE
+  // The stride product spans from the lowest to the highest element, and the last element
+  // adds its bytes and fields.
+  wire [ 5:0] d_vmem_element = {2'd0, d_vmem_fields} << d_vmem_eew;
+  wire [ 7:0] d_vmem_count = vec_vl - 8'd1;
+  wire [40:0] d_stride_span = $signed(d_stride) * $signed({1'b0, d_vmem_count});
+  wire        d_stride_negative = d_stride[31];
+  wire [40:0] d_stride_low = d_stride_negative ? d_stride_span : 41'd0;
+  wire [40:0] d_stride_high = (d_stride_negative ? 41'd0 : d_stride_span) +
+                              {35'd0, d_vmem_element} - 41'd1;
+
   wire d_is_rl = dec_is_amo && fd_instr[25];
   wire [3:0] vmem_match_any;
   wire [3:0] vmem_match_store;
@@ -704,10 +719,9 @@ module tri_core #(
   reg [1:0] e_vmem_eew;
   reg e_vmem_known;
   reg e_vmem_empty;
-  reg [12:0] e_vmem_span;
+  reg [40:0] e_vmem_low;
+  reg [40:0] e_vmem_high;
   reg e_vmem_strided;
-  reg [7:0] e_vmem_count;
-  reg [5:0] e_vmem_element;
   reg [3:0] e_vmem_match;
   reg e_vcsr;
   reg e_vec_sync;
@@ -723,12 +737,11 @@ module tri_core #(
       e_vmem_indexed <= vdec_mem_indexed;
       e_vmem_first   <= vdec_mem_first;
       e_vmem_eew     <= d_vmem_eew;
-      e_vmem_known   <= !vdec_mem_indexed && !vdec_mem_strided;
+      e_vmem_known   <= !vdec_mem_indexed;
       e_vmem_empty   <= (d_vmem_bytes == 13'd0);
-      e_vmem_span    <= d_vmem_bytes - 13'd1;
+      e_vmem_low     <= vdec_mem_strided ? d_stride_low : 41'd0;
+      e_vmem_high    <= vdec_mem_strided ? d_stride_high : {28'd0, d_vmem_span};
       e_vmem_strided <= vdec_mem_strided;
-      e_vmem_count   <= vec_vl - 8'd1;
-      e_vmem_element <= {2'd0, d_vmem_fields} << d_vmem_eew;
       e_vmem_match   <= dec_is_load ? vmem_match_store : vmem_match_any;
       e_vcsr         <= dec_is_csr && vcsr_check_vector;
       e_vec_sync     <= dec_is_csr && vcsr_check_sync && !d_exc;
@@ -1124,25 +1137,21 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   wire vmem_empty;
   wire vmem_full;
-  wire [32:0] e_vmem_last = {1'b0, e_rs1_value} + {20'd0, e_vmem_span};
-  wire e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_last[32]);
-  wire [40:0] e_vmem_stride_span = $signed(e_rs2_value) * $signed({1'b0, e_vmem_count});
   wire [3:0] vmem_block;
 
+  // RANGE
+  // A range that reaches outside the address space wraps, and its entry covers every address
+  // until the unit reports its range.
+  wire [41:0] e_vmem_start = {10'd0, e_rs1_value} + {e_vmem_low[40], e_vmem_low};
+  wire [41:0] e_vmem_end = {10'd0, e_rs1_value} + {e_vmem_high[40], e_vmem_high};
+  wire e_vmem_wrap = (e_vmem_start[41:32] != 10'd0) || (e_vmem_end[41:32] != 10'd0);
+  wire e_vmem_range_known = e_vmem_known && (e_vmem_empty || !e_vmem_wrap);
+
   // FAST CHECK
-  // Execute checks the range of every access but a strided one, whose range is formed in
-  // the next cycle from the stride product. The instruction behind a strided access waits in
-  // execute for that cycle, so the two never need the checker at once.
   wire [1:0] e_vmem_size_mask = {e_vmem_eew[1], e_vmem_eew != 2'd0};
   wire        e_vmem_aligned = ((e_rs1_value[1:0] & e_vmem_size_mask) == 2'b00) &&
                                (!e_vmem_strided || ((e_rs2_value[1:0] & e_vmem_size_mask) == 2'b00));
-  wire stride_check_valid;
-  wire stride_check_fits;
-  wire [31:0] stride_check_first;
-  wire [31:0] stride_check_last;
   wire vcheck_pass;
-  reg mv_store_reg;
-  reg mv_aligned_reg;
 
   tri_core_vcheck #(
       .WINDOW_BASE(WINDOW_BASE),
@@ -1151,28 +1160,16 @@ module tri_core #(
       .pmp_cfg (pmp_cfg),
       .pmp_addr(pmp_addr),
       .machine (data_machine),
-      .store   (stride_check_valid ? mv_store_reg : e_vmem_store),
-      .empty   (!stride_check_valid && e_vmem_empty),
-      .wrap    (stride_check_valid ? !stride_check_fits : e_vmem_last[32]),
-      .aligned (stride_check_valid ? mv_aligned_reg : e_vmem_aligned),
-      .first   (stride_check_valid ? stride_check_first : e_rs1_value),
-      .last    (stride_check_valid ? stride_check_last : e_vmem_last[31:0]),
+      .store   (e_vmem_store),
+      .empty   (e_vmem_empty),
+      .wrap    (e_vmem_wrap),
+      .aligned (e_vmem_aligned),
+      .first   (e_vmem_start[31:0]),
+      .last    (e_vmem_end[31:0]),
       .pass    (vcheck_pass)
   );
 
-  wire e_vmem_checked = vcheck_pass && !stride_check_valid && !e_vmem_indexed && !e_vmem_first &&
-                        !(e_vmem_strided && !e_vmem_empty);
-
-  // The strided check in the next cycle needs the kind and the alignment of the access.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mv_store_reg   <= 1'b0;
-      mv_aligned_reg <= 1'b0;
-    end else begin
-      mv_store_reg   <= e_vmem_store;
-      mv_aligned_reg <= e_vmem_aligned;
-    end
-  end
+  wire e_vmem_checked = vcheck_pass && !e_vmem_indexed && !e_vmem_first;
 
   tri_core_vmem #(
       .ENABLE_VLSU(ENABLE_VLSU)
@@ -1185,17 +1182,9 @@ module tri_core #(
       .alloc_first_only   (e_vmem_first),
       .alloc_range_known  (e_vmem_range_known),
       .alloc_clean        (e_vmem_checked),
-      .alloc_first        (e_vmem_empty ? 32'hFFFF_FFFF : e_rs1_value),
-      .alloc_last         (e_vmem_empty ? 32'd0 : e_vmem_last[31:0]),
+      .alloc_first        (e_vmem_empty ? 32'hFFFF_FFFF : e_vmem_start[31:0]),
+      .alloc_last         (e_vmem_empty ? 32'd0 : e_vmem_end[31:0]),
       .alloc_pc           (e_pc),
-      .alloc_strided      (e_vmem_strided && !e_vmem_empty),
-      .alloc_stride_span  (e_vmem_stride_span),
-      .alloc_element_bytes(e_vmem_element),
-      .stride_check_valid (stride_check_valid),
-      .stride_check_fits  (stride_check_fits),
-      .stride_check_first (stride_check_first),
-      .stride_check_last  (stride_check_last),
-      .stride_check_pass  (vcheck_pass),
       .check_word         (d_agu[31:2]),
       .match_any          (vmem_match_any),
       .match_store        (vmem_match_store),
@@ -1213,7 +1202,6 @@ module tri_core #(
       .unclean            (vmem_unclean),
       .empty              (vmem_empty),
       .full               (vmem_full),
-      .range_pending      (vmem_range_pending),
       .first_pending      (vmem_first_pending),
       .clean_valid        (m_vec_clean_valid),
       .range_valid        (m_vec_range_valid),
@@ -1268,7 +1256,6 @@ module tri_core #(
       .vl               (vec_vl),
       .vstart           (vec_vstart),
       .vxrm             (vec_vxrm),
-      .m_checked        (stride_check_valid && vcheck_pass),
       .w_raw            (w_raw),
       .vec_credit       (m_vec_credit),
       .vec_idle         (m_vec_idle),

@@ -15,6 +15,7 @@ module tri_core_hazard (
     input  wire        d_vector,
     input  wire        d_vmem,
     input  wire        d_vec_scalar,
+    input  wire        d_strided,
     input  wire [31:0] rf_rs1_data,
     input  wire [31:0] rf_rs2_data,
     // execute
@@ -47,7 +48,6 @@ module tri_core_hazard (
     input  wire [ 9:0] late_rd,
     input  wire [63:0] late_data,
     // pending vector memory instructions
-    input  wire        vmem_range_pending,
     input  wire        vmem_first_pending,
     // scalar result of the vector unit
     input  wire        vec_rsp_valid,
@@ -57,13 +57,14 @@ module tri_core_hazard (
     output wire [31:0] d_rs1_value,
     output wire [31:0] d_rs2_value,
     output wire [31:0] d_base,
+    output wire [31:0] d_stride,
     output wire        d_hazard
 );
 
   // BYPASS
   // Execute results are bypassed into the decode operand flops. The load and store address
-  // adder takes only flop-based sources, so a base register written by the instruction in
-  // execute costs one interlock cycle.
+  // adder and the stride multiplier take only flop-based sources, so a base or stride register
+  // written by the instruction in execute costs one interlock cycle.
   wire e_bypass = e_valid && e_rd_we && !e_late && !e_is_mul;
   wire m_bypass = m_valid && m_rd_we;
 
@@ -89,6 +90,8 @@ module tri_core_hazard (
   assign d_rs2_value = bypass_full(d_rs2, rf_rs2_data);
   assign d_base = (m_bypass && !m_is_mul && m_rd == d_rs1) ? m_result :
                   (w_bypass && w_rd == d_rs1) ? w_value : rf_rs1_data;
+  assign d_stride = (m_bypass && !m_is_mul && m_rd == d_rs2) ? m_result :
+                    (w_bypass && w_rd == d_rs2) ? w_value : rf_rs2_data;
 
   // LOAD SCOREBOARD
   wire pending0_rs1 = pending_valid[0] && pending_rd[4:0] == d_rs1;
@@ -106,6 +109,9 @@ module tri_core_hazard (
   wire wait_base = (e_valid && e_rd_we && e_rd == d_rs1) ||
                    (m_valid && m_rd_we && m_is_mul && m_rd == d_rs1) ||
                    pending0_rs1 || pending1_rs1;
+  wire wait_stride = (e_valid && e_rd_we && e_rd == d_rs2) ||
+                     (m_valid && m_rd_we && m_is_mul && m_rd == d_rs2) ||
+                     pending0_rs2 || pending1_rs2;
   wire wait_rd = d_writes_rd && (d_rd != 5'd0) &&
                  ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
                   (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
@@ -153,10 +159,10 @@ module tri_core_hazard (
   )) || (d_vec_scalar && (scalar_busy_reg || e_scalar_busy));
   wire vec_wait_config = (d_vector && e_valid && e_is_vset) ||
                          (d_vmem && ((e_valid && e_is_vmem && e_vmem_first) || vmem_first_pending));
-  wire vec_wait_range = d_is_mem && ((e_valid && e_is_vmem) || vmem_range_pending);
+  wire vec_wait_range = d_is_mem && e_valid && e_is_vmem;
 
   assign d_hazard = !fd_fault && ((d_uses_rs1 && (d_uses_agu ? wait_base : wait_rs1)) ||
-                                  (d_uses_rs2 && wait_rs2) || wait_rd || vec_wait_scalar ||
-                                  vec_wait_config || vec_wait_range);
+                                  (d_uses_rs2 && wait_rs2) || (d_strided && wait_stride) ||
+                                  wait_rd || vec_wait_scalar || vec_wait_config || vec_wait_range);
 
 endmodule

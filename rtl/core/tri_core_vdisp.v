@@ -16,8 +16,6 @@ module tri_core_vdisp (
     input  wire [ 7:0] vl,
     input  wire [ 6:0] vstart,
     input  wire [ 1:0] vxrm,
-    // strided fast check, in the memory stage
-    input  wire        m_checked,
     // encoding in writeback
     input  wire [31:0] w_raw,
     // vector unit
@@ -109,7 +107,7 @@ module tri_core_vdisp (
       mv_vector_reg  <= e_fire && (e_is_vector || e_is_vmem || e_is_vset);
       mv_scalar_reg  <= e_fire && e_vec_scalar;
       wv_valid_reg   <= mv_valid_reg;
-      wv_checked_reg <= mv_checked_reg || (mv_valid_reg && m_checked);
+      wv_checked_reg <= mv_checked_reg;
       wv_vector_reg  <= mv_vector_reg;
       wv_scalar_reg  <= mv_scalar_reg;
     end

@@ -14,16 +14,6 @@ module tri_core_vmem #(
     input  wire [31:0] alloc_first,
     input  wire [31:0] alloc_last,
     input  wire [31:0] alloc_pc,
-    // a strided access: stride times (vl - 1), and the bytes of one element with its fields
-    input  wire        alloc_strided,
-    input  wire [40:0] alloc_stride_span,
-    input  wire [ 5:0] alloc_element_bytes,
-    // range of a strided access for the fast check, in the cycle after it is entered
-    output wire        stride_check_valid,
-    output wire        stride_check_fits,
-    output wire [31:0] stride_check_first,
-    output wire [31:0] stride_check_last,
-    input  wire        stride_check_pass,
     // overlap with the scalar access in decode
     input  wire [31:2] check_word,
     output wire [ 3:0] match_any,
@@ -45,7 +35,6 @@ module tri_core_vmem #(
     output wire        unclean,
     output wire        empty,
     output wire        full,
-    output wire        range_pending,
     output wire        first_pending,
     // reports from the vector load-store unit
     input  wire        clean_valid,
@@ -93,11 +82,6 @@ module tri_core_vmem #(
       reg [31:0] fault_pc_reg;
       reg [31:0] fault_tval_reg;
       reg [6:0] fault_vstart_reg;
-      reg stride_valid_reg;
-      reg [PTR_W-1:0] stride_index_reg;
-      reg [31:0] stride_base_reg;
-      reg [40:0] stride_span_reg;
-      reg [5:0] stride_element_reg;
 
       // POINTERS
       wire clean_step = clean_valid || (done_valid && clean_ptr_reg == head_reg);
@@ -116,23 +100,6 @@ module tri_core_vmem #(
           if (range_step) range_ptr_reg <= range_ptr_reg + 1'b1;
         end
       end
-
-      // STRIDED RANGE
-      // The range of a strided access is computed in the cycle after it is entered, from the
-      // product registered in execute. A range that reaches outside the address space leaves
-      // the entry covering every address.
-      wire stride_negative = stride_span_reg[40];
-      wire [41:0] stride_first = {10'd0, stride_base_reg} +
-                                 (stride_negative ? {stride_span_reg[40], stride_span_reg} : 42'd0);
-      wire [41:0] stride_last = {10'd0, stride_base_reg} +
-                                (stride_negative ? 42'd0 : {1'b0, stride_span_reg}) +
-                                {36'd0, stride_element_reg} - 42'd1;
-      wire stride_fits = (stride_first[41:32] == 10'd0) && (stride_last[41:32] == 10'd0);
-
-      assign stride_check_valid = stride_valid_reg;
-      assign stride_check_fits  = stride_fits;
-      assign stride_check_first = stride_first[31:0];
-      assign stride_check_last  = stride_last[31:0];
 
       // ENTRIES
       // An entry whose range the core cannot compute covers every address until the unit
@@ -171,37 +138,12 @@ module tri_core_vmem #(
               if (clean_valid && clean_ptr_reg == i[PTR_W-1:0]) begin
                 clean_reg[i] <= 1'b1;
               end
-              if (stride_valid_reg && stride_index_reg == i[PTR_W-1:0] && stride_check_pass) begin
-                clean_reg[i] <= 1'b1;
-              end
-              if (stride_valid_reg && stride_index_reg == i[PTR_W-1:0]) begin
-                known_reg[i] <= stride_fits;
-                first_reg[i] <= stride_fits ? stride_first[31:0] : 32'd0;
-                last_reg[i]  <= stride_fits ? stride_last[31:0] : 32'hFFFF_FFFF;
-              end else if (range_valid && range_ptr_reg == i[PTR_W-1:0] && !known_reg[i]) begin
+              if (range_valid && range_ptr_reg == i[PTR_W-1:0] && !known_reg[i]) begin
                 known_reg[i] <= 1'b1;
                 first_reg[i] <= range_first;
                 last_reg[i]  <= range_last;
               end
             end
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          stride_valid_reg   <= 1'b0;
-          stride_index_reg   <= {PTR_W{1'b0}};
-          stride_base_reg    <= 32'd0;
-          stride_span_reg    <= 41'd0;
-          stride_element_reg <= 6'd0;
-        end else begin
-          stride_valid_reg <= alloc_valid && alloc_strided;
-          if (alloc_valid && alloc_strided) begin
-            stride_index_reg   <= tail_reg;
-            stride_base_reg    <= alloc_first;
-            stride_span_reg    <= alloc_stride_span;
-            stride_element_reg <= alloc_element_bytes;
           end
         end
       end
@@ -309,7 +251,6 @@ module tri_core_vmem #(
       assign unclean       = |(valid_reg & (~clean_reg | first_only_reg)) || fault_valid_reg;
       assign empty         = (valid_reg == {DEPTH{1'b0}});
       assign full          = valid_reg[tail_reg];
-      assign range_pending = stride_valid_reg;
       assign first_pending = |(valid_reg & first_only_reg);
 
       /* verilator lint_off UNUSEDSIGNAL */  // the upper vstart bits are never set with VLEN 128
@@ -321,12 +262,7 @@ module tri_core_vmem #(
       assign unclean            = 1'b0;
       assign empty              = 1'b1;
       assign full               = 1'b0;
-      assign range_pending      = 1'b0;
       assign first_pending      = 1'b0;
-      assign stride_check_valid = 1'b0;
-      assign stride_check_fits  = 1'b0;
-      assign stride_check_first = 32'd0;
-      assign stride_check_last  = 32'd0;
       assign fault_valid        = 1'b0;
       assign fault_store        = 1'b0;
       assign fault_misaligned   = 1'b0;
@@ -348,13 +284,9 @@ module tri_core_vmem #(
         alloc_first_only,
         alloc_range_known,
         alloc_clean,
-        stride_check_pass,
         alloc_first,
         alloc_last,
         alloc_pc,
-        alloc_strided,
-        alloc_stride_span,
-        alloc_element_bytes,
         check_word,
         exec_load,
         exec_valid,

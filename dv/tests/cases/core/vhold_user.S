@@ -1,7 +1,7 @@
 // config: vlsu
 // vector: yes
 // vcompare: no
-// plusargs: +vlsu_delay_max=12 +hold_trace +expect_checked=4 +expect_unchecked=2 +expect_checked_hold_max=1
+// plusargs: +vlsu_delay_max=12 +hold_trace +expect_checked=4 +expect_unchecked=2 +expect_checked_hold_max=0
 // U mode: ranges inside one entry that grants them pass the fast check, a unit-stride one
 // without holding the next instruction and a strided one for one cycle. A range straddling
 // two entries and an indexed access hold it until the load-store unit reports them.
