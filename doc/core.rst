@@ -23,15 +23,13 @@ Pipeline
    * - Decode
      - Decode, vector legality, register read and bypass, load and store address, branch and
        JAL target, window, alignment and PMP checks, scoreboard, SC address compare, overlap
-       with pending vector accesses
+       with pending vector accesses, stride product of a strided vector access
    * - Execute
      - ALU, branch compare and redirect, CSR access, vset instructions, traps and interrupts,
        first multiplier stage, divider, data request from the decode flops, WFI wait, vector
-       credits and ordering holds, byte range and fast check of a vector access, stride
-       product of a strided one
+       credits and ordering holds, byte range and fast check of a vector access
    * - Memory
-     - Second multiplier stage, local load response, byte range and fast check of a strided
-       vector access
+     - Second multiplier stage, local load response
    * - Writeback
      - Register write, vector dispatch, trace
 
@@ -389,15 +387,22 @@ in execute. A vector memory instruction also waits in execute until both respons
 free, so every older scalar access is acknowledged before it is dispatched.
 
 Each entry holds the byte range of its access, computed by the core from rs1, rs2, vl, the
-fields and the EEW. vstart is ignored, so the range can only be larger.
+fields and the EEW. vstart is ignored, so the range can only be larger. Decode computes the
+offsets of the first and the last byte from rs1, and execute adds both to rs1.
 
-- Unit-stride, segment, whole-register and mask accesses: the size is computed in decode and
-  added to rs1 in execute.
-- Strided accesses: execute multiplies the stride by vl - 1, and the entry gets its range in
-  the next cycle, from the lowest to the highest element plus the bytes of one element and its
-  fields. A scalar access in decode waits for that cycle.
+- Unit-stride, segment, whole-register and mask accesses: the first offset is 0 and the last
+  is the size less one.
+- Strided accesses: decode multiplies the stride by vl - 1. The range runs from the lowest to
+  the highest element plus the bytes of one element and its fields, so a negative stride puts
+  the product in the first offset and a positive one in the last.
 - Indexed accesses, and ranges that leave the address space, cover every address until
   ``m_vec_range_valid`` reports the range of that instruction.
+
+The stride multiplier takes rs2 only from flops, as the load and store address adder takes
+its base (memory and writeback results and the register file). A strided access whose rs2 is
+written by the instruction in execute, by a multiply in memory, or by a pending load waits in
+decode until the value is in one of them. This keeps the multiplier off the bypass from
+execute.
 - Once an indexed access has reported its range, a scalar access that waits in execute only
   because of such entries raises ``m_vec_probe_valid``. The unit compares the word with its
   own copy of the element addresses, and on a miss the access stops waiting for them. A hit
@@ -427,8 +432,7 @@ taken, and no new probe is raised before it arrives.
      - No older vector access is pending
 
 The overlap is compared in decode against the word address and registered, so a scalar
-access behind a vector memory instruction in execute waits one cycle in decode (two behind a
-strided one). A range reported while the scalar access already waits in execute does not
+access behind a vector memory instruction in execute waits one cycle in decode. A range reported while the scalar access already waits in execute does not
 release it before the vector access is done. Interrupts are
 not taken while a vector memory instruction is unchecked.
 
@@ -466,12 +470,12 @@ younger instructions. An access passes when all of these hold:
   unlocked entry at M privilege).
 
 An access with an empty range (vl 0, except for whole-register accesses) passes. Indexed
-accesses and fault-only-first loads never pass, so tri_vlsu checks them element by element. The range of a unit-stride, segment, whole-register or mask access
-is formed and checked in execute, and the result is written into the access's ordering entry
-as it leaves execute, so the instruction behind it is not held at all. A strided access forms
-its stride product in execute and its range and check in memory, so the instruction behind it
-waits exactly one cycle in execute. Either way the result travels with the instruction and
-reaches tri_vlsu on ``m_vec_req_checked``, which then sends no element checks for it.
+accesses and fault-only-first loads never pass, so tri_vlsu checks them element by element.
+The range of every form is formed and checked in execute, the strided one from the product
+registered in decode, and the result is written into the access's ordering entry as it
+leaves execute. The instruction behind an access that passes is therefore not held at all.
+The result travels with the instruction and reaches tri_vlsu on ``m_vec_req_checked``, which
+then sends no element checks for it.
 
 An access that passes counts as clean from then on. Accesses that fail, indexed accesses and
 fault-only-first loads hold the younger instructions until tri_vlsu reports them, as below.
@@ -479,15 +483,14 @@ A data error on any vector access raises mip bit 16 and leaves vstart alone.
 
 The check reads the PMP registers and the privilege after MPRV in the cycle in which it runs.
 A CSR write before the access flushes the younger instructions, so the access reaches execute
-after the write is performed. A younger CSR write cannot leave execute before the check has
-finished, because the check of a strided access holds the next instruction for its cycle.
-Each access is therefore checked with the values of its own program point.
+after the write is performed. A younger CSR write is still behind the access, in decode, when
+the check runs. Each access is therefore checked with the values of its own program point.
 
-vl is an operand of the range like a register. The size is computed in decode from vl, and a
-vector instruction in decode waits one cycle behind a vset in execute, so an access right
-behind a vsetvli uses the new vl. A vector load or store also waits in decode while an older
-fault-only-first load is pending, because that load can still shorten vl. vtype does not
-enter the range, since the EEW comes from the encoding.
+vl is an operand of the range like a register. The size and the stride product are computed
+in decode from vl, and a vector instruction in decode waits one cycle behind a vset in
+execute, so an access right behind a vsetvli uses the new vl. A vector load or store also
+waits in decode while an older fault-only-first load is pending, because that load can still
+shorten vl. vtype does not enter the range, since the EEW comes from the encoding.
 
 Vector ports
 ------------

@@ -329,15 +329,13 @@ Directed programs
      - The retirement hold after each access, measured and printed (``+hold_trace``): M mode
        with every PMP entry off, M mode with a locked entry inside and across the range, and
        U mode with unit-stride, strided, straddling and indexed accesses. The case fixes how
-       many accesses pass and the largest hold after a passing one (0, or 1 with a strided
-       access)
+       many accesses pass and the largest hold after a passing one (0)
      - Spike and self
    * - vhold_nopmp (build without PMP)
      - The same measurement with PMP built out: unit-stride and strided loads and stores, one
        with a negative stride, in M mode, in M mode with MPRV and MPP at U, and in U mode,
        then an indexed load. All 15 unit-stride and strided accesses must pass and hold
-       nothing. Listed in ``dv/known_failures.txt``, because each strided access holds one
-       cycle
+       nothing
      - Spike and self
 
 Vector load-store build
@@ -503,15 +501,15 @@ accesses depend on the model's random report delays (``+vlsu_delay_max=12``).
      - 3 accesses, 0
      - 1 across the locked entry, 16
    * - vhold_user (U mode)
-     - 3 unit-stride, 0, and 1 strided, 1
+     - 3 unit-stride, 0, and 1 strided, 0
      - 1 across two entries and 1 indexed, 61
    * - vhold_nopmp (no PMP, M mode, MPRV, U mode)
-     - 9 unit-stride, 0, and 6 strided, 1
+     - 9 unit-stride, 0, and 6 strided, 0
      - 1 indexed, 69
 
-The vhold_nopmp row comes from ``make test-core CASES='vhold_(nopmp|mmode|user|locked)'``,
-which printed the same holds for the other three cases, except 34 cycles after the failing
-access of vhold_locked.
+The vhold_user and vhold_nopmp rows come from ``make test-core
+CASES='vhold_(nopmp|mmode|user|locked)'``, which printed the same holds for the other two
+cases, except 34 cycles after the failing access of vhold_locked.
 
 Outside CI we also ran 150 random seeds with 60 interrupt seeds, and 60 seeds on the minimal
 build, all passing (``--seeds``, ``--irq-seeds`` and ``--minimal-seeds`` of

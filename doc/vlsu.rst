@@ -172,9 +172,9 @@ Checks
 Checked and unchecked accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The core runs the fast check of unit-stride, strided and segment accesses itself, in the two
-stages after decode (``core.rst``), and hands the result over with the instruction on
-``s_req_checked``, which tri_vlsu samples with ``s_req_valid`` and ``s_req_instr``.
+The core runs the fast check of unit-stride, strided and segment accesses itself, in execute
+(``core.rst``), and hands the result over with the instruction on ``s_req_checked``, which
+tri_vlsu samples with ``s_req_valid`` and ``s_req_instr``.
 
 - ``s_req_checked`` 1: the access passed the core's fast check. tri_vlsu still maps every
   step, but it ignores the PMP, window and alignment results of the element check, so the

@@ -2,8 +2,8 @@
 // vector: yes
 // vcompare: no
 // plusargs: +vlsu_delay_max=12 +hold_trace +expect_checked=4 +expect_unchecked=2 +expect_checked_hold_max=0
-// U mode: ranges inside one entry that grants them pass the fast check, a unit-stride one
-// without holding the next instruction and a strided one for one cycle. A range straddling
+// U mode: ranges inside one entry that grants them pass the fast check, unit-stride and
+// strided ones alike, without holding the next instruction. A range straddling
 // two entries and an indexed access hold it until the load-store unit reports them.
 #include "core_test.h"
 

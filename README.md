@@ -151,7 +151,7 @@ been timed since these changes.
 | Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 35 | `make test-top` (vdma_hammer) |
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
-| Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided | 0 cycles | 0 / 1 (miss for strided) | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp) |
+| Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode and with PMP built out | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp) |
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 1 / 0 (miss in M mode) | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
@@ -209,10 +209,10 @@ The synthesis figures are from the netlist before placement and are described in
   only on the synthesized netlist of tri_bank.
 - A vle32.v that passes the fast check holds retirement one cycle in M mode with PMP off at the
   top level (`make test-top`, vfast_hold), where the specification allows none. The core-level
-  cases measure no hold. The case is listed in `dv/known_failures.txt`. A strided access that
-  passes holds one cycle, because its range is formed in the memory stage after the stride
-  product. The core-level case vhold_nopmp, in the build without PMP, fails on that cycle and
-  is listed in `dv/known_failures.txt` as well.
+  cases measure no hold. The case is listed in `dv/known_failures.txt`.
+- A strided vector access whose stride register is written by the instruction just ahead of
+  it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
+  flop, as a load base register does, because its stride product is formed in decode.
 - The top-level case dma_spm_tiles never sees one channel's scratchpad reads answered by all
   four tiles in one cycle, and quads whose words return in reverse order are rare (1 of 1,524),
   because the harts' traffic does not provoke them. `make unit-dma` covers both shapes
