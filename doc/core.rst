@@ -677,35 +677,34 @@ Timing
 
 tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core``) and timed
 on the synthesized netlist without wires at 3.0 ns. The run uses the default parameters, so
-``ENABLE_VLSU`` is 1 and the ordering table, the fast check, the probe and the trim are in the
-netlist. It has 58,294 standard cells. The first three rows come from ``make paths
-BLOCK=tri_core``, and the fast-check rows from the same netlist timed with the ordering entries
-and the dispatch check bits as endpoints.
+``ENABLE_VLSU`` is 1 and the ordering table, the fast check, the stride multiplier, the probe
+and the trim are in the netlist. It has 57,020 standard cells. The worst path and the worst
+path between registers come from the summary of ``make synth``, and the path groups from
+``make paths BLOCK=tri_core`` on the same netlist.
 
 .. list-table::
    :header-rows: 1
 
    * - Path (slow corner)
      - Setup slack (ps)
-   * - Worst path, vtype through the decode interlocks to ``perf_event`` (600 ps allowed
-       outside)
-     - 959.5
-   * - Decode-stage registers through the address adder to ``m_map_addr``
-     - 1034.2
+   * - Worst path, decode-stage registers through the address adder to ``m_map_addr`` (600 ps
+       allowed outside)
+     - 1023.7
+   * - Decode-stage registers into the request registers
+     - 1203.6
    * - ``m_map_dest`` and ``m_map_index`` to the request registers
-     - 2464.8
-   * - Worst path between registers (decode through the address adder, PMP and the window
-       check to ``e_exc_tval``)
-     - 1142.0
-   * - Stride product through the strided range and the fast check to the ordering entries
-     - 1249.5
-   * - Same, to the dispatch check bits
-     - 1251.0
-   * - Execute operands through the range adder and the fast check to the ordering entries
-     - 1276.9
+     - 2458.0
+   * - Worst path between registers (register read of the stride through the stride
+       multiplier in decode to the range offsets)
+     - 1197.6
+   * - Execute operands and range offsets through the range adders and the fast check to the
+       ordering entries
+     - 1259.6
+   * - Same, to the dispatch check bit
+     - 1320.9
 
 The block cuts the decode path at the mapper port. Both ports are given 600 ps for the tile's
-side, so the adder reaches ``m_map_addr`` about 1236 ps after the clock and the returned
-destination needs about 65 ps to its register. The mapper and its wires in the tile therefore
-have about 1.3 ns before the 300 ps margin is used up. Hold was not checked, because there is no clock tree
-at that stage.
+side, so the adder reaches ``m_map_addr`` about 1246 ps after the clock and the returned
+destination needs about 72 ps to its register. The mapper and its wires in the tile therefore
+have about 1.25 ns before the 300 ps margin is used up. Hold was not checked, because there is
+no clock tree at that stage.

@@ -206,11 +206,11 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - 3.9
      - met
    * - ``tri_core``
-     - 58294
-     - 7250
-     - 959.5
+     - 57020
+     - 7136
+     - 1023.7
      - 13.4
-     - 1521.1
+     - 1477.6
      - 7.3
      - met, with the fast check of vector accesses
    * - ``tri_icache``

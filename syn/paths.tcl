@@ -19,6 +19,14 @@ if { $::env(DESIGN_NAME) == "tri_core" } {
   lappend groups [list "decode into the request registers" {} {} $request]
   lappend groups [list "mapping port into the request registers" \
     {port:m_map_dest* port:m_map_index*} {} $request]
+  set entries {*u_vmem?g_table?clean_reg* *u_vmem?g_table?known_reg* *u_vmem?g_table?first_reg*
+    *u_vmem?g_table?last_reg*}
+  set offsets {e_vmem_low* e_vmem_high*}
+  lappend groups [list "vector range and fast check to the ordering entries" \
+    [concat {e_rs1_value*} $offsets] {} $entries]
+  lappend groups [list "vector range and fast check to the dispatch check bit" \
+    [concat {e_rs1_value*} $offsets] {} {*u_vdisp?mv_checked_reg*}]
+  lappend groups [list "decode through the stride multiplier to the range offsets" {} {} $offsets]
 }
 
 if { $::env(DESIGN_NAME) == "tri_icache" } {

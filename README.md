@@ -161,7 +161,7 @@ been timed since these changes.
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
-| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +959.5 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
+| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1023.7 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
 | Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +783 / +1164.4 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
@@ -169,7 +169,7 @@ been timed since these changes.
 | In that tile: core decode path / crossbar to bank port / bank port to RAM pins | 300 ps or more of slack; about 1,000 and 600 ps of logic | +1006 ps / +634.5 ps with 1,069 ps of logic / +861 ps with 555 ps of logic | `make paths BLOCK=tri_tile` |
 | tri_tilexbar cells | under 60,000 | 88,945 (best of two attempts 84,883) | `make synth BLOCK=tri_tilexbar` |
 | tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 62,167 (miss, best of three runs) | `make synth BLOCK=tri_dma` |
-| Core decode path to the mapper port | 300 ps or more of slack | +1034.2 ps | `make paths BLOCK=tri_core` |
+| Core decode path to the mapper port | 300 ps or more of slack | +1023.7 ps | `make paths BLOCK=tri_core` |
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Control outputs known after reset from X, tri_bank synthesized netlist in Icarus | all known | 5 of 5 for 32 cycles | `make xstart BLOCK=tri_bank XSTART_NETLIST=<synthesized netlist>` |
 
