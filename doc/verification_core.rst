@@ -337,6 +337,12 @@ Directed programs
        then an indexed load. All 15 unit-stride and strided accesses must pass and hold
        nothing
      - Spike and self
+   * - vstride (vlsu build)
+     - Strided stores whose stride register is written by the instruction just ahead (ALU,
+       load, multiply), by one two ahead, and with a negative stride, each followed by a
+       scalar load of its last element, which a range from the old stride would miss. All 5
+       pass the fast check and hold nothing
+     - Spike and self
 
 Vector load-store build
 ~~~~~~~~~~~~~~~~~~~~~~~

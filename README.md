@@ -151,7 +151,7 @@ been timed since these changes.
 | Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 35 | `make test-top` (vdma_hammer) |
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
-| Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode and with PMP built out | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp) |
+| Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode, with PMP built out and with the stride register just written | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp, vstride) |
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 1 / 0 (miss in M mode) | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
