@@ -397,12 +397,6 @@ offsets of the first and the last byte from rs1, and execute adds both to rs1.
   the product in the first offset and a positive one in the last.
 - Indexed accesses, and ranges that leave the address space, cover every address until
   ``m_vec_range_valid`` reports the range of that instruction.
-
-The stride multiplier takes rs2 only from flops, as the load and store address adder takes
-its base (memory and writeback results and the register file). A strided access whose rs2 is
-written by the instruction in execute, by a multiply in memory, or by a pending load waits in
-decode until the value is in one of them. This keeps the multiplier off the bypass from
-execute.
 - Once an indexed access has reported its range, a scalar access that waits in execute only
   because of such entries raises ``m_vec_probe_valid``. The unit compares the word with its
   own copy of the element addresses, and on a miss the access stops waiting for them. A hit
@@ -432,9 +426,10 @@ taken, and no new probe is raised before it arrives.
      - No older vector access is pending
 
 The overlap is compared in decode against the word address and registered, so a scalar
-access behind a vector memory instruction in execute waits one cycle in decode. A range reported while the scalar access already waits in execute does not
-release it before the vector access is done. Interrupts are
-not taken while a vector memory instruction is unchecked.
+access behind a vector memory instruction in execute waits one cycle in decode. A range
+reported while the scalar access already waits in execute does not release it before the
+vector access is done. Interrupts are not taken while a vector memory instruction is
+unchecked.
 
 A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
 and vstart to 0, and takes no trap. Because its vl is known only then, such a load counts as
@@ -477,14 +472,20 @@ leaves execute. The instruction behind an access that passes is therefore not he
 The result travels with the instruction and reaches tri_vlsu on ``m_vec_req_checked``, which
 then sends no element checks for it.
 
+The stride multiplier takes rs2 only from flops, as the load and store address adder takes
+its base (memory and writeback results and the register file). A strided access whose rs2 is
+written by the instruction in execute, by a multiply in memory, or by a pending load waits in
+decode until the value is in one of them. This keeps the multiplier off the bypass from
+execute.
+
 An access that passes counts as clean from then on. Accesses that fail, indexed accesses and
 fault-only-first loads hold the younger instructions until tri_vlsu reports them, as below.
 A data error on any vector access raises mip bit 16 and leaves vstart alone.
 
 The check reads the PMP registers and the privilege after MPRV in the cycle in which it runs.
 A CSR write before the access flushes the younger instructions, so the access reaches execute
-after the write is performed. A younger CSR write is still behind the access, in decode, when
-the check runs. Each access is therefore checked with the values of its own program point.
+after the write is performed. A younger CSR write is still in decode or earlier when the
+check runs. Each access is therefore checked with the values of its own program point.
 
 vl is an operand of the range like a register. The size and the stride product are computed
 in decode from vl, and a vector instruction in decode waits one cycle behind a vset in
