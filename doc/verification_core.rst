@@ -460,8 +460,8 @@ Results
      - Passed
      - Failed
    * - Directed, default build (reset_restart counts four runs)
-     - 34
-     - 34
+     - 36
+     - 36
      - 0
    * - Random, default build
      - 20
@@ -476,17 +476,21 @@ Results
      - 4
      - 0
    * - Directed and random, minimal build
-     - 32
-     - 32
+     - 34
+     - 34
      - 0
    * - Directed, vector load-store build
-     - 11
-     - 11
+     - 12
+     - 12
+     - 0
+   * - Directed, build without PMP
+     - 1
+     - 1
      - 0
 
-These are the counts of the last ``make test-core`` run (111 passed, 0 failed). The whole run
-takes about eight minutes with two jobs on an idle machine, most of it the three builds, which
-now include tri_vec. The build without PMP and its case came after that run. The largest delay
+These are the counts of the last ``make test-core`` run (117 passed, 0 failed). The whole run
+takes about eight minutes with two jobs on an idle machine, most of it the four builds, which
+now include tri_vec. The largest delay
 from an event pulse to the retirement of a waiting WFI was 2 cycles, and the random programs
 with interrupts took between 180 and 621 interrupts each.
 
