@@ -23,15 +23,13 @@ Pipeline
    * - Decode
      - Decode, vector legality, register read and bypass, load and store address, branch and
        JAL target, window, alignment and PMP checks, scoreboard, SC address compare, overlap
-       with pending vector accesses
+       with pending vector accesses, stride product of a strided vector access
    * - Execute
      - ALU, branch compare and redirect, CSR access, vset instructions, traps and interrupts,
        first multiplier stage, divider, data request from the decode flops, WFI wait, vector
-       credits and ordering holds, byte range and fast check of a vector access, stride
-       product of a strided one
+       credits and ordering holds, byte range and fast check of a vector access
    * - Memory
-     - Second multiplier stage, local load response, byte range and fast check of a strided
-       vector access
+     - Second multiplier stage, local load response
    * - Writeback
      - Register write, vector dispatch, trace
 
@@ -389,13 +387,14 @@ in execute. A vector memory instruction also waits in execute until both respons
 free, so every older scalar access is acknowledged before it is dispatched.
 
 Each entry holds the byte range of its access, computed by the core from rs1, rs2, vl, the
-fields and the EEW. vstart is ignored, so the range can only be larger.
+fields and the EEW. vstart is ignored, so the range can only be larger. Decode computes the
+offsets of the first and the last byte from rs1, and execute adds both to rs1.
 
-- Unit-stride, segment, whole-register and mask accesses: the size is computed in decode and
-  added to rs1 in execute.
-- Strided accesses: execute multiplies the stride by vl - 1, and the entry gets its range in
-  the next cycle, from the lowest to the highest element plus the bytes of one element and its
-  fields. A scalar access in decode waits for that cycle.
+- Unit-stride, segment, whole-register and mask accesses: the first offset is 0 and the last
+  is the size less one.
+- Strided accesses: decode multiplies the stride by vl - 1. The range runs from the lowest to
+  the highest element plus the bytes of one element and its fields, so a negative stride puts
+  the product in the first offset and a positive one in the last.
 - Indexed accesses, and ranges that leave the address space, cover every address until
   ``m_vec_range_valid`` reports the range of that instruction.
 - Once an indexed access has reported its range, a scalar access that waits in execute only
@@ -427,10 +426,10 @@ taken, and no new probe is raised before it arrives.
      - No older vector access is pending
 
 The overlap is compared in decode against the word address and registered, so a scalar
-access behind a vector memory instruction in execute waits one cycle in decode (two behind a
-strided one). A range reported while the scalar access already waits in execute does not
-release it before the vector access is done. Interrupts are
-not taken while a vector memory instruction is unchecked.
+access behind a vector memory instruction in execute waits one cycle in decode. A range
+reported while the scalar access already waits in execute does not release it before the
+vector access is done. Interrupts are not taken while a vector memory instruction is
+unchecked.
 
 A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
 and vstart to 0, and takes no trap. Because its vl is known only then, such a load counts as
@@ -466,12 +465,18 @@ younger instructions. An access passes when all of these hold:
   unlocked entry at M privilege).
 
 An access with an empty range (vl 0, except for whole-register accesses) passes. Indexed
-accesses and fault-only-first loads never pass, so tri_vlsu checks them element by element. The range of a unit-stride, segment, whole-register or mask access
-is formed and checked in execute, and the result is written into the access's ordering entry
-as it leaves execute, so the instruction behind it is not held at all. A strided access forms
-its stride product in execute and its range and check in memory, so the instruction behind it
-waits exactly one cycle in execute. Either way the result travels with the instruction and
-reaches tri_vlsu on ``m_vec_req_checked``, which then sends no element checks for it.
+accesses and fault-only-first loads never pass, so tri_vlsu checks them element by element.
+The range of every form is formed and checked in execute, the strided one from the product
+registered in decode, and the result is written into the access's ordering entry as it
+leaves execute. The instruction behind an access that passes is therefore not held at all.
+The result travels with the instruction and reaches tri_vlsu on ``m_vec_req_checked``, which
+then sends no element checks for it.
+
+The stride multiplier takes rs2 only from flops, as the load and store address adder takes
+its base (memory and writeback results and the register file). A strided access whose rs2 is
+written by the instruction in execute, by a multiply in memory, or by a pending load waits in
+decode until the value is in one of them. This keeps the multiplier off the bypass from
+execute.
 
 An access that passes counts as clean from then on. Accesses that fail, indexed accesses and
 fault-only-first loads hold the younger instructions until tri_vlsu reports them, as below.
@@ -479,15 +484,14 @@ A data error on any vector access raises mip bit 16 and leaves vstart alone.
 
 The check reads the PMP registers and the privilege after MPRV in the cycle in which it runs.
 A CSR write before the access flushes the younger instructions, so the access reaches execute
-after the write is performed. A younger CSR write cannot leave execute before the check has
-finished, because the check of a strided access holds the next instruction for its cycle.
-Each access is therefore checked with the values of its own program point.
+after the write is performed. A younger CSR write is still in decode or earlier when the
+check runs. Each access is therefore checked with the values of its own program point.
 
-vl is an operand of the range like a register. The size is computed in decode from vl, and a
-vector instruction in decode waits one cycle behind a vset in execute, so an access right
-behind a vsetvli uses the new vl. A vector load or store also waits in decode while an older
-fault-only-first load is pending, because that load can still shorten vl. vtype does not
-enter the range, since the EEW comes from the encoding.
+vl is an operand of the range like a register. The size and the stride product are computed
+in decode from vl, and a vector instruction in decode waits one cycle behind a vset in
+execute, so an access right behind a vsetvli uses the new vl. A vector load or store also
+waits in decode while an older fault-only-first load is pending, because that load can still
+shorten vl. vtype does not enter the range, since the EEW comes from the encoding.
 
 Vector ports
 ------------
@@ -674,35 +678,34 @@ Timing
 
 tri_core alone was synthesized with ``syn/flow.mk`` (``make synth BLOCK=tri_core``) and timed
 on the synthesized netlist without wires at 3.0 ns. The run uses the default parameters, so
-``ENABLE_VLSU`` is 1 and the ordering table, the fast check, the probe and the trim are in the
-netlist. It has 58,294 standard cells. The first three rows come from ``make paths
-BLOCK=tri_core``, and the fast-check rows from the same netlist timed with the ordering entries
-and the dispatch check bits as endpoints.
+``ENABLE_VLSU`` is 1 and the ordering table, the fast check, the stride multiplier, the probe
+and the trim are in the netlist. It has 57,020 standard cells. The worst path and the worst
+path between registers come from the summary of ``make synth``, and the path groups from
+``make paths BLOCK=tri_core`` on the same netlist.
 
 .. list-table::
    :header-rows: 1
 
    * - Path (slow corner)
      - Setup slack (ps)
-   * - Worst path, vtype through the decode interlocks to ``perf_event`` (600 ps allowed
-       outside)
-     - 959.5
-   * - Decode-stage registers through the address adder to ``m_map_addr``
-     - 1034.2
+   * - Worst path, decode-stage registers through the address adder to ``m_map_addr`` (600 ps
+       allowed outside)
+     - 1023.7
+   * - Decode-stage registers into the request registers
+     - 1203.6
    * - ``m_map_dest`` and ``m_map_index`` to the request registers
-     - 2464.8
-   * - Worst path between registers (decode through the address adder, PMP and the window
-       check to ``e_exc_tval``)
-     - 1142.0
-   * - Stride product through the strided range and the fast check to the ordering entries
-     - 1249.5
-   * - Same, to the dispatch check bits
-     - 1251.0
-   * - Execute operands through the range adder and the fast check to the ordering entries
-     - 1276.9
+     - 2458.0
+   * - Worst path between registers (register read of the stride through the stride
+       multiplier in decode to the range offsets)
+     - 1197.6
+   * - Execute operands and range offsets through the range adders and the fast check to the
+       ordering entries
+     - 1259.6
+   * - Same, to the dispatch check bit
+     - 1320.9
 
 The block cuts the decode path at the mapper port. Both ports are given 600 ps for the tile's
-side, so the adder reaches ``m_map_addr`` about 1236 ps after the clock and the returned
-destination needs about 65 ps to its register. The mapper and its wires in the tile therefore
-have about 1.3 ns before the 300 ps margin is used up. Hold was not checked, because there is no clock tree
-at that stage.
+side, so the adder reaches ``m_map_addr`` about 1246 ps after the clock and the returned
+destination needs about 72 ps to its register. The mapper and its wires in the tile therefore
+have about 1.25 ns before the 300 ps margin is used up. Hold was not checked, because there is
+no clock tree at that stage.

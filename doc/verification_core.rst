@@ -329,15 +329,19 @@ Directed programs
      - The retirement hold after each access, measured and printed (``+hold_trace``): M mode
        with every PMP entry off, M mode with a locked entry inside and across the range, and
        U mode with unit-stride, strided, straddling and indexed accesses. The case fixes how
-       many accesses pass and the largest hold after a passing one (0, or 1 with a strided
-       access)
+       many accesses pass and the largest hold after a passing one (0)
      - Spike and self
    * - vhold_nopmp (build without PMP)
      - The same measurement with PMP built out: unit-stride and strided loads and stores, one
        with a negative stride, in M mode, in M mode with MPRV and MPP at U, and in U mode,
        then an indexed load. All 15 unit-stride and strided accesses must pass and hold
-       nothing. Listed in ``dv/known_failures.txt``, because each strided access holds one
-       cycle
+       nothing
+     - Spike and self
+   * - vstride (vlsu build)
+     - Strided stores whose stride register is written by the instruction just ahead (ALU,
+       load, multiply), by one two ahead, and with a negative stride, each followed by a
+       scalar load of its last element, which a range from the old stride would miss. All 5
+       pass the fast check and hold nothing
      - Spike and self
 
 Vector load-store build
@@ -456,8 +460,8 @@ Results
      - Passed
      - Failed
    * - Directed, default build (reset_restart counts four runs)
-     - 34
-     - 34
+     - 36
+     - 36
      - 0
    * - Random, default build
      - 20
@@ -472,17 +476,21 @@ Results
      - 4
      - 0
    * - Directed and random, minimal build
-     - 32
-     - 32
+     - 34
+     - 34
      - 0
    * - Directed, vector load-store build
-     - 11
-     - 11
+     - 12
+     - 12
+     - 0
+   * - Directed, build without PMP
+     - 1
+     - 1
      - 0
 
-These are the counts of the last ``make test-core`` run (111 passed, 0 failed). The whole run
-takes about eight minutes with two jobs on an idle machine, most of it the three builds, which
-now include tri_vec. The build without PMP and its case came after that run. The largest delay
+These are the counts of the last ``make test-core`` run (117 passed, 0 failed). The whole run
+takes about eight minutes with two jobs on an idle machine, most of it the four builds, which
+now include tri_vec. The largest delay
 from an event pulse to the retirement of a waiting WFI was 2 cycles, and the random programs
 with interrupts took between 180 and 621 interrupts each.
 
@@ -503,15 +511,15 @@ accesses depend on the model's random report delays (``+vlsu_delay_max=12``).
      - 3 accesses, 0
      - 1 across the locked entry, 16
    * - vhold_user (U mode)
-     - 3 unit-stride, 0, and 1 strided, 1
+     - 3 unit-stride, 0, and 1 strided, 0
      - 1 across two entries and 1 indexed, 61
    * - vhold_nopmp (no PMP, M mode, MPRV, U mode)
-     - 9 unit-stride, 0, and 6 strided, 1
+     - 9 unit-stride, 0, and 6 strided, 0
      - 1 indexed, 69
 
-The vhold_nopmp row comes from ``make test-core CASES='vhold_(nopmp|mmode|user|locked)'``,
-which printed the same holds for the other three cases, except 34 cycles after the failing
-access of vhold_locked.
+The vhold_user and vhold_nopmp rows come from ``make test-core
+CASES='vhold_(nopmp|mmode|user|locked)'``, which printed the same holds for the other two
+cases, except 34 cycles after the failing access of vhold_locked.
 
 Outside CI we also ran 150 random seeds with 60 interrupt seeds, and 60 seeds on the minimal
 build, all passing (``--seeds``, ``--irq-seeds`` and ``--minimal-seeds`` of
