@@ -157,6 +157,7 @@ been timed since these changes.
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 82.6% (miss) | `make test-top` (dma_accept) |
 | Worst scalar load or AMO in that run | 40 cycles | 25 | `make test-top` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 90.4% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
@@ -191,8 +192,9 @@ The synthesis figures are from the netlist before placement and are described in
   access units while the 16 harts run the vector interpolation kernel (`make test-top`,
   dma_accept), after the staging macros and descriptor read-ahead. Its own testbench reaches
   94.2% on a like workload (`make unit-dma`). Before the change, with a scalar kernel on the
-  harts, the figure was 89.6%. The case is listed for both builds (the minimal build runs a
-  scalar kernel).
+  harts, the figure was 89.6%. The case is listed for the default build. The build without
+  vector units, SECDED and PMP runs a scalar kernel on the harts and meets the target with
+  90.4% (`make test-top-minimal`, dma_accept).
 - tri_dma synthesizes to 62,167 cells and eight register-file macros after three runs, against
   the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
 - tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
