@@ -222,7 +222,7 @@ bind tri_core tri_core_cover u_cover (
     .two_loads_out(slot_busy == 2'b11),
     .data_stall   (m_data_req_valid && !m_data_req_ready),
     .fence_wait   (e_valid && wait_fence),
-    .wfi_event    (trace_wfi_wait && event_pulse),
+    .wfi_event    (e_valid && e_is_wfi && !e_trap && event_pulse),
     .fetch_stall  (m_fetch_req_valid && !m_fetch_req_ready),
     .vmem_fault   (vmem_fault_taken),
     .vec_trim     (m_vec_done_valid && m_vec_done_trim),

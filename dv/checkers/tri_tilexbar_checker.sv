@@ -18,8 +18,6 @@ module tri_tilexbar_checker #(
     input logic [  3:0] s_core_req_tag,
     input logic [  7:0] s_core_rsp_valid,
 
-    input logic [7:0] m_bank_req_valid,
-    input logic [7:0] m_bank_req_ready,
     input logic [8*`TRI_REQ_W-1:0] m_bank_req,
     input logic [7:0] m_bank_rsp_valid,
     input logic [8*`TRI_RSP_W-1:0] m_bank_rsp,
@@ -69,6 +67,10 @@ module tri_tilexbar_checker #(
 
     a_core_reset_ready :
     assert property (@(posedge clk) !rst_n |-> !s_core_req_ready[c]);
+
+    // a core never has more requests than its source queue has positions
+    a_core_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) s_core_req_valid[c] |-> s_core_req_ready[c]);
 
     // scalar requests to other tiles are never held back
     a_net_scalar_ready :
@@ -228,7 +230,6 @@ module tri_tilexbar_cover (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] s_core_req_valid,
-    input logic [3:0] s_core_req_ready,
     input logic [3:0] s_vlsu_req_valid,
     input logic [3:0] s_vlsu_req_ready,
     input logic [7:0] m_bank_req_valid,
@@ -240,14 +241,8 @@ module tri_tilexbar_cover (
   c_xbar_four_cores :
   cover property (@(posedge clk) disable iff (!rst_n) &s_core_req_valid);
 
-  c_xbar_core_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) |(s_core_req_valid & ~s_core_req_ready));
-
   c_xbar_vlsu_stall :
   cover property (@(posedge clk) disable iff (!rst_n) |(s_vlsu_req_valid & ~s_vlsu_req_ready));
-
-  c_xbar_bank_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) |(m_bank_req_valid & ~m_bank_req_ready));
 
   c_xbar_net_stall :
   cover property (@(posedge clk) disable iff (!rst_n) |(m_net_req_valid & ~m_net_req_ready));
@@ -258,11 +253,8 @@ bind tri_tilexbar tri_tilexbar_cover u_cover (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_core_req_valid(s_core_req_valid),
-    .s_core_req_ready(s_core_req_ready),
     .s_vlsu_req_valid(s_vlsu_req_valid),
     .s_vlsu_req_ready(s_vlsu_req_ready),
-    .m_bank_req_valid(m_bank_req_valid),
-    .m_bank_req_ready(m_bank_req_ready),
     .m_net_req_valid (m_net_req_valid),
     .m_net_req_ready (m_net_req_ready)
 );
@@ -272,7 +264,8 @@ module tri_xbar_bank_arb_cover (
     input logic clk,
     input logic rst_n,
     input logic aged_bulk_grant,
-    input logic turn_kept
+    input logic turn_kept,
+    input logic bank_stall
 );
 
   c_xbar_bulk_aged :
@@ -281,11 +274,16 @@ module tri_xbar_bank_arb_cover (
   c_xbar_turn_kept :
   cover property (@(posedge clk) disable iff (!rst_n) turn_kept);
 
+  // The arbiter grants only while the bank is ready, so a held request waits here
+  c_xbar_bank_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_stall);
+
 endmodule
 
 bind tri_xbar_bank_arb tri_xbar_bank_arb_cover u_cover (
     .clk            (clk),
     .rst_n          (rst_n),
     .aged_bulk_grant(aged && (|scalar_valid) && (|bulk_grant)),
-    .turn_kept      (grant_valid && stay_hit)
+    .turn_kept      (grant_valid && stay_hit),
+    .bank_stall     (!bank_ready && (scalar_any || bulk_any))
 );
