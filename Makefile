@@ -45,8 +45,13 @@ export OBJCACHE CCACHE_DIR
 
 all: lint elab test
 
-# The coverage stage reads the data files of the test stage
-ci: lint elab formal test coverage mutants
+# The checks ahead of the tests are single-threaded, so they run side by side. The coverage
+# stage reads the data files of the test stage.
+ci:
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab formal
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory mutants
 
 help:
 	@echo "make ci | lint | elab | formal | test | coverage | mutants | mutants-equiv | unit-<name> | model | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | xstart BLOCK=<top> | clean"
@@ -120,21 +125,25 @@ test:
 FORMAL_PROOFS := addr_map bank_arb bank_resv bank_wfifo path vlsu_tags dma_stage
 FORMAL_LIMIT ?= 600
 
-formal:
-	@mkdir -p $(BUILD)/formal; failed=0; \
-	for p in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$$p dv/formal/$$p/$$p.sby \
-	    > $(BUILD)/formal/$$p.log 2>&1; rc=$$?; \
-	  secs=$$(( $$(date +%s) - start )); \
-	  if [ $$rc -eq 0 ] && grep -q "DONE (PASS" $(BUILD)/formal/$$p.log; then \
-	    echo "formal $$p: PASS ($$secs s)"; \
-	  else \
-	    failed=$$((failed+1)); echo "formal $$p: FAIL rc=$$rc ($$secs s)"; \
-	    tail -5 $(BUILD)/formal/$$p.log; \
-	  fi; \
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@failed=0; for p in $(FORMAL_PROOFS); do \
+	  cat $(BUILD)/formal/$$p.result; grep -q ": PASS" $(BUILD)/formal/$$p.result || failed=$$((failed+1)); \
 	done; \
 	echo "formal: $$failed failed of $(words $(FORMAL_PROOFS))"; [ $$failed -eq 0 ]
+
+# Each proof leaves one result line; a failed proof fails the summary above, not its own target,
+# so every proof runs
+formal-%:
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/$*.result; start=$$(date +%s); \
+	timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$* dv/formal/$*/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
+	secs=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then \
+	  echo "formal $*: PASS ($$secs s)" > $(BUILD)/formal/$*.result; \
+	else \
+	  { echo "formal $*: FAIL rc=$$rc ($$secs s)"; tail -5 $(BUILD)/formal/$*.log; } \
+	    > $(BUILD)/formal/$*.result; \
+	fi
 
 # Bounded check and covers of the vector response unit, outside CI (about seven minutes)
 formal-vlsu-rsp:

@@ -105,10 +105,16 @@ top-programs: $(foreach p,$(TOP_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex) \
               $(foreach e,$(TOP_EXPECTS),$(TOP_BUILD)/expect/$(e).txt)
 
 # TESTBENCH
+# The cluster's C++ is compiled at -O1 rather than Verilator's default -Os. At -Os GCC spends
+# over five times longer on the coverage-instrumented files, and the cases run about a quarter
+# faster, which does not make up for it.
+TOP_CXX_OPT ?= -MAKEFLAGS OPT_FAST=-O1
+
 $(TOP_BUILD)/obj/tb_cluster: $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TOP_CHECKERS) \
                              $(wildcard rtl/*/*.v rtl/include/*.vh) $(RTL_F)
 	@mkdir -p $(TOP_BUILD)/obj
-	$(VERILATOR) $(VFLAGS_TB) $(INC) $(TOP_GFLAGS) -Mdir $(TOP_BUILD)/obj --top-module tb_cluster \
+	$(VERILATOR) $(VFLAGS_TB) $(TOP_CXX_OPT) $(INC) $(TOP_GFLAGS) -Mdir $(TOP_BUILD)/obj \
+	  --top-module tb_cluster \
 	  -f $(RTL_F) -f $(SIM_F) -f dv/tb/tb.f $(TOP_CHECKERS) -o tb_cluster \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
