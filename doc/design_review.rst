@@ -384,8 +384,7 @@ is freed on its last beat.
      - The PMP term also passes for an M-mode access (after MPRV) with no locked entry
        overlapping the range, and always when PMP is built out.
      - ``test-core``: vhold_mmode, vhold_locked, vhold_user (retirement hold printed),
-       vhold_nopmp in the build without PMP; ``test-top``: vfast_hold (listed as a known
-       failure: a fast-checked access in M mode holds retirement one cycle)
+       vhold_nopmp in the build without PMP; ``test-top``: vfast_hold
    * - 38
      - vl is 1 from the previous strip. ``vsetvli`` sets vl to 4 in execute while
        ``vse32.v v1,(a0)`` builds its range in decode from vl 1. A younger ``lw 12(a0)`` is

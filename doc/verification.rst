@@ -602,9 +602,12 @@ read 32 cycles after D1's last burst was held), as do dma_self_chain, dma_ring,
 vbuserr_fast, dma_mixed, dma_abort_ecc, dma_hammer (worst 32 cycles), vhammer (worst 32
 cycles), vdma_hammer (worst 24 cycles), vec_mem and the vector corner cases (vidx_bank,
 vregion, vseg_fault, vamo_fault, vorder_pair, vrelease, vmem_smoke). vfast_hold measured a hold of 1 cycle in M mode and 0 in U mode (16 and
-17 for vluxei32.v) and fails on the M-mode cycle. dma_accept reached 82.6 % with a worst
+17 for vluxei32.v) and fails on the M-mode cycle. The program now starts every timed pass on
+a 32-byte fetch line, since the closing cycle read of the M-mode pass fell across one, and
+with that change vfast_hold measures 0 cycles in both modes (17 for vluxei32.v) and passes
+in ``make test``. dma_accept reached 82.6 % with a worst
 scalar load of 25 cycles, and dma_spm_tiles again found 1 reversed quad and no cycle with
-responses from all four tiles. These three are listed in ``dv/known_failures.txt``.
+responses from all four tiles. These two are listed in ``dv/known_failures.txt``.
 
 Formal proofs
 -------------

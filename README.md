@@ -152,7 +152,7 @@ been timed since these changes.
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
 | Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode, with PMP built out and with the stride register just written | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp, vstride) |
-| The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 1 / 0 (miss in M mode) | `make test-top` (vfast_hold) |
+| The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 82.6% (miss) | `make test-top` (dma_accept) |
@@ -209,9 +209,6 @@ The synthesis figures are from the netlist before placement and are described in
   are module parameters, so a hierarchical synthesis would map every core and bank separately
   instead of once. The gate-level top-level test has not been run, and the X-start check has run
   only on the synthesized netlist of tri_bank.
-- A vle32.v that passes the fast check holds retirement one cycle in M mode with PMP off at the
-  top level (`make test-top`, vfast_hold), where the specification allows none. The core-level
-  cases measure no hold. The case is listed in `dv/known_failures.txt`.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
