@@ -785,23 +785,30 @@ instead. ``build/coverage/annotate`` holds the sources annotated by ``verilator_
 every point below one hit marked, and ``build/coverage/rtl.info`` the same data for lcov's
 ``genhtml``.
 
-The report has so far been run on part of the CI data. The core data are the 106 cases of
-``make test-core`` on the instrumented builds, and ``mcycle`` and ``trap_reserved``, which were
-added for holes in tri_core_csr and tri_core_decode. Over the modules that ``tb_core``
-contains (tri_core with its parts, tri_pmp, and tri_vec with its units) they reach 99.8 % of
-line points (830 of 832) and 98.5 % of branch points (881 of 894). The two lines left are the
-tri_vlsu side of tri_vec, which the core testbench leaves idle.
+Results
+~~~~~~~
 
-Of the unit testbenches, bank, sysnode, icache, axi, addr_map, xbar, vmul, vdiv, vfxp, vperm,
-vsmoke and dma were run with instrumentation. With the core data they reach 99.9 % of line
-points (1187 of 1188) and 99.0 % of branch points (1665 of 1682) over the modules they
-contain. That is not the figure of the shipped RTL: tri_tile, tri_rst_sync and the tri_vlsu
-modules have no points yet, because vec, vlsursp, vlsu and the two top-level suites were not
-run here. The cover points of the bank, icache, ctrl, DMA and AXI checkers were hit except
-``axi_write_error``, and these had no hit in the unit runs: ``sync_release_all``,
-``net_bulk_aged``, ``xbar_bank_stall``, ``xbar_core_stall``, ``xbar_net_stall``,
-``xbar_vlsu_stall`` and ``vec_vlsu_stall``. The core points were counted in four core cases
-only. No point is excluded yet.
+The first full run of the stage was the CI run of the tree before the strided fast check
+moved into decode (``make test``, then ``make coverage``). It read 210 data files and reached
+100.0 % of line points (1318 of 1318) and 99.6 % of branch points (1954 of 1962), with no
+exclusion. The eight branch points left are two in tri_axi_slave, two in tri_vec_perm and one
+each in tri_dma, tri_dma_chan, tri_dma_stage and tri_sysnode_regbus. Of the 68 cover points,
+64 were hit and four were not, which failed the stage:
+
+- ``core_wfi_event`` was bound to a WFI that waits and an event pulse in the same cycle, but
+  the pulse itself wakes the WFI, so the two could never meet. It is now bound to a WFI in
+  execute that an event pulse reaches.
+- ``xbar_core_stall`` counted a core request held back by the crossbar. A core has no more
+  requests outstanding than its source queue has positions, so the crossbar never refuses
+  one. The cover point became the assertion ``a_core_ready`` in the crossbar checker.
+- ``xbar_bank_stall`` counted a bank request with the bank not ready, but the bank arbiter
+  grants only while the bank is ready, so no such request is ever offered. It now counts a
+  cycle in which the arbiter holds a request because the bank is writing back a
+  read-modify-write result.
+- ``net_bulk_aged`` counts a bulk request on a link that waits AGE_LIMIT cycles with a credit.
+  Four cores with two requests outstanding each cannot keep all four lanes of a link busy
+  with scalar traffic that long, so the age limit is never reached. It is listed in
+  ``dv/known_failures.txt``.
 
 Cover points
 ------------
@@ -832,12 +839,10 @@ instances and runs (``cover_<name>``). A point with no hit fails the stage.
      - A double-bit error is reported
    * - xbar_four_cores
      - All four cores of a tile present a request in one cycle
-   * - xbar_core_stall
-     - A core request is held back
    * - xbar_vlsu_stall
      - A tri_vlsu request is held back
    * - xbar_bank_stall
-     - A bank request is held back by the bank
+     - The bank arbiter holds a request while its bank writes back a read-modify-write result
    * - xbar_net_stall
      - A request to the network is held back
    * - xbar_bulk_aged

@@ -425,7 +425,7 @@ hits of each, summed over all runs (see the Coverage section of ``verification.r
    * - core_fence_wait
      - A FENCE or FENCE.I waits in execute for outstanding requests
    * - core_wfi_event
-     - An event pulse reaches a WFI that waits in execute
+     - An event pulse reaches a WFI in execute
    * - core_fetch_stall
      - A fetch request is held back by the cache
    * - core_vmem_fault
