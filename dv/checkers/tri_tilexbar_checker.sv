@@ -18,6 +18,8 @@ module tri_tilexbar_checker #(
     input logic [  3:0] s_core_req_tag,
     input logic [  7:0] s_core_rsp_valid,
 
+    input logic [7:0] m_bank_req_valid,
+    input logic [7:0] m_bank_req_ready,
     input logic [8*`TRI_REQ_W-1:0] m_bank_req,
     input logic [7:0] m_bank_rsp_valid,
     input logic [8*`TRI_RSP_W-1:0] m_bank_rsp,
@@ -232,8 +234,6 @@ module tri_tilexbar_cover (
     input logic [3:0] s_core_req_valid,
     input logic [3:0] s_vlsu_req_valid,
     input logic [3:0] s_vlsu_req_ready,
-    input logic [7:0] m_bank_req_valid,
-    input logic [7:0] m_bank_req_ready,
     input logic [7:0] m_net_req_valid,
     input logic [7:0] m_net_req_ready
 );
