@@ -183,6 +183,18 @@ channel carries 8192 beats in 8700 cycles from the first AR, 94.2%. Three back-t
 descriptors of one 65535-byte row take 15736 cycles to the scratchpad and 18310 cycles to
 external memory (chain_max_to_spm and chain_max_to_ext of the same run).
 
+A beat holds its staging entry until its quad has left, so toward the scratchpad the read
+channel runs no faster than the quads leave. The dma_accept case of ``make test-top`` moves
+the same kind of chains while all 16 harts run the vector interpolation kernel, and there the
+R channel carries 8192 beats in 10131 cycles, 80.9 %, against the 90 % target. Counters added
+to a copy of the RTL (not committed) showed why: the harts' vector traffic keeps the banks
+busy, the lane credits come back later, quads leave in only about 86 % of cycles, and the
+staging buffers stay nearly full, so the read requests wait for staging space. All 16 read
+slots were in use in only 3 % of the cycles. In that copy, a quad offer that alternates between
+the channels while both wait reached 85.6 %, and one that offers the quad the lanes will grant
+raised ``make unit-dma`` to 98.1 % but left dma_accept at 82.6 %. Neither is in this tree. The
+limit is how fast the banks take the system node's lane requests.
+
 Synthesis
 ---------
 

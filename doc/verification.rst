@@ -561,11 +561,11 @@ figures are:
      - 4 cycles
      - 4 cycles
    * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running the
-       interpolation kernel (dma_accept, DMA and vector changes merged)
-     - 82.6 %
+       interpolation kernel (dma_accept, CI run of this tree)
+     - 80.9 %
      - 90 %
    * - Worst scalar load or AMO in the same run (dma_accept)
-     - 25 cycles
+     - 22 cycles
      - 40 cycles
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
@@ -809,6 +809,10 @@ each in tri_dma, tri_dma_chan, tri_dma_stage and tri_sysnode_regbus. Of the 68 c
   Four cores with two requests outstanding each cannot keep all four lanes of a link busy
   with scalar traffic that long, so the age limit is never reached. It is listed in
   ``dv/known_failures.txt``.
+
+With those changes, the CI run of this tree read 212 data files and reached 100.0 % of line
+points (1315 of 1315) and 99.6 % of branch points (1952 of 1960), again with no exclusion, and
+66 of the 67 cover points were hit. net_bulk_aged, the one left, is reported as a known failure.
 
 Cover points
 ------------

@@ -150,19 +150,21 @@ been timed since these changes.
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
 | Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
-| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 35 | `make test-top` (vdma_hammer) |
+| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 24 | `make test-top` (vdma_hammer) |
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
 | Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode, with PMP built out and with the stride register just written | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp, vstride) |
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 82.6% (miss) | `make test-top` (dma_accept) |
-| Worst scalar load or AMO in that run | 40 cycles | 25 | `make test-top` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.9% (miss) | `make test-top` (dma_accept) |
+| Worst scalar load or AMO in that run | 40 cycles | 22 | `make test-top` (dma_accept) |
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 90.4% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
+| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,315 line points, 99.6% of 1,960 branch points, no exclusion | `make coverage` |
+| Cover points of the test plans | every point hit | 66 of 67 (net_bulk_aged never hit, listed) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1023.7 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
@@ -190,9 +192,14 @@ The synthesis figures are from the netlist before placement and are described in
   it done, so only one or two memory instructions reach tri_vlsu at a time (`doc/kernel.rst`,
   Where the cycles go). A deeper queue, or freeing a memory instruction's entry once tri_vlsu
   owns it, has not been built. The case is listed in `dv/known_failures.txt`.
-- The DMA misses its read bandwidth target at the top level: 82.6% against 90% on rows of 8x8
+- The DMA misses its read bandwidth target at the top level: 80.9% against 90% on rows of 8x8
   access units while the 16 harts run the vector interpolation kernel (`make test-top`,
-  dma_accept), after the staging macros and descriptor read-ahead. Its own testbench reaches
+  dma_accept), after the staging macros and descriptor read-ahead. Counters added to a copy of
+  the RTL show the staging buffers nearly full and the read requests waiting for staging space,
+  because quads leave toward the banks in only about 86% of cycles while the harts' vector
+  traffic holds the lane credits. A quad offer that alternates between the channels while both
+  wait reached 85.6% in that copy, and one that offers the quad the lanes will grant reached
+  82.6%; neither is in this tree. Its own testbench reaches
   94.2% on a like workload (`make unit-dma`). Before the change, with a scalar kernel on the
   harts, the figure was 89.6%. The case is listed for the default build. The build without
   vector units, SECDED and PMP runs a scalar kernel on the harts and meets the target with
@@ -266,7 +273,10 @@ The synthesis figures are from the netlist before placement and are described in
 - Because a region limit is an exclusive 12-bit block number, the last 128-byte block of the
   scratchpad can never be inside a 2D region.
 - Link aging never changes a grant in the current network, since an aged bulk request is
-  already first in round-robin order.
+  already first in round-robin order, and no bulk request on a link ever reaches the age limit,
+  because four cores with two requests outstanding each cannot keep a link's four lanes busy
+  that long. Its cover point net_bulk_aged is never hit and is listed in
+  `dv/known_failures.txt`, so `make coverage` reports it without failing.
 - The full mix of review row 34 (two bulk sub-word writes granted back to back, then an aged
   bulk sub-word write, ahead of one scalar request) probably cannot happen, because any bulk
   grant resets the age counter. `make unit-xbar` reaches each part of it separately.
