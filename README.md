@@ -112,12 +112,14 @@ and whenever a file a proof reads changes; `make mutants` reports their committe
 rerun, and fails on a proof whose files have changed since. The two waived rows are not run.
 
 The budget is 100 minutes for `.ci/run` from a clean clone pinned to two CPUs
-(`taskset -c 0,1 bash .ci/run`), and it is not met yet. In that run lint, elab and formal took
-17 minutes and the core suite 7 more, and the two instrumented cluster testbench builds were
-still compiling 58 minutes later, when the run was stopped at 81 minutes without reaching a
-top-level case. The mutant stage alone takes 18 minutes on six cores with a cold compiler cache
-(`make mutants`, 60 rows and 3 more in 3 minutes). The whole `.ci/run` on eight cores has not
-been timed since these changes.
+(`taskset -c 0,1 bash .ci/run`), and it is not met. We ran `.ci/run` twice at once from clean
+clones of this tree, one pinned to two CPUs and one to the other six, on an eight-core machine
+that was also running a layout. The six-CPU run passed in 54 minutes: 7 for lint, elab and
+formal, 35 for the tests (the default cluster testbench build and its cases 37 minutes of
+wall time and 76 CPU-minutes, the minimal one 26 and 31), 1 for coverage and 11 for the
+mutants. The two-CPU run took 7 minutes for lint, elab and formal and was still in the test
+stage at 100 minutes (FIN2_STAGE). Before the cluster testbench was compiled at -O1, its default
+build alone took over 150 CPU-minutes.
 
 | Target | What it runs |
 |---|---|
@@ -244,8 +246,10 @@ The synthesis figures are from the netlist before placement and are described in
   and the DMA staging entries at 16 of 128 with the macros returning free data. The limits are
   listed in `doc/verification.rst`.
 - `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
-- `.ci/run` does not fit its budget of 100 minutes on two CPUs: the two cluster testbench
-  builds with coverage instrumentation alone take more than an hour there (see Running).
+- `.ci/run` does not fit its budget of 100 minutes on two CPUs (see Running). After the second
+  attempt (the checks side by side, the cluster testbench compiled at -O1) the two-CPU run was
+  still in the test stage at 100 minutes. The two instrumented cluster testbenches and their
+  cases take about 107 CPU-minutes of the test stage.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
