@@ -290,26 +290,71 @@ negative, all timed after routing with extracted parasitics. The blocks of up to
 are laid out whole and the larger ones unit by unit, each below about 60,000 cells, because
 60,000 cells take about 18 GB to route on ASAP7.
 
-.. list-table:: Layouts, ``make pnr BLOCK=<top>``
+We lay out one block at a time with two threads (``FLOW_CORES=2``) at low priority, on a build
+machine shared with simulation jobs. The run time is the wall-clock time of ``make pnr`` and
+depends more on that load than on the block. The cells are the standard cells after routing
+without fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
+counts them. The utilisation is the share of the core taken by cells and macros in the flow's
+final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
+
+.. list-table:: Routed blocks, ``make pnr BLOCK=<top>`` and ``make pnr-results``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Die (um)
+     - Utilisation
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted nets
+     - Router violations
+     - Result
+     - Run time
+   * - ``tri_bank``
+     - 5108 and 2 RAMs
+     - 7499.4
+     - 100.7 x 197.3
+     - 41 %
+     - 1019.5
+     - 11.4
+     - 1641.1
+     - 15.2
+     - 0
+     - 0
+     - met
+     - 1 h 50 min
+   * - ``tri_sync``
+     - 12714
+     - 1629.9
+     - 68.2 x 68.2
+     - 40 %
+     - 851.2
+     - 65.7
+     - 1350.7
+     - -5.5
+     - 0
+     - 0
+     - miss, hold at BC
+     - 1 h 18 min
+
+.. list-table:: Blocks not laid out
    :header-rows: 1
 
    * - Block
      - Size
-     - Result
-   * - ``tri_bank``
-     - default (4,999 cells after synthesis, 2 RAMs)
-     - not finished, in detailed routing (see below)
-   * - ``tri_sync``
-     - default (13,571 cells and 1647 um\ :sup:`2` after synthesis)
-     - placed, with 881.9 ps of setup slack at WC after detailed placement and 39 % of the
-       core used, then stopped so that only one layout ran at a time
-   * - ``tri_axi``, ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
-       ``tri_sysnode_hostrsp``
+     - State
+   * - ``tri_axi``
      - default
-     - not run, the build machine had too little free memory
+     - started after ``tri_sync``, still running when these figures were taken
+   * - ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``, ``tri_sysnode_hostrsp``
+     - default
+     - not run, because only one layout runs at a time and the time ran out
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
-     - not run
+     - not run, its routing would need more time than was left
    * - ``tri_tilexbar``
      - no reduced size exists (88,945 cells at full size)
      - not run
@@ -323,26 +368,44 @@ are laid out whole and the larger ones unit by unit, each below about 60,000 cel
 Routed bank
 ~~~~~~~~~~~
 
-An earlier revision of ``tri_bank`` and ``tri_bank_wfifo``, before the write FIFO lookup was
-split from the write match, was routed with the first minimum port delays (20 ps in, -20 ps
-out). Its die was 100.8 um x 197.5 um with 41 % of the core used by cells and RAMs, the router
-left no violation and no unrouted net, and the slack was 824.5 (setup) and 71.4 (hold) at WC
-and 1365.0 and 27.0 at BC. The slack check of ``syn/flow.mk`` had a fault in that run, so we
-read the slack from ``timing_final.txt``. Routed, the RAM-to-response path arrived at
-1286.9 ps and the AMO path to ``m_rsp`` at 1278.1 ps, both with more than 1100 ps of slack.
+In the clock tree step of the bank the flow found 233 endpoints with hold violations and
+inserted 186 hold buffers. The detailed router left 1320 violations after its first pass and
+176, 121, 1 and 0 after the next four. It ran for 1 h 40 min on the loaded machine, with
+73 minutes of processor time and a peak of 4.9 GB.
 
-The current bank RTL with the current constraints has been taken through placement, the clock
-tree and global routing twice. In the second run the clock tree step repaired 233 hold
-endpoints with 186 buffers and found no setup violation, and after global routing the worst
-setup slack was 909.0 ps with no hold violation. Its detailed router reached 80 % of the first
-pass in 27 minutes, with a peak of 4.9 GB, and was then killed when the build machine ran out
-of memory. ``make pnr-resume BLOCK=tri_bank`` continues such a run from the routed global
-result. The bank's detailed routing was resumed in this way with one thread. Its first pass ended
-with 1320 violations after 42 minutes, which the later passes of the router repair, and it
-was in its second pass when the figures of this note were taken.
+The worst setup path at WC starts at ``u_ram.upper_reg``, the wrapper's register that records
+which RAM answered the last read, and runs through the SECDED decoder and the response
+multiplexer to ``m_rsp[12]``, arriving at 1380.5 ps. The worst path out of a RAM ends at the
+same output with 1096.3 ps of slack. The worst path into a RAM, from ``p2_operand_reg[31]`` to
+the data input of ``u_ram.u_low``, keeps 1476.0 ps, and the worst register-to-register path
+keeps 1340.1 ps. Hold at BC is tightest on the output ``ecc_row[9]`` (15.2).
+
+On these paths the clock reaches the bank's registers 215 ps after the clock port at WC and
+105 ps at BC (``logs/asap7/tri_bank/base/timing_final.log``). The minimum port delays assume at
+least 130 ps, so at BC the bank's own tree is 25 ps faster than the assumption. We have not
+timed the ports again with the smaller figure.
 
 Every flip-flop comes out of this flow's mapping as ``DFFHQx4_ASAP7_75t_R``, so the
 sequential area is large (29 % of the core, 19 % of the crossbar).
+
+Routed timer block
+~~~~~~~~~~~~~~~~~~
+
+``tri_sync`` misses on hold at BC. Twenty-five outputs fail by up to 5.5 ps (total
+-58.0 ps), the 16 bits of ``irq_timer``, eight of ``event_pulse`` and one of
+``irq_software``. Each is a register driving its port through one output buffer. The block's
+clock tree reaches these registers 86 ps after the clock port at BC, and clock to output and
+the buffer add 58 ps, so the output changes at 144.5 ps against the 150 ps that the minimum
+output delay demands. The hold repair after the clock tree and after global routing found no
+violation, so no buffer was added on these paths. Everything else in the block is met, with
+no unrouted net and no router violation. The router left 4017 violations after its first pass
+and none after its seventh, in 1 h 3 min.
+
+The fix we would try is a hold margin for this block in ``syn/config.mk``
+(``HOLD_SLACK_MARGIN``), so that the repair delays these outputs. The reason is the block's
+size. Its tree is 44 ps shorter than the 130 ps that the port delays assume, so its outputs
+change close to the limit, and the estimate before detailed routing does not see a miss of a
+few picoseconds. The margin is not in ``syn/config.mk`` and has not been run.
 
 Critical paths
 --------------
@@ -668,17 +731,29 @@ another netlist, for example the synthesized one.
      - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
        ``ecc_uncorrectable``
      - pass
+   * - ``tri_bank``, routed netlist (``6_final.v``) of the layout above
+     - the same five
+     - pass
+   * - ``tri_sync``, routed netlist (``6_final.v``) of the layout above
+     - ``event_pulse``, ``irq_software``, ``irq_timer``, ``mtime``
+     - pass
 
-With ``rst_n`` held high from the start, the same testbench on the same netlist fails with
-eight unknown samples, all five outputs in the first cycle and three in the second, so the
+With ``rst_n`` held high from the start, the same testbench on the synthesized netlist fails
+with eight unknown samples, all five outputs in the first cycle and three in the second, so the
 check sees state that only the reset defines. The idle inputs make every output known from
 the third cycle on, which is why the check starts in the first cycle after reset.
 
-No routed netlist exists yet, so no laid-out unit has been started from X. The short
-top-level test on the assembled netlist has not been attempted, because no cluster netlist
-exists. From the measured blocks it would have more than 4.7 million cells flattened (four
-tiles of 373,421 cells without their vector units and 16 vector units of 200,698), far more than
-Verilator compiles on our build machines. A tile with its vector units has not been
+The routed bank passes as well, with the flow's hold buffers and resized cells in place.
+Icarus does not support three ``ifnone`` timing paths of the flip-flop models and warns about
+them. The simulation has no delays, so they do not change the result. The routed netlist of
+``tri_sync`` passes with its four control outputs ``event_pulse``, ``irq_software``,
+``irq_timer`` and ``mtime``, although its layout misses hold. No other routed netlist has been
+started from X.
+
+The short top-level test on the assembled netlist has not been attempted, because no cluster
+netlist exists. From the measured blocks it would have more than 4.7 million cells flattened
+(four tiles of 373,421 cells without their vector units and 16 vector units of 200,698), far
+more than Verilator compiles on our build machines. A tile with its vector units has not been
 synthesized either, so the fallback of one tile as a netlist is not available yet.
 
 Not run
@@ -691,15 +766,16 @@ Not run
   instance a distinct module, so hierarchical synthesis would synthesize 16 cores (about
   818,000 cells at 51,132 each), 32 banks, four caches and four crossbars rather than one of
   each. Only ``tri_vec`` has no parameter and would be synthesized once for its 16 instances.
-- ``make pnr`` to completion of any block. The current bank stopped in detailed routing,
-  ``tri_sync`` was stopped after placement, and the other units of the system node waited for
-  memory that the build machine did not have.
+- ``make pnr`` of ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
+  ``tri_sysnode_hostrsp`` and ``tri_icache``, and to completion of ``tri_axi``, because only one
+  layout runs at a time on the build machine. ``tri_sync`` was laid out and misses hold at BC.
 - ``tri_tilexbar`` and ``tri_net`` at reduced size. Both take their sizes from
   ``tri_defs.vh`` and have no size parameter, so the flow cannot build a smaller one.
 - ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
   than an hour on two threads.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
-- The short top-level test on the assembled netlist, and the X start of any routed netlist.
+- The short top-level test on the assembled netlist, and the X start of any routed netlist
+  but those of ``tri_bank`` and ``tri_sync``.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.

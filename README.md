@@ -171,7 +171,11 @@ been timed since these changes.
 | tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 62,167 (miss, best of three runs) | `make synth BLOCK=tri_dma` |
 | Core decode path to the mapper port | 300 ps or more of slack | +1034.2 ps | `make paths BLOCK=tri_core` |
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
-| Control outputs known after reset from X, tri_bank synthesized netlist in Icarus | all known | 5 of 5 for 32 cycles | `make xstart BLOCK=tri_bank XSTART_NETLIST=<synthesized netlist>` |
+| Layout of tri_bank at its default size (5,108 cells and 2 RAMs, 100.7 x 197.3 um, 41% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_bank`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +1019.5 / +11.4 ps at WC, +1641.1 / +15.2 ps at BC | `make pnr BLOCK=tri_bank`, `make pnr-results` |
+| Layout of tri_sync at its default size (12,714 cells, 68.2 x 68.2 um, 40% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_sync`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +851.2 / +65.7 ps at WC, +1350.7 / -5.5 ps at BC (miss) | `make pnr BLOCK=tri_sync`, `make pnr-results` |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, tri_sync routed netlist, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync | `make xstart BLOCK=tri_bank`, `BLOCK=tri_sync`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 
 The synthesis figures are from the netlist before placement and are described in
 `doc/implementation.rst`.
@@ -199,14 +203,18 @@ The synthesis figures are from the netlist before placement and are described in
   budget, mostly in the eight bank multiplexers and fanout buffers. Its path from the network
   ingress to the bank port has 1,069 ps of logic, about 70 ps over the 1,000 ps budget, with
   634.5 ps of slack.
-- The full cluster and the tile with its vector units have not been synthesized, and no block
-  has been laid out on the current RTL: the routing of tri_bank was stopped once by lack of
-  memory on a shared machine, and tri_sync was stopped after placement (`doc/implementation.rst`,
-  Layouts). Two RTL changes are needed first: tri_tilexbar and tri_net take their sizes from
-  `tri_defs.vh` and have no parameter for a reduced layout, and the hart, bank and tile numbers
-  are module parameters, so a hierarchical synthesis would map every core and bank separately
-  instead of once. The gate-level top-level test has not been run, and the X-start check has run
-  only on the synthesized netlist of tri_bank.
+- The full cluster and the tile with its vector units have not been synthesized. Two blocks
+  have been laid out on the current RTL, both at their default size (`doc/implementation.rst`,
+  Layouts). tri_bank meets its checks. tri_sync misses hold at BC by 5.5 ps on 25 outputs
+  driven straight from registers, because its clock tree is shorter than the port delays
+  assume. A hold margin for that block has not been tried. tri_axi was still being laid out,
+  and tri_ctrl, the other units of the system node and tri_icache have not been laid out. Two
+  RTL changes are needed before the larger blocks: tri_tilexbar and tri_net take their sizes
+  from `tri_defs.vh` and have no parameter for a reduced layout, and the hart, bank and tile
+  numbers are module parameters, so a hierarchical synthesis would map every core and bank
+  separately instead of once. The gate-level top-level test has not been
+  run, and the X-start check has run only on the netlists of tri_bank and the routed one of
+  tri_sync.
 - A vle32.v that passes the fast check holds retirement one cycle in M mode with PMP off at the
   top level (`make test-top`, vfast_hold), where the specification allows none. The core-level
   cases measure no hold. The case is listed in `dv/known_failures.txt`. A strided access that
