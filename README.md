@@ -114,12 +114,13 @@ rerun, and fails on a proof whose files have changed since. The two waived rows 
 The budget is 100 minutes for `.ci/run` from a clean clone pinned to two CPUs
 (`taskset -c 0,1 bash .ci/run`), and it is not met. We ran `.ci/run` twice at once from clean
 clones of this tree, one pinned to two CPUs and one to the other six, on an eight-core machine
-that was also running a layout. The six-CPU run passed in 54 minutes: 7 for lint, elab and
-formal, 35 for the tests (the default cluster testbench build and its cases 37 minutes of
-wall time and 76 CPU-minutes, the minimal one 26 and 31), 1 for coverage and 11 for the
-mutants. The two-CPU run took 7 minutes for lint, elab and formal and was still in the test
-stage at 100 minutes (FIN2_STAGE). Before the cluster testbench was compiled at -O1, its default
-build alone took over 150 CPU-minutes.
+that was also running a layout. The six-CPU run passed in 54 minutes: 5 for the setup, lint,
+elab and formal, 37 for the tests (the default cluster testbench build and its cases took all
+of it and 76 CPU-minutes, the minimal one 26 minutes and 31 CPU-minutes), under 1 for coverage
+and 11 for the mutants. The two-CPU run took 7 minutes for the setup, lint, elab and formal,
+ended the test stage (all passed) at 90 minutes and coverage at 91, and was in the mutant
+stage at 100 minutes. Before the cluster testbench was compiled at -O1, its default build
+alone took over 150 CPU-minutes.
 
 | Target | What it runs |
 |---|---|
@@ -257,8 +258,9 @@ The synthesis figures are from the netlist before placement and are described in
 - `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
 - `.ci/run` does not fit its budget of 100 minutes on two CPUs (see Running). After the second
   attempt (the checks side by side, the cluster testbench compiled at -O1) the two-CPU run was
-  still in the test stage at 100 minutes. The two instrumented cluster testbenches and their
-  cases take about 107 CPU-minutes of the test stage.
+  in the mutant stage at 100 minutes, after 90 minutes for lint, elab, formal and test. The two
+  instrumented cluster testbenches and their cases take about 107 CPU-minutes of the test
+  stage.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
