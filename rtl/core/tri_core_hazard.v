@@ -86,12 +86,22 @@ module tri_core_hazard (
     end
   endfunction
 
+  function automatic [31:0] bypass_flop(input [4:0] r, input [31:0] rf_value);
+    begin
+      if (m_bypass && !m_is_mul && m_rd == r) begin
+        bypass_flop = m_result;
+      end else if (w_bypass && w_rd == r) begin
+        bypass_flop = w_value;
+      end else begin
+        bypass_flop = rf_value;
+      end
+    end
+  endfunction
+
   assign d_rs1_value = bypass_full(d_rs1, rf_rs1_data);
   assign d_rs2_value = bypass_full(d_rs2, rf_rs2_data);
-  assign d_base = (m_bypass && !m_is_mul && m_rd == d_rs1) ? m_result :
-                  (w_bypass && w_rd == d_rs1) ? w_value : rf_rs1_data;
-  assign d_stride = (m_bypass && !m_is_mul && m_rd == d_rs2) ? m_result :
-                    (w_bypass && w_rd == d_rs2) ? w_value : rf_rs2_data;
+  assign d_base = bypass_flop(d_rs1, rf_rs1_data);
+  assign d_stride = bypass_flop(d_rs2, rf_rs2_data);
 
   // LOAD SCOREBOARD
   wire pending0_rs1 = pending_valid[0] && pending_rd[4:0] == d_rs1;
@@ -106,12 +116,16 @@ module tri_core_hazard (
                   (pending1_rs1 && !late_we[1]);
   wire wait_rs2 = (e_slow && e_rd == d_rs2) || (pending0_rs2 && !late_we[0]) ||
                   (pending1_rs2 && !late_we[1]);
-  wire wait_base = (e_valid && e_rd_we && e_rd == d_rs1) ||
-                   (m_valid && m_rd_we && m_is_mul && m_rd == d_rs1) ||
-                   pending0_rs1 || pending1_rs1;
-  wire wait_stride = (e_valid && e_rd_we && e_rd == d_rs2) ||
-                     (m_valid && m_rd_we && m_is_mul && m_rd == d_rs2) ||
-                     pending0_rs2 || pending1_rs2;
+  // a register that bypass_flop cannot supply yet
+  function automatic flop_wait(input [4:0] r, input pending0, input pending1);
+    begin
+      flop_wait = (e_valid && e_rd_we && e_rd == r) ||
+                  (m_valid && m_rd_we && m_is_mul && m_rd == r) || pending0 || pending1;
+    end
+  endfunction
+
+  wire wait_base = flop_wait(d_rs1, pending0_rs1, pending1_rs1);
+  wire wait_stride = flop_wait(d_rs2, pending0_rs2, pending1_rs2);
   wire wait_rd = d_writes_rd && (d_rd != 5'd0) &&
                  ((e_valid && e_rd_we && e_late && e_rd == d_rd) ||
                   (pending0_rd && !late_we[0]) || (pending1_rd && !late_we[1]));
