@@ -118,8 +118,8 @@ that was also running a layout. The six-CPU run passed in 54 minutes: 5 for the 
 elab and formal, 37 for the tests (the default cluster testbench build and its cases took all
 of it and 76 CPU-minutes, the minimal one 26 minutes and 31 CPU-minutes), under 1 for coverage
 and 11 for the mutants. The two-CPU run took 7 minutes for the setup, lint, elab and formal,
-ended the test stage (all passed) at 90 minutes and coverage at 91, and was in the mutant
-stage at 100 minutes. Before the cluster testbench was compiled at -O1, its default build
+ended the test stage (all passed) at 90 minutes and coverage at 91, was in the mutant stage
+at 100 minutes, and passed in 111 minutes. Before the cluster testbench was compiled at -O1, its default build
 alone took over 150 CPU-minutes.
 
 | Target | What it runs |
@@ -258,7 +258,8 @@ The synthesis figures are from the netlist before placement and are described in
 - `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
 - `.ci/run` does not fit its budget of 100 minutes on two CPUs (see Running). After the second
   attempt (the checks side by side, the cluster testbench compiled at -O1) the two-CPU run was
-  in the mutant stage at 100 minutes, after 90 minutes for lint, elab, formal and test. The two
+  in the mutant stage at 100 minutes, after 90 minutes for lint, elab, formal and test, and
+  passed in 111 minutes. The two
   instrumented cluster testbenches and their cases take about 107 CPU-minutes of the test
   stage.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
