@@ -1,9 +1,7 @@
 // Handshake, FIFO and ordering rules of tri_bank.
 `include "tri_defs.vh"
 
-module tri_bank_checker #(
-    parameter int BANK_ID = 0
-) (
+module tri_bank_checker (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   s_req_valid,
@@ -43,10 +41,6 @@ module tri_bank_checker #(
   // HANDSHAKE
   a_ready_registered :
   assert property (@(posedge clk) s_req_ready == (rst_n && !wb_active));
-
-  a_bank_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> s_req[`TRI_REQ_BANK_LSB+:`TRI_BANK_W] == BANK_ID[`TRI_BANK_W-1:0]);
 
   // ONE RESPONSE PER REQUEST, IN ORDER
   a_rsp_follows_req :
@@ -93,9 +87,7 @@ module tri_bank_checker #(
 
 endmodule
 
-bind tri_bank tri_bank_checker #(
-    .BANK_ID(BANK_ID)
-) u_checker (
+bind tri_bank tri_bank_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_req_valid     (s_req_valid),

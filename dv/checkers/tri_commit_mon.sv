@@ -1,8 +1,7 @@
 // Commit monitor writing a per-hart log in the form of the reference simulator's commit log.
-module tri_commit_mon #(
-    parameter integer HART_ID = 0
-) (
+module tri_commit_mon (
     input wire        clk,
+    input wire [ 3:0] hart_id,
     input wire        rst_n,
     input wire        trace_valid,
     input wire [31:0] trace_pc,
@@ -44,11 +43,22 @@ module tri_commit_mon #(
   int log_fd = 0;
   logic priv_now = 1'b1;
 
-  initial begin
-    string prefix;
-    if ($value$plusargs("commit_log=%s", prefix)) begin
-      log_fd = $fopen($sformatf("%s%0d.log", prefix, HART_ID), "w");
-      if (log_fd == 0) $display("tri_commit_mon: cannot open %s%0d.log", prefix, HART_ID);
+  int hart;
+  assign hart = int'(hart_id);
+
+  // The log is opened at the first clock edge, while reset holds the core,
+  // since the hart number is a port and not known at time zero.
+  string log_prefix;
+  logic log_wanted = 1'b0;
+  logic log_tried = 1'b0;
+
+  initial log_wanted = $value$plusargs("commit_log=%s", log_prefix);
+
+  always @(posedge clk) begin
+    if (log_wanted && !log_tried) begin
+      log_tried <= 1'b1;
+      log_fd = $fopen($sformatf("%s%0d.log", log_prefix, hart), "w");
+      if (log_fd == 0) $display("tri_commit_mon: cannot open %s%0d.log", log_prefix, hart);
     end
   end
 
@@ -65,15 +75,15 @@ module tri_commit_mon #(
   function automatic string entry_text(entry_t entry);
     string text;
     if (entry.trap) begin
-      return $sformatf("core %3d: exception 0x%08x, epc 0x%08x", HART_ID, entry.cause, entry.pc);
+      return $sformatf("core %3d: exception 0x%08x, epc 0x%08x", hart, entry.cause, entry.pc);
     end
     if (entry.instr[1:0] != 2'b11)
       text = $sformatf(
-          "core %3d: %0d 0x%08x (0x%04x)", HART_ID, entry.priv ? 3 : 0, entry.pc, entry.instr[15:0]
+          "core %3d: %0d 0x%08x (0x%04x)", hart, entry.priv ? 3 : 0, entry.pc, entry.instr[15:0]
       );
     else
       text = $sformatf(
-          "core %3d: %0d 0x%08x (0x%08x)", HART_ID, entry.priv ? 3 : 0, entry.pc, entry.instr
+          "core %3d: %0d 0x%08x (0x%08x)", hart, entry.priv ? 3 : 0, entry.pc, entry.instr
       );
     if (entry.has_rd) begin
       // register name padded to three characters
@@ -168,21 +178,20 @@ module tri_commit_mon #(
     if (pending.size() != 0 && !pending[0].done)
       $display(
           "tri_commit_mon: hart %0d ended with %0d entries waiting on a load",
-          HART_ID,
+          hart,
           pending.size()
       );
     if (early.size() != 0)
       $display(
-          "tri_commit_mon: hart %0d saw %0d late writes without a load", HART_ID, early.size()
+          "tri_commit_mon: hart %0d saw %0d late writes without a load", hart, early.size()
       );
   end
 
 endmodule
 
-bind tri_core tri_commit_mon #(
-    .HART_ID(HART_ID)
-) u_commit_mon (
+bind tri_core tri_commit_mon u_commit_mon (
     .clk(clk),
+    .hart_id(hart_id),
     .rst_n(rst_n),
     .trace_valid(trace_valid),
     .trace_pc(trace_pc),

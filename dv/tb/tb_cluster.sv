@@ -151,10 +151,9 @@ module tb_cluster #(
   );
 
   // CORE MONITORS
-  bind tri_core tri_core_mon #(
-      .HART_ID(HART_ID)
-  ) u_tb_core_mon (
+  bind tri_core tri_core_mon u_tb_core_mon (
       .clk(clk),
+      .hart_id(hart_id),
       .rst_n(rst_n),
       .m_data_req_valid(m_data_req_valid),
       .m_data_req_ready(m_data_req_ready),

@@ -1,7 +1,6 @@
-module tri_core_mon #(
-    parameter int HART_ID = 0
-) (
+module tri_core_mon (
     input logic clk,
+    input logic [3:0] hart_id,
     input logic rst_n,
     input logic m_data_req_valid,
     input logic m_data_req_ready,
@@ -18,6 +17,9 @@ module tri_core_mon #(
     input logic trace_wfi_exec
 );
   import tri_tb_pkg::*;
+
+  int hart;
+  assign hart = int'(hart_id);
 
   localparam logic [3:0] OP_WRITE = 4'd1;
   localparam logic [3:0] OP_READ = 4'd0;
@@ -58,7 +60,7 @@ module tri_core_mon #(
         if (m_data_rsp_valid[s]) begin
           if (!busy[s]) begin
             rsp_errors++;
-            tb_error($sformatf("hart %0d: response on slot %0d with no request", HART_ID, s));
+            tb_error($sformatf("hart %0d: response on slot %0d with no request", hart, s));
           end else begin
             latency = int'(cycle - start[s]) + 1;
             if (timed[s] && latency > lat_max_all) lat_max_all = latency;
@@ -99,7 +101,7 @@ module tri_core_mon #(
         end
         last_read_valid = 1;
         last_read_cycle = cycle;
-        last_read_local = default_tile(m_data_req_addr) == HART_ID / 4;
+        last_read_local = default_tile(m_data_req_addr) == hart / 4;
       end
       if (m_data_req_valid && !presenting) present_start = cycle;
       presenting = m_data_req_valid && !m_data_req_ready;
@@ -108,15 +110,15 @@ module tri_core_mon #(
         s = int'(m_data_req_tag);
         if (busy[s]) begin
           rsp_errors++;
-          tb_error($sformatf("hart %0d: slot %0d reused before its response", HART_ID, s));
+          tb_error($sformatf("hart %0d: slot %0d reused before its response", hart, s));
         end
         busy[s] = 1;
         start[s] = present_start;
         timed[s] = (m_data_req_op != OP_WRITE);
         local_read[s] = (m_data_req_op == OP_READ) && m_data_req_addr[31:19] == WINDOW_BASE[31:19]
-            && default_tile(m_data_req_addr) == HART_ID / 4;
+            && default_tile(m_data_req_addr) == hart / 4;
         remote_read[s] = (m_data_req_op == OP_READ) && m_data_req_addr[31:19] == WINDOW_BASE[31:19]
-            && default_tile(m_data_req_addr) != HART_ID / 4;
+            && default_tile(m_data_req_addr) != hart / 4;
         age[s] = 0;
         lat_requests++;
       end
@@ -128,26 +130,26 @@ module tri_core_mon #(
       // The exact case: the pulse reaches the core in the first cycle the WFI
       // sits in execute, which is where it would start to wait.
       if (event_pulse) begin
-        event_cycle[HART_ID] = cycle;
+        event_cycle[hart] = cycle;
         if (trace_wfi_exec && !wfi_exec_q) wfi_same_cycle_hits++;
       end
       wfi_exec_q = trace_wfi_exec;
-      if (trace_wfi_wait && !wfi_wait_q) wfi_enter_cycle[HART_ID] = cycle;
+      if (trace_wfi_wait && !wfi_wait_q) wfi_enter_cycle[hart] = cycle;
       if (trace_wfi_wait) wfi_waited = 1;
       wfi_wait_q = trace_wfi_wait;
-      if (trace_valid) trace_retired[HART_ID]++;
+      if (trace_valid) trace_retired[hart]++;
       if (trace_valid && !trace_trap && trace_instr == WFI) begin
-        wfi_retire_cycle[HART_ID] = cycle;
+        wfi_retire_cycle[hart] = cycle;
         // A pulse that lands while the WFI is still in the pipeline, before
         // it starts to wait, is the same-cycle case of the barrier tests.
-        if (!wfi_waited && event_cycle[HART_ID] != 0 && cycle - event_cycle[HART_ID] <= 3)
+        if (!wfi_waited && event_cycle[hart] != 0 && cycle - event_cycle[hart] <= 3)
           wfi_inflight_hits++;
         // tri_sync registers the last arrival two cycles before the pulse
         // reaches the core (its pulse flop and the tile register).
-        if (event_cycle[HART_ID] != 0 && cycle - event_cycle[HART_ID] < 64
-            && wfi_waited && wfi_enter_cycle[HART_ID] <= event_cycle[HART_ID]) begin
+        if (event_cycle[hart] != 0 && cycle - event_cycle[hart] < 64
+            && wfi_waited && wfi_enter_cycle[hart] <= event_cycle[hart]) begin
           int release_cycles;
-          release_cycles = int'(cycle - event_cycle[HART_ID]) + 2;
+          release_cycles = int'(cycle - event_cycle[hart]) + 2;
           release_n++;
           if (release_cycles > release_max) release_max = release_cycles;
         end
@@ -160,7 +162,7 @@ module tri_core_mon #(
   for (genvar s = 0; s < 2; s++) begin : g_slot
     latency_bound :
     assert property (@(posedge clk) disable iff (!rst_n) !(busy[s] && timed[s] && age[s] > LAT_LIMIT))
-    else tb_error($sformatf("hart %0d: slot %0d outstanding for %0d cycles", HART_ID, s, age[s]));
+    else tb_error($sformatf("hart %0d: slot %0d outstanding for %0d cycles", hart, s, age[s]));
   end
 
 endmodule

@@ -2,7 +2,6 @@
 `include "tri_defs.vh"
 
 module tri_core #(
-    parameter integer        HART_ID       = 0,
     parameter         [31:0] WINDOW_BASE   = `TRI_WINDOW_BASE_DEFAULT,
     parameter                ENABLE_PMP    = 1,
     parameter                ENABLE_VECTOR = 1,
@@ -10,6 +9,8 @@ module tri_core #(
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
+    // the hart's number, fixed by the tile and read through mhartid
+    input  wire [ `TRI_HART_W-1:0] hart_id,
     // start
     input  wire [            31:0] boot_addr,
     input  wire                    fetch_enable,
@@ -875,12 +876,12 @@ module tri_core #(
   wire [31:0] e_trap_tval = vmem_fault ? vmem_fault_tval : e_interrupt ? 32'd0 : e_exc_tval;
 
   tri_core_csr #(
-      .HART_ID      (HART_ID),
       .ENABLE_PMP   (ENABLE_PMP),
       .ENABLE_VECTOR(ENABLE_VECTOR)
   ) u_csr (
       .clk           (clk),
       .rst_n         (rst_n),
+      .hart_id       (hart_id),
       .check_addr    (d_csr_addr),
       .check_write   (d_csr_write),
       .check_illegal (csr_check_illegal),

@@ -2,12 +2,12 @@
 `include "tri_defs.vh"
 
 module tri_core_csr #(
-    parameter integer HART_ID       = 0,
     parameter         ENABLE_PMP    = 1,
     parameter         ENABLE_VECTOR = 1
 ) (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire [`TRI_HART_W-1:0] hart_id,
     // legality check for the instruction in decode
     input  wire [ 11:0] check_addr,
     input  wire         check_write,
@@ -172,7 +172,7 @@ module tri_core_csr #(
         CSR_MINSTRETH, CSR_INSTRETH: read_value = minstret_reg[63:32];
         CSR_TIME: read_value = mtime[31:0];
         CSR_TIMEH: read_value = mtime[63:32];
-        CSR_MHARTID: read_value = HART_ID;
+        CSR_MHARTID: read_value = {{(32 - `TRI_HART_W) {1'b0}}, hart_id};
         default: begin
           if (addr[11:3] == 9'b0011_1011_0 && ENABLE_PMP != 0) begin
             read_value = pmp_addr_reg[addr[2:0]];

@@ -2,9 +2,6 @@
 `include "tri_defs.vh"
 
 module tri_icache #(
-    /* verilator lint_off UNUSEDPARAM */  /* kept for the fixed unit interface, no tile-specific logic */
-    parameter        TILE_ID     = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT
 ) (
     input  wire                                           clk,

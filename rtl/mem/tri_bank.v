@@ -2,11 +2,6 @@
 `include "tri_defs.vh"
 
 module tri_bank #(
-    /* verilator lint_off UNUSEDPARAM */
-    // The crossbar has already steered on the bank number, so BANK_ID only
-    // names the instance for the bound checker.
-    parameter BANK_ID = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter ENABLE_SECDED = 1
 ) (
     input  wire                   clk,

@@ -71,6 +71,7 @@ module tri_tile #(
   localparam RSP_W = `TRI_RSP_W;
   localparam PERF_W = `TRI_PERF_W;
   localparam LINE_W = `TRI_LINE_W;
+  localparam [`TRI_TILE_W-1:0] TileId = TILE_ID[`TRI_TILE_W-1:0];
 
   // EVENT PULSE STAGE
   // The pulses come from the system node across the die, so the tile
@@ -164,8 +165,10 @@ module tri_tile #(
   genvar c;
   generate
     for (c = 0; c < CORES; c = c + 1) begin : gen_core
+      localparam integer HartNum = TILE_ID * CORES + c;
+      localparam [`TRI_HART_W-1:0] HartId = HartNum[`TRI_HART_W-1:0];
+
       tri_core #(
-          .HART_ID      (TILE_ID * CORES + c),
           .WINDOW_BASE  (WINDOW_BASE),
           .ENABLE_PMP   (ENABLE_PMP),
           .ENABLE_VECTOR(ENABLE_VECTOR),
@@ -173,6 +176,7 @@ module tri_tile #(
       ) u_core (
           .clk                (clk),
           .rst_n              (rst_n),
+          .hart_id            (HartId),
           .boot_addr          (boot_addr[c*32+:32]),
           .fetch_enable       (fetch_enable[c]),
           .m_fetch_req_valid  (fetch_req_valid[c]),
@@ -316,12 +320,12 @@ module tri_tile #(
         );
 
         tri_vlsu #(
-            .HART_ID    (TILE_ID * CORES + c),
             .WINDOW_BASE(WINDOW_BASE),
             .ENABLE_PMP (ENABLE_PMP)
         ) u_vlsu (
             .clk              (clk),
             .rst_n            (rst_n),
+            .hart_id          (HartId),
             .s_req_valid      (unit_req_valid),
             .s_req_ready      (unit_req_ready),
             .s_req_instr      (unit_req_instr),
@@ -429,9 +433,9 @@ module tri_tile #(
 
       // DECODE-STAGE MAPPER
       tri_xbar_core_map #(
-          .TILE_ID    (TILE_ID),
           .WINDOW_BASE(WINDOW_BASE)
       ) u_core_map (
+          .tile_id   (TileId),
           .addr      (map_addr[c*32+:32]),
           .region_cfg(region_cfg),
           .dest      (map_dest[c*`TRI_DEST_W+:`TRI_DEST_W]),
@@ -458,7 +462,6 @@ module tri_tile #(
 
   // TILE CACHE
   tri_icache #(
-      .TILE_ID    (TILE_ID),
       .WINDOW_BASE(WINDOW_BASE)
   ) u_icache (
       .clk               (clk),
@@ -544,7 +547,6 @@ module tri_tile #(
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : gen_bank
       tri_bank #(
-          .BANK_ID      (TILE_ID * BANKS + b),
           .ENABLE_SECDED(ENABLE_SECDED)
       ) u_bank (
           .clk              (clk),

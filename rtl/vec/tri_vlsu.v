@@ -3,12 +3,13 @@
 `include "tri_vec_defs.vh"
 
 module tri_vlsu #(
-    parameter integer        HART_ID     = 0,
     parameter         [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT,
     parameter integer        ENABLE_PMP  = 1
 ) (
     input  wire                                      clk,
     input  wire                                      rst_n,
+    // the hart's number, fixed by the tile: the request source and the tile
+    input  wire [                   `TRI_HART_W-1:0] hart_id,
     // instruction from tri_vec
     input  wire                                      s_req_valid,
     output wire                                      s_req_ready,
@@ -71,8 +72,8 @@ module tri_vlsu #(
     output wire [                              31:0] buserr_addr
 );
 
-  localparam integer TILE_ID = HART_ID / `TRI_CORES_PER_TILE;
-  localparam [`TRI_SRC_W-1:0] Source = `TRI_SRC_VLSU_BASE + HART_ID[`TRI_SRC_W-1:0];
+  wire [`TRI_TILE_W-1:0] tile_id = hart_id[`TRI_HART_W-1:`TRI_HART_W-`TRI_TILE_W];
+  wire [`TRI_SRC_W-1:0] source = `TRI_SRC_VLSU_BASE + {{(`TRI_SRC_W - `TRI_HART_W) {1'b0}}, hart_id};
   localparam integer VLW = `TRI_VEC_VL_W;
   localparam integer RW = `TRI_VEC_REG_W;
   localparam integer Slots = `TRI_VLSU_SLOTS;
@@ -382,10 +383,10 @@ module tri_vlsu #(
   wire                    elem_fault;
 
   tri_vlsu_check #(
-      .TILE_ID    (TILE_ID),
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP (ENABLE_PMP)
   ) u_check (
+      .tile_id        (tile_id),
       .pmp_cfg        (pmp_cfg),
       .pmp_addr       (pmp_addr),
       .pmp_machine    (pmp_machine),
@@ -505,7 +506,7 @@ module tri_vlsu #(
   assign request[`TRI_REQ_TAG_LSB+:`TRI_TAG_W] = {
     {(`TRI_TAG_W - `TRI_VLSU_TAG_W) {1'b0}}, alloc_tag
   };
-  assign request[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] = Source;
+  assign request[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] = source;
   assign request[`TRI_REQ_CLS_LSB] = `TRI_CLS_BULK;
   assign request[`TRI_REQ_DATA_LSB+:32] = c_store_reg ? c_wdata_reg : 32'd0;
   assign request[`TRI_REQ_BE_LSB+:4] = c_be_reg;

@@ -2,11 +2,11 @@
 `include "tri_defs.vh"
 
 module tri_vlsu_check #(
-    parameter integer        TILE_ID     = 0,
     parameter         [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT,
     parameter integer        ENABLE_PMP  = 1
 ) (
     // protection and mapping state
+    input  wire [                   `TRI_TILE_W-1:0] tile_id,
     input  wire [                              63:0] pmp_cfg,
     input  wire [                             255:0] pmp_addr,
     input  wire                                      pmp_machine,
@@ -32,9 +32,9 @@ module tri_vlsu_check #(
   wire       pmp_fault;
 
   tri_xbar_core_map #(
-      .TILE_ID    (TILE_ID),
       .WINDOW_BASE(WINDOW_BASE)
   ) u_map (
+      .tile_id   (tile_id),
       .addr      (elem_addr),
       .region_cfg(region_cfg),
       .dest      (elem_dest),

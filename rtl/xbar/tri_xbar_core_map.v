@@ -2,16 +2,15 @@
 `include "tri_defs.vh"
 
 module tri_xbar_core_map #(
-    parameter integer        TILE_ID     = 0,
     parameter         [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT
 ) (
+    input  wire [                       `TRI_TILE_W-1:0] tile_id,
     input  wire [                              31:0] addr,
     input  wire [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg,
     output wire [                   `TRI_DEST_W-1:0] dest,
     output wire [                  `TRI_INDEX_W-1:0] index
 );
 
-  localparam [1:0] TileId = TILE_ID[1:0];
   localparam integer TopW = 32 - `TRI_WINDOW_OFS_W;
   localparam [TopW-1:0] WindowTop = WINDOW_BASE[31:`TRI_WINDOW_OFS_W];
 
@@ -39,7 +38,7 @@ module tri_xbar_core_map #(
 
   // DESTINATION
   wire in_window = (addr[31:`TRI_WINDOW_OFS_W] == WindowTop);
-  wire own_tile = (bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W] == TileId);
+  wire own_tile = (bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W] == tile_id);
 
   assign dest = (!in_window || is_reserved) ? `TRI_DEST_FAULT :
                 is_reg ? `TRI_DEST_REG :

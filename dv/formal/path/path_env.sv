@@ -230,7 +230,6 @@ module path_env #(
   logic [11:0] bank0_ecc_row;
 
   tri_bank #(
-      .BANK_ID      (0),
       .ENABLE_SECDED(0)
   ) u_bank0 (
       .clk              (clk),

@@ -62,7 +62,6 @@ module tb_bank;
   logic [ `TRI_ROW_W-1:0] ecc_row  [NDUT];
 
   tri_bank #(
-      .BANK_ID      (BANK_ECC),
       .ENABLE_SECDED(1)
   ) u_dut_ecc (
       .clk              (clk),
@@ -81,7 +80,6 @@ module tb_bank;
   );
 
   tri_bank #(
-      .BANK_ID      (BANK_PLAIN),
       .ENABLE_SECDED(0)
   ) u_dut_plain (
       .clk              (clk),

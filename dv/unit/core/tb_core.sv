@@ -152,7 +152,6 @@ module tb_core #(
   logic                   pmp_machine;
 
   tri_core #(
-      .HART_ID(0),
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP(ENABLE_PMP),
       .ENABLE_VECTOR(ENABLE_VECTOR),
@@ -160,6 +159,7 @@ module tb_core #(
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .hart_id(4'd0),
       .boot_addr(boot_addr_value),
       .fetch_enable(fetch_enable),
       .m_fetch_req_valid(m_fetch_req_valid),

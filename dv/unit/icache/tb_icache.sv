@@ -37,7 +37,6 @@ module tb_icache;
   logic                    refill_rsp_err = 1'b0;
 
   tri_icache #(
-      .TILE_ID    (0),
       .WINDOW_BASE(WINDOW_BASE)
   ) dut (
       .clk               (clk),

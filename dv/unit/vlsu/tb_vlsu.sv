@@ -171,12 +171,12 @@ module tb_vlsu;
   logic [                              31:0] buserr_addr;
 
   tri_vlsu #(
-      .HART_ID    (HART_ID),
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP (ENABLE_PMP)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .hart_id          (4'(HART_ID)),
       .s_req_valid      (s_req_valid),
       .s_req_ready      (s_req_ready),
       .s_req_instr      (s_req_instr),

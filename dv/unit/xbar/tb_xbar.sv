@@ -148,9 +148,9 @@ module tb_xbar;
 
       for (gc = 0; gc < 4; gc++) begin : g_map
         tri_xbar_core_map #(
-            .TILE_ID    (gt),
             .WINDOW_BASE(WindowBase)
         ) u_map (
+            .tile_id   (2'(gt)),
             .addr      (core_req_addr[(gt*4+gc)*32+:32]),
             .region_cfg(region_cfg),
             .dest      (core_dest[gc*2+:2]),
@@ -263,7 +263,6 @@ module tb_xbar;
       logic [`TRI_ROW_W-1:0] error_row;
 `ifdef TB_REAL_BANK
       tri_bank #(
-          .BANK_ID(gb),
           .ENABLE_SECDED(1)
       ) u_bank (
           .clk              (clk),
