@@ -48,6 +48,40 @@ if { $::env(DESIGN_NAME) == "tri_tile" } {
     {*u_icache*u_refill?fill* *u_icache*u_tags?victim*} {} {* ram}]
 }
 
+# The cluster is timed whole. Each group ends at the registers of one kind
+# of unit, in every instance of it, so its worst path is that unit's worst
+# path in the assembled netlist.
+if { $::env(DESIGN_NAME) == "tri_cluster" } {
+  foreach {label pattern} {
+    "into the cores" *u_core/*
+    "into the vector units" *u_vec/*
+    "into the vector load-store units" *u_vlsu/*
+    "into the instruction caches" *u_icache/*
+    "into the tile crossbars" *u_tilexbar/*
+    "into the banks" *u_bank/*
+    "into the network" *u_net/*
+    "into the system node" *u_sysnode/*
+    "into the DMA engine" *u_sysnode/u_dma/*
+    "into the AXI ports" *u_sysnode/u_axi/*
+  } {
+    lappend groups [list $label {} {} [list $pattern]]
+  }
+  lappend groups [list "into the RAMs" {} {} {ram}]
+}
+
+# Full names of the registers, taken once, since the cluster has over a
+# million of them.
+proc register_names { } {
+  global register_list
+  if { ![info exists register_list] } {
+    set register_list {}
+    foreach register [all_registers -cells] {
+      lappend register_list [get_full_name $register] $register
+    }
+  }
+  return $register_list
+}
+
 proc group_objects { patterns } {
   set objects {}
   foreach pattern $patterns {
@@ -64,8 +98,8 @@ proc group_objects { patterns } {
       set found [get_pins -of_objects $nets -filter "direction == input"]
     } else {
       set found {}
-      foreach register [all_registers -cells] {
-        if { [string match $pattern [get_full_name $register]] } {
+      foreach {name register} [register_names] {
+        if { [string match $pattern $name] } {
           lappend found $register
         }
       }
