@@ -53,7 +53,10 @@ endif
 # HIERARCHY
 # Flattened before mapping, a tile is one ABC netlist of several hundred
 # thousand gates and takes far too long to map. The tile and the cluster keep
-# their larger modules through mapping, so ABC maps them one at a time.
+# their larger modules through mapping, so ABC maps them one at a time. The
+# frontend makes a module per instance, and syn/share_modules.tcl merges the
+# identical ones, so that each distinct module is mapped once.
 ifneq ($(filter tri_tile tri_cluster,$(BLOCK)),)
   export SYNTH_HIERARCHICAL = 1
+  export SYNTH_CANONICALIZE_TCL = $(FLOW_SRC)/syn/share_modules.tcl
 endif

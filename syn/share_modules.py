@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Merge the identical copies of each module in an elaborated RTLIL design.
+
+The slang frontend of the flow elaborates with --keep-hierarchy, which names
+every instance's module after its path (tri_core$tri_cluster.gen_tile[0]...),
+so hierarchical synthesis would map 16 cores, 32 banks and 16 vector units
+instead of one of each. This script reads the design written by
+syn/share_modules.tcl, finds the modules that differ only in the numbers the
+frontend gives its internal objects, keeps one of each, points every instance
+at it, and writes the design back.
+
+Two modules are merged when they come from the same source module (the name
+before the first '$') and their canonical texts are equal. The canonical text
+of a module is its RTLIL without source locations, with the cell types of its
+submodules replaced by their kept copies, with its statements sorted on their
+text without the numbers that follow a '$' (ties in the order of those
+numbers), and with each name that holds such a number renumbered by its first
+use in that order. The renaming is one to
+one within the module, so equal texts mean equal netlists. A source module
+with one kept copy takes its plain name; one with several (the crossbar and
+network variants, which differ in their parameters) keeps the instance path
+names.
+
+The report lists, per source module, the copies found and the copies kept.
+A port name holding a '$' stops the run, because the renaming would then
+reach a name that a parent connects by.
+"""
+
+import argparse
+import collections
+import hashlib
+import re
+import sys
+
+NUMBER = re.compile(r"(?<=\$)\d+")
+NAME = re.compile(r"[$\\][^\s]*")
+
+
+class Module:
+    def __init__(self, name, head, body):
+        self.name = name
+        self.head = head    # attribute lines before the module line
+        self.body = body    # lines between the module line and its end
+        self.children = set()
+
+
+def parse(path):
+    """Return the lines before the first module, and the modules in order."""
+    preamble, modules = [], []
+    head, body, name = [], None, None
+    with open(path) as text:
+        for line in text:
+            if name is None:
+                if line.startswith("module "):
+                    name = line.split()[1]
+                    body = []
+                elif line.startswith("attribute "):
+                    head.append(line)
+                else:
+                    if head:
+                        sys.exit("share_modules: attribute outside a module before: " + line.strip())
+                    preamble.append(line)
+            elif line.rstrip("\n") == "end":
+                modules.append(Module(name, head, body))
+                head, body, name = [], None, None
+            else:
+                body.append(line)
+    if name is not None:
+        sys.exit("share_modules: module %s has no end" % name)
+    return preamble, modules
+
+
+def statements(lines):
+    """Split a module body into statements: a statement is a run of attribute
+    lines with the wire, memory or connect line they describe, or a whole cell
+    or process with its attributes."""
+    out, cur, depth = [], [], 0
+    for line in lines:
+        word = line.split(None, 1)[0] if line.strip() else ""
+        cur.append(line)
+        if word in ("cell", "process", "switch"):
+            depth += 1
+        elif word == "end":
+            depth -= 1
+        if depth == 0 and word not in ("attribute", ""):
+            out.append("".join(cur))
+            cur = []
+    if cur:
+        out.append("".join(cur))
+    return out
+
+
+def canonical(module, kept):
+    numbers = sorted({int(n) for line in module.body for n in NUMBER.findall(line)})
+    rank = {str(n): str(i) for i, n in enumerate(numbers)}
+    lines = []
+    for line in module.body:
+        stripped = line.lstrip()
+        if stripped.startswith("attribute \\src ") or stripped.startswith("attribute \\hdlname "):
+            continue
+        if stripped.startswith("cell "):
+            parts = line.split()
+            parts[1] = kept.get(parts[1], parts[1])
+            line = " ".join(parts) + "\n"
+        lines.append(NUMBER.sub(lambda m: rank[m.group(0)], line))
+    # The numbers are first replaced by their ranks, which orders statements
+    # that differ only in their numbers alike in modules whose numbers come in
+    # the same order. The statements are then sorted on their text with the
+    # numbers left out, and each distinct name holding a number is renumbered
+    # by its first use. Both steps keep distinct names distinct, so equal
+    # texts mean equal netlists.
+    text = "".join(sorted(statements(lines), key=lambda s: (NUMBER.sub("#", s), s)))
+    table = {}
+
+    def rename(match):
+        name = match.group(0)
+        if not NUMBER.search(name):
+            return name
+        return NUMBER.sub("#", name) + "%" + str(table.setdefault(name, len(table)))
+
+    return NAME.sub(rename, text)
+
+
+def check_ports(module):
+    for line in module.body:
+        parts = line.split()
+        if parts and parts[0] == "wire" and ("input" in parts or "output" in parts or "inout" in parts):
+            if "$" in parts[-1]:
+                sys.exit("share_modules: port %s of %s holds a '$'" % (parts[-1], module.name))
+
+
+def base_name(name):
+    return name.split("$", 1)[0] if not name.startswith("$") else name
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("design", help="RTLIL written by the flow's canonicalize step")
+    parser.add_argument("out", help="RTLIL with the shared modules")
+    parser.add_argument("--report", required=True, help="table of copies found and kept")
+    args = parser.parse_args()
+
+    preamble, modules = parse(args.design)
+    by_name = {m.name: m for m in modules}
+    if len(by_name) != len(modules):
+        sys.exit("share_modules: a module name appears twice")
+    for m in modules:
+        check_ports(m)
+        for line in m.body:
+            stripped = line.lstrip()
+            if stripped.startswith("cell ") and stripped.split()[1] in by_name:
+                m.children.add(stripped.split()[1])
+
+    # Children before parents, so that a parent is compared with its
+    # children's kept copies in place.
+    order, state = [], {}
+    for root in modules:
+        if root.name in state:
+            continue
+        stack = [(root.name, iter(sorted(root.children)))]
+        state[root.name] = "open"
+        while stack:
+            name, it = stack[-1]
+            child = next(it, None)
+            if child is None:
+                stack.pop()
+                state[name] = "done"
+                order.append(name)
+            elif child not in state:
+                state[child] = "open"
+                stack.append((child, iter(sorted(by_name[child].children))))
+            elif state[child] == "open":
+                sys.exit("share_modules: %s instantiates itself" % child)
+
+    kept = {}                        # module name -> name of its kept copy
+    groups = collections.OrderedDict()  # (base, digest) -> module names
+    for name in order:
+        module = by_name[name]
+        digest = hashlib.sha256(canonical(module, kept).encode()).hexdigest()
+        key = (base_name(name), digest)
+        groups.setdefault(key, []).append(name)
+        kept[name] = groups[key][0]
+
+    variants = collections.Counter(base for base, _ in groups)
+    final = {}
+    for (base, _), names in groups.items():
+        final[names[0]] = base if variants[base] == 1 else names[0]
+    taken = set(by_name) - set(final)
+    for rep, new in final.items():
+        if new != rep and new in taken:
+            sys.exit("share_modules: %s is already a module name" % new)
+
+    with open(args.out, "w") as out:
+        out.writelines(preamble)
+        for m in modules:
+            if kept[m.name] != m.name:
+                continue
+            out.writelines(m.head)
+            out.write("module %s\n" % final[m.name])
+            for line in m.body:
+                stripped = line.lstrip()
+                if stripped.startswith("cell "):
+                    parts = stripped.split()
+                    if parts[1] in kept:
+                        indent = line[: len(line) - len(stripped)]
+                        parts[1] = final[kept[parts[1]]]
+                        line = indent + " ".join(parts) + "\n"
+                out.write(line)
+            out.write("end\n")
+
+    found = collections.Counter(base_name(m.name) for m in modules)
+    with open(args.report, "w") as report:
+        report.write("# source module, copies in the elaborated design, copies kept\n")
+        for base in sorted(found, key=lambda b: (-found[b], b)):
+            report.write("%s %d %d\n" % (base.lstrip("\\"), found[base], variants[base]))
+        report.write("# total %d modules, %d kept\n" % (len(modules), len(final)))
+    print("share_modules: %d modules, %d kept (report %s)" % (len(modules), len(final), args.report))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,15 @@
+# Sourced by the flow's canonicalize step (SYNTH_CANONICALIZE_TCL) for the
+# tile and the cluster. The frontend gives every instance a module of its own;
+# syn/share_modules.py keeps one module for the identical ones, so that
+# hierarchical synthesis maps each distinct module once. The report
+# synth_shared_modules.txt lists the copies found and kept per source module.
+set share_dir [file dirname [file normalize [info script]]]
+set unshared $::env(RESULTS_DIR)/1_0_unshared.rtlil
+set shared $::env(RESULTS_DIR)/1_0_shared.rtlil
+write_rtlil $unshared
+exec $::env(PYTHON_EXE) $share_dir/share_modules.py $unshared $shared \
+  --report $::env(REPORTS_DIR)/synth_shared_modules.txt >@ stdout 2>@ stderr
+design -reset
+read_rtlil $shared
+hierarchy -check -top $::env(DESIGN_NAME)
+file delete $unshared $shared
