@@ -51,9 +51,6 @@ Ports and parameters
    * - Parameter
      - Default
      - Meaning
-   * - BANK_ID
-     - 0
-     - Global bank number. Used only by the bound checker
    * - ENABLE_SECDED
      - 1
      - 0 writes the check bits as zero and never decodes them, so they synthesize away

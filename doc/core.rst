@@ -181,7 +181,7 @@ CSRs
    * - mvendorid, marchid, mimpid, mconfigptr
      - 0
    * - mhartid
-     - HART_ID
+     - The ``hart_id`` input
    * - mstatus
      - MIE, MPIE, MPP (M or U, other values written as U), MPRV, TW, VS (all four values) and
        SD (VS is dirty). VS resets to Off. With ENABLE_VECTOR=0, VS and SD read 0

@@ -64,7 +64,7 @@ response, writes included.
 tri_core
 --------
 
-Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``, ``ENABLE_VLSU``.
+Parameters: ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``, ``ENABLE_VLSU``.
 
 .. list-table::
    :header-rows: 1
@@ -73,6 +73,10 @@ Parameters: ``HART_ID``, ``WINDOW_BASE``, ``ENABLE_PMP``, ``ENABLE_VECTOR``, ``E
      - Dir
      - Width
      - Meaning
+   * - hart_id
+     - in
+     - 4
+     - Hart number, a constant from the tile, read as ``mhartid``
    * - boot_addr
      - in
      - 32
@@ -318,7 +322,7 @@ The ``s_vlsu_*`` and ``m_vlsu_*`` ports connect to the hart's tri_vlsu in the ti
 tri_vlsu
 --------
 
-The vector load-store unit of one hart (``vlsu.rst``). Parameters: ``HART_ID``,
+The vector load-store unit of one hart (``vlsu.rst``). Parameters:
 ``WINDOW_BASE``, ``ENABLE_PMP``. Its instruction and register ports mirror the ``m_vlsu_*``
 and ``s_vlsu_*`` ports of tri_vec. Its clean, done, range and probe ports connect to the
 core's ``m_vec_*`` ports of the same names (``core.rst``), and its memory port is the hart's
@@ -332,6 +336,11 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
      - Dir
      - Width
      - Meaning
+   * - hart_id
+     - in
+     - 4
+     - Hart number, a constant from the tile. It gives the request source and the tile
+       whose banks are local
    * - s_req_valid / ready
      - in / out
      - 1
@@ -457,7 +466,7 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
 tri_icache
 ----------
 
-Parameters: ``TILE_ID``, ``WINDOW_BASE``.
+Parameters: ``WINDOW_BASE``.
 
 .. list-table::
    :header-rows: 1
@@ -502,7 +511,7 @@ Parameters: ``TILE_ID``, ``WINDOW_BASE``.
 tri_bank
 --------
 
-Parameters: ``BANK_ID``, ``ENABLE_SECDED``.
+Parameters: ``ENABLE_SECDED``.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,7 @@ Core-level tests
 ----------------
 
 We check ``tri_core`` on its own in ``tb_core``, with behavioural models of the tile cache,
-the tile crossbar and the interrupt sources around one hart (``HART_ID`` 0, ``ENABLE_PMP`` 1,
+the tile crossbar and the interrupt sources around one hart (``hart_id`` 0, ``ENABLE_PMP`` 1,
 ``ENABLE_VECTOR`` 1), and the hart's ``tri_vec`` beside it with its load-store ports idle as
 in the tile. Programs are built with the
 riscv64-unknown-elf compiler and run on the testbench and on Spike. Every retired instruction

@@ -269,7 +269,7 @@ is raised or answered, so the index copy and rs1 stay those of the scanned instr
 Requests
 --------
 
-A request carries tag ``{0, alloc_tag}``, source ``TRI_SRC_VLSU_BASE`` + HART_ID, the bulk
+A request carries tag ``{0, alloc_tag}``, source ``TRI_SRC_VLSU_BASE`` + ``hart_id``, the bulk
 class, the store data in its byte lanes, the byte enables, the mapped index and READ or
 WRITE. The unit issues in program and element order, one request per cycle while the crossbar
 is ready and tri_vlsu_rsp has a tag, so requests to one bank keep that order across
