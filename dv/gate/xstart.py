@@ -77,6 +77,7 @@ def testbench(top, ports):
         lines.append(f"    {name} = {width}'d0;")
     lines.append("    rst_n = 1'b1;")
     lines.append(f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin")
+    lines.append("      #1;")
     lines.append("      check_outputs;")
     lines.append("      @(negedge clk);")
     lines.append("    end")
