@@ -44,6 +44,12 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
 
+# TIMING REPAIR
+# Routed tri_sync and tri_axi missed hold at BC by up to 5.5 ps on outputs
+# driven by a register through one buffer, which the repair before detailed
+# routing saw as met. The repair therefore works to 20 ps of hold slack.
+export HOLD_SLACK_MARGIN ?= 20
+
 
 # The bank is two 166.6 um tall RAMs side by side, so its core is made tall.
 ifeq ($(BLOCK),tri_bank)
