@@ -56,6 +56,11 @@ ifeq ($(BLOCK),tri_bank)
   export CORE_ASPECT_RATIO = 2
 endif
 
+# The 128 event counters of tri_ctrl are one array of 8192 bits to Yosys.
+# Every counter can step in the same cycle, so they are flip-flops by design,
+# and the flow's limit of 4096 bits for an array is raised to let them pass.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # HIERARCHY
 # Flattened before mapping, a tile is one ABC netlist of several hundred
 # thousand gates and takes far too long to map. The tile and the cluster keep
