@@ -339,6 +339,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - miss, hold at BC
      - 1 h 18 min
+   * - ``tri_axi``
+     - 14250
+     - 1965.7
+     - 70.9 x 70.9
+     - 45 %
+     - 1466.8
+     - 30.7
+     - 1649.4
+     - -4.2
+     - 0
+     - 0
+     - miss, hold at BC
+     - 35 min of steps, see below
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -346,9 +359,6 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - Block
      - Size
      - State
-   * - ``tri_axi``
-     - default
-     - started after ``tri_sync``, still running when these figures were taken
    * - ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``, ``tri_sysnode_hostrsp``
      - default
      - not run, because only one layout runs at a time and the time ran out
@@ -401,11 +411,27 @@ violation, so no buffer was added on these paths. Everything else in the block i
 no unrouted net and no router violation. The router left 4017 violations after its first pass
 and none after its seventh, in 1 h 3 min.
 
-The fix we would try is a hold margin for this block in ``syn/config.mk``
-(``HOLD_SLACK_MARGIN``), so that the repair delays these outputs. The reason is the block's
-size. Its tree is 44 ps shorter than the 130 ps that the port delays assume, so its outputs
+The block's tree is 44 ps shorter than the 130 ps that the port delays assume, so its outputs
 change close to the limit, and the estimate before detailed routing does not see a miss of a
-few picoseconds. The margin is not in ``syn/config.mk`` and has not been run.
+few picoseconds.
+
+Routed AXI block
+~~~~~~~~~~~~~~~~
+
+``tri_axi`` misses on hold at BC in the same way. The worst endpoint is ``s_axi_rdata[13]``
+(-4.2 ps, total -211.5 ps over the read data, write data and response outputs), driven by
+``slave.r_slice.m_data[16]`` through one output buffer, with the clock at the register 86.9 ps
+after the clock port. Setup is met with 1466.8 ps at WC, on the combinational path from
+``s_dma_ar_valid[0]`` through the read address arbiter to ``s_dma_ar_ready[1]``. The clock
+tree step found 538 endpoints with hold violations and repaired them. The detailed router left
+2689 violations after its first pass and none after its seventh. The run was stopped once in
+the router by a restart of the build machine and resumed with ``make pnr-resume`` on five
+threads. Its steps took 35 minutes in all, 24 of them in the detailed router.
+
+Both misses are outputs that a short clock tree makes change early, so ``syn/config.mk`` now
+sets ``HOLD_SLACK_MARGIN`` to 20 ps, and the hold repair after the clock tree and after
+global routing works until every path has 20 ps of slack in its estimate. Neither block has
+been laid out again with the margin, and ``tri_bank`` was laid out without it.
 
 Critical paths
 --------------
@@ -717,7 +743,7 @@ from X as well, and 0 afterwards, so only the reset can make the control outputs
 control outputs are those whose names contain ``valid``, ``ready``, ``credit``, ``irq``,
 ``drained``, ``enable``, ``inject``, ``corrected``, ``uncorrectable``, ``pulse``,
 ``region_cfg``, ``boot_addr`` or ``mtime``. Each is checked in every one of the 32 cycles after
-reset, and one X or Z bit fails the run. Payload outputs (data, addresses, tags) are not
+reset, 1 ns after the falling edge at which the inputs change, and one X or Z bit fails the run. Payload outputs (data, addresses, tags) are not
 checked, because they may stay unknown until a transfer loads them. ``XSTART_NETLIST`` names
 another netlist, for example the synthesized one.
 
@@ -737,18 +763,26 @@ another netlist, for example the synthesized one.
    * - ``tri_sync``, routed netlist (``6_final.v``) of the layout above
      - ``event_pulse``, ``irq_software``, ``irq_timer``, ``mtime``
      - pass
+   * - ``tri_axi``, routed netlist (``6_final.v``) of the layout above
+     - the 18 valid and ready outputs of its AXI, DMA, refill and host ports
+     - pass
 
-With ``rst_n`` held high from the start, the same testbench on the synthesized netlist fails
-with eight unknown samples, all five outputs in the first cycle and three in the second, so the
-check sees state that only the reset defines. The idle inputs make every output known from
+The first version of the testbench sampled the outputs at the falling edge itself, in the same
+time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
+the arbiter drives from the inputs without a register, in the first cycle, because the sample
+came before the new inputs had propagated. The three other netlists pass with either sampling
+and were run again with the current one. With ``rst_n`` held high from the start, the first
+version on the synthesized bank netlist failed with eight unknown samples, all five outputs
+in the first cycle and three in the second, so the check sees state that only the reset
+defines. The idle inputs make every output known from
 the third cycle on, which is why the check starts in the first cycle after reset.
 
 The routed bank passes as well, with the flow's hold buffers and resized cells in place.
 Icarus does not support three ``ifnone`` timing paths of the flip-flop models and warns about
 them. The simulation has no delays, so they do not change the result. The routed netlist of
 ``tri_sync`` passes with its four control outputs ``event_pulse``, ``irq_software``,
-``irq_timer`` and ``mtime``, although its layout misses hold. No other routed netlist has been
-started from X.
+``irq_timer`` and ``mtime``, although its layout misses hold, and so does the routed
+``tri_axi``. No other routed netlist has been started from X.
 
 The short top-level test on the assembled netlist has not been attempted, because no cluster
 netlist exists. From the measured blocks it would have more than 4.7 million cells flattened

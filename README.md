@@ -183,7 +183,9 @@ alone took over 150 CPU-minutes.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1019.5 / +11.4 ps at WC, +1641.1 / +15.2 ps at BC | `make pnr BLOCK=tri_bank`, `make pnr-results` |
 | Layout of tri_sync at its default size (12,714 cells, 68.2 x 68.2 um, 40% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_sync`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +851.2 / +65.7 ps at WC, +1350.7 / -5.5 ps at BC (miss) | `make pnr BLOCK=tri_sync`, `make pnr-results` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, tri_sync routed netlist, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync | `make xstart BLOCK=tri_bank`, `BLOCK=tri_sync`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Layout of tri_axi at its default size (14,250 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +1466.8 / +30.7 ps at WC, +1649.4 / -4.2 ps at BC (miss) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, tri_sync and tri_axi routed netlists, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi | `make xstart BLOCK=tri_bank`, `BLOCK=tri_sync`, `BLOCK=tri_axi`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 
 The synthesis figures are from the netlist before placement and are described in
 `doc/implementation.rst`.
