@@ -8,7 +8,7 @@ FLOW_CORES ?= 2
 TIMING_FROM ?=
 BLOCK_PARAMS ?=
 
-ifneq ($(filter synth pnr pnr-resume pnr-check paths xstart,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr pnr-resume pnr-check paths module-timing xstart,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
     $(error name the top module, for example make synth BLOCK=tri_bank)
   endif
@@ -49,7 +49,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr pnr-resume pnr-check pnr-results paths xstart flow-check
+.PHONY: synth pnr pnr-resume pnr-check pnr-results paths module-timing xstart flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -75,6 +75,17 @@ paths: flow-check
 	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_synth.odb || \
 	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
 	$(call flow_make,$(SYN_DIR)) run RUN_SCRIPT=$(ROOT)/syn/paths.tcl RUN_LOG_NAME_STEM=paths
+
+# MODULE TIMING
+# Times one module of the netlist of the last make synth BLOCK=<top> on its
+# own with the same constraints, for example a tile of the cluster
+# (MODULE=<name in the netlist>). The summary is timing_module.txt.
+module-timing: flow-check
+	@test -n "$(MODULE)" || { echo "name the module, for example MODULE=tri_core"; exit 1; }
+	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_2_yosys.v || \
+	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
+	TIMING_MODULE='$(value MODULE)' $(call flow_timing,$(SYN_DIR),module)
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_module.txt
 
 # PLACE AND ROUTE
 # pnr-check times the routed design of the last make pnr of the block again

@@ -9,7 +9,14 @@ if { $stage == "final" } {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 } else {
-  load_design 1_synth.odb 1_synth.sdc
+  # TIMING_MODULE times one module of the synthesized netlist on its own,
+  # with the block's constraints applied at the module's ports.
+  if { [env_var_exists_and_non_empty TIMING_MODULE] } {
+    set ::env(DESIGN_NAME) $::env(TIMING_MODULE)
+    load_design 1_2_yosys.v 1_2_yosys.sdc
+  } else {
+    load_design 1_synth.odb 1_synth.sdc
+  }
 
   # Before placement the reset net is one unbuffered net with the fanout of
   # every control register, so only paths from the other data ports and the
