@@ -213,7 +213,9 @@ def main():
         report.write("# source module, copies in the elaborated design, copies kept\n")
         for base in sorted(found, key=lambda b: (-found[b], b)):
             report.write("%s %d %d\n" % (base.lstrip("\\"), found[base], variants[base]))
-        report.write("# total %d modules, %d kept\n" % (len(modules), len(final)))
+        cells = sum(1 for m in modules if "attribute \\liberty_cell 1\n" in m.head)
+        report.write("# total %d modules, %d kept, of which %d Liberty cells and macros\n"
+                     % (len(modules), len(final), cells))
     print("share_modules: %d modules, %d kept (report %s)" % (len(modules), len(final), args.report))
 
 
