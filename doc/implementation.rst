@@ -29,6 +29,10 @@ holding its ``Makefile``).
      - ``syn/paths.tcl`` on the netlist of the last ``make synth`` of the block, which prints
        the worst path of each path group it defines for that block
      - no synthesized netlist, a group that matches no object or has no path
+   * - ``make module-timing BLOCK=<top> MODULE=<module>``
+     - ``syn/timing.tcl`` on one module of the netlist of the last ``make synth`` of the block,
+       linked as the top with the same constraints at its own ports
+     - no synthesized netlist, or no module of that name
    * - ``make pnr BLOCK=<top>``
      - the whole flow to ``finish`` (placement, clock tree, routing, fill, GDS), then
        ``make pnr-check``
@@ -138,7 +142,18 @@ Settings
      - the bank's two RAMs are 166.6 um tall and stand side by side
    * - ``SYNTH_HIERARCHICAL``
      - 1 for ``tri_tile`` and ``tri_cluster``
-     - see the tile results below
+     - ABC maps each kept module on its own (see the cluster below)
+   * - ``SYNTH_CANONICALIZE_TCL``
+     - ``syn/share_modules.tcl`` for ``tri_tile`` and ``tri_cluster``
+     - merges identical module copies before synthesis (see the cluster below)
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 8192
+     - the 128 event counters of ``tri_ctrl`` are one array of 8192 flip-flops to Yosys, and
+       every counter can step in the same cycle, so they cannot be a RAM
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - the routed ``tri_sync`` and ``tri_axi`` missed hold at BC by a few picoseconds that
+       the repair before detailed routing did not see (Layouts)
 
 The flow runs with a short ``TMPDIR``, because the ABC step of Yosys can hang under a long one.
 
