@@ -2,61 +2,71 @@
 `include "tri_defs.vh"
 
 module tri_net #(
+    parameter integer TILES = `TRI_NUM_TILES,
     parameter integer AGE_LIMIT = `TRI_AGE_LIMIT_DEFAULT
 ) (
     input wire clk,
     input wire rst_n,
 
     // TILE REQUESTS
-    input  wire [                    `TRI_NUM_TILES*2*`TRI_CORES_PER_TILE-1:0] s_net_req_valid,
-    output wire [                    `TRI_NUM_TILES*2*`TRI_CORES_PER_TILE-1:0] s_net_req_ready,
-    input  wire [                    `TRI_NUM_TILES*4*`TRI_CORES_PER_TILE-1:0] s_net_req_dst,
-    input  wire [         `TRI_NUM_TILES*2*`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] s_net_req,
-    output wire [           `TRI_NUM_TILES*`TRI_NUM_TILES*`TRI_LINK_LANES-1:0] m_net_req_valid,
-    output wire [`TRI_NUM_TILES*`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] m_net_req,
-    input  wire [                           `TRI_NUM_TILES*`TRI_NUM_TILES-1:0] s_net_credit,
+    input  wire [           TILES*2*`TRI_CORES_PER_TILE-1:0] s_net_req_valid,
+    output wire [           TILES*2*`TRI_CORES_PER_TILE-1:0] s_net_req_ready,
+    input  wire [           TILES*4*`TRI_CORES_PER_TILE-1:0] s_net_req_dst,
+    input  wire [TILES*2*`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] s_net_req,
+    output wire [           TILES*TILES*`TRI_LINK_LANES-1:0] m_net_req_valid,
+    output wire [TILES*TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] m_net_req,
+    input  wire [                           TILES*TILES-1:0] s_net_credit,
 
     // TILE RESPONSES
-    input wire [`TRI_NUM_TILES*`TRI_BANKS_PER_TILE-1:0] s_net_rsp_valid,
-    input wire [`TRI_NUM_TILES*`TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] s_net_rsp,
-    output wire [`TRI_NUM_TILES*`TRI_NUM_TILES*`TRI_LINK_LANES-1:0] m_net_rsp_valid,
-    output wire [`TRI_NUM_TILES*`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_RSP_W-1:0] m_net_rsp,
+    input  wire [             TILES*`TRI_BANKS_PER_TILE-1:0] s_net_rsp_valid,
+    input  wire [  TILES*`TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] s_net_rsp,
+    output wire [           TILES*TILES*`TRI_LINK_LANES-1:0] m_net_rsp_valid,
+    output wire [TILES*TILES*`TRI_LINK_LANES*`TRI_RSP_W-1:0] m_net_rsp,
 
     // TILE REGISTER LINKS
-    input  wire [           `TRI_NUM_TILES-1:0] s_reg_req_valid,
-    output wire [           `TRI_NUM_TILES-1:0] s_reg_req_ready,
-    input  wire [`TRI_NUM_TILES*`TRI_REQ_W-1:0] s_reg_req,
-    output wire [           `TRI_NUM_TILES-1:0] m_reg_rsp_valid,
-    output wire [`TRI_NUM_TILES*`TRI_RSP_W-1:0] m_reg_rsp,
+    input  wire [           TILES-1:0] s_reg_req_valid,
+    output wire [           TILES-1:0] s_reg_req_ready,
+    input  wire [TILES*`TRI_REQ_W-1:0] s_reg_req,
+    output wire [           TILES-1:0] m_reg_rsp_valid,
+    output wire [TILES*`TRI_RSP_W-1:0] m_reg_rsp,
 
     // TILE QUAD LANES
-    output wire [ `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] m_quad_req_valid,
-    output wire [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] m_quad_req,
-    input  wire [   `TRI_NUM_TILES*`TRI_BANKS_PER_TILE-1:0] s_quad_credit,
+    output wire [           TILES*`TRI_LINK_LANES-1:0] m_quad_req_valid,
+    output wire [TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] m_quad_req,
+    input  wire [       TILES*`TRI_BANKS_PER_TILE-1:0] s_quad_credit,
 
     // SYSTEM NODE
-    input  wire [           `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] s_sys_req_valid,
-    input  wire [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] s_sys_req,
-    output wire [                           `TRI_NUM_BANKS-1:0] m_sys_credit,
-    output wire [                           `TRI_NUM_BANKS-1:0] m_sys_rsp_valid,
-    output wire [                `TRI_NUM_BANKS*`TRI_RSP_W-1:0] m_sys_rsp,
-    output wire [                           `TRI_NUM_TILES-1:0] m_sysreg_req_valid,
-    input  wire [                           `TRI_NUM_TILES-1:0] m_sysreg_req_ready,
-    output wire [                `TRI_NUM_TILES*`TRI_REQ_W-1:0] m_sysreg_req,
-    input  wire [                           `TRI_NUM_TILES-1:0] s_sysreg_rsp_valid,
-    input  wire [                `TRI_NUM_TILES*`TRI_RSP_W-1:0] s_sysreg_rsp
+    input  wire [               TILES*`TRI_LINK_LANES-1:0] s_sys_req_valid,
+    input  wire [    TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] s_sys_req,
+    output wire [           TILES*`TRI_BANKS_PER_TILE-1:0] m_sys_credit,
+    output wire [           TILES*`TRI_BANKS_PER_TILE-1:0] m_sys_rsp_valid,
+    output wire [TILES*`TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] m_sys_rsp,
+    output wire [                               TILES-1:0] m_sysreg_req_valid,
+    input  wire [                               TILES-1:0] m_sysreg_req_ready,
+    output wire [                    TILES*`TRI_REQ_W-1:0] m_sysreg_req,
+    input  wire [                               TILES-1:0] s_sysreg_rsp_valid,
+    input  wire [                    TILES*`TRI_RSP_W-1:0] s_sysreg_rsp
 );
 
-  localparam integer Tiles = `TRI_NUM_TILES;
+  localparam integer Tiles = TILES;
   localparam integer Cores = `TRI_CORES_PER_TILE;
   localparam integer Ports = 2 * Cores;
   localparam integer Banks = `TRI_BANKS_PER_TILE;
+  localparam integer AllBanks = Tiles * Banks;
   localparam integer Lanes = `TRI_LINK_LANES;
   localparam integer ReqW = `TRI_REQ_W;
   localparam integer RspW = `TRI_RSP_W;
   localparam integer EgressBulk = 8;
 
   genvar t, d, c, b;
+
+  // SIZE CHECK
+  // Tile numbers are two bits wide in the destination and source fields.
+  generate
+    if ((TILES < 2) || (TILES > 4)) begin : g_unsupported
+      $error("tri_net: TILES must be 2, 3 or 4");
+    end
+  endgenerate
 
   // TILE LINKS
   // Link (t, d) carries requests from tile t to tile d and the matching
@@ -70,6 +80,7 @@ module tri_net #(
         if (t == d) begin : g_self
           assign link_bulk_grant[(t*Tiles+d)*Cores+:Cores] = {Cores{1'b0}};
           assign link_release[(t*Tiles+d)*3+:3] = 3'd0;
+          wire unused_self = &{1'b0, link_release[(t*Tiles+d)*3+:3]};
           assign m_net_req_valid[(d*Tiles+t)*Lanes+:Lanes] = {Lanes{1'b0}};
           assign m_net_req[(d*Tiles+t)*Lanes*ReqW+:Lanes*ReqW] = {Lanes * ReqW{1'b0}};
           assign m_net_rsp_valid[(t*Tiles+d)*Lanes+:Lanes] = {Lanes{1'b0}};
@@ -157,26 +168,18 @@ module tri_net #(
     end
   endgenerate
 
-  wire unused_self = &{
-    1'b0,
-    link_release[(0*Tiles+0)*3+:3],
-    link_release[(1*Tiles+1)*3+:3],
-    link_release[(2*Tiles+2)*3+:3],
-    link_release[(3*Tiles+3)*3+:3]
-  };
-
   // SYSTEM NODE REQUESTS AND CREDITS
   reg [Tiles*Lanes-1:0] quad_first_valid_reg;
   reg [Tiles*Lanes*ReqW-1:0] quad_first_reg;
   reg [Tiles*Lanes-1:0] quad_second_valid_reg;
   reg [Tiles*Lanes*ReqW-1:0] quad_second_reg;
-  reg [`TRI_NUM_BANKS-1:0] sys_credit_reg;
+  reg [AllBanks-1:0] sys_credit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       quad_first_valid_reg <= {Tiles * Lanes{1'b0}};
       quad_second_valid_reg <= {Tiles * Lanes{1'b0}};
-      sys_credit_reg <= {`TRI_NUM_BANKS{1'b0}};
+      sys_credit_reg <= {AllBanks{1'b0}};
     end else begin
       quad_first_valid_reg <= s_sys_req_valid;
       quad_second_valid_reg <= quad_first_valid_reg;
@@ -195,19 +198,19 @@ module tri_net #(
 
   // SYSTEM NODE RESPONSES
   // Banks answer the host port and the DMA channels on their own lane.
-  reg [`TRI_NUM_BANKS-1:0] sys_rsp_valid_reg;
-  reg [`TRI_NUM_BANKS*RspW-1:0] sys_rsp_reg;
-  wire [`TRI_NUM_BANKS-1:0] sys_rsp_hit;
+  reg [AllBanks-1:0] sys_rsp_valid_reg;
+  reg [AllBanks*RspW-1:0] sys_rsp_reg;
+  wire [AllBanks-1:0] sys_rsp_hit;
 
   generate
-    for (b = 0; b < `TRI_NUM_BANKS; b = b + 1) begin : g_sys_rsp
+    for (b = 0; b < AllBanks; b = b + 1) begin : g_sys_rsp
       assign sys_rsp_hit[b] = s_net_rsp_valid[b] && s_net_rsp[b*RspW+`TRI_RSP_SRC_LSB+`TRI_SRC_W-1];
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sys_rsp_valid_reg <= {`TRI_NUM_BANKS{1'b0}};
+      sys_rsp_valid_reg <= {AllBanks{1'b0}};
     end else begin
       sys_rsp_valid_reg <= sys_rsp_hit;
     end

@@ -2,6 +2,7 @@
 `include "tri_defs.vh"
 
 module tri_tilexbar #(
+    parameter integer TILES = `TRI_NUM_TILES,
     parameter integer TILE_ID = 0,
     parameter integer AGE_LIMIT = `TRI_AGE_LIMIT_DEFAULT
 ) (
@@ -33,43 +34,43 @@ module tri_tilexbar #(
     output wire [`TRI_CORES_PER_TILE-1:0] s_vlsu_req_ready,
     input wire [`TRI_CORES_PER_TILE*`TRI_DEST_W-1:0] s_vlsu_req_dest,
     input wire [`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] s_vlsu_req,
-    output wire [`TRI_CORES_PER_TILE*`TRI_VLSU_RSP_LANES-1:0] s_vlsu_rsp_valid,
-    output wire [`TRI_VLSU_RSP_LANES*`TRI_RSP_W-1:0] s_vlsu_rsp,
+    output wire [`TRI_CORES_PER_TILE*(`TRI_BANKS_PER_TILE+TILES*`TRI_LINK_LANES)-1:0] s_vlsu_rsp_valid,
+    output wire [(`TRI_BANKS_PER_TILE+TILES*`TRI_LINK_LANES)*`TRI_RSP_W-1:0] s_vlsu_rsp,
 
     // NETWORK PORTS
-    output wire [                    2*`TRI_CORES_PER_TILE-1:0] m_net_req_valid,
-    input  wire [                    2*`TRI_CORES_PER_TILE-1:0] m_net_req_ready,
-    output wire [                    4*`TRI_CORES_PER_TILE-1:0] m_net_req_dst,
-    output wire [         2*`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] m_net_req,
-    input  wire [           `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] s_net_req_valid,
-    input  wire [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] s_net_req,
-    output wire [                           `TRI_NUM_TILES-1:0] m_net_credit,
-    output wire [                      `TRI_BANKS_PER_TILE-1:0] m_net_rsp_valid,
-    output wire [           `TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] m_net_rsp,
-    input  wire [           `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] s_net_rsp_valid,
-    input  wire [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_RSP_W-1:0] s_net_rsp,
-    output wire                                                 m_reg_req_valid,
-    input  wire                                                 m_reg_req_ready,
-    output wire [                               `TRI_REQ_W-1:0] m_reg_req,
-    input  wire                                                 s_reg_rsp_valid,
-    input  wire [                               `TRI_RSP_W-1:0] s_reg_rsp,
-    input  wire [                          `TRI_LINK_LANES-1:0] s_quad_req_valid,
-    input  wire [               `TRI_LINK_LANES*`TRI_REQ_W-1:0] s_quad_req,
-    output wire [                      `TRI_BANKS_PER_TILE-1:0] m_quad_credit
+    output wire [           2*`TRI_CORES_PER_TILE-1:0] m_net_req_valid,
+    input  wire [           2*`TRI_CORES_PER_TILE-1:0] m_net_req_ready,
+    output wire [           4*`TRI_CORES_PER_TILE-1:0] m_net_req_dst,
+    output wire [2*`TRI_CORES_PER_TILE*`TRI_REQ_W-1:0] m_net_req,
+    input  wire [           TILES*`TRI_LINK_LANES-1:0] s_net_req_valid,
+    input  wire [TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] s_net_req,
+    output wire [                           TILES-1:0] m_net_credit,
+    output wire [             `TRI_BANKS_PER_TILE-1:0] m_net_rsp_valid,
+    output wire [  `TRI_BANKS_PER_TILE*`TRI_RSP_W-1:0] m_net_rsp,
+    input  wire [           TILES*`TRI_LINK_LANES-1:0] s_net_rsp_valid,
+    input  wire [TILES*`TRI_LINK_LANES*`TRI_RSP_W-1:0] s_net_rsp,
+    output wire                                        m_reg_req_valid,
+    input  wire                                        m_reg_req_ready,
+    output wire [                      `TRI_REQ_W-1:0] m_reg_req,
+    input  wire                                        s_reg_rsp_valid,
+    input  wire [                      `TRI_RSP_W-1:0] s_reg_rsp,
+    input  wire [                 `TRI_LINK_LANES-1:0] s_quad_req_valid,
+    input  wire [      `TRI_LINK_LANES*`TRI_REQ_W-1:0] s_quad_req,
+    output wire [             `TRI_BANKS_PER_TILE-1:0] m_quad_credit
 );
 
   // SIZES
   localparam integer Cores = `TRI_CORES_PER_TILE;
-  localparam integer Harts = `TRI_NUM_HARTS;
+  localparam integer Harts = TILES * `TRI_CORES_PER_TILE;
   localparam integer Banks = `TRI_BANKS_PER_TILE;
-  localparam integer Tiles = `TRI_NUM_TILES;
+  localparam integer Tiles = TILES;
   localparam integer Lanes = `TRI_LINK_LANES;
   localparam integer ReqW = `TRI_REQ_W;
   localparam integer RspW = `TRI_RSP_W;
   localparam integer IndexW = `TRI_INDEX_W;
   localparam integer DestW = `TRI_DEST_W;
-  localparam integer Bulk = 8;  // three link heads, the system node lane, four vector units
-  localparam integer BulkQuad = `TRI_NUM_TILES - 1;
+  localparam integer Bulk = Tiles + Cores;  // link heads, the system node lane, vector units
+  localparam integer BulkQuad = Tiles - 1;
   localparam integer LinkDepth = `TRI_LINK_BULK_DEPTH;
   localparam integer QuadDepth = `TRI_QUAD_LANE_DEPTH;
   localparam integer VlsuDepth = 2;
@@ -86,6 +87,17 @@ module tri_tilexbar #(
   localparam [1:0] TileId = TILE_ID[1:0];
 
   genvar h, b, c, l, r;
+
+  // SIZE CHECK
+  // Tile numbers are two bits wide in the bank index and the source field.
+  generate
+    if ((TILES < 2) || (TILES > 4)) begin : g_unsupported_tiles
+      $error("tri_tilexbar: TILES must be 2, 3 or 4");
+    end
+    if ((TILE_ID < 0) || (TILE_ID >= TILES)) begin : g_unsupported_tile_id
+      $error("tri_tilexbar: TILE_ID must be below TILES");
+    end
+  endgenerate
 
   // PAYLOAD TO WORD REQUEST
   function automatic [ReqW-1:0] scalar_request(input [PayW-1:0] pay, input [`TRI_SRC_W-1:0] src);
@@ -388,7 +400,7 @@ module tri_tilexbar #(
 
   generate
     for (b = 0; b < Banks; b = b + 1) begin : g_bank
-      // link heads of the three other tiles, in tile order
+      // link heads of the other tiles, in tile order
       for (r = 0; r < Links; r = r + 1) begin : g_link_cand
         assign bank_bulk_valid[b*Bulk+r] = link_head_valid[r] &&
             (link_head[r*ReqW+`TRI_REQ_BANK_LSB+:`TRI_LOCAL_BANK_W] == b[`TRI_LOCAL_BANK_W-1:0]);
@@ -419,10 +431,10 @@ module tri_tilexbar #(
       );
 
       // REQUEST MUX
-      // One-hot AND-OR over the sixteen harts and the eight bulk heads. A hart
-      // first picks the position it offers this bank. The bank field of every
-      // request here is this bank, and a scalar request's source is the
-      // granted hart, so neither passes through the multiplexer.
+      // One-hot AND-OR over the harts and the bulk heads. A hart first picks
+      // the position it offers this bank. The bank field of every request here
+      // is this bank, and a scalar request's source is the granted hart, so
+      // neither passes through the multiplexer.
       localparam integer ScalarW = `TRI_OP_W + `TRI_ROW_W + 4 + 32 + 1;
       localparam integer BulkW = ReqW - `TRI_BANK_W;
       wire [Harts*ScalarW-1:0] scalar_term;
