@@ -61,7 +61,8 @@ module tri_net #(
   genvar t, d, c, b;
 
   // SIZE CHECK
-  // Tile numbers are two bits wide in the destination and source fields.
+  // A single tile has no link, and tile numbers are two bits wide in the
+  // destination and source fields.
   generate
     if ((TILES < 2) || (TILES > 4)) begin : g_unsupported
       $error("tri_net: TILES must be 2, 3 or 4");

@@ -89,7 +89,8 @@ module tri_tilexbar #(
   genvar h, b, c, l, r;
 
   // SIZE CHECK
-  // Tile numbers are two bits wide in the bank index and the source field.
+  // A single tile has no link, and tile numbers are two bits wide in the bank
+  // index and the source field.
   generate
     if ((TILES < 2) || (TILES > 4)) begin : g_unsupported_tiles
       $error("tri_tilexbar: TILES must be 2, 3 or 4");
