@@ -356,14 +356,78 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - default (50,292 cells after synthesis)
      - not run, its routing would need more time than was left
    * - ``tri_tilexbar``
-     - no reduced size exists (88,945 cells at full size)
+     - reduced to two tiles (53,282 cells after synthesis, 88,945 at full size)
      - not run
    * - ``tri_net``
-     - no reduced size exists
+     - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size)
      - not run
    * - ``tri_core``, ``tri_vec`` by its submodules, ``tri_vlsu``, ``tri_dma``
      - default
      - not run, their RTL was still changing
+
+Reduced crossbar and network
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tri_tilexbar`` and ``tri_net`` take the number of tiles from their TILES parameter
+(``units.rst``), so each can be built for two tiles with ``BLOCK_PARAMS="TILES 2"``. We
+synthesized both blocks at full size and at two tiles from the same commit, and the full-size
+crossbar repeats the figures of attempt 2 under Critical paths. Hold is before the clock tree
+and the flow's hold repair. Three tiles were not run. The network's links grow with the square
+of the tile count, and at three tiles it would keep six of its twelve links, far above
+60,000 cells.
+
+.. list-table:: Crossbar and network by size, ``make synth``
+   :header-rows: 1
+
+   * - Command
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Worst path at WC
+   * - ``make synth BLOCK=tri_tilexbar``
+     - 88945
+     - 10133.6
+     - 783.0
+     - 14.5
+     - 1304.6
+     - 6.7
+     - ``s_net_req[1045]`` to ``m_bank_req[332]``, arriving at 1617.0 ps
+   * - ``make synth BLOCK=tri_tilexbar BLOCK_PARAMS="TILES 2"``
+     - 53282
+     - 6105.6
+     - 865.8
+     - 14.5
+     - 1351.4
+     - 6.7
+     - ``s_net_req[491]`` to ``m_bank_req[430]``, arriving at 1534.2 ps
+   * - ``make synth BLOCK=tri_net``
+     - 227631
+     - 27476.1
+     - 1154.4
+     - 2.6
+     - 1488.2
+     - 12.1
+     - ``s_net_req_dst[54]`` to ``s_net_req_ready[28]``, arriving at 1245.6 ps
+   * - ``make synth BLOCK=tri_net BLOCK_PARAMS="TILES 2"``
+     - 41576
+     - 5349.4
+     - 1228.1
+     - 2.6
+     - 1523.3
+     - 12.1
+     - ``s_net_req_valid[8]`` to ``s_net_req_ready[12]``, arriving at 1171.9 ps
+
+The reduced crossbar keeps the worst path of the full one, from the network ingress through a
+remote hart's lane compare and the bank arbitration to a bank port. It is below the 60,000-cell
+budget but above the 40,000 cells of a block laid out whole. Much of it does not depend on the
+tile count. The eight system node lane buffers alone hold 2,208 of its 4,514 flip-flops (four
+entries of 69 bits each), and the vector queues and the local harts' share of the bank
+multiplexers stay as they are. The network's worst path runs from a vector unit's request
+through its link's lane allocation to the port's ready, which answers in the cycle of the
+request by design (``xbar.rst``, Request link).
 
 Routed bank
 ~~~~~~~~~~~
@@ -769,8 +833,8 @@ Not run
 - ``make pnr`` of ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
   ``tri_sysnode_hostrsp`` and ``tri_icache``, and to completion of ``tri_axi``, because only one
   layout runs at a time on the build machine. ``tri_sync`` was laid out and misses hold at BC.
-- ``tri_tilexbar`` and ``tri_net`` at reduced size. Both take their sizes from
-  ``tri_defs.vh`` and have no size parameter, so the flow cannot build a smaller one.
+- ``make pnr`` of ``tri_tilexbar`` and ``tri_net`` at two tiles, the reduced size that has
+  been synthesized (Layouts above).
 - ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
   than an hour on two threads.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.

@@ -548,7 +548,26 @@ Parameters: ``BANK_ID``, ``ENABLE_SECDED``.
 tri_tilexbar
 ------------
 
-Parameters: ``TILE_ID``, ``AGE_LIMIT``.
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - TILES
+     - 4 (``TRI_NUM_TILES``)
+     - Tiles of the cluster, 2, 3 or 4. Below 4 the crossbar has fewer remote harts, links and
+       network lanes. Other values stop elaboration
+   * - TILE_ID
+     - 0
+     - Number of this tile, below TILES
+   * - AGE_LIMIT
+     - 40
+     - Bulk starvation limit of the bank arbiters
+
+The widths below are those of the default size. The network lane ports (``s_net_req*``,
+``s_net_rsp*``) carry TILES x 4 lanes, ``m_net_credit`` has TILES bits, and the vector
+response ports carry 8 + TILES x 4 lanes. The tile and the cluster always use the default.
 
 The crossbar has the core ports of the tile (``s_core_req_*``, ``s_core_rsp_*``, the core
 ports above with a 4 x prefix, including ``s_core_req_dest`` and ``s_core_req_index``), the
@@ -596,8 +615,22 @@ and ties the ports off in the build without vector units.
 tri_tile and tri_net
 --------------------
 
-A tile's ports toward the network. tri_net has the same ports for every tile, with a 4 x prefix
-in its widths and the s_/m_ roles mirrored.
+A tile's ports toward the network. tri_net has the same ports for every tile, with a TILES x
+prefix in its widths and the s_/m_ roles mirrored.
+
+.. list-table:: tri_net parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - TILES
+     - 4 (``TRI_NUM_TILES``)
+     - Tiles connected, 2, 3 or 4. The network has TILES x (TILES - 1) request links and as
+       many response links. Other values stop elaboration
+   * - AGE_LIMIT
+     - 40
+     - Bulk starvation limit of the links
 
 .. list-table::
    :header-rows: 1
@@ -681,6 +714,9 @@ tri_net ports toward the system node:
      - in
      - 4, 4 x ``TRI_RSP_W``
      - Register responses, per tile
+
+These widths are those of the default size. With fewer tiles tri_net has TILES x 4 quad lanes,
+TILES x 8 bank lanes and TILES register links. The cluster always uses the default.
 
 The system node holds ``TRI_QUAD_LANE_DEPTH`` credits per bank at reset.
 

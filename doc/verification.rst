@@ -700,8 +700,9 @@ We note these limits of the proofs:
 - The path proof starts every register without a reset at zero (``setundef -zero -init``), so
   that ABC can remove the idle buffers of the crossbar. Faults that read a stale entry before
   it is written are therefore not covered there.
-- The crossbar cannot be reduced, since its sizes come from ``tri_defs.vh``. The path proof
-  runs it at full size with one local and one remote hart active and the other ports idle.
+- The path proof runs the crossbar at full size with one local and one remote hart active and
+  the other ports idle. The crossbar's TILES parameter would make it smaller, but the proof
+  has not been tried at two tiles.
 - The DMA stage proof assumes the destination walker's geometry (fixed row parameters from
   the first to the last destination beat, and the last beat holding the row's last byte).
   The bound checker asserts the two channel rules but not the walker geometry. The proof

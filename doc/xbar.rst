@@ -245,6 +245,26 @@ that is high when the three places cannot overflow in the next cycle, so a strea
 one request per cycle with a fixed two-cycle delay when the system node accepts. Register
 responses pass through one register.
 
+Reduced sizes
+-------------
+
+The crossbar and the network take the number of tiles from their TILES parameter
+(``units.rst``), which is 4 by default. The tile and the cluster always build the default,
+and everything else in this chapter describes it. A smaller block exists only for layout.
+With TILES = 2:
+
+- the crossbar has 8 hart buffers, one link ingress buffer, 6 bulk candidates per bank and
+  8 network response lanes;
+- the network has two request links, two response links, 8 quad lanes, 16 bank lanes toward
+  the system node and two register links.
+
+Lanes per link, cores and banks per tile, the buffer depths and the request and response
+formats keep their values. Harts and vector units keep their source numbers, so a reduced
+block sees a subset of the sources of the full one. We offer no smaller lane count, because
+the request link relies on four lanes to take the scalar requests of four cores in every
+cycle. The bound checkers and the unit testbench are written for the default size, and no
+test runs at a reduced size.
+
 Timing per cycle
 ----------------
 
@@ -374,4 +394,6 @@ source buffer.
 Not built yet
 -------------
 
-- The crossbar's cell count is above its 60,000-cell budget (see ``implementation.rst``).
+- The crossbar's cell count is above its 60,000-cell budget at full size. At two tiles it is
+  below the budget, and neither the reduced crossbar nor the reduced network has been laid out
+  (see ``implementation.rst``).

@@ -223,13 +223,12 @@ The synthesis figures are from the netlist before placement and are described in
   driven straight from registers, because its clock tree is shorter than the port delays
   assume. A hold margin for that block has not been tried. tri_axi was still being laid out
   at the end, and tri_ctrl, the other units of the system node and tri_icache have not been
-  laid out. Two
-  RTL changes are needed before the larger blocks: tri_tilexbar and tri_net take their sizes
-  from `tri_defs.vh` and have no parameter for a reduced layout, and the hart, bank and tile
-  numbers are module parameters, so a hierarchical synthesis would map every core and bank
-  separately instead of once. The gate-level top-level test has not been
-  run, and the X-start check has run only on the netlists of tri_bank and the routed one of
-  tri_sync.
+  laid out. tri_tilexbar and tri_net can now be built for two tiles through their TILES
+  parameter and then synthesize below 60,000 cells (`doc/implementation.rst`, Layouts), but
+  neither has been laid out. The hart, bank and tile numbers are module parameters, so a
+  hierarchical synthesis would map every core and bank separately instead of once. The
+  gate-level top-level test has not been run, and the X-start check has run only on the
+  netlists of tri_bank and the routed one of tri_sync.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
