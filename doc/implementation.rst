@@ -750,11 +750,154 @@ them. The simulation has no delays, so they do not change the result. The routed
 ``irq_timer`` and ``mtime``, although its layout misses hold. No other routed netlist has been
 started from X.
 
-The short top-level test on the assembled netlist has not been attempted, because no cluster
-netlist exists. From the measured blocks it would have more than 4.7 million cells flattened
-(four tiles of 373,421 cells without their vector units and 16 vector units of 200,698), far
-more than Verilator compiles on our build machines. A tile with its vector units has not been
-synthesized either, so the fallback of one tile as a netlist is not available yet.
+Top-level test with netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` runs one short case of the cluster testbench with part of the cluster
+replaced by a netlist, outside CI. ``dv/gate/flatten.py`` flattens the named netlist module
+together with its submodules from the same file through Yosys. Each standard cell is
+replaced by its function from the ASAP7 RVT Liberty files at TT, and the RAM macros stay as
+the models in ``rtl/sim``. ``dv/gate/gate_top.py`` then writes the file list, Verilator builds
+``tb_cluster`` in ``build/gate-top``, and the case runs as in ``make test-top``, including its
+commit comparison with Spike. The target fails when a step fails or the case does not print
+PASS.
+
+.. list-table:: Variables of ``make gate-top``
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``GATE_NETLIST``
+     - none
+     - netlist file
+   * - ``GATE_MODULE``
+     - none
+     - module of the netlist to flatten, in single quotes when it is an escaped name of a
+       hierarchical netlist such as ``'tri_tile$tri_cluster.gen_tile[0].u_tile'``
+   * - ``GATE_REPLACES``
+     - none
+     - an RTL module, whose every instance takes the netlist, or an instance path below
+       ``tri_cluster`` such as ``gen_tile[0].u_tile.gen_bank[0].u_bank``, which alone takes it
+   * - ``GATE_PARAMS``
+     - empty
+     - parameter values the netlist was synthesized with where they differ from the RTL
+       defaults, for example ``TILE_ID=2``
+   * - ``GATE_CASE``
+     - ``smoke``
+     - top-level case of ``dv/top.mk``
+   * - ``GATE_SPIKE``
+     - 1
+     - 0 leaves out the commit comparison with Spike
+   * - ``GATE_JOBS``
+     - ``nproc``
+     - jobs of the Verilator build
+
+The flow adds these checks and rules to those of the testbench:
+
+- Before the build, each flip-flop cell the netlist uses is simulated in Icarus against a
+  model written from its Liberty ``ff`` group, on random data, clock, clear and preset. A
+  latch or state-table cell, or a cell without a function, stops the run. Tap, filler and
+  decap cells are dropped.
+- The netlist module declares the parameters of the RTL module it replaces and stops the
+  simulation at time zero if an instance gives a value other than the one the netlist was
+  synthesized with (the RTL default unless ``GATE_PARAMS`` says otherwise).
+- Given a module name, the RTL of that module and of the modules only it instantiates leaves
+  the build, and so do the bound checkers and monitors of those modules. For ``tri_bank``
+  these are five bind statements on ``tri_bank``, ``tri_bank_resv`` and ``tri_bank_wfifo``.
+- Given a path, the parents on the path get generated copies in which a generate ``if`` on the
+  loop indexes selects the netlist, named ``tri_gate_netlist``, for the one instance. The
+  other instances keep their RTL and their checkers.
+- The case runs with ``+verilator+rand+reset+2``, so the netlist's flops start from random
+  values rather than zero.
+- The build carries no coverage and does not use ccache. ``dv/gate/measure.py`` records its
+  wall and CPU time and its peak memory, both summed over all processes of the build (sampled
+  once a second) and for the largest process, which is Verilator itself.
+
+A netlist that holds cores has no commit monitors for them, so a case whose harts run in it
+needs ``GATE_SPIKE=0``, and its expectation file alone then checks the results.
+
+We ran the smoke case with the two netlists of the ``tri_bank`` layout above, in both modes,
+with ``GATE_JOBS=3`` on the shared eight-core machine. The netlists come from the revision
+just before the bank's unused ``BANK_ID`` parameter was removed. That removal is the only
+change in ``rtl/mem``, ``rtl/lib`` and ``rtl/include`` since, so their ports and logic are
+those of the current ``tri_bank``. Both flatten to the same 13,653 gates (6,671 AND, 3,554
+OR, 2,818 NOT and 608 flip-flops) and two RAMs. The routed netlist has 5,108 cells, 111 more
+than the synthesized one. They come from the clock tree, hold buffers and resizing, and the
+buffers vanish in flattening. The smoke program on hart 0 writes and reads 64 consecutive
+words, which span all 32 banks twice, and stores bytes and halfwords into bank 0, so the
+single replaced bank also serves reads, full writes and read-modify-writes.
+
+.. list-table:: Gate-level smoke case, ``make gate-top GATE_JOBS=3``
+   :header-rows: 1
+
+   * - Netlist and ``GATE_REPLACES``
+     - Build wall / CPU time
+     - Peak memory, all processes / Verilator
+     - Generated C++
+     - Result
+   * - routed ``6_final.v``, ``tri_bank`` (all 32 banks)
+     - 17.3 / 32.6 min
+     - 8.51 / 3.31 GB
+     - 268.8 MB in 293 files
+     - PASS, 2,475 cycles, 65 words checked, 889 commits match Spike
+   * - synthesized ``1_2_yosys.v``, ``gen_tile[0].u_tile.gen_bank[0].u_bank``
+     - 13.4 / 24.4 min
+     - 6.40 / 2.02 GB
+     - 231.5 MB in 208 files
+     - PASS, the same
+
+Times depend on the load of the machine. A first run of each build, with the same netlists
+and an earlier wording of one error message, took 12.9 and 10.9 minutes (25.4 and 21.3
+CPU-minutes) with the same memory. The simulation itself took 4 to 11 seconds in these runs.
+
+Tile estimate
+~~~~~~~~~~~~~
+
+Verilator inlines the bank netlists into one flat model, as it would a tile netlist, so we
+scale the difference between the two runs above, which is 31 bank netlists of 5,108 cells
+(158,348 cells) in place of their RTL, linearly to a tile. A tile has about 1.44 million
+cells (four cores of 57k, four vector units of 205k, four load-store units of 54k, an
+instruction cache of 50k, a crossbar of 89k and eight banks of 5k), 9.1 times as many.
+
+.. list-table:: Tile estimate from ``make gate-top`` (all banks against one bank)
+   :header-rows: 1
+
+   * - Figure
+     - 31 bank netlists
+     - Tile of 1.44 million cells
+   * - Memory allocated by Verilator
+     - 1.52 GB
+     - 15.8 GB, of which 13.9 GB for the netlist
+   * - Peak memory, all processes, three jobs
+     - 2.11 GB
+     - 21 to 26 GB
+   * - Verilator CPU time
+     - 2.1 min
+     - about 23 min
+   * - Build CPU time
+     - 4.1 to 8.2 min
+     - 1.0 to 1.7 h
+   * - Generated C++
+     - 37.3 MB
+     - about 570 MB
+
+The tile figures include the rest of the cluster in RTL, as measured in the run with one bank
+netlist. The lower peak adds the 5.2 GB that the three compilers used in the run with all
+banks to Verilator's 15.8 GB, and the upper one scales the whole peak with the design. The
+estimate is more likely low than high. The difference also takes out 31 RTL banks, and
+Verilator's memory on one flat module of about 3.8 million gates may grow faster than
+linearly.
+
+The whole cluster, more than 4.7 million cells (four tiles of 373,421 cells without their
+vector units and 16 vector units of 200,698), would need more than 45 GB for Verilator alone.
+The test therefore falls back to one tile as a netlist with the rest in RTL, for example
+``GATE_REPLACES=gen_tile[0].u_tile`` with the tile's module of the hierarchical cluster
+netlist, and ``GATE_SPIKE=0`` for the smoke case, whose hart 0 is in tile 0. A tile does not
+fit a 23 GB machine at three build jobs either. With ``GATE_JOBS=1`` it would need about
+17.5 GB, which leaves too little on a machine that also runs layouts, so we do not plan it
+there. No tile or cluster netlist has been simulated, because none with vector units exists
+yet.
 
 Not run
 -------
@@ -774,8 +917,9 @@ Not run
 - ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
   than an hour on two threads.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
-- The short top-level test on the assembled netlist, and the X start of any routed netlist
-  but those of ``tri_bank`` and ``tri_sync``.
+- The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
+  has run with the bank netlists only), and the X start of any routed netlist but those of
+  ``tri_bank`` and ``tri_sync``.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.

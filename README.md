@@ -142,6 +142,7 @@ alone took over 150 CPU-minutes.
 | `make formal-vlsu-rsp` | bounded check (22 cycles) of the load-store unit's response side (not part of CI) |
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
 | `make paths BLOCK=top` | OpenSTA path groups on the synthesized netlist of a block (not part of CI) |
+| `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | one short top-level case (smoke) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions; the whole cluster does not fit our build machine, so the fallback is one tile as a netlist with the rest in RTL (not part of CI) |
 
 ## Measured results
 
@@ -227,9 +228,11 @@ The synthesis figures are from the netlist before placement and are described in
   RTL changes are needed before the larger blocks: tri_tilexbar and tri_net take their sizes
   from `tri_defs.vh` and have no parameter for a reduced layout, and the hart, bank and tile
   numbers are module parameters, so a hierarchical synthesis would map every core and bank
-  separately instead of once. The gate-level top-level test has not been
-  run, and the X-start check has run only on the netlists of tri_bank and the routed one of
-  tri_sync.
+  separately instead of once. The gate-level top-level test (`make gate-top`) has run only
+  with the tri_bank netlists, for every bank and for one bank. By our estimate from those
+  runs, a tile as a netlist would need 21 to 26 GB to build at three jobs, more than the
+  23 GB build machine has (`doc/implementation.rst`, Gate-level simulation). The X-start
+  check has run only on the netlists of tri_bank and the routed one of tri_sync.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
