@@ -8,7 +8,7 @@ FLOW_CORES ?= 2
 TIMING_FROM ?=
 BLOCK_PARAMS ?=
 
-ifneq ($(filter synth pnr pnr-resume pnr-check paths module-timing xstart,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr pnr-resume pnr-check paths synth-modules module-timing xstart,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
     $(error name the top module, for example make synth BLOCK=tri_bank)
   endif
@@ -49,7 +49,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr pnr-resume pnr-check pnr-results paths module-timing xstart flow-check
+.PHONY: synth pnr pnr-resume pnr-check pnr-results paths synth-modules module-timing xstart flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -75,6 +75,13 @@ paths: flow-check
 	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_synth.odb || \
 	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
 	$(call flow_make,$(SYN_DIR)) run RUN_SCRIPT=$(ROOT)/syn/paths.tcl RUN_LOG_NAME_STEM=paths
+
+# Cells and area of each module of the last make synth BLOCK=<top>, with its
+# submodules, and its number of instances in the block
+synth-modules:
+	@test -f $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt || \
+	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
+	@python3 $(ROOT)/syn/module_stat.py $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt $(BLOCK)
 
 # MODULE TIMING
 # Times one module of the netlist of the last make synth BLOCK=<top> on its

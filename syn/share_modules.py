@@ -138,6 +138,8 @@ def main():
     parser.add_argument("design", help="RTLIL written by the flow's canonicalize step")
     parser.add_argument("out", help="RTLIL with the shared modules")
     parser.add_argument("--report", required=True, help="table of copies found and kept")
+    parser.add_argument("--keep", action="append", default=[],
+                        help="source module kept as a level of the netlist whatever its size")
     args = parser.parse_args()
 
     preamble, modules = parse(args.design)
@@ -196,6 +198,8 @@ def main():
             if kept[m.name] != m.name:
                 continue
             out.writelines(m.head)
+            if base_name(m.name).lstrip("\\") in args.keep:
+                out.write("attribute \\keep_hierarchy 1\n")
             out.write("module %s\n" % final[m.name])
             for line in m.body:
                 stripped = line.lstrip()

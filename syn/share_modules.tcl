@@ -7,8 +7,10 @@ set share_dir [file dirname [file normalize [info script]]]
 set unshared $::env(RESULTS_DIR)/1_0_unshared.rtlil
 set shared $::env(RESULTS_DIR)/1_0_shared.rtlil
 write_rtlil $unshared
+# The tile holds little logic of its own and would be flattened into the
+# cluster. It is kept, so that a tile can be timed and simulated as a netlist.
 exec $::env(PYTHON_EXE) $share_dir/share_modules.py $unshared $shared \
-  --report $::env(REPORTS_DIR)/synth_shared_modules.txt >@ stdout 2>@ stderr
+  --report $::env(REPORTS_DIR)/synth_shared_modules.txt --keep tri_tile >@ stdout 2>@ stderr
 design -reset
 read_rtlil $shared
 hierarchy -check -top $::env(DESIGN_NAME)
