@@ -3,6 +3,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 load_design 1_synth.odb 1_synth.sdc
 set_false_path -from [get_ports rst_n]
+set reset_sync [get_cells -quiet u_rst_sync.stage_reg*]
+if { [llength $reset_sync] > 0 } {
+  set_false_path -from $reset_sync
+}
 set_clock_latency 130 [all_registers -clock_pins]
 
 # GROUPS

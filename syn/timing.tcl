@@ -23,6 +23,13 @@ if { $stage == "final" } {
   # registers are timed here. The routed run times the reset as well.
   set_false_path -from [get_ports rst_n]
 
+  # In the cluster the reset leaves the synchronizer's last register and is
+  # cut there in the same way.
+  set reset_sync [get_cells -quiet u_rst_sync.stage_reg*]
+  if { [llength $reset_sync] > 0 } {
+    set_false_path -from $reset_sync
+  }
+
   # The registers are given the clock tree latency that constraint.sdc
   # assumes for the neighbouring blocks, while the port delays stay referred
   # to the clock port, as they are after the clock tree is built.
