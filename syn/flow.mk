@@ -8,7 +8,7 @@ FLOW_CORES ?= 2
 TIMING_FROM ?=
 BLOCK_PARAMS ?=
 
-ifneq ($(filter synth pnr pnr-resume pnr-check paths synth-modules module-timing xstart,$(MAKECMDGOALS)),)
+ifneq ($(filter synth synth-timing pnr pnr-resume pnr-check paths synth-modules module-timing xstart,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
     $(error name the top module, for example make synth BLOCK=tri_bank)
   endif
@@ -49,7 +49,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr pnr-resume pnr-check pnr-results paths synth-modules module-timing xstart flow-check
+.PHONY: synth pnr pnr-resume pnr-check pnr-results paths synth-timing synth-modules module-timing xstart flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -64,6 +64,15 @@ synth: flow-check
 	$(call flow_make,$(SYN_DIR)) synth
 	$(call flow_timing,$(SYN_DIR),synth)
 	@tail -n 40 $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
+	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
+
+# Times the netlist of the last make synth BLOCK=<top> again, after a change
+# of the timing script
+synth-timing: flow-check
+	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_synth.odb || \
+	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
+	$(call flow_timing,$(SYN_DIR),synth)
 	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
 	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
 
