@@ -295,6 +295,164 @@ The tile run before the request-path change (376,154 cells) failed setup at WC b
   as committed, but it has not been rerun. With ``SYNTH_HIERARCHICAL = 1`` the tile keeps its cores, banks, cache and crossbar
   as modules, and its cell count includes every instance.
 
+Full cluster
+~~~~~~~~~~~~
+
+``make synth BLOCK=tri_cluster`` synthesizes the default build (vector units, SECDED and PMP
+present) hierarchically. The slang frontend elaborates one module per instance, 2211 design
+modules in all. ``syn/share_modules.tcl`` writes the elaborated design out, and
+``syn/share_modules.py`` merges the copies that are equal once the numbers in the names of
+their internal objects are set aside, so that 118 design modules remain (the report
+``synth_shared_modules.txt`` lists them). One core, vector unit, load-store unit, cache and
+bank module then serve every instance, because the hart and tile numbers are ports of
+``tri_core`` and ``tri_vlsu`` and no longer parameters. Modules with more than one copy left
+differ in their parameters: ``tri_tile``, ``tri_tilexbar`` and ``tri_xbar_rsp_steer`` by
+``TILE_ID`` (four each), the network links by their destination tile (four each), the DMA
+channel and its response unit by their source number (two each), and a few queues, skid
+buffers and vector lanes by their widths. The platform's ``SYNTH_MINIMUM_KEEP_SIZE`` of 1000
+gate equivalents keeps 79 modules below the cluster as levels of the netlist and flattens the
+rest into their parents.
+
+The tile holds little logic of its own, so this run flattened it into the cluster, and the
+netlist has no tile module. ``syn/share_modules.tcl`` has since been changed to keep
+``tri_tile`` as a level, so that a tile can be timed on its own (``make module-timing``) and
+simulated as a netlist, but the cluster has not been synthesized again with that change.
+
+The run took 2 min 21 s to elaborate and merge, 1 h 32 min in Yosys with a peak of 2.6 GB,
+and 9 min with a peak of 15.4 GB to read the netlist into OpenROAD, which flattens it into
+6,683,764 instances. Each timing of the netlist then took 15 to 25 minutes, with OpenROAD at
+17 to 23 GB, which fills the build machine. The table gives the modules at the level below the
+cluster, which holds the units of the tiles and of the system node, because ``tri_tile`` and
+``tri_sysnode`` were flattened. Cells and area include the submodules and the macros, from
+``make synth-modules BLOCK=tri_cluster``.
+
+.. list-table:: Modules of the cluster netlist, ``make synth-modules BLOCK=tri_cluster``
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells each
+     - Area each (um\ :sup:`2`)
+   * - ``tri_core``
+     - 16
+     - 63623
+     - 7851.0
+   * - ``tri_vec``
+     - 16
+     - 229898
+     - 26450.4
+   * - ``tri_vlsu``
+     - 16
+     - 53178
+     - 6777.6
+   * - ``tri_icache``
+     - 4
+     - 48462 (1 macro)
+     - 8861.1
+   * - ``tri_bank``
+     - 32
+     - 5169 (2 macros)
+     - 7419.1
+   * - ``tri_addr_map``
+     - 35
+     - 473
+     - 52.1
+   * - ``tri_tilexbar`` of tile 0
+     - 1
+     - 90513
+     - 10316.1
+   * - ``tri_tilexbar`` of tile 1
+     - 1
+     - 89462
+     - 10160.1
+   * - ``tri_tilexbar`` of tile 2
+     - 1
+     - 89458
+     - 10179.2
+   * - ``tri_tilexbar`` of tile 3
+     - 1
+     - 90805
+     - 10281.8
+   * - ``tri_net``
+     - 1
+     - 220829
+     - 28011.8
+   * - ``tri_ctrl``
+     - 1
+     - 72498
+     - 9868.9
+   * - ``tri_dma``
+     - 1
+     - 66337 (8 macros)
+     - 10121.3
+   * - ``tri_sync``
+     - 1
+     - 13682
+     - 1661.2
+   * - ``tri_sysnode_hostrsp``
+     - 1
+     - 14135
+     - 2000.0
+   * - ``tri_sysnode_host``
+     - 1
+     - 7539
+     - 889.8
+   * - ``tri_sysnode_regbus``
+     - 1
+     - 1221
+     - 156.3
+   * - ``tri_axi_slave``
+     - 1
+     - 9341
+     - 1318.4
+   * - ``tri_axi_master``
+     - 1
+     - 3757
+     - 530.1
+   * - ``tri_cluster`` (whole)
+     - 1
+     - 6683764 (76 macros)
+     - 1026469.2
+
+
+``syn/timing.tcl`` times the assembled netlist whole, at WC and BC with ``constraint.sdc``.
+The first timing of this netlist failed setup at WC by 4394.2 ps (-162.8 ps at BC) on the
+cluster's synchronized reset. The last register of ``u_rst_sync`` drives the reset of every
+control register through one buffer of fanout 2,393 (3,786 ps) before placement, as the reset
+port does in a block. The script leaves the paths from the reset port out of the timing
+before placement for that reason, and it now cuts the paths from ``u_rst_sync.stage_reg`` in
+the same way (``make synth-timing BLOCK=tri_cluster``). The reset tree is timed only after
+placement, which has not been run for the cluster.
+
+.. list-table:: Cluster netlist timed whole, ``make synth BLOCK=tri_cluster`` and ``make synth-timing BLOCK=tri_cluster``
+   :header-rows: 1
+
+   * - Cells
+     - Area (um\ :sup:`2`)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - 6,683,688 and 76 macros
+     - 1,028,791
+     - 216.8
+     - 2.6
+     - 1677.1
+     - -0.9
+     - met, but 83.2 ps short of the 300 ps budget
+
+Hold at BC is -0.9 ps before the clock tree and the flow's hold repair, as in the tile runs.
+The worst path at WC runs inside DMA channel 0, from a register of its descriptor unit
+``u_desc`` through ten fanout buffers in series (498 ps), the channel's next-address
+logic, its 2D mapper ``u_map`` and the staging unit's space check into
+``u_stage/reserved_reg[4]``, arriving at 2903.7 ps. ``tri_dma`` synthesized on its own keeps
+1164.4 ps, flattened. Here the descriptor unit, the mapper and the staging unit are levels of
+the netlist, which ABC maps one at a time, so it cannot restructure the path across them. This is the first attempt at the cluster's timing.
+The fix we would try next keeps ``tri_dma`` as one level (its submodules flattened into it, as
+in its own run), and otherwise a register in the channel between the descriptor and the
+mapper.
+
 Layouts
 -------
 
@@ -374,12 +532,15 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - Block
      - Size
      - State
-   * - ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``, ``tri_sysnode_hostrsp``
-     - default
-     - not run, because only one layout runs at a time and the time ran out
+   * - ``tri_ctrl``
+     - no reduced size exists (72,498 cells in the cluster netlist)
+     - not run
+   * - ``tri_sysnode_regbus``, ``tri_sysnode_host``, ``tri_sysnode_hostrsp``
+     - default (1,221, 7,539 and 14,135 cells in the cluster netlist)
+     - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
-     - not run, its routing would need more time than was left
+     - not run, for the same reason
    * - ``tri_tilexbar``
      - reduced to two tiles (53,282 cells after synthesis, 88,945 at full size)
      - not run
@@ -388,7 +549,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - not run
    * - ``tri_core``, ``tri_vec`` by its submodules, ``tri_vlsu``, ``tri_dma``
      - default
-     - not run, their RTL was still changing
+     - not run, for the same reason
 
 Reduced crossbar and network
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -822,8 +983,9 @@ from X as well, and 0 afterwards, so only the reset can make the control outputs
 control outputs are those whose names contain ``valid``, ``ready``, ``credit``, ``irq``,
 ``drained``, ``enable``, ``inject``, ``corrected``, ``uncorrectable``, ``pulse``,
 ``region_cfg``, ``boot_addr`` or ``mtime``. Each is checked in every one of the 32 cycles after
-reset, 1 ns after the falling edge at which the inputs change, and one X or Z bit fails the run. Payload outputs (data, addresses, tags) are not
-checked, because they may stay unknown until a transfer loads them. ``XSTART_NETLIST`` names
+reset, 1 ns after the falling edge at which the inputs change, and one X or Z bit fails the
+run. Payload outputs (data, addresses, tags) are not checked, because they may stay unknown
+until a transfer loads them. ``XSTART_NETLIST`` names
 another netlist, for example the synthesized one.
 
 .. list-table:: X start, ``make xstart BLOCK=<top>``
@@ -1002,37 +1164,39 @@ estimate is more likely low than high. The difference also takes out 31 RTL bank
 Verilator's memory on one flat module of about 3.8 million gates may grow faster than
 linearly.
 
-The whole cluster, more than 4.7 million cells (four tiles of 373,421 cells without their
-vector units and 16 vector units of 200,698), would need more than 45 GB for Verilator alone.
-The test therefore falls back to one tile as a netlist with the rest in RTL, for example
-``GATE_REPLACES=gen_tile[0].u_tile`` with the tile's module of the hierarchical cluster
-netlist, and ``GATE_SPIKE=0`` for the smoke case, whose hart 0 is in tile 0. A tile does not
-fit a 23 GB machine at three build jobs either. With ``GATE_JOBS=1`` it would need about
-17.5 GB, which leaves too little on a machine that also runs layouts, so we do not plan it
-there. No tile or cluster netlist has been simulated, because none with vector units exists
-yet.
+The whole cluster netlist has 6,683,764 cells (Full cluster), so it would need far more than
+45 GB for Verilator alone. The test therefore falls back to one tile as a netlist with the
+rest in RTL, with ``GATE_REPLACES=gen_tile[0].u_tile``, the tile's module of the cluster
+netlist and ``GATE_SPIKE=0`` for the smoke case, whose hart 0 is in tile 0. A tile in that
+netlist has about 1.57 million cells, a little more than the estimate above. It does not fit a
+23 GB machine at three build jobs either. With ``GATE_JOBS=1`` it would need about 17.5 GB,
+which leaves too little on a machine that also runs layouts. The cluster netlist of the last
+run has no tile module (Full cluster), so this fallback has not been run.
+
+We also tried a version of the flattening that keeps the netlist's modules apart, so that
+Verilator could build a module once for all its instances. On a two-level netlist made from
+the bank netlist, Verilator still generated evaluation code per instance (135.5 MB of C++ for
+64 bank instances), and its hierarchical build compiled the blocks' contents again at the
+top. The build was stopped before the C++ compile because the machine was paging, so the
+version is not in this tree.
 
 Not run
 -------
 
-- Synthesis of the full cluster (``make synth BLOCK=tri_cluster``). The requirement is that
-  the full-size design is synthesized and timed, and this is still open. The build machine had
-  between 1 and 6 GB of memory available while we could run it. The parameters ``HART_ID``,
-  ``BANK_ID`` and ``TILE_ID`` also make each core, load-store unit, bank, cache and crossbar
-  instance a distinct module, so hierarchical synthesis would synthesize 16 cores (about
-  818,000 cells at 51,132 each), 32 banks, four caches and four crossbars rather than one of
-  each. Only ``tri_vec`` has no parameter and would be synthesized once for its 16 instances.
-- ``make pnr`` of ``tri_ctrl``, ``tri_sysnode_regbus``, ``tri_sysnode_host``,
-  ``tri_sysnode_hostrsp`` and ``tri_icache``, and to completion of ``tri_axi``, because only one
-  layout runs at a time on the build machine. ``tri_sync`` was laid out and misses hold at BC.
+- Synthesis of the tile with its vector units on its own, and timing of a tile. The cluster
+  run flattened the tile (Full cluster), and the run that keeps it has not been made.
+- A second layout of ``tri_sync`` and ``tri_axi`` with the hold margin of 20 ps, and
+  ``make pnr`` of ``tri_ctrl`` (72,498 cells in the cluster netlist, above the 60,000 cells
+  of a unit, so it needs a reduced size or its own units), ``tri_sysnode_regbus``,
+  ``tri_sysnode_host``, ``tri_sysnode_hostrsp``, ``tri_icache``, ``tri_core``, ``tri_vec`` by
+  its submodules, ``tri_vlsu`` and ``tri_dma``, because only one layout or synthesis of the
+  cluster runs at a time on the build machine, and the cluster run took the time.
 - ``make pnr`` of ``tri_tilexbar`` and ``tri_net`` at two tiles, the reduced size that has
   been synthesized (Layouts above).
-- ``tri_icache`` (50,292 cells) and the other blocks above 30,000 cells, which route in more
-  than an hour on two threads.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
   has run with the bank netlists only), and the X start of any routed netlist but those of
-  ``tri_bank`` and ``tri_sync``.
+  ``tri_bank``, ``tri_sync`` and ``tri_axi``.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.

@@ -142,6 +142,7 @@ alone took over 150 CPU-minutes.
 | `make formal-vlsu-rsp` | bounded check (22 cycles) of the load-store unit's response side (not part of CI) |
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
 | `make paths BLOCK=top` | OpenSTA path groups on the synthesized netlist of a block (not part of CI) |
+| `make synth-timing BLOCK=top`, `make synth-modules BLOCK=top`, `make module-timing BLOCK=top MODULE=name` | the last synthesized netlist of a block timed again, its cells and area per module, or one of its modules timed on its own (not part of CI) |
 | `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | one short top-level case (smoke) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions; the whole cluster does not fit our build machine, so the fallback is one tile as a netlist with the rest in RTL (not part of CI) |
 
 ## Measured results
@@ -186,6 +187,8 @@ alone took over 150 CPU-minutes.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +851.2 / +65.7 ps at WC, +1350.7 / -5.5 ps at BC (miss) | `make pnr BLOCK=tri_sync`, `make pnr-results` |
 | Layout of tri_axi at its default size (14,250 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1466.8 / +30.7 ps at WC, +1649.4 / -4.2 ps at BC (miss) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
+| Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, tri_sync and tri_axi routed netlists, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi | `make xstart BLOCK=tri_bank`, `BLOCK=tri_sync`, `BLOCK=tri_axi`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 
 The synthesis figures are from the netlist before placement and are described in
@@ -220,19 +223,30 @@ The synthesis figures are from the netlist before placement and are described in
   budget, mostly in the eight bank multiplexers and fanout buffers. Its path from the network
   ingress to the bank port has 1,069 ps of logic, about 70 ps over the 1,000 ps budget, with
   634.5 ps of slack.
-- The full cluster and the tile with its vector units have not been synthesized. Two blocks
-  have been laid out on the current RTL, both at their default size (`doc/implementation.rst`,
-  Layouts). tri_bank meets its checks. tri_sync misses hold at BC by 5.5 ps on 25 outputs
-  driven straight from registers, because its clock tree is shorter than the port delays
-  assume. A hold margin for that block has not been tried. tri_axi was still being laid out
-  at the end, and tri_ctrl, the other units of the system node and tri_icache have not been
-  laid out. tri_tilexbar and tri_net can now be built for two tiles through their TILES
-  parameter and then synthesize below 60,000 cells (`doc/implementation.rst`, Layouts), but
-  neither has been laid out. The gate-level top-level test (`make gate-top`) has run only
-  with the tri_bank netlists, for every bank and for one bank. By our estimate from those
-  runs, a tile as a netlist would need 21 to 26 GB to build at three jobs, more than the
-  23 GB build machine has (`doc/implementation.rst`, Gate-level simulation). The X-start
-  check has run only on the netlists of tri_bank and the routed one of tri_sync.
+- The full cluster, synthesized hierarchically and timed whole before placement, has 216.8 ps
+  of setup slack at WC, 83.2 ps short of the 300 ps budget (`make synth BLOCK=tri_cluster`,
+  `make synth-timing BLOCK=tri_cluster`). The worst path runs in DMA channel 0 from the
+  descriptor unit through the 2D mapper into the staging unit, three levels of the netlist
+  that ABC maps one at a time, while tri_dma synthesized flat keeps 1164.4 ps. This was the
+  first attempt. The next would keep tri_dma as one level, and otherwise add a register
+  between the descriptor and the mapper. The cluster's reset tree from its synchronizer is
+  left out of this timing and has not been timed.
+- The tile with its vector units has not been timed on its own, and the gate-level fallback
+  of one tile as a netlist has not run, because the cluster run flattened the tile into the
+  cluster (`doc/implementation.rst`, Full cluster). The flow now keeps the tile as a level,
+  which has not been run. The gate-level top-level test (`make gate-top`) has run only with
+  the tri_bank netlists, for every bank and for one bank, and a tile as a netlist would need
+  about 21 to 26 GB to build at three jobs, more than the 23 GB build machine has.
+- Three blocks have been laid out at their default size (`doc/implementation.rst`, Layouts).
+  tri_bank meets every check. tri_sync and tri_axi miss hold at BC by 5.5 and 4.2 ps on outputs
+  driven from registers through one buffer, because their clock trees are shorter than the
+  port delays assume and the repair before detailed routing saw these paths as met. The flow
+  now repairs hold to 20 ps of slack, and neither block has been laid out again with it.
+  tri_ctrl (72,498 cells, with no reduced size), the other units of the system node,
+  tri_icache, tri_core, tri_vec by its submodules, tri_vlsu, tri_dma, and tri_tilexbar and
+  tri_net at two tiles (53,282 and 41,576 cells through their TILES parameter) have not been
+  laid out. The X-start check has run on the netlists of tri_bank and the routed ones of
+  tri_sync and tri_axi.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
