@@ -448,6 +448,8 @@ is freed on its last beat.
      - minor
      - The short top-level test and the X-start check run on the whole assembled netlist
        where it fits the machine, outside CI.
-     - Not run yet: the cluster has not been synthesized whole, so there is no assembled
-       netlist (``doc/implementation.rst``, Not run). The X-start check runs on
+     - Not run yet: the assembled cluster netlist (6.7 million cells, ``make synth
+       BLOCK=tri_cluster``) is too large for Verilator on the build machine, and its run
+       flattened the tile, so neither it nor one tile as a netlist has been simulated
+       (``doc/implementation.rst``, Gate-level simulation). The X-start check runs on
        single blocks (``make xstart``)

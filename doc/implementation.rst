@@ -1196,7 +1196,8 @@ Not run
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
   has run with the bank netlists only), and the X start of any routed netlist but those of
-  ``tri_bank``, ``tri_sync`` and ``tri_axi``.
+  ``tri_bank``, ``tri_sync`` and ``tri_axi``. The X start of the cluster netlist in Icarus
+  was not tried, because its 6.7 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.
