@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Cells and area of every module of a hierarchical synthesis, with submodules.
-
-Reads the flow's synth_stat.txt, whose sections give each module's own cells
-and its submodule instances, and prints per module: instances in the design,
-cells and area including submodules, and the RAM macros among the cells.
-"""
-
 import re
 import sys
 
@@ -16,6 +9,9 @@ AREA = re.compile(r"^\s+Chip area for module '\\?(.+)': ([0-9.]+)$")
 MACRO = re.compile(r"^fake")
 
 
+# Cells and area of every module of a hierarchical synthesis with its
+# submodules, from the flow's synth_stat.txt, whose sections give only each
+# module's own cells and its submodule instances
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: module_stat.py <synth_stat.txt> <top>")

@@ -1,31 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the identical copies of each module in an elaborated RTLIL design.
-
-The slang frontend of the flow elaborates with --keep-hierarchy, which names
-every instance's module after its path (tri_core$tri_cluster.gen_tile[0]...),
-so hierarchical synthesis would map 16 cores, 32 banks and 16 vector units
-instead of one of each. This script reads the design written by
-syn/share_modules.tcl, finds the modules that differ only in the numbers the
-frontend gives its internal objects, keeps one of each, points every instance
-at it, and writes the design back.
-
-Two modules are merged when they come from the same source module (the name
-before the first '$') and their canonical texts are equal. The canonical text
-of a module is its RTLIL without source locations, with the cell types of its
-submodules replaced by their kept copies, with its statements sorted on their
-text without the numbers that follow a '$' (ties in the order of those
-numbers), and with each name that holds such a number renumbered by its first
-use in that order. The renaming is one to
-one within the module, so equal texts mean equal netlists. A source module
-with one kept copy takes its plain name; one with several (the crossbar and
-network variants, which differ in their parameters) keeps the instance path
-names.
-
-The report lists, per source module, the copies found and the copies kept.
-A port name holding a '$' stops the run, because the renaming would then
-reach a name that a parent connects by.
-"""
-
 import argparse
 import collections
 import hashlib
@@ -90,6 +63,10 @@ def statements(lines):
     return out
 
 
+# Two copies of a source module (the name before the first '$') are merged
+# when their canonical texts are equal. The frontend numbers its internal
+# objects from counters that differ between copies, so the numbers are taken
+# out of the comparison, and source locations with them.
 def canonical(module, kept):
     numbers = sorted({int(n) for line in module.body for n in NUMBER.findall(line)})
     rank = {str(n): str(i) for i, n in enumerate(numbers)}
@@ -121,6 +98,7 @@ def canonical(module, kept):
     return NAME.sub(rename, text)
 
 
+# The renaming would reach a port that a parent connects by name.
 def check_ports(module):
     for line in module.body:
         parts = line.split()
@@ -134,7 +112,7 @@ def base_name(name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description="merge identical module copies of an RTLIL design")
     parser.add_argument("design", help="RTLIL written by the flow's canonicalize step")
     parser.add_argument("out", help="RTLIL with the shared modules")
     parser.add_argument("--report", required=True, help="table of copies found and kept")
@@ -183,6 +161,8 @@ def main():
         groups.setdefault(key, []).append(name)
         kept[name] = groups[key][0]
 
+    # A source module with one kept copy takes its plain name, and one with
+    # several (parameter variants) keeps the instance path names.
     variants = collections.Counter(base for base, _ in groups)
     final = {}
     for (base, _), names in groups.items():
