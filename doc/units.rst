@@ -625,7 +625,7 @@ tri_tile and tri_net
 --------------------
 
 A tile's ports toward the network. tri_net has the same ports for every tile, with a TILES x
-prefix in its widths and the s_/m_ roles mirrored.
+prefix in its widths and the ``s_`` and ``m_`` roles mirrored.
 
 .. list-table:: tri_net parameters
    :header-rows: 1
