@@ -442,11 +442,15 @@ placement, which has not been run for the cluster.
      - -0.9
      - met, but 83.2 ps short of the 300 ps budget
 
-Hold at BC is -0.9 ps before the clock tree and the flow's hold repair, as in the tile runs.
+Hold at BC is -0.9 ps before the clock tree and the flow's hold repair, from the cache refill
+data register to the RAM data input, as in the tile runs.
 The worst path at WC runs inside DMA channel 0, from a register of its descriptor unit
 ``u_desc`` through ten fanout buffers in series (498 ps), the channel's next-address
 logic, its 2D mapper ``u_map`` and the staging unit's space check into
-``u_stage/reserved_reg[4]``, arriving at 2903.7 ps. ``tri_dma`` synthesized on its own keeps
+``u_stage/reserved_reg[4]``, arriving at 2903.7 ps. The 30 worst endpoints all lie in the
+two DMA channels, in the staging unit's reservation register and the source walker's beat and
+row registers. Twelve of them keep less than 300 ps (216.8 to 295.4), and every endpoint
+outside the DMA keeps at least 326.5 ps, the slack of the 30th. ``tri_dma`` synthesized on its own keeps
 1164.4 ps, flattened. Here the descriptor unit, the mapper and the staging unit are levels of
 the netlist, which ABC maps one at a time, so it cannot restructure the path across them. This is the first attempt at the cluster's timing.
 The fix we would try next keeps ``tri_dma`` as one level (its submodules flattened into it, as

@@ -227,7 +227,8 @@ The synthesis figures are from the netlist before placement and are described in
   of setup slack at WC, 83.2 ps short of the 300 ps budget (`make synth BLOCK=tri_cluster`,
   `make synth-timing BLOCK=tri_cluster`). The worst path runs in DMA channel 0 from the
   descriptor unit through the 2D mapper into the staging unit, three levels of the netlist
-  that ABC maps one at a time, while tri_dma synthesized flat keeps 1164.4 ps. This was the
+  that ABC maps one at a time, while tri_dma synthesized flat keeps 1164.4 ps. Every endpoint
+  below 300 ps is in the two DMA channels, and the rest keep at least 326.5 ps. This was the
   first attempt. The next would keep tri_dma as one level, and otherwise add a register
   between the descriptor and the mapper. The cluster's reset tree from its synchronizer is
   left out of this timing and has not been timed.
