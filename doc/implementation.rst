@@ -450,7 +450,9 @@ logic, its 2D mapper ``u_map`` and the staging unit's space check into
 ``u_stage/reserved_reg[4]``, arriving at 2903.7 ps. The 30 worst endpoints all lie in the
 two DMA channels, in the staging unit's reservation register and the source walker's beat and
 row registers. Twelve of them keep less than 300 ps (216.8 to 295.4), and every endpoint
-outside the DMA keeps at least 326.5 ps, the slack of the 30th. ``tri_dma`` synthesized on its own keeps
+outside the DMA keeps at least 326.5 ps, the slack of the 30th. The worst path out of a RAM runs
+from a bank RAM of tile 2 to a core's store data register (slack 1126.9), and the worst path
+into a RAM from the cache lookup of tile 0 to the enable of its data RAM (852.5). ``tri_dma`` synthesized on its own keeps
 1164.4 ps, flattened. Here the descriptor unit, the mapper and the staging unit are levels of
 the netlist, which ABC maps one at a time, so it cannot restructure the path across them. This is the first attempt at the cluster's timing.
 The fix we would try next keeps ``tri_dma`` as one level (its submodules flattened into it, as
