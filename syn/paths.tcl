@@ -1,13 +1,9 @@
 # Worst setup path at WC of each path group of a synthesized block.
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] unplaced.tcl]
 
 load_design 1_synth.odb 1_synth.sdc
-set_false_path -from [get_ports rst_n]
-set reset_sync [get_cells -quiet u_rst_sync.stage_reg*]
-if { [llength $reset_sync] > 0 } {
-  set_false_path -from $reset_sync
-}
-set_clock_latency 130 [all_registers -clock_pins]
+constrain_unplaced
 
 # GROUPS
 # A group is a label and its -from, -through and -to patterns. A pattern

@@ -1,5 +1,6 @@
 # Worst setup and hold slack at each corner, with the worst paths.
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] unplaced.tcl]
 
 set stage $::env(TIMING_STAGE)
 set summary_file $::env(REPORTS_DIR)/timing_$stage.txt
@@ -18,22 +19,7 @@ if { $stage == "final" } {
     load_design 1_synth.odb 1_synth.sdc
   }
 
-  # Before placement the reset net is one unbuffered net with the fanout of
-  # every control register, so only paths from the other data ports and the
-  # registers are timed here. The routed run times the reset as well.
-  set_false_path -from [get_ports rst_n]
-
-  # In the cluster the reset leaves the synchronizer's last register and is
-  # cut there in the same way.
-  set reset_sync [get_cells -quiet u_rst_sync.stage_reg*]
-  if { [llength $reset_sync] > 0 } {
-    set_false_path -from $reset_sync
-  }
-
-  # The registers are given the clock tree latency that constraint.sdc
-  # assumes for the neighbouring blocks, while the port delays stay referred
-  # to the clock port, as they are after the clock tree is built.
-  set_clock_latency 130 [all_registers -clock_pins]
+  constrain_unplaced
 }
 
 set summary [open $summary_file w]
