@@ -59,22 +59,24 @@ flow-check:
 # Timing comes from the synthesized netlist, before the floorplan's timing
 # repair and before placement, so wires are not counted. The reset paths are
 # timed in the routed run only.
+define time_synth
+	$(call flow_timing,$(SYN_DIR),synth)
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
+	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
+endef
+
 synth: flow-check
 	$(call take_snapshot,$(SYN_DIR))
 	$(call flow_make,$(SYN_DIR)) synth
-	$(call flow_timing,$(SYN_DIR),synth)
 	@tail -n 40 $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt
-	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
-	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
+	$(time_synth)
 
 # Times the netlist of the last make synth BLOCK=<top> again, after a change
 # of the timing script
 synth-timing: flow-check
 	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_synth.odb || \
 	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
-	$(call flow_timing,$(SYN_DIR),synth)
-	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
-	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
+	$(time_synth)
 
 # PATH GROUPS
 # Times the netlist of the last make synth BLOCK=<top> again with
