@@ -134,23 +134,19 @@ def main():
     # Children before parents, so that a parent is compared with its
     # children's kept copies in place.
     order, state = [], {}
-    for root in modules:
-        if root.name in state:
-            continue
-        stack = [(root.name, iter(sorted(root.children)))]
-        state[root.name] = "open"
-        while stack:
-            name, it = stack[-1]
-            child = next(it, None)
-            if child is None:
-                stack.pop()
-                state[name] = "done"
-                order.append(name)
-            elif child not in state:
-                state[child] = "open"
-                stack.append((child, iter(sorted(by_name[child].children))))
-            elif state[child] == "open":
-                sys.exit("share_modules: %s instantiates itself" % child)
+
+    def visit(name):
+        if state.get(name) == "open":
+            sys.exit("share_modules: %s instantiates itself" % name)
+        if name not in state:
+            state[name] = "open"
+            for child in sorted(by_name[name].children):
+                visit(child)
+            state[name] = "done"
+            order.append(name)
+
+    for module in modules:
+        visit(module.name)
 
     kept = {}                        # module name -> name of its kept copy
     groups = collections.OrderedDict()  # (base, digest) -> module names
