@@ -71,3 +71,12 @@ ifneq ($(filter tri_tile tri_cluster,$(BLOCK)),)
   export SYNTH_HIERARCHICAL = 1
   export SYNTH_CANONICALIZE_TCL = $(FLOW_SRC)/syn/share_modules.tcl
 endif
+
+# The DMA channel's path from its descriptor unit through the 2D mapper into
+# the staging unit crosses three of those levels. Mapped one level at a time,
+# it kept 216.8 ps of setup slack in the cluster, behind a chain of fanout
+# buffers, while tri_dma mapped flat keeps 1164.4 ps. tri_dma is therefore
+# one level of the cluster netlist, with its channels flattened into it.
+ifeq ($(BLOCK),tri_cluster)
+  export SYNTH_FLATTEN_MODULES = tri_dma
+endif

@@ -15,3 +15,12 @@ design -reset
 read_rtlil $shared
 hierarchy -check -top $::env(DESIGN_NAME)
 file delete $unshared $shared
+
+# Each module named in SYNTH_FLATTEN_MODULES (syn/config.mk) becomes one level
+# of the netlist, with its submodules flattened into it, as when it is
+# synthesized on its own.
+foreach module [env_var_or_empty SYNTH_FLATTEN_MODULES] {
+  select -assert-mod-count 1 $module
+  flatten $module
+}
+hierarchy -check -top $::env(DESIGN_NAME)
