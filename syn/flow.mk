@@ -97,7 +97,8 @@ synth-modules:
 # MODULE TIMING
 # Times one module of the netlist of the last make synth BLOCK=<top> on its
 # own with the same constraints, for example a tile of the cluster
-# (MODULE=<name in the netlist>). The summary is timing_module.txt.
+# (MODULE=<name in the netlist>, with a backslash before each bracket of a
+# name that holds an instance path). The summary is timing_module.txt.
 module-timing: flow-check
 	@test -n "$(MODULE)" || { echo "name the module, for example MODULE=tri_core"; exit 1; }
 	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_2_yosys.v || \

@@ -84,8 +84,12 @@ puts "\n=== setup, corner WC, worst path"
 report_checks -path_delay max -corner WC -fields {slew cap fanout} -digits 1
 
 puts "\n=== setup, corner WC, worst register to register path"
-report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -fields {slew cap fanout} -digits 1
+if { [llength [all_registers]] > 0 } {
+  report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
+    -to [all_registers -data_pins] -fields {slew cap fanout} -digits 1
+} else {
+  puts "no registers"
+}
 
 puts "\n=== setup, corner WC, worst endpoints"
 report_checks -path_delay max -corner WC -group_path_count 30 -endpoint_path_count 1 \
