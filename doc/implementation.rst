@@ -326,93 +326,145 @@ cluster, which holds the units of the tiles and of the system node, because ``tr
 ``tri_sysnode`` were flattened. Cells and area include the submodules and the macros, from
 ``make synth-modules BLOCK=tri_cluster``.
 
-.. list-table:: Modules of the cluster netlist, ``make synth-modules BLOCK=tri_cluster``
+.. list-table:: Modules of the cluster netlist, ``make synth-modules BLOCK=tri_cluster`` and ``make module-timing BLOCK=tri_cluster MODULE=<module>``
    :header-rows: 1
 
    * - Module
      - Instances
      - Cells each
      - Area each (um\ :sup:`2`)
+     - Setup WC (ps)
+     - Hold BC (ps)
    * - ``tri_core``
      - 16
      - 63623
      - 7851.0
+     - 639.9
+     - 7.3
    * - ``tri_vec``
      - 16
      - 229898
      - 26450.4
+     - 686.2
+     - 23.2
    * - ``tri_vlsu``
      - 16
      - 53178
      - 6777.6
+     - 851.8
+     - 23.2
    * - ``tri_icache``
      - 4
      - 48462 (1 macro)
      - 8861.1
+     - 1113.8
+     - -0.9
    * - ``tri_bank``
      - 32
      - 5169 (2 macros)
      - 7419.1
+     - 1276.6
+     - 3.7
    * - ``tri_addr_map``
      - 35
      - 473
      - 52.1
+     - 1105.2
+     - 5.5
    * - ``tri_tilexbar`` of tile 0
      - 1
      - 90513
      - 10316.1
+     - 762.4
+     - 3.7
    * - ``tri_tilexbar`` of tile 1
      - 1
      - 89462
      - 10160.1
+     - 761.2
+     - 6.7
    * - ``tri_tilexbar`` of tile 2
      - 1
      - 89458
      - 10179.2
+     - 747.3
+     - 6.7
    * - ``tri_tilexbar`` of tile 3
      - 1
      - 90805
      - 10281.8
+     - 754.5
+     - 6.7
    * - ``tri_net``
      - 1
      - 220829
      - 28011.8
+     - 1193.8
+     - 12.1
    * - ``tri_ctrl``
      - 1
      - 72498
      - 9868.9
+     - 1160.8
+     - 9.7
    * - ``tri_dma``
      - 1
      - 66337 (8 macros)
      - 10121.3
+     - 103.9
+     - 18.1
    * - ``tri_sync``
      - 1
      - 13682
      - 1661.2
+     - 1347.7
+     - 23.2
    * - ``tri_sysnode_hostrsp``
      - 1
      - 14135
      - 2000.0
+     - 1477.6
+     - 23.2
    * - ``tri_sysnode_host``
      - 1
      - 7539
      - 889.8
+     - 1276.3
+     - 23.2
    * - ``tri_sysnode_regbus``
      - 1
      - 1221
      - 156.3
+     - 1398.3
+     - 23.2
    * - ``tri_axi_slave``
      - 1
      - 9341
      - 1318.4
+     - 1759.7
+     - 12.1
    * - ``tri_axi_master``
      - 1
      - 3757
      - 530.1
+     - 1562.1
+     - 12.1
    * - ``tri_cluster`` (whole)
      - 1
      - 6683764 (76 macros)
      - 1026469.2
+     - 216.8
+     - -0.9
+
+The slack of each module comes from ``make module-timing BLOCK=tri_cluster MODULE=<module>``,
+which times the module's netlist from the cluster run on its own, with the block's input and
+output delays at its ports, so a path that enters or leaves the module is timed against
+those delays rather than against its real neighbours. The whole cluster's row is its own
+timing, below. Every module keeps more than 300 ps at WC except ``tri_dma`` (103.9 ps), whose
+worst path here runs from the register address port ``s_reg_addr`` into the same staging
+reservation register as the cluster's worst path. Hold at BC is before the clock tree and
+hold repair. A module named by its instance path takes a backslash before each bracket, as
+in ``MODULE='tri_tilexbar$tri_cluster.gen_tile\[0\].u_tile.u_tilexbar'``.
 
 
 ``syn/timing.tcl`` times the assembled netlist whole, at WC and BC with ``constraint.sdc``.
