@@ -245,6 +245,9 @@ def main():
         "delete " + " ".join(f"t:{p}*" for p in PHYSICAL),
         f"hierarchy -check -top {module}",
         f"tee -q -o {used_list} ls",
+        # A hierarchical netlist marks its kept modules, which flatten would
+        # otherwise leave as they are.
+        "setattr -mod -unset keep_hierarchy",
         "flatten -noscopeinfo",
         f"rename -top {args.name}",
         f"hierarchy -top {args.name}",
