@@ -521,8 +521,9 @@ negative, all timed after routing with extracted parasitics. The blocks of up to
 are laid out whole and the larger ones unit by unit, each below about 60,000 cells, because
 60,000 cells take about 18 GB to route on ASAP7.
 
-We lay out one block at a time with two threads (``FLOW_CORES=2``) at low priority, on a build
-machine shared with simulation jobs. The run time is the wall-clock time of ``make pnr`` and
+We lay out one block at a time, on a build machine shared with simulation jobs: the first
+runs with two threads (``FLOW_CORES=2``) at low priority, and those from the second attempt
+of ``tri_sync`` on with six (``FLOW_CORES=6``). The run time is the wall-clock time of ``make pnr`` and
 depends more on that load than on the block. The cells are the standard cells after routing
 without fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
 counts them. The utilisation is the share of the core taken by cells and macros in the flow's
@@ -557,7 +558,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 1 h 50 min
-   * - ``tri_sync``
+   * - ``tri_sync``, attempt 1
      - 12714
      - 1629.9
      - 68.2 x 68.2
@@ -570,7 +571,20 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - miss, hold at BC
      - 1 h 18 min
-   * - ``tri_axi``
+   * - ``tri_sync``, attempt 2, hold margin 20 ps
+     - 12749
+     - 1632.4
+     - 68.2 x 68.2
+     - 40 %
+     - 843.6
+     - 67.6
+     - 1347.4
+     - 0.6
+     - 0
+     - 0
+     - met
+     - 33 min
+   * - ``tri_axi``, attempt 1
      - 14250
      - 1965.7
      - 70.9 x 70.9
@@ -583,6 +597,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - miss, hold at BC
      - 35 min of steps, see below
+   * - ``tri_axi``, attempt 2, hold margin 20 ps
+     - 14783
+     - 2004.6
+     - 70.9 x 70.9
+     - 45 %
+     - 1462.8
+     - 49.5
+     - 1647.6
+     - -2.3
+     - 0
+     - 0
+     - miss, hold at BC (listed after two attempts)
+     - 30 min
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -728,8 +755,25 @@ threads. Its steps took 35 minutes in all, 24 of them in the detailed router.
 
 Both misses are outputs that a short clock tree makes change early, so ``syn/config.mk`` now
 sets ``HOLD_SLACK_MARGIN`` to 20 ps, and the hold repair after the clock tree and after
-global routing works until every path has 20 ps of slack in its estimate. Neither block has
-been laid out again with the margin, and ``tri_bank`` was laid out without it.
+global routing works until every path has 20 ps of slack in its estimate. ``tri_bank`` was
+laid out without it.
+
+Second layouts with the hold margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both blocks were laid out again from the same source with the margin
+(``make pnr BLOCK=tri_sync``, ``make pnr BLOCK=tri_axi``, ``FLOW_CORES=6``).
+
+- ``tri_sync`` meets every check. Its tightest hold at BC is 0.6 ps on the timer outputs,
+  which missed by 5.5 ps before. The repair after the clock tree found nothing to repair,
+  and the one after global routing inserted 35 hold buffers.
+- ``tri_axi`` still misses hold at BC, by 2.3 ps on ``m_axi_wdata[80]`` (total -36.9 ps),
+  driven by ``master.w_slice.m_data[97]`` through one output buffer with the clock at the
+  register 87.0 ps after the clock port. The repair after the clock tree inserted 1,165 hold
+  buffers and the one after global routing 154 more, and both ended with 20.0 ps in their
+  estimate, so the detailed routing and extraction took about 22 ps from these outputs.
+  Everything else is met. This is the second attempt, so the miss is listed with its best
+  figure, -2.3 ps. A larger margin is the next step and has not been run.
 
 Critical paths
 --------------
