@@ -183,10 +183,10 @@ alone took over 150 CPU-minutes.
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Layout of tri_bank at its default size (5,108 cells and 2 RAMs, 100.7 x 197.3 um, 41% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_bank`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1019.5 / +11.4 ps at WC, +1641.1 / +15.2 ps at BC | `make pnr BLOCK=tri_bank`, `make pnr-results` |
-| Layout of tri_sync at its default size (12,714 cells, 68.2 x 68.2 um, 40% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_sync`, `make pnr-results` |
-| Same layout, setup / hold slack at WC and BC after routing | not negative | +851.2 / +65.7 ps at WC, +1350.7 / -5.5 ps at BC (miss) | `make pnr BLOCK=tri_sync`, `make pnr-results` |
-| Layout of tri_axi at its default size (14,250 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
-| Same layout, setup / hold slack at WC and BC after routing | not negative | +1466.8 / +30.7 ps at WC, +1649.4 / -4.2 ps at BC (miss) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Layout of tri_sync at its default size, second attempt (12,749 cells, 68.2 x 68.2 um, 40% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_sync`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +843.6 / +67.6 ps at WC, +1347.4 / +0.6 ps at BC | `make pnr BLOCK=tri_sync`, `make pnr-results` |
+| Layout of tri_axi at its default size, second attempt (14,783 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +1462.8 / +49.5 ps at WC, +1647.6 / -2.3 ps at BC (miss after two attempts; -4.2 in the first) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
 | Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, tri_sync and tri_axi routed netlists, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi | `make xstart BLOCK=tri_bank`, `BLOCK=tri_sync`, `BLOCK=tri_axi`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
