@@ -448,8 +448,11 @@ is freed on its last beat.
      - minor
      - The short top-level test and the X-start check run on the whole assembled netlist
        where it fits the machine, outside CI.
-     - Not run yet: the assembled cluster netlist (6.7 million cells, ``make synth
-       BLOCK=tri_cluster``) is too large for Verilator on the build machine, and its run
-       flattened the tile, so neither it nor one tile as a netlist has been simulated
-       (``doc/implementation.rst``, Gate-level simulation). The X-start check runs on
+     - The assembled cluster netlist (6.7 million cells, ``make synth BLOCK=tri_cluster``) is
+       too large for Verilator on the build machine, and its run flattened the tile, so
+       neither it nor one tile as a netlist has been simulated. Instead the DMA and the
+       network of that netlist each replaced their RTL in one case, and both passed:
+       ``make gate-top`` with ``GATE_MODULE=tri_dma`` (dma_mixed) and ``GATE_MODULE=tri_net``
+       (amo_add) (``doc/implementation.rst``, Gate-level simulation). One case each does not
+       show that the wrapper's same-entry read and write occurred. The X-start check runs on
        single blocks (``make xstart``)

@@ -1228,6 +1228,47 @@ Times depend on the load of the machine. A first run of each build, with the sam
 and an earlier wording of one error message, took 12.9 and 10.9 minutes (25.4 and 21.3
 CPU-minutes) with the same memory. The simulation itself took 4 to 11 seconds in these runs.
 
+Netlists of the DMA and the network
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile
+netlist would leave unseen (design review, row 43). Both were run with their modules from the
+netlist of the cluster run (Full cluster), which is hierarchical, so ``dv/gate/flatten.py``
+clears the kept-module marks of the netlist before flattening the module and its
+submodules. The RTL of both units is unchanged since that run. The builds used two jobs
+(``GATE_JOBS=2``) beside a layout on six threads.
+
+.. list-table:: Gate-level cases with the DMA and network netlists of the cluster run, ``make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_JOBS=2``
+   :header-rows: 1
+
+   * - ``GATE_MODULE`` and ``GATE_REPLACES``, case
+     - Netlist
+     - Build wall / CPU time
+     - Peak memory, all processes / Verilator
+     - Generated C++
+     - Result
+   * - ``tri_dma``, ``GATE_CASE=dma_mixed``
+     - 66,329 cells and 8 register-file macros, 147,566 gates after flattening (7,260
+       flip-flops)
+     - 18.9 / 28.7 min
+     - 7.12 / 3.00 GB
+     - 254.3 MB in 231 files
+     - PASS: the case's DMA transfers with the 16 harts running, 1,067 words and 601
+       external words checked against the model, worst scalar load or AMO 8 cycles
+   * - ``tri_net``, ``GATE_CASE=amo_add``
+     - 220,829 cells, 621,944 gates after flattening (20,468 flip-flops)
+     - 26.4 / 37.4 min
+     - 13.18 / 7.87 GB
+     - 344.5 MB in 289 files
+     - PASS: 16 harts x 64 atomic increments of one word across the tiles, the word checked
+       against the model
+
+The network run gives a second point for the tile estimate below. Verilator took 5.85 GB
+more than in the run with one bank netlist for the 220,829 cells of the network. Scaled
+linearly to the 1.57 million cells of a tile in the cluster netlist, that is about 42 GB for
+Verilator alone, well above the estimate from the bank netlists and above the 23 GB of the
+build machine.
+
 Tile estimate
 ~~~~~~~~~~~~~
 
