@@ -610,6 +610,45 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - miss, hold at BC (listed after two attempts)
      - 30 min
+   * - ``tri_sysnode_regbus``
+     - 2347
+     - 231.6
+     - 23.8 x 23.8
+     - 62 %
+     - 1269.6
+     - 86.6
+     - 1561.9
+     - 9.3
+     - 0
+     - 0
+     - met
+     - 8 min
+   * - ``tri_sysnode_host``
+     - 8958
+     - 1003.5
+     - 50.5 x 50.5
+     - 47 %
+     - 1031.3
+     - 51.8
+     - 1426.3
+     - 1.4
+     - 0
+     - 0
+     - met
+     - 19 min
+   * - ``tri_sysnode_hostrsp``
+     - 17845
+     - 2316.2
+     - 74.9 x 74.9
+     - 47 %
+     - 1180.7
+     - 52.0
+     - 1586.3
+     - 2.6
+     - 0
+     - 0
+     - met
+     - 32 min
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -618,10 +657,8 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - Size
      - State
    * - ``tri_ctrl``
-     - no reduced size exists (72,498 cells in the cluster netlist)
-     - not run
-   * - ``tri_sysnode_regbus``, ``tri_sysnode_host``, ``tri_sysnode_hostrsp``
-     - default (1,221, 7,539 and 14,135 cells in the cluster netlist)
+     - reduced to the counters of 8 harts with ``BLOCK_PARAMS="PERF_HARTS 8"`` (40,396
+       cells after synthesis, 72,498 at full size)
      - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
@@ -632,9 +669,50 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - ``tri_net``
      - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size)
      - not run
-   * - ``tri_core``, ``tri_vec`` by its submodules, ``tri_vlsu``, ``tri_dma``
-     - default
+   * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
+     - default (63,623, 53,178, and 66,329 cells with 8 macros in the cluster netlist)
      - not run, for the same reason
+   * - ``tri_vec`` by its submodules
+     - ``tri_vec_regfile`` reduced to 64 of its 128 bit columns with
+       ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells after synthesis, 86,591 at full size in the
+       cluster netlist), and ``tri_vec_md_seq``, ``tri_vec_alu_seq`` and ``tri_vec_perm`` at
+       their default size (48,553, 48,241 and 36,728 cells in the cluster netlist)
+     - not run, for the same reason
+
+Reduced register file and control block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two units above 60,000 cells have no smaller parts to lay out, so each has a parameter that
+builds fewer copies of its repeated part, for layout only; the cluster always builds them at
+full size. ``tri_vec_regfile`` takes ``WIDTH``, the bit columns of every register it holds,
+which are independent of each other. ``tri_ctrl`` takes ``PERF_HARTS``, the harts whose eight
+event counters are built; the counters of the other harts then read as zero and ignore
+writes. Both were synthesized at the reduced size from the current source.
+
+.. list-table:: Reduced units, ``make synth``
+   :header-rows: 1
+
+   * - Command
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``make synth BLOCK=tri_vec_regfile BLOCK_PARAMS="WIDTH 64"``
+     - 43546
+     - 4904.1
+     - 1467.2
+     - 31.6
+     - 1638.3
+     - 16.8
+   * - ``make synth BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"``
+     - 40396
+     - 5401.4
+     - 1156.7
+     - 28.2
+     - 1495.5
+     - 23.8
 
 Reduced crossbar and network
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
