@@ -1187,6 +1187,20 @@ another netlist, for example the synthesized one.
    * - ``tri_axi``, routed netlist (``6_final.v``) of the layout above
      - the 18 valid and ready outputs of its AXI, DMA, refill and host ports
      - pass
+   * - ``tri_sync`` and ``tri_axi``, routed netlists of their second layouts
+     - the same 4 and 18
+     - pass
+   * - ``tri_sysnode_regbus``, routed netlist
+     - ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_dma_valid``,
+       ``m_reg_sync_valid``, ``s_host_req_ready``, ``m_sysreg_rsp_valid``,
+       ``s_sysreg_req_ready``
+     - pass
+   * - ``tri_sysnode_host``, routed netlist
+     - ``m_reg_req_valid``, ``s_dma_quad_ready``, ``s_host_req_ready``, ``m_sys_req_valid``
+     - pass
+   * - ``tri_sysnode_hostrsp``, routed netlist
+     - ``s_host_rsp_valid``, ``bank_drained``
+     - pass
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
@@ -1203,7 +1217,8 @@ Icarus does not support three ``ifnone`` timing paths of the flip-flop models an
 them. The simulation has no delays, so they do not change the result. The routed netlist of
 ``tri_sync`` passes with its four control outputs ``event_pulse``, ``irq_software``,
 ``irq_timer`` and ``mtime``, although its layout misses hold, and so does the routed
-``tri_axi``. No other routed netlist has been started from X.
+``tri_axi``. The routed netlists of the second layouts of both, and those of the three
+system node units, pass as well. No other routed netlist has been started from X.
 
 Top-level test with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
