@@ -143,7 +143,7 @@ alone took over 150 CPU-minutes.
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
 | `make paths BLOCK=top` | OpenSTA path groups on the synthesized netlist of a block (not part of CI) |
 | `make synth-timing BLOCK=top`, `make synth-modules BLOCK=top`, `make module-timing BLOCK=top MODULE=name` | the last synthesized netlist of a block timed again, its cells and area per module, or one of its modules timed on its own (not part of CI) |
-| `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | one short top-level case (smoke) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions; the whole cluster does not fit our build machine, so the fallback is one tile as a netlist with the rest in RTL (not part of CI) |
+| `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | one short top-level case (smoke unless `GATE_CASE` names another) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions; the whole cluster does not fit our build machine, and neither does one tile by the estimate in `doc/implementation.rst` (not part of CI) |
 
 ## Measured results
 
@@ -187,9 +187,13 @@ alone took over 150 CPU-minutes.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +843.6 / +67.6 ps at WC, +1347.4 / +0.6 ps at BC | `make pnr BLOCK=tri_sync`, `make pnr-results` |
 | Layout of tri_axi at its default size, second attempt (14,783 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1462.8 / +49.5 ps at WC, +1647.6 / -2.3 ps at BC (miss after two attempts; -4.2 in the first) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Layouts of tri_sysnode_regbus / tri_sysnode_host / tri_sysnode_hostrsp at their default size (2,347 / 8,958 / 17,845 cells): unrouted nets / router violations | 0 / 0 | 0 / 0 each | `make pnr BLOCK=<unit>`, `make pnr-results` |
+| Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1031.3 / +51.8, +1426.3 / +1.4; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, tri_sync and tri_axi routed netlists, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi | `make xstart BLOCK=tri_bank`, `BLOCK=tri_sync`, `BLOCK=tri_axi`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync and tri_axi (both layouts) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in host, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
+| Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
 The synthesis figures are from the netlist before placement and are described in
 `doc/implementation.rst`.
@@ -228,26 +232,33 @@ The synthesis figures are from the netlist before placement and are described in
   `make synth-timing BLOCK=tri_cluster`). The worst path runs in DMA channel 0 from the
   descriptor unit through the 2D mapper into the staging unit, three levels of the netlist
   that ABC maps one at a time, while tri_dma synthesized flat keeps 1164.4 ps. Every endpoint
-  below 300 ps is in the two DMA channels, and the rest keep at least 326.5 ps. This was the
-  first attempt. The next would keep tri_dma as one level, and otherwise add a register
-  between the descriptor and the mapper. The cluster's reset tree from its synchronizer is
-  left out of this timing and has not been timed.
+  below 300 ps is in the two DMA channels, and the rest keep at least 326.5 ps. Timed on its
+  own from that netlist, tri_dma keeps 103.9 ps, on a path from its register port into the
+  same staging register, and every other module keeps at least 639.9 ps (`make module-timing
+  BLOCK=tri_cluster MODULE=<module>`). This was the first attempt. For the second, the flow
+  now keeps tri_dma as one level of the cluster netlist with its channels flattened into it
+  (`SYNTH_FLATTEN_MODULES` in `syn/config.mk`), as in its own run, but the cluster has not
+  been synthesized again, so the miss stands. The cluster's reset tree from its synchronizer
+  is left out of this timing and has not been timed.
 - The tile with its vector units has not been timed on its own, and the gate-level fallback
   of one tile as a netlist has not run, because the cluster run flattened the tile into the
   cluster (`doc/implementation.rst`, Full cluster). The flow now keeps the tile as a level,
-  which has not been run. The gate-level top-level test (`make gate-top`) has run only with
-  the tri_bank netlists, for every bank and for one bank, and a tile as a netlist would need
-  about 21 to 26 GB to build at three jobs, more than the 23 GB build machine has.
-- Three blocks have been laid out at their default size (`doc/implementation.rst`, Layouts).
-  tri_bank meets every check. tri_sync and tri_axi miss hold at BC by 5.5 and 4.2 ps on outputs
-  driven from registers through one buffer, because their clock trees are shorter than the
-  port delays assume and the repair before detailed routing saw these paths as met. The flow
-  now repairs hold to 20 ps of slack, and neither block has been laid out again with it.
-  tri_ctrl (72,498 cells, with no reduced size), the other units of the system node,
-  tri_icache, tri_core, tri_vec by its submodules, tri_vlsu, tri_dma, and tri_tilexbar and
-  tri_net at two tiles (53,282 and 41,576 cells through their TILES parameter) have not been
-  laid out. The X-start check has run on the netlists of tri_bank and the routed ones of
-  tri_sync and tri_axi.
+  which has not been run. The gate-level top-level test (`make gate-top`) has run with the
+  tri_bank netlists, for every bank and for one bank, and with the tri_dma and tri_net
+  netlists of the cluster run. Scaled from the tri_net run, a tile as a netlist would need
+  about 42 GB for Verilator alone, more than the 23 GB build machine has.
+- Six blocks have been laid out at their default size (`doc/implementation.rst`, Layouts).
+  tri_bank, tri_sync (second attempt), tri_sysnode_regbus, tri_sysnode_host and
+  tri_sysnode_hostrsp meet every check. tri_axi misses hold at BC by 2.3 ps after its second
+  attempt (4.2 ps in the first), on outputs driven from registers through one buffer: the
+  flow's repair brought them to 20 ps in its estimate before detailed routing, and routing
+  took about 22 ps from them. This miss is listed after two attempts. tri_ctrl at the
+  counters of 8 harts (40,396 cells through its PERF_HARTS parameter), tri_icache, tri_core
+  (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
+  through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
+  tri_tilexbar and tri_net at two tiles (53,282 and 41,576 cells through their TILES
+  parameter) have not been laid out, because one layout runs at a time. The X-start check has
+  run on the netlists of tri_bank and the routed ones of the other five.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
