@@ -1421,19 +1421,20 @@ Not run
 
 - Synthesis of the tile with its vector units on its own, and timing of a tile. The cluster
   run flattened the tile (Full cluster), and the run that keeps it has not been made.
-- A second layout of ``tri_sync`` and ``tri_axi`` with the hold margin of 20 ps, and
-  ``make pnr`` of ``tri_ctrl`` (72,498 cells in the cluster netlist, above the 60,000 cells
-  of a unit, so it needs a reduced size or its own units), ``tri_sysnode_regbus``,
-  ``tri_sysnode_host``, ``tri_sysnode_hostrsp``, ``tri_icache``, ``tri_core``, ``tri_vec`` by
-  its submodules, ``tri_vlsu`` and ``tri_dma``, because only one layout or synthesis of the
-  cluster runs at a time on the build machine, and the cluster run took the time.
-- ``make pnr`` of ``tri_tilexbar`` and ``tri_net`` at two tiles, the reduced size that has
-  been synthesized (Layouts above).
+- The second attempt at the cluster's timing, with ``tri_dma`` kept as one level
+  (``SYNTH_FLATTEN_MODULES``). The change was checked up to the flow's first step, whose
+  design holds ``tri_dma`` without its channel modules, and no further.
+- ``make pnr`` of ``tri_ctrl`` at ``PERF_HARTS 8``, ``tri_icache``, ``tri_core``, ``tri_vec``
+  by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
+  ``tri_tilexbar`` at two tiles, because only one layout or synthesis of the cluster runs at
+  a time on the build machine (Layouts above).
+- A third layout of ``tri_axi`` with a larger hold margin.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
-  has run with the bank netlists only), and the X start of any routed netlist but those of
-  ``tri_bank``, ``tri_sync`` and ``tri_axi``. The X start of the cluster netlist in Icarus
-  was not tried, because its 6.7 million cells would not fit beside the flow's jobs.
+  has run with the bank netlists and the DMA and network netlists of the cluster run), and
+  the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi`` and
+  the three system node units. The X start of the cluster netlist in Icarus was not tried,
+  because its 6.7 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.
