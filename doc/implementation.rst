@@ -507,9 +507,12 @@ from a bank RAM of tile 2 to a core's store data register (slack 1126.9), and th
 into a RAM from the cache lookup of tile 0 to the enable of its data RAM (852.5). ``tri_dma`` synthesized on its own keeps
 1164.4 ps, flattened. Here the descriptor unit, the mapper and the staging unit are levels of
 the netlist, which ABC maps one at a time, so it cannot restructure the path across them. This is the first attempt at the cluster's timing.
-The fix we would try next keeps ``tri_dma`` as one level (its submodules flattened into it, as
-in its own run), and otherwise a register in the channel between the descriptor and the
-mapper.
+For the second attempt, ``syn/config.mk`` names ``tri_dma`` in ``SYNTH_FLATTEN_MODULES``, and
+``syn/share_modules.tcl`` flattens its submodules into it before the flow decides which
+levels to keep, so that ABC maps the DMA as one netlist, as in its own run. The first step of
+the flow on the cluster (``1_1_yosys_canonicalize.rtlil``) then holds ``tri_dma`` without its
+channel modules. The cluster has not been synthesized again with it. A register in the
+channel between the descriptor and the mapper remains the fallback.
 
 Layouts
 -------
