@@ -146,6 +146,10 @@ Settings
    * - ``SYNTH_CANONICALIZE_TCL``
      - ``syn/share_modules.tcl`` for ``tri_tile`` and ``tri_cluster``
      - merges identical module copies before synthesis (see the cluster below)
+   * - ``SYNTH_FLATTEN_MODULES``
+     - ``tri_dma`` for ``tri_cluster``
+     - the named module is one level of the netlist with its submodules flattened into it
+       (see the cluster below)
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 8192
      - the 128 event counters of ``tri_ctrl`` are one array of 8192 flip-flops to Yosys, and
