@@ -56,6 +56,13 @@ ifeq ($(BLOCK),tri_bank)
   export CORE_ASPECT_RATIO = 2
 endif
 
+# The network is bounded by its ports. At two tiles it has 6,122 pins, and
+# at 40% use its die offers 4,924 pin positions (a perimeter of 479 um against
+# the 588 um needed), so its core is made larger.
+ifeq ($(BLOCK),tri_net)
+  export CORE_UTILIZATION = 25
+endif
+
 # The 128 event counters of tri_ctrl are one array of 8192 bits to Yosys.
 # Every counter can step in the same cycle, so they are flip-flops by design,
 # and the flow's limit of 4096 bits for an array is raised to let them pass.
