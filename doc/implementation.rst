@@ -675,7 +675,9 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - not run
    * - ``tri_net``
      - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size)
-     - not run
+     - attempt 1 stopped at pin placement: its 6,122 pins need a die perimeter of 588 um,
+       and at 40 % use the die had 479 um (4,924 pin positions). ``syn/config.mk`` now
+       gives the network 25 % use, which has not been run
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (63,623, 53,178, and 66,329 cells with 8 macros in the cluster netlist)
      - not run, for the same reason
@@ -1433,8 +1435,9 @@ Not run
   design holds ``tri_dma`` without its channel modules, and no further.
 - ``make pnr`` of ``tri_ctrl`` at ``PERF_HARTS 8``, ``tri_icache``, ``tri_core``, ``tri_vec``
   by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
-  ``tri_tilexbar`` at two tiles, because only one layout or synthesis of the cluster runs at
-  a time on the build machine (Layouts above).
+  ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
+  cluster runs at a time on the build machine (Layouts above). The first layout of
+  ``tri_net`` stopped at pin placement, and the second, with a larger core, has not run.
 - A third layout of ``tri_axi`` with a larger hold margin.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
