@@ -149,14 +149,6 @@ module tri_ctrl #(
   wire perf_present;
   wire write_perf = do_write && hit_perf && perf_present;
 
-  generate
-    if (PERF_HARTS < NUM_HARTS) begin : g_perf_part
-      assign perf_present = (perf_counter < NUM_COUNTERS);
-    end else begin : g_perf_all
-      assign perf_present = 1'b1;
-    end
-  endgenerate
-
   // ECC REPORT STAGE
   // The bank pulses arrive from all four tiles, so they are reduced to
   // counts and the lowest reporting bank in one stage and applied in the next.
@@ -343,14 +335,24 @@ module tri_ctrl #(
     end
   end
 
+  // The addressed counter, or zero beyond the counters built
+  wire [63:0] perf_read;
+
+  generate
+    if (PERF_HARTS < NUM_HARTS) begin : g_perf_part
+      assign perf_present = (perf_counter < NUM_COUNTERS);
+      assign perf_read = perf_present ? perf_count_reg[perf_counter] : 64'd0;
+    end else begin : g_perf_all
+      assign perf_present = 1'b1;
+      assign perf_read = perf_count_reg[perf_counter];
+    end
+  endgenerate
+
   // READ MUX
   always @(*) begin
     s_reg_rdata = 32'd0;
     if (hit_perf) begin
-      if (perf_present) begin
-        s_reg_rdata = perf_high ? perf_count_reg[perf_counter][63:32] :
-            perf_count_reg[perf_counter][31:0];
-      end
+      s_reg_rdata = perf_high ? perf_read[63:32] : perf_read[31:0];
     end else if (hit_boot_addr) begin
       s_reg_rdata = boot_addr_reg[boot_hart];
     end else if (hit_region) begin
