@@ -664,7 +664,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - Size
      - State
    * - ``tri_ctrl``
-     - reduced to the counters of 8 harts with ``BLOCK_PARAMS="PERF_HARTS 8"`` (40,396
+     - reduced to the counters of 8 harts with ``BLOCK_PARAMS="PERF_HARTS 8"`` (39,802
        cells after synthesis, 72,498 at full size)
      - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_icache``
@@ -716,12 +716,12 @@ writes. Both were synthesized at the reduced size from the current source.
      - 1638.3
      - 16.8
    * - ``make synth BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"``
-     - 40396
-     - 5401.4
-     - 1156.7
+     - 39802
+     - 5346.3
+     - 1184.7
      - 28.2
-     - 1495.5
-     - 23.8
+     - 1505.5
+     - 23.7
 
 Reduced crossbar and network
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
