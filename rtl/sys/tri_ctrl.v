@@ -4,11 +4,7 @@
 module tri_ctrl #(
     parameter ENABLE_VECTOR = 1,
     parameter ENABLE_SECDED = 1,
-    parameter ENABLE_PMP    = 1,
-    // Harts whose event counters are built. Fewer than TRI_NUM_HARTS is a
-    // reduced size for layout only: the other harts' counters then read as
-    // zero and ignore writes.
-    parameter PERF_HARTS    = `TRI_NUM_HARTS
+    parameter ENABLE_PMP    = 1
 ) (
     input  wire                                      clk,
     input  wire                                      rst_n,
@@ -37,7 +33,7 @@ module tri_ctrl #(
   localparam NUM_BANKS = `TRI_NUM_BANKS;
   localparam NUM_REGIONS = `TRI_NUM_REGIONS;
   localparam PERF_W = `TRI_PERF_W;
-  localparam NUM_COUNTERS = PERF_HARTS * PERF_W;
+  localparam NUM_COUNTERS = NUM_HARTS * PERF_W;
   localparam ROW_W = `TRI_ROW_W;
   localparam BANK_W = `TRI_BANK_W;
   localparam ADDR_W = `TRI_BLOCK_OFS_W - 2;
@@ -146,8 +142,7 @@ module tri_ctrl #(
   wire write_inj_check = do_write && (s_reg_addr == WORD_ECC_INJ_CHECK);
   wire write_boot_addr = do_write && hit_boot_addr;
   wire write_region = do_write && hit_region;
-  wire perf_present;
-  wire write_perf = do_write && hit_perf && perf_present;
+  wire write_perf = do_write && hit_perf;
 
   // ECC REPORT STAGE
   // The bank pulses arrive from all four tiles, so they are reduced to
@@ -236,7 +231,7 @@ module tri_ctrl #(
   reg [3:0] region_k_next[0:NUM_REGIONS-1];
   reg region_en_reg[0:NUM_REGIONS-1];
   reg region_en_next[0:NUM_REGIONS-1];
-  reg [PERF_W-1:0] perf_event_reg[0:PERF_HARTS-1];
+  reg [PERF_W-1:0] perf_event_reg[0:NUM_HARTS-1];
   reg [63:0] perf_count_reg[0:NUM_COUNTERS-1];
   reg [63:0] perf_count_next[0:NUM_COUNTERS-1];
 
@@ -320,7 +315,7 @@ module tri_ctrl #(
   integer ph;
   integer pe;
   always @(*) begin
-    for (ph = 0; ph < PERF_HARTS; ph = ph + 1) begin
+    for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin
       for (pe = 0; pe < PERF_W; pe = pe + 1) begin
         perf_count_next[ph*PERF_W+pe] = perf_count_reg[ph*PERF_W+pe] + {63'd0, perf_event_reg[ph][pe]};
       end
@@ -335,24 +330,12 @@ module tri_ctrl #(
     end
   end
 
-  // The addressed counter, or zero beyond the counters built
-  wire [63:0] perf_read;
-
-  generate
-    if (PERF_HARTS < NUM_HARTS) begin : g_perf_part
-      assign perf_present = (perf_counter < NUM_COUNTERS);
-      assign perf_read = perf_present ? perf_count_reg[perf_counter] : 64'd0;
-    end else begin : g_perf_all
-      assign perf_present = 1'b1;
-      assign perf_read = perf_count_reg[perf_counter];
-    end
-  endgenerate
-
   // READ MUX
   always @(*) begin
     s_reg_rdata = 32'd0;
     if (hit_perf) begin
-      s_reg_rdata = perf_high ? perf_read[63:32] : perf_read[31:0];
+      s_reg_rdata = perf_high ? perf_count_reg[perf_counter][63:32] :
+          perf_count_reg[perf_counter][31:0];
     end else if (hit_boot_addr) begin
       s_reg_rdata = boot_addr_reg[boot_hart];
     end else if (hit_region) begin
@@ -407,9 +390,7 @@ module tri_ctrl #(
       inj_mask_reg       <= 32'd0;
       inj_check_reg      <= {`TRI_CHECK_W{1'b0}};
       for (r = 0; r < NUM_HARTS; r = r + 1) begin
-        boot_addr_reg[r] <= 32'd0;
-      end
-      for (r = 0; r < PERF_HARTS; r = r + 1) begin
+        boot_addr_reg[r]  <= 32'd0;
         perf_event_reg[r] <= {PERF_W{1'b0}};
       end
       for (r = 0; r < NUM_REGIONS; r = r + 1) begin
@@ -442,9 +423,7 @@ module tri_ctrl #(
       inj_mask_reg       <= inj_mask_next;
       inj_check_reg      <= inj_check_next;
       for (r = 0; r < NUM_HARTS; r = r + 1) begin
-        boot_addr_reg[r] <= boot_addr_next[r];
-      end
-      for (r = 0; r < PERF_HARTS; r = r + 1) begin
+        boot_addr_reg[r]  <= boot_addr_next[r];
         perf_event_reg[r] <= perf_event[r*PERF_W+:PERF_W];
       end
       for (r = 0; r < NUM_REGIONS; r = r + 1) begin
