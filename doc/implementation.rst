@@ -664,9 +664,8 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - Size
      - State
    * - ``tri_ctrl``
-     - reduced to the counters of 8 harts with ``BLOCK_PARAMS="PERF_HARTS 8"`` (39,802
-       cells after synthesis, 72,498 at full size)
-     - not run, because only one layout or cluster synthesis runs at a time
+     - no reduced size in this tree (72,498 cells in the cluster netlist)
+     - not run, see Reduced register file and control block
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
      - not run, for the same reason
@@ -691,14 +690,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
 Reduced register file and control block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two units above 60,000 cells have no smaller parts to lay out, so each has a parameter that
-builds fewer copies of its repeated part, for layout only; the cluster always builds them at
+Two units above 60,000 cells have no smaller parts to lay out, so each needs a parameter that
+builds fewer copies of its repeated part, for layout only, while the cluster builds them at
 full size. ``tri_vec_regfile`` takes ``WIDTH``, the bit columns of every register it holds,
-which are independent of each other. ``tri_ctrl`` takes ``PERF_HARTS``, the harts whose eight
-event counters are built; the counters of the other harts then read as zero and ignore
-writes. Both were synthesized at the reduced size from the current source.
+which are independent of each other, and was synthesized at 64 from the current source.
 
-.. list-table:: Reduced units, ``make synth``
+For ``tri_ctrl`` a parameter ``PERF_HARTS``, the harts whose eight event counters are built,
+with the other harts' counters reading as zero and ignoring writes, was written and
+synthesized at 8 harts (39,802 cells, 5,346.3 um\ :sup:`2`, setup +1184.7 ps and hold +28.2 ps
+at WC, +1505.5 and +23.7 ps at BC). It is not in this tree. The change alters the file of
+mutant M24, whose equivalence proof must then run again (``make mutants-equiv IDS=M24``), and
+that proof did not finish in time beside a layout.
+
+.. list-table:: Reduced register file, ``make synth``
    :header-rows: 1
 
    * - Command
@@ -715,13 +719,6 @@ writes. Both were synthesized at the reduced size from the current source.
      - 31.6
      - 1638.3
      - 16.8
-   * - ``make synth BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"``
-     - 39802
-     - 5346.3
-     - 1184.7
-     - 28.2
-     - 1505.5
-     - 23.7
 
 Reduced crossbar and network
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1433,7 +1430,8 @@ Not run
 - The second attempt at the cluster's timing, with ``tri_dma`` kept as one level
   (``SYNTH_FLATTEN_MODULES``). The change was checked up to the flow's first step, whose
   design holds ``tri_dma`` without its channel modules, and no further.
-- ``make pnr`` of ``tri_ctrl`` at ``PERF_HARTS 8``, ``tri_icache``, ``tri_core``, ``tri_vec``
+- A reduced size of ``tri_ctrl`` (Reduced register file and control block above), and
+  ``make pnr`` of ``tri_ctrl``, ``tri_icache``, ``tri_core``, ``tri_vec``
   by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The first layout of

@@ -252,8 +252,8 @@ The synthesis figures are from the netlist before placement and are described in
   tri_sysnode_hostrsp meet every check. tri_axi misses hold at BC by 2.3 ps after its second
   attempt (4.2 ps in the first), on outputs driven from registers through one buffer: the
   flow's repair brought them to 20 ps in its estimate before detailed routing, and routing
-  took about 22 ps from them. This miss is listed after two attempts. tri_ctrl at the
-  counters of 8 harts (39,802 cells through its PERF_HARTS parameter), tri_icache, tri_core
+  took about 22 ps from them. This miss is listed after two attempts. tri_ctrl (72,498
+  cells, with no reduced size in this tree), tri_icache, tri_core
   (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
   through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
   tri_tilexbar and tri_net at two tiles (53,282 and 41,576 cells through their TILES
