@@ -668,7 +668,9 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - not run, see Reduced register file and control block
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
-     - not run, for the same reason
+     - started and stopped for time in the detailed router's second pass: 52,876 instances
+       placed at 41 % use, and the router's first pass took 24 min 48 s on six threads with
+       a peak of 16.7 GB and left 18,876 violations. No result
    * - ``tri_tilexbar``
      - reduced to two tiles (53,282 cells after synthesis, 88,945 at full size)
      - not run
@@ -679,13 +681,13 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
        gives the network 25 % use, which has not been run
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (63,623, 53,178, and 66,329 cells with 8 macros in the cluster netlist)
-     - not run, for the same reason
+     - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_vec`` by its submodules
      - ``tri_vec_regfile`` reduced to 64 of its 128 bit columns with
        ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells after synthesis, 86,591 at full size in the
        cluster netlist), and ``tri_vec_md_seq``, ``tri_vec_alu_seq`` and ``tri_vec_perm`` at
        their default size (48,553, 48,241 and 36,728 cells in the cluster netlist)
-     - not run, for the same reason
+     - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

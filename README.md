@@ -257,7 +257,8 @@ The synthesis figures are from the netlist before placement and are described in
   (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
   through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
   tri_tilexbar and tri_net at two tiles (53,282 and 41,576 cells through their TILES
-  parameter) have not been laid out, because one layout runs at a time. The first layout of
+  parameter) have not been laid out, because one layout runs at a time. The tri_icache layout
+  was started and stopped for time in the router's second pass. The first layout of
   tri_net stopped at pin placement (6,122 pins for 4,924 positions at 40% use); the flow now
   gives it a larger core, which has not been run. The X-start check has
   run on the netlists of tri_bank and the routed ones of the other five.
