@@ -192,7 +192,7 @@ alone took over 150 CPU-minutes.
 | Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync and tri_axi (both layouts) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in host, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
-| Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
+| Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
 The synthesis figures are from the netlist before placement and are described in
