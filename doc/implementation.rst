@@ -1336,7 +1336,10 @@ The DMA's macro wrapper and the network are the parts whose synthesis mismatches
 netlist would leave unseen (design review, row 43). Both were run with their modules from the
 netlist of the cluster run (Full cluster), which is hierarchical, so ``dv/gate/flatten.py``
 clears the kept-module marks of the netlist before flattening the module and its
-submodules. The RTL of both units is unchanged since that run. The builds used two jobs
+submodules. The DMA's RTL is unchanged since that run. ``tri_net`` has since gained its
+``TILES`` parameter, whose default is the size of that run, and the netlist replaced the
+current RTL with it, so the case also ran the current RTL around a netlist of the earlier
+source. The builds used two jobs
 (``GATE_JOBS=2``) beside a layout on six threads.
 
 .. list-table:: Gate-level cases with the DMA and network netlists of the cluster run, ``make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_JOBS=2``
