@@ -1417,8 +1417,9 @@ rest in RTL, with ``GATE_REPLACES=gen_tile[0].u_tile``, the tile's module of the
 netlist and ``GATE_SPIKE=0`` for the smoke case, whose hart 0 is in tile 0. A tile in that
 netlist has about 1.57 million cells, a little more than the estimate above. It does not fit a
 23 GB machine at three build jobs either. With ``GATE_JOBS=1`` it would need about 17.5 GB,
-which leaves too little on a machine that also runs layouts. The cluster netlist of the last
-run has no tile module (Full cluster), so this fallback has not been run.
+which leaves too little on a machine that also runs layouts. The network run above scales to
+about 42 GB for Verilator alone, so the tile may not fit at any job count. The cluster netlist
+of the last run has no tile module (Full cluster), so this fallback has not been run.
 
 We also tried a version of the flattening that keeps the netlist's modules apart, so that
 Verilator could build a module once for all its instances. On a two-level netlist made from
