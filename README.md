@@ -168,7 +168,7 @@ alone took over 150 CPU-minutes.
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
-| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,315 line points, 99.6% of 1,960 branch points, no exclusion | `make coverage` |
+| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,320 line points, 99.6% of 1,952 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 66 of 67 (net_bulk_aged never hit, listed) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1023.7 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
