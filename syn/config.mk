@@ -47,8 +47,9 @@ export PLACE_DENSITY     ?= 0.60
 # TIMING REPAIR
 # Routed tri_sync and tri_axi missed hold at BC by up to 5.5 ps on outputs
 # driven by a register through one buffer, which the repair before detailed
-# routing saw as met. The repair therefore works to 20 ps of hold slack.
-export HOLD_SLACK_MARGIN ?= 20
+# routing saw as met. With a 20 ps margin tri_axi still lost about 22 ps in
+# detailed routing, so the repair works to 50 ps of hold slack.
+export HOLD_SLACK_MARGIN ?= 50
 
 
 # The bank is two 166.6 um tall RAMs side by side, so its core is made tall.
