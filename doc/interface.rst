@@ -779,6 +779,16 @@ never writes it before an older load's last write to it. A younger vector load t
 overwrites a register which an older vector instruction still reads (the data of a store, an
 index group, or the data source of a vrgather) waits until that register has been read.
 
+The vector unit returns the core's dispatch credit when an instruction issues to its unit, not
+when it finishes. A load or store therefore holds no dispatch credit while the load-store unit
+runs it, and arithmetic behind up to four memory instructions issues and chains on their
+registers as their writes land. Several readers and writers of one vector register can be in
+flight at once. Each reads the value left by the youngest older writer and writes only after
+every older reader and writer is done with that register, so the register values are those of
+program order. An instruction that ends early (a trap at element i, a fault-only-first load
+trimmed to fewer elements, vl of zero) releases every register it still holds when it ends. The
+trap rules above do not change.
+
 Latency bound
 ~~~~~~~~~~~~~
 

@@ -245,8 +245,9 @@ every instruction tri_vec receives is architecturally committed and nothing is f
    * - s_vec_credit
      - out
      - 1
-     - One pulse per queue entry freed. The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits
-       after reset and spends one per dispatched instruction
+     - One pulse per queue entry freed, the cycle after its instruction issues to its unit.
+       The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset and spends one per
+       dispatched instruction
    * - s_vec_rsp_valid, s_vec_rsp_data
      - out
      - 1, 32
@@ -258,7 +259,7 @@ every instruction tri_vec receives is architecturally committed and nothing is f
    * - s_vec_idle
      - out
      - 1
-     - Registered. The queue is empty, no unit holds work, and no scalar result or
+     - Registered. The queue is empty, no instruction is in flight, and no scalar result or
        saturation pulse is still to be sent
    * - m_vlsu_req_valid / ready
      - out / in

@@ -16,16 +16,20 @@ Design
 
 We split the unit into five parts.
 
-- The instruction queue holds four instructions from dispatch until their last register write
-  has landed. It is also the scoreboard's view of age.
-- Issue decodes the oldest instruction that has not started and hands it to its unit, in
-  program order, one instruction per cycle.
+- The instruction queue holds up to four dispatched instructions until they issue. It only
+  decouples dispatch from issue.
+- Issue decodes the oldest instruction in the queue and hands it to its unit, in program
+  order, one instruction per cycle. An instruction that issues gets an in-flight tag and
+  leaves the queue.
 - Four units run in parallel: the ALU sequencer, the multiply-divide sequencer, the
-  permutation unit and the load-store port. Each unit works on one instruction at a time, and
-  the ALU and the multiplier accept the next instruction in the cycle they start the last step
-  of the current one.
-- The scoreboard lets a unit read or write a register as soon as every older instruction is
-  finished with that register, register by register within a group.
+  permutation unit and the load-store port. The ALU, the multiplier and the permutation unit
+  each work on one instruction at a time, and the ALU and the multiplier accept the next
+  instruction in the cycle they start the last step of the current one. tri_vlsu holds up to
+  four.
+- The scoreboard keeps, per in-flight tag, the registers the instruction still has to read
+  and write, and which tags are older. It lets a unit read or write a register as soon as
+  every older instruction in flight is finished with that register, register by register
+  within a group.
 - The register file is 32 registers of 128 flops with a write port per unit and a read port
   per operand.
 
@@ -33,17 +37,24 @@ Instruction queue and issue
 ---------------------------
 
 The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset and spends one per dispatched
-instruction, so a dispatch is never refused. An entry is written at the tail and stays valid
-until it is done and at the head. Freeing the head entry sends one ``s_vec_credit`` pulse in
-the next cycle, so credits return in program order.
+instruction, so a dispatch is never refused. An entry is written at the tail and freed when
+its instruction issues, which sends one ``s_vec_credit`` pulse in the next cycle. Credits
+therefore return in program order, at most one per cycle.
 
-Issue looks at the oldest entry that has not started. It decodes the encoding with the
-entry's vtype and vl into a unit and that unit's controls (``tri_vec_decode``), and starts it
-when the unit can take it. An ALU or multiply-divide instruction with nothing to do (vl = 0, or
-vstart at or above vl) is marked done at issue without touching any register. Permutation and
-load-store instructions always go to their unit, because some of them act at vl = 0 (vcpop.m
-returns 0, for example). When the next instruction's unit is busy, issue waits, and younger
-instructions wait behind it.
+Issue looks at the head entry. It decodes the encoding with the entry's vtype and vl into a
+unit and that unit's controls (``tri_vec_decode``), and starts it when the unit can take it and
+a tag is free. An ALU or multiply-divide instruction with nothing to do (vl = 0, or vstart at
+or above vl) leaves the queue at issue without a tag and without touching any register.
+Permutation and load-store instructions always go to their unit, because some of them act at
+vl = 0 (vcpop.m returns 0, for example). When the next instruction's unit is busy, issue
+waits, and younger instructions wait behind it.
+
+There are eight tags (``TAGS`` in ``tri_vec.v``). A tag is taken at issue and released when the
+unit reports the instruction done, in any order. The ALU and the multiply-divide sequencer
+number their instructions modulo four, as tri_vlsu numbers its slots, and tri_vec keeps the tag
+of every number and every slot. Issue to the ALU or the multiplier waits while four of its
+instructions are in flight. A load or store issues whenever tri_vlsu takes it, so up to four
+memory instructions run in tri_vlsu while the arithmetic behind them issues.
 
 Units
 -----
@@ -170,36 +181,46 @@ results (vmv.x.s, vcpop.m, vfirst.m) go to the core.
 Scoreboard
 ----------
 
-Each queue entry keeps two 32-bit masks. One has a bit for every register the instruction
-still has to write, the other for every register it still has to read. Issue sets both from
-the decoded register groups, and v0 is in the read mask when the instruction is masked or
-takes v0 as data. A load-store instruction reserves its data group from vd, which is the
-field count times EMUL (at least one register per field), NF+1 registers for a whole-register
-access and one register for vlm.v and vsm.v. An indexed access also reserves its index group
-from vs2 at the index EMUL.
+Each tag keeps two 32-bit masks. One has a bit for every register the instruction still has
+to write, the other for every register it still has to read. Issue sets both from the decoded
+register groups, and v0 is in the read mask when the instruction is masked or takes v0 as data.
+A load-store instruction reserves its data group from vd, which is the field count times EMUL
+(at least one register per field), NF+1 registers for a whole-register access and one register
+for vlm.v and vsm.v. An indexed access also reserves its index group from vs2 at the index EMUL.
 
-A unit working for entry n may
+Issue also records, in the new tag's row of an age matrix, every tag that is held at that
+moment. Issue is in program order, so these are exactly the older instructions in flight, and a
+release clears its tag's column in every row. A unit working for tag t may
 
-- read register r when no valid entry older than n has r in its write mask, and
-- write register r when no valid entry older than n has r in its write mask or its read mask.
+- read register r when no tag in the row of t has r in its write mask, and
+- write register r when no tag in the row of t has r in its write mask or its read mask.
 
-A unit never checks its own entry, so an instruction may read and write the same register.
+The reader thus chains on the youngest older writer of r and stays behind every older one, and
+a writer stays behind every older reader and writer of r, whatever the number of each in flight.
+A unit never checks its own tag, so an instruction may read and write the same register. A
+single writer per register would not do, because a load, a store of the same register and a
+second load into it can all sit in tri_vlsu at once.
+
 The ALU and the multiply-divide sequencer clear a read bit when a step reads a register for the
 last time and a write bit when the last write to a register lands. The permutation unit clears a
 read bit with its last read of the register, except for the data source group of vrgather and
-vrgatherei16, and a write bit with each write. Two exceptions keep read
-bits until done. A masked instruction whose source group contains v0 still needs v0 for the
-mask of its later steps, so v0 stays reserved. When the vs2 and vs1 groups overlap (a wide vs2
-group holding the narrow vs1 group, for example), the two operands reach a shared register at
-different steps, so none of the instruction's reads is released early. The load-store port clears
-them with ``s_vlsu_rd_last`` and ``s_vlsu_wr_last``. Done clears both masks of the entry, which
-releases registers the instruction never touched (tail registers beyond vl, for example).
+vrgatherei16, and a write bit with each write. Two exceptions keep read bits until done. A
+masked instruction whose source group contains v0 still needs v0 for the mask of its later
+steps, so v0 stays reserved. When the vs2 and vs1 groups overlap (a wide vs2 group holding the
+narrow vs1 group, for example), the two operands reach a shared register at different steps, so
+none of the instruction's reads is released early. The load-store port clears them with
+``s_vlsu_rd_last`` and ``s_vlsu_wr_last``.
+
+Done clears both masks of the tag and releases the tag. An instruction that ends early
+therefore releases everything it still holds when it ends, whatever the reason: a trap at
+element i, a fault-only-first load trimmed to fewer elements, vl of zero, or tail and
+masked-off registers that are never written.
 
 This gives chaining between units of different rates in every direction. A consumer starts
 on register r of a group as soon as the producer has written r, and a younger writer of r
 waits only until every older reader has read r and every older writer has written r. Because
-the checks run only against older entries and older entries never wait on younger ones, the
-scheme cannot deadlock.
+the checks run only against older tags and older instructions never wait on younger ones, the
+scheme cannot deadlock, and a free tag always comes back.
 
 Register file
 -------------
@@ -252,7 +273,7 @@ Results for the core
    * - Output
      - Timing
    * - s_vec_credit
-     - One cycle after the head entry is freed
+     - One cycle after an instruction issues
    * - s_vec_rsp_valid, s_vec_rsp_data
      - One cycle after the permutation unit finishes vmv.x.s, vcpop.m or vfirst.m. Only that
        unit returns scalars, and it runs in program order
@@ -260,23 +281,26 @@ Results for the core
      - One cycle after a fixed-point step (ALU) or a vsmul slot group (multiplier) saturated
        an active element
    * - s_vec_idle
-     - Registered. Low while any entry is valid, an instruction is being dispatched, a unit
-       holds work, or a scalar result or saturation pulse is still to be sent
+     - Registered. Low while any entry is valid, a tag is held, an instruction is being
+       dispatched, a unit holds work, or a scalar result or saturation pulse is still to be
+       sent
 
 Load-store port
 ---------------
 
-A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is the next to issue,
-whether or not older load-store instructions are still in progress. tri_vlsu decides when to
-take it. The queue entry keeps the core's fast-check result from ``s_vec_req_checked`` and
-offers it on ``m_vlsu_req_checked``. tri_vlsu numbers the instructions it takes modulo four
-(its slots), and tri_vec remembers the queue entry of each slot. tri_vlsu reads store data,
-indices and v0 through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte
-enables, naming the slot on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``, and each access is
-granted by the scoreboard for the entry of that slot. A write lands at the end of
-its grant cycle, so a younger reader of that register chains from the next cycle once the write
-carries ``s_vlsu_wr_last``. ``s_vlsu_done`` ends the instruction of slot
-``s_vlsu_done_slot`` and releases the rest of its reservations. Faults and byte ranges go from tri_vlsu to the core directly.
+A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is at the head of the
+queue and a tag is free, whether or not older load-store instructions are still in progress.
+tri_vlsu decides when to take it, and the instruction leaves the queue then. The queue entry
+keeps the core's fast-check result from ``s_vec_req_checked`` and offers it on
+``m_vlsu_req_checked``. tri_vlsu numbers the instructions it takes modulo four (its slots), and
+tri_vec remembers the tag of each slot. tri_vlsu reads store data, indices and v0 through
+``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, naming the slot
+on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``, and each access is granted by the scoreboard for
+the tag of that slot. A write lands at the end of its grant cycle, so a younger reader of that
+register chains from the next cycle once the write carries ``s_vlsu_wr_last``. ``s_vlsu_done``
+ends the instruction of slot ``s_vlsu_done_slot`` and releases its tag and the rest of its
+reservations. Faults and byte ranges go from tri_vlsu to the core directly, and the trap rules
+are those of ``vlsu.rst``.
 
 Cycle counts
 ------------
@@ -298,8 +322,8 @@ Cycle counts
      - 4, 2 or 1 slot groups at SEW 8, 16, 32, one per cycle
    * - Divide slot group
      - SEW iterations in the divider, plus the read, the hand-off and the write
-   * - Last write to credit pulse
-     - 2 (done, then free)
+   * - Issue to credit pulse
+     - 1
 
 Trace wires
 -----------
@@ -324,11 +348,13 @@ tri_vec carries these wires for bound monitors. Port n is write port n of the re
      - The whole value of that register after the write
    * - trace_wr_seq
      - 4 x 8
-     - Dispatch number (modulo 256, from 0 after reset) of the instruction that writes
+     - Dispatch number (modulo 256, from 0 after reset) of the instruction that writes, from
+       the writer's tag
    * - trace_done_valid, trace_done_seq
-     - 1, 8
-     - The instruction with that dispatch number leaves the queue. Its writes have all
-       landed, and every instruction leaves in dispatch order
+     - 9, 9 x 8
+     - Lane t < 8: the instruction of tag t is done and its writes have all landed. Lane 8:
+       an instruction with nothing to do leaves the queue at issue. Instructions finish in
+       any order, and the monitors put them back in dispatch order by their numbers
    * - trace_regs
      - 32 x 128
      - The register file, register r in bits [128r+127:128r]

@@ -54,8 +54,9 @@ Commit comparison
 
 ``dv/checkers/tri_vec_commit_mon.sv`` is bound into tri_vec. It numbers the dispatches on
 ``s_vec_req`` and follows the trace wires of ``vec.rst``. Each ``trace_wr_*`` write sets the
-value of that register for the instruction with that dispatch number, and ``trace_done_*``
-ends the instruction. The last write of a register by an instruction is its final value,
+value of that register for the instruction with that dispatch number, and each lane of
+``trace_done_*`` ends the instruction with the dispatch number it carries. Instructions end in
+any order, and the monitor logs them in dispatch order once every older one has ended. The last write of a register by an instruction is its final value,
 because a younger writer waits until the older one is done with that register. With
 ``+vec_log=<prefix>`` the monitor writes ``<prefix><hart>.log``, one line per instruction in
 dispatch order.
