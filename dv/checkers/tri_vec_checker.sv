@@ -2,6 +2,7 @@
 
 module tri_vec_checker #(
     parameter int DEPTH  = `TRI_VEC_QUEUE_DEPTH,
+    parameter int TAGS   = 8,
     parameter int WRITES = 4
 ) (
     input logic                           clk,
@@ -16,12 +17,32 @@ module tri_vec_checker #(
     input logic [                   31:0] m_vlsu_req_instr,
     input logic [              DEPTH-1:0] q_valid,
     input logic [                    1:0] tail,
-    input logic [                    1:0] head,
-    input logic [           DEPTH*32-1:0] pend_read,
-    input logic [           DEPTH*32-1:0] pend_write,
+    input logic                           tag_take,
+    input logic [                    2:0] new_tag,
+    input logic [               TAGS-1:0] tag_held,
+    input logic [               TAGS-1:0] tag_release,
+    input logic [          TAGS*TAGS-1:0] tag_older,
+    input logic [            TAGS*32-1:0] pend_read,
+    input logic [            TAGS*32-1:0] pend_write,
+    input logic [            TAGS*32-1:0] clear_read,
+    input logic [            TAGS*32-1:0] clear_write,
     input logic [             WRITES-1:0] wr_valid,
     input logic [           WRITES*5-1:0] wr_reg,
-    input logic [           WRITES*2-1:0] wr_entry
+    input logic [           WRITES*3-1:0] wr_tag,
+    input logic                           alu_fire,
+    input logic [                    2:0] alu_tag,
+    input logic [                    2:0] alu_rd_valid,
+    input logic [                   14:0] alu_rd_reg,
+    input logic                           md_fire,
+    input logic [                    2:0] md_tag,
+    input logic [                    2:0] md_rd_valid,
+    input logic [                   14:0] md_rd_reg,
+    input logic                           perm_rd_grant,
+    input logic [                    4:0] perm_rd_reg,
+    input logic [                    2:0] perm_tag,
+    input logic                           vlsu_rd_grant,
+    input logic [                    4:0] vlsu_rd_reg,
+    input logic [                    2:0] vlsu_rd_tag
 );
 
   // CREDITS
@@ -74,32 +95,93 @@ module tri_vec_checker #(
   a_idle_queue_empty :
   assert property (@(posedge clk) disable iff (!rst_n) s_vec_idle |-> q_valid == '0);
 
+  a_idle_no_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) s_vec_idle |-> tag_held == '0);
+
   // LOAD-STORE HAND-OFF
   a_vlsu_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_vlsu_req_valid && !m_vlsu_req_ready |=> m_vlsu_req_valid && $stable(m_vlsu_req_instr));
 
-  // REGISTER WRITES
-  // No register is written while an older instruction still has to read or write it.
-  function automatic logic older_busy(input logic [1:0] entry, input logic [4:0] register);
-    logic [1:0] age_entry;
-    logic [1:0] age_other;
+  // TAGS
+  // A tag is never handed out while held, and is released exactly once
+  a_tag_not_reused :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> !tag_held[new_tag]);
+
+  a_tag_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_release & ~tag_held) == '0);
+
+  // Only held tags are older than another, and a tag is never older than itself
+  for (genvar t = 0; t < TAGS; t++) begin : g_tag
+    a_older_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_held[t] |-> (tag_older[t*TAGS+:TAGS] & ~tag_held) == '0 && !tag_older[t*TAGS+t]);
+
+    // Of two held tags exactly one is the older, so the rows form a total order
+    for (genvar u = t + 1; u < TAGS; u++) begin : g_pair
+      a_age_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tag_held[t] && tag_held[u] |-> tag_older[t*TAGS+u] != tag_older[u*TAGS+t]);
+    end
+
+    // A free tag holds no register, so nothing waits on it
+    a_free_tag_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !tag_held[t] |-> pend_read[t*32+:32] == '0 && pend_write[t*32+:32] == '0);
+
+    // Each register of a tag is released once: a unit never releases one it no longer holds.
+    // The permutation unit and the load-store port name their releases precisely.
+    a_write_released_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_held[t] && !tag_release[t] |->
+        (clear_write[t*32+:32] & ~pend_write[t*32+:32]) == '0);
+  end
+
+  // REGISTER ACCESSES
+  // No register is read while an older instruction still has to write it, and none is
+  // written while an older instruction still has to read or write it.
+  function automatic logic older_writes(input logic [2:0] tag, input logic [4:0] register);
+    older_writes = 1'b0;
+    for (int k = 0; k < TAGS; k++) begin
+      if (tag_older[tag*TAGS+k] && pend_write[k*32+register]) older_writes = 1'b1;
+    end
+  endfunction
+
+  function automatic logic older_busy(input logic [2:0] tag, input logic [4:0] register);
     older_busy = 1'b0;
-    age_entry = entry - head;
-    for (int k = 0; k < DEPTH; k++) begin
-      age_other = 2'(k) - head;
-      if (q_valid[k] && age_other < age_entry &&
-          (pend_read[k*32+register] || pend_write[k*32+register])) begin
+    for (int k = 0; k < TAGS; k++) begin
+      if (tag_older[tag*TAGS+k] && (pend_read[k*32+register] || pend_write[k*32+register])) begin
         older_busy = 1'b1;
       end
     end
   endfunction
 
   for (genvar p = 0; p < WRITES; p++) begin : g_write
+    a_write_held_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> tag_held[wr_tag[p*3+:3]]);
+
     a_write_after_older :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[p] |-> !older_busy(wr_entry[p*2+:2], wr_reg[p*5+:5]));
+        wr_valid[p] |-> !older_busy(wr_tag[p*3+:3], wr_reg[p*5+:5]));
   end
+
+  for (genvar r = 0; r < 3; r++) begin : g_read
+    a_alu_read_after_writer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alu_fire && alu_rd_valid[r] |-> tag_held[alu_tag] && !older_writes(alu_tag, alu_rd_reg[r*5+:5]));
+
+    a_md_read_after_writer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        md_fire && md_rd_valid[r] |-> tag_held[md_tag] && !older_writes(md_tag, md_rd_reg[r*5+:5]));
+  end
+
+  a_perm_read_after_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perm_rd_grant |-> !older_writes(perm_tag, perm_rd_reg));
+
+  a_vlsu_read_after_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vlsu_rd_grant |-> tag_held[vlsu_rd_tag] && !older_writes(vlsu_rd_tag, vlsu_rd_reg));
 
 endmodule
 
@@ -116,12 +198,37 @@ bind tri_vec tri_vec_checker u_vec_checker (
     .m_vlsu_req_instr(m_vlsu_req_instr),
     .q_valid         (q_valid_reg),
     .tail            (tail_reg),
-    .head            (head_reg),
-    .pend_read       ({pend_read_reg[3], pend_read_reg[2], pend_read_reg[1], pend_read_reg[0]}),
-    .pend_write      ({pend_write_reg[3], pend_write_reg[2], pend_write_reg[1], pend_write_reg[0]}),
+    .tag_take        (tag_take),
+    .new_tag         (new_tag),
+    .tag_held        (tag_held_reg),
+    .tag_release     (tag_release),
+    .tag_older       ({tag_older_reg[7], tag_older_reg[6], tag_older_reg[5], tag_older_reg[4],
+                       tag_older_reg[3], tag_older_reg[2], tag_older_reg[1], tag_older_reg[0]}),
+    .pend_read       ({pend_read_reg[7], pend_read_reg[6], pend_read_reg[5], pend_read_reg[4],
+                       pend_read_reg[3], pend_read_reg[2], pend_read_reg[1], pend_read_reg[0]}),
+    .pend_write      ({pend_write_reg[7], pend_write_reg[6], pend_write_reg[5], pend_write_reg[4],
+                       pend_write_reg[3], pend_write_reg[2], pend_write_reg[1], pend_write_reg[0]}),
+    .clear_read      ({clear_read[7], clear_read[6], clear_read[5], clear_read[4],
+                       clear_read[3], clear_read[2], clear_read[1], clear_read[0]}),
+    .clear_write     ({clear_write[7], clear_write[6], clear_write[5], clear_write[4],
+                       clear_write[3], clear_write[2], clear_write[1], clear_write[0]}),
     .wr_valid        (rf_wr_valid),
     .wr_reg          (rf_wr_reg),
-    .wr_entry        ({vlsu_wr_entry, perm_entry_reg, md_rel_wr_entry, alu_rel_wr_entry})
+    .wr_tag          ({vlsu_wr_tag, perm_tag_reg, md_wr_tag, alu_wr_tag}),
+    .alu_fire        (u_alu.fire),
+    .alu_tag         (alu_sb_tag),
+    .alu_rd_valid    ({alu_sb_rd_v0, alu_sb_rd_b, alu_sb_rd_a}),
+    .alu_rd_reg      ({5'd0, alu_rd_b_reg, alu_rd_a_reg}),
+    .md_fire         (u_md.fire),
+    .md_tag          (md_sb_tag),
+    .md_rd_valid     ({md_sb_rd_v0, md_sb_rd_b, 1'b1}),
+    .md_rd_reg       ({5'd0, md_rd_b_reg, md_rd_a_reg}),
+    .perm_rd_grant   (perm_rd_grant),
+    .perm_rd_reg     (perm_rd_reg),
+    .perm_tag        (perm_tag_reg),
+    .vlsu_rd_grant   (s_vlsu_rd_grant),
+    .vlsu_rd_reg     (s_vlsu_rd_reg),
+    .vlsu_rd_tag     (vlsu_rd_tag)
 );
 
 // COVER POINTS
@@ -129,11 +236,19 @@ module tri_vec_cover (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] q_valid,
+    input logic [7:0] tag_held,
+    input logic [2:0] vlsu_count,
     input logic       vlsu_stall
 );
 
   c_vec_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) &q_valid);
+
+  c_vec_tags_all_held :
+  cover property (@(posedge clk) disable iff (!rst_n) &tag_held);
+
+  c_vec_vlsu_four :
+  cover property (@(posedge clk) disable iff (!rst_n) vlsu_count == 3'd4);
 
   c_vec_vlsu_stall :
   cover property (@(posedge clk) disable iff (!rst_n) vlsu_stall);
@@ -144,5 +259,7 @@ bind tri_vec tri_vec_cover u_cover (
     .clk       (clk),
     .rst_n     (rst_n),
     .q_valid   (q_valid_reg),
+    .tag_held  (tag_held_reg),
+    .vlsu_count(vlsu_count_reg),
     .vlsu_stall(m_vlsu_req_valid && !m_vlsu_req_ready)
 );

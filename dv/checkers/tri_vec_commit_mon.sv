@@ -15,11 +15,12 @@ module tri_vec_commit_mon (
     input wire [ 4*5-1:0] wr_reg,
     input wire [4*128-1:0] wr_value,
     input wire [ 4*8-1:0] wr_seq,
-    input wire           done_valid,
-    input wire [    7:0] done_seq
+    input wire [    8:0] done_valid,
+    input wire [  9*8-1:0] done_seq
 );
 
   localparam int PORTS = 4;
+  localparam int DONE_LANES = 9;
   localparam int VLEN = 128;
 
   typedef struct {
@@ -85,7 +86,7 @@ module tri_vec_commit_mon (
   endfunction
 
   // The last write of a register by an instruction is its final value, because a younger
-  // writer waits until the older one is done with that register.
+  // writer waits until every older one is done with that register.
   always @(posedge clk) begin
     int i;
     if (!rst_n) begin
@@ -114,12 +115,13 @@ module tri_vec_commit_mon (
           end else pending[i].value[wr_reg[port*5+:5]] = wr_value[port*VLEN+:VLEN];
         end
       end
-      if (done_valid) begin
-        i = find(done_seq);
-        if (i != 0) begin
-          report($sformatf("dispatch %0d left out of order", done_seq));
+      // Instructions end in any order and are logged in dispatch order
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_valid[lane]) begin
+          i = find(done_seq[lane*8+:8]);
+          if (i < 0) report($sformatf("end of unknown dispatch %0d", done_seq[lane*8+:8]));
+          else pending[i].done = 1'b1;
         end
-        if (i >= 0) pending[i].done = 1'b1;
       end
       while (pending.size() != 0 && pending[0].done) begin
         if (log_fd != 0) $fdisplay(log_fd, "%s", entry_text(pending[0], count));

@@ -1,4 +1,4 @@
-// Zve32x vector unit: instruction queue, issue, per-register scoreboard and register file.
+// Zve32x vector unit: instruction queue, issue, tagged register scoreboard and register file.
 `include "tri_vec_defs.vh"
 
 module tri_vec (
@@ -54,6 +54,8 @@ module tri_vec (
   localparam integer VLEN = `TRI_VLEN;
   localparam integer NUM_REGS = `TRI_VEC_NUM_REGS;
   localparam integer SEQ_W = 8;
+  localparam integer TAGS = 8;
+  localparam integer TAG_W = 3;
 
   // READ AND WRITE PORTS OF THE REGISTER FILE
   localparam integer RD_ALU_A = 0;
@@ -77,8 +79,7 @@ module tri_vec (
   // ---------------------------------------------------------------------------------------
   // INSTRUCTION QUEUE
   // ---------------------------------------------------------------------------------------
-  // An entry holds its instruction from dispatch until every register write has landed, and
-  // its position gives the age that the scoreboard compares.
+  // An entry holds its instruction from dispatch until the instruction issues to its unit.
   reg [          31:0] q_instr_reg  [0:DEPTH-1];
   reg [          31:0] q_rs1_reg    [0:DEPTH-1];
   reg [          31:0] q_rs2_reg    [0:DEPTH-1];
@@ -86,20 +87,14 @@ module tri_vec (
   reg [`TRI_VEC_VL_W-1:0] q_vl_reg  [0:DEPTH-1];
   reg [`TRI_VEC_VL_W-1:0] q_vstart_reg[0:DEPTH-1];
   reg [           1:0] q_vxrm_reg   [0:DEPTH-1];
-  reg [     SEQ_W-1:0] q_seq_reg    [0:DEPTH-1];
   reg [     DEPTH-1:0] q_checked_reg;
   reg [     DEPTH-1:0] q_valid_reg;
-  reg [     DEPTH-1:0] q_issued_reg;
-  reg [     DEPTH-1:0] q_done_reg;
   reg [        QW-1:0] head_reg;
-  reg [        QW-1:0] issue_reg;
   reg [        QW-1:0] tail_reg;
-  reg [     SEQ_W-1:0] seq_reg;
+  reg [     SEQ_W-1:0] issue_seq_reg;  // dispatch number of the head entry
 
-  wire [DEPTH-1:0] done_set;
-  wire             issue_fire;
-  wire             issue_no_work;
-  wire             free = q_valid_reg[head_reg] && q_done_reg[head_reg];
+  wire issue_fire;
+  wire issue_no_work;
 
   always @(posedge clk) begin
     if (s_vec_req_valid) begin
@@ -110,36 +105,25 @@ module tri_vec (
       q_vl_reg[tail_reg]     <= s_vec_req_vl[`TRI_VEC_VL_W-1:0];
       q_vstart_reg[tail_reg] <= s_vec_req_vstart[`TRI_VEC_VL_W-1:0];
       q_vxrm_reg[tail_reg]   <= s_vec_req_vxrm;
-      q_seq_reg[tail_reg]    <= seq_reg;
       q_checked_reg[tail_reg] <= s_vec_req_checked;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_valid_reg  <= {DEPTH{1'b0}};
-      q_issued_reg <= {DEPTH{1'b0}};
-      q_done_reg   <= {DEPTH{1'b0}};
-      head_reg     <= {QW{1'b0}};
-      issue_reg    <= {QW{1'b0}};
-      tail_reg     <= {QW{1'b0}};
-      seq_reg      <= {SEQ_W{1'b0}};
+      q_valid_reg   <= {DEPTH{1'b0}};
+      head_reg      <= {QW{1'b0}};
+      tail_reg      <= {QW{1'b0}};
+      issue_seq_reg <= {SEQ_W{1'b0}};
     end else begin
-      q_done_reg <= q_done_reg | done_set;
       if (issue_fire) begin
-        q_issued_reg[issue_reg] <= 1'b1;
-        issue_reg               <= issue_reg + 1'b1;
-      end
-      if (free) begin
         q_valid_reg[head_reg] <= 1'b0;
         head_reg              <= head_reg + 1'b1;
+        issue_seq_reg         <= issue_seq_reg + 1'b1;
       end
       if (s_vec_req_valid) begin
-        q_valid_reg[tail_reg]  <= 1'b1;
-        q_issued_reg[tail_reg] <= 1'b0;
-        q_done_reg[tail_reg]   <= 1'b0;
-        tail_reg               <= tail_reg + 1'b1;
-        seq_reg                <= seq_reg + 1'b1;
+        q_valid_reg[tail_reg] <= 1'b1;
+        tail_reg              <= tail_reg + 1'b1;
       end
     end
   end
@@ -147,13 +131,13 @@ module tri_vec (
   // ---------------------------------------------------------------------------------------
   // DECODE OF THE NEXT INSTRUCTION TO ISSUE
   // ---------------------------------------------------------------------------------------
-  wire [31:0] cand_instr = q_instr_reg[issue_reg];
-  wire [ 7:0] cand_vtype = q_vtype_reg[issue_reg];
-  wire [`TRI_VEC_VL_W-1:0] cand_vl = q_vl_reg[issue_reg];
-  wire [`TRI_VEC_VL_W-1:0] cand_vstart = q_vstart_reg[issue_reg];
+  wire [31:0] cand_instr = q_instr_reg[head_reg];
+  wire [ 7:0] cand_vtype = q_vtype_reg[head_reg];
+  wire [`TRI_VEC_VL_W-1:0] cand_vl = q_vl_reg[head_reg];
+  wire [`TRI_VEC_VL_W-1:0] cand_vstart = q_vstart_reg[head_reg];
   wire [`TRI_SEW_W-1:0] cand_sew = cand_vtype[`TRI_VTYPE_VSEW_LSB+:`TRI_SEW_W];
   wire [2:0] cand_vlmul = cand_vtype[`TRI_VTYPE_VLMUL_LSB+:3];
-  wire cand_valid = q_valid_reg[issue_reg] && ~q_issued_reg[issue_reg];
+  wire cand_valid = q_valid_reg[head_reg];
 
   wire [`TRI_VEC_UNIT_W-1:0] dec_unit;
   wire [ `TRI_VALU_OP_W-1:0] dec_alu_op;
@@ -180,7 +164,7 @@ module tri_vec (
       .sew       (cand_sew),
       .vl        (cand_vl),
       .vstart    (cand_vstart),
-      .rs1       (q_rs1_reg[issue_reg]),
+      .rs1       (q_rs1_reg[head_reg]),
       .unit      (dec_unit),
       .alu_op    (dec_alu_op),
       .form      (dec_form),
@@ -201,56 +185,117 @@ module tri_vec (
       .src_overlap(dec_src_overlap)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // IN-FLIGHT TAGS
+  // ---------------------------------------------------------------------------------------
+  // An instruction takes a free tag when it issues and gives it back when its unit reports
+  // it done. The row of a tag holds the tags that were in flight at its issue, which are
+  // exactly the older instructions still running, because issue is in program order.
+  reg  [   TAGS-1:0] tag_held_reg;
+  reg  [   TAGS-1:0] tag_older_reg [0:TAGS-1];
+  reg  [  SEQ_W-1:0] tag_seq_reg   [0:TAGS-1];
+  wire [   TAGS-1:0] tag_release;
+  reg  [  TAG_W-1:0] new_tag;
+  reg                tag_free;
+
+  function [TAGS-1:0] tag_one_hot;
+    input [TAG_W-1:0] tag;
+    begin
+      tag_one_hot      = {TAGS{1'b0}};
+      tag_one_hot[tag] = 1'b1;
+    end
+  endfunction
+
+  // Lowest free tag
+  always @(*) begin
+    new_tag  = {TAG_W{1'b0}};
+    tag_free = 1'b0;
+    for (i = TAGS - 1; i >= 0; i = i - 1) begin
+      if (!tag_held_reg[i]) begin
+        new_tag  = i[TAG_W-1:0];
+        tag_free = 1'b1;
+      end
+    end
+  end
+
   // ISSUE
   wire perm_done;
   wire alu_ready;
   wire md_ready;
   wire perm_ready;
-  reg  perm_busy_reg;
-  reg  [QW-1:0] perm_entry_reg;
+  wire alu_done;
+  wire md_done;
 
-  // LOAD-STORE SLOTS
-  // tri_vlsu numbers the instructions it accepts modulo four and names the slot with every
-  // register access and done, so several can be in flight. Each slot remembers its entry.
+  // The ALU and the multiply-divide sequencer number their instructions modulo four, as
+  // tri_vlsu numbers its slots, and every number and slot remembers its tag.
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
 
+  reg  [    QW-1:0] alu_number_reg;
+  reg  [ TAG_W-1:0] alu_tag_reg       [0:SLOTS-1];
+  reg  [       2:0] alu_count_reg;
+  reg  [    QW-1:0] md_number_reg;
+  reg  [ TAG_W-1:0] md_tag_reg        [0:SLOTS-1];
+  reg  [       2:0] md_count_reg;
+  reg               perm_busy_reg;
+  reg  [ TAG_W-1:0] perm_tag_reg;
   reg  [SLOT_W-1:0] vlsu_slot_reg;
-  reg  [    QW-1:0] vlsu_slot_entry_reg[0:SLOTS-1];
+  reg  [ TAG_W-1:0] vlsu_slot_tag_reg [0:SLOTS-1];
   reg  [       2:0] vlsu_count_reg;
-  wire [    QW-1:0] vlsu_rd_entry = vlsu_slot_entry_reg[s_vlsu_rd_slot];
-  wire [    QW-1:0] vlsu_wr_entry = vlsu_slot_entry_reg[s_vlsu_wr_slot];
-  wire [    QW-1:0] vlsu_done_entry = vlsu_slot_entry_reg[s_vlsu_done_slot];
+  wire [ TAG_W-1:0] vlsu_rd_tag = vlsu_slot_tag_reg[s_vlsu_rd_slot];
+  wire [ TAG_W-1:0] vlsu_wr_tag = vlsu_slot_tag_reg[s_vlsu_wr_slot];
+  wire [ TAG_W-1:0] vlsu_done_tag = vlsu_slot_tag_reg[s_vlsu_done_slot];
   wire              vlsu_busy = vlsu_count_reg != 3'd0;
 
-  wire to_alu = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_ALU);
-  wire to_md = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_MD);
-  wire to_perm = cand_valid && (dec_unit == `TRI_VEC_UNIT_PERM) && ~perm_busy_reg;
-  wire to_vlsu = cand_valid && (dec_unit == `TRI_VEC_UNIT_VLSU);
+  wire to_alu = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_ALU) && tag_free &&
+      (alu_count_reg != 3'd4);
+  wire to_md = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_MD) && tag_free &&
+      (md_count_reg != 3'd4);
+  wire to_perm = cand_valid && (dec_unit == `TRI_VEC_UNIT_PERM) && tag_free && ~perm_busy_reg;
+  wire to_vlsu = cand_valid && (dec_unit == `TRI_VEC_UNIT_VLSU) && tag_free;
+  wire alu_take = to_alu && alu_ready;
+  wire md_take = to_md && md_ready;
+  wire perm_take = to_perm && perm_ready;
   wire vlsu_take = to_vlsu && m_vlsu_req_ready;
+  wire tag_take = alu_take || md_take || perm_take || vlsu_take;
 
   assign issue_no_work = cand_valid && dec_no_work;
-  assign issue_fire = issue_no_work || (to_alu && alu_ready) || (to_md && md_ready) ||
-      (to_perm && perm_ready) || (to_vlsu && m_vlsu_req_ready);
+  assign issue_fire = issue_no_work || tag_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      alu_number_reg <= {QW{1'b0}};
+      alu_count_reg  <= 3'd0;
+      md_number_reg  <= {QW{1'b0}};
+      md_count_reg   <= 3'd0;
       perm_busy_reg  <= 1'b0;
-      perm_entry_reg <= {QW{1'b0}};
+      perm_tag_reg   <= {TAG_W{1'b0}};
       vlsu_slot_reg  <= {SLOT_W{1'b0}};
       vlsu_count_reg <= 3'd0;
       for (i = 0; i < SLOTS; i = i + 1) begin
-        vlsu_slot_entry_reg[i] <= {QW{1'b0}};
+        alu_tag_reg[i]       <= {TAG_W{1'b0}};
+        md_tag_reg[i]        <= {TAG_W{1'b0}};
+        vlsu_slot_tag_reg[i] <= {TAG_W{1'b0}};
       end
     end else begin
-      if (to_perm && perm_ready) begin
-        perm_busy_reg  <= 1'b1;
-        perm_entry_reg <= issue_reg;
+      if (alu_take) begin
+        alu_tag_reg[alu_number_reg] <= new_tag;
+        alu_number_reg <= alu_number_reg + 1'b1;
+      end
+      alu_count_reg <= alu_count_reg + {2'd0, alu_take} - {2'd0, alu_done};
+      if (md_take) begin
+        md_tag_reg[md_number_reg] <= new_tag;
+        md_number_reg <= md_number_reg + 1'b1;
+      end
+      md_count_reg <= md_count_reg + {2'd0, md_take} - {2'd0, md_done};
+      if (perm_take) begin
+        perm_busy_reg <= 1'b1;
+        perm_tag_reg  <= new_tag;
       end else if (perm_done) begin
         perm_busy_reg <= 1'b0;
       end
       if (vlsu_take) begin
-        vlsu_slot_entry_reg[vlsu_slot_reg] <= issue_reg;
+        vlsu_slot_tag_reg[vlsu_slot_reg] <= new_tag;
         vlsu_slot_reg <= vlsu_slot_reg + 1'b1;
       end
       vlsu_count_reg <= vlsu_count_reg + {2'd0, vlsu_take} - {2'd0, s_vlsu_done};
@@ -260,29 +305,23 @@ module tri_vec (
   // ---------------------------------------------------------------------------------------
   // SCOREBOARD
   // ---------------------------------------------------------------------------------------
-  // Each entry keeps the registers it still has to write and still has to read. A unit
-  // working for entry n reads register r once no older entry has r left to write, and writes
-  // r once no older entry has r left to read or write.
-  reg  [NUM_REGS-1:0] pend_write_reg[0:DEPTH-1];
-  reg  [NUM_REGS-1:0] pend_read_reg [0:DEPTH-1];
-  reg  [NUM_REGS-1:0] older_write   [0:DEPTH-1];
-  reg  [NUM_REGS-1:0] older_any     [0:DEPTH-1];
-  reg  [NUM_REGS-1:0] clear_write   [0:DEPTH-1];
-  reg  [NUM_REGS-1:0] clear_read    [0:DEPTH-1];
-  wire [QW-1:0]       age           [0:DEPTH-1];
+  // Each tag keeps the registers it still has to write and still has to read. A unit working
+  // for tag t reads register r once no older tag has r left to write, and writes r once no
+  // older tag has r left to read or write.
+  reg  [NUM_REGS-1:0] pend_write_reg[0:TAGS-1];
+  reg  [NUM_REGS-1:0] pend_read_reg [0:TAGS-1];
+  reg  [NUM_REGS-1:0] older_write   [0:TAGS-1];
+  reg  [NUM_REGS-1:0] older_any     [0:TAGS-1];
+  reg  [NUM_REGS-1:0] clear_write   [0:TAGS-1];
+  reg  [NUM_REGS-1:0] clear_read    [0:TAGS-1];
 
-  generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : g_age
-      assign age[e] = e[QW-1:0] - head_reg;
-    end
-  endgenerate
-
+  // A tag that is not held has empty masks, so its bit in a row needs no further check
   always @(*) begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
+    for (i = 0; i < TAGS; i = i + 1) begin
       older_write[i] = {NUM_REGS{1'b0}};
       older_any[i]   = {NUM_REGS{1'b0}};
-      for (k = 0; k < DEPTH; k = k + 1) begin
-        if (q_valid_reg[k] && (age[k] < age[i])) begin
+      for (k = 0; k < TAGS; k = k + 1) begin
+        if (tag_older_reg[i][k]) begin
           older_write[i] = older_write[i] | pend_write_reg[k];
           older_any[i]   = older_any[i] | pend_write_reg[k] | pend_read_reg[k];
         end
@@ -310,14 +349,17 @@ module tri_vec (
   wire          perm_wr_valid;
   wire [RW-1:0] perm_wr_reg;
 
-  wire [NUM_REGS-1:0] alu_ow = older_write[alu_sb_entry];
-  wire [NUM_REGS-1:0] alu_oa = older_any[alu_sb_entry];
-  wire [NUM_REGS-1:0] md_ow = older_write[md_sb_entry];
-  wire [NUM_REGS-1:0] md_oa = older_any[md_sb_entry];
-  wire [NUM_REGS-1:0] perm_ow = older_write[perm_entry_reg];
-  wire [NUM_REGS-1:0] perm_oa = older_any[perm_entry_reg];
-  wire [NUM_REGS-1:0] vlsu_ow = older_write[vlsu_rd_entry];
-  wire [NUM_REGS-1:0] vlsu_oa = older_any[vlsu_wr_entry];
+  wire [TAG_W-1:0] alu_sb_tag = alu_tag_reg[alu_sb_entry];
+  wire [TAG_W-1:0] md_sb_tag = md_tag_reg[md_sb_entry];
+
+  wire [NUM_REGS-1:0] alu_ow = older_write[alu_sb_tag];
+  wire [NUM_REGS-1:0] alu_oa = older_any[alu_sb_tag];
+  wire [NUM_REGS-1:0] md_ow = older_write[md_sb_tag];
+  wire [NUM_REGS-1:0] md_oa = older_any[md_sb_tag];
+  wire [NUM_REGS-1:0] perm_ow = older_write[perm_tag_reg];
+  wire [NUM_REGS-1:0] perm_oa = older_any[perm_tag_reg];
+  wire [NUM_REGS-1:0] vlsu_ow = older_write[vlsu_rd_tag];
+  wire [NUM_REGS-1:0] vlsu_oa = older_any[vlsu_wr_tag];
 
   wire alu_sb_ok = ~(alu_sb_rd_a && alu_ow[alu_rd_a_reg]) && ~(alu_sb_rd_b && alu_ow[alu_rd_b_reg]) &&
       ~(alu_sb_rd_v0 && alu_ow[0]) && ~alu_oa[alu_sb_wr_reg];
@@ -335,15 +377,18 @@ module tri_vec (
   wire          alu_rel_wr;
   wire [QW-1:0] alu_rel_wr_entry;
   wire [RW-1:0] alu_rel_wr_reg;
-  wire          alu_done;
   wire [QW-1:0] alu_done_entry;
   wire          md_rel_rd_a;
   wire          md_rel_rd_b;
   wire          md_rel_wr;
   wire [QW-1:0] md_rel_wr_entry;
   wire [RW-1:0] md_rel_wr_reg;
-  wire          md_done;
   wire [QW-1:0] md_done_entry;
+
+  wire [TAG_W-1:0] alu_wr_tag = alu_tag_reg[alu_rel_wr_entry];
+  wire [TAG_W-1:0] alu_done_tag = alu_tag_reg[alu_done_entry];
+  wire [TAG_W-1:0] md_wr_tag = md_tag_reg[md_rel_wr_entry];
+  wire [TAG_W-1:0] md_done_tag = md_tag_reg[md_done_entry];
 
   function [NUM_REGS-1:0] one_hot;
     input [RW-1:0] index;
@@ -355,79 +400,92 @@ module tri_vec (
 
   // A source group may contain v0. Its read reservation stays until done when the steps
   // still to come need v0 as mask or carry, and so do all reads of overlapping source groups.
-  reg  [DEPTH-1:0] hold_reads_reg;
+  reg [TAGS-1:0] hold_reads_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_reads_reg <= {DEPTH{1'b0}};
-    end else if (issue_fire) begin
-      hold_reads_reg[issue_reg] <= dec_src_overlap;
-    end
-  end
-
-  wire alu_release_a = ((alu_rd_a_reg != {RW{1'b0}}) || ~alu_sb_rd_v0) && ~hold_reads_reg[alu_sb_entry];
-  wire alu_release_b = ((alu_rd_b_reg != {RW{1'b0}}) || ~alu_sb_rd_v0) && ~hold_reads_reg[alu_sb_entry];
-  wire md_release_a = ((md_rd_a_reg != {RW{1'b0}}) || ~md_sb_rd_v0) && ~hold_reads_reg[md_sb_entry];
-  wire md_release_b = ((md_rd_b_reg != {RW{1'b0}}) || ~md_sb_rd_v0) && ~hold_reads_reg[md_sb_entry];
+  wire alu_release_a = ((alu_rd_a_reg != {RW{1'b0}}) || ~alu_sb_rd_v0) && ~hold_reads_reg[alu_sb_tag];
+  wire alu_release_b = ((alu_rd_b_reg != {RW{1'b0}}) || ~alu_sb_rd_v0) && ~hold_reads_reg[alu_sb_tag];
+  wire md_release_a = ((md_rd_a_reg != {RW{1'b0}}) || ~md_sb_rd_v0) && ~hold_reads_reg[md_sb_tag];
+  wire md_release_b = ((md_rd_b_reg != {RW{1'b0}}) || ~md_sb_rd_v0) && ~hold_reads_reg[md_sb_tag];
 
   generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : g_clear
-      wire [QW-1:0] entry = e[QW-1:0];
+    for (e = 0; e < TAGS; e = e + 1) begin : g_clear
+      wire [TAG_W-1:0] tag = e[TAG_W-1:0];
 
       always @(*) begin
         clear_write[e] = {NUM_REGS{1'b0}};
         clear_read[e]  = {NUM_REGS{1'b0}};
-        if (alu_rel_wr && (alu_rel_wr_entry == entry)) begin
+        if (alu_rel_wr && (alu_wr_tag == tag)) begin
           clear_write[e] = clear_write[e] | one_hot(alu_rel_wr_reg);
         end
-        if (md_rel_wr && (md_rel_wr_entry == entry)) begin
+        if (md_rel_wr && (md_wr_tag == tag)) begin
           clear_write[e] = clear_write[e] | one_hot(md_rel_wr_reg);
         end
-        if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_wr_entry == entry)) begin
+        if (s_vlsu_wr_grant && s_vlsu_wr_last && (vlsu_wr_tag == tag)) begin
           clear_write[e] = clear_write[e] | one_hot(s_vlsu_wr_reg);
         end
         // The permutation unit writes every destination register exactly once
-        if (perm_wr_grant && (perm_entry_reg == entry)) begin
+        if (perm_wr_grant && (perm_tag_reg == tag)) begin
           clear_write[e] = clear_write[e] | one_hot(perm_wr_reg);
         end
-        if (alu_rel_rd_a && alu_release_a && (alu_sb_entry == entry)) begin
+        if (alu_rel_rd_a && alu_release_a && (alu_sb_tag == tag)) begin
           clear_read[e] = clear_read[e] | one_hot(alu_rd_a_reg);
         end
-        if (alu_rel_rd_b && alu_release_b && (alu_sb_entry == entry)) begin
+        if (alu_rel_rd_b && alu_release_b && (alu_sb_tag == tag)) begin
           clear_read[e] = clear_read[e] | one_hot(alu_rd_b_reg);
         end
-        if (md_rel_rd_a && md_release_a && (md_sb_entry == entry)) begin
+        if (md_rel_rd_a && md_release_a && (md_sb_tag == tag)) begin
           clear_read[e] = clear_read[e] | one_hot(md_rd_a_reg);
         end
-        if (md_rel_rd_b && md_release_b && (md_sb_entry == entry)) begin
+        if (md_rel_rd_b && md_release_b && (md_sb_tag == tag)) begin
           clear_read[e] = clear_read[e] | one_hot(md_rd_b_reg);
         end
-        if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_rd_entry == entry)) begin
+        if (s_vlsu_rd_grant && s_vlsu_rd_last && (vlsu_rd_tag == tag)) begin
           clear_read[e] = clear_read[e] | one_hot(s_vlsu_rd_reg);
         end
-        if (perm_rd_grant && perm_rd_last && (perm_entry_reg == entry)) begin
+        if (perm_rd_grant && perm_rd_last && (perm_tag_reg == tag)) begin
           clear_read[e] = clear_read[e] | one_hot(perm_rd_reg);
         end
       end
     end
   endgenerate
 
-  assign done_set = ({DEPTH{alu_done}} & (4'b0001 << alu_done_entry)) |
-      ({DEPTH{md_done}} & (4'b0001 << md_done_entry)) |
-      ({DEPTH{perm_done}} & (4'b0001 << perm_entry_reg)) |
-      ({DEPTH{s_vlsu_done}} & (4'b0001 << vlsu_done_entry)) |
-      ({DEPTH{issue_no_work}} & (4'b0001 << issue_reg));
+  // Done releases the tag and everything it still holds
+  assign tag_release = ({TAGS{alu_done}} & tag_one_hot(alu_done_tag)) |
+      ({TAGS{md_done}} & tag_one_hot(md_done_tag)) |
+      ({TAGS{perm_done}} & tag_one_hot(perm_tag_reg)) |
+      ({TAGS{s_vlsu_done}} & tag_one_hot(vlsu_done_tag));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_held_reg   <= {TAGS{1'b0}};
+      hold_reads_reg <= {TAGS{1'b0}};
+      for (i = 0; i < TAGS; i = i + 1) begin
+        tag_older_reg[i] <= {TAGS{1'b0}};
+        tag_seq_reg[i]   <= {SEQ_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < TAGS; i = i + 1) begin
+        tag_older_reg[i] <= tag_older_reg[i] & ~tag_release;
+      end
+      tag_held_reg <= (tag_held_reg & ~tag_release) | ({TAGS{tag_take}} & tag_one_hot(new_tag));
+      if (tag_take) begin
+        tag_older_reg[new_tag]  <= tag_held_reg & ~tag_release;
+        tag_seq_reg[new_tag]    <= issue_seq_reg;
+        hold_reads_reg[new_tag] <= dec_src_overlap;
+      end
+    end
+  end
 
   generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : g_sb
+    for (e = 0; e < TAGS; e = e + 1) begin : g_sb
       always @(posedge clk) begin
         if (!rst_n) begin
           pend_write_reg[e] <= {NUM_REGS{1'b0}};
           pend_read_reg[e]  <= {NUM_REGS{1'b0}};
-        end else if (done_set[e]) begin
+        end else if (tag_release[e]) begin
           pend_write_reg[e] <= {NUM_REGS{1'b0}};
           pend_read_reg[e]  <= {NUM_REGS{1'b0}};
-        end else if (issue_fire && (issue_reg == e[QW-1:0])) begin
+        end else if (tag_take && (new_tag == e[TAG_W-1:0])) begin
           pend_write_reg[e] <= dec_pend_write;
           pend_read_reg[e]  <= dec_pend_read;
         end else begin
@@ -492,7 +550,7 @@ module tri_vec (
       .rst_n       (rst_n),
       .s_valid     (to_alu),
       .s_ready     (alu_ready),
-      .s_entry     (issue_reg),
+      .s_entry     (alu_number_reg),
       .s_funct6    (cand_instr[`TRI_VFUNCT6_LSB+:6]),
       .s_funct3    (cand_instr[`TRI_VFUNCT3_LSB+:3]),
       .s_op        (dec_alu_op),
@@ -510,7 +568,7 @@ module tri_vec (
       .s_vs2       (cand_instr[`TRI_VVS2_LSB+:RW]),
       .s_vs1       (cand_instr[`TRI_VVS1_LSB+:RW]),
       .s_scalar    (dec_scalar),
-      .s_vxrm      (q_vxrm_reg[issue_reg]),
+      .s_vxrm      (q_vxrm_reg[head_reg]),
       .rd_a_reg    (alu_rd_a_reg),
       .rd_a_data   (rf_rd_data[RD_ALU_A*VLEN+:VLEN]),
       .rd_b_reg    (alu_rd_b_reg),
@@ -552,7 +610,7 @@ module tri_vec (
       .rst_n       (rst_n),
       .s_valid     (to_md),
       .s_ready     (md_ready),
-      .s_entry     (issue_reg),
+      .s_entry     (md_number_reg),
       .s_funct6    (cand_instr[`TRI_VFUNCT6_LSB+:6]),
       .s_funct3    (cand_instr[`TRI_VFUNCT3_LSB+:3]),
       .s_div       (dec_md_div),
@@ -567,7 +625,7 @@ module tri_vec (
       .s_vs2       (cand_instr[`TRI_VVS2_LSB+:RW]),
       .s_vs1       (cand_instr[`TRI_VVS1_LSB+:RW]),
       .s_scalar    (dec_scalar),
-      .s_vxrm      (q_vxrm_reg[issue_reg]),
+      .s_vxrm      (q_vxrm_reg[head_reg]),
       .rd_a_reg    (md_rd_a_reg),
       .rd_a_data   (rf_rd_data[RD_MD_A*VLEN+:VLEN]),
       .rd_b_reg    (md_rd_b_reg),
@@ -633,12 +691,12 @@ module tri_vec (
   // ---------------------------------------------------------------------------------------
   assign m_vlsu_req_valid  = to_vlsu;
   assign m_vlsu_req_instr  = cand_instr;
-  assign m_vlsu_req_rs1    = q_rs1_reg[issue_reg];
-  assign m_vlsu_req_rs2    = q_rs2_reg[issue_reg];
+  assign m_vlsu_req_rs1    = q_rs1_reg[head_reg];
+  assign m_vlsu_req_rs2    = q_rs2_reg[head_reg];
   assign m_vlsu_req_vtype  = {24'd0, cand_vtype};
   assign m_vlsu_req_vl     = cand_vl;
   assign m_vlsu_req_vstart = cand_vstart;
-  assign m_vlsu_req_checked = q_checked_reg[issue_reg];
+  assign m_vlsu_req_checked = q_checked_reg[head_reg];
   assign s_vlsu_rd_data    = rf_rd_data[RD_VLSU*VLEN+:VLEN];
 
   // REGISTER FILE CONNECTIONS
@@ -666,11 +724,11 @@ module tri_vec (
       sat_reg       <= 1'b0;
       idle_reg      <= 1'b1;
     end else begin
-      credit_reg    <= free;
+      credit_reg    <= issue_fire;
       rsp_valid_reg <= perm_scalar_valid;
       rsp_data_reg  <= perm_scalar_valid ? perm_scalar_data : rsp_data_reg;
       sat_reg       <= alu_sat || md_sat;
-      idle_reg      <= ~|q_valid_reg && ~s_vec_req_valid && ~alu_busy && ~md_busy && ~perm_busy_reg &&
+      idle_reg      <= ~|q_valid_reg && ~|tag_held_reg && ~s_vec_req_valid && ~alu_busy && ~md_busy && ~perm_busy_reg &&
           ~vlsu_busy && ~perm_scalar_valid && ~alu_sat && ~md_sat;
     end
   end
@@ -691,21 +749,30 @@ module tri_vec (
   reg  [   WRITES*SEQ_W-1:0] trace_wr_seq;
   wire [         WRITES-1:0] trace_wr_valid = rf_wr_valid;
   wire [      WRITES*RW-1:0] trace_wr_reg = rf_wr_reg;
-  wire                       trace_done_valid = free;
-  wire [          SEQ_W-1:0] trace_done_seq = q_seq_reg[head_reg];
   wire [NUM_REGS*VLEN-1:0]   trace_regs = rf_state;
-  wire [QW-1:0] wr_entry [0:WRITES-1];
+  wire [TAG_W-1:0] wr_tag [0:WRITES-1];
 
-  assign wr_entry[WR_ALU]  = alu_rel_wr_entry;
-  assign wr_entry[WR_MD]   = md_rel_wr_entry;
-  assign wr_entry[WR_PERM] = perm_entry_reg;
-  assign wr_entry[WR_VLSU] = vlsu_wr_entry;
+  // Lane t ends the instruction of tag t, and the last lane one with nothing to do at issue
+  wire [             TAGS:0] trace_done_valid = {issue_no_work, tag_release};
+  wire [(TAGS+1)*SEQ_W-1:0]  trace_done_seq;
+
+  generate
+    for (e = 0; e < TAGS; e = e + 1) begin : g_trace_done
+      assign trace_done_seq[e*SEQ_W+:SEQ_W] = tag_seq_reg[e];
+    end
+  endgenerate
+  assign trace_done_seq[TAGS*SEQ_W+:SEQ_W] = issue_seq_reg;
+
+  assign wr_tag[WR_ALU]  = alu_wr_tag;
+  assign wr_tag[WR_MD]   = md_wr_tag;
+  assign wr_tag[WR_PERM] = perm_tag_reg;
+  assign wr_tag[WR_VLSU] = vlsu_wr_tag;
 
   always @(*) begin
     for (i = 0; i < WRITES; i = i + 1) begin
       trace_wr_value[i*VLEN+:VLEN] = (rf_state[rf_wr_reg[i*RW+:RW]*VLEN+:VLEN] & ~rf_wr_mask[i*VLEN+:VLEN]) |
           (rf_wr_data[i*VLEN+:VLEN] & rf_wr_mask[i*VLEN+:VLEN]);
-      trace_wr_seq[i*SEQ_W+:SEQ_W] = q_seq_reg[wr_entry[i]];
+      trace_wr_seq[i*SEQ_W+:SEQ_W] = tag_seq_reg[wr_tag[i]];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */

@@ -362,6 +362,77 @@ class Builder:
                 self.add_op(case, text, op_sew, op_lmul, vlmax(op_sew, op_lmul), rs1=address)
             self.cases.append(case)
 
+    def overlap(self):
+        """Memory instructions in flight together with arithmetic that reads and writes their
+        registers. Letters name register groups and addresses (P, Q, R)."""
+        vtypes = [(32, (1, 1)), (16, (2, 1)), (8, (4, 1))]
+        programs = {
+            "mem_load_store_load": ["vleS.v D, (P)", "vseS.v D, (Q)", "vleS.v D, (R)",
+                                    "vadd.vv E, D, D", "vleS.v F, (Q)"],
+            "mem_load_mul_store_slide_load": ["vleS.v D, (P)", "vmul.vv G, D, B",
+                                              "vseS.v D, (Q)", "vslidedown.vi H, D, 1",
+                                              "vleS.v D, (R)", "vadd.vv E, D, D",
+                                              "vleS.v F, (Q)"],
+            "mem_four_in_flight": ["vleS.v D, (P)", "vadd.vv E, D, B", "vseS.v E, (Q)",
+                                   "vmul.vv D, A, B", "vleS.v A, (R)", "vseS.v D, (P)",
+                                   "vadd.vv B, A, D", "vleS.v F, (Q)", "vleS.v G, (P)",
+                                   "vsub.vv H, F, G"],
+            "mem_loads_then_chain": ["vleS.v A, (P)", "vleS.v B, (Q)", "vleS.v D, (R)",
+                                     "vleS.v E, (P)", "vmacc.vv F, A, B", "vslide1down.vx G, D, x11",
+                                     "vadd.vv H, E, G", "vseS.v H, (Q)", "vleS.v A, (Q)"],
+            "mem_gather_reload": ["vleS.v A, (P)", "vid.v B", "vrsub.vi B, B, 3",
+                                  "vand.vi B, B, 3", "vrgather.vv E, A, B", "vleS.v A, (Q)",
+                                  "vadd.vv F, A, E"],
+        }
+        # A writer behind an older reader of the same group, for every pair of units. A long
+        # divide ahead of each reader makes it wait, so the writer is held by the scoreboard.
+        readers = {"alu": "vadd.vv E, A, B", "mul": "vmul.vv E, A, B",
+                   "perm": "vslidedown.vi E, A, 1", "vlsu": "vseS.v A, (Q)"}
+        writers = {"alu": "vxor.vv A, B, D", "mul": "vmul.vv A, B, D",
+                   "perm": "vslideup.vi A, B, 1", "vlsu": "vleS.v A, (R)"}
+        for rname, reader in readers.items():
+            for wname, writer in writers.items():
+                programs["war_%s_%s" % (rname, wname)] = [
+                    "vdivu.vv B, D, B", reader, writer, "vleS.v F, (Q)", "vor.vv G, A, F"]
+        for sew, lmul in vtypes:
+            n = max(1, lmul[0] // lmul[1])
+            regs = {"A": n, "B": 2 * n, "D": 3 * n, "E": 4 * n, "F": 5 * n, "G": 6 * n,
+                    "H": 7 * n}
+            top = vlmax(sew, lmul)
+            size = top * sew // 8
+            for name, seq in programs.items():
+                case = Case("%s_e%d%s" % (name, sew, LMUL_NAME[lmul]), "burst")
+                spots = self.rnd.sample(range(0, MEM_BYTES - size + 1, size), 3)
+                places = {k: MEM_BASE + spot for k, spot in zip("PQR", spots)}
+                for text in seq:
+                    t = text.replace("S.v", "%d.v" % sew)
+                    address = self.rnd.choice(list(places.values()))
+                    m = re.search(r"\(([PQR])\)", t)
+                    if m:
+                        address = places[m.group(1)]
+                        t = t.replace("(%s)" % m.group(1), "(x11)")
+                    for k, r in regs.items():
+                        t = re.sub(r"\b%s\b" % k, "v%d" % r, t)
+                    self.add_op(case, t, sew, lmul, top, rs1=address)
+                self.cases.append(case)
+
+        # Reset while every unit and four memory instructions are in flight, then a load, a
+        # store and a load of one register and arithmetic on it
+        for sew, lmul in vtypes:
+            n = max(1, lmul[0] // lmul[1])
+            top = vlmax(sew, lmul)
+            size = top * sew // 8
+            case = Case("reset_busy_e%d%s" % (sew, LMUL_NAME[lmul]), "burst")
+            spots = self.rnd.sample(range(0, MEM_BYTES - size + 1, size), 2)
+            for text, spot in (("vle%d.v v%d, (x11)" % (sew, 4 * n), 0),
+                               ("vse%d.v v%d, (x11)" % (sew, 4 * n), 1),
+                               ("vle%d.v v%d, (x11)" % (sew, 4 * n), 0),
+                               ("vadd.vv v%d, v%d, v%d" % (8 * n if n < 4 else 16, 4 * n, 4 * n),
+                                0),
+                               ("vle%d.v v%d, (x11)" % (sew, n), 1)):
+                self.add_op(case, text, sew, lmul, top, rs1=MEM_BASE + spots[spot])
+            self.cases.append(case)
+
     # SPIKE
     def program(self, first, last):
         """One program for cases first to last - 1. It starts from the memory pattern, and so
@@ -523,6 +594,7 @@ def main():
     b.directed(args.full)
     b.special()
     b.sequences()
+    b.overlap()
     b.immediates()
     with tempfile.TemporaryDirectory() as work:
         b.run_spike(args.spike, work)

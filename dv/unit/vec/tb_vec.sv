@@ -14,6 +14,13 @@ module tb_vec;
   localparam logic [31:0] VSLIDEDOWN_VI1 = 32'h3e00b057;
   localparam logic [31:0] VSE32_V = 32'h0205e027;
 
+  // Busy prelude of the reset cases
+  localparam logic [31:0] VDIVU_V0_V5_V6 = 32'h82532057;
+  localparam logic [31:0] VLE32_V_MASKED = 32'h0005e007;
+  localparam logic [31:0] VADD_V16_V0_V24 = 32'h020c0857;
+  localparam logic [31:0] VTYPE_E32_M8 = 32'h13;
+  localparam logic [31:0] PRELUDE_BASE = 32'h1001_0000;
+
   // Register checks store the register through the load-store model into this area
   localparam logic [31:0] CHECK_BASE = 32'h2000_0000;
 
@@ -57,13 +64,8 @@ module tb_vec;
 
   always #5 clk = ~clk;
 
-  // The load-store model takes one instruction at a time, so every access names the newest
+  // The load-store model names the slot of the instruction it runs
   logic [1:0] vlsu_slot;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) vlsu_slot <= 2'd0;
-    else if (vlsu_req_valid && vlsu_req_ready) vlsu_slot <= vlsu_slot + 2'd1;
-  end
 
   tri_vec u_dut (
       .clk              (clk),
@@ -91,9 +93,9 @@ module tb_vec;
       .m_vlsu_req_vl    (vlsu_req_vl),
       .m_vlsu_req_vstart(vlsu_req_vstart),
       .m_vlsu_req_checked(),
-      .s_vlsu_rd_slot   (vlsu_slot - 2'd1),
-      .s_vlsu_wr_slot   (vlsu_slot - 2'd1),
-      .s_vlsu_done_slot (vlsu_slot - 2'd1),
+      .s_vlsu_rd_slot   (vlsu_slot),
+      .s_vlsu_wr_slot   (vlsu_slot),
+      .s_vlsu_done_slot (vlsu_slot),
       .s_vlsu_rd_valid  (vlsu_rd_valid),
       .s_vlsu_rd_grant  (vlsu_rd_grant),
       .s_vlsu_rd_reg    (vlsu_rd_reg),
@@ -131,7 +133,8 @@ module tb_vec;
       .m_wr_data      (vlsu_wr_data),
       .m_wr_be        (vlsu_wr_be),
       .m_wr_last      (vlsu_wr_last),
-      .m_done         (vlsu_done)
+      .m_done         (vlsu_done),
+      .m_slot         (vlsu_slot)
   );
 
   // DISPATCH ITEMS
@@ -170,6 +173,7 @@ module tb_vec;
   int      min_credits = QUEUE_DEPTH;
   int      passed = 0;
   int      failed = 0;
+  string   prelude_error = "";
 
   // the register file through the trace wires of tri_vec
   always_comb rf_state = u_dut.trace_regs;
@@ -239,6 +243,40 @@ module tb_vec;
       if (items[k].text != "load" || sent == 3) break;
       dispatch(items[k], 1'b0, timed_out);
       sent++;
+    end
+    rst_n = 1'b0;
+    idle_inputs();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Reset while every unit and four memory instructions are in flight: a divide writes v0,
+  // four loads masked by v0 wait for it, and a slide and an ALU instruction wait for the loads.
+  task automatic reset_busy();
+    bit timed_out;
+    item_t item;
+    item_t prelude[$];
+    int waited = 0;
+    prelude.push_back(plain(VDIVU_V0_V5_V6, 32'h0, "busy"));
+    for (int r = 1; r <= 4; r++) begin
+      prelude.push_back(plain(VLE32_V_MASKED | (32'(r) << 7), PRELUDE_BASE + 32'(r) * 16, "busy"));
+    end
+    prelude.push_back(plain(with_reg(VSLIDEDOWN_VI1, 8, 1), 32'h0, "busy"));
+    item = plain(VADD_V16_V0_V24, 32'h0, "busy");
+    item.vtype = VTYPE_E32_M8;
+    item.vl = 32'd32;
+    prelude.push_back(item);
+    foreach (prelude[k]) begin
+      dispatch(prelude[k], 1'b0, timed_out);
+    end
+    while (credits != QUEUE_DEPTH && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_vlsu.in_flight != 4 || $countones(u_dut.tag_held_reg) != 7 || !u_dut.perm_busy_reg ||
+        u_dut.alu_count_reg != 3'd1 || u_dut.md_count_reg != 3'd1) begin
+      prelude_error = $sformatf("reset prelude not in flight (loads %0d, tags %b)",
+                                u_vlsu.in_flight, u_dut.tag_held_reg);
     end
     rst_n = 1'b0;
     idle_inputs();
@@ -336,6 +374,11 @@ module tb_vec;
       ok = 0;
       why = $sformatf("the queue never filled (fewest credits %0d)", min_credits);
     end
+    if (ok && prelude_error != "") begin
+      ok = 0;
+      why = prelude_error;
+    end
+    prelude_error = "";
     if (ok && credit_errors != 0) begin
       ok = 0;
       why = $sformatf("%0d credits returned beyond the queue depth", credit_errors);
@@ -463,7 +506,8 @@ module tb_vec;
       end else if (tag == "end") begin
         if (only == "" || name == only) begin
           // every eighth case starts right after a reset in the middle of its loads
-          if (count % 8 == 7) reset_mid_traffic();
+          if (name.substr(0, 9) == "reset_busy") reset_busy();
+          else if (count % 8 == 7) reset_mid_traffic();
           run_case(name, mode, sat_known, sat_expect);
           count++;
         end

@@ -1,4 +1,5 @@
-// Model of the vector load-store unit for the tri_vec testbench: unit-stride loads and stores.
+// Model of the vector load-store unit for the tri_vec testbench: unit-stride loads and stores,
+// up to four taken and run one after the other.
 module tb_vec_vlsu (
     input  logic         clk,
     input  logic         rst_n,
@@ -21,11 +22,13 @@ module tb_vec_vlsu (
     output logic [127:0] m_wr_data,
     output logic [ 15:0] m_wr_be,
     output logic         m_wr_last,
-    output logic         m_done
+    output logic         m_done,
+    output logic [  1:0] m_slot
 );
 
   localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
   localparam int WATCHDOG = 100000;
+  localparam int IN_FLIGHT = 4;
 
   // Memory bytes not yet stored follow a fixed pattern, the same one the case generator
   // stores on the reference before the cases run.
@@ -138,40 +141,83 @@ module tb_vec_vlsu (
     m_done = 1'b0;
   endtask
 
-  bit trace = 0;
+  typedef struct {
+    logic [31:0] instr;
+    logic [31:0] base;
+    logic [31:0] vtype;
+    int          vl;
+    int          vstart;
+  } request_t;
 
+  request_t waiting[$];
+  int       in_flight = 0;
+  bit       trace = 0;
+
+  // INSTRUCTIONS TAKEN
+  // Taken while fewer than four are in flight. Register accesses and done name the slot of
+  // the oldest, which is the one running.
+  always @(posedge clk) begin
+    request_t request;
+    if (!rst_n) begin
+      in_flight = 0;
+    end else begin
+      if (s_req_valid && s_req_ready) begin
+        request.instr  = s_req_instr;
+        request.base   = s_req_rs1;
+        request.vtype  = s_req_vtype;
+        request.vl     = s_req_vl;
+        request.vstart = s_req_vstart;
+        waiting.push_back(request);
+        in_flight++;
+        if (trace) $display("tb_vec_vlsu: %0t instr %08x base %08x vtype %08x vl %0d vstart %0d",
+                            $time, request.instr, request.base, request.vtype, request.vl,
+                            request.vstart);
+      end
+      if (m_done) in_flight--;
+    end
+    #1;
+    s_req_ready = rst_n && in_flight < IN_FLIGHT;
+  end
+
+  task automatic idle_outputs();
+    m_rd_valid = 1'b0;
+    m_rd_reg   = '0;
+    m_rd_last  = 1'b0;
+    m_wr_valid = 1'b0;
+    m_wr_reg   = '0;
+    m_wr_data  = '0;
+    m_wr_be    = '0;
+    m_wr_last  = 1'b0;
+    m_done     = 1'b0;
+  endtask
+
+  // A reset abandons the instructions in flight wherever they are
   initial begin
-    logic [31:0] instr, base, vtype;
-    int vl, vstart;
     trace = $test$plusargs("vlsu_trace");
     s_req_ready = 1'b0;
-    m_rd_valid  = 1'b0;
-    m_rd_reg    = '0;
-    m_rd_last   = 1'b0;
-    m_wr_valid  = 1'b0;
-    m_wr_reg    = '0;
-    m_wr_data   = '0;
-    m_wr_be     = '0;
-    m_wr_last   = 1'b0;
-    m_done      = 1'b0;
+    m_slot = 2'd0;
+    idle_outputs();
     forever begin
-      @(posedge clk);
-      if (rst_n && s_req_valid && s_req_ready) begin
-        instr  = s_req_instr;
-        base   = s_req_rs1;
-        vtype  = s_req_vtype;
-        vl     = s_req_vl;
-        vstart = s_req_vstart;
-        if (trace) $display("tb_vec_vlsu: %0t instr %08x base %08x vtype %08x vl %0d vstart %0d",
-                            $time, instr, base, vtype, vl, vstart);
-        #1;
-        s_req_ready = 1'b0;
-        run(instr, base, vtype, vl, vstart);
-        s_req_ready = 1'b1;
-      end else begin
-        #1;
-        s_req_ready = rst_n;
-      end
+      fork
+        begin : worker
+          forever begin
+            request_t request;
+            while (waiting.size() == 0) @(posedge clk);
+            request = waiting[0];
+            run(request.instr, request.base, request.vtype, request.vl, request.vstart);
+            void'(waiting.pop_front());
+            m_slot = m_slot + 2'd1;
+          end
+        end
+        begin
+          @(negedge rst_n);
+        end
+      join_any
+      disable fork;
+      idle_outputs();
+      waiting.delete();
+      m_slot = 2'd0;
+      @(posedge rst_n);
     end
   end
 
