@@ -416,6 +416,22 @@ class Builder:
                     self.add_op(case, t, sew, lmul, top, rs1=address)
                 self.cases.append(case)
 
+        # Loads and stores with vl 0 end at once and hold nothing, so the writer and the reader
+        # of their group behind them go ahead
+        for sew, lmul in vtypes:
+            n = max(1, lmul[0] // lmul[1])
+            top = vlmax(sew, lmul)
+            case = Case("mem_vl0_e%d%s" % (sew, LMUL_NAME[lmul]), "burst")
+            address = MEM_BASE + self.rnd.randrange(0, MEM_BYTES - top * sew // 8, sew // 8)
+            for text, vl in (("vle%d.v v%d, (x11)" % (sew, 3 * n), 0),
+                             ("vadd.vv v%d, v%d, v%d" % (3 * n, n, 2 * n), top),
+                             ("vse%d.v v%d, (x11)" % (sew, 3 * n), 0),
+                             ("vle%d.v v%d, (x11), v0.t" % (sew, n), 0),
+                             ("vmul.vv v%d, v%d, v%d" % (4 * n, 3 * n, n), top),
+                             ("vle%d.v v%d, (x11)" % (sew, 5 * n), top)):
+                self.add_op(case, text, sew, lmul, vl, rs1=address)
+            self.cases.append(case)
+
         # Reset while every unit and four memory instructions are in flight, then a load, a
         # store and a load of one register and arithmetic on it
         for sew, lmul in vtypes:
