@@ -456,3 +456,25 @@ is freed on its last beat.
        (amo_add) (``doc/implementation.rst``, Gate-level simulation). One case each does not
        show that the wrapper's same-entry read and write occurred. The X-start check runs on
        single blocks (``make xstart``)
+   * - 44
+     - ``vle32 v4,(a0); vse32 v4,(a1); vle32 v4,(a2); vadd.vv v8,v4,v4`` all issue once queue
+       entries are freed at issue. If the second load replaces the first as the writer of v4,
+       the store waits on it while it waits behind the store. If it does not, vadd chains on
+       the first load and reads the old v4.
+     - serious
+     - Every issued instruction gets an in-flight tag and records at issue the tags older
+       than it. Reads wait for every older writer of the register and writes for every older
+       reader and writer, so any number of each can be in flight.
+     - ``unit-vec``: mem_load_store_load, mem_load_mul_store_slide_load, mem_four_in_flight,
+       war_<reader>_<writer> for the ALU, multiplier, permutation unit and load-store port,
+       each at three vtypes; assertions in ``tri_vec_checker.sv``
+   * - 45
+     - ``vlseg2e32.v v4,(a0)`` checked element by element faults at element 5. Groups for
+       elements 5 and up are never written and stay reserved, so the resumed instruction
+       waits on them forever. The same with a fault-only-first trim, vl of zero, and tail or
+       masked-off groups.
+     - serious
+     - An instruction that ends for any reason releases its tag and every register it still
+       holds.
+     - ``unit-vec``: mem_vl0 at three vtypes, reset_busy; ``test-top``: vseg_fault;
+       ``test-core``: vtrim
