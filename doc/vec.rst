@@ -362,8 +362,10 @@ tri_vec carries these wires for bound monitors. Port n is write port n of the re
 Synthesis
 ---------
 
-``make synth BLOCK=tri_vec`` gives 950.6 ps of setup slack at the slow corner with 205,357
-cells (23,683 um\ :sup:`2`). The worst path runs from ``s_vlsu_wr_slot`` through the slot's
+``make synth BLOCK=tri_vec`` gave 950.6 ps of setup slack at the slow corner with 205,357
+cells (23,683 um\ :sup:`2`) for the scoreboard indexed by queue position. The tagged
+scoreboard has not yet been through a completed synthesis run, so its slack and cell count are
+not known. The worst path runs from ``s_vlsu_wr_slot`` through the slot's
 queue entry and the scoreboard to ``s_vlsu_wr_grant``, with 600 ps allowed on each side for
 tri_vlsu. The worst path between registers runs from the multiply-divide sequencer's funct6
 register into the multiplier's partial products (1081.6 ps).
