@@ -362,13 +362,13 @@ tri_vec carries these wires for bound monitors. Port n is write port n of the re
 Synthesis
 ---------
 
-``make synth BLOCK=tri_vec`` gave 950.6 ps of setup slack at the slow corner with 205,357
-cells (23,683 um\ :sup:`2`) for the scoreboard indexed by queue position. The tagged
-scoreboard has not yet been through a completed synthesis run, so its slack and cell count are
-not known. The worst path runs from ``s_vlsu_wr_slot`` through the slot's
-queue entry and the scoreboard to ``s_vlsu_wr_grant``, with 600 ps allowed on each side for
-tri_vlsu. The worst path between registers runs from the multiply-divide sequencer's funct6
-register into the multiplier's partial products (1081.6 ps).
+``make synth BLOCK=tri_vec`` gives 973.5 ps of setup slack at the slow corner with 211,173
+cells (24,449 um\ :sup:`2`). The scoreboard indexed by queue position gave 950.6 ps with 205,357
+cells, so the eight tags cost about 5,800 cells, which is over the cell budget of that earlier
+run. The worst path runs from ``s_vlsu_wr_slot`` through the slot's tag and the scoreboard to
+``s_vlsu_wr_grant``, with 600 ps allowed on each side for tri_vlsu. The worst path between
+registers runs from the ALU sequencer's funct6 register into the fixed-point saturation flag
+(1042.5 ps).
 
 Verification
 ------------
