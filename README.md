@@ -167,7 +167,7 @@ alone took over 150 CPU-minutes.
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 90.4% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 45.3% on warm instruction caches (2,382 cycles: horizontal pass 1,299, vertical 1,030), 12.3% cold (8,800 cycles); every output matches NumPy | `make test-top` (kernel) |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 58.6% on warm instruction caches (1,842 cycles: horizontal pass 1,049, vertical 804), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,320 line points, 99.6% of 1,952 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 66 of 67 (net_bulk_aged never hit, listed) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
@@ -200,8 +200,8 @@ The synthesis figures are from the netlist before placement and are described in
 
 ## Known issues
 
-- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 45.3% of the peak of
-  64 MACs per cycle against 60% on warm instruction caches (2,382 cycles), and 12.3% on the
+- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 58.6% of the peak of
+  64 MACs per cycle against 60% on warm instruction caches (1,842 cycles), and 12.4% on the
   cold first run, bound by instruction fetch from the 120-cycle memory. With the overlapping
   load-store unit and the fast check in the core it rose from 40.2%, and ten other instruction
   orders reached 39.4 to 45.4%. The limit is tri_vec's four-entry instruction queue, which frees
