@@ -410,8 +410,37 @@ logs one, and otherwise its elements only update the reference copy of the regis
        retirement holds are printed (``ORDER`` lines), the fast-checked load must hold nothing
        and the indexed load must show a hold
      - Fast check rules of doc/interface.rst and doc/core.rst
+   * - vreuse_seq
+     - Every hart runs ``vle32 v4; vse32 v4; vle32 v4; vadd.vv v8,v4,v4`` at LMUL 1 and 4,
+       then the same group loaded, stored and loaded again with a multiply, a slide, an add
+       or a widening multiply-add between, four loads of one group followed by its store,
+       stores and loads alternating on one address, strided and indexed accesses with the
+       index group rewritten between, and segment loads and stores of the same groups, at e32,
+       e16 and e8
+     - Spike commit logs, vector register writes
+   * - vreuse1 to vreuse3
+     - Every hart runs a program of ``dv/tests/gen/gen_vreuse.py`` (seeds 1 to 3, 120
+       patterns each) in a 2 KiB data area of its own. Each pattern keeps to three register
+       groups of the current vtype (SEW 8 to 32, LMUL 1/2 to 8, vl from 0 to VLMAX, a new one
+       every eight patterns): a load, store and load of one group followed by a reader, a load,
+       multiply or slide, store and load of one group, three to six loads and stores of one
+       group back to back, or a random mix. The accesses start from ten base offsets, so they
+       overlap, and take every form (unit-stride, strided, indexed with the index group among
+       the three, two-field segments, fault-only-first, whole-register and mask), a quarter of
+       them masked. Every register and the area are read back at the end
+     - Spike commit logs, vector register writes
+   * - vend_early
+     - Hart 0 in user mode, with a PMP hole that forces the element-by-element check. A
+       vlseg2e32.v faults at element 5 and is resumed from vstart 5, twice more it is skipped,
+       a vssseg2e32.v faults at element 5 and is skipped, and a vluxei32.v faults at element 5
+       and is resumed. Fault-only-first loads are trimmed to 8 (e32), 2 (e8, masked) and 4
+       (vlseg2e16ff.v) elements, loads, stores and a fault-only-first load run at vl 0, and
+       loads and a masked store leave tail and masked-off registers. Each access is followed
+       at once by a writer and a reader of the registers it left unwritten, at the full vl.
+       The program checks the five faults' vstart
+     - Spike commit logs, vector register writes
 
-All twelve are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+All seventeen are in the default ``test-top`` list. Every program except vdma_hammer, which waits
 for the testbench's stop word, vbuserr_fast, which needs the testbench's injection, and
 vfast_hold, whose figures are cycle counts, was also run on Spike alone (16 harts where the
 test uses 16),

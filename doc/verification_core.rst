@@ -343,6 +343,24 @@ Directed programs
        scalar load of its last element, which a range from the old stride would miss. All 5
        pass the fast check and hold nothing
      - Spike and self
+   * - vreuse_seq (vlsu build)
+     - Loads and stores of one register group back to back with arithmetic between:
+       ``vle32 v4; vse32 v4; vle32 v4; vadd.vv v8,v4,v4``, an add between the load and the
+       store with the second load reading what the store wrote, four loads of one group, stores
+       and loads alternating on one address around a scalar store, strided and indexed forms
+       with the index group rewritten between, and accesses with vl 0 between a writer and a
+       reader
+     - Spike and self
+   * - vreuse1 to vreuse3 (vlsu build)
+     - Programs of ``dv/tests/gen/gen_vreuse.py --core`` (seeds 11 to 13, 120 patterns
+       each), dense in unit-stride, strided, indexed and fault-only-first accesses on three
+       register groups per vtype, with vadd, vsaddu and the moves between them, several
+       accesses of one group back to back and scalar accesses of the words just accessed.
+       Every register and the data area are stored and read back with scalar loads. The
+       behavioural unit stands in for tri_vec here, so these cases cover the core's dispatch
+       and ordering, and tri_vec's own hazards are covered by the top-level cases vreuse_seq
+       and vreuse1 to vreuse3
+     - Spike
 
 Vector load-store build
 ~~~~~~~~~~~~~~~~~~~~~~~
