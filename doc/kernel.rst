@@ -131,9 +131,9 @@ two schedules and the placement in 2D regions (``--regions``). ``dv/tests/cases/
 holds the pair schedule with regions (``--schedule pairs --regions``), the fastest on the
 cluster once the instruction caches are warm (see Rate). Every vector memory instruction
 reserves eight registers from its first register. Since the core runs the fast check itself,
-an access that passes the check no longer holds younger instructions. tri_vlsu could overlap
-up to four vector memory instructions, but each also holds an entry of tri_vec's four-entry
-queue until it is done, which limits the overlap (see Rate).
+an access that passes the check no longer holds younger instructions. tri_vlsu overlaps up
+to four vector memory instructions. How many of them reach it at once depends on when
+tri_vec frees their queue entries (see Rate).
 
 The load schedule (``--schedule loads``) is the direct form.
 
@@ -231,8 +231,8 @@ to 45.3%, mostly in the horizontal pass, whose harts no longer read their half r
 same banks. The vertical pass gets slightly slower with the regions, because three quarters
 of its rows of H now come from other tiles.
 
-Where the cycles go
-~~~~~~~~~~~~~~~~~~~
+Where the cycles go with the queue freed in order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We traced the warm run of hart 0 with the dispatch log of the testbench's vector monitor
 (``+vec_log`` and ``+vec_log_detail``), which gives the cycle in which tri_vec takes each
@@ -367,10 +367,73 @@ variation of one run.
      - 43.7 to 45.4%
 
 Reaching 60% (a span of 1,800 cycles) needs the queue limit removed rather than another
-order. Either a deeper queue (``TRI_VEC_QUEUE_DEPTH`` 8 with the credits and the slot map
-widened) or a load or store leaving the in-order free once tri_vlsu owns it would let the
-multiply-adds behind a memory instruction be dispatched. Neither has been built or
-simulated.
+order.
+
+With the queue freed at issue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tri_vec now frees a queue entry when its instruction issues to its unit, so a load or store
+holds no entry while tri_vlsu runs it, and the arithmetic behind it issues. We reordered the
+half row of the horizontal pass for this. The store of the previous half row comes first, so
+it has read v20 before the slide of tap 5 writes it. The load of tap 0 follows its last
+readers (the multiply-add of tap 0 and the slide of tap 2), and the load of tap 1 follows
+the slide of tap 4 (order ``ST S2 M1 S3 M0 L0 S4 M2 L1 S5 M3 S6 M4 S7 M5 M6 M7 N``). The four
+words of scalar pairs are now loaded ahead of the tap 1 operand rather than behind it,
+because their first word overlaps that operand's last pixel, and a scalar load behind an
+overlapping vector load waits until the load is done. The vertical pass is unchanged.
+
+.. list-table:: ``make test-top`` case kernel, seed 1, outputs equal to NumPy's in every run
+   :header-rows: 1
+
+   * - RTL
+     - Horizontal order
+     - Warm cycles
+     - Horizontal pass
+     - Vertical pass
+     - Warm rate
+     - Cold rate
+   * - Queue freed in order
+     - Previous order
+     - 2,382
+     - 1,299
+     - 1,030
+     - 45.3%
+     - 12.3%
+   * - Queue freed in order
+     - Previous order, pairs loaded first
+     - 2,532
+     - 1,406
+     - 1,106
+     - 42.7%
+     - 12.3%
+   * - Queue freed at issue
+     - Committed order
+     - 1,884
+     - 1,077
+     - 755
+     - 57.3%
+     - 12.4%
+   * - Queue freed at issue
+     - Store first, both loads after tap 0
+     - 1,912
+     - 1,109
+     - 756
+     - 56.5%
+     - 12.4%
+
+The rows with the queue freed at issue were run on a merge of this tree with the tri_vec
+change before it reached this tree, with the program built outside the case and the
+case's plusargs. The first row is the committed case on the tree without the change, which
+repeats the figure above. The second order (``S2 M1 S3 M0 ST L0 L1 S4 M2 S5 M3 S6 M4 S7 M5
+M6 M7 N``) issues both loads together.
+
+The kernel still misses 60% by 100 cycles (a span of 1,800). The multiplier is busy for 576
+cycles of the horizontal pass (nine half rows of 64) and 512 of the vertical pass (eight
+pairs of 64), so the passes take 1.9 and 1.5 times their multiply time. The vertical pass,
+whose order was not changed, gained most (1,030 to 755 cycles). We have not traced the new
+runs, so what holds the remaining cycles (slides, which run one at a time in the
+permutation unit, the vsetvli between every slide and multiply-add, or the issue order) is
+not measured. The cold run stays at 12.4%, since it is bound by instruction fetch.
 
 Verification
 ------------
