@@ -373,14 +373,16 @@ With the queue freed at issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 tri_vec now frees a queue entry when its instruction issues to its unit, so a load or store
-holds no entry while tri_vlsu runs it, and the arithmetic behind it issues. We reordered the
-half row of the horizontal pass for this. The store of the previous half row comes first, so
-it has read v20 before the slide of tap 5 writes it. The load of tap 0 follows its last
-readers (the multiply-add of tap 0 and the slide of tap 2), and the load of tap 1 follows
-the slide of tap 4 (order ``ST S2 M1 S3 M0 L0 S4 M2 L1 S5 M3 S6 M4 S7 M5 M6 M7 N``). The four
-words of scalar pairs are now loaded ahead of the tap 1 operand rather than behind it,
-because their first word overlaps that operand's last pixel, and a scalar load behind an
-overlapping vector load waits until the load is done. The vertical pass is unchanged.
+holds no entry while tri_vlsu runs it, and the arithmetic behind it issues. We ran the
+committed program on that RTL and tried two other orders of the half row of the horizontal
+pass. The first puts the store of the previous half row first, so it has read v20 before
+the slide of tap 5 writes it, the load of tap 0 after its last readers and the load of tap
+1 after the slide of tap 4 (``ST S2 M1 S3 M0 L0 S4 M2 L1 S5 M3 S6 M4 S7 M5 M6 M7 N``). The
+second issues both loads together (``S2 M1 S3 M0 ST L0 L1 S4 M2 S5 M3 S6 M4 S7 M5 M6 M7 N``).
+Both also load the four words of scalar pairs ahead of the tap 1 operand rather than behind
+it, because their first word overlaps that operand's last pixel, and a scalar load behind an
+overlapping vector load waits until the load is done. Neither beat the committed order, which
+stays.
 
 .. list-table:: ``make test-top`` case kernel, seed 1, outputs equal to NumPy's in every run
    :header-rows: 1
@@ -407,14 +409,21 @@ overlapping vector load waits until the load is done. The vertical pass is uncha
      - 42.7%
      - 12.3%
    * - Queue freed at issue
-     - Committed order
+     - Previous order
+     - 1,842
+     - 1,049
+     - 804
+     - 58.6%
+     - 12.4%
+   * - Queue freed at issue
+     - Store first, loads after their readers, pairs loaded first
      - 1,884
      - 1,077
      - 755
      - 57.3%
      - 12.4%
    * - Queue freed at issue
-     - Store first, both loads after tap 0
+     - Both loads together, pairs loaded first
      - 1,912
      - 1,109
      - 756
@@ -422,15 +431,15 @@ overlapping vector load waits until the load is done. The vertical pass is uncha
      - 12.4%
 
 The rows with the queue freed at issue were run on a merge of this tree with the tri_vec
-change before it reached this tree, with the program built outside the case and the
-case's plusargs. The first row is the committed case on the tree without the change, which
-repeats the figure above. The second order (``S2 M1 S3 M0 ST L0 L1 S4 M2 S5 M3 S6 M4 S7 M5
-M6 M7 N``) issues both loads together.
+change before it reached this tree, the previous order as the case itself and the two
+others built outside the case and run with the case's plusargs. The first row repeats the
+figure above. The second row is the previous order with only the pair words moved.
 
-The kernel still misses 60% by 100 cycles (a span of 1,800). The multiplier is busy for 576
+The kernel still misses 60% by 42 cycles (a span of 1,800). The multiplier is busy for 576
 cycles of the horizontal pass (nine half rows of 64) and 512 of the vertical pass (eight
-pairs of 64), so the passes take 1.9 and 1.5 times their multiply time. The vertical pass,
-whose order was not changed, gained most (1,030 to 755 cycles). We have not traced the new
+pairs of 64), so the passes take 1.8 and 1.6 times their multiply time. The vertical pass
+gained most (1,030 to 804 cycles). The differences between the three orders are within the
+variation of about 70 cycles seen between runs. We have not traced the new
 runs, so what holds the remaining cycles (slides, which run one at a time in the
 permutation unit, the vsetvli between every slide and multiply-add, or the issue order) is
 not measured. The cold run stays at 12.4%, since it is bound by instruction fetch.

@@ -114,12 +114,12 @@ main:
     li s4, 2048
     vsetvli zero, s5, e16, m4, ta, ma
     vle16.v v24, (s1)
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
 
     // Half row 0
     mv a0, t4
@@ -144,28 +144,28 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -183,8 +183,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -195,28 +193,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -234,8 +234,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -246,28 +244,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -285,8 +285,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -297,28 +295,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -336,8 +336,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -348,28 +346,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -387,8 +387,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -399,28 +397,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -438,8 +438,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -450,28 +448,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -489,8 +489,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -501,28 +499,30 @@ main:
     vwmaccsu.vx v0, s6, v24
     add s1, s1, s4
     vle16.v v24, (s1)
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
+    vsetivli zero, 16, e32, m4, ta, ma
+    vslide1down.vx v20, v12, a3
+    vsetvli zero, s5, e16, m4, ta, ma
+    addi t0, s1, 2
+    vle16.v v28, (t0)
     lw t4, 64(s1)
     lw t5, 68(s1)
     lw t6, 72(s1)
     lw a7, 76(s1)
-    addi t0, s1, 2
-    vle16.v v28, (t0)
-    vsetivli zero, 16, e32, m4, ta, ma
-    vslide1down.vx v20, v12, a3
-    vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8
@@ -540,8 +540,6 @@ main:
     srli t1, t6, 16
     slli t2, a7, 16
     or a6, t1, t2
-    vse16.v v20, (s2)
-    addi s2, s2, 1024
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v24, a0
     vsetvli zero, s5, e16, m4, ta, ma
@@ -550,22 +548,24 @@ main:
     vslide1down.vx v12, v28, a1
     vsetvli zero, s5, e16, m4, ta, ma
     vwmaccsu.vx v0, s6, v24
+    vwmaccsu.vx v0, s8, v8
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v16, v8, a2
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v8
+    vse16.v v20, (s2)
+    addi s2, s2, 1024
+    vwmaccsu.vx v0, s9, v12
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v20, v12, a3
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v12
+    vwmaccsu.vx v0, s9, v16
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v8, v16, a4
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s9, v16
+    vwmaccsu.vx v0, s8, v20
     vsetivli zero, 16, e32, m4, ta, ma
     vslide1down.vx v12, v20, a6
     vsetvli zero, s5, e16, m4, ta, ma
-    vwmaccsu.vx v0, s8, v20
     vwmaccsu.vx v0, s7, v8
     vwmaccsu.vx v0, s6, v12
     vnclip.wi v20, v0, 8

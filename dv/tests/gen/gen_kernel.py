@@ -30,7 +30,7 @@ OPERAND = {0: "v24", 1: "v28", 2: "v8", 3: "v12", 4: "v16", 5: "v20", 6: "v8", 7
 PAIR_REG = {2: "a0", 3: "a1", 4: "a2", 5: "a3", 6: "a4", 7: "a6"}
 # Order of one half row: S slides, M multiply-adds, L loads of the next half
 # row, ST the store of the previous one, N the narrowing
-UNIT_ORDER = "ST S2 M1 S3 M0 L0 S4 M2 L1 S5 M3 S6 M4 S7 M5 M6 M7 N"
+UNIT_ORDER = "S2 M1 S3 M0 L0 M2 S4 ST M3 S5 L1 M4 S6 M5 S7 M6 M7 N"
 
 # Order of one pair of the vertical pass: A and B taps of its two outputs, C
 # the last tap of the previous pair, L7 and L8 the loads of rows 2b + 7 and
@@ -308,10 +308,11 @@ class Program:
     # critical path. Only the operands of taps 0 and 1 are loaded. The others
     # come from vslide1down.vx at SEW 32, which shifts by two pixels and takes
     # the two new top pixels from a scalar register, so the even taps follow
-    # from tap 0 and the odd taps from tap 1. The store of the previous half
-    # row comes first, so it has read v20 before the slide of tap 5 writes it,
-    # and each load of the next half row follows the last readers of its
-    # register, so it runs in tri_vlsu beside the multiply-adds.
+    # from tap 0 and the odd taps from tap 1. The loads of the next half row
+    # are issued once the current operands in v24 and v28 have been read, and
+    # the store of a half row waits for the next one. The memory instructions
+    # are kept apart because each holds one of the four entries of tri_vec's
+    # queue until it is done, and entries are freed in program order.
     def horizontal_slides(self):
         self.comment("Horizontal pass, nine half rows of this hart")
         self.emit("andi t0, s0, 7")
@@ -329,9 +330,9 @@ class Program:
         self.emit("li s4, %d" % (8 * INPUT_PITCH))
         self.e16()
         self.emit("vle16.v v24, (s1)")
-        self.pair_words()
         self.emit("addi t0, s1, 2")
         self.emit("vle16.v v28, (t0)")
+        self.pair_words()
         units = 9
         for unit in range(units):
             more = unit + 1 < units
@@ -352,9 +353,9 @@ class Program:
                 elif token == "L1":
                     if more:
                         self.e16()
-                        self.pair_words()
                         self.emit("addi t0, s1, 2")
                         self.emit("vle16.v v28, (t0)")
+                        self.pair_words()
                 elif token == "N":
                     self.e16()
                     self.emit("vnclip.wi v20, v0, 8")
@@ -376,9 +377,6 @@ class Program:
     # (36, 37) for the even taps and (33, 34), (35, 36) and (37, 38) for the
     # odd ones. The four words holding pixels 32 to 39 of a half row are
     # loaded one half row ahead, so the pairs are ready without a load stall.
-    # They are loaded ahead of the tap 1 operand, because the first word
-    # overlaps that operand's last pixel and a scalar load behind an
-    # overlapping vector load waits until the vector load is done.
     def pair_words(self):
         for reg, pixel in (("t4", 32), ("t5", 34), ("t6", 36), ("a7", 38)):
             self.emit("lw %s, %d(s1)" % (reg, 2 * pixel))
@@ -424,7 +422,8 @@ class Program:
     # read it, and the tap of output 2b + 1 that reads it starts the next
     # pair. The store of the second row of an odd pair reads v2 and v3, and
     # its reservation would reach v8, so it waits for the end of the even pair
-    # that follows. Loads and stores are spread over the pair.
+    # that follows. Loads and stores are spread over the pair, because each
+    # holds one of the four entries of tri_vec's queue until it is done.
     def vertical_paired(self):
         self.comment("Vertical pass, 16 x 16 outputs of this hart in pairs of rows")
         self.emit("andi t0, s0, 3")
