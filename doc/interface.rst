@@ -800,6 +800,20 @@ program order imposes before the request is presented:
 - a CSR write ahead of it, which flushes the younger instructions;
 - the hart's own two-request limit (both response slots busy).
 
+Bulk requests (vector load-store units, DMA channels and host port) make progress under any
+load. At each bank the words of the system node (DMA channels and host port) rank above the
+bulk requests of the vector units, which are served round-robin among themselves. The system
+node's words pass waiting vector requests at most BULK_AGE_LIMIT = 2 times in a row, a fixed
+value. Counted in cycles in which the bank accepts a request, and from the cycle a request
+heads its queue at the bank to the cycle before it is granted:
+
+- a vector unit's request waits at most 7 x (BULK_AGE_LIMIT + 1) x (AGE_LIMIT + 1) - 1
+  cycles, 860 with AGE_LIMIT 40, and at most 20 when no scalar request is pending;
+- a DMA or host word waits at most 2 x (AGE_LIMIT + 1) - 1 cycles, 81 with AGE_LIMIT 40.
+
+A bank refuses requests only in cycle t+2 of a read-modify-write accepted in t, so the wait in
+clock cycles is at most twice these counts plus two.
+
 Write buffering
 ~~~~~~~~~~~~~~~
 

@@ -113,12 +113,32 @@ first, the arbiter keeps the turn for one more grant, so both are served before 
 moves on. A scalar request thus waits for at most one turn of every other hart, and a turn
 never costs more than two port cycles because of the core's limits.
 
-Bulk requests are served round-robin when no scalar request is pending. The bank's age
-counter counts cycles in which bulk was pending and not granted. When it reaches AGE_LIMIT
-the next grant goes to bulk even with scalar requests waiting, and the counter restarts.
+Bulk requests are served when no scalar request is pending. The bank's age counter counts
+cycles in which bulk was pending and not granted. When it reaches AGE_LIMIT the next grant
+goes to bulk even with scalar requests waiting, and the counter restarts.
+
+Bulk candidates form two tiers. The system node lane (DMA and host words) ranks above the
+vector units and the link bulk heads, which are served round-robin among themselves. A
+second counter per bank, the bulk age, counts the bulk grants that the system node lane takes
+while a lower head is pending. When it reaches BULK_AGE_LIMIT the next bulk grant goes to
+the lower tier, and the counter restarts with every grant to the lower tier. Both counters
+only choose which bulk head is granted, so the scalar bound below does not change.
+
+BULK_AGE_LIMIT is 2 (``TRI_BULK_AGE_LIMIT``). The system node needs up to about one bank
+cycle in three, with one DMA channel writing the scratchpad, the other reading it and host
+words on top. With both tiers saturated the system node lane keeps two bulk grants in three,
+twice that share, and the seven lower heads share the third. A lower head is therefore
+granted within 7 x 3 = 21 bulk grants, and since a bulk grant comes at least once in every
+AGE_LIMIT + 1 cycles in which the bank is ready, it waits at most
+
+``7 x (BULK_AGE_LIMIT + 1) x (AGE_LIMIT + 1) - 1 = 860``
+
+ready cycles. The system node lane waits for at most one lower grant and so at most
+2 x (AGE_LIMIT + 1) - 1 = 81 ready cycles. Without scalar traffic every ready cycle grants
+bulk, and the lower bound is 20 ready cycles.
 
 The arbiter state is registered: the round-robin pointers are held as thermometer masks, the
-turn completion as a one-hot hart, and the age as a counter. The round-robin picks are
+turn completion as a one-hot hart, and the two ages as counters. The round-robin picks are
 lowest-set-bit selects built from log-depth prefix ORs, and the grants are one-hot. The bank
 request is an AND-OR of the sixteen harts' chosen positions and the eight bulk heads under
 the one-hot grant. The bank field is this bank's number and a scalar request's source is
@@ -150,6 +170,45 @@ Bulk ingress and credits
      - ``m_quad_credit`` pulse per freed entry
 
 Credit pulses are registered, so they appear in the cycle after the entry leaves.
+
+System node lanes
+~~~~~~~~~~~~~~~~~
+
+Each lane of a tile's quad carries words for two banks of the tile, and ``bank[2]`` of the
+word picks the lane buffer. A lane buffer is a FIFO of its own, so words of one quad that
+arrive in different cycles, or one by one per bank, go to their buffers independently and no
+buffer waits for the others. The host port and both DMA channels share the lane of a bank,
+and the lane registers in ``tri_net`` keep their order, so requests of one source to one bank
+reach the bank in issue order.
+
+The system node holds one credit per entry of each lane buffer. A credit spent in cycle 0 can
+be spent again in cycle 7:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Place
+   * - 0
+     - Credit counter in ``tri_sysnode_host`` is not zero, the word is issued
+   * - 1
+     - Lane output register of the system node
+   * - 2
+     - First lane register in ``tri_net``
+   * - 3
+     - Second lane register in ``tri_net``, the word is written into the lane buffer
+   * - 4
+     - Head of the lane buffer, granted by the bank arbiter
+   * - 5
+     - ``m_quad_credit`` register in the crossbar
+   * - 6
+     - Credit register in ``tri_net``, added to the credit counter
+   * - 7
+     - The counter holds the credit again
+
+One word per cycle to a bank therefore needs 7 credits. With ``TRI_QUAD_LANE_DEPTH`` at 4 a
+lane carries at most 4 words in 7 cycles to its bank. The queue needs a power of two, so the
+depth that covers the loop is 8, which also needs a 4-bit credit counter in the system node.
 
 Vector load-store ports
 ~~~~~~~~~~~~~~~~~~~~~~~
