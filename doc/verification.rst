@@ -641,13 +641,16 @@ and produced a counterexample.
      - 1 (combinational, covers every input)
      - 8 s
    * - A waiting scalar request sees at most two grants of each other hart and 2(N-1) in
-       all; bulk passes a pending scalar request only with the age at AGE_LIMIT; a waiting
-       bulk head is granted within NUM_BULK x (AGE_LIMIT + 1) ready cycles
+       all; bulk passes a pending scalar request only with the age at AGE_LIMIT; the system
+       node lane waits fewer than 2 x (AGE_LIMIT + 1) ready cycles and a lower bulk head
+       fewer than (NUM_BULK - 1) x (BULK_AGE_LIMIT + 1) x (AGE_LIMIT + 1); the bulk age
+       never passes BULK_AGE_LIMIT
      - tri_xbar_bank_arb (checker ``tri_xbar_bank_arb_checker``)
-     - 4 harts, 4 bulk heads, AGE_LIMIT 6
+     - 4 harts, 4 bulk heads with the system node lane at position 1, AGE_LIMIT 6,
+       BULK_AGE_LIMIT 2
      - abc pdr
      - unbounded
-     - 13 s
+     - 10 s
    * - A reservation is valid exactly while no write to its word and no SC of its hart
        followed the LR
      - tri_bank_resv (``tri_bank_resv_checker``)
@@ -710,7 +713,8 @@ We note these limits of the proofs:
   covers the entry bookkeeping but not the data path.
 - The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
   (16 harts, 8 bulk heads, AGE_LIMIT 40) abc pdr ran 18 minutes without a result. The bound
-  checker asserts the same properties at that size in simulation.
+  checker asserts the same properties at that size in simulation. Both bulk bounds are
+  reached at the reduced size: the same proof with either bound lowered by one fails.
 
 Mutants
 -------

@@ -407,7 +407,14 @@ tile), runs 20,000 cycles of random traffic, then three one-bank hammers of 4,00
 all 16 harts, the host lanes and the vector ports on one bank (two loads per core; loads and
 AMOs; stores, sub-word stores and AMOs), then the bulk sub-word mix of the latency bound (host
 sub-word writes streamed to bank 13 and a load hammer of all 16 harts started a few cycles
-later, at eight offsets), and finally resets in mid-traffic and checks
+later, at eight offsets). Three cases on bank 2 of tile 0 follow. The host lane streams reads
+to the bank alone for 600 cycles and must be granted in every cycle. It then saturates the
+bank with writes, sub-word writes and reads while the vector units of the other three tiles
+(the link heads) and the four local vector units stream to it, for 3,000 cycles without
+scalar traffic and for 6,000 cycles under a load hammer of all 16 harts. A monitor on the
+bank's arbiter prints the worst wait of each tier in ready cycles against the bounds of the
+bank arbiter (20 without scalar traffic, 860 under it, and 81 for the system node lane), and
+the hammer's scalar loads must stay within 40 cycles. The run finally resets in mid-traffic and checks
 a local store, a remote load, a register read and a host write presented in the first cycle
 after reset. The mapper test (``dv/unit/addr_map``)
 compares every scratchpad word with a reference model for the default map, for one region

@@ -2,8 +2,9 @@
 `include "tri_defs.vh"
 
 module tri_tilexbar_checker #(
-    parameter int TILE_ID   = 0,
-    parameter int AGE_LIMIT = `TRI_AGE_LIMIT_DEFAULT
+    parameter int TILE_ID      = 0,
+    parameter int AGE_LIMIT    = `TRI_AGE_LIMIT_DEFAULT,
+    parameter int QUAD_COUNT_W = $clog2(`TRI_QUAD_LANE_DEPTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,8 +47,9 @@ module tri_tilexbar_checker #(
     input logic [2:0] link_overflow,
     input logic [11:0] link_count,
     input logic [7:0] quad_overflow,
-    input logic [23:0] quad_count,
+    input logic [8*QUAD_COUNT_W-1:0] quad_count,
     input logic [55:0] bank_age,
+    input logic [15:0] bank_bulk_age,
     input logic [3:0] err_valid_reg,
     input logic [3:0] err_tag_reg
 );
@@ -125,12 +127,16 @@ module tri_tilexbar_checker #(
     a_age :
     assert property (@(posedge clk) disable iff (!rst_n) bank_age[b*7+:7] <= 7'(AGE_LIMIT));
 
+    a_bulk_age :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_bulk_age[b*2+:2] <= 2'(`TRI_BULK_AGE_LIMIT));
+
     a_quad_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !quad_overflow[b]);
 
     a_quad_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-        quad_count[b*3+:3] <= 3'(`TRI_QUAD_LANE_DEPTH));
+        quad_count[b*QUAD_COUNT_W+:QUAD_COUNT_W] <= QUAD_COUNT_W'(`TRI_QUAD_LANE_DEPTH));
   end
 
   // LINK BUFFERS
@@ -223,6 +229,7 @@ bind tri_tilexbar tri_tilexbar_checker #(
     .quad_overflow   (quad_overflow),
     .quad_count      (quad_count),
     .bank_age        (bank_age),
+    .bank_bulk_age   (bank_bulk_age),
     .err_valid_reg   (err_valid_reg),
     .err_tag_reg     (err_tag_reg)
 );
@@ -264,12 +271,17 @@ module tri_xbar_bank_arb_cover (
     input logic clk,
     input logic rst_n,
     input logic aged_bulk_grant,
+    input logic lower_aged_grant,
     input logic turn_kept,
     input logic bank_stall
 );
 
   c_xbar_bulk_aged :
   cover property (@(posedge clk) disable iff (!rst_n) aged_bulk_grant);
+
+  // the system node lane was passed by a lower bulk head
+  c_xbar_lower_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) lower_aged_grant);
 
   c_xbar_turn_kept :
   cover property (@(posedge clk) disable iff (!rst_n) turn_kept);
@@ -281,9 +293,10 @@ module tri_xbar_bank_arb_cover (
 endmodule
 
 bind tri_xbar_bank_arb tri_xbar_bank_arb_cover u_cover (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .aged_bulk_grant(aged && (|scalar_valid) && (|bulk_grant)),
-    .turn_kept      (grant_valid && stay_hit),
-    .bank_stall     (!bank_ready && (scalar_any || bulk_any))
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .aged_bulk_grant (aged && (|scalar_valid) && (|bulk_grant)),
+    .lower_aged_grant(sys_valid && (|(bulk_grant & ~SysBit))),
+    .turn_kept       (grant_valid && stay_hit),
+    .bank_stall      (!bank_ready && (scalar_any || bulk_any))
 );

@@ -1,9 +1,12 @@
-// Bound assertions for tri_xbar_bank_arb: the scalar wait bound and bulk progress through aging.
+// Bound assertions for tri_xbar_bank_arb: the scalar wait bound and bulk progress through both ages.
 module tri_xbar_bank_arb_checker #(
-    parameter int NUM_SCALAR = 16,
-    parameter int NUM_BULK   = 8,
-    parameter int AGE_LIMIT  = 40,
-    parameter int AGE_W      = 7
+    parameter int NUM_SCALAR     = 16,
+    parameter int NUM_BULK       = 8,
+    parameter int SYS_BULK       = 3,
+    parameter int AGE_LIMIT      = 40,
+    parameter int AGE_W          = 7,
+    parameter int BULK_AGE_LIMIT = 2,
+    parameter int BULK_AGE_W     = 2
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -12,12 +15,18 @@ module tri_xbar_bank_arb_checker #(
     input logic [  NUM_BULK-1:0] bulk_valid,
     input logic [NUM_SCALAR-1:0] scalar_grant,
     input logic [  NUM_BULK-1:0] bulk_grant,
-    input logic                  grant_valid
+    input logic                  grant_valid,
+    input logic [BULK_AGE_W-1:0] bulk_age
 );
 
+  // A bulk grant comes within AGE_LIMIT + 1 ready cycles while bulk waits.
+  // The system node lane waits for at most one lower grant, a lower head for
+  // BULK_AGE_LIMIT system node grants ahead of each of the other lower heads
+  // and itself.
   localparam int TurnGrants = 2 * (NUM_SCALAR - 1);
-  localparam int BulkWait = NUM_BULK * (AGE_LIMIT + 1);
-  localparam int CountW = $clog2(BulkWait + 2);
+  localparam int SysWait = 2 * (AGE_LIMIT + 1);
+  localparam int LowerWait = (NUM_BULK - 1) * (BULK_AGE_LIMIT + 1) * (AGE_LIMIT + 1);
+  localparam int CountW = $clog2(LowerWait + 2);
 
   // FORMAL PROPERTIES
   // The same properties are proved in dv/formal/bank_arb.
@@ -78,10 +87,17 @@ module tri_xbar_bank_arb_checker #(
       !(bulk_grant != '0 && scalar_valid != '0) || since_bulk_reg >= CountW'(AGE_LIMIT));
 
   for (genvar b = 0; b < NUM_BULK; b++) begin : g_bulk
-    // a waiting bulk head is granted within NUM_BULK aged turns
-    a_bulk_progress :
-    assert property (@(posedge clk) disable iff (!rst_n) bulk_wait_reg[b] < CountW'(BulkWait));
+    if (b == SYS_BULK) begin : g_sys
+      a_sys_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) bulk_wait_reg[b] < CountW'(SysWait));
+    end else begin : g_lower
+      a_lower_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) bulk_wait_reg[b] < CountW'(LowerWait));
+    end
   end
+
+  a_bulk_age_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_age <= BULK_AGE_W'(BULK_AGE_LIMIT));
 
   a_grant_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({scalar_grant, bulk_grant}));
@@ -93,10 +109,13 @@ module tri_xbar_bank_arb_checker #(
 endmodule
 
 bind tri_xbar_bank_arb tri_xbar_bank_arb_checker #(
-    .NUM_SCALAR(NUM_SCALAR),
-    .NUM_BULK  (NUM_BULK),
-    .AGE_LIMIT (AGE_LIMIT),
-    .AGE_W     (AGE_W)
+    .NUM_SCALAR    (NUM_SCALAR),
+    .NUM_BULK      (NUM_BULK),
+    .SYS_BULK      (SYS_BULK),
+    .AGE_LIMIT     (AGE_LIMIT),
+    .AGE_W         (AGE_W),
+    .BULK_AGE_LIMIT(BULK_AGE_LIMIT),
+    .BULK_AGE_W    (BULK_AGE_W)
 ) u_tri_xbar_bank_arb_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -105,5 +124,6 @@ bind tri_xbar_bank_arb tri_xbar_bank_arb_checker #(
     .bulk_valid  (bulk_valid),
     .scalar_grant(scalar_grant),
     .bulk_grant  (bulk_grant),
-    .grant_valid (grant_valid)
+    .grant_valid (grant_valid),
+    .bulk_age    (bulk_age)
 );

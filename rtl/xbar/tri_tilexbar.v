@@ -73,6 +73,7 @@ module tri_tilexbar #(
   localparam integer BulkQuad = Tiles - 1;
   localparam integer LinkDepth = `TRI_LINK_BULK_DEPTH;
   localparam integer QuadDepth = `TRI_QUAD_LANE_DEPTH;
+  localparam integer QuadPtrW = $clog2(QuadDepth);
   localparam integer VlsuDepth = 2;
   localparam integer RspLanes = Banks + Tiles * Lanes;
 
@@ -305,7 +306,7 @@ module tri_tilexbar #(
   wire [Banks*ReqW-1:0] quad_head;
   wire [Banks-1:0] quad_pop;
   wire [Banks-1:0] quad_overflow;
-  wire [Banks*3-1:0] quad_count;
+  wire [Banks*(QuadPtrW+1)-1:0] quad_count;
   reg [Banks-1:0] quad_credit_reg;
 
   generate
@@ -317,7 +318,7 @@ module tri_tilexbar #(
       tri_multi_queue #(
           .WIDTH (ReqW),
           .DEPTH (QuadDepth),
-          .PTR_W (2),
+          .PTR_W (QuadPtrW),
           .WRITES(1),
           .READS (1)
       ) u_lane_buffer (
@@ -328,7 +329,7 @@ module tri_tilexbar #(
           .m_valid (quad_head_valid[b]),
           .m_data  (quad_head[b*ReqW+:ReqW]),
           .m_pop   (quad_pop[b]),
-          .count   (quad_count[b*3+:3]),
+          .count   (quad_count[b*(QuadPtrW+1)+:QuadPtrW+1]),
           .overflow(quad_overflow[b])
       );
     end
@@ -398,6 +399,7 @@ module tri_tilexbar #(
   wire [Banks*Bulk-1:0] bank_bulk_valid;
   wire [Banks-1:0] bank_grant_valid;
   wire [Banks*7-1:0] bank_age;
+  wire [Banks*2-1:0] bank_bulk_age;
 
   generate
     for (b = 0; b < Banks; b = b + 1) begin : g_bank
@@ -414,10 +416,13 @@ module tri_tilexbar #(
       end
 
       tri_xbar_bank_arb #(
-          .NUM_SCALAR(Harts),
-          .NUM_BULK  (Bulk),
-          .AGE_LIMIT (AGE_LIMIT),
-          .AGE_W     (7)
+          .NUM_SCALAR    (Harts),
+          .NUM_BULK      (Bulk),
+          .SYS_BULK      (BulkQuad),
+          .AGE_LIMIT     (AGE_LIMIT),
+          .AGE_W         (7),
+          .BULK_AGE_LIMIT(`TRI_BULK_AGE_LIMIT),
+          .BULK_AGE_W    (2)
       ) u_arb (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -428,7 +433,8 @@ module tri_tilexbar #(
           .scalar_grant   (bank_scalar_grant[b*Harts+:Harts]),
           .bulk_grant     (bank_bulk_grant[b*Bulk+:Bulk]),
           .grant_valid    (bank_grant_valid[b]),
-          .age            (bank_age[b*7+:7])
+          .age            (bank_age[b*7+:7]),
+          .bulk_age       (bank_bulk_age[b*2+:2])
       );
 
       // REQUEST MUX
@@ -751,7 +757,8 @@ module tri_tilexbar #(
     quad_overflow,
     quad_count,
     vlsu_overflow,
-    bank_age
+    bank_age,
+    bank_bulk_age
   };
 
 endmodule

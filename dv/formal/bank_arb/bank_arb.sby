@@ -1,5 +1,6 @@
 # Unbounded proof (abc pdr) of the bank arbiter at reduced size:
-# 4 harts, 4 bulk heads, AGE_LIMIT 6.
+# 4 harts, 4 bulk heads with the system node lane at 1, AGE_LIMIT 6,
+# BULK_AGE_LIMIT 2.
 [options]
 mode prove
 

@@ -1,9 +1,12 @@
-// Formal environment of tri_xbar_bank_arb: the scalar wait bound and bulk progress through aging.
+// Formal environment of tri_xbar_bank_arb: the scalar wait bound and bulk progress through both ages.
 module bank_arb_env #(
-    parameter int NUM_SCALAR = 4,
-    parameter int NUM_BULK   = 4,
-    parameter int AGE_LIMIT  = 6,
-    parameter int AGE_W      = 3
+    parameter int NUM_SCALAR     = 4,
+    parameter int NUM_BULK       = 4,
+    parameter int SYS_BULK       = 1,
+    parameter int AGE_LIMIT      = 6,
+    parameter int AGE_W          = 3,
+    parameter int BULK_AGE_LIMIT = 2,
+    parameter int BULK_AGE_W     = 2
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -16,19 +19,24 @@ module bank_arb_env #(
   localparam int HartW = $clog2(NUM_SCALAR);
   localparam int BulkW = $clog2(NUM_BULK);
   localparam int TurnGrants = 2 * (NUM_SCALAR - 1);
-  localparam int BulkWait = NUM_BULK * (AGE_LIMIT + 1);
-  localparam int CountW = $clog2(BulkWait + 2);
+  localparam int SysWait = 2 * (AGE_LIMIT + 1);
+  localparam int LowerWait = (NUM_BULK - 1) * (BULK_AGE_LIMIT + 1) * (AGE_LIMIT + 1);
+  localparam int CountW = $clog2(LowerWait + 2);
 
   logic [NUM_SCALAR-1:0] scalar_grant;
   logic [  NUM_BULK-1:0] bulk_grant;
   logic                  grant_valid;
   logic [     AGE_W-1:0] age;
+  logic [BULK_AGE_W-1:0] bulk_age;
 
   tri_xbar_bank_arb #(
-      .NUM_SCALAR(NUM_SCALAR),
-      .NUM_BULK  (NUM_BULK),
-      .AGE_LIMIT (AGE_LIMIT),
-      .AGE_W     (AGE_W)
+      .NUM_SCALAR    (NUM_SCALAR),
+      .NUM_BULK      (NUM_BULK),
+      .SYS_BULK      (SYS_BULK),
+      .AGE_LIMIT     (AGE_LIMIT),
+      .AGE_W         (AGE_W),
+      .BULK_AGE_LIMIT(BULK_AGE_LIMIT),
+      .BULK_AGE_W    (BULK_AGE_W)
   ) u_arb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -39,7 +47,8 @@ module bank_arb_env #(
       .scalar_grant   (scalar_grant),
       .bulk_grant     (bulk_grant),
       .grant_valid    (grant_valid),
-      .age            (age)
+      .age            (age),
+      .bulk_age       (bulk_age)
   );
 
   // RESET FIRST
@@ -140,8 +149,11 @@ module bank_arb_env #(
       // bulk passes a waiting scalar request only once aged, so at most once
       // every AGE_LIMIT cycles
       if (bulk_grant != '0 && scalar_valid != '0) assert (since_bulk_reg >= CountW'(AGE_LIMIT));
-      // a waiting bulk head is granted within NUM_BULK aged turns
-      assert (bulk_wait_reg < CountW'(BulkWait));
+      // the system node lane waits for at most one lower grant, a lower head
+      // for BULK_AGE_LIMIT system node grants ahead of every lower grant
+      if (watched_bulk == BulkW'(SYS_BULK)) assert (bulk_wait_reg < CountW'(SysWait));
+      else assert (bulk_wait_reg < CountW'(LowerWait));
+      assert (bulk_age <= BULK_AGE_W'(BULK_AGE_LIMIT));
       // grants are one-hot and only when the bank is ready
       assert ((all_grants & (all_grants - 1'b1)) == '0);
       assert (grant_valid == (bank_ready && (scalar_valid != '0 || bulk_valid != '0)));

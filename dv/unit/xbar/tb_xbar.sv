@@ -118,6 +118,9 @@ module tb_xbar;
   logic [15:0] sys_req_valid;
   logic [16*ReqW-1:0] sys_req;
   logic [Banks-1:0] sys_credit;
+  logic [Banks-1:0] sys_credit_q;  // the system node's counter takes a credit one cycle late
+
+  always @(posedge clk) sys_credit_q <= rst_n ? sys_credit : '0;
   logic [Banks-1:0] sys_rsp_valid;
   logic [Banks*RspW-1:0] sys_rsp;
   logic [Tiles-1:0] sysreg_req_valid;
@@ -703,6 +706,7 @@ module tb_xbar;
   int sys_lost = 0;
   int sys_only_bank = -1;  // host lanes issue to this bank only
   bit sys_subword_only = 1'b0;
+  bit sys_reads_only = 1'b0;
 
   int fill_next = PoolWords;
   int host_first_word = -1;  // host write presented in the first cycle after reset
@@ -795,7 +799,7 @@ module tb_xbar;
       tag = -1;
       for (int i = 0; i < n_tags; i++) if (!sys_tag[i].busy && tag < 0) tag = i;
       if (tag < 0) continue;
-      choice = sys_subword_only ? 40 : $urandom_range(99);
+      choice = sys_subword_only ? 40 : (sys_reads_only ? 60 : $urandom_range(99));
       be = 4'hf;
       if (choice < 40) begin
         w = pick_owned(OwnerSys, bank);
@@ -884,6 +888,7 @@ module tb_xbar;
   longint vec_seq[Harts];
   bit vec_active = 1'b0;
   int vec_percent = 30;
+  int vec_only_bank = -1;  // remote vector units issue to this bank only
   int vec_done = 0;
 
   task automatic vec_issue(int h);
@@ -898,7 +903,10 @@ module tb_xbar;
     if (vec_valid[h] && !vec_ready[h]) return;  // held until the link takes it
     vec_valid[h] <= 1'b0;
     if (!vec_active || $urandom_range(99) >= vec_percent) return;
-    if (mode == ModeHammer && hammer_bank / 8 != t) bank = hammer_bank;
+    if (vec_only_bank >= 0) begin
+      if (vec_only_bank / 8 == t) return;
+      bank = vec_only_bank;
+    end else if (mode == ModeHammer && hammer_bank / 8 != t) bank = hammer_bank;
     else begin
       bank = $urandom_range(Banks - 1);
       if (bank / 8 == t) bank = (bank + 8) % Banks;
@@ -1019,7 +1027,7 @@ module tb_xbar;
       for (int k = 0; k < n_rsp_lanes; k++)
       if (net_rsp_valid[k] && net_rsp[k*RspW+`TRI_RSP_SRC_LSB+4+:2] == 2'b01)
         vec_response(net_rsp[k*RspW+:RspW]);
-      for (int b = 0; b < n_banks; b++) if (sys_credit[b]) sys_credit_count[b]++;
+      for (int b = 0; b < n_banks; b++) if (sys_credit_q[b]) sys_credit_count[b]++;
 
       // requests for the next cycle
       for (int h = 0; h < n_harts; h++) begin
@@ -1096,6 +1104,96 @@ module tb_xbar;
       mix_idle_grant_1 <= mix_bulk_granted && mix_subword && !mix_scalar_pending;
       mix_idle_grant_2 <= mix_idle_grant_1;
     end
+  end
+
+  // BULK TIER MONITOR
+  // Watches the arbiter of bank 2 of tile 0, whose bulk heads are the three
+  // links, the system node lane (position 3) and the four local vector units.
+  // A head's wait is counted in the cycles in which the bank is ready, from
+  // the cycle it is first offered to the cycle before its grant.
+  localparam int TierBank = 2;
+  localparam int TierSys = Tiles - 1;
+  localparam int TierLowerBound = 7 * (`TRI_BULK_AGE_LIMIT + 1) * (AgeLimit + 1) - 1;
+  localparam int TierLowerIdleBound = 7 * (`TRI_BULK_AGE_LIMIT + 1) - 1;
+  localparam int TierSysBound = 2 * (AgeLimit + 1) - 1;
+  bit tier_watch = 1'b0;
+  int tier_wait[8];
+  int tier_wall[8];
+  int tier_lower_max = 0;
+  int tier_lower_wall_max = 0;
+  int tier_sys_max = 0;
+  int tier_sys_grants = 0;
+  int tier_lower_grants = 0;
+  int tier_promoted = 0;  // lower grants made while the system node lane waited
+  int tier_cycles = 0;
+
+  wire [7:0] tier_valid = g_tile[0].u_xbar.g_bank[TierBank].u_arb.bulk_valid;
+  wire [7:0] tier_grant = g_tile[0].u_xbar.g_bank[TierBank].u_arb.bulk_grant;
+  wire tier_ready = bank_req_ready[TierBank];
+
+  always @(posedge clk) begin
+    if (!rst_n || !tier_watch) begin
+      for (int k = 0; k < 8; k++) begin
+        tier_wait[k] <= 0;
+        tier_wall[k] <= 0;
+      end
+    end else begin
+      tier_cycles <= tier_cycles + 1;
+      if (tier_grant[TierSys]) tier_sys_grants <= tier_sys_grants + 1;
+      if ((tier_grant & ~(8'd1 << TierSys)) != 0) begin
+        tier_lower_grants <= tier_lower_grants + 1;
+        if (tier_valid[TierSys]) tier_promoted <= tier_promoted + 1;
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (tier_valid[k] && !tier_grant[k]) begin
+          tier_wait[k] <= tier_wait[k] + int'(tier_ready);
+          tier_wall[k] <= tier_wall[k] + 1;
+        end else begin
+          tier_wait[k] <= 0;
+          tier_wall[k] <= 0;
+        end
+        if (tier_valid[k] && tier_grant[k]) begin
+          if (k == TierSys) begin
+            if (tier_wait[k] > tier_sys_max) tier_sys_max <= tier_wait[k];
+          end else begin
+            if (tier_wait[k] > tier_lower_max) tier_lower_max <= tier_wait[k];
+            if (tier_wall[k] > tier_lower_wall_max) tier_lower_wall_max <= tier_wall[k];
+          end
+        end
+      end
+    end
+  end
+
+  // LOCAL VECTOR STREAMS
+  // The four vector units of tile 0 keep one read of their own word of bank 2
+  // offered in every cycle during the tier cases.
+  int lv_word[4];
+  int lv_accepted = 0;
+  int lv_answered = 0;
+
+  always @(posedge clk) begin
+    int taken;
+    int answered;
+    taken = 0;
+    answered = 0;
+    if (rst_n) begin
+      for (int u = 0; u < 4; u++) begin
+        if (lv_valid[u] && lv_ready[u] && lv_dest[u*2+:2] == `TRI_DEST_BANK &&
+            lv_req[u*ReqW+`TRI_REQ_TAG_LSB+:5] == 5'd7)
+          taken++;
+        if (lv_rsp_valid[u*`TRI_VLSU_RSP_LANES+TierBank] &&
+            bank_rsp[TierBank*RspW+`TRI_RSP_TAG_LSB+:5] == 5'd7) begin
+          answered++;
+          check(!bank_rsp[TierBank*RspW+`TRI_RSP_ERR_LSB] &&
+                bank_rsp[TierBank*RspW+`TRI_RSP_DATA_LSB+:32] == shadow[lv_word[u]],
+                $sformatf("vector %0d of tile 0: read of word %0d returned %08x, expected %08x", u,
+                          lv_word[u], bank_rsp[TierBank*RspW+`TRI_RSP_DATA_LSB+:32],
+                          shadow[lv_word[u]]));
+        end
+      end
+    end
+    lv_accepted <= lv_accepted + taken;
+    lv_answered <= lv_answered + answered;
   end
 
   // PHASES
@@ -1303,6 +1401,109 @@ module tb_xbar;
     check(worst <= Bound, "bulk sub-word mix: scalar latency above the bound");
   endtask
 
+  // SYSTEM NODE LANE RATE
+  // The host lane of bank 2 streams reads alone. With lane buffers that cover
+  // the credit loop it is granted in every cycle.
+  task automatic sys_lane_rate();
+    int grants;
+    int window = 600;
+    sys_only_bank = TierBank;
+    sys_reads_only = 1'b1;
+    sys_percent = 100;
+    sys_active = 1;
+    wait_cycles(50);
+    grants = tier_sys_grants;
+    tier_watch = 1'b1;
+    wait_cycles(window);
+    tier_watch = 1'b0;
+    grants = tier_sys_grants - grants;
+    drain("system node lane rate");
+    check_credits("system node lane rate");
+    sys_only_bank = -1;
+    sys_reads_only = 1'b0;
+    $display("xbar: system node lane alone on bank %0d: %0d grants in %0d cycles, lane buffer %0d",
+             TierBank, grants, window, `TRI_QUAD_LANE_DEPTH);
+    if (grants == window) passed++;
+    else begin
+      failed++;
+      $display("FAIL sys_lane_rate (%0d grants in %0d cycles, not a word per cycle)", grants,
+               window);
+    end
+  endtask
+
+  // BULK TIERS
+  // The system node lane saturates bank 2 of tile 0 while the vector units of
+  // the other tiles (link heads) and the four local vector units wait there,
+  // first without scalar traffic and then under a load hammer of all 16 harts.
+  task automatic bulk_tiers(bit scalar);
+    string name;
+    name = scalar ? "bulk tiers under the hammer" : "bulk tiers";
+    tier_lower_max = 0;
+    tier_lower_wall_max = 0;
+    tier_sys_max = 0;
+    tier_sys_grants = 0;
+    tier_lower_grants = 0;
+    tier_promoted = 0;
+    tier_cycles = 0;
+    lv_accepted = 0;
+    lv_answered = 0;
+    for (int u = 0; u < 4; u++) begin
+      lv_word[u] = pick_owned(OwnerVector + u, TierBank);
+      lv_dest[u*2+:2] = `TRI_DEST_BANK;
+      lv_req[u*ReqW+:ReqW] = {
+        `TRI_OP_READ,
+        12'(ref_row(lv_word[u])),
+        5'(TierBank),
+        4'hf,
+        32'd0,
+        `TRI_CLS_BULK,
+        6'(16 + u),
+        5'd7
+      };
+    end
+    sys_only_bank = TierBank;
+    sys_percent = 100;
+    sys_active = 1;
+    vec_only_bank = TierBank;
+    vec_percent = 100;
+    vec_active = 1;
+    if (scalar) begin
+      hammer_bank = TierBank;
+      hammer_mix = 0;
+      issue_percent = 100;
+      hammer_max = 0;
+      mode = ModeHammer;
+    end
+    lv_valid = 4'b1111;
+    tier_watch = 1'b1;
+    wait_cycles(scalar ? 6000 : 3000);
+    lv_valid = 4'b0000;
+    wait_cycles(1);
+    tier_watch = 1'b0;
+    drain(name);
+    wait_cycles(20);
+    check_credits(name);
+    sys_only_bank = -1;
+    vec_only_bank = -1;
+    check(lv_answered == lv_accepted, $sformatf(
+          "%s: %0d local vector reads accepted, %0d answered", name, lv_accepted, lv_answered));
+    $display(
+        "xbar: %s bank %0d: %0d cycles, %0d system node and %0d lower grants (%0d with the lane waiting), worst lower wait %0d ready cycles (%0d cycles, bound %0d), worst system node wait %0d (bound %0d)",
+        name, TierBank, tier_cycles, tier_sys_grants, tier_lower_grants, tier_promoted,
+        tier_lower_max, tier_lower_wall_max, scalar ? TierLowerBound : TierLowerIdleBound,
+        tier_sys_max, TierSysBound);
+    check(tier_lower_grants > 0 && tier_sys_grants > 0, $sformatf("%s: a tier was never granted", name));
+    check(tier_promoted > 0, $sformatf("%s: the lower tier never passed the system node lane", name));
+    check(tier_lower_max <= (scalar ? TierLowerBound : TierLowerIdleBound), $sformatf(
+          "%s: lower-tier wait %0d above the bound", name, tier_lower_max));
+    check(tier_sys_max <= TierSysBound, $sformatf(
+          "%s: system node lane wait %0d above the bound", name, tier_sys_max));
+    if (scalar) begin
+      $display("xbar: %s: worst scalar load-to-use %0d (bound %0d)", name, hammer_max, Bound);
+      check(hammer_max <= Bound, $sformatf("%s: scalar latency above the bound", name));
+    end
+  endtask
+
   // RESET IN TRAFFIC
   task automatic reset_in_traffic();
     int host_word;
@@ -1457,6 +1658,9 @@ module tb_xbar;
       check(hammer_max <= Bound, "hammer latency above the bound");
     end
     bulk_subword_mix();
+    sys_lane_rate();
+    bulk_tiers(0);
+    bulk_tiers(1);
     issue_percent = 40;
     sys_percent   = 50;
     vec_percent   = 30;

@@ -284,7 +284,8 @@ The synthesis figures are from the netlist before placement and are described in
   reads `rtl/include`, so a change there makes all eleven stale.
 - The formal proofs run at reduced sizes where the full size did not finish: order and one
   response per request without bulk traffic (30 minutes without a result with it), the
-  arbiter at 4 harts, 4 bulk heads and AGE_LIMIT 6 (18 minutes without a result at full size),
+  arbiter at 4 harts, 4 bulk heads, AGE_LIMIT 6 and BULK_AGE_LIMIT 2 (18 minutes without a
+  result at full size before the bulk tiers),
   and the DMA staging entries at 16 of 128 with the macros returning free data. The limits are
   listed in `doc/verification.rst`.
 - `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
