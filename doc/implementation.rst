@@ -1010,7 +1010,15 @@ presented positions.
      - 88,945
      - 783.0
      - ``s_net_req[1045]`` (input, 600 ps) to ``m_bank_req[332]`` at 1617.0 ps
+   * - 3: bulk tiers in the arbiters, bulk class not multiplexed
+     - 87,593
+     - 794.0
+     - ``s_net_req[284]`` (input, 600 ps) to ``m_bank_req[5]``
 
+The bulk tiers alone cost about six cells per arbiter (319 to 325 cells in
+``make synth BLOCK=tri_xbar_bank_arb``, setup slack +1395.9 ps), but the first crossbar run
+with them mapped to 91,337 cells (+749.3 ps). Driving the bulk class of a bulk grant as a
+constant, since every bulk head is of the bulk class, brought it to 87,593.
 The worst path starts at the link ingress register in ``tri_net`` and runs through the source
 compare of the remote hart's lane, its bank select, the round-robin pick and the one-hot
 multiplexer, about 1,020 ps of logic in attempt 2 (1,110 ps in attempt 1). Paths from the

@@ -858,6 +858,8 @@ instances and runs (``cover_<name>``). A point with no hit fails the stage.
      - A bulk request wins a bank by aging while a scalar request waits
    * - xbar_turn_kept
      - A core's second word keeps the bank for the rest of its turn
+   * - xbar_lower_aged
+     - A vector or link bulk head wins a bank by the bulk age while the system node lane waits
    * - net_req_stall
      - A tile's request is held back at the network
    * - net_bulk_aged

@@ -430,9 +430,13 @@ group, and that every 32-row column walk from every start word inside a region h
      - Result
    * - Crossbar, bank model
      - ``make unit-xbar``
-     - 595,692 checks passed, none failed. Load-to-use 2 local, 5 remote. Worst under the
-       hammers 35. The bulk sub-word mix saw 2 idle sub-word pairs ahead of a scalar request
-       and 64 aged sub-word grants, worst 35
+     - 606,787 checks passed, 1 failed (``sys_lane_rate``, listed in
+       ``dv/known_failures.txt``: the host lane alone got 342 grants in 600 cycles, 4 in 7, with
+       4-entry lane buffers). Load-to-use 2 local, 5 remote. Worst under the hammers 35. The
+       bulk sub-word mix saw 2 idle sub-word pairs ahead of a scalar request and 64 aged
+       sub-word grants, worst 35. Bulk tiers without scalar traffic: worst lower wait 20
+       ready cycles (27 cycles), system node lane 1. Under the hammer: lower 860, system node
+       lane 81, worst scalar 34
    * - Crossbar, real tri_bank
      - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
      - Not rerun after the request-path change. Before it: 594,842 checks passed, none

@@ -42,6 +42,9 @@ module tri_tilexbar_checker #(
     input logic [3:0] s_vlsu_req_valid,
     input logic [3:0] s_vlsu_req_ready,
     input logic [7:0] s_vlsu_req_dest,
+    input logic [4*`TRI_REQ_W-1:0] s_vlsu_req,
+    input logic [3:0] s_quad_req_valid,
+    input logic [4*`TRI_REQ_W-1:0] s_quad_req,
     input logic [3:0] vlsu_overflow,
     input logic [15:0] src_overflow,
     input logic [2:0] link_overflow,
@@ -175,6 +178,18 @@ module tri_tilexbar_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         s_vlsu_req_valid[c] && s_vlsu_req_ready[c] |->
         s_vlsu_req_dest[c*2+:2] inside {`TRI_DEST_BANK, `TRI_DEST_REMOTE});
+
+    // the bank multiplexer gives every bulk grant the bulk class
+    a_vlsu_bulk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_vlsu_req_valid[c] |-> s_vlsu_req[c*ReqW+`TRI_REQ_CLS_LSB] == `TRI_CLS_BULK);
+  end
+
+  // SYSTEM NODE LANES
+  for (genvar l = 0; l < 4; l++) begin : g_quad_lane
+    a_quad_bulk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_quad_req_valid[l] |-> s_quad_req[l*ReqW+`TRI_REQ_CLS_LSB] == `TRI_CLS_BULK);
   end
 
   // REGISTER LINK
@@ -222,6 +237,9 @@ bind tri_tilexbar tri_tilexbar_checker #(
     .s_vlsu_req_valid(s_vlsu_req_valid),
     .s_vlsu_req_ready(s_vlsu_req_ready),
     .s_vlsu_req_dest (s_vlsu_req_dest),
+    .s_vlsu_req      (s_vlsu_req),
+    .s_quad_req_valid(s_quad_req_valid),
+    .s_quad_req      (s_quad_req),
     .vlsu_overflow   (vlsu_overflow),
     .src_overflow    (src_overflow),
     .link_overflow   (link_overflow),

@@ -440,10 +440,11 @@ module tri_tilexbar #(
       // REQUEST MUX
       // One-hot AND-OR over the harts and the bulk heads. A hart first picks
       // the position it offers this bank. The bank field of every request here
-      // is this bank, and a scalar request's source is the granted hart, so
-      // neither passes through the multiplexer.
+      // is this bank, a scalar request's source is the granted hart, and every
+      // bulk head is of the bulk class, so none of these passes through the
+      // multiplexer.
       localparam integer ScalarW = `TRI_OP_W + `TRI_ROW_W + 4 + 32 + 1;
-      localparam integer BulkW = ReqW - `TRI_BANK_W;
+      localparam integer BulkW = ReqW - `TRI_BANK_W - 1;
       wire [Harts*ScalarW-1:0] scalar_term;
       wire [Bulk*BulkW-1:0] bulk_term;
 
@@ -472,10 +473,12 @@ module tri_tilexbar #(
 
       for (r = 0; r < Bulk; r = r + 1) begin : g_bulk_term
         wire [ReqW-1:0] cand = bulk_cand[r];
-        assign bulk_term[r*BulkW+:BulkW] = bank_bulk_grant[b*Bulk+r] ?
-            {cand[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W], cand[`TRI_REQ_BANK_LSB-1:0]} :
-            {BulkW{1'b0}};
-        wire unused_cand = &{1'b0, cand[`TRI_REQ_BANK_LSB+:`TRI_BANK_W]};
+        assign bulk_term[r*BulkW+:BulkW] = bank_bulk_grant[b*Bulk+r] ? {
+          cand[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W],
+          cand[`TRI_REQ_BANK_LSB-1:`TRI_REQ_CLS_LSB+1],
+          cand[`TRI_REQ_CLS_LSB-1:0]
+        } : {BulkW{1'b0}};
+        wire unused_cand = &{1'b0, cand[`TRI_REQ_BANK_LSB+:`TRI_BANK_W], cand[`TRI_REQ_CLS_LSB]};
       end
 
       // balanced OR of each bit over all terms
@@ -520,8 +523,12 @@ module tri_tilexbar #(
         scalar_granted[0]
       };
       wire [ReqW-1:0] bulk_req = {
-        bulk_granted[BulkW-1:`TRI_REQ_BANK_LSB], TileId, b[`TRI_LOCAL_BANK_W-1:0],
-        bulk_granted[`TRI_REQ_BANK_LSB-1:0]
+        bulk_granted[BulkW-1:`TRI_REQ_BANK_LSB-1],
+        TileId,
+        b[`TRI_LOCAL_BANK_W-1:0],
+        bulk_granted[`TRI_REQ_BANK_LSB-2:`TRI_REQ_CLS_LSB],
+        `TRI_CLS_BULK,
+        bulk_granted[`TRI_REQ_CLS_LSB-1:0]
       };
       wire any_bulk = |bank_bulk_grant[b*Bulk+:Bulk];
 

@@ -153,6 +153,7 @@ alone took over 150 CPU-minutes.
 | Load or store whose address is the value just loaded, own tile / other tile | 3 / 6 cycles (specification) | 3 / 6 | `make test-top` (lat_addr) |
 | Worst scalar load or AMO from presentation, 16 harts and host bursts on one bank | 40 cycles | 32 | `make test-top` (hammer) |
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
+| Worst wait of a vector or link bulk head at a bank saturated by the system node lane, without / with a 16-hart load hammer | 20 / 860 ready cycles (specification) | 20 / 860 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
 | Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
 | Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 24 | `make test-top` (vdma_hammer) |
@@ -174,10 +175,10 @@ alone took over 150 CPU-minutes.
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1023.7 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
-| Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +783 / +1164.4 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
+| Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +794 / +1164.4 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
 | Setup slack, WC: tri_tile without its vector units (`ENABLE_VECTOR` 0), before the fast check moved into the core | 300 ps or more | +553.5 ps | `make synth BLOCK=tri_tile` |
 | In that tile: core decode path / crossbar to bank port / bank port to RAM pins | 300 ps or more of slack; about 1,000 and 600 ps of logic | +1006 ps / +634.5 ps with 1,069 ps of logic / +861 ps with 555 ps of logic | `make paths BLOCK=tri_tile` |
-| tri_tilexbar cells | under 60,000 | 88,945 (best of two attempts 84,883) | `make synth BLOCK=tri_tilexbar` |
+| tri_tilexbar cells | under 60,000 | 87,593 with the bulk tiers (88,945 before them, best earlier attempt 84,883) | `make synth BLOCK=tri_tilexbar` |
 | tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 62,167 (miss, best of three runs) | `make synth BLOCK=tri_dma` |
 | Core decode path to the mapper port | 300 ps or more of slack | +1023.7 ps | `make paths BLOCK=tri_core` |
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
