@@ -73,6 +73,7 @@ module tri_tilexbar #(
   localparam integer BulkQuad = Tiles - 1;
   localparam integer LinkDepth = `TRI_LINK_BULK_DEPTH;
   localparam integer QuadDepth = `TRI_QUAD_LANE_DEPTH;
+  localparam integer QuadPtrW = $clog2(QuadDepth);
   localparam integer VlsuDepth = 2;
   localparam integer RspLanes = Banks + Tiles * Lanes;
 
@@ -305,7 +306,7 @@ module tri_tilexbar #(
   wire [Banks*ReqW-1:0] quad_head;
   wire [Banks-1:0] quad_pop;
   wire [Banks-1:0] quad_overflow;
-  wire [Banks*3-1:0] quad_count;
+  wire [Banks*(QuadPtrW+1)-1:0] quad_count;
   reg [Banks-1:0] quad_credit_reg;
 
   generate
@@ -317,7 +318,7 @@ module tri_tilexbar #(
       tri_multi_queue #(
           .WIDTH (ReqW),
           .DEPTH (QuadDepth),
-          .PTR_W (2),
+          .PTR_W (QuadPtrW),
           .WRITES(1),
           .READS (1)
       ) u_lane_buffer (
@@ -328,7 +329,7 @@ module tri_tilexbar #(
           .m_valid (quad_head_valid[b]),
           .m_data  (quad_head[b*ReqW+:ReqW]),
           .m_pop   (quad_pop[b]),
-          .count   (quad_count[b*3+:3]),
+          .count   (quad_count[b*(QuadPtrW+1)+:QuadPtrW+1]),
           .overflow(quad_overflow[b])
       );
     end
@@ -398,6 +399,7 @@ module tri_tilexbar #(
   wire [Banks*Bulk-1:0] bank_bulk_valid;
   wire [Banks-1:0] bank_grant_valid;
   wire [Banks*7-1:0] bank_age;
+  wire [Banks*2-1:0] bank_bulk_age;
 
   generate
     for (b = 0; b < Banks; b = b + 1) begin : g_bank
@@ -414,10 +416,13 @@ module tri_tilexbar #(
       end
 
       tri_xbar_bank_arb #(
-          .NUM_SCALAR(Harts),
-          .NUM_BULK  (Bulk),
-          .AGE_LIMIT (AGE_LIMIT),
-          .AGE_W     (7)
+          .NUM_SCALAR    (Harts),
+          .NUM_BULK      (Bulk),
+          .SYS_BULK      (BulkQuad),
+          .AGE_LIMIT     (AGE_LIMIT),
+          .AGE_W         (7),
+          .BULK_AGE_LIMIT(`TRI_BULK_AGE_LIMIT),
+          .BULK_AGE_W    (2)
       ) u_arb (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -428,16 +433,18 @@ module tri_tilexbar #(
           .scalar_grant   (bank_scalar_grant[b*Harts+:Harts]),
           .bulk_grant     (bank_bulk_grant[b*Bulk+:Bulk]),
           .grant_valid    (bank_grant_valid[b]),
-          .age            (bank_age[b*7+:7])
+          .age            (bank_age[b*7+:7]),
+          .bulk_age       (bank_bulk_age[b*2+:2])
       );
 
       // REQUEST MUX
       // One-hot AND-OR over the harts and the bulk heads. A hart first picks
       // the position it offers this bank. The bank field of every request here
-      // is this bank, and a scalar request's source is the granted hart, so
-      // neither passes through the multiplexer.
+      // is this bank, a scalar request's source is the granted hart, and every
+      // bulk head is of the bulk class, so none of these passes through the
+      // multiplexer.
       localparam integer ScalarW = `TRI_OP_W + `TRI_ROW_W + 4 + 32 + 1;
-      localparam integer BulkW = ReqW - `TRI_BANK_W;
+      localparam integer BulkW = ReqW - `TRI_BANK_W - 1;
       wire [Harts*ScalarW-1:0] scalar_term;
       wire [Bulk*BulkW-1:0] bulk_term;
 
@@ -466,10 +473,12 @@ module tri_tilexbar #(
 
       for (r = 0; r < Bulk; r = r + 1) begin : g_bulk_term
         wire [ReqW-1:0] cand = bulk_cand[r];
-        assign bulk_term[r*BulkW+:BulkW] = bank_bulk_grant[b*Bulk+r] ?
-            {cand[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W], cand[`TRI_REQ_BANK_LSB-1:0]} :
-            {BulkW{1'b0}};
-        wire unused_cand = &{1'b0, cand[`TRI_REQ_BANK_LSB+:`TRI_BANK_W]};
+        assign bulk_term[r*BulkW+:BulkW] = bank_bulk_grant[b*Bulk+r] ? {
+          cand[ReqW-1:`TRI_REQ_BANK_LSB+`TRI_BANK_W],
+          cand[`TRI_REQ_BANK_LSB-1:`TRI_REQ_CLS_LSB+1],
+          cand[`TRI_REQ_CLS_LSB-1:0]
+        } : {BulkW{1'b0}};
+        wire unused_cand = &{1'b0, cand[`TRI_REQ_BANK_LSB+:`TRI_BANK_W], cand[`TRI_REQ_CLS_LSB]};
       end
 
       // balanced OR of each bit over all terms
@@ -514,8 +523,12 @@ module tri_tilexbar #(
         scalar_granted[0]
       };
       wire [ReqW-1:0] bulk_req = {
-        bulk_granted[BulkW-1:`TRI_REQ_BANK_LSB], TileId, b[`TRI_LOCAL_BANK_W-1:0],
-        bulk_granted[`TRI_REQ_BANK_LSB-1:0]
+        bulk_granted[BulkW-1:`TRI_REQ_BANK_LSB-1],
+        TileId,
+        b[`TRI_LOCAL_BANK_W-1:0],
+        bulk_granted[`TRI_REQ_BANK_LSB-2:`TRI_REQ_CLS_LSB],
+        `TRI_CLS_BULK,
+        bulk_granted[`TRI_REQ_CLS_LSB-1:0]
       };
       wire any_bulk = |bank_bulk_grant[b*Bulk+:Bulk];
 
@@ -751,7 +764,8 @@ module tri_tilexbar #(
     quad_overflow,
     quad_count,
     vlsu_overflow,
-    bank_age
+    bank_age,
+    bank_bulk_age
   };
 
 endmodule
