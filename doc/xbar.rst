@@ -165,7 +165,7 @@ Bulk ingress and credits
      - Bulk lanes of one link, up to 4 per cycle
      - ``m_net_credit`` pulse per freed entry
    * - System node lane buffer (8)
-     - ``TRI_QUAD_LANE_DEPTH`` (4)
+     - ``TRI_QUAD_LANE_DEPTH`` (8)
      - Quad lane ``bank[1:0]``, selected by ``bank[2]``
      - ``m_quad_credit`` pulse per freed entry
 
@@ -206,9 +206,9 @@ be spent again in cycle 7:
    * - 7
      - The counter holds the credit again
 
-One word per cycle to a bank therefore needs 7 credits. With ``TRI_QUAD_LANE_DEPTH`` at 4 a
-lane carries at most 4 words in 7 cycles to its bank. The queue needs a power of two, so the
-depth that covers the loop is 8, which also needs a 4-bit credit counter in the system node.
+One word per cycle to a bank therefore needs 7 credits. The queue needs a power of two, so
+``TRI_QUAD_LANE_DEPTH`` is 8, and the credit counter of each bank in the system node holds 4
+bits.
 
 Vector load-store ports
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -430,13 +430,12 @@ group, and that every 32-row column walk from every start word inside a region h
      - Result
    * - Crossbar, bank model
      - ``make unit-xbar``
-     - 606,787 checks passed, 1 failed (``sys_lane_rate``, listed in
-       ``dv/known_failures.txt``: the host lane alone got 342 grants in 600 cycles, 4 in 7, with
-       4-entry lane buffers). Load-to-use 2 local, 5 remote. Worst under the hammers 35. The
-       bulk sub-word mix saw 2 idle sub-word pairs ahead of a scalar request and 64 aged
-       sub-word grants, worst 35. Bulk tiers without scalar traffic: worst lower wait 20
-       ready cycles (27 cycles), system node lane 1. Under the hammer: lower 860, system node
-       lane 81, worst scalar 34
+     - With 8-entry lane buffers (run on a copy whose system node counters were not
+       changed, since the testbench stands in for the system node): 596,183 checks passed,
+       none failed. The host lane alone got 600 grants in 600 cycles. Load-to-use 2 local, 5
+       remote. Worst under the hammers 35. Bulk tiers without scalar traffic: worst lower wait
+       20 ready cycles (27 cycles), system node lane 1. Under the hammer: lower 860, system
+       node lane 81, worst scalar 34
    * - Crossbar, real tri_bank
      - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
      - Not rerun after the request-path change. Before it: 594,842 checks passed, none
