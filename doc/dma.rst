@@ -20,7 +20,7 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
    * - tri_dma_desc
      - Descriptor slots of one channel: reads, the check and the prefetch wait
    * - tri_dma_stage
-     - Staging buffer and realigner of one channel
+     - Staging buffer, realigner and quad FIFO of one channel
    * - tri_dma_buffer
      - Staging entries in two register-file macros per half (even and odd beats), and the
        first failed entry
@@ -53,8 +53,10 @@ The next descriptor is read as soon as the one before it has passed its check, u
 the waits of ``interface.rst`` applies: a third slot is used only after the status write of the
 descriptor before the oldest one, and the read waits for a status write when the next pointer
 lies in the destination span of a DIR 0 descriptor that is still under way, or is the address
-of such a descriptor. Those are compares of the 32-byte descriptor address against two spans
-and two addresses, made in every cycle while the read waits.
+of such a descriptor. The compares cover every slot in use, which holds every descriptor of the
+channel whose writes may not all be acknowledged. A read begins only with at most two slots in
+use, so they are compares of the 32-byte descriptor address against two spans and two
+addresses, made in every cycle while the read waits.
 
 The walkers take the direction of their own slot, so a chain may mix both directions. When the
 source walker changes direction it waits until every source beat of the previous slot is in
@@ -82,6 +84,14 @@ head of the buffer, computed in the cycle before, and the macros deliver the two
 registered. An entry written in one cycle can be read from the next cycle on, so the realigner
 counts a beat as present one cycle after it is written.
 
+The realigner writes each destination beat into the realignment register, which passes it on to
+a quad FIFO of three entries in the next cycle. The quad register toward the lanes and the W
+channel both take beats from the head of that FIFO. The realigner builds a beat only when the
+FIFO's registered count plus the realignment register leaves an entry free, whatever leaves the
+FIFO in that cycle. The macro read address therefore depends on registers of the channel only,
+never on a lane credit or on WREADY. With one beat in the FIFO a beat is built and one leaves in
+every cycle, so three entries are the fewest that keep one beat per cycle.
+
 External to scratchpad
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -92,9 +102,9 @@ are always accepted. The two channels together can keep all 16 read bursts in fl
 beats each. A burst's slot among the 16 is free again when its last beat arrives.
 
 The destination walker turns each destination beat into one quad write. The four words of an
-aligned quad lie on four banks of one tile, which are the four quad lanes of that tile, so a
-quad leaves in one cycle. Words with no enabled byte are not sent, and a word with one to three
-enabled bytes is a sub-word write. Every write carries the slot number in its tag, and the
+aligned quad lie on four banks of one tile, which are the four quad lanes of that tile. Words
+with no enabled byte are not sent, and a word with one to three enabled bytes is a sub-word
+write. Every write carries the slot number in its tag, and the
 channel counts the acknowledges of each slot.
 
 Scratchpad to external
@@ -131,12 +141,15 @@ Shared resources
 - Quad lanes. Inside a channel one quad register carries descriptor reads, data reads, data
   writes and status writes, with status writes first, then data writes, descriptor reads and
   data reads. The channels' quad requests meet in a round-robin arbiter, one quad per cycle.
-  The host port and the DMA share the 16 lanes and the credits of every bank (four lane
-  entries per bank). A host word leaves whenever its bank has a credit. A DMA quad leaves in
-  the same cycle when every bank it needs has a credit and the host does not use any of its
-  lanes in that cycle. The host therefore has priority on a shared lane, and it can hold a
-  lane for at most two requests per bank round trip because of its pending limit, so the DMA
-  is never starved.
+  The system node takes a quad into its four DMA lane registers, one per lane position, when
+  every lane register the quad needs is empty or sends its word in that cycle. Each lane
+  register then sends its word on the lane of its tile as soon as the word's bank has a credit
+  and the host does not use that lane in that cycle. One busy bank therefore holds back only its
+  own word, and the next quad can enter as soon as its lane registers are free. The host and
+  the DMA share the 16 lanes and the ``TRI_QUAD_LANE_DEPTH`` credits of every bank. The host
+  has priority on a shared lane, and it can hold a lane for at most two requests per bank
+  round trip because of its pending limit, so the DMA is never starved. Every word of a channel
+  to a given bank passes through the same lane register, so those words leave in issue order.
 
 Errors and abort
 ----------------
@@ -149,21 +162,29 @@ slot they belong to. A failed descriptor read or check is kept in its slot and a
 the slot becomes the oldest.
 
 An error or an abort stops the walkers and the descriptor reads, and the channel drains
-everything in flight. A quad that is already in the channel's lane register still leaves, and
-so does a destination beat already built in the staging output register, as a quad write or as
-a W beat with its data. The only exception is a W beat that no accepted AW covers, which is
-dropped, since its AW is never issued. The channel tells the two apart by counting the W beats
-it owes to accepted AWs, and zero-strobe beats count as sent like any other. Zero-strobe W
-beats start after that beat, so a presented W beat never changes before WREADY. Read bursts
+everything in flight. A quad that is already in the channel's quad register still leaves, and
+so does every destination beat already built in the realignment register or the quad FIFO, as
+a quad write or as a W beat with its data. The only exception is a W beat that no accepted AW
+covers, which is dropped, since its AW is never issued. The channel tells the two apart by
+counting the W beats it owes to accepted AWs, and zero-strobe beats count as sent like any
+other. Zero-strobe W beats start once no built beat is left, so a presented W beat never
+changes before WREADY. Read bursts
 in flight are received and dropped, scratchpad reads in flight are received and dropped, and
 an AW that was already accepted gets its remaining W beats with WSTRB of zero. Scratchpad
 writes and write bursts in flight are completed and acknowledged.
 
-When nothing is in flight the status sequence goes on from the oldest slot. Each slot records
+When nothing is in flight the status sequence goes on from the oldest slot. Nothing is in
+flight when the realignment register, the quad FIFO and the quad register are empty, no AR or
+AW is presented, every scratchpad read has returned and every scratchpad write and write burst
+of every slot has been acknowledged. This is the same condition under which a slot gets OK in
+a run, so the channel never writes an error or abort status, and never reports itself stopped,
+while a data word of the chain can still be performed. Each slot records
 whether it has started (its first write presented) and whether all its writes had been
 presented when the channel stopped, and the code of each status follows the rules of
 ``interface.rst`` from these two flags, its own error code and its place before or after the
-slot whose error stopped the channel. A slot that gets no status is freed without a write.
+slot whose error stopped the channel. A slot ahead of that slot has built every destination
+beat, because beats are built in chain order, so it finishes its writes in the drain and keeps
+an error that one of them returns. A slot that gets no status is freed without a write.
 
 Bandwidth
 ---------
@@ -194,6 +215,40 @@ slots were in use in only 3 % of the cycles. In that copy, a quad offer that alt
 the channels while both wait reached 85.6 %, and one that offers the quad the lanes will grant
 raised ``make unit-dma`` to 98.1 % but left dma_accept at 82.6 %. Neither is in this tree. The
 limit is how fast the banks take the system node's lane requests.
+
+Credit loop
+~~~~~~~~~~~
+
+A lane credit taken by a word in cycle t can be taken again in cycle t + 7 at the earliest.
+
+.. list-table:: Credit loop of one bank (word granted in cycle t)
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - Credit counter of ``tri_sysnode_host`` decremented, word into the lane output register
+   * - t+1
+     - Lane output register of the system node
+   * - t+2
+     - First lane register of tri_net
+   * - t+3
+     - Second lane register of tri_net, word written into the tile's lane buffer
+   * - t+4
+     - Word at the head of the lane buffer, granted by the bank arbiter and popped
+   * - t+5
+     - Registered credit pulse of the tile (``m_quad_credit``)
+   * - t+6
+     - Credit register of tri_net (``s_sys_credit``), counter incremented at the end of the cycle
+   * - t+7
+     - Credit usable again
+
+A bank takes one system node word per cycle only with seven credits, so ``TRI_QUAD_LANE_DEPTH``
+must be at least 7 for the lanes to run at one word per cycle per bank. With the default of 4 a
+single bank takes at most four words in seven cycles. A stream of quads visits each bank once in
+eight quads, so the default depth covers a stream that the banks serve at once, and the deeper
+buffer matters when a bank delays the system node lane. The counters in ``tri_sysnode_host``
+take their width and reset value from ``TRI_QUAD_LANE_DEPTH``.
 
 Synthesis
 ---------

@@ -487,9 +487,10 @@ its NEXT is read no earlier than the cycle in which all of these hold:
 - the status write of descriptor n-2 has been acknowledged (from the fourth descriptor of the
   chain on), so at most three descriptors of a chain are read and without an acknowledged
   status;
-- for each of descriptors n-1 and n whose status write has not been acknowledged: when it is
-  DIR 0 and the 32 bytes at NEXT overlap its destination span, from its lowest to its highest
-  destination byte, or when NEXT is its own address, that status write has been acknowledged;
+- for every descriptor of the chain whose status write has not been acknowledged (n-1 and n at
+  most, because of the previous condition): when it is DIR 0 and the 32 bytes at NEXT overlap
+  its destination span, from its lowest to its highest destination byte, or when NEXT is its
+  own address, that status write has been acknowledged;
 - the channel has not stopped on an error or an ABORT.
 
 So every descriptor that an earlier DIR 0 descriptor of the same chain writes is read after
@@ -598,10 +599,14 @@ acknowledged, the status of
 - every later descriptor that has started or for which the error that stopped the channel was
   detected.
 
-Every other descriptor already read is discarded untouched. The code written for each is
+Every other descriptor already read is discarded untouched. The first of these status writes
+is presented only when every quad the channel has built has left on the lanes and every
+scratchpad write and every write burst of the channel has been acknowledged, so no data word of
+the chain is performed after a status that software reads. The code written for each is
 
 - its own first error, when that error was detected before the stop, or during the drain for a
-  descriptor whose writes had all been issued before the stop;
+  descriptor ahead of the one whose error stopped the channel or whose writes had all been
+  issued before the stop;
 - otherwise OK, for a descriptor ahead of the one whose error stopped the channel, and after
   an ABORT for a descriptor whose writes had all been issued before the ABORT;
 - otherwise ABORTED.
@@ -630,9 +635,9 @@ DMA abort
 ~~~~~~~~~
 
 From the cycle after the ABORT write is performed the channel issues no new AR or AW and no
-new scratchpad request, apart from the status writes, at most two quads that were already
-built (one registered toward the lanes, one in the staging output) and the reads of the
-current descriptor. A descriptor read that has begun is completed, and a current descriptor
+new scratchpad request, apart from the status writes, at most four destination beats that were
+already built (one in the channel's quad register and three in the realignment register and
+the quad FIFO) and the reads of the current descriptor. A descriptor read that has begun is completed, and a current descriptor
 that has not been read yet is read and checked, so that its status can be written. It then
 drains:
 
@@ -684,8 +689,10 @@ data is therefore at most ``min(1, 16n / (L + n))`` with both channels and
 rows of 16 aligned bytes (n = 1) reach at most 13%.
 
 On the scratchpad side a channel sends each destination beat as one quad on the four lanes of
-one tile, as bulk requests from source 33 + c. A word without enabled bytes is not sent, and a
-word with fewer than four enabled bytes is a sub-word write. For DIR 1 a channel reads only the
+one tile, as bulk requests from source 33 + c. Each word of a quad leaves on its own lane as soon
+as its bank has a lane credit, so a busy bank holds back only its own word and the words behind
+it on that lane. Words of one channel to one bank are performed in issue order. A word without
+enabled bytes is not sent, and a word with fewer than four enabled bytes is a sub-word write. For DIR 1 a channel reads only the
 words that hold row bytes. A channel has at most one quad read in flight to each group of four
 banks (bank bits [4:2]), descriptor reads included, so at most eight quads per scratchpad round
 trip.

@@ -14,7 +14,8 @@ the register port, tri_ctrl, tri_sync and the DMA engine tri_dma, which is descr
    * - tri_sysnode
      - Instances and wiring only
    * - tri_sysnode_host
-     - Host request buffer, mapper, lane credits, pending limits and lane output register
+     - Host request buffer, mapper, lane credits, pending limits, DMA lane registers and lane
+       output register
    * - tri_sysnode_hostrsp
      - Response FIFO per bank lane and the host response register
    * - tri_sysnode_regbus
@@ -50,12 +51,21 @@ is kept. While the host is the only user of the lanes the pending limit is the t
 since a request is pending for as long as it occupies a lane entry.
 
 The DMA shares the lanes and the credit counters. It presents one quad at a time, up to four
-word requests on the four lanes of one tile. The quad is granted when every bank it names has
-a credit and the host does not issue on any of its lanes in that cycle, so the host has
-priority on a shared lane and the two never take the same bank's credit in one cycle. A
-granted quad is registered in four DMA payload registers, one per lane position, and a per-lane
-select picks the host or the DMA payload. The host cannot starve the DMA, since its pending
-limit allows it at most two requests per bank round trip.
+word requests on the four lanes of one tile. The quad is taken into four DMA lane registers,
+one per lane position, when every lane register it needs is empty or sends its word in that
+cycle. A lane register holds one word with its tile and sends it when the word's bank has a
+credit and the host does not issue on that lane in that cycle, so each word of a quad leaves on
+its own. The host has priority on a shared lane, and the two never take the same bank's credit
+in one cycle. A word that leaves is registered in the DMA payload register of its lane
+position, and a per-lane select picks the host or the DMA payload. Every DMA word for a bank
+passes through the lane register of that bank's lane position, which holds one word, so the
+words of a channel reach each bank in issue order. The host cannot starve the DMA, since its
+pending limit allows it at most two requests per bank round trip.
+
+Words may leave from several lane registers in one cycle, each taking one credit. The credit
+loop is seven cycles long (``dma.rst``, Credit loop), so the lanes keep one word per cycle on a
+bank only with a lane buffer depth of seven or more. The credit counters are sized from
+``TRI_QUAD_LANE_DEPTH`` and follow it.
 
 Responses come back on the 32 bank lanes without backpressure. Each lane writes the responses
 from source 32 into its own two-entry FIFO, which cannot overflow because of the pending limit,
@@ -145,7 +155,7 @@ Reset
 
 Every control flop is reset synchronously. The tile links and the host stream are not ready
 while ``rst_n`` is low, and both accept in the first cycle after reset. A request accepted
-before reset is dropped with its response, and the credits return to four per bank, which
+before reset is dropped with its response, and the credits return to ``TRI_QUAD_LANE_DEPTH`` per bank, which
 matches tri_net, whose lane buffers are reset with it. Payload registers of the response FIFOs
 have no reset, since each is written before its count covers it.
 

@@ -899,7 +899,7 @@ output is low in the cycles ``rst_n`` is low, the interrupt lines included.
 AR, AW and W keep the AXI rules at these ports. Only one channel presents AR at a time, and a
 presented AR, AW or W stays unchanged until its ready, also through an error or abort. The quad
 request is not an AXI channel: it may change while not granted, because tri_dma arbitrates its
-two channels in every cycle, and the system node decides on it afresh in every cycle. The system node grants a quad when every
-bank named by a valid lane has a lane credit and the host does not issue on any of those lanes
-in the same cycle. It then registers the four lane requests beside the host's, and both share
-the credit counters of ``tri_sysnode_host``.
+two channels in every cycle, and the system node decides on it afresh in every cycle. The system node takes a quad when each
+DMA lane register that a valid lane needs is empty or sends its word in that cycle. Each word
+then leaves on its own when its bank has a lane credit and the host does not issue on its lane,
+and the host and the DMA share the credit counters of ``tri_sysnode_host``.
