@@ -269,8 +269,14 @@ per cycle, W beats against the accepted AW lengths and WLAST, the lane and sourc
 quad word, one response per lane request, that beats only enter reserved staging entries,
 that a channel owes no W beat once it leaves a transfer, that a read response lands only in a
 group with a read in flight and never over a waiting word, that the descriptor slots stay a
-ring of three, and, bound to ``tri_sysnode_host``,
-that no bank's lane credits are overdrawn or taken by the host and the DMA in one cycle. The
+ring of three, that the realignment register and quad FIFO hold at most three beats and hand
+on every built beat once and in order, that a stopped channel writes no status and does not
+stop before its quad register and FIFO are empty and every write is acknowledged, and that a
+slot gets OK in a run only with all its writes acknowledged. Bound to ``tri_sysnode_host``,
+they check that no bank's lane credits are overdrawn or taken by the host and the DMA in one
+cycle, and that every DMA word taken into a lane register leaves exactly once, unchanged, on
+its own tile's lane, and in the order taken for its lane position, which is the order per
+bank. The dma_stage proof of ``make formal`` covers the FIFO bound. The
 AXI handshake rules of the master port are checked by the tri_axi checker. The simulation
 models of the register-file macros in ``rtl/sim`` drive X on a read of an entry that was never
 written or that is written in the same cycle. The unit testbench and the top-level tests are

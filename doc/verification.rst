@@ -679,14 +679,14 @@ and produced a counterexample.
      - unbounded (k = 2)
      - 117 s
    * - A staging entry never takes a beat while it holds one, only entries holding a beat
-       written before the last edge are read and freed, and reservations never exceed the
-       buffer
+       written before the last edge are read and freed, reservations never exceed the
+       buffer, and the realignment register and quad FIFO never hold more than three beats
      - tri_dma_stage, tri_dma_buffer (``tri_dma_entry_checker``)
      - 16 entries instead of 128, register-file macros replaced by a model with free read
        data
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 13 s
+     - 14 s
 
 The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
 load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and

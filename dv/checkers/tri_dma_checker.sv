@@ -175,7 +175,8 @@ module tri_dma_checker (
 
 endmodule
 
-// Staging reservations: beats arrive only into reserved entries.
+// Staging reservations: beats arrive only into reserved entries. Quad FIFO:
+// no overflow, and every built beat is taken once, in order.
 module tri_dma_stage_checker #(
     parameter int DEPTH  = 64,
     parameter int ADDR_W = 6
@@ -185,8 +186,53 @@ module tri_dma_stage_checker #(
     input logic            push,
     input logic            drain,
     input logic [ADDR_W:0] count,
-    input logic [ADDR_W:0] reserved
+    input logic [ADDR_W:0] reserved,
+    input logic            fire_good,
+    input logic            out_valid,
+    input logic [   174:0] out_beat,
+    input logic [     1:0] quad_count,
+    input logic            quad_pop,
+    input logic [   174:0] quad_head
 );
+
+  localparam int QUAD_DEPTH = 3;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (quad_count <= 2'(QUAD_DEPTH)) && (3'(quad_count) + 3'(out_valid) <= 3'(QUAD_DEPTH)))
+  else $error("tri_dma: quad FIFO holds %0d beats beside %0d built", quad_count, out_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fire_good |=> out_valid)
+  else $error("tri_dma: built beat missing from the realignment register");
+
+  assert property (@(posedge clk) disable iff (!rst_n) quad_pop |-> quad_count != 2'd0)
+  else $error("tri_dma: quad FIFO popped while empty");
+
+  // Shadow of the FIFO, filled from the realignment register
+  logic [174:0] shadow[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else begin
+      if (int'(quad_count) != shadow.size()) begin
+        $error("tri_dma: quad FIFO counts %0d beats, %0d built and not taken", quad_count,
+               shadow.size());
+      end
+      if (quad_pop) begin
+        if (shadow.size() == 0) begin
+          $error("tri_dma: quad FIFO gives a beat that was never built");
+        end else begin
+          if (quad_head != shadow[0]) begin
+            $error("tri_dma: quad FIFO head differs from the oldest built beat");
+          end
+          void'(shadow.pop_front());
+        end
+      end
+      if (out_valid) begin
+        shadow.push_back(out_beat);
+      end
+    end
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) (count <= reserved) && (reserved <= DEPTH))
   else $error("tri_dma: staging holds %0d beats with %0d reserved", count, reserved);
@@ -234,25 +280,46 @@ bind tri_dma_stage tri_dma_stage_checker #(
     .rst_n   (rst_n),
     .push    (push),
     .drain   (drain),
-    .count   (count_reg),
-    .reserved(reserved_reg)
+    .count     (count_reg),
+    .reserved  (reserved_reg),
+    .fire_good (fire_good),
+    .out_valid (out_valid_reg),
+    .out_beat  ({out_tag_reg, out_beat_reg, out_strb_reg, out_data_reg}),
+    .quad_count(quad_count_reg),
+    .quad_pop  (quad_pop),
+    .quad_head (quad_head)
 );
 
 // Shared lane credits: the host and the DMA never overdraw a bank's lane entries.
-module tri_dma_lane_checker (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [               2:0] credit      [`TRI_NUM_BANKS],
-    input logic [`TRI_NUM_BANKS-1:0] dma_take,
-    input logic                      host_issue,
-    input logic [               4:0] host_bank
+// DMA lane registers: every word taken leaves once, on its own tile's lane, and
+// the words of each lane position, so of each bank, leave in the order taken.
+module tri_dma_lane_checker #(
+    parameter int CREDIT_W = 3
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [                          CREDIT_W-1:0] credit           [`TRI_NUM_BANKS],
+    input logic [                    `TRI_NUM_BANKS-1:0] dma_take,
+    input logic                                          host_issue,
+    input logic [                                   4:0] host_bank,
+    input logic                                          dma_accept,
+    input logic [                                   1:0] dma_tile,
+    input logic [                                   3:0] dma_lane_valid,
+    input logic [                      4*`TRI_REQ_W-1:0] dma_req,
+    input logic [                                   3:0] hold_valid,
+    input logic [   `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] lane_valid,
+    input logic [   `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] lane_dma,
+    input logic [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] lane_req
 );
 
+  localparam int REQ_W = `TRI_REQ_W;
+
   for (genvar b = 0; b < `TRI_NUM_BANKS; b++) begin : gen_bank
-    assert property (@(posedge clk) disable iff (!rst_n) credit[b] <= 3'(`TRI_QUAD_LANE_DEPTH))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit[b] <= CREDIT_W'(`TRI_QUAD_LANE_DEPTH))
     else $error("tri_sysnode_host: bank %0d holds %0d credits", b, credit[b]);
 
-    assert property (@(posedge clk) disable iff (!rst_n) dma_take[b] |-> credit[b] != 3'd0)
+    assert property (@(posedge clk) disable iff (!rst_n) dma_take[b] |-> credit[b] != '0)
     else $error("tri_sysnode_host: DMA request to bank %0d without a credit", b);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -260,36 +327,120 @@ module tri_dma_lane_checker (
     else $error("tri_sysnode_host: host and DMA take bank %0d in one cycle", b);
   end
 
+  // Words taken per lane position and not yet on a lane, tile beside request
+  logic [REQ_W+1:0] taken[4][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < 4; l++) taken[l].delete();
+    end else begin
+      // A word taken is in its lane register or on its lane, nowhere else
+      for (int l = 0; l < 4; l++) begin
+        automatic int on_lane = 0;
+        for (int t = 0; t < `TRI_NUM_TILES; t++) begin
+          on_lane += int'(lane_valid[t*4+l] && lane_dma[t*4+l]);
+        end
+        if (on_lane > 1 || taken[l].size() != int'(hold_valid[l]) + on_lane) begin
+          $error("tri_sysnode_host: lane position %0d has %0d DMA words taken, %0d held, %0d sent",
+                 l, taken[l].size(), hold_valid[l], on_lane);
+        end
+      end
+      for (int lane = 0; lane < `TRI_NUM_TILES * `TRI_LINK_LANES; lane++) begin
+        if (lane_valid[lane] && lane_dma[lane]) begin
+          automatic int l = lane % 4;
+          automatic logic [REQ_W+1:0] sent = {2'(lane / 4), lane_req[lane*REQ_W+:REQ_W]};
+          if (taken[l].size() == 0) begin
+            $error("tri_sysnode_host: DMA word on lane %0d that was never taken", lane);
+          end else begin
+            if (sent != taken[l][0]) begin
+              $error("tri_sysnode_host: DMA word on lane %0d out of order or changed", lane);
+            end
+            void'(taken[l].pop_front());
+          end
+        end
+      end
+      if (dma_accept) begin
+        for (int l = 0; l < 4; l++) begin
+          if (dma_lane_valid[l]) taken[l].push_back({dma_tile, dma_req[l*REQ_W+:REQ_W]});
+        end
+      end
+    end
+  end
+
+
 endmodule
 
-bind tri_sysnode_host tri_dma_lane_checker u_lane_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .credit    (credit_reg),
-    .dma_take  (dma_take),
-    .host_issue(issue),
-    .host_bank (head_bank)
+bind tri_sysnode_host tri_dma_lane_checker #(
+    .CREDIT_W(CREDIT_W)
+) u_lane_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .credit        (credit_reg),
+    .dma_take      (dma_take),
+    .host_issue    (issue),
+    .host_bank     (head_bank),
+    .dma_accept    (dma_accept),
+    .dma_tile      (s_dma_quad_tile),
+    .dma_lane_valid(s_dma_quad_lane_valid),
+    .dma_req       (s_dma_quad_req),
+    .hold_valid    (hold_valid_reg),
+    .lane_valid    (lane_valid_reg),
+    .lane_dma      (lane_dma_reg),
+    .lane_req      (m_sys_req)
 );
 
 // W beats owed: every beat of an accepted AW, zero-strobe beats included, is
-// counted as sent before the channel leaves the transfer.
+// counted as sent before the channel leaves the transfer. Status: no status
+// of a stopped channel and no stop before every built beat has left and every
+// write is acknowledged, and a slot gets OK in a run only with all its writes
+// acknowledged.
 module tri_dma_chan_checker (
     input logic       clk,
     input logic       rst_n,
     input logic       in_xfer,
-    input logic [7:0] w_owed
+    input logic [7:0] w_owed,
+    input logic       status_issue,
+    input logic       stopped,
+    input logic       stop_finish,
+    input logic       quad_held,
+    input logic       beats_held,
+    input logic [2:0] slots_held,
+    input logic [2:0] slots_idle,
+    input logic       acks_idle,
+    input logic [1:0] head,
+    input logic       head_failed
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) !in_xfer |-> (w_owed == 8'd0))
   else $error("tri_dma_chan: %0d W beats owed outside a transfer", w_owed);
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (status_issue && stopped) || stop_finish |->
+      !quad_held && !beats_held && (&slots_idle) && acks_idle)
+  else $error("tri_dma_chan: status or stop with writes in flight (quad %0b, beats %0b, idle %03b)",
+              quad_held, beats_held, slots_idle);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_issue && !stopped && !head_failed |-> slots_idle[head] && !slots_held[head])
+  else $error("tri_dma_chan: status of slot %0d with writes in flight", head);
+
 endmodule
 
 bind tri_dma_chan tri_dma_chan_checker u_chan_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .in_xfer(in_xfer),
-    .w_owed (w_owed_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_xfer     (in_xfer),
+    .w_owed      (w_owed_reg),
+    .status_issue(status_issue),
+    .stopped     (stop_reg),
+    .stop_finish (stopped_finish),
+    .quad_held   (quad_valid_reg),
+    .beats_held  (stage_held),
+    .slots_held  (stage_held_slots),
+    .slots_idle  (slot_idle),
+    .acks_idle   (ack_idle),
+    .head        (head),
+    .head_failed (slot_failed[head])
 );
 
 // Response words: a read lands only in the group it was issued to and never
@@ -409,20 +560,42 @@ bind tri_dma_chan tri_dma_chan_cover u_cover (
     .abort_writes_out(abort && !(&slot_idle))
 );
 
-// Both channels with a read burst to present
+// Both channels with a read burst to present, and the quad departure rate
 module tri_dma_cover (
     input logic       clk,
     input logic       rst_n,
-    input logic [1:0] channel_ar_valid
+    input logic [1:0] channel_ar_valid,
+    input logic       quad_valid,
+    input logic       quad_ready
 );
 
   c_dma_both_reading :
   cover property (@(posedge clk) disable iff (!rst_n) channel_ar_valid == 2'b11);
+
+  // Cycles with a quad presented, and those in which it was taken
+  longint quads_offered = 0;
+  longint quads_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && quad_valid) begin
+      quads_offered++;
+      if (quad_ready) quads_taken++;
+    end
+  end
+
+  final begin
+    if (quads_offered != 0) begin
+      $display("DMA quads: %0d taken in %0d cycles with a quad presented, %0.1f%%", quads_taken,
+               quads_offered, 100.0 * real'(quads_taken) / real'(quads_offered));
+    end
+  end
 
 endmodule
 
 bind tri_dma tri_dma_cover u_cover (
     .clk             (clk),
     .rst_n           (rst_n),
-    .channel_ar_valid(ch_ar_valid)
+    .channel_ar_valid(ch_ar_valid),
+    .quad_valid      (m_quad_valid),
+    .quad_ready      (m_quad_ready)
 );

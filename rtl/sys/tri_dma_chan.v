@@ -377,6 +377,8 @@ module tri_dma_chan #(
   wire [          15:0] stage_out_strb;
   wire [          27:0] stage_out_beat;
   wire [           2:0] stage_out_tag;
+  wire [           2:0] stage_held_slots;
+  wire                  stage_held;
   wire                  stage_out_dir = stage_out_tag[2];
   wire [           1:0] stage_out_slot = stage_out_tag[1:0];
 
@@ -413,6 +415,8 @@ module tri_dma_chan #(
       .m_strb           (stage_out_strb),
       .m_beat           (stage_out_beat),
       .m_tag            (stage_out_tag),
+      .held_slots       (stage_held_slots),
+      .held             (stage_held),
       .filled           (stage_filled)
   );
 
@@ -445,9 +449,9 @@ module tri_dma_chan #(
   assign m_w_valid = stage_out_valid && stage_out_dir;
   assign m_w_data = stage_out_data;
   assign m_w_strb = stage_out_strb;
-  // A beat already in the output register still goes out with its data, so a
-  // presented W beat never changes. Zero-strobe beats follow once it is gone.
-  assign draining = stage_drain && !stage_out_valid;
+  // Beats already built still go out with their data, so a presented W beat
+  // never changes. Zero-strobe beats follow once none is left.
+  assign draining = stage_drain && !stage_held;
 
   // QUAD CANDIDATE
   // One quad register carries status writes, data writes, descriptor reads
@@ -654,14 +658,27 @@ module tri_dma_chan #(
                                 (bursts_out_reg[head_1] != 4'd0) ? head_1 : head_2;
 
   // Every write of a slot presented: its beats are built and none waits in
-  // the staging output
+  // the realignment register or the quad FIFO
   reg  [NUM_SLOTS-1:0] all_issued;
   reg  [NUM_SLOTS-1:0] slot_idle;  // no write of the slot in flight
   integer k;
   always @(*) begin
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      all_issued[k] = walk_done_reg[k] && !(stage_out_valid && (stage_out_slot == k[1:0]));
+      all_issued[k] = walk_done_reg[k] && !stage_held_slots[k];
       slot_idle[k]  = (writes_out_reg[k] == 10'd0) && (bursts_out_reg[k] == 4'd0);
+    end
+  end
+
+  // Slots older than the one whose error stopped the channel
+  reg  [NUM_SLOTS-1:0] ahead_of_stop;
+  always @(*) begin
+    ahead_of_stop = {NUM_SLOTS{1'b0}};
+    if (stop_slot_reg == head_1) begin
+      ahead_of_stop[head] = 1'b1;
+    end
+    if (stop_slot_reg == head_2) begin
+      ahead_of_stop[head]   = 1'b1;
+      ahead_of_stop[head_1] = 1'b1;
     end
   end
 
@@ -697,9 +714,12 @@ module tri_dma_chan #(
         new_error[k] = stage_code;
       end
       error_seen[k] = (new_error[k] != CODE_NONE);
-      // After a stop only a slot whose writes were all presented before it
-      // keeps its own error
-      error_allowed[k] = stop_reg ? issued_at_stop_reg[k] : (!abort_now || all_issued[k]);
+      // After a stop a slot keeps its own error when its writes were all
+      // presented before it, or when it is ahead of the slot that stopped
+      // the channel on an error
+      error_allowed[k] = stop_reg ?
+          (issued_at_stop_reg[k] || (!stop_abort_reg && ahead_of_stop[k])) :
+          (!abort_now || all_issued[k]);
     end
   end
 
@@ -713,7 +733,7 @@ module tri_dma_chan #(
   // and the drain, the oldest slots are written or dropped one by one.
   // A presented AR or AW stays up until it is taken, so it is waited for too
   wire        drained = !m_ar_valid && !m_aw_valid &&
-                        stage_empty && !stage_out_valid && !quad_valid_reg && ack_idle &&
+                        stage_empty && !stage_held && !quad_valid_reg && ack_idle &&
                         reads_idle && !desc_busy && slot_idle[0] && slot_idle[1] && slot_idle[2];
   wire        used = (count != 2'd0);
   wire        head_complete = slot_ready[head] && all_issued[head] && slot_idle[head];

@@ -6,7 +6,7 @@ module tri_dma_stage #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire         drain,
-    input  wire         discard,  // drop the output beat
+    input  wire         discard,  // drop the head of the quad FIFO
 
     // RESERVATION AND FILL
     input  wire         reserve,
@@ -40,12 +40,19 @@ module tri_dma_stage #(
     output wire [ 15:0] m_strb,
     output wire [ 27:0] m_beat,
     output wire [  2:0] m_tag,
+    output wire [  2:0] held_slots,  // slots with a built beat not yet taken
+    output wire         held,
     output wire         filled  // every reserved beat readable
 );
 
   localparam COUNT_W = ADDR_W + 1;
   localparam [COUNT_W-1:0] CAPACITY = DEPTH;
   localparam [1:0] ERR_NONE = 2'd0;
+  // Three entries are the fewest that keep one beat per cycle with the
+  // launch decided on registered counts
+  localparam QUAD_DEPTH = 3;
+  localparam [1:0] QUAD_LAST = QUAD_DEPTH - 1;
+  localparam BEAT_W = 3 + 28 + 16 + 128;
 
   // FIFO STATE
   reg  [ ADDR_W-1:0] head_reg;
@@ -122,7 +129,17 @@ module tri_dma_stage #(
   reg  [ 27:0] out_beat_reg;
   reg  [  2:0] out_tag_reg;
 
-  wire         out_free = !out_valid_reg || m_ready;
+  // QUAD FIFO STATE
+  reg  [BEAT_W-1:0] quad_entry_reg[0:QUAD_DEPTH-1];
+  reg  [       1:0] quad_head_reg;
+  reg  [       1:0] quad_tail_reg;
+  reg  [       1:0] quad_count_reg;
+
+  // A beat is built only when the realignment register and the FIFO leave an
+  // entry free by their registered state, so nothing that takes beats from
+  // the FIFO reaches the macro read address.
+  wire         out_free = ({1'b0, quad_count_reg} + {2'b00, out_valid_reg}) <
+                          QUAD_DEPTH[2:0];
   wire         fire = !drain && dest_valid && have && out_free;
   wire         fire_error = fire && (window_err != ERR_NONE);
   wire         fire_good = fire && !fire_error;
@@ -157,10 +174,57 @@ module tri_dma_stage #(
       if (fire_good) begin
         source_left_reg <= source_left - {11'd0, pop_row};
       end
-      if (discard) begin
-        out_valid_reg <= 1'b0;
-      end else if (out_free) begin
-        out_valid_reg <= fire_good;
+      out_valid_reg <= fire_good;
+    end
+  end
+
+  // QUAD FIFO
+  // The realignment register moves on in the cycle after the beat is built.
+  // A discard drops the head like a take.
+  wire            quad_valid = (quad_count_reg != 2'd0);
+  wire            quad_push = out_valid_reg;
+  wire            quad_pop = quad_valid && (m_ready || discard);
+  wire [BEAT_W-1:0] quad_head = quad_entry_reg[quad_head_reg];
+
+  function automatic [1:0] quad_next;
+    input [1:0] index;
+    quad_next = (index == QUAD_LAST) ? 2'd0 : index + 2'd1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quad_head_reg  <= 2'd0;
+      quad_tail_reg  <= 2'd0;
+      quad_count_reg <= 2'd0;
+    end else begin
+      quad_count_reg <= quad_count_reg + {1'b0, quad_push} - {1'b0, quad_pop};
+      if (quad_push) begin
+        quad_tail_reg <= quad_next(quad_tail_reg);
+      end
+      if (quad_pop) begin
+        quad_head_reg <= quad_next(quad_head_reg);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (quad_push) begin
+      quad_entry_reg[quad_tail_reg] <= {out_tag_reg, out_beat_reg, out_strb_reg, out_data_reg};
+    end
+  end
+
+  // Slots of the beats built and not yet taken
+  reg [2:0] held_mask;
+  integer q;
+  always @(*) begin
+    held_mask = {3{1'b0}};
+    if (out_valid_reg) begin
+      held_mask[out_tag_reg[1:0]] = 1'b1;
+    end
+    for (q = 0; q < QUAD_DEPTH; q = q + 1) begin
+      if ((q[1:0] - quad_head_reg + ((q[1:0] < quad_head_reg) ? QUAD_DEPTH[1:0] : 2'd0)) <
+          quad_count_reg) begin
+        held_mask[quad_entry_reg[q][BEAT_W-2:BEAT_W-3]] = 1'b1;
       end
     end
   end
@@ -179,11 +243,13 @@ module tri_dma_stage #(
   assign dest_step   = fire_good;
   assign error_valid = fire_error;
   assign error_kind  = window_err;
-  assign m_valid     = out_valid_reg;
-  assign m_data      = out_data_reg;
-  assign m_strb      = out_strb_reg;
-  assign m_beat      = out_beat_reg;
-  assign m_tag       = out_tag_reg;
+  assign m_valid     = quad_valid;
+  assign m_data      = quad_head[127:0];
+  assign m_strb      = quad_head[143:128];
+  assign m_beat      = quad_head[171:144];
+  assign m_tag       = quad_head[174:172];
+  assign held_slots  = held_mask;
+  assign held        = out_valid_reg || quad_valid;
   assign filled      = (reserved_reg == count_reg);
 
   wire unused_bits = |{shifted[255:128], row_span[3:0]};

@@ -32,8 +32,9 @@ module tri_sysnode_host #(
   localparam NUM_LANES = `TRI_NUM_TILES * `TRI_LINK_LANES;
   localparam REQ_W = `TRI_REQ_W;
   localparam ENTRY_W = REQ_W + 1;
-  localparam CREDIT_W = 3;
-  localparam [CREDIT_W-1:0] CREDIT_INIT = `TRI_QUAD_LANE_DEPTH;
+  localparam LANE_DEPTH = `TRI_QUAD_LANE_DEPTH;
+  localparam CREDIT_W = $clog2(LANE_DEPTH + 1);
+  localparam [CREDIT_W-1:0] CREDIT_INIT = LANE_DEPTH;
   localparam BANK_LSB = `TRI_REQ_BANK_LSB;
   localparam PENDING_W = 3;
   localparam [PENDING_W-1:0] PENDING_MAX = RSP_DEPTH;
@@ -103,19 +104,25 @@ module tri_sysnode_host #(
   wire reg_grant = m_reg_req_valid && m_reg_req_ready;
   wire buffer_pop = issue || reg_grant;
 
-  // DMA QUAD GRANT
-  // The host keeps its lane, and a DMA quad leaves only when none of its
-  // lanes is the host's in this cycle, so both never take one bank's credit.
+  // DMA LANE REGISTERS
+  // One word per lane position, with its tile. A word leaves when its bank has
+  // a credit and the host does not take its lane in this cycle, so the host
+  // keeps a shared lane and both never take one bank's credit. Every DMA word
+  // for a bank passes the register of that bank's lane position, which keeps
+  // the order of each channel's words per bank.
   wire [`TRI_TILE_W+1:0] issue_lane = {head_bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W], head_bank[1:0]};
-  reg  [`TRI_LINK_LANES-1:0] dma_lane_ok;
+  reg  [`TRI_LINK_LANES-1:0] hold_valid_reg;
+  reg  [      `TRI_TILE_W-1:0] hold_tile_reg[0:`TRI_LINK_LANES-1];
+  reg  [            REQ_W-1:0] hold_req_reg[0:`TRI_LINK_LANES-1];
+  wire [      `TRI_BANK_W-1:0] hold_bank[0:`TRI_LINK_LANES-1];
+  reg  [`TRI_LINK_LANES-1:0] hold_send;
   reg  [      NUM_BANKS-1:0] dma_take;
-  wire [`TRI_BANK_W-1:0] dma_bank[0:`TRI_LINK_LANES-1];
-  wire dma_grant;
+  wire                       dma_accept;
 
   genvar lane;
   generate
     for (lane = 0; lane < `TRI_LINK_LANES; lane = lane + 1) begin : gen_dma_lane
-      assign dma_bank[lane] = s_dma_quad_req[lane*REQ_W+BANK_LSB+:`TRI_BANK_W];
+      assign hold_bank[lane] = hold_req_reg[lane][BANK_LSB+:`TRI_BANK_W];
     end
   endgenerate
 
@@ -123,17 +130,20 @@ module tri_sysnode_host #(
   always @(*) begin
     dma_take = {NUM_BANKS{1'b0}};
     for (l = 0; l < `TRI_LINK_LANES; l = l + 1) begin
-      dma_lane_ok[l] = !s_dma_quad_lane_valid[l] ||
-          ((credit_reg[dma_bank[l]] != {CREDIT_W{1'b0}}) &&
-           !(issue && (issue_lane == {s_dma_quad_tile, l[1:0]})));
-      if (dma_grant && s_dma_quad_lane_valid[l]) begin
-        dma_take[dma_bank[l]] = 1'b1;
+      hold_send[l] = hold_valid_reg[l] &&
+                     (credit_reg[hold_bank[l]] != {CREDIT_W{1'b0}}) &&
+                     !(issue && (issue_lane == {hold_tile_reg[l], l[1:0]}));
+      if (hold_send[l]) begin
+        dma_take[hold_bank[l]] = 1'b1;
       end
     end
   end
 
-  assign dma_grant = rst_n && s_dma_quad_valid && (&dma_lane_ok);
-  assign s_dma_quad_ready = dma_grant;
+  // A quad is taken when every lane register it needs is free by the end of
+  // this cycle
+  assign dma_accept = rst_n && s_dma_quad_valid &&
+                      ((s_dma_quad_lane_valid & hold_valid_reg & ~hold_send) == {`TRI_LINK_LANES{1'b0}});
+  assign s_dma_quad_ready = dma_accept;
 
   integer b;
   always @(*) begin
@@ -158,12 +168,15 @@ module tri_sysnode_host #(
   reg [REQ_W-1:0] lane_req_reg;
   reg [`TRI_LINK_LANES*REQ_W-1:0] dma_req_reg;
 
+  integer m;
   always @(*) begin
     lane_valid_next = {NUM_LANES{1'b0}};
     lane_dma_next = {NUM_LANES{1'b0}};
     lane_valid_next[issue_lane] = issue;
-    if (dma_grant) begin
-      lane_dma_next[s_dma_quad_tile*`TRI_LINK_LANES+:`TRI_LINK_LANES] = s_dma_quad_lane_valid;
+    for (m = 0; m < `TRI_LINK_LANES; m = m + 1) begin
+      if (hold_send[m]) begin
+        lane_dma_next[hold_tile_reg[m]*`TRI_LINK_LANES+m] = 1'b1;
+      end
     end
     lane_valid_next = lane_valid_next | lane_dma_next;
   end
@@ -178,6 +191,7 @@ module tri_sysnode_host #(
       lane_dma_reg   <= {NUM_LANES{1'b0}};
       lane_req_reg   <= {REQ_W{1'b0}};
       dma_req_reg    <= {`TRI_LINK_LANES * REQ_W{1'b0}};
+      hold_valid_reg <= {`TRI_LINK_LANES{1'b0}};
       entry_reg[0]   <= {ENTRY_W{1'b0}};
       entry_reg[1]   <= {ENTRY_W{1'b0}};
       for (i = 0; i < NUM_BANKS; i = i + 1) begin
@@ -198,12 +212,29 @@ module tri_sysnode_host #(
       if (issue) begin
         lane_req_reg <= head_req;
       end
-      if (dma_grant) begin
-        dma_req_reg <= s_dma_quad_req;
+      for (i = 0; i < `TRI_LINK_LANES; i = i + 1) begin
+        if (hold_send[i]) begin
+          dma_req_reg[i*REQ_W+:REQ_W] <= hold_req_reg[i];
+        end
+        if (dma_accept && s_dma_quad_lane_valid[i]) begin
+          hold_valid_reg[i] <= 1'b1;
+        end else if (hold_send[i]) begin
+          hold_valid_reg[i] <= 1'b0;
+        end
       end
       for (i = 0; i < NUM_BANKS; i = i + 1) begin
         credit_reg[i]  <= credit_next[i];
         pending_reg[i] <= pending_next[i];
+      end
+    end
+  end
+
+  // Lane register payloads are written only under their valid bit
+  always @(posedge clk) begin
+    for (i = 0; i < `TRI_LINK_LANES; i = i + 1) begin
+      if (dma_accept && s_dma_quad_lane_valid[i]) begin
+        hold_tile_reg[i] <= s_dma_quad_tile;
+        hold_req_reg[i]  <= s_dma_quad_req[i*REQ_W+:REQ_W];
       end
     end
   end

@@ -1,4 +1,4 @@
-// Formal environment of tri_dma_stage: a staging entry is never given to a second beat while it holds one.
+// Formal environment of tri_dma_stage: a staging entry is never given to a second beat while it holds one, and the quad FIFO never overflows.
 module dma_stage_env #(
     parameter int DEPTH  = 64,
     parameter int ADDR_W = 6
@@ -27,7 +27,13 @@ module dma_stage_env #(
     input logic [       3:0] source_first_byte,
     input logic [      15:0] row_bytes_m1,
     input logic              dest_step,
-    input logic [      12:0] source_left_reg
+    input logic [      12:0] source_left_reg,
+    input logic              out_valid_reg,
+    input logic [       1:0] quad_count_reg,
+    input logic [       1:0] quad_head_reg,
+    input logic [       1:0] quad_tail_reg,
+    input logic              quad_push,
+    input logic              quad_pop
 );
 
   // RESET FIRST
@@ -158,6 +164,14 @@ module dma_stage_env #(
       if (pop == 2'd2) assert (readable_reg[second]);
       if (fire_good) assert (readable_reg[head_reg]);
       if (fire_good && need_two && !lead) assert (readable_reg[second]);
+      // the realignment register and the quad FIFO never hold more than three beats
+      assert (3'(quad_count_reg) + 3'(out_valid_reg) <= 3'd3);
+      assert (quad_head_reg != 2'd3 && quad_tail_reg != 2'd3);
+      assert (quad_tail_reg == ((3'(quad_head_reg) + 3'(quad_count_reg) >= 3'd3) ?
+                                2'(quad_head_reg + quad_count_reg - 2'd3) :
+                                2'(quad_head_reg + quad_count_reg)));
+      if (quad_push && !quad_pop) assert (quad_count_reg != 2'd3);
+      if (quad_pop) assert (quad_count_reg != 2'd0);
       // reservations never exceed the buffer
       assert (reserved_reg <= (ADDR_W + 1)'(DEPTH));
       assert ((ADDR_W + 2)'(reserved_reg) >= held_count);
@@ -195,5 +209,11 @@ bind tri_dma_stage dma_stage_env #(
     .source_first_byte(source_first_byte),
     .row_bytes_m1     (row_bytes_m1),
     .dest_step        (dest_step),
-    .source_left_reg  (source_left_reg)
+    .source_left_reg  (source_left_reg),
+    .out_valid_reg    (out_valid_reg),
+    .quad_count_reg   (quad_count_reg),
+    .quad_head_reg    (quad_head_reg),
+    .quad_tail_reg    (quad_tail_reg),
+    .quad_push        (quad_push),
+    .quad_pop         (quad_pop)
 );
