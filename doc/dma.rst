@@ -207,7 +207,10 @@ external memory (chain_max_to_spm and chain_max_to_ext of the same run).
 A beat holds its staging entry until its quad has left, so toward the scratchpad the read
 channel runs no faster than the quads leave. The dma_accept case of ``make test-top`` moves
 the same kind of chains while all 16 harts run the vector interpolation kernel, and there the
-R channel carries 8192 beats in 10131 cycles, 80.9 %, against the 90 % target. Counters added
+R channel carries 8192 beats in 9913 cycles, 82.6 %, against the 90 % target. Before the
+words of a quad left on their own lanes it was 10131 cycles, 80.9 %, and the bandwidth case of
+``make unit-dma`` rose from 94.2 % to 96.6 % (8192 beats in 8478 cycles) with the change. The
+earlier analysis below was made on the tree before that change. Counters added
 to a copy of the RTL (not committed) showed why: the harts' vector traffic keeps the banks
 busy, the lane credits come back later, quads leave in only about 86 % of cycles, and the
 staging buffers stay nearly full, so the read requests wait for staging space. All 16 read
@@ -253,12 +256,14 @@ take their width and reset value from ``TRI_QUAD_LANE_DEPTH``.
 Synthesis
 ---------
 
-``make synth BLOCK=tri_dma`` gives 62,167 standard cells and eight ``fakeregfile_64x64``
-macros, with 1164.4 ps of setup slack at WC and 31.0 ps of hold slack. The block misses its
-target of 40,000 cells, so it cannot yet be laid out whole. Of the cells, 7,252 are flops
-(descriptor slots, walkers, the response word buffers and the quad registers) and 6,701 are
-buffers. The same run before descriptor prefetch, with the staging macros and the response
-word buffers, gave 52,383 cells and 1319.9 ps.
+``make synth BLOCK=tri_dma FLOW_CORES=2`` gives 68,742 standard cells and eight
+``fakeregfile_64x64`` macros, with 1114.9 ps of setup slack at WC and 21.2 ps of hold slack.
+The block misses its target of 40,000 cells, so it cannot yet be laid out whole. The quad FIFOs
+of the two channels added about 6,600 cells to the 62,167 cells and 1164.4 ps of the run before
+them, in which 7,252 of the cells were flops (descriptor slots, walkers, the response word
+buffers and the quad registers) and 6,701 were buffers. The same run before descriptor
+prefetch, with the staging macros and the response word buffers, gave 52,383 cells and
+1319.9 ps.
 
 Verification
 ------------
