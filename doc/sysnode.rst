@@ -53,13 +53,13 @@ since a request is pending for as long as it occupies a lane entry.
 The DMA shares the lanes and the credit counters. It presents one quad at a time, up to four
 word requests on the four lanes of one tile. The quad is taken into four DMA lane registers,
 one per lane position, when every lane register it needs is empty or sends its word in that
-cycle. A lane register holds one word with its tile and sends it when the word's bank has a
+cycle. A lane position holds two words with their tiles and sends the older when the word's bank has a
 credit and the host does not issue on that lane in that cycle, so each word of a quad leaves on
 its own. The host has priority on a shared lane, and the two never take the same bank's credit
 in one cycle. A word that leaves is registered in the DMA payload register of its lane
 position, and a per-lane select picks the host or the DMA payload. Every DMA word for a bank
-passes through the lane register of that bank's lane position, which holds one word, so the
-words of a channel reach each bank in issue order. The host cannot starve the DMA, since its
+passes through the lane registers of that bank's lane position in order, so the words of a
+channel reach each bank in issue order. The host cannot starve the DMA, since its
 pending limit allows it at most two requests per bank round trip.
 
 Words may leave from several lane registers in one cycle, each taking one credit. The credit

@@ -306,7 +306,7 @@ module tri_dma_lane_checker #(
     input logic [                                   1:0] dma_tile,
     input logic [                                   3:0] dma_lane_valid,
     input logic [                      4*`TRI_REQ_W-1:0] dma_req,
-    input logic [                                   3:0] hold_valid,
+    input logic [                                   1:0] hold_count       [4],
     input logic [   `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] lane_valid,
     input logic [   `TRI_NUM_TILES*`TRI_LINK_LANES-1:0] lane_dma,
     input logic [`TRI_NUM_TILES*`TRI_LINK_LANES*`TRI_REQ_W-1:0] lane_req
@@ -340,9 +340,10 @@ module tri_dma_lane_checker #(
         for (int t = 0; t < `TRI_NUM_TILES; t++) begin
           on_lane += int'(lane_valid[t*4+l] && lane_dma[t*4+l]);
         end
-        if (on_lane > 1 || taken[l].size() != int'(hold_valid[l]) + on_lane) begin
+        if (on_lane > 1 || hold_count[l] > 2'd2 ||
+            taken[l].size() != int'(hold_count[l]) + on_lane) begin
           $error("tri_sysnode_host: lane position %0d has %0d DMA words taken, %0d held, %0d sent",
-                 l, taken[l].size(), hold_valid[l], on_lane);
+                 l, taken[l].size(), hold_count[l], on_lane);
         end
       end
       for (int lane = 0; lane < `TRI_NUM_TILES * `TRI_LINK_LANES; lane++) begin
@@ -383,7 +384,7 @@ bind tri_sysnode_host tri_dma_lane_checker #(
     .dma_tile      (s_dma_quad_tile),
     .dma_lane_valid(s_dma_quad_lane_valid),
     .dma_req       (s_dma_quad_req),
-    .hold_valid    (hold_valid_reg),
+    .hold_count    (hold_count_reg),
     .lane_valid    (lane_valid_reg),
     .lane_dma      (lane_dma_reg),
     .lane_req      (m_sys_req)

@@ -105,15 +105,24 @@ module tri_sysnode_host #(
   wire buffer_pop = issue || reg_grant;
 
   // DMA LANE REGISTERS
-  // One word per lane position, with its tile. A word leaves when its bank has
-  // a credit and the host does not take its lane in this cycle, so the host
-  // keeps a shared lane and both never take one bank's credit. Every DMA word
-  // for a bank passes the register of that bank's lane position, which keeps
-  // the order of each channel's words per bank.
+  // Two words per lane position, each with its tile. The older word leaves
+  // when its bank has a credit and the host does not take its lane in this
+  // cycle, so the host keeps a shared lane and both never take one bank's
+  // credit. Every DMA word for a bank passes the registers of that bank's
+  // lane position in order, which keeps the order of each channel's words
+  // per bank.
+  localparam HOLD_DEPTH = 2;
+
   wire [`TRI_TILE_W+1:0] issue_lane = {head_bank[`TRI_BANK_W-1:`TRI_LOCAL_BANK_W], head_bank[1:0]};
-  reg  [`TRI_LINK_LANES-1:0] hold_valid_reg;
-  reg  [      `TRI_TILE_W-1:0] hold_tile_reg[0:`TRI_LINK_LANES-1];
-  reg  [            REQ_W-1:0] hold_req_reg[0:`TRI_LINK_LANES-1];
+  reg  [              1:0] hold_count_reg[0:`TRI_LINK_LANES-1];
+  reg  [`TRI_LINK_LANES-1:0] hold_head_reg;
+  reg  [      `TRI_TILE_W-1:0] hold_tile_reg[0:HOLD_DEPTH*`TRI_LINK_LANES-1];
+  reg  [            REQ_W-1:0] hold_req_reg[0:HOLD_DEPTH*`TRI_LINK_LANES-1];
+  wire [`TRI_LINK_LANES-1:0] hold_valid;
+  wire [`TRI_LINK_LANES-1:0] hold_full;
+  wire [`TRI_LINK_LANES-1:0] hold_tail;
+  wire [      `TRI_TILE_W-1:0] hold_tile[0:`TRI_LINK_LANES-1];
+  wire [            REQ_W-1:0] hold_req[0:`TRI_LINK_LANES-1];
   wire [      `TRI_BANK_W-1:0] hold_bank[0:`TRI_LINK_LANES-1];
   reg  [`TRI_LINK_LANES-1:0] hold_send;
   reg  [      NUM_BANKS-1:0] dma_take;
@@ -122,7 +131,12 @@ module tri_sysnode_host #(
   genvar lane;
   generate
     for (lane = 0; lane < `TRI_LINK_LANES; lane = lane + 1) begin : gen_dma_lane
-      assign hold_bank[lane] = hold_req_reg[lane][BANK_LSB+:`TRI_BANK_W];
+      assign hold_valid[lane] = (hold_count_reg[lane] != 2'd0);
+      assign hold_full[lane] = (hold_count_reg[lane] == HOLD_DEPTH[1:0]);
+      assign hold_tail[lane] = hold_head_reg[lane] ^ (hold_count_reg[lane] == 2'd1);
+      assign hold_tile[lane] = hold_tile_reg[lane*HOLD_DEPTH+hold_head_reg[lane]];
+      assign hold_req[lane] = hold_req_reg[lane*HOLD_DEPTH+hold_head_reg[lane]];
+      assign hold_bank[lane] = hold_req[lane][BANK_LSB+:`TRI_BANK_W];
     end
   endgenerate
 
@@ -130,19 +144,19 @@ module tri_sysnode_host #(
   always @(*) begin
     dma_take = {NUM_BANKS{1'b0}};
     for (l = 0; l < `TRI_LINK_LANES; l = l + 1) begin
-      hold_send[l] = hold_valid_reg[l] &&
+      hold_send[l] = hold_valid[l] &&
                      (credit_reg[hold_bank[l]] != {CREDIT_W{1'b0}}) &&
-                     !(issue && (issue_lane == {hold_tile_reg[l], l[1:0]}));
+                     !(issue && (issue_lane == {hold_tile[l], l[1:0]}));
       if (hold_send[l]) begin
         dma_take[hold_bank[l]] = 1'b1;
       end
     end
   end
 
-  // A quad is taken when every lane register it needs is free by the end of
-  // this cycle
+  // A quad is taken when every lane position it needs has an entry free by
+  // the end of this cycle
   assign dma_accept = rst_n && s_dma_quad_valid &&
-                      ((s_dma_quad_lane_valid & hold_valid_reg & ~hold_send) == {`TRI_LINK_LANES{1'b0}});
+                      ((s_dma_quad_lane_valid & hold_full & ~hold_send) == {`TRI_LINK_LANES{1'b0}});
   assign s_dma_quad_ready = dma_accept;
 
   integer b;
@@ -175,7 +189,7 @@ module tri_sysnode_host #(
     lane_valid_next[issue_lane] = issue;
     for (m = 0; m < `TRI_LINK_LANES; m = m + 1) begin
       if (hold_send[m]) begin
-        lane_dma_next[hold_tile_reg[m]*`TRI_LINK_LANES+m] = 1'b1;
+        lane_dma_next[hold_tile[m]*`TRI_LINK_LANES+m] = 1'b1;
       end
     end
     lane_valid_next = lane_valid_next | lane_dma_next;
@@ -191,12 +205,15 @@ module tri_sysnode_host #(
       lane_dma_reg   <= {NUM_LANES{1'b0}};
       lane_req_reg   <= {REQ_W{1'b0}};
       dma_req_reg    <= {`TRI_LINK_LANES * REQ_W{1'b0}};
-      hold_valid_reg <= {`TRI_LINK_LANES{1'b0}};
+      hold_head_reg  <= {`TRI_LINK_LANES{1'b0}};
       entry_reg[0]   <= {ENTRY_W{1'b0}};
       entry_reg[1]   <= {ENTRY_W{1'b0}};
       for (i = 0; i < NUM_BANKS; i = i + 1) begin
         credit_reg[i]  <= CREDIT_INIT;
         pending_reg[i] <= {PENDING_W{1'b0}};
+      end
+      for (i = 0; i < `TRI_LINK_LANES; i = i + 1) begin
+        hold_count_reg[i] <= 2'd0;
       end
     end else begin
       count_reg <= count_reg + {1'b0, buffer_push} - {1'b0, buffer_pop};
@@ -213,13 +230,12 @@ module tri_sysnode_host #(
         lane_req_reg <= head_req;
       end
       for (i = 0; i < `TRI_LINK_LANES; i = i + 1) begin
+        hold_count_reg[i] <= hold_count_reg[i] +
+                             {1'b0, dma_accept && s_dma_quad_lane_valid[i]} -
+                             {1'b0, hold_send[i]};
         if (hold_send[i]) begin
-          dma_req_reg[i*REQ_W+:REQ_W] <= hold_req_reg[i];
-        end
-        if (dma_accept && s_dma_quad_lane_valid[i]) begin
-          hold_valid_reg[i] <= 1'b1;
-        end else if (hold_send[i]) begin
-          hold_valid_reg[i] <= 1'b0;
+          dma_req_reg[i*REQ_W+:REQ_W] <= hold_req[i];
+          hold_head_reg[i] <= !hold_head_reg[i];
         end
       end
       for (i = 0; i < NUM_BANKS; i = i + 1) begin
@@ -233,8 +249,8 @@ module tri_sysnode_host #(
   always @(posedge clk) begin
     for (i = 0; i < `TRI_LINK_LANES; i = i + 1) begin
       if (dma_accept && s_dma_quad_lane_valid[i]) begin
-        hold_tile_reg[i] <= s_dma_quad_tile;
-        hold_req_reg[i]  <= s_dma_quad_req[i*REQ_W+:REQ_W];
+        hold_tile_reg[i*HOLD_DEPTH+hold_tail[i]] <= s_dma_quad_tile;
+        hold_req_reg[i*HOLD_DEPTH+hold_tail[i]]  <= s_dma_quad_req[i*REQ_W+:REQ_W];
       end
     end
   end
