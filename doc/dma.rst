@@ -207,10 +207,17 @@ external memory (chain_max_to_spm and chain_max_to_ext of the same run).
 A beat holds its staging entry until its quad has left, so toward the scratchpad the read
 channel runs no faster than the quads leave. The dma_accept case of ``make test-top`` moves
 the same kind of chains while all 16 harts run the vector interpolation kernel, and there the
-R channel carries 8192 beats in 9913 cycles, 82.6 %, against the 90 % target. Before the
-words of a quad left on their own lanes it was 10131 cycles, 80.9 %, and the bandwidth case of
-``make unit-dma`` rose from 94.2 % to 96.6 % (8192 beats in 8478 cycles) with the change. The
-earlier analysis below was made on the tree before that change. Counters added
+R channel carries 8192 beats in 9751 cycles, 84.0 %, against the 90 % target, and a quad
+presented by tri_dma is taken in 85.4 % of the cycles (8216 quads in 9619 cycles). With one
+DMA lane register per lane position it was 9913 cycles, 82.6 %, and before the words of a quad
+left on their own lanes 10131 cycles, 80.9 %. The bandwidth case of ``make unit-dma`` rose
+from 94.2 % to 96.6 % (8192 beats in 8478 cycles). A probe bound to the tile crossbars in a
+copy of the testbench (not committed) showed the cause of the rest. In tiles 1 to 3 the head
+of a system node lane buffer waited in about 4 % of its cycles, mostly for other bulk heads.
+In tile 0 it waited in 3,089 of 21,785 cycles, 2,385 of them behind scalar requests, and the
+lane buffer was full in 1,344 cycles, so the credits ran out and both channels held their
+read requests for staging space in over 95 % of the cycles in which they had one. The
+earlier analysis below was made on the tree before the lane change. Counters added
 to a copy of the RTL (not committed) showed why: the harts' vector traffic keeps the banks
 busy, the lane credits come back later, quads leave in only about 86 % of cycles, and the
 staging buffers stay nearly full, so the read requests wait for staging space. All 16 read
