@@ -156,6 +156,7 @@ module tb_dma;
       .axi  (axi)
   );
 
+  longint unsigned r_err_first;  // first R beat with an error in the case
   logic ar_slice_valid;
   logic ar_slice_channel;
   logic [31:0] ar_slice_addr;
@@ -226,6 +227,7 @@ module tb_dma;
         aw_slice_addr <= m_aw_addr;
         aw_slice_len <= m_aw_len;
       end
+      if (axi.rvalid && axi.rresp[1] && r_err_first == 0) r_err_first = cycle;
       s_r_valid <= axi.rvalid ? {axi.rid == 4'd6, axi.rid == 4'd4} : 2'b00;
       s_r_data <= axi.rdata;
       s_r_err <= axi.rresp[1];
@@ -473,6 +475,15 @@ module tb_dma;
   longint read_seen[int][$];
   longint write_seen[int][$];
   int status_watch = -1;  // index of a DESC_STATUS word whose write triggers an abort
+  // A bank whose credits scalar traffic holds: no DMA word to it is granted
+  // before hold_until
+  int hold_bank = -1;
+  longint unsigned hold_until = 0;
+  // Quad departures: cycles with a quad offered and cycles with one granted
+  longint unsigned quad_offered[2];
+  longint unsigned quad_granted[2];
+  longint unsigned quad_first[2];
+  longint unsigned quad_last[2];
   event status_write;
   event dma_err_rsp;
 
@@ -504,11 +515,25 @@ module tb_dma;
         int b;
         b = int'(m_quad_req[l*REQ_W+`TRI_REQ_BANK_LSB+:`TRI_BANK_W]);
         if (credit[b] <= 0 || host_lanes[4*m_quad_tile+l]) m_quad_ready = 1'b0;
+        if (b == hold_bank && cycle < hold_until) m_quad_ready = 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (rst_n && m_quad_valid) begin
+      int c;
+      c = 0;
+      for (int l = 0; l < 4; l++)
+      if (m_quad_lane_valid[l] && m_quad_req[l*REQ_W+`TRI_REQ_SRC_LSB+:`TRI_SRC_W] == `TRI_SRC_DMA1)
+        c = 1;
+      quad_offered[c]++;
+      if (m_quad_ready) begin
+        if (quad_granted[c] == 0) quad_first[c] = cycle;
+        quad_granted[c]++;
+        quad_last[c] = cycle;
+      end
+    end
     if (rst_n && m_quad_valid && m_quad_ready) begin
       quads_accepted++;
       if (m_quad_lane_valid == 0) tb_error("quad request with no lane valid");
@@ -1053,6 +1078,15 @@ module tb_dma;
     host_pct = 10;
     rsp_min_delay = 1;
     status_watch = -1;
+    hold_bank = -1;
+    hold_until = 0;
+    r_err_first = 0;
+    for (int c = 0; c < 2; c++) begin
+      quad_offered[c] = 0;
+      quad_granted[c] = 0;
+      quad_first[c] = 0;
+      quad_last[c] = 0;
+    end
     mem.latency = 120;
     mem.jitter = 8;
     mem.stall = 20;
@@ -1732,6 +1766,8 @@ module tb_dma;
              bandwidth_beats, bandwidth_last_r - bandwidth_first_ar + 1, percent, BANDWIDTH_TARGET);
     if (percent < real'(BANDWIDTH_TARGET))
       tb_error($sformatf("read bandwidth %0.1f%% below %0d%%", percent, BANDWIDTH_TARGET));
+    report_quad_rate(0);
+    report_quad_rate(1);
   endtask
 
   // Slow banks, late credits and heavy host use of the lanes
@@ -2290,6 +2326,126 @@ module tb_dma;
                          status_cycle));
   endtask
 
+  // QUAD RATE
+  // Quads of a channel over the cycles from its first granted quad to its last,
+  // and the fraction of the cycles with a quad offered in which it was granted
+  function automatic real quad_rate(int c);
+    return 100.0 * real'(quad_granted[c]) / real'(quad_last[c] - quad_first[c] + 1);
+  endfunction
+
+  task automatic report_quad_rate(int c);
+    $display("QUADS channel %0d: %0d quads over %0d cycles from the first, %0.1f%%, granted in %0d of %0d cycles with a quad offered",
+             c, quad_granted[c], quad_last[c] - quad_first[c] + 1, quad_rate(c), quad_granted[c],
+             quad_offered[c]);
+  endtask
+
+  // Review row 32: one channel moves aligned rows from a short-latency memory
+  // with every lane free, so the read channel could fill a quad every cycle.
+  // The quads must leave at that rate.
+  localparam int QUAD_RATE_TARGET = 90;
+
+  task automatic case_quad_rate_free_lanes();
+    localparam int ROWS = 8;
+    localparam int ROW_BYTES = 4096;
+    fill_rows(0, EXT0, ROW_BYTES, ROWS, ROW_BYTES);
+    put_desc(DESC0, EXT0, WINDOW_BASE + 32'h2_0000, ROW_BYTES, ROWS, ROW_BYTES, ROW_BYTES, 0, 1, 0);
+    accept_pct = 100;
+    host_pct = 0;
+    max_delay = 0;
+    mem.latency = 16;
+    mem.jitter = 0;
+    mem.stall = 0;
+    bandwidth_ar_seen = 0;
+    bandwidth_beats = 0;
+    bandwidth_on = 1;
+    run_chains(DESC0, NONE);
+    bandwidth_on = 0;
+    report_quad_rate(0);
+    $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR",
+             bandwidth_beats, bandwidth_last_r - bandwidth_first_ar + 1);
+    if (quad_granted[0] < ROWS * ROW_BYTES / 16)
+      tb_error($sformatf("%0d quads for %0d destination beats", quad_granted[0], ROWS * ROW_BYTES / 16));
+    if (quad_rate(0) < real'(QUAD_RATE_TARGET))
+      tb_error($sformatf("quads left in %0.1f%% of the cycles, below %0d%%", quad_rate(0),
+                         QUAD_RATE_TARGET));
+  endtask
+
+  // Review row 31: the last quad of D1 waits for bank 14, whose credits
+  // scalar traffic holds, while D2, read ahead, fails. With read_error D2's
+  // first read burst returns SLVERR, otherwise D2 fails its check (ROWS 0).
+  // D1 must end OK, D2 with its own code, and D3 is never touched.
+  localparam int HELD_BANK = 14;
+
+  task automatic case_prefetch_error_tail(bit read_error);
+    logic [31:0] d1_dst, held_word, d2_src;
+    int held_index;
+    longint unsigned held_grant;
+    d1_dst = WINDOW_BASE + 32'h1_0000;
+    held_word = d1_dst + 32'(4 * HELD_BANK);
+    held_index = spm_index(held_word);
+    d2_src = EXT0 + 32'h2000;
+    fill_rows(0, EXT0 + 32'h100, 64, 1, 0);
+    put_desc(DESC0, EXT0 + 32'h100, d1_dst, 64, 1, 0, 0, 0, 1, link(DESC0 + 32));
+    fill_rows(0, d2_src, 200, 2, 256);
+    put_desc(DESC0 + 32, d2_src, WINDOW_BASE + 32'h2_0000, 200, read_error ? 2 : 0, 256, 256, 0, 1,
+             link(DESC0 + 64));
+    fill_rows(0, EXT0 + 32'h3000, 100, 1, 0);
+    put_desc(DESC0 + 64, EXT0 + 32'h3000, WINDOW_BASE + 32'h3_0000, 100, 1, 0, 0, 0, 1, 0);
+    if (read_error) begin
+      mem.slverr_lo = d2_src;
+      mem.slverr_hi = d2_src + 16;
+    end
+    mem.stall = 0;
+    host_pct = 0;
+    hold_bank = HELD_BANK;
+    hold_until = cycle + 1500;
+    run_chains(DESC0, NONE);
+    held_grant = write_seen.exists(held_index) ? write_seen[held_index][0] : 0;
+    if (held_grant == 0) tb_error("D1's word on the held bank was never written");
+    if (read_error) begin
+      if (r_err_first == 0 || r_err_first > held_grant)
+        tb_error($sformatf("D2's read error at cycle %0d, D1's held word granted at %0d", r_err_first,
+                           held_grant));
+    end else begin
+      int d2_index;
+      d2_index = spm_index(WINDOW_BASE + DESC0 + 32 + 32'h8);
+      if (!read_seen.exists(d2_index) || read_seen[d2_index][0] > held_grant)
+        tb_error("D2 was not read before D1's held word was granted");
+    end
+    if (desc_status(DESC0) != 32'(C_OK)) tb_error($sformatf("D1 DESC_STATUS %h", desc_status(DESC0)));
+    if (desc_status(DESC0 + 32) != 32'(read_error ? C_RD_SLVERR : C_BAD_DESC))
+      tb_error($sformatf("D2 DESC_STATUS %h", desc_status(DESC0 + 32)));
+    if (desc_started[0].exists(2)) tb_error("D3 started");
+  endtask
+
+  // Review row 33: D1 copies a fresh D3 from external memory over the old
+  // one, and D2 is short, so D3 would be read ahead while D1's data is still
+  // on its way. D3 must be read after D1's status write and move its own rows.
+  task automatic case_chain_writes_d3();
+    logic [31:0] d3, fresh, words[8];
+    int d1_status, d3_first;
+    longint status_cycle, read_cycle;
+    d3 = DESC0 + 64;
+    fresh = EXT0 + 32'h5000;
+    fill_rows(0, EXT0 + 32'h6000, 80, 2, 128);
+    put_desc(d3, EXT0 + 32'h6000, WINDOW_BASE + 32'h2_0000, 80, 2, 128, 128, 0, 1, 0);
+    fill_rows(0, EXT0 + 32'h7000, 50, 3, 64);
+    words = '{EXT0 + 32'h7000, WINDOW_BASE + 32'h3_0001, {16'd3, 16'd50}, 64, 96, 32'h2, 0, 0};
+    for (int i = 0; i < 32; i++) mem.write_byte(fresh + 32'(i), words[i/4][8*(i%4)+:8]);
+    put_desc(DESC0, fresh, WINDOW_BASE + d3, 28, 1, 0, 0, 0, 1, link(DESC0 + 32));
+    fill_rows(1, WINDOW_BASE + 32'h1_0000, 40, 1, 0);
+    put_desc(DESC0 + 32, WINDOW_BASE + 32'h1_0000, EXT0 + 32'h8000, 40, 1, 0, 0, 1, 1, link(d3));
+    run_chains(DESC0, NONE);
+    d1_status = spm_index(WINDOW_BASE + DESC0 + 32'h1C);
+    d3_first = spm_index(WINDOW_BASE + d3);
+    status_cycle = write_seen.exists(d1_status) ? write_seen[d1_status][0] : -1;
+    read_cycle = read_seen.exists(d3_first) ? read_seen[d3_first][0] : -1;
+    if (status_cycle < 0 || read_cycle < 0) tb_error("D1's status write or D3's read not seen");
+    else if (read_cycle <= status_cycle)
+      tb_error($sformatf("D3 read in cycle %0d, D1's status written in cycle %0d", read_cycle,
+                         status_cycle));
+  endtask
+
   // REGISTER-FILE MODEL
   // A read of an entry never written, or written in the same cycle, is X
   logic rf_we = 1'b0;
@@ -2406,6 +2562,10 @@ module tb_dma;
       "rsp_reverse_words",
       "self_writing_chain",
       "ring_of_two",
+      "quad_rate_free_lanes",
+      "prefetch_rd_error_tail",
+      "prefetch_bad_desc_tail",
+      "chain_writes_d3",
       "rf_unknown_read",
       "reset_first_cycle"
   };
@@ -2463,6 +2623,10 @@ module tb_dma;
       "rsp_reverse_words": case_rsp_shape(1);
       "self_writing_chain": case_self_writing_chain();
       "ring_of_two": case_ring_of_two();
+      "quad_rate_free_lanes": case_quad_rate_free_lanes();
+      "prefetch_rd_error_tail": case_prefetch_error_tail(1);
+      "prefetch_bad_desc_tail": case_prefetch_error_tail(0);
+      "chain_writes_d3": case_chain_writes_d3();
       "rf_unknown_read": case_rf_unknown_read();
       "reset_first_cycle":
       if (first_cycle_high != 0)
