@@ -39,11 +39,13 @@ TOP_PROGRAMS := smoke addrmap order amo amo_lrsc resv waw lat_local hammer barri
                 fencei refill_err buserr irq_ext event timer vec_random \
                 lat_addr region_fence barrier_wfi dma_kernel dma_hammer dma_abort vmem_smoke \
                 vec_mem vidx_bank vregion vseg_fault vamo_fault vorder_pair vrelease vhammer \
-                vdma_hammer vgather_load dma_tiles dma_vkernel vbuserr_fast vfast_hold
+                vdma_hammer vgather_load dma_tiles dma_vkernel vbuserr_fast vfast_hold \
+                dma_held dma_vstream
 TOP_EXPECTS  := smoke addrmap order amo amo_ecc resv hammer buserr secded dma_mixed dma_accept \
                 dma_hammer dma_abort dma_raster dma_spm_tiles dma_self_chain dma_ring \
                 dma_err_window dma_abort_window dma_accept_kernel \
-                vidx_bank vregion vseg_fault vamo_fault vrelease vhammer vdma_hammer vbuserr_fast
+                vidx_bank vregion vseg_fault vamo_fault vrelease vhammer vdma_hammer vbuserr_fast \
+                dma_abort_held dma_error_held dma_bank_tier
 
 src_amo_lrsc := amo.S
 def_amo_lrsc := -DUSE_LRSC
@@ -59,6 +61,7 @@ src_vdma_hammer := vhammer.S
 def_vdma_hammer += -DWITH_DMA
 def_dma_vkernel := $(VEC_MARCH)
 def_dma_tiles   := $(VEC_MARCH)
+def_dma_vstream := $(VEC_MARCH)
 
 $(TOP_BUILD)/prog/%.elf: $(TOP_CASES)/crt0.S $(TOP_CASES)/tri_test.h $(TOP_CASES)/link.ld \
                          $(wildcard $(TOP_CASES)/*.S $(TOP_CASES)/*.c)
@@ -130,11 +133,14 @@ TOP_TESTS := host_regs host_bursts smoke addrmap order order_stress amo_add amo_
              refill_err buserr irq_ext event timer secded vec_random \
              lat_addr region_fence barrier_wfi dma_mixed dma_hammer dma_accept \
              dma_raster dma_abort_ecc dma_spm_tiles dma_err_window dma_abort_window \
-             dma_self_chain dma_ring vmem_smoke $(TOP_VMEM)
+             dma_self_chain dma_ring dma_abort_held dma_error_held dma_bank_tier vmem_smoke \
+             $(TOP_VMEM)
 ifeq ($(TOP_CONFIG),minimal)
-# These inject ECC errors, which need SECDED, or run vector instructions.
+# These inject ECC errors, which need SECDED, or run vector instructions. The held-bank DMA
+# cases do not depend on the build and run in the default one only, to keep CI short.
 TOP_TESTS := $(filter-out addrmap amo_add_ecc amo_lrsc_ecc buserr secded vec_random \
-                          dma_abort_ecc dma_spm_tiles vmem_smoke $(TOP_VMEM),$(TOP_TESTS))
+                          dma_abort_ecc dma_spm_tiles dma_abort_held dma_error_held dma_bank_tier \
+                          vmem_smoke $(TOP_VMEM),$(TOP_TESTS))
 endif
 
 args_host_regs    := +test=host_regs
@@ -200,6 +206,17 @@ args_dma_abort_window := +test=dma_window $(call P,dma_kernel) $(call E,dma_abor
 args_dma_self_chain := +test=dma $(call P,dma_kernel) $(call E,dma_self_chain) +harts=0001 \
                      +timeout=400000
 args_dma_ring     := +test=dma $(call P,dma_kernel) $(call E,dma_ring) +harts=0001 +timeout=400000
+# The harts hold bank 6 with scalar loads while the chains write the quads of banks 4 to 7
+args_dma_abort_held := +test=dma_held $(call P,dma_held) $(call E,dma_abort_held) +harts=ffff \
+                     +held_abort +check_latency +timeout=300000
+args_dma_error_held := +test=dma_held $(call P,dma_held) $(call E,dma_error_held) +harts=ffff \
+                     +check_latency +timeout=300000
+# The vector units stream down the four banks that every DMA row hits. Bulk waits in ready
+# cycles: 7 x (BULK_AGE_LIMIT + 1) x (AGE_LIMIT + 1) - 1 for the lower tier and
+# 2 x (AGE_LIMIT + 1) - 1 for the system node lane, with BULK_AGE_LIMIT 2 and AGE_LIMIT 40
+args_dma_bank_tier := +test=dma $(call P,dma_vstream) $(call E,dma_bank_tier) +harts=ffff \
+                     +dma_start_word=7f108 +bulk_wait_bound=860 +node_wait_bound=81 \
+                     +check_latency +timeout=400000
 args_vec_mem      := +test=program $(call P,vec_mem) +harts=ffff +timeout=600000
 args_vidx_bank    := +test=program $(call P,vidx_bank) $(call E,vidx_bank) +harts=ffff
 args_vregion      := +test=program $(call P,vregion) $(call E,vregion) +harts=0001
@@ -242,6 +259,8 @@ spike_vseg_fault  := 1 0001 100000
 spike_vamo_fault  := 16 ffff 400000
 spike_vorder_pair := 16 ffff 400000
 spike_vgather_load := 1 0001 100000
+spike_dma_bank_tier := 16 ffff 400000
+spikeopt_dma_bank_tier := --vector
 $(foreach p,vec_mem vidx_bank vregion vseg_fault vamo_fault vorder_pair vgather_load,\
   $(eval spikeopt_$(p) := --vector))
 

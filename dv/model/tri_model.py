@@ -426,12 +426,15 @@ class DmaModel:
         for their acknowledges, "started" the number of descriptors after it
         that have issued a write but not all of them, "prefetched" whether the
         one after those has been read ahead, and "abort" True for an abort.
+        With "issued" False the abort comes while descriptor "at" still has
+        writes to issue, and no later descriptor has started.
         An error comes from the memory ranges of the model and must fall on
         descriptor "at". The statuses follow the DMA specification: the
-        descriptor at "at" gets its own code (OK after an abort), every started
-        one ABORTED, and a descriptor read ahead keeps its words. The final
-        code is the failing descriptor's, or ABORTED, and CUR_DESC names the
-        last descriptor that got a status.
+        descriptor at "at" gets its own code (OK after an abort once all its
+        writes were issued, else ABORTED), every started one ABORTED, and a
+        descriptor read ahead keeps its words. The final code is the failing
+        descriptor's, or ABORTED, and CUR_DESC names the last descriptor that
+        got a status.
         """
         self.model.directives.append("dma %d %05x" % (channel, offset))
         done_irq = False
@@ -466,6 +469,16 @@ class DmaModel:
         have started: returns the channel's final code, CUR_DESC and DONE."""
         if code is not None:
             raise ModelError("the descriptor at the window failed before its transfer")
+        if window.get("abort") and not window.get("issued", True):
+            if window["started"]:
+                raise ModelError("no descriptor starts before the current one has issued its writes")
+            code = self._transfer(desc, exact=False)
+            if code != DMA_OK:
+                raise ModelError("an abort window needs a descriptor without errors")
+            self._finish(offset, DMA_ABORTED)
+            if window.get("prefetched") and not desc.next & 1:
+                raise ModelError("no descriptor follows to be read ahead")
+            return DMA_ABORTED, offset, False
         code = self._transfer(desc)
         if window.get("abort"):
             if code != DMA_OK:

@@ -915,6 +915,7 @@ module tb_cluster #(
       "dma": test_dma();
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
+      "dma_held": test_dma_held();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();

@@ -27,6 +27,18 @@ bind tri_dma tri_dma_quad_mon u_tb_dma_quad_mon (
     .s_sys_rsp(s_sys_rsp)
 );
 
+// Bulk heads of every bank arbiter; head 3 is the system node lane
+bind tri_xbar_bank_arb tri_bulk_wait_mon #(
+    .NUM_BULK (NUM_BULK),
+    .NODE_HEAD(3)
+) u_tb_bulk_wait_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_ready(bank_ready),
+    .bulk_valid(bulk_valid),
+    .bulk_grant(bulk_grant)
+);
+
 // DMA READ BANDWIDTH
 // Beats with a DMA read ID over the cycles from the first DMA AR handshake to
 // the last DMA R beat, as seen on the cluster's AXI master.
@@ -36,6 +48,10 @@ longint unsigned dma_first_ar;
 longint unsigned dma_last_r;
 longint unsigned dma_read_beats;
 bit dma_ar_seen;
+// First R beat with an error per channel, and whether a quad of that channel
+// was waiting for its lanes then
+longint unsigned dma_rerr_cycle[2];
+bit dma_rerr_quad_waiting[2];
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -48,6 +64,14 @@ always @(posedge clk) begin
     begin
       dma_read_beats++;
       dma_last_r = cycle;
+      if (m_axi.rresp[1]) begin
+        int c;
+        c = (m_axi.rid == DMA_READ_ID1) ? 1 : 0;
+        if (dma_rerr_cycle[c] == 0) begin
+          dma_rerr_cycle[c] = cycle;
+          dma_rerr_quad_waiting[c] = dma_quad_waiting_channel == c;
+        end
+      end
     end
   end
 end
@@ -165,12 +189,39 @@ task automatic report_quads(bit required);
              c, dma_quad_reads[c], dma_quad_disordered[c], dma_quad_reversed[c],
              dma_four_tile_cycles[c]);
   end
+  if (dma_quad_waiting_cycles > 0)
+    $display("QUADS DMA departures: a quad left in %0d of %0d cycles with a quad waiting, %0.1f%%",
+             dma_quad_departures, dma_quad_waiting_cycles,
+             100.0 * real'(dma_quad_departures) / real'(dma_quad_waiting_cycles));
   if (required) begin
     if (dma_quad_reversed[0] + dma_quad_reversed[1] == 0)
       tb_error("no DMA read quad had its words return in reverse lane order");
     if (dma_four_tile_cycles[0] + dma_four_tile_cycles[1] == 0)
       tb_error("no cycle had DMA read responses from all four tiles");
   end
+endtask
+
+// Waits of the bulk heads in ready cycles, against the bounds of the lower
+// tier (+bulk_wait_bound) and of the system node lane (+node_wait_bound)
+task automatic report_bulk_wait();
+  int bound;
+  int node_bound;
+  if (!$value$plusargs("bulk_wait_bound=%d", bound)) return;
+  if (!$value$plusargs("node_wait_bound=%d", node_bound)) begin
+    tb_error("no bound for the system node lane");
+    return;
+  end
+  $display("LATENCY bulk heads below the system node lane: worst wait %0d ready cycles (bound %0d)",
+           bulk_lower_wait_max, bound);
+  $display("LATENCY system node lane: worst wait %0d ready cycles (bound %0d), %0d of its grants over a waiting lower head",
+           bulk_node_wait_max, node_bound, bulk_node_over_lower);
+  if (bulk_lower_wait_max > bound)
+    tb_error($sformatf("a lower bulk head waited %0d ready cycles, bound %0d", bulk_lower_wait_max,
+                       bound));
+  if (bulk_node_wait_max > node_bound)
+    tb_error($sformatf("the system node lane waited %0d ready cycles, bound %0d", bulk_node_wait_max,
+                       node_bound));
+  if (bulk_node_over_lower == 0) tb_error("the system node lane never met a waiting lower bulk head");
 endtask
 
 task automatic report_bandwidth(int target, int bound);
@@ -227,6 +278,11 @@ task automatic test_dma();
   end
   dma_ar_seen = 0;
   dma_read_beats = 0;
+  dma_quad_waiting_cycles = 0;
+  dma_quad_departures = 0;
+  bulk_lower_wait_max = 0;
+  bulk_node_wait_max = 0;
+  bulk_node_over_lower = 0;
   start_program();
   fork
     wait_program();
@@ -254,6 +310,7 @@ task automatic test_dma();
   report_monitors();
   report_quads($test$plusargs("check_quads"));
   report_bandwidth(target, bound);
+  report_bulk_wait();
 endtask
 
 // ABORT AGAINST A PENDING CORRECTION
@@ -439,4 +496,99 @@ task automatic test_dma_window();
   check_ext();
   check_either();
   report_monitors();
+endtask
+
+// DMA WORDS WAITING FOR A HELD BANK
+// The harts keep bank 6 busy with scalar loads while the chains write the
+// quads of banks 4 to 7. With +held_abort the testbench writes ABORT to
+// channel 0 once a quad of it has waited for its lanes for a while. When the
+// channel reports stopped, no word of it may be left in flight, and the
+// destination words are overwritten and must keep the new value. Without it
+// both chains run to their errors, and channel 0's read error must arrive
+// while a quad of the channel waits. Statuses, registers and images are
+// compared with the model.
+task automatic test_dma_held();
+  localparam int WAIT_CYCLES = 8;
+  localparam logic [19:0] START_WORD = MBOX_ARG + 20'h8;
+  bit abort_mode;
+  abort_mode = $test$plusargs("held_abort");
+  if (dma_start_channel.size() == 0) begin
+    tb_error("the expectation starts no DMA channel");
+    return;
+  end
+  dma_rerr_cycle = '{0, 0};
+  dma_quad_waiting_cycles = 0;
+  dma_quad_departures = 0;
+  dma_abort_cycle[0] = 0;
+  start_program();
+  fork
+    wait_program();
+    begin
+      logic [31:0] value, status;
+      longint unsigned begin_cycle;
+      begin_cycle = cycle;
+      do begin
+        repeat (100) @(posedge clk);
+        host.read32(START_WORD, value);
+      end while (value == 0 && cycle - begin_cycle < 100000);
+      if (value == 0) tb_error("the program never set the start word");
+      if (!abort_mode) begin
+        dma_run_chains();
+        $display("DMA held: first read error of channel 0 at cycle %0d, %s",
+                 dma_rerr_cycle[0], dma_rerr_quad_waiting[0] ?
+                     "a quad of the channel was waiting" : "no quad of the channel was waiting");
+        if (dma_rerr_cycle[0] == 0) tb_error("channel 0 saw no read error");
+        else if (!dma_rerr_quad_waiting[0])
+          tb_error("channel 0's read error arrived with no quad of the channel waiting");
+      end else begin
+        int waited;
+        longint unsigned idle_cycle;
+        dma_start(0, dma_start_ptr[0]);
+        waited = 0;
+        begin_cycle = cycle;
+        while (waited < WAIT_CYCLES && cycle - begin_cycle < 50000) begin
+          @(posedge clk);
+          waited = (dma_quad_waiting_channel == 0 && dma_last_grant[0] != 0) ? waited + 1 : 0;
+        end
+        host.write32(dma_reg(0, DMA_CTRL), 32'h2);
+        $display("DMA held: ABORT performed at cycle %0d, %0d words of the channel in flight, %s",
+                 dma_abort_cycle[0], dma_words_owed[0],
+                 waited >= WAIT_CYCLES ? "a quad waiting for its lanes" : "no quad waiting");
+        if (waited < WAIT_CYCLES) tb_error("no quad of channel 0 waited for its lanes");
+        // The error interrupt rises one cycle after BUSY falls
+        begin_cycle = cycle;
+        while (irq_host_dma[0] !== 1'b1 && cycle - begin_cycle < 200000) @(posedge clk);
+        idle_cycle = cycle;
+        $display("DMA held: channel stopped by cycle %0d with %0d words in flight, last grant %0d, last response %0d",
+                 idle_cycle, dma_words_owed[0], dma_last_grant[0], dma_last_rsp[0]);
+        if (irq_host_dma[0] !== 1'b1) tb_error("channel 0 never raised its error interrupt");
+        if (dma_words_owed[0] != 0 || dma_quad_waiting_channel == 0)
+          tb_error("channel 0 reports stopped with words still on their way");
+        dma_wait(0, 1000, status);
+        if (!status[0]) dma_check_done(0, status);
+        check_either();
+
+        // The buffer is reused: every destination word takes a new value,
+        // which no late DMA word may overwrite
+        foreach (either_addr[i]) if (!either_ext[i]) host.write32(either_addr[i][19:0], ~either_addr[i]);
+        repeat (2000) @(posedge clk);
+        foreach (either_addr[i]) begin
+          if (!either_ext[i]) begin
+            host.read32(either_addr[i][19:0], value);
+            if (value !== ~either_addr[i])
+              tb_error($sformatf("word %h reads %h after its reuse, a DMA word landed late",
+                                 either_addr[i], value));
+          end
+        end
+        if (dma_last_grant[0] > idle_cycle || dma_last_rsp[0] > idle_cycle)
+          tb_error("channel 0 used the lanes after it reported stopped");
+      end
+      host.write32(MBOX_ARG, 32'h1);
+    end
+  join
+  if (exp_word_addr.size() > 0) check_words();
+  check_ext();
+  if (!abort_mode) check_either();
+  report_monitors();
+  report_quads(0);
 endtask

@@ -68,7 +68,9 @@ module tri_dma_quad_mon (
         lanes_left[c].delete();
         lane_used[c].delete();
         quad_read[c].delete();
+        dma_words_owed[c] = 0;
       end
+      dma_quad_waiting_channel = -1;
     end else begin
       // RESPONSES
       bit tile_read[2][4];
@@ -83,6 +85,8 @@ module tri_dma_quad_mon (
           end else begin
             automatic owed_t o = owed[c][b].pop_front();
             arrival[c][o.quad][o.lane] = cycle;
+            dma_words_owed[c]--;
+            dma_last_rsp[c] = cycle;
             if (quad_read[c][o.quad]) tile_read[c][b/BANKS_PER_TILE] = 1;
             lanes_left[c][o.quad]--;
             if (lanes_left[c][o.quad] == 0) finish_quad(c, o.quad);
@@ -92,6 +96,23 @@ module tri_dma_quad_mon (
       for (int c = 0; c < 2; c++)
       if (tile_read[c][0] && tile_read[c][1] && tile_read[c][2] && tile_read[c][3])
         dma_four_tile_cycles[c]++;
+
+      // DEPARTURES
+      dma_quad_waiting_channel = -1;
+      if (m_quad_valid) begin
+        automatic int c = 0;
+        for (int l = 0; l < 4; l++)
+        if (m_quad_lane_valid[l]
+            && int'(m_quad_req[l*REQ_W+`TRI_REQ_SRC_LSB+:6]) == `TRI_SRC_DMA1)
+          c = 1;
+        dma_quad_waiting_cycles++;
+        if (m_quad_ready) begin
+          dma_quad_departures++;
+          dma_last_grant[c] = cycle;
+        end else begin
+          dma_quad_waiting_channel = c;
+        end
+      end
 
       // GRANTED QUADS
       if (m_quad_valid && m_quad_ready) begin
@@ -112,6 +133,7 @@ module tri_dma_quad_mon (
             o.quad = q;
             o.lane = l;
             owed[c][int'(req[`TRI_REQ_BANK_LSB+:5])].push_back(o);
+            dma_words_owed[c]++;
             quad_read[c][q] = (req[`TRI_REQ_OP_LSB+:`TRI_OP_W] == `TRI_OP_READ);
             if (quad_read[c][q])
               dma_word_read_cycle[c][(int'(req[`TRI_REQ_BANK_LSB+:5]) << 16)

@@ -177,6 +177,20 @@ package tri_tb_pkg;
   int dma_quad_reversed[2];  // four words, each lane strictly before the one below it
   int dma_four_tile_cycles[2];  // read responses from all four tiles in one cycle
   longint unsigned dma_word_read_cycle[2][int];  // {bank, row} -> last read quad grant
+  // Quad departures: cycles with a quad waiting at the lanes and cycles in
+  // which one left, and the channel of the quad waiting now
+  longint unsigned dma_quad_waiting_cycles;
+  longint unsigned dma_quad_departures;
+  int dma_quad_waiting_channel;  // -1 when no quad waits unserved
+  int dma_words_owed[2];  // scratchpad requests without a response
+  longint unsigned dma_last_grant[2];
+  longint unsigned dma_last_rsp[2];
+  // Bank arbiters, from tri_bulk_wait_mon: longest wait of a bulk head
+  // below the system node lane, the lane's own, and system node grants made
+  // while a lower head waited
+  int bulk_lower_wait_max;
+  int bulk_node_wait_max;
+  longint unsigned bulk_node_over_lower;
 
   // ONE AXI BURST (memory model and host master bookkeeping)
   class axi_burst;

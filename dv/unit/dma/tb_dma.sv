@@ -2370,18 +2370,18 @@ module tb_dma;
                          QUAD_RATE_TARGET));
   endtask
 
-  // Review row 31: the last quad of D1 waits for bank 14, whose credits
+  // Review row 31: the last quad of D1 waits for bank 30, whose credits
   // scalar traffic holds, while D2, read ahead, fails. With read_error D2's
   // first read burst returns SLVERR, otherwise D2 fails its check (ROWS 0).
   // D1 must end OK, D2 with its own code, and D3 is never touched.
-  localparam int HELD_BANK = 14;
+  localparam int HELD_BANK = 30;  // outside the descriptors
 
   task automatic case_prefetch_error_tail(bit read_error);
     logic [31:0] d1_dst, held_word, d2_src;
     int held_index;
     longint unsigned held_grant;
-    d1_dst = WINDOW_BASE + 32'h1_0000;
-    held_word = d1_dst + 32'(4 * HELD_BANK);
+    d1_dst = WINDOW_BASE + 32'h1_0040;
+    held_word = d1_dst + 32'(4 * (HELD_BANK - 16));
     held_index = spm_index(held_word);
     d2_src = EXT0 + 32'h2000;
     fill_rows(0, EXT0 + 32'h100, 64, 1, 0);
