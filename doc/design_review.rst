@@ -456,3 +456,49 @@ is freed on its last beat.
        (amo_add) (``doc/implementation.rst``, Gate-level simulation). One case each does not
        show that the wrapper's same-entry read and write occurred. The X-start check runs on
        single blocks (``make xstart``)
+   * - 46
+     - Words 0, 1 and 3 of a DMA quad have left and word 2 waits for a bank that scalar
+       traffic holds. An abort arrives, the bursts drain and the aborted status is written, a
+       hart reuses the buffer, and word 2 lands after it.
+     - serious
+     - No error or abort status is written, and the channel does not report stopped, until
+       the quad register and FIFO are empty and every scratchpad and AXI write is
+       acknowledged.
+     - ``test-top``: dma_abort_held (the harts hold bank 6 with scalar loads, ABORT while a
+       quad waits; no word in flight when the error interrupt rises, the reused words keep
+       their new value, statuses and image from the model)
+   * - 47
+     - D1's last word is stuck, D2 was read ahead and its first read burst returns SLVERR
+       before any D2 write. The rule discards D2 untouched and gives D1 no status, so no
+       descriptor reports the error.
+     - serious
+     - The failing descriptor always gets its error code, older ones finish and get OK, and
+       only younger ones are aborted or discarded.
+     - ``unit-dma``: prefetch_rd_error_tail, prefetch_bad_desc_tail (D1's last quad waits
+       for a held bank); ``test-top``: dma_error_held (both, with the harts holding bank 6)
+   * - 48
+     - A quad read from the staging macros at t arrives at t+1, but the quad register is
+       freed only when its last word leaves, so either a read quad has nowhere to go or
+       reads wait for the free and a quad leaves every other cycle.
+     - serious
+     - A quad FIFO of three entries after the realignment register, with staging reads
+       launched on its registered space.
+     - ``unit-dma``: quad_rate_free_lanes (a quad per cycle required, the rate printed);
+       ``test-top``: dma_accept (departure rate printed)
+   * - 49
+     - D1 loads D3 from external memory. D3 is read ahead while D2 is current and D1's data
+       is still staged, so D3 is read stale.
+     - minor
+     - The next pointer is compared with the destination range of every descriptor of the
+       channel whose writes are not all acknowledged.
+     - ``unit-dma``: chain_writes_d3 (D3 read after D1's status write, its fresh rows moved)
+   * - 50
+     - One channel writing and one reading the scratchpad plus host words make up to about
+       one bank cycle in three, not one in eight.
+     - minor
+     - The plan gives the real figure. The system node lane ranks above the other bulk
+       heads, and BULK_AGE_LIMIT bounds the wait of the lower tier.
+     - ``test-top``: dma_bank_tier (both channels on the quad of banks 4 to 7 while every
+       vector unit streams down those banks; worst waits printed against the bounds of
+       ``interface.rst``, vector results compared with Spike), bound checker of
+       ``tri_xbar_bank_arb``

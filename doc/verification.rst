@@ -36,7 +36,14 @@ Testbench
   the read quads it counts those whose words came back out of lane order, those that came
   back in exactly reverse lane order, and the cycles with read responses from all four tiles.
   It also records when each scratchpad word was last read by a channel, which the window
-  tests use to see a descriptor read ahead.
+  tests use to see a descriptor read ahead, counts the cycles in which a quad waits at
+  ``m_quad_valid`` and those in which one leaves (the departure rate), and keeps the words of
+  each channel still owed a response.
+- ``tri_bulk_wait_mon`` is bound into every ``tri_xbar_bank_arb``. It measures how long each
+  bulk head waits for its grant in ready cycles, from the cycle it heads its queue to the
+  cycle before the grant, as ``interface.rst`` (Latency bound) counts them, and keeps the
+  worst wait of the system node lane, that of the heads below it, and the number of system
+  node grants made while a lower head waited.
 - A watchdog ends the run with a failure after ``+timeout`` cycles (150,000 by default).
 
 All random choices come from seeded generators (``+seed``, 1 by default), so a run repeats
@@ -251,10 +258,11 @@ Tests
        interpolation kernel of ``kernel.S`` over and over (``dma_vkernel.S``). The chains start
        once every hart has finished its first kernel call. The read bandwidth is printed
        against 90 % and the worst scalar latency against 40 cycles (assertion) in the same
-       run, and the kernel's output is compared with NumPy. The memory model runs without its
-       random R stall, which alone would keep the channel below 90 %. The build without vector
-       units runs the scalar kernel (``dma_kernel.S``) instead and prints so in its
-       ``WORKLOAD`` line
+       run, and the kernel's output is compared with NumPy. The quad monitor prints the
+       departure rate, the fraction of cycles with a quad waiting in which one leaves. The
+       memory model runs without its random R stall, which alone would keep the channel below
+       90 %. The build without vector units runs the scalar kernel (``dma_kernel.S``) instead
+       and prints so in its ``WORKLOAD`` line
      - Model, NumPy reference, bandwidth and latency targets
    * - dma_raster
      - Each channel moves 1024 aligned 16-byte pieces of raster lines (one-beat bursts). The
@@ -302,6 +310,29 @@ Tests
        the old one and links back to it. The chain must run D1, D2 and the new D1, which ends
        it, with both status words OK and the DONE interrupt of the new D1
      - Model (second pass read after D2's writes and D1's status write)
+   * - dma_abort_held
+     - Every hart loads bank 6 with scalar loads (``dma_held.S``) while channel 0 writes
+       64 rows of 16 bytes into the quads of banks 4 to 7, with D2 read ahead. ABORT is
+       written once a quad of the channel has waited 8 cycles for its lanes. When the error
+       interrupt rises no word of the channel may be in flight. The destination words are then
+       rewritten by the host and must keep the new value 2,000 cycles later. D1 must end
+       ABORTED with every destination byte old or new, and D2 must keep its words
+     - Model (abort with writes still to issue), doc/interface.rst abort rules
+   * - dma_error_held
+     - The same harts, while both channels write 16 rows into the quads of banks 4 to 7. On
+       channel 0 the first read burst of D2, read ahead, returns SLVERR, and it must arrive
+       while a quad of the channel waits for its lanes. On channel 1 D2 has no rows. D1 must
+       end OK, D2 with RD_SLVERR or BAD_DESC, and D3 must keep its words
+     - Model, doc/interface.rst outcome rules
+   * - dma_bank_tier
+     - Channel 0 writes 128 rows of 16 bytes and channel 1 reads 128, every row on the quad
+       of banks 4 to 7, while every hart's vector unit streams strided loads down one of those
+       banks and sums them (``dma_vstream.S``). The bulk wait monitor prints the worst wait of
+       the heads below the system node lane against 860 ready cycles and of the system node
+       lane against 81 (``interface.rst``, Latency bound), and the run fails if either is
+       passed or the lane never met a waiting lower head. The harts are compared with Spike
+       commit by commit, vector register writes included
+     - Model, Spike, bulk wait bounds
    * - kernel
      - The 16 harts run the 8-tap interpolation kernel of ``kernel.rst`` on a generated
        71x71 input. Every output word is compared, and the pass times and the MAC rate are
@@ -507,6 +538,18 @@ they are taken, one channel at a time on AR, and quiet outputs in reset. The bou
    * - abort_rounds_to_ext
      - Eight aborts of a chain to external memory from a fixed seed whose eighth abort once
        left the channel busy, because zero-strobe W beats were not counted as sent
+   * - quad_rate_free_lanes
+     - One channel moves 8 rows of 4 KiB, aligned, from a memory with a 16-cycle latency
+       with every lane free. The quads of the channel over the cycles from its first quad to
+       its last are printed and must reach 90 %
+   * - prefetch_rd_error_tail, prefetch_bad_desc_tail
+     - D1's last quad waits for bank 30, whose credits are held for 1,500 cycles, while D2,
+       read ahead, gets SLVERR on its first read burst (which must arrive before the held
+       quad leaves) or fails its check. D1 must end OK, D2 with its own code, and D3 must not
+       start
+   * - chain_writes_d3
+     - D1 copies a fresh D3 from external memory over the old one and D2 is short. D3 must
+       be read after D1's status write and move its own rows
    * - reset_first_cycle
      - No output high in the first cycle of any reset of the run
 
