@@ -652,6 +652,19 @@ in ``make test``. dma_accept reached 82.6 % with a worst
 scalar load of 25 cycles, and dma_spm_tiles again found 1 reversed quad and no cycle with
 responses from all four tiles. These two are listed in ``dv/known_failures.txt``.
 
+The cases added for the per-word lanes, the drain rule and the bulk tiers were run with seed 1
+on the RTL of this tree, before those changes. dma_abort_held passes: ABORT was performed with
+a quad waiting and 4 words of the channel in flight, and none was left when the error interrupt
+rose. dma_error_held fails, because D2's read error arrives when no quad of D1 waits any more,
+and it is listed in ``dv/known_failures.txt``. dma_bank_tier matched the model with the worst
+wait of a lower bulk head at 5 ready cycles and of the system node lane at 4 (1,197 system node
+grants over a waiting lower head), and its Spike comparison had not ended when these notes were
+written. In ``make unit-dma`` every new case passes, quad_rate_free_lanes with 97.3 % (2,051
+quads in 2,107 cycles), and the bandwidth case now also prints the quads of each channel (4,108
+in 8,753 and 8,418 cycles). None of the new cases has been run yet on the RTL with the
+per-word lanes and the bulk tiers at the top level. In ``make unit-dma`` on that RTL the new
+cases behave the same, with the bandwidth case at 96.6 %.
+
 Formal proofs
 -------------
 
