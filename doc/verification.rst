@@ -658,8 +658,9 @@ a quad waiting and 4 words of the channel in flight, and none was left when the 
 rose. dma_error_held fails, because D2's read error arrives when no quad of D1 waits any more,
 and it is listed in ``dv/known_failures.txt``. dma_bank_tier matched the model with the worst
 wait of a lower bulk head at 5 ready cycles and of the system node lane at 4 (1,197 system node
-grants over a waiting lower head), and its Spike comparison had not ended when these notes were
-written. In ``make unit-dma`` every new case passes, quad_rate_free_lanes with 97.3 % (2,051
+grants over a waiting lower head), and every hart matched Spike commit by commit. dma_accept
+reached 80.9 % as before, with a worst scalar load of 22 cycles, and its departure rate was
+82.1 % (8,216 of 10,004 cycles with a quad waiting). dma_mixed passes. In ``make unit-dma`` every new case passes, quad_rate_free_lanes with 97.3 % (2,051
 quads in 2,107 cycles), and the bandwidth case now also prints the quads of each channel (4,108
 in 8,753 and 8,418 cycles). None of the new cases has been run yet on the RTL with the
 per-word lanes and the bulk tiers at the top level. In ``make unit-dma`` on a merge with that
