@@ -662,8 +662,8 @@ grants over a waiting lower head), and every hart matched Spike commit by commit
 reached 80.9 % as before, with a worst scalar load of 22 cycles, and its departure rate was
 82.1 % (8,216 of 10,004 cycles with a quad waiting). dma_mixed passes. In ``make unit-dma`` every new case passes, quad_rate_free_lanes with 97.3 % (2,051
 quads in 2,107 cycles), and the bandwidth case now also prints the quads of each channel (4,108
-in 8,753 and 8,418 cycles). None of the new cases has been run yet on the RTL with the
-per-word lanes and the bulk tiers at the top level. In ``make unit-dma`` on a merge with that
+in 8,753 and 8,418 cycles). On a merge with the per-word lanes and the bulk tiers, dma_error_held
+and dma_abort_held pass at the top level, and dma_bank_tier was not run there. In ``make unit-dma`` on a merge with that
 RTL the four new cases pass (quad_rate_free_lanes at 97.3 %), and the bandwidth case reaches
 96.6 %.
 
