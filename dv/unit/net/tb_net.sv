@@ -391,6 +391,11 @@ module tb_net;
   int ingress_q[Tiles*Tiles][$];  // bulk ingress buffer of each link, by source*Tiles+dest
   int quad_q[Banks][$];  // system node lane buffer of each bank
   int bank_q[Banks][$];  // responses waiting at each bank
+  int held_scalar[Tiles*Tiles];  // responses in each response link, by responder*Tiles+requester
+  int held_bulk[Tiles*Tiles];
+  int sent_scalar[Tiles*Tiles];
+  int sent_bulk[Tiles*Tiles];
+  int worst_held = 0;
   logic [Tiles*Tiles-1:0] net_credit_next;
   logic [Banks-1:0] quad_credit_next;
 
@@ -510,7 +515,11 @@ module tb_net;
       reg_answer_q[t].delete();
       sysreg_q[t].delete();
     end
-    for (int k = 0; k < n_tiles * n_tiles; k++) ingress_q[k].delete();
+    for (int k = 0; k < n_tiles * n_tiles; k++) begin
+      ingress_q[k].delete();
+      held_scalar[k] = 0;
+      held_bulk[k]   = 0;
+    end
     for (int b = 0; b < n_banks; b++) begin
       quad_q[b].delete();
       bank_q[b].delete();
@@ -667,6 +676,50 @@ module tb_net;
             check(quad_q[b].size() <= QuadDepth, $sformatf("bank %0d: quad lane buffer overrun", b
                   ));
           end
+        end
+      end
+
+      // RESPONSE LINKS
+      // A response leaves in the cycle after it is written at the earliest. Every cycle the
+      // link sends as many as it holds, up to four, scalar ones first.
+      for (int k = 0; k < n_tiles * n_tiles; k++) begin
+        sent_scalar[k] = 0;
+        sent_bulk[k]   = 0;
+      end
+      for (int k = 0; k < n_lanes; k++) begin
+        if (rsp_lane_valid[k]) begin
+          int pair;
+          pair = ((k % (Tiles * Lanes)) / Lanes) * Tiles + k / (Tiles * Lanes);
+          if (rsp_lane[k*RspW+`TRI_RSP_CLS_LSB] == `TRI_CLS_BULK) sent_bulk[pair]++;
+          else sent_scalar[pair]++;
+        end
+      end
+      for (int k = 0; k < n_tiles * n_tiles; k++) begin
+        int scalar;
+        int bulk;
+        scalar = (held_scalar[k] < Lanes) ? held_scalar[k] : Lanes;
+        bulk   = (held_bulk[k] < Lanes - scalar) ? held_bulk[k] : Lanes - scalar;
+        check(sent_scalar[k] == scalar && sent_bulk[k] == bulk, $sformatf(
+              "response link %0d to %0d: %0d scalar and %0d bulk held, %0d and %0d sent",
+              k / Tiles,
+              k % Tiles,
+              held_scalar[k],
+              held_bulk[k],
+              sent_scalar[k],
+              sent_bulk[k]
+              ));
+        if (held_scalar[k] + held_bulk[k] > worst_held) worst_held = held_scalar[k] + held_bulk[k];
+        held_scalar[k] -= sent_scalar[k];
+        held_bulk[k] -= sent_bulk[k];
+      end
+      for (int b = 0; b < n_banks; b++) begin
+        if (bank_rsp_valid[b] && bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+:6] < `TRI_SRC_HOST) begin
+          int src;
+          int pair;
+          src  = int'(bank_rsp[b*RspW+`TRI_RSP_SRC_LSB+:6]);
+          pair = (b / TileBanks) * Tiles + (src % 16) / Cores;
+          if (bank_rsp[b*RspW+`TRI_RSP_CLS_LSB] == `TRI_CLS_BULK) held_bulk[pair]++;
+          else held_scalar[pair]++;
         end
       end
 
@@ -1014,8 +1067,9 @@ module tb_net;
     begin_case($sformatf("random_seed%0d", seed));
     void'($urandom(seed));
     first_delivered = delivered;
-    first_answered  = answered;
+    first_answered = answered;
     worst_bulk_wait = 0;
+    worst_held = 0;
     for (int k = 0; k < n_tiles * n_tiles; k++) begin
       link_scalar_seen[k] = 0;
       link_bulk_seen[k]   = 0;
@@ -1036,8 +1090,9 @@ module tb_net;
                 link_bulk_seen[s*Tiles+d]
                 ));
     check(host_seen != 0 && reg_seen != 0, "no host or no register traffic");
-    $display("net: random seed %0d: %0d requests delivered, %0d answered, longest bulk wait %0d",
-             seed, delivered - first_delivered, answered - first_answered, worst_bulk_wait);
+    $display(
+        "net: random seed %0d: %0d requests delivered, %0d answered, longest bulk wait %0d, deepest response link %0d",
+        seed, delivered - first_delivered, answered - first_answered, worst_bulk_wait, worst_held);
     check(delivered - first_delivered > cycles, "random traffic too thin");
     end_case();
   endtask
