@@ -443,7 +443,7 @@ module tb_net;
           gap_request--;
           gap_cycles.push_back(cyc + 1);
         end else begin
-          // two banks per port in turn, so every bank answers at once
+          // two banks per port in turn, so no bank falls behind
           present(p, sat_dst, sat_dst * TileBanks + ((cyc + 1) % 2) * Cores + c);
         end
       end else if (random_on && src_open[h] < HartLimit && $urandom_range(
@@ -493,7 +493,7 @@ module tb_net;
     sys_req[lane*ReqW+:ReqW] <= make_req(`TRI_SRC_HOST + $urandom_range(2), 1'b1, bank, id);
   endtask
 
-  // scalar ports of a link that present a request in the sampled cycle, and the bulk ones
+  // scalar requests of tile s for tile d in the sampled cycle
   function automatic int link_scalar(int s, int d);
     int n;
     n = 0;
