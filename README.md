@@ -331,10 +331,10 @@ The synthesis figures are from the netlist before placement and are described in
 - In that testbench link aging changes no grant. A lane that scalar traffic leaves free goes
   to the bulk port at the link's round-robin pointer, so a bulk request that arrived after the
   aged one takes it first when it stands at the pointer, and the aged request can wait for up
-  to three more bulk grants. Triangulum-VPC cluster architecture (tri_net) requires an aged request to
-  be raised above later bulk traffic. The case aged_older of `make unit-net` checks that rule
-  and is listed in `dv/known_failures.txt`. A freed lane does go to the waiting port in the
-  cycle it is freed, in round-robin order (aged_single, aged_round_robin).
+  to three more bulk grants. Triangulum-VPC cluster architecture (tri_net) requires an aged
+  request to be raised above later bulk traffic. The case aged_older of `make unit-net`
+  checks that rule and is listed in `dv/known_failures.txt`. A freed lane does go to a
+  waiting port in the cycle it is freed, in round-robin order (aged_single, aged_round_robin).
 - The full mix of review row 34 (two bulk sub-word writes granted back to back, then an aged
   bulk sub-word write, ahead of one scalar request) probably cannot happen, because any bulk
   grant resets the age counter. `make unit-xbar` reaches each part of it separately.
