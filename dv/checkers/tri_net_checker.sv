@@ -75,8 +75,13 @@ module tri_net_req_link_checker #(
     input logic [2:0] bulk_count,
     input logic [3:0] credit_avail,
     input logic [2:0] scalar_count,
+    input logic [3:0] bulk_valid,
+    input logic [3:0] bulk_take,
+    input logic [3:0] bulk_limit,
     input logic [6:0] age
 );
+
+  localparam int Cores = 4;
 
   logic [1:0] alive_reg;
 
@@ -105,9 +110,54 @@ module tri_net_req_link_checker #(
       lane_valid, 2
   ));
 
-  // four cores with two requests each never hold every lane for the age limit
-  a_link_age :
-  assert property (@(posedge clk) disable iff (!rst_n) age < 7'(AGE_LIMIT));
+  a_age_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) age <= 7'(AGE_LIMIT));
+
+  // BULK WAITS
+  // Counted here from the ports alone, without the link's own arrival order
+  logic room;
+  logic [15:0] wait_reg[Cores];  // cycles refused, saturating
+  logic [4:0] room_refused_reg[Cores];  // cycles refused with a lane and a credit free
+  logic [15:0] longest_wait;
+  logic longest_taken;
+
+  assign room = bulk_limit != 4'd0;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Cores; p++) begin
+      if (!rst_n || !bulk_valid[p] || bulk_take[p]) begin
+        wait_reg[p] <= '0;
+        room_refused_reg[p] <= '0;
+      end else begin
+        if (wait_reg[p] != '1) wait_reg[p] <= wait_reg[p] + 16'd1;
+        if (room && room_refused_reg[p] != '1) room_refused_reg[p] <= room_refused_reg[p] + 5'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    longest_wait = '0;
+    for (int p = 0; p < Cores; p++)
+    if (bulk_valid[p] && wait_reg[p] > longest_wait) longest_wait = wait_reg[p];
+    longest_taken = 1'b0;
+    for (int p = 0; p < Cores; p++)
+    if (bulk_take[p] && wait_reg[p] == longest_wait) longest_taken = 1'b1;
+  end
+
+  // an aged link gives its first free lane to a request that has waited longest
+  a_aged_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age == 7'(AGE_LIMIT) && room |-> longest_taken);
+
+  // Scalar traffic can hold all four lanes for any time, so a bulk wait has no bound in
+  // cycles. Counted in cycles with a free lane and a credit, round robin refuses a request
+  // at most Cores-1 times between two aged picks, and each aged pick that passes it takes
+  // one of the at most Cores-1 requests that arrived earlier.
+  for (genvar p = 0; p < Cores; p++) begin : g_wait
+    a_bulk_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bulk_valid[p] && !bulk_take[p] && room |-> room_refused_reg[p] < 5'(Cores * Cores - 1));
+  end
 
 endmodule
 
@@ -191,6 +241,9 @@ bind tri_net_req_link tri_net_req_link_checker #(
     .bulk_count          (bulk_count),
     .credit_avail        (credit_avail),
     .scalar_count        (scalar_count),
+    .bulk_valid          (bulk_valid),
+    .bulk_take           (bulk_take),
+    .bulk_limit          (bulk_limit),
     .age                 (age)
 );
 

@@ -59,7 +59,8 @@ module tri_net_req_link #(
   // LANE ALLOCATION
   // Scalar requests take lanes in core order and always fit, since a tile
   // has four cores and a link four lanes. Bulk requests fill the rest in
-  // round-robin order, one credit each.
+  // round-robin order, one credit each. Once the link has aged, the bulk pick
+  // starts from the port that has waited longest instead of the pointer.
   reg [2:0] scalar_count;
   reg [1:0] scalar_lane[0:Cores-1];
   integer i;
@@ -73,6 +74,10 @@ module tri_net_req_link #(
   end
 
   reg [1:0] bulk_ptr_reg;
+  reg [6:0] age_reg;
+  reg [1:0] oldest_port;
+  wire aged = (age_reg == AGE_LIMIT[6:0]);
+  wire [1:0] bulk_start = aged ? oldest_port : bulk_ptr_reg;
   reg [Cores-1:0] bulk_take;
   reg [2:0] bulk_count;
   reg [1:0] bulk_lane[0:Cores-1];
@@ -88,7 +93,7 @@ module tri_net_req_link #(
       bulk_lane[j] = 2'd0;
     end
     for (j = 0; j < Cores; j = j + 1) begin
-      bulk_port = bulk_ptr_reg + j[1:0];
+      bulk_port = bulk_start + j[1:0];
       if (bulk_valid[bulk_port] && ({1'b0, bulk_count} < bulk_limit)) begin
         bulk_take[bulk_port] = 1'b1;
         bulk_lane[bulk_port] = scalar_count[1:0] + bulk_count[1:0];
@@ -105,9 +110,67 @@ module tri_net_req_link #(
   always @* begin
     bulk_ptr_next = bulk_ptr_reg;
     for (j = 0; j < Cores; j = j + 1) begin
-      if (bulk_take[bulk_ptr_reg+j[1:0]]) begin
-        bulk_ptr_next = bulk_ptr_reg + j[1:0] + 2'd1;
+      if (bulk_take[bulk_start+j[1:0]]) begin
+        bulk_ptr_next = bulk_start + j[1:0] + 2'd1;
       end
+    end
+  end
+
+  // BULK ARRIVAL ORDER
+  // older_reg[i*Cores+j] is set when port i has waited longer than port j. A
+  // refused bulk request is held, so a port that waits is still presenting
+  // the same request. Ports that start waiting in the same cycle are ranked in
+  // round-robin order from the pointer of that cycle.
+  reg [Cores-1:0] waiting_reg;
+  reg [Cores*Cores-1:0] older_reg;
+  reg [Cores*Cores-1:0] older_next;
+  reg [Cores-1:0] oldest;
+  reg [1:0] distance_m;
+  reg [1:0] distance_n;
+  integer m;
+  integer n;
+
+  always @* begin
+    for (m = 0; m < Cores; m = m + 1) begin
+      for (n = 0; n < Cores; n = n + 1) begin
+        distance_m = m[1:0] - bulk_ptr_reg;
+        distance_n = n[1:0] - bulk_ptr_reg;
+        if (waiting_reg[m] && waiting_reg[n]) begin
+          older_next[m*Cores+n] = older_reg[m*Cores+n];
+        end else if (waiting_reg[m] || waiting_reg[n]) begin
+          older_next[m*Cores+n] = waiting_reg[m];
+        end else begin
+          older_next[m*Cores+n] = distance_m < distance_n;
+        end
+      end
+    end
+  end
+
+  // the aged pick needs only registers, since an aged port was already waiting
+  always @* begin
+    for (m = 0; m < Cores; m = m + 1) begin
+      oldest[m] = waiting_reg[m];
+      for (n = 0; n < Cores; n = n + 1) begin
+        if ((n != m) && waiting_reg[n] && !older_reg[m*Cores+n]) begin
+          oldest[m] = 1'b0;
+        end
+      end
+    end
+    oldest_port = 2'd0;
+    for (m = 0; m < Cores; m = m + 1) begin
+      if (oldest[m]) begin
+        oldest_port = m[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= {Cores{1'b0}};
+      older_reg   <= {Cores * Cores{1'b0}};
+    end else begin
+      waiting_reg <= bulk_valid & ~bulk_take;
+      older_reg   <= older_next;
     end
   end
 
@@ -135,11 +198,9 @@ module tri_net_req_link #(
   end
 
   // AGING
-  // The age counts cycles in which bulk had a credit but found no lane. An
-  // aged request is already first in round-robin order, so it takes the first
-  // lane that scalar traffic leaves free. Cycles without a credit are not
-  // counted, since the destination bank, not the link, holds bulk back then.
-  reg [6:0] age_reg;
+  // The age counts cycles in which bulk had a credit but found no lane, and
+  // stops at AGE_LIMIT. Cycles without a credit are not counted, since the
+  // destination bank, not the link, holds bulk back then.
   wire bulk_pending = |bulk_valid;
   wire bulk_sent = |bulk_take;
 

@@ -849,22 +849,6 @@ module tb_net;
     check(ok, $sformatf("%s: link credits not all returned", phase));
   endtask
 
-  // Only the checker assertions are switched, never the cover points. Verilator applies
-  // $assertcontrol to every assertion whatever scope is named, so the switch is global.
-  int assertions_off_since = -1;
-  int assertions_off_cycles = 0;
-
-  task automatic checker_assertions(bit on);
-    if (on && assertions_off_since >= 0) begin
-      $assertcontrol(3, 1, 1);
-      assertions_off_cycles += cyc - assertions_off_since;
-      assertions_off_since = -1;
-    end else if (!on && assertions_off_since < 0) begin
-      $assertcontrol(4, 1, 1);
-      assertions_off_since = cyc;
-    end
-  endtask
-
   task automatic want(int p, int dst);
     want_dst[p] = dst;
     bulk_want[p] = 1'b1;
@@ -923,8 +907,6 @@ module tb_net;
       wait_cycles(later_delay);
       for (int c = 0; c < Cores; c++) if (later_mask[c]) want(s * 8 + Cores + c, d);
     end
-    wait_refused(p0, AgeLimit - 4);
-    checker_assertions(1'b0);
     wait_refused(p0, AgeLimit + 2);
     for (int c = 0; c < Cores; c++)
       if (first_mask[c] || later_mask[c])
@@ -954,9 +936,7 @@ module tb_net;
           d,
           link_age[s*Tiles+d]
           ));
-    if (int'(link_age[s*Tiles+d]) < AgeLimit) checker_assertions(1'b1);
     drain("aged bulk");
-    checker_assertions(1'b1);
     answer_percent = 80;
     serve_percent  = 70;
   endtask
@@ -1155,8 +1135,6 @@ module tb_net;
     for (int s = 1; s <= 3; s++) case_random(s, 3000);
     case_reset();
 
-    $display("net: checker assertions were off for %0d of %0d cycles, while links aged",
-             assertions_off_cycles, cyc);
     $display("net: %0d passed, %0d failed", cases_passed, cases_failed);
     if (cases_failed != 0) begin
       // $fatal ends the run without writing coverage data, so it is written here first and
