@@ -800,6 +800,13 @@ program order imposes before the request is presented:
 - a CSR write ahead of it, which flushes the younger instructions;
 - the hart's own two-request limit (both response slots busy).
 
+A vector unit's request to a bank of another tile waits at the network link while scalar
+requests of its tile hold all four lanes, and that wait has no bound in cycles. The vector
+requests of a tile for one other tile share the link's free lanes in round-robin order. Once
+the link has refused them for AGE_LIMIT cycles in which it had a credit, the request that has
+waited longest takes the next lane that scalar traffic leaves free, ahead of vector requests
+that arrived later.
+
 Write buffering
 ~~~~~~~~~~~~~~~
 

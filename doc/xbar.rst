@@ -217,10 +217,25 @@ and is refilled when a bulk response leaves that buffer. A bulk request needs bo
 response of every accepted request has its egress entry before the request is sent and no
 bank ever stalls on a response.
 
-The link age counter counts cycles in which bulk had credits but found no lane. The request
-at the round-robin pointer is always first in line, so it takes the first lane that scalar
-traffic leaves free. With four cores of two outstanding requests each the age never reaches
-AGE_LIMIT, which the checker asserts.
+The link age counter counts cycles in which bulk had credits but found no lane, and it stops
+at AGE_LIMIT. A bulk grant on the link, or a cycle without a bulk request for it, clears the
+counter. The link also records the order in which its bulk ports started waiting. A port
+starts waiting in the first cycle its request is refused, and it keeps presenting the same
+request until it gets a lane. Ports that start waiting in the same cycle are ranked in
+round-robin order from the pointer of that cycle. While the counter stands at AGE_LIMIT, the
+bulk pick starts from the port that has waited longest instead of from the pointer, so the
+aged request takes the first lane that scalar traffic leaves free and any other bulk request
+that fits follows it in round-robin order. The pointer then moves past the last port taken,
+as in every cycle. The aged pick reads only registers (the counter, the waiting ports and
+their order), so it adds one multiplexer in front of the round-robin pick.
+
+No bound in cycles holds for a bulk request at the link's own ports, because four scalar
+requests per cycle hold all four lanes for as long as they are presented. Counted in cycles
+with a free lane and a credit, a bulk request is refused at most 15 times. Round robin refuses
+it at most three times between two aged picks, and each aged pick that passes it takes one of
+the at most three requests that started waiting earlier. In the cluster the age never reaches
+AGE_LIMIT, because four cores with two outstanding requests each cannot keep a link's four
+lanes busy that long, and only the network testbench drives the link into aging.
 
 Response link
 ~~~~~~~~~~~~~
@@ -371,6 +386,11 @@ group, and that every 32-row column walk from every start word inside a region h
      - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
      - Not rerun after the request-path change. Before it: 594,842 checks passed, none
        failed, worst under the hammers 36
+   * - Network
+     - ``make unit-net``
+     - 8 of 8 cases passed, 2,006,801 checks, none failed, every assertion on. The aged
+       request took the first freed lane on all 12 links. Longest bulk wait under random
+       traffic 13 cycles
    * - Mapper
      - ``make unit-addr_map``
      - 135 checks passed, none failed
@@ -384,6 +404,32 @@ different scratchpad words never share a (bank, row) pair under any region setti
 aligned quads and groups of eight keep their bank group, that the row is unchanged, that the
 first matching region is reported, and that two different rows of one column walk inside
 region 0 land on different banks. It takes a few seconds.
+
+The network testbench (``dv/unit/net``, top ``tb_net``) places ``tri_net`` between four
+behavioral tiles and a behavioral system node. Each tile model serves its ingress buffers and
+banks at random rates and returns credits, and vector ports hold a refused bulk request. Every
+request is booked when it is accepted and must arrive exactly once, unchanged, at the right
+tile, 2 cycles later, in order per source and bank, and its response must come back to the
+right tile and source in the same order. All credits must be back after each phase. The cases
+are:
+
+- idle_bulk: a bulk request alone on an idle link takes a lane in the cycle it is presented,
+  for every vector port;
+- aged_single: on each of the 12 links, four scalar requests per cycle hold the lanes until
+  the age reaches AGE_LIMIT, and the waiting bulk port must take the lane that scalar traffic
+  then leaves free, in the same cycle;
+- aged_round_robin: three bulk ports wait from the same cycle on an aged link and must take
+  three freed lanes in round-robin order;
+- aged_older: a bulk port ages, a second one starts waiting 15 cycles later at the pointer,
+  and the first freed lane must go to the aged port;
+- random traffic with three seeds, 3,000 cycles each, then reset in mid-traffic with a scalar,
+  a bulk, a host and a register access in the first cycle after reset.
+
+The testbench runs with AGE_LIMIT 40 and every checker assertion on for the whole run. The
+link checker counts each bulk port's wait from the ports alone and asserts that an aged link
+gives its first free lane to a request that has waited longest (a_aged_first) and the bound of
+15 refusals with a free lane and a credit (a_bulk_wait). The cover point net_bulk_aged is hit
+only here.
 
 The bound checkers (``dv/checkers/tri_tilexbar_checker.sv`` and
 ``dv/checkers/tri_net_checker.sv``) cover the core, bank, network and register handshakes,
