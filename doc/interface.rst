@@ -831,6 +831,13 @@ heads its queue at the bank to the cycle before it is granted:
 A bank refuses requests only in cycle t+2 of a read-modify-write accepted in t, so the wait in
 clock cycles is at most twice these counts plus two.
 
+A vector unit's request to a bank of another tile waits at the network link while scalar
+requests of its tile hold all four lanes, and that wait has no bound in cycles. The vector
+requests of a tile for one other tile share the link's free lanes in round-robin order. Once
+the link has refused them for AGE_LIMIT cycles in which it had a credit, the request that has
+waited longest takes the next lane that scalar traffic leaves free, ahead of vector requests
+that arrived later.
+
 Write buffering
 ~~~~~~~~~~~~~~~
 
