@@ -324,19 +324,11 @@ The synthesis figures are from the netlist before placement and are described in
   scratchpad can never be inside a 2D region.
 - In the cluster no bulk request on a link ever reaches the age limit, because four cores with
   two requests outstanding each cannot keep a link's four lanes busy that long. The network
-  testbench (`make unit-net`) presents four scalar requests per cycle on every link in turn,
-  so there each link ages and the cover point net_bulk_aged is hit. The link checker's
-  assertion a_link_age states the cluster's limit and fails at that point, and Verilator
-  applies `$assertcontrol` to every assertion whatever scope is named, so the testbench turns
-  all checker assertions off (not the cover points) from four cycles before a link ages until
-  its age counter is below the limit again, 143 of the run's 12,675 cycles.
-- In that testbench link aging changes no grant. A lane that scalar traffic leaves free goes
-  to the bulk port at the link's round-robin pointer, so a bulk request that arrived after the
-  aged one takes it first when it stands at the pointer, and the aged request can wait for up
-  to three more bulk grants. Triangulum-VPC cluster architecture (tri_net) requires an aged
-  request to be raised above later bulk traffic. The case aged_older of `make unit-net`
-  checks that rule and is listed in `dv/known_failures.txt`. A freed lane does go to a
-  waiting port in the cycle it is freed, in round-robin order (aged_single, aged_round_robin).
+  testbench (`make unit-net`) holds a link's lanes with scalar requests until it ages, so the
+  aged pick and the cover point net_bulk_aged are reached only there. At the link's own ports
+  no bound in cycles holds for a bulk request, because scalar requests can hold all four lanes
+  indefinitely. The bound of 15 refusals in cycles with a free lane and a credit is argued in
+  `doc/xbar.rst` and asserted, not proved.
 - The full mix of review row 34 (two bulk sub-word writes granted back to back, then an aged
   bulk sub-word write, ahead of one scalar request) probably cannot happen, because any bulk
   grant resets the age counter. `make unit-xbar` reaches each part of it separately.
