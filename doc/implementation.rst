@@ -155,9 +155,10 @@ Settings
      - the 128 event counters of ``tri_ctrl`` are one array of 8192 flip-flops to Yosys, and
        every counter can step in the same cycle, so they cannot be a RAM
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
+     - 50 ps
      - the routed ``tri_sync`` and ``tri_axi`` missed hold at BC by a few picoseconds that
-       the repair before detailed routing did not see (Layouts)
+       the repair before detailed routing did not see, and ``tri_axi`` still missed with
+       20 ps (Layouts)
 
 The flow runs with a short ``TMPDIR``, because the ABC step of Yosys can hang under a long one.
 
@@ -617,6 +618,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - miss, hold at BC (listed after two attempts)
      - 30 min
+   * - ``tri_axi``, attempt 3, hold margin 50 ps
+     - 16897
+     - 2158.7
+     - 70.9 x 70.9
+     - 45 %
+     - 1464.2
+     - 82.2
+     - 1641.3
+     - 28.2
+     - 0
+     - 0
+     - met
+     - 1 h 3 min of router, killed, then resumed
    * - ``tri_sysnode_regbus``
      - 2347
      - 231.6
@@ -858,8 +872,20 @@ Both blocks were laid out again from the same source with the margin
   register 87.0 ps after the clock port. The repair after the clock tree inserted 1,165 hold
   buffers and the one after global routing 154 more, and both ended with 20.0 ps in their
   estimate, so the detailed routing and extraction took about 22 ps from these outputs.
-  Everything else is met. This is the second attempt, so the miss is listed with its best
-  figure, -2.3 ps. A larger margin is the next step and has not been run.
+  Everything else is met.
+
+Third layout with a larger margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 50 ps for every block, and ``tri_axi``
+was laid out again with it (``make pnr BLOCK=tri_axi``, ``FLOW_CORES=4``). It meets every
+check: 16,897 cells, 1464.2 ps of setup and 82.2 ps of hold slack at WC, 1641.3 ps and
+28.2 ps at BC, no unrouted net and no router violation (``make pnr-results``). The tightest
+BC hold paths are again the registered data outputs, now with about 30 ps. The detailed
+router was killed once by the build machine running out of memory and the run was resumed
+from global routing with ``make pnr-resume``. ``make xstart BLOCK=tri_axi`` passes on the
+routed netlist (18 control outputs known). The other blocks were laid out with the 20 ps
+margin and have not been laid out again with 50 ps.
 
 Critical paths
 --------------
@@ -1450,7 +1476,6 @@ Not run
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The first layout of
   ``tri_net`` stopped at pin placement, and the second, with a larger core, has not run.
-- A third layout of ``tri_axi`` with a larger hold margin.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
   has run with the bank netlists and the DMA and network netlists of the cluster run), and

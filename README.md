@@ -31,10 +31,12 @@ clock on ASAP7.
 - One Zve32x vector unit per hart (VLEN 128, four 32-bit lanes): SEW 8, 16 and 32, LMUL 1/4
   to 8, masking, vstart, tail and mask undisturbed, and every arithmetic, fixed-point,
   reduction, mask and permutation instruction of Zve32x. A four-entry queue fed from the core's
-  writeback with credits, an ALU that handles one 128-bit register per cycle, a three-stage
-  multiplier and an iterative divider on four elements at a time, a permutation, reduction and
-  mask unit, a flop register file with a write port per unit and a per-register scoreboard for
-  chaining, WAR and WAW. Every unit releases a source register once it has read it (vrgather
+  writeback with credits, whose entries are freed when their instructions issue, an ALU that
+  handles one 128-bit register per cycle, a three-stage multiplier and an iterative divider on
+  four elements at a time, a permutation, reduction and mask unit, and a flop register file
+  with a write port per unit. Eight in-flight tags each hold the registers their instruction
+  still reads and writes and the older tags in flight, so chaining, WAR and WAW hold with
+  several readers and writers of one register in flight. Every unit releases a source register once it has read it (vrgather
   keeps its data source until done). The core owns vtype, vl, vstart, vxrm, vxsat, vlenb and mstatus.VS
   and executes vsetvli, vsetivli and vsetvl.
 - One vector load-store unit per hart for every Zve32x memory form: unit-stride, strided (zero
@@ -56,11 +58,15 @@ clock on ASAP7.
   column walks on distinct banks.
 - Tile crossbars and a fixed-depth network with scalar traffic above bulk traffic and aging
   counters, so a scalar load or AMO completes within 40 cycles of its presentation under any
-  load.
+  load. Among bulk requests at a bank the system node lane ranks above the vector units and
+  links, which still get every third bulk grant when they wait (BULK_AGE_LIMIT 2). A link's
+  bulk request that has aged takes the next lane that scalar traffic leaves free, ahead of
+  later bulk requests.
 - Two-channel DMA engine walking descriptor chains in the scratchpad: 1D and 2D transfers in
   both directions, any byte alignment, signed strides, up to 16 read and 8 write bursts in
-  flight, a staging buffer in two-port register-file macros that writes aligned quads to four
-  banks per cycle, descriptors read and checked ahead while the previous one's bursts are in
+  flight, a staging buffer in two-port register-file macros with a three-entry quad FIFO behind
+  the realignment, each word of a quad leaving on its own bank lane as its bank has a credit
+  (eight-entry lane buffers in the tiles cover the seven-cycle credit loop), descriptors read and checked ahead while the previous one's bursts are in
   flight, per-descriptor error codes given in chain order on an error or abort, abort with
   bursts in flight, and completion and error interrupts to the host lines and to every hart
   (mip bit 17).
@@ -135,6 +141,7 @@ alone took over 150 CPU-minutes.
 | `make unit-vec`, `make unit-vsmoke` | the tri_vec testbench on cases computed by Spike in the flow, and a short random smoke set |
 | `make unit-vmul`, `unit-vdiv`, `unit-vfxp`, `unit-vperm` | the vector multiplier, divider, fixed-point and permutation units against models of the V rules (and Spike results for vperm) |
 | `make unit-dma` | the DMA engine with the AXI memory model and a bank-side model |
+| `make unit-net` | tri_net at its own ports with tile and system node models: lane filling, link aging, order, routing and reset under traffic |
 | `make unit-vlsu`, `make unit-vlsursp` | the vector load-store unit against a reference model of the V rules with a crossbar and bank model, and its response side alone |
 | `make test-top`, `make test-top-minimal` | cluster-level programs and host traffic in both builds |
 | `make model` | the Murphi protocol models (not part of CI) |
@@ -163,36 +170,38 @@ alone took over 150 CPU-minutes.
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.9% (miss) | `make test-top` (dma_accept) |
-| Worst scalar load or AMO in that run | 40 cycles | 22 | `make test-top` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.6% (miss; quads left in 82.1% of cycles with one waiting) | `make test-top` (dma_accept) |
+| Worst scalar load or AMO in that run | 40 cycles | 24 | `make test-top` (dma_accept) |
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 90.4% | `make test-top-minimal` (dma_accept) |
-| DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 94.2% | `make unit-dma` (bandwidth) |
+| DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 96.6% | `make unit-dma` (bandwidth) |
+| Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 58.6% on warm instruction caches (1,842 cycles: horizontal pass 1,049, vertical 804), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,320 line points, 99.6% of 1,952 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 66 of 67 (net_bulk_aged never hit, listed) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
-| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec | 300 ps or more | +1339 / +1023.7 / +950.6 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
+| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +1023.7 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
-| Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +794 / +1164.4 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
+| Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +716.2 / +1114.9 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
+| Setup slack, WC: tri_net / tri_sysnode_host | 300 ps or more | +1089.6 (231,250 cells) / +1614.5 ps (10,773 cells) | `make synth BLOCK=tri_net`, `BLOCK=tri_sysnode_host` |
 | Setup slack, WC: tri_tile without its vector units (`ENABLE_VECTOR` 0), before the fast check moved into the core | 300 ps or more | +553.5 ps | `make synth BLOCK=tri_tile` |
 | In that tile: core decode path / crossbar to bank port / bank port to RAM pins | 300 ps or more of slack; about 1,000 and 600 ps of logic | +1006 ps / +634.5 ps with 1,069 ps of logic / +861 ps with 555 ps of logic | `make paths BLOCK=tri_tile` |
-| tri_tilexbar cells | under 60,000 | 87,593 with the bulk tiers (88,945 before them, best earlier attempt 84,883) | `make synth BLOCK=tri_tilexbar` |
-| tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 62,167 (miss, best of three runs) | `make synth BLOCK=tri_dma` |
+| tri_tilexbar cells | under 60,000, and since the bulk tiers not above 88,945 | 98,509 with the bulk tiers and eight-entry lane buffers (87,593 with four-entry ones, 88,945 before the tiers) | `make synth BLOCK=tri_tilexbar` |
+| tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 68,742 with the quad FIFO (miss; 62,167 before it) | `make synth BLOCK=tri_dma` |
 | Core decode path to the mapper port | 300 ps or more of slack | +1023.7 ps | `make paths BLOCK=tri_core` |
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Layout of tri_bank at its default size (5,108 cells and 2 RAMs, 100.7 x 197.3 um, 41% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_bank`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1019.5 / +11.4 ps at WC, +1641.1 / +15.2 ps at BC | `make pnr BLOCK=tri_bank`, `make pnr-results` |
 | Layout of tri_sync at its default size, second attempt (12,749 cells, 68.2 x 68.2 um, 40% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_sync`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +843.6 / +67.6 ps at WC, +1347.4 / +0.6 ps at BC | `make pnr BLOCK=tri_sync`, `make pnr-results` |
-| Layout of tri_axi at its default size, second attempt (14,783 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
-| Same layout, setup / hold slack at WC and BC after routing | not negative | +1462.8 / +49.5 ps at WC, +1647.6 / -2.3 ps at BC (miss after two attempts; -4.2 in the first) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Layout of tri_axi at its default size, third attempt with a 50 ps hold repair margin (16,897 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +1464.2 / +82.2 ps at WC, +1641.3 / +28.2 ps at BC (the second attempt missed BC hold by 2.3 ps) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
 | Layouts of tri_sysnode_regbus / tri_sysnode_host / tri_sysnode_hostrsp at their default size (2,347 / 8,958 / 17,845 cells): unrouted nets / router violations | 0 / 0 | 0 / 0 each | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1031.3 / +51.8, +1426.3 / +1.4; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync and tri_axi (both layouts) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in host, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts) and tri_axi (all three) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in host, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 | Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
@@ -203,31 +212,36 @@ The synthesis figures are from the netlist before placement and are described in
 
 - The interpolation kernel matches NumPy on all 4,096 outputs but reaches 58.6% of the peak of
   64 MACs per cycle against 60% on warm instruction caches (1,842 cycles), and 12.4% on the
-  cold first run, bound by instruction fetch from the 120-cycle memory. With the overlapping
-  load-store unit and the fast check in the core it rose from 40.2%, and ten other instruction
-  orders reached 39.4 to 45.4%. The limit is tri_vec's four-entry instruction queue, which frees
-  entries in program order while a vector load or store keeps its entry until tri_vlsu reports
-  it done, so only one or two memory instructions reach tri_vlsu at a time (`doc/kernel.rst`,
-  Where the cycles go). A deeper queue, or freeing a memory instruction's entry once tri_vlsu
-  owns it, has not been built. The case is listed in `dv/known_failures.txt`.
-- The DMA misses its read bandwidth target at the top level: 80.9% against 90% on rows of 8x8
+  cold first run, bound by instruction fetch from the 120-cycle memory. Freeing tri_vec's
+  queue entries at issue, with the hazards held by in-flight tags, raised it from 45.3%. Two
+  other instruction orders on that RTL reached 57.3% and 56.5%. Each pass takes 1.6 to 1.8
+  times its multiplier time, and where the rest goes has not been traced
+  (`doc/kernel.rst`). A likely limit is in-order issue, since a multiply-add that waits on
+  load data holds the loads behind it. The case is listed in `dv/known_failures.txt`.
+- The DMA misses its read bandwidth target at the top level: 80.6% against 90% on rows of 8x8
   access units while the 16 harts run the vector interpolation kernel (`make test-top`,
-  dma_accept), after the staging macros and descriptor read-ahead. Counters added to a copy of
-  the RTL show the staging buffers nearly full and the read requests waiting for staging space,
-  because quads leave toward the banks in only about 86% of cycles while the harts' vector
-  traffic holds the lane credits. A quad offer that alternates between the channels while both
-  wait reached 85.6% in that copy, and one that offers the quad the lanes will grant reached
-  82.6%; neither is in this tree. Its own testbench reaches
-  94.2% on a like workload (`make unit-dma`). Before the change, with a scalar kernel on the
-  harts, the figure was 89.6%. The case is listed for the default build. The build without
-  vector units, SECDED and PMP runs a scalar kernel on the harts and meets the target with
-  90.4% (`make test-top-minimal`, dma_accept).
-- tri_dma synthesizes to 62,167 cells and eight register-file macros after three runs, against
-  the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
-- tri_tilexbar is 88,945 cells (84,883 in the better of two attempts) against its 60,000-cell
-  budget, mostly in the eight bank multiplexers and fanout buffers. Its path from the network
-  ingress to the bank port has 1,069 ps of logic, about 70 ps over the 1,000 ps budget, with
-  634.5 ps of slack.
+  dma_accept). This tree sends each word of a quad on its own bank lane, has a three-entry
+  quad FIFO after the realignment, eight-entry lane buffers in the tiles and the system node
+  lane first among bulk at each bank. Before these, with the slower kernel of the in-order
+  queue, the figure was 80.9%, and the lane change alone reached 82.6% and, with two words
+  held per lane position, 84.0% on that kernel. Quads still leave in only 82.1% of the cycles
+  with one waiting. A probe on the tile crossbars of a copy of the RTL showed the lane head of
+  tile 0 waiting in 3,089 of 21,785 cycles, 2,385 of them behind scalar requests, which rank
+  above all bulk traffic, so the read side waits for staging space. The DMA testbench reaches
+  96.6% on a like workload (`make unit-dma`). The build without vector units, SECDED and PMP
+  runs a scalar kernel on the harts and met the target with 90.4% before these changes
+  (`make test-top-minimal`, dma_accept). The case is listed for the default build. The
+  dma_accept run does not yet compare the kernel's outputs with NumPy.
+- tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
+  against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
+- tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
+  in-order queue, which the change was to keep. Fewer tags or shared age logic would win the
+  cells back, and neither has been tried.
+- tri_tilexbar is 98,509 cells with the bulk tiers and eight-entry lane buffers, against its
+  60,000-cell budget and above the 88,945 it had before, mostly in the eight bank multiplexers,
+  the lane buffers and fanout buffers. Its path from the network ingress to the bank port had
+  1,069 ps of logic, about 70 ps over the 1,000 ps budget, with 634.5 ps of slack, in the last
+  tile run (`make paths BLOCK=tri_tile`, not rerun since).
 - The full cluster, synthesized hierarchically and timed whole before placement, has 216.8 ps
   of setup slack at WC, 83.2 ps short of the 300 ps budget (`make synth BLOCK=tri_cluster`,
   `make synth-timing BLOCK=tri_cluster`). The worst path runs in DMA channel 0 from the
@@ -249,11 +263,10 @@ The synthesis figures are from the netlist before placement and are described in
   netlists of the cluster run. Scaled from the tri_net run, a tile as a netlist would need
   about 42 GB for Verilator alone, more than the 23 GB build machine has.
 - Six blocks have been laid out at their default size (`doc/implementation.rst`, Layouts).
-  tri_bank, tri_sync (second attempt), tri_sysnode_regbus, tri_sysnode_host and
-  tri_sysnode_hostrsp meet every check. tri_axi misses hold at BC by 2.3 ps after its second
-  attempt (4.2 ps in the first), on outputs driven from registers through one buffer: the
-  flow's repair brought them to 20 ps in its estimate before detailed routing, and routing
-  took about 22 ps from them. This miss is listed after two attempts. tri_ctrl (72,498
+  tri_bank, tri_sync (second attempt), tri_axi (third attempt, with the hold repair margin
+  raised to 50 ps for every block), tri_sysnode_regbus, tri_sysnode_host and
+  tri_sysnode_hostrsp meet every check. The tri_sysnode_host layout predates its lane change
+  and has not been run again. tri_ctrl (72,498
   cells, with no reduced size in this tree), tri_icache, tri_core
   (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
   through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
