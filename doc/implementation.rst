@@ -242,13 +242,13 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - -0.9
      - met
    * - ``tri_vec``
-     - 205357
-     - 23683
-     - 950.6
-     - 42.4
-     - 1394.7
-     - 19.8
-     - met, with several load-store instructions in flight
+     - 211173
+     - not read
+     - 973.5
+     - 54.7
+     - 1402.6
+     - not read
+     - met, with eight in-flight tags (205,357 cells before them)
    * - ``tri_vlsu``
      - 54135
      - 6859
@@ -258,21 +258,23 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - 23.2
      - met, with four instructions in flight
    * - ``tri_dma``
-     - 62167 (8 register files)
+     - 68742 (8 register files)
      - not read
-     - 1164.4
-     - 31.0
-     - 1664.0
-     - 23.6
-     - met, above the 40,000 cells of a block laid out whole
+     - 1114.9
+     - 21.2
+     - not read
+     - not read
+     - met, with the quad FIFO (62,167 cells before it), above the 40,000 cells of a block
+       laid out whole
    * - ``tri_tilexbar``
-     - 88945
-     - 10134
-     - 783.0
+     - 98509
+     - 11587
+     - 716.2
      - 14.5
-     - 1304.6
+     - 1287.6
      - 6.7
-     - met, above the 60,000-cell budget (attempt 2 below)
+     - met, above the 60,000-cell budget, with the bulk tiers and eight-entry lane buffers
+       (88,945 cells before them)
    * - ``tri_tile`` without vector units
      - 373421 (17 RAMs)
      - 102655
@@ -774,14 +776,15 @@ of the tile count, and at three tiles it would keep six of its twelve links, far
      - 1351.4
      - 6.7
      - ``s_net_req[491]`` to ``m_bank_req[430]``, arriving at 1534.2 ps
-   * - ``make synth BLOCK=tri_net``
-     - 227631
-     - 27476.1
-     - 1154.4
-     - 2.6
-     - 1488.2
+   * - ``make synth BLOCK=tri_net``, with the aged bulk pick
+     - 231250
+     - not read
+     - 1089.6
+     - not read
+     - not read
      - 12.1
-     - ``s_net_req_dst[54]`` to ``s_net_req_ready[28]``, arriving at 1245.6 ps
+     - ``s_net_req_dst[2]`` to ``s_net_req_ready[6]`` (227,631 cells and 1154.4 ps before the
+       aged pick)
    * - ``make synth BLOCK=tri_net BLOCK_PARAMS="TILES 2"``
      - 41576
      - 5349.4
@@ -1040,11 +1043,17 @@ presented positions.
      - 87,593
      - 794.0
      - ``s_net_req[284]`` (input, 600 ps) to ``m_bank_req[5]``
+   * - 4: as 3, with eight-entry system node lane buffers
+     - 98,509
+     - 716.2
+     - not read
 
 The bulk tiers alone cost about six cells per arbiter (319 to 325 cells in
 ``make synth BLOCK=tri_xbar_bank_arb``, setup slack +1395.9 ps), but the first crossbar run
 with them mapped to 91,337 cells (+749.3 ps). Driving the bulk class of a bulk grant as a
-constant, since every bulk head is of the bulk class, brought it to 87,593.
+constant, since every bulk head is of the bulk class, brought it to 87,593. The lane buffers
+then grew from four to eight entries to cover the seven-cycle credit loop of the system node
+lanes, which added about 11,000 cells in the buffers and their multiplexers.
 The worst path starts at the link ingress register in ``tri_net`` and runs through the source
 compare of the remote hart's lane, its bank select, the round-robin pick and the one-hot
 multiplexer, about 1,020 ps of logic in attempt 2 (1,110 ps in attempt 1). Paths from the
