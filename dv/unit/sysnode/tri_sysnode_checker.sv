@@ -1,12 +1,17 @@
 // Bound assertions on the host path, response buffer and register port of the system node.
-module tri_sysnode_host_checker (
+`include "tri_defs.vh"
+
+module tri_sysnode_host_checker #(
+    parameter int LANE_DEPTH = `TRI_QUAD_LANE_DEPTH,
+    parameter int CREDIT_W   = $clog2(LANE_DEPTH + 1)
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        s_host_req_valid,
     input logic        s_host_req_ready,
     input logic [19:0] s_host_req_addr,
     input logic [ 1:0] count_reg,
-    input logic [ 2:0] credit_reg      [32],
+    input logic [CREDIT_W-1:0] credit_reg[32],
     input logic [15:0] lane_valid_reg,
     input logic        issue,
     input logic [ 4:0] head_bank,
@@ -29,20 +34,20 @@ module tri_sysnode_host_checker (
   a_one_lane :
   assert property ($onehot0(lane_valid_reg));
 
-  wire [2:0] head_credit = credit_reg[head_bank];
+  wire [CREDIT_W-1:0] head_credit = credit_reg[head_bank];
 
   a_issue_has_credit :
-  assert property (issue |-> head_credit != 3'd0);
+  assert property (issue |-> head_credit != '0);
 
   genvar b;
   generate
     for (b = 0; b < 32; b++) begin : gen_bank
-      wire [2:0] credit = credit_reg[b];
+      wire [CREDIT_W-1:0] credit = credit_reg[b];
 
       wire [2:0] pending = pending_reg[b];
 
       a_credit_bound :
-      assert property (credit <= 3'd4);
+      assert property (credit <= LANE_DEPTH);
 
       a_pending_bound :
       assert property (pending <= 3'd2);
