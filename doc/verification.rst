@@ -899,12 +899,13 @@ each in tri_dma, tri_dma_chan, tri_dma_stage and tri_sysnode_regbus. Of the 68 c
   read-modify-write result.
 - ``net_bulk_aged`` counts a bulk request on a link that waits AGE_LIMIT cycles with a credit.
   Four cores with two requests outstanding each cannot keep all four lanes of a link busy
-  with scalar traffic that long, so the age limit is never reached. It is listed in
-  ``dv/known_failures.txt``.
+  with scalar traffic that long in the cluster, so the age limit is reached only in the
+  network testbench (``make unit-net``), which holds a link's lanes with scalar requests.
 
-With those changes, the CI run of this tree read 212 data files and reached 100.0 % of line
-points (1315 of 1315) and 99.6 % of branch points (1952 of 1960), again with no exclusion, and
-66 of the 67 cover points were hit. net_bulk_aged, the one left, is reported as a known failure.
+The CI run of commit 69a551e read 225 data files and reached 100.0 % of line points (1346 of
+1346) and 99.6 % of branch points (1980 of 1988), again with no exclusion, and 70 of the 71
+cover points were hit. vec_tags_all_held, the one left, is listed in
+``dv/known_failures.txt``.
 
 Cover points
 ------------

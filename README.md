@@ -117,16 +117,17 @@ equivalence proofs of the mutant rows run in `make mutants-equiv`, outside CI, b
 and whenever a file a proof reads changes; `make mutants` reports their committed results as not
 rerun, and fails on a proof whose files have changed since. The two waived rows are not run.
 
-The budget is 100 minutes for `.ci/run` from a clean clone pinned to two CPUs
-(`taskset -c 0,1 bash .ci/run`), and it is not met. We ran `.ci/run` twice at once from clean
-clones of this tree, one pinned to two CPUs and one to the other six, on an eight-core machine
-that was also running a layout. The six-CPU run passed in 54 minutes: 5 for the setup, lint,
-elab and formal, 37 for the tests (the default cluster testbench build and its cases took all
-of it and 76 CPU-minutes, the minimal one 26 minutes and 31 CPU-minutes), under 1 for coverage
-and 11 for the mutants. The two-CPU run took 7 minutes for the setup, lint, elab and formal,
-ended the test stage (all passed) at 90 minutes and coverage at 91, was in the mutant stage
-at 100 minutes, and passed in 111 minutes. Before the cluster testbench was compiled at -O1, its default build
-alone took over 150 CPU-minutes.
+The budget is 90 minutes for `.ci/run` from a clean clone pinned to two CPUs
+(`taskset -c 0,1 bash .ci/run`). We measured it on commit 69a551e, alone on the eight-core
+build machine, with ccache already installed by an earlier run. Pinned to two CPUs it took
+about 5 minutes for the setup, lint, elab and formal, 47 minutes for the tests (the default
+cluster testbench and its cases 2,807 s and 59 CPU-minutes, the minimal one 1,148 s), and
+its coverage stage then failed on an unreached cover point, 53 minutes in all. That point is
+now listed in `dv/known_failures.txt` (commit 88db6e1, the only change since), and coverage
+(6 s) and the mutants (698 s) were run again on that tree pinned to two CPUs and passed, so
+the whole run takes about 65 minutes. Unpinned on all eight CPUs, on commit aa3f5ee,
+whose system node testbench did not build (its checker was fixed in 69a551e), the setup,
+lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 
 | Target | What it runs |
 |---|---|
@@ -172,14 +173,14 @@ alone took over 150 CPU-minutes.
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.6% (miss; quads left in 82.1% of cycles with one waiting) | `make test-top` (dma_accept) |
 | Worst scalar load or AMO in that run | 40 cycles | 24 | `make test-top` (dma_accept) |
-| DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 90.4% | `make test-top-minimal` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 96.8% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 96.6% | `make unit-dma` (bandwidth) |
 | Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 58.6% on warm instruction caches (1,842 cycles: horizontal pass 1,049, vertical 804), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
-| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,320 line points, 99.6% of 1,952 branch points, no exclusion | `make coverage` |
-| Cover points of the test plans | every point hit | 66 of 67 (net_bulk_aged never hit, listed) | `make coverage` |
-| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
+| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,346 line points, 99.6% of 1,988 branch points, no exclusion | `make coverage` |
+| Cover points of the test plans | every point hit | 70 of 71 (cover_vec_tags_all_held never hit, listed) | `make coverage` |
+| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +1023.7 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
@@ -229,9 +230,14 @@ The synthesis figures are from the netlist before placement and are described in
   tile 0 waiting in 3,089 of 21,785 cycles, 2,385 of them behind scalar requests, which rank
   above all bulk traffic, so the read side waits for staging space. The DMA testbench reaches
   96.6% on a like workload (`make unit-dma`). The build without vector units, SECDED and PMP
-  runs a scalar kernel on the harts and met the target with 90.4% before these changes
-  (`make test-top-minimal`, dma_accept). The case is listed for the default build. The
+  runs a scalar kernel on the harts and meets the target with 96.8% (90.4% before these
+  changes, `make test-top-minimal`, dma_accept). The case is listed for the default build. The
   dma_accept run does not yet compare the kernel's outputs with NumPy.
+- The tri_vec checker's cover point for all eight in-flight tags held at once is never hit.
+  It needs four memory instructions in tri_vlsu and four more in the ALU, multiplier and
+  permutation unit together, and the unit-vec model of tri_vlsu runs its instructions one
+  after another. It is listed in `dv/known_failures.txt`, so `make coverage` reports it
+  without failing.
 - tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
   against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
 - tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
@@ -303,12 +309,6 @@ The synthesis figures are from the netlist before placement and are described in
   and the DMA staging entries at 16 of 128 with the macros returning free data. The limits are
   listed in `doc/verification.rst`.
 - `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
-- `.ci/run` does not fit its budget of 100 minutes on two CPUs (see Running). After the second
-  attempt (the checks side by side, the cluster testbench compiled at -O1) the two-CPU run was
-  in the mutant stage at 100 minutes, after 90 minutes for lint, elab, formal and test, and
-  passed in 111 minutes. The two
-  instrumented cluster testbenches and their cases take about 107 CPU-minutes of the test
-  stage.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
