@@ -171,7 +171,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.6% (miss; quads left in 82.1% of cycles with one waiting) | `make test-top` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.6% (miss; quads left in 82.1% of cycles with one waiting; kernel outputs match NumPy) | `make test-top` (dma_accept) |
 | Worst scalar load or AMO in that run | 40 cycles | 24 | `make test-top` (dma_accept) |
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 96.8% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 96.6% | `make unit-dma` (bandwidth) |
@@ -231,8 +231,8 @@ The synthesis figures are from the netlist before placement and are described in
   above all bulk traffic, so the read side waits for staging space. The DMA testbench reaches
   96.6% on a like workload (`make unit-dma`). The build without vector units, SECDED and PMP
   runs a scalar kernel on the harts and meets the target with 96.8% (90.4% before these
-  changes, `make test-top-minimal`, dma_accept). The case is listed for the default build. The
-  dma_accept run does not yet compare the kernel's outputs with NumPy.
+  changes, `make test-top-minimal`, dma_accept). The case is listed for the default build. In the same
+  run the kernel's 4,096 outputs (2,048 words) are read back and match NumPy.
 - The tri_vec checker's cover point for all eight in-flight tags held at once is never hit.
   It needs four memory instructions in tri_vlsu and four more in the ALU, multiplier and
   permutation unit together, and the unit-vec model of tri_vlsu runs its instructions one
