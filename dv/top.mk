@@ -200,7 +200,7 @@ args_dma_raster   := +test=dma $(call P,dma_kernel) $(call E,dma_raster) +harts=
                      +bandwidth_bound=13 +mem_stall=0 +timeout=600000
 args_dma_abort_ecc := +test=dma_abort_ecc $(call P,dma_abort) $(call E,dma_abort) +harts=ffff
 args_dma_spm_tiles := +test=dma $(call P,dma_tiles) $(call E,dma_spm_tiles) +harts=ffff \
-                     +check_quads +check_latency +timeout=400000
+                     +dma_start_word=7f108 +check_quads +check_latency +timeout=400000
 args_dma_err_window := +test=dma_window $(call P,dma_kernel) $(call E,dma_err_window) \
                      +harts=ffff +timeout=400000
 args_dma_abort_window := +test=dma_window $(call P,dma_kernel) $(call E,dma_abort_window) \

@@ -194,6 +194,25 @@ task automatic report_quads(bit required);
              dma_quad_departures, dma_quad_waiting_cycles,
              100.0 * real'(dma_quad_departures) / real'(dma_quad_waiting_cycles));
   if (required) begin
+    for (int c = 0; c < 2; c++) begin
+      if (dma_quad_reads[c] == 0) continue;
+      $display("QUADS DMA channel %0d: read quads granted from cycle %0d to %0d, %0.2f per cycle",
+               c, dma_read_first_grant[c], dma_read_last_grant[c],
+               real'(dma_quad_reads[c]) / real'(dma_read_last_grant[c] - dma_read_first_grant[c] + 1));
+      for (int t = 0; t < 4; t++) begin
+        string line;
+        line = $sformatf("QUADS DMA channel %0d tile %0d: word latency min/mean/max", c, t);
+        for (int l = 0; l < 4; l++) begin
+          if (dma_word_latency_count[c][t][l] == 0) line = {line, $sformatf(", lane %0d none", l)};
+          else
+            line = {line, $sformatf(", lane %0d %0d/%0.1f/%0d", l, dma_word_latency_min[c][t][l],
+                                    real'(dma_word_latency_sum[c][t][l])
+                                    / real'(dma_word_latency_count[c][t][l]),
+                                    dma_word_latency_max[c][t][l])};
+        end
+        $display("%s", line);
+      end
+    end
     if (dma_quad_reversed[0] + dma_quad_reversed[1] == 0)
       tb_error("no DMA read quad had its words return in reverse lane order");
     if (dma_four_tile_cycles[0] + dma_four_tile_cycles[1] == 0)

@@ -29,6 +29,7 @@ module tri_dma_quad_mon (
   int lanes_left[2][int];
   bit lane_used[2][int][4];
   bit quad_read[2][int];
+  longint unsigned granted[2][int];
   int quad_count[2];
 
   function automatic void finish_quad(int c, int q);
@@ -58,6 +59,16 @@ module tri_dma_quad_mon (
     lanes_left[c].delete(q);
     lane_used[c].delete(q);
     quad_read[c].delete(q);
+    granted[c].delete(q);
+  endfunction
+
+  function automatic void count_latency(int c, int tile, int lane, int latency);
+    if (dma_word_latency_count[c][tile][lane] == 0 || latency < dma_word_latency_min[c][tile][lane])
+      dma_word_latency_min[c][tile][lane] = latency;
+    if (latency > dma_word_latency_max[c][tile][lane])
+      dma_word_latency_max[c][tile][lane] = latency;
+    dma_word_latency_sum[c][tile][lane] += longint'(latency);
+    dma_word_latency_count[c][tile][lane]++;
   endfunction
 
   always @(posedge clk) begin
@@ -68,6 +79,7 @@ module tri_dma_quad_mon (
         lanes_left[c].delete();
         lane_used[c].delete();
         quad_read[c].delete();
+        granted[c].delete();
         dma_words_owed[c] = 0;
       end
       dma_quad_waiting_channel = -1;
@@ -87,7 +99,10 @@ module tri_dma_quad_mon (
             arrival[c][o.quad][o.lane] = cycle;
             dma_words_owed[c]--;
             dma_last_rsp[c] = cycle;
-            if (quad_read[c][o.quad]) tile_read[c][b/BANKS_PER_TILE] = 1;
+            if (quad_read[c][o.quad]) begin
+              tile_read[c][b/BANKS_PER_TILE] = 1;
+              count_latency(c, b / BANKS_PER_TILE, o.lane, int'(cycle - granted[c][o.quad]));
+            end
             lanes_left[c][o.quad]--;
             if (lanes_left[c][o.quad] == 0) finish_quad(c, o.quad);
           end
@@ -141,6 +156,11 @@ module tri_dma_quad_mon (
             lanes++;
           end
           lanes_left[c][q] = lanes;
+          granted[c][q] = cycle;
+          if (quad_read[c].exists(q) && quad_read[c][q]) begin
+            if (dma_read_first_grant[c] == 0) dma_read_first_grant[c] = cycle;
+            dma_read_last_grant[c] = cycle;
+          end
         end
       end
     end

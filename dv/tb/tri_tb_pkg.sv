@@ -176,6 +176,14 @@ package tri_tb_pkg;
   int dma_quad_disordered[2];  // some word before a lower lane's word
   int dma_quad_reversed[2];  // four words, each lane strictly before the one below it
   int dma_four_tile_cycles[2];  // read responses from all four tiles in one cycle
+  // Read quad words per channel, tile and lane: cycles from the quad's grant
+  // to the word's response, and the first and last read quad grant
+  longint unsigned dma_word_latency_sum[2][4][4];
+  int dma_word_latency_count[2][4][4];
+  int dma_word_latency_min[2][4][4];
+  int dma_word_latency_max[2][4][4];
+  longint unsigned dma_read_first_grant[2];
+  longint unsigned dma_read_last_grant[2];
   longint unsigned dma_word_read_cycle[2][int];  // {bank, row} -> last read quad grant
   // Quad departures: cycles with a quad waiting at the lanes and cycles in
   // which one left, and the channel of the quad waiting now

@@ -1,95 +1,116 @@
 #include "tri_test.h"
 
-// Loads the banks of quad group 2t of every tile t unevenly while the DMA reads
-// quads. Hart 4t runs scalar loads over the lane 0 bank (8t), which take the
-// bank ahead of bulk requests until these reach the age limit, harts 4t + 1 and
-// 4t + 2 run strided vector loads over the lane 1 bank (8t + 1) and hart
-// 4t + 3 over the lane 2 bank (8t + 2). The lane 3 bank stays free, so the
-// words of a quad tend to come back in reverse lane order. Hart 4t first writes
-// the words of the three banks, every hart starts loading once the four writers
-// have counted in, and all loop until the testbench sets the stop word.
+// Every hart runs bursts of back-to-back scalar loads on one bank, with the
+// bank, burst length and pause of the table below. A burst keeps its bank
+// from the DMA words until the burst ends or the hart changes fetch lines, so
+// each burst delays the DMA quad reads of that bank. The loads are compressed,
+// so a hart changes lines only every 16 loads. Hart 0 sets the start word
+// after its first burst, and all loop until the testbench sets the stop word.
 #define AREA (WINDOW_BASE + 0x60000)
 #define STOP MBOX_ARG
+#define START (MBOX_ARG + 8)
 #define READY (MBOX_ARG + 16)
-#define ROWS 32
+#define HARTS 16
+// Bursts between two reads of the stop word
+#define POLL 4
 
     .text
     .globl main
 main:
-    li t0, 0x200
-    csrs mstatus, t0
-    // Bank of this hart: 8 (h / 4) + lane
-    srli t1, a0, 2
-    slli t1, t1, 3
-    andi t2, a0, 3
-    beqz t2, 1f
-    addi t2, t2, -1
-    bnez t2, 1f
-    li t2, 1
-1:
-    add t1, t1, t2
+    // Bank, burst and pause of this hart
+    la t0, pattern
+    slli t1, a0, 2
+    add t0, t0, t1
+    lbu t1, 0(t0)
+    lbu s3, 1(t0)
+    lbu s4, 2(t0)
     slli t1, t1, 2
     li s0, AREA
     add s0, s0, t1
     li s1, STOP
-    li s2, 128
+    // Burst entry: the last s3 loads of the unrolled block
+    la s5, burst_end
+    slli t1, s3, 1
+    sub s5, s5, t1
 
-    // Hart 4t writes its tile's words, each holding its own address
-    andi t0, a0, 3
-    bnez t0, 3f
-    li t3, 0
-2:
-    slli t4, t3, 7
-    add t4, t4, s0
-    sw t4, 0(t4)
-    addi t5, t4, 4
-    sw t5, 4(t4)
-    addi t5, t4, 8
-    sw t5, 8(t4)
-    addi t3, t3, 1
-    li t5, ROWS
-    bne t3, t5, 2b
+    // The loaded word holds its own address
+    sw s0, 0(s0)
+    mv a1, s0
+    mv a2, s0
+    mv a3, s0
+    mv a4, s0
     fence
     li t4, READY
     li t5, 1
     amoadd.w zero, t5, (t4)
-3:
+1:
     li t4, READY
     lw t4, 0(t4)
-    li t5, 4
-    bne t4, t5, 3b
+    li t5, HARTS
+    bne t4, t5, 1b
 
-    andi t0, a0, 3
-    beqz t0, 6f
+    li s6, POLL
+    beqz s3, pause
 
-    // Strided vector loads down the bank
-    li t0, ROWS
-    vsetvli zero, t0, e32, m8, ta, ma
-4:
-    vlse32.v v8, (s0), s2
-    vlse32.v v16, (s0), s2
-    lw t0, 0(s1)
-    beqz t0, 4b
-    li a0, 0
-    ret
+    // Loads of one burst, four destinations in turn
+burst:
+    jr s5
+    .balign 32
+    .rept 16
+    c.lw a1, 0(s0)
+    c.lw a2, 0(s0)
+    c.lw a3, 0(s0)
+    c.lw a4, 0(s0)
+    .endr
+burst_end:
+    bne a4, s0, fail
 
-    // Scalar loads, two in flight
-6:
-    mv t2, s0
-    li t3, ROWS / 2
-7:
-    lw a1, 0(t2)
-    lw a2, 128(t2)
-    bne a1, t2, fail
-    addi t4, t2, 128
-    bne a2, t4, fail
-    addi t2, t2, 256
+    // First burst done: hart 0 lets the testbench start the chains
+    bnez a0, pause
+    li t0, START
+    li t1, 1
+    sw t1, 0(t0)
+
+pause:
+    mv t3, s4
+    beqz t3, 3f
+2:
     addi t3, t3, -1
-    bnez t3, 7b
+    bnez t3, 2b
+3:
+    addi s6, s6, -1
+    bnez s6, 4f
+    li s6, POLL
     lw t0, 0(s1)
-    beqz t0, 6b
+    bnez t0, done
+4:
+    beqz s3, pause
+    j burst
+
+done:
     li a0, 0
     ret
 fail:
     li a0, 1
     ret
+
+    // Bank, burst length (0 to 64 loads) and pause (loop turns) of each hart
+    .section .rodata
+    .balign 4
+pattern:
+    .byte 0, 64, 0, 0
+    .byte 1, 32, 0, 0
+    .byte 2, 16, 0, 0
+    .byte 0, 0, 64, 0
+    .byte 8, 64, 0, 0
+    .byte 9, 32, 0, 0
+    .byte 10, 16, 0, 0
+    .byte 8, 0, 64, 0
+    .byte 16, 64, 0, 0
+    .byte 17, 32, 0, 0
+    .byte 18, 16, 0, 0
+    .byte 16, 0, 64, 0
+    .byte 24, 0, 64, 0
+    .byte 25, 0, 64, 0
+    .byte 26, 0, 64, 0
+    .byte 24, 0, 64, 0
