@@ -1,37 +1,43 @@
 #include "tri_test.h"
 
-// Every hart runs bursts of back-to-back scalar loads on one bank, with the
-// bank, burst length and pause of the table below. A burst keeps its bank
-// from the DMA words until the burst ends or the hart changes fetch lines, so
-// each burst delays the DMA quad reads of that bank. The loads are compressed,
-// so a hart changes lines only every 16 loads. Hart 0 sets the start word
-// after its first burst, and all loop until the testbench sets the stop word.
+// Each hart loads one bank of quad group 2t of its tile t, with the burst
+// lengths of the table below, while the DMA reads quads. Barrier 0 starts the
+// bursts of all 16 harts in the same cycle, so in every tile the lane 2 bank
+// frees first, then the lane 1 bank, then the lane 0 bank, and the lane 0
+// banks of the four tiles free together. A burst takes its bank ahead of the
+// DMA words, and the loads are compressed so that a hart changes fetch lines
+// only every 16 loads.
+//
+// Hart 0 sets the start word after its first burst. Once the testbench sets
+// the stop word, hart 0 names a turn two turns ahead in the quit word, and
+// every hart leaves after its burst of that turn, so none is left waiting at
+// the barrier.
 #define AREA (WINDOW_BASE + 0x60000)
 #define STOP MBOX_ARG
 #define START (MBOX_ARG + 8)
 #define READY (MBOX_ARG + 16)
+#define QUIT (MBOX_ARG + 24)
 #define HARTS 16
-// Bursts between two reads of the stop word
-#define POLL 4
 
     .text
     .globl main
 main:
-    // Bank, burst and pause of this hart
+    // Bank and burst length of this hart
     la t0, pattern
-    slli t1, a0, 2
+    slli t1, a0, 1
     add t0, t0, t1
     lbu t1, 0(t0)
-    lbu s3, 1(t0)
-    lbu s4, 2(t0)
+    lbu t2, 1(t0)
     slli t1, t1, 2
     li s0, AREA
     add s0, s0, t1
-    li s1, STOP
-    // Burst entry: the last s3 loads of the unrolled block
+    // Burst entry: the last t2 loads of the unrolled block
     la s5, burst_end
-    slli t1, s3, 1
-    sub s5, s5, t1
+    slli t2, t2, 1
+    sub s5, s5, t2
+    li s1, SYNC_BAR_ARRIVE(0)
+    li s2, QUIT
+    li s4, 0                  // turn
 
     // The loaded word holds its own address
     sw s0, 0(s0)
@@ -39,18 +45,22 @@ main:
     mv a2, s0
     mv a3, s0
     mv a4, s0
+    bnez a0, 1f
+    li t0, SYNC_BAR_MASK(0)
+    li t1, 0xFFFF
+    sw t1, 0(t0)
+    sw zero, 0(s2)
+1:
     fence
     li t4, READY
     li t5, 1
     amoadd.w zero, t5, (t4)
-1:
+2:
     li t4, READY
     lw t4, 0(t4)
     li t5, HARTS
-    bne t4, t5, 1b
-
-    li s6, POLL
-    beqz s3, pause
+    bne t4, t5, 2b
+    j arrive
 
     // Loads of one burst, four destinations in turn
 burst:
@@ -64,27 +74,30 @@ burst:
     .endr
 burst_end:
     bne a4, s0, fail
+    lw s3, 0(s2)
+    beq s3, s4, done
+    bnez a0, arrive
 
-    // First burst done: hart 0 lets the testbench start the chains
-    bnez a0, pause
+    // Hart 0: start word after the first burst, quit turn after the stop word
+    li t0, 1
+    bne s4, t0, 3f
     li t0, START
-    li t1, 1
-    sw t1, 0(t0)
-
-pause:
-    mv t3, s4
-    beqz t3, 3f
-2:
-    addi t3, t3, -1
-    bnez t3, 2b
+    sw t0, 0(t0)
 3:
-    addi s6, s6, -1
-    bnez s6, 4f
-    li s6, POLL
-    lw t0, 0(s1)
-    bnez t0, done
-4:
-    beqz s3, pause
+    bnez s3, arrive
+    li t0, STOP
+    lw t0, 0(t0)
+    beqz t0, arrive
+    addi t0, s4, 2
+    sw t0, 0(s2)
+    fence
+
+    // No fence between the arrival and the WFI, so that every hart waits in
+    // WFI for the barrier event and all retire it in the same cycle.
+arrive:
+    sw zero, 0(s1)
+    wfi
+    addi s4, s4, 1
     j burst
 
 done:
@@ -94,23 +107,24 @@ fail:
     li a0, 1
     ret
 
-    // Bank, burst length (0 to 64 loads) and pause (loop turns) of each hart
+    // Bank and burst length (0 to 64 loads) of each hart. A burst of 32 loads
+    // starts on a fetch line and one of 16 or fewer lies in the last line, so
+    // only the lane 0 bursts change lines, all at the same point.
     .section .rodata
-    .balign 4
 pattern:
-    .byte 0, 64, 0, 0
-    .byte 1, 32, 0, 0
-    .byte 2, 16, 0, 0
-    .byte 0, 0, 64, 0
-    .byte 8, 64, 0, 0
-    .byte 9, 32, 0, 0
-    .byte 10, 16, 0, 0
-    .byte 8, 0, 64, 0
-    .byte 16, 64, 0, 0
-    .byte 17, 32, 0, 0
-    .byte 18, 16, 0, 0
-    .byte 16, 0, 64, 0
-    .byte 24, 0, 64, 0
-    .byte 25, 0, 64, 0
-    .byte 26, 0, 64, 0
-    .byte 24, 0, 64, 0
+    .byte 0, 32
+    .byte 1, 16
+    .byte 2, 8
+    .byte 0, 0
+    .byte 8, 32
+    .byte 9, 16
+    .byte 10, 8
+    .byte 8, 0
+    .byte 16, 32
+    .byte 17, 16
+    .byte 18, 8
+    .byte 16, 0
+    .byte 24, 32
+    .byte 25, 16
+    .byte 26, 8
+    .byte 24, 0
