@@ -62,7 +62,6 @@ $(foreach p,$(TOP_VMEM),$(eval def_$(p) := $(VEC_MARCH)))
 src_vdma_hammer := vhammer.S
 def_vdma_hammer += -DWITH_DMA
 def_dma_vkernel := $(VEC_MARCH)
-def_dma_tiles   := $(VEC_MARCH)
 def_dma_vstream := $(VEC_MARCH)
 
 $(TOP_BUILD)/prog/%.elf: $(TOP_CASES)/crt0.S $(TOP_CASES)/tri_test.h $(TOP_CASES)/link.ld \
@@ -139,7 +138,8 @@ TOP_TESTS := host_regs host_bursts smoke addrmap order order_stress amo_add amo_
              $(TOP_VMEM)
 ifeq ($(TOP_CONFIG),minimal)
 # These inject ECC errors, which need SECDED, or run vector instructions. The held-bank DMA
-# cases do not depend on the build and run in the default one only, to keep CI short.
+# cases and dma_spm_tiles do not depend on the build and run in the default one only, to keep
+# CI short.
 TOP_TESTS := $(filter-out addrmap amo_add_ecc amo_lrsc_ecc buserr secded vec_random \
                           dma_abort_ecc dma_spm_tiles dma_abort_held dma_error_held dma_bank_tier \
                           vmem_smoke $(TOP_VMEM),$(TOP_TESTS))
