@@ -405,9 +405,9 @@ is freed on its last beat.
        in issue order, one per cycle.
      - ``unit-dma``: rsp_all_tiles (responses released every eight cycles, 103 cycles with
        responses from all four tiles), rsp_reverse_words (lane l delayed by 3 * (3 - l)
-       cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (listed as a known
-       failure, because the harts' traffic never returns one channel's reads from all four
-       tiles in one cycle)
+       cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (with seed 1, 37
+       cycles with one channel's read responses from all four tiles and 97 of 1,524 quads in
+       reverse lane order)
    * - 40
      - Chain D1, D2, D3 to external memory. D2 issues writes while D3 is read ahead, and D1's
        last B returns SLVERR later. D2 has written memory but would get no status, and an

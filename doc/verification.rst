@@ -35,6 +35,8 @@ Testbench
   the lanes to its bank responses, which a bank returns in issue order for each source. For
   the read quads it counts those whose words came back out of lane order, those that came
   back in exactly reverse lane order, and the cycles with read responses from all four tiles.
+  For each channel, tile and lane it keeps the least, mean and greatest word latency from the
+  quad's grant to the bank response, which ``+check_quads`` prints.
   It also records when each scratchpad word was last read by a channel, which the window
   tests use to see a descriptor read ahead, counts the cycles in which a quad waits at
   ``m_quad_valid`` and those in which one leaves (the departure rate), and keeps the words of
@@ -280,11 +282,13 @@ Tests
    * - dma_spm_tiles
      - Channel 0 reads an 8 KiB row out of the scratchpad, whose quads go round the tiles two
        at a time, and channel 1 reads 16 rows of 1000 bytes at an odd address, both to
-       external memory. In every tile one hart keeps the lane
-       0 bank busy with scalar loads, two harts the lane 1 bank and one hart the lane 2 bank
-       with strided vector loads, and the lane 3 bank stays free (``dma_tiles.S``). The quad
-       monitor must see read quads whose four words came back in reverse lane order and cycles
-       with read responses from all four tiles, and prints both counts. External words and the
+       external memory. In every tile t three harts run bursts of 32, 16 and 8 scalar loads on
+       the lane 0, 1 and 2 banks of quad group 2t, and the fourth runs none. Barrier 0 starts
+       the bursts of all 16 harts in the same cycle, so the lane 0 banks of the four tiles
+       free together and inside a tile the lane 2, 1 and 0 banks free in turn
+       (``dma_tiles.S``). The quad monitor must see read quads whose four words came back in
+       reverse lane order and cycles with read responses from all four tiles, and prints both
+       counts with the word latencies of every channel, tile and lane. External words and the
        channel registers are compared
      - Model, quad monitor
    * - dma_err_window
@@ -645,6 +649,10 @@ figures are:
    * - Worst scalar load or AMO with both channels on bank 5 (dma_hammer)
      - 32 cycles
      - 40 cycles
+   * - Read quads in reverse lane order / cycles with one channel's read responses from all
+       four tiles (dma_spm_tiles, seed 1)
+     - 97 of 1,524 / 37
+     - at least 1 / at least 1
    * - Interpolation kernel MAC rate, load schedule (kernel, outputs match NumPy)
      - 14.2 %
      - 60 %
@@ -679,7 +687,8 @@ a 32-byte fetch line, since the closing cycle read of the M-mode pass fell acros
 with that change vfast_hold measures 0 cycles in both modes (17 for vluxei32.v) and passes
 in ``make test``. dma_accept reached 82.6 % with a worst
 scalar load of 25 cycles, and dma_spm_tiles again found 1 reversed quad and no cycle with
-responses from all four tiles. These two are listed in ``dv/known_failures.txt``.
+responses from all four tiles. Both were listed in ``dv/known_failures.txt``, and dma_spm_tiles
+left the list when its hart program was rewritten (below).
 
 The cases added for the per-word lanes, the drain rule and the bulk tiers were run with seed 1
 on the RTL of this tree, before those changes. dma_abort_held passes: ABORT was performed with
@@ -695,6 +704,22 @@ in 8,753 and 8,418 cycles). On a merge with the per-word lanes and the bulk tier
 and dma_abort_held pass at the top level, and dma_bank_tier was not run there. In ``make unit-dma`` on a merge with that
 RTL the four new cases pass (quad_rate_free_lanes at 97.3 %), and the bandwidth case reaches
 96.6 %.
+
+dma_spm_tiles was then rewritten on this tree, with no change to the RTL or the DMA shapes. We
+added word latency prints to the quad monitor (quad grant to bank response, per channel, tile
+and lane), which is 7 cycles for a free bank. Vector loads cannot hold a bank against the DMA,
+because the system node lane ranks above them, and bursts of 32-bit scalar loads barely did
+either. A hart changes fetch lines every eight such loads and the four harts of a tile share one
+cache port, so the bank was free every few cycles, the lane 0 words averaged at most 7.6 cycles and no
+quad came back reversed. Free-running bursts of compressed loads raised the lane 0 averages to
+11 to 14 cycles and gave 33 reversed quads, but only one cycle with all four tiles, because the
+bursts of different tiles ended at unrelated times. The harts now start their bursts from
+barrier 0, which releases all 16 in the same cycle. With seed 1, ``make test-top
+TESTS=dma_spm_tiles`` saw 97 of 1,524 read quads in reverse lane order (36 on channel 0, 61 on
+channel 1) and 37 cycles with read responses from all four tiles (12 and 25). Seeds 2 and 3
+gave 98 and 96 reversed quads and 44 and 42 such cycles. The worst scalar load or AMO was 20
+cycles. A DMA word waited at most 32 cycles for a lane 0 burst, below the age limit of 40, so
+no word takes a slot from a burst and the bursts of the four tiles stay in step.
 
 Formal proofs
 -------------
@@ -1025,7 +1050,9 @@ Known limits
 - dma_accept on the build without vector units runs the scalar kernel, since that build has
   no interpolation kernel.
 - dma_spm_tiles provokes quads from all four tiles and reversed quads with hart traffic, so
-  how many it gets depends on timing. It fails when it gets none.
+  how many it gets depends on timing. It fails when it gets none. The counts also depend on
+  where the bursts of ``dma_tiles.S`` change fetch lines. Bursts of 36, 24 and 12 loads gave
+  only 5 reversed quads with seed 1.
 - The window tests reach their window by holding a B response, so the error or abort always
   meets D2 with at most seven of its bursts accepted.
 - The ECC injection tests do not compare the number of corrections with the number of

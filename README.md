@@ -176,6 +176,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 96.8% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 96.6% | `make unit-dma` (bandwidth) |
 | Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
+| DMA read quads of one channel answered by all four tiles in one cycle / quads whose words return in reverse lane order, harts holding the lane banks in bursts started by a barrier | at least one each | 37 cycles / 97 of 1,524 quads (seed 1) | `make test-top` (dma_spm_tiles) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 58.6% on warm instruction caches (1,842 cycles: horizontal pass 1,049, vertical 804), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,346 line points, 99.6% of 1,988 branch points, no exclusion | `make coverage` |
@@ -285,10 +286,6 @@ The synthesis figures are from the netlist before placement and are described in
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
-- The top-level case dma_spm_tiles never sees one channel's scratchpad reads answered by all
-  four tiles in one cycle, and quads whose words return in reverse order are rare (1 of 1,524),
-  because the harts' traffic does not provoke them. `make unit-dma` covers both shapes
-  (rsp_all_tiles, rsp_reverse_words). The case is listed in `dv/known_failures.txt`.
 - An indexed access reports the whole address space as its range, so every younger scalar
   access behind it waits for the overlap probe (up to 9 cycles), and a fault-only-first load
   holds younger instructions until it is done.
