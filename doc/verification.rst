@@ -717,8 +717,8 @@ bursts of different tiles ended at unrelated times. The harts now start their bu
 barrier 0, which releases all 16 in the same cycle. With seed 1, ``make test-top
 TESTS=dma_spm_tiles`` saw 97 of 1,524 read quads in reverse lane order (36 on channel 0, 61 on
 channel 1) and 37 cycles with read responses from all four tiles (12 and 25). Seeds 2 and 3
-gave 98 and 96 reversed quads and 44 and 42 such cycles. The worst scalar load or AMO was 20
-cycles. A DMA word waited at most 32 cycles for a lane 0 burst, below the age limit of 40, so
+gave 96 and 98 reversed quads and 42 and 44 such cycles. The worst scalar load or AMO was 20
+cycles with seed 1, 31 and 24 with seeds 2 and 3. A DMA word waited at most 32 cycles for a lane 0 burst, below the age limit of 40, so
 no word takes a slot from a burst and the bursts of the four tiles stay in step.
 
 Formal proofs
