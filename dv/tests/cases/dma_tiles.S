@@ -1,12 +1,12 @@
 #include "tri_test.h"
 
-// Each hart loads one bank of quad group 2t of its tile t, with the burst
-// lengths of the table below, while the DMA reads quads. Barrier 0 starts the
-// bursts of all 16 harts in the same cycle, so in every tile the lane 2 bank
-// frees first, then the lane 1 bank, then the lane 0 bank, and the lane 0
-// banks of the four tiles free together. A burst takes its bank ahead of the
-// DMA words, and the loads are compressed so that a hart changes fetch lines
-// only every 16 loads.
+// In every tile t three harts load the lane 0, 1 and 2 banks of quad group 2t
+// in bursts of the lengths in the table below, while the DMA reads quads.
+// Barrier 0 starts the bursts of all 16 harts in the same cycle, so in every
+// tile the lane 2 bank frees first, then the lane 1 bank, then the lane 0
+// bank, and the lane 0 banks of the four tiles free together. A burst takes
+// its bank ahead of the DMA words, and the loads are compressed so that a
+// hart changes fetch lines only every 16 loads.
 //
 // Hart 0 sets the start word after its first burst. Once the testbench sets
 // the stop word, hart 0 names a turn two turns ahead in the quit word, and
