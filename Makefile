@@ -57,7 +57,7 @@ help:
 	@echo "make ci | lint | elab | formal | test | coverage | mutants | mutants-equiv | unit-<name> | model | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | xstart BLOCK=<top> | gate-top GATE_NETLIST=<netlist> GATE_MODULE=<module> GATE_REPLACES=<module or path> | clean"
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-ctrl-reduced
 
 # slang unused-signal warnings repeat the Verilator UNUSED checks, whose
 # waivers carry the reasons
@@ -68,6 +68,16 @@ lint-%:
 	@echo "lint $*: slang"
 	slang --quiet -Wextra -Werror -Wno-unused $(INC) -f $(RTL_F) -f $(SIM_F) --top tri_cluster \
 	  $(addprefix -G ,$(PARAMS_$*))
+
+# tri_ctrl at its layout size, which the cluster never builds
+CTRL_REDUCED_HARTS := 8
+lint-ctrl-reduced:
+	@echo "lint tri_ctrl PERF_HARTS=$(CTRL_REDUCED_HARTS): verilator -Wall"
+	$(VERILATOR) --lint-only -Wall $(INC) rtl/sys/tri_ctrl.v rtl/lint_waivers.vlt --top-module tri_ctrl \
+	  -GPERF_HARTS=$(CTRL_REDUCED_HARTS)
+	@echo "lint tri_ctrl PERF_HARTS=$(CTRL_REDUCED_HARTS): slang"
+	slang --quiet -Wextra -Werror -Wno-unused $(INC) rtl/sys/tri_ctrl.v --top tri_ctrl \
+	  -G PERF_HARTS=$(CTRL_REDUCED_HARTS)
 
 # ELABORATION CHECKS
 elab: $(addprefix elab-,$(BUILDS))

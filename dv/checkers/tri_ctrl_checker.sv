@@ -1,5 +1,7 @@
 // Bound assertions on the error status, counters and injection control of tri_ctrl.
-module tri_ctrl_checker (
+module tri_ctrl_checker #(
+    parameter int COUNTERS = 128
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        write_err_status,
@@ -11,7 +13,7 @@ module tri_ctrl_checker (
     input logic [ 2:0] err_irq_en_reg,
     input logic [31:0] ce_count_reg,
     input logic [31:0] ue_count_reg,
-    input logic [63:0] perf_count_reg  [128],
+    input logic [63:0] perf_count_reg  [COUNTERS],
     input logic [31:0] ecc_inject_arm,
     input logic        inj_arm_reg,
     input logic        irq_host_err
@@ -44,7 +46,7 @@ module tri_ctrl_checker (
 
   genvar c;
   generate
-    for (c = 0; c < 128; c++) begin : gen_counter
+    for (c = 0; c < COUNTERS; c++) begin : gen_counter
       wire [63:0] count = perf_count_reg[c];
       logic [63:0] count_prev;
       logic written;
@@ -63,7 +65,9 @@ module tri_ctrl_checker (
 
 endmodule
 
-bind tri_ctrl tri_ctrl_checker u_tri_ctrl_checker (
+bind tri_ctrl tri_ctrl_checker #(
+    .COUNTERS(PERF_COUNTERS)
+) u_tri_ctrl_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .write_err_status(write_err_status),

@@ -4,7 +4,8 @@
 module tri_ctrl #(
     parameter ENABLE_VECTOR = 1,
     parameter ENABLE_SECDED = 1,
-    parameter ENABLE_PMP    = 1
+    parameter ENABLE_PMP    = 1,
+    parameter PERF_HARTS    = `TRI_NUM_HARTS
 ) (
     input  wire                                      clk,
     input  wire                                      rst_n,
@@ -34,6 +35,10 @@ module tri_ctrl #(
   localparam NUM_REGIONS = `TRI_NUM_REGIONS;
   localparam PERF_W = `TRI_PERF_W;
   localparam NUM_COUNTERS = NUM_HARTS * PERF_W;
+  localparam PERF_COUNTERS = PERF_HARTS * PERF_W;
+  localparam PERF_INDEX_W = $clog2(PERF_COUNTERS);
+  localparam PERF_EVENT_W = $clog2(PERF_W);
+  localparam HART_W = `TRI_HART_W;
   localparam ROW_W = `TRI_ROW_W;
   localparam BANK_W = `TRI_BANK_W;
   localparam ADDR_W = `TRI_BLOCK_OFS_W - 2;
@@ -118,6 +123,15 @@ module tri_ctrl #(
     end
   endfunction
 
+  // SIZE CHECK
+  // A PERF_HARTS below the hart count is for block layout only. The harts
+  // above it have no counters, and the cluster keeps the default.
+  generate
+    if ((PERF_HARTS < 1) || (PERF_HARTS > NUM_HARTS)) begin : gen_unsupported_perf_harts
+      $error("tri_ctrl: PERF_HARTS must be 1 to 16");
+    end
+  endgenerate
+
   // ACCESS DECODE
   wire do_write = s_reg_valid && s_reg_write;
   wire [31:0] write_value = merge_bytes(s_reg_rdata, s_reg_wdata, s_reg_be);
@@ -131,6 +145,8 @@ module tri_ctrl #(
   wire [1:0] region_field = s_reg_addr[1:0];
   wire [6:0] perf_counter = s_reg_addr[7:1];
   wire perf_high = s_reg_addr[0];
+  wire [HART_W-1:0] perf_hart = perf_counter[PERF_EVENT_W+:HART_W];
+  wire [PERF_INDEX_W-1:0] perf_index = perf_counter[PERF_INDEX_W-1:0];
 
   wire write_fetch_en = do_write && (s_reg_addr == WORD_FETCH_EN);
   wire write_err_status = do_write && (s_reg_addr == WORD_ERR_STATUS);
@@ -231,9 +247,9 @@ module tri_ctrl #(
   reg [3:0] region_k_next[0:NUM_REGIONS-1];
   reg region_en_reg[0:NUM_REGIONS-1];
   reg region_en_next[0:NUM_REGIONS-1];
-  reg [PERF_W-1:0] perf_event_reg[0:NUM_HARTS-1];
-  reg [63:0] perf_count_reg[0:NUM_COUNTERS-1];
-  reg [63:0] perf_count_next[0:NUM_COUNTERS-1];
+  reg [PERF_W-1:0] perf_event_reg[0:PERF_HARTS-1];
+  reg [63:0] perf_count_reg[0:PERF_COUNTERS-1];
+  reg [63:0] perf_count_next[0:PERF_COUNTERS-1];
 
   // Saturating error counters. A write in the same cycle wins and drops
   // that cycle's increment.
@@ -311,21 +327,37 @@ module tri_ctrl #(
 
   // PERFORMANCE COUNTERS
   // Events are counted one cycle after they are reported. A write to either
-  // word of a counter wins over that cycle's event.
+  // word of a counter wins over that cycle's event. The counters of harts
+  // from PERF_HARTS up are not built, so they read as zero and ignore writes.
+
+  // Built harts
+  wire [NUM_HARTS-1:0] perf_hart_built;
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_HARTS; ch = ch + 1) begin : gen_perf_built
+      assign perf_hart_built[ch] = (ch < PERF_HARTS);
+    end
+    if (PERF_HARTS < NUM_HARTS) begin : gen_perf_part
+      wire [NUM_COUNTERS-PERF_COUNTERS-1:0] unused_perf_event;
+      assign unused_perf_event = perf_event[NUM_COUNTERS-1:PERF_COUNTERS];
+    end
+  endgenerate
+  wire perf_built = perf_hart_built[perf_hart];
+
   integer ph;
   integer pe;
   always @(*) begin
-    for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin
+    for (ph = 0; ph < PERF_HARTS; ph = ph + 1) begin
       for (pe = 0; pe < PERF_W; pe = pe + 1) begin
         perf_count_next[ph*PERF_W+pe] = perf_count_reg[ph*PERF_W+pe] + {63'd0, perf_event_reg[ph][pe]};
       end
     end
-    if (write_perf) begin
-      perf_count_next[perf_counter] = perf_count_reg[perf_counter];
+    if (write_perf && perf_built) begin
+      perf_count_next[perf_index] = perf_count_reg[perf_index];
       if (perf_high) begin
-        perf_count_next[perf_counter][63:32] = write_value;
+        perf_count_next[perf_index][63:32] = write_value;
       end else begin
-        perf_count_next[perf_counter][31:0] = write_value;
+        perf_count_next[perf_index][31:0] = write_value;
       end
     end
   end
@@ -334,8 +366,10 @@ module tri_ctrl #(
   always @(*) begin
     s_reg_rdata = 32'd0;
     if (hit_perf) begin
-      s_reg_rdata = perf_high ? perf_count_reg[perf_counter][63:32] :
-          perf_count_reg[perf_counter][31:0];
+      if (perf_built) begin
+        s_reg_rdata = perf_high ? perf_count_reg[perf_index][63:32] :
+            perf_count_reg[perf_index][31:0];
+      end
     end else if (hit_boot_addr) begin
       s_reg_rdata = boot_addr_reg[boot_hart];
     end else if (hit_region) begin
@@ -390,7 +424,9 @@ module tri_ctrl #(
       inj_mask_reg       <= 32'd0;
       inj_check_reg      <= {`TRI_CHECK_W{1'b0}};
       for (r = 0; r < NUM_HARTS; r = r + 1) begin
-        boot_addr_reg[r]  <= 32'd0;
+        boot_addr_reg[r] <= 32'd0;
+      end
+      for (r = 0; r < PERF_HARTS; r = r + 1) begin
         perf_event_reg[r] <= {PERF_W{1'b0}};
       end
       for (r = 0; r < NUM_REGIONS; r = r + 1) begin
@@ -399,7 +435,7 @@ module tri_ctrl #(
         region_k_reg[r]     <= 4'd0;
         region_en_reg[r]    <= 1'b0;
       end
-      for (r = 0; r < NUM_COUNTERS; r = r + 1) begin
+      for (r = 0; r < PERF_COUNTERS; r = r + 1) begin
         perf_count_reg[r] <= 64'd0;
       end
     end else begin
@@ -423,7 +459,9 @@ module tri_ctrl #(
       inj_mask_reg       <= inj_mask_next;
       inj_check_reg      <= inj_check_next;
       for (r = 0; r < NUM_HARTS; r = r + 1) begin
-        boot_addr_reg[r]  <= boot_addr_next[r];
+        boot_addr_reg[r] <= boot_addr_next[r];
+      end
+      for (r = 0; r < PERF_HARTS; r = r + 1) begin
         perf_event_reg[r] <= perf_event[r*PERF_W+:PERF_W];
       end
       for (r = 0; r < NUM_REGIONS; r = r + 1) begin
@@ -432,7 +470,7 @@ module tri_ctrl #(
         region_k_reg[r]     <= region_k_next[r];
         region_en_reg[r]    <= region_en_next[r];
       end
-      for (r = 0; r < NUM_COUNTERS; r = r + 1) begin
+      for (r = 0; r < PERF_COUNTERS; r = r + 1) begin
         perf_count_reg[r] <= perf_count_next[r];
       end
     end

@@ -131,7 +131,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the build with vector units, SECDED and PMP removed |
+| `make lint` | Verilator `-Wall` and slang on the default build, on the build with vector units, SECDED and PMP removed, and on tri_ctrl at its layout size (`PERF_HARTS` 8) |
 | `make elab` | Yosys reads the whole cluster in both builds and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the address mapper, the bank arbiter's wait bound and aging, reservations, the write FIFO, per-source order and one response per request through links, crossbar and bank, load-store tags and DMA staging entries (`doc/verification.rst`); 7 proofs, 8.5 minutes wall-clock and 3.7 CPU-minutes on a shared machine |
 | `make mutants` | the mutant rows of every unit listed in `dv/mutants/ci_units.txt`, each on a copy of the tree built with the test flags, running only the test that kills it; rows with an equivalence proof report its committed result without rerunning it, and waived rows are not run |
