@@ -190,6 +190,10 @@ can mark words as uncorrectable.
      - Arm per bank, done of another bank, done of the armed bank, re-arm and disarm
    * - perf
      - Random events on all 128 counters, carry into the high word, write under events
+   * - perf_unbuilt
+     - Reduced size only. Both words of every counter that is not built written under random
+       events, then every counter read. The unbuilt ones read zero and the built ones have
+       counted
    * - fetch_boot
      - FETCH_EN and BOOT_ADDR outputs
    * - timer_msip
@@ -218,6 +222,14 @@ can mark words as uncorrectable.
        address in the first cycle after reset, reset values again, traffic again
    * - drained
      - No response or lane request left over
+
+``make unit-sysnode_reduced`` builds the same testbench with tri_ctrl at its layout size
+(``PERF_HARTS`` 8, set through ``dv/unit/sysnode_reduced/tb.f``). The model keeps the 64
+counters of harts 8 to 15 at zero and ignores writes to them, so every case checks them, and
+the case perf_unbuilt runs at this size only. The bound checker of tri_ctrl takes the number of
+built counters from the block. All 20 cases pass on seed 1. The testbench is not in
+``dv/ci_units.txt``, because the test stage builds each unit on one job and there the build
+takes 82 s (37 s on two jobs), although the run itself takes under a second.
 
 Bound assertions are in ``dv/checkers/tri_ctrl_checker.sv``, ``dv/checkers/tri_sync_checker.sv``
 and ``dv/unit/sysnode/tri_sysnode_checker.sv`` (credit and pending bounds, one lane per

@@ -7,6 +7,11 @@ module tb_sysnode;
   localparam int NT = `TRI_NUM_TILES;
   localparam int NL = NT * `TRI_LINK_LANES;
   localparam int NC = NH * 8;
+`ifdef TB_PERF_HARTS
+  localparam int PC = `TB_PERF_HARTS * 8;
+`else
+  localparam int PC = NC;
+`endif
   localparam int REQ_W = `TRI_REQ_W;
   localparam int RSP_W = `TRI_RSP_W;
   localparam int ROW_W = `TRI_ROW_W;
@@ -203,6 +208,11 @@ module tb_sysnode;
       .ecc_uncorrectable (ecc_uncorrectable),
       .ecc_row           (ecc_row)
   );
+
+  // tri_ctrl at its reduced layout size, without the counters of the harts above
+`ifdef TB_PERF_HARTS
+  defparam dut.u_ctrl.PERF_HARTS = `TB_PERF_HARTS;
+`endif
 
   // CHECK HELPERS
   task automatic fail(input string msg);
@@ -446,7 +456,8 @@ module tb_sysnode;
       rk_n[r] = m_rk[r];
       ren_n[r] = m_ren[r];
     end
-    for (int c = 0; c < NC; c++) perf_n[c] = m_perf[c] + m_perf_ev[c];
+    for (int c = 0; c < PC; c++) perf_n[c] = m_perf[c] + m_perf_ev[c];
+    for (int c = PC; c < NC; c++) perf_n[c] = 0;
 
     // The access of this cycle
     if (acc_q.size() != 0 && acc_q[0].a < cyc) begin
@@ -481,9 +492,12 @@ module tb_sysnode;
           old_value = ctrl_read(w);
           value = merge(old_value, wdata, be);
           if (w >= 10'h100 && w < 10'h200) begin
-            perf_n[w[7:1]] = m_perf[w[7:1]];
-            if (w[0]) perf_n[w[7:1]][63:32] = value;
-            else perf_n[w[7:1]][31:0] = value;
+            // A counter that is not built ignores the write
+            if (w[7:1] < PC) begin
+              perf_n[w[7:1]] = m_perf[w[7:1]];
+              if (w[0]) perf_n[w[7:1]][63:32] = value;
+              else perf_n[w[7:1]][31:0] = value;
+            end
           end else if (w >= 10'h010 && w < 10'h020) begin
             boot_n[w[3:0]] = value;
           end else if (w >= 10'h020 && w < 10'h030) begin
@@ -1253,7 +1267,8 @@ module tb_sysnode;
       table_out.push_back(d);
     end
     for (int c = 0; c < 2 * NC; c++) begin
-      d = '{32'h400 + 4 * c, 32'h0, 32'hFFFF_FFFF, RW};
+      if (c < 2 * PC) d = '{32'h400 + 4 * c, 32'h0, 32'hFFFF_FFFF, RW};
+      else d = '{32'h400 + 4 * c, 32'h0, 32'h0, RO};
       table_out.push_back(d);
     end
     d = '{SYNC + 32'h010, 32'h0, 32'h0, WO};
@@ -1554,6 +1569,10 @@ module tb_sysnode;
     end_case("injection");
   endtask
 
+  // Counters of the carry and write checks, built in either size
+  localparam int CARRY_COUNTER = 37 % PC;
+  localparam int WRITE_COUNTER = (PC > 100) ? 100 : PC - 4;
+
   task automatic case_perf();
     logic [31:0] value;
     begin_case();
@@ -1571,41 +1590,76 @@ module tb_sysnode;
       check32($sformatf("PERF[%0d][%0d] high", c / 8, c % 8), value, 0);
     end
     // Carry into the high word
-    reg_write(32'h400 + 8 * 37, 32'hFFFF_FFF8);
+    reg_write(32'h400 + 8 * CARRY_COUNTER, 32'hFFFF_FFF8);
     for (int i = 0; i < 20; i++) begin
       @(negedge clk);
-      perf_event[37] = 1;
+      perf_event[CARRY_COUNTER] = 1;
     end
     @(negedge clk);
     perf_event = 0;
     tick(2);
-    reg_read(32'h404 + 8 * 37, value);
+    reg_read(32'h404 + 8 * CARRY_COUNTER, value);
     check32("PERF carry", value, 1);
-    reg_read(32'h400 + 8 * 37, value);
-    check32("PERF low after carry", value, m_perf[37][31:0]);
+    reg_read(32'h400 + 8 * CARRY_COUNTER, value);
+    check32("PERF low after carry", value, m_perf[CARRY_COUNTER][31:0]);
     // A write while the event is continuously set wins for that cycle
     fork
       begin
         @(negedge clk);
-        perf_event[100] = 1;
+        perf_event[WRITE_COUNTER] = 1;
         tick(30);
-        perf_event[100] = 0;
+        perf_event[WRITE_COUNTER] = 0;
       end
       begin
         tick(5);
-        reg_write(32'h400 + 8 * 100, 32'h1000, 4'hF, 2);
-        reg_write(32'h404 + 8 * 100, 32'h0000_0002, 4'b0001, 3);
+        reg_write(32'h400 + 8 * WRITE_COUNTER, 32'h1000, 4'hF, 2);
+        reg_write(32'h404 + 8 * WRITE_COUNTER, 32'h0000_0002, 4'b0001, 3);
       end
     join
     tick(2);
-    reg_read(32'h400 + 8 * 100, value);
-    check32("PERF[12][4] low after writes under events", value, m_perf[100][31:0]);
-    if (m_perf[100][31:0] < 32'h1000 || m_perf[100][31:0] > 32'h1020) begin
-      fail($sformatf("model value %h out of range", m_perf[100]));
+    reg_read(32'h400 + 8 * WRITE_COUNTER, value);
+    check32($sformatf(
+            "PERF[%0d][%0d] low after writes under events", WRITE_COUNTER / 8, WRITE_COUNTER % 8),
+            value, m_perf[WRITE_COUNTER][31:0]);
+    if (m_perf[WRITE_COUNTER][31:0] < 32'h1000 || m_perf[WRITE_COUNTER][31:0] > 32'h1020) begin
+      fail($sformatf("model value %h out of range", m_perf[WRITE_COUNTER]));
     end
-    reg_read(32'h404 + 8 * 100, value);
-    check32("PERF[12][4] high", value, 2);
+    reg_read(32'h404 + 8 * WRITE_COUNTER, value);
+    check32($sformatf("PERF[%0d][%0d] high", WRITE_COUNTER / 8, WRITE_COUNTER % 8), value, 2);
     end_case("perf");
+  endtask
+
+  // Reduced size only. Every word of a counter that is not built is written under random
+  // events, and every counter is then read, so a write that lands on a built counter shows.
+  task automatic case_perf_unbuilt();
+    logic [31:0] value;
+    bit writes_done = 0;
+    begin_case();
+    fork
+      while (!writes_done) begin
+        @(negedge clk);
+        for (int c = 0; c < NC; c++) perf_event[c] = ($urandom_range(99) < 30);
+      end
+      begin
+        for (int c = PC; c < NC; c++) begin
+          reg_write(32'h400 + 8 * c, 32'hA500_0000 | c, 4'hF, c % NT);
+          reg_write(32'h404 + 8 * c, 32'h5A00_0000 | c, 4'hF, (c + 1) % NT);
+        end
+        writes_done = 1;
+      end
+    join
+    @(negedge clk);
+    perf_event = 0;
+    tick(2);
+    for (int c = 0; c < NC; c++) begin
+      reg_read(32'h400 + 8 * c, value, c % NT);
+      check32($sformatf("PERF[%0d][%0d] low", c / 8, c % 8), value, m_perf[c][31:0]);
+      reg_read(32'h404 + 8 * c, value, (c + 1) % NT);
+      check32($sformatf("PERF[%0d][%0d] high", c / 8, c % 8), value, m_perf[c][63:32]);
+      if (c >= PC && m_perf[c] != 0) fail($sformatf("model counter %0d not zero", c));
+      if (c < PC && m_perf[c] == 0) fail($sformatf("built counter %0d did not count", c));
+    end
+    end_case("perf_unbuilt");
   endtask
 
   task automatic case_boot();
@@ -2178,6 +2232,7 @@ module tb_sysnode;
     case_ecc();
     case_injection();
     case_perf();
+    if (PC < NC) case_perf_unbuilt();
     case_boot();
     case_timer();
     case_barriers();
