@@ -680,8 +680,9 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - Size
      - State
    * - ``tri_ctrl``
-     - no reduced size in this tree (72,498 cells in the cluster netlist)
-     - not run, see Reduced register file and control block
+     - reduced to the counters of 8 harts with ``BLOCK_PARAMS="PERF_HARTS 8"`` (41,047 cells
+       after synthesis, 72,308 at full size)
+     - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
      - started and stopped for time in the detailed router's second pass: 52,876 instances
@@ -713,14 +714,20 @@ builds fewer copies of its repeated part, for layout only, while the cluster bui
 full size. ``tri_vec_regfile`` takes ``WIDTH``, the bit columns of every register it holds,
 which are independent of each other, and was synthesized at 64 from the current source.
 
-For ``tri_ctrl`` a parameter ``PERF_HARTS``, the harts whose eight event counters are built,
-with the other harts' counters reading as zero and ignoring writes, was written and
-synthesized at 8 harts (39,802 cells, 5,346.3 um\ :sup:`2`, setup +1184.7 ps and hold +28.2 ps
-at WC, +1505.5 and +23.7 ps at BC). It is not in this tree. The change alters the file of
-mutant M24, whose equivalence proof must then run again (``make mutants-equiv IDS=M24``), and
-that proof did not finish in time beside a layout.
+``tri_ctrl`` takes ``PERF_HARTS``, the harts whose eight event counters are built. The
+counters of the other harts read as zero and ignore writes, and their event inputs are left
+unused. The cluster keeps the default of 16. At 8 harts the block drops 64 of its 128 counters
+and comes to 41,047 cells, below the 60,000-cell limit of a unit layout, while the rest of the
+block (boot addresses, regions, error status and injection) stays whole.
 
-.. list-table:: Reduced register file, ``make synth``
+We checked this size with ``make lint`` (Verilator ``-Wall`` and slang on ``tri_ctrl`` at
+``PERF_HARTS`` 8) and with ``make unit-sysnode_reduced`` (``sysnode.rst``), which passes its
+20 cases. The change moved the line of mutant M24, and its equivalence proof passed again with
+``make mutants-equiv IDS=M24``. Both sizes were synthesized from the same source. The worst
+setup path at WC at either size runs from the register address port through the read
+multiplexer to ``s_reg_rdata``. Hold is before the clock tree and the flow's hold repair.
+
+.. list-table:: Reduced register file and control block, ``make synth``
    :header-rows: 1
 
    * - Command
@@ -737,6 +744,20 @@ that proof did not finish in time beside a layout.
      - 31.6
      - 1638.3
      - 16.8
+   * - ``make synth BLOCK=tri_ctrl``
+     - 72308
+     - 9826.9
+     - 1132.3
+     - 19.2
+     - 1480.1
+     - 9.7
+   * - ``make synth BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"``
+     - 41047
+     - 5509.4
+     - 1168.4
+     - 28.2
+     - 1498.3
+     - 22.9
 
 Reduced crossbar and network
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1479,8 +1500,7 @@ Not run
 - The second attempt at the cluster's timing, with ``tri_dma`` kept as one level
   (``SYNTH_FLATTEN_MODULES``). The change was checked up to the flow's first step, whose
   design holds ``tri_dma`` without its channel modules, and no further.
-- A reduced size of ``tri_ctrl`` (Reduced register file and control block above), and
-  ``make pnr`` of ``tri_ctrl``, ``tri_icache``, ``tri_core``, ``tri_vec``
+- ``make pnr`` of ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_icache``, ``tri_core``, ``tri_vec``
   by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The first layout of

@@ -866,8 +866,8 @@ fast check in the core removed their lines, which leaves 63 rows. ``make mutants
 tree gives 50 killed, 11 equivalent by their committed proofs and 2 waived, with none
 surviving. The proofs were rerun on the
 merged tree with ``make mutants-equiv``: M65 880 s, M67 847 s, M68 594 s, M14 550 s and M47
-491 s, each on one core of a busy machine. M24's eqy proof splits tri_ctrl into 7,328
-partitions and took 669 s with six jobs (``EQUIV_JOBS=6``).
+491 s, each on one core of a busy machine. M24's eqy proof was rerun alone after tri_ctrl
+gained ``PERF_HARTS`` (``make mutants-equiv IDS=M24``) and passed in 509 s on one core.
 
 Coverage
 --------

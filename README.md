@@ -143,6 +143,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | `make unit-vmul`, `unit-vdiv`, `unit-vfxp`, `unit-vperm` | the vector multiplier, divider, fixed-point and permutation units against models of the V rules (and Spike results for vperm) |
 | `make unit-dma` | the DMA engine with the AXI memory model and a bank-side model |
 | `make unit-net` | tri_net at its own ports with tile and system node models: lane filling, link aging, order, routing and reset under traffic |
+| `make unit-sysnode_reduced` | the system node testbench with tri_ctrl at its layout size (`PERF_HARTS` 8), whose unbuilt counters must read zero and ignore writes (not part of CI) |
 | `make unit-vlsu`, `make unit-vlsursp` | the vector load-store unit against a reference model of the V rules with a crossbar and bank model, and its response side alone |
 | `make test-top`, `make test-top-minimal` | cluster-level programs and host traffic in both builds |
 | `make model` | the Murphi protocol models (not part of CI) |
@@ -186,6 +187,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
 | Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +716.2 / +1114.9 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
+| Setup slack, WC: tri_ctrl at full size (72,308 cells) / at `PERF_HARTS` 8 for layout (41,047 cells) | 300 ps or more | +1132.3 / +1168.4 ps | `make synth BLOCK=tri_ctrl`, `BLOCK_PARAMS="PERF_HARTS 8"` |
 | Setup slack, WC: tri_net / tri_sysnode_host | 300 ps or more | +1089.6 (231,250 cells) / +1614.5 ps (10,773 cells) | `make synth BLOCK=tri_net`, `BLOCK=tri_sysnode_host` |
 | Setup slack, WC: tri_tile without its vector units (`ENABLE_VECTOR` 0), before the fast check moved into the core | 300 ps or more | +553.5 ps | `make synth BLOCK=tri_tile` |
 | In that tile: core decode path / crossbar to bank port / bank port to RAM pins | 300 ps or more of slack; about 1,000 and 600 ps of logic | +1006 ps / +634.5 ps with 1,069 ps of logic / +861 ps with 555 ps of logic | `make paths BLOCK=tri_tile` |
@@ -273,8 +275,8 @@ The synthesis figures are from the netlist before placement and are described in
   tri_bank, tri_sync (second attempt), tri_axi (third attempt, with the hold repair margin
   raised to 50 ps for every block), tri_sysnode_regbus, tri_sysnode_host and
   tri_sysnode_hostrsp meet every check. The tri_sysnode_host layout predates its lane change
-  and has not been run again. tri_ctrl (72,498
-  cells, with no reduced size in this tree), tri_icache, tri_core
+  and has not been run again. tri_ctrl (41,047
+  cells at its layout size of `PERF_HARTS` 8, 72,308 at full size), tri_icache, tri_core
   (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
   through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
   tri_tilexbar and tri_net at two tiles (53,282 and 41,576 cells through their TILES
