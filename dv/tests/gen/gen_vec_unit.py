@@ -449,6 +449,24 @@ class Builder:
                 self.add_op(case, text, sew, lmul, top, rs1=MEM_BASE + spots[spot])
             self.cases.append(case)
 
+    def tags(self):
+        """Every tag held at once. A divide writes v0, so the four loads masked by it stay in
+        the load-store unit, a slide waits for the first load, and two independent ALU
+        instructions take the last two tags while the divide still runs."""
+        for sew in (32, 8):
+            top = vlmax(sew, (1, 1))
+            size = top * sew // 8
+            case = Case("tags_all_held_e%dm1" % sew, "burst")
+            spots = self.rnd.sample(range(0, MEM_BYTES - size + 1, size), 4)
+            self.add_op(case, "vdivu.vv v0, v5, v6", sew, (1, 1), top)
+            for k in range(4):
+                self.add_op(case, "vle%d.v v%d, (x11), v0.t" % (sew, k + 1), sew, (1, 1), top,
+                            rs1=MEM_BASE + spots[k])
+            for text in ("vslidedown.vi v8, v1, 1", "vadd.vv v16, v20, v21",
+                         "vxor.vv v17, v22, v23"):
+                self.add_op(case, text, sew, (1, 1), top)
+            self.cases.append(case)
+
     # SPIKE
     def program(self, first, last):
         """One program for cases first to last - 1. It starts from the memory pattern, and so
@@ -612,6 +630,7 @@ def main():
     b.sequences()
     b.overlap()
     b.immediates()
+    b.tags()
     with tempfile.TemporaryDirectory() as work:
         b.run_spike(args.spike, work)
     b.write(args.out, args.seed)

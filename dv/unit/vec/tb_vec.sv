@@ -3,6 +3,7 @@
 module tb_vec;
 
   localparam int QUEUE_DEPTH = 4;
+  localparam int TAGS = 8;
   localparam int CASE_CYCLES = 200000;
   localparam int VTYPE_E32_M1 = 32'h10;
   localparam int RS1_REG = 11;
@@ -171,6 +172,7 @@ module tb_vec;
   int      sat_count = 0;
   int      credit_errors = 0;
   int      min_credits = QUEUE_DEPTH;
+  int      most_tags = 0;
   int      passed = 0;
   int      failed = 0;
   string   prelude_error = "";
@@ -183,6 +185,9 @@ module tb_vec;
     if (rst_n) begin
       if (rsp_valid) responses.push_back(rsp_data);
       if (sat) sat_count <= sat_count + 1;
+      if ($countones(u_dut.tag_held_reg) > most_tags) begin
+        most_tags <= $countones(u_dut.tag_held_reg);
+      end
     end
   end
 
@@ -317,6 +322,7 @@ module tb_vec;
     string why = "";
     sat_count = 0;
     min_credits = QUEUE_DEPTH;
+    most_tags = 0;
     responses.delete();
     foreach (items[k]) begin
       dispatch(items[k], mode == "gap", timed_out);
@@ -373,6 +379,11 @@ module tb_vec;
     if (ok && name.substr(0, 9) == "queue_full" && min_credits != 0) begin
       ok = 0;
       why = $sformatf("the queue never filled (fewest credits %0d)", min_credits);
+    end
+    // so must an all-tags case have held every tag in one cycle
+    if (ok && name.substr(0, 12) == "tags_all_held" && most_tags != TAGS) begin
+      ok = 0;
+      why = $sformatf("at most %0d tags held at once", most_tags);
     end
     if (ok && prelude_error != "") begin
       ok = 0;
