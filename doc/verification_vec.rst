@@ -120,6 +120,7 @@ The testbench holds the four credits of the core, and a case fails when
 
 - a scalar result, a register word or vxsat differs from Spike,
 - a credit returns beyond the queue depth, or a case named queue_full never used every credit,
+- a case named tags_all_held never held all eight in-flight tags in one cycle,
 - the unit is not idle with all credits back within 200,000 cycles (the case fails and the
   testbench resets the unit before the next one).
 
@@ -146,6 +147,9 @@ The cases in CI are
   source group before its first write, so a wrong release would not change this result. The
   bound checker of tri_vec_perm therefore checks the release itself: a released register is
   never read again, and a gather never releases its source group before done.
+- every tag held at once (tags_all_held, SEW 32 and 8 with LMUL 1). A divide writes v0, four
+  loads masked by v0 wait for it in the load-store model, a slide waits for the first load, and
+  two independent ALU instructions take the last two tags while the divide runs.
 
 ``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
 ``VEC_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
@@ -294,6 +298,10 @@ that binds them (see the Coverage section of ``verification.rst``).
      - Event
    * - vec_queue_full
      - Every entry of the instruction queue is taken
+   * - vec_tags_all_held
+     - All eight in-flight tags of tri_vec are held
+   * - vec_vlsu_four
+     - Four memory instructions are in tri_vlsu
    * - vec_vlsu_stall
      - tri_vec holds an access for tri_vlsu that is not yet taken
    * - vec_mul_sat

@@ -122,8 +122,8 @@ The budget is 90 minutes for `.ci/run` from a clean clone pinned to two CPUs
 build machine, with ccache already installed by an earlier run. Pinned to two CPUs it took
 about 5 minutes for the setup, lint, elab and formal, 47 minutes for the tests (the default
 cluster testbench and its cases 2,807 s and 59 CPU-minutes, the minimal one 1,148 s), and
-its coverage stage then failed on an unreached cover point, 53 minutes in all. That point is
-now listed in `dv/known_failures.txt` (commit 88db6e1, the only change since), and coverage
+its coverage stage then failed on an unreached cover point, 53 minutes in all. That point was
+then listed in `dv/known_failures.txt` (commit 88db6e1, the only change since), and coverage
 (6 s) and the mutants (698 s) were run again on that tree pinned to two CPUs and passed, so
 the whole run takes about 65 minutes. Unpinned on all eight CPUs, on commit aa3f5ee,
 whose system node testbench did not build (its checker was fixed in 69a551e), the setup,
@@ -181,7 +181,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 58.6% on warm instruction caches (1,842 cycles: horizontal pass 1,049, vertical 804), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,346 line points, 99.6% of 1,988 branch points, no exclusion | `make coverage` |
-| Cover points of the test plans | every point hit | 70 of 71 (cover_vec_tags_all_held never hit, listed) | `make coverage` |
+| Cover points of the test plans | every point hit | 70 of 71 in the run of 69a551e, and cover_vec_tags_all_held since hit 4 times by the tags_all_held cases | `make coverage`, `make unit-vec` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +1023.7 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
@@ -236,11 +236,6 @@ The synthesis figures are from the netlist before placement and are described in
   runs a scalar kernel on the harts and meets the target with 96.8% (90.4% before these
   changes, `make test-top-minimal`, dma_accept). The case is listed for the default build. In the same
   run the kernel's 4,096 outputs (2,048 words) are read back and match NumPy.
-- The tri_vec checker's cover point for all eight in-flight tags held at once is never hit.
-  It needs four memory instructions in tri_vlsu and four more in the ALU, multiplier and
-  permutation unit together, and the unit-vec model of tri_vlsu runs its instructions one
-  after another. It is listed in `dv/known_failures.txt`, so `make coverage` reports it
-  without failing.
 - tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
   against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
 - tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
