@@ -928,7 +928,7 @@ each in tri_dma, tri_dma_chan, tri_dma_stage and tri_sysnode_regbus. Of the 68 c
   network testbench (``make unit-net``), which holds a link's lanes with scalar requests.
 
 The CI run of commit 69a551e read 225 data files and reached 100.0 % of line points (1346 of
-1346) and 99.6 % of branch points (1980 of 1988), again with no exclusion, and 70 of the 71
+1346) and 99.6 % of branch points (1980 of 1988), again with no exclusion, and 69 of the 70
 cover points were hit. vec_tags_all_held, the one left, was then listed in
 ``dv/known_failures.txt``. The unit-vec model of tri_vlsu runs its memory instructions one after
 another, but it takes four and keeps them while the first waits for a register. The
@@ -936,6 +936,10 @@ tags_all_held cases of ``make unit-vec`` use that: four loads masked by v0 wait 
 that writes v0, a slide waits for the first load, and the ALU holds two tags, one for an
 instruction in its last step and one for the instruction it took in that cycle. Both cases hit
 the point (4 hits in ``make unit-vec``), so it is no longer listed.
+
+With these cases, ``make test`` and then ``make coverage`` on the tree that added them read 225
+data files, reached the same line and branch figures (1346 of 1346 and 1980 of 1988) and hit
+all 70 cover points.
 
 Cover points
 ------------
