@@ -435,7 +435,11 @@ change before it reached this tree, the previous order as the case itself and th
 others built outside the case and run with the case's plusargs. The first row repeats the
 figure above. The second row is the previous order with only the pair words moved.
 
-The kernel still misses 60% by 42 cycles (a span of 1,800). The multiplier is busy for 576
+On the tree that holds the change, the case itself (``make test-top TESTS=kernel``, seed 1)
+takes 1,828 warm cycles (horizontal pass 1,028, vertical 779), 59.1%, within the variation
+between runs of the 1,842 above.
+
+The kernel still misses 60% by 28 cycles (a span of 1,800). The multiplier is busy for 576
 cycles of the horizontal pass (nine half rows of 64) and 512 of the vertical pass (eight
 pairs of 64), so the passes take 1.8 and 1.6 times their multiply time. The vertical pass
 gained most (1,030 to 804 cycles). The differences between the three orders are within the

@@ -127,7 +127,8 @@ then listed in `dv/known_failures.txt` (commit 88db6e1, the only change since), 
 (6 s) and the mutants (698 s) were run again on that tree pinned to two CPUs and passed, so
 the whole run takes about 65 minutes. Unpinned on all eight CPUs, on commit aa3f5ee,
 whose system node testbench did not build (its checker was fixed in 69a551e), the setup,
-lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
+lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s. The whole
+`.ci/run` on commit b1cf9bd, unpinned beside a synthesis job on one CPU, passed in 1,041 s.
 
 | Target | What it runs |
 |---|---|
@@ -179,8 +180,8 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
 | DMA read quads of one channel answered by all four tiles in one cycle / quads whose words return in reverse lane order, harts holding the lane banks in bursts started by a barrier | at least one each | 37 cycles / 97 of 1,524 quads (seed 1) | `make test-top` (dma_spm_tiles) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 58.6% on warm instruction caches (1,842 cycles: horizontal pass 1,049, vertical 804), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
-| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,346 line points, 99.6% of 1,988 branch points, no exclusion | `make coverage` |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 59.1% on warm instruction caches (1,828 cycles: horizontal pass 1,028, vertical 779), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
+| Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 70 of 70 (cover_vec_tags_all_held 4 hits, from the tags_all_held cases of `make unit-vec`) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +1023.7 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
@@ -214,8 +215,8 @@ The synthesis figures are from the netlist before placement and are described in
 
 ## Known issues
 
-- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 58.6% of the peak of
-  64 MACs per cycle against 60% on warm instruction caches (1,842 cycles), and 12.4% on the
+- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 59.1% of the peak of
+  64 MACs per cycle against 60% on warm instruction caches (1,828 cycles), and 12.4% on the
   cold first run, bound by instruction fetch from the 120-cycle memory. Freeing tri_vec's
   queue entries at issue, with the hazards held by in-flight tags, raised it from 45.3%. Two
   other instruction orders on that RTL reached 57.3% and 56.5%. Each pass takes 1.6 to 1.8
