@@ -321,9 +321,9 @@ gate equivalents keeps 79 modules below the cluster as levels of the netlist and
 rest into their parents.
 
 The tile holds little logic of its own, so this run flattened it into the cluster, and the
-netlist has no tile module. ``syn/share_modules.tcl`` has since been changed to keep
-``tri_tile`` as a level, so that a tile can be timed on its own (``make module-timing``) and
-simulated as a netlist, but the cluster has not been synthesized again with that change.
+netlist has no tile module. ``syn/share_modules.tcl`` now keeps ``tri_tile`` as a level, so
+that a tile can be timed on its own (``make module-timing``) and simulated as a netlist, and
+with it the tile's units (Second attempt below).
 
 The run took 2 min 21 s to elaborate and merge, 1 h 32 min in Yosys with a peak of 2.6 GB,
 and 9 min with a peak of 15.4 GB to read the netlist into OpenROAD, which flattens it into
@@ -514,12 +514,37 @@ from a bank RAM of tile 2 to a core's store data register (slack 1126.9), and th
 into a RAM from the cache lookup of tile 0 to the enable of its data RAM (852.5). ``tri_dma`` synthesized on its own keeps
 1164.4 ps, flattened. Here the descriptor unit, the mapper and the staging unit are levels of
 the netlist, which ABC maps one at a time, so it cannot restructure the path across them. This is the first attempt at the cluster's timing.
+
+Second attempt
+~~~~~~~~~~~~~~
+
 For the second attempt, ``syn/config.mk`` names ``tri_dma`` in ``SYNTH_FLATTEN_MODULES``, and
 ``syn/share_modules.tcl`` flattens its submodules into it before the flow decides which
-levels to keep, so that ABC maps the DMA as one netlist, as in its own run. The first step of
-the flow on the cluster (``1_1_yosys_canonicalize.rtlil``) then holds ``tri_dma`` without its
-channel modules. The cluster has not been synthesized again with it. A register in the
-channel between the descriptor and the mapper remains the fallback.
+levels to keep, so that ABC maps the DMA as one netlist, as in its own run. The same script
+marked ``tri_tile`` to be kept.
+
+``make synth BLOCK=tri_cluster FLOW_CORES=4`` on commit 4893032 ran for 2 h 30 min and was
+stopped in Yosys's ``share`` pass of the second coarse synthesis, which the first attempt had
+passed within its 1 h 32 min in Yosys. It produced no netlist and no timing. We repeated its
+steps on a copy of its design with the full Yosys log. The flow's size rule
+(``keep_hierarchy -min_cost``, which decides which modules stay levels) does not look inside a
+module that is already marked to be kept, so every unit of the tile was flattened into
+``tri_tile``. Each tile was then one module holding four cores, four vector units, four
+load-store units, the cache, the crossbar and eight banks, with 816 cells for ``share`` to
+consider, and stack samples of the stopped run showed the pass rebuilding its index of the
+whole module. ABC would then have had to map about 1.5 million cells as one netlist per tile,
+which the settings above avoid.
+
+``syn/share_modules.tcl`` now also marks ``tri_core``, ``tri_vec``, ``tri_vlsu``,
+``tri_icache``, ``tri_bank`` and ``tri_tilexbar`` to be kept, so each is one level with its
+submodules flattened into it, as when it is synthesized on its own. With that change the
+same steps on a copy kept those units and the tiles (13 modules marked, the system node's
+units and the network kept by the size rule as before) and passed ``share`` in about two
+minutes, with at most 183 candidates in one module (``tri_vec``). We stopped that copy there,
+because the whole run takes about 3 h and could not finish beside the layouts of this tree.
+The second attempt at the cluster's timing has therefore not produced a figure, and the best
+figure stays the 216.8 ps of the first attempt, 83.2 ps short of the 300 ps budget. A register
+in the channel between the descriptor and the mapper remains the fallback.
 
 Layouts
 -------
@@ -1498,8 +1523,9 @@ Not run
 - Synthesis of the tile with its vector units on its own, and timing of a tile. The cluster
   run flattened the tile (Full cluster), and the run that keeps it has not been made.
 - The second attempt at the cluster's timing, with ``tri_dma`` kept as one level
-  (``SYNTH_FLATTEN_MODULES``). The change was checked up to the flow's first step, whose
-  design holds ``tri_dma`` without its channel modules, and no further.
+  (``SYNTH_FLATTEN_MODULES``) and the tile and its units kept as levels. Its first run was
+  stopped in synthesis (Second attempt above), and the corrected settings were checked up
+  to the flow's ``share`` pass and no further.
 - ``make pnr`` of ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_icache``, ``tri_core``, ``tri_vec``
   by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the

@@ -255,15 +255,19 @@ The synthesis figures are from the netlist before placement and are described in
   below 300 ps is in the two DMA channels, and the rest keep at least 326.5 ps. Timed on its
   own from that netlist, tri_dma keeps 103.9 ps, on a path from its register port into the
   same staging register, and every other module keeps at least 639.9 ps (`make module-timing
-  BLOCK=tri_cluster MODULE=<module>`). This was the first attempt. For the second, the flow
-  now keeps tri_dma as one level of the cluster netlist with its channels flattened into it
-  (`SYNTH_FLATTEN_MODULES` in `syn/config.mk`), as in its own run, but the cluster has not
-  been synthesized again, so the miss stands. The cluster's reset tree from its synchronizer
-  is left out of this timing and has not been timed.
+  BLOCK=tri_cluster MODULE=<module>`). This was the first attempt. The second keeps tri_dma
+  as one level of the cluster netlist with its channels flattened into it
+  (`SYNTH_FLATTEN_MODULES` in `syn/config.mk`), as in its own run. Its run on commit 4893032
+  was stopped after 2 h 30 min in Yosys with no netlist, because keeping the tile stopped the
+  flow's size rule from keeping the tile's units, so each tile was one module of about 1.5
+  million cells. `syn/share_modules.tcl` now keeps the units as well, which was checked on a
+  copy up to the step that had stalled, and the full run has not been made, so the miss
+  stands with the first attempt's figure. The cluster's reset tree from its synchronizer is
+  left out of this timing and has not been timed.
 - The tile with its vector units has not been timed on its own, and the gate-level fallback
   of one tile as a netlist has not run, because the cluster run flattened the tile into the
-  cluster (`doc/implementation.rst`, Full cluster). The flow now keeps the tile as a level,
-  which has not been run. The gate-level top-level test (`make gate-top`) has run with the
+  cluster (`doc/implementation.rst`, Full cluster). The flow now keeps the tile and its
+  units as levels, which has not been run to the end. The gate-level top-level test (`make gate-top`) has run with the
   tri_bank netlists, for every bank and for one bank, and with the tri_dma and tri_net
   netlists of the cluster run. Scaled from the tri_net run, a tile as a netlist would need
   about 42 GB for Verilator alone, more than the 23 GB build machine has.
