@@ -671,7 +671,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 8 min
-   * - ``tri_sysnode_host``
+   * - ``tri_sysnode_host``, before the per-word lanes
      - 8958
      - 1003.5
      - 50.5 x 50.5
@@ -684,6 +684,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 19 min
+   * - ``tri_sysnode_host``, commit 4893032
+     - 12821
+     - 1543.6
+     - 62.3 x 62.3
+     - 46 %
+     - 1087.9
+     - 66.3
+     - 1634.7
+     - 28.5
+     - 0
+     - 0
+     - met
+     - 12 min
    * - ``tri_sysnode_hostrsp``
      - 17845
      - 2316.2
@@ -1292,7 +1305,7 @@ another netlist, for example the synthesized one.
        ``m_reg_sync_valid``, ``s_host_req_ready``, ``m_sysreg_rsp_valid``,
        ``s_sysreg_req_ready``
      - pass
-   * - ``tri_sysnode_host``, routed netlist
+   * - ``tri_sysnode_host``, routed netlists of both layouts
      - ``m_reg_req_valid``, ``s_dma_quad_ready``, ``s_host_req_ready``, ``m_sys_req_valid``
      - pass
    * - ``tri_sysnode_hostrsp``, routed netlist

@@ -202,11 +202,11 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +843.6 / +67.6 ps at WC, +1347.4 / +0.6 ps at BC | `make pnr BLOCK=tri_sync`, `make pnr-results` |
 | Layout of tri_axi at its default size, third attempt with a 50 ps hold repair margin (16,897 cells, 70.9 x 70.9 um, 45% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_axi`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1464.2 / +82.2 ps at WC, +1641.3 / +28.2 ps at BC (the second attempt missed BC hold by 2.3 ps) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
-| Layouts of tri_sysnode_regbus / tri_sysnode_host / tri_sysnode_hostrsp at their default size (2,347 / 8,958 / 17,845 cells): unrouted nets / router violations | 0 / 0 | 0 / 0 each | `make pnr BLOCK=<unit>`, `make pnr-results` |
-| Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1031.3 / +51.8, +1426.3 / +1.4; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
+| Layouts of tri_sysnode_regbus / tri_sysnode_host (commit 4893032) / tri_sysnode_hostrsp at their default size (2,347 / 12,821 / 17,845 cells): unrouted nets / router violations | 0 / 0 | 0 / 0 each | `make pnr BLOCK=<unit>`, `make pnr-results` |
+| Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1087.9 / +66.3, +1634.7 / +28.5; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts) and tri_axi (all three) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in host, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts) and tri_axi (all three) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 | Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
@@ -274,8 +274,8 @@ The synthesis figures are from the netlist before placement and are described in
 - Six blocks have been laid out at their default size (`doc/implementation.rst`, Layouts).
   tri_bank, tri_sync (second attempt), tri_axi (third attempt, with the hold repair margin
   raised to 50 ps for every block), tri_sysnode_regbus, tri_sysnode_host and
-  tri_sysnode_hostrsp meet every check. The tri_sysnode_host layout predates its lane change
-  and has not been run again. tri_ctrl (41,047
+  tri_sysnode_hostrsp meet every check, tri_sysnode_host again after its lane change (commit
+  4893032). tri_ctrl (41,047
   cells at its layout size of `PERF_HARTS` 8, 72,308 at full size), tri_icache, tri_core
   (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
   through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
