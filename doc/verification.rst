@@ -709,17 +709,18 @@ dma_spm_tiles was then rewritten on this tree, with no change to the RTL or the 
 added word latency prints to the quad monitor (quad grant to bank response, per channel, tile
 and lane), which is 7 cycles for a free bank. Vector loads cannot hold a bank against the DMA,
 because the system node lane ranks above them, and bursts of 32-bit scalar loads barely did
-either. A hart changes fetch lines every eight such loads and the four harts of a tile share one
-cache port, so the bank was free every few cycles, the lane 0 words averaged at most 7.6 cycles and no
-quad came back reversed. Free-running bursts of compressed loads raised the lane 0 averages to
-11 to 14 cycles and gave 33 reversed quads, but only one cycle with all four tiles, because the
-bursts of different tiles ended at unrelated times. The harts now start their bursts from
-barrier 0, which releases all 16 in the same cycle. With seed 1, ``make test-top
-TESTS=dma_spm_tiles`` saw 97 of 1,524 read quads in reverse lane order (36 on channel 0, 61 on
-channel 1) and 37 cycles with read responses from all four tiles (12 and 25). Seeds 2 and 3
-gave 96 and 98 reversed quads and 42 and 44 such cycles. The worst scalar load or AMO was 20
-cycles with seed 1, 31 and 24 with seeds 2 and 3. A DMA word waited at most 32 cycles for a lane 0 burst, below the age limit of 40, so
-no word takes a slot from a burst and the bursts of the four tiles stay in step.
+either. A hart changes fetch lines every eight such loads and the four harts of a tile share
+one cache port, so the bank was free every few cycles, the lane 0 words averaged at most 7.6
+cycles and no quad came back reversed. Free-running bursts of compressed loads raised the lane
+0 averages to 11 to 14 cycles and gave 33 reversed quads, but only one cycle with all four
+tiles, because the bursts of different tiles ended at unrelated times. The harts now start
+their bursts from barrier 0, which releases all 16 in the same cycle. With seed 1, ``make
+test-top TESTS=dma_spm_tiles`` saw 97 of 1,524 read quads in reverse lane order (36 on channel
+0, 61 on channel 1) and 37 cycles with read responses from all four tiles (12 and 25). Seeds 2
+and 3 gave 96 and 98 reversed quads and 42 and 44 such cycles. The worst scalar load or AMO was
+20 cycles with seed 1, 31 and 24 with seeds 2 and 3. A DMA word waited at most 32 cycles for a
+lane 0 burst, below the age limit of 40, so no word takes a slot from a burst and the bursts of
+the four tiles stay in step.
 
 Formal proofs
 -------------
@@ -939,7 +940,9 @@ the point (4 hits in ``make unit-vec``), so it is no longer listed.
 
 With these cases, ``make test`` and then ``make coverage`` on the tree that added them read 225
 data files, reached the same line and branch figures (1346 of 1346 and 1980 of 1988) and hit
-all 70 cover points.
+all 70 cover points. The CI run of commit b1cf9bd, after tri_ctrl gained ``PERF_HARTS``,
+reached 100.0 % of line points (1348 of 1348) and 99.5 % of branch points (1981 of 1990),
+with no exclusion, and hit all 70 cover points.
 
 Cover points
 ------------
