@@ -1573,6 +1573,15 @@ module tb_sysnode;
   localparam int CARRY_COUNTER = 37 % PC;
   localparam int WRITE_COUNTER = (PC > 100) ? 100 : PC - 4;
 
+  // Both words of one counter, each read from its own tile
+  task automatic check_counter(input int c, input logic [31:0] high);
+    logic [31:0] value;
+    reg_read(32'h400 + 8 * c, value, c % NT);
+    check32($sformatf("PERF[%0d][%0d] low", c / 8, c % 8), value, m_perf[c][31:0]);
+    reg_read(32'h404 + 8 * c, value, (c + 1) % NT);
+    check32($sformatf("PERF[%0d][%0d] high", c / 8, c % 8), value, high);
+  endtask
+
   task automatic case_perf();
     logic [31:0] value;
     begin_case();
@@ -1583,12 +1592,7 @@ module tb_sysnode;
     @(negedge clk);
     perf_event = 0;
     tick(2);
-    for (int c = 0; c < NC; c++) begin
-      reg_read(32'h400 + 8 * c, value, c % NT);
-      check32($sformatf("PERF[%0d][%0d] low", c / 8, c % 8), value, m_perf[c][31:0]);
-      reg_read(32'h404 + 8 * c, value, (c + 1) % NT);
-      check32($sformatf("PERF[%0d][%0d] high", c / 8, c % 8), value, 0);
-    end
+    for (int c = 0; c < NC; c++) check_counter(c, 0);
     // Carry into the high word
     reg_write(32'h400 + 8 * CARRY_COUNTER, 32'hFFFF_FFF8);
     for (int i = 0; i < 20; i++) begin
@@ -1632,7 +1636,6 @@ module tb_sysnode;
   // Reduced size only. Every word of a counter that is not built is written under random
   // events, and every counter is then read, so a write that lands on a built counter shows.
   task automatic case_perf_unbuilt();
-    logic [31:0] value;
     bit writes_done = 0;
     begin_case();
     fork
@@ -1652,10 +1655,7 @@ module tb_sysnode;
     perf_event = 0;
     tick(2);
     for (int c = 0; c < NC; c++) begin
-      reg_read(32'h400 + 8 * c, value, c % NT);
-      check32($sformatf("PERF[%0d][%0d] low", c / 8, c % 8), value, m_perf[c][31:0]);
-      reg_read(32'h404 + 8 * c, value, (c + 1) % NT);
-      check32($sformatf("PERF[%0d][%0d] high", c / 8, c % 8), value, m_perf[c][63:32]);
+      check_counter(c, m_perf[c][63:32]);
       if (c >= PC && m_perf[c] != 0) fail($sformatf("model counter %0d not zero", c));
       if (c < PC && m_perf[c] == 0) fail($sformatf("built counter %0d did not count", c));
     end
