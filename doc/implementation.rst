@@ -549,7 +549,8 @@ in the channel between the descriptor and the mapper remains the fallback.
 Layouts
 -------
 
-A block is laid out whole by ``make pnr BLOCK=<top>`` with its default parameters, and
+A block is laid out whole by ``make pnr BLOCK=<top>`` with its default parameters, or at the
+reduced size its row names, and
 ``make pnr-results`` prints its routed figures. A layout is met when every net is routed, the
 detailed router leaves no violation, and the setup and hold slack at WC and BC are not
 negative, all timed after routing with extracted parasitics. The blocks of up to 40,000 cells
@@ -558,8 +559,9 @@ are laid out whole and the larger ones unit by unit, each below about 60,000 cel
 
 We lay out one block at a time, on a build machine shared with simulation jobs: the first
 runs with two threads (``FLOW_CORES=2``) at low priority, and those from the second attempt
-of ``tri_sync`` on with six (``FLOW_CORES=6``). The run time is the wall-clock time of ``make pnr`` and
-depends more on that load than on the block. The cells are the standard cells after routing
+of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl`` with seven. The run time is the
+wall-clock time of ``make pnr`` and depends more on that load than on the block. The detailed
+router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB. The cells are the standard cells after routing
 without fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
 counts them. The utilisation is the share of the core taken by cells and macros in the flow's
 final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
@@ -710,6 +712,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 32 min
+   * - ``tri_ctrl`` at ``PERF_HARTS`` 8, commit 43288f4
+     - 38740
+     - 5504.1
+     - 121.4 x 121.4
+     - 40 %
+     - 567.5
+     - 125.7
+     - 1164.0
+     - 36.0
+     - 0
+     - 0
+     - met
+     - 40 min
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -717,10 +732,6 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - Block
      - Size
      - State
-   * - ``tri_ctrl``
-     - reduced to the counters of 8 harts with ``BLOCK_PARAMS="PERF_HARTS 8"`` (41,047 cells
-       after synthesis, 72,308 at full size)
-     - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_icache``
      - default (50,292 cells after synthesis)
      - started and stopped for time in the detailed router's second pass: 52,876 instances
@@ -764,6 +775,9 @@ We checked this size with ``make lint`` (Verilator ``-Wall`` and slang on ``tri_
 ``make mutants-equiv IDS=M24``. Both sizes were synthesized from the same source. The worst
 setup path at WC at either size runs from the register address port through the read
 multiplexer to ``s_reg_rdata``. Hold is before the clock tree and the flow's hold repair.
+
+``make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`` laid out this size with every check
+met (Layouts), and its routed netlist passes ``make xstart BLOCK=tri_ctrl``.
 
 .. list-table:: Reduced register file and control block, ``make synth``
    :header-rows: 1
@@ -1311,6 +1325,10 @@ another netlist, for example the synthesized one.
    * - ``tri_sysnode_hostrsp``, routed netlist
      - ``s_host_rsp_valid``, ``bank_drained``
      - pass
+   * - ``tri_ctrl`` at ``PERF_HARTS`` 8, routed netlist
+     - ``irq_host_err``, ``boot_addr``, ``ecc_inject_arm``, ``ecc_inject_mask``,
+       ``fetch_enable``, ``region_cfg``
+     - pass
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
@@ -1539,7 +1557,7 @@ Not run
   (``SYNTH_FLATTEN_MODULES``) and the tile and its units kept as levels. Its first run was
   stopped in synthesis (Second attempt above), and the corrected settings were checked up
   to the flow's ``share`` pass and no further.
-- ``make pnr`` of ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_icache``, ``tri_core``, ``tri_vec``
+- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec``
   by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The first layout of
@@ -1547,8 +1565,8 @@ Not run
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
   has run with the bank netlists and the DMA and network netlists of the cluster run), and
-  the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi`` and
-  the three system node units. The X start of the cluster netlist in Icarus was not tried,
+  the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
+  the three system node units and ``tri_ctrl`` at ``PERF_HARTS`` 8. The X start of the cluster netlist in Icarus was not tried,
   because its 6.7 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs

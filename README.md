@@ -204,9 +204,11 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1464.2 / +82.2 ps at WC, +1641.3 / +28.2 ps at BC (the second attempt missed BC hold by 2.3 ps) | `make pnr BLOCK=tri_axi`, `make pnr-results` |
 | Layouts of tri_sysnode_regbus / tri_sysnode_host (commit 4893032) / tri_sysnode_hostrsp at their default size (2,347 / 12,821 / 17,845 cells): unrouted nets / router violations | 0 / 0 | 0 / 0 each | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1087.9 / +66.3, +1634.7 / +28.5; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
+| Layout of tri_ctrl at its layout size `PERF_HARTS` 8 (38,740 cells, 121.4 x 121.4 um, 40% used, commit 43288f4): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +567.5 / +125.7 ps at WC, +1164.0 / +36.0 ps at BC | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
 | Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts) and tri_axi (all three) and of the three system node units above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units and tri_ctrl above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8 | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 | Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
@@ -271,12 +273,12 @@ The synthesis figures are from the netlist before placement and are described in
   tri_bank netlists, for every bank and for one bank, and with the tri_dma and tri_net
   netlists of the cluster run. Scaled from the tri_net run, a tile as a netlist would need
   about 42 GB for Verilator alone, more than the 23 GB build machine has.
-- Six blocks have been laid out at their default size (`doc/implementation.rst`, Layouts).
-  tri_bank, tri_sync (second attempt), tri_axi (third attempt, with the hold repair margin
-  raised to 50 ps for every block), tri_sysnode_regbus, tri_sysnode_host and
-  tri_sysnode_hostrsp meet every check, tri_sysnode_host again after its lane change (commit
-  4893032). tri_ctrl (41,047
-  cells at its layout size of `PERF_HARTS` 8, 72,308 at full size), tri_icache, tri_core
+- Six blocks have been laid out at their default size and tri_ctrl at its layout size
+  (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
+  attempt, with the hold repair margin raised to 50 ps for every block), tri_sysnode_regbus,
+  tri_sysnode_host and tri_sysnode_hostrsp meet every check, tri_sysnode_host again after its
+  lane change (commit 4893032), and so does tri_ctrl with the counters of 8 harts (`PERF_HARTS`
+  8, 38,740 cells after routing, 72,308 at full size after synthesis). tri_icache, tri_core
   (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
   through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
   tri_tilexbar and tri_net at two tiles (53,282 and 41,576 cells through their TILES
@@ -284,7 +286,7 @@ The synthesis figures are from the netlist before placement and are described in
   was started and stopped for time in the router's second pass. The first layout of
   tri_net stopped at pin placement (6,122 pins for 4,924 positions at 40% use); the flow now
   gives it a larger core, which has not been run. The X-start check has
-  run on the netlists of tri_bank and the routed ones of the other five.
+  run on the netlists of tri_bank and the routed ones of the other six.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
