@@ -1493,6 +1493,35 @@ linearly to the 1.57 million cells of a tile in the cluster netlist, that is abo
 Verilator alone, well above the estimate from the bank netlists and above the 23 GB of the
 build machine.
 
+Routed netlist of the host path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The routed netlist of ``tri_sysnode_host`` from its layout on commit 4893032 (Layouts) replaced
+its RTL in two cases. Its RTL is unchanged since that commit. The netlist has one flip-flop
+cell type (``DFFHQx4_ASAP7_75t_R``) and 63 cell types in all. ``dma_mixed`` runs the DMA's
+transfers through the netlist's lane registers and credits, and ``dma_hammer`` adds the host
+traffic of the AXI slave to them. Neither case is compared with Spike, as in the RTL runs.
+Each build used two jobs pinned to two CPUs
+(``GATE_JOBS=2``) beside the cluster synthesis and a CI run.
+
+.. list-table:: Routed ``tri_sysnode_host`` in the cluster, ``make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_JOBS=2``
+   :header-rows: 1
+
+   * - ``GATE_CASE``
+     - Build wall / CPU time
+     - Peak memory, all processes / Verilator
+     - Result
+   * - ``dma_mixed``
+     - 8.6 / 13.2 min
+     - 6.30 / 2.60 GB
+     - PASS: the case's expectation file met, 101 and 82 read quads on the two channels,
+       worst scalar load or AMO 5 cycles (bound 40)
+   * - ``dma_hammer``
+     - 8.1 / 12.3 min
+     - 6.30 / 2.60 GB
+     - PASS: 606 scratchpad words and 600 external words checked against the model with no
+       mismatch, 68 rounds of host traffic, worst scalar load or AMO 32 cycles (bound 40)
+
 Tile estimate
 ~~~~~~~~~~~~~
 
@@ -1564,7 +1593,8 @@ Not run
   ``tri_net`` stopped at pin placement, and the second, with a larger core, has not run.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
-  has run with the bank netlists and the DMA and network netlists of the cluster run), and
+  has run with the bank netlists, the DMA and network netlists of the cluster run and the
+  routed ``tri_sysnode_host``), and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
   the three system node units and ``tri_ctrl`` at ``PERF_HARTS`` 8. The X start of the cluster netlist in Icarus was not tried,
   because its 6.7 million cells would not fit beside the flow's jobs.

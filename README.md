@@ -210,6 +210,7 @@ lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s.
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units and tri_ctrl above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8 | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 | Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
+| Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
 | Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
 The synthesis figures are from the netlist before placement and are described in
@@ -270,8 +271,8 @@ The synthesis figures are from the netlist before placement and are described in
   of one tile as a netlist has not run, because the cluster run flattened the tile into the
   cluster (`doc/implementation.rst`, Full cluster). The flow now keeps the tile and its
   units as levels, which has not been run to the end. The gate-level top-level test (`make gate-top`) has run with the
-  tri_bank netlists, for every bank and for one bank, and with the tri_dma and tri_net
-  netlists of the cluster run. Scaled from the tri_net run, a tile as a netlist would need
+  tri_bank netlists, for every bank and for one bank, with the tri_dma and tri_net
+  netlists of the cluster run, and with the routed tri_sysnode_host. Scaled from the tri_net run, a tile as a netlist would need
   about 42 GB for Verilator alone, more than the 23 GB build machine has.
 - Six blocks have been laid out at their default size and tri_ctrl at its layout size
   (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
