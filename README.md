@@ -118,17 +118,13 @@ and whenever a file a proof reads changes; `make mutants` reports their committe
 rerun, and fails on a proof whose files have changed since. The two waived rows are not run.
 
 The budget is 90 minutes for `.ci/run` from a clean clone pinned to two CPUs
-(`taskset -c 0,1 bash .ci/run`). We measured it on commit 69a551e, alone on the eight-core
-build machine, with ccache already installed by an earlier run. Pinned to two CPUs it took
-about 5 minutes for the setup, lint, elab and formal, 47 minutes for the tests (the default
-cluster testbench and its cases 2,807 s and 59 CPU-minutes, the minimal one 1,148 s), and
-its coverage stage then failed on an unreached cover point, 53 minutes in all. That point was
-then listed in `dv/known_failures.txt` (commit 88db6e1, the only change since), and coverage
-(6 s) and the mutants (698 s) were run again on that tree pinned to two CPUs and passed, so
-the whole run takes about 65 minutes. Unpinned on all eight CPUs, on commit aa3f5ee,
-whose system node testbench did not build (its checker was fixed in 69a551e), the setup,
-lint, elab, formal and test stages took 983 s, and the mutants on 88db6e1 246 s. The whole
-`.ci/run` on commit b1cf9bd, unpinned beside a synthesis job on one CPU, passed in 1,041 s.
+(`taskset -c 0,1 bash .ci/run`). On commit fb0d742, from a fresh clone without a compiler
+cache, with CI=true and an empty HOME, pinned to CPUs 0 and 1 beside a cluster synthesis
+(not pinned) and two gate-level builds (pinned to two other CPUs), it passed in 3,235 s (54 min). Its test stage
+took 258 s for the core suite, 962 s for the minimal cluster testbench and 2,159 s for the
+default one with its cases (42.5 CPU-minutes), two at a time. Unpinned on all eight CPUs,
+`.ci/run` on commit b1cf9bd passed in 1,041 s beside a synthesis job, and on fb0d742 with a
+warm compiler cache in 580 s.
 
 | Target | What it runs |
 |---|---|
