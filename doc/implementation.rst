@@ -79,6 +79,12 @@ holding its ``Makefile``).
      - empty
      - parameters of the top module, as name and value pairs (for example
        ``"ENABLE_VECTOR 0"``), recorded in ``src/revision.txt`` and printed by ``syn/results.sh``
+   * - ``TIMING_CORNER``
+     - empty (both)
+     - ``WC`` or ``BC``: ``make synth``, ``make synth-timing`` and ``make module-timing`` read
+       and time that corner only, and write ``timing_<stage>_<corner>.txt`` and its log. The
+       full cluster is timed this way, because OpenROAD timing its netlist at both corners
+       outgrew the 23 GB build machine
 
 Every run starts by copying ``rtl/`` and ``syn/`` into ``src/`` of its work folder
 (``build/syn/<top>/`` or ``build/pnr/<top>/``), with the time and the git revision in
@@ -95,7 +101,8 @@ usual places under the work folder:
      - cells and area after synthesis, by cell type
    * - ``timing_synth.txt``, ``timing_final.txt``
      - worst and total negative slack for setup and hold at each corner, instance counts,
-       and after routing the number of unrouted nets
+       and after routing the number of unrouted nets (``timing_synth_WC.txt`` and
+       ``timing_synth_BC.txt`` for one corner, ``timing_module.txt`` for one module)
    * - ``5_route_drc.rpt``
      - violations left by the detailed router
 

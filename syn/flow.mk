@@ -37,8 +37,16 @@ flow_make = TMPDIR=/tmp TIMING_FROM="$(TIMING_FROM)" VERILOG_TOP_PARAMS="$(BLOCK
   -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/src/syn/config.mk FLOW_SRC=$(1)/src \
   WORK_HOME=$(1) BLOCK=$(BLOCK) BLOCK_F=$(BLOCK_F) NUM_CORES=$(FLOW_CORES)
 
-flow_timing = TIMING_STAGE=$(2) $(call flow_make,$(1)) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl \
-  RUN_LOG_NAME_STEM=timing_$(2)
+# TIMING_CORNER=WC or BC times one corner of a synthesized netlist, with only
+# that corner's Liberty read. Its summary and log take the corner's name, as in
+# timing_synth_WC.txt. The full cluster's netlist needs it: OpenROAD went past
+# the 23 GB of the build machine with both corners.
+TIMING_CORNER ?=
+timing_name = timing_$(1)$(if $(TIMING_CORNER),_$(TIMING_CORNER))
+
+flow_timing = TIMING_STAGE=$(2) TIMING_CORNER="$(TIMING_CORNER)" $(call flow_make,$(1)) run \
+  RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=$(call timing_name,$(2)) \
+  $(if $(TIMING_CORNER),CORNERS=$(TIMING_CORNER))
 
 # A negative slack in the summary fails the target. $(1) is the summary
 # file and $(2) the checks to apply (setup_ws, hold_ws).
@@ -61,8 +69,8 @@ flow-check:
 # timed in the routed run only.
 define time_synth
 	$(call flow_timing,$(SYN_DIR),synth)
-	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt
-	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_synth.txt,setup_ws)
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/$(call timing_name,synth).txt
+	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/$(call timing_name,synth).txt,setup_ws)
 endef
 
 synth: flow-check
@@ -104,7 +112,7 @@ module-timing: flow-check
 	@test -f $(SYN_DIR)/results/$(FLOW_RESULT_PATH)/1_2_yosys.v || \
 	  { echo "run make synth BLOCK=$(BLOCK) first"; exit 1; }
 	TIMING_MODULE='$(value MODULE)' $(call flow_timing,$(SYN_DIR),module)
-	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/timing_module.txt
+	@cat $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/$(call timing_name,module).txt
 
 # PLACE AND ROUTE
 # pnr-check times the routed design of the last make pnr of the block again

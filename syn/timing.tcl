@@ -4,6 +4,18 @@ source [file join [file dirname [file normalize [info script]]] unplaced.tcl]
 
 set stage $::env(TIMING_STAGE)
 set summary_file $::env(REPORTS_DIR)/timing_$stage.txt
+# TIMING_CORNER times one corner only (syn/flow.mk), and then only the reports
+# of that corner are printed.
+set timed_corners $::env(CORNERS)
+if { [env_var_exists_and_non_empty TIMING_CORNER] } {
+  set timed_corners $::env(TIMING_CORNER)
+  if { $timed_corners != $::env(CORNERS) } {
+    error "TIMING_CORNER $timed_corners but the flow read the corners $::env(CORNERS)"
+  }
+  set summary_file $::env(REPORTS_DIR)/timing_${stage}_$timed_corners.txt
+}
+set time_wc [expr {[lsearch -exact $timed_corners WC] >= 0}]
+set time_bc [expr {[lsearch -exact $timed_corners BC] >= 0}]
 
 if { $stage == "final" } {
   load_design 6_final.odb 6_final.sdc
@@ -80,31 +92,35 @@ if { $stage == "final" } {
 close $summary
 
 # WORST PATHS
-puts "\n=== setup, corner WC, worst path"
-report_checks -path_delay max -corner WC -fields {slew cap fanout} -digits 1
+if { $time_wc } {
+  puts "\n=== setup, corner WC, worst path"
+  report_checks -path_delay max -corner WC -fields {slew cap fanout} -digits 1
 
-puts "\n=== setup, corner WC, worst register to register path"
-if { [llength [all_registers]] > 0 } {
-  report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
-    -to [all_registers -data_pins] -fields {slew cap fanout} -digits 1
-} else {
-  puts "no registers"
+  puts "\n=== setup, corner WC, worst register to register path"
+  if { [llength [all_registers]] > 0 } {
+    report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
+      -to [all_registers -data_pins] -fields {slew cap fanout} -digits 1
+  } else {
+    puts "no registers"
+  }
+
+  puts "\n=== setup, corner WC, worst endpoints"
+  report_checks -path_delay max -corner WC -group_path_count 30 -endpoint_path_count 1 \
+    -format end -digits 1
 }
 
-puts "\n=== setup, corner WC, worst endpoints"
-report_checks -path_delay max -corner WC -group_path_count 30 -endpoint_path_count 1 \
-  -format end -digits 1
+if { $time_bc } {
+  puts "\n=== hold, corner BC, worst path"
+  report_checks -path_delay min -corner BC -fields {slew cap fanout} -digits 1
 
-puts "\n=== hold, corner BC, worst path"
-report_checks -path_delay min -corner BC -fields {slew cap fanout} -digits 1
-
-puts "\n=== hold, corner BC, worst endpoints"
-report_checks -path_delay min -corner BC -group_path_count 30 -endpoint_path_count 1 \
-  -format end -digits 1
+  puts "\n=== hold, corner BC, worst endpoints"
+  report_checks -path_delay min -corner BC -group_path_count 30 -endpoint_path_count 1 \
+    -format end -digits 1
+}
 
 # PATHS FROM THE RAMS
 set rams [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
-if { [llength $rams] > 0 } {
+if { $time_wc && [llength $rams] > 0 } {
   puts "\n=== setup, corner WC, worst path from a RAM"
   report_checks -path_delay max -corner WC -from $rams -fields {slew cap fanout} -digits 1
   puts "\n=== setup, corner WC, worst path into a RAM"
@@ -114,7 +130,7 @@ if { [llength $rams] > 0 } {
 # EXTRA PATHS
 # TIMING_FROM names register patterns (for example the AMO operand
 # registers) whose worst path is reported as well.
-if { [env_var_exists_and_non_empty TIMING_FROM] } {
+if { $time_wc && [env_var_exists_and_non_empty TIMING_FROM] } {
   foreach pattern $::env(TIMING_FROM) {
     set cells [get_cells -hierarchical $pattern]
     if { [llength $cells] == 0 } {
