@@ -85,6 +85,11 @@ holding its ``Makefile``).
        and time that corner only, and write ``timing_<stage>_<corner>.txt`` and its log. The
        full cluster is timed this way, because OpenROAD timing its netlist at both corners
        outgrew the 23 GB build machine
+   * - ``TIMING_REG2REG``
+     - 1
+     - 0 leaves the worst register-to-register path out of the timing log, which then says
+       so. The full cluster's WC timing needs it: OpenROAD was killed for memory while
+       collecting every register pin for that report
 
 Every run starts by copying ``rtl/`` and ``syn/`` into ``src/`` of its work folder
 (``build/syn/<top>/`` or ``build/pnr/<top>/``), with the time and the git revision in

@@ -40,11 +40,15 @@ flow_make = TMPDIR=/tmp TIMING_FROM="$(TIMING_FROM)" VERILOG_TOP_PARAMS="$(BLOCK
 # TIMING_CORNER=WC or BC times one corner of a synthesized netlist, with only
 # that corner's Liberty read. Its summary and log take the corner's name, as in
 # timing_synth_WC.txt. The full cluster's netlist needs it: OpenROAD went past
-# the 23 GB of the build machine with both corners.
+# the 23 GB of the build machine with both corners. TIMING_REG2REG=0 leaves out
+# the worst register-to-register report, which the cluster's netlist does not
+# fit with even at one corner.
 TIMING_CORNER ?=
+TIMING_REG2REG ?= 1
 timing_name = timing_$(1)$(if $(TIMING_CORNER),_$(TIMING_CORNER))
 
-flow_timing = TIMING_STAGE=$(2) TIMING_CORNER="$(TIMING_CORNER)" $(call flow_make,$(1)) run \
+flow_timing = TIMING_STAGE=$(2) TIMING_CORNER="$(TIMING_CORNER)" TIMING_REG2REG=$(TIMING_REG2REG) \
+  $(call flow_make,$(1)) run \
   RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=$(call timing_name,$(2)) \
   $(if $(TIMING_CORNER),CORNERS=$(TIMING_CORNER))
 

@@ -96,8 +96,13 @@ if { $time_wc } {
   puts "\n=== setup, corner WC, worst path"
   report_checks -path_delay max -corner WC -fields {slew cap fanout} -digits 1
 
+  # TIMING_REG2REG=0 leaves this report out and says so. Its collections of
+  # every register pin took OpenROAD past the 23 GB of the build machine on
+  # the full cluster's netlist.
   puts "\n=== setup, corner WC, worst register to register path"
-  if { [llength [all_registers]] > 0 } {
+  if { [env_var_exists_and_non_empty TIMING_REG2REG] && $::env(TIMING_REG2REG) == 0 } {
+    puts "not reported, TIMING_REG2REG=0"
+  } elseif { [llength [all_registers]] > 0 } {
     report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
       -to [all_registers -data_pins] -fields {slew cap fanout} -digits 1
   } else {
