@@ -447,10 +447,10 @@ is freed on its last beat.
      - minor
      - The short top-level test and the X-start check run on the whole assembled netlist
        where it fits the machine, outside CI.
-     - The assembled cluster netlist (6.7 million cells, ``make synth BLOCK=tri_cluster``) is
-       too large for Verilator on the build machine, and its run flattened the tile, so
-       neither it nor one tile as a netlist has been simulated. Instead the DMA and the
-       network of that netlist each replaced their RTL in one case, and both passed:
+     - The assembled cluster netlist (6.3 million cells, ``make synth BLOCK=tri_cluster``) is
+       too large for Verilator on the build machine, and one tile of it (1.48 million cells)
+       is estimated at about 42 GB, so neither has been simulated. Instead the DMA and the
+       network of the first cluster netlist each replaced their RTL in one case, and both passed:
        ``make gate-top`` with ``GATE_MODULE=tri_dma`` (dma_mixed) and ``GATE_MODULE=tri_net``
        (amo_add) (``doc/implementation.rst``, Gate-level simulation). One case each does not
        show that the wrapper's same-entry read and write occurred. The X-start check runs on

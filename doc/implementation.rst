@@ -318,32 +318,35 @@ Full cluster
 ~~~~~~~~~~~~
 
 ``make synth BLOCK=tri_cluster`` synthesizes the default build (vector units, SECDED and PMP
-present) hierarchically. The slang frontend elaborates one module per instance, 2211 design
-modules in all. ``syn/share_modules.tcl`` writes the elaborated design out, and
+present) hierarchically. The slang frontend elaborates one module per instance, 2,416 design
+modules on commit fb0d742. ``syn/share_modules.tcl`` writes the elaborated design out, and
 ``syn/share_modules.py`` merges the copies that are equal once the numbers in the names of
-their internal objects are set aside, so that 118 design modules remain (the report
+their internal objects are set aside, so that 323 design modules remain (the report
 ``synth_shared_modules.txt`` lists them). One core, vector unit, load-store unit, cache and
 bank module then serve every instance, because the hart and tile numbers are ports of
 ``tri_core`` and ``tri_vlsu`` and no longer parameters. Modules with more than one copy left
 differ in their parameters: ``tri_tile``, ``tri_tilexbar`` and ``tri_xbar_rsp_steer`` by
-``TILE_ID`` (four each), the network links by their destination tile (four each), the DMA
-channel and its response unit by their source number (two each), and a few queues, skid
-buffers and vector lanes by their widths. The platform's ``SYNTH_MINIMUM_KEEP_SIZE`` of 1000
-gate equivalents keeps 79 modules below the cluster as levels of the netlist and flattens the
-rest into their parents.
+``TILE_ID`` (four each), the network links by their destination tile, the DMA channel by its
+source number, and a few queues, skid buffers and vector lanes by their widths.
 
-The tile holds little logic of its own, so this run flattened it into the cluster, and the
-netlist has no tile module. ``syn/share_modules.tcl`` now keeps ``tri_tile`` as a level, so
-that a tile can be timed on its own (``make module-timing``) and simulated as a netlist, and
-with it the tile's units (Second attempt below).
+The same script then decides the levels of the netlist. It marks ``tri_tile``, ``tri_core``,
+``tri_vec``, ``tri_vlsu``, ``tri_icache``, ``tri_bank`` and ``tri_tilexbar`` to be kept, each
+with its submodules flattened into it, and flattens the submodules of ``tri_dma``
+(``SYNTH_FLATTEN_MODULES`` in ``syn/config.mk``), so that ABC maps each of these units as one
+netlist, as when the unit is synthesized on its own. The platform's ``SYNTH_MINIMUM_KEEP_SIZE``
+of 1000 gate equivalents keeps the system node's units, the network and its links as levels
+and flattens the rest into their parents, which leaves 35 modules below the cluster.
 
-The run took 2 min 21 s to elaborate and merge, 1 h 32 min in Yosys with a peak of 2.6 GB,
-and 9 min with a peak of 15.4 GB to read the netlist into OpenROAD, which flattens it into
-6,683,764 instances. Each timing of the netlist then took 15 to 25 minutes, with OpenROAD at
-17 to 23 GB, which fills the build machine. The table gives the modules at the level below the
-cluster, which holds the units of the tiles and of the system node, because ``tri_tile`` and
-``tri_sysnode`` were flattened. Cells and area include the submodules and the macros, from
-``make synth-modules BLOCK=tri_cluster``.
+The run of ``make synth BLOCK=tri_cluster FLOW_CORES=4`` on commit fb0d742 took 1 min 23 s to
+elaborate and merge, 51 min 56 s in Yosys with a peak of 2.9 GB (ABC 39 min of it), and 3 min
+2 s with a peak of 14.5 GB to read the netlist into OpenROAD, which flattens it into 6,347,118
+instances. The timing step of that run, at both corners, was killed by the kernel for memory
+with OpenROAD at 23.2 GB, and nothing else of size ran then but the mutant stage of a CI run.
+The netlist was therefore timed one corner at a time with ``make synth-timing
+BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`` and ``TIMING_CORNER=BC``. Without a swap
+file, a WC run with the register-to-register report was killed in that report and a BC run
+in its list of worst endpoints, each after writing its summary. With a 16 GB swap file added
+to the build machine, both runs above passed, in 7 and 8 minutes.
 
 .. list-table:: Modules of the cluster netlist, ``make synth-modules BLOCK=tri_cluster`` and ``make module-timing BLOCK=tri_cluster MODULE=<module>``
    :header-rows: 1
@@ -354,101 +357,107 @@ cluster, which holds the units of the tiles and of the system node, because ``tr
      - Area each (um\ :sup:`2`)
      - Setup WC (ps)
      - Hold BC (ps)
+   * - ``tri_tile`` of tile 0
+     - 1 (4 tiles)
+     - 1482451 (17 macros)
+     - 233842.0
+     - 479.8
+     - -0.9
    * - ``tri_core``
      - 16
-     - 63623
-     - 7851.0
-     - 639.9
+     - 57534
+     - 7162.9
+     - 882.9
      - 7.3
    * - ``tri_vec``
      - 16
-     - 229898
-     - 26450.4
-     - 686.2
+     - 212705
+     - 24595.7
+     - 995.6
      - 23.2
    * - ``tri_vlsu``
      - 16
-     - 53178
-     - 6777.6
-     - 851.8
+     - 52054
+     - 6654.3
+     - 1308.3
      - 23.2
    * - ``tri_icache``
      - 4
-     - 48462 (1 macro)
-     - 8861.1
-     - 1113.8
+     - 50412 (1 macro)
+     - 8974.2
+     - 1295.4
      - -0.9
    * - ``tri_bank``
      - 32
-     - 5169 (2 macros)
-     - 7419.1
-     - 1276.6
-     - 3.7
+     - 5371 (2 macros)
+     - 7434.4
+     - 1319.4
+     - 3.9
    * - ``tri_addr_map``
-     - 35
+     - 33
      - 473
      - 52.1
      - 1105.2
      - 5.5
    * - ``tri_tilexbar`` of tile 0
      - 1
-     - 90513
-     - 10316.1
-     - 762.4
-     - 3.7
+     - 97962
+     - 11528.1
+     - 793.0
+     - 6.7
    * - ``tri_tilexbar`` of tile 1
      - 1
-     - 89462
-     - 10160.1
-     - 761.2
-     - 6.7
+     - 97401
+     - 11471.2
+     - 755.3
+     - 3.6
    * - ``tri_tilexbar`` of tile 2
      - 1
-     - 89458
-     - 10179.2
-     - 747.3
-     - 6.7
+     - 98836
+     - 11604.4
+     - 721.4
+     - 3.6
    * - ``tri_tilexbar`` of tile 3
      - 1
-     - 90805
-     - 10281.8
-     - 754.5
+     - 97720
+     - 11483.1
+     - 732.2
      - 6.7
    * - ``tri_net``
      - 1
-     - 220829
-     - 28011.8
-     - 1193.8
+     - 225700
+     - 28307.3
+     - 1064.3
      - 12.1
    * - ``tri_ctrl``
      - 1
-     - 72498
-     - 9868.9
-     - 1160.8
-     - 9.7
+     - 71194
+     - 9681.6
+     - 1159.4
+     - 23.7
    * - ``tri_dma``
      - 1
-     - 66337 (8 macros)
-     - 10121.3
-     - 103.9
-     - 18.1
+     - 67875 (8 macros)
+     - 10471.0
+     - 1114.5
+     - 21.2
    * - ``tri_sync``
      - 1
-     - 13682
-     - 1661.2
-     - 1347.7
+     - 13468
+     - 1647.4
+     - 1304.2
      - 23.2
    * - ``tri_sysnode_hostrsp``
      - 1
-     - 14135
-     - 2000.0
-     - 1477.6
+     - 13922
+     - 1983.8
+     - 1472.0
      - 23.2
    * - ``tri_sysnode_host``
      - 1
-     - 7539
-     - 889.8
-     - 1276.3
+     - 10717
+     - 1357.3
+     - 1570.8
      - 23.2
    * - ``tri_sysnode_regbus``
      - 1
@@ -458,44 +467,44 @@ cluster, which holds the units of the tiles and of the system node, because ``tr
      - 23.2
    * - ``tri_axi_slave``
      - 1
-     - 9341
-     - 1318.4
-     - 1759.7
+     - 9393
+     - 1321.2
+     - 1755.0
      - 12.1
    * - ``tri_axi_master``
      - 1
-     - 3757
-     - 530.1
-     - 1562.1
+     - 3753
+     - 529.1
+     - 1566.9
      - 12.1
    * - ``tri_cluster`` (whole)
      - 1
-     - 6683764 (76 macros)
-     - 1026469.2
-     - 216.8
+     - 6347118 (76 macros)
+     - 990798.1
+     - 479.8
      - -0.9
 
-The slack of each module comes from ``make module-timing BLOCK=tri_cluster MODULE=<module>``,
-which times the module's netlist from the cluster run on its own, with the block's input and
-output delays at its ports, so a path that enters or leaves the module is timed against
-those delays rather than against its real neighbours. The whole cluster's row is its own
-timing, below. Every module keeps more than 300 ps at WC except ``tri_dma`` (103.9 ps), whose
-worst path here runs from the register address port ``s_reg_addr`` into the same staging
-reservation register as the cluster's worst path. Hold at BC is before the clock tree and
-hold repair. A module named by its instance path takes a backslash before each bracket, as
-in ``MODULE='tri_tilexbar$tri_cluster.gen_tile\[0\].u_tile.u_tilexbar'``.
-
+Cells and area include the submodules and the macros. The tiles have 1,481,890 to 1,483,325
+cells. The slack of each module comes from ``make module-timing BLOCK=tri_cluster
+MODULE=<module>``, which times the module's netlist from the cluster run on its own, with the
+block's input and output delays at its ports, so a path that enters or leaves the module is
+timed against those delays rather than against its real neighbours. Each took under a minute,
+and the tile 4 min at 9 GB. The whole cluster's row is its own timing, below. Every module keeps
+more than 300 ps at WC. Tile 0 keeps 479.8 ps, on the same path as the whole cluster, and the
+least of the units is ``tri_tilexbar`` of tile 2 with 721.4 ps. Hold at BC is before the clock
+tree and hold repair. A module named by its instance path takes a backslash before each
+bracket, as in ``MODULE='tri_tile$tri_cluster.gen_tile\[0\].u_tile'``.
 
 ``syn/timing.tcl`` times the assembled netlist whole, at WC and BC with ``constraint.sdc``.
-The first timing of this netlist failed setup at WC by 4394.2 ps (-162.8 ps at BC) on the
-cluster's synchronized reset. The last register of ``u_rst_sync`` drives the reset of every
-control register through one buffer of fanout 2,393 (3,786 ps) before placement, as the reset
-port does in a block. The script leaves the paths from the reset port out of the timing
-before placement for that reason, and it now cuts the paths from ``u_rst_sync.stage_reg`` in
-the same way (``make synth-timing BLOCK=tri_cluster``). The reset tree is timed only after
-placement, which has not been run for the cluster.
+The first timing of an earlier cluster netlist failed setup at WC by 4394.2 ps (-162.8 ps at
+BC) on the cluster's synchronized reset. The last register of ``u_rst_sync`` drives the reset
+of every control register through one buffer of fanout 2,393 (3,786 ps) before placement, as
+the reset port does in a block. The script leaves the paths from the reset port out of the
+timing before placement for that reason, and it cuts the paths from ``u_rst_sync.stage_reg``
+in the same way. The reset tree is timed only after placement, which has not been run for the
+cluster.
 
-.. list-table:: Cluster netlist timed whole, ``make synth BLOCK=tri_cluster`` and ``make synth-timing BLOCK=tri_cluster``
+.. list-table:: Cluster netlist timed whole, ``make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`` and ``TIMING_CORNER=BC``, commit fb0d742
    :header-rows: 1
 
    * - Cells
@@ -505,58 +514,46 @@ placement, which has not been run for the cluster.
      - Setup BC
      - Hold BC
      - Result
-   * - 6,683,688 and 76 macros
-     - 1,028,791
-     - 216.8
+   * - 6,347,042 and 76 macros
+     - 993,120
+     - 479.8
      - 2.6
-     - 1677.1
+     - 1766.0
      - -0.9
-     - met, but 83.2 ps short of the 300 ps budget
+     - met, with the 300 ps budget
 
-Hold at BC is -0.9 ps before the clock tree and the flow's hold repair, from the cache refill
-data register to the RAM data input, as in the tile runs.
-The worst path at WC runs inside DMA channel 0, from a register of its descriptor unit
-``u_desc`` through ten fanout buffers in series (498 ps), the channel's next-address
-logic, its 2D mapper ``u_map`` and the staging unit's space check into
-``u_stage/reserved_reg[4]``, arriving at 2903.7 ps. The 30 worst endpoints all lie in the
-two DMA channels, in the staging unit's reservation register and the source walker's beat and
-row registers. Twelve of them keep less than 300 ps (216.8 to 295.4), and every endpoint
-outside the DMA keeps at least 326.5 ps, the slack of the 30th. The worst path out of a RAM runs
-from a bank RAM of tile 2 to a core's store data register (slack 1126.9), and the worst path
-into a RAM from the cache lookup of tile 0 to the enable of its data RAM (852.5). ``tri_dma`` synthesized on its own keeps
-1164.4 ps, flattened. Here the descriptor unit, the mapper and the staging unit are levels of
-the netlist, which ABC maps one at a time, so it cannot restructure the path across them. This is the first attempt at the cluster's timing.
+The worst path at WC runs in tile 0 from the fetch PC register of core 2 through the core's
+logic, through seven buffers in series that each drive 8 to 10 loads, then through 24 cells
+of the instruction cache, and ends at the chip enable of the cache's data RAM, arriving at
+2600.2 ps. The 30 worst endpoints are that enable and the
+cache's port and miss registers in the four tiles (479.8 to 494.1). The worst path out of a
+RAM runs from a bank RAM of tile 1 to a core's store data register (1219.2), and the worst
+path into a RAM is the worst path above. The register-to-register report was left out
+(``TIMING_REG2REG=0``). Hold at BC is -0.9 ps before the clock tree and the flow's hold
+repair, from the cache refill data register to the RAM data input, as in the tile runs, with a
+total of -654.6 ps over the four caches.
 
-Second attempt
-~~~~~~~~~~~~~~
+First attempt
+~~~~~~~~~~~~~
 
-For the second attempt, ``syn/config.mk`` names ``tri_dma`` in ``SYNTH_FLATTEN_MODULES``, and
-``syn/share_modules.tcl`` flattens its submodules into it before the flow decides which
-levels to keep, so that ABC maps the DMA as one netlist, as in its own run. The same script
-marked ``tri_tile`` to be kept.
+The first run, on an earlier tree, kept tri_dma's descriptor unit, 2D mapper and staging unit
+as levels of the netlist and did not keep the tile. It gave 6,683,688 cells and 76 macros,
+and 216.8 ps of setup slack at WC, 83.2 ps short of the budget. Its worst path ran inside DMA
+channel 0 from a register of the descriptor unit ``u_desc`` through ten fanout buffers in series
+(498 ps), the channel's next-address logic, the mapper and the staging unit's space check into
+``u_stage/reserved_reg[4]``. ABC maps the levels of a netlist one at a time, so it could not
+restructure that path across them, while ``tri_dma`` synthesized flat on its own kept
+1164.4 ps. Timed on its own from that netlist, ``tri_dma`` kept 103.9 ps. Flattening the DMA
+into one level is what the run above changes, and the DMA no longer appears among the 30 worst
+endpoints (1114.5 ps as a module).
 
-``make synth BLOCK=tri_cluster FLOW_CORES=4`` on commit 4893032 ran for 2 h 30 min and was
-stopped in Yosys's ``share`` pass of the second coarse synthesis, which the first attempt had
-passed within its 1 h 32 min in Yosys. It produced no netlist and no timing. We repeated its
-steps on a copy of its design with the full Yosys log. The flow's size rule
-(``keep_hierarchy -min_cost``, which decides which modules stay levels) does not look inside a
-module that is already marked to be kept, so every unit of the tile was flattened into
-``tri_tile``. Each tile was then one module holding four cores, four vector units, four
-load-store units, the cache, the crossbar and eight banks, with 816 cells for ``share`` to
-consider, and stack samples of the stopped run showed the pass rebuilding its index of the
-whole module. ABC would then have had to map about 1.5 million cells as one netlist per tile,
-which the settings above avoid.
-
-``syn/share_modules.tcl`` now also marks ``tri_core``, ``tri_vec``, ``tri_vlsu``,
-``tri_icache``, ``tri_bank`` and ``tri_tilexbar`` to be kept, so each is one level with its
-submodules flattened into it, as when it is synthesized on its own. With that change the
-same steps on a copy kept those units and the tiles (13 modules marked, the system node's
-units and the network kept by the size rule as before) and passed ``share`` in about two
-minutes, with at most 183 candidates in one module (``tri_vec``). We stopped that copy there,
-because the whole run takes about 3 h and could not finish beside the layouts of this tree.
-The second attempt at the cluster's timing has therefore not produced a figure, and the best
-figure stays the 216.8 ps of the first attempt, 83.2 ps short of the 300 ps budget. A register
-in the channel between the descriptor and the mapper remains the fallback.
+A first run with these settings, on commit 4893032, was stopped after 2 h 30 min in Yosys's
+``share`` pass of the second coarse synthesis, with no netlist. The script then marked only
+``tri_tile`` to be kept. The flow's size rule (``keep_hierarchy -min_cost``, which decides
+which modules stay levels) does not look inside a module that is already marked, so every unit
+of the tile was flattened into ``tri_tile``, and each tile was one module of about 1.5 million
+cells, with 816 cells for ``share`` to consider. Marking the tile's units as well, as above,
+brought ``share`` down to about two minutes.
 
 Layouts
 -------
@@ -1572,15 +1569,17 @@ estimate is more likely low than high. The difference also takes out 31 RTL bank
 Verilator's memory on one flat module of about 3.8 million gates may grow faster than
 linearly.
 
-The whole cluster netlist has 6,683,764 cells (Full cluster), so it would need far more than
+The whole cluster netlist has 6,347,118 cells (Full cluster), so it would need far more than
 45 GB for Verilator alone. The test therefore falls back to one tile as a netlist with the
 rest in RTL, with ``GATE_REPLACES=gen_tile[0].u_tile``, the tile's module of the cluster
-netlist and ``GATE_SPIKE=0`` for the smoke case, whose hart 0 is in tile 0. A tile in that
-netlist has about 1.57 million cells, a little more than the estimate above. It does not fit a
+netlist and ``GATE_SPIKE=0`` for the smoke case, whose hart 0 is in tile 0. A tile of the
+first cluster run had about 1.57 million cells, and the tile module of the current one has
+1,482,451, a little more than the estimate above. It does not fit a
 23 GB machine at three build jobs either. With ``GATE_JOBS=1`` it would need about 17.5 GB,
 which leaves too little on a machine that also runs layouts. The network run above scales to
 about 42 GB for Verilator alone, so the tile may not fit at any job count. The cluster netlist
-of the last run has no tile module (Full cluster), so this fallback has not been run.
+now has a tile module (Full cluster), and the fallback has not been run with it, because of
+that estimate and because the build machine ran the layouts meanwhile.
 
 We also tried a version of the flattening that keeps the netlist's modules apart, so that
 Verilator could build a module once for all its instances. On a two-level netlist made from
@@ -1592,12 +1591,9 @@ version is not in this tree.
 Not run
 -------
 
-- Synthesis of the tile with its vector units on its own, and timing of a tile. The cluster
-  run flattened the tile (Full cluster), and the run that keeps it has not been made.
-- The second attempt at the cluster's timing, with ``tri_dma`` kept as one level
-  (``SYNTH_FLATTEN_MODULES``) and the tile and its units kept as levels. Its first run was
-  stopped in synthesis (Second attempt above), and the corrected settings were checked up
-  to the flow's ``share`` pass and no further.
+- ``make synth BLOCK=tri_tile`` of the tile with its vector units on its own. The tile has been
+  timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
+  ports.
 - ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec``
   by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
@@ -1609,7 +1605,7 @@ Not run
   routed ``tri_sysnode_host``), and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
   the three system node units and ``tri_ctrl`` at ``PERF_HARTS`` 8. The X start of the cluster netlist in Icarus was not tried,
-  because its 6.7 million cells would not fit beside the flow's jobs.
+  because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
   routed tiles.

@@ -202,12 +202,12 @@ warm compiler cache in 580 s.
 | Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1087.9 / +66.3, +1634.7 / +28.5; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Layout of tri_ctrl at its layout size `PERF_HARTS` 8 (38,740 cells, 121.4 x 121.4 um, 40% used, commit 43288f4): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +567.5 / +125.7 ps at WC, +1164.0 / +36.0 ps at BC | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
-| Full cluster, hierarchical synthesis timed whole before placement: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +216.8 ps (miss) / +1677.1 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster` |
-| Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,683,688 cells and 76 macros, 1,028,791 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
+| Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
+| Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units and tri_ctrl above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8 | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
-| Top-level case with a netlist of the cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
+| Top-level case with a netlist of the first cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
-| Setup slack at WC of each module of the cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | at least 639.9 ps (tri_core), except tri_dma with 103.9 ps (miss) | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
+| Setup slack at WC of each module of the same cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | tile 0 with its vector units +479.8 ps; every unit at least +721.4 ps (tri_tilexbar of tile 2), tri_dma +1114.5 ps | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
 The synthesis figures are from the netlist before placement and are described in
 `doc/implementation.rst`.
@@ -246,30 +246,20 @@ The synthesis figures are from the netlist before placement and are described in
   the lane buffers and fanout buffers. Its path from the network ingress to the bank port had
   1,069 ps of logic, about 70 ps over the 1,000 ps budget, with 634.5 ps of slack, in the last
   tile run (`make paths BLOCK=tri_tile`, not rerun since).
-- The full cluster, synthesized hierarchically and timed whole before placement, has 216.8 ps
-  of setup slack at WC, 83.2 ps short of the 300 ps budget (`make synth BLOCK=tri_cluster`,
-  `make synth-timing BLOCK=tri_cluster`). The worst path runs in DMA channel 0 from the
-  descriptor unit through the 2D mapper into the staging unit, three levels of the netlist
-  that ABC maps one at a time, while tri_dma synthesized flat keeps 1164.4 ps. Every endpoint
-  below 300 ps is in the two DMA channels, and the rest keep at least 326.5 ps. Timed on its
-  own from that netlist, tri_dma keeps 103.9 ps, on a path from its register port into the
-  same staging register, and every other module keeps at least 639.9 ps (`make module-timing
-  BLOCK=tri_cluster MODULE=<module>`). This was the first attempt. The second keeps tri_dma
-  as one level of the cluster netlist with its channels flattened into it
-  (`SYNTH_FLATTEN_MODULES` in `syn/config.mk`), as in its own run. Its run on commit 4893032
-  was stopped after 2 h 30 min in Yosys with no netlist, because keeping the tile stopped the
-  flow's size rule from keeping the tile's units, so each tile was one module of about 1.5
-  million cells. `syn/share_modules.tcl` now keeps the units as well, which was checked on a
-  copy up to the step that had stalled, and the full run has not been made, so the miss
-  stands with the first attempt's figure. The cluster's reset tree from its synchronizer is
-  left out of this timing and has not been timed.
-- The tile with its vector units has not been timed on its own, and the gate-level fallback
-  of one tile as a netlist has not run, because the cluster run flattened the tile into the
-  cluster (`doc/implementation.rst`, Full cluster). The flow now keeps the tile and its
-  units as levels, which has not been run to the end. The gate-level top-level test (`make gate-top`) has run with the
-  tri_bank netlists, for every bank and for one bank, with the tri_dma and tri_net
-  netlists of the cluster run, and with the routed tri_sysnode_host. Scaled from the tri_net run, a tile as a netlist would need
-  about 42 GB for Verilator alone, more than the 23 GB build machine has.
+- The full cluster's netlist needs more memory to time than the 23 GB build machine has. The
+  timing step of `make synth BLOCK=tri_cluster` at both corners was killed for memory, and so
+  were one-corner runs in the register-to-register report (WC) and the worst-endpoint list
+  (BC). The figures come from `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC
+  TIMING_REG2REG=0` and `TIMING_CORNER=BC`, run with a 16 GB swap file added to the machine,
+  so the cluster has no register-to-register report. The cluster's reset tree from its
+  synchronizer is left out of this timing and has not been timed.
+- The tile with its vector units has been timed as a module of the cluster netlist, not
+  synthesized on its own (`make synth BLOCK=tri_tile` has not been rerun since the tile's
+  units are kept as levels). The gate-level fallback of one tile as a netlist has not run:
+  scaled from the tri_net run, its 1.48 million cells would need about 42 GB for Verilator
+  alone, more than the build machine has. The gate-level top-level test (`make gate-top`)
+  has run with the tri_bank netlists, for every bank and for one bank, with the tri_dma and
+  tri_net netlists of the first cluster run, and with the routed tri_sysnode_host.
 - Six blocks have been laid out at their default size and tri_ctrl at its layout size
   (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
   attempt, with the hold repair margin raised to 50 ps for every block), tri_sysnode_regbus,
