@@ -753,7 +753,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size)
      - attempt 1 stopped at pin placement: its 6,122 pins need a die perimeter of 588 um,
        and at 40 % use the die had 479 um (4,924 pin positions). ``syn/config.mk`` now
-       gives the network 25 % use, which has not been run
+       gives the network 20 % use, which has not been run
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (63,623, 53,178, and 66,329 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time

@@ -59,9 +59,10 @@ endif
 
 # The network is bounded by its ports. At two tiles it has 6,122 pins, and
 # at 40% use its die offers 4,924 pin positions (a perimeter of 479 um against
-# the 588 um needed), so its core is made larger.
+# the 588 um needed), so its core is made larger. 25% would give about 606 um,
+# 3% above the need, and 20% gives about 677 um.
 ifeq ($(BLOCK),tri_net)
-  export CORE_UTILIZATION = 25
+  export CORE_UTILIZATION = 20
 endif
 
 # The 128 event counters of tri_ctrl are one array of 8192 bits to Yosys.
