@@ -568,9 +568,10 @@ are laid out whole and the larger ones unit by unit, each below about 60,000 cel
 
 We lay out one block at a time, on a build machine shared with simulation jobs: the first
 runs with two threads (``FLOW_CORES=2``) at low priority, and those from the second attempt
-of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl`` with seven. The run time is the
+of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl`` and ``tri_vec_perm`` with seven. The run time is the
 wall-clock time of ``make pnr`` and depends more on that load than on the block. The detailed
-router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB. The cells are the standard cells after routing
+router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB, that of ``tri_vec_perm`` 22 min and
+12.9 GB. The cells are the standard cells after routing
 without fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
 counts them. The utilisation is the share of the core taken by cells and macros in the flow's
 final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
@@ -734,6 +735,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 40 min
+   * - ``tri_vec_perm``, commit b30fbea
+     - 34592
+     - 4453.1
+     - 108.7 x 108.7
+     - 41 %
+     - 1189.8
+     - 99.9
+     - 1818.7
+     - 38.0
+     - 0
+     - 0
+     - met
+     - 33 min
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -757,11 +771,11 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (63,623, 53,178, and 66,329 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
-   * - ``tri_vec`` by its submodules
+   * - ``tri_vec`` by its other submodules
      - ``tri_vec_regfile`` reduced to 64 of its 128 bit columns with
        ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells after synthesis, 86,591 at full size in the
-       cluster netlist), and ``tri_vec_md_seq``, ``tri_vec_alu_seq`` and ``tri_vec_perm`` at
-       their default size (48,553, 48,241 and 36,728 cells in the cluster netlist)
+       cluster netlist), and ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size
+       (48,553 and 48,241 cells in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -1338,6 +1352,9 @@ another netlist, for example the synthesized one.
      - ``irq_host_err``, ``boot_addr``, ``ecc_inject_arm``, ``ecc_inject_mask``,
        ``fetch_enable``, ``region_cfg``
      - pass
+   * - ``tri_vec_perm``, routed netlist
+     - ``m_rd_valid``, ``m_scalar_valid``, ``m_wr_valid``, ``s_ready``
+     - pass
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
@@ -1355,7 +1372,8 @@ them. The simulation has no delays, so they do not change the result. The routed
 ``tri_sync`` passes with its four control outputs ``event_pulse``, ``irq_software``,
 ``irq_timer`` and ``mtime``, although its layout misses hold, and so does the routed
 ``tri_axi``. The routed netlists of the second layouts of both, and those of the three
-system node units, pass as well. No other routed netlist has been started from X.
+system node units, pass as well, and so do those of ``tri_ctrl`` at ``PERF_HARTS`` 8 and
+``tri_vec_perm``. No other routed netlist has been started from X.
 
 Top-level test with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1595,7 +1613,8 @@ Not run
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
 - ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec``
-  by its submodules (``tri_vec_regfile`` at ``WIDTH 64``), ``tri_vlsu``, ``tri_dma`` and
+  by its submodules other than ``tri_vec_perm`` (``tri_vec_regfile`` at ``WIDTH 64``,
+  ``tri_vec_md_seq``, ``tri_vec_alu_seq``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The first layout of
   ``tri_net`` stopped at pin placement, and the second, with a larger core, has not run.
@@ -1604,7 +1623,8 @@ Not run
   has run with the bank netlists, the DMA and network netlists of the cluster run and the
   routed ``tri_sysnode_host``), and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
-  the three system node units and ``tri_ctrl`` at ``PERF_HARTS`` 8. The X start of the cluster netlist in Icarus was not tried,
+  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8 and ``tri_vec_perm``. The X
+  start of the cluster netlist in Icarus was not tried,
   because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs

@@ -202,9 +202,11 @@ warm compiler cache in 580 s.
 | Same layouts, setup / hold slack at WC and BC after routing | not negative | regbus +1269.6 / +86.6 ps at WC, +1561.9 / +9.3 ps at BC; host +1087.9 / +66.3, +1634.7 / +28.5; hostrsp +1180.7 / +52.0, +1586.3 / +2.6 | `make pnr BLOCK=<unit>`, `make pnr-results` |
 | Layout of tri_ctrl at its layout size `PERF_HARTS` 8 (38,740 cells, 121.4 x 121.4 um, 40% used, commit 43288f4): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +567.5 / +125.7 ps at WC, +1164.0 / +36.0 ps at BC | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
+| Layout of tri_vec_perm, a submodule of tri_vec, at its default size (34,592 cells, 108.7 x 108.7 um, 41% used, commit b30fbea): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_vec_perm`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +1189.8 / +99.9 ps at WC, +1818.7 / +38.0 ps at BC | `make pnr BLOCK=tri_vec_perm`, `make pnr-results` |
 | Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units and tri_ctrl above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8 | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl and tri_vec_perm above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 | Top-level case with a netlist of the first cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
 | Setup slack at WC of each module of the same cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | tile 0 with its vector units +479.8 ps; every unit at least +721.4 ps (tri_tilexbar of tile 2), tri_dma +1114.5 ps | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
