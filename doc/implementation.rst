@@ -568,11 +568,11 @@ are laid out whole and the larger ones unit by unit, each below about 60,000 cel
 
 We lay out one block at a time, on a build machine shared with simulation jobs: the first
 runs with two threads (``FLOW_CORES=2``) at low priority, and those from the second attempt
-of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl`` and ``tri_vec_perm`` with seven. The run time is the
-wall-clock time of ``make pnr`` and depends more on that load than on the block. The detailed
-router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB, that of ``tri_vec_perm`` 22 min and
-12.9 GB. The cells are the standard cells after routing
-without fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
+of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl``, ``tri_vec_perm`` and ``tri_net``
+with seven. The run time is the wall-clock time of ``make pnr`` and depends more on that load
+than on the block. The detailed router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB, that
+of ``tri_vec_perm`` 22 min and 12.9 GB. The cells are the standard cells after routing without
+fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
 counts them. The utilisation is the share of the core taken by cells and macros in the flow's
 final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
 
@@ -766,16 +766,23 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - ``tri_net``
      - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size)
      - attempt 1 stopped at pin placement: its 6,122 pins need a die perimeter of 588 um,
-       and at 40 % use the die had 479 um (4,924 pin positions). ``syn/config.mk`` now
-       gives the network 20 % use, which has not been run
+       and at 40 % use the die had 479 um (4,924 pin positions). Attempt 2, on commit
+       7a7a84c with 20 % use (``syn/config.mk``, a die of 167.0 x 167.0 um), placed the pins
+       and the cells and stopped in the hold repair after the clock tree: 4,858 endpoints
+       missed hold by up to 281.2 ps (TNS -500,252 ps), all of them registers that take an
+       input port directly, such as ``quad_first_reg``, whose input sees the 150 ps minimum
+       delay of the SDC. The tree has six buffer levels, with an average wire of 264 um to
+       each of its 5,292 sinks. After 9,408 hold buffers the repair stopped at the flow's
+       buffer limit (RSZ-0060) with -228.5 ps left. Listed after two attempts: a miss, with
+       no routed figures
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
-     - default (63,623, 53,178, and 66,329 cells with 8 macros in the cluster netlist)
+     - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_vec`` by its other submodules
      - ``tri_vec_regfile`` reduced to 64 of its 128 bit columns with
        ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells after synthesis, 86,591 at full size in the
-       cluster netlist), and ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size
-       (48,553 and 48,241 cells in the cluster netlist)
+       first cluster netlist), and ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size
+       (48,553 and 48,241 cells in the first cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -1516,7 +1523,7 @@ source. The builds used two jobs
 
 The network run gives a second point for the tile estimate below. Verilator took 5.85 GB
 more than in the run with one bank netlist for the 220,829 cells of the network. Scaled
-linearly to the 1.57 million cells of a tile in the cluster netlist, that is about 42 GB for
+linearly to the 1.57 million cells of a tile in the first cluster netlist, that is about 42 GB for
 Verilator alone, well above the estimate from the bank netlists and above the 23 GB of the
 build machine.
 
@@ -1616,8 +1623,9 @@ Not run
   by its submodules other than ``tri_vec_perm`` (``tri_vec_regfile`` at ``WIDTH 64``,
   ``tri_vec_md_seq``, ``tri_vec_alu_seq``), ``tri_vlsu``, ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
-  cluster runs at a time on the build machine (Layouts above). The first layout of
-  ``tri_net`` stopped at pin placement, and the second, with a larger core, has not run.
+  cluster runs at a time on the build machine (Layouts above). The two layouts of
+  ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock
+  tree (Blocks not laid out).
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
   has run with the bank netlists, the DMA and network netlists of the cluster run and the

@@ -262,20 +262,28 @@ The synthesis figures are from the netlist before placement and are described in
   alone, more than the build machine has. The gate-level top-level test (`make gate-top`)
   has run with the tri_bank netlists, for every bank and for one bank, with the tri_dma and
   tri_net netlists of the first cluster run, and with the routed tri_sysnode_host.
-- Six blocks have been laid out at their default size and tri_ctrl at its layout size
+- Seven blocks have been laid out at their default size and tri_ctrl at its layout size
   (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
   attempt, with the hold repair margin raised to 50 ps for every block), tri_sysnode_regbus,
   tri_sysnode_host and tri_sysnode_hostrsp meet every check, tri_sysnode_host again after its
-  lane change (commit 4893032), and so does tri_ctrl with the counters of 8 harts (`PERF_HARTS`
-  8, 38,740 cells after routing, 72,308 at full size after synthesis). tri_icache, tri_core
-  (63,623 cells), tri_vec by its submodules (tri_vec_regfile at 64 bit columns, 43,546 cells
-  through its WIDTH parameter), tri_vlsu, tri_dma (66,329 cells and 8 macros), and
-  tri_tilexbar and tri_net at two tiles (53,282 and 41,576 cells through their TILES
-  parameter) have not been laid out, because one layout runs at a time. The tri_icache layout
-  was started and stopped for time in the router's second pass. The first layout of
-  tri_net stopped at pin placement (6,122 pins for 4,924 positions at 40% use); the flow now
-  gives it a larger core, which has not been run. The X-start check has
-  run on the netlists of tri_bank and the routed ones of the other six.
+  lane change (commit 4893032), and so do tri_ctrl with the counters of 8 harts (`PERF_HARTS`
+  8, 38,740 cells after routing, 72,308 at full size after synthesis) and tri_vec_perm, one of
+  the submodules of tri_vec (34,592 cells, commit b30fbea). tri_icache, tri_core (57,534
+  cells in the cluster netlist), tri_vec's other submodules (tri_vec_regfile at 64 bit
+  columns, 43,546 cells through its WIDTH parameter, tri_vec_md_seq and tri_vec_alu_seq),
+  tri_vlsu, tri_dma (67,875 cells and 8 macros) and tri_tilexbar at two tiles (53,282 cells
+  through its TILES parameter) have not been laid out, because one layout runs at a time. The
+  tri_icache layout was started and stopped for time in the router's second pass.
+- tri_net at two tiles (41,576 cells) misses its layout after two attempts. The first stopped
+  at pin placement (6,122 pins for 4,924 positions at 40% use). The second, at 20% use on a
+  167 um die, placed it and stopped in the hold repair after the clock tree: 4,858 registers
+  that take an input port directly missed hold by up to 281.2 ps against the SDC's 150 ps
+  minimum input delay, which assumes a clock tree of about 130 ps, and the repair reached the
+  flow's buffer limit after 9,408 buffers with -228.5 ps left (`make pnr BLOCK=tri_net
+  BLOCK_PARAMS="TILES 2"`). The network spans the cluster, so its tree is deep; a smaller die
+  at 25% or a bound on the tree's latency has not been tried.
+- The X-start check has run on the netlists of tri_bank and the routed ones of the other
+  seven blocks above.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
