@@ -769,9 +769,9 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
        and at 40 % use the die had 479 um (4,924 pin positions). Attempt 2, on commit
        7a7a84c with 20 % use (``syn/config.mk``, a die of 167.0 x 167.0 um), placed the pins
        and the cells and stopped in the hold repair after the clock tree: 4,858 endpoints
-       missed hold by up to 281.2 ps (TNS -500,252 ps), all of them registers that take an
-       input port directly, such as ``quad_first_reg``, whose input sees the 150 ps minimum
-       delay of the SDC. The tree has six buffer levels, with an average wire of 264 um to
+       missed hold by up to 281.2 ps (TNS -500,252 ps). The worst of them are registers that
+       take an input port directly, such as ``quad_first_reg``, whose input sees the 150 ps
+       minimum delay of the SDC. The tree has six buffer levels, with an average wire of 264 um to
        each of its 5,292 sinks. After 9,408 hold buffers the repair stopped at the flow's
        buffer limit (RSZ-0060) with -228.5 ps left. Listed after two attempts: a miss, with
        no routed figures

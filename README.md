@@ -117,10 +117,10 @@ equivalence proofs of the mutant rows run in `make mutants-equiv`, outside CI, b
 and whenever a file a proof reads changes; `make mutants` reports their committed results as not
 rerun, and fails on a proof whose files have changed since. The two waived rows are not run.
 
-The budget is 90 minutes for `.ci/run` from a clean clone pinned to two CPUs
-(`taskset -c 0,1 bash .ci/run`). On commit fb0d742, from a fresh clone without a compiler
-cache, with CI=true and an empty HOME, pinned to CPUs 0 and 1 beside a cluster synthesis
-(not pinned) and two gate-level builds (pinned to two other CPUs), it passed in 3,235 s (54 min). Its test stage
+The budget is 90 minutes for `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1
+bash .ci/run`). On commit fb0d742, from a fresh clone without a compiler cache, with CI=true
+and an empty HOME, pinned to CPUs 0 and 1 beside a cluster synthesis (not pinned) and two
+gate-level builds (pinned to two other CPUs), it passed in 3,235 s (54 min). Its test stage
 took 258 s for the core suite, 962 s for the minimal cluster testbench and 2,159 s for the
 default one with its cases (42.5 CPU-minutes), two at a time. Unpinned on all eight CPUs,
 `.ci/run` on commit b1cf9bd passed in 1,041 s beside a synthesis job, and on fb0d742 with a
@@ -276,9 +276,10 @@ The synthesis figures are from the netlist before placement and are described in
   tri_icache layout was started and stopped for time in the router's second pass.
 - tri_net at two tiles (41,576 cells) misses its layout after two attempts. The first stopped
   at pin placement (6,122 pins for 4,924 positions at 40% use). The second, at 20% use on a
-  167 um die, placed it and stopped in the hold repair after the clock tree: 4,858 registers
-  that take an input port directly missed hold by up to 281.2 ps against the SDC's 150 ps
-  minimum input delay, which assumes a clock tree of about 130 ps, and the repair reached the
+  167 um die, placed it and stopped in the hold repair after the clock tree: 4,858 endpoints
+  missed hold by up to 281.2 ps, the worst of them registers such as quad_first_reg that take
+  an input port directly, against the SDC's 150 ps minimum input delay, which assumes a clock
+  tree of about 130 ps, and the repair reached the
   flow's buffer limit after 9,408 buffers with -228.5 ps left (`make pnr BLOCK=tri_net
   BLOCK_PARAMS="TILES 2"`). The network spans the cluster, so its tree is deep; a smaller die
   at 25% or a bound on the tree's latency has not been tried.
