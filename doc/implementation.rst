@@ -778,11 +778,16 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
+   * - ``tri_vec_regfile``
+     - reduced to 64 of its 128 bit columns with ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells
+       after synthesis, 86,591 at full size in the first cluster netlist)
+     - started on commit fc2d8bb with six threads and stopped for time in the detailed
+       router's second pass, 38 min after the start: a 114.7 x 114.7 um die at 40 % use,
+       1,563 hold buffers after the clock tree, 20,780 violations after the router's first
+       pass and 9,989 at 80 % of the second, at 14.4 GB. No result
    * - ``tri_vec`` by its other submodules
-     - ``tri_vec_regfile`` reduced to 64 of its 128 bit columns with
-       ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells after synthesis, 86,591 at full size in the
-       first cluster netlist), and ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size
-       (48,553 and 48,241 cells in the first cluster netlist)
+     - ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size (48,553 and 48,241
+       cells in the first cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -1620,8 +1625,9 @@ Not run
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
 - ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec``
-  by its submodules other than ``tri_vec_perm`` (``tri_vec_regfile`` at ``WIDTH 64``,
-  ``tri_vec_md_seq``, ``tri_vec_alu_seq``), ``tri_vlsu``, ``tri_dma`` and
+  by its submodules other than ``tri_vec_perm`` (``tri_vec_regfile`` at ``WIDTH 64``, started
+  and stopped for time in the router, ``tri_vec_md_seq``, ``tri_vec_alu_seq``), ``tri_vlsu``,
+  ``tri_dma`` and
   ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The two layouts of
   ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock

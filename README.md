@@ -273,7 +273,8 @@ The synthesis figures are from the netlist before placement and are described in
   columns, 43,546 cells through its WIDTH parameter, tri_vec_md_seq and tri_vec_alu_seq),
   tri_vlsu, tri_dma (67,875 cells and 8 macros) and tri_tilexbar at two tiles (53,282 cells
   through its TILES parameter) have not been laid out, because one layout runs at a time. The
-  tri_icache layout was started and stopped for time in the router's second pass.
+  tri_icache and tri_vec_regfile layouts were started and stopped for time in the router's
+  second pass.
 - tri_net at two tiles (41,576 cells) misses its layout after two attempts. The first stopped
   at pin placement (6,122 pins for 4,924 positions at 40% use). The second, at 20% use on a
   167 um die, placed it and stopped in the hold repair after the clock tree: 4,858 endpoints
