@@ -525,13 +525,13 @@ cluster.
 The worst path at WC runs in tile 0 from the fetch PC register of core 2 through the core's
 logic, through seven buffers in series that each drive 8 to 10 loads, then through 24 cells
 of the instruction cache, and ends at the chip enable of the cache's data RAM, arriving at
-2600.2 ps. The 30 worst endpoints are that enable and the
-cache's port and miss registers in the four tiles (479.8 to 494.1). The worst path out of a
+2600.2 ps. The 30 worst endpoints are that enable and the cache's port and miss registers in
+the four tiles (479.8 to 494.1). The worst path out of a
 RAM runs from a bank RAM of tile 1 to a core's store data register (1219.2), and the worst
 path into a RAM is the worst path above. The register-to-register report was left out
 (``TIMING_REG2REG=0``). Hold at BC is -0.9 ps before the clock tree and the flow's hold
 repair, from the cache refill data register to the RAM data input, as in the tile runs, with a
-total of -654.6 ps over the four caches.
+total negative slack of -654.6 ps.
 
 First attempt
 ~~~~~~~~~~~~~
