@@ -47,7 +47,7 @@ TIMING_CORNER ?=
 TIMING_REG2REG ?= 1
 timing_name = timing_$(1)$(if $(TIMING_CORNER),_$(TIMING_CORNER))
 
-flow_timing = TIMING_STAGE=$(2) TIMING_CORNER="$(TIMING_CORNER)" TIMING_REG2REG=$(TIMING_REG2REG) \
+flow_timing = TIMING_STAGE=$(2) TIMING_NAME=$(call timing_name,$(2)) TIMING_REG2REG=$(TIMING_REG2REG) \
   $(call flow_make,$(1)) run \
   RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=$(call timing_name,$(2)) \
   $(if $(TIMING_CORNER),CORNERS=$(TIMING_CORNER))

@@ -2,20 +2,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 source [file join [file dirname [file normalize [info script]]] unplaced.tcl]
 
+# syn/flow.mk names the summary (TIMING_NAME) and, for TIMING_CORNER, gives
+# the flow that corner alone in CORNERS, so only its reports are printed.
 set stage $::env(TIMING_STAGE)
-set summary_file $::env(REPORTS_DIR)/timing_$stage.txt
-# TIMING_CORNER times one corner only (syn/flow.mk), and then only the reports
-# of that corner are printed.
-set timed_corners $::env(CORNERS)
-if { [env_var_exists_and_non_empty TIMING_CORNER] } {
-  set timed_corners $::env(TIMING_CORNER)
-  if { $timed_corners != $::env(CORNERS) } {
-    error "TIMING_CORNER $timed_corners but the flow read the corners $::env(CORNERS)"
-  }
-  set summary_file $::env(REPORTS_DIR)/timing_${stage}_$timed_corners.txt
-}
-set time_wc [expr {[lsearch -exact $timed_corners WC] >= 0}]
-set time_bc [expr {[lsearch -exact $timed_corners BC] >= 0}]
+set summary_file $::env(REPORTS_DIR)/$::env(TIMING_NAME).txt
+set time_wc [expr {[lsearch -exact $::env(CORNERS) WC] >= 0}]
+set time_bc [expr {[lsearch -exact $::env(CORNERS) BC] >= 0}]
 
 if { $stage == "final" } {
   load_design 6_final.odb 6_final.sdc
