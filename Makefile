@@ -174,6 +174,18 @@ mutants-equiv:
 model:
 	bash dv/murphi/run.sh $(BUILD)/model
 
+# FORMAT (outside CI)
+# Verible with the committed settings rewrites every RTL file, and
+# format-check only reports the files it would change.
+RTL_SOURCES := $(sort $(shell find rtl -name '*.v'))
+VERIBLE_FLAGS := --flagfile=rtl/verible_format.flags
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(RTL_SOURCES)
+
+format-check:
+	verible-verilog-format $(VERIBLE_FLAGS) --verify --inplace $(RTL_SOURCES)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -345,7 +345,7 @@ module tri_dma #(
       aw_last_reg     <= 1'b1;
       aw_lock_reg     <= 1'b0;
     end else begin
-      aw_lock_reg     <= m_aw_valid && !m_aw_ready;
+      aw_lock_reg <= m_aw_valid && !m_aw_ready;
       if (m_aw_valid) begin
         aw_last_reg <= aw_pick;
       end

@@ -670,7 +670,7 @@ module tri_dma_chan #(
   end
 
   // Slots older than the one whose error stopped the channel
-  reg  [NUM_SLOTS-1:0] ahead_of_stop;
+  reg [NUM_SLOTS-1:0] ahead_of_stop;
   always @(*) begin
     ahead_of_stop = {NUM_SLOTS{1'b0}};
     if (stop_slot_reg == head_1) begin
@@ -770,7 +770,7 @@ module tri_dma_chan #(
 
   // After a stop only the current descriptor is still read, when its read
   // had not begun
-  wire        keep_current = (count == 2'd0) && (stop_reg ? stop_empty_reg : 1'b1);
+  wire keep_current = (count == 2'd0) && (stop_reg ? stop_empty_reg : 1'b1);
   assign stop_read = (stop_reg || abort_now) && !keep_current;
 
   // SEQUENCER

@@ -494,8 +494,8 @@ module tri_tile #(
   wire [BANKS*RSP_W-1:0] bank_rsp;
 
   tri_tilexbar #(
-      .TILE_ID    (TILE_ID),
-      .AGE_LIMIT  (AGE_LIMIT)
+      .TILE_ID  (TILE_ID),
+      .AGE_LIMIT(AGE_LIMIT)
   ) u_tilexbar (
       .clk             (clk),
       .rst_n           (rst_n),

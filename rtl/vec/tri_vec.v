@@ -450,10 +450,11 @@ module tri_vec (
   endgenerate
 
   // Done releases the tag and everything it still holds
-  assign tag_release = ({TAGS{alu_done}} & tag_one_hot(alu_done_tag)) |
-      ({TAGS{md_done}} & tag_one_hot(md_done_tag)) |
-      ({TAGS{perm_done}} & tag_one_hot(perm_tag_reg)) |
-      ({TAGS{s_vlsu_done}} & tag_one_hot(vlsu_done_tag));
+  wire [TAGS-1:0] release_alu = {TAGS{alu_done}} & tag_one_hot(alu_done_tag);
+  wire [TAGS-1:0] release_md = {TAGS{md_done}} & tag_one_hot(md_done_tag);
+  wire [TAGS-1:0] release_perm = {TAGS{perm_done}} & tag_one_hot(perm_tag_reg);
+  wire [TAGS-1:0] release_vlsu = {TAGS{s_vlsu_done}} & tag_one_hot(vlsu_done_tag);
+  assign tag_release = release_alu | release_md | release_perm | release_vlsu;
 
   always @(posedge clk) begin
     if (!rst_n) begin

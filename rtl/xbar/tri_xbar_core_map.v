@@ -2,7 +2,7 @@
 `include "tri_defs.vh"
 
 module tri_xbar_core_map #(
-    parameter         [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT
+    parameter [31:0] WINDOW_BASE = `TRI_WINDOW_BASE_DEFAULT
 ) (
     input  wire [                       `TRI_TILE_W-1:0] tile_id,
     input  wire [                              31:0] addr,
