@@ -849,6 +849,11 @@ proof is missing, failed or older than its files. A copy of the tree for a kille
 with the test flags through ccache, so it compiles only the files of the module it changes, and
 runs only its test, narrowed to the killing cases where the suite allows it.
 
+A row keeps its old and new text for good, but its line number follows the text when lines
+are added above it. The numbers of M14 and M15 moved when the request link gained its aged
+lane rule, and that of M49 twice, with the in-flight tags and when ``tri_vec.v`` was
+formatted with Verible. No row was added or removed for these moves.
+
 - eqy proves rows whose change is combinational or cut back by the logic around it (M05,
   M10, M14, M24, M39, M40 and M68).
 - A changed reset value cannot be proved by eqy, because its partitions start from an

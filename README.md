@@ -144,6 +144,7 @@ warm compiler cache in 580 s.
 | `make unit-vlsu`, `make unit-vlsursp` | the vector load-store unit against a reference model of the V rules with a crossbar and bank model, and its response side alone |
 | `make test-top`, `make test-top-minimal` | cluster-level programs and host traffic in both builds |
 | `make model` | the Murphi protocol models (not part of CI) |
+| `make format`, `make format-check` | Verible on every RTL file with the committed settings in `rtl/verible_format.flags`, rewriting them or only reporting the files it would change (not part of CI) |
 | `make unit-dma-long`, `make test-vec-long`, `make unit-vlsu-long`, `make test-top-vec-long` | longer random DMA, vector, load-store and top-level vector memory suites on more seeds (not part of CI) |
 | `make formal-vlsu-rsp` | bounded check (22 cycles) of the load-store unit's response side (not part of CI) |
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
@@ -308,7 +309,6 @@ The synthesis figures are from the netlist before placement and are described in
   result at full size before the bulk tiers),
   and the DMA staging entries at 16 of 128 with the macros returning free data. The limits are
   listed in `doc/verification.rst`.
-- `tri_vec.v` and `tri_tile.v` are not wholly formatted with Verible.
 - Spike traps vector arithmetic with vstart above 0, which the design executes from vstart.
   Those cases are checked in `make unit-vec` by the rule that elements below vstart keep their
   old value, without vxsat.
