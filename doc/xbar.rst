@@ -319,6 +319,14 @@ that is high when the three places cannot overflow in the next cycle, so a strea
 one request per cycle with a fixed two-cycle delay when the system node accepts. Register
 responses pass through one register.
 
+System node port
+~~~~~~~~~~~~~~~~
+
+``tri_net_sys_port`` holds the system node paths of one tile. The quad lanes pass through two
+registers, and the bank credits and the bank responses addressed to the system node through
+one each. ``tri_net`` selects those responses by the source field and instantiates one port
+per tile, so the port is also the unit by which these paths are laid out.
+
 Reduced sizes
 -------------
 

@@ -20,6 +20,7 @@ rtl/net/tri_net.v
 rtl/net/tri_net_reg_link.v
 rtl/net/tri_net_req_link.v
 rtl/net/tri_net_rsp_link.v
+rtl/net/tri_net_sys_port.v
 rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v

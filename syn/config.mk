@@ -65,6 +65,13 @@ ifeq ($(BLOCK),tri_net)
   export CORE_UTILIZATION = 20
 endif
 
+# The system node port of one tile is 962 cells of flip-flops behind 1,314 pins,
+# which at 40% use would leave about 4% spare pin positions, so its core is
+# made larger.
+ifeq ($(BLOCK),tri_net_sys_port)
+  export CORE_UTILIZATION = 25
+endif
+
 # The 128 event counters of tri_ctrl are one array of 8192 bits to Yosys.
 # Every counter can step in the same cycle, so they are flip-flops by design,
 # and the flow's limit of 4096 bits for an array is raised to let them pass.

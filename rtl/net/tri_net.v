@@ -169,38 +169,8 @@ module tri_net #(
     end
   endgenerate
 
-  // SYSTEM NODE REQUESTS AND CREDITS
-  reg [Tiles*Lanes-1:0] quad_first_valid_reg;
-  reg [Tiles*Lanes*ReqW-1:0] quad_first_reg;
-  reg [Tiles*Lanes-1:0] quad_second_valid_reg;
-  reg [Tiles*Lanes*ReqW-1:0] quad_second_reg;
-  reg [AllBanks-1:0] sys_credit_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quad_first_valid_reg <= {Tiles * Lanes{1'b0}};
-      quad_second_valid_reg <= {Tiles * Lanes{1'b0}};
-      sys_credit_reg <= {AllBanks{1'b0}};
-    end else begin
-      quad_first_valid_reg <= s_sys_req_valid;
-      quad_second_valid_reg <= quad_first_valid_reg;
-      sys_credit_reg <= s_quad_credit;
-    end
-  end
-
-  always @(posedge clk) begin
-    quad_first_reg  <= s_sys_req;
-    quad_second_reg <= quad_first_reg;
-  end
-
-  assign m_quad_req_valid = quad_second_valid_reg;
-  assign m_quad_req = quad_second_reg;
-  assign m_sys_credit = sys_credit_reg;
-
-  // SYSTEM NODE RESPONSES
+  // SYSTEM NODE PORTS
   // Banks answer the host port and the DMA channels on their own lane.
-  reg [AllBanks-1:0] sys_rsp_valid_reg;
-  reg [AllBanks*RspW-1:0] sys_rsp_reg;
   wire [AllBanks-1:0] sys_rsp_hit;
 
   generate
@@ -209,20 +179,24 @@ module tri_net #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sys_rsp_valid_reg <= {AllBanks{1'b0}};
-    end else begin
-      sys_rsp_valid_reg <= sys_rsp_hit;
+  generate
+    for (t = 0; t < Tiles; t = t + 1) begin : g_sys
+      tri_net_sys_port u_sys_port (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_quad_valid(s_sys_req_valid[t*Lanes+:Lanes]),
+          .s_quad      (s_sys_req[t*Lanes*ReqW+:Lanes*ReqW]),
+          .m_quad_valid(m_quad_req_valid[t*Lanes+:Lanes]),
+          .m_quad      (m_quad_req[t*Lanes*ReqW+:Lanes*ReqW]),
+          .s_credit    (s_quad_credit[t*Banks+:Banks]),
+          .m_credit    (m_sys_credit[t*Banks+:Banks]),
+          .s_rsp_valid (sys_rsp_hit[t*Banks+:Banks]),
+          .s_rsp       (s_net_rsp[t*Banks*RspW+:Banks*RspW]),
+          .m_rsp_valid (m_sys_rsp_valid[t*Banks+:Banks]),
+          .m_rsp       (m_sys_rsp[t*Banks*RspW+:Banks*RspW])
+      );
     end
-  end
-
-  always @(posedge clk) begin
-    sys_rsp_reg <= s_net_rsp;
-  end
-
-  assign m_sys_rsp_valid = sys_rsp_valid_reg;
-  assign m_sys_rsp = sys_rsp_reg;
+  endgenerate
 
   // REGISTER LINKS
   generate

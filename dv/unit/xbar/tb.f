@@ -10,6 +10,7 @@ rtl/xbar/tri_tilexbar.v
 rtl/net/tri_net_req_link.v
 rtl/net/tri_net_rsp_link.v
 rtl/net/tri_net_reg_link.v
+rtl/net/tri_net_sys_port.v
 rtl/net/tri_net.v
 dv/unit/xbar/tb_bank_model.sv
 dv/unit/xbar/tb_xbar.sv
