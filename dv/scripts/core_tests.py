@@ -199,7 +199,9 @@ def run_test(name, source, work, config, spike, seed, extra=(), coverage=""):
     with open(os.path.join(work, "tb.log"), "w") as f:
         f.write(r.stdout)
     if "tb_core: PASS" not in r.stdout:
-        lines = [l for l in r.stdout.splitlines() if "tb_core:" in l and "cycles" not in l]
+        # a failed assertion stops the run before the testbench prints anything
+        lines = [l for l in r.stdout.splitlines()
+                 if ("tb_core:" in l and "cycles" not in l) or "Assertion failed" in l]
         return False, "; ".join(lines[-3:]) or "testbench ended without a result"
 
     if ref is not None:

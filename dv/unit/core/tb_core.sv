@@ -1090,6 +1090,16 @@ module tb_core #(
         .s_vlsu_wr_last(1'b0),
         .s_vlsu_done(1'b0)
     );
+
+    // The idle load-store ports are legal only while the core traps every vector load and
+    // store (ENABLE_VLSU 0), so an access offered to them is an error rather than a hang.
+    always @(posedge clk) begin
+      if (rst_n && vlsu_req_valid) begin
+        $display("tb_core: ERROR cycle %0d tri_vec offers 0x%08x to the idle load-store port",
+                 cycle, vlsu_req_instr);
+        errors++;
+      end
+    end
   end else begin : g_no_vec
     assign m_vec_credit    = 1'b0;
     assign m_vec_rsp_valid = 1'b0;
