@@ -99,6 +99,32 @@ sent a request keeps its line open until the late write with the same rd arrives
 value is the one that reached the register file. The top-level testbench uses the same
 monitor.
 
+Vector unit checker
+~~~~~~~~~~~~~~~~~~~
+
+``dv/checkers/tri_vec_checker.sv`` is bound into the hart's ``tri_vec`` in ``tb_core``, with
+its cover module, as in the unit testbench and the cluster. Its assertions check the credits
+against the queue depth, every scalar result against a dispatched instruction, that a tag is
+taken only when free and released only while held, that the age matrix orders the held tags,
+and that no register is read or written while an older instruction still has to access it.
+They run on every program of the default build, and a failed assertion stops the run, so the
+case fails with the assertion's name. The vector load-store and nopmp builds put the
+behavioural unit in place of tri_vec and the minimal build has no vector unit, so there the
+checker is compiled but bound to nothing.
+
+The load-store ports of tri_vec are idle here. ``m_vlsu_req_ready`` is held low and no read,
+write or done arrives. This is legal only because the core of the default build
+(``ENABLE_VLSU`` 0) traps every vector load and store, so tri_vec never offers one, and the
+testbench reports an error if ``m_vlsu_req_valid`` is ever asserted. The checks on the
+load-store port therefore hold trivially in ``tb_core`` and are exercised by ``make unit-vec``
+and the cluster testbench.
+
+We checked once that the checker runs here, with ``make test-core`` on two copies of the tree
+whose ``tri_vec.v`` carries a planted fault. A copy that also releases the ALU's done tag when
+the multiply-divide sequencer finishes stops vlegal and random_vec_01 to random_vec_04 on
+``a_tag_release_held``, and a copy whose ALU writes a register without waiting for older
+readers stops the same cases on ``a_write_after_older``.
+
 Programs and comparison
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -427,7 +453,8 @@ Cover points
 
 The cover points of the core are cover properties in ``dv/checkers/tri_core_checker.sv``,
 bound to every ``tri_core`` of ``tb_core`` and of the cluster. ``make coverage`` prints the
-hits of each, summed over all runs (see the Coverage section of ``verification.rst``).
+hits of each, summed over all runs (see the Coverage section of ``verification.rst``). The
+cover points of tri_vec (``verification_vec.rst``) are counted from the default build too.
 
 .. list-table::
    :header-rows: 1
