@@ -103,7 +103,9 @@ Vector unit checker
 ~~~~~~~~~~~~~~~~~~~
 
 ``dv/checkers/tri_vec_checker.sv`` is bound into the hart's ``tri_vec`` in ``tb_core``, with
-its cover module, as in the unit testbench and the cluster. Its assertions check the credits
+its cover module, as in the unit testbench and the cluster. The checkers of its multiplier,
+divider, fixed-point, permutation and mask units are bound there too, so every assertion of
+tri_vec runs in ``make test-core``. Its assertions check the credits
 against the queue depth, every scalar result against a dispatched instruction, that a tag is
 taken only when free and released only while held, that the age matrix orders the held tags,
 and that no register is read or written while an older instruction still has to access it.

@@ -6,4 +6,9 @@ dv/unit/core/tb_core.sv
 dv/checkers/tri_core_checker.sv
 dv/checkers/tri_core_vec_checker.sv
 dv/checkers/tri_vec_checker.sv
+dv/checkers/tri_vec_div_checker.sv
+dv/checkers/tri_vec_fxp_checker.sv
+dv/checkers/tri_vec_mul_checker.sv
+dv/checkers/tri_vec_perm_checker.sv
+dv/checkers/tri_vec_perm_mask_checker.sv
 dv/checkers/tri_vec_commit_mon.sv
