@@ -1,9 +1,10 @@
-// The interpolation kernel of kernel.S, called again and again on all 16
-// harts until the testbench sets the stop word. Between calls the harts meet
-// at a barrier of their own, and hart 0 clears the kernel's arrival counts and
-// publishes whether to go on. The warm word is set once the first call is done.
+// The interpolation kernel of kernel_spin.S, called again and again on all 16
+// harts until the testbench sets the stop word. Every barrier here polls a
+// scratchpad word. Between calls the harts meet at a barrier of their own,
+// and hart 0 clears the kernel's arrival counts and publishes whether to go
+// on. The warm word is set once the first call is done.
 #define main kernel_main
-#include "kernel.S"
+#include "kernel_spin.S"
 #undef main
 
 #define STOP MBOX_ARG
