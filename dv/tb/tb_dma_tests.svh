@@ -243,10 +243,12 @@ task automatic report_bulk_wait();
   if (bulk_node_over_lower == 0) tb_error("the system node lane never met a waiting lower bulk head");
 endtask
 
-task automatic report_bandwidth(int target, int bound);
+// DMA read bandwidth against +bandwidth_target or +bandwidth_bound, or printed alone
+// with +bandwidth_report
+task automatic report_bandwidth(int target, int bound, bit report);
   longint unsigned span;
   real percent;
-  if (target == 0 && bound == 0) return;
+  if (target == 0 && bound == 0 && !report) return;
   span = dma_last_r - dma_first_ar + 1;
   if (dma_read_beats == 0) begin
     tb_error("no DMA read beat seen");
@@ -260,6 +262,9 @@ task automatic report_bandwidth(int target, int bound);
              dma_read_beats, span, percent, target);
     if (percent < real'(target)) tb_error($sformatf("DMA read bandwidth %0.1f%% below %0d%%", percent, target));
   end
+  if (target == 0 && bound == 0)
+    $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (no target)",
+             dma_read_beats, span, percent);
   if (bound > 0) begin
     $display("BANDWIDTH DMA read: %0d beats over %0d cycles from the first AR, %0.1f%% (bound %0d%%)",
              dma_read_beats, span, percent, bound);
@@ -285,7 +290,7 @@ task automatic test_dma();
   wait_start = $value$plusargs("dma_start_word=%h", start_word);
   if ($value$plusargs("workload=%s", workload)) begin
     case (workload)
-      "vector": $display("WORKLOAD the harts run the vector interpolation kernel (kernel.S) until the stop word");
+      "vector": $display("WORKLOAD the harts run the vector interpolation kernel until the stop word");
       "scalar":
       $display("WORKLOAD the harts run the scalar load and store kernel (dma_kernel.S), since this build has no vector units");
       default: tb_error($sformatf("unknown workload %s", workload));
@@ -328,7 +333,7 @@ task automatic test_dma();
   check_either();
   report_monitors();
   report_quads($test$plusargs("check_quads"));
-  report_bandwidth(target, bound);
+  report_bandwidth(target, bound, $test$plusargs("bandwidth_report"));
   report_bulk_wait();
 endtask
 
