@@ -80,10 +80,6 @@ Data layout
      - 0x4_C000
      - 128 bytes
      - O[y][x] at 0x4_C000 + 128 y + 2 x
-   * - Arrival counts of the barriers
-     - in ``.data``
-     -
-     - three words
    * - Time stamps of hart h
      - 0x4_E100 + 32 h
      -
@@ -111,29 +107,75 @@ Work split
   for the output rows 16 (h mod 4) to 16 (h mod 4) + 15. It reads rows 16 (h mod 4) to
   16 (h mod 4) + 22 of H in the same chunk, so every access of this pass stays in its tile.
 
-At a barrier each hart executes FENCE, so its stores are acknowledged, adds one to an arrival
-count with amoadd.w and polls the count until the whole group has arrived. The first barrier
-follows the input generation and joins all 16 harts. The second separates the passes. Since
-tiles 0 and 1 read only the left halves of H and tiles 2 and 3 only the right halves, harts 0
-to 7 and harts 8 to 15 meet there on counts of their own.
-
 Every hart runs the kernel twice from the same code, and the first barrier of the second run
 also separates the runs. Both runs compute the same H and O. The first run fills the
 instruction caches, because the unrolled code of about 1.9 KB would otherwise be fetched from
-memory a line at a time during the timed pass. The counts are never cleared, so run r waits
-until a count reaches r times the size of its group.
+memory a line at a time during the timed pass.
+
+Barriers
+--------
+
+The harts meet at the hardware barriers of tri_sync and wait for the release in WFI, so no
+hart polls a scratchpad word. The first barrier follows the input generation and joins all 16
+harts. The second separates the passes. Since tiles 0 and 1 read only the left halves of H and
+tiles 2 and 3 only the right halves, harts 0 to 7 and harts 8 to 15 meet there at barriers of
+their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tri_sync barrier
+     - Mask
+     - Use
+   * - 0
+     - 0xFFFF
+     - first barrier, all harts
+   * - 1
+     - 0x00FF
+     - second barrier, harts 0 to 7
+   * - 2
+     - 0xFF00
+     - second barrier, harts 8 to 15
+   * - 3
+     - 0xFFFF
+     - between the calls of ``dma_vkernel.S``
+
+At a barrier a hart reads the generation count from BAR_STATUS, executes FENCE and writes
+BAR_ARRIVE. The FENCE is needed because the scratchpad stores and the register write take
+different paths, and every store of the hart must be acknowledged before it arrives. The hart
+then executes WFI and reads BAR_STATUS again until the generation differs from the one read
+before arriving. The event bit keeps a release that comes before the WFI, and a hart that
+wakes for another reason (a stale event bit) waits again.
+
+The program sets the masks itself. Hart 0 writes the masks of barriers 0 and 1, executes FENCE,
+writes the mask of barrier 2, executes FENCE again and sends an event to the other harts with
+EVENT_SEND. The other harts wait in WFI until they read the mask of barrier 2, so every mask is
+in place before the first arrival. Hart 0 skips the writes when the mask of barrier 2 is already
+set, because a mask write clears the arrived mask, and ``dma_vkernel.S`` calls the kernel again
+while other harts may already be waiting at barrier 0. That wrapper writes the mask of barrier 3
+from hart 0 before the first call. Hart 0 publishes its decision (go on or stop, with the call
+number) in a scratchpad word before it arrives at barrier 3, and every hart reads that word once
+after the release.
+
+The generator's option ``--barriers spin`` writes the earlier form, kept as
+``dv/tests/cases/kernel_spin.S`` and called by ``dv/tests/cases/dma_vkernel_spin.S``. There a
+hart executes FENCE, adds one to an arrival count in ``.data`` with amoadd.w and polls the
+count until its group has arrived. The counts are never cleared, so run r waits until a count
+reaches r times the size of its group. Fifteen harts polling one word keep its bank busy with
+scalar loads in nearly every cycle, which slows the DMA of ``dma_accept`` (``doc/dma.rst``).
 
 Schedules
 ---------
 
 The program is written by ``dv/tests/gen/gen_kernel.py``, which unrolls the passes and offers
-two schedules and the placement in 2D regions (``--regions``). ``dv/tests/cases/kernel.S``
-holds the pair schedule with regions (``--schedule pairs --regions``), the fastest on the
+two schedules, the placement in 2D regions (``--regions``) and the two forms of barrier
+(``--barriers hardware``, the default, or ``spin``). ``dv/tests/cases/kernel.S`` holds the pair
+schedule with regions and hardware barriers (``--schedule pairs --regions``), the fastest on the
 cluster once the instruction caches are warm (see Rate). Every vector memory instruction
-reserves eight registers from its first register. Since the core runs the fast check itself,
-an access that passes the check no longer holds younger instructions. tri_vlsu overlaps up
-to four vector memory instructions. How many of them reach it at once depends on when
-tri_vec frees their queue entries (see Rate).
+reserves eight registers from its first register. Since the core runs the fast check itself, an
+access that passes the check no longer holds younger instructions. tri_vlsu overlaps up to four
+vector memory instructions. How many of them reach it at once depends on when tri_vec frees
+their queue entries (see Rate).
 
 The load schedule (``--schedule loads``) is the direct form.
 
@@ -448,13 +490,50 @@ runs, so what holds the remaining cycles (slides, which run one at a time in the
 permutation unit, the vsetvli between every slide and multiply-add, or the issue order) is
 not measured. The cold run stays at 12.4%, since it is bound by instruction fetch.
 
+With hardware barriers
+~~~~~~~~~~~~~~~~~~~~~~
+
+All figures above were measured with the spinning barriers. With the hardware barriers of
+tri_sync the same schedule and RTL meet the target.
+
+.. list-table:: ``make test-top TESTS=kernel``, seed 1, outputs equal to NumPy's
+   :header-rows: 1
+
+   * - Run
+     - Cycles
+     - Horizontal pass
+     - Second barrier
+     - Vertical pass
+     - Rate
+   * - warm
+     - 1,788
+     - 1,001
+     - 70
+     - 746
+     - 60.4%
+   * - cold
+     - 8,585
+     - 5,161
+     - 273
+     - 3,298
+     - 12.6%
+
+The second barrier column runs from the last end of the horizontal pass to the last start
+of the vertical pass. The spinning form on the same RTL is the 1,828-cycle run above
+(horizontal pass 1,028, vertical 779). Both passes are shorter with the hardware barriers,
+because the harts that reach a barrier early no longer poll a word in a bank that the vector
+loads and stores of the other harts also use. The margin over the 1,800 cycles of the target
+is 12 cycles, well within the variation of about 70 cycles seen between instruction orders,
+so a change to the schedule or to the RTL can move the rate back below 60%.
+
 Verification
 ------------
 
 ``dv/scripts/kernel_ref.py`` computes the input and the output from the definitions above
 with NumPy and writes the expected output words. It also checks 64 outputs against a plain
-per-pixel loop and the input against the hash written as scalar code. The same program runs
-on Spike (``make top-spike``, 16 harts with Zve32x), whose final output words must all match
-the reference, and on the cluster testbench (``make test-top TESTS=kernel``), which reads back
+per-pixel loop and the input against the hash written as scalar code. The kernel runs on
+Spike (``make top-spike``, 16 harts with Zve32x) in its spinning form ``kernel_spin.S``,
+because Spike has no tri_sync, and its final output words must all match the reference.
+``kernel.S`` runs on the cluster testbench (``make test-top TESTS=kernel``), which reads back
 every output word, prints the pass times and the rate as lines starting with ``RATE`` and
 fails when the rate of the second run is below 60%.

@@ -257,8 +257,9 @@ Tests
    * - dma_accept
      - Both channels move four blocks of 8 by 16 access units (128 contiguous bytes each, rows
        of 1 KiB) into the scratchpad with 2D descriptors while the 16 harts run the
-       interpolation kernel of ``kernel.S`` over and over (``dma_vkernel.S``). The chains start
-       once every hart has finished its first kernel call. The read bandwidth is printed
+       interpolation kernel of ``kernel.S`` over and over (``dma_vkernel.S``), meeting at
+       tri_sync barriers in WFI. The chains start once every hart has finished its first
+       kernel call. The read bandwidth is printed
        against 90 % and the worst scalar latency against 40 cycles (assertion) in the same
        run, and the kernel's output is compared with NumPy. The quad monitor prints the
        departure rate, the fraction of cycles with a quad waiting in which one leaves. The
@@ -266,6 +267,12 @@ Tests
        90 %. The build without vector units runs the scalar kernel (``dma_kernel.S``) instead
        and prints so in its ``WORKLOAD`` line
      - Model, NumPy reference, bandwidth and latency targets
+   * - dma_accept_spin
+     - dma_accept with the spinning programs (``dma_vkernel_spin.S`` over ``kernel_spin.S``),
+       whose barriers poll a scratchpad word. The data, the kernel's output and the latency
+       bound are checked as in dma_accept, and the read bandwidth and the departure rate are
+       printed without a target (``+bandwidth_report``)
+     - Model, NumPy reference, latency target
    * - dma_raster
      - Each channel moves 1024 aligned 16-byte pieces of raster lines (one-beat bursts). The
        read bandwidth is printed against the bound 16 / (120 + 1) of the DMA specification
@@ -340,7 +347,8 @@ Tests
    * - kernel
      - The 16 harts run the 8-tap interpolation kernel of ``kernel.rst`` on a generated
        71x71 input. Every output word is compared, and the pass times and the MAC rate are
-       printed against 60% of the peak. The same program runs on Spike in ``make top-spike``
+       printed against 60% of the peak. Its spinning form (``kernel_spin.S``) runs on Spike in
+       ``make top-spike``, since Spike has no tri_sync
      - NumPy reference (``dv/scripts/kernel_ref.py``), rate target
 
 Vector loads and stores
