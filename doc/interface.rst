@@ -831,6 +831,13 @@ heads its queue at the bank to the cycle before it is granted:
 A bank refuses requests only in cycle t+2 of a read-modify-write accepted in t, so the wait in
 clock cycles is at most twice these counts plus two.
 
+These bounds also set the bulk throughput of a bank that scalar requests keep busy. A bank
+with a scalar request pending in every cycle grants bulk once in every AGE_LIMIT + 1 ready
+cycles (41 with AGE_LIMIT 40). A DMA transfer whose quads need such a bank then runs at that
+bank's bulk share, because the words behind the waiting one on its lane, and the quads behind
+them, wait too. Harts that wait for each other should use the barriers of tri_sync with WFI
+rather than poll a scratchpad word.
+
 A vector unit's request to a bank of another tile waits at the network link while scalar
 requests of its tile hold all four lanes, and that wait has no bound in cycles. The vector
 requests of a tile for one other tile share the link's free lanes in round-robin order. Once
