@@ -204,11 +204,27 @@ channel carries 8192 beats in 8700 cycles from the first AR, 94.2%. Three back-t
 descriptors of one 65535-byte row take 15736 cycles to the scratchpad and 18310 cycles to
 external memory (chain_max_to_spm and chain_max_to_ext of the same run).
 
+The dma_accept case of ``make test-top`` moves the same kind of chains while all 16 harts
+call the vector interpolation kernel (``doc/kernel.rst``) again and again. The harts meet at
+the hardware barriers of tri_sync and wait for them in WFI. The R channel carries 8192 beats
+in 8342 cycles from the first AR, 98.2 % against the 90 % target, and a quad leaves in 8216 of
+the 8302 cycles in which one waits, 99.0 %. The worst scalar load or AMO of the run takes 21
+cycles, and the kernel's 4,096 outputs match NumPy.
+
+The case dma_accept_spin of ``make test-top`` runs the same chains beside the spinning form of
+the kernel, whose harts poll a scratchpad word at every barrier. There the R channel needs 10161
+cycles, 80.6 %, and a quad leaves in 8216 of 10009 cycles, 82.1 % (worst scalar load or AMO 24
+cycles). Fifteen harts polling one word keep its bank busy with scalar loads in nearly every
+cycle, so that bank grants bulk only once in AGE_LIMIT + 1 cycles (``doc/interface.rst``,
+Latency bound). A DMA word that waits for it holds its lane, the quads behind it hold the
+staging buffer, and the read channel waits for staging space. The polled words of that program
+lie in banks 0 to 3, in tile 0. The case has no target.
+
 A beat holds its staging entry until its quad has left, so toward the scratchpad the read
-channel runs no faster than the quads leave. The dma_accept case of ``make test-top`` moves
-the same kind of chains while all 16 harts run the vector interpolation kernel, and there the
-R channel carries 8192 beats in 9751 cycles, 84.0 %, against the 90 % target, and a quad
-presented by tri_dma is taken in 85.4 % of the cycles (8216 quads in 9619 cycles). With one
+channel runs no faster than the quads leave. The rest of this section was measured with the
+spinning kernel, before the cause above was found. On the slower kernel of the in-order
+queue the R channel carried 8192 beats in 9751 cycles, 84.0 %, and a quad
+presented by tri_dma was taken in 85.4 % of the cycles (8216 quads in 9619 cycles). With one
 DMA lane register per lane position it was 9913 cycles, 82.6 %, and before the words of a quad
 left on their own lanes 10131 cycles, 80.9 %. The bandwidth case of ``make unit-dma`` rose
 from 94.2 % to 96.6 % (8192 beats in 8478 cycles). A probe bound to the tile crossbars in a
@@ -224,7 +240,8 @@ staging buffers stay nearly full, so the read requests wait for staging space. A
 slots were in use in only 3 % of the cycles. In that copy, a quad offer that alternates between
 the channels while both wait reached 85.6 %, and one that offers the quad the lanes will grant
 raised ``make unit-dma`` to 98.1 % but left dma_accept at 82.6 %. Neither is in this tree. The
-limit is how fast the banks take the system node's lane requests.
+limit was how fast the banks take the system node's lane requests, and the scalar requests
+that held tile 0 were most likely the polls of the barriers.
 
 Credit loop
 ~~~~~~~~~~~

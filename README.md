@@ -170,14 +170,15 @@ warm compiler cache in 580 s.
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel | 90% | 80.6% (miss; quads left in 82.1% of cycles with one waiting; kernel outputs match NumPy) | `make test-top` (dma_accept) |
-| Worst scalar load or AMO in that run | 40 cycles | 24 | `make test-top` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel with tri_sync barriers | 90% | 98.2% (quads left in 99.0% of cycles with one waiting; kernel outputs match NumPy) | `make test-top` (dma_accept) |
+| Worst scalar load or AMO in that run | 40 cycles | 21 | `make test-top` (dma_accept) |
+| The same with the kernel's barriers polling a scratchpad word | none | 80.6% (quads left in 82.1% of cycles with one waiting; worst scalar load or AMO 24 cycles; kernel outputs match NumPy) | `make test-top` (dma_accept_spin) |
 | DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 96.8% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 96.6% | `make unit-dma` (bandwidth) |
 | Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
 | DMA read quads of one channel answered by all four tiles in one cycle / quads whose words return in reverse lane order, harts holding the lane banks in bursts started by a barrier | at least one each | 37 cycles / 97 of 1,524 quads (seed 1) | `make test-top` (dma_spm_tiles) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 59.1% on warm instruction caches (1,828 cycles: horizontal pass 1,028, vertical 779), 12.4% cold (8,691 cycles); every output matches NumPy | `make test-top` (kernel) |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 60.4% on warm instruction caches (1,788 cycles: horizontal pass 1,001, vertical 746), 12.6% cold (8,585 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 70 of 70 (cover_vec_tags_all_held 4 hits, from the tags_all_held cases of `make unit-vec`) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
@@ -217,28 +218,14 @@ The synthesis figures are from the netlist before placement and are described in
 
 ## Known issues
 
-- The interpolation kernel matches NumPy on all 4,096 outputs but reaches 59.1% of the peak of
-  64 MACs per cycle against 60% on warm instruction caches (1,828 cycles), and 12.4% on the
-  cold first run, bound by instruction fetch from the 120-cycle memory. Freeing tri_vec's
-  queue entries at issue, with the hazards held by in-flight tags, raised it from 45.3%. Two
-  other instruction orders on that RTL reached 57.3% and 56.5%. Each pass takes 1.6 to 1.8
-  times its multiplier time, and where the rest goes has not been traced
-  (`doc/kernel.rst`). A likely limit is in-order issue, since a multiply-add that waits on
-  load data holds the loads behind it. The case is listed in `dv/known_failures.txt`.
-- The DMA misses its read bandwidth target at the top level: 80.6% against 90% on rows of 8x8
-  access units while the 16 harts run the vector interpolation kernel (`make test-top`,
-  dma_accept). This tree sends each word of a quad on its own bank lane, has a three-entry
-  quad FIFO after the realignment, eight-entry lane buffers in the tiles and the system node
-  lane first among bulk at each bank. Before these, with the slower kernel of the in-order
-  queue, the figure was 80.9%, and the lane change alone reached 82.6% and, with two words
-  held per lane position, 84.0% on that kernel. Quads still leave in only 82.1% of the cycles
-  with one waiting. A probe on the tile crossbars of a copy of the RTL showed the lane head of
-  tile 0 waiting in 3,089 of 21,785 cycles, 2,385 of them behind scalar requests, which rank
-  above all bulk traffic, so the read side waits for staging space. The DMA testbench reaches
-  96.6% on a like workload (`make unit-dma`). The build without vector units, SECDED and PMP
-  runs a scalar kernel on the harts and meets the target with 96.8% (90.4% before these
-  changes, `make test-top-minimal`, dma_accept). The case is listed for the default build. In the same
-  run the kernel's 4,096 outputs (2,048 words) are read back and match NumPy.
+- The interpolation kernel meets the 60% target by 12 cycles (60.4%, 1,788 warm cycles against
+  1,800, `make test-top`, kernel), within the variation of about 70 cycles seen between
+  instruction orders, so a change to the schedule or the RTL can take it below 60% again. The
+  harts now wait at tri_sync barriers, and with the earlier spinning barriers the kernel
+  reached 59.1% (1,828 cycles). The horizontal and vertical passes still take about 1.7 and
+  1.5 times their multiplier time, and where the rest goes has not been traced
+  (`doc/kernel.rst`). The cold first run reaches 12.6%, bound by instruction fetch from the
+  120-cycle memory.
 - tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
   against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
 - tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
@@ -348,3 +335,14 @@ The synthesis figures are from the netlist before placement and are described in
 - Spike from PyPI places a UART at 0x1000_0000, inside the cluster window, so the test flow
   hands Spike a device tree without it, and core-level programs keep their data above the
   window's first 4 KiB. This Spike build takes VLEN only from the ISA string (`zvl128b`).
+
+## Known limits
+
+- DMA rate when software spins on one scratchpad word: 80.6% of the AXI read bandwidth on rows
+  of 8x8 access units, with quads leaving in 82.1% of the cycles with one waiting
+  (`make test-top`, dma_accept_spin), against 98.2% when the same kernel waits at tri_sync
+  barriers (dma_accept). Fifteen harts polling one word keep its bank busy with scalar loads in
+  nearly every cycle, and such a bank grants bulk traffic once in every AGE_LIMIT + 1 cycles
+  (`doc/interface.rst`, Latency bound). A DMA word waiting for that bank holds its lane and the
+  quad FIFO behind it, so the transfer runs at that bank's bulk share. Software that waits for
+  other harts should use the barriers of tri_sync with WFI.
