@@ -39,6 +39,17 @@ bind tri_xbar_bank_arb tri_bulk_wait_mon #(
     .bulk_grant(bulk_grant)
 );
 
+// Scalar grants at the banks of each tile, logged for the census of +grant_census
+bind tri_tilexbar tri_grant_mon #(
+    .TILE_ID(TILE_ID)
+) u_tb_grant_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_bank_req_valid(m_bank_req_valid),
+    .m_bank_req_ready(m_bank_req_ready),
+    .m_bank_req(m_bank_req)
+);
+
 // DMA READ BANDWIDTH
 // Beats with a DMA read ID over the cycles from the first DMA AR handshake to
 // the last DMA R beat, as seen on the cluster's AXI master.
@@ -243,6 +254,204 @@ task automatic report_bulk_wait();
   if (bulk_node_over_lower == 0) tb_error("the system node lane never met a waiting lower bulk head");
 endtask
 
+// SCALAR GRANT CENSUS
+// Scalar grants at the banks of census_tile over the bandwidth window, per
+// bank and hart and per word. With +census_syms (the program's nm -n table)
+// the words are named by the data symbol below them, and +census_sync lists
+// the symbols of the barrier and decision words, whose share is printed.
+localparam int CENSUS_TOP_WORDS = 12;
+localparam logic [31:0] CENSUS_SYMBOL_REACH = 32'h1000;  // farthest a word is named after a symbol
+localparam logic [31:0] CENSUS_STACK_REACH = 32'h8000;  // stack words below __stack_top
+
+logic [31:0] census_sym_addr[$];
+string census_sym_name[$];
+
+task automatic census_read_symbols(string path);
+  int fd;
+  string line;
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    tb_error($sformatf("census: cannot open the symbol table %s", path));
+    return;
+  end
+  while ($fgets(line, fd) > 0) begin
+    logic [31:0] a;
+    string kind, name;
+    if (line.len() > 0 && line.getc(0) == " ") continue;  // undefined
+    if ($sscanf(line, "%h %s %s", a, kind, name) != 3) begin
+      tb_error($sformatf("census: unparsed symbol line '%s'", line));
+      continue;
+    end
+    if (a[31:19] != WINDOW_BASE[31:19]) continue;
+    census_sym_addr.push_back(a);
+    census_sym_name.push_back(name);
+  end
+  $fclose(fd);
+  if (census_sym_addr.size() == 0) tb_error($sformatf("census: no window symbol in %s", path));
+endtask
+
+// Nearest symbol at or below the word, or the stack top above it, "" if none is near
+function automatic string census_symbol(logic [31:0] addr, output string base);
+  int best;
+  best = -1;
+  base = "";
+  foreach (census_sym_addr[i])
+  if (census_sym_addr[i] <= addr && (best < 0 || census_sym_addr[i] >= census_sym_addr[best]))
+    best = i;
+  foreach (census_sym_addr[i])
+  if (census_sym_name[i] == "__stack_top" && addr < census_sym_addr[i]
+      && census_sym_addr[i] - addr <= CENSUS_STACK_REACH) begin
+    base = "stack";
+    return $sformatf("__stack_top-0x%0h", census_sym_addr[i] - addr);
+  end
+  if (best < 0 || addr - census_sym_addr[best] >= CENSUS_SYMBOL_REACH) return "";
+  base = census_sym_name[best];
+  if (addr == census_sym_addr[best]) return base;
+  return $sformatf("%s+0x%0h", base, addr - census_sym_addr[best]);
+endfunction
+
+function automatic string census_harts(logic [15:0] mask);
+  int n;
+  n = $countones(mask);
+  return $sformatf("%0d harts (%h)", n, mask);
+endfunction
+
+task automatic report_census();
+  string path;
+  string sync_list;
+  string sync_names[$];
+  longint unsigned first, last, span;
+  longint unsigned total;
+  longint unsigned bank_grants[8];
+  longint unsigned bank_hart[8][16];
+  longint unsigned word_grants[logic [31:0]];
+  logic [15:0] word_harts[logic [31:0]];
+  longint unsigned word_loads[logic [31:0]];
+  longint unsigned word_stores[logic [31:0]];
+  longint unsigned word_amos[logic [31:0]];
+  longint unsigned symbol_grants[string];
+  logic [15:0] symbol_harts[string];
+  logic [31:0] order[$];
+  bit named;
+  if (!$test$plusargs("grant_census")) return;
+  census_on = 0;
+  if (!dma_ar_seen || dma_read_beats == 0) begin
+    tb_error("census: no DMA read seen, so no window");
+    return;
+  end
+  first = dma_first_ar;
+  last = dma_last_r;
+  span = last - first + 1;
+  named = $value$plusargs("census_syms=%s", path);
+  if (named) census_read_symbols(path);
+
+  total = 0;
+  for (int b = 0; b < 8; b++) begin
+    bank_grants[b] = 0;
+    for (int h = 0; h < 16; h++) bank_hart[b][h] = 0;
+  end
+  foreach (census_grants[i]) begin
+    grant_t g;
+    int b;
+    g = census_grants[i];
+    if (g.cycle < first || g.cycle > last) continue;
+    b = g.bank % 8;
+    total++;
+    bank_grants[b]++;
+    bank_hart[b][g.hart]++;
+    if (!word_grants.exists(g.addr)) begin
+      word_grants[g.addr] = 0;
+      word_harts[g.addr] = '0;
+      word_loads[g.addr] = 0;
+      word_stores[g.addr] = 0;
+      word_amos[g.addr] = 0;
+    end
+    word_grants[g.addr]++;
+    word_harts[g.addr][g.hart] = 1'b1;
+    if (g.op == 4'd0) word_loads[g.addr]++;
+    else if (g.op == 4'd1) word_stores[g.addr]++;
+    else word_amos[g.addr]++;
+  end
+
+  // Per bank
+  $display("CENSUS tile %0d scalar grants from the first DMA AR to the last DMA R beat (cycles %0d to %0d, %0d cycles): %0d",
+           census_tile, first, last, span, total);
+  for (int b = 0; b < 8; b++) begin
+    string line;
+    line = $sformatf("CENSUS bank %0d: %0d scalar grants, in %0.1f%% of cycles, by hart",
+                     8 * census_tile + b, bank_grants[b], 100.0 * real'(bank_grants[b]) / real'(span));
+    for (int h = 0; h < 16; h++) line = {line, $sformatf(" %0d", bank_hart[b][h])};
+    $display("%s", line);
+  end
+  if (total == 0) begin
+    tb_error("census: no scalar grant in the window");
+    return;
+  end
+
+  // Busiest words
+  foreach (word_grants[a]) order.push_back(a);
+  for (int k = 0; k < CENSUS_TOP_WORDS && k < order.size(); k++) begin
+    int best;
+    string name, base;
+    best = k;
+    for (int i = k + 1; i < order.size(); i++)
+    if (word_grants[order[i]] > word_grants[order[best]]) best = i;
+    if (best != k) begin
+      logic [31:0] t;
+      t = order[k];
+      order[k] = order[best];
+      order[best] = t;
+    end
+    name = named ? census_symbol(order[k], base) : "";
+    $display("CENSUS word %h%s: %0d grants, %0.1f%%, %0d loads, %0d stores, %0d AMOs, %s",
+             order[k], name == "" ? "" : {" ", name}, word_grants[order[k]],
+             100.0 * real'(word_grants[order[k]]) / real'(total), word_loads[order[k]],
+             word_stores[order[k]], word_amos[order[k]], census_harts(word_harts[order[k]]));
+  end
+  if (!named) return;
+
+  // Per symbol
+  foreach (word_grants[a]) begin
+    string name, base;
+    name = census_symbol(a, base);
+    if (base == "") base = "(no symbol)";
+    if (!symbol_grants.exists(base)) begin
+      symbol_grants[base] = 0;
+      symbol_harts[base]  = '0;
+    end
+    symbol_grants[base] += word_grants[a];
+    symbol_harts[base] |= word_harts[a];
+  end
+  foreach (symbol_grants[name])
+  $display("CENSUS symbol %s: %0d grants, %0.1f%%, %s", name, symbol_grants[name],
+           100.0 * real'(symbol_grants[name]) / real'(total), census_harts(symbol_harts[name]));
+
+  // Barrier and decision words
+  if ($value$plusargs("census_sync=%s", sync_list)) begin
+    string item;
+    longint unsigned sync;
+    item = "";
+    for (int i = 0; i <= sync_list.len(); i++) begin
+      if (i == sync_list.len() || sync_list.getc(i) == ",") begin
+        if (item != "") sync_names.push_back(item);
+        item = "";
+      end else begin
+        item = {item, sync_list.substr(i, i)};
+      end
+    end
+    sync = 0;
+    foreach (sync_names[i]) begin
+      bit found;
+      found = 0;
+      foreach (census_sym_name[k]) if (census_sym_name[k] == sync_names[i]) found = 1;
+      if (!found) tb_error($sformatf("census: symbol %s is not in the program", sync_names[i]));
+      if (symbol_grants.exists(sync_names[i])) sync += symbol_grants[sync_names[i]];
+    end
+    $display("CENSUS barrier and decision words (%s): %0d of %0d scalar grants, %0.1f%%", sync_list,
+             sync, total, 100.0 * real'(sync) / real'(total));
+  end
+endtask
+
 // DMA read bandwidth against +bandwidth_target or +bandwidth_bound, or printed alone
 // with +bandwidth_report
 task automatic report_bandwidth(int target, int bound, bit report);
@@ -307,6 +516,9 @@ task automatic test_dma();
   bulk_lower_wait_max = 0;
   bulk_node_wait_max = 0;
   bulk_node_over_lower = 0;
+  census_grants.delete();
+  census_tile = 0;
+  census_on = $test$plusargs("grant_census");
   start_program();
   fork
     wait_program();
@@ -335,6 +547,7 @@ task automatic test_dma();
   report_quads($test$plusargs("check_quads"));
   report_bandwidth(target, bound, $test$plusargs("bandwidth_report"));
   report_bulk_wait();
+  report_census();
 endtask
 
 // ABORT AGAINST A PENDING CORRECTION

@@ -113,6 +113,7 @@ module tri_core_mon (
           tb_error($sformatf("hart %0d: slot %0d reused before its response", hart, s));
         end
         busy[s] = 1;
+        core_slot_addr[hart][s] = m_data_req_addr;
         start[s] = present_start;
         timed[s] = (m_data_req_op != OP_WRITE);
         local_read[s] = (m_data_req_op == OP_READ) && m_data_req_addr[31:19] == WINDOW_BASE[31:19]

@@ -200,6 +200,21 @@ package tri_tb_pkg;
   int bulk_node_wait_max;
   longint unsigned bulk_node_over_lower;
 
+  // SCALAR GRANT CENSUS
+  // tri_grant_mon logs every scalar grant at the banks of census_tile while
+  // census_on is set, with the address the core presented for that slot.
+  typedef struct {
+    longint unsigned cycle;
+    int bank;
+    int hart;
+    logic [3:0] op;
+    logic [31:0] addr;
+  } grant_t;
+  bit census_on;
+  int census_tile;
+  grant_t census_grants[$];
+  logic [31:0] core_slot_addr[16][2];  // address of the request in each core slot
+
   // ONE AXI BURST (memory model and host master bookkeeping)
   class axi_burst;
     int id;
