@@ -30,6 +30,7 @@ TOP_CASES   := dv/tests/cases
 TOP_CHECKERS := $(wildcard dv/checkers/*.sv)
 RISCV_CC    ?= riscv64-unknown-elf-gcc
 RISCV_OBJCOPY ?= riscv64-unknown-elf-objcopy
+RISCV_NM    ?= riscv64-unknown-elf-nm
 PYTHON      ?= python3
 RISCV_FLAGS := -march=rv32imac_zicsr_zifencei -mabi=ilp32 -mcmodel=medany -O2 \
                -nostdlib -nostartfiles -ffreestanding -I$(TOP_CASES) -T $(TOP_CASES)/link.ld
@@ -74,6 +75,11 @@ $(TOP_BUILD)/prog/%.elf: $(TOP_CASES)/crt0.S $(TOP_CASES)/tri_test.h $(TOP_CASES
 $(TOP_BUILD)/prog/%.hex: $(TOP_BUILD)/prog/%.elf
 	$(RISCV_OBJCOPY) -O verilog $< $@
 
+# Symbol tables for the testbench's census of scalar grants
+TOP_SYMBOLS := dma_vkernel
+$(TOP_BUILD)/prog/%.sym: $(TOP_BUILD)/prog/%.elf
+	$(RISCV_NM) -n $< > $@
+
 $(TOP_BUILD)/expect/%.txt: $(TOP_CASES)/%.ops dv/model/tri_model.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/tri_model.py $< -o $@
@@ -110,6 +116,7 @@ $(TOP_BUILD)/expect/kernel.txt: dv/scripts/kernel_ref.py
 
 top-programs: $(foreach p,$(TOP_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex) \
               $(foreach e,$(TOP_EXPECTS),$(TOP_BUILD)/expect/$(e).txt)
+top-programs: $(foreach p,$(TOP_SYMBOLS),$(TOP_BUILD)/prog/$(p).sym)
 
 # TESTBENCH
 # The cluster's C++ is compiled at -O1 rather than Verilator's default -Os. At -Os GCC spends
@@ -197,6 +204,10 @@ else
 args_dma_accept   := +test=dma $(call P,dma_vkernel) $(call E,dma_accept_kernel) +harts=ffff \
                      +workload=vector +dma_start_word=7f108 +check_latency +bandwidth_target=90 \
                      +mem_stall=0 +timeout=900000
+# Scalar grants at the banks of tile 0 over the bandwidth window, with the words named
+# by the program's symbols
+args_dma_accept   += +grant_census +census_syms=$(TOP_BUILD)/prog/dma_vkernel.sym \
+                     +census_sync=arrivals,call_arrivals,decision
 endif
 # The same with the programs whose barriers poll a scratchpad word. Its figure has no target.
 args_dma_accept_spin := +test=dma $(call P,dma_vkernel_spin) $(call E,dma_accept_kernel) \
