@@ -10,4 +10,5 @@ dv/tb/tri_wfifo_mon.sv
 dv/tb/tri_dma_quad_mon.sv
 dv/tb/tri_bulk_wait_mon.sv
 dv/tb/tri_grant_mon.sv
+dv/tb/tri_barrier_mon.sv
 dv/tb/tb_cluster.sv

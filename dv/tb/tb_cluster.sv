@@ -170,6 +170,14 @@ module tb_cluster #(
       .trace_wfi_exec(trace_wfi_exec)
   );
 
+  // BARRIER RELEASES
+  bind tri_sync tri_barrier_mon u_tb_barrier_mon (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bar_mask_reg(bar_mask_reg),
+      .bar_gen_reg(bar_gen_reg)
+  );
+
   // TEST SETTINGS
   string test_name = "host_regs";
   string hex_path = "";
@@ -859,6 +867,11 @@ module tb_cluster #(
       if (wfi_same_cycle_hits == 0)
         tb_error("no release landed in the cycle a WFI starts to wait");
     end
+    if (barrier_leave_on) begin
+      $display("BARRIER leaves: %0d WFIs retired after an arrival over %0d releases, %0d without a release after the arrival",
+               barrier_leaves, barrier_releases, barrier_early_leaves);
+      if (barrier_leaves == 0) tb_error("no WFI retired after a barrier arrival");
+    end
     if (check_barrier) begin
       $display("BARRIER release: worst %0d cycles over %0d waiting WFIs (target 4)", release_max,
                release_n);
@@ -899,6 +912,7 @@ module tb_cluster #(
     check_latency = $test$plusargs("check_latency");
     check_addr_use = $test$plusargs("check_addr_use");
     check_wfi_exact = $test$plusargs("check_wfi_exact");
+    barrier_leave_on = $test$plusargs("check_barrier_leave");
     addr_use_on = check_addr_use;
     rng = new(seed);
     if (expect_path != "") load_expect(expect_path);

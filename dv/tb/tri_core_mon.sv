@@ -37,6 +37,8 @@ module tri_core_mon (
   logic wfi_wait_q;
   logic wfi_exec_q;
   logic wfi_waited;
+  logic arrival_open;  // BAR_ARRIVE store seen, no WFI retired since
+  longint unsigned arrival_cycle;
   longint unsigned last_read_cycle;
   logic last_read_valid;
   logic last_read_local;
@@ -54,6 +56,7 @@ module tri_core_mon (
       wfi_exec_q = 0;
       last_read_valid = 0;
       wfi_waited = 0;
+      arrival_open = 0;
     end else begin
       // RESPONSES FIRST, a slot may be reused in its response cycle
       for (int s = 0; s < 2; s++) begin
@@ -122,6 +125,11 @@ module tri_core_mon (
             && default_tile(m_data_req_addr) != hart / 4;
         age[s] = 0;
         lat_requests++;
+        if (m_data_req_op == OP_WRITE && m_data_req_addr[31:20] == WINDOW_BASE[31:20]
+            && m_data_req_addr[19:7] == SYNC_BAR[19:7] && m_data_req_addr[3:0] == 4'h4) begin
+          arrival_open  = 1;
+          arrival_cycle = cycle;
+        end
       end
       for (int s = 0; s < 2; s++) if (busy[s]) age[s] = int'(cycle - start[s]) + 1;
 
@@ -154,6 +162,16 @@ module tri_core_mon (
           release_n++;
           if (release_cycles > release_max) release_max = release_cycles;
         end
+        if (barrier_leave_on && arrival_open) begin
+          barrier_leaves++;
+          if (bar_release_cycle[hart] <= arrival_cycle) begin
+            barrier_early_leaves++;
+            tb_error($sformatf(
+                     "hart %0d left WFI with no barrier release since its arrival at cycle %0d",
+                     hart, arrival_cycle));
+          end
+        end
+        arrival_open = 0;
         wfi_waited = 0;
       end
     end

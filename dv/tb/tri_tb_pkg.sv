@@ -130,6 +130,14 @@ package tri_tb_pkg;
   int wfi_inflight_hits;  // pulse while a WFI was in the pipeline
   longint unsigned trace_retired[16];
   longint unsigned fence_i_cycle;  // last FENCE.I pulse of any hart
+  // Barrier leaves: the first WFI a hart retires after a BAR_ARRIVE store must
+  // follow a release, taken from the generation registers of tri_sync, that
+  // includes the hart and came after the store
+  bit barrier_leave_on;
+  longint unsigned bar_release_cycle[16];
+  int barrier_releases;
+  int barrier_leaves;
+  int barrier_early_leaves;
 
   function automatic void clear_stats();
     lat_max_all = 0;
@@ -153,11 +161,15 @@ package tri_tb_pkg;
     release_n = 0;
     wfi_same_cycle_hits = 0;
     wfi_inflight_hits = 0;
+    barrier_releases = 0;
+    barrier_leaves = 0;
+    barrier_early_leaves = 0;
     for (int h = 0; h < 16; h++) begin
       event_cycle[h] = 0;
       wfi_retire_cycle[h] = 0;
       wfi_enter_cycle[h] = 0;
       trace_retired[h] = 0;
+      bar_release_cycle[h] = 0;
     end
   endfunction
 
