@@ -30,7 +30,16 @@ Testbench
   exactly one response on its slot, measures each access from the first cycle the request is
   presented to the cycle its response lane is valid, and asserts the 40-cycle bound on loads,
   LR, SC and AMOs as a concurrent assertion. It also watches ``event_pulse`` and the core's
-  trace signals to time barrier releases.
+  trace signals to time barrier releases. With ``+check_barrier_leave`` it fails any hart
+  whose first WFI after a BAR_ARRIVE store retires without a release of a barrier that
+  includes the hart since that store.
+- ``tri_barrier_mon`` is bound into ``tri_sync`` and records, for every hart, the cycle of the
+  last generation step of a barrier whose mask contains the hart. These are the releases that
+  ``+check_barrier_leave`` compares with the arrivals.
+- ``tri_grant_mon`` is bound into every ``tri_tilexbar``. With ``+grant_census`` it logs each
+  scalar request granted at a bank of tile 0, with the hart, the operation and the address the
+  core presented for that slot. The row of the bank request must match that address. The DMA
+  test then prints the census over the bandwidth window (below).
 - ``tri_dma_quad_mon`` is bound into ``tri_dma``. It follows every quad the channels put on
   the lanes to its bank responses, which a bank returns in issue order for each source. For
   the read quads it counts those whose words came back out of lane order, those that came
@@ -181,6 +190,15 @@ Tests
      - The last arrival at a barrier is swept over a range of delays until the release pulse
        reaches a hart in the first cycle its WFI waits in execute. The test fails unless that
        cycle was hit at least once, and every release must still come within 4 cycles
+     - doc/interface.rst barrier rules, latency target
+   * - barrier16
+     - 16 harts pass barrier 0 128 times in a row, each pass joined by a BAR_ARRIVE write and
+       left through WFI. One hart per pass holds back its arrival by a swept number of nops,
+       and every hart waits a swept number of nops before its WFI. Every hart checks that the
+       generation equals the pass number before it arrives and is exactly one more after its
+       WFI. The test fails if a WFI is left with no release since the hart's arrival, if no
+       release pulse reached a hart in the first cycle its WFI waits in execute, if a release
+       takes more than 4 cycles, and through the watchdog if a release is lost
      - doc/interface.rst barrier rules, latency target
    * - lat_addr
      - One hart alone loads a pointer and uses it at once as the address of the next load, to

@@ -114,6 +114,8 @@ $(TOP_BUILD)/expect/kernel.txt: dv/scripts/kernel_ref.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/scripts/kernel_ref.py -o $@
 
+TOP_PROGRAMS += barrier16
+
 top-programs: $(foreach p,$(TOP_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex) \
               $(foreach e,$(TOP_EXPECTS),$(TOP_BUILD)/expect/$(e).txt)
 top-programs: $(foreach p,$(TOP_SYMBOLS),$(TOP_BUILD)/prog/$(p).sym)
@@ -259,6 +261,12 @@ args_vreuse_seq   := +test=program $(call P,vreuse_seq) +harts=ffff
 args_vend_early   := +test=program $(call P,vend_early) +harts=0001
 args_vdma_hammer  := +test=dma $(call P,vdma_hammer) $(call E,vdma_hammer) +harts=ffff \
                      +host_traffic=3e814 +check_latency +timeout=400000
+
+# SIXTEEN-HART BARRIER
+# 128 passes of all 16 harts through barrier 0, each left through WFI
+TOP_TESTS    += barrier16
+args_barrier16    := +test=program $(call P,barrier16) +harts=ffff +bar_mask=ffff +check_barrier \
+                     +check_wfi_exact +check_barrier_leave +timeout=60000
 
 # 8 taps x (64 x 71 + 64 x 64) outputs, against 60% of 64 MACs per cycle
 args_kernel       := +test=program $(call P,kernel) $(call E,kernel) +harts=ffff \
