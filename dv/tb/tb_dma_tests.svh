@@ -301,7 +301,7 @@ function automatic string census_symbol(logic [31:0] addr, output string base);
   foreach (census_sym_addr[i])
   if (census_sym_name[i] == "__stack_top" && addr < census_sym_addr[i]
       && census_sym_addr[i] - addr <= CENSUS_STACK_REACH) begin
-    base = "stack";
+    base = "__stack_top";
     return $sformatf("__stack_top-0x%0h", census_sym_addr[i] - addr);
   end
   if (best < 0 || addr - census_sym_addr[best] >= CENSUS_SYMBOL_REACH) return "";
@@ -378,7 +378,7 @@ task automatic report_census();
            census_tile, first, last, span, total);
   for (int b = 0; b < 8; b++) begin
     string line;
-    line = $sformatf("CENSUS bank %0d: %0d scalar grants, in %0.1f%% of cycles, by hart",
+    line = $sformatf("CENSUS bank %0d: %0d scalar grants, in %0.1f%% of cycles, by hart 0 to 15:",
                      8 * census_tile + b, bank_grants[b], 100.0 * real'(bank_grants[b]) / real'(span));
     for (int h = 0; h < 16; h++) line = {line, $sformatf(" %0d", bank_hart[b][h])};
     $display("%s", line);
@@ -410,11 +410,12 @@ task automatic report_census();
   end
   if (!named) return;
 
-  // Per symbol
+  // Per symbol, and per 4 KiB page for the words no symbol names
   foreach (word_grants[a]) begin
     string name, base;
     name = census_symbol(a, base);
-    if (base == "") base = "(no symbol)";
+    if (base == "") base = $sformatf("page %h (no symbol)", a & ~32'hFFF);
+    else base = {"symbol ", base};
     if (!symbol_grants.exists(base)) begin
       symbol_grants[base] = 0;
       symbol_harts[base]  = '0;
@@ -423,7 +424,7 @@ task automatic report_census();
     symbol_harts[base] |= word_harts[a];
   end
   foreach (symbol_grants[name])
-  $display("CENSUS symbol %s: %0d grants, %0.1f%%, %s", name, symbol_grants[name],
+  $display("CENSUS %s: %0d grants, %0.1f%%, %s", name, symbol_grants[name],
            100.0 * real'(symbol_grants[name]) / real'(total), census_harts(symbol_harts[name]));
 
   // Barrier and decision words
@@ -445,7 +446,8 @@ task automatic report_census();
       found = 0;
       foreach (census_sym_name[k]) if (census_sym_name[k] == sync_names[i]) found = 1;
       if (!found) tb_error($sformatf("census: symbol %s is not in the program", sync_names[i]));
-      if (symbol_grants.exists(sync_names[i])) sync += symbol_grants[sync_names[i]];
+      if (symbol_grants.exists({"symbol ", sync_names[i]}))
+        sync += symbol_grants[{"symbol ", sync_names[i]}];
     end
     $display("CENSUS barrier and decision words (%s): %0d of %0d scalar grants, %0.1f%%", sync_list,
              sync, total, 100.0 * real'(sync) / real'(total));
