@@ -243,6 +243,85 @@ raised ``make unit-dma`` to 98.1 % but left dma_accept at 82.6 %. Neither is in 
 limit was how fast the banks take the system node's lane requests, and the scalar requests
 that held tile 0 were most likely the polls of the barriers.
 
+Scalar grants at tile 0
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The dma_accept case of ``make test-top`` prints a census of the scalar requests granted at
+the eight banks of tile 0 (``+grant_census``). It covers the bandwidth window, from the first
+DMA AR to the last DMA R beat, and names each word after the data symbol below it in
+``riscv64-unknown-elf-nm -n`` of ``dma_vkernel.elf``. The figures below were measured on this
+tree with the spinning programs, in which the harts meet by an ``amoadd`` on a scratchpad word
+followed by a loop of loads of that word (``arrivals`` in ``kernel.S``, ``call_arrivals`` and
+``decision`` in ``dma_vkernel.S``). Because ``.data`` starts at the window base, these five
+words sit in banks 0 to 4 of tile 0.
+
+In the 10,161 cycles of the window the banks of tile 0 granted 3,430 scalar requests.
+
+.. list-table:: Scalar grants per bank of tile 0 (dma_accept, ``make test-top``)
+   :header-rows: 1
+
+   * - Bank
+     - Scalar grants
+     - Cycles with a scalar grant
+   * - 0
+     - 1,844
+     - 18.1 %
+   * - 1
+     - 212
+     - 2.1 %
+   * - 2
+     - 192
+     - 1.9 %
+   * - 3
+     - 579
+     - 5.7 %
+   * - 4
+     - 195
+     - 1.9 %
+   * - 5, 6, 7
+     - 136 each
+     - 1.3 % each
+
+.. list-table:: Busiest words of tile 0 (dma_accept, ``make test-top``)
+   :header-rows: 1
+
+   * - Word
+     - Symbol
+     - Grants
+     - Loads / AMOs / stores
+     - Harts
+   * - 0x1000_0000
+     - arrivals
+     - 1,707
+     - 1,674 / 32 / 1
+     - all 16
+   * - 0x1000_000C
+     - call_arrivals
+     - 442
+     - 426 / 16 / 0
+     - all 16
+   * - 0x1000_0004
+     - arrivals+0x4
+     - 76
+     - 59 / 16 / 1
+     - 0 to 7
+   * - 0x1000_0010
+     - decision
+     - 59
+     - 58 / 0 / 1
+     - all 16
+   * - 0x1000_0008
+     - arrivals+0x8
+     - 55
+     - 38 / 16 / 1
+     - 0 and 8 to 15
+
+The barrier and decision words took 2,339 of the 3,430 grants, 68.2 %. Bank 0, which holds
+the first arrival count, had a scalar grant in 18.1 % of the cycles, and 1,455 of its 1,844
+grants came from harts 8 to 15 in tiles 2 and 3. The rest went to the kernel's input rows
+at 0x1004_0000 to 0x1004_4FFF (1,056 grants, the row stores and the edge-word loads of the
+horizontal pass, no word above 3), to the time stamps (32) and to the mailbox (3).
+
 Credit loop
 ~~~~~~~~~~~
 
