@@ -39,7 +39,7 @@ Testbench
 - ``tri_grant_mon`` is bound into every ``tri_tilexbar``. With ``+grant_census`` it logs each
   scalar request granted at a bank of tile 0, with the hart, the operation and the address the
   core presented for that slot. The row of the bank request must match that address. The DMA
-  test then prints the census over the bandwidth window (below).
+  test prints the census over its bandwidth window, as ``dma.rst`` describes.
 - ``tri_dma_quad_mon`` is bound into ``tri_dma``. It follows every quad the channels put on
   the lanes to its bank responses, which a bank returns in issue order for each source. For
   the read quads it counts those whose words came back out of lane order, those that came
@@ -655,6 +655,10 @@ test`` runs them in CI. The measured figures of the current tree are:
      - 32 cycles
      - 40 cycles
    * - Barrier release after the last arrival (barrier, 651 waiting WFIs)
+     - 4 cycles
+     - 4 cycles
+   * - Barrier release after the last arrival, 16 harts through one barrier 128 times
+       (barrier16, 1,723 waiting WFIs, 34 pulses in the first cycle of a waiting WFI)
      - 4 cycles
      - 4 cycles
    * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running the

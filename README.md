@@ -168,7 +168,7 @@ warm compiler cache in 580 s.
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
 | Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode, with PMP built out and with the stride register just written | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp, vstride) |
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
-| Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi) |
+| Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi, barrier16) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
 | DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel with tri_sync barriers | 90% | 98.2% (quads left in 99.0% of cycles with one waiting; kernel outputs match NumPy) | `make test-top` (dma_accept) |
 | Worst scalar load or AMO in that run | 40 cycles | 21 | `make test-top` (dma_accept) |
