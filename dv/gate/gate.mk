@@ -30,15 +30,16 @@ GATE_TOP_MODULE = $(value GATE_MODULE)
 GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique -O2 -j $(GATE_JOBS) $(TOP_CXX_OPT)
 
-# The case's program and expectation, from its plusargs in dv/top.mk
-GATE_INPUTS    = $(patsubst +hex=%,%,$(filter +hex=%,$(args_$(GATE_CASE)))) \
-                 $(patsubst +expect=%,%,$(filter +expect=%,$(args_$(GATE_CASE))))
+# The programs and expectations of the cases, from their plusargs in dv/top.mk
+GATE_INPUTS    = $(foreach c,$(GATE_CASE),$(patsubst +hex=%,%,$(filter +hex=%,$(args_$(c)))) \
+                 $(patsubst +expect=%,%,$(filter +expect=%,$(args_$(c)))))
 
 # The flops of the netlist start from random values rather than zero, so that
-# the case does not pass only because they happen to start cleared.
-GATE_ROW       = printf '%s|%s|%s|%s\n' '$(GATE_CASE)' \
-                 '$(args_$(GATE_CASE)) +verilator+rand+reset+2' \
-                 '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(GATE_CASE)))' '$(spikeopt_$(GATE_CASE))'
+# a case does not pass only because they happen to start cleared. GATE_CASE
+# may name several cases, which run one after another on the one build.
+GATE_ROW       = $(foreach c,$(GATE_CASE),printf '%s|%s|%s|%s\n' '$(c)' \
+                 '$(args_$(c)) +verilator+rand+reset+2' \
+                 '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(c)))' '$(spikeopt_$(c))';)
 
 .PHONY: gate-top
 
@@ -46,7 +47,8 @@ gate-top: flow-check $(GATE_INPUTS)
 	@test -n "$(GATE_NETLIST)" -a -n '$(GATE_TOP_MODULE)' -a -n "$(GATE_REPLACES)" || \
 	  { echo "name GATE_NETLIST, GATE_MODULE and GATE_REPLACES"; exit 1; }
 	@test -f "$(GATE_NETLIST)" || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
-	@test -n "$(filter $(GATE_CASE),$(TOP_TESTS))" || { echo "no top-level case $(GATE_CASE)"; exit 1; }
+	@test -n "$(strip $(GATE_CASE))" -a -z "$(filter-out $(TOP_TESTS),$(GATE_CASE))" || \
+	  { echo "no top-level case $(filter-out $(TOP_TESTS),$(GATE_CASE))"; exit 1; }
 	rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)/netlist $(GATE_DIR)/obj
 	python3 dv/gate/flatten.py --netlist $(GATE_NETLIST) --module '$(GATE_TOP_MODULE)' \
@@ -63,5 +65,5 @@ gate-top: flow-check $(GATE_INPUTS)
 	  { tail -40 $(GATE_DIR)/build.log; exit 1; }
 	@echo "gate-top: build $$(cat $(GATE_DIR)/build_time.txt)"
 	@grep -E "^- Verilator: (Built|Walltime)" $(GATE_DIR)/build.log | sed 's/^- /gate-top: /'
-	@$(GATE_ROW) > $(GATE_DIR)/cases.txt
+	@{ $(GATE_ROW) } > $(GATE_DIR)/cases.txt
 	@PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(GATE_DIR) $(GATE_DIR)/cases.txt 1 $(SEED)
