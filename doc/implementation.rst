@@ -1422,7 +1422,8 @@ PASS.
        defaults, for example ``TILE_ID=2``
    * - ``GATE_CASE``
      - ``smoke``
-     - top-level case of ``dv/top.mk``
+     - top-level case of ``dv/top.mk``, or several separated by spaces, which run one after
+       another on the same build
    * - ``GATE_SPIKE``
      - 1
      - 0 leaves out the commit comparison with Spike
@@ -1533,7 +1534,7 @@ Verilator alone, well above the estimate from the bank netlists and above the 23
 build machine.
 
 Routed netlist of the host path
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The routed netlist of ``tri_sysnode_host`` from its layout on commit 4893032 (Layouts) replaced
 its RTL in two cases. Its RTL is unchanged since that commit. The netlist has one flip-flop
@@ -1560,6 +1561,108 @@ Each build used two jobs pinned to two CPUs
      - 6.30 / 2.60 GB
      - PASS: 606 scratchpad words and 600 external words checked against the model with no
        mismatch, 68 rounds of host traffic, worst scalar load or AMO 32 cycles (bound 40)
+
+Netlists of the tile's units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized ``tri_core``, ``tri_icache``, ``tri_tilexbar`` (at its default of four tiles)
+and ``tri_vlsu`` on their own with ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27,
+and ran each netlist (``1_2_yosys.v``) in place of one instance of tile 0, given by its path.
+The RTL and the testbench of every run are those of c959c27, with ``dv/gate/gate.mk`` of
+commit cb6e719, which runs all the cases named in ``GATE_CASE`` on the one build. The builds
+used two jobs (``GATE_JOBS=2``) beside a layout on six threads and other Verilator builds, so
+their times vary with the load more than with the netlist.
+
+.. list-table:: Synthesized units, ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Wall time
+     - Gates after flattening in ``make gate-top``
+   * - ``tri_core``
+     - 56,947
+     - 916.4 / 1384.7
+     - 13.4 / 7.3
+     - 5.7 min
+     - 150,522 (5,112 flip-flops)
+   * - ``tri_icache``
+     - 50,291 and 1 RAM
+     - 1349.0 / 1586.4
+     - 26.2 / -0.9
+     - 3.0 min
+     - 101,880 (6,487 flip-flops) and the RAM model
+   * - ``tri_tilexbar``
+     - 98,509
+     - 716.2 / 1287.6
+     - 14.5 / 6.7
+     - 10.2 min
+     - 187,978 (8,722 flip-flops)
+   * - ``tri_vlsu``
+     - 51,754
+     - 1201.1 / 1891.9
+     - 31.6 / 23.2
+     - 6.1 min
+     - 121,995 (5,480 flip-flops)
+
+``tri_icache`` and ``tri_tilexbar`` give the figures of the Results table. ``tri_core`` has
+73 cells fewer and 107.3 ps less setup slack at WC than there, on the same path from a
+decode-stage register to ``m_map_addr``, and ``tri_vlsu`` has 2,381 cells fewer and 36.3 ps
+more slack. The RTL of both units has changed since their rows were measured (among others the hart
+number as a port, commit fa19e83), and both keep more than the 300 ps budget.
+
+.. list-table:: Units of tile 0 as netlists in the cluster, ``make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<path> GATE_CASE=<cases> GATE_JOBS=2``
+   :header-rows: 1
+
+   * - Unit and ``GATE_REPLACES``
+     - ``GATE_CASE``
+     - Build wall / CPU time
+     - Peak memory, all processes / Verilator
+     - Result
+   * - ``tri_core``, ``gen_tile[0].u_tile.gen_core[0].u_core`` (hart 0), ``GATE_SPIKE=0``
+     - ``smoke hammer``
+     - 23.5 / 21.2 min
+     - 5.38 / 2.77 GB
+     - PASS both. ``smoke``: 2,475 cycles, 65 words checked against the model. ``hammer``:
+       9,498 cycles, 81 words checked, 13 rounds of host traffic, worst scalar load or AMO
+       of the other 15 harts 32 cycles (bound 40)
+   * - ``tri_icache``, ``gen_tile[0].u_tile.u_icache``
+     - ``smoke hammer``
+     - 12.1 / 16.2 min
+     - 5.91 / 2.53 GB
+     - PASS both. ``smoke``: 2,475 cycles, 65 words checked, 889 commits of hart 0 match
+       Spike. ``hammer``: 9,498 cycles, 81 words checked, worst scalar load or AMO 32
+       cycles (bound 40)
+   * - ``tri_tilexbar``, ``gen_tile[0].u_tile.u_tilexbar``
+     - ``hammer smoke amo_add``
+     - 16.1 / 20.7 min
+     - 7.12 / 3.24 GB
+     - PASS all three. ``hammer``: 9,498 cycles, 81 words checked, worst scalar load or AMO 32
+       cycles (bound 40). ``smoke``: 889 commits match Spike. ``amo_add``: 16 harts x 64
+       atomic increments of one word, worst AMO 34 cycles (bound 40)
+   * - ``tri_vlsu``, ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` (hart 0)
+     - ``vmem_smoke vec_mem``
+     - 10.5 / 15.0 min
+     - 6.05 / 2.68 GB
+     - PASS both. ``vmem_smoke``: 1,568 cycles, 297 commits of hart 0 match Spike, 13 of
+       them vector instructions. ``vec_mem``: 45,689 cycles, 5,279 commits of each of the 16
+       harts match Spike, 808 of them vector instructions
+
+``vec_mem`` ran whole, in 45 s of simulation. The netlist given by a path carries none of
+the unit's bound checkers and monitors, while the other instances of the unit keep theirs.
+``dv/gate/gate_top.py`` leaves them out without a change, because the netlist module has a
+name of its own. For ``tri_core`` this takes out the commit monitor, the core checkers and
+the testbench's data-port monitor (``tri_core_mon``) of hart 0. The monitor reads the trace
+signals inside the core, which the netlist does not have, so the core run has no commit
+comparison (``GATE_SPIKE=0``), ``smoke`` reports no core requests, and the latency of
+``hammer`` and its bound of 40 cycles cover harts 1 to 15 only. The expectation files check
+the results of hart 0. In the other runs the monitor sits at the RTL cores, so the bound is
+checked for all 16 harts, including their accesses through the crossbar netlist. The
+``smoke`` and ``hammer`` cases took 2,475 and 9,498 cycles with each of the three netlists.
+
+``tri_bank`` was not run again.
 
 Tile estimate
 ~~~~~~~~~~~~~
@@ -1634,8 +1737,9 @@ Not run
   tree (Blocks not laid out).
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
-  has run with the bank netlists, the DMA and network netlists of the cluster run and the
-  routed ``tri_sysnode_host``), and
+  has run with the bank netlists, the DMA and network netlists of the cluster run, the
+  routed ``tri_sysnode_host`` and the synthesized core, instruction cache, crossbar and
+  vector load-store unit of tile 0), a synthesized ``tri_vec`` in the cluster, and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
   the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8 and ``tri_vec_perm``. The X
   start of the cluster netlist in Icarus was not tried,

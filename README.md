@@ -150,7 +150,7 @@ warm compiler cache in 580 s.
 | `make synth BLOCK=top`, `make pnr BLOCK=top` | the OpenROAD flow on one block (not part of CI) |
 | `make paths BLOCK=top` | OpenSTA path groups on the synthesized netlist of a block (not part of CI) |
 | `make synth-timing BLOCK=top`, `make synth-modules BLOCK=top`, `make module-timing BLOCK=top MODULE=name` | the last synthesized netlist of a block timed again, its cells and area per module, or one of its modules timed on its own (not part of CI) |
-| `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | one short top-level case (smoke unless `GATE_CASE` names another) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions; the whole cluster does not fit our build machine, and neither does one tile by the estimate in `doc/implementation.rst` (not part of CI) |
+| `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | short top-level cases on one build (smoke unless `GATE_CASE` names others) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions; the whole cluster does not fit our build machine, and neither does one tile by the estimate in `doc/implementation.rst` (not part of CI) |
 
 ## Measured results
 
@@ -211,6 +211,7 @@ warm compiler cache in 580 s.
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl and tri_vec_perm above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
 | Top-level case with a netlist of the first cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
+| Top-level cases with a synthesized unit of commit c959c27 in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
 | Setup slack at WC of each module of the same cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | tile 0 with its vector units +479.8 ps; every unit at least +721.4 ps (tri_tilexbar of tile 2), tri_dma +1114.5 ps | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
 The synthesis figures are from the netlist before placement and are described in
@@ -249,7 +250,12 @@ The synthesis figures are from the netlist before placement and are described in
   scaled from the tri_net run, its 1.48 million cells would need about 42 GB for Verilator
   alone, more than the build machine has. The gate-level top-level test (`make gate-top`)
   has run with the tri_bank netlists, for every bank and for one bank, with the tri_dma and
-  tri_net netlists of the first cluster run, and with the routed tri_sysnode_host.
+  tri_net netlists of the first cluster run, with the routed tri_sysnode_host, and with the
+  synthesized tri_core and tri_vlsu of hart 0 and tri_icache and tri_tilexbar of tile 0,
+  each in place of its one instance. The core ran smoke and hammer without the commit
+  comparison, since its monitors read signals inside the core, the cache smoke and hammer,
+  the crossbar hammer, smoke and amo_add, and the vector load-store unit vmem_smoke and
+  vec_mem. tri_vec has not run as a netlist.
 - Seven blocks have been laid out at their default size and tri_ctrl at its layout size
   (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
   attempt, with the hold repair margin raised to 50 ps for every block), tri_sysnode_regbus,
