@@ -182,9 +182,9 @@ warm compiler cache in 580 s.
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 70 of 70 (cover_vec_tags_all_held 4 hits, from the tags_all_held cases of `make unit-vec`) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
-| Setup slack at 333 MHz, WC: tri_bank / tri_core / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +1023.7 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
+| Setup slack at 333 MHz, WC: tri_bank / tri_core (56,947 cells, commit c959c27) / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +916.4 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
-| Setup slack, WC: tri_vlsu (54,135 cells) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1164.8 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
+| Setup slack, WC: tri_vlsu (51,754 cells, commit c959c27) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1201.1 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
 | Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +716.2 / +1114.9 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
 | Setup slack, WC: tri_ctrl at full size (72,308 cells) / at `PERF_HARTS` 8 for layout (41,047 cells) | 300 ps or more | +1132.3 / +1168.4 ps | `make synth BLOCK=tri_ctrl`, `BLOCK_PARAMS="PERF_HARTS 8"` |
 | Setup slack, WC: tri_net / tri_sysnode_host | 300 ps or more | +1089.6 (231,250 cells) / +1614.5 ps (10,773 cells) | `make synth BLOCK=tri_net`, `BLOCK=tri_sysnode_host` |
@@ -192,7 +192,7 @@ warm compiler cache in 580 s.
 | In that tile: core decode path / crossbar to bank port / bank port to RAM pins | 300 ps or more of slack; about 1,000 and 600 ps of logic | +1006 ps / +634.5 ps with 1,069 ps of logic / +861 ps with 555 ps of logic | `make paths BLOCK=tri_tile` |
 | tri_tilexbar cells | under 60,000, and since the bulk tiers not above 88,945 | 98,509 with the bulk tiers and eight-entry lane buffers (87,593 with four-entry ones, 88,945 before the tiers) | `make synth BLOCK=tri_tilexbar` |
 | tri_dma cells, staging in eight `fakeregfile_64x64` macros | under 40,000 | 68,742 with the quad FIFO (miss; 62,167 before it) | `make synth BLOCK=tri_dma` |
-| Core decode path to the mapper port | 300 ps or more of slack | +1023.7 ps | `make paths BLOCK=tri_core` |
+| Core decode path to the mapper port | 300 ps or more of slack | +916.4 ps (commit c959c27) | `make paths BLOCK=tri_core` |
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Layout of tri_bank at its default size (5,108 cells and 2 RAMs, 100.7 x 197.3 um, 41% used): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_bank`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1019.5 / +11.4 ps at WC, +1641.1 / +15.2 ps at BC | `make pnr BLOCK=tri_bank`, `make pnr-results` |
@@ -228,7 +228,7 @@ The synthesis figures are from the netlist before placement and are described in
   (`doc/kernel.rst`). The cold first run reaches 12.6%, bound by instruction fetch from the
   120-cycle memory.
 - tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
-  against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 54,135 cells.
+  against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 51,754 cells (commit c959c27).
 - tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
   in-order queue, which the change was to keep. Fewer tags or shared age logic would win the
   cells back, and neither has been tried.
