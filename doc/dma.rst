@@ -246,18 +246,19 @@ that held tile 0 were most likely the polls of the barriers.
 Scalar grants at tile 0
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The dma_accept case of ``make test-top`` prints a census of the scalar requests granted at
-the eight banks of tile 0 (``+grant_census``). It covers the bandwidth window, from the first
-DMA AR to the last DMA R beat, and names each word after the data symbol below it in
-``riscv64-unknown-elf-nm -n`` of ``dma_vkernel.elf``. The figures below were measured on this
-tree with the spinning programs, in which the harts meet by an ``amoadd`` on a scratchpad word
-followed by a loop of loads of that word (``arrivals`` in ``kernel.S``, ``call_arrivals`` and
-``decision`` in ``dma_vkernel.S``). Because ``.data`` starts at the window base, these five
-words sit in banks 0 to 4 of tile 0.
+The dma_accept and dma_accept_spin cases of ``make test-top`` print a census of the scalar
+requests granted at the eight banks of tile 0 (``+grant_census``). It covers the bandwidth
+window, from the first DMA AR to the last DMA R beat, and names each word after the data
+symbol below it in ``riscv64-unknown-elf-nm -n`` of the program. The figures below come from
+dma_accept_spin, whose harts meet by an ``amoadd`` on a scratchpad word followed by a loop of
+loads of that word (``arrivals`` in ``kernel_spin.S``, ``call_arrivals`` and ``decision`` in
+``dma_vkernel_spin.S``). The same census was taken first with dma_accept on the tree before
+its programs moved to the barriers of tri_sync, with the same figures. Because ``.data``
+starts at the window base, these five words sit in banks 0 to 4 of tile 0.
 
 In the 10,161 cycles of the window the banks of tile 0 granted 3,430 scalar requests.
 
-.. list-table:: Scalar grants per bank of tile 0 (dma_accept, ``make test-top``)
+.. list-table:: Scalar grants per bank of tile 0 (dma_accept_spin, ``make test-top``)
    :header-rows: 1
 
    * - Bank
@@ -282,7 +283,7 @@ In the 10,161 cycles of the window the banks of tile 0 granted 3,430 scalar requ
      - 136 each
      - 1.3 % each
 
-.. list-table:: Busiest words of tile 0 (dma_accept, ``make test-top``)
+.. list-table:: Busiest words of tile 0 (dma_accept_spin, ``make test-top``)
    :header-rows: 1
 
    * - Word
@@ -321,6 +322,11 @@ the first arrival count, had a scalar grant in 18.1 % of the cycles, and 1,455 o
 grants came from harts 8 to 15 in tiles 2 and 3. The rest went to the kernel's input rows
 at 0x1004_0000 to 0x1004_4FFF (1,056 grants, the row stores and the edge-word loads of the
 horizontal pass, no word above 3), to the time stamps (32) and to the mailbox (3).
+
+With the barriers of tri_sync (dma_accept) the window is 8,342 cycles long and the banks of
+tile 0 grant 1,025 scalar requests. Every bank has a scalar grant in at most 1.7 % of the
+cycles. The only word left of the synchronization is ``decision``, read once per call by each
+hart, with 17 grants (1.7 % of the 1,025). The rest are the kernel's input rows.
 
 Credit loop
 ~~~~~~~~~~~

@@ -76,7 +76,7 @@ $(TOP_BUILD)/prog/%.hex: $(TOP_BUILD)/prog/%.elf
 	$(RISCV_OBJCOPY) -O verilog $< $@
 
 # Symbol tables for the testbench's census of scalar grants
-TOP_SYMBOLS := dma_vkernel
+TOP_SYMBOLS := dma_vkernel dma_vkernel_spin
 $(TOP_BUILD)/prog/%.sym: $(TOP_BUILD)/prog/%.elf
 	$(RISCV_NM) -n $< > $@
 
@@ -209,12 +209,14 @@ args_dma_accept   := +test=dma $(call P,dma_vkernel) $(call E,dma_accept_kernel)
 # Scalar grants at the banks of tile 0 over the bandwidth window, with the words named
 # by the program's symbols
 args_dma_accept   += +grant_census +census_syms=$(TOP_BUILD)/prog/dma_vkernel.sym \
-                     +census_sync=arrivals,call_arrivals,decision
+                     +census_sync=decision
 endif
 # The same with the programs whose barriers poll a scratchpad word. Its figure has no target.
 args_dma_accept_spin := +test=dma $(call P,dma_vkernel_spin) $(call E,dma_accept_kernel) \
                      +harts=ffff +workload=vector +dma_start_word=7f108 +check_latency \
-                     +bandwidth_report +mem_stall=0 +timeout=900000
+                     +bandwidth_report +mem_stall=0 +timeout=900000 +grant_census \
+                     +census_syms=$(TOP_BUILD)/prog/dma_vkernel_spin.sym \
+                     +census_sync=arrivals,call_arrivals,decision
 ifneq ($(TOP_CONFIG),minimal)
 TOP_TESTS += dma_accept_spin
 endif
