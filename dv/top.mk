@@ -271,7 +271,7 @@ args_barrier16    := +test=program $(call P,barrier16) +harts=ffff +bar_mask=fff
                      +check_wfi_exact +check_barrier_leave +timeout=60000
 
 # 8 taps x (64 x 71 + 64 x 64) outputs, against 60% of 64 MACs per cycle
-args_kernel       := +test=program $(call P,kernel) $(call E,kernel) +harts=ffff \
+args_kernel       := +test=program $(call P,kernel) $(call E,kernel) +harts=ffff +kernel_trace \
                      +rate_macs=69120 +rate_stamps=4e100 +rate_runs=2 +rate_target=60 \
                      +timeout=400000
 ifneq ($(TOP_CONFIG),minimal)

@@ -11,4 +11,5 @@ dv/tb/tri_dma_quad_mon.sv
 dv/tb/tri_bulk_wait_mon.sv
 dv/tb/tri_grant_mon.sv
 dv/tb/tri_barrier_mon.sv
+dv/tb/tri_kernel_trace.sv
 dv/tb/tb_cluster.sv

@@ -178,6 +178,19 @@ module tb_cluster #(
       .bar_gen_reg(bar_gen_reg)
   );
 
+  // KERNEL TRACE
+  if (ENABLE_VECTOR) begin : g_kernel_trace
+    for (genvar h = 0; h < 16; h++) begin : g_hart
+      tri_kernel_trace_mon #(
+          .HART(h)
+      ) u_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .mtime(dut.mtime)
+      );
+    end
+  end
+
   // TEST SETTINGS
   string test_name = "host_regs";
   string hex_path = "";
@@ -816,6 +829,13 @@ module tb_cluster #(
                name, last[2] - last[1]);
       $display("RATE %svertical pass: %0d cycles from the first vertical start to the last finish",
                name, last[3] - first[2]);
+      if (tri_kernel_trace_pkg::kernel_trace::enabled) begin
+        for (int h = 0; h < 16; h++) begin
+          if (hart_mask[h])
+            tri_kernel_trace_pkg::kernel_trace::report_hart(name, h, stamp[h][r], first[0],
+                                                            last[3]);
+        end
+      end
       if (r == runs - 1) begin
         $display("RATE %skernel: %0d MACs over %0d cycles, %0.1f%% of %0d MACs per cycle (target %0d%%)",
                  name, macs, span, percent, PEAK_MACS, target);
