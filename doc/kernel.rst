@@ -526,6 +526,213 @@ loads and stores of the other harts also use. The margin over the 1,800 cycles o
 is 12 cycles, well within the variation of about 70 cycles seen between instruction orders,
 so a change to the schedule or to the RTL can move the rate back below 60%.
 
+Where the cycles go with hardware barriers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The kernel case runs with ``+kernel_trace``, which turns on a monitor per hart in the cluster
+testbench (``dv/tb/tri_kernel_trace.sv``). Every cycle of the hart's vector unit gets one
+class, the first of the table below that applies, and is logged by mtime. At the end of the
+run the testbench cuts each run at the hart's own four stamps and prints lines starting with
+``KTRACE``. The windows are the cycles from the first start of the run to the hart's start,
+its horizontal pass, the cycles between its two passes, its vertical pass, and the cycles from
+its finish to the last finish of the run.
+
+.. list-table:: Cycle classes, in priority order
+   :header-rows: 1
+
+   * - Class
+     - Condition
+   * - Multiplier busy
+     - The multiply-divide sequencer reads a slot group, which enters the multiplier in the
+       next cycle
+   * - Multiply-add issues
+     - The sequencer is idle and takes a multiply-add from the queue in this cycle
+   * - Multiply-add waits on load data, a slide, the ALU, a multiply or a store
+     - The sequencer holds a multiply-add whose next slot group the scoreboard refuses. The
+       class names the unit of the older instruction that holds a register the step needs,
+       loads first
+   * - No free tag, or the head waits for the multiplier, the permutation unit, tri_vlsu or
+       the ALU
+     - The sequencer is idle and the head of the queue cannot issue
+   * - Load-store request not granted
+     - tri_vlsu presents a request that the crossbar does not take
+   * - Core classes
+     - None of the above, so the next multiply-add is still in the core. The class follows
+       the execute stage: held by a FENCE, by a missing credit, by vector memory order (a
+       vector access waiting for scalar loads, or a scalar access overlapping a vector one)
+       or by a scalar access that is not accepted, or passing a scalar instruction, a vsetvli
+       or a vector instruction. With execute empty it is a load-use stall in decode, or else
+       a fetch stall
+   * - Barrier wait
+     - A core class before the hart's start stamp or between its passes, except the FENCE
+       drain
+   * - Finished
+     - Any cycle after the hart's finish stamp
+
+The multiplier bounds the rate, so its stalls come first, and a multiply-add that waits on a
+load is counted there even when a bank conflict delays that load. A queue whose head issues
+in the cycle counts like an empty queue, because in both cases the next multiply-add has not
+reached tri_vec. The barrier is placed by the stamps rather than by priority, since the
+passes hold no barrier and the stamps bracket every one.
+
+The table gives hart 0 and hart 3, which finishes last, for the warm run on the hardware
+barriers. The multiplier cycles of the horizontal pass are 561 rather than 576, because the
+last 15 slot groups of a hart run after its stamp at the end of the pass. Hart 0 also waits 7
+cycles for its start and 38 after its finish, and hart 3 waits 18 for its start. No class
+that the table leaves out has a cycle on either hart.
+
+.. list-table:: Warm run, ``make test-top TESTS=kernel``, seed 1
+   :header-rows: 1
+
+   * - Class
+     - Hart 0, horizontal
+     - Hart 0, between
+     - Hart 0, vertical
+     - Hart 3, horizontal
+     - Hart 3, between
+     - Hart 3, vertical
+   * - Cycles in the window
+     - 895
+     - 162
+     - 686
+     - 920
+     - 132
+     - 718
+   * - Multiplier busy
+     - 561
+     - 15
+     - 512
+     - 561
+     - 15
+     - 512
+   * - Multiply-add issues
+     - 33
+     - 0
+     - 3
+     - 29
+     - 0
+     - 5
+   * - Multiply-add waits on load data
+     - 96
+     - 0
+     - 90
+     - 134
+     - 0
+     - 70
+   * - Multiply-add waits on a multiply
+     - 0
+     - 0
+     - 8
+     - 0
+     - 0
+     - 10
+   * - Head waits for the permutation unit
+     - 110
+     - 0
+     - 0
+     - 97
+     - 0
+     - 0
+   * - Head waits for tri_vlsu
+     - 5
+     - 0
+     - 13
+     - 10
+     - 0
+     - 57
+   * - Head waits for the ALU
+     - 0
+     - 0
+     - 4
+     - 0
+     - 0
+     - 4
+   * - Load-store request not granted
+     - 17
+     - 0
+     - 1
+     - 21
+     - 0
+     - 7
+   * - Core waits for a credit
+     - 13
+     - 0
+     - 2
+     - 14
+     - 0
+     - 0
+   * - Core fetch stall
+     - 14
+     - 0
+     - 2
+     - 12
+     - 0
+     - 2
+   * - Core scalar access not accepted
+     - 3
+     - 0
+     - 0
+     - 3
+     - 0
+     - 0
+   * - Core FENCE drain
+     - 0
+     - 29
+     - 29
+     - 0
+     - 29
+     - 29
+   * - Core scalar instruction
+     - 33
+     - 0
+     - 17
+     - 32
+     - 0
+     - 17
+   * - Core vsetvli
+     - 6
+     - 0
+     - 1
+     - 3
+     - 0
+     - 1
+   * - Core vector instruction
+     - 4
+     - 0
+     - 4
+     - 4
+     - 0
+     - 4
+   * - Barrier wait
+     - 0
+     - 118
+     - 0
+     - 0
+     - 88
+     - 0
+
+The kernel meets the target on this tree without a change to the RTL (60.4%, 1,788 cycles).
+
+In the horizontal pass two stalls stand out on every hart. Summed over the 16 harts the
+multiply-adds wait 2,465 cycles on load data and the head of the queue waits 1,484 cycles
+for the permutation unit, against 8,976 multiplier cycles. Hart 5, whose horizontal pass
+ends last, waits 220 and 69 cycles. The two are likely linked. A vslide1down.vx at SEW 32
+and LMUL 4 holds the permutation unit for 14 cycles (``make unit-vperm``), so the six slides
+of a half row need about 85 cycles of the unit, more than the 64 of its multiply-adds. While
+a slide waits for the unit at the head of the queue, the loads and multiply-adds behind it
+do not issue, so a load for the next half row starts late and the multiply-add that reads it
+waits. The core's own cycles (scalar instructions, fetch, vsetvli and credits) come to about
+70 per hart in the horizontal pass and under 30 in the vertical pass.
+
+In the vertical pass the multiply-adds wait 1,185 cycles on load data summed over the harts
+(51 to 112 each), and the head waits 545 cycles for tri_vlsu, 51 to 57 on each odd hart and
+13 to 18 on each even one. A multiply-add waits 8 to 12 cycles per hart for the one before
+it, and each pass ends with a FENCE drain of 29 cycles.
+
+The spinning barriers give the same picture. On the tree before the hardware barriers, whose
+kernel spun on its barriers (1,828 cycles), the same two classes of the horizontal pass came
+to 2,227 and 1,641 cycles summed over the harts.
+
 Verification
 ------------
 

@@ -365,7 +365,9 @@ Tests
    * - kernel
      - The 16 harts run the 8-tap interpolation kernel of ``kernel.rst`` on a generated
        71x71 input. Every output word is compared, and the pass times and the MAC rate are
-       printed against 60% of the peak. Its spinning form (``kernel_spin.S``) runs on Spike in
+       printed against 60% of the peak. ``+kernel_trace`` adds the class of every cycle of
+       each hart's vector unit per pass (``kernel.rst``, Rate), and a cycle without a class
+       fails the case. Its spinning form (``kernel_spin.S``) runs on Spike in
        ``make top-spike``, since Spike has no tri_sync
      - NumPy reference (``dv/scripts/kernel_ref.py``), rate target
 

@@ -224,9 +224,11 @@ The synthesis figures are from the netlist before placement and are described in
   instruction orders, so a change to the schedule or the RTL can take it below 60% again. The
   harts now wait at tri_sync barriers, and with the earlier spinning barriers the kernel
   reached 59.1% (1,828 cycles). The horizontal and vertical passes still take about 1.7 and
-  1.5 times their multiplier time, and where the rest goes has not been traced
-  (`doc/kernel.rst`). The cold first run reaches 12.6%, bound by instruction fetch from the
-  120-cycle memory.
+  1.5 times their multiplier time. The cycle trace of the case (`+kernel_trace`,
+  `doc/kernel.rst`) puts most of the rest on multiply-adds waiting for load data (2,465 and
+  1,185 cycles summed over the harts) and, in the horizontal pass, on slides waiting for the
+  permutation unit at the head of the queue (1,484 cycles). The cold first run reaches 12.6%,
+  bound by instruction fetch from the 120-cycle memory.
 - tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
   against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 51,754 cells (commit c959c27).
 - tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
