@@ -733,6 +733,59 @@ The spinning barriers give the same picture. On the tree before the hardware bar
 kernel spun on its barriers (1,828 cycles), the same two classes of the horizontal pass came
 to 2,227 and 1,641 cycles summed over the harts.
 
+We also tried a faster slide on a copy of the RTL. There tri_vec_perm lets vslide1down issue a
+slot group as soon as the source register of the element after it is read, and drains the
+writes while the remaining registers are read, so the slide above takes 10 cycles instead of
+14 (``make unit-vperm``). The change is not in this tree.
+
+.. list-table:: ``make test-top TESTS=kernel``, seed 1, outputs equal to NumPy's in every run
+   :header-rows: 1
+
+   * - Barriers
+     - Permutation unit
+     - Warm cycles
+     - Horizontal pass
+     - Vertical pass
+     - Warm rate
+     - Cold rate
+   * - Spinning
+     - As in this tree
+     - 1,828
+     - 1,028
+     - 779
+     - 59.1%
+     - 12.4%
+   * - Spinning
+     - Early vslide1down
+     - 1,744
+     - 949
+     - 741
+     - 61.9%
+     - 12.4%
+   * - tri_sync
+     - As in this tree
+     - 1,788
+     - 1,001
+     - 746
+     - 60.4%
+     - 12.6%
+   * - tri_sync
+     - Early vslide1down
+     - 1,794
+     - 1,022
+     - 765
+     - 60.2%
+     - 12.6%
+
+With the early slide the head waits only 40 cycles for the permutation unit in the horizontal
+pass, summed over the harts, but the multiply-adds wait 3,761 cycles on load data there and
+1,238 in the vertical pass. The slides' time moves to the loads, and with the hardware
+barriers the span does not shrink, because the horizontal passes of harts 9 and 11 grow to
+1,004 and 1,006 cycles. Load data is the largest stall either way. We have not traced the
+loads further, so how much of their time is the queue order, the request rate of tri_vlsu (one
+word per cycle for the two loads and the store of a half row) or bank conflicts is not
+measured.
+
 Verification
 ------------
 

@@ -201,6 +201,9 @@ is granted at once, as ``make unit-vperm`` prints them.
    * - vslidedown.vx
      - SEW 8, LMUL 1, vl 16
      - 11
+   * - vslide1down.vx
+     - SEW 32, LMUL 4, vl 16
+     - 14
    * - vcompress.vm
      - SEW 8, LMUL 8, vl 128
      - 51

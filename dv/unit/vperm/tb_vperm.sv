@@ -759,6 +759,8 @@ module tb_vperm;
     report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0,
                    4);
     report_latency("vmv.s.x", {6'b010000, 1'b1, 5'd0, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 0, 4);
+    report_latency("vslide1down.vx e32 m4 vl 16", {
+                   6'b001111, 1'b1, 5'd8, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 2, 16);
     $display("vperm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vperm: %0d cases failed", failed);
     $finish;
