@@ -571,7 +571,11 @@ runs with two threads (``FLOW_CORES=2``) at low priority, and those from the sec
 of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl``, ``tri_vec_perm`` and ``tri_net``
 with seven. The run time is the wall-clock time of ``make pnr`` and depends more on that load
 than on the block. The detailed router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB, that
-of ``tri_vec_perm`` 22 min and 12.9 GB. The cells are the standard cells after routing without
+of ``tri_vec_perm`` 22 min and 12.9 GB. That of ``tri_vec_regfile`` at ``WIDTH`` 64 took
+1 h 37 min on six threads beside simulation and synthesis jobs and peaked at 14.2 GB. Its
+first pass left 24,145 violations, the next two left 5,660 and 5,534, and the following three
+147, 5 and 0. The first attempt, on commit fc2d8bb, had been stopped for time in the second
+pass. The cells are the standard cells after routing without
 fill and tap cells, and the area adds the RAM macros to them, as ``make pnr-check``
 counts them. The utilisation is the share of the core taken by cells and macros in the flow's
 final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
@@ -748,6 +752,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 33 min
+   * - ``tri_vec_regfile`` at ``WIDTH`` 64, attempt 2, commit 1645b2e
+     - 43319
+     - 4993.2
+     - 114.7 x 114.7
+     - 41 %
+     - 815.5
+     - 117.9
+     - 1264.3
+     - 24.7
+     - 0
+     - 0
+     - met
+     - 1 h 56 min
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -778,13 +795,6 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
-   * - ``tri_vec_regfile``
-     - reduced to 64 of its 128 bit columns with ``BLOCK_PARAMS="WIDTH 64"`` (43,546 cells
-       after synthesis, 86,591 at full size in the first cluster netlist)
-     - started on commit fc2d8bb with six threads and stopped for time in the detailed
-       router's second pass, 38 min after the start: a 114.7 x 114.7 um die at 40 % use,
-       1,563 hold buffers after the clock tree, 20,780 violations after the router's first
-       pass and 9,989 at 80 % of the second, at 14.4 GB. No result
    * - ``tri_vec`` by its other submodules
      - ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size (48,553 and 48,241
        cells in the first cluster netlist)
@@ -1727,11 +1737,8 @@ Not run
 - ``make synth BLOCK=tri_tile`` of the tile with its vector units on its own. The tile has been
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
-- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec``
-  by its submodules other than ``tri_vec_perm`` (``tri_vec_regfile`` at ``WIDTH 64``, started
-  and stopped for time in the router, ``tri_vec_md_seq``, ``tri_vec_alu_seq``), ``tri_vlsu``,
-  ``tri_dma`` and
-  ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
+- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec_md_seq``, ``tri_vec_alu_seq``,
+  ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The two layouts of
   ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock
   tree (Blocks not laid out).
@@ -1741,8 +1748,11 @@ Not run
   routed ``tri_sysnode_host`` and the synthesized core, instruction cache, crossbar and
   vector load-store unit of tile 0), a synthesized ``tri_vec`` in the cluster, and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
-  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8 and ``tri_vec_perm``. The X
-  start of the cluster netlist in Icarus was not tried,
+  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8 and ``tri_vec_perm``.
+  ``make xstart BLOCK=tri_vec_regfile`` stops with "no control output", because the register
+  file's only outputs are read data from registers without a reset, so it has nothing to
+  check there and is not counted as a pass. The X start of the cluster netlist in Icarus was
+  not tried,
   because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs

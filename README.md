@@ -206,6 +206,8 @@ warm compiler cache in 580 s.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +567.5 / +125.7 ps at WC, +1164.0 / +36.0 ps at BC | `make pnr BLOCK=tri_ctrl BLOCK_PARAMS="PERF_HARTS 8"`, `make pnr-results` |
 | Layout of tri_vec_perm, a submodule of tri_vec, at its default size (34,592 cells, 108.7 x 108.7 um, 41% used, commit b30fbea): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_vec_perm`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1189.8 / +99.9 ps at WC, +1818.7 / +38.0 ps at BC | `make pnr BLOCK=tri_vec_perm`, `make pnr-results` |
+| Layout of tri_vec_regfile, a submodule of tri_vec, at 64 of its 128 bit columns (`WIDTH` 64, 43,319 cells, 114.7 x 114.7 um, 41% used, commit 1645b2e, second attempt): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_vec_regfile BLOCK_PARAMS="WIDTH 64"`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +815.5 / +117.9 ps at WC, +1264.3 / +24.7 ps at BC | `make pnr BLOCK=tri_vec_regfile BLOCK_PARAMS="WIDTH 64"`, `make pnr-results` |
 | Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl and tri_vec_perm above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one |
@@ -263,14 +265,14 @@ The synthesis figures are from the netlist before placement and are described in
   attempt, with the hold repair margin raised to 50 ps for every block), tri_sysnode_regbus,
   tri_sysnode_host and tri_sysnode_hostrsp meet every check, tri_sysnode_host again after its
   lane change (commit 4893032), and so do tri_ctrl with the counters of 8 harts (`PERF_HARTS`
-  8, 38,740 cells after routing, 72,308 at full size after synthesis) and tri_vec_perm, one of
-  the submodules of tri_vec (34,592 cells, commit b30fbea). tri_icache, tri_core (57,534
-  cells in the cluster netlist), tri_vec's other submodules (tri_vec_regfile at 64 bit
-  columns, 43,546 cells through its WIDTH parameter, tri_vec_md_seq and tri_vec_alu_seq),
-  tri_vlsu, tri_dma (67,875 cells and 8 macros) and tri_tilexbar at two tiles (53,282 cells
-  through its TILES parameter) have not been laid out, because one layout runs at a time. The
-  tri_icache and tri_vec_regfile layouts were started and stopped for time in the router's
-  second pass.
+  8, 38,740 cells after routing, 72,308 at full size after synthesis), tri_vec_perm, one of
+  the submodules of tri_vec (34,592 cells, commit b30fbea), and tri_vec_regfile at 64 of its
+  128 bit columns through its WIDTH parameter (43,319 cells, commit 1645b2e, second attempt,
+  1 h 56 min with 1 h 37 min in the detailed router). tri_icache, tri_core (57,534 cells in
+  the cluster netlist), tri_vec_md_seq and tri_vec_alu_seq, tri_vlsu, tri_dma (67,875 cells
+  and 8 macros) and tri_tilexbar at two tiles (53,282 cells through its TILES parameter) have
+  not been laid out, because one layout runs at a time. The tri_icache layout was started and
+  stopped for time in the router's second pass.
 - tri_net at two tiles (41,576 cells) misses its layout after two attempts. The first stopped
   at pin placement (6,122 pins for 4,924 positions at 40% use). The second, at 20% use on a
   167 um die, placed it and stopped in the hold repair after the clock tree: 4,858 endpoints
