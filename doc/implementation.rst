@@ -1377,6 +1377,10 @@ another netlist, for example the synthesized one.
    * - ``tri_vec_perm``, routed netlist
      - ``m_rd_valid``, ``m_scalar_valid``, ``m_wr_valid``, ``s_ready``
      - pass
+   * - ``tri_vec_regfile`` at ``WIDTH`` 64, routed netlist, every output
+       (``XSTART_OUTPUTS=.``)
+     - ``rd_data``, ``v0``, ``state``
+     - pass
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
@@ -1395,7 +1399,10 @@ them. The simulation has no delays, so they do not change the result. The routed
 ``irq_timer`` and ``mtime``, although its layout misses hold, and so does the routed
 ``tri_axi``. The routed netlists of the second layouts of both, and those of the three
 system node units, pass as well, and so do those of ``tri_ctrl`` at ``PERF_HARTS`` 8 and
-``tri_vec_perm``. No other routed netlist has been started from X.
+``tri_vec_perm``. The register file has no control output, since its outputs are the
+contents of its registers, so ``make xstart`` names every output for it with
+``XSTART_OUTPUTS=.``, and all of them are known after reset, because every register is
+reset. No other routed netlist has been started from X.
 
 Top-level test with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1748,11 +1755,8 @@ Not run
   routed ``tri_sysnode_host`` and the synthesized core, instruction cache, crossbar and
   vector load-store unit of tile 0), a synthesized ``tri_vec`` in the cluster, and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
-  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8 and ``tri_vec_perm``.
-  ``make xstart BLOCK=tri_vec_regfile`` stops with "no control output", because the register
-  file's only outputs are read data from registers without a reset, so it has nothing to
-  check there and is not counted as a pass. The X start of the cluster netlist in Icarus was
-  not tried,
+  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_vec_perm`` and
+  ``tri_vec_regfile``. The X start of the cluster netlist in Icarus was not tried,
   because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs

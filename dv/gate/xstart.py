@@ -37,11 +37,11 @@ def read_ports(netlist, top):
     return ports
 
 
-def testbench(top, ports):
+def testbench(top, ports, pattern, label):
     inputs = [p for p in ports if p[0] == "input" and p[2] not in ("clk", "rst_n")]
-    control = [p for p in ports if p[0] == "output" and CONTROL.search(p[2])]
+    control = [p for p in ports if p[0] == "output" and pattern.search(p[2])]
     if not control:
-        sys.exit(f"xstart: {top} has no control output")
+        sys.exit(f"xstart: {top} has no {label}")
     names = {p[2] for p in ports}
     if "clk" not in names or "rst_n" not in names:
         sys.exit(f"xstart: {top} lacks clk or rst_n")
@@ -83,10 +83,10 @@ def testbench(top, ports):
     lines.append("    end")
     lines.append("    if (errors == 0)")
     lines.append(
-        f'      $display("XSTART PASS {top}: {len(control)} control outputs known for {CHECK_CYCLES} cycles after reset");'
+        f'      $display("XSTART PASS {top}: {len(control)} {label}s known for {CHECK_CYCLES} cycles after reset");'
     )
     lines.append("    else")
-    lines.append(f'      $display("XSTART FAIL {top}: %0d unknown control output samples", errors);')
+    lines.append(f'      $display("XSTART FAIL {top}: %0d unknown {label} samples", errors);')
     lines.append("    $finish;")
     lines.append("  end")
     lines.append("endmodule")
@@ -100,15 +100,19 @@ def main():
     parser.add_argument("--cells", required=True, help="folder of the platform cell models")
     parser.add_argument("--model", action="append", default=[], help="RAM macro model")
     parser.add_argument("--work", required=True)
+    parser.add_argument("--outputs", help="pattern of the outputs to check, for a block whose "
+                        "outputs are all register state rather than control")
     args = parser.parse_args()
+    pattern = re.compile(args.outputs) if args.outputs else CONTROL
+    label = "checked output" if args.outputs else "control output"
 
     os.makedirs(args.work, exist_ok=True)
     ports = read_ports(args.netlist, args.top)
-    text, control = testbench(args.top, ports)
+    text, control = testbench(args.top, ports, pattern, label)
     bench = os.path.join(args.work, "tb_xstart.v")
     with open(bench, "w") as out:
         out.write(text)
-    print(f"xstart: {args.top}, control outputs: {' '.join(p[2] for p in control)}")
+    print(f"xstart: {args.top}, {label}s: {' '.join(p[2] for p in control)}")
 
     cells = sorted(
         os.path.join(args.cells, name)
