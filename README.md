@@ -260,7 +260,8 @@ The synthesis figures are from the netlist before placement and are described in
   comparison, since its monitors read signals inside the core, the cache smoke and hammer,
   the crossbar hammer, smoke and amo_add, and the vector load-store unit vmem_smoke and
   vec_mem. tri_vec has not run as a netlist.
-- Seven blocks have been laid out at their default size and tri_ctrl at its layout size
+- Seven blocks have been laid out at their default size and tri_ctrl and tri_vec_regfile at
+  their layout sizes
   (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
   attempt, with the hold repair margin raised to 50 ps for every block), tri_sysnode_regbus,
   tri_sysnode_host and tri_sysnode_hostrsp meet every check, tri_sysnode_host again after its
@@ -283,7 +284,7 @@ The synthesis figures are from the netlist before placement and are described in
   BLOCK_PARAMS="TILES 2"`). The network spans the cluster, so its tree is deep; a smaller die
   at 25% or a bound on the tree's latency has not been tried.
 - The X-start check has run on the netlists of tri_bank and the routed ones of the other
-  seven blocks above.
+  eight blocks above.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
