@@ -72,16 +72,6 @@ ifeq ($(BLOCK),tri_net_sys_port)
   export CORE_UTILIZATION = 25
 endif
 
-# The network's units are laid out one by one, and most of their paths start or
-# end at a port. Their clock trees have two levels, and after them the port
-# paths had 30 to 50 ps of hold slack (1,591 of them in the system node port,
-# 166 in the register link). Lifting them all to the 50 ps margin needs more
-# buffers than the repair may add to a block this small (RSZ-0060), so these
-# units repair to 30 ps.
-ifneq ($(filter tri_net_sys_port tri_net_reg_link tri_net_req_link tri_net_rsp_link,$(BLOCK)),)
-  export HOLD_SLACK_MARGIN = 30
-endif
-
 # The 128 event counters of tri_ctrl are one array of 8192 bits to Yosys.
 # Every counter can step in the same cycle, so they are flip-flops by design,
 # and the flow's limit of 4096 bits for an array is raised to let them pass.
