@@ -765,6 +765,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 1 h 56 min
+   * - ``tri_net_rsp_link``, one response link of the network, commit d54b36d
+     - 13974
+     - 1615.1
+     - 68.8 x 68.8
+     - 39 %
+     - 957.3
+     - 88.3
+     - 1412.4
+     - 28.6
+     - 0
+     - 0
+     - met
+     - 20 min
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -792,6 +805,24 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
        each of its 5,292 sinks. After 9,408 hold buffers the repair stopped at the flow's
        buffer limit (RSZ-0060) with -228.5 ps left. Listed after two attempts: a miss, with
        no routed figures
+   * - ``tri_net`` by its units
+     - one request link, one response link, one register link and one system node port
+       (``tri_net_sys_port``), each at the size the cluster uses (2,254, 13,974, 928 and 962
+       cells after synthesis)
+     - third attempt at the network, on commits 76718de and d54b36d. The response link is
+       met (Routed blocks). The three others stop in the hold repair after the clock tree,
+       which has two levels in each, at the repair's buffer limit (RSZ-0060), because most of
+       their paths start or end at a port. The request link had 824 endpoints under the 50 ps
+       margin, the worst at -15.8 ps, and reached +8.0 ps on every endpoint after 594 buffers,
+       then added 70 more without progress. The register link had 166, the worst at -20.2 ps,
+       and reached +3.0 ps after 259 buffers. The system node port had 1,591, the worst at
+       -17.4 ps, on both its output ports and the registers behind its input ports, and was
+       still at -13.0 ps after 542 buffers. A second run of the register link and the port
+       with a 30 ps margin stopped the same way and was taken back. Since the port misses on
+       its outputs and behind its inputs at once, its tree is neither simply shorter nor
+       simply deeper than the 130 ps that the SDC's minimum port delays assume. The 20 ps
+       they leave on each side of it are likely less than the spread of these trees, which
+       we have not measured. No routed figures for these three
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
@@ -1381,6 +1412,11 @@ another netlist, for example the synthesized one.
        (``XSTART_OUTPUTS=.``)
      - ``rd_data``, ``v0``, ``state``
      - pass
+   * - ``tri_net_rsp_link``, routed netlist, also with
+       ``XSTART_OUTPUTS='valid|release|count|overflow'``
+     - ``m_lane_valid``, and with the pattern also ``bulk_release``, ``scalar_count``,
+       ``bulk_count``, ``scalar_overflow``, ``bulk_overflow``
+     - pass
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
@@ -1402,7 +1438,8 @@ system node units, pass as well, and so do those of ``tri_ctrl`` at ``PERF_HARTS
 ``tri_vec_perm``. The register file has no control output, since its outputs are the
 contents of its registers, so ``make xstart`` names every output for it with
 ``XSTART_OUTPUTS=.``, and all of them are known after reset, because every register is
-reset. No other routed netlist has been started from X.
+reset. The routed response link of the network passes too. No other routed netlist has
+been started from X.
 
 Top-level test with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1745,7 +1782,8 @@ Not run
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
 - ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec_md_seq``, ``tri_vec_alu_seq``,
-  ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of the
+  ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar`` and ``tri_net`` at two tiles, and of the
+  network's request link, register link and system node port past their hold repair, because only one layout or synthesis of the
   cluster runs at a time on the build machine (Layouts above). The two layouts of
   ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock
   tree (Blocks not laid out).
@@ -1755,8 +1793,8 @@ Not run
   routed ``tri_sysnode_host`` and the synthesized core, instruction cache, crossbar and
   vector load-store unit of tile 0), a synthesized ``tri_vec`` in the cluster, and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
-  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_vec_perm`` and
-  ``tri_vec_regfile``. The X start of the cluster netlist in Icarus was not tried,
+  the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_vec_perm``,
+  ``tri_vec_regfile`` and ``tri_net_rsp_link``. The X start of the cluster netlist in Icarus was not tried,
   because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check of the 130 ps clock tree latency that the minimum port delays assume, which needs

@@ -208,9 +208,11 @@ warm compiler cache in 580 s.
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +1189.8 / +99.9 ps at WC, +1818.7 / +38.0 ps at BC | `make pnr BLOCK=tri_vec_perm`, `make pnr-results` |
 | Layout of tri_vec_regfile, a submodule of tri_vec, at 64 of its 128 bit columns (`WIDTH` 64, 43,319 cells, 114.7 x 114.7 um, 41% used, commit 1645b2e, second attempt): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_vec_regfile BLOCK_PARAMS="WIDTH 64"`, `make pnr-results` |
 | Same layout, setup / hold slack at WC and BC after routing | not negative | +815.5 / +117.9 ps at WC, +1264.3 / +24.7 ps at BC | `make pnr BLOCK=tri_vec_regfile BLOCK_PARAMS="WIDTH 64"`, `make pnr-results` |
+| Layout of tri_net_rsp_link, one response link of the network, at the size the cluster uses (13,974 cells, 68.8 x 68.8 um, 39% used, commit d54b36d): unrouted nets / router violations | 0 / 0 | 0 / 0 | `make pnr BLOCK=tri_net_rsp_link`, `make pnr-results` |
+| Same layout, setup / hold slack at WC and BC after routing | not negative | +957.3 / +88.3 ps at WC, +1412.4 / +28.6 ps at BC | `make pnr BLOCK=tri_net_rsp_link`, `make pnr-results` |
 | Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
 | Full cluster cells and area, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm and tri_vec_regfile above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64 | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile and tri_net_rsp_link above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (6 of 6 with its release, count and overflow outputs) | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
 | Top-level case with a netlist of the first cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
 | Top-level cases with a synthesized unit of commit c959c27 in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
@@ -281,10 +283,17 @@ The synthesis figures are from the netlist before placement and are described in
   an input port directly, against the SDC's 150 ps minimum input delay, which assumes a clock
   tree of about 130 ps, and the repair reached the
   flow's buffer limit after 9,408 buffers with -228.5 ps left (`make pnr BLOCK=tri_net
-  BLOCK_PARAMS="TILES 2"`). The network spans the cluster, so its tree is deep; a smaller die
-  at 25% or a bound on the tree's latency has not been tried.
+  BLOCK_PARAMS="TILES 2"`). The network spans the cluster, so its tree is deep. A third
+  attempt lays it out by its units: the response link meets every check (13,974 cells,
+  +957.3 / +88.3 ps at WC and +1412.4 / +28.6 ps at BC, commit d54b36d), and the request link,
+  the register link and the system node port (`tri_net_sys_port`) stop in the hold repair
+  after their two-level clock trees at the flow's buffer limit. The first two reach +8.0 and
+  +3.0 ps of hold slack on every endpoint but not the 50 ps repair margin, and the port stays
+  at -13.0 ps on its port paths (`doc/implementation.rst`, Blocks not laid out). The minimum
+  port delays of the SDC leave 20 ps on each side of an assumed 130 ps clock tree, likely
+  less than these trees' spread (not measured), and have not been changed.
 - The X-start check has run on the netlists of tri_bank and the routed ones of the other
-  eight blocks above.
+  nine blocks above.
 - A strided vector access whose stride register is written by the instruction just ahead of
   it (or by a multiply in memory, or a pending load) waits in decode until the value is in a
   flop, as a load base register does, because its stride product is formed in decode.
