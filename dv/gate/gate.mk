@@ -26,9 +26,11 @@ GATE_NAME     := $(if $(GATE_BY_PATH),tri_gate_netlist,$(GATE_REPLACES))
 GATE_TOP_MODULE = $(value GATE_MODULE)
 
 # The gate build carries no coverage and does not use ccache, so its build
-# time is that of a clean build.
+# time is that of a clean build. It leaves out the kernel trace, whose monitors
+# read signals inside the vector units and cores.
 GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --x-assign unique --x-initial unique -O2 -j $(GATE_JOBS) $(TOP_CXX_OPT)
+                 --x-assign unique --x-initial unique -O2 -j $(GATE_JOBS) $(TOP_CXX_OPT) \
+                 +define+TRI_GATE_TOP
 
 # The programs and expectations of the cases, from their plusargs in dv/top.mk
 GATE_INPUTS    = $(foreach c,$(GATE_CASE),$(patsubst +hex=%,%,$(filter +hex=%,$(args_$(c)))) \

@@ -179,6 +179,10 @@ module tb_cluster #(
   );
 
   // KERNEL TRACE
+  // The gate-level build defines TRI_GATE_TOP to leave the monitors out, because they read
+  // signals inside the vector unit and the core that a netlist in their place does not have.
+  // A parameter would not do, since Verilator resolves their references before it elaborates.
+`ifndef TRI_GATE_TOP
   if (ENABLE_VECTOR) begin : g_kernel_trace
     for (genvar h = 0; h < 16; h++) begin : g_hart
       tri_kernel_trace_mon #(
@@ -190,6 +194,7 @@ module tb_cluster #(
       );
     end
   end
+`endif
 
   // TEST SETTINGS
   string test_name = "host_regs";
@@ -939,6 +944,10 @@ module tb_cluster #(
 
     do_reset();
     begin_case(test_name);
+`ifdef TRI_GATE_TOP
+    if ($test$plusargs("kernel_trace"))
+      tb_error("+kernel_trace given, but the gate-level build has no kernel trace monitors");
+`endif
     case (test_name)
       "host_regs": test_host_regs();
       "host_bursts": test_host_bursts();
