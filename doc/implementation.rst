@@ -1622,12 +1622,19 @@ Netlists of the tile's units
 We synthesized ``tri_core``, ``tri_icache``, ``tri_tilexbar`` (at its default of four tiles)
 and ``tri_vlsu`` on their own with ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27,
 and ran each netlist (``1_2_yosys.v``) in place of one instance of tile 0, given by its path.
-The RTL and the testbench of every run are those of c959c27, with ``dv/gate/gate.mk`` of
+The RTL and the testbench of these four runs are those of c959c27, with ``dv/gate/gate.mk`` of
 commit cb6e719, which runs all the cases named in ``GATE_CASE`` on the one build. The builds
 used two jobs (``GATE_JOBS=2``) beside a layout on six threads and other Verilator builds, so
 their times vary with the load more than with the netlist.
 
-.. list-table:: Synthesized units, ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27
+``tri_vec`` was synthesized the same way later, on commit 7915068, and its netlist ran in place
+of the vector unit of hart 0 with the testbench of commit b72107d. That commit leaves the
+kernel trace monitors (``tri_kernel_trace_mon``) out of every gate-level build, because they
+read the tag, scoreboard and multiply-add signals inside each vector unit, and Verilator
+resolves those references even for a monitor that its generate condition would drop. The first
+build, without that change, stopped on them. A gate-level run given ``+kernel_trace`` fails.
+
+.. list-table:: Synthesized units, ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27 (``tri_vec`` on 7915068)
    :header-rows: 1
 
    * - Unit
@@ -1660,12 +1667,23 @@ their times vary with the load more than with the netlist.
      - 31.6 / 23.2
      - 6.1 min
      - 121,995 (5,480 flip-flops)
+   * - ``tri_vec``
+     - 212,640
+     - 949.2 / 1393.2
+     - 54.7 / 23.2
+     - 17.0 min
+     - 564,977 (12,085 flip-flops)
 
 ``tri_icache`` and ``tri_tilexbar`` give the figures of the Results table. ``tri_core`` has
 73 cells fewer and 107.3 ps less setup slack at WC than there, on the same path from a
 decode-stage register to ``m_map_addr``, and ``tri_vlsu`` has 2,381 cells fewer and 36.3 ps
 more slack. The RTL of both units has changed since their rows were measured (among others the hart
-number as a port, commit fa19e83), and both keep more than the 300 ps budget.
+number as a port, commit fa19e83), and both keep more than the 300 ps budget. ``tri_vec`` has
+1,467 cells more and 24.3 ps less setup slack at WC than in the Results table. Its worst
+path runs from the input ``s_vlsu_wr_slot`` to the output ``s_vlsu_wr_grant``, and its worst
+register-to-register path, from a funct6 register of the multiply-add sequencer into a
+partial product register of the multiplier, has 986.3 ps of slack. The vector register file
+is synthesized to flip-flops, so the netlist needs no RAM model.
 
 .. list-table:: Units of tile 0 as netlists in the cluster, ``make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<path> GATE_CASE=<cases> GATE_JOBS=2``
    :header-rows: 1
@@ -1703,6 +1721,14 @@ number as a port, commit fa19e83), and both keep more than the 300 ps budget.
      - PASS both. ``vmem_smoke``: 1,568 cycles, 297 commits of hart 0 match Spike, 13 of
        them vector instructions. ``vec_mem``: 45,689 cycles, 5,279 commits of each of the 16
        harts match Spike, 808 of them vector instructions
+   * - ``tri_vec``, ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vec`` (hart 0)
+     - ``vmem_smoke vec_mem``
+     - 16.9 / 25.0 min
+     - 10.90 / 5.95 GB
+     - FAIL both, in the comparison with Spike only. The programs pass in 1,568 and 45,689
+       cycles, and the commits of all 16 harts match Spike, but the vector register writes of
+       hart 0 (13 and 808 vector instructions) are not compared, because it has no vector
+       write log
 
 ``vec_mem`` ran whole, in 45 s of simulation. The netlist given by a path carries none of
 the unit's bound checkers and monitors, while the other instances of the unit keep theirs.
@@ -1715,6 +1741,15 @@ comparison (``GATE_SPIKE=0``), ``smoke`` reports no core requests, and the laten
 the results of hart 0. In the other runs the monitor sits at the RTL cores, so the bound is
 checked for all 16 harts, including their accesses through the crossbar netlist. The
 ``smoke`` and ``hammer`` cases took 2,475 and 9,498 cycles with each of the three netlists.
+
+The vector write log comes from ``tri_vec_commit_mon``, which is bound to ``tri_vec`` and
+reads its internal trace signals (``trace_wr_valid``, ``trace_wr_reg``, ``trace_wr_value``,
+``trace_wr_seq``, ``trace_done_valid`` and ``trace_done_seq``). The netlist has none of them,
+so the monitor stays with the RTL units of harts 1 to 15, and the comparison script fails
+hart 0 on the missing log after its scalar commits have matched. This is a limit of the
+probe, not a mismatch of the netlist. The netlist is checked through the expectation files
+of the two programs and through the scalar commits of hart 0, which the script compares
+before it looks for the log. ``vec_mem`` ran whole, in 62 s of simulation.
 
 ``tri_bank`` was not run again.
 
@@ -1791,7 +1826,8 @@ Not run
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
   has run with the bank netlists, the DMA and network netlists of the cluster run, the
   routed ``tri_sysnode_host`` and the synthesized core, instruction cache, crossbar and
-  vector load-store unit of tile 0), a synthesized ``tri_vec`` in the cluster, and
+  vector load-store unit of tile 0, and the synthesized ``tri_vec`` of hart 0 without the
+  comparison of its vector register writes), and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
   the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_vec_perm``,
   ``tri_vec_regfile`` and ``tri_net_rsp_link``. The X start of the cluster netlist in Icarus was not tried,

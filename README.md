@@ -182,7 +182,7 @@ warm compiler cache in 580 s.
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 70 of 70 (cover_vec_tags_all_held 4 hits, from the tags_all_held cases of `make unit-vec`) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
-| Setup slack at 333 MHz, WC: tri_bank / tri_core (56,947 cells, commit c959c27) / tri_vec (211,173 cells with the in-flight tags) | 300 ps or more | +1339 / +916.4 / +973.5 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
+| Setup slack at 333 MHz, WC: tri_bank / tri_core (56,947 cells, commit c959c27) / tri_vec (212,640 cells, commit 7915068) | 300 ps or more | +1339 / +916.4 / +949.2 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (51,754 cells, commit c959c27) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1201.1 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
 | Setup slack, WC: tri_tilexbar / tri_dma / tri_icache | 300 ps or more | +716.2 / +1114.9 / +1349 ps | `make synth BLOCK=tri_tilexbar`, `BLOCK=tri_dma`, `BLOCK=tri_icache` |
@@ -215,7 +215,7 @@ warm compiler cache in 580 s.
 | Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile and tri_net_rsp_link above, in Icarus | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in regbus, 4 of 4 in both host layouts, 2 of 2 in hostrsp, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (6 of 6 with its release, count and overflow outputs) | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
 | Top-level case with a netlist of the first cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
-| Top-level cases with a synthesized unit of commit c959c27 in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
+| Top-level cases with a synthesized unit of commit c959c27 in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem) / tri_vec of hart 0, commit 7915068 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass / fail (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike; tri_vec: the programs pass and the commits match, but hart 0 has no vector write log to compare) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
 | Setup slack at WC of each module of the same cluster netlist timed on its own, in `doc/implementation.rst` | 300 ps or more | tile 0 with its vector units +479.8 ps; every unit at least +721.4 ps (tri_tilexbar of tile 2), tri_dma +1114.5 ps | `make module-timing BLOCK=tri_cluster MODULE=<module>` |
 
 The synthesis figures are from the netlist before placement and are described in
@@ -261,7 +261,9 @@ The synthesis figures are from the netlist before placement and are described in
   each in place of its one instance. The core ran smoke and hammer without the commit
   comparison, since its monitors read signals inside the core, the cache smoke and hammer,
   the crossbar hammer, smoke and amo_add, and the vector load-store unit vmem_smoke and
-  vec_mem. tri_vec has not run as a netlist.
+  vec_mem. The synthesized tri_vec of hart 0 (commit 7915068) ran vmem_smoke and vec_mem, which
+  pass in the simulation but fail the Spike comparison, because the vector write monitor reads
+  trace signals inside tri_vec and so logs nothing for hart 0.
 - Seven blocks have been laid out at their default size and tri_ctrl and tri_vec_regfile at
   their layout sizes
   (`doc/implementation.rst`, Layouts). tri_bank, tri_sync (second attempt), tri_axi (third
