@@ -366,7 +366,8 @@ Synthesis
 cells (24,449 um\ :sup:`2`). The scoreboard indexed by queue position gave 950.6 ps with 205,357
 cells, so the eight tags cost about 5,800 cells, which is over the cell budget of that earlier
 run. The worst path runs from ``s_vlsu_wr_slot`` through the slot's tag and the scoreboard to
-``s_vlsu_wr_grant``, with 600 ps allowed on each side for tri_vlsu. The worst path between
+``s_vlsu_wr_grant``, with 600 ps allowed on each side for tri_vlsu. On commit 7915068 the same run gives
+949.2 ps with 212,640 cells, with the same worst path. The worst path between
 registers runs from the ALU sequencer's funct6 register into the fixed-point saturation flag
 (1042.5 ps).
 

@@ -235,8 +235,8 @@ The synthesis figures are from the netlist before placement and are described in
   bound by instruction fetch from the 120-cycle memory.
 - tri_dma synthesizes to 68,742 cells and eight register-file macros with the quad FIFO,
   against the 40,000 cells up to which a block is laid out whole. tri_vlsu is 51,754 cells (commit c959c27).
-- tri_vec synthesizes to 211,173 cells with the eight in-flight tags, above the 205,357 of the
-  in-order queue, which the change was to keep. Fewer tags or shared age logic would win the
+- tri_vec synthesizes to 212,640 cells with the eight in-flight tags (commit 7915068; 211,173
+  when the tags came in), above the 205,357 of the in-order queue, which the change was to keep. Fewer tags or shared age logic would win the
   cells back, and neither has been tried.
 - tri_tilexbar is 98,509 cells with the bulk tiers and eight-entry lane buffers, against its
   60,000-cell budget and above the 88,945 it had before, mostly in the eight bank multiplexers,
