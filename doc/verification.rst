@@ -906,7 +906,9 @@ tree gives 50 killed, 11 equivalent by their committed proofs and 2 waived, with
 surviving. The proofs were rerun on the
 merged tree with ``make mutants-equiv``: M65 880 s, M67 847 s, M68 594 s, M14 550 s and M47
 491 s, each on one core of a busy machine. M24's eqy proof was rerun alone after tri_ctrl
-gained ``PERF_HARTS`` (``make mutants-equiv IDS=M24``) and passed in 509 s on one core.
+gained ``PERF_HARTS`` (``make mutants-equiv IDS=M24``) and passed in 509 s on one core. M65 and M67 were
+rerun (``make mutants-equiv IDS="M65 M67"``) after ``tri_xbar_core_map.v``, which their miter
+reads, was formatted with Verible, and passed in 205 s and 216 s.
 
 Coverage
 --------

@@ -181,7 +181,7 @@ warm compiler cache in 580 s.
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 60.4% on warm instruction caches (1,788 cycles: horizontal pass 1,001, vertical 746), 12.6% cold (8,585 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 70 of 70 (cover_vec_tags_all_held 4 hits, from the tags_all_held cases of `make unit-vec`) | `make coverage` |
-| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (all eleven proofs rerun on this tree), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
+| Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (M65 and M67 rerun on this tree after `tri_xbar_core_map.v`, which their miter reads, was formatted, the other nine on earlier trees whose files they read are unchanged), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
 | Setup slack at 333 MHz, WC: tri_bank / tri_core (56,947 cells, commit c959c27) / tri_vec (212,640 cells, commit 7915068) | 300 ps or more | +1339 / +916.4 / +949.2 ps | `make synth BLOCK=tri_bank`, `BLOCK=tri_core`, `BLOCK=tri_vec` |
 | Setup slack, WC: tri_vec_mul / tri_vec_div / tri_vec_fxp / tri_vec_perm | 300 ps or more | +742 / +1851 / +1230 / +1540 ps | `make synth BLOCK=<module>` |
 | Setup slack, WC: tri_vlsu (51,754 cells, commit c959c27) / tri_vlsu_rsp (before the overlap) | 300 ps or more | +1201.1 / +2143 ps | `make synth BLOCK=tri_vlsu`, `BLOCK=tri_vlsu_rsp` |
