@@ -123,8 +123,9 @@ and an empty HOME, pinned to CPUs 0 and 1 beside a cluster synthesis (not pinned
 gate-level builds (pinned to two other CPUs), it passed in 3,235 s (54 min). Its test stage
 took 258 s for the core suite, 962 s for the minimal cluster testbench and 2,159 s for the
 default one with its cases (42.5 CPU-minutes), two at a time. Unpinned on all eight CPUs,
-`.ci/run` on commit b1cf9bd passed in 1,041 s beside a synthesis job, and on fb0d742 with a
-warm compiler cache in 580 s.
+`.ci/run` on commit b1cf9bd passed in 1,041 s beside a synthesis job, on fb0d742 with a
+warm compiler cache in 580 s, and on 4f8584b from a fresh clone without a compiler cache in
+1,163 s.
 
 | Target | What it runs |
 |---|---|
