@@ -310,6 +310,14 @@ function automatic string census_symbol(logic [31:0] addr, output string base);
   return $sformatf("%s+0x%0h", base, addr - census_sym_addr[best]);
 endfunction
 
+typedef struct {
+  longint unsigned grants;
+  longint unsigned loads;
+  longint unsigned stores;
+  longint unsigned amos;
+  logic [15:0] harts;
+} census_word_t;
+
 function automatic string census_harts(logic [15:0] mask);
   int n;
   n = $countones(mask);
@@ -324,11 +332,7 @@ task automatic report_census();
   longint unsigned total;
   longint unsigned bank_grants[8];
   longint unsigned bank_hart[8][16];
-  longint unsigned word_grants[logic [31:0]];
-  logic [15:0] word_harts[logic [31:0]];
-  longint unsigned word_loads[logic [31:0]];
-  longint unsigned word_stores[logic [31:0]];
-  longint unsigned word_amos[logic [31:0]];
+  census_word_t words[logic [31:0]];
   longint unsigned symbol_grants[string];
   logic [15:0] symbol_harts[string];
   logic [31:0] order[$];
@@ -359,18 +363,12 @@ task automatic report_census();
     total++;
     bank_grants[b]++;
     bank_hart[b][g.hart]++;
-    if (!word_grants.exists(g.addr)) begin
-      word_grants[g.addr] = 0;
-      word_harts[g.addr] = '0;
-      word_loads[g.addr] = 0;
-      word_stores[g.addr] = 0;
-      word_amos[g.addr] = 0;
-    end
-    word_grants[g.addr]++;
-    word_harts[g.addr][g.hart] = 1'b1;
-    if (g.op == 4'd0) word_loads[g.addr]++;
-    else if (g.op == 4'd1) word_stores[g.addr]++;
-    else word_amos[g.addr]++;
+    if (!words.exists(g.addr)) words[g.addr] = '{default: 0};
+    words[g.addr].grants++;
+    words[g.addr].harts[g.hart] = 1'b1;
+    if (g.op == `TRI_OP_READ) words[g.addr].loads++;
+    else if (g.op == `TRI_OP_WRITE) words[g.addr].stores++;
+    else words[g.addr].amos++;
   end
 
   // Per bank
@@ -389,13 +387,13 @@ task automatic report_census();
   end
 
   // Busiest words
-  foreach (word_grants[a]) order.push_back(a);
+  foreach (words[a]) order.push_back(a);
   for (int k = 0; k < CENSUS_TOP_WORDS && k < order.size(); k++) begin
     int best;
     string name, base;
     best = k;
     for (int i = k + 1; i < order.size(); i++)
-    if (word_grants[order[i]] > word_grants[order[best]]) best = i;
+    if (words[order[i]].grants > words[order[best]].grants) best = i;
     if (best != k) begin
       logic [31:0] t;
       t = order[k];
@@ -404,14 +402,14 @@ task automatic report_census();
     end
     name = named ? census_symbol(order[k], base) : "";
     $display("CENSUS word %h%s: %0d grants, %0.1f%%, %0d loads, %0d stores, %0d AMOs, %s",
-             order[k], name == "" ? "" : {" ", name}, word_grants[order[k]],
-             100.0 * real'(word_grants[order[k]]) / real'(total), word_loads[order[k]],
-             word_stores[order[k]], word_amos[order[k]], census_harts(word_harts[order[k]]));
+             order[k], name == "" ? "" : {" ", name}, words[order[k]].grants,
+             100.0 * real'(words[order[k]].grants) / real'(total), words[order[k]].loads,
+             words[order[k]].stores, words[order[k]].amos, census_harts(words[order[k]].harts));
   end
   if (!named) return;
 
   // Per symbol, and per 4 KiB page for the words no symbol names
-  foreach (word_grants[a]) begin
+  foreach (words[a]) begin
     string name, base;
     name = census_symbol(a, base);
     if (base == "") base = $sformatf("page %h (no symbol)", a & ~32'hFFF);
@@ -420,8 +418,8 @@ task automatic report_census();
       symbol_grants[base] = 0;
       symbol_harts[base]  = '0;
     end
-    symbol_grants[base] += word_grants[a];
-    symbol_harts[base] |= word_harts[a];
+    symbol_grants[base] += words[a].grants;
+    symbol_harts[base] |= words[a].harts;
   end
   foreach (symbol_grants[name])
   $display("CENSUS %s: %0d grants, %0.1f%%, %s", name, symbol_grants[name],

@@ -209,11 +209,14 @@ module tri_kernel_trace_mon #(
     if (`KT_MD.busy_reg) return md_blocker();
     if (`KT_VEC.md_take) return KT_MD_ISSUE;
     if (head && !`KT_VEC.dec_no_work) begin
-      if (`KT_VEC.dec_unit == `TRI_VEC_UNIT_MD && `KT_VEC.tag_free) return KT_UNIT_MUL;
-      if (`KT_VEC.dec_unit == `TRI_VEC_UNIT_PERM && `KT_VEC.tag_free) return KT_UNIT_SLIDE;
-      if (`KT_VEC.dec_unit == `TRI_VEC_UNIT_VLSU && `KT_VEC.tag_free) return KT_UNIT_VLSU;
-      if (`KT_VEC.dec_unit == `TRI_VEC_UNIT_ALU && `KT_VEC.tag_free) return KT_UNIT_ALU;
-      return KT_NO_TAG;
+      if (!`KT_VEC.tag_free) return KT_NO_TAG;
+      case (`KT_VEC.dec_unit)
+        `TRI_VEC_UNIT_MD:   return KT_UNIT_MUL;
+        `TRI_VEC_UNIT_PERM: return KT_UNIT_SLIDE;
+        `TRI_VEC_UNIT_VLSU: return KT_UNIT_VLSU;
+        `TRI_VEC_UNIT_ALU:  return KT_UNIT_ALU;
+        default:            return KT_NO_TAG;
+      endcase
     end
     if (`KT_HART.g_vec.u_vlsu.m_mem_req_valid && !`KT_HART.g_vec.u_vlsu.m_mem_req_ready)
       return KT_BANK;
