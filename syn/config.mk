@@ -72,6 +72,16 @@ ifeq ($(BLOCK),tri_net_sys_port)
   export CORE_UTILIZATION = 25
 endif
 
+# Most of the port's paths run from an input port to a register or from a
+# register to an output port, and both ends have little hold slack by design
+# (PORT DELAYS in constraint.sdc). Repairing every one of them to 50 ps needs
+# more buffers than the repair may add (RSZ-0060 with 542 buffers on 1,578
+# endpoints, run on the placed port after its clock tree), while 20 ps needs
+# 483. The routed result is still checked against zero at both corners.
+ifeq ($(BLOCK),tri_net_sys_port)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # The 128 event counters of tri_ctrl are one array of 8192 bits to Yosys.
 # Every counter can step in the same cycle, so they are flip-flops by design,
 # and the flow's limit of 4096 bits for an array is raised to let them pass.

@@ -6,18 +6,38 @@ set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT DELAYS
-# A neighbouring block uses 20% of the cycle on each side of a port. For hold
-# the sending and receiving blocks are taken to have a clock tree like this
-# one's, reaching their registers at least 130 ps after the clock port, with
-# 20 ps of clock-to-output or hold time on top. Without that, every input
-# bit would need a chain of hold buffers as long as this block's own tree.
-set io_max_delay [expr {0.2 * $clk_period}]
-set input_min_delay 150
-set output_min_delay -150
+# A neighbouring block uses 20% of the cycle on each side of a port.
+#
+# On a chip the clock reaches the registers of neighbouring blocks at the
+# same time, within the skew of the top-level tree, and that time is each
+# block's own tree latency, which differs by corner (a two-level tree here
+# reaches its registers after about 75 ps at BC and 165 ps at WC). So every
+# port delay is referred to the clock at one register of this block, its
+# reference register, rather than to the clock port. Before the clock tree
+# that register sees the ideal clock, and after it the propagated clock of
+# its leaf.
+#
+# For hold, a block's outputs change no earlier than port_min_delay after
+# the clock at its reference register, and its inputs are taken to change
+# no earlier than the same time. 40 ps covers a flip-flop's hold time in this
+# library (at most 23.5 ps at WC) with room for the skew between two leaves,
+# and is about the fastest flip-flop's clock-to-output time at BC (32 ps)
+# plus an output buffer, so neither side needs many hold buffers.
+set io_max_delay   [expr {0.2 * $clk_period}]
+set port_min_delay 40
+
+set ref_names {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend ref_names [get_full_name $pin]
+}
+if { [llength $ref_names] == 0 } {
+  error "constraint.sdc: $::env(DESIGN_NAME) has no register to refer its port delays to"
+}
+set ref_pin [get_pins [lindex [lsort $ref_names] 0]]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max_delay -clock clk $data_inputs
-set_input_delay -min $input_min_delay -clock clk $data_inputs
-set_output_delay -max $io_max_delay -clock clk [all_outputs]
-set_output_delay -min $output_min_delay -clock clk [all_outputs]
+set_input_delay -max $io_max_delay -clock clk -reference_pin $ref_pin $data_inputs
+set_input_delay -min $port_min_delay -clock clk -reference_pin $ref_pin $data_inputs
+set_output_delay -max $io_max_delay -clock clk -reference_pin $ref_pin [all_outputs]
+set_output_delay -min [expr {-$port_min_delay}] -clock clk -reference_pin $ref_pin [all_outputs]

@@ -12,8 +12,7 @@ proc constrain_unplaced { } {
     set_false_path -from $reset_sync
   }
 
-  # The registers are given the clock tree latency that constraint.sdc
-  # assumes for the neighbouring blocks, while the port delays stay referred
-  # to the clock port, as they are after the clock tree is built.
-  set_clock_latency 130 [all_registers -clock_pins]
+  # No clock latency is set: the port delays of constraint.sdc are referred
+  # to the clock at a reference register, so before the clock tree they are
+  # referred to the same ideal edge as every register.
 }
