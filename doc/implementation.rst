@@ -171,6 +171,11 @@ Settings
      - the routed ``tri_sync`` and ``tri_axi`` missed hold at BC by a few picoseconds that
        the repair before detailed routing did not see, and ``tri_axi`` still missed with
        20 ps (Layouts)
+   * - ``HOLD_SLACK_MARGIN`` for ``tri_net_sys_port``
+     - 20 ps
+     - nearly every path of the port starts or ends at a port, and repairing all of them to
+       50 ps needs more buffers than the repair may add (``RSZ-0060`` after 542 buffers on
+       1,578 endpoints of the placed port), while 20 ps needs 483
 
 The flow runs with a short ``TMPDIR``, because the ABC step of Yosys can hang under a long one.
 
@@ -185,28 +190,49 @@ Constraints
    * - clock ``clk``
      - 3000 ps period, ideal before the clock tree, propagated after it
    * - input delay on every port but ``clk``
-     - max 600 ps (20 % of the period), min 150 ps
+     - max 600 ps (20 % of the period), min 40 ps, both after the clock at the reference
+       register
    * - output delay on every port
-     - max 600 ps, min -150 ps
+     - max 600 ps, min -40 ps, both after the clock at the reference register
 
 A block therefore has 1800 ps for a path from an input port to an output port and 2400 ps from
 an input port to a register or from a register to an output port. There is no timing
 exception in ``constraint.sdc``.
 
-The minimum delays assume that the neighbouring block has a clock tree like this one, which
-reaches its registers at least 130 ps after the clock port, plus 20 ps of clock-to-output time
-on the sending side or of hold time on the receiving side. Our first routed bank used a minimum
-input delay of 20 ps. After the clock tree its registers saw the clock 96 ps late, every input
-bit got a chain of hold buffers, and on a later revision of the bank the hold repair ran out of
-buffers at -117 ps (``RSZ-0060``). The 130 ps figure is an assumption that the tile runs must
-confirm.
+The port delays are referred to the clock at one flip-flop of the block, its reference register
+(the first clock pin by name), with ``-reference_pin``. On a chip the top-level clock tree
+brings the clock to the registers of neighbouring blocks at about the same time, and that time
+is each block's own tree latency, which changes with the corner. Before the clock tree the
+reference register sees the ideal clock, after it the propagated clock of its leaf. A block's
+outputs must then change no earlier than 40 ps after its reference register's clock, and its
+inputs are taken to change no earlier than that. 40 ps covers the hold time of this library's
+flip-flops (at most 23.5 ps at WC) with room for skew between two leaves, and is about the
+clock-to-output time of the fastest flip-flop at BC (32.2 ps for ``DFFHQNx1``) plus an output
+buffer.
 
-Before the clock tree ``syn/timing.tcl`` gives every register and RAM clock pin an ideal
-latency of 130 ps and leaves the port delays referred to the clock port, as they are after the
-tree is built. Timing of the synthesized netlist has no wires, so it is optimistic. The reset
-input ``rst_n`` fans out to every control register without buffers until placement, so the
-report leaves the paths from ``rst_n`` out (``set_false_path -from rst_n`` in the report script
-only). The routed report times them. Hold is fixed by the flow after the clock tree, so
+The earlier constraints gave fixed minimum delays of 150 ps and -150 ps after the clock port,
+for a neighbour with a 130 ps tree plus 20 ps. The first routed bank had used 20 ps, its
+registers saw the clock 96 ps late, every input bit got a chain of hold buffers, and a later
+bank revision ran out of buffers at -117 ps (``RSZ-0060``). The fixed 130 ps failed in the
+other direction for the network units. The system node port's two-level tree reaches its
+registers after about 74 ps at BC and 148 to 168 ps at WC, so the port missed hold both on its
+outputs at BC (133.9 ps arrival against 150 ps) and behind its inputs at WC (173.1 ps against
+191.0 ps). Referred to its reference register, the same placed port has +21.8 ps on those
+outputs and +20.0 ps behind those inputs before any hold repair.
+
+The change also moves the maximum delays by the reference register's clock latency. Before the
+tree that latency is zero, so the figures of ``make synth`` change only on paths from an input
+port, which lose the 130 ps of ideal latency that ``syn/timing.tcl`` gave the registers before,
+and on paths to an output port, which gain it. Every block in the synthesis table below has
+more than 430 ps of setup slack, so none can fall under the 300 ps budget by this change. The
+synthesis figures below were measured with the earlier constraints and have not been rerun.
+
+Blocks laid out with the earlier constraints were rerun or timed again where their routed
+database was still at hand (Layouts). ``syn/timing.tcl`` times a netlist before placement
+with the ideal clock at every register and with ``rst_n`` left out (``set_false_path -from
+rst_n`` in the report script only), because the reset fans out to every control register
+without buffers until placement. The routed report times it. Timing of the synthesized netlist
+has no wires, so it is optimistic. Hold is fixed by the flow after the clock tree, so
 ``make synth`` checks setup only.
 
 Results
