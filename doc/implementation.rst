@@ -313,6 +313,14 @@ at 0, as described in its section. Slack is in ps. Cells and area are those of Y
      - 6.7
      - met, above the 60,000-cell budget, with the bulk tiers and eight-entry lane buffers
        (88,945 cells before them)
+   * - ``tri_sysnode_host``
+     - 10773
+     - not read
+     - 1614.5
+     - not read
+     - not read
+     - not read
+     - met
    * - ``tri_tile`` without vector units
      - 373421 (17 RAMs)
      - 102655
