@@ -171,11 +171,12 @@ Settings
      - the routed ``tri_sync`` and ``tri_axi`` missed hold at BC by a few picoseconds that
        the repair before detailed routing did not see, and ``tri_axi`` still missed with
        20 ps (Layouts)
-   * - ``HOLD_SLACK_MARGIN`` for ``tri_net_sys_port``
+   * - ``HOLD_SLACK_MARGIN`` for ``tri_net_req_link``, ``tri_net_reg_link`` and
+       ``tri_net_sys_port``
      - 20 ps
-     - nearly every path of the port starts or ends at a port, and repairing all of them to
-       50 ps needs more buffers than the repair may add (``RSZ-0060`` after 542 buffers on
-       1,578 endpoints of the placed port), while 20 ps needs 483
+     - nearly every path of these units starts or ends at a port, and repairing all of them
+       to 50 ps needs more buffers than the repair may add (``RSZ-0060``), although the request
+       and register links had reached +35.3 and +31.9 ps on every endpoint (Layouts)
 
 The flow runs with a short ``TMPDIR``, because the ABC step of Yosys can hang under a long one.
 

@@ -72,13 +72,14 @@ ifeq ($(BLOCK),tri_net_sys_port)
   export CORE_UTILIZATION = 25
 endif
 
-# Most of the port's paths run from an input port to a register or from a
-# register to an output port, and both ends have little hold slack by design
-# (PORT DELAYS in constraint.sdc). Repairing every one of them to 50 ps needs
-# more buffers than the repair may add (RSZ-0060 with 542 buffers on 1,578
-# endpoints, run on the placed port after its clock tree), while 20 ps needs
-# 483. The routed result is still checked against zero at both corners.
-ifeq ($(BLOCK),tri_net_sys_port)
+# Most paths of the network's request link, register link and system node
+# port run from an input port to a register or from a register to an output
+# port, and both ends have little hold slack by design (PORT DELAYS in
+# constraint.sdc). Repairing every one of them to 50 ps needs more buffers
+# than the repair may add (RSZ-0060), although the links had reached +35.3
+# and +31.9 ps on every endpoint. The routed result is still checked against
+# zero at both corners.
+ifneq ($(filter $(BLOCK),tri_net_req_link tri_net_reg_link tri_net_sys_port),)
   export HOLD_SLACK_MARGIN = 20
 endif
 
