@@ -3,9 +3,8 @@ Design review
 The cluster plan was reviewed before design work by reviewers who had only the requirements
 and the plan, and a second review later worked more cases through it. Each row below is a
 fault that was shown with a concrete case. The plan was fixed as the Fix column says, and the
-last column names the test or run that covers the case. Where that part of the design is not
-built yet, the rule is in the specification and the case waits in the test plan
-(``verification.rst``), as the row says.
+last column names the make target and the case or run that covers it. A row whose test or run
+has not been done says so.
 
 First review
 ------------
@@ -40,7 +39,10 @@ First review
        else is checked element by element.
      - ``test-top``: vseg_fault (a U-mode PMP hole inside a segment load, trapped at the
        hole's element and resumed from vstart, and a strided load whose stride wraps out of
-       the window); ``unit-vlsu``: PMP hole inside a range whose ends pass, wrapping stride
+       the window); ``test-core``: vlsu_vfast (ranges ending on and straddling PMP entries),
+       vlsu_vfast_fault (a wrapping range); ``unit-vlsu``: pmp_hole_ld, pmp_hole_st,
+       pmp_hole_segment_st, pmp_hole_segment_field_ld, wrapping_stride_ld,
+       wrapping_negative_stride_st, wrapping_half_stride_st
    * - 3
      - A next-line prefetch in flight returns old code after FENCE.I and installs it.
      - serious
@@ -54,8 +56,10 @@ First review
      - serious
      - The acceptance workload stores one access unit per 128 contiguous bytes and moves
        rows of them with 2D descriptors. The bound for raster rows is stated.
-     - The bound is stated in the interface specification (DMA bursts and bandwidth). The
-       throughput and raster tests belong to the DMA verification and have not run yet
+     - The bound is stated in the interface specification (DMA bursts and bandwidth).
+       ``test-top``: dma_accept (the acceptance workload, read bandwidth printed against
+       90 %), dma_raster (one-beat raster rows, printed against the bound 16 / (120 + 1));
+       ``unit-dma``: bandwidth
    * - 5
      - With the row shift clamped for pitches under 128 bytes, rows 1 and 32 of a column map
        to one bank.
@@ -69,10 +73,11 @@ First review
      - serious
      - The core counts vector memory instructions from decode and holds an overlapping
        younger scalar access in execute.
-     - ``test-core``, ordering build with a behavioural load-store unit: vorder (store and AMO
-       behind a vector load and store), vorder_fault (AMO behind a faulting vector store
-       performed once); ``test-top``: vorder_pair (store and amoadd behind a vector load,
-       compared with Spike), vamo_fault (AMO after a faulting segment load, 16 x 8 exactly)
+     - ``test-core``, ordering build with a behavioural load-store unit: vlsu_vorder (store
+       and AMO behind a vector load and store), vlsu_vorder_fault (AMO behind a faulting
+       vector store performed once); ``test-top``: vorder_pair (store and amoadd behind a
+       vector load, compared with Spike), vamo_fault (AMO after a faulting segment load, 16 x
+       8 exactly)
    * - 7
      - A remote load followed by a local load (or li) to the same rd leaves the older value,
        and vector writers overtake older readers of the same group.
@@ -89,7 +94,8 @@ First review
        set in the same cycle as a clear wins. Barriers have a generation count.
      - ``test-core``: wfi_event (pulse before, in the same cycle as, and after the WFI, and an
        old event that must not release the next WFI); ``test-top``: barrier (48 back-to-back
-       barriers with a generation check)
+       barriers with a generation check), barrier_wfi, barrier16 (128 passes, and a WFI left
+       without a release since the hart's arrival fails the case)
    * - 9
      - A store merges into the FIFO entry of its word in the cycle that entry drains, and
        the RAM keeps the older value, so a released lock stays free for a second owner.
@@ -119,13 +125,14 @@ First review
      - The address is computed in decode and execute holds mapping, arbitration and RAM
        setup.
      - ``unit-xbar``: prints load-to-use for every hart and bank (2 local, 5 remote);
-       ``test-top``: lat_local; the cycle time of this path is a known issue (see
-       ``implementation.rst``)
+       ``test-top``: lat_local. The cycle time of this path was met after the request-path
+       change (row 21)
    * - 13
      - The AMO read, correct, compute and encode path leaves about 0.4 ns for wiring.
      - minor
      - The write-back may trail the read by one cycle, with the result forwarded.
-     - ``unit-bank``: dut0_amo_edges and dut0_fifo_sequences forward the trailing result;
+     - ``unit-bank``: dut0_amo_edges and dut0_fifo_sequences forward the trailing result,
+       and dut0_internal_cases_reached fails if no result was forwarded;
        timing of tri_bank in ``make synth BLOCK=tri_bank`` (see ``implementation.rst``)
 
 Second review
@@ -152,17 +159,17 @@ Second review
      - serious
      - An AMO, LR or SC with rl set waits, as FENCE does, until every older vector access of
        the hart is acknowledged.
-     - ``test-core``, ordering build with a behavioural load-store unit: vorder (amoswap.w.rl,
-       lr.w.rl and sc.w.rl behind a vector store); ``test-top``: vrelease (amoswap.w.rl behind a
-       vector store held at a busy bank, and a second hart that takes the lock reads the new
-       buffer)
+     - ``test-core``, ordering build with a behavioural load-store unit: vlsu_vorder
+       (amoswap.w.rl, lr.w.rl and sc.w.rl behind a vector store); ``test-top``: vrelease
+       (amoswap.w.rl behind a vector store held at a busy bank, and a second hart that takes
+       the lock reads the new buffer)
    * - 16
      - An AMO behind a vector access that later faults has already been performed, so it
        runs again after the trap handler returns.
      - serious
      - Younger stores, AMOs, SCs and register accesses wait before issue until every older
        vector access is reported clean.
-     - ``test-core``, ordering build with a behavioural load-store unit: vorder_fault;
+     - ``test-core``, ordering build with a behavioural load-store unit: vlsu_vorder_fault;
        ``test-top``: vamo_fault (segment load faulting at an element, then amoadd, resumed)
    * - 17
      - An SC that fails locally leaves the reservation, so a later SC of another thread on
@@ -188,7 +195,7 @@ Second review
      - ``test-top``: vorder_pair (vsoxei32.v, vmv.v.i on the index register, lw with and
        without overlap, compared with Spike), vhammer (vsuxei32.v into the hammered bank,
        then an unrelated lw within 40 cycles); ``test-core``: vlsu_vprobe; ``unit-vlsu``:
-       probe cases
+       probe_0_ld to probe_11_st, probe_count
 
 Review of the request-path change
 ---------------------------------
@@ -221,16 +228,22 @@ and worked through the cases again, which added rows 30 to 35.
      - serious
      - The mapper works in parallel with PMP after the add. Carry-save compares are the
        fallback if synthesis shows less than 300 ps of slack.
-     - ``make synth BLOCK=tri_tile``, then ``make paths BLOCK=tri_tile``, which reports the
-       decode path as a group: 1006.3 ps of slack at WC, tile without vector units. The core
-       synthesis cuts the path at ``m_map_addr`` and ``m_map_dest`` with port delays
+     - ``make synth BLOCK=tri_tile BLOCK_PARAMS="ENABLE_VECTOR 0"`` (run 3 of
+       ``implementation.rst``, Tile), then ``make paths BLOCK=tri_tile``, which reports the
+       decode path as a group: 1006.3 ps of slack at WC, tile without vector units. The tile
+       has not been synthesized on its own since. The cluster netlist of commit fb0d742,
+       timed whole (``make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC
+       TIMING_REG2REG=0``), has 479.8 ps of setup slack at WC on its worst path, which is not
+       the decode path. The core synthesis cuts the path at ``m_map_addr`` and
+       ``m_map_dest`` with port delays
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.
      - minor
      - The mapping is registered only when the instruction leaves decode, and a flushed
        instruction never sets its request valid, so the registered mapping is dropped with
        it.
-     - ``test-core``: wrong_path, trap_access and the random cases with interrupts
+     - ``test-core``: wrong_path (error-range loads on mispredicted paths), trap_access,
+       random_irq_01 to random_irq_10 (random programs with interrupts)
    * - 23
      - A region register is written while mapped requests are in flight, so a request
        mapped in decode under the old regions is presented after the switch.
@@ -243,7 +256,7 @@ and worked through the cases again, which added rows 30 to 35.
      - A base register written by the instruction just ahead in execute.
      - minor
      - The address adder takes only flop-based sources, so this costs one interlock cycle.
-     - ``test-core``: random cases compared with Spike
+     - ``test-core``: random_01 to random_20, compared with Spike
    * - 25
      - The write FIFO is full with no entry for X. An SC to X takes the read-modify-write
        path at t, and at t+1 a full-word store to X is written through. At t+2 the SC's
@@ -286,7 +299,8 @@ and worked through the cases again, which added rows 30 to 35.
      - serious
      - A CSR instruction that writes flushes the younger instructions, so the access is
        checked again with the new state.
-     - ``test-core``: pmp_csr_access
+     - ``test-core``: pmp_csr_access, vlsu_vfast (an MPRV change and a pmpcfg write right
+       before a vector store)
    * - 30
      - Bank 3 injects into a RAM write in cycle c, and ecc_inject_done is high in c+1 while
        arm is still high. Software rewrites ECC_INJ_CTRL with arm set for bank 3 in c+1, and
@@ -331,7 +345,8 @@ and worked through the cases again, which added rows 30 to 35.
      - ``unit-xbar``: bulk sub-word mix (host sub-word writes on bank 13 under a load hammer
        of all 16 harts, started at eight offsets; the run must see two idle bulk sub-word
        grants in a row just ahead of a scalar request and aged sub-word grants, and every
-       scalar request stays within 40)
+       scalar request stays within 40). The run counts the two parts apart and does not show
+       both ahead of one scalar request
    * - 35
      - The unit note said an interrupt drops a mapped request. The core holds a new request
        back while an interrupt is pending and takes the interrupt on that instruction, and
@@ -339,11 +354,11 @@ and worked through the cases again, which added rows 30 to 35.
        A doubled store of the same value would not show in a comparison with Spike.
      - minor
      - The unit note states the rule as the core implements it.
-     - ``test-core``: irq_amo_sweep (``irq_external`` at 1 to 160 cycles after a register
-       write ahead of eight amoadd instructions, fixed latencies in three runs. Both counters
-       must end at exactly 640, the old values returned must sum as for 0 to 639, every
-       interrupt is taken once, and an interrupt must have been taken on each of the eight
-       AMOs)
+     - ``test-core``: irq_amo_sweep_1 to irq_amo_sweep_3 (``irq_external`` at 1 to 160
+       cycles after a register write ahead of eight amoadd instructions, fixed latencies in
+       three runs. Both counters must end at exactly 640, the old values returned must sum as
+       for 0 to 639, every interrupt is taken once, and an interrupt must have been taken on
+       each of the eight AMOs)
 
 Review of the vector memory overlap and DMA changes
 ---------------------------------------------------
@@ -374,7 +389,10 @@ is freed on its last beat.
        destination register is written and release only the index group as it is read.
        Slides and reductions release their sources as read.
      - ``unit-vec``: war_gather_load cases at LMUL 1 and 8; ``test-top``: vgather_load
-       (compared with Spike)
+       (compared with Spike). The gather buffers its source group before its first write, so
+       these results alone would not show an early release. The bound checker of
+       tri_vec_perm asserts that a gather never releases its source group before done
+       (a_gather_holds_source)
    * - 37
      - A bare-metal kernel in M mode with every pmpcfg off. No entry contains the range, so
        every vector access took the per-element check and held retirement, which caps the
@@ -382,8 +400,8 @@ is freed on its last beat.
      - serious
      - The PMP term also passes for an M-mode access (after MPRV) with no locked entry
        overlapping the range, and always when PMP is built out.
-     - ``test-core``: vhold_mmode, vhold_locked, vhold_user (retirement hold printed),
-       vhold_nopmp in the build without PMP; ``test-top``: vfast_hold
+     - ``test-core``: vlsu_vhold_mmode, vlsu_vhold_locked, vlsu_vhold_user (retirement
+       hold printed), nopmp_vhold_nopmp in the build without PMP; ``test-top``: vfast_hold
    * - 38
      - vl is 1 from the previous strip. ``vsetvli`` sets vl to 4 in execute while
        ``vse32.v v1,(a0)`` builds its range in decode from vl 1. A younger ``lw 12(a0)`` is
@@ -391,8 +409,8 @@ is freed on its last beat.
      - serious
      - vl and vtype are operands of the range computation. An access right behind a vset
        waits one cycle, and one behind a pending fault-only-first load waits in decode.
-     - ``test-core``: vfast (vsetvli right before a vector store and a vector load, then an
-       overlapping scalar access, and with a PMP boundary inside the new range)
+     - ``test-core``: vlsu_vfast (vsetvli right before a vector store and a vector load,
+       then an overlapping scalar access, and with a PMP boundary inside the new range)
    * - 39
      - Scratchpad to external memory. Quads 0 and 2 sit in tiles 0 and 1, and their responses
        arrive on two links in one cycle, both for the even macro. A quad's four words also
@@ -420,7 +438,8 @@ is freed on its last beat.
      - ``unit-dma``: b_error_window (D1 WR_SLVERR, D2 ABORTED, D3 read and untouched),
        abort_in_b_window (D1 OK, D2 ABORTED, D3 untouched), wr_slverr, wr_decerr,
        prefetch_rd_error, abort_prefetched, abort_status_pending_to_spm and _to_ext;
-       ``test-top``: dma_err_window, dma_abort_window, checked against the reference model's status words
+       ``test-top``: dma_err_window, dma_abort_window, checked against the reference model's
+       status words
    * - 41
      - D1 copies fresh descriptors into the scratchpad and its next pointer names one of them,
        so a prefetch would read the old D2. In a ring of two, D1 would be read again before
@@ -440,7 +459,8 @@ is freed on its last beat.
      - minor
      - Vector data errors raise the bus-error interrupt (mip bit 16) and leave vstart alone.
        The fast check requires base and stride aligned to the element width.
-     - ``test-top``: vbuserr_fast; ``test-core``: vfast_fault (misaligned base and stride)
+     - ``test-top``: vbuserr_fast; ``test-core``: vlsu_vfast_fault (misaligned base and
+       stride)
    * - 43
      - A synthesis mismatch in the DMA's macro wrapper (a read and a write of one entry in
        the same cycle) or in tri_net is unseen when only tile 0 is simulated as a netlist.
@@ -450,10 +470,11 @@ is freed on its last beat.
      - The assembled cluster netlist (6.3 million cells, ``make synth BLOCK=tri_cluster``) is
        too large for Verilator on the build machine, and one tile of it (1.48 million cells)
        is estimated at about 42 GB, so neither has been simulated. Instead the DMA and the
-       network of the first cluster netlist each replaced their RTL in one case, and both passed:
-       ``make gate-top`` with ``GATE_MODULE=tri_dma`` (dma_mixed) and ``GATE_MODULE=tri_net``
-       (amo_add) (``doc/implementation.rst``, Gate-level simulation). One case each does not
-       show that the wrapper's same-entry read and write occurred. The X-start check runs on
+       network of the first cluster netlist each replaced their RTL in one case, and both
+       passed: ``make gate-top`` with ``GATE_MODULE=tri_dma GATE_CASE=dma_mixed`` and
+       ``GATE_MODULE=tri_net GATE_CASE=amo_add`` (``doc/implementation.rst``, Gate-level
+       simulation). One case each does not show that the wrapper's same-entry read and write
+       occurred. The X-start check runs on
        single blocks (``make xstart``)
    * - 44
      - ``vle32 v4,(a0); vse32 v4,(a1); vle32 v4,(a2); vadd.vv v8,v4,v4`` all issue once queue
@@ -487,7 +508,7 @@ is freed on its last beat.
        at e8 masked and of a segment load, loads, stores and a fault-only-first load at vl 0,
        tail and masked-off registers of loads and of a masked store, each followed at once by
        a writer and a reader of the registers left unwritten, compared with Spike);
-       ``test-core``: vtrim
+       ``test-core``: vlsu_vtrim
    * - 46
      - Words 0, 1 and 3 of a DMA quad have left and word 2 waits for a bank that scalar
        traffic holds. An abort arrives, the bursts drain and the aborted status is written, a
