@@ -349,9 +349,9 @@ Targets
 Not covered
 -----------
 
-- Vector loads and stores at core and top level, and the review cases on scalar and vector
-  ordering, wait for the load-store unit. The unit testbench uses unit-stride accesses
-  through its model only.
+- The tri_vec unit testbench reaches memory through a model of the load-store unit with
+  unit-stride accesses only. The other forms run against tri_vlsu in ``make unit-vlsu`` and at
+  core and top level.
 - vstart above 0 is not compared with Spike for arithmetic, only with the vstart rule applied
   to Spike's vstart 0 results. vxsat is not checked for fixed-point cases with vstart above 0.
 - Illegal encodings and reserved register overlaps are never generated. Their traps belong to
