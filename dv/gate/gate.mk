@@ -38,10 +38,13 @@ GATE_INPUTS    = $(foreach c,$(GATE_CASE),$(patsubst +hex=%,%,$(filter +hex=%,$(
 
 # The flops of the netlist start from random values rather than zero, so that
 # a case does not pass only because they happen to start cleared. GATE_CASE
-# may name several cases, which run one after another on the one build.
+# may name several cases, which run one after another on the one build. The
+# Spike options gain those that gate_top.py writes for a tri_vec netlist, whose
+# hart has no vector write log.
 GATE_ROW       = $(foreach c,$(GATE_CASE),printf '%s|%s|%s|%s\n' '$(c)' \
                  '$(args_$(c)) +verilator+rand+reset+2' \
-                 '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(c)))' '$(spikeopt_$(c))';)
+                 '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(c)))' \
+                 '$(spikeopt_$(c)) '"$$netlist_options";)
 
 .PHONY: gate-top
 
@@ -67,5 +70,11 @@ gate-top: flow-check $(GATE_INPUTS)
 	  { tail -40 $(GATE_DIR)/build.log; exit 1; }
 	@echo "gate-top: build $$(cat $(GATE_DIR)/build_time.txt)"
 	@grep -E "^- Verilator: (Built|Walltime)" $(GATE_DIR)/build.log | sed 's/^- /gate-top: /'
-	@{ $(GATE_ROW) } > $(GATE_DIR)/cases.txt
-	@PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(GATE_DIR) $(GATE_DIR)/cases.txt 1 $(SEED)
+	@netlist_options=$$(cat $(GATE_DIR)/spike_options.txt) && \
+	  { $(GATE_ROW) } > $(GATE_DIR)/cases.txt
+	@PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(GATE_DIR) $(GATE_DIR)/cases.txt 1 $(SEED); \
+	  status=$$?; \
+	  for c in $(GATE_CASE); do \
+	    sed -n "s/^hart .* not compared, .*/gate-top: $$c, &/p" $(GATE_DIR)/$$c.log; \
+	  done; \
+	  exit $$status

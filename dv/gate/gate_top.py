@@ -192,6 +192,42 @@ def with_parameters(netlist, name, rtl, module, given):
     return includes + netlist[:end] + "\n".join(lines) + netlist[end:]
 
 
+# HARTS WITHOUT A VECTOR WRITE MONITOR
+# The vector write monitor is bound to tri_vec and reads its internal trace, so
+# a hart whose tri_vec is the netlist has no vector write log. The comparison
+# with Spike is told to leave out the vector register writes of those harts.
+VECTOR_UNIT = "tri_vec"
+
+
+def define_value(includes, name):
+    for folder in includes:
+        for file_name in sorted(os.listdir(folder)):
+            if file_name.endswith(".vh"):
+                match = re.search(r"(?m)^`define\s+" + name + r"\s+(\d+)\s*$",
+                                  strip_comments(read(os.path.join(folder, file_name))))
+                if match:
+                    return int(match.group(1))
+    fail(f"no `define {name} in {' '.join(includes)}")
+
+
+def vector_netlist_option(replaces, replaced, elements, includes):
+    """Spike comparison option naming the harts whose vector unit is the netlist."""
+    if replaced != VECTOR_UNIT:
+        return ""
+    if elements is None:
+        harts = range(define_value(includes, "TRI_NUM_HARTS"))
+    else:
+        # The tile and core loop indexes on the path, as the monitor numbers its hart
+        indexes = [int(index) for _, index in elements if index is not None]
+        if len(indexes) != 2:
+            fail(f"cannot tell the hart of {replaces}")
+        harts = [indexes[0] * define_value(includes, "TRI_CORES_PER_TILE") + indexes[1]]
+    mask = sum(1 << hart for hart in harts)
+    print(f"gate_top: {'harts' if len(harts) > 1 else 'hart'} {' '.join(str(h) for h in harts)} "
+          f"compared without vector register writes")
+    return f"--vector-netlist {mask:04x}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", required=True, help="file list of the RTL")
@@ -243,6 +279,7 @@ def main():
         drop_binds = removed
         netlist = with_parameters(netlist, args.name, modules[replaces][1], replaces, given)
         print(f"gate_top: every {replaces} is the netlist, RTL left out: {' '.join(sorted(removed))}")
+        spike_option = vector_netlist_option(replaces, replaces, None, rtl_includes)
     else:
         # INSTANCE REPLACEMENT
         # Each module on the path gets a copy that differs at the one instance on
@@ -305,6 +342,7 @@ def main():
         netlist = with_parameters(netlist, args.name, modules[replaced][1], replaced, given)
         print(f"gate_top: {replaces} ({replaced}) is the netlist {args.name}, copies "
               + " ".join(os.path.basename(c) for c in copies.values()))
+        spike_option = vector_netlist_option(replaces, replaced, elements, rtl_includes)
 
     # FILE LIST
     dropped_binds = []
@@ -347,6 +385,8 @@ def main():
     lines += checkers
     with open(os.path.join(args.out, "gate.f"), "w") as out:
         out.write("\n".join(lines) + "\n")
+    with open(os.path.join(args.out, "spike_options.txt"), "w") as out:
+        out.write(spike_option + "\n")
 
 
 if __name__ == "__main__":

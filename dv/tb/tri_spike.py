@@ -78,9 +78,11 @@ def run(elf, harts, steps, addresses, workdir, commit_log=None):
     return values
 
 
-def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
+def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None, netlist_harts=()):
     """Compares each hart's commit log with Spike's up to its mailbox store, and the
-    vector register values when the program ran vector instructions."""
+    vector register values when the program ran vector instructions. The harts in
+    netlist_harts have a vector unit netlist without the vector write monitor, so
+    their vector register values are not compared."""
     sys.dont_write_bytecode = True
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
     import commit_compare
@@ -126,8 +128,15 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None):
             dut = converted
         diff = commit_compare.compare(cut, dut)
         vectors = sum(1 for e in cut if e[0] == "commit" and commit_compare.is_vector_dispatch(e[2]))
+        vec_path = "%s%d.log" % (vec_prefix, hart) if vec_prefix else None
+        if hart in netlist_harts:
+            # A log here means the monitor is still bound, so the hart was named wrongly
+            if vec_path and os.path.exists(vec_path):
+                diff = diff or "vector write log %s found, but the vector unit is a netlist" % vec_path
+            print("hart %d: vector register writes of %d instructions not compared, vector unit is a netlist"
+                  % (hart, vectors))
+            vectors = 0
         if not diff and vectors:
-            vec_path = "%s%d.log" % (vec_prefix, hart) if vec_prefix else None
             if not vec_path or not os.path.exists(vec_path):
                 diff = "%d vector instructions but no vector write log" % vectors
             else:
@@ -165,6 +174,9 @@ def main():
     parser.add_argument("--name", default=None)
     parser.add_argument("--vector", action="store_true", help="run Spike with Zve32x and VLEN 128")
     parser.add_argument("--vec-prefix", help="vector write logs <prefix><hart>.log of the cluster")
+    parser.add_argument("--vector-netlist", type=lambda text: int(text, 16), default=0,
+                        help="harts whose vector unit is a netlist (hex), compared without their "
+                        "vector register writes")
     args = parser.parse_args()
     global USE_VECTOR
     USE_VECTOR = args.vector
@@ -181,8 +193,9 @@ def main():
         errors = 0
         if args.rtl_prefix:
             mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
+            netlist_harts = [h for h in range(args.harts) if args.vector_netlist >> h & 1]
             errors += compare_commits(commit_log, args.rtl_prefix, [h for h in range(args.harts) if mask >> h & 1],
-                                      args.vec_prefix)
+                                      args.vec_prefix, netlist_harts)
     for hart, status in enumerate(values[: args.harts]):
         if status != PASS:
             print("hart %d reported %08x" % (hart, status))
