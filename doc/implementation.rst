@@ -1535,6 +1535,11 @@ The flow adds these checks and rules to those of the testbench:
 - Given a path, the parents on the path get generated copies in which a generate ``if`` on the
   loop indexes selects the netlist, named ``tri_gate_netlist``, for the one instance. The
   other instances keep their RTL and their checkers.
+- When the netlist replaces ``tri_vec``, by module or by path, ``dv/gate/gate_top.py`` hands
+  the harts of those vector units to the comparison with Spike (``--vector-netlist`` of
+  ``dv/tb/tri_spike.py``). Their commits are compared as usual but their vector register
+  writes are not, and the case log and the output of the target carry one line per such hart
+  and case that says so. A vector write log found for such a hart fails the case.
 - The case runs with ``+verilator+rand+reset+2``, so the netlist's flops start from random
   values rather than zero.
 - The build carries no coverage and does not use ccache. ``dv/gate/measure.py`` records its
@@ -1663,11 +1668,20 @@ used two jobs (``GATE_JOBS=2``) beside a layout on six threads and other Verilat
 their times vary with the load more than with the netlist.
 
 ``tri_vec`` was synthesized the same way later, on commit 7915068, and its netlist ran in place
-of the vector unit of hart 0 with the testbench of commit b72107d. That commit leaves the
-kernel trace monitors (``tri_kernel_trace_mon``) out of every gate-level build, because they
-read the tag, scoreboard and multiply-add signals inside each vector unit, and Verilator
-resolves those references even for a monitor that its generate condition would drop. The first
-build, without that change, stopped on them. A gate-level run given ``+kernel_trace`` fails.
+of the vector unit of hart 0. The RTL has not changed since that commit. The run in the table
+below used the current testbench and four build jobs, pinned to six CPUs beside a layout and
+other builds:
+
+.. code-block:: text
+
+   make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=tri_vec> GATE_MODULE=tri_vec \
+     'GATE_REPLACES=gen_tile[0].u_tile.gen_core[0].g_vec.u_vec' \
+     GATE_CASE="vmem_smoke vec_mem" GATE_SPIKE=1 GATE_JOBS=4
+
+Commit b72107d leaves the kernel trace monitors (``tri_kernel_trace_mon``) out of every
+gate-level build, because they read the tag, scoreboard and multiply-add signals inside each
+vector unit, and Verilator resolves those references even for a monitor that its generate
+condition would drop. The first build, without that change, stopped on them. A gate-level run given ``+kernel_trace`` fails.
 
 .. list-table:: Synthesized units, ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27 (``tri_vec`` on 7915068)
    :header-rows: 1
@@ -1756,14 +1770,14 @@ is synthesized to flip-flops, so the netlist needs no RAM model.
      - PASS both. ``vmem_smoke``: 1,568 cycles, 297 commits of hart 0 match Spike, 13 of
        them vector instructions. ``vec_mem``: 45,689 cycles, 5,279 commits of each of the 16
        harts match Spike, 808 of them vector instructions
-   * - ``tri_vec``, ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vec`` (hart 0)
+   * - ``tri_vec``, ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vec`` (hart 0), ``GATE_JOBS=4``
      - ``vmem_smoke vec_mem``
-     - 16.9 / 25.0 min
-     - 10.90 / 5.95 GB
-     - FAIL both, in the comparison with Spike only. The programs pass in 1,568 and 45,689
-       cycles, and the commits of all 16 harts match Spike, but the vector register writes of
-       hart 0 (13 and 808 vector instructions) are not compared, because it has no vector
-       write log
+     - 17.9 / 24.0 min
+     - 10.07 / 5.94 GB
+     - PASS both. ``vmem_smoke``: 1,568 cycles, 297 commits of hart 0 match Spike, 13 of
+       them vector instructions, whose register writes are not compared. ``vec_mem``: 45,689
+       cycles, 5,279 commits of each of the 16 harts match Spike, 808 of them vector
+       instructions, and so do the vector register writes of harts 1 to 15
 
 ``vec_mem`` ran whole, in 45 s of simulation. The netlist given by a path carries none of
 the unit's bound checkers and monitors, while the other instances of the unit keep theirs.
@@ -1777,14 +1791,28 @@ the results of hart 0. In the other runs the monitor sits at the RTL cores, so t
 checked for all 16 harts, including their accesses through the crossbar netlist. The
 ``smoke`` and ``hammer`` cases took 2,475 and 9,498 cycles with each of the three netlists.
 
-The vector write log comes from ``tri_vec_commit_mon``, which is bound to ``tri_vec`` and
-reads its internal trace signals (``trace_wr_valid``, ``trace_wr_reg``, ``trace_wr_value``,
-``trace_wr_seq``, ``trace_done_valid`` and ``trace_done_seq``). The netlist has none of them,
-so the monitor stays with the RTL units of harts 1 to 15, and the comparison script fails
-hart 0 on the missing log after its scalar commits have matched. This is a limit of the
-probe, not a mismatch of the netlist. The netlist is checked through the expectation files
-of the two programs and through the scalar commits of hart 0, which the script compares
-before it looks for the log. ``vec_mem`` ran whole, in 62 s of simulation.
+The vector write log comes from ``tri_vec_commit_mon``, which is bound to ``tri_vec``. It
+takes each dispatch from the unit's request port and reads the internal trace signals
+(``trace_wr_valid``, ``trace_wr_reg``, ``trace_wr_value``, ``trace_wr_seq``,
+``trace_done_valid`` and ``trace_done_seq``) to log one record per vector instruction, with
+the final value of every vector register it wrote. The netlist has none of the trace
+signals, so the monitor stays with the RTL units of harts 1 to 15. For hart 0 the comparison
+leaves out these records, and with them the vector register values, the check that every
+dispatched instruction finished and the monitor's own trace errors. The bound checkers of
+``tri_vec`` and of its divider, multiplier, fixed-point and permutation units are absent for
+hart 0 as well.
+
+The commit log of hart 0 comes from ``tri_commit_mon`` on ``tri_core``, outside the vector
+unit, and is compared in full. It holds the program counter, instruction word, privilege and
+scalar register write of every commit, the vector instructions included. Among them are the
+scalar results that the netlist returns to the core, 3 in ``vmem_smoke`` and 34 in
+``vec_mem`` (33 ``vmv.x.s`` and one ``vcpop.m``). ``vmem_smoke`` checks its copy and its
+loads itself. ``vec_mem`` ends with a ``vmv.x.s`` of every vector register and reads its data
+area back with scalar loads, so element 0 of each final register and the final contents of
+the area, which its vector stores wrote, reach the compared commits of hart 0. The run prints one line per case, for example
+``gate-top: vec_mem, hart 0: vector register writes of 808 instructions not compared, vector
+unit is a netlist``. The two cases took 1,568 and 45,689 cycles, as in the RTL, and
+``vec_mem`` ran whole in 50 s, the comparison with Spike included.
 
 ``tri_bank`` was not run again.
 
