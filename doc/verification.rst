@@ -525,7 +525,7 @@ vec_mem on the bound checker of the response side of tri_vlsu (a_alloc_bytes) at
 vse8.v, before the unit's byte count of packed stores was fixed.
 
 ``make test-top-vec-long`` runs the generator on 12 more seeds with 1500 items each
-(``VEC_LONG_SEEDS``, ``VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
+(``TOP_VEC_LONG_SEEDS``, ``TOP_VEC_LONG_LENGTH``) and compares each run with Spike. It is not part
 of CI. The core testbench cannot run these programs, because its hart has tri_vec with idle
 load-store ports and ``ENABLE_VLSU`` at 0, so vector loads and stores are compared at the top
 level only.

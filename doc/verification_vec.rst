@@ -152,7 +152,7 @@ The cases in CI are
   two independent ALU instructions take the last two tags while the divide runs.
 
 ``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
-``VEC_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
+``VEC_UNIT_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
 
 Load-store unit testbench
 -------------------------

@@ -344,14 +344,14 @@ top-spike: top-programs
 # LONG VECTOR MEMORY SET (not in CI)
 # Generated programs on more seeds and longer bodies, each compared with Spike
 # commit by commit, vector register writes included.
-VEC_LONG_SEEDS  ?= 1 2 3 4 5 6 7 8 9 10 11 12
-VEC_LONG_LENGTH ?= 1500
+TOP_VEC_LONG_SEEDS  ?= 1 2 3 4 5 6 7 8 9 10 11 12
+TOP_VEC_LONG_LENGTH ?= 1500
 VEC_LONG_DIR    := $(TOP_BUILD)/vec_long
 test-top-vec-long: $(TOP_BUILD)/obj/tb_cluster
 	@mkdir -p $(VEC_LONG_DIR) $(COV_DIR); passed=0; failed=0; \
-	for seed in $(VEC_LONG_SEEDS); do \
+	for seed in $(TOP_VEC_LONG_SEEDS); do \
 	  t=vec_mem_$$seed; d=$(VEC_LONG_DIR)/$$t; start=$$SECONDS; \
-	  if ! { $(PYTHON) dv/tests/gen/gen_vec.py --seed $$seed --length $(VEC_LONG_LENGTH) --top --mem \
+	  if ! { $(PYTHON) dv/tests/gen/gen_vec.py --seed $$seed --length $(TOP_VEC_LONG_LENGTH) --top --mem \
 	           --out $$d.S && \
 	         $(RISCV_CC) $(RISCV_FLAGS) $(VEC_MARCH) -o $$d.elf $(TOP_CASES)/crt0.S $$d.S && \
 	         $(RISCV_OBJCOPY) -O verilog $$d.elf $$d.hex; }; then \

@@ -5,7 +5,7 @@ BUILD       ?= $(abspath build)
 PYTHON      ?= python3
 SPIKE       ?= spike
 VEC_SEED    ?= 1
-VEC_LONG_SEEDS ?= 5
+VEC_UNIT_LONG_SEEDS ?= 5
 VEC_GEN_DEPS := dv/tests/gen/gen_vec_unit.py dv/tests/gen/vec_isa.py
 
 # The unit cases are generated on Spike in the flow, two vtypes per instruction
@@ -21,7 +21,9 @@ run-unit-vec: PLUSARGS += +cases=$(BUILD)/unit/vec/cases.txt
 test-vec-long: build-unit-vec
 	@mkdir -p $(BUILD)/unit/vec/long $(COV_DIR)
 	@passed=0; failed=0; \
-	for seed in $$(seq 1 $(VEC_LONG_SEEDS)); do \
+	seeds=$$(seq 1 $(VEC_UNIT_LONG_SEEDS)) && [ -n "$$seeds" ] || \
+	  { echo "test-vec-long: no unit seeds from VEC_UNIT_LONG_SEEDS=$(VEC_UNIT_LONG_SEEDS)"; exit 1; }; \
+	for seed in $$seeds; do \
 	  cases=$(BUILD)/unit/vec/long/cases_$$seed.txt; log=$(BUILD)/unit/vec/long/run_$$seed.log; \
 	  if ! $(PYTHON) dv/tests/gen/gen_vec_unit.py --full --seed $$seed --spike $(SPIKE) \
 	       --out $$cases > /dev/null; then \
