@@ -112,6 +112,17 @@ run-unit-vperm: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vperm_spike.txt
 unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
 
+# CROSSBAR WITH THE REAL BANK (outside CI)
+# tb_xbar with every bank model replaced by tri_bank
+unit-xbar-realbank:
+	@mkdir -p $(BUILD)/unit/xbar_realbank
+	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/xbar_realbank \
+	  --top-module tb_xbar -f dv/unit/xbar/tb_realbank.f -o tb_xbar \
+	  > $(BUILD)/unit/xbar_realbank/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/xbar_realbank/build.log; exit 1; }
+	cd $(BUILD)/unit/xbar_realbank && ./tb_xbar +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  $(call COV_ARG,unit_xbar_realbank) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
+
 # DMA RANDOM SUITE (outside CI)
 # More seeds, abort points and random chains than the CI run of unit-dma
 DMA_SEEDS ?= 1 2 3 4 5 6 7 8

@@ -460,9 +460,13 @@ group, and that every 32-row column walk from every start word inside a region h
        20 ready cycles (27 cycles), system node lane 1. Under the hammer: lower 860, system
        node lane 81, worst scalar 34
    * - Crossbar, real tri_bank
-     - ``verilator`` with ``-f dv/unit/xbar/tb_realbank.f``, top ``tb_xbar``
-     - Not rerun after the request-path change. Before it: 594,842 checks passed, none
-       failed, worst under the hammers 36
+     - ``make unit-xbar-realbank`` (``dv/unit/xbar/tb_realbank.f``, outside CI)
+     - 595,720 checks passed, none failed, worst under the hammers 35, on seeds 1 to 3. The
+       first run after the request-path change failed one read after the reset in traffic
+       (hart 4, word 103 read 006782f2 against 0067694b), because that word's store was
+       still in its bank's write FIFO at reset, which ``interface.rst`` (Reset) allows to be
+       lost. The testbench now reads each FIFO in the first reset cycle and leaves those
+       words unknown (9 words on seed 1)
    * - Network
      - ``make unit-net``
      - 8 of 8 cases passed, 2,006,801 checks, none failed, every assertion on. The aged

@@ -302,6 +302,12 @@ module tb_xbar;
           .ecc_row          (error_row)
       );
 `endif
+`ifdef TB_REAL_BANK
+      // A write still in the write FIFO when reset is asserted may be lost, so the
+      // FIFO's rows are read in the first reset cycle, before the reset clears them.
+      always @(posedge clk) if (!rst_n) forget_waiting_writes(gb, u_bank.u_wfifo.valid_reg,
+                                                             u_bank.u_wfifo.row_reg);
+`endif
     end
   endgenerate
 
@@ -354,6 +360,7 @@ module tb_xbar;
   int owner[PoolWords];
   logic [31:0] shadow[PoolWords];
   bit known[PoolWords];
+  int lost_writes = 0;  // known words whose write was still in a write FIFO at reset
   int pool_bank[PoolWords];
   int owned[Owners][Banks][$];
   logic [31:0] reg_shadow[RegWords];
@@ -1242,6 +1249,21 @@ module tb_xbar;
     check(ok, $sformatf("%s: link credits not all returned", phase));
   endtask
 
+  // WRITES LOST AT RESET
+  task automatic forget_waiting_writes(int bank, logic [`TRI_WFIFO_DEPTH-1:0] valid,
+                                       logic [`TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] rows);
+    for (int i = 0; i < `TRI_WFIFO_DEPTH; i++) begin
+      if (valid[i]) begin
+        for (int w = 0; w < PoolWords; w++) begin
+          if (pool_bank[w] == bank && ref_row(w) == int'(rows[i*`TRI_ROW_W+:`TRI_ROW_W])) begin
+            if (known[w]) lost_writes++;
+            known[w] = 1'b0;
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic reset_agents();
     for (int h = 0; h < n_harts; h++) begin
       for (int l = 0; l < n_slots; l++) begin
@@ -1583,6 +1605,10 @@ module tb_xbar;
     wait_cycles(20);
     check(!slot[4][0].busy, "read of the host word after reset not answered");
     $display("xbar: reset in traffic at cycle %0d, first-cycle accesses answered", cyc);
+`ifdef TB_REAL_BANK
+    $display("xbar: %0d written words left unknown, their writes still in a write FIFO at reset",
+             lost_writes);
+`endif
     shadow[w0] = {w0[15:0], 16'h5a5a};
     known[w0]  = 1'b1;
   endtask
