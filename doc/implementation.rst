@@ -800,7 +800,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 1 h 56 min
-   * - ``tri_net_rsp_link``, one response link of the network, commit d54b36d
+   * - ``tri_net_rsp_link``, one response link of the network, commit d54b36d, earlier port delays
      - 13974
      - 1615.1
      - 68.8 x 68.8
@@ -813,6 +813,80 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 20 min
+   * - ``tri_net_rsp_link``, commit d3667d7
+     - 13959
+     - 1614.4
+     - 68.8 x 68.8
+     - 39 %
+     - 985.1
+     - 99.5
+     - 1424.6
+     - 49.6
+     - 0
+     - 0
+     - met
+     - 38 min
+   * - ``tri_net_req_link``, one request link, commit cad51f5
+     - 3117
+     - 490.5
+     - 36.3 x 36.3
+     - 49 %
+     - 924.1
+     - 57.4
+     - 1373.6
+     - 19.2
+     - 0
+     - 0
+     - met
+     - 10 min
+   * - ``tri_net_reg_link``, one register link, commit cad51f5
+     - 1235
+     - 180.0
+     - 23.7 x 23.7
+     - 48 %
+     - 1695.6
+     - 29.9
+     - 1751.1
+     - 19.0
+     - 0
+     - 0
+     - met
+     - 4 min
+   * - ``tri_net_sys_port``, the system node port of one tile, commit d3667d7
+     - 2982
+     - 507.1
+     - 41.1 x 41.1
+     - 38 %
+     - 2235.2
+     - 22.0
+     - 2323.8
+     - 17.3
+     - 0
+     - 0
+     - met
+     - 4 min
+
+The network is laid out by its units, each at the size the cluster uses, because the
+two-tile network missed twice (Blocks not laid out). On a chip each link sits beside the
+tiles it joins. The earlier attempt at the units, on commits 76718de and d54b36d with fixed
+minimum port delays, met only with the response link. The request link, register link and
+system node port stopped in the hold repair after the clock tree at the repair's buffer
+limit (``RSZ-0060``): the request link at +8.0 ps and the register link at +3.0 ps on every
+endpoint, short of the 50 ps margin, and the port at -13.0 ps on its outputs and behind its
+inputs. With the port delays referred to a reference register (Constraints) and a 20 ps
+hold margin for those three, all four units met, with 86, 83 and 487 hold buffers in the
+request link, register link and port and 19 in the response link.
+
+The change of the port delays touches every block, and the blocks above with no commit
+naming the later constraints were laid out with the earlier ones. Two of them still had their
+routed databases and were timed again with the new ``constraint.sdc`` by
+``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads it over the
+routed design's own constraints (with those alone it reproduces the routed figures exactly). ``tri_vec_regfile`` at ``WIDTH`` 64 keeps +815.5 and +1264.3 ps of setup at WC and BC,
+and its hold changes from +117.9 and +24.7 ps to +80.4 and +15.3 ps. The earlier
+``tri_net_rsp_link`` keeps its setup and gains hold (+98.9 and +49.6 ps). ``tri_bank``,
+``tri_sync``, ``tri_axi``, the three system node units, ``tri_ctrl`` and ``tri_vec_perm``
+have not been laid out or timed again with the new constraints, so their figures are those
+of the earlier ones.
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
@@ -840,24 +914,6 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
        each of its 5,292 sinks. After 9,408 hold buffers the repair stopped at the flow's
        buffer limit (RSZ-0060) with -228.5 ps left. Listed after two attempts: a miss, with
        no routed figures
-   * - ``tri_net`` by its units
-     - one request link, one response link, one register link and one system node port
-       (``tri_net_sys_port``), each at the size the cluster uses (2,254, 13,974, 928 and 962
-       cells after synthesis)
-     - third attempt at the network, on commits 76718de and d54b36d. The response link is
-       met (Routed blocks). The three others stop in the hold repair after the clock tree,
-       which has two levels in each, at the repair's buffer limit (RSZ-0060), because most of
-       their paths start or end at a port. The request link had 824 endpoints under the 50 ps
-       margin, the worst at -15.8 ps, and reached +8.0 ps on every endpoint after 594 buffers,
-       then added 70 more without progress. The register link had 166, the worst at -20.2 ps,
-       and reached +3.0 ps after 259 buffers. The system node port had 1,591, the worst at
-       -17.4 ps, on both its output ports and the registers behind its input ports, and was
-       still at -13.0 ps after 542 buffers. A second run of the register link and the port
-       with a 30 ps margin stopped the same way and was taken back. Since the port misses on
-       its outputs and behind its inputs at once, its tree is neither simply shorter nor
-       simply deeper than the 130 ps that the SDC's minimum port delays assume. The 20 ps
-       they leave on each side of it are likely less than the spread of these trees, which
-       we have not measured. No routed figures for these three
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time

@@ -45,9 +45,13 @@ flow_make = TMPDIR=/tmp TIMING_FROM="$(TIMING_FROM)" VERILOG_TOP_PARAMS="$(BLOCK
 # fit with even at one corner.
 TIMING_CORNER ?=
 TIMING_REG2REG ?= 1
+# TIMING_SDC names other constraints for make pnr-check to time a routed
+# design with, such as syn/constraint.sdc after it has changed.
+TIMING_SDC ?=
 timing_name = timing_$(1)$(if $(TIMING_CORNER),_$(TIMING_CORNER))
 
 flow_timing = TIMING_STAGE=$(2) TIMING_NAME=$(call timing_name,$(2)) TIMING_REG2REG=$(TIMING_REG2REG) \
+  TIMING_SDC_FILE=$(if $(TIMING_SDC),$(abspath $(TIMING_SDC))) \
   $(call flow_make,$(1)) run \
   RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=$(call timing_name,$(2)) \
   $(if $(TIMING_CORNER),CORNERS=$(TIMING_CORNER))

@@ -11,6 +11,12 @@ set time_bc [expr {[lsearch -exact $::env(CORNERS) BC] >= 0}]
 
 if { $stage == "final" } {
   load_design 6_final.odb 6_final.sdc
+
+  # TIMING_SDC_FILE times the routed design with other constraints, for example the
+  # current constraint.sdc after a layout made with earlier ones
+  if { [env_var_exists_and_non_empty TIMING_SDC_FILE] } {
+    read_sdc $::env(TIMING_SDC_FILE)
+  }
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 } else {
