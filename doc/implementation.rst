@@ -1059,7 +1059,7 @@ the data input of ``u_ram.u_low``, keeps 1476.0 ps, and the worst register-to-re
 keeps 1340.1 ps. Hold at BC is tightest on the output ``ecc_row[9]`` (15.2).
 
 On these paths the clock reaches the bank's registers 215 ps after the clock port at WC and
-105 ps at BC (``logs/asap7/tri_bank/base/timing_final.log``). The minimum port delays assume at
+105 ps at BC (``logs/asap7/tri_bank/base/timing_final.log``). The minimum port delays then assumed at
 least 130 ps, so at BC the bank's own tree is 25 ps faster than the assumption. We have not
 timed the ports again with the smaller figure.
 
@@ -1079,7 +1079,7 @@ violation, so no buffer was added on these paths. Everything else in the block i
 no unrouted net and no router violation. The router left 4017 violations after its first pass
 and none after its seventh, in 1 h 3 min.
 
-The block's tree is 44 ps shorter than the 130 ps that the port delays assume, so its outputs
+The block's tree is 44 ps shorter than the 130 ps that the port delays then assumed, so its outputs
 change close to the limit, and the estimate before detailed routing does not see a miss of a
 few picoseconds.
 
@@ -1949,8 +1949,9 @@ Not run
   comparison of its vector register writes), and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
   the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_vec_perm``,
-  ``tri_vec_regfile`` and ``tri_net_rsp_link``. The X start of the cluster netlist in Icarus was not tried,
+  ``tri_vec_regfile`` and the four network units. The X start of the cluster netlist in Icarus was not tried,
   because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
-- A check of the 130 ps clock tree latency that the minimum port delays assume, which needs
-  routed tiles.
+- A check that the top-level clock tree brings the clock to neighbouring blocks within the
+  skew that the port delays allow (40 ps less a flip-flop's hold time), which needs a chip-level
+  clock tree.
