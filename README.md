@@ -130,7 +130,7 @@ commit named here.
 | Protocol models | 6 of 6 (two models pass, four planted faults found) | d3667d7 | `make model` |
 | Long DMA suite, 8 seeds | 8 passed, 0 failed, 158 s | d3667d7 | `make unit-dma-long` |
 | Long load-store suite, 8 seeds of the default build and 2 of the build without PMP for hart 14 (tile 3), 4,000 random instructions each | 10 passed, 0 failed | d3667d7 | `make unit-vlsu-long` |
-| Long vector suite, every instruction on every vtype for 5 seeds, then 40 random core programs | VECLONG_RESULT | VECLONG_COMMIT | `make test-vec-long` |
+| Long vector suite, every instruction on every vtype for 5 seeds, then 40 random core programs | 6 passed, 0 failed (3,467 to 3,470 unit cases a seed, 40 core programs), 165 s | 3cabde9 | `make test-vec-long` |
 | Long top-level vector memory set, 12 seeds of 1,500 items | 12 passed, 0 failed, 1,685 s | d3667d7 | `make test-top-vec-long` |
 | Crossbar with the real tri_bank, seeds 1 to 3 | 595,720 checks passed, 0 failed | bf08ed3 | `make unit-xbar-realbank` |
 
@@ -193,6 +193,7 @@ Each item names the document that gives its details. None is data corruption or 
 - The order, arbiter and DMA staging proofs run at reduced sizes, the order proof from zeroed registers with two harts and no bulk traffic, because the full sizes did not finish (`doc/verification.rst`).
 - The DMA staging proof assumes the walker's geometry, which no checker asserts (`doc/verification.rst`).
 - The response side of tri_vlsu has a bounded check of 22 cycles, not a proof (`make formal-vlsu-rsp`, passed on d3667d7).
+- Until 610b8bb `make test-vec-long` read the top-level suite's seed list as its seed count, so it ran no unit seed and reported only the core programs, because both suites used one variable name.
 - The tri_vlsu reference model was written from the specification by the team that designed the unit, covers no region change during an access and no probe with several instructions in flight (`doc/verification_vec.rst`).
 - The crossbar testbench with the real tri_bank in place of its model has not been rerun since the request-path change (`doc/xbar.rst`).
 - Spike traps vector arithmetic with vstart above 0, so those cases are checked against the rule that elements below vstart keep their value, without vxsat (`doc/verification_vec.rst`).
