@@ -193,7 +193,6 @@ Each item names the document that gives its details. None is data corruption or 
 - The order, arbiter and DMA staging proofs run at reduced sizes, the order proof from zeroed registers with two harts and no bulk traffic, because the full sizes did not finish (`doc/verification.rst`).
 - The DMA staging proof assumes the walker's geometry, which no checker asserts (`doc/verification.rst`).
 - The response side of tri_vlsu has a bounded check of 22 cycles, not a proof (`make formal-vlsu-rsp`, passed on d3667d7).
-- Until 610b8bb `make test-vec-long` read the top-level suite's seed list as its seed count, so it ran no unit seed and reported only the core programs, because both suites used one variable name.
 - The tri_vlsu reference model was written from the specification by the team that designed the unit, covers no region change during an access and no probe with several instructions in flight (`doc/verification_vec.rst`).
 - The crossbar testbench with the real tri_bank in place of its model has not been rerun since the request-path change (`doc/xbar.rst`).
 - Spike traps vector arithmetic with vstart above 0, so those cases are checked against the rule that elements below vstart keep their value, without vxsat (`doc/verification_vec.rst`).
