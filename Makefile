@@ -120,7 +120,7 @@ unit-xbar-realbank:
 	  --top-module tb_xbar -f dv/unit/xbar/tb_realbank.f -o tb_xbar \
 	  > $(BUILD)/unit/xbar_realbank/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/xbar_realbank/build.log; exit 1; }
-	cd $(BUILD)/unit/xbar_realbank && ./tb_xbar +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	cd $(BUILD)/unit/xbar_realbank && ./tb_xbar +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  $(call COV_ARG,unit_xbar_realbank) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
 
 # DMA RANDOM SUITE (outside CI)

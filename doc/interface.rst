@@ -882,5 +882,6 @@ and the testbench must reset its side of the interconnect with the cluster.
 Reset clears every register to the value in the tables, invalidates the tile caches, clears
 every reservation and write FIFO and leaves every hart waiting for its FETCH_EN bit. The
 scratchpad contents are not changed by reset, but a write that was waiting in a write FIFO when
-reset was asserted may be lost. Reset stops both DMA channels where they are, and their
+reset was asserted, or the result of a read-modify-write (an AMO, SC or sub-word store) not yet
+written back, may be lost, although the request has been answered. Reset stops both DMA channels where they are, and their
 descriptors are left as they were, DESC_STATUS included.

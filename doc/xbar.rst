@@ -461,12 +461,14 @@ group, and that every 32-row column walk from every start word inside a region h
        node lane 81, worst scalar 34
    * - Crossbar, real tri_bank
      - ``make unit-xbar-realbank`` (``dv/unit/xbar/tb_realbank.f``, outside CI)
-     - 595,720 checks passed, none failed, worst under the hammers 35, on seeds 1 to 3. The
-       first run after the request-path change failed one read after the reset in traffic
-       (hart 4, word 103 read 006782f2 against 0067694b), because that word's store was
-       still in its bank's write FIFO at reset, which ``interface.rst`` (Reset) allows to be
-       lost. The testbench now reads each FIFO in the first reset cycle and leaves those
-       words unknown (9 words on seed 1)
+     - Seeds 1 to 5 (``SEED=``): 595,334 to 596,494 checks passed each, none failed, worst
+       under the hammers 35. The first run after the request-path change failed one read
+       after the reset in traffic (hart 4, word 103 read 006782f2 against 0067694b), because
+       that word's store was still in its bank's write FIFO at reset, and seed 2 then found a
+       counter value returned twice after an add lost in the read-modify-write stage. Both
+       are losses that ``interface.rst`` (Reset) allows. The testbench now reads each bank's
+       FIFO and read-modify-write stages in the first reset cycle and leaves those words
+       unknown (13 to 18 words a seed)
    * - Network
      - ``make unit-net``
      - 8 of 8 cases passed, 2,006,801 checks, none failed, every assertion on. The aged

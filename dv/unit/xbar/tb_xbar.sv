@@ -303,10 +303,18 @@ module tb_xbar;
       );
 `endif
 `ifdef TB_REAL_BANK
-      // A write still in the write FIFO when reset is asserted may be lost, so the
-      // FIFO's rows are read in the first reset cycle, before the reset clears them.
-      always @(posedge clk) if (!rst_n) forget_waiting_writes(gb, u_bank.u_wfifo.valid_reg,
-                                                             u_bank.u_wfifo.row_reg);
+      // A write still in the write FIFO when reset is asserted, or a read-modify-write
+      // result not yet written, may be lost, so those rows are read in the first reset
+      // cycle, before the reset clears them.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          for (int i = 0; i < `TRI_WFIFO_DEPTH; i++)
+            if (u_bank.u_wfifo.valid_reg[i])
+              forget_row(gb, int'(u_bank.u_wfifo.row_reg[i*`TRI_ROW_W+:`TRI_ROW_W]));
+          if (u_bank.wb_active_reg) forget_row(gb, int'(u_bank.p2_row_reg));
+          if (u_bank.p1_valid_reg && u_bank.p1_rmw_reg) forget_row(gb, int'(u_bank.p1_row_reg));
+        end
+      end
 `endif
     end
   endgenerate
@@ -360,7 +368,7 @@ module tb_xbar;
   int owner[PoolWords];
   logic [31:0] shadow[PoolWords];
   bit known[PoolWords];
-  int lost_writes = 0;  // known words whose write was still in a write FIFO at reset
+  int lost_writes = 0;  // known words whose write was still pending in a bank at reset
   int pool_bank[PoolWords];
   int owned[Owners][Banks][$];
   logic [31:0] reg_shadow[RegWords];
@@ -1250,16 +1258,13 @@ module tb_xbar;
   endtask
 
   // WRITES LOST AT RESET
-  task automatic forget_waiting_writes(int bank, logic [`TRI_WFIFO_DEPTH-1:0] valid,
-                                       logic [`TRI_WFIFO_DEPTH*`TRI_ROW_W-1:0] rows);
-    for (int i = 0; i < `TRI_WFIFO_DEPTH; i++) begin
-      if (valid[i]) begin
-        for (int w = 0; w < PoolWords; w++) begin
-          if (pool_bank[w] == bank && ref_row(w) == int'(rows[i*`TRI_ROW_W+:`TRI_ROW_W])) begin
-            if (known[w]) lost_writes++;
-            known[w] = 1'b0;
-          end
-        end
+  task automatic forget_row(int bank, int row);
+    for (int w = 0; w < PoolWords; w++) begin
+      if (pool_bank[w] == bank && ref_row(w) == row) begin
+        if (known[w]) lost_writes++;
+        known[w] = 1'b0;
+        // a lost add takes the counter back to a value it has returned
+        if (w == counter_word[bank]) counter_seen[bank].delete();
       end
     end
   endtask
@@ -1606,7 +1611,7 @@ module tb_xbar;
     check(!slot[4][0].busy, "read of the host word after reset not answered");
     $display("xbar: reset in traffic at cycle %0d, first-cycle accesses answered", cyc);
 `ifdef TB_REAL_BANK
-    $display("xbar: %0d written words left unknown, their writes still in a write FIFO at reset",
+    $display("xbar: %0d written words left unknown, their writes still pending in a bank at reset",
              lost_writes);
 `endif
     shadow[w0] = {w0[15:0], 16'h5a5a};
