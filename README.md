@@ -132,7 +132,7 @@ commit named here.
 | Long load-store suite, 8 seeds of the default build and 2 of the build without PMP for hart 14 (tile 3), 4,000 random instructions each | 10 passed, 0 failed | d3667d7 | `make unit-vlsu-long` |
 | Long vector suite, every instruction on every vtype for 5 seeds, then 40 random core programs | 6 passed, 0 failed (3,467 to 3,470 unit cases a seed, 40 core programs), 165 s | 3cabde9 | `make test-vec-long` |
 | Long top-level vector memory set, 12 seeds of 1,500 items | 12 passed, 0 failed, 1,685 s | d3667d7 | `make test-top-vec-long` |
-| Crossbar with the real tri_bank, seeds 1 to 3 | 595,720 checks passed, 0 failed | bf08ed3 | `make unit-xbar-realbank` |
+| Crossbar with the real tri_bank, seeds 1 to 5 | 595,334 to 596,494 checks passed each, 0 failed | d1d033e | `make unit-xbar-realbank` |
 
 ## Running
 
