@@ -6,8 +6,9 @@ cache shared by the four fetch ports, a tile crossbar and eight single-port scra
 system node holds the two-channel DMA engine, the AXI4 master and slave, the control registers and
 the synchronisation unit. The RTL is Verilog-2005 for one 333 MHz clock on ASAP7. The specification
 is `doc/interface.rst`, with the unit boundaries in `doc/units.rst` and a design note per unit, and
-`sw/include/tri_regs.h` is the register header for software. This is
-release 1.0, tree <to be filled>.
+`sw/include/tri_regs.h` is the register header for software. Release 1.0 is not yet tagged,
+because some blocks are still to be laid out, and each figure below names the commit it was
+measured on.
 
 ```
             +---------------------------- tri_cluster ----------------------------+
