@@ -852,6 +852,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 4 min
+   * - ``tri_vec_alu_seq``, commit cad51f5
+     - 35660
+     - 3917.0
+     - 103.8 x 103.8
+     - 40 %
+     - 837.2
+     - 87.6
+     - 1660.8
+     - 48.0
+     - 0
+     - 0
+     - met
+     - 56 min
    * - ``tri_net_sys_port``, the system node port of one tile, commit d3667d7
      - 2982
      - 507.1
@@ -876,6 +889,13 @@ endpoint, short of the 50 ps margin, and the port at -13.0 ps on its outputs and
 inputs. With the port delays referred to a reference register (Constraints) and a 20 ps
 hold margin for those three, all four units met, with 86, 83 and 487 hold buffers in the
 request link, register link and port and 19 in the response link.
+
+``tri_vec_alu_seq``, the vector ALU's sequencer with its SIMD and fixed-point units, is one
+of the vector unit's submodules and was laid out whole at its default size. It has 35,660
+cells after the layout, against 48,241 in the first cluster netlist of an earlier tree. Its
+detailed router took 39 min 47 s on six threads, peaked at 12.7 GB and went from 18,934
+violations after the first pass to 0, and ``make xstart BLOCK=tri_vec_alu_seq`` passes
+(3 control outputs).
 
 The change of the port delays touches every block, and the blocks above with no commit
 naming the later constraints were laid out with the earlier ones. Two of them still had their
@@ -918,8 +938,7 @@ of the earlier ones.
      - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
    * - ``tri_vec`` by its other submodules
-     - ``tri_vec_md_seq`` and ``tri_vec_alu_seq`` at their default size (48,553 and 48,241
-       cells in the first cluster netlist)
+     - ``tri_vec_md_seq`` at its default size (48,553 cells in the first cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -1935,10 +1954,9 @@ Not run
 - ``make synth BLOCK=tri_tile`` of the tile with its vector units on its own. The tile has been
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
-- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec_md_seq``, ``tri_vec_alu_seq``,
-  ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar`` and ``tri_net`` at two tiles, and of the
-  network's request link, register link and system node port past their hold repair, because only one layout or synthesis of the
-  cluster runs at a time on the build machine (Layouts above). The two layouts of
+- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec_md_seq``, ``tri_vlsu``, ``tri_dma``
+  and ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of
+  the cluster runs at a time on the build machine (Layouts above). The two layouts of
   ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock
   tree (Blocks not laid out).
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
