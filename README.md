@@ -119,7 +119,7 @@ Each row names its make target, and a row that names no commit was measured on t
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 3,526 s (59 min) on commit bb00884, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout and other jobs pinned to the six other CPUs. Its test stage took 301 s for the core suite, 1,084 s for the minimal cluster testbench and 2,459 s for the default one, two at a time. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
 
 Per-block synthesis, timing and layout figures are in `doc/implementation.rst` (Results, Layouts).
-Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), tri_sysnode_regbus, tri_sysnode_host (again on commit 4893032), tri_sysnode_hostrsp and tri_vec_perm at their default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq, and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. tri_vec_alu_seq met on cad51f5 (35,660 cells, +837.2 ps setup at WC). Not run: tri_icache (started and stopped for time), tri_core, tri_vec_md_seq, tri_vlsu, tri_dma and tri_tilexbar at two tiles.
+Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), tri_sysnode_regbus, tri_sysnode_host (again on commit 4893032), tri_sysnode_hostrsp and tri_vec_perm at their default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Not run: tri_icache (started and stopped for time), tri_core, tri_vec_md_seq, tri_vlsu, tri_dma and tri_tilexbar at two tiles.
 
 The checks outside CI were run again on the release tree's RTL, which is the same on every
 commit named here.
