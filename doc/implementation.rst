@@ -865,6 +865,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 56 min
+   * - ``tri_vec_md_seq``, commit 9e4963c
+     - 47315
+     - 5880.5
+     - 125.5 x 125.5
+     - 40 %
+     - 445.2
+     - 76.0
+     - 1663.4
+     - 46.0
+     - 0
+     - 0
+     - met
+     - 49 min
    * - ``tri_net_sys_port``, the system node port of one tile, commit d3667d7
      - 2982
      - 507.1
@@ -895,7 +908,12 @@ of the vector unit's submodules and was laid out whole at its default size. It h
 cells after the layout, against 48,241 in the first cluster netlist of an earlier tree. Its
 detailed router took 39 min 47 s on six threads, peaked at 12.7 GB and went from 18,934
 violations after the first pass to 0, and ``make xstart BLOCK=tri_vec_alu_seq`` passes
-(3 control outputs).
+(3 control outputs). ``tri_vec_md_seq``, the multiply and divide sequencer, followed the same
+way with 47,315 cells (48,553 in the first cluster netlist). Its router took 28 min 43 s,
+peaked at 15.1 GB and started from 13,381 violations, and its X start passes (3 control
+outputs). With ``tri_vec_regfile`` and ``tri_vec_perm`` laid out earlier, every large
+submodule of ``tri_vec`` now has a layout. The vector unit's top level, which joins them, has
+not been laid out on its own.
 
 The change of the port delays touches every block, and the blocks above with no commit
 naming the later constraints were laid out with the earlier ones. Two of them still had their
@@ -936,9 +954,6 @@ of the earlier ones.
        no routed figures
    * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
      - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
-     - not run, because only one layout or cluster synthesis runs at a time
-   * - ``tri_vec`` by its other submodules
-     - ``tri_vec_md_seq`` at its default size (48,553 cells in the first cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -1954,8 +1969,8 @@ Not run
 - ``make synth BLOCK=tri_tile`` of the tile with its vector units on its own. The tile has been
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
-- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vec_md_seq``, ``tri_vlsu``, ``tri_dma``
-  and ``tri_tilexbar`` and ``tri_net`` at two tiles, because only one layout or synthesis of
+- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar``
+  and ``tri_net`` at two tiles, because only one layout or synthesis of
   the cluster runs at a time on the build machine (Layouts above). The two layouts of
   ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock
   tree (Blocks not laid out).
