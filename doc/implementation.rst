@@ -709,7 +709,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 1 h 3 min of router, killed, then resumed
-   * - ``tri_sysnode_regbus``
+   * - ``tri_sysnode_regbus``, earlier port delays
      - 2347
      - 231.6
      - 23.8 x 23.8
@@ -722,6 +722,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 8 min
+   * - ``tri_sysnode_regbus``, commit 9e4963c
+     - 2115
+     - 214.7
+     - 23.8 x 23.8
+     - 57 %
+     - 1239.7
+     - 87.9
+     - 1548.6
+     - 47.4
+     - 0
+     - 0
+     - met
+     - 4 min
    * - ``tri_sysnode_host``, before the per-word lanes
      - 8958
      - 1003.5
@@ -744,6 +757,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 66.3
      - 1634.7
      - 28.5
+     - 0
+     - 0
+     - met
+     - 12 min
+   * - ``tri_sysnode_host``, commit 9e4963c
+     - 11714
+     - 1462.9
+     - 62.3 x 62.3
+     - 44 %
+     - 1239.5
+     - 61.9
+     - 1662.5
+     - 40.9
      - 0
      - 0
      - met
@@ -922,9 +948,10 @@ routed databases and were timed again with the new ``constraint.sdc`` by
 routed design's own constraints (with those alone it reproduces the routed figures exactly). ``tri_vec_regfile`` at ``WIDTH`` 64 keeps +815.5 and +1264.3 ps of setup at WC and BC,
 and its hold changes from +117.9 and +24.7 ps to +80.4 and +15.3 ps. The earlier
 ``tri_net_rsp_link`` keeps its setup and gains hold (+98.9 and +49.6 ps). ``tri_bank``,
-``tri_sync``, ``tri_axi``, the three system node units, ``tri_ctrl`` and ``tri_vec_perm``
-have not been laid out or timed again with the new constraints, so their figures are those
-of the earlier ones.
+``tri_sync``, ``tri_axi``, ``tri_sysnode_hostrsp``, ``tri_ctrl`` and ``tri_vec_perm`` have not
+been laid out or timed again with the new constraints, so their figures are those of the
+earlier ones. ``tri_sysnode_regbus`` and ``tri_sysnode_host`` were laid out again with them
+on commit 9e4963c and met, and their X starts pass (7 and 4 control outputs).
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
