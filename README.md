@@ -195,7 +195,6 @@ Each item names the document that gives its details. None is data corruption or 
 - The DMA staging proof assumes the walker's geometry, which no checker asserts (`doc/verification.rst`).
 - The response side of tri_vlsu has a bounded check of 22 cycles, not a proof (`make formal-vlsu-rsp`, passed on d3667d7).
 - The tri_vlsu reference model was written from the specification by the team that designed the unit, covers no region change during an access and no probe with several instructions in flight (`doc/verification_vec.rst`).
-- The crossbar testbench with the real tri_bank in place of its model has not been rerun since the request-path change (`doc/xbar.rst`).
 - Spike traps vector arithmetic with vstart above 0, so those cases are checked against the rule that elements below vstart keep their value, without vxsat (`doc/verification_vec.rst`).
 - Spike from PyPI has a UART inside the cluster window and takes VLEN only from the ISA string, so the flow gives it a device tree without the UART (`doc/verification_core.rst`).
 - Top-level DMA window tests reach their window only by holding a B response, ECC tests do not match corrections with injections, and barrier release is timed at the core (`doc/verification.rst`).
