@@ -164,7 +164,7 @@ its instrumented C++ at Verilator's default -Os (the cases then run 14 to 40% sl
 
 ## Known issues
 
-Each item names the document that gives its details. None is data corruption or a hang, and `dv/known_failures.txt` lists no failing case.
+The documents named in the items give the details, and `doc/implementation.rst` those of the synthesis and layout items. None is data corruption or a hang, and `dv/known_failures.txt` lists no failing case.
 
 - The kernel clears its 60% target by only 12 cycles (60.4%, `make test-top`, kernel), within the spread between instruction orders, because multiply-adds still wait for load data (`doc/kernel.rst`).
 - tri_dma synthesizes to 68,742 cells and eight macros, above the 40,000 cells of a block laid out whole, with its staging macros and quad FIFO (62,167 cells before the FIFO, `doc/dma.rst`).
