@@ -774,7 +774,7 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 12 min
-   * - ``tri_sysnode_hostrsp``
+   * - ``tri_sysnode_hostrsp``, earlier port delays
      - 17845
      - 2316.2
      - 74.9 x 74.9
@@ -787,6 +787,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 32 min
+   * - ``tri_sysnode_hostrsp``, commit 9e4963c
+     - 16037
+     - 2184.4
+     - 74.9 x 74.9
+     - 44 %
+     - 1318.5
+     - 57.4
+     - 1584.9
+     - 47.2
+     - 0
+     - 0
+     - met
+     - 16 min
    * - ``tri_ctrl`` at ``PERF_HARTS`` 8, commit 43288f4
      - 38740
      - 5504.1
@@ -948,10 +961,10 @@ routed databases and were timed again with the new ``constraint.sdc`` by
 routed design's own constraints (with those alone it reproduces the routed figures exactly). ``tri_vec_regfile`` at ``WIDTH`` 64 keeps +815.5 and +1264.3 ps of setup at WC and BC,
 and its hold changes from +117.9 and +24.7 ps to +80.4 and +15.3 ps. The earlier
 ``tri_net_rsp_link`` keeps its setup and gains hold (+98.9 and +49.6 ps). ``tri_bank``,
-``tri_sync``, ``tri_axi``, ``tri_sysnode_hostrsp``, ``tri_ctrl`` and ``tri_vec_perm`` have not
-been laid out or timed again with the new constraints, so their figures are those of the
-earlier ones. ``tri_sysnode_regbus`` and ``tri_sysnode_host`` were laid out again with them
-on commit 9e4963c and met, and their X starts pass (7 and 4 control outputs).
+``tri_sync``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` have not been laid out or timed
+again with the new constraints, so their figures are those of the earlier ones. The three
+system node units were laid out again with them on commit 9e4963c and met, and their X starts
+pass (7, 4 and 2 control outputs).
 
 .. list-table:: Blocks not laid out
    :header-rows: 1
