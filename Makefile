@@ -92,10 +92,12 @@ elab-%:
 # The generated files are compiled one by one rather than in groups, so a mutant copy
 # recompiles only the files of the module it changes and takes the rest from ccache.
 UNIT_GROUPS := --output-groups 0
+# UNIT_TOP_<name> and UNIT_F_<name> give a unit another top and file list.
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/$* \
-	  --top-module tb_$* -f dv/unit/$*/tb.f -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
+	  --top-module $(or $(UNIT_TOP_$*),tb_$*) -f $(or $(UNIT_F_$*),dv/unit/$*/tb.f) -o tb_$* \
+	  > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 run-unit-%:
@@ -113,15 +115,10 @@ unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
 
 # CROSSBAR WITH THE REAL BANK (outside CI)
-# tb_xbar with every bank model replaced by tri_bank
-unit-xbar-realbank:
-	@mkdir -p $(BUILD)/unit/xbar_realbank
-	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/xbar_realbank \
-	  --top-module tb_xbar -f dv/unit/xbar/tb_realbank.f -o tb_xbar \
-	  > $(BUILD)/unit/xbar_realbank/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/unit/xbar_realbank/build.log; exit 1; }
-	cd $(BUILD)/unit/xbar_realbank && ./tb_xbar +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  $(call COV_ARG,unit_xbar_realbank) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
+# tb_xbar with every bank model replaced by tri_bank, run by make unit-xbar-realbank
+UNIT_TOP_xbar-realbank := tb_xbar
+UNIT_F_xbar-realbank   := dv/unit/xbar/tb_realbank.f
+run-unit-xbar-realbank: PLUSARGS += +seed=$(SEED)
 
 # DMA RANDOM SUITE (outside CI)
 # More seeds, abort points and random chains than the CI run of unit-dma

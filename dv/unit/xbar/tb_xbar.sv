@@ -304,8 +304,8 @@ module tb_xbar;
 `endif
 `ifdef TB_REAL_BANK
       // A write still in the write FIFO when reset is asserted, or a read-modify-write
-      // result not yet written, may be lost, so those rows are read in the first reset
-      // cycle, before the reset clears them.
+      // result not yet written, may be lost, so those rows are read in every reset cycle.
+      // The first one sees them before the reset clears them.
       always @(posedge clk) begin
         if (!rst_n) begin
           for (int i = 0; i < `TRI_WFIFO_DEPTH; i++)
