@@ -72,6 +72,14 @@ ifeq ($(BLOCK),tri_net_sys_port)
   export CORE_UTILIZATION = 25
 endif
 
+# The instruction cache's data RAM has its 525 pins on one 84 um edge. At 40%
+# use the first layout of tri_icache left 18,876 violations after the detailed
+# router's first pass (24 min 48 s on six threads) and was stopped for time, so
+# its core is made larger to give the wires around the RAM more room.
+ifeq ($(BLOCK),tri_icache)
+  export CORE_UTILIZATION = 30
+endif
+
 # Most paths of the network's request link, register link and system node
 # port run from an input port to a register or from a register to an output
 # port, and both ends have little hold slack by design (PORT DELAYS in
