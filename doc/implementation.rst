@@ -1670,14 +1670,16 @@ The flow adds these checks and rules to those of the testbench:
   ``dv/tb/tri_spike.py``). Their commits are compared as usual but their vector register
   writes are not, and the case log and the output of the target carry one line per such hart
   and case that says so. A vector write log found for such a hart fails the case.
+- When the netlist replaces ``tri_core``, the harts of those cores go to the comparison as
+  ``--core-netlist``. The netlist has no commit monitor, so their commits and vector
+  register writes are not compared, and the expectation file of the case checks their
+  results. The other harts are compared as usual, each such hart gets one line in the case
+  log and the output of the target, and a commit log found for such a hart fails the case.
 - The case runs with ``+verilator+rand+reset+2``, so the netlist's flops start from random
   values rather than zero.
 - The build carries no coverage and does not use ccache. ``dv/gate/measure.py`` records its
   wall and CPU time and its peak memory, both summed over all processes of the build (sampled
   once a second) and for the largest process, which is Verilator itself.
-
-A netlist that holds cores has no commit monitors for them, so a case whose harts run in it
-needs ``GATE_SPIKE=0``, and its expectation file alone then checks the results.
 
 We ran the smoke case with the two netlists of the ``tri_bank`` layout above, in both modes,
 with ``GATE_JOBS=3`` on the shared eight-core machine. The netlists come from the revision
@@ -1797,7 +1799,11 @@ commit cb6e719, which runs all the cases named in ``GATE_CASE`` on the one build
 used two jobs (``GATE_JOBS=2``) beside a layout on six threads and other Verilator builds, so
 their times vary with the load more than with the netlist.
 
-``tri_vec`` was synthesized the same way later, on commit 7915068, and its netlist ran in place
+The ``tri_core`` netlist ran again later with the same RTL, since the comparison now takes
+the other harts when one core is a netlist, with the testbench of the commit that brought
+that change, ``GATE_SPIKE=1`` and two jobs beside a layout on six threads. The first run,
+with ``GATE_SPIKE=0`` and the cases ``smoke hammer``, passed both with the same cycles and
+words. ``tri_vec`` was synthesized the same way later, on commit 7915068, and its netlist ran in place
 of the vector unit of hart 0. The RTL has not changed since that commit. The run in the table
 below used the current testbench and four build jobs, pinned to six CPUs beside a layout and
 other builds:
@@ -1872,13 +1878,17 @@ is synthesized to flip-flops, so the netlist needs no RAM model.
      - Build wall / CPU time
      - Peak memory, all processes / Verilator
      - Result
-   * - ``tri_core``, ``gen_tile[0].u_tile.gen_core[0].u_core`` (hart 0), ``GATE_SPIKE=0``
-     - ``smoke hammer``
-     - 23.5 / 21.2 min
-     - 5.38 / 2.77 GB
-     - PASS both. ``smoke``: 2,475 cycles, 65 words checked against the model. ``hammer``:
-       9,498 cycles, 81 words checked, 13 rounds of host traffic, worst scalar load or AMO
-       of the other 15 harts 32 cycles (bound 40)
+   * - ``tri_core``, ``gen_tile[0].u_tile.gen_core[0].u_core`` (hart 0), run again later
+       (below)
+     - ``smoke hammer order waw``
+     - 13.9 / 21.4 min
+     - 7.13 / 2.90 GB
+     - PASS all four. ``smoke``: 2,475 cycles, 65 words checked against the model.
+       ``hammer``: 9,498 cycles, 81 words checked, 13 rounds of host traffic, worst scalar
+       load or AMO of the other 15 harts 32 cycles (bound 40). ``order``: 19,453 cycles,
+       1,024 words checked, harts 1 to 15 match Spike on 9,607 to 9,954 commits each.
+       ``waw``: harts 5, 10 and 15 match Spike on 185 commits each. The commits of hart 0
+       (889, 9,749 and 185) are not compared
    * - ``tri_icache``, ``gen_tile[0].u_tile.u_icache``
      - ``smoke hammer``
      - 12.1 / 16.2 min
@@ -1914,10 +1924,10 @@ the unit's bound checkers and monitors, while the other instances of the unit ke
 ``dv/gate/gate_top.py`` leaves them out without a change, because the netlist module has a
 name of its own. For ``tri_core`` this takes out the commit monitor, the core checkers and
 the testbench's data-port monitor (``tri_core_mon``) of hart 0. The monitor reads the trace
-signals inside the core, which the netlist does not have, so the core run has no commit
-comparison (``GATE_SPIKE=0``), ``smoke`` reports no core requests, and the latency of
-``hammer`` and its bound of 40 cycles cover harts 1 to 15 only. The expectation files check
-the results of hart 0. In the other runs the monitor sits at the RTL cores, so the bound is
+signals inside the core, which the netlist does not have, so the commits of hart 0 are not
+compared, ``smoke`` reports no core requests, and the latency of ``hammer`` and its bound of
+40 cycles cover harts 1 to 15 only. The expectation files check the results of hart 0, and
+in ``order`` and ``waw`` the commits of the other harts are compared with Spike. In the other runs the monitor sits at the RTL cores, so the bound is
 checked for all 16 harts, including their accesses through the crossbar netlist. The
 ``smoke`` and ``hammer`` cases took 2,475 and 9,498 cycles with each of the three netlists.
 

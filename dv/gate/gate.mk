@@ -39,8 +39,8 @@ GATE_INPUTS    = $(foreach c,$(GATE_CASE),$(patsubst +hex=%,%,$(filter +hex=%,$(
 # The flops of the netlist start from random values rather than zero, so that
 # a case does not pass only because they happen to start cleared. GATE_CASE
 # may name several cases, which run one after another on the one build. The
-# Spike options gain those that gate_top.py writes for a tri_vec netlist, whose
-# hart has no vector write log.
+# Spike options gain those that gate_top.py writes for a tri_core or tri_vec
+# netlist, whose hart has no commit log or no vector write log.
 GATE_ROW       = $(foreach c,$(GATE_CASE),printf '%s|%s|%s|%s\n' '$(c)' \
                  '$(args_$(c)) +verilator+rand+reset+2' \
                  '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(c)))' \

@@ -192,11 +192,17 @@ def with_parameters(netlist, name, rtl, module, given):
     return includes + netlist[:end] + "\n".join(lines) + netlist[end:]
 
 
-# HARTS WITHOUT A VECTOR WRITE MONITOR
-# The vector write monitor is bound to tri_vec and reads its internal trace, so
-# a hart whose tri_vec is the netlist has no vector write log. The comparison
-# with Spike is told to leave out the vector register writes of those harts.
-VECTOR_UNIT = "tri_vec"
+# HARTS WITHOUT A MONITOR
+# The commit monitor is bound to tri_core and the vector write monitor to
+# tri_vec, and both read internal signals, so a hart whose tri_core or tri_vec
+# is the netlist has no commit log or no vector write log. The comparison with
+# Spike is told to leave out the commits or the vector register writes of
+# those harts.
+NETLIST_OPTIONS = {
+    "tri_core": ("--core-netlist", "compared without their commits", "compared without its commits"),
+    "tri_vec": ("--vector-netlist", "compared without vector register writes",
+                "compared without vector register writes"),
+}
 
 
 def define_value(includes, name):
@@ -210,10 +216,11 @@ def define_value(includes, name):
     fail(f"no `define {name} in {' '.join(includes)}")
 
 
-def vector_netlist_option(replaces, replaced, elements, includes):
-    """Spike comparison option naming the harts whose vector unit is the netlist."""
-    if replaced != VECTOR_UNIT:
+def netlist_option(replaces, replaced, elements, includes):
+    """Spike comparison option naming the harts whose core or vector unit is the netlist."""
+    if replaced not in NETLIST_OPTIONS:
         return ""
+    option, many, one = NETLIST_OPTIONS[replaced]
     if elements is None:
         harts = range(define_value(includes, "TRI_NUM_HARTS"))
     else:
@@ -224,8 +231,8 @@ def vector_netlist_option(replaces, replaced, elements, includes):
         harts = [indexes[0] * define_value(includes, "TRI_CORES_PER_TILE") + indexes[1]]
     mask = sum(1 << hart for hart in harts)
     print(f"gate_top: {'harts' if len(harts) > 1 else 'hart'} {' '.join(str(h) for h in harts)} "
-          f"compared without vector register writes")
-    return f"--vector-netlist {mask:04x}"
+          f"{many if len(harts) > 1 else one}")
+    return f"{option} {mask:04x}"
 
 
 def main():
@@ -279,7 +286,7 @@ def main():
         drop_binds = removed
         netlist = with_parameters(netlist, args.name, modules[replaces][1], replaces, given)
         print(f"gate_top: every {replaces} is the netlist, RTL left out: {' '.join(sorted(removed))}")
-        spike_option = vector_netlist_option(replaces, replaces, None, rtl_includes)
+        spike_option = netlist_option(replaces, replaces, None, rtl_includes)
     else:
         # INSTANCE REPLACEMENT
         # Each module on the path gets a copy that differs at the one instance on
@@ -342,7 +349,7 @@ def main():
         netlist = with_parameters(netlist, args.name, modules[replaced][1], replaced, given)
         print(f"gate_top: {replaces} ({replaced}) is the netlist {args.name}, copies "
               + " ".join(os.path.basename(c) for c in copies.values()))
-        spike_option = vector_netlist_option(replaces, replaced, elements, rtl_includes)
+        spike_option = netlist_option(replaces, replaced, elements, rtl_includes)
 
     # FILE LIST
     dropped_binds = []

@@ -78,11 +78,13 @@ def run(elf, harts, steps, addresses, workdir, commit_log=None):
     return values
 
 
-def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None, netlist_harts=()):
+def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None, netlist_harts=(), core_netlist_harts=()):
     """Compares each hart's commit log with Spike's up to its mailbox store, and the
     vector register values when the program ran vector instructions. The harts in
     netlist_harts have a vector unit netlist without the vector write monitor, so
-    their vector register values are not compared."""
+    their vector register values are not compared. Those in core_netlist_harts have
+    a core netlist without the commit monitor, so neither their commits nor their
+    vector register values are compared."""
     sys.dont_write_bytecode = True
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
     import commit_compare
@@ -101,6 +103,14 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None, netlist_harts
             errors += 1
             continue
         path = "%s%d.log" % (rtl_prefix, hart)
+        if hart in core_netlist_harts:
+            # A log here means the monitor is still bound, so the hart was named wrongly
+            if os.path.exists(path):
+                print("hart %d: commit log %s found, but the core is a netlist" % (hart, path))
+                errors += 1
+            else:
+                print("hart %d: %d commits not compared, core is a netlist" % (hart, len(cut)))
+            continue
         if not os.path.exists(path):
             print("hart %d: no commit log %s" % (hart, path))
             errors += 1
@@ -177,6 +187,8 @@ def main():
     parser.add_argument("--vector-netlist", type=lambda text: int(text, 16), default=0,
                         help="harts whose vector unit is a netlist (hex), compared without their "
                         "vector register writes")
+    parser.add_argument("--core-netlist", type=lambda text: int(text, 16), default=0,
+                        help="harts whose core is a netlist (hex), whose commits are not compared")
     args = parser.parse_args()
     global USE_VECTOR
     USE_VECTOR = args.vector
@@ -194,8 +206,9 @@ def main():
         if args.rtl_prefix:
             mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
             netlist_harts = [h for h in range(args.harts) if args.vector_netlist >> h & 1]
+            core_netlist_harts = [h for h in range(args.harts) if args.core_netlist >> h & 1]
             errors += compare_commits(commit_log, args.rtl_prefix, [h for h in range(args.harts) if mask >> h & 1],
-                                      args.vec_prefix, netlist_harts)
+                                      args.vec_prefix, netlist_harts, core_netlist_harts)
     for hart, status in enumerate(values[: args.harts]):
         if status != PASS:
             print("hart %d reported %08x" % (hart, status))
