@@ -1800,7 +1800,7 @@ used two jobs (``GATE_JOBS=2``) beside a layout on six threads and other Verilat
 their times vary with the load more than with the netlist.
 
 The ``tri_core`` netlist ran again later with the same RTL, since the comparison now takes
-the other harts when one core is a netlist, with the testbench of the commit that brought
+the other harts when one core is a netlist, with the testbench of commit d6a954d, which brought
 that change, ``GATE_SPIKE=1`` and two jobs beside a layout on six threads. The first run,
 with ``GATE_SPIKE=0`` and the cases ``smoke hammer``, passed both with the same cycles and
 words. ``tri_vec`` was synthesized the same way later, on commit 7915068, and its netlist ran in place
