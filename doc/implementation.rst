@@ -930,6 +930,19 @@ final report (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is 
      - 0
      - met
      - 4 min
+   * - ``tri_core``, commit fbadc3e
+     - 55790
+     - 7224.9
+     - 137.5 x 137.5
+     - 41 %
+     - 426.7
+     - 62.5
+     - 1401.1
+     - 43.5
+     - 0
+     - 0
+     - met
+     - 84 min
 
 The network is laid out by its units, each at the size the cluster uses, because the
 two-tile network missed twice (Blocks not laid out). On a chip each link sits beside the
@@ -953,6 +966,13 @@ peaked at 15.1 GB and started from 13,381 violations, and its X start passes (3 
 outputs). With ``tri_vec_regfile`` and ``tri_vec_perm`` laid out earlier, every large
 submodule of ``tri_vec`` now has a layout. The vector unit's top level, which joins them, has
 not been laid out on its own.
+
+``tri_core`` was laid out whole at its default size, with the new port delays, on commit
+fbadc3e, whose core RTL is that of the current tree. Its detailed router took 44 min 25 s on
+six threads beside a CI run pinned to the other two CPUs, peaked at 18.3 GB and went from
+19,754 violations after the first pass to 0. Its worst setup path at WC keeps 426.7 ps after
+routing, against 1023.7 ps in the synthesis table, and ``make xstart BLOCK=tri_core`` passes
+(5 control outputs).
 
 The change of the port delays touches every block, and the blocks above with no commit
 naming the later constraints were laid out with the earlier ones. Two of them still had their
@@ -992,8 +1012,8 @@ pass (7, 4 and 2 control outputs).
        each of its 5,292 sinks. After 9,408 hold buffers the repair stopped at the flow's
        buffer limit (RSZ-0060) with -228.5 ps left. Listed after two attempts: a miss, with
        no routed figures
-   * - ``tri_core``, ``tri_vlsu``, ``tri_dma``
-     - default (57,534, 52,054, and 67,875 cells with 8 macros in the cluster netlist)
+   * - ``tri_vlsu``, ``tri_dma``
+     - default (52,054, and 67,875 cells with 8 macros in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -1555,15 +1575,15 @@ another netlist, for example the synthesized one.
    * - ``tri_sync`` and ``tri_axi``, routed netlists of their second layouts
      - the same 4 and 18
      - pass
-   * - ``tri_sysnode_regbus``, routed netlist
+   * - ``tri_sysnode_regbus``, routed netlists of both layouts
      - ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_dma_valid``,
        ``m_reg_sync_valid``, ``s_host_req_ready``, ``m_sysreg_rsp_valid``,
        ``s_sysreg_req_ready``
      - pass
-   * - ``tri_sysnode_host``, routed netlists of both layouts
+   * - ``tri_sysnode_host``, routed netlists of all three layouts
      - ``m_reg_req_valid``, ``s_dma_quad_ready``, ``s_host_req_ready``, ``m_sys_req_valid``
      - pass
-   * - ``tri_sysnode_hostrsp``, routed netlist
+   * - ``tri_sysnode_hostrsp``, routed netlists of both layouts
      - ``s_host_rsp_valid``, ``bank_drained``
      - pass
    * - ``tri_ctrl`` at ``PERF_HARTS`` 8, routed netlist
@@ -1581,6 +1601,25 @@ another netlist, for example the synthesized one.
        ``XSTART_OUTPUTS='valid|release|count|overflow'``
      - ``m_lane_valid``, and with the pattern also ``bulk_release``, ``scalar_count``,
        ``bulk_count``, ``scalar_overflow``, ``bulk_overflow``
+     - pass
+   * - ``tri_net_rsp_link``, routed netlist of its second layout
+     - ``m_lane_valid``
+     - pass
+   * - ``tri_net_req_link``, routed netlist
+     - ``egress_credit_count``, ``ingress_credit_count``, ``m_lane_valid``
+     - pass
+   * - ``tri_net_reg_link``, routed netlist
+     - ``m_req_valid``, ``m_rsp_valid``, ``s_req_ready``
+     - pass
+   * - ``tri_net_sys_port``, routed netlist
+     - ``m_credit``, ``m_quad_valid``, ``m_rsp_valid``
+     - pass
+   * - ``tri_vec_alu_seq`` and ``tri_vec_md_seq``, routed netlists
+     - ``done_valid``, ``s_ready``, ``wr_valid`` of each
+     - pass
+   * - ``tri_core``, routed netlist
+     - ``buserr_valid``, ``m_data_req_valid``, ``m_fetch_req_valid``, ``m_vec_probe_valid``,
+       ``m_vec_req_valid``
      - pass
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
@@ -1603,8 +1642,8 @@ system node units, pass as well, and so do those of ``tri_ctrl`` at ``PERF_HARTS
 ``tri_vec_perm``. The register file has no control output, since its outputs are the
 contents of its registers, so ``make xstart`` names every output for it with
 ``XSTART_OUTPUTS=.``, and all of them are known after reset, because every register is
-reset. The routed response link of the network passes too. No other routed netlist has
-been started from X.
+reset. The routed netlists of the four network units, of the two vector sequencers and of
+``tri_core`` pass too. No other routed netlist has been started from X.
 
 Top-level test with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2032,7 +2071,7 @@ Not run
   comparison of its vector register writes), and
   the X start of any routed netlist but those of ``tri_bank``, ``tri_sync``, ``tri_axi``,
   the three system node units, ``tri_ctrl`` at ``PERF_HARTS`` 8, ``tri_vec_perm``,
-  ``tri_vec_regfile`` and the four network units. The X start of the cluster netlist in Icarus was not tried,
+  ``tri_vec_regfile``, the two vector sequencers, the four network units and ``tri_core``. The X start of the cluster netlist in Icarus was not tried,
   because its 6.3 million cells would not fit beside the flow's jobs.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check that the top-level clock tree brings the clock to neighbouring blocks within the
