@@ -6,13 +6,13 @@ We take each block on its own through the OpenROAD flow on ASAP7, with one clock
 block is named by ``BLOCK`` (its top module) and its sources by ``BLOCK_F`` (a file list, by
 default ``rtl/tri_cluster.f``), so a block is run with the same settings whether it is a unit
 or a tile. The RAM wrappers in ``rtl/lib`` instantiate the ``fakeram7_2048x39`` and
-``fakeram7_256x256`` macros, which synthesis treats as black boxes with their Liberty and LEF
+``fakeram7_256x256`` macros and the DMA's two-port ``fakeregfile_64x64``, which synthesis treats as black boxes with their Liberty and LEF
 views. The simulation models under ``rtl/sim`` are never read.
 
 Running the flow
 ----------------
 
-``syn/flow.mk`` provides two targets. It needs ``FLOW_HOME`` to point to the flow (the folder
+``syn/flow.mk`` provides the targets below. It needs ``FLOW_HOME`` to point to the flow (the folder
 holding its ``Makefile``).
 
 .. list-table::
@@ -25,6 +25,15 @@ holding its ``Makefile``).
      - the flow's Yosys synthesis, then ``syn/timing.tcl`` on the synthesized netlist at both
        corners
      - a flow step fails, or the worst setup slack is negative at either corner
+   * - ``make synth-timing BLOCK=<top>``
+     - ``syn/timing.tcl`` again on the netlist of the last ``make synth`` of the block, at both
+       corners or at the one named by ``TIMING_CORNER``, without the register-to-register
+       report when ``TIMING_REG2REG=0``
+     - no synthesized netlist, or a negative setup slack at a timed corner
+   * - ``make synth-modules BLOCK=<top>``
+     - cells and area of each module of the last ``make synth`` of the block, with its
+       submodules, and its number of instances in the block
+     - no synthesized netlist
    * - ``make paths BLOCK=<top>``
      - ``syn/paths.tcl`` on the netlist of the last ``make synth`` of the block, which prints
        the worst path of each path group it defines for that block
@@ -135,7 +144,7 @@ Settings
      - empty
      - no platform adder map
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - both fakeram macros
+     - the two fakeram macros and ``fakeregfile_64x64``
      - a block without one of them simply leaves it unused
    * - ``CORNER``, ``CORNERS``
      - ``WC``; ``WC BC``
@@ -152,6 +161,11 @@ Settings
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``
      - 40 %, 1 (2 for ``tri_bank``)
      - the bank's two RAMs are 166.6 um tall and stand side by side
+   * - ``CORE_UTILIZATION`` for ``tri_net``, ``tri_net_sys_port`` and ``tri_icache``
+     - 20 %, 25 %, 30 %
+     - the network at two tiles and the system node port need the die's edge for their pins,
+       and the instruction cache's data RAM has its 525 pins on one 84 um edge, where the
+       first layout at 40 % left the router 18,876 violations after its first pass
    * - ``SYNTH_HIERARCHICAL``
      - 1 for ``tri_tile`` and ``tri_cluster``
      - ABC maps each kept module on its own (see the cluster below)
@@ -176,7 +190,7 @@ Settings
      - 20 ps
      - nearly every path of these units starts or ends at a port, and repairing all of them
        to 50 ps needs more buffers than the repair may add (``RSZ-0060``), although the request
-       and register links had reached +35.3 and +31.9 ps on every endpoint (Layouts)
+       and register links had reached +35.3 and +31.9 ps on every endpoint in that repair
 
 The flow runs with a short ``TMPDIR``, because the ABC step of Yosys can hang under a long one.
 
@@ -243,7 +257,8 @@ All blocks but the tile were run with their default parameters, which are those 
 default build (vector units, SECDED and PMP present). The tile was run with ``ENABLE_VECTOR``
 at 0, as described in its section. Slack is in ps. Cells and area are those of Yosys
 (``synth_stat.txt``) and include the RAM macros, 3355 um\ :sup:`2` each for
-``fakeram7_2048x39`` and 2750 um\ :sup:`2` for ``fakeram7_256x256``.
+``fakeram7_2048x39``, 2750 um\ :sup:`2` for ``fakeram7_256x256`` and 229.3 um\ :sup:`2` for
+``fakeregfile_64x64``.
 
 .. list-table:: Synthesized netlist, ``make synth BLOCK=<top>``
    :header-rows: 1
@@ -603,7 +618,7 @@ are laid out whole and the larger ones unit by unit, each below about 60,000 cel
 
 We lay out one block at a time, on a build machine shared with simulation jobs: the first
 runs with two threads (``FLOW_CORES=2``) at low priority, and those from the second attempt
-of ``tri_sync`` on with six (``FLOW_CORES=6``), ``tri_ctrl``, ``tri_vec_perm`` and ``tri_net``
+of ``tri_sync`` on with six (``FLOW_CORES=6``, the third ``tri_axi`` with four), ``tri_ctrl``, ``tri_vec_perm`` and ``tri_net``
 with seven. The run time is the wall-clock time of ``make pnr`` and depends more on that load
 than on the block. The detailed router of ``tri_ctrl`` took 23 min and peaked at 14.9 GB, that
 of ``tri_vec_perm`` 22 min and 12.9 GB. That of ``tri_vec_regfile`` at ``WIDTH`` 64 took
@@ -971,7 +986,8 @@ not been laid out on its own.
 fbadc3e, whose core RTL is that of the current tree. Its detailed router took 44 min 25 s on
 six threads beside a CI run pinned to the other two CPUs, peaked at 18.3 GB and went from
 19,754 violations after the first pass to 0. Its worst setup path at WC keeps 426.7 ps after
-routing, against 1023.7 ps in the synthesis table, and ``make xstart BLOCK=tri_core`` passes
+routing, against 916.4 ps in the synthesis of the same core RTL on commit c959c27 (Netlists
+of the tile's units), and ``make xstart BLOCK=tri_core`` passes
 (5 control outputs).
 
 The change of the port delays touches every block, and the blocks above with no commit
@@ -996,12 +1012,14 @@ pass (7, 4 and 2 control outputs).
      - default (50,292 cells after synthesis)
      - started and stopped for time in the detailed router's second pass: 52,876 instances
        placed at 41 % use, and the router's first pass took 24 min 48 s on six threads with
-       a peak of 16.7 GB and left 18,876 violations. No result
+       a peak of 16.7 GB and left 18,876 violations. No result. ``syn/config.mk`` now
+       gives it 30 % use (Settings), and it has not been run again with it
    * - ``tri_tilexbar``
-     - reduced to two tiles (53,282 cells after synthesis, 88,945 at full size)
+     - reduced to two tiles (53,282 cells after synthesis of attempt 2 of the crossbar, 88,945
+       at full size then and 98,509 now)
      - not run
    * - ``tri_net``
-     - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size)
+     - reduced to two tiles (41,576 cells after synthesis, 227,631 at full size then)
      - attempt 1 stopped at pin placement: its 6,122 pins need a die perimeter of 588 um,
        and at 40 % use the die had 479 um (4,924 pin positions). Attempt 2, on commit
        7a7a84c with 20 % use (``syn/config.mk``, a die of 167.0 x 167.0 um), placed the pins
@@ -1190,8 +1208,8 @@ tree step found 538 endpoints with hold violations and repaired them. The detail
 the router by a restart of the build machine and resumed with ``make pnr-resume`` on five
 threads. Its steps took 35 minutes in all, 24 of them in the detailed router.
 
-Both misses are outputs that a short clock tree makes change early, so ``syn/config.mk`` now
-sets ``HOLD_SLACK_MARGIN`` to 20 ps, and the hold repair after the clock tree and after
+Both misses are outputs that a short clock tree makes change early, so ``syn/config.mk`` then
+set ``HOLD_SLACK_MARGIN`` to 20 ps, and the hold repair after the clock tree and after
 global routing works until every path has 20 ps of slack in its estimate. ``tri_bank`` was
 laid out without it.
 
@@ -1214,15 +1232,16 @@ Both blocks were laid out again from the same source with the margin
 Third layout with a larger margin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 50 ps for every block, and ``tri_axi``
-was laid out again with it (``make pnr BLOCK=tri_axi``, ``FLOW_CORES=4``). It meets every
+``syn/config.mk`` then set ``HOLD_SLACK_MARGIN`` to 50 ps for every block (three network
+units have had 20 ps since, Settings), and ``tri_axi`` was laid out again with it (``make pnr BLOCK=tri_axi``, ``FLOW_CORES=4``). It meets every
 check: 16,897 cells, 1464.2 ps of setup and 82.2 ps of hold slack at WC, 1641.3 ps and
 28.2 ps at BC, no unrouted net and no router violation (``make pnr-results``). The tightest
 BC hold paths are again the registered data outputs, now with about 30 ps. The detailed
 router was killed once by the build machine running out of memory and the run was resumed
 from global routing with ``make pnr-resume``. ``make xstart BLOCK=tri_axi`` passes on the
-routed netlist (18 control outputs known). The other blocks were laid out with the 20 ps
-margin and have not been laid out again with 50 ps.
+routed netlist (18 control outputs known). ``tri_sync`` keeps its layout with the 20 ps
+margin, ``tri_bank`` was laid out with none, and the blocks laid out later used 50 ps, apart
+from the three network units named in the settings.
 
 Critical paths
 --------------
@@ -1392,11 +1411,12 @@ The worst path starts at the link ingress register in ``tri_net`` and runs throu
 compare of the remote hart's lane, its bank select, the round-robin pick and the one-hot
 multiplexer, about 1,020 ps of logic in attempt 2 (1,110 ps in attempt 1). Paths from the
 crossbar's own registers are shorter. The worst register-to-register path runs from a link
-ingress head pointer into a hart buffer (slack 1932.2). Attempt 2 is the committed RTL. It
-shortened the path but mapped to more cells than attempt 1, with 6,738 flip-flops and 13,133
-buffers that the mapping inserted for fanout. We find the remaining cells mostly in the eight
-bank multiplexers of 24 candidates each. After two attempts the crossbar stays above its
-60,000-cell budget, and the best figure is 84,883 cells (attempt 1).
+ingress head pointer into a hart buffer (slack 1932.2). These path figures are those of
+attempt 2, which shortened the path but mapped to more cells than attempt 1, with 6,738
+flip-flops and 13,133 buffers that the mapping inserted for fanout. We find the remaining
+cells mostly in the eight bank multiplexers of 24 candidates each. Attempt 4 is the committed
+RTL. After four attempts the crossbar stays above its 60,000-cell budget, at 98,509 cells,
+and the fewest cells were those of attempt 1 (84,883).
 
 Tile (``tri_tile``)
 ~~~~~~~~~~~~~~~~~~~
@@ -1575,6 +1595,9 @@ another netlist, for example the synthesized one.
    * - ``tri_sync`` and ``tri_axi``, routed netlists of their second layouts
      - the same 4 and 18
      - pass
+   * - ``tri_axi``, routed netlist of its third layout
+     - the same 18
+     - pass
    * - ``tri_sysnode_regbus``, routed netlists of both layouts
      - ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_dma_valid``,
        ``m_reg_sync_valid``, ``s_host_req_ready``, ``m_sysreg_rsp_valid``,
@@ -1625,7 +1648,7 @@ another netlist, for example the synthesized one.
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` on ``s_dma_ar_ready``, which
 the arbiter drives from the inputs without a register, in the first cycle, because the sample
-came before the new inputs had propagated. The three other netlists pass with either sampling
+came before the new inputs had propagated. The three other netlists of that time pass with either sampling
 and were run again with the current one. With ``rst_n`` held high from the start, the first
 version on the synthesized bank netlist failed with eight unknown samples, all five outputs
 in the first cycle and three in the second, so the check sees state that only the reset
@@ -1637,8 +1660,8 @@ Icarus does not support three ``ifnone`` timing paths of the flip-flop models an
 them. The simulation has no delays, so they do not change the result. The routed netlist of
 ``tri_sync`` passes with its four control outputs ``event_pulse``, ``irq_software``,
 ``irq_timer`` and ``mtime``, although its layout misses hold, and so does the routed
-``tri_axi``. The routed netlists of the second layouts of both, and those of the three
-system node units, pass as well, and so do those of ``tri_ctrl`` at ``PERF_HARTS`` 8 and
+``tri_axi``. The routed netlists of the second layouts of both, that of the third of
+``tri_axi``, and those of the three system node units, pass as well, and so do those of ``tri_ctrl`` at ``PERF_HARTS`` 8 and
 ``tri_vec_perm``. The register file has no control output, since its outputs are the
 contents of its registers, so ``make xstart`` names every output for it with
 ``XSTART_OUTPUTS=.``, and all of them are known after reset, because every register is
@@ -1759,15 +1782,17 @@ Netlists of the DMA and the network
 
 The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile
 netlist would leave unseen (design review, row 43). Both were run with their modules from the
-netlist of the cluster run (Full cluster), which is hierarchical, so ``dv/gate/flatten.py``
-clears the kept-module marks of the netlist before flattening the module and its
-submodules. The DMA's RTL is unchanged since that run. ``tri_net`` has since gained its
-``TILES`` parameter, whose default is the size of that run, and the netlist replaced the
-current RTL with it, so the case also ran the current RTL around a netlist of the earlier
-source. The builds used two jobs
+netlist of the first cluster run (First attempt), which is hierarchical, so
+``dv/gate/flatten.py`` clears the kept-module marks of the netlist before flattening the
+module and its submodules. The DMA's RTL was unchanged since that run, and ``tri_net`` had
+since gained its ``TILES`` parameter, whose default is the size of that run, so the case also
+ran the RTL of its time around a netlist of the earlier source. Both have changed since these
+runs (the DMA's lane registers and quad FIFO in commit 96c0027, the network's aged lane pick
+in 54c11d9 and its system node ports in 56f24d7), and neither netlist was synthesized and run
+again. The builds used two jobs
 (``GATE_JOBS=2``) beside a layout on six threads.
 
-.. list-table:: Gate-level cases with the DMA and network netlists of the cluster run, ``make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_JOBS=2``
+.. list-table:: Gate-level cases with the DMA and network netlists of the first cluster run, ``make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_JOBS=2``
    :header-rows: 1
 
    * - ``GATE_MODULE`` and ``GATE_REPLACES``, case
@@ -1833,7 +1858,8 @@ Netlists of the tile's units
 We synthesized ``tri_core``, ``tri_icache``, ``tri_tilexbar`` (at its default of four tiles)
 and ``tri_vlsu`` on their own with ``make synth BLOCK=<unit> FLOW_CORES=2`` on commit c959c27,
 and ran each netlist (``1_2_yosys.v``) in place of one instance of tile 0, given by its path.
-The RTL and the testbench of these four runs are those of c959c27, with ``dv/gate/gate.mk`` of
+The RTL and the testbench of these four runs are those of c959c27 (the ``tri_core`` row
+gives its later run on the testbench of d6a954d, below), with ``dv/gate/gate.mk`` of
 commit cb6e719, which runs all the cases named in ``GATE_CASE`` on the one build. The builds
 used two jobs (``GATE_JOBS=2``) beside a layout on six threads and other Verilator builds, so
 their times vary with the load more than with the netlist.
@@ -1898,7 +1924,7 @@ condition would drop. The first build, without that change, stopped on them. A g
      - 17.0 min
      - 564,977 (12,085 flip-flops)
 
-``tri_icache`` and ``tri_tilexbar`` give the figures of the Results table. ``tri_core`` has
+``tri_icache`` (one cell fewer) and ``tri_tilexbar`` give the figures of the Results table. ``tri_core`` has
 73 cells fewer and 107.3 ps less setup slack at WC than there, on the same path from a
 decode-stage register to ``m_map_addr``, and ``tri_vlsu`` has 2,381 cells fewer and 36.3 ps
 more slack. The RTL of both units has changed since their rows were measured (among others the hart
@@ -1918,7 +1944,7 @@ is synthesized to flip-flops, so the netlist needs no RAM model.
      - Peak memory, all processes / Verilator
      - Result
    * - ``tri_core``, ``gen_tile[0].u_tile.gen_core[0].u_core`` (hart 0), run again later
-       (below)
+       (above)
      - ``smoke hammer order waw``
      - 13.9 / 21.4 min
      - 7.13 / 2.90 GB
@@ -2058,14 +2084,14 @@ Not run
 - ``make synth BLOCK=tri_tile`` of the tile with its vector units on its own. The tile has been
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
-- ``make pnr`` of ``tri_icache``, ``tri_core``, ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar``
-  and ``tri_net`` at two tiles, because only one layout or synthesis of
-  the cluster runs at a time on the build machine (Layouts above). The two layouts of
-  ``tri_net`` at two tiles stopped at pin placement and at the hold repair after the clock
-  tree (Blocks not laid out).
+- ``make pnr`` to a result of ``tri_icache`` (its first layout was stopped for time in the
+  router), ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar`` at two tiles, because only one
+  layout or synthesis of the cluster runs at a time on the build machine (Layouts above).
+  ``tri_net`` at two tiles was run twice and missed both times, at pin placement and at the
+  hold repair after the clock tree (Blocks not laid out).
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - The short top-level test on the assembled netlist or on a tile netlist (``make gate-top``
-  has run with the bank netlists, the DMA and network netlists of the cluster run, the
+  has run with the bank netlists, the DMA and network netlists of the first cluster run, the
   routed ``tri_sysnode_host`` and the synthesized core, instruction cache, crossbar and
   vector load-store unit of tile 0, and the synthesized ``tri_vec`` of hart 0 without the
   comparison of its vector register writes), and

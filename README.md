@@ -112,8 +112,8 @@ Each row names its make target. A row that names no commit was measured again by
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
 | Full cluster cells and area in the same run on fb0d742, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile, the two vector sequencers, the four network units and tri_core, in Icarus, on the commits of their layouts in `doc/implementation.rst` | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in both regbus layouts, 4 of 4 in all three host layouts, 2 of 2 in both hostrsp layouts, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (both layouts), 3 of 3 in tri_net_req_link, tri_net_reg_link, tri_net_sys_port, tri_vec_alu_seq and tri_vec_md_seq, 5 of 5 in tri_core | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
-| Top-level case with a netlist of the first cluster run in place of the RTL: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile, the two vector sequencers, the four network units and tri_core, in Icarus, on the commits of their layouts where `doc/implementation.rst` names one | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in both regbus layouts, 4 of 4 in all three host layouts, 2 of 2 in both hostrsp layouts, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (both layouts), 3 of 3 in tri_net_req_link, tri_net_reg_link, tri_net_sys_port, tri_vec_alu_seq and tri_vec_md_seq, 5 of 5 in tri_core | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
+| Top-level case with a netlist of the first cluster run in place of the RTL of its time, before the DMA's quad FIFO and the network's aged lane pick and port modules, not run again since, its commit not recorded: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
 | Top-level cases with a synthesized unit in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer, order, waw) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem), all synthesized on commit c959c27 and the tri_core cases run on the testbench of d6a954d / tri_vec of hart 0, commit 7915068 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike; tri_core with the commits of harts 1 to 15 compared with Spike and those of hart 0 not; tri_vec with hart 0 compared on its 5,279 commits but not on the vector register writes of its 808 vector instructions) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 3,469 s (58 min) on commit 4c392b9, and 3,526 s on bb00884, each from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout and other jobs pinned to the six other CPUs. On 4c392b9 its test stage took 288 s for the core suite, 1,032 s for the minimal cluster testbench and 2,294 s for the default one, two at a time. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
@@ -160,7 +160,7 @@ its instrumented C++ at Verilator's default -Os (the cases then run 14 to 40% sl
 | `make unit-dma-long`, `make test-vec-long`, `make unit-vlsu-long`, `make test-top-vec-long` | longer random DMA, vector, load-store and top-level vector memory suites on more seeds | no |
 | `make unit-xbar-realbank` | the crossbar testbench with every bank model replaced by tri_bank | no |
 | `make formal-vlsu-rsp`, `make model`, `make format`, `make format-check` | bounded check (22 cycles) of the load-store unit's response side, the Murphi protocol models, and Verible on every RTL file with the committed settings in `rtl/verible_format.flags`, rewriting them or only reporting the files it would change | no |
-| `make synth`, `make pnr`, `make pnr-check` (`TIMING_SDC=` for other constraints), `make pnr-results`, `make xstart`, `make paths`, `make synth-timing`, `make synth-modules`, `make module-timing` (`BLOCK=top`, `MODULE=name`) | the OpenROAD flow on one block, its routed design timed again, the routed figures of every laid-out block, a routed netlist started from X in Icarus, OpenSTA path groups on the synthesized netlist of a block, that netlist timed again, its cells and area per module, or one of its modules timed on its own (`doc/implementation.rst`) | no |
+| `make synth`, `make pnr`, `make pnr-resume`, `make pnr-check` (`TIMING_SDC=` for other constraints), `make pnr-results`, `make xstart`, `make paths`, `make synth-timing`, `make synth-modules`, `make module-timing` (`BLOCK=top`, `MODULE=name`) | the OpenROAD flow on one block, resumed from its last finished step, its routed design timed again, the routed figures of every laid-out block, a routed netlist started from X in Icarus, OpenSTA path groups on the synthesized netlist of a block, that netlist timed again, its cells and area per module, or one of its modules timed on its own (`doc/implementation.rst`) | no |
 | `make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...` | short top-level cases on one build (smoke unless `GATE_CASE` names others) with every instance of a module, or one instance by path, replaced by a netlist flattened with the Liberty cell functions (the whole cluster and one tile do not fit the build machine, `doc/implementation.rst`) | no |
 
 ## Known issues
@@ -169,17 +169,17 @@ The documents named in the items give the details, and `doc/implementation.rst` 
 
 - The kernel clears its 60% target by only 12 cycles (60.4%, `make test-top`, kernel), within the spread between instruction orders, because multiply-adds still wait for load data (`doc/kernel.rst`).
 - tri_dma synthesizes to 68,742 cells and eight macros, above the 40,000 cells of a block laid out whole, with its staging macros and quad FIFO (62,167 cells before the FIFO, `doc/dma.rst`).
-- tri_vec is 212,640 cells, above the 205,357 of its in-order queue, because of the age logic of eight in-flight tags; fewer tags were not tried (`doc/vec.rst`).
-- tri_tilexbar is 98,509 cells against its 60,000-cell budget, mostly bank multiplexers and lane buffers, and its ingress-to-bank path has 1,069 ps of logic against 1,000 ps (`doc/implementation.rst`).
+- tri_vec is 212,640 cells (`make synth` on 7915068), above the 205,357 of its in-order queue, because of the age logic of eight in-flight tags; fewer tags were not tried (`doc/vec.rst`).
+- tri_tilexbar is 98,509 cells against its 60,000-cell budget, mostly bank multiplexers and lane buffers, and in the tile's third synthesis run, with an earlier crossbar, its ingress-to-bank path had 1,069 ps of logic against 1,000 ps (`doc/implementation.rst`).
 - The full cluster is timed one corner at a time, without a register-to-register report or its reset tree, because its netlist needs more memory to time whole than the machine's 23 GB.
 - The tile has not been synthesized on its own since its units became kept levels, and no tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator.
 - Gate-level runs compare no commits of the hart whose tri_core is the netlist and no vector register writes of the hart whose tri_vec is, because those monitors read signals inside the RTL units (`doc/implementation.rst`).
 - tri_icache, tri_vlsu, tri_dma and tri_tilexbar at two tiles have not been laid out, because one layout runs at a time, and tri_icache's was stopped for time in the router (`doc/implementation.rst`, Layouts).
 - tri_net as one block at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its units, which meet.
-- tri_bank, tri_sync, tri_axi, tri_ctrl and tri_vec_perm were laid out with the earlier fixed port delays and not again with those referred to a reference register (the three system node units were, and met).
-- The network units repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more.
+- tri_bank, tri_sync, tri_axi, tri_ctrl and tri_vec_perm were laid out with the earlier fixed port delays and not again with those referred to a reference register (the three system node units and tri_core were, and met, and the routed tri_vec_regfile was timed again with them and met).
+- Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC.
 - The `make synth` figures were measured with the earlier port delays and not again, because the change moves only port paths, by the 130 ps of pre-tree latency, less than every unit's margin over 300 ps.
-- The X-start check has run only on tri_bank's netlists and the routed netlists of the blocks that met their layout.
+- The X-start check has run only on tri_bank's netlists and the routed netlists of the laid-out blocks.
 - A strided vector access whose stride register was just written waits in decode until the value is in a flop, because its stride product is formed in decode (`doc/core.rst`).
 - An indexed access reports the whole address space as its range, so younger scalar accesses wait up to 9 cycles for the overlap probe, and a fault-only-first load holds younger instructions until done (`doc/vlsu.rst`).
 - The vector ALU and multiplier hold their source registers until done when the vs1 and vs2 groups overlap, because the two operands reach a shared register at different steps (`doc/vec.rst`).
