@@ -524,5 +524,6 @@ Not built yet
 -------------
 
 - The crossbar's cell count is above its 60,000-cell budget at full size. At two tiles it is
-  below the budget, and neither the reduced crossbar nor the reduced network has been laid out
-  (see ``implementation.rst``).
+  below the budget. The reduced crossbar has not been laid out, the reduced network missed its
+  layout twice, and the network is laid out by its link and port units instead (see
+  ``implementation.rst``).
