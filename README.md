@@ -79,7 +79,7 @@ measured on.
 
 ## Measured results
 
-Each row names its make target. A row that names no commit was measured again by the pinned CI run on commit 4c392b9, whose logs give the same figures.
+Each row names its make target. A row that names no commit was measured again by the pinned CI run on commit 47ba5b7, whose logs give the same figures.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -116,7 +116,7 @@ Each row names its make target. A row that names no commit was measured again by
 | Top-level case with a netlist of the first cluster run in place of the RTL of its time, before the DMA's quad FIFO and the network's aged lane pick and port modules, not run again since, its commit not recorded: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
 | Top-level cases with a synthesized unit in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer, order, waw) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem), all synthesized on commit c959c27 and the tri_core cases run on the testbench of d6a954d / tri_vec of hart 0, commit 7915068 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike; tri_core with the commits of harts 1 to 15 compared with Spike and those of hart 0 not; tri_vec with hart 0 compared on its 5,279 commits but not on the vector register writes of its 808 vector instructions) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
-| `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 3,469 s (58 min) on commit 4c392b9, and 3,526 s on bb00884, each from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout and other jobs pinned to the six other CPUs. On 4c392b9 its test stage took 288 s for the core suite, 1,032 s for the minimal cluster testbench and 2,294 s for the default one, two at a time. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
+| `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 2,955 s (49 min) on commit 47ba5b7, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout pinned to the six other CPUs; its test stage took 230 s for the core suite, 888 s for the minimal cluster testbench and 1,924 s for the default one, two at a time. On fbadc3e the same run took 4,435 s (74 min) beside a layout and two gate-level builds on the other CPUs, and on 4c392b9 3,469 s. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
 
 Per-block synthesis, timing and layout figures are in `doc/implementation.rst` (Results, Layouts).
 Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Not run: tri_icache (started and stopped for time), tri_vlsu, tri_dma and tri_tilexbar at two tiles.
