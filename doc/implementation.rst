@@ -1030,8 +1030,18 @@ pass (7, 4 and 2 control outputs).
        each of its 5,292 sinks. After 9,408 hold buffers the repair stopped at the flow's
        buffer limit (RSZ-0060) with -228.5 ps left. Listed after two attempts: a miss, with
        no routed figures
-   * - ``tri_vlsu``, ``tri_dma``
-     - default (52,054, and 67,875 cells with 8 macros in the cluster netlist)
+   * - ``tri_vlsu``
+     - default (51,754 cells after synthesis)
+     - attempt 1, on commit 47ba5b7, stopped for time in the detailed router: placed at 42 %
+       use in a core of 16,531 um\ :sup:`2`, global routing without overflow (24 % of the
+       routing resources used), and the router's first pass took 14 min 8 s on six threads
+       with a peak of 19.7 GB and left 37,355 violations. Fourteen more passes brought them to
+       16,010 after the first, 1,086 after the fourth, 294 after the seventh and 103, 100 and
+       99 after the last three, which ran on about one thread for three to ten minutes each.
+       The run was stopped there, after 95 min in the router. No result
+   * - ``tri_dma``
+     - by its channel ``tri_dma_chan``, of which the block holds two that differ only in a
+       source constant (67,875 cells and 8 macros for the block in the cluster netlist)
      - not run, because only one layout or cluster synthesis runs at a time
 
 Reduced register file and control block
@@ -2084,8 +2094,8 @@ Not run
 - ``make synth BLOCK=tri_tile`` of the tile with its vector units on its own. The tile has been
   timed as a module of the cluster netlist (Full cluster), with the block's constraints at its
   ports.
-- ``make pnr`` to a result of ``tri_icache`` (its first layout was stopped for time in the
-  router), ``tri_vlsu``, ``tri_dma`` and ``tri_tilexbar`` at two tiles, because only one
+- ``make pnr`` to a result of ``tri_icache`` and ``tri_vlsu`` (their first layouts were
+  stopped for time in the detailed router), ``tri_dma`` and ``tri_tilexbar`` at two tiles, because only one
   layout or synthesis of the cluster runs at a time on the build machine (Layouts above).
   ``tri_net`` at two tiles was run twice and missed both times, at pin placement and at the
   hold repair after the clock tree (Blocks not laid out).

@@ -119,7 +119,7 @@ Each row names its make target. A row that names no commit was measured again by
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 2,955 s (49 min) on commit 47ba5b7, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout pinned to the six other CPUs; its test stage took 230 s for the core suite, 888 s for the minimal cluster testbench and 1,924 s for the default one, two at a time. On fbadc3e the same run took 4,435 s (74 min) beside a layout and two gate-level builds on the other CPUs, and on 4c392b9 3,469 s. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
 
 Per-block synthesis, timing and layout figures are in `doc/implementation.rst` (Results, Layouts).
-Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Not run: tri_icache (started and stopped for time), tri_vlsu, tri_dma and tri_tilexbar at two tiles.
+Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Started and stopped for time in the detailed router, with no result: tri_icache (18,876 violations after the first pass) and tri_vlsu on 47ba5b7 (99 after fifteen passes). Not run: tri_dma by its channel and tri_tilexbar at two tiles.
 
 The checks outside CI were run again on the release tree's RTL, which is the same on every
 commit named here.
@@ -174,7 +174,7 @@ The documents named in the items give the details, and `doc/implementation.rst` 
 - The full cluster is timed one corner at a time, without a register-to-register report or its reset tree, because its netlist needs more memory to time whole than the machine's 23 GB.
 - The tile has not been synthesized on its own since its units became kept levels, and no tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator.
 - Gate-level runs compare no commits of the hart whose tri_core is the netlist and no vector register writes of the hart whose tri_vec is, because those monitors read signals inside the RTL units (`doc/implementation.rst`).
-- tri_icache, tri_vlsu, tri_dma and tri_tilexbar at two tiles have not been laid out, because one layout runs at a time, and tri_icache's was stopped for time in the router (`doc/implementation.rst`, Layouts).
+- tri_icache, tri_vlsu, tri_dma and tri_tilexbar at two tiles have no layout result, because one layout runs at a time: the first layouts of tri_icache and tri_vlsu were stopped for time in the detailed router, with 18,876 and 99 violations left (`doc/implementation.rst`, Layouts).
 - tri_net as one block at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its units, which meet.
 - tri_bank, tri_sync, tri_axi, tri_ctrl and tri_vec_perm were laid out with the earlier fixed port delays and not again with those referred to a reference register (the three system node units and tri_core were, and met, and the routed tri_vec_regfile was timed again with them and met).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC.
