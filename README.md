@@ -168,7 +168,7 @@ its instrumented C++ at Verilator's default -Os (the cases then run 14 to 40% sl
 The documents named in the items give the details, and `doc/implementation.rst` those of the synthesis and layout items. None is data corruption or a hang, and `dv/known_failures.txt` lists no failing case.
 
 - The kernel clears its 60% target by only 12 cycles (60.4%, `make test-top`, kernel), within the spread between instruction orders, because multiply-adds still wait for load data (`doc/kernel.rst`).
-- tri_dma synthesizes to 68,742 cells and eight macros, above the 40,000 cells of a block laid out whole, with its staging macros and quad FIFO (62,167 cells before the FIFO, `doc/dma.rst`).
+- tri_dma synthesizes to 68,742 cells and eight macros, above the 60,000 cells of a unit laid out whole, with its staging macros and quad FIFO (62,167 cells before the FIFO, `doc/dma.rst`), so it is to be laid out by its two channels.
 - tri_vec is 212,640 cells (`make synth` on 7915068), above the 205,357 of its in-order queue, because of the age logic of eight in-flight tags; fewer tags were not tried (`doc/vec.rst`).
 - tri_tilexbar is 98,509 cells against its 60,000-cell budget, mostly bank multiplexers and lane buffers, and in the tile's third synthesis run, with an earlier crossbar, its ingress-to-bank path had 1,069 ps of logic against 1,000 ps (`doc/implementation.rst`).
 - The full cluster is timed one corner at a time, without a register-to-register report or its reset tree, because its netlist needs more memory to time whole than the machine's 23 GB.
