@@ -199,9 +199,8 @@ def with_parameters(netlist, name, rtl, module, given):
 # Spike is told to leave out the commits or the vector register writes of
 # those harts.
 NETLIST_OPTIONS = {
-    "tri_core": ("--core-netlist", "compared without their commits", "compared without its commits"),
-    "tri_vec": ("--vector-netlist", "compared without vector register writes",
-                "compared without vector register writes"),
+    "tri_core": ("--core-netlist", "commits"),
+    "tri_vec": ("--vector-netlist", "vector register writes"),
 }
 
 
@@ -220,7 +219,7 @@ def netlist_option(replaces, replaced, elements, includes):
     """Spike comparison option naming the harts whose core or vector unit is the netlist."""
     if replaced not in NETLIST_OPTIONS:
         return ""
-    option, many, one = NETLIST_OPTIONS[replaced]
+    option, left_out = NETLIST_OPTIONS[replaced]
     if elements is None:
         harts = range(define_value(includes, "TRI_NUM_HARTS"))
     else:
@@ -231,7 +230,7 @@ def netlist_option(replaces, replaced, elements, includes):
         harts = [indexes[0] * define_value(includes, "TRI_CORES_PER_TILE") + indexes[1]]
     mask = sum(1 << hart for hart in harts)
     print(f"gate_top: {'harts' if len(harts) > 1 else 'hart'} {' '.join(str(h) for h in harts)} "
-          f"{many if len(harts) > 1 else one}")
+          f"compared without {left_out}")
     return f"{option} {mask:04x}"
 
 

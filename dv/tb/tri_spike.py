@@ -205,10 +205,9 @@ def main():
         errors = 0
         if args.rtl_prefix:
             mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
-            netlist_harts = [h for h in range(args.harts) if args.vector_netlist >> h & 1]
-            core_netlist_harts = [h for h in range(args.harts) if args.core_netlist >> h & 1]
-            errors += compare_commits(commit_log, args.rtl_prefix, [h for h in range(args.harts) if mask >> h & 1],
-                                      args.vec_prefix, netlist_harts, core_netlist_harts)
+            harts_in = lambda bits: [h for h in range(args.harts) if bits >> h & 1]
+            errors += compare_commits(commit_log, args.rtl_prefix, harts_in(mask), args.vec_prefix,
+                                      harts_in(args.vector_netlist), harts_in(args.core_netlist))
     for hart, status in enumerate(values[: args.harts]):
         if status != PASS:
             print("hart %d reported %08x" % (hart, status))
