@@ -284,6 +284,10 @@ spike_smoke       := 1 0001 100000
 spike_order       := 16 ffff 1000000
 spike_waw         := 16 8421 300000
 spike_lat_local   := 1 0001 100000
+# The harts of hammer meet on one counter and one reservation, so their commits
+# are not compared, and neither are the AMO's old value (a4) and the SC result (t2).
+spike_hammer      := 16 ffff 300000
+spikeopt_hammer   := --state-only --state-skip x14,x7
 spike_vec_random  := 16 ffff 400000
 # Spike options per test
 spikeopt_vec_random := --vector
@@ -357,12 +361,15 @@ test-top-vec-long: $(TOP_BUILD)/obj/tb_cluster
 	         $(RISCV_OBJCOPY) -O verilog $$d.elf $$d.hex; }; then \
 	    echo "CASE $$t: FAIL (program build)"; failed=$$((failed+1)); continue; fi; \
 	  $(TOP_BUILD)/obj/tb_cluster +verilator+seed+$$seed +seed=$$seed +test=program +hex=$$d.hex \
-	    $(if $(TOP_COV_PREFIX),+verilator+coverage+file+$(TOP_COV_PREFIX)vec_long_$$seed.dat) +harts=ffff +timeout=3000000 +commit_log=$${d}_hart +vec_log=$${d}_vec > $$d.log 2>&1; rc=$$?; \
+	    $(if $(TOP_COV_PREFIX),+verilator+coverage+file+$(TOP_COV_PREFIX)vec_long_$$seed.dat) +harts=ffff +timeout=3000000 +commit_log=$${d}_hart +vec_log=$${d}_vec +state_log=$${d}_state.txt \
+	    > $$d.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ]; then \
 	    $(PYTHON) dv/tb/tri_spike.py $$d.elf --harts 16 --hart-mask ffff --steps 8000000 \
-	      --rtl-prefix $${d}_hart --vec-prefix $${d}_vec --name $$t --vector >> $$d.log 2>&1 || rc=1; \
+	      --rtl-prefix $${d}_hart --vec-prefix $${d}_vec --state-log $${d}_state.txt --name $$t --vector \
+	      >> $$d.log 2>&1 || rc=1; \
 	  fi; \
-	  if [ $$rc -eq 0 ] && grep -qE "^CASE [^ ]+: PASS" $$d.log; then \
+	  if [ $$rc -eq 0 ] && grep -qE "^top: [1-9][0-9]* passed, 0 failed" $$d.log && \
+	     ! grep -qE "^CASE [^ ]+: FAIL" $$d.log; then \
 	    echo "CASE $$t: PASS ($$((SECONDS-start)) s)"; passed=$$((passed+1)); \
 	  else echo "CASE $$t: FAIL (exit $$rc, log $$d.log)"; failed=$$((failed+1)); fi; \
 	done; \

@@ -19,7 +19,8 @@ run_case() {
   if [ -z "$args" ]; then
     echo "CASE $name: FAIL (no such test)" > "$out"; return
   fi
-  [ -n "$spike" ] && args="$args +commit_log=commit/${name}_hart +vec_log=commit/${name}_vec"
+  [ -n "$spike" ] && args="$args +commit_log=commit/${name}_hart +vec_log=commit/${name}_vec \
+    +state_log=commit/${name}_state.txt"
   [ -n "$cov_prefix" ] && args="$args +verilator+coverage+file+$cov_prefix$name.dat"
   # shellcheck disable=SC2086  # plusargs are split on spaces
   ./obj/tb_cluster +verilator+seed+"$seed" +seed="$seed" $args > "$name.log" 2>&1
@@ -30,11 +31,14 @@ run_case() {
     # shellcheck disable=SC2086
     "$python" "$root/dv/tb/tri_spike.py" "${program%.hex}.elf" --harts "$harts" --hart-mask "$mask" \
       --steps "$steps" --rtl-prefix "commit/${name}_hart" --vec-prefix "commit/${name}_vec" \
-      --name "$name" $spike_options >> "$name.log" 2>&1 || rc=1
+      --state-log "commit/${name}_state.txt" --name "$name" $spike_options >> "$name.log" 2>&1 || rc=1
   fi
   {
     grep -E '^(LATENCY|BARRIER|BANDWIDTH|RATE|DMA abort|DMA window|ORDER|WORKLOAD|QUADS|HOLD)' "$name.log"
-    if [ $rc -eq 0 ] && grep -qE "^CASE [^ ]+: PASS" "$name.log"; then
+    # The testbench ends with exit code 0 whatever its result, so its own
+    # summary line must show the pass.
+    if [ $rc -eq 0 ] && grep -qE "^top: [1-9][0-9]* passed, 0 failed" "$name.log" && \
+       ! grep -qE "^CASE [^ ]+: FAIL" "$name.log"; then
       echo "CASE $name: PASS ($((SECONDS - start)) s)"
     else
       echo "CASE $name: FAIL (exit $rc, log $build/$name.log)"

@@ -200,6 +200,7 @@ module tb_cluster #(
   string test_name = "host_regs";
   string hex_path = "";
   string expect_path = "";
+  string state_path = "";
   logic [31:0] entry = 32'h8000_0000;
   logic [15:0] hart_mask = 16'h0001;
   longint unsigned timeout = 150000;
@@ -740,6 +741,7 @@ module tb_cluster #(
     end while (!done);
     program_done = 1;
     lat_uncontended = 0;
+    if (state_path != "") write_state(state_path);
     for (int h = 0; h < 16; h++) begin
       logic [31:0] value;
       if (!hart_mask[h]) continue;
@@ -747,6 +749,35 @@ module tb_cluster #(
       if (status[h] != MBOX_PASS)
         tb_error($sformatf("hart %0d reported %h (value %h)", h, status[h], value));
     end
+  endtask
+
+  // FINAL STATE
+  // The areas that tri_finish writes, read back for the comparison with
+  // Spike's final state of each hart
+  task automatic write_state(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    for (int h = 0; h < 16; h++) begin
+      if (!hart_mask[h]) continue;
+      for (int offset = 0; offset < STATE_BYTES; offset += 128) begin
+        logic [7:0] bytes[$];
+        logic [1:0] resp[$];
+        logic [31:0] a;
+        a = WINDOW_BASE | 32'(STATE_BASE) | 32'(STATE_STRIDE * h + offset);
+        host.read(a, 3'd3, 8'd15, BURST_INCR, bytes, 2, resp);
+        foreach (resp[k])
+        if (resp[k] != RESP_OKAY) tb_error($sformatf("state read at %h: resp %0d", a, resp[k]));
+        for (int k = 0; k < 32; k++)
+        if (bytes.size() >= 4 * k + 4)
+          $fdisplay(fd, "word %h %h", a + 32'(4 * k),
+                    {bytes[4*k+3], bytes[4*k+2], bytes[4*k+1], bytes[4*k]});
+      end
+    end
+    $fclose(fd);
   endtask
 
   task automatic run_program();
@@ -926,6 +957,7 @@ module tb_cluster #(
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("hex=%s", hex_path));
     void'($value$plusargs("expect=%s", expect_path));
+    void'($value$plusargs("state_log=%s", state_path));
     void'($value$plusargs("entry=%h", entry));
     void'($value$plusargs("harts=%h", hart_mask));
     void'($value$plusargs("bar_mask=%h", bar_mask));

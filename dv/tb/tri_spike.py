@@ -17,6 +17,17 @@ REGION_SIZE = 0x10_0000
 MBOX_STATUS = WINDOW_BASE + 0x7F000
 PASS = 0x600D
 
+# FINAL STATE
+# tri_finish stores each hart's registers and CSRs in an area of its own
+# (tri_test.h), and the testbench writes those words to its state log.
+STATE_BASE = WINDOW_BASE + 0x78000
+STATE_STRIDE = 0x400
+SCALAR_STATE = [("x%d" % n, 4 * n) for n in range(1, 32)] + \
+    [("mstatus", 0x80), ("mepc", 0x84), ("mcause", 0x88), ("mtval", 0x8C)]
+VECTOR_STATE = [("vtype", 0x90), ("vl", 0x94), ("vstart", 0x98), ("vxsat", 0x9C)] + \
+    [("v%d[%d]" % (reg, word), 0x100 + 16 * reg + 4 * word) for reg in range(32) for word in range(4)]
+PLANTED = {"scalar": "x5", "vector": "v1[0]"}
+
 
 USE_VECTOR = False
 
@@ -161,6 +172,69 @@ def compare_commits(spike_log, rtl_prefix, harts, vec_prefix=None, netlist_harts
     return errors
 
 
+def state_fields(harts, skip=()):
+    fields = [(name, offset) for name, offset in SCALAR_STATE + (VECTOR_STATE if USE_VECTOR else [])
+              if name not in skip]
+    return [(hart, name, STATE_BASE + STATE_STRIDE * hart + offset) for hart in harts for name, offset in fields]
+
+
+def read_state_log(path):
+    """Address to value of the testbench's state log, None for a word with unknown bits."""
+    words = {}
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if len(fields) != 3 or fields[0] != "word":
+                sys.exit("%s: cannot read the line %r" % (path, line))
+            try:
+                words[int(fields[1], 16)] = int(fields[2], 16)
+            except ValueError:
+                words[int(fields[1], 16)] = None
+    return words
+
+
+def state_mismatches(fields, expected, design):
+    found = []
+    for (hart, name, address), value in zip(fields, expected):
+        got = design.get(address, "missing")
+        if got != value:
+            shown = "missing" if got == "missing" else "unknown" if got is None else "%08x" % got
+            found.append("hart %d %s (%08x): spike %08x, design %s" % (hart, name, address, value, shown))
+    return found
+
+
+def compare_state(fields, expected, state_log):
+    """Compares the final state of each hart with Spike's, then checks that one
+    planted change in a copy of Spike's values is reported."""
+    design = read_state_log(state_log)
+    errors = 0
+    found = state_mismatches(fields, expected, design)
+    for line in found[:10]:
+        print(line)
+    errors += len(found)
+    harts = sorted(set(hart for hart, _, _ in fields))
+    for hart in harts:
+        count = sum(1 for h, _, _ in fields if h == hart)
+        bad = sum(1 for line in found if line.startswith("hart %d " % hart))
+        if not bad:
+            print("hart %d: %d state words match spike" % (hart, count))
+    names = set(name for _, name, _ in fields)
+    for kind, name in PLANTED.items():
+        if kind == "vector" and not USE_VECTOR:
+            continue
+        if name not in names:
+            name = next(n for n, _ in SCALAR_STATE if n in names)
+        planted = [value ^ 1 if (hart, field) == (harts[0], name) else value
+                   for (hart, field, _), value in zip(fields, expected)]
+        caught = state_mismatches(fields, planted, design)
+        if not any(" %s (" % name in line for line in caught):
+            print("state: a change planted in %s of hart %d was not reported" % (name, harts[0]))
+            errors += 1
+        else:
+            print("state: a change planted in %s of hart %d is reported" % (name, harts[0]))
+    return errors
+
+
 def read_expect(path):
     words = []
     with open(path) as source:
@@ -187,6 +261,12 @@ def main():
     parser.add_argument("--vector-netlist", type=lambda text: int(text, 16), default=0,
                         help="harts whose vector unit is a netlist (hex), compared without their "
                         "vector register writes")
+    parser.add_argument("--state-log", help="the cluster's final state of each compared hart")
+    parser.add_argument("--state-skip", default="",
+                        help="registers left out of the state comparison (comma-separated, as x14), "
+                        "whose final value depends on the order in which the harts met")
+    parser.add_argument("--state-only", action="store_true",
+                        help="compare the final state but not the commits")
     parser.add_argument("--core-netlist", type=lambda text: int(text, 16), default=0,
                         help="harts whose core is a netlist (hex), whose commits are not compared")
     args = parser.parse_args()
@@ -196,28 +276,36 @@ def main():
     name = args.name or os.path.splitext(os.path.basename(args.elf))[0]
     expected = read_expect(args.expect) if args.expect else []
     status_addresses = [MBOX_STATUS + 4 * hart for hart in range(args.harts)]
+    mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
+    harts_in = lambda bits: [h for h in range(args.harts) if bits >> h & 1]
+    skip = [name for name in args.state_skip.split(",") if name]
+    unknown = set(skip) - set(name for name, _ in SCALAR_STATE + VECTOR_STATE)
+    if unknown:
+        sys.exit("no state field %s" % " ".join(sorted(unknown)))
+    fields = state_fields(harts_in(mask), skip) if args.state_log else []
     with tempfile.TemporaryDirectory() as workdir:
         commit_log = args.commit_log
         if args.rtl_prefix and not commit_log:
             commit_log = os.path.join(workdir, "spike_commits.log")
-        values = run(args.elf, args.harts, args.steps, status_addresses + [a for a, _ in expected], workdir,
-                     commit_log)
+        values = run(args.elf, args.harts, args.steps,
+                     status_addresses + [a for a, _ in expected] + [a for _, _, a in fields], workdir, commit_log)
         errors = 0
-        if args.rtl_prefix:
-            mask = args.hart_mask if args.hart_mask is not None else (1 << args.harts) - 1
-            harts_in = lambda bits: [h for h in range(args.harts) if bits >> h & 1]
+        if args.rtl_prefix and not args.state_only:
             errors += compare_commits(commit_log, args.rtl_prefix, harts_in(mask), args.vec_prefix,
                                       harts_in(args.vector_netlist), harts_in(args.core_netlist))
+    if fields:
+        errors += compare_state(fields, values[args.harts + len(expected) :], args.state_log)
     for hart, status in enumerate(values[: args.harts]):
         if status != PASS:
             print("hart %d reported %08x" % (hart, status))
             errors += 1
-    for (address, value), got in zip(expected, values[args.harts :]):
+    for (address, value), got in zip(expected, values[args.harts : args.harts + len(expected)]):
         if got != value:
             if errors < 10:
                 print("word %08x: spike %08x, model %08x" % (address, got, value))
             errors += 1
-    print("CASE spike_%s: %s (%d words compared)" % (name, "PASS" if errors == 0 else "FAIL", len(expected)))
+    print("CASE spike_%s: %s (%d words compared%s)" % (name, "PASS" if errors == 0 else "FAIL", len(expected),
+                                                       ", %d state words" % len(fields) if fields else ""))
     return 1 if errors else 0
 
 

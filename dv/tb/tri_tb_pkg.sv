@@ -40,6 +40,9 @@ package tri_tb_pkg;
   localparam logic [19:0] MBOX_HART_REQ = MBOX + 20'h080;  // hart to testbench
   localparam logic [19:0] MBOX_TB_ACK = MBOX + 20'h0C0;  // testbench to hart
   localparam logic [19:0] MBOX_ARG = MBOX + 20'h100;  // testbench to hart
+  localparam logic [19:0] STATE_BASE = 20'h7_8000;  // one area per hart, from tri_finish
+  localparam int STATE_STRIDE = 'h400;
+  localparam int STATE_BYTES = 'h300;
   localparam logic [31:0] MBOX_PASS = 32'h0000_600D;
   localparam logic [31:0] MBOX_FAIL = 32'h0BAD_0000;
   localparam logic [31:0] MBOX_TRAP = 32'h0BAD_C000;

@@ -3,6 +3,26 @@
     .section .text.init, "ax", @progbits
     .globl _start
 _start:
+    // REGISTER CLEAR
+    // Spike starts every register at zero and the cluster does not, so those
+    // that a program never writes are cleared for the final state comparison.
+    .irp reg, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
+    li x\reg, 0
+    .endr
+#ifdef __riscv_vector
+    // mstatus.VS resets to Off, and the program finds it Off again
+    li t0, MSTATUS_VS_INITIAL
+    csrs mstatus, t0
+    vsetvli t0, zero, e32, m8, ta, ma
+    vmv.v.i v0, 0
+    vmv.v.i v8, 0
+    vmv.v.i v16, 0
+    vmv.v.i v24, 0
+    li t0, MSTATUS_VS
+    csrc mstatus, t0
+    li t0, 0
+#endif
+
     csrr t0, mhartid
     la sp, __stack_top
     slli t1, t0, 11
@@ -13,9 +33,95 @@ _start:
     call main
     j tri_finish
 
-// Reports a0 (0 is a pass) in the hart's mailbox words and parks the hart.
+// Stores the hart's registers and CSRs in its state area, reports a0 (0 is a
+// pass) in its mailbox words and parks the hart. t1 is kept below the stack
+// pointer and t0 in mscratch while the area's address is formed.
     .globl tri_finish
 tri_finish:
+    csrw mscratch, t0
+    sw t1, -4(sp)
+    csrr t0, mhartid
+    slli t0, t0, 10
+    li t1, STATE_BASE
+    add t0, t0, t1
+    lw t1, -4(sp)
+
+    // INTEGER REGISTERS
+    sw x1, 4(t0)
+    sw x2, 8(t0)
+    sw x3, 12(t0)
+    sw x4, 16(t0)
+    sw x6, 24(t0)
+    sw x7, 28(t0)
+    sw x8, 32(t0)
+    sw x9, 36(t0)
+    sw x10, 40(t0)
+    sw x11, 44(t0)
+    sw x12, 48(t0)
+    sw x13, 52(t0)
+    sw x14, 56(t0)
+    sw x15, 60(t0)
+    sw x16, 64(t0)
+    sw x17, 68(t0)
+    sw x18, 72(t0)
+    sw x19, 76(t0)
+    sw x20, 80(t0)
+    sw x21, 84(t0)
+    sw x22, 88(t0)
+    sw x23, 92(t0)
+    sw x24, 96(t0)
+    sw x25, 100(t0)
+    sw x26, 104(t0)
+    sw x27, 108(t0)
+    sw x28, 112(t0)
+    sw x29, 116(t0)
+    sw x30, 120(t0)
+    sw x31, 124(t0)
+    csrr t1, mscratch
+    sw t1, 20(t0)
+
+    // MACHINE CSRS
+    csrr t1, mstatus
+    sw t1, STATE_CSR(t0)
+    csrr t1, mepc
+    sw t1, STATE_CSR + 4(t0)
+    csrr t1, mcause
+    sw t1, STATE_CSR + 8(t0)
+    csrr t1, mtval
+    sw t1, STATE_CSR + 12(t0)
+
+    // AREA FILL
+    // The rest of the area is cleared, because a scratchpad word that was
+    // never written can hold an uncorrectable check code.
+    sw zero, 0(t0)
+    addi t1, t0, STATE_VCSR
+    addi t2, t0, STATE_BYTES
+1:
+    sw zero, 0(t1)
+    addi t1, t1, 4
+    bltu t1, t2, 1b
+
+#ifdef __riscv_vector
+    // VECTOR STATE
+    // mstatus.VS is set to Initial where the program left it Off, and vstart
+    // is read first, because every vector instruction clears it.
+    li t1, MSTATUS_VS_INITIAL
+    csrs mstatus, t1
+    csrr t1, vstart
+    sw t1, STATE_VCSR + 8(t0)
+    csrr t1, vtype
+    sw t1, STATE_VCSR(t0)
+    csrr t1, vl
+    sw t1, STATE_VCSR + 4(t0)
+    csrr t1, vxsat
+    sw t1, STATE_VCSR + 12(t0)
+    addi t1, t0, STATE_VREG
+    .irp reg, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
+    vs1r.v v\reg, (t1)
+    addi t1, t1, 16
+    .endr
+#endif
+
     csrr t0, mhartid
     slli t0, t0, 2
     li t1, MBOX_VALUE

@@ -34,6 +34,14 @@
 #define MBOX_FAIL 0x0BAD0000
 #define MBOX_TRAP 0x0BADC000
 
+/* FINAL STATE (one area per hart, written by tri_finish) */
+#define STATE_BASE (WINDOW_BASE + 0x78000)
+#define STATE_STRIDE 0x400
+#define STATE_CSR 0x080 /* mstatus, mepc, mcause, mtval */
+#define STATE_VCSR 0x090 /* vtype, vl, vstart, vxsat */
+#define STATE_VREG 0x100 /* v0 to v31 */
+#define STATE_BYTES 0x300
+
 /* TESTBENCH REQUESTS */
 #define ACT_HOST_WRITE32 1
 #define ACT_HOST_WRITE8 2
@@ -46,6 +54,9 @@
 #define ACT_INJECT 10
 #define ACT_NONE 11
 #define ACT_REPORT 12
+
+#define MSTATUS_VS 0x600
+#define MSTATUS_VS_INITIAL 0x200
 
 #define MCAUSE_INSN_FAULT 1
 #define MCAUSE_MSI 0x80000003
