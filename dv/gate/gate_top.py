@@ -197,7 +197,8 @@ def with_parameters(netlist, name, rtl, module, given):
 # tri_vec, and both read internal signals, so a hart whose tri_core or tri_vec
 # is the netlist has no commit log or no vector write log. The comparison with
 # Spike is told to leave out the commits or the vector register writes of
-# those harts.
+# those harts, which are then compared through the final state that their
+# programs store.
 NETLIST_OPTIONS = {
     "tri_core": ("--core-netlist", "commits"),
     "tri_vec": ("--vector-netlist", "vector register writes"),
@@ -229,8 +230,9 @@ def netlist_option(replaces, replaced, elements, includes):
             fail(f"cannot tell the hart of {replaces}")
         harts = [indexes[0] * define_value(includes, "TRI_CORES_PER_TILE") + indexes[1]]
     mask = sum(1 << hart for hart in harts)
-    print(f"gate_top: {'harts' if len(harts) > 1 else 'hart'} {' '.join(str(h) for h in harts)} "
-          f"compared without {left_out}")
+    plural = len(harts) > 1
+    print(f"gate_top: {'harts' if plural else 'hart'} {' '.join(str(h) for h in harts)} compared "
+          f"through {'their' if plural else 'its'} stored state, without {left_out}")
     return f"{option} {mask:04x}"
 
 
