@@ -110,6 +110,29 @@ by commit. The commit monitor bound into every core writes one log per hart
 (``+commit_log``), and ``tri_spike.py`` runs the same ELF on Spike (16 harts for the multi-hart programs) and
 compares
 each hart's entries (pc, instruction, register writes, traps) up to that hart's mailbox store.
+
+The same cases also compare each compared hart's final state. The start-up code (``crt0.S``)
+clears every integer register, and the vector registers in programs built with Zve32x,
+because Spike starts them at zero and the cluster does not. Before its mailbox store,
+``tri_finish`` stores x1 to x31, mstatus, mepc, mcause and mtval, and in vector programs
+vtype, vl, vstart, vxsat and v0 to v31, in the hart's area of 0x300 bytes at window offset
+0x7_8000 + 0x400 h (``tri_test.h``). The rest of the area is cleared, because a word that was
+never written can hold an uncorrectable check code. The testbench reads the areas of the
+started harts through the host port after the program (``+state_log``), and ``tri_spike.py``
+compares them with the same words of Spike's memory. Each comparison then changes x5 of the
+first hart (and v1 in vector programs) in a copy of Spike's values and fails unless that
+change is reported, so a comparison that could not see a difference never passes. hammer is
+compared through its final state only (``--state-only``), because its harts meet on one
+counter and one reservation. For the same reason its a4 (the AMO's old value) and t2 (the SC
+result) are left out (``--state-skip``). The gate-level runs use this comparison for the hart
+whose core or vector unit is a netlist (``doc/implementation.rst``).
+
+A case passes only when the testbench's own summary line shows it passed and no line reports
+a failure. The testbench ends with exit code 0 whatever its result, and before commit 3ac8462
+the pass line printed by the Spike comparison was enough for a case with one, so a testbench
+error in such a case would have gone unreported. The full default suite passed with the
+stricter check on 3ac8462.
+
 The self-checking programs that need no testbench service also run on Spike on their own, and
 their final words are compared with the model (``make -f dv/top.mk top-spike``). Spike places a
 UART at 0x1000_0000, so ``tri_spike.py`` removes it from the device tree it hands to Spike.
@@ -684,7 +707,7 @@ test`` runs them in CI. The measured figures of the current tree are:
      - 97 of 1,524 / 37
      - at least 1 / at least 1
    * - Interpolation kernel MAC rate on warm instruction caches (kernel, outputs match NumPy)
-     - 60.4 %
+     - 60.9 %
      - 60 %
 
 The paragraphs below record how cases added with later changes behaved on the trees before

@@ -390,8 +390,9 @@ class Program:
     # from tap 0 and the odd taps from tap 1. The loads of the next half row
     # are issued once the current operands in v24 and v28 have been read, and
     # the store of a half row waits for the next one. The memory instructions
-    # are kept apart because each holds one of the four entries of tri_vec's
-    # queue until it is done, and entries are freed in program order.
+    # were kept apart when each held one of the four entries of tri_vec's
+    # queue until it was done. Entries are now freed at issue, and this order
+    # still measured best.
     def horizontal_slides(self):
         self.comment("Horizontal pass, nine half rows of this hart")
         self.emit("andi t0, s0, 7")
@@ -496,13 +497,13 @@ class Program:
     # or v0 and v4 (b odd), so both are narrowed by one vmax and one in-place
     # vnclipu over the eight registers of the pair while the next pair runs.
     # Row 2b + 7 is loaded early in pair b, and the taps that read rows 2b to
-    # 2b + 2, whose ring slots lie inside that load's reservation, come after
-    # the other rows. Row 2b + 8 replaces row 2b once tap 0 of output 2b has
-    # read it, and the tap of output 2b + 1 that reads it starts the next
-    # pair. The store of the second row of an odd pair reads v2 and v3, and
-    # its reservation would reach v8, so it waits for the end of the even pair
-    # that follows. Loads and stores are spread over the pair, because each
-    # holds one of the four entries of tri_vec's queue until it is done.
+    # 2b + 2 come after the other rows. Row 2b + 8 replaces row 2b once tap 0
+    # of output 2b has read it, and the tap of output 2b + 1 that reads it
+    # starts the next pair. The store of the second row of an odd pair comes
+    # last, and loads and stores are spread over the pair. These rules date
+    # from vector memory instructions that reserved eight registers and held a
+    # queue entry until done. Neither holds now, and the order was kept
+    # because it still measured best.
     def vertical_paired(self):
         self.comment("Vertical pass, 16 x 16 outputs of this hart in pairs of rows")
         self.emit("andi t0, s0, 3")

@@ -105,7 +105,7 @@ Each row names its make target. A row that names no commit was measured again by
 | Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
 | DMA read quads of one channel answered by all four tiles in one cycle / quads whose words return in reverse lane order, harts holding the lane banks in bursts started by a barrier | at least one each | 37 cycles / 97 of 1,524 quads (seed 1) | `make test-top` (dma_spm_tiles) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 60.4% on warm instruction caches (1,788 cycles: horizontal pass 1,001, vertical 746), 12.6% cold (8,585 cycles); every output matches NumPy | `make test-top` (kernel) |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 60.9% on warm instruction caches (1,772 cycles: horizontal pass 999, vertical 747), 12.5% cold (8,636 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
 | Cover points of the test plans | every point hit | 70 of 70 (cover_vec_tags_all_held 4 hits, from the tags_all_held cases of `make unit-vec`) | `make coverage` |
 | Mutant rows of the units in `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent (every proof rerun on d3667d7, whose files they read are unchanged since), 2 waived of 63 | `make mutants`, proofs by `make mutants-equiv` |
@@ -167,7 +167,7 @@ its instrumented C++ at Verilator's default -Os (the cases then run 14 to 40% sl
 
 The documents named in the items give the details, and `doc/implementation.rst` those of the synthesis and layout items. None is data corruption or a hang, and `dv/known_failures.txt` lists no failing case.
 
-- The kernel clears its 60% target by only 12 cycles (60.4%, `make test-top`, kernel), within the spread between instruction orders, because multiply-adds still wait for load data (`doc/kernel.rst`).
+- The kernel clears its 60% target by only 28 cycles (60.9%, `make test-top`, kernel), within the spread between instruction orders and close to the 16 cycles that moving its code in memory changed, because multiply-adds still wait for load data (`doc/kernel.rst`).
 - tri_dma synthesizes to 68,742 cells and eight macros, above the 60,000 cells of a unit laid out whole, with its staging macros and quad FIFO (62,167 cells before the FIFO, `doc/dma.rst`), so it is to be laid out by its two channels.
 - tri_vec is 212,640 cells (`make synth` on 7915068), above the 205,357 of its in-order queue, because of the age logic of eight in-flight tags; fewer tags were not tried (`doc/vec.rst`).
 - tri_tilexbar is 98,509 cells against its 60,000-cell budget, mostly bank multiplexers and lane buffers, and in the tile's third synthesis run, with an earlier crossbar, its ingress-to-bank path had 1,069 ps of logic against 1,000 ps (`doc/implementation.rst`).
