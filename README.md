@@ -112,14 +112,15 @@ Each row names its make target. A row that names no commit was measured again by
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
 | Full cluster cells and area in the same run on fb0d742, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile, the two vector sequencers, the four network units and tri_core, in Icarus, on the commits of their layouts where `doc/implementation.rst` names one | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in both regbus layouts, 4 of 4 in all three host layouts, 2 of 2 in both hostrsp layouts, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (both layouts), 3 of 3 in tri_net_req_link, tri_net_reg_link, tri_net_sys_port, tri_vec_alu_seq and tri_vec_md_seq, 5 of 5 in tri_core | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile, the two vector sequencers, the four network units, tri_core and tri_icache, in Icarus, on the commits of their layouts where `doc/implementation.rst` names one | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in both regbus layouts, 4 of 4 in all three host layouts, 2 of 2 in both hostrsp layouts, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (both layouts), 3 of 3 in tri_net_req_link, tri_net_reg_link, tri_net_sys_port, tri_vec_alu_seq and tri_vec_md_seq, 5 of 5 in tri_core, 3 of 3 in tri_icache (9a21194) | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
 | Top-level case with a netlist of the first cluster run in place of the RTL of its time, before the DMA's quad FIFO and the network's aged lane pick and port modules, not run again since, its commit not recorded: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
-| Top-level cases with a synthesized unit in place of one instance of tile 0: tri_core of hart 0 (smoke, hammer, order, waw) / tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem), all synthesized on commit c959c27 and the tri_core cases run on the testbench of d6a954d / tri_vec of hart 0, commit 7915068 (vmem_smoke, vec_mem) | pass | pass / pass / pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike; tri_core with the commits of harts 1 to 15 compared with Spike and those of hart 0 not; tri_vec with hart 0 compared on its 5,279 commits but not on the vector register writes of its 808 vector instructions) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
+| Top-level cases with a synthesized unit in place of one instance of tile 0: tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem), synthesized on commit c959c27 | pass | pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike commit by commit) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
+| The same with tri_core of hart 0 (smoke, hammer, order, waw) / tri_vec of hart 0 (vmem_smoke, vec_mem), both synthesized on 9a21194 and run on the testbench of 3ac8462, hart 0 compared with Spike through the final state its program stores | pass | pass / pass. tri_core: hart 0 by its 35 state words (x1 to x31, mstatus, mepc, mcause, mtval; 33 in hammer, without a4 and t2), the other started harts commit by commit as well (order: 10,156 to 10,503 commits each; hammer by state only). tri_vec: hart 0 commit by commit (5,913 in vec_mem) and by its 167 state words (the vector CSRs and v0 to v31 added), but not by its vector register writes; harts 1 to 15 by commits, vector register writes and state | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=tri_core> GATE_MODULE=tri_core 'GATE_REPLACES=gen_tile[0].u_tile.gen_core[0].u_core' GATE_CASE="smoke hammer order waw"`, and the same with tri_vec, `gen_tile[0].u_tile.gen_core[0].g_vec.u_vec` and `GATE_CASE="vmem_smoke vec_mem"` |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 2,955 s (49 min) on commit 47ba5b7, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout pinned to the six other CPUs; its test stage took 230 s for the core suite, 888 s for the minimal cluster testbench and 1,924 s for the default one, two at a time. On fbadc3e the same run took 4,435 s (74 min) beside a layout and two gate-level builds on the other CPUs, and on 4c392b9 3,469 s. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
 
 Per-block synthesis, timing and layout figures are in `doc/implementation.rst` (Results, Layouts).
-Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Started and stopped for time in the detailed router, with no result: tri_icache (18,876 violations after the first pass) and tri_vlsu on 47ba5b7 (99 after fifteen passes). Not run: tri_dma by its channel and tri_tilexbar at two tiles.
+Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), tri_icache (second attempt, at 30% use on 9a21194: setup +231.6 / +1293.0 ps and hold +67.6 / +21.9 ps at WC / BC), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Started and stopped for time in the detailed router, with no result: tri_vlsu on 47ba5b7 (99 violations after fifteen passes). Not run: tri_dma by its channel and tri_tilexbar at two tiles.
 
 The checks outside CI were run again on the release tree's RTL, which is the same on every
 commit named here.
@@ -173,8 +174,8 @@ The documents named in the items give the details, and `doc/implementation.rst` 
 - tri_tilexbar is 98,509 cells against its 60,000-cell budget, mostly bank multiplexers and lane buffers, and in the tile's third synthesis run, with an earlier crossbar, its ingress-to-bank path had 1,069 ps of logic against 1,000 ps (`doc/implementation.rst`).
 - The full cluster is timed one corner at a time, without a register-to-register report or its reset tree, because its netlist needs more memory to time whole than the machine's 23 GB.
 - The tile has not been synthesized on its own since its units became kept levels, and no tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator.
-- Gate-level runs compare no commits of the hart whose tri_core is the netlist and no vector register writes of the hart whose tri_vec is, because those monitors read signals inside the RTL units (`doc/implementation.rst`).
-- tri_icache, tri_vlsu, tri_dma and tri_tilexbar at two tiles have no layout result, because one layout runs at a time: the first layouts of tri_icache and tri_vlsu were stopped for time in the detailed router, with 18,876 and 99 violations left (`doc/implementation.rst`, Layouts).
+- Gate-level runs compare no commits of the hart whose tri_core is the netlist and no vector register writes of the hart whose tri_vec is, because those monitors read signals inside the RTL units. That hart is compared through the final state its program stores instead, which a wrong value overwritten before the end of the program does not show (`doc/implementation.rst`).
+- tri_vlsu, tri_dma and tri_tilexbar at two tiles have no layout result, because one layout runs at a time: the first layout of tri_vlsu was stopped for time in the detailed router with 99 violations left (`doc/implementation.rst`, Layouts).
 - tri_net as one block at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its units, which meet.
 - tri_bank, tri_sync, tri_axi, tri_ctrl and tri_vec_perm were laid out with the earlier fixed port delays and not again with those referred to a reference register (the three system node units and tri_core were, and met, and the routed tri_vec_regfile was timed again with them and met).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC.
