@@ -1,5 +1,11 @@
 #include "tri_test.h"
 
+// Stores a CSR at an offset of the state area in t0, through t1
+.macro store_csr csr, offset
+    csrr t1, \csr
+    sw t1, \offset(t0)
+.endm
+
     .section .text.init, "ax", @progbits
     .globl _start
 _start:
@@ -47,48 +53,17 @@ tri_finish:
     lw t1, -4(sp)
 
     // INTEGER REGISTERS
-    sw x1, 4(t0)
-    sw x2, 8(t0)
-    sw x3, 12(t0)
-    sw x4, 16(t0)
-    sw x6, 24(t0)
-    sw x7, 28(t0)
-    sw x8, 32(t0)
-    sw x9, 36(t0)
-    sw x10, 40(t0)
-    sw x11, 44(t0)
-    sw x12, 48(t0)
-    sw x13, 52(t0)
-    sw x14, 56(t0)
-    sw x15, 60(t0)
-    sw x16, 64(t0)
-    sw x17, 68(t0)
-    sw x18, 72(t0)
-    sw x19, 76(t0)
-    sw x20, 80(t0)
-    sw x21, 84(t0)
-    sw x22, 88(t0)
-    sw x23, 92(t0)
-    sw x24, 96(t0)
-    sw x25, 100(t0)
-    sw x26, 104(t0)
-    sw x27, 108(t0)
-    sw x28, 112(t0)
-    sw x29, 116(t0)
-    sw x30, 120(t0)
-    sw x31, 124(t0)
+    .irp reg, 1, 2, 3, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
+    sw x\reg, 4 * \reg(t0)
+    .endr
     csrr t1, mscratch
     sw t1, 20(t0)
 
     // MACHINE CSRS
-    csrr t1, mstatus
-    sw t1, STATE_CSR(t0)
-    csrr t1, mepc
-    sw t1, STATE_CSR + 4(t0)
-    csrr t1, mcause
-    sw t1, STATE_CSR + 8(t0)
-    csrr t1, mtval
-    sw t1, STATE_CSR + 12(t0)
+    store_csr mstatus, STATE_CSR
+    store_csr mepc, STATE_CSR + 4
+    store_csr mcause, STATE_CSR + 8
+    store_csr mtval, STATE_CSR + 12
 
     // AREA FILL
     // The rest of the area is cleared, because a scratchpad word that was
@@ -107,14 +82,10 @@ tri_finish:
     // is read first, because every vector instruction clears it.
     li t1, MSTATUS_VS_INITIAL
     csrs mstatus, t1
-    csrr t1, vstart
-    sw t1, STATE_VCSR + 8(t0)
-    csrr t1, vtype
-    sw t1, STATE_VCSR(t0)
-    csrr t1, vl
-    sw t1, STATE_VCSR + 4(t0)
-    csrr t1, vxsat
-    sw t1, STATE_VCSR + 12(t0)
+    store_csr vstart, STATE_VCSR + 8
+    store_csr vtype, STATE_VCSR
+    store_csr vl, STATE_VCSR + 4
+    store_csr vxsat, STATE_VCSR + 12
     addi t1, t0, STATE_VREG
     .irp reg, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
     vs1r.v v\reg, (t1)
