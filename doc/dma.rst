@@ -207,13 +207,13 @@ external memory (chain_max_to_spm and chain_max_to_ext of the same run).
 The dma_accept case of ``make test-top`` moves the same kind of chains while all 16 harts
 call the vector interpolation kernel (``doc/kernel.rst``) again and again. The harts meet at
 the hardware barriers of tri_sync and wait for them in WFI. The R channel carries 8192 beats
-in 8342 cycles from the first AR, 98.2 % against the 90 % target, and a quad leaves in 8216 of
-the 8302 cycles in which one waits, 99.0 %. The worst scalar load or AMO of the run takes 21
-cycles, and the kernel's 4,096 outputs match NumPy.
+in 8458 cycles from the first AR, 96.9 % against the 90 % target, and a quad leaves in 8216 of
+the 8303 cycles in which one waits, 99.0 %. The worst scalar load or AMO of the run takes 22
+cycles, and the kernel's 4,096 outputs match NumPy (``.ci/run`` on f2c3b1b).
 
 The case dma_accept_spin of ``make test-top`` runs the same chains beside the spinning form of
-the kernel, whose harts poll a scratchpad word at every barrier. There the R channel needs 10161
-cycles, 80.6 %, and a quad leaves in 8216 of 10009 cycles, 82.1 % (worst scalar load or AMO 24
+the kernel, whose harts poll a scratchpad word at every barrier. There the R channel needs 9556
+cycles, 85.7 %, and a quad leaves in 8216 of 9453 cycles, 86.9 % (worst scalar load or AMO 26
 cycles). Fifteen harts polling one word keep its bank busy with scalar loads in nearly every
 cycle, so that bank grants bulk only once in AGE_LIMIT + 1 cycles (``doc/interface.rst``,
 Latency bound). A DMA word that waits for it holds its lane, the quads behind it hold the

@@ -323,7 +323,8 @@ this document but the ``tri_core`` and ``tri_vec`` runs on 9a21194 was measured 
 constraints and has not been rerun. Each has more
 than 430 ps of setup slack, so none can fall under the 300 ps budget by the change. Layouts on
 d3667d7 or later use the current constraints. Of the earlier layouts, two were timed again with
-the current SDC and five were neither laid out nor timed again with it (Layouts).
+the current SDC, ``tri_sync`` was laid out again with it, and four were neither laid out nor
+timed again with it (Layouts).
 
 Timing before placement
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -896,14 +897,14 @@ its hold margin.
      - 11.4 / 15.2
      - 0 / 0
      - met, 1 h 50 min
-   * - ``tri_sync``, attempt 2
-     - not recorded, earlier, 20 ps
-     - 12,749 / 1632.4
-     - 68.2 x 68.2, 40 %
-     - 843.6 / 1347.4
-     - 67.6 / 0.6
+   * - ``tri_sync``, attempt 3
+     - 5de7398, current, 50 ps
+     - 12,919 / 1644.8
+     - 68.2 x 68.2, 41 %
+     - 850.3 / 1350.0
+     - 102.9 / 46.0
      - 0 / 0
-     - met, 33 min
+     - met, 26 min
    * - ``tri_axi``, attempt 3
      - not recorded, earlier, 50 ps
      - 16,897 / 2158.7
@@ -1031,7 +1032,7 @@ detailed router took 1 h 35 min on six threads with a peak of 17.8 GB, beside tw
 builds and a CI run that pushed the machine into swap. Its passes left 18,290, 3,567, 2,776, 69,
 5, 4, 4 and 0 violations.
 
-``tri_bank``, ``tri_sync``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` have been neither laid
+``tri_bank``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` have been neither laid
 out nor timed again with the current constraints, so their figures are those of the earlier
 ones. Two earlier layouts still had their routed databases and were timed again with
 ``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current SDC over
@@ -1077,6 +1078,13 @@ unrouted net and no router violation.
      - 65.7 / -5.5
      - miss, hold at BC
      - 1 h 18 min
+   * - ``tri_sync``, attempt 2
+     - not recorded, earlier, 20 ps
+     - 12,749
+     - 843.6 / 1347.4
+     - 67.6 / 0.6
+     - met
+     - 33 min
    * - ``tri_axi``, attempt 1
      - not recorded, earlier, no margin
      - 14,250
@@ -1156,7 +1164,8 @@ these outputs. With the margin at 50 ps, the third ``tri_axi`` met every check, 
 30 ps on the same registered outputs at BC. Its router was killed once when the build machine
 ran out of memory, and the run was resumed from global routing with ``make pnr-resume``.
 
-``tri_sync`` keeps its layout with the 20 ps margin and ``tri_bank`` its layout without one.
+``tri_bank`` keeps its layout without a margin. ``tri_sync`` was laid out a third time on
+5de7398, with the current constraints and the 50 ps margin.
 Blocks laid out after the third ``tri_axi`` used 50 ps, apart from the three network units of
 the Settings.
 
@@ -1305,7 +1314,7 @@ the build machine, and the open rows wait for it.
      - whole
      - none
      - not laid out, far above a unit layout (1,482,451 and 6,347,118 cells)
-   * - ``tri_bank``, ``tri_sync``, ``tri_axi``, ``tri_ctrl``, ``tri_vec_perm``
+   * - ``tri_bank``, ``tri_axi``, ``tri_ctrl``, ``tri_vec_perm``
      - as in Routed blocks
      - laid out with the earlier constraints only
      - not laid out again with the current SDC, and their routed figures are those of the
@@ -1345,7 +1354,7 @@ check instead.
      - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
        ``ecc_uncorrectable``
      - pass
-   * - ``tri_sync``, attempts 1 and 2
+   * - ``tri_sync``, attempts 1, 2 and 3 (5de7398)
      - ``event_pulse``, ``irq_software``, ``irq_timer``, ``mtime``
      - pass
    * - ``tri_axi``, attempts 1, 2 and 3
@@ -1715,15 +1724,15 @@ Misses and waivers
   channel has not been run. ``tri_vec`` is 212,640 cells, above the 205,357 before its eight
   in-flight tags.
 - The first layouts of ``tri_sync`` (-5.5 ps) and ``tri_axi`` (-4.2 and -2.3 ps) missed hold at
-  BC. The current layouts meet, with 20 ps and 50 ps of margin (Hold at registered outputs).
+  BC. The current layouts meet with the 50 ps margin (Hold at registered outputs).
 - The first layouts of the request link, register link and system node port stopped at the
   hold repair's buffer limit with the earlier constraints (+8.0, +3.0 and -13.0 ps). They now
   repair hold to 20 ps instead of the 50 ps of every other block, and end with 17.3 ps or more
   at BC.
-- ``tri_bank``, ``tri_sync``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` keep layouts made
-  with the earlier constraints. ``tri_bank`` was laid out with no hold margin and ``tri_sync``
-  with 20 ps.
-- Every synthesis figure was measured with the earlier constraints and not rerun.
+- ``tri_bank``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` keep layouts made
+  with the earlier constraints. ``tri_bank`` was laid out with no hold margin.
+- Every synthesis figure but those of ``tri_core`` and ``tri_vec`` on 9a21194 was measured with
+  the earlier constraints and not rerun.
 - ``tri_ctrl`` is laid out at ``PERF_HARTS`` 8 and ``tri_vec_regfile`` at ``WIDTH`` 64, not at
   the size the cluster builds. The first ``tri_vec_regfile`` layout was stopped for time.
 - The full cluster is timed one corner at a time, without the register-to-register report and
@@ -1749,7 +1758,7 @@ Not run
   ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
   The tile and the cluster are not laid out.
 - ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_bank``,
-  ``tri_sync``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
+  ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
 - ``make synth`` of any block but ``tri_core`` and ``tri_vec`` again with the current
   constraints.
 - The crossbar and the network at three tiles.

@@ -662,7 +662,8 @@ Results
 
 With seed 1 on the default build every test in the table passes, and on the build without
 vector units, SECDED and PMP every test that does not inject ECC errors passes, as ``make
-test`` runs them in CI. The measured figures of the current tree are:
+test`` runs them in CI. The measured figures of the current tree, from ``.ci/run`` on
+f2c3b1b, are:
 
 .. list-table::
    :header-rows: 1
@@ -679,22 +680,22 @@ test`` runs them in CI. The measured figures of the current tree are:
    * - Worst scalar load, LR, SC or AMO under the bank 5 hammer (hammer)
      - 32 cycles
      - 40 cycles
-   * - Barrier release after the last arrival (barrier, 651 waiting WFIs)
+   * - Barrier release after the last arrival (barrier, 664 waiting WFIs)
      - 4 cycles
      - 4 cycles
    * - Barrier release after the last arrival, 16 harts through one barrier 128 times
-       (barrier16, 1,723 waiting WFIs, 34 pulses in the first cycle of a waiting WFI)
+       (barrier16, 1,652 waiting WFIs, 46 pulses in the first cycle of a waiting WFI)
      - 4 cycles
      - 4 cycles
    * - DMA read bandwidth, both channels, 8x8 access units, 16 harts running the
        interpolation kernel with tri_sync barriers (dma_accept)
-     - 98.2 %
+     - 96.9 %
      - 90 %
    * - Worst scalar load or AMO in the same run (dma_accept)
-     - 21 cycles
+     - 22 cycles
      - 40 cycles
    * - The same with the kernel's barriers polling a scratchpad word (dma_accept_spin)
-     - 80.6 %
+     - 85.7 %
      - none
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
@@ -704,7 +705,7 @@ test`` runs them in CI. The measured figures of the current tree are:
      - 40 cycles
    * - Read quads in reverse lane order / cycles with one channel's read responses from all
        four tiles (dma_spm_tiles, seed 1)
-     - 97 of 1,524 / 37
+     - 100 of 1,524 / 35
      - at least 1 / at least 1
    * - Interpolation kernel MAC rate on warm instruction caches (kernel, outputs match NumPy)
      - 60.9 %

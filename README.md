@@ -89,21 +89,21 @@ Each row names its make target. A row that names no commit was measured again by
 | Worst scalar latency, crossbar and network hammers | 40 cycles | 35 | `make unit-xbar` |
 | Worst wait of a vector or link bulk head at a bank saturated by the system node lane, without / with a 16-hart load hammer | 20 / 860 ready cycles (specification) | 20 / 860 | `make unit-xbar` |
 | Worst scalar load or AMO, 16 harts and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (dma_hammer) |
-| Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 32 | `make test-top` (vhammer) |
-| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 24 | `make test-top` (vdma_hammer) |
+| Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank | 40 cycles | 34 | `make test-top` (vhammer) |
+| Worst scalar load or AMO, 16 harts with vector traffic and both DMA channels on one bank | 40 cycles | 32 | `make test-top` (vdma_hammer) |
 | Random programs with every vector load and store form on 16 harts, commit by commit with vector register writes | match Spike | match | `make test-top` (vec_mem) |
 | Vector load-store unit against its reference model, every form, faults, probe, 16 tags and four instructions in flight | no failure | 1011 passed, 0 failed | `make unit-vlsu` |
 | Retirement hold of a vector access that passes the fast check, core level: unit-stride in M mode with PMP off, with a locked entry, in U mode, with PMP built out / strided in U mode, with PMP built out and with the stride register just written | 0 cycles | 0 / 0 | `make test-core` (vhold_mmode, vhold_locked, vhold_user, vhold_nopmp, vstride) |
 | The same at the top level, vle32.v in M mode with PMP off / in U mode under a PMP entry | 0 cycles | 0 / 0 | `make test-top` (vfast_hold) |
 | Barrier release after the last arrival | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi, barrier16) |
 | 16 harts x 64 atomic increments | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) |
-| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel with tri_sync barriers | 90% | 98.2% (quads left in 99.0% of cycles with one waiting; kernel outputs match NumPy) | `make test-top` (dma_accept) |
-| Worst scalar load or AMO in that run | 40 cycles | 21 | `make test-top` (dma_accept) |
-| The same with the kernel's barriers polling a scratchpad word | none | 80.6% (quads left in 82.1% of cycles with one waiting; worst scalar load or AMO 24 cycles; kernel outputs match NumPy) | `make test-top` (dma_accept_spin) |
-| DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 96.8% | `make test-top-minimal` (dma_accept) |
+| DMA read bandwidth on 8x8 access units, 16 harts running the vector interpolation kernel with tri_sync barriers | 90% | 96.9% (quads left in 99.0% of cycles with one waiting; kernel outputs match NumPy) | `make test-top` (dma_accept) |
+| Worst scalar load or AMO in that run | 40 cycles | 22 | `make test-top` (dma_accept) |
+| The same with the kernel's barriers polling a scratchpad word | none | 85.7% (quads left in 86.9% of cycles with one waiting; worst scalar load or AMO 26 cycles; kernel outputs match NumPy) | `make test-top` (dma_accept_spin) |
+| DMA read bandwidth on 8x8 access units, 16 harts running a scalar kernel, build without vector units, SECDED and PMP | 90% | 97.7% | `make test-top-minimal` (dma_accept) |
 | DMA read bandwidth, both channels on 2D rows of 1 KiB in the DMA testbench, 120-cycle memory | 90% | 96.6% | `make unit-dma` (bandwidth) |
 | Quads leaving the staging buffer with the lanes always free, one channel | a quad every cycle | 97.3% of cycles | `make unit-dma` (quad_rate_free_lanes) |
-| DMA read quads of one channel answered by all four tiles in one cycle / quads whose words return in reverse lane order, harts holding the lane banks in bursts started by a barrier | at least one each | 37 cycles / 97 of 1,524 quads (seed 1) | `make test-top` (dma_spm_tiles) |
+| DMA read quads of one channel answered by all four tiles in one cycle / quads whose words return in reverse lane order, harts holding the lane banks in bursts started by a barrier | at least one each | 35 cycles (6 and 29 on the two channels) / 100 of 1,524 quads (seed 1) | `make test-top` (dma_spm_tiles) |
 | DMA read bandwidth on one-beat raster rows | at most 13% (bound of the specification) | 12.4% | `make test-top` (dma_raster) |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of the peak 16-bit MAC rate (64 per cycle) | 60.9% on warm instruction caches (1,772 cycles: horizontal pass 999, vertical 747), 12.5% cold (8,636 cycles); every output matches NumPy | `make test-top` (kernel) |
 | Line and branch coverage of the shipped RTL, merged over every CI run of both builds | 90% each | 100.0% of 1,348 line points, 99.5% of 1,990 branch points, no exclusion | `make coverage` |
@@ -112,15 +112,15 @@ Each row names its make target. A row that names no commit was measured again by
 | Formal proofs (mapper, arbiter bound and aging, reservations, write FIFO, order and one response through link, crossbar and bank, load-store tags, DMA staging entries) | all proved | 7 of 7 | `make formal` |
 | Full cluster on commit fb0d742, hierarchical synthesis timed whole before placement, one corner at a time: setup slack at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC TIMING_REG2REG=0`, and `TIMING_CORNER=BC` |
 | Full cluster cells and area in the same run on fb0d742, per module in `doc/implementation.rst` | none | 6,347,042 cells and 76 macros, 993,120 um² | `make synth BLOCK=tri_cluster`, `make synth-modules BLOCK=tri_cluster` |
-| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (both layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile, the two vector sequencers, the four network units, tri_core and tri_icache, in Icarus, on the commits of their layouts where `doc/implementation.rst` names one | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync, 18 of 18 in tri_axi, 7 of 7 in both regbus layouts, 4 of 4 in all three host layouts, 2 of 2 in both hostrsp layouts, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (both layouts), 3 of 3 in tri_net_req_link, tri_net_reg_link, tri_net_sys_port, tri_vec_alu_seq and tri_vec_md_seq, 5 of 5 in tri_core, 3 of 3 in tri_icache (9a21194) | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
+| Control outputs known after reset from X, tri_bank synthesized and routed netlists, routed netlists of tri_sync (all three layouts), tri_axi (all three), the three system node units, tri_ctrl, tri_vec_perm, tri_vec_regfile, the two vector sequencers, the four network units, tri_core and tri_icache, in Icarus, on the commits of their layouts where `doc/implementation.rst` names one | all known | 5 of 5 for 32 cycles in both bank netlists, 4 of 4 in tri_sync (all three layouts), 18 of 18 in tri_axi, 7 of 7 in both regbus layouts, 4 of 4 in all three host layouts, 2 of 2 in both hostrsp layouts, 6 of 6 in tri_ctrl at `PERF_HARTS` 8, 4 of 4 in tri_vec_perm, every output (3 of 3) of tri_vec_regfile at `WIDTH` 64, 1 of 1 in tri_net_rsp_link (both layouts), 3 of 3 in tri_net_req_link, tri_net_reg_link, tri_net_sys_port, tri_vec_alu_seq and tri_vec_md_seq, 5 of 5 in tri_core, 3 of 3 in tri_icache (9a21194) | `make xstart BLOCK=<block>`, with `XSTART_NETLIST=<synthesized netlist>` for the bank's synthesized one and `XSTART_OUTPUTS=.` for the register file |
 | Top-level case with a netlist of the first cluster run in place of the RTL of its time, before the DMA's quad FIFO and the network's aged lane pick and port modules, not run again since, its commit not recorded: tri_dma (dma_mixed) / tri_net (amo_add) | pass | pass / pass | `make gate-top GATE_NETLIST=<cluster 1_2_yosys.v> GATE_MODULE=tri_dma GATE_REPLACES=tri_dma GATE_CASE=dma_mixed`, and the same with tri_net and amo_add |
 | Top-level cases with the routed tri_sysnode_host of commit 4893032 in place of its RTL: dma_mixed / dma_hammer | pass | pass / pass (dma_hammer: 606 and 600 words checked, worst scalar load or AMO 32 cycles) | `make gate-top GATE_NETLIST=<6_final.v of make pnr BLOCK=tri_sysnode_host> GATE_MODULE=tri_sysnode_host GATE_REPLACES=tri_sysnode_host GATE_CASE=dma_hammer` |
 | Top-level cases with a synthesized unit in place of one instance of tile 0: tri_icache (smoke, hammer) / tri_tilexbar (hammer, smoke, amo_add) / tri_vlsu of hart 0 (vmem_smoke, vec_mem), synthesized on commit c959c27 | pass | pass / pass / pass (hammer: worst scalar load or AMO 32 cycles; vec_mem: 16 harts match Spike commit by commit) | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=<unit>> GATE_MODULE=<unit> GATE_REPLACES=<instance path> GATE_CASE=<cases>` |
 | The same with tri_core of hart 0 (smoke, hammer, order, waw) / tri_vec of hart 0 (vmem_smoke, vec_mem), both synthesized on 9a21194 and run on the testbench of 3ac8462, hart 0 compared with Spike through the final state its program stores | pass | pass / pass. tri_core: hart 0 by its 35 state words (x1 to x31, mstatus, mepc, mcause, mtval; 33 in hammer, without a4 and t2), the other started harts commit by commit as well (order: 10,156 to 10,503 commits each; hammer by state only). tri_vec: hart 0 commit by commit (5,913 in vec_mem) and by its 167 state words (the vector CSRs and v0 to v31 added), but not by its vector register writes; harts 1 to 15 by commits, vector register writes and state | `make gate-top GATE_NETLIST=<1_2_yosys.v of make synth BLOCK=tri_core> GATE_MODULE=tri_core 'GATE_REPLACES=gen_tile[0].u_tile.gen_core[0].u_core' GATE_CASE="smoke hammer order waw"`, and the same with tri_vec, `gen_tile[0].u_tile.gen_core[0].g_vec.u_vec` and `GATE_CASE="vmem_smoke vec_mem"` |
-| `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 2,955 s (49 min) on commit 47ba5b7, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout pinned to the six other CPUs; its test stage took 230 s for the core suite, 888 s for the minimal cluster testbench and 1,924 s for the default one, two at a time. On fbadc3e the same run took 4,435 s (74 min) beside a layout and two gate-level builds on the other CPUs, and on 4c392b9 3,469 s. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
+| `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`) | 90 minutes | 6,266 s (104 min) on commit f2c3b1b, which adds the final state comparison, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside two gate-level builds and two layouts on the other CPUs that pushed the machine 15 GB into swap (core suite 451 s, minimal cluster testbench 1,770 s, default one 4,857 s), so over the budget as measured and not measured on a quiet machine. Before it, 2,955 s (49 min) on commit 47ba5b7, from a fresh clone without a compiler cache, with CI=true and an empty HOME, beside a layout pinned to the six other CPUs; its test stage took 230 s for the core suite, 888 s for the minimal cluster testbench and 1,924 s for the default one, two at a time. On fbadc3e the same run took 4,435 s (74 min) beside a layout and two gate-level builds on the other CPUs, and on 4c392b9 3,469 s. Unpinned on all eight CPUs it passed in 1,163 s on 4f8584b from a fresh clone without a compiler cache | `make ci`, run by `.ci/run` |
 
 Per-block synthesis, timing and layout figures are in `doc/implementation.rst` (Results, Layouts).
-Laid out with every check met: tri_bank, tri_sync (second attempt), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), tri_icache (second attempt, at 30% use on 9a21194: setup +231.6 / +1293.0 ps and hold +67.6 / +21.9 ps at WC / BC), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Started and stopped for time in the detailed router, with no result: tri_vlsu on 47ba5b7 (99 violations after fifteen passes). Not run: tri_dma by its channel and tri_tilexbar at two tiles.
+Laid out with every check met: tri_bank, tri_sync (third attempt, on 5de7398 with the new port delays), tri_axi (third attempt), the three system node units (again on 9e4963c with the new port delays), tri_vec_perm at its default size, tri_ctrl at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64, tri_vec_alu_seq (on cad51f5) and tri_vec_md_seq (on 9e4963c), tri_core (on fbadc3e, with the new port delays), tri_icache (second attempt, at 30% use on 9a21194: setup +231.6 / +1293.0 ps and hold +67.6 / +21.9 ps at WC / BC), and the network by its units (one request link, response link, register link and system node port, with the port delays referred to a reference register). Missed: tri_net as one block at two tiles, after two attempts. Started and stopped for time in the detailed router, with no result: tri_vlsu on 47ba5b7 (99 violations after fifteen passes). Not run: tri_dma by its channel and tri_tilexbar at two tiles.
 
 The checks outside CI were run again on the release tree's RTL, which is the same on every
 commit named here.
@@ -168,6 +168,7 @@ its instrumented C++ at Verilator's default -Os (the cases then run 14 to 40% sl
 
 The documents named in the items give the details, and `doc/implementation.rst` those of the synthesis and layout items. None is data corruption or a hang, and `dv/known_failures.txt` lists no failing case.
 
+- The last pinned `.ci/run`, on f2c3b1b, took 104 minutes against the 90-minute budget, measured beside two gate-level builds and two layouts that pushed the machine into swap. The tree has not been timed on a quiet machine since the final state comparison was added. The run before it took 49 minutes beside one layout.
 - The kernel clears its 60% target by only 28 cycles (60.9%, `make test-top`, kernel), within the spread between instruction orders and close to the 16 cycles that moving its code in memory changed, because multiply-adds still wait for load data (`doc/kernel.rst`).
 - tri_dma synthesizes to 68,742 cells and eight macros, above the 60,000 cells of a unit laid out whole, with its staging macros and quad FIFO (62,167 cells before the FIFO, `doc/dma.rst`), so it is to be laid out by its two channels.
 - tri_vec is 212,640 cells (`make synth` on 7915068), above the 205,357 of its in-order queue, because of the age logic of eight in-flight tags; fewer tags were not tried (`doc/vec.rst`).
@@ -205,4 +206,4 @@ The documents named in the items give the details, and `doc/implementation.rst` 
 
 ## Known limits
 
-- DMA reaches 80.6% of the AXI read bandwidth when software spins on one scratchpad word, against 98.2% at tri_sync barriers (`make test-top`, dma_accept_spin and dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a DMA word waiting for it holds its lane and the quad FIFO, so software that waits for other harts should use the barriers of tri_sync with WFI.
+- DMA reaches 85.7% of the AXI read bandwidth when software spins on one scratchpad word, against 96.9% at tri_sync barriers (`make test-top`, dma_accept_spin and dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a DMA word waiting for it holds its lane and the quad FIFO, so software that waits for other harts should use the barriers of tri_sync with WFI.
