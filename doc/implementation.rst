@@ -1316,7 +1316,9 @@ the build machine, and the open rows wait for it.
      - not laid out, far above a unit layout (1,482,451 and 6,347,118 cells)
    * - ``tri_bank``, ``tri_axi``, ``tri_ctrl``, ``tri_vec_perm``
      - as in Routed blocks
-     - laid out with the earlier constraints only
+     - laid out with the earlier constraints only. A layout of ``tri_vec_perm`` with the
+       current ones, on 5de7398, was stopped for time in the detailed router's first pass
+       (5,240 violations at 70 % of it, after 7 min 28 s)
      - not laid out again with the current SDC, and their routed figures are those of the
        earlier SDC
 
