@@ -79,7 +79,7 @@ measured on.
 
 ## Measured results
 
-Each row names its make target. A row that names no commit was measured again by the pinned CI run on commit 47ba5b7, whose logs give the same figures.
+Each row names its make target. A row that names no commit was measured again by the pinned CI run on commit f2c3b1b, whose logs give these figures.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
