@@ -194,30 +194,25 @@ def read_state_log(path):
 
 
 def state_mismatches(fields, expected, design):
-    found = []
-    for (hart, name, address), value in zip(fields, expected):
-        got = design.get(address, "missing")
-        if got != value:
-            shown = "missing" if got == "missing" else "unknown" if got is None else "%08x" % got
-            found.append("hart %d %s (%08x): spike %08x, design %s" % (hart, name, address, value, shown))
-    return found
+    """The fields whose design word differs from Spike's, as (hart, name, address, spike, design)."""
+    return [(hart, name, address, value, design.get(address, "missing"))
+            for (hart, name, address), value in zip(fields, expected) if design.get(address, "missing") != value]
 
 
 def compare_state(fields, expected, state_log):
     """Compares the final state of each hart with Spike's, then checks that one
     planted change in a copy of Spike's values is reported."""
     design = read_state_log(state_log)
-    errors = 0
     found = state_mismatches(fields, expected, design)
-    for line in found[:10]:
-        print(line)
-    errors += len(found)
+    for hart, name, address, value, got in found[:10]:
+        shown = "missing" if got == "missing" else "unknown" if got is None else "%08x" % got
+        print("hart %d %s (%08x): spike %08x, design %s" % (hart, name, address, value, shown))
+    errors = len(found)
     harts = sorted(set(hart for hart, _, _ in fields))
+    failing = set(hart for hart, *_ in found)
     for hart in harts:
-        count = sum(1 for h, _, _ in fields if h == hart)
-        bad = sum(1 for line in found if line.startswith("hart %d " % hart))
-        if not bad:
-            print("hart %d: %d state words match spike" % (hart, count))
+        if hart not in failing:
+            print("hart %d: %d state words match spike" % (hart, sum(1 for h, _, _ in fields if h == hart)))
     names = set(name for _, name, _ in fields)
     for kind, name in PLANTED.items():
         if kind == "vector" and not USE_VECTOR:
@@ -226,8 +221,7 @@ def compare_state(fields, expected, state_log):
             name = next(n for n, _ in SCALAR_STATE if n in names)
         planted = [value ^ 1 if (hart, field) == (harts[0], name) else value
                    for (hart, field, _), value in zip(fields, expected)]
-        caught = state_mismatches(fields, planted, design)
-        if not any(" %s (" % name in line for line in caught):
+        if (harts[0], name) not in set((hart, field) for hart, field, *_ in state_mismatches(fields, planted, design)):
             print("state: a change planted in %s of hart %d was not reported" % (name, harts[0]))
             errors += 1
         else:
