@@ -80,6 +80,15 @@ ifeq ($(BLOCK),tri_icache)
   export CORE_UTILIZATION = 30
 endif
 
+# The first layout of tri_vlsu at 40% use routed globally without overflow but
+# left 99 violations after 95 min and fifteen passes of the detailed router,
+# the last passes on about one thread, so its second attempt has the room that
+# let tri_icache finish. The two-tile crossbar, a block of wide multiplexers
+# between ports on every side, starts with the same room.
+ifneq ($(filter $(BLOCK),tri_vlsu tri_tilexbar),)
+  export CORE_UTILIZATION = 30
+endif
+
 # Most paths of the network's request link, register link and system node
 # port run from an input port to a register or from a register to an output
 # port, and both ends have little hold slack by design (PORT DELAYS in
