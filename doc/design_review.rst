@@ -4,7 +4,9 @@ The cluster plan was reviewed before design work by reviewers who had only the r
 and the plan, and a second review later worked more cases through it. Each row below is a
 fault that was shown with a concrete case. The plan was fixed as the Fix column says, and the
 last column names the make target and the case or run that covers it. A row whose test or run
-has not been done says so.
+has not been done says so. The unit testbenches of ``dv/ci_units.txt``, ``test-core``,
+``test-top`` and ``make formal`` run in ``make ci``. Any other target is marked outside CI
+where a row names it.
 
 First review
 ------------
@@ -29,7 +31,7 @@ First review
        RAM check bits.
      - ``unit-bank``: dut0_forwarded_read_bad_ram_copy, dut0_amoadd_with_pending_correction,
        dut0_correction_three_entries_and_write, dut0_16_harts_lrsc_and_amoadd_injected;
-       ``test-top``: amo_add_ecc, amo_lrsc_ecc; ``make model``: bank_pipe
+       ``test-top``: amo_add_ecc, amo_lrsc_ecc; ``make model`` (outside CI): bank_pipe
    * - 2
      - A vector access whose first and last bytes pass PMP reads a denied hole in between,
        and a strided access that wraps the address space is never faulted.
@@ -102,7 +104,7 @@ First review
      - serious
      - A draining entry never matches, and the write allocates a new entry.
      - ``unit-bank``: dut0_draining_entry, dut0_lock_release_take (and the dut1 forms);
-       ``make model``: bank_pipe
+       ``make model`` (outside CI): bank_pipe
    * - 10
      - A hart's scalar load waits behind its own vector access that is starved at a
        hammered bank, about 320 cycles.
@@ -126,14 +128,15 @@ First review
        setup.
      - ``unit-xbar``: prints load-to-use for every hart and bank (2 local, 5 remote);
        ``test-top``: lat_local. The cycle time of this path was met after the request-path
-       change (row 21)
+       change, in a synthesis run outside CI (row 21)
    * - 13
      - The AMO read, correct, compute and encode path leaves about 0.4 ns for wiring.
      - minor
      - The write-back may trail the read by one cycle, with the result forwarded.
      - ``unit-bank``: dut0_amo_edges and dut0_fifo_sequences forward the trailing result,
        and dut0_internal_cases_reached fails if no result was forwarded;
-       timing of tri_bank in ``make synth BLOCK=tri_bank`` (see ``implementation.rst``)
+       timing of tri_bank in ``make synth BLOCK=tri_bank`` (see ``implementation.rst``), a
+       run outside CI with the earlier constraints whose commit was not recorded
 
 Second review
 -------------
@@ -153,7 +156,7 @@ Second review
      - serious
      - A full-word write accepted while a read-modify-write result for its word is pending
        cancels that write-back.
-     - ``unit-bank``: dut0_full_fifo_amoswap_then_store; ``make model``: bank_pipe
+     - ``unit-bank``: dut0_full_fifo_amoswap_then_store; ``make model`` (outside CI): bank_pipe
    * - 15
      - An AMO or SC with release ordering performs before older vector stores of its hart.
      - serious
@@ -178,14 +181,14 @@ Second review
      - Every SC clears the hart's remembered LR address, and the bank clears the hart's
        entry on every SC it sees.
      - ``test-core``: lrsc; ``unit-bank``: dut0_reservation_kept_and_own_sc;
-       ``test-top``: resv; ``make model``: bank_msg
+       ``test-top``: resv; ``make model`` (outside CI): bank_msg
    * - 18
      - A correction queued by a load is written after a newer store to the same word,
        accepted in the cycle after the load.
      - serious
      - A correction is dropped when any write, AMO or successful SC to the word was accepted
        since the read, the current cycle included.
-     - ``unit-bank``: dut0_correction_vs_newer_write; ``make model``: bank_pipe
+     - ``unit-bank``: dut0_correction_vs_newer_write; ``make model`` (outside CI): bank_pipe
    * - 19
      - An indexed vector store treated as covering the whole window holds a younger scalar
        load for over 1,200 cycles at a hammered bank.
@@ -229,13 +232,13 @@ and worked through the cases again, which added rows 30 to 35.
      - The mapper works in parallel with PMP after the add. Carry-save compares are the
        fallback if synthesis shows less than 300 ps of slack.
      - ``make synth BLOCK=tri_tile BLOCK_PARAMS="ENABLE_VECTOR 0"`` (run 3 of
-       ``implementation.rst``, Tile), then ``make paths BLOCK=tri_tile``, which reports the
-       decode path as a group: 1006.3 ps of slack at WC, tile without vector units. The tile
-       has not been synthesized on its own since. The cluster netlist of commit fb0d742,
-       timed whole (``make synth-timing BLOCK=tri_cluster TIMING_CORNER=WC
-       TIMING_REG2REG=0``), has 479.8 ps of setup slack at WC on its worst path, which is not
-       the decode path. The core synthesis cuts the path at ``m_map_addr`` and
-       ``m_map_dest`` with port delays
+       ``implementation.rst``, Tile, commit not recorded), then ``make paths BLOCK=tri_tile``,
+       which reports the decode path as a group: 1006.3 ps of slack at WC, tile without
+       vector units. The tile has not been synthesized on its own since. The cluster netlist
+       of commit fb0d742, timed whole (``make synth-timing BLOCK=tri_cluster
+       TIMING_CORNER=WC TIMING_REG2REG=0``), has 479.8 ps of setup slack at WC on its worst
+       path, which is not the decode path. The core synthesis cuts the path at ``m_map_addr`` and
+       ``m_map_dest`` with port delays. None of these runs is in CI
    * - 22
      - A mispredict or a trap in execute flushes a load that decode has already mapped.
      - minor
@@ -264,8 +267,8 @@ and worked through the cases again, which added rows 30 to 35.
      - serious
      - A full-word write that matches the pending read-modify-write result cancels it, for
        a late SC as for an AMO.
-     - ``unit-bank``: dut0_full_fifo_sc_then_store; ``make model``: bank_pipe (late SC
-       cover points)
+     - ``unit-bank``: dut0_full_fifo_sc_then_store; ``make model`` (outside CI): bank_pipe
+       (late SC cover points)
    * - 26
      - Word W holds a double-bit error and hart 0 holds a reservation on it. With the FIFO
        full of corrections, hart 0's SC to W succeeds on the late path at t and leaves the
@@ -280,7 +283,7 @@ and worked through the cases again, which added rows 30 to 35.
      - An AMO and a full-word store to one word in consecutive cycles with the FIFO full.
      - serious
      - The store cancels the AMO's pending write-back (unchanged by this change).
-     - ``unit-bank``: dut0_full_fifo_amoswap_then_store; ``make model``: bank_pipe
+     - ``unit-bank``: dut0_full_fifo_amoswap_then_store; ``make model`` (outside CI): bank_pipe
    * - 28
      - 16 harts and both DMA channels hammer one bank while hart 0's AMO waits behind its
        own indexed vector store for about 2,600 cycles, which the 40-cycle bound cannot
@@ -325,7 +328,7 @@ and worked through the cases again, which added rows 30 to 35.
      - minor
      - The cycle table has a late SC row, and the cover list names the late SC written back
        and cancelled by a newer write, as in the model.
-     - ``make model``: bank_pipe (the model itself is unchanged)
+     - ``make model`` (outside CI): bank_pipe (the model itself is unchanged)
    * - 33
      - A read from vector unit 1 of tile 0 to a bank of its own tile. The crossbar note said
        any response not for a local hart leaves on ``m_net_rsp``, and no link leads back to
@@ -392,7 +395,7 @@ is freed on its last beat.
        (compared with Spike). The gather buffers its source group before its first write, so
        these results alone would not show an early release. The bound checker of
        tri_vec_perm asserts that a gather never releases its source group before done
-       (a_gather_holds_source)
+       (a_gather_holds_source, bound in ``unit-vperm`` and ``test-top``)
    * - 37
      - A bare-metal kernel in M mode with every pmpcfg off. No entry contains the range, so
        every vector access took the per-element check and held retirement, which caps the
@@ -421,11 +424,11 @@ is freed on its last beat.
        read tag (the bank group). A channel keeps one read per group in flight, so the buffer
        caps its outstanding reads at eight quads. Complete quads move into the staging macros
        in issue order, one per cycle.
-     - ``unit-dma``: rsp_all_tiles (responses released every eight cycles, 103 cycles with
-       responses from all four tiles), rsp_reverse_words (lane l delayed by 3 * (3 - l)
-       cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (with seed 1, 37
-       cycles with one channel's read responses from all four tiles and 97 of 1,524 quads in
-       reverse lane order)
+     - ``unit-dma``: rsp_all_tiles (responses released every eight cycles, failing without a
+       cycle of responses from all four tiles), rsp_reverse_words (lane l delayed by
+       3 * (3 - l) cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (with
+       seed 1 on f2c3b1b, 35 cycles with one channel's read responses from all four tiles and
+       100 of 1,524 quads in reverse lane order)
    * - 40
      - Chain D1, D2, D3 to external memory. D2 issues writes while D3 is read ahead, and D1's
        last B returns SLVERR later. D2 has written memory but would get no status, and an
@@ -473,9 +476,11 @@ is freed on its last beat.
        network of the first cluster netlist each replaced their RTL in one case, and both
        passed: ``make gate-top`` with ``GATE_MODULE=tri_dma GATE_CASE=dma_mixed`` and
        ``GATE_MODULE=tri_net GATE_CASE=amo_add`` (``doc/implementation.rst``, Gate-level
-       simulation). One case each does not show that the wrapper's same-entry read and write
-       occurred. The X-start check runs on
-       single blocks (``make xstart``)
+       simulation). Both netlists predate the DMA's quad FIFO and the network's aged lane
+       pick and system node ports, their commit was not recorded, and they were not run
+       again. One case each does not show that the wrapper's same-entry read and write
+       occurred. The X-start check runs on single routed blocks (``make xstart``), not on
+       tri_dma, which has no layout. All of these runs are outside CI
    * - 44
      - ``vle32 v4,(a0); vse32 v4,(a1); vle32 v4,(a2); vadd.vv v8,v4,v4`` all issue once queue
        entries are freed at issue. If the second load replaces the first as the writer of v4,
