@@ -4,7 +4,8 @@ The cluster plan was reviewed before design work by reviewers who had only the r
 and the plan, and a second review later worked more cases through it. Each row below is a
 fault that was shown with a concrete case. The plan was fixed as the Fix column says, and the
 last column names the make target and the case or run that covers it. A row whose test or run
-has not been done says so. The unit testbenches of ``dv/ci_units.txt``, ``test-core``,
+has not been done says so. Row 51 was added to the second review's table last, so it
+follows row 19. The unit testbenches of ``dv/ci_units.txt``, ``test-core``,
 ``test-top`` and ``make formal`` run in ``make ci``. Any other target is marked outside CI
 where a row names it.
 
@@ -199,15 +200,24 @@ Second review
        without overlap, compared with Spike), vhammer (vsuxei32.v into the hammered bank,
        then an unrelated lw within 40 cycles); ``test-core``: vlsu_vprobe; ``unit-vlsu``:
        probe_0_ld to probe_11_st, probe_count
+   * - 51
+     - ``vse32.v v8,(a0); lw t0,0(a1)`` with overlapping bytes. The vector store is handed
+       over at writeback while the lw is already in execute, so the lw reads old data.
+     - serious
+     - The core forms the range of a unit-stride, strided or segment access from rs1, rs2,
+       vl and vtype as the access leaves decode, and a younger scalar access is checked
+       against it before it issues (the indexed form is row 19).
+     - ``test-top``: vorder_pair (the store, then lw with a1 inside and outside the stored
+       bytes, compared with Spike)
 
 Review of the request-path change
 ---------------------------------
 
 The first tile synthesis missed the clock because mapping, arbitration and bank setup shared
 one execute cycle. The change maps in decode, arbitrates from registers and keeps the SC
-lookup off the bank port. Its specification was then worked through case by case. The
-designer drafted rows 20 to 29, and a reviewer who had no part in the change checked them
-and worked through the cases again, which added rows 30 to 35.
+lookup off the bank port. Its specification was then worked through case by case, which gave
+rows 20 to 29, and a second pass by reviewers with no part in the change worked through the
+cases again and added rows 30 to 35.
 
 .. list-table::
    :header-rows: 1

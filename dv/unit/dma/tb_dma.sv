@@ -2162,7 +2162,7 @@ module tb_dma;
     if (desc_status(DESC0) != 32'(C_RD_SLVERR)) tb_error("D1 does not hold RD_SLVERR");
   endtask
 
-  // Review row 24: SLVERR on the last B of D1 while D2 writes and D3 has
+  // Review row 40: SLVERR on the last B of D1 while D2 writes and D3 has
   // been read ahead. D1 gets WR_SLVERR, D2 ABORTED, D3 nothing. With
   // abort_at_d2 the chain is aborted instead when D2 first writes, and D1
   // then gets OK.
@@ -2265,7 +2265,7 @@ module tb_dma;
     tb_info($sformatf("three 65535-byte descriptors in %0d cycles", cycle - case_start));
   endtask
 
-  // Review row 23: scratchpad reads whose responses come from all four tiles
+  // Review row 39: scratchpad reads whose responses come from all four tiles
   // in one cycle, or with the words of each quad in reverse order
   task automatic case_rsp_shape(bit reverse);
     for (int i = 0; i < 3; i++) begin
@@ -2285,7 +2285,7 @@ module tb_dma;
     tb_info($sformatf("%0d cycles with read responses from all four tiles", all_tile_cycles));
   endtask
 
-  // Review row 25: D1 copies a fresh D2 over the old one, which must not be
+  // Review row 41: D1 copies a fresh D2 over the old one, which must not be
   // read before D1's status write
   task automatic case_self_writing_chain();
     logic [31:0] d2, fresh, words[8];
@@ -2301,7 +2301,7 @@ module tb_dma;
     run_chains(DESC0, NONE);
   endtask
 
-  // Review row 25: a ring of two. D1 writes LINK 0 into its own NEXT, so the
+  // Review row 41: a ring of two. D1 writes LINK 0 into its own NEXT, so the
   // ring ends after D1's second pass, which must read D1 only after the
   // status write of its first pass.
   task automatic case_ring_of_two();
@@ -2339,7 +2339,7 @@ module tb_dma;
              quad_offered[c]);
   endtask
 
-  // Review row 32: one channel moves aligned rows from a short-latency memory
+  // Review row 48: one channel moves aligned rows from a short-latency memory
   // with every lane free, so the read channel could fill a quad every cycle.
   // The quads must leave at that rate.
   localparam int QUAD_RATE_TARGET = 90;
@@ -2370,7 +2370,7 @@ module tb_dma;
                          QUAD_RATE_TARGET));
   endtask
 
-  // Review row 31: the last quad of D1 waits for bank 30, whose credits
+  // Review row 47: the last quad of D1 waits for bank 30, whose credits
   // scalar traffic holds, while D2, read ahead, fails. With read_error D2's
   // first read burst returns SLVERR, otherwise D2 fails its check (ROWS 0).
   // D1 must end OK, D2 with its own code, and D3 is never touched.
@@ -2418,7 +2418,7 @@ module tb_dma;
     if (desc_started[0].exists(2)) tb_error("D3 started");
   endtask
 
-  // Review row 33: D1 copies a fresh D3 from external memory over the old
+  // Review row 49: D1 copies a fresh D3 from external memory over the old
   // one, and D2 is short, so D3 would be read ahead while D1's data is still
   // on its way. D3 must be read after D1's status write and move its own rows.
   task automatic case_chain_writes_d3();
