@@ -204,7 +204,7 @@ The longest paths we expect are the RAM output through the decoder and the forwa
 the response (0.22 ns clock to output, then about 0.6 ns of correction), and the stage 2 path
 from flops through the AMO unit and encoder to the RAM data pins. A write-through encodes the
 request data in the cycle of arbitration, which adds the encoder to the crossbar's grant path.
-None of this has been through synthesis yet.
+The synthesis and layout figures of the bank are in ``implementation.rst``.
 
 Verification
 ------------

@@ -179,6 +179,10 @@ Settings
      - 30 %
      - the data RAM has its 525 pins on one 84 um edge, and the first layout at 40 % left
        18,876 violations after the router's first pass (Blocks not laid out)
+   * - ``CORE_UTILIZATION`` for ``tri_vlsu`` and ``tri_tilexbar``
+     - 30 %
+     - the first tri_vlsu layout at 40 % left 99 violations after fifteen passes of the
+       router, and the two-tile crossbar is wide multiplexers between ports on every side
    * - ``CORE_ASPECT_RATIO``
      - 1, and 2 for ``tri_bank``
      - the bank's two RAMs are 166.6 um tall and stand side by side
@@ -357,7 +361,9 @@ Full cluster
 ~~~~~~~~~~~~
 
 ``make synth BLOCK=tri_cluster`` synthesizes the default build hierarchically. The slang frontend
-elaborates one module per instance, 2,416 design modules on commit fb0d742.
+elaborates one module per instance, 2,416 design modules on commit fb0d742. That commit is
+older than the move of the network's system node paths into port modules (56f24d7), so
+``tri_net`` differs from the release tree, and the cluster has not been synthesized since.
 ``syn/share_modules.tcl`` writes the elaborated design out, and ``syn/share_modules.py`` merges
 the copies that are equal once the numbers in the names of their internal objects are set aside.
 323 design modules remain. One core, vector unit, load-store unit, cache and bank module serve

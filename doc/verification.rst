@@ -750,8 +750,9 @@ left the list when its hart program was rewritten (below).
 The cases added for the per-word lanes, the drain rule and the bulk tiers were run with seed 1
 on the RTL of this tree, before those changes. dma_abort_held passes: ABORT was performed with
 a quad waiting and 4 words of the channel in flight, and none was left when the error interrupt
-rose. dma_error_held fails, because D2's read error arrives when no quad of D1 waits any more,
-and it is listed in ``dv/known_failures.txt``. dma_bank_tier matched the model with the worst
+rose. dma_error_held failed in that run, because D2's read error arrived when no quad of D1
+waited any more. It passes with the per-word lanes (below) and in every later CI run, and
+``dv/known_failures.txt`` lists no case. dma_bank_tier matched the model with the worst
 wait of a lower bulk head at 5 ready cycles and of the system node lane at 4 (1,197 system node
 grants over a waiting lower head), and every hart matched Spike commit by commit. dma_accept
 reached 80.9 % as before, with a worst scalar load of 22 cycles, and its departure rate was
