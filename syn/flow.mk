@@ -163,5 +163,5 @@ xstart: flow-check
 	@test -f $(XSTART_NETLIST) || { echo "no netlist $(XSTART_NETLIST)"; exit 1; }
 	python3 $(ROOT)/dv/gate/xstart.py --top $(BLOCK) --netlist $(XSTART_NETLIST) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
-	  $(foreach model,$(wildcard $(ROOT)/rtl/sim/fakeram*.v),--model $(model)) \
+	  $(foreach model,$(wildcard $(ROOT)/rtl/sim/fake*.v),--model $(model)) \
 	  $(if $(XSTART_OUTPUTS),--outputs '$(XSTART_OUTPUTS)') --work $(BUILD)/gate/$(BLOCK)
