@@ -1031,6 +1031,14 @@ its hold margin.
      - 67.6 / 21.9
      - 0 / 0
      - met, 2 h 14 min
+   * - ``tri_dma_chan``, one DMA channel
+     - 1ce45ff, current, 50 ps
+     - 35,343 and 4 RAMs / 5477.2
+     - 118.3 x 118.3, 42 %
+     - 241.5 / 1393.3
+     - 68.3 / 45.0
+     - 0 / 0
+     - met, 52 min
 
 The second layout of ``tri_icache`` ran at the 30 % use of ``syn/config.mk``, which gives the
 wires around the data RAM more room than the first attempt had at 40 % (Blocks not laid out). Its
@@ -1259,6 +1267,10 @@ the block but half of its counters. Every routed netlist of this section passes 
      - 44 min 25 s, 6, beside a CI run pinned to the other two CPUs
      - 18.3 GB
      - 19,754 after the first, then 0
+   * - ``tri_dma_chan``
+     - 32 min 17 s, 6, beside a CI run pinned to two other CPUs and simulations on two more
+     - 12.5 GB
+     - 9513, then 1265, 788, 13, 2, 2 and 0
 
 The first attempt of ``tri_vec_regfile`` at ``WIDTH`` 64, on commit fc2d8bb, was stopped for
 time in the router's second pass.
@@ -1303,10 +1315,12 @@ the build machine, and the open rows wait for it.
        after the seventh, and 103, 100 and 99 after the last three, which ran on about one
        thread for three to ten minutes each. The run was stopped after 95 min in the router
      - no result, 99 violations at the stop
-   * - ``tri_dma``
-     - by its channel ``tri_dma_chan``, of which the block holds two that differ only in a
-       source constant (67,875 cells and 8 macros for the block in the cluster netlist)
-     - none
+   * - ``tri_dma`` level above its channels
+     - the level that joins the two channels (register file, interrupts, read burst limit,
+       quad arbitration and write burst order), 67,875 cells and 8 macros for the whole block
+       in the cluster netlist
+     - none. The channel ``tri_dma_chan``, of which the block holds two that differ only in
+       a source constant, met on 1ce45ff (Routed blocks)
      - not run
    * - ``tri_tilexbar``
      - ``TILES 2``, 53,282 cells after synthesis of the attempt 2 RTL (98,509 at full size now)
@@ -1339,7 +1353,7 @@ X start
 ~~~~~~~
 
 ``make xstart BLOCK=<top>`` starts the routed netlist (``6_final.v``) of a block from X in Icarus,
-with the platform's cell models and the fakeram models of ``rtl/sim``. ``dv/gate/xstart.py``
+with the platform's cell models and the RAM models of ``rtl/sim``. ``dv/gate/xstart.py``
 writes the testbench from the ports of the netlist. Every input but ``clk`` and ``rst_n`` is X
 during the eight reset cycles, as the neighbouring blocks start from X as well, and 0
 afterwards, so only the reset can make the control outputs known. The control outputs are
@@ -1413,6 +1427,10 @@ check instead.
      - pass
    * - ``tri_icache``, 9a21194
      - ``m_refill_req_valid``, ``s_fetch_req_ready``, ``s_fetch_rsp_valid``
+     - pass
+   * - ``tri_dma_chan``, 1ce45ff
+     - ``done_pulse``, ``error_pulse``, ``m_ar_valid``, ``m_aw_valid``, ``m_quad_valid``,
+       ``m_w_valid``, ``m_quad_lane_valid``
      - pass
 
 No other routed netlist has been started from X, and the X start of the cluster netlist was not
@@ -1728,8 +1746,8 @@ Misses and waivers
 - ``tri_vlsu`` was stopped for time in the detailed router with 99 violations after fifteen
   passes, and has no layout result. ``tri_icache`` was stopped the same way at 40 % use and met
   at 30 %.
-- ``tri_dma`` is 68,742 cells, above the 40,000 of a block laid out whole, and its layout by
-  channel has not been run. ``tri_vec`` is 212,640 cells, above the 205,357 before its eight
+- ``tri_dma`` is 68,742 cells, above the 40,000 of a block laid out whole, so it is laid out by
+  its channel, which met. The level above the channels has not been laid out. ``tri_vec`` is 212,640 cells, above the 205,357 before its eight
   in-flight tags.
 - The first layouts of ``tri_sync`` (-5.5 ps) and ``tri_axi`` (-4.2 and -2.3 ps) missed hold at
   BC. The current layouts meet with the 50 ps margin (Hold at registered outputs).
@@ -1762,8 +1780,8 @@ Not run
 - ``make synth BLOCK=tri_tile`` with its vector units on its own, and any tile synthesis since
   its units became kept levels and its tags were split. The tile has been timed as a module of
   the cluster netlist (Full cluster).
-- ``make pnr`` to a result of ``tri_vlsu``, and any ``make pnr`` of ``tri_dma`` by its channel, ``tri_tilexbar`` at two tiles and the top level of
-  ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
+- ``make pnr`` to a result of ``tri_vlsu``, and any ``make pnr`` of the level of ``tri_dma``
+  above its channels, ``tri_tilexbar`` at two tiles and the top level of ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
   The tile and the cluster are not laid out.
 - ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_bank``,
   ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
