@@ -896,13 +896,13 @@ its hold margin.
      - Unrouted / violations
      - Result, wall time
    * - ``tri_bank``
-     - not recorded (before ``BANK_ID`` was removed), earlier, no margin
-     - 5108 and 2 RAMs / 7499.4
+     - d8cf465, current, 50 ps
+     - 5039 and 2 RAMs / 7494.4
      - 100.7 x 197.3, 41 %
-     - 1019.5 / 1641.1
-     - 11.4 / 15.2
+     - 928.2 / 1715.3
+     - 53.0 / 25.4
      - 0 / 0
-     - met, 1 h 50 min
+     - met, 12 min
    * - ``tri_sync``, attempt 3
      - 5de7398, current, 50 ps
      - 12,919 / 1644.8
@@ -1046,7 +1046,7 @@ detailed router took 1 h 35 min on six threads with a peak of 17.8 GB, beside tw
 builds and a CI run that pushed the machine into swap. Its passes left 18,290, 3,567, 2,776, 69,
 5, 4, 4 and 0 violations.
 
-``tri_bank``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` have been neither laid
+``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` have been neither laid
 out nor timed again with the current constraints, so their figures are those of the earlier
 ones. Two earlier layouts still had their routed databases and were timed again with
 ``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current SDC over
@@ -1148,6 +1148,13 @@ unrouted net and no router violation.
      - 88.3 / 28.6
      - met
      - 20 min
+   * - ``tri_bank``, before ``BANK_ID`` was removed
+     - not recorded, earlier, no margin
+     - 5108 and 2 RAMs
+     - 1019.5 / 1641.1
+     - 11.4 / 15.2
+     - met
+     - 1 h 50 min
 
 Hold at registered outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1178,24 +1185,28 @@ these outputs. With the margin at 50 ps, the third ``tri_axi`` met every check, 
 30 ps on the same registered outputs at BC. Its router was killed once when the build machine
 ran out of memory, and the run was resumed from global routing with ``make pnr-resume``.
 
-``tri_bank`` keeps its layout without a margin. ``tri_sync`` was laid out a third time on
-5de7398, with the current constraints and the 50 ps margin.
+``tri_sync`` was laid out a third time on 5de7398 and ``tri_bank`` a second time on d8cf465,
+both with the current constraints and the 50 ps margin.
 Blocks laid out after the third ``tri_axi`` used 50 ps, apart from the three network units of
 the Settings.
 
 Routed bank
 ~~~~~~~~~~~
 
-In the clock tree step of the bank the flow found 233 endpoints with hold violations and
-inserted 186 hold buffers. The worst setup path at WC starts at ``u_ram.upper_reg``, which
-records which RAM answered the last read, and runs through the SECDED decoder and the response
-multiplexer to ``m_rsp[12]`` at 1380.5 ps. The worst path out of a RAM ends at the same output
-(slack 1096.3), the worst path into a RAM runs from ``p2_operand_reg[31]`` to the data input of
-``u_ram.u_low`` (slack 1476.0), and the worst register-to-register path keeps 1340.1 ps. Hold at
-BC is tightest on the output ``ecc_row[9]`` (15.2). The clock reaches the bank's registers
-215 ps after the clock port at WC and 105 ps at BC, 25 ps faster at BC than the 130 ps the
-earlier constraints assumed. The ports were not timed again with the smaller figure, and the
-bank has not been laid out with the current constraints.
+The bank was laid out again on d8cf465 with the current constraints, after its ports had
+changed (the hart and tile numbers became ports in fa19e83). The flow inserted 83 hold buffers
+after the clock tree and 39 after global routing. The worst setup path at WC now runs from the
+input ``s_req[54]`` into the write FIFO's data register (``u_wfifo.data_reg[6]``, 928.2 ps),
+and the worst register-to-register path, from ``u_ram.upper_reg`` (which records which RAM
+answered the last read) to the same register, keeps 1341.6 ps. The worst path out of a RAM runs
+from ``u_ram.u_high`` to the output ``m_rsp[12]`` (1284.8 ps). Hold at BC is tightest from the
+input ``ecc_inject_mask[22]`` into ``u_ram.u_low`` (25.4 ps). The clock reaches the bank's
+registers of the reported paths 187 to 248 ps after the clock port at WC.
+
+The earlier layout, before ``BANK_ID`` was removed and with the earlier constraints and no hold
+margin, inserted 186 hold buffers, and its worst setup path ran from ``u_ram.upper_reg`` through
+the SECDED decoder to ``m_rsp[12]`` (1380.5 ps). Its netlists are those of the bank's gate-level
+runs below.
 
 Network by its units
 ~~~~~~~~~~~~~~~~~~~~
@@ -1232,9 +1243,9 @@ the block but half of its counters. Every routed netlist of this section passes 
      - Peak memory
      - Violations after each pass
    * - ``tri_bank``
-     - 1 h 40 min on a loaded machine (73 min of processor time), 2
-     - 4.9 GB
-     - 1320, then 176, 121, 1 and 0
+     - 7 min 24 s, 6, beside a CI run pinned to two other CPUs and simulations on two more
+     - 6.4 GB
+     - 1321, then 193, 140, 8, 0 and 0
    * - ``tri_sync``, attempt 1
      - 1 h 3 min, 2
      - not read
@@ -1334,7 +1345,7 @@ the build machine, and the open rows wait for it.
      - whole
      - none
      - not laid out, far above a unit layout (1,482,451 and 6,347,118 cells)
-   * - ``tri_bank``, ``tri_axi``, ``tri_ctrl``, ``tri_vec_perm``
+   * - ``tri_axi``, ``tri_ctrl``, ``tri_vec_perm``
      - as in Routed blocks
      - laid out with the earlier constraints only. A layout of ``tri_vec_perm`` with the
        current ones, on 5de7398, was stopped for time in the detailed router's first pass
@@ -1372,7 +1383,7 @@ check instead.
      - Outputs checked
      - Result
    * - ``tri_bank``, synthesized (``1_2_yosys.v``, ``XSTART_NETLIST``) and routed netlists of
-       the routed layout
+       the earlier layout, and the routed netlist of d8cf465
      - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
        ``ecc_uncorrectable``
      - pass
@@ -1549,7 +1560,7 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - Build wall / CPU, peak all / Verilator
      - Result
      - Not compared or not covered
-   * - routed ``tri_bank`` (layout above, before ``BANK_ID`` was removed), 13,653 gates and 2 RAMs
+   * - routed ``tri_bank`` (earlier layout, before ``BANK_ID`` was removed), 13,653 gates and 2 RAMs
        after flattening
      - ``tri_bank`` (all 32 banks) / ``smoke``
      - 17.3 / 32.6 min, 8.51 / 3.31 GB, 268.8 MB of C++
@@ -1755,8 +1766,8 @@ Misses and waivers
   hold repair's buffer limit with the earlier constraints (+8.0, +3.0 and -13.0 ps). They now
   repair hold to 20 ps instead of the 50 ps of every other block, and end with 17.3 ps or more
   at BC.
-- ``tri_bank``, ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` keep layouts made
-  with the earlier constraints. ``tri_bank`` was laid out with no hold margin.
+- ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` keep layouts made with the earlier
+  constraints.
 - Every synthesis figure but those of ``tri_core`` and ``tri_vec`` on 9a21194 was measured with
   the earlier constraints and not rerun.
 - ``tri_ctrl`` is laid out at ``PERF_HARTS`` 8 and ``tri_vec_regfile`` at ``WIDTH`` 64, not at
@@ -1783,8 +1794,7 @@ Not run
 - ``make pnr`` to a result of ``tri_vlsu``, and any ``make pnr`` of the level of ``tri_dma``
   above its channels, ``tri_tilexbar`` at two tiles and the top level of ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
   The tile and the cluster are not laid out.
-- ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_bank``,
-  ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
+- ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
 - ``make synth`` of any block but ``tri_core`` and ``tri_vec`` again with the current
   constraints.
 - The crossbar and the network at three tiles.
