@@ -1031,6 +1031,14 @@ its hold margin.
      - 67.6 / 21.9
      - 0 / 0
      - met, 2 h 14 min
+   * - ``tri_vlsu``, attempt 2 at 30 % use
+     - 4ed3004, current, 50 ps
+     - 52,725 / 6890.6
+     - 152.6 x 152.6, 32 %
+     - 580.6 / 1615.8
+     - 69.1 / 38.6
+     - 0 / 0
+     - met, 2 h 8 min
    * - ``tri_dma_chan``, one DMA channel
      - 1ce45ff, current, 50 ps
      - 35,343 and 4 RAMs / 5477.2
@@ -1278,6 +1286,10 @@ the block but half of its counters. Every routed netlist of this section passes 
      - 44 min 25 s, 6, beside a CI run pinned to the other two CPUs
      - 18.3 GB
      - 19,754 after the first, then 0
+   * - ``tri_vlsu``, attempt 2
+     - 1 h 42 min, 6, beside simulations on two other CPUs
+     - 23.4 GB
+     - 34,945, then 14,021, 13,678, 2,422, 687, 336, 210, 123, 64, 25, 15, 11, 3, 3, 1, 1 and 0
    * - ``tri_dma_chan``
      - 32 min 17 s, 6, beside a CI run pinned to two other CPUs and simulations on two more
      - 12.5 GB
@@ -1325,7 +1337,7 @@ the build machine, and the open rows wait for it.
        violations. Fourteen more passes brought them to 16,010, 1,086 after the fourth, 294
        after the seventh, and 103, 100 and 99 after the last three, which ran on about one
        thread for three to ten minutes each. The run was stopped after 95 min in the router
-     - no result, 99 violations at the stop
+     - stopped. Attempt 2 at 30 % use met (Routed blocks)
    * - ``tri_dma`` level above its channels
      - the level that joins the two channels (register file, interrupts, read burst limit,
        quad arbitration and write burst order), 67,875 cells and 8 macros for the whole block
@@ -1438,6 +1450,10 @@ check instead.
      - pass
    * - ``tri_icache``, 9a21194
      - ``m_refill_req_valid``, ``s_fetch_req_ready``, ``s_fetch_rsp_valid``
+     - pass
+   * - ``tri_vlsu``, 4ed3004
+     - ``buserr_valid``, ``m_clean_valid``, ``m_done_valid``, ``m_mem_req_valid``,
+       ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
      - pass
    * - ``tri_dma_chan``, 1ce45ff
      - ``done_pulse``, ``error_pulse``, ``m_ar_valid``, ``m_aw_valid``, ``m_quad_valid``,
@@ -1560,6 +1576,11 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - Build wall / CPU, peak all / Verilator
      - Result
      - Not compared or not covered
+   * - routed ``tri_bank`` of d8cf465 (Routed blocks), run on the testbench of e0db52d
+     - ``tri_bank`` (all 32 banks) / ``smoke``
+     - 9.5 / 16.1 min, 8.07 / 3.37 GB, 279.5 MB of C++
+     - PASS, 65 words checked, 1,438 commits of hart 0 and its 35 state words match Spike
+     - the bank checkers, in every bank
    * - routed ``tri_bank`` (earlier layout, before ``BANK_ID`` was removed), 13,653 gates and 2 RAMs
        after flattening
      - ``tri_bank`` (all 32 banks) / ``smoke``
@@ -1645,8 +1666,9 @@ gates (6,671 AND, 3,554 OR, 2,818 NOT and 608 flip-flops). The routed netlist ha
 than the synthesized one, clock tree and hold buffers and resized cells, and the buffers vanish
 in flattening. The smoke program on hart 0 writes and reads 64 consecutive words, which span all
 32 banks twice, and stores bytes and halfwords into bank 0, so the single replaced bank also
-serves reads, full writes and read-modify-writes. The simulation itself took 4 to 11 s. The bank
-netlists were not run again on later testbenches.
+serves reads, full writes and read-modify-writes. The simulation itself took 4 to 11 s. The
+netlists of that layout were not run again on later testbenches. The routed netlist of the
+second layout, on d8cf465, replaced all 32 banks in ``smoke`` on the release testbench.
 
 The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile netlist
 would leave unseen (``design_review.rst``, row 43). Both netlists come from the first cluster
@@ -1754,9 +1776,8 @@ Misses and waivers
   1,069 ps of logic against about 1,000 ps, with 634.5 ps of slack left (Tile).
 - ``tri_net`` at two tiles missed its layout twice, at pin placement and then at the hold repair
   with -228.5 ps left after 9,408 buffers, so it is laid out by its units (Blocks not laid out).
-- ``tri_vlsu`` was stopped for time in the detailed router with 99 violations after fifteen
-  passes, and has no layout result. ``tri_icache`` was stopped the same way at 40 % use and met
-  at 30 %.
+- ``tri_vlsu`` and ``tri_icache`` were stopped for time in the detailed router at 40 % use, and
+  both met at 30 %.
 - ``tri_dma`` is 68,742 cells, above the 40,000 of a block laid out whole, so it is laid out by
   its channel, which met. The level above the channels has not been laid out. ``tri_vec`` is 212,640 cells, above the 205,357 before its eight
   in-flight tags.
@@ -1791,8 +1812,7 @@ Not run
 - ``make synth BLOCK=tri_tile`` with its vector units on its own, and any tile synthesis since
   its units became kept levels and its tags were split. The tile has been timed as a module of
   the cluster netlist (Full cluster).
-- ``make pnr`` to a result of ``tri_vlsu``, and any ``make pnr`` of the level of ``tri_dma``
-  above its channels, ``tri_tilexbar`` at two tiles and the top level of ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
+- Any ``make pnr`` of the level of ``tri_dma`` above its channels, ``tri_tilexbar`` at two tiles and the top level of ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
   The tile and the cluster are not laid out.
 - ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
 - ``make synth`` of any block but ``tri_core`` and ``tri_vec`` again with the current
