@@ -663,7 +663,7 @@ Results
 With seed 1 on the default build every test in the table passes, and on the build without
 vector units, SECDED and PMP every test that does not inject ECC errors passes, as ``make
 test`` runs them in CI. The measured figures of the current tree, from ``.ci/run`` on
-f2c3b1b, are:
+f2c3b1b and again identical on e0db52d, are:
 
 .. list-table::
    :header-rows: 1
@@ -695,7 +695,8 @@ f2c3b1b, are:
      - 22 cycles
      - 40 cycles
    * - The same with the kernel's barriers polling a scratchpad word (dma_accept_spin)
-     - 85.7 %
+     - 85.7 %, quads left in 86.9 % of the cycles with one waiting, worst scalar load or AMO
+       26 cycles
      - none
    * - DMA read bandwidth, 16-byte raster rows (dma_raster)
      - 12.4 %
@@ -705,11 +706,67 @@ f2c3b1b, are:
      - 40 cycles
    * - Read quads in reverse lane order / cycles with one channel's read responses from all
        four tiles (dma_spm_tiles, seed 1)
-     - 100 of 1,524 / 35
+     - 100 of 1,524 / 35 (6 and 29 on the two channels)
      - at least 1 / at least 1
    * - Interpolation kernel MAC rate on warm instruction caches (kernel, outputs match NumPy)
      - 60.9 %
      - 60 %
+   * - Load or store whose address is the value just loaded, own tile / another tile
+       (lat_addr)
+     - 3 / 6 cycles
+     - 3 / 6 cycles (specification)
+   * - Worst scalar load or AMO, 16 harts and vector traffic from every hart on one bank
+       (vhammer)
+     - 34 cycles
+     - 40 cycles
+   * - The same with both DMA channels on that bank (vdma_hammer)
+     - 32 cycles
+     - 40 cycles
+   * - Random programs with every vector load and store form on 16 harts (vec_mem)
+     - match Spike commit by commit, with vector register writes
+     - match Spike
+   * - Retirement hold of a fast-checked vle32.v, M mode with PMP off / U mode under a PMP
+       entry (vfast_hold)
+     - 0 / 0 cycles
+     - 0 cycles
+   * - DMA read bandwidth, 8x8 access units, 16 harts running a scalar kernel, build without
+       vector units, SECDED and PMP (``make test-top-minimal``, dma_accept)
+     - 97.7 %
+     - 90 %
+
+The unit and core testbenches of the same run gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Worst scalar latency under the crossbar and network hammers (``make unit-xbar``)
+     - 35 cycles
+     - 40 cycles
+   * - Worst wait of a vector or link bulk head at a bank saturated by the system node lane,
+       without / with a 16-hart load hammer (``make unit-xbar``)
+     - 20 / 860 ready cycles
+     - 20 / 860 ready cycles (specification)
+   * - tri_vlsu against its reference model, every form, faults, probe, 16 tags and four
+       instructions in flight (``make unit-vlsu``)
+     - 1011 passed, 0 failed
+     - no failure
+   * - Retirement hold of a fast-checked vector access at core level, unit-stride in M mode
+       with PMP off, with a locked entry, in U mode and with PMP built out / strided in U
+       mode, with PMP built out and with the stride register just written (``make
+       test-core``, vhold_mmode, vhold_locked, vhold_user, vhold_nopmp, vstride)
+     - 0 / 0 cycles
+     - 0 cycles
+   * - DMA read bandwidth, both channels on 2D rows of 1 KiB, 120-cycle memory (``make
+       unit-dma``, bandwidth)
+     - 96.6 %
+     - 90 %
+   * - Quads leaving the staging buffer with the lanes always free, one channel (``make
+       unit-dma``, quad_rate_free_lanes)
+     - 97.3 % of cycles
+     - a quad every cycle
 
 The paragraphs below record how cases added with later changes behaved on the trees before
 those changes, and the DMA figures of those trees.

@@ -155,7 +155,7 @@ The cases in CI are
 ``VEC_UNIT_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
 Until commit 610b8bb the unit seeds and the top-level long set shared one variable name, so
 the unit suite read the top-level seed list as its count, ran no unit seed and reported only
-the core programs. It now fails when it has no seed to run. On 3cabde9 it passed 5 unit
+the core programs. It now fails when it has no seed to run. On 3cabde9, and again on 1ce45ff, it passed 5 unit
 seeds (3,467 to 3,470 cases each) and the 40 programs.
 
 Load-store unit testbench

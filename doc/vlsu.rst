@@ -574,5 +574,5 @@ checker's rules on the inputs (allocation only while ready, legal byte counts, r
 for waiting tags and one per tag) become assumptions, and its other properties stay
 assertions. A bounded check of 22 cycles, enough to fill all 16 entries, finds no failing
 assertion, and three covers reach a full unit, a write after it was full and ``alloc_ready``
-rising again. The bound is not a proof for longer runs. The last run, on commit d3667d7,
-passed the bounded check in 167 s, together with the covers.
+rising again. The bound is not a proof for longer runs. The last run, on commit 1ce45ff,
+passed the bounded check and the covers in 140 s.
