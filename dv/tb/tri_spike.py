@@ -195,8 +195,12 @@ def read_state_log(path):
 
 def state_mismatches(fields, expected, design):
     """The fields whose design word differs from Spike's, as (hart, name, address, spike, design)."""
-    return [(hart, name, address, value, design.get(address, "missing"))
-            for (hart, name, address), value in zip(fields, expected) if design.get(address, "missing") != value]
+    found = []
+    for (hart, name, address), value in zip(fields, expected):
+        got = design.get(address, "missing")
+        if got != value:
+            found.append((hart, name, address, value, got))
+    return found
 
 
 def compare_state(fields, expected, state_log):
