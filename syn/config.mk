@@ -76,16 +76,12 @@ endif
 # use the first layout of tri_icache left 18,876 violations after the detailed
 # router's first pass (24 min 48 s on six threads) and was stopped for time, so
 # its core is made larger to give the wires around the RAM more room.
-ifeq ($(BLOCK),tri_icache)
-  export CORE_UTILIZATION = 30
-endif
-
 # The first layout of tri_vlsu at 40% use routed globally without overflow but
 # left 99 violations after 95 min and fifteen passes of the detailed router,
-# the last passes on about one thread, so its second attempt has the room that
-# let tri_icache finish. The two-tile crossbar, a block of wide multiplexers
-# between ports on every side, starts with the same room.
-ifneq ($(filter $(BLOCK),tri_vlsu tri_tilexbar),)
+# the last passes on about one thread, so it has the same room. The two-tile
+# crossbar, a block of wide multiplexers between ports on every side, starts
+# with it too.
+ifneq ($(filter $(BLOCK),tri_icache tri_vlsu tri_tilexbar),)
   export CORE_UTILIZATION = 30
 endif
 

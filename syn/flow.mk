@@ -155,6 +155,8 @@ pnr-results:
 # platform's cell models and our RAM models, and its control outputs must be
 # known once reset ends (dv/gate/xstart.py).
 XSTART_NETLIST ?= $(PNR_DIR)/results/$(FLOW_RESULT_PATH)/6_final.v
+# Simulation models of the RAM macros, also read by make gate-top
+MACRO_MODELS := $(wildcard $(ROOT)/rtl/sim/fakeram*.v $(ROOT)/rtl/sim/fakeregfile*.v)
 # A block without control outputs names the outputs to check instead, for
 # example XSTART_OUTPUTS=. for every output of tri_vec_regfile
 XSTART_OUTPUTS ?=
@@ -163,5 +165,5 @@ xstart: flow-check
 	@test -f $(XSTART_NETLIST) || { echo "no netlist $(XSTART_NETLIST)"; exit 1; }
 	python3 $(ROOT)/dv/gate/xstart.py --top $(BLOCK) --netlist $(XSTART_NETLIST) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
-	  $(foreach model,$(wildcard $(ROOT)/rtl/sim/fake*.v),--model $(model)) \
+	  $(foreach model,$(MACRO_MODELS),--model $(model)) \
 	  $(if $(XSTART_OUTPUTS),--outputs '$(XSTART_OUTPUTS)') --work $(BUILD)/gate/$(BLOCK)

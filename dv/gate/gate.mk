@@ -12,7 +12,7 @@ GATE_LIBERTY  := $(addprefix $(GATE_LIB_DIR)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.
                  asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
                  asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
                  asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz)
-GATE_MODELS   := $(wildcard rtl/sim/fakeram*.v rtl/sim/fakeregfile*.v)
+GATE_MODELS   := $(MACRO_MODELS)
 
 # GATE_REPLACES names an RTL module, whose every instance then takes the
 # netlist under the module's name, or an instance path below the cluster such as
