@@ -9,8 +9,10 @@ is `doc/interface.rst`, with the unit boundaries in `doc/units.rst` and a design
 `sw/include/tri_regs.h` is the register header for software.
 
 This is release 1.0. Its RTL and tests are those of commit e0db52d, on which the pinned CI run
-of the results below was measured. The later commits change only documents, the RAM models that
-`make xstart` reads and the recorded mutant proofs.
+of the results below was measured. The later commits change only documents, the recorded mutant proofs,
+the make files of the flow and gate-level runs (the RAM models they read and where the 30% use
+of three blocks is set) and how `dv/tb/tri_spike.py` lists state mismatches, after which smoke
+and hammer in `make test-top` still pass.
 
 ```
             +---------------------------- tri_cluster ----------------------------+
