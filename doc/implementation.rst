@@ -248,7 +248,8 @@ block at full size.
      - ``TILES``
      - 4
      - 2
-     - a crossbar for two tiles. Not laid out (Blocks not laid out)
+     - a crossbar for two tiles, with the ports of two tiles' cores, vector units, banks and
+       network links. Laid out at this size (Routed blocks)
    * - ``tri_net``
      - ``TILES``
      - 4
@@ -1047,6 +1048,25 @@ its hold margin.
      - 68.3 / 45.0
      - 0 / 0
      - met, 52 min
+   * - ``tri_tilexbar``, ``TILES 2``, at 30 % use
+     - aba3ffe, current, 50 ps
+     - 62,951 / 7731.6
+     - 162.4 x 162.4, 31 %
+     - 184.5 / 1003.9
+     - 67.3 / 38.6
+     - 0 / 0
+     - met, 1 h 33 min
+
+The crossbar's layout is its first attempt, on aba3ffe, whose RTL is that of the release tree.
+Its synthesis step gave 63,129 cells and 7530.8 um\ :sup:`2`, a little above the 60,000 cells
+of a unit, where the RTL of crossbar attempt 2 had given 53,282 (Units synthesized alone). The
+detailed router took 58 min on six threads with a peak of 23.7 GB, the most of any layout here,
+and the machine did not swap. Its passes left 24,337, 5,115, 4,434, 303, 19 and 0 violations.
+The worst setup path at WC runs from the input ``rst_n`` through the bank arbitration of the
+request side to the output ``m_bank_req[426]``, arriving at 2463.1 ps against 2647.6 ps, with
+1615.5 ps between the two ports against the 1800 ps that the port delays leave a path from an
+input to an output. The worst register-to-register path keeps 1267.0 ps, and the tightest hold
+at BC is from ``link_credit_reg`` to ``m_net_credit[1]`` (38.6).
 
 The second layout of ``tri_icache`` ran at the 30 % use of ``syn/config.mk``, which gives the
 wires around the data RAM more room than the first attempt had at 40 % (Blocks not laid out). Its
@@ -1345,10 +1365,6 @@ the build machine, and the open rows wait for it.
      - none. The channel ``tri_dma_chan``, of which the block holds two that differ only in
        a source constant, met on 1ce45ff (Routed blocks)
      - not run
-   * - ``tri_tilexbar``
-     - ``TILES 2``, 53,282 cells after synthesis of the attempt 2 RTL (98,509 at full size now)
-     - none
-     - not run
    * - ``tri_vec`` top level
      - the level that joins its laid-out submodules
      - none
@@ -1458,6 +1474,11 @@ check instead.
    * - ``tri_dma_chan``, 1ce45ff
      - ``done_pulse``, ``error_pulse``, ``m_ar_valid``, ``m_aw_valid``, ``m_quad_valid``,
        ``m_w_valid``, ``m_quad_lane_valid``
+     - pass
+   * - ``tri_tilexbar`` at ``TILES`` 2, aba3ffe
+     - ``m_bank_req_valid``, ``m_net_credit``, ``m_net_req_valid``, ``m_net_rsp_valid``,
+       ``m_quad_credit``, ``m_reg_req_valid``, ``s_core_req_ready``, ``s_core_rsp_valid``,
+       ``s_vlsu_req_ready``, ``s_vlsu_rsp_valid``
      - pass
 
 No other routed netlist has been started from X, and the X start of the cluster netlist was not
@@ -1647,6 +1668,15 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - PASS both. ``vmem_smoke`` 1,568 cycles, 297 commits of hart 0 match Spike, 13 of them vector
        instructions. ``vec_mem`` 45,689 cycles, 5,279 commits of each of the 16 harts match Spike,
        808 of them vector instructions
+     - the checkers of the replaced unit
+   * - routed ``tri_vlsu`` of 4ed3004 (Routed blocks), run on the RTL and testbench of aba3ffe,
+       121,995 gates (5,480 flip-flops)
+     - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
+     - 11.1 / 15.5 min, 6.77 / 2.74 GB, 279.8 MB of C++
+     - PASS both. ``vmem_smoke`` 3,967 cycles, 931 commits of hart 0 match Spike, 49 of them
+       vector instructions, and its 167 state words. ``vec_mem`` 51,697 cycles, 5,913 commits
+       of each of the 16 harts match Spike, 844 of them vector instructions, and the 167 state
+       words of each hart
      - the checkers of the replaced unit
    * - synthesized ``tri_vec``, 9a21194, testbench of 3ac8462
      - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vec`` / ``vmem_smoke vec_mem``

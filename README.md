@@ -81,9 +81,9 @@ every block in `doc/implementation.rst`.
 | Formal proofs | all proved | 7 of 7 | `make formal` | e0db52d |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
-| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 19 blocks and units met (below); tri_tilexbar at two tiles and the levels of tri_vec and tri_dma above their units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
+| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 20 blocks and units met (below); the levels of tri_vec and tri_dma above their units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | tri_bank on e0db52d, the others on c959c27, 9a21194, 4893032 and the first cluster run |
-| Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 19 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
+| Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 20 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
 | Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 581 s | `make unit-vlsu-long` | 1ce45ff |
@@ -99,13 +99,14 @@ no negative slack at WC and BC:
 
 - whole: tri_bank, tri_sync, tri_axi, tri_core, tri_icache and tri_vlsu (the last two at 30%
   use, after a first attempt at 40% was stopped for time in the router)
-- at a reduced size: tri_ctrl (`PERF_HARTS` 8) and tri_vec_regfile (`WIDTH` 64)
+- at a reduced size: tri_ctrl (`PERF_HARTS` 8), tri_vec_regfile (`WIDTH` 64) and tri_tilexbar
+  (`TILES` 2, at 30% use)
 - by units: tri_net (request, response and register links, system node port), the system node's
   host and register paths (tri_sysnode_host, tri_sysnode_hostrsp, tri_sysnode_regbus), tri_vec
   (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile) and tri_dma (tri_dma_chan)
 
-tri_tilexbar at two tiles, the top levels of tri_vec and tri_dma above their laid-out
-units, the tile and the cluster have no layout, and tri_net as one block at two tiles missed
+The top levels of tri_vec and tri_dma above their laid-out units, the tile and the cluster have
+no layout, and tri_net as one block at two tiles missed
 twice. tri_axi, tri_ctrl and tri_vec_perm were laid out with the earlier port delays. Every
 routed block's RTL is that of the release tree, apart from tri_axi, whose layout commit was not
 recorded.
@@ -153,9 +154,9 @@ The documents named in the items give the details. None is data corruption or a 
 
 - The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
-- tri_tilexbar at two tiles and the levels of tri_vec and tri_dma above their laid-out units have no layout, because one layout runs at a time and these did not fit, so the crossbar has no routed figure at any size (`doc/implementation.rst`).
+- The levels of tri_vec and tri_dma above their laid-out units have no layout, because one layout runs at a time and these did not fit (`doc/implementation.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
-- tri_ctrl is laid out at `PERF_HARTS` 8 and tri_vec_regfile at `WIDTH` 64, not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
+- tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
 - Three blocks are above their cell budgets: tri_tilexbar (98,509 against 60,000, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
