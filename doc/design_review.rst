@@ -488,9 +488,14 @@ is freed on its last beat.
        ``GATE_MODULE=tri_net GATE_CASE=amo_add`` (``doc/implementation.rst``, Gate-level
        simulation). Both netlists predate the DMA's quad FIFO and the network's aged lane
        pick and system node ports, their commit was not recorded, and they were not run
-       again. One case each does not show that the wrapper's same-entry read and write
-       occurred. The X-start check runs on single routed blocks (``make xstart``), not on
-       tri_dma, which has no layout. All of these runs are outside CI
+       again. The routed DMA channel of 1ce45ff (release RTL, its four register-file macros
+       and their wrapper included) then replaced channel 0 in six DMA cases on aba3ffe, and
+       all passed: ``make gate-top`` with ``GATE_MODULE=tri_dma_chan
+       GATE_REPLACES='u_sysnode.u_dma.gen_channel[0].u_channel'`` and ``dma_mixed dma_hammer
+       dma_err_window dma_abort_window dma_abort_held dma_error_held``. No run shows that the
+       wrapper's same-entry read and write occurred. The X-start check runs on single routed
+       blocks (``make xstart``), among them ``tri_dma_chan``, not on the level of tri_dma
+       above its channels, which has no layout. All of these runs are outside CI
    * - 44
      - ``vle32 v4,(a0); vse32 v4,(a1); vle32 v4,(a2); vadd.vv v8,v4,v4`` all issue once queue
        entries are freed at issue. If the second load replaces the first as the writer of v4,

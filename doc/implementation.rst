@@ -1625,6 +1625,18 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - 26.4 / 37.4 min, 13.18 / 7.87 GB, 344.5 MB of C++
      - PASS, 16 harts x 64 atomic increments of one word across the tiles
      - the aged lane pick (54c11d9) and system node ports (56f24d7), which came after the netlist
+   * - routed ``tri_dma_chan`` of 1ce45ff (Routed blocks), run on the RTL and testbench of
+       aba3ffe, 70,020 gates (4,231 flip-flops) and 4 register files
+     - ``u_sysnode.u_dma.gen_channel[0].u_channel`` / ``dma_mixed dma_hammer dma_err_window
+       dma_abort_window dma_abort_held dma_error_held``
+     - 12.4 / 19.0 min, 6.48 / 2.57 GB, 251.0 MB of C++
+     - PASS all six. ``dma_mixed`` 1,067 words and 601 external words checked, worst scalar load
+       or AMO 8 cycles. ``dma_hammer`` 606 and 600 words, worst 32 cycles (bound 40).
+       ``dma_err_window`` and ``dma_abort_window`` 256 and 320 external words and 1,088 and
+       1,024 words of interrupted descriptors. ``dma_abort_held`` and ``dma_error_held`` worst
+       28 cycles
+     - the checkers and cover points of channel 0 and of its descriptor, response and staging
+       units. Channel 1 and the level above stay RTL with theirs
    * - routed ``tri_sysnode_host``, 4893032, 63 cell types, one flip-flop type
      - ``tri_sysnode_host`` / ``dma_mixed``
      - 8.6 / 13.2 min, 6.30 / 2.60 GB
@@ -1701,10 +1713,13 @@ netlists of that layout were not run again on later testbenches. The routed netl
 second layout, on d8cf465, replaced all 32 banks in ``smoke`` on the release testbench.
 
 The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile netlist
-would leave unseen (``design_review.rst``, row 43). Both netlists come from the first cluster
-run, and the case ran the RTL of its time around them. ``tri_net`` had since gained its
+would leave unseen (``design_review.rst``, row 43). The DMA and network netlists come from the
+first cluster run, and the case ran the RTL of its time around them. ``tri_net`` had since gained its
 ``TILES`` parameter, whose default is the size of that run. Neither netlist has been synthesized
-and run again since the RTL changes named in the table. The ``tri_sysnode_host`` RTL is
+and run again since the RTL changes named in the table. The routed DMA channel of the release
+RTL, with its register-file wrapper, replaced channel 0 in six DMA cases instead, and the routed
+``tri_vlsu`` of the release RTL the load-store unit of hart 0, each on aba3ffe, whose RTL and
+tests are those of e0db52d apart from how ``dv/tb/tri_spike.py`` lists state mismatches. The ``tri_sysnode_host`` RTL is
 unchanged since 4893032, and its netlist replaced the RTL beside the cluster synthesis and a CI
 run. The ``tri_core``, ``tri_icache``, ``tri_tilexbar`` and ``tri_vlsu`` runs used the RTL and
 testbench of c959c27 and ``dv/gate/gate.mk`` of commit cb6e719, which runs every case of

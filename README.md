@@ -82,7 +82,7 @@ every block in `doc/implementation.rst`.
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 20 blocks and units met (below); the levels of tri_vec and tri_dma above their units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
-| Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | tri_bank on e0db52d, the others on c959c27, 9a21194, 4893032 and the first cluster run |
+| Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units, with eleven netlists (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
 | Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 20 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
@@ -112,7 +112,8 @@ routed block's RTL is that of the release tree, apart from tri_axi, whose layout
 recorded.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks),
-the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0 (c959c27, whose RTL of these
+the routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both laid
+out on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0 (c959c27, whose RTL of these
 units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the routed
 tri_sysnode_host (4893032), and tri_dma and tri_net from the first cluster run, before later
 changes to their RTL.
@@ -166,7 +167,7 @@ The documents named in the items give the details. None is data corruption or a 
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
 - No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator, and the X-start check has run only on tri_bank's netlists and the routed netlists of the laid-out blocks (`doc/implementation.rst`).
 - A gate-level run checks the hart whose tri_core or tri_vec is a netlist through the final state its program stores instead of its commits or vector register writes, so a wrong value overwritten before the end of the program goes unseen, and the replaced instance has none of its checkers (`doc/implementation.rst`).
-- The DMA and network netlists that replaced their RTL in a top-level case come from the first cluster run, before later changes to both, and were not run again, no routed tri_core, tri_icache or tri_dma_chan netlist has replaced its RTL, and no kernel run has used a netlist, where `+kernel_trace` fails (`doc/implementation.rst`).
+- The network netlist that replaced its RTL in a top-level case comes from the first cluster run, before later changes, and was not run again, the level of tri_dma above its channels ran as a netlist only in that run's earlier form, no routed tri_core or tri_icache netlist has replaced its RTL, because their routed netlists were not kept, and no kernel run has used a netlist, where `+kernel_trace` fails (`doc/implementation.rst`).
 - The order proof runs with two active harts, no bulk traffic and registers started at zero, and the arbiter proof at 4 harts and AGE_LIMIT 6, because their full forms did not finish, and the DMA staging proof runs at 16 of 128 entries with free macro read data and assumes the walker's geometry, which no checker asserts (`doc/verification.rst`).
 - The response side of tri_vlsu has a bounded check of 22 cycles, not a proof (`make formal-vlsu-rsp`, `doc/vlsu.rst`).
 - The bound of 15 refusals of a bulk request at a link's ports is argued and asserted in `make unit-net`, not proved, and no link in the cluster reaches the age limit (`doc/xbar.rst`).
