@@ -328,8 +328,8 @@ this document but the ``tri_core`` and ``tri_vec`` runs on 9a21194 was measured 
 constraints and has not been rerun. Each has more
 than 430 ps of setup slack, so none can fall under the 300 ps budget by the change. Layouts on
 d3667d7 or later use the current constraints. Of the earlier layouts, two were timed again with
-the current SDC, ``tri_sync`` was laid out again with it, and four were neither laid out nor
-timed again with it (Layouts).
+the current SDC, ``tri_sync``, ``tri_bank``, ``tri_ctrl`` and ``tri_axi`` were laid out again with
+it, and ``tri_vec_perm`` was neither laid out nor timed again with it (Layouts).
 
 Timing before placement
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -874,8 +874,8 @@ Utilisation is the share of the core taken by cells and macros in the flow's fin
 
 We lay out one block at a time on a build machine shared with simulation jobs. The first runs
 used two threads at low priority. From the second attempt of ``tri_sync`` on we used six
-(``FLOW_CORES=6``), except for four in the third ``tri_axi`` and seven in ``tri_ctrl``,
-``tri_vec_perm`` and ``tri_net``. The wall time is that of ``make pnr`` and depends more on that
+(``FLOW_CORES=6``), except for four in the third ``tri_axi`` and seven in the first
+``tri_ctrl``, the first ``tri_vec_perm`` and ``tri_net``. The wall time is that of ``make pnr`` and depends more on that
 load than on the block.
 
 Routed blocks
@@ -912,22 +912,22 @@ its hold margin.
      - 102.9 / 46.0
      - 0 / 0
      - met, 26 min
-   * - ``tri_axi``, attempt 3
-     - not recorded, earlier, 50 ps
-     - 16,897 / 2158.7
-     - 70.9 x 70.9, 45 %
-     - 1464.2 / 1641.3
-     - 82.2 / 28.2
+   * - ``tri_axi``, attempt 4
+     - c4f1f76, current, 50 ps
+     - 15,345 / 2045.5
+     - 70.9 x 70.9, 46 %
+     - 1465.1 / 1645.4
+     - 63.0 / 43.8
      - 0 / 0
-     - met, 1 h 3 min of router, killed, then resumed
-   * - ``tri_ctrl``, ``PERF_HARTS 8``
-     - 43288f4, earlier, 50 ps
-     - 38,740 / 5504.1
-     - 121.4 x 121.4, 40 %
-     - 567.5 / 1164.0
-     - 125.7 / 36.0
+     - met, 13 min
+   * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 2
+     - aba3ffe, current, 50 ps
+     - 39,601 / 5566.8
+     - 121.4 x 121.4, 41 %
+     - 527.4 / 1170.4
+     - 67.0 / 45.8
      - 0 / 0
-     - met, 40 min
+     - met, 1 h 3 min
    * - ``tri_vec_perm``
      - b30fbea, earlier, 50 ps
      - 34,592 / 4453.1
@@ -1074,9 +1074,9 @@ detailed router took 1 h 35 min on six threads with a peak of 17.8 GB, beside tw
 builds and a CI run that pushed the machine into swap. Its passes left 18,290, 3,567, 2,776, 69,
 5, 4, 4 and 0 violations.
 
-``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` have been neither laid
-out nor timed again with the current constraints, so their figures are those of the earlier
-ones. Two earlier layouts still had their routed databases and were timed again with
+``tri_vec_perm`` has been neither laid out nor timed again with the current constraints, so its
+figures are those of the earlier ones. ``tri_ctrl`` and ``tri_axi`` were laid out again with them
+on aba3ffe and c4f1f76. Two earlier layouts still had their routed databases and were timed again with
 ``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current SDC over
 the routed design's own constraints (with those alone it reproduces the routed figures exactly).
 
@@ -1100,7 +1100,8 @@ Earlier layouts
 ~~~~~~~~~~~~~~~
 
 These layouts were replaced by those above. They stay here because they explain the hold
-margin, or because their routed netlists were simulated (Gate-level simulation). Each has no
+margin, because their routed netlists were simulated (Gate-level simulation), or because they
+were made with the earlier constraints. Each has no
 unrouted net and no router violation.
 
 .. list-table:: Earlier layouts, ``make pnr BLOCK=<top>``
@@ -1141,6 +1142,13 @@ unrouted net and no router violation.
      - 49.5 / -2.3
      - miss, hold at BC
      - 30 min
+   * - ``tri_axi``, attempt 3
+     - not recorded, earlier, 50 ps
+     - 16,897
+     - 1464.2 / 1641.3
+     - 82.2 / 28.2
+     - met
+     - 1 h 3 min of router, killed, then resumed
    * - ``tri_sysnode_regbus``
      - not recorded, earlier
      - 2347
@@ -1169,6 +1177,13 @@ unrouted net and no router violation.
      - 52.0 / 2.6
      - met
      - 32 min
+   * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 1
+     - 43288f4, earlier, 50 ps
+     - 38,740
+     - 567.5 / 1164.0
+     - 125.7 / 36.0
+     - met
+     - 40 min
    * - ``tri_net_rsp_link``
      - d54b36d, earlier, 50 ps
      - 13,974
@@ -1213,8 +1228,10 @@ these outputs. With the margin at 50 ps, the third ``tri_axi`` met every check, 
 30 ps on the same registered outputs at BC. Its router was killed once when the build machine
 ran out of memory, and the run was resumed from global routing with ``make pnr-resume``.
 
-``tri_sync`` was laid out a third time on 5de7398 and ``tri_bank`` a second time on d8cf465,
-both with the current constraints and the 50 ps margin.
+``tri_sync`` was laid out a third time on 5de7398, ``tri_bank`` a second time on d8cf465 and
+``tri_axi`` a fourth time on c4f1f76, each with the current constraints and the 50 ps margin.
+The fourth ``tri_axi`` keeps 43.8 ps of hold at BC, worst from ``master.w_slice.m_data[94]`` to
+the output ``m_axi_wdata[77]``, on the same registered outputs as attempt 2.
 Blocks laid out after the third ``tri_axi`` used 50 ps, apart from the three network units of
 the Settings.
 
@@ -1282,10 +1299,18 @@ the block but half of its counters. Every routed netlist of this section passes 
      - 24 min, 2, then 5 after the restart
      - not read
      - 2689 after the first, 0 after the seventh
-   * - ``tri_ctrl``, ``PERF_HARTS 8``
+   * - ``tri_axi``, attempt 4
+     - 6 min 36 s, 6, beside a CI run pinned to the other two CPUs
+     - 6.1 GB
+     - 2,666, then 279, 115 and 0
+   * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 1
      - 23 min, 7
      - 14.9 GB
      - not read
+   * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 2
+     - 34 min 58 s, 6, beside a CI run pinned to the other two CPUs
+     - 13.6 GB
+     - 12,664, then 1,957, 1,569, 38, 4, 4 and 0
    * - ``tri_vec_perm``
      - 22 min, 7
      - 12.9 GB
@@ -1314,6 +1339,10 @@ the block but half of its counters. Every routed netlist of this section passes 
      - 32 min 17 s, 6, beside a CI run pinned to two other CPUs and simulations on two more
      - 12.5 GB
      - 9513, then 1265, 788, 13, 2, 2 and 0
+   * - ``tri_tilexbar``, ``TILES 2``
+     - 57 min 57 s, 6, with no other job of size running
+     - 23.7 GB
+     - 24,337, then 5,115, 4,434, 303, 19 and 0
 
 The first attempt of ``tri_vec_regfile`` at ``WIDTH`` 64, on commit fc2d8bb, was stopped for
 time in the router's second pass.
@@ -1373,12 +1402,12 @@ the build machine, and the open rows wait for it.
      - whole
      - none
      - not laid out, far above a unit layout (1,482,451 and 6,347,118 cells)
-   * - ``tri_axi``, ``tri_ctrl``, ``tri_vec_perm``
+   * - ``tri_vec_perm``
      - as in Routed blocks
-     - laid out with the earlier constraints only. A layout of ``tri_vec_perm`` with the
-       current ones, on 5de7398, was stopped for time in the detailed router's first pass
-       (5,240 violations at 70 % of it, after 7 min 28 s)
-     - not laid out again with the current SDC, and their routed figures are those of the
+     - laid out with the earlier constraints only. A layout with the current ones, on 5de7398,
+       was stopped for time in the detailed router's first pass (5,240 violations at 70 % of
+       it, after 7 min 28 s)
+     - not laid out again with the current SDC, and its routed figures are those of the
        earlier SDC
 
 Gate-level simulation
@@ -1418,7 +1447,7 @@ check instead.
    * - ``tri_sync``, attempts 1, 2 and 3 (5de7398)
      - ``event_pulse``, ``irq_software``, ``irq_timer``, ``mtime``
      - pass
-   * - ``tri_axi``, attempts 1, 2 and 3
+   * - ``tri_axi``, attempts 1 to 4 (c4f1f76)
      - the 18 valid and ready outputs of its AXI, DMA, refill and host ports
      - pass
    * - ``tri_sysnode_regbus``, earlier and 9e4963c layouts
@@ -1431,7 +1460,7 @@ check instead.
    * - ``tri_sysnode_hostrsp``, earlier and 9e4963c layouts
      - ``s_host_rsp_valid``, ``bank_drained``
      - pass
-   * - ``tri_ctrl`` at ``PERF_HARTS`` 8, 43288f4
+   * - ``tri_ctrl`` at ``PERF_HARTS`` 8, 43288f4 and aba3ffe
      - ``irq_host_err``, ``boot_addr``, ``ecc_inject_arm``, ``ecc_inject_mask``,
        ``fetch_enable``, ``region_cfg``
      - pass

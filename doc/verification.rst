@@ -663,7 +663,8 @@ Results
 With seed 1 on the default build every test in the table passes, and on the build without
 vector units, SECDED and PMP every test that does not inject ECC errors passes, as ``make
 test`` runs them in CI. The measured figures of the current tree, from ``.ci/run`` on
-f2c3b1b and again identical on e0db52d, are:
+f2c3b1b and again identical on e0db52d and c4f1f76 (every latency, rate and quad line of the
+top-level case logs compared), are:
 
 .. list-table::
    :header-rows: 1

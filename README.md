@@ -9,10 +9,11 @@ is `doc/interface.rst`, with the unit boundaries in `doc/units.rst` and a design
 `sw/include/tri_regs.h` is the register header for software.
 
 This is release 1.0. Its RTL and tests are those of commit e0db52d, on which the pinned CI run
-of the results below was measured. The later commits change only documents, the recorded mutant proofs,
-the make files of the flow and gate-level runs (the RAM models they read and where the 30% use
-of three blocks is set) and how `dv/tb/tri_spike.py` lists state mismatches, after which smoke
-and hammer in `make test-top` still pass.
+of the results below was measured. The later commits change only documents, the recorded mutant
+proofs, the make files of the flow and gate-level runs (the RAM models they read and where the
+30% use of three blocks is set) and how `dv/tb/tri_spike.py` lists state mismatches. The pinned
+CI run on c4f1f76, which has all of these but the last documents, gave the same figures in every
+top-level case log.
 
 ```
             +---------------------------- tri_cluster ----------------------------+
@@ -91,7 +92,7 @@ every block in `doc/implementation.rst`.
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
-| `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min), beside a layout and simulations on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d |
+| `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -107,9 +108,8 @@ no negative slack at WC and BC:
 
 The top levels of tri_vec and tri_dma above their laid-out units, the tile and the cluster have
 no layout, and tri_net as one block at two tiles missed
-twice. tri_axi, tri_ctrl and tri_vec_perm were laid out with the earlier port delays. Every
-routed block's RTL is that of the release tree, apart from tri_axi, whose layout commit was not
-recorded.
+twice. tri_vec_perm was laid out with the earlier port delays. Every routed block's RTL is that
+of the release tree.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks),
 the routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both laid
@@ -161,7 +161,7 @@ The documents named in the items give the details. None is data corruption or a 
 - Three blocks are above their cell budgets: tri_tilexbar (98,509 against 60,000, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
-- tri_axi, tri_ctrl and tri_vec_perm keep layouts made with the earlier fixed port delays, tri_axi's on a commit that was not recorded, because one layout runs at a time, and a relayout of tri_vec_perm with the current delays was stopped for time in the detailed router's first pass (`doc/implementation.rst`).
+- tri_vec_perm keeps a layout made with the earlier fixed port delays, because one layout runs at a time, and a relayout with the current delays was stopped for time in the detailed router's first pass (`doc/implementation.rst`).
 - Every `make synth` figure but those of tri_core and tri_vec on 9a21194 was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
