@@ -107,14 +107,13 @@ no negative slack at WC and BC:
   (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile) and tri_dma (tri_dma_chan)
 
 The top levels of tri_vec and tri_dma above their laid-out units, the tile and the cluster have
-no layout, and tri_net as one block at two tiles missed
-twice. tri_vec_perm was laid out with the earlier port delays. Every routed block's RTL is that
-of the release tree.
+no layout, and tri_net as one block at two tiles missed twice. tri_vec_perm was laid out with the
+earlier port delays. Every routed block's RTL is that of the release tree.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks),
-the routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both laid
-out on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0 (c959c27, whose RTL of these
-units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the routed
+the routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both
+laid out on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0
+(c959c27, whose RTL of these units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the routed
 tri_sysnode_host (4893032), and tri_dma and tri_net from the first cluster run, before later
 changes to their RTL.
 
