@@ -872,11 +872,11 @@ without fill and tap cells, and the area adds the RAM macros, as ``make pnr-chec
 Utilisation is the share of the core taken by cells and macros in the flow's final report
 (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
 
-We lay out one block at a time on a build machine shared with simulation jobs. The first runs
-used two threads at low priority. From the second attempt of ``tri_sync`` on we used six
-(``FLOW_CORES=6``), except for four in the third ``tri_axi`` and seven in the first
-``tri_ctrl``, the first ``tri_vec_perm`` and ``tri_net``. The wall time is that of ``make pnr`` and depends more on that
-load than on the block.
+We lay out one block at a time on a build machine shared with simulation jobs. The first runs used
+two threads at low priority. From the second attempt of ``tri_sync`` on we used six
+(``FLOW_CORES=6``), except for four in the third ``tri_axi`` and seven in the first ``tri_ctrl``,
+the first ``tri_vec_perm`` and ``tri_net``. The wall time is that of ``make pnr`` and depends more
+on that load than on the block.
 
 Routed blocks
 ~~~~~~~~~~~~~
@@ -1075,10 +1075,10 @@ builds and a CI run that pushed the machine into swap. Its passes left 18,290, 3
 5, 4, 4 and 0 violations.
 
 ``tri_vec_perm`` has been neither laid out nor timed again with the current constraints, so its
-figures are those of the earlier ones. ``tri_ctrl`` and ``tri_axi`` were laid out again with them
-on aba3ffe and c4f1f76. Two earlier layouts still had their routed databases and were timed again with
-``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current SDC over
-the routed design's own constraints (with those alone it reproduces the routed figures exactly).
+figures are those of the earlier ones. ``tri_ctrl`` and ``tri_axi`` were laid out again with them on
+aba3ffe and c4f1f76. Two earlier layouts still had their routed databases and were timed again with
+``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current SDC over the
+routed design's own constraints (with those alone it reproduces the routed figures exactly).
 
 .. list-table:: Earlier layouts timed again with the current SDC, ``make pnr-check TIMING_SDC=syn/constraint.sdc``
    :header-rows: 1
@@ -1099,10 +1099,9 @@ the routed design's own constraints (with those alone it reproduces the routed f
 Earlier layouts
 ~~~~~~~~~~~~~~~
 
-These layouts were replaced by those above. They stay here because they explain the hold
-margin, because their routed netlists were simulated (Gate-level simulation), or because they
-were made with the earlier constraints. Each has no
-unrouted net and no router violation.
+These layouts were replaced by those above. They stay here because they explain the hold margin,
+because their routed netlists were simulated (Gate-level simulation), or because they were made with
+the earlier constraints. Each has no unrouted net and no router violation.
 
 .. list-table:: Earlier layouts, ``make pnr BLOCK=<top>``
    :header-rows: 1
@@ -1743,21 +1742,21 @@ second layout, on d8cf465, replaced all 32 banks in ``smoke`` on the release tes
 
 The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile netlist
 would leave unseen (``design_review.rst``, row 43). The DMA and network netlists come from the
-first cluster run, and the case ran the RTL of its time around them. ``tri_net`` had since gained its
-``TILES`` parameter, whose default is the size of that run. Neither netlist has been synthesized
-and run again since the RTL changes named in the table. The routed DMA channel of the release
-RTL, with its register-file wrapper, replaced channel 0 in six DMA cases instead, and the routed
-``tri_vlsu`` of the release RTL the load-store unit of hart 0, each on aba3ffe, whose RTL and
-tests are those of e0db52d apart from how ``dv/tb/tri_spike.py`` lists state mismatches. The ``tri_sysnode_host`` RTL is
-unchanged since 4893032, and its netlist replaced the RTL beside the cluster synthesis and a CI
-run. The ``tri_core``, ``tri_icache``, ``tri_tilexbar`` and ``tri_vlsu`` runs used the RTL and
-testbench of c959c27 and ``dv/gate/gate.mk`` of commit cb6e719, which runs every case of
-``GATE_CASE`` on one build, except the ``tri_core`` and ``tri_vec`` rows. Those are their runs with the
-netlists of 9a21194 on the testbench of 3ac8462, which brought the final state comparison and
-the start-up code that makes every case longer than before. The core's earlier runs on c959c27
-(``GATE_SPIKE=0``, then the testbench of d6a954d) and the vector unit's on 7915068 passed the
-same cases without the state comparison. The RTL of both units is the same on every one of
-these commits.
+first cluster run, and the case ran the RTL of its time around them. ``tri_net`` had since gained
+its ``TILES`` parameter, whose default is the size of that run. Neither netlist has been
+synthesized and run again since the RTL changes named in the table. The routed DMA channel of the
+release RTL, with its register-file wrapper, replaced channel 0 in six DMA cases instead, and the
+routed ``tri_vlsu`` of the release RTL the load-store unit of hart 0, each on aba3ffe, whose RTL
+and tests are those of e0db52d apart from how ``dv/tb/tri_spike.py`` lists state mismatches. The
+``tri_sysnode_host`` RTL is unchanged since 4893032, and its netlist replaced the RTL beside the
+cluster synthesis and a CI run. The ``tri_core``, ``tri_icache``, ``tri_tilexbar`` and
+``tri_vlsu`` runs used the RTL and testbench of c959c27 and ``dv/gate/gate.mk`` of commit cb6e719,
+which runs every case of ``GATE_CASE`` on one build, except the ``tri_core`` and ``tri_vec`` rows.
+Those are their runs with the netlists of 9a21194 on the testbench of 3ac8462, which brought the
+final state comparison and the start-up code that makes every case longer than before. The core's
+earlier runs on c959c27 (``GATE_SPIKE=0``, then the testbench of d6a954d) and the vector unit's on
+7915068 passed the same cases without the state comparison. The RTL of both units is the same on
+every one of these commits.
 
 Monitors of a replaced unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
