@@ -1852,20 +1852,20 @@ Misses and waivers
 - ``tri_vlsu`` and ``tri_icache`` were stopped for time in the detailed router at 40 % use, and
   both met at 30 %.
 - ``tri_dma`` is 68,742 cells, above the 40,000 of a block laid out whole, so it is laid out by
-  its channel, which met. The level above the channels has not been laid out. ``tri_vec`` is 212,640 cells, above the 205,357 before its eight
-  in-flight tags.
+  its channel, which met. The level above the channels has not been laid out. ``tri_vec`` is
+  212,640 cells, above the 205,357 before its eight in-flight tags.
 - The first layouts of ``tri_sync`` (-5.5 ps) and ``tri_axi`` (-4.2 and -2.3 ps) missed hold at
   BC. The current layouts meet with the 50 ps margin (Hold at registered outputs).
 - The first layouts of the request link, register link and system node port stopped at the
   hold repair's buffer limit with the earlier constraints (+8.0, +3.0 and -13.0 ps). They now
   repair hold to 20 ps instead of the 50 ps of every other block, and end with 17.3 ps or more
   at BC.
-- ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` keep layouts made with the earlier
-  constraints.
+- ``tri_vec_perm`` keeps a layout made with the earlier constraints.
 - Every synthesis figure but those of ``tri_core`` and ``tri_vec`` on 9a21194 was measured with
   the earlier constraints and not rerun.
-- ``tri_ctrl`` is laid out at ``PERF_HARTS`` 8 and ``tri_vec_regfile`` at ``WIDTH`` 64, not at
-  the size the cluster builds. The first ``tri_vec_regfile`` layout was stopped for time.
+- ``tri_ctrl`` is laid out at ``PERF_HARTS`` 8, ``tri_vec_regfile`` at ``WIDTH`` 64 and
+  ``tri_tilexbar`` at ``TILES`` 2, not at the size the cluster builds. The two-tile crossbar has
+  63,129 cells after synthesis, a little above the 60,000 of a unit. The first ``tri_vec_regfile`` layout was stopped for time.
 - The full cluster is timed one corner at a time, without the register-to-register report and
   without its reset tree, because its netlist needs more memory to time whole than the 23 GB
   machine has. The tile with its vector units is timed only as a module of the cluster netlist.
@@ -1874,7 +1874,8 @@ Misses and waivers
 - Gate-level runs compare no commits of a hart whose ``tri_core`` is the netlist and no vector
   register writes of a hart whose ``tri_vec`` is, and the replaced instance has none of its
   checkers. The ``tri_sysnode_host`` cases are not compared with Spike. The DMA and network
-  netlists are of an earlier source and were not run again. A gate-level run cannot use
+  netlists of the first cluster run are of an earlier source and were not run again, and the
+  routed DMA channel replaced only channel 0, with the level above it in RTL. A gate-level run cannot use
   ``+kernel_trace``.
 - Icarus warns about three ``ifnone`` timing paths of the flip-flop models in ``make xstart``,
   which has no delays.
@@ -1885,20 +1886,23 @@ Not run
 - ``make synth BLOCK=tri_tile`` with its vector units on its own, and any tile synthesis since
   its units became kept levels and its tags were split. The tile has been timed as a module of
   the cluster netlist (Full cluster).
-- Any ``make pnr`` of the level of ``tri_dma`` above its channels, ``tri_tilexbar`` at two tiles and the top level of ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
+- Any ``make pnr`` of the level of ``tri_dma`` above its channels and of the top level of
+  ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
   The tile and the cluster are not laid out.
-- ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_axi``, ``tri_ctrl`` and ``tri_vec_perm`` with the current constraints.
+- ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_vec_perm`` with the
+  current constraints.
 - ``make synth`` of any block but ``tri_core`` and ``tri_vec`` again with the current
   constraints.
 - The crossbar and the network at three tiles.
 - The minimal build (vector units, SECDED and PMP removed) in any flow step.
 - ``make gate-top`` on the assembled netlist or on a tile netlist. It has run with the bank
   netlists, the DMA and network netlists of the first cluster run, the routed
-  ``tri_sysnode_host`` and the synthesized core, cache, crossbar and load-store unit of tile 0,
-  and the synthesized ``tri_vec`` of hart 0, the core and ``tri_vec`` of hart 0 compared through
-  the final state their programs store. The routed ``tri_core`` and ``tri_icache`` netlists have
-  not replaced their RTL in a top-level case, and no kernel run has used a netlist. The DMA and network netlists were not synthesized and run again after their RTL
-  changed, and the bank netlists not on a later testbench.
+  ``tri_sysnode_host``, the routed ``tri_vlsu`` of hart 0 and DMA channel 0, the synthesized
+  core, cache, crossbar and load-store unit of tile 0, and the synthesized ``tri_vec`` of hart
+  0, the core and ``tri_vec`` of hart 0 compared through the final state their programs store.
+  The routed ``tri_core`` and ``tri_icache`` netlists have not replaced their RTL in a top-level
+  case, and no kernel run has used a netlist. The network netlist was not synthesized and run
+  again after its RTL changed, and the earlier bank netlists not on a later testbench.
 - ``make xstart`` of any routed netlist not in the X-start table, and of the cluster netlist.
 - KLayout DRC or LVS of the GDS. The only DRC figure is the detailed router's.
 - A check that the top-level clock tree brings the clock to neighbouring blocks within the skew
