@@ -325,11 +325,11 @@ The change also moves the maximum delays by the reference register's clock laten
 tree that latency is zero, so a ``make synth`` figure changes only on paths from an input port,
 which lose the 130 ps, and on paths to an output port, which gain it. Every synthesis figure in
 this document but the ``tri_core`` and ``tri_vec`` runs on 9a21194 was measured with the earlier
-constraints and has not been rerun. Each has more
-than 430 ps of setup slack, so none can fall under the 300 ps budget by the change. Layouts on
-d3667d7 or later use the current constraints. Of the earlier layouts, two were timed again with
-the current SDC, ``tri_sync``, ``tri_bank``, ``tri_ctrl`` and ``tri_axi`` were laid out again with
-it, and ``tri_vec_perm`` was neither laid out nor timed again with it (Layouts).
+constraints and has not been rerun. Each has more than 430 ps of setup slack, so none can fall
+under the 300 ps budget by the change. Layouts on d3667d7 or later use the current constraints.
+Of the earlier layouts, two were timed again with the current SDC, and ``tri_sync``,
+``tri_bank``, ``tri_ctrl``, ``tri_axi`` and ``tri_vec_perm`` were laid out again with it
+(Layouts).
 
 Timing before placement
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -928,14 +928,14 @@ its hold margin.
      - 67.0 / 45.8
      - 0 / 0
      - met, 1 h 3 min
-   * - ``tri_vec_perm``
-     - b30fbea, earlier, 50 ps
-     - 34,592 / 4453.1
-     - 108.7 x 108.7, 41 %
-     - 1189.8 / 1818.7
-     - 99.9 / 38.0
+   * - ``tri_vec_perm``, attempt 3
+     - c4f1f76, current, 50 ps
+     - 33,593 / 4380.2
+     - 108.7 x 108.7, 40 %
+     - 1366.2 / 1953.3
+     - 75.0 / 44.8
      - 0 / 0
-     - met, 33 min
+     - met, 44 min
    * - ``tri_vec_regfile``, ``WIDTH 64``, attempt 2
      - 1645b2e, earlier, 50 ps, timed again with current
      - 43,319 / 4993.2
@@ -1074,11 +1074,14 @@ detailed router took 1 h 35 min on six threads with a peak of 17.8 GB, beside tw
 builds and a CI run that pushed the machine into swap. Its passes left 18,290, 3,567, 2,776, 69,
 5, 4, 4 and 0 violations.
 
-``tri_vec_perm`` has been neither laid out nor timed again with the current constraints, so its
-figures are those of the earlier ones. ``tri_ctrl`` and ``tri_axi`` were laid out again with them on
-aba3ffe and c4f1f76. Two earlier layouts still had their routed databases and were timed again with
-``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current SDC over the
-routed design's own constraints (with those alone it reproduces the routed figures exactly).
+``tri_ctrl``, ``tri_axi`` and ``tri_vec_perm`` were laid out again with the current constraints on
+aba3ffe and c4f1f76, so every layout of the table uses them but that of ``tri_vec_regfile``, which
+was timed again with them. The second attempt of ``tri_vec_perm`` with them, on 5de7398, was
+stopped for time in the detailed router's first pass (5,240 violations at 70 % of it, after 7 min
+28 s), and the third met. Two earlier layouts still had their routed databases and were timed
+again with ``make pnr-check BLOCK=<block> TIMING_SDC=syn/constraint.sdc``, which reads the current
+SDC over the routed design's own constraints (with those alone it reproduces the routed figures
+exactly).
 
 .. list-table:: Earlier layouts timed again with the current SDC, ``make pnr-check TIMING_SDC=syn/constraint.sdc``
    :header-rows: 1
@@ -1183,6 +1186,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 125.7 / 36.0
      - met
      - 40 min
+   * - ``tri_vec_perm``, attempt 1
+     - b30fbea, earlier, 50 ps
+     - 34,592
+     - 1189.8 / 1818.7
+     - 99.9 / 38.0
+     - met
+     - 33 min
    * - ``tri_net_rsp_link``
      - d54b36d, earlier, 50 ps
      - 13,974
@@ -1310,10 +1320,14 @@ the block but half of its counters. Every routed netlist of this section passes 
      - 34 min 58 s, 6, beside a CI run pinned to the other two CPUs
      - 13.6 GB
      - 12,664, then 1,957, 1,569, 38, 4, 4 and 0
-   * - ``tri_vec_perm``
+   * - ``tri_vec_perm``, attempt 1
      - 22 min, 7
      - 12.9 GB
      - not read
+   * - ``tri_vec_perm``, attempt 3
+     - 27 min 47 s, 6, beside a CI run pinned to the other two CPUs for its first half
+     - 12.1 GB
+     - 12,623, then 2,304, 1,927, 43, 4, 4 and 0
    * - ``tri_vec_regfile``, ``WIDTH 64``, attempt 2
      - 1 h 37 min, 6, beside simulation and synthesis jobs
      - 14.2 GB
@@ -1401,13 +1415,6 @@ the build machine, and the open rows wait for it.
      - whole
      - none
      - not laid out, far above a unit layout (1,482,451 and 6,347,118 cells)
-   * - ``tri_vec_perm``
-     - as in Routed blocks
-     - laid out with the earlier constraints only. A layout with the current ones, on 5de7398,
-       was stopped for time in the detailed router's first pass (5,240 violations at 70 % of
-       it, after 7 min 28 s)
-     - not laid out again with the current SDC, and its routed figures are those of the
-       earlier SDC
 
 Gate-level simulation
 ---------------------
@@ -1463,7 +1470,7 @@ check instead.
      - ``irq_host_err``, ``boot_addr``, ``ecc_inject_arm``, ``ecc_inject_mask``,
        ``fetch_enable``, ``region_cfg``
      - pass
-   * - ``tri_vec_perm``, b30fbea
+   * - ``tri_vec_perm``, b30fbea and c4f1f76
      - ``m_rd_valid``, ``m_scalar_valid``, ``m_wr_valid``, ``s_ready``
      - pass
    * - ``tri_vec_regfile`` at ``WIDTH`` 64, 1645b2e, ``XSTART_OUTPUTS=.``
@@ -1860,7 +1867,6 @@ Misses and waivers
   hold repair's buffer limit with the earlier constraints (+8.0, +3.0 and -13.0 ps). They now
   repair hold to 20 ps instead of the 50 ps of every other block, and end with 17.3 ps or more
   at BC.
-- ``tri_vec_perm`` keeps a layout made with the earlier constraints.
 - Every synthesis figure but those of ``tri_core`` and ``tri_vec`` on 9a21194 was measured with
   the earlier constraints and not rerun.
 - ``tri_ctrl`` is laid out at ``PERF_HARTS`` 8, ``tri_vec_regfile`` at ``WIDTH`` 64 and
@@ -1889,8 +1895,6 @@ Not run
 - Any ``make pnr`` of the level of ``tri_dma`` above its channels and of the top level of
   ``tri_vec``, because only one layout or cluster synthesis runs at a time on the build machine.
   The tile and the cluster are not laid out.
-- ``make pnr`` or ``make pnr-check TIMING_SDC=syn/constraint.sdc`` of ``tri_vec_perm`` with the
-  current constraints.
 - ``make synth`` of any block but ``tri_core`` and ``tri_vec`` again with the current
   constraints.
 - The crossbar and the network at three tiles.

@@ -107,8 +107,9 @@ no negative slack at WC and BC:
   (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile) and tri_dma (tri_dma_chan)
 
 The top levels of tri_vec and tri_dma above their laid-out units, the tile and the cluster have
-no layout, and tri_net as one block at two tiles missed twice. tri_vec_perm was laid out with the
-earlier port delays. Every routed block's RTL is that of the release tree.
+no layout, and tri_net as one block at two tiles missed twice. Every routed block's RTL is that of
+the release tree, and every layout but tri_vec_regfile's (timed again with them) uses the current
+port delays.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks),
 the routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both
@@ -160,7 +161,6 @@ The documents named in the items give the details. None is data corruption or a 
 - Three blocks are above their cell budgets: tri_tilexbar (98,509 against 60,000, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
-- tri_vec_perm keeps a layout made with the earlier fixed port delays, because one layout runs at a time, and a relayout with the current delays was stopped for time in the detailed router's first pass (`doc/implementation.rst`).
 - Every `make synth` figure but those of tri_core and tri_vec on 9a21194 was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
