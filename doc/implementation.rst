@@ -1060,8 +1060,8 @@ its hold margin.
 The crossbar's layout is its first attempt, on aba3ffe, whose RTL is that of the release tree.
 Its synthesis step gave 63,129 cells and 7530.8 um\ :sup:`2`, a little above the 60,000 cells
 of a unit, where the RTL of crossbar attempt 2 had given 53,282 (Units synthesized alone). The
-detailed router took 58 min on six threads with a peak of 23.7 GB, the most of any layout here,
-and the machine did not swap. Its passes left 24,337, 5,115, 4,434, 303, 19 and 0 violations.
+detailed router's peak of 23.7 GB is the most of any layout here (Detailed router), and the
+machine did not swap.
 The worst setup path at WC runs from the input ``rst_n`` through the bank arbitration of the
 request side to the output ``m_bank_req[426]``, arriving at 2463.1 ps against 2647.6 ps, with
 1615.5 ps between the two ports against the 1800 ps that the port delays leave a path from an
@@ -1871,7 +1871,8 @@ Misses and waivers
   the earlier constraints and not rerun.
 - ``tri_ctrl`` is laid out at ``PERF_HARTS`` 8, ``tri_vec_regfile`` at ``WIDTH`` 64 and
   ``tri_tilexbar`` at ``TILES`` 2, not at the size the cluster builds. The two-tile crossbar has
-  63,129 cells after synthesis, a little above the 60,000 of a unit. The first ``tri_vec_regfile`` layout was stopped for time.
+  63,129 cells after synthesis, a little above the 60,000 of a unit. The first
+  ``tri_vec_regfile`` layout was stopped for time.
 - The full cluster is timed one corner at a time, without the register-to-register report and
   without its reset tree, because its netlist needs more memory to time whole than the 23 GB
   machine has. The tile with its vector units is timed only as a module of the cluster netlist.
@@ -1881,8 +1882,8 @@ Misses and waivers
   register writes of a hart whose ``tri_vec`` is, and the replaced instance has none of its
   checkers. The ``tri_sysnode_host`` cases are not compared with Spike. The DMA and network
   netlists of the first cluster run are of an earlier source and were not run again, and the
-  routed DMA channel replaced only channel 0, with the level above it in RTL. A gate-level run cannot use
-  ``+kernel_trace``.
+  routed DMA channel replaced only channel 0, with the level above it in RTL. A gate-level run
+  cannot use ``+kernel_trace``.
 - Icarus warns about three ``ifnone`` timing paths of the flip-flop models in ``make xstart``,
   which has no delays.
 

@@ -83,7 +83,7 @@ every block in `doc/implementation.rst`.
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 20 blocks and units met (below); the levels of tri_vec and tri_dma above their units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
-| Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units, with eleven netlists (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
+| Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
 | Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 20 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
@@ -108,15 +108,15 @@ no negative slack at WC and BC:
 
 The top levels of tri_vec and tri_dma above their laid-out units, the tile and the cluster have
 no layout, and tri_net as one block at two tiles missed twice. Every routed block's RTL is that of
-the release tree, and every layout but tri_vec_regfile's (timed again with them) uses the current
-port delays.
+the release tree. Every layout uses the current port delays but tri_vec_regfile's, which was timed
+again with them.
 
-The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks),
-the routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both
-laid out on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0
-(c959c27, whose RTL of these units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the routed
-tri_sysnode_host (4893032), and tri_dma and tri_net from the first cluster run, before later
-changes to their RTL.
+The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks), the
+routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both laid out
+on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0 (c959c27,
+whose RTL of these units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the
+routed tri_sysnode_host (4893032), and tri_dma and tri_net from the first cluster run, before
+later changes to their RTL.
 
 ## Running
 
