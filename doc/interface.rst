@@ -101,7 +101,10 @@ Address map
      - 4 KiB
      - tri_dma registers
    * - 0x8_3000
-     - 52 KiB
+     - 4 KiB
+     - Debug module, host only (see External debug)
+   * - 0x8_4000
+     - 48 KiB
      - Reserved inside the register block
    * - 0x9_0000
      - 448 KiB
@@ -148,7 +151,8 @@ Registers
 All registers are 32 bits wide and word aligned. A sub-word write updates only the enabled
 bytes. Reads of reserved offsets inside a register block return 0, and writes to them are
 ignored. Offsets from 0x8_3000 to 0x8_FFFF return an error response to a hart (a bus error
-interrupt) and DECERR on the slave port.
+interrupt). On the slave port, 0x8_3000 to 0x8_3FFF reaches the debug module and 0x8_4000 to
+0x8_FFFF returns DECERR.
 
 tri_ctrl (0x8_0000)
 ~~~~~~~~~~~~~~~~~~~
@@ -696,6 +700,404 @@ enabled bytes is not sent, and a word with fewer than four enabled bytes is a su
 words that hold row bytes. A channel has at most one quad read in flight to each group of four
 banks (bank bits [4:2]), descriptor reads included, so at most eight quads per scratchpad round
 trip.
+
+External debug
+--------------
+
+The cluster implements the RISC-V Debug Specification 1.0 (dmstatus.version 3) with an
+execution-based debug module, tri_dbg, in the system node and debug mode in every hart. There
+is no JTAG port. The SoC's debug transport reaches the module through the AXI slave, where DMI
+register a sits at window offset 0x8_3000 + 4a. Harts cannot reach that block: their loads and
+stores to it get the error response of the reserved range. Debug is present in every build.
+
+Register access
+~~~~~~~~~~~~~~~
+
+DMI registers are 32 bits wide and are reached by 32-bit accesses. A 64-bit beat on the slave
+performs two DMI accesses, the lower word first. A host write with fewer than four byte enables
+updates only the enabled bytes of the written value and then acts as a whole-word write. Offsets
+of the block above DMI address 0x7F read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - DMI address
+     - Register
+     - Implemented fields and values
+   * - 0x04, 0x05
+     - data0, data1
+     - Read and write. datacount is 2
+   * - 0x10
+     - dmcontrol
+     - haltreq, resumereq, ackhavereset, hasel, hartsello [20:16] (five bits, so HARTSELLEN is
+       5 and hartselhi reads 0), setresethaltreq, clrresethaltreq, ndmreset, dmactive.
+       hartreset, ackunavail, setkeepalive and clrkeepalive read 0 and have no effect
+   * - 0x11
+     - dmstatus
+     - ndmresetpending, impebreak 1, allhavereset, anyhavereset, allresumeack, anyresumeack,
+       allnonexistent, anynonexistent, allunavail, anyunavail, allrunning, anyrunning,
+       allhalted, anyhalted, authenticated 1, hasresethaltreq 1, version 3. The other fields
+       read 0
+   * - 0x12
+     - hartinfo
+     - nscratch 2, dataaccess 0, datasize 2, dataaddr 0x7C0
+   * - 0x14
+     - hawindowsel
+     - Reads 0 (one window covers the 16 harts)
+   * - 0x15
+     - hawindow
+     - maskdata [15:0], one bit per hart. Bits [31:16] read 0
+   * - 0x16
+     - abstractcs
+     - progbufsize 8, busy, cmderr (write 1 to clear), datacount 2. relaxedpriv reads 0
+   * - 0x17
+     - command
+     - Write only, reads 0. See Abstract commands
+   * - 0x18
+     - abstractauto
+     - autoexecprogbuf [23:16] (progbuf0 to progbuf7), autoexecdata [1:0]. Other bits read 0
+   * - 0x20 to 0x27
+     - progbuf0 to progbuf7
+     - Read and write
+   * - 0x38
+     - sbcs
+     - sbversion 1, sbbusyerror (write 1 to clear), sbbusy, sbreadonaddr, sbaccess,
+       sbautoincrement, sbreadondata, sberror (write 1 to clear), sbasize 32, sbaccess32,
+       sbaccess16 and sbaccess8 1, sbaccess128 and sbaccess64 0
+   * - 0x39
+     - sbaddress0
+     - Read and write
+   * - 0x3C
+     - sbdata0
+     - Read and write
+   * - 0x40
+     - haltsum0
+     - Bit h is 1 while hart h is halted, bits [31:16] read 0
+
+Every other DMI address reads 0 and ignores writes: haltsum1 to haltsum3, authdata, dmcs2
+(no halt groups), confstrptr0 to confstrptr3, nextdm, sbaddress1 to sbaddress3 and sbdata1 to
+sbdata3. authenticated is always 1.
+
+Harts and selection
+~~~~~~~~~~~~~~~~~~~
+
+Harts 0 to 15 exist, and a hartsel of 16 to 31 names a nonexistent hart. The selected harts
+are the one named by hartsel, and with hasel 1 also every hart whose hawindow bit is set.
+haltreq, resumereq, ackhavereset, setresethaltreq and clrresethaltreq act on every selected
+hart, so one write can halt or resume all 16. Abstract commands always go to the hart named by
+hartsel alone. The any and all fields of dmstatus are taken over the selected harts.
+
+- haltreq is held per hart. Writing dmcontrol with haltreq 1 sets it for every selected hart
+  and writing haltreq 0 clears it for every selected hart. A hart whose request is set halts
+  and stays halted after a resume until the request is cleared. haltreq reads 0.
+- resumereq 1 is ignored in a write that also has haltreq 1. Otherwise every selected hart
+  that is halted and runs no command is marked resuming and its resumeack is cleared in the
+  cycle of the write. Selected harts that are running are not affected. A resuming hart reads
+  neither halted nor running nor resumeack until it has resumed, then it reads running and
+  resumeack. A command for a resuming hart sets cmderr 4.
+- havereset is set for every hart by the cluster reset and by every debug reset, and is
+  cleared for the selected harts by a write with ackhavereset 1.
+- The halt-on-reset flag of every selected hart is set by setresethaltreq 1 and cleared by
+  clrresethaltreq 1 (in a write with both, it is set). The cluster reset clears every flag,
+  so the flags act only on debug resets.
+- A hart reads unavailable from the start of a debug reset until it is released.
+
+dmactive
+~~~~~~~~
+
+While dmactive is 0, the registers of the table take their reset values and writes other
+than dmactive 1 are ignored. Their reset values are 0, except the constant fields and sbcs
+sbaccess 2. havereset is kept. A write of dmactive 0 does not stop the command engine. If a
+command is running, the module aborts the hart's program: the hart stops fetching, waits for
+its outstanding requests and returns to halted. A system bus access in flight completes on the
+bus and its result is dropped. dmactive reads 1 until the hart has reported and the bus access
+has its response, and only then do the registers reset. Resets of a hart already in progress
+(a debug reset sequence) continue.
+
+Abstract commands
+~~~~~~~~~~~~~~~~~
+
+The only command is Access Register (cmdtype 0). Its fields are aarsize [22:20],
+aarpostincrement [19], postexec [18], transfer [17], write [16] and regno [15:0].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - cmdtype other than 0
+     - cmderr 2, nothing runs
+   * - transfer 1 and aarsize other than 2
+     - cmderr 2, nothing runs
+   * - transfer 1 and regno outside 0x0000 to 0x0FFF (CSRs) and 0x1000 to 0x101F (GPRs)
+     - cmderr 2, nothing runs
+   * - the hart named by hartsel is nonexistent, running, resuming or unavailable
+     - cmderr 4, nothing runs
+   * - a CSR that the hart does not implement, or a write to a read-only CSR
+     - cmderr 3, no register changes
+   * - an exception or an error response in the program buffer
+     - cmderr 3 (see Debug mode)
+   * - success
+     - cmderr unchanged
+
+With transfer 0, aarsize and regno are not checked. cmderr is only written when it is 0, so
+the first error stays until the debugger clears it. A GPR read copies the register into data0,
+a GPR write copies data0 into it, and a write to x0 has no effect. A CSR access has the
+legality checks and side effects of csrrs with rs1 x0 (read) or csrrw (write) in M mode, so a
+read of a read-only CSR succeeds and reads of counters and of mip return their live values.
+dscratch0 and dscratch1 belong to the debugger. With aarpostincrement 1, regno is incremented
+when the command completes with cmderr 0. With postexec 1, the program buffer runs after the
+transfer.
+
+The module turns a command into a program of 16 words, the program area, which the hart
+fetches in debug mode at window offset 0x8_3800 to 0x8_383F. Word 0 holds the transfer (a nop
+with transfer 0), word 1 an ebreak (a nop with postexec 1), words 2 to 9 progbuf0 to progbuf7,
+and words 10 to 15 ebreak, so progbuf7 is followed by an implicit ebreak (impebreak 1). The
+transfer uses ``csrw ddata0, xN`` and ``csrr xN, ddata0`` for GPRs and, for CSRs, one of two
+instructions in the custom-0 opcode that exist in debug mode only (rd and rs1 are zero and
+bits [31:20] hold the CSR number): funct3 1 moves ddata0 to the CSR and funct3 2 moves the CSR
+to ddata0. Both are illegal instructions outside debug mode. ddata0 and ddata1 (CSRs 0x7C0
+and 0x7C1) receive data0 and data1 when the command starts, and data0 and data1 take the
+hart's ddata0 and ddata1 when its program ends, normally or with an exception.
+
+busy is 1 from the cycle the command is accepted until the hart's program has ended and every
+request it issued has been answered. Only one command runs in the cluster at a time. While busy
+is 1, a write to command, abstractcs or abstractauto, and a read or write of data0, data1 or a
+progbuf word, sets cmderr 1 if it is 0 and is otherwise ignored (a read returns the current
+value). With abstractauto, an access to data0 or data1 whose autoexecdata bit is set, or to a
+progbuf word whose autoexecprogbuf bit is set, runs the last command again after the access,
+unless cmderr is not 0 or busy is 1 (then cmderr 1 is set as above and nothing runs). A write
+to command while cmderr is not 0 is ignored.
+
+Debug mode
+~~~~~~~~~~
+
+A hart enters debug mode for the causes below and reports halted when every older instruction
+has completed: outstanding loads, store acknowledgements, the divider and every vector
+instruction already passed to its vector unit. Entry flushes the instruction at dpc and
+everything younger. An older vector access that traps is taken first, and the hart then halts
+at the first instruction of the handler.
+
+.. list-table::
+   :header-rows: 1
+
+   * - dcsr.cause
+     - Cause
+     - Priority
+     - dpc
+   * - 2
+     - Trigger with action 1 (before the instruction or access)
+     - 4 (highest)
+     - The matching instruction
+   * - 1
+     - ebreak or c.ebreak with dcsr.ebreakm (M mode) or dcsr.ebreaku (U mode) set
+     - 3
+     - The ebreak
+   * - 5
+     - Halt on reset, at the end of a debug reset
+     - 2
+     - BOOT_ADDR
+   * - 3
+     - haltreq
+     - 1
+     - The next instruction to execute
+   * - 4
+     - Step, after one instruction
+     - 0
+     - The next instruction to execute
+
+haltreq is taken like an interrupt of higher priority than every interrupt, at the instruction
+in execute, before that instruction's own exception or trigger of action 0, and it completes a
+WFI, so dpc then points after the WFI. A hart still waiting for its FETCH_EN bit halts at once
+with dpc at BOOT_ADDR, and resuming it starts it at dpc whatever its FETCH_EN bit. An interrupt
+that is pending in the cycle of the halt stays pending. A halt in WFI does not change the
+hart's event bit.
+
+In debug mode the hart runs in M mode. MPRV applies to data accesses only when dcsr.mprven
+is 1. Interrupts are not taken, triggers do not match, mcycle and minstret do not count, and
+the instructions are not retired instructions of the program (tri_ctrl's retired counter
+leaves them out). WFI is a no-op and dret is an illegal instruction. ebreak ends the program.
+An exception ends the program with cmderr 3 and changes no architectural state: no CSR
+(mepc, mcause, mtval, mstatus, dpc, dcsr, vstart, vl) and no register is written by the
+faulting instruction. An error response to a debug-mode load, store, AMO or vector access
+ends the program with cmderr 3 once every request has been answered. It does not set mip bit
+16, ERR_STATUS, BUSERR_ADDR or irq_host_err. Program-buffer loads, stores, AMOs, fences and
+vector instructions use the normal paths and ordering rules, and FENCE.I invalidates the tile
+cache. A debug-mode fetch outside the program area is an instruction access fault. The
+program area is fetched over the debug link, never through the tile cache.
+
+On a resume, the hart restores the privilege mode from dcsr.prv and continues at dpc. With
+dcsr.step 1 it runs exactly one instruction and halts with cause 4 at the next instruction,
+which is the first instruction of the trap handler when the instruction traps. During a step,
+interrupts are taken only if dcsr.stepie is 1 (the interrupt trap then counts as the step and
+the hart halts at the handler). A stepped WFI is a no-op and leaves the event bit alone. A
+trigger with action 1 on the stepped instruction halts before it with cause 2, and an ebreak
+with the matching ebreakm or ebreaku halts at the ebreak with cause 1.
+
+.. list-table:: Debug CSRs (accessible in debug mode only; elsewhere an illegal instruction)
+   :header-rows: 1
+
+   * - CSR
+     - Name
+     - Fields
+   * - 0x7B0
+     - dcsr
+     - debugver 4, ebreakm [15], ebreaku [12], stepie [11], stopcount [10] reads 1, stoptime
+       reads 0, cause [8:6] (read only), mprven [4], nmip 0, step [2], prv [1:0] (0 or 3;
+       any written value other than 0 gives 3). Other fields read 0. Reset: prv 3, the
+       rest 0 but the constants
+   * - 0x7B1
+     - dpc
+     - Read and write, bit 0 reads 0
+   * - 0x7B2, 0x7B3
+     - dscratch0, dscratch1
+     - Read and write
+   * - 0x7C0, 0x7C1
+     - ddata0, ddata1
+     - Read and write, the command's data words
+
+Triggers
+~~~~~~~~
+
+Each hart has four triggers of type mcontrol6 (``TRI_NUM_TRIGGERS``). The trigger CSRs are
+accessible in M mode and in debug mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Name
+     - Fields
+   * - 0x7A0
+     - tselect
+     - 0 to 3. A written value above 3 keeps the old value
+   * - 0x7A1
+     - tdata1
+     - Type 6 (mcontrol6): dmode [27], hit0 [22], select [21] reads 0, size [18:16] reads 0,
+       action [15:12] (0 or 1, any other value gives 0), chain [11] (reads 0 in triggers 1
+       and 3), match [10:7] (0 equal, 1 NAPOT, 2 greater or equal, 3 less than, any other
+       value gives 0), m [6], u [3], execute [2], store [1], load [0]. uncertain, hit1, vs,
+       vu, uncertainen and s read 0. A write with a type other than 6 makes the trigger
+       disabled, type 15 (0xF000_0000 with dmode kept). Reset: type 15
+   * - 0x7A2
+     - tdata2
+     - The compared address
+   * - 0x7A3
+     - tdata3
+     - Reads 0, writes ignored
+   * - 0x7A4
+     - tinfo
+     - 0x0100_8040 (version 1, types 6 and 15), read only
+   * - 0x7A5
+     - tcontrol
+     - mpte [7], mte [3]
+
+A trigger with dmode 1 can be written only in debug mode. Writes from M mode are then
+ignored, and a debug-mode write of dmode 0 to a trigger whose successor has dmode 1 clears
+chain. A trigger matches when it is enabled for the current mode (m for M mode, u for U mode),
+for the kind of access (execute on the instruction's PC, load on a load, LR or AMO address,
+store on a store, SC or AMO address), and its compare holds against tdata2: equal, NAPOT
+(the address equals tdata2 outside the mask formed by the trailing ones of tdata2 and one more
+bit), greater or equal, or less than (unsigned). The data address is the byte address that the
+instruction computes, whatever the access size. A trigger with chain 1 fires only together with
+its successor (0 with 1, 2 with 3), and the pair takes the action of the successor. Triggers
+act before the instruction executes or its request leaves the hart, so memory is unchanged.
+
+- Action 0 raises a breakpoint exception (mcause 3) with mtval holding the matching address
+  (the PC for execute, the data address for load and store). In M mode it fires only while
+  tcontrol.mte is 1. Every trap into M mode copies mte to mpte and clears mte, and mret copies
+  mpte back to mte.
+- Action 1 enters debug mode with cause 2 and dpc at the instruction.
+- When an execute match and a data match of the same instruction fire, the execute match is
+  taken. A trigger of action 0 ranks with the instruction's other exceptions as the privileged
+  specification orders them (an execute breakpoint above every fetch fault, a load or store
+  breakpoint above misaligned and access faults).
+- hit0 is set in every trigger of the firing chain when its action is taken.
+- Vector memory accesses do not match load or store triggers. A vector instruction matches
+  execute triggers on its PC only. This differs from Spike, which matches vector element
+  addresses.
+- Triggers do not match in debug mode.
+
+System bus access
+~~~~~~~~~~~~~~~~~
+
+System bus accesses go out on the AXI master with ID 8 as single-beat INCR transfers of 1, 2
+or 4 bytes (sbaccess 0, 1 or 2), with AxCACHE 0b0010 and AxPROT 0b001. Write data is placed in
+the byte lanes of the address, and read data is taken from them and zero-extended into sbdata0.
+Every address goes to the AXI master, including the cluster's own window, which the access
+reaches only if the SoC routes it back to the slave port. One access is outstanding at a time.
+
+- A write of sbaddress0 with sbreadonaddr 1 starts a read. A write of sbdata0 starts a write
+  of its value. A read of sbdata0 with sbreadondata 1 returns the current value and then starts
+  a read.
+- With sbautoincrement 1, sbaddress0 increases by the access size after every access that
+  completes without error.
+- sbbusy is 1 from the start of an access until its response. A write of sbaddress0 or
+  sbdata0, or a read of sbdata0, while sbbusy is 1 sets sbbusyerror and is otherwise ignored
+  (the read returns the current value).
+- No access starts while sbbusyerror is 1 or sberror is not 0.
+- An access that cannot start sets sberror: 4 for sbaccess 3 or 4, 3 for an address not
+  aligned to the size. A response of DECERR sets sberror 2 and SLVERR sets 7. sberror 1 is
+  never set.
+- After a system bus write, the module invalidates the four tile caches before the next
+  resume of any hart reaches it.
+
+Debug reset
+~~~~~~~~~~~
+
+dmcontrol.ndmreset resets every hart: its core, vector unit, load-store unit, triggers and
+debug CSRs. The tile caches are invalidated. The debug module, banks, crossbars, network, DMA,
+AXI ports, tri_sync and tri_ctrl keep running and keep their state, so FETCH_EN and BOOT_ADDR
+are kept, and barriers and event flags are not reset. Software restarted by a debug reset
+initialises the barriers it uses.
+
+A write of ndmreset 1 starts a sequence that runs to its end even if ndmreset is cleared at
+once. Every hart stops at an instruction boundary, issues nothing more and waits until every
+outstanding scalar and vector request has its response (the responses are discarded). A hart
+that runs a command is stopped the same way, the command ends with cmderr 4 if cmderr is 0,
+and busy falls once the hart has stopped. When all 16 harts have stopped, they are held in
+reset for at least ``TRI_DBG_RESET_CYCLES`` (16) cycles and until ndmreset is 0, and are then
+released together. ndmresetpending and every hart's unavailable bit read 1 from the write until
+the harts are out of reset, and havereset is then set for every hart. A write of ndmreset 1
+during a sequence has no further effect. A hart whose FETCH_EN bit is set starts at BOOT_ADDR
+again. A hart whose halt-on-reset flag is set halts before its first instruction, with cause 5
+and dpc at BOOT_ADDR, whatever its FETCH_EN bit. resumereq and commands for unavailable harts
+are ignored and set cmderr 4 respectively.
+
+Outcomes when debug operations meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - haltreq in the cycle the instruction in execute raises an exception
+     - The halt wins: no trap is taken and dpc is that instruction
+   * - haltreq in the cycle an interrupt becomes pending
+     - The halt wins and the interrupt stays pending
+   * - haltreq in the cycle a trigger of action 1 matches
+     - The trigger wins (cause 2)
+   * - haltreq in WFI
+     - WFI completes, dpc after it, event bit unchanged
+   * - haltreq with an older vector access that traps
+     - The vector trap is taken, the hart halts at the handler's first instruction
+   * - haltreq with loads, stores, a divide or vector instructions outstanding
+     - The hart reports halted once all of them have completed
+   * - haltreq and resumereq in one write
+     - resumereq is ignored
+   * - A command or an access to data or progbuf during busy
+     - cmderr 1, ignored
+   * - dmactive 0 during a command
+     - The program is aborted and the hart returns to halted; dmactive reads 1 until it has
+       reported. A completion or fetch from a hart other than the running one is dropped
+   * - ndmreset during a command
+     - The program is stopped, cmderr 4, busy falls when the hart has stopped
+   * - A hart load or store to 0x8_3000 to 0x8_3FFF
+     - Error response, as for the reserved range (bus-error interrupt and ERR_STATUS, or
+       cmderr 3 in debug mode)
+   * - A fetch of the program area outside debug mode
+     - Instruction access fault, as for any fetch inside the window
 
 Memory ordering and outcomes
 ----------------------------

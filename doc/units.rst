@@ -794,6 +794,220 @@ toward the system node above (mirrored), four ``s_refill_*`` ports, and per hart
 ``perf_event``, ``buserr_valid`` and ``buserr_addr``, plus ``mtime``, ``region_cfg``
 (from flops) and the per-bank ECC signals (32 of each, with one shared ``ecc_inject_mask``).
 
+External debug
+--------------
+
+The debug module tri_dbg sits in the system node. Each tile has a debug link to it, built like
+the event path: one register at the system node (tri_dbg registers its own outputs and inputs)
+and one at the tile boundary, in each direction, with no flow control. A signal therefore
+takes two cycles each way, and a fetch is answered four cycles after the hart presents it
+(tile register, module input register, module output register, tile register). Only the
+hart running a command fetches, so the link needs no buffering.
+
+.. list-table:: tri_tile debug link (system node to tile)
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - s_dbg_halt_req
+     - 4
+     - haltreq level per core
+   * - s_dbg_resume_req
+     - 4
+     - Resume pulse per core
+   * - s_dbg_reset_halt
+     - 4
+     - Halt-on-reset flag per core, a level
+   * - s_dbg_stop
+     - 1
+     - Debug reset: stop every core and drain it
+   * - s_dbg_hart_reset
+     - 1
+     - Debug reset: hold every core, vector unit and load-store unit in reset
+   * - s_dbg_cache_inval
+     - 1
+     - Pulse: invalidate the tile cache as a FENCE.I does
+   * - s_dbg_cmd_start, s_dbg_cmd_abort
+     - 1, 1
+     - Pulses for core s_dbg_cmd_core: start the program area, or abort the running program
+   * - s_dbg_cmd_core
+     - 2
+     - Local core of the command
+   * - s_dbg_cmd_data0, s_dbg_cmd_data1
+     - 32, 32
+     - data0 and data1 with the start
+   * - s_dbg_fetch_valid, s_dbg_fetch_core, s_dbg_fetch_err
+     - 1, 2, 1
+     - Answer to a fetch, for core s_dbg_fetch_core; err for a line outside the program area
+   * - s_dbg_fetch_data
+     - 256
+     - The program line
+
+.. list-table:: tri_tile debug link (tile to system node)
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - m_dbg_halted
+     - 4
+     - Core is in debug mode (halted, with or without a running program)
+   * - m_dbg_running
+     - 4
+     - Core runs a command program
+   * - m_dbg_stopped
+     - 4
+     - Core has taken s_dbg_stop and has no request outstanding
+   * - m_dbg_resume_ack
+     - 4
+     - Pulse in the cycle the core leaves debug mode
+   * - m_dbg_fetch_valid, m_dbg_fetch_core, m_dbg_fetch_addr
+     - 1, 2, 27
+     - Line fetch of the running core, line address bits [31:5]
+   * - m_dbg_done_valid, m_dbg_done_core, m_dbg_done_exception
+     - 1, 2, 1
+     - Pulse when the core's program has ended (ebreak, exception, error response, abort or
+       stop) and every request it issued has been answered
+   * - m_dbg_done_data0, m_dbg_done_data1
+     - 32, 32
+     - ddata0 and ddata1 at the end
+
+tri_sysnode carries the same signals for the whole cluster: per hart ``halt_req``,
+``resume_req``, ``reset_halt``, ``halted``, ``running``, ``stopped`` and ``resume_ack`` (16
+each); one ``stop``, ``hart_reset`` and ``cache_inval`` for every tile; ``cmd_start``,
+``cmd_abort`` and ``fetch_valid`` per tile (4 each) with one shared ``cmd_core``,
+``cmd_data0``, ``cmd_data1``, ``fetch_core``, ``fetch_err`` and ``fetch_data``; and per tile
+``fetch_valid``, ``fetch_core``, ``fetch_addr``, ``done_valid``, ``done_core``,
+``done_exception``, ``done_data0`` and ``done_data1`` toward the module (``m_dbg_*`` outputs
+and ``s_dbg_*`` inputs of tri_sysnode, named as in tri_dbg below).
+
+tri_core debug ports
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - dbg_halt_req, dbg_resume_req, dbg_reset_halt, dbg_stop
+     - in
+     - 1 each
+     - As the tile's link signals for this core
+   * - dbg_cmd_start, dbg_cmd_abort
+     - in
+     - 1, 1
+     - Pulses for this core
+   * - dbg_cmd_data0, dbg_cmd_data1
+     - in
+     - 32, 32
+     - Loaded into ddata0 and ddata1 on dbg_cmd_start
+   * - dbg_halted, dbg_running, dbg_stopped, dbg_resume_ack
+     - out
+     - 1 each
+     - As the tile's link signals
+   * - dbg_done_valid, dbg_done_exception, dbg_done_data0, dbg_done_data1
+     - out
+     - 1, 1, 32, 32
+     - Program end
+   * - dbg_fetch_valid, dbg_fetch_addr
+     - out
+     - 1, 27
+     - Debug-mode line fetch. m_fetch_req_valid stays low in debug mode
+   * - dbg_fetch_rsp_valid, dbg_fetch_rsp_err, dbg_fetch_rsp_data
+     - in
+     - 1, 1, 256
+     - The answer, four cycles after dbg_fetch_valid
+
+The tile drives a core's ``rst_n`` low while rst_n is low or its registered s_dbg_hart_reset
+is high, and does the same for the core's tri_vec and tri_vlsu.
+
+tri_core_trig
+~~~~~~~~~~~~~
+
+The four triggers of one hart. The compare runs in decode; the core registers the result with
+the instruction and acts on it in execute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - check_addr, check_hit
+     - in, out
+     - 12, 1
+     - Decode: the CSR number is one of the trigger CSRs (0x7A0 to 0x7A5)
+   * - access_valid, access_addr, access_op, access_write, access_wdata, access_rdata
+     - in, in, in, in, in, out
+     - 1, 12, 2, 1, 32, 32
+     - Execute: CSR access as in tri_core_csr (op 1 write, 2 set, 3 clear); rdata is the old
+       value of the addressed CSR and is valid whenever access_addr names one
+   * - debug_mode, machine, data_machine
+     - in
+     - 1 each
+     - Hart in debug mode; current mode is M; effective mode of data accesses is M (MPRV)
+   * - trap_to_machine, mret
+     - in
+     - 1, 1
+     - A trap into M mode is taken (not a debug entry); an mret retires
+   * - exec_addr, data_addr, data_load, data_store
+     - in
+     - 32, 32, 1, 1
+     - Decode: the instruction's PC, its data address, and whether it reads or writes memory
+       (an AMO both, LR load, SC store and load). Both flags are 0 for non-memory and vector
+       instructions
+   * - match_valid, match_action, match_exec, match_hit
+     - out
+     - 1, 1, 1, 4
+     - A chain fires; its action (0 breakpoint, 1 debug mode); the firing match is an execute
+       match (mtval is the PC) rather than a data match (mtval is the data address); the
+       triggers whose hit0 to set
+   * - hit_valid, hit_set
+     - in
+     - 1, 4
+     - Execute: the registered match was acted on, set hit0 of these triggers
+
+tri_dbg
+~~~~~~~
+
+Parameters: ``WINDOW_BASE``. Besides the link ports (``m_dbg_*`` toward the tiles, ``s_dbg_*``
+from them, widths as for tri_sysnode above), tri_dbg has a register port like tri_sync's
+(``s_reg_valid``, ``s_reg_write``, ``s_reg_be``, ``s_reg_wdata``, ``s_reg_addr`` with the
+word offset inside the 4 KiB block, and ``s_reg_rdata``, valid in the access cycle), which
+the register port drives only for host accesses, and the system bus port below.
+
+.. list-table:: System bus port (tri_dbg to tri_axi)
+   :header-rows: 1
+
+   * - Port
+     - Dir (tri_dbg)
+     - Width
+     - Meaning
+   * - m_sba_ar_valid, m_sba_ar_ready, m_sba_ar_addr, m_sba_ar_size
+     - out, in, out, out
+     - 1, 1, 32, 3
+     - Single-beat read
+   * - s_sba_r_valid, s_sba_r_data, s_sba_r_resp
+     - in
+     - 1, 128, 2
+     - Its beat, never stalled
+   * - m_sba_aw_valid, m_sba_aw_ready, m_sba_aw_addr, m_sba_aw_size, m_sba_w_data,
+       m_sba_w_strb
+     - out, in, out, out, out, out
+     - 1, 1, 32, 3, 128, 16
+     - Single-beat write, address and data together
+   * - s_sba_b_valid, s_sba_b_resp
+     - in
+     - 1, 2
+     - Its response, never stalled
+
+tri_axi passes the port to tri_axi_master, which sends it with ID 8 (``TRI_AXI_ID_SBA``) on AR
+and AW and returns ID 8 on R and B to it.
+
 tri_dma
 -------
 

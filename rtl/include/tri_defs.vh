@@ -141,4 +141,44 @@
 `define TRI_PERF_FETCH_MISS  6
 `define TRI_PERF_VECTOR      7
 
+// EXTERNAL DEBUG
+// DMI register a sits at register block offset TRI_DBG_OFFSET + 4a and is reached by the
+// host only. Harts fetch the program area in debug mode only.
+`define TRI_DBG_OFFSET         16'h3000
+`define TRI_DBG_ADDR_W         7
+`define TRI_DBG_PROG_OFFSET    20'h8_3800
+`define TRI_DBG_PROG_WORDS     16
+`define TRI_DBG_PROGBUF_WORDS  8
+`define TRI_DBG_RESET_CYCLES   16
+`define TRI_NUM_TRIGGERS       4
+`define TRI_AXI_ID_SBA         4'd8
+
+// Debug CSRs (ddata0 and ddata1 are custom, debug mode only)
+`define TRI_CSR_TSELECT        12'h7A0
+`define TRI_CSR_TDATA1         12'h7A1
+`define TRI_CSR_TDATA2         12'h7A2
+`define TRI_CSR_TDATA3         12'h7A3
+`define TRI_CSR_TINFO          12'h7A4
+`define TRI_CSR_TCONTROL       12'h7A5
+`define TRI_CSR_DCSR           12'h7B0
+`define TRI_CSR_DPC            12'h7B1
+`define TRI_CSR_DSCRATCH0      12'h7B2
+`define TRI_CSR_DSCRATCH1      12'h7B3
+`define TRI_CSR_DDATA0         12'h7C0
+`define TRI_CSR_DDATA1         12'h7C1
+
+// dcsr.cause
+`define TRI_DBG_CAUSE_W        3
+`define TRI_DBG_CAUSE_EBREAK   3'd1
+`define TRI_DBG_CAUSE_TRIGGER  3'd2
+`define TRI_DBG_CAUSE_HALTREQ  3'd3
+`define TRI_DBG_CAUSE_STEP     3'd4
+`define TRI_DBG_CAUSE_RESET    3'd5
+
+// CSR moves through ddata0 (custom-0 opcode, rd and rs1 zero, CSR number in [31:20]),
+// legal in debug mode only
+`define TRI_OPC_CUSTOM0        7'b0001011
+`define TRI_DMOVE_TO_CSR       3'b001
+`define TRI_DMOVE_FROM_CSR     3'b010
+
 `endif
