@@ -13,5 +13,7 @@ rtl/core/tri_core_vmem.v
 rtl/core/tri_core_vcheck.v
 rtl/core/tri_core_hazard.v
 rtl/core/tri_core_vdisp.v
+rtl/core/tri_core_trig.v
+rtl/core/tri_core_debug.v
 rtl/core/tri_pmp.v
 rtl/core/tri_core.v

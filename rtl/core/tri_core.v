@@ -93,7 +93,31 @@ module tri_core #(
     // permission state for the vector load-store unit
     output wire [            63:0] pmp_cfg,
     output wire [           255:0] pmp_addr,
-    output wire                    pmp_machine
+    output wire                    pmp_machine,
+    // external debug: requests from the debug module
+    input  wire                    dbg_halt_req,
+    input  wire                    dbg_resume_req,
+    input  wire                    dbg_reset_halt,
+    input  wire                    dbg_stop,
+    input  wire                    dbg_cmd_start,
+    input  wire                    dbg_cmd_abort,
+    input  wire [            31:0] dbg_cmd_data0,
+    input  wire [            31:0] dbg_cmd_data1,
+    // external debug: hart state and program end
+    output wire                    dbg_halted,
+    output wire                    dbg_running,
+    output wire                    dbg_stopped,
+    output wire                    dbg_resume_ack,
+    output wire                    dbg_done_valid,
+    output wire                    dbg_done_exception,
+    output wire [            31:0] dbg_done_data0,
+    output wire [            31:0] dbg_done_data1,
+    // external debug: program area fetch
+    output wire                    dbg_fetch_valid,
+    output wire [            26:0] dbg_fetch_addr,
+    input  wire                    dbg_fetch_rsp_valid,
+    input  wire                    dbg_fetch_rsp_err,
+    input  wire [ `TRI_LINE_W-1:0] dbg_fetch_rsp_data
 );
 
   // OPERAND SELECTS
@@ -130,7 +154,8 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // FETCH
   // ---------------------------------------------------------------------------------------
-  wire        fetch_active;
+  wire        fetch_started;
+  wire        fetch_idle;
   wire        fd_valid;
   wire [31:0] fd_pc;
   wire [31:0] fd_instr;
@@ -150,6 +175,15 @@ module tri_core #(
   wire        train_forget;
   wire        decode_hold;
 
+  // debug control of fetch and execute
+  wire        debug_mode;
+  wire        debug_kill;
+  wire        debug_hold;
+  wire        boot_block;
+  wire        fetch_start;
+  wire [31:0] fetch_start_pc;
+  wire        fetch_debug;
+
   reg         e_valid;
   reg  [31:0] e_pc;
   reg  [31:0] e_target;
@@ -158,38 +192,49 @@ module tri_core #(
   reg         e_is_jalr;
 
   tri_core_fetch u_fetch (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .fetch_enable     (fetch_enable),
-      .boot_addr        (boot_addr),
-      .active           (fetch_active),
-      .m_fetch_req_valid(m_fetch_req_valid),
-      .m_fetch_req_ready(m_fetch_req_ready),
-      .m_fetch_req_addr (m_fetch_req_addr),
-      .m_fetch_rsp_valid(m_fetch_rsp_valid),
-      .m_fetch_rsp_data (m_fetch_rsp_data),
-      .m_fetch_rsp_err  (m_fetch_rsp_err),
-      .redirect_valid   (e_redirect),
-      .redirect_pc      (e_redirect_pc),
-      .flush_line       (e_flush_line),
-      .train_valid      (train_valid),
-      .train_pc         (e_pc[31:1]),
-      .train_branch     (e_is_branch),
-      .train_taken      (train_taken),
-      .train_jump       (e_is_jal || e_is_jalr),
-      .train_target     (e_target[31:1]),
-      .train_forget     (train_forget),
-      .decode_hold      (decode_hold),
-      .fd_valid         (fd_valid),
-      .fd_pc            (fd_pc),
-      .fd_instr         (fd_instr),
-      .fd_raw           (fd_raw),
-      .fd_compressed    (fd_compressed),
-      .fd_illegal       (fd_illegal),
-      .fd_fault         (fd_fault),
-      .fd_fault_upper   (fd_fault_upper),
-      .fd_pred_taken    (fd_pred_taken),
-      .fd_pred_target   (fd_pred_target)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fetch_enable       (fetch_enable),
+      .boot_addr          (boot_addr),
+      .boot_block         (boot_block),
+      .started            (fetch_started),
+      .idle               (fetch_idle),
+      .start_valid        (fetch_start),
+      .start_pc           (fetch_start_pc),
+      .stop_valid         (debug_kill),
+      .debug_path         (fetch_debug),
+      .m_fetch_req_valid  (m_fetch_req_valid),
+      .m_fetch_req_ready  (m_fetch_req_ready),
+      .m_fetch_req_addr   (m_fetch_req_addr),
+      .m_fetch_rsp_valid  (m_fetch_rsp_valid),
+      .m_fetch_rsp_data   (m_fetch_rsp_data),
+      .m_fetch_rsp_err    (m_fetch_rsp_err),
+      .dbg_fetch_valid    (dbg_fetch_valid),
+      .dbg_fetch_addr     (dbg_fetch_addr),
+      .dbg_fetch_rsp_valid(dbg_fetch_rsp_valid),
+      .dbg_fetch_rsp_err  (dbg_fetch_rsp_err),
+      .dbg_fetch_rsp_data (dbg_fetch_rsp_data),
+      .redirect_valid     (e_redirect),
+      .redirect_pc        (e_redirect_pc),
+      .flush_line         (e_flush_line),
+      .train_valid        (train_valid),
+      .train_pc           (e_pc[31:1]),
+      .train_branch       (e_is_branch),
+      .train_taken        (train_taken),
+      .train_jump         (e_is_jal || e_is_jalr),
+      .train_target       (e_target[31:1]),
+      .train_forget       (train_forget),
+      .decode_hold        (decode_hold),
+      .fd_valid           (fd_valid),
+      .fd_pc              (fd_pc),
+      .fd_instr           (fd_instr),
+      .fd_raw             (fd_raw),
+      .fd_compressed      (fd_compressed),
+      .fd_illegal         (fd_illegal),
+      .fd_fault           (fd_fault),
+      .fd_fault_upper     (fd_fault_upper),
+      .fd_pred_taken      (fd_pred_taken),
+      .fd_pred_target     (fd_pred_target)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -217,6 +262,7 @@ module tri_core #(
   wire        dec_is_mul;
   wire        dec_is_div;
   wire        dec_is_csr;
+  wire        dec_is_dmove;
   wire        dec_is_ecall;
   wire        dec_is_ebreak;
   wire        dec_is_mret;
@@ -248,6 +294,7 @@ module tri_core #(
       .is_mul      (dec_is_mul),
       .is_div      (dec_is_div),
       .is_csr      (dec_is_csr),
+      .is_dmove    (dec_is_dmove),
       .is_ecall    (dec_is_ecall),
       .is_ebreak   (dec_is_ebreak),
       .is_mret     (dec_is_mret),
@@ -457,9 +504,14 @@ module tri_core #(
   wire csr_check_illegal;
   wire vcsr_check_vector;
   wire vcsr_check_sync;
-  wire d_csr_illegal = vcsr_check_vector ?
-                       (vs_off || (d_csr_write && d_csr_addr[11:10] == 2'b11)) : csr_check_illegal;
+  wire trig_check_hit;
+  wire debug_check_hit;
   wire machine;
+  // Trigger CSRs exist in M mode and debug CSRs in debug mode only.
+  wire d_csr_illegal = vcsr_check_vector ?
+                       (vs_off || (d_csr_write && d_csr_addr[11:10] == 2'b11)) :
+                       trig_check_hit ? !machine : debug_check_hit ? !debug_mode :
+                       csr_check_illegal;
   wire data_machine;
   wire wfi_trapped;
 
@@ -523,21 +575,81 @@ module tri_core #(
   // The tile maps the adder output in this cycle and the result is registered with the request.
   assign m_map_addr = d_agu;
 
+  // TRIGGERS
+  // The compares run beside the PMP checks on the PC and the address adder. A match is
+  // registered with the instruction and acted on in execute.
+  wire [31:0] trig_rdata;
+  wire        trig_match_valid;
+  wire        trig_match_action;
+  wire        trig_match_exec;
+  wire [ 3:0] trig_match_hit;
+  wire        trig_hit_valid;
+  wire        e_trap;
+  reg         e_is_mret;
+  reg  [ 3:0] e_trig_hit;
+  reg  [ 2:0] e_funct3;
+  reg  [11:0] e_csr_addr;
+  reg         e_csr_write;
+  reg         e_is_csr;
+  wire [31:0] e_csr_wdata;
+
+  tri_core_trig u_trig (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check_addr     (d_csr_addr),
+      .check_hit      (trig_check_hit),
+      .access_valid   (e_fire && e_is_csr),
+      .access_addr    (e_csr_addr),
+      .access_op      (e_funct3[1:0]),
+      .access_write   (e_csr_write),
+      .access_wdata   (e_csr_wdata),
+      .access_rdata   (trig_rdata),
+      .debug_mode     (debug_mode),
+      .machine        (machine),
+      .data_machine   (data_machine),
+      .trap_to_machine(e_trap),
+      .mret           (e_fire && e_is_mret),
+      .exec_addr      (fd_pc),
+      .data_addr      (d_agu),
+      .data_load      (dec_is_load || (dec_is_amo && !dec_is_sc)),
+      .data_store     (d_writes_memory),
+      .match_valid    (trig_match_valid),
+      .match_action   (trig_match_action),
+      .match_exec     (trig_match_exec),
+      .match_hit      (trig_match_hit),
+      .hit_valid      (trig_hit_valid),
+      .hit_set        (e_trig_hit)
+  );
+
+  wire d_trig_exec = trig_match_valid && trig_match_exec;
+  wire d_trig_data = trig_match_valid && !trig_match_exec;
+
   // EXCEPTIONS
+  // A trigger match takes the place of a breakpoint exception in the order of the privileged
+  // specification: an execute match above every fetch fault, a data match above the
+  // misaligned and access faults.
   reg d_exc;
   reg [4:0] d_exc_code;
   reg [31:0] d_exc_tval;
+  reg d_trig;
+  reg d_ebreak;
 
   always @(*) begin
     d_exc      = 1'b1;
     d_exc_code = EXC_FETCH_FAULT;
     d_exc_tval = fd_pc;
-    if ((fd_fault && !fd_fault_upper) || pmp_fetch_low_fault) begin
+    d_trig     = 1'b0;
+    d_ebreak   = 1'b0;
+    if (d_trig_exec) begin
+      d_exc_code = EXC_BREAKPOINT;
+      d_trig     = 1'b1;
+    end else if ((fd_fault && !fd_fault_upper) || pmp_fetch_low_fault) begin
       d_exc_tval = fd_pc;
     end else if ((fd_fault && fd_fault_upper) || (d_spans_words && pmp_fetch_high_fault)) begin
       d_exc_tval = d_pc_upper;
     end else if (fd_illegal || d_illegal || (dec_is_csr && d_csr_illegal) ||
-                 (dec_is_mret && !machine) || (dec_is_wfi && wfi_trapped)) begin
+                 (dec_is_dmove && !debug_mode) || (dec_is_mret && !machine) ||
+                 (dec_is_wfi && wfi_trapped)) begin
       d_exc_code = EXC_ILLEGAL;
       d_exc_tval = fd_raw;
     end else if (dec_is_ecall) begin
@@ -546,6 +658,11 @@ module tri_core #(
     end else if (dec_is_ebreak) begin
       d_exc_code = EXC_BREAKPOINT;
       d_exc_tval = fd_pc;
+      d_ebreak   = 1'b1;
+    end else if (d_trig_data) begin
+      d_exc_code = EXC_BREAKPOINT;
+      d_exc_tval = d_agu;
+      d_trig     = 1'b1;
     end else if (d_is_mem && d_misaligned) begin
       d_exc_code = d_writes_memory ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
       d_exc_tval = d_agu;
@@ -579,7 +696,6 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // DECODE TO EXECUTE REGISTER
   // ---------------------------------------------------------------------------------------
-  wire e_trap;
   wire d_go = fd_valid && !d_hazard && (!e_valid || e_fire) && !e_redirect;
 
   assign decode_hold = fd_valid && !d_go;
@@ -593,13 +709,8 @@ module tri_core #(
   reg [31:0] e_op_b;
   reg [31:0] e_rs1_value;
   reg [31:0] e_rs2_value;
-  reg [ 2:0] e_funct3;
-  reg [11:0] e_csr_addr;
-  reg        e_csr_write;
   reg [ 4:0] e_csr_zimm;
   reg        e_is_div;
-  reg        e_is_csr;
-  reg        e_is_mret;
   reg        e_is_wfi;
   reg        e_is_fence;
   reg        e_is_fence_i;
@@ -620,13 +731,19 @@ module tri_core #(
   reg        e_exc;
   reg [ 4:0] e_exc_code;
   reg [31:0] e_exc_tval;
+  reg        e_trig;
+  reg        e_trig_debug;
+  reg        e_ebreak;
+  reg        e_dmove;
+  reg        e_dmove_from;
+  reg        e_csr_trig;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       e_valid <= 1'b0;
     end else if (d_go) begin
       e_valid <= 1'b1;
-    end else if (e_fire || e_trap) begin
+    end else if (e_fire || e_trap || debug_kill) begin
       e_valid <= 1'b0;
     end
   end
@@ -681,6 +798,13 @@ module tri_core #(
       e_exc          <= d_exc;
       e_exc_code     <= d_exc_code;
       e_exc_tval     <= d_exc_tval;
+      e_trig         <= d_trig;
+      e_trig_debug   <= d_trig && trig_match_action;
+      e_trig_hit     <= trig_match_hit;
+      e_ebreak       <= d_ebreak;
+      e_dmove        <= dec_is_dmove;
+      e_dmove_from   <= dec_is_dmove && (fd_instr[14:12] == `TRI_DMOVE_FROM_CSR) && !d_exc;
+      e_csr_trig     <= trig_check_hit;
     end
   end
 
@@ -787,7 +911,7 @@ module tri_core #(
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (e_valid && e_is_div && !div_busy && !div_done && !e_trap),
-      .kill    (e_trap),
+      .kill    (e_trap || debug_kill),
       .ack     (e_fire && e_is_div),
       .op      (e_funct3[1:0]),
       .dividend(e_rs1_value),
@@ -806,12 +930,27 @@ module tri_core #(
   wire        event_bit;
   wire        lsu_buserr_valid;
   wire [31:0] lsu_buserr_addr;
-  wire        vec_buserr_valid = (ENABLE_VLSU != 0) && m_vec_buserr_valid;
+  wire        lsu_debug_error;
+  wire        program_running;
+  wire        debug_mprven;
+  wire        mode_write;
+  wire        mode_machine;
+
+  // Vector errors met while a command program runs end that program and are not reported.
+  wire        vec_error = (ENABLE_VLSU != 0) && m_vec_buserr_valid;
+  wire        vec_buserr_valid = vec_error && !program_running;
 
   wire [31:0] vcsr_rdata;
   wire [31:0] vset_vl;
+  wire [31:0] debug_rdata;
+  wire [31:0] ddata0;
 
-  assign e_result = e_is_csr ? (e_vcsr ? vcsr_rdata : csr_rdata) : e_is_vset ? vset_vl :
+  // Every CSR block but the trigger block reads zero for an address it does not hold.
+  wire [31:0] csr_value = e_vcsr ? vcsr_rdata :
+                          (csr_rdata | debug_rdata | (e_csr_trig ? trig_rdata : 32'd0));
+
+  assign e_csr_wdata = e_dmove ? ddata0 : e_funct3[2] ? {27'd0, e_csr_zimm} : e_rs1_value;
+  assign e_result = e_is_csr ? csr_value : e_is_vset ? vset_vl :
                     e_is_div ? div_result : e_sc_fail ? 32'd1 : alu_result;
 
   // DATA REQUEST
@@ -830,7 +969,9 @@ module tri_core #(
   wire wait_memory = e_mem_req && !data_issue;
   wire wait_fence = (e_is_fence || e_is_fence_i) && !slots_empty;
   wire wait_divide = e_is_div && !div_done;
-  wire wait_event = e_is_wfi && !wfi_wake;
+  wire wfi_noop;
+  wire break_pending;
+  wire wait_event = e_is_wfi && !wfi_wake && !wfi_noop;
 
   wire wait_vector;
   wire vmem_hold;
@@ -838,12 +979,16 @@ module tri_core #(
   wire vmem_fault;
 
   // An older vector memory access that faults is taken first, and no interrupt is taken while
-  // one is still unchecked, because its fault could not be precise afterwards.
-  wire e_interrupt = irq_pending && !request_held && !vmem_unclean && !vmem_fault;
+  // one is still unchecked, because its fault could not be precise afterwards. Debug entries
+  // and command programs flush execute without a trap.
+  wire irq_enable;
+  wire trap_enable;
+  wire e_interrupt = irq_pending && irq_enable && !request_held && !vmem_unclean && !vmem_fault;
 
-  assign e_trap = e_valid && (e_interrupt || e_exc || vmem_fault);
-  assign e_fire = e_valid && !e_trap && !wait_memory && !wait_fence && !wait_divide &&
-                  !wait_event && !wait_vector;
+  assign e_trap = e_valid && trap_enable && !debug_kill && !debug_hold &&
+                  (e_interrupt || e_exc || vmem_fault);
+  assign e_fire = e_valid && !e_trap && !debug_kill && !debug_hold && !wait_memory &&
+                  !wait_fence && !wait_divide && !wait_event && !wait_vector;
 
   // REDIRECTS
   wire e_control = e_is_branch || e_is_jal || e_is_jalr;
@@ -852,7 +997,8 @@ module tri_core #(
                                        !e_pred_taken;
   wire e_refetch = e_is_fence_i || (e_is_csr && e_csr_write);
 
-  assign e_redirect = e_trap || (e_fire && (e_is_mret || !e_predicted_right || e_refetch));
+  assign e_redirect = e_trap || debug_kill ||
+                      (e_fire && (e_is_mret || !e_predicted_right || e_refetch));
   assign e_redirect_pc = e_trap ? trap_vector : e_is_mret ? mepc : e_taken ? e_target : e_link;
   assign e_flush_line = e_fire && e_is_fence_i;
   assign fence_i = e_flush_line;
@@ -889,7 +1035,7 @@ module tri_core #(
       .access_addr   (e_csr_addr),
       .access_op     (e_funct3[1:0]),
       .access_write  (e_csr_write),
-      .access_wdata  (e_funct3[2] ? {27'd0, e_csr_zimm} : e_rs1_value),
+      .access_wdata  (e_csr_wdata),
       .access_rdata  (csr_rdata),
       .trap_valid    (e_trap),
       .trap_interrupt(e_interrupt),
@@ -899,18 +1045,22 @@ module tri_core #(
       .trap_vector   (trap_vector),
       .mret_valid    (e_fire && e_is_mret),
       .mepc          (mepc),
-      .retire        (e_fire),
+      .retire        (e_fire && !debug_mode),
       .irq_software  (irq_software),
       .irq_timer     (irq_timer),
       .irq_external  (irq_external),
       .irq_dma       (irq_dma),
       .buserr_set    (lsu_buserr_valid || vec_buserr_valid),
       .event_pulse   (event_pulse),
-      .wfi_done      (e_fire && e_is_wfi),
+      .wfi_done      (e_fire && e_is_wfi && !wfi_noop),
       .wfi_wake      (wfi_wake),
       .event_bit     (event_bit),
       .irq_pending   (irq_pending),
       .irq_code      (irq_code),
+      .debug_mode    (debug_mode),
+      .debug_mprven  (debug_mprven),
+      .mode_write    (mode_write),
+      .mode_machine  (mode_machine),
       .mtime         (mtime),
       .machine       (machine),
       .data_machine  (data_machine),
@@ -930,7 +1080,7 @@ module tri_core #(
       .clk             (clk),
       .rst_n           (rst_n),
       .request_valid   (e_valid && e_mem_req && !vmem_hold),
-      .interrupt       (irq_pending),
+      .interrupt       ((irq_pending && irq_enable) || break_pending),
       .request_lr      (e_is_lr),
       .request_sc_done (e_fire && e_is_sc),
       .m_data_req_valid(m_data_req_valid),
@@ -947,6 +1097,7 @@ module tri_core #(
       .issue_unsigned  (e_mem_unsigned),
       .issue_offset    (e_mem_offset),
       .issue_addr      (e_mem_addr),
+      .issue_debug     (program_running),
       .m_data_rsp_valid(m_data_rsp_valid),
       .m_data_rsp_data (m_data_rsp_data),
       .m_data_rsp_err  (m_data_rsp_err),
@@ -958,6 +1109,7 @@ module tri_core #(
       .late_data       (late_data),
       .buserr_valid    (lsu_buserr_valid),
       .buserr_addr     (lsu_buserr_addr),
+      .debug_error     (lsu_debug_error),
       .trace_lwb_valid (lsu_trace_lwb_valid),
       .trace_lwb_rd    (lsu_trace_lwb_rd),
       .trace_lwb_data  (lsu_trace_lwb_data)
@@ -995,6 +1147,7 @@ module tri_core #(
   reg [31:0] m_pc;
   reg [31:0] m_raw;
   reg        m_late;
+  reg        m_debug;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1008,6 +1161,7 @@ module tri_core #(
 
   always @(posedge clk) begin
     m_trap   <= e_trap;
+    m_debug  <= debug_mode;
     m_cause  <= {e_interrupt, 26'd0, e_trap_code};
     m_pc     <= e_trap_pc;
     m_raw    <= e_raw;
@@ -1025,6 +1179,7 @@ module tri_core #(
   reg [31:0] w_raw;
   reg        w_late;
   reg        w_machine;
+  reg        w_debug;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1040,6 +1195,7 @@ module tri_core #(
   // the next instruction can change it only from execute one cycle later.
   always @(posedge clk) begin
     w_trap    <= m_trap;
+    w_debug   <= m_debug;
     w_cause   <= m_cause;
     w_pc      <= m_pc;
     w_raw     <= m_raw;
@@ -1052,21 +1208,24 @@ module tri_core #(
   // ---------------------------------------------------------------------------------------
   // TRACE
   // ---------------------------------------------------------------------------------------
+  // Instructions of command programs are left out, so the trace holds only the program's own.
+  wire w_program = w_valid && !w_debug;
+
   /* verilator lint_off UNUSEDSIGNAL */  // trace wires are read by bound monitors
-  wire trace_valid = w_valid;
+  wire trace_valid = w_program;
   wire [31:0] trace_pc = w_pc;
   wire [31:0] trace_instr = w_raw;
-  wire trace_trap = w_valid && w_trap;
+  wire trace_trap = w_program && w_trap;
   wire [31:0] trace_cause = w_cause;
-  wire trace_rd_we = w_valid && w_rd_we && !w_trap;
+  wire trace_rd_we = w_program && w_rd_we && !w_trap;
   wire [4:0] trace_rd = w_rd;
   wire [31:0] trace_rd_data = w_value;
-  wire trace_load = w_valid && (w_late || w_vec_scalar) && !w_trap;
+  wire trace_load = w_program && (w_late || w_vec_scalar) && !w_trap;
   wire [1:0] trace_lwb_valid = lsu_trace_lwb_valid;
   wire [9:0] trace_lwb_rd = lsu_trace_lwb_rd;
   wire [63:0] trace_lwb_data = lsu_trace_lwb_data;
   wire trace_priv = w_machine;
-  wire trace_wfi_wait = e_valid && e_is_wfi && !e_trap && !wfi_wake;
+  wire trace_wfi_wait = e_valid && e_is_wfi && !e_trap && wait_event;
   wire trace_wfi_exec = e_valid && e_is_wfi && !e_trap;
   wire trace_event_bit = event_bit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1077,14 +1236,14 @@ module tri_core #(
   wire memory_stall = (e_valid && !e_trap && (wait_memory || wait_fence)) ||
                       (d_scoreboard_stall && (!e_valid || e_fire));
 
-  assign perf_event[`TRI_PERF_CYCLE]      = fetch_active;
-  assign perf_event[`TRI_PERF_RETIRED]    = w_valid && !w_trap;
+  assign perf_event[`TRI_PERF_CYCLE]      = fetch_started;
+  assign perf_event[`TRI_PERF_RETIRED]    = w_program && !w_trap;
   assign perf_event[`TRI_PERF_LOAD]       = data_issue && e_is_load;
   assign perf_event[`TRI_PERF_STORE]      = data_issue && e_is_store;
   assign perf_event[`TRI_PERF_AMO]        = e_fire && e_is_amo;
   assign perf_event[`TRI_PERF_MEM_STALL]  = memory_stall;
   assign perf_event[`TRI_PERF_FETCH_MISS] = 1'b0;
-  assign perf_event[`TRI_PERF_VECTOR]     = w_valid && !w_trap && w_vector;
+  assign perf_event[`TRI_PERF_VECTOR]     = w_program && !w_trap && w_vector;
 
   // ---------------------------------------------------------------------------------------
   // VECTOR STATE
@@ -1093,6 +1252,7 @@ module tri_core #(
   wire [ 6:0] vec_vstart;
   wire [ 1:0] vec_vxrm;
   wire        vmem_fault_taken = e_trap && vmem_fault;
+  wire        vmem_fault_drop;
   wire        vmem_trim = (ENABLE_VLSU != 0) && m_vec_done_valid && m_vec_done_trim;
   wire [ 6:0] vmem_fault_vstart;
 
@@ -1215,7 +1375,7 @@ module tri_core #(
       .done_store         (m_vec_done_store),
       .done_vstart        (m_vec_done_vstart),
       .done_tval          (m_vec_done_tval),
-      .fault_taken        (vmem_fault_taken),
+      .fault_taken        (vmem_fault_taken || vmem_fault_drop),
       .fault_valid        (vmem_fault),
       .fault_store        (vmem_fault_store),
       .fault_misaligned   (vmem_fault_misaligned),
@@ -1240,6 +1400,7 @@ module tri_core #(
   // VECTOR DISPATCH
   // ---------------------------------------------------------------------------------------
   wire credit_wait;
+  wire vec_quiet;
 
   tri_core_vdisp u_vdisp (
       .clk              (clk),
@@ -1261,6 +1422,7 @@ module tri_core #(
       .vec_credit       (m_vec_credit),
       .vec_idle         (m_vec_idle),
       .credit_wait      (credit_wait),
+      .quiet            (vec_quiet),
       .w_vector         (w_vector),
       .w_vec_scalar     (w_vec_scalar),
       .m_vec_req_valid  (m_vec_req_valid),
@@ -1292,10 +1454,87 @@ module tri_core #(
     if (!rst_n) begin
       trace_vwb_valid <= 1'b0;
     end else begin
-      trace_vwb_valid <= vector_we;
+      trace_vwb_valid <= vector_we && !program_running;
     end
     trace_vwb_rd   <= vector_rd;
     trace_vwb_data <= vector_data;
   end
+
+  // ---------------------------------------------------------------------------------------
+  // DEBUG MODE
+  // ---------------------------------------------------------------------------------------
+  // Every older instruction has retired, every request has its answer, and no line fetch is
+  // held or outstanding on either path.
+  wire pipe_quiet = slots_empty && !m_valid && !w_valid && vmem_empty && !vmem_fault &&
+                    vec_quiet && fetch_idle;
+  wire trigger_taken;
+
+  assign trig_hit_valid = trigger_taken || (e_trap && e_trig && !e_interrupt && !vmem_fault);
+
+  tri_core_debug #(
+      .WINDOW_BASE(WINDOW_BASE)
+  ) u_debug (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .boot_addr         (boot_addr[31:1]),
+      .dbg_halt_req      (dbg_halt_req),
+      .dbg_resume_req    (dbg_resume_req),
+      .dbg_reset_halt    (dbg_reset_halt),
+      .dbg_stop          (dbg_stop),
+      .dbg_cmd_start     (dbg_cmd_start),
+      .dbg_cmd_abort     (dbg_cmd_abort),
+      .dbg_cmd_data0     (dbg_cmd_data0),
+      .dbg_cmd_data1     (dbg_cmd_data1),
+      .dbg_halted        (dbg_halted),
+      .dbg_running       (dbg_running),
+      .dbg_stopped       (dbg_stopped),
+      .dbg_resume_ack    (dbg_resume_ack),
+      .dbg_done_valid    (dbg_done_valid),
+      .dbg_done_exception(dbg_done_exception),
+      .dbg_done_data0    (dbg_done_data0),
+      .dbg_done_data1    (dbg_done_data1),
+      .check_addr        (d_csr_addr),
+      .check_hit         (debug_check_hit),
+      .access_valid      (e_fire && e_is_csr),
+      .access_addr       (e_csr_addr),
+      .access_op         (e_funct3[1:0]),
+      .access_write      (e_csr_write),
+      .access_wdata      (e_csr_wdata),
+      .access_rdata      (debug_rdata),
+      .move_valid        (e_fire && e_dmove_from),
+      .move_data         (csr_value),
+      .ddata0            (ddata0),
+      .e_valid           (e_valid),
+      .e_pc              (e_pc[31:1]),
+      .e_exc             (e_exc),
+      .e_ebreak          (e_ebreak),
+      .e_trigger         (e_trig_debug),
+      .e_wfi             (e_is_wfi),
+      .e_leave           (e_fire || e_trap),
+      .machine           (machine),
+      .request_held      (request_held),
+      .vmem_unclean      (vmem_unclean),
+      .vmem_fault        (vmem_fault),
+      .access_error      (lsu_debug_error || (vec_error && program_running)),
+      .quiet             (pipe_quiet),
+      .fetch_started     (fetch_started),
+      .debug_mode        (debug_mode),
+      .program_running   (program_running),
+      .kill              (debug_kill),
+      .hold              (debug_hold),
+      .trap_enable       (trap_enable),
+      .irq_enable        (irq_enable),
+      .break_pending     (break_pending),
+      .wfi_noop          (wfi_noop),
+      .fault_drop        (vmem_fault_drop),
+      .trigger_taken     (trigger_taken),
+      .mprven            (debug_mprven),
+      .mode_write        (mode_write),
+      .mode_machine      (mode_machine),
+      .boot_block        (boot_block),
+      .fetch_start       (fetch_start),
+      .fetch_start_pc    (fetch_start_pc),
+      .fetch_debug       (fetch_debug)
+  );
 
 endmodule

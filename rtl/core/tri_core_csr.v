@@ -41,6 +41,11 @@ module tri_core_csr #(
     output wire         event_bit,
     output reg          irq_pending,
     output reg  [  4:0] irq_code,
+    // debug mode runs in M mode and a resume restores the mode
+    input  wire         debug_mode,
+    input  wire         debug_mprven,
+    input  wire         mode_write,
+    input  wire         mode_machine,
     // state seen by the pipeline
     input  wire [ 63:0] mtime,
     output wire         machine,
@@ -133,6 +138,10 @@ module tri_core_csr #(
   reg [7:0] pmp_cfg_reg[0:PMP_REGIONS-1];
   reg [31:0] pmp_addr_reg[0:PMP_REGIONS-1];
 
+  // Debug mode runs in M mode, and MPRV applies to its data accesses only with dcsr.mprven.
+  wire machine_now = machine_reg || debug_mode;
+  wire mprv_now = mprv_reg && (!debug_mode || debug_mprven);
+
   // READ VIEW
   wire [31:0] mstatus_value = (32'd0 | ({31'd0, mie_reg} << MSTATUS_MIE) |
                                ({31'd0, mpie_reg} << MSTATUS_MPIE) |
@@ -208,13 +217,13 @@ module tri_core_csr #(
           known = 1'b1;
         end else if (check_addr[11:5] == 7'b1100_000 || check_addr[11:5] == 7'b1100_100) begin
           known = 1'b1;
-          if (!machine_reg) begin
+          if (!machine_now) begin
             counter_gated = (check_addr[4:0] > 5'd2) || !mcounteren_reg[check_addr[1:0]];
           end
         end
       end
     endcase
-    check_illegal = !known || counter_gated || (!machine_reg && check_addr[9:8] != 2'b00) ||
+    check_illegal = !known || counter_gated || (!machine_now && check_addr[9:8] != 2'b00) ||
                     (check_write && check_addr[11:10] == 2'b11);
   end
 
@@ -308,6 +317,11 @@ module tri_core_csr #(
         mie_reg         <= 1'b0;
         mpp_machine_reg <= machine_reg;
         machine_reg     <= 1'b1;
+      end else if (mode_write) begin
+        machine_reg <= mode_machine;
+        if (!mode_machine) begin
+          mprv_reg <= 1'b0;
+        end
       end else if (mret_valid) begin
         machine_reg     <= mpp_machine_reg;
         mie_reg         <= mpie_reg;
@@ -374,7 +388,7 @@ module tri_core_csr #(
         mcycle_reg[31:0] <= new_value;
       end else if (write_enable && !trap_valid && access_addr == CSR_MCYCLEH) begin
         mcycle_reg[63:32] <= new_value;
-      end else if (!mcountinhibit_reg[0]) begin
+      end else if (!mcountinhibit_reg[0] && !debug_mode) begin
         mcycle_reg <= mcycle_reg + 64'd1;
       end
 
@@ -435,8 +449,8 @@ module tri_core_csr #(
   assign trap_vector  = (trap_interrupt && mtvec_reg[0]) ?
                         (vector_base + {25'd0, trap_code, 2'b00}) : vector_base;
   assign mepc = mepc_reg;
-  assign machine = machine_reg;
-  assign data_machine = mprv_reg ? mpp_machine_reg : machine_reg;
-  assign wfi_trapped = !machine_reg && tw_reg;
+  assign machine = machine_now;
+  assign data_machine = mprv_now ? mpp_machine_reg : machine_now;
+  assign wfi_trapped = !machine_now && tw_reg;
 
 endmodule

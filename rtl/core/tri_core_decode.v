@@ -25,6 +25,7 @@ module tri_core_decode (
     output reg         is_mul,
     output reg         is_div,
     output reg         is_csr,
+    output reg         is_dmove,
     output reg         is_ecall,
     output reg         is_ebreak,
     output reg         is_mret,
@@ -76,6 +77,8 @@ module tri_core_decode (
   wire [ 6:0] funct7 = instr[31:25];
   wire [ 4:0] funct5 = instr[31:27];
   wire [ 4:0] rs2 = instr[24:20];
+  wire [ 4:0] rs1 = instr[19:15];
+  wire [ 4:0] rd = instr[11:7];
 
   wire [31:0] imm_i = {{20{instr[31]}}, instr[31:20]};
   wire [31:0] imm_s = {{20{instr[31]}}, instr[31:25], instr[11:7]};
@@ -122,6 +125,7 @@ module tri_core_decode (
     is_mul       = 1'b0;
     is_div       = 1'b0;
     is_csr       = 1'b0;
+    is_dmove     = 1'b0;
     is_ecall     = 1'b0;
     is_ebreak    = 1'b0;
     is_mret      = 1'b0;
@@ -271,6 +275,17 @@ module tri_core_decode (
         end
       end
 
+      // CSR moves through ddata0, legal in debug mode only
+      `TRI_OPC_CUSTOM0: begin
+        if ((funct3 == `TRI_DMOVE_TO_CSR || funct3 == `TRI_DMOVE_FROM_CSR) && rs1 == 5'd0 &&
+            rd == 5'd0) begin
+          is_csr   = 1'b1;
+          is_dmove = 1'b1;
+        end else begin
+          illegal = 1'b1;
+        end
+      end
+
       // Vector encodings are decoded and checked in tri_core_vdec.
       OPC_OP_V, OPC_LOAD_FP, OPC_STORE_FP: illegal = 1'b1;
 
@@ -292,6 +307,7 @@ module tri_core_decode (
       is_mul     = 1'b0;
       is_div     = 1'b0;
       is_csr     = 1'b0;
+      is_dmove   = 1'b0;
       is_ecall   = 1'b0;
       is_ebreak  = 1'b0;
       is_mret    = 1'b0;

@@ -6,7 +6,14 @@ module tri_core_fetch (
     input  wire                   rst_n,
     input  wire                   fetch_enable,
     input  wire [           31:0] boot_addr,
-    output wire                   active,
+    input  wire                   boot_block,
+    output wire                   started,
+    output wire                   idle,
+    // start and stop from the debug unit
+    input  wire                   start_valid,
+    input  wire [           31:0] start_pc,
+    input  wire                   stop_valid,
+    input  wire                   debug_path,
     // line requests to the tile cache
     output wire                   m_fetch_req_valid,
     input  wire                   m_fetch_req_ready,
@@ -14,6 +21,12 @@ module tri_core_fetch (
     input  wire                   m_fetch_rsp_valid,
     input  wire [`TRI_LINE_W-1:0] m_fetch_rsp_data,
     input  wire                   m_fetch_rsp_err,
+    // line requests over the debug link, answered a fixed time later
+    output reg                    dbg_fetch_valid,
+    output reg  [           31:5] dbg_fetch_addr,
+    input  wire                   dbg_fetch_rsp_valid,
+    input  wire                   dbg_fetch_rsp_err,
+    input  wire [`TRI_LINE_W-1:0] dbg_fetch_rsp_data,
     // redirect from execute
     input  wire                   redirect_valid,
     input  wire [           31:0] redirect_pc,
@@ -46,6 +59,7 @@ module tri_core_fetch (
   localparam [3:0] LAST_HALF = 4'd15;
 
   // STATE
+  reg started_reg;
   reg active_reg;
   reg [31:0] pc_reg;
   reg line_valid_reg;
@@ -59,6 +73,7 @@ module tri_core_fetch (
   reg [TAG_W-1:0] hold_tag_reg;
   reg half_valid_reg;
   reg [15:0] half_data_reg;
+  reg debug_pending_reg;
 
   reg [1:0] bht_reg[0:BHT_ENTRIES-1];
   reg btb_valid_reg[0:BTB_ENTRIES-1];
@@ -79,6 +94,10 @@ module tri_core_fetch (
   wire line_ready = active_reg && (from_response || from_buffer);
   wire [`TRI_LINE_W-1:0] line_data = from_response ? m_fetch_rsp_data : line_data_reg;
   wire line_err = from_response ? m_fetch_rsp_err : line_err_reg;
+
+  // A debug line goes through the line buffer, which keeps the link's response off the
+  // decode path at the cost of one cycle per line in debug mode.
+  wire debug_response = dbg_fetch_rsp_valid && debug_pending_reg;
 
   // ALIGNMENT
   wire [3:0] half_index = pc_reg[4:1];
@@ -142,32 +161,51 @@ module tri_core_fetch (
 
   // REQUESTS
   // A request that is not accepted at once is held with its address until it is, so that a
-  // redirect never changes a presented request.
-  wire want_line = active_reg && !line_ready && !hold_reg && (!pending_reg || m_fetch_rsp_valid);
-  assign m_fetch_req_valid = hold_reg || want_line;
+  // redirect never changes a presented request. The debug unit switches the path only while
+  // no request is held or outstanding.
+  wire want_line = active_reg && !line_ready && !hold_reg && !debug_pending_reg &&
+                   (!pending_reg || m_fetch_rsp_valid);
+  wire tile_want = want_line && !debug_path;
+  wire debug_request = want_line && debug_path;
+  assign m_fetch_req_valid = hold_reg || tile_want;
   assign m_fetch_req_addr  = {hold_reg ? hold_tag_reg : need_tag, 5'd0};
   wire request_fire = m_fetch_req_valid && m_fetch_req_ready;
+  wire boot_start = !started_reg && fetch_enable && !boot_block;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg     <= 1'b0;
-      pc_reg         <= 32'd0;
-      line_valid_reg <= 1'b0;
-      pending_reg    <= 1'b0;
-      discard_reg    <= 1'b0;
-      hold_reg       <= 1'b0;
-      half_valid_reg <= 1'b0;
+      started_reg       <= 1'b0;
+      active_reg        <= 1'b0;
+      pc_reg            <= 32'd0;
+      line_valid_reg    <= 1'b0;
+      pending_reg       <= 1'b0;
+      discard_reg       <= 1'b0;
+      hold_reg          <= 1'b0;
+      half_valid_reg    <= 1'b0;
+      debug_pending_reg <= 1'b0;
+      dbg_fetch_valid   <= 1'b0;
     end else begin
-      if (!active_reg && fetch_enable) begin
-        active_reg <= 1'b1;
-        pc_reg     <= boot_addr;
+      if (boot_start || start_valid) begin
+        started_reg <= 1'b1;
+        active_reg  <= 1'b1;
+      end else if (stop_valid) begin
+        active_reg <= 1'b0;
       end
 
       // Line buffer
-      if (flush_line) begin
+      // The program area changes between commands, so every start empties the buffer.
+      if (flush_line || start_valid) begin
         line_valid_reg <= 1'b0;
-      end else if (response_use) begin
+      end else if (response_use || debug_response) begin
         line_valid_reg <= 1'b1;
+      end
+
+      // Debug line request
+      dbg_fetch_valid <= debug_request;
+      if (debug_request) begin
+        debug_pending_reg <= 1'b1;
+      end else if (dbg_fetch_rsp_valid) begin
+        debug_pending_reg <= 1'b0;
       end
 
       // Outstanding request
@@ -188,12 +226,17 @@ module tri_core_fetch (
 
       if (request_fire) begin
         hold_reg <= 1'b0;
-      end else if (want_line) begin
+      end else if (tile_want) begin
         hold_reg <= 1'b1;
       end
 
       // Program counter and alignment buffer
-      if (redirect_valid) begin
+      if (start_valid) begin
+        pc_reg         <= start_pc;
+        half_valid_reg <= 1'b0;
+      end else if (boot_start) begin
+        pc_reg <= boot_addr;
+      end else if (redirect_valid) begin
         pc_reg         <= redirect_pc;
         half_valid_reg <= 1'b0;
       end else if (take_half) begin
@@ -210,11 +253,18 @@ module tri_core_fetch (
       line_tag_reg  <= pending_tag_reg;
       line_data_reg <= m_fetch_rsp_data;
       line_err_reg  <= m_fetch_rsp_err;
+    end else if (debug_response) begin
+      line_tag_reg  <= dbg_fetch_addr;
+      line_data_reg <= dbg_fetch_rsp_data;
+      line_err_reg  <= dbg_fetch_rsp_err;
+    end
+    if (debug_request) begin
+      dbg_fetch_addr <= need_tag;
     end
     if (request_fire) begin
       pending_tag_reg <= m_fetch_req_addr[31:5];
     end
-    if (want_line && !request_fire) begin
+    if (tile_want && !request_fire) begin
       hold_tag_reg <= need_tag;
     end
     if (take_half && !redirect_valid) begin
@@ -287,6 +337,7 @@ module tri_core_fetch (
     end
   end
 
-  assign active = active_reg;
+  assign started = started_reg;
+  assign idle    = !hold_reg && !pending_reg && !debug_pending_reg;
 
 endmodule

@@ -23,6 +23,7 @@ module tri_core_lsu (
     input  wire        issue_unsigned,
     input  wire [ 1:0] issue_offset,
     input  wire [31:0] issue_addr,
+    input  wire        issue_debug,
     // responses
     input  wire [ 1:0] m_data_rsp_valid,
     input  wire [63:0] m_data_rsp_data,
@@ -35,9 +36,10 @@ module tri_core_lsu (
     output wire [ 1:0] late_we,
     output wire [ 9:0] late_rd,
     output wire [63:0] late_data,
-    // bus error report
+    // bus error report, and error responses to requests of a command program
     output reg         buserr_valid,
     output reg  [31:0] buserr_addr,
+    output wire        debug_error,
     // trace of the late writes, one cycle after the register write
     output reg  [ 1:0] trace_lwb_valid,
     output reg  [ 9:0] trace_lwb_rd,
@@ -53,6 +55,7 @@ module tri_core_lsu (
   reg  [ 1:0] busy_reg;
   reg  [ 1:0] two_reg;
   reg  [ 1:0] writes_reg;
+  reg  [ 1:0] debug_reg;
   reg  [ 4:0] rd_reg                                                                  [0:SLOTS-1];
   reg  [ 1:0] size_reg                                                                [0:SLOTS-1];
   reg  [ 1:0] unsigned_reg;
@@ -136,6 +139,7 @@ module tri_core_lsu (
       busy_reg   <= 2'b00;
       two_reg    <= 2'b00;
       writes_reg <= 2'b00;
+      debug_reg  <= 2'b00;
     end else begin
       for (t = 0; t < SLOTS; t = t + 1) begin
         if (response[t]) begin
@@ -151,6 +155,7 @@ module tri_core_lsu (
         busy_reg[issue_tag]   <= 1'b1;
         two_reg[issue_tag]    <= issue_two_slots;
         writes_reg[issue_tag] <= issue_writes;
+        debug_reg[issue_tag]  <= issue_debug;
         if (issue_two_slots) begin
           busy_reg[!issue_tag] <= 1'b1;
         end
@@ -179,7 +184,10 @@ module tri_core_lsu (
   // BUS ERROR AND TRACE
   // When both lanes report an error in one cycle, lane 1 is reported one cycle after lane 0.
   // No response can arrive in that next cycle, because both slots have just been freed.
-  wire [ 1:0] error_lanes = response & m_data_rsp_err;
+  // Responses to a command program are neither reported nor traced.
+  wire [1:0] error_lanes = response & m_data_rsp_err & ~debug_reg;
+
+  assign debug_error = |(response & m_data_rsp_err & debug_reg);
   reg         spill_valid_reg;
   reg  [31:0] spill_addr_reg;
 
@@ -191,7 +199,7 @@ module tri_core_lsu (
     end else begin
       buserr_valid    <= spill_valid_reg || (error_lanes != 2'b00);
       spill_valid_reg <= (error_lanes == 2'b11);
-      trace_lwb_valid <= late_we;
+      trace_lwb_valid <= late_we & ~debug_reg;
     end
   end
 

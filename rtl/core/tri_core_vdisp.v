@@ -22,6 +22,7 @@ module tri_core_vdisp (
     input  wire        vec_credit,
     input  wire        vec_idle,
     output wire        credit_wait,
+    output wire        quiet,
     output wire        w_vector,
     output wire        w_vec_scalar,
     output wire        m_vec_req_valid,
@@ -66,6 +67,7 @@ module tri_core_vdisp (
 
   assign credit_wait = ((e_is_vector || e_is_vmem) && credit_reg == 3'd0) ||
                        (e_vec_sync && !vec_quiet);
+  assign quiet = vec_quiet;
 
   // PAYLOAD
   // vtype, vl, vstart and vxrm are taken as the instruction leaves execute, since a younger
