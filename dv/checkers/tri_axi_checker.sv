@@ -1,3 +1,5 @@
+`include "tri_defs.vh"
+
 module tri_axi_checker #(
     parameter int S_AXI_ID_W = 4
 ) (
@@ -91,7 +93,19 @@ module tri_axi_checker #(
     input logic                  m_host_rsp_valid,
     input logic [           4:0] m_host_rsp_tag,
     input logic [          31:0] m_host_rsp_data,
-    input logic                  m_host_rsp_err
+    input logic                  m_host_rsp_err,
+    input logic                  s_sba_ar_valid,
+    input logic                  s_sba_ar_ready,
+    input logic [          31:0] s_sba_ar_addr,
+    input logic [           2:0] s_sba_ar_size,
+    input logic                  s_sba_r_valid,
+    input logic                  s_sba_aw_valid,
+    input logic                  s_sba_aw_ready,
+    input logic [          31:0] s_sba_aw_addr,
+    input logic [           2:0] s_sba_aw_size,
+    input logic [         127:0] s_sba_w_data,
+    input logic [          15:0] s_sba_w_strb,
+    input logic                  s_sba_b_valid
 );
 
   localparam S_IDS = 1 << S_AXI_ID_W;
@@ -328,28 +342,65 @@ module tri_axi_checker #(
   else $error("tri_axi: m_axi B dropped or changed before BREADY");
 
   // MASTER PORT WRITES
-  // Only the DMA writes (ID 5 or 7), and every B follows an accepted AW and a
-  // completed W burst. W may reach the port ahead of its AW, as AXI allows,
-  // because the AW and W slices drain independently.
+  // Only the DMA (ID 5 or 7) and the system bus (ID 8) write, and every B
+  // follows an accepted AW and a completed W burst. W may reach the port ahead
+  // of its AW, as AXI allows, because the AW and W slices drain independently.
+  // Without WID the beats of each write must follow AW order, so WLAST must
+  // close every burst at the length of the AW it belongs to.
   int unsigned m_aw_total;
   int unsigned m_wlast_total;
   int unsigned m_b_total;
+  logic [7:0] m_aw_len_ring[RING];
+  logic [7:0] m_w_len_ring[RING];
+  logic [7:0] m_w_beat;
+
+  wire m_aw_fire = m_axi_awvalid && m_axi_awready;
+  wire m_w_fire = m_axi_wvalid && m_axi_wready;
+  wire m_w_addr_known = m_wlast_total < m_aw_total;
+  wire m_w_last_expected = m_w_beat == m_aw_len_ring[m_wlast_total[RING_W-1:0]];
+  wire m_aw_data_early = m_aw_total < m_wlast_total;
+  wire m_aw_len_matches = m_axi_awlen == m_w_len_ring[m_aw_total[RING_W-1:0]];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_aw_total    <= 0;
       m_wlast_total <= 0;
       m_b_total     <= 0;
+      m_w_beat      <= '0;
     end else begin
-      m_aw_total    <= m_aw_total + int'(m_axi_awvalid && m_axi_awready);
-      m_wlast_total <= m_wlast_total + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+      m_aw_total    <= m_aw_total + int'(m_aw_fire);
+      m_wlast_total <= m_wlast_total + int'(m_w_fire && m_axi_wlast);
       m_b_total     <= m_b_total + int'(m_axi_bvalid && m_axi_bready);
+      if (m_aw_fire) begin
+        m_aw_len_ring[m_aw_total[RING_W-1:0]] <= m_axi_awlen;
+      end
+      if (m_w_fire) begin
+        if (m_axi_wlast) begin
+          m_w_len_ring[m_wlast_total[RING_W-1:0]] <= m_w_beat;
+          m_w_beat <= '0;
+        end else begin
+          m_w_beat <= m_w_beat + 1'b1;
+        end
+      end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
-      (m_axi_awid == 4'd5) || (m_axi_awid == 4'd7))
-  else $error("tri_axi: m_axi AWID %0d is not a DMA write ID", m_axi_awid);
+      (m_axi_awid == 4'd5) || (m_axi_awid == 4'd7) || (m_axi_awid == `TRI_AXI_ID_SBA))
+  else $error("tri_axi: m_axi AWID %0d is not a DMA or system bus write ID", m_axi_awid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && m_w_addr_known |->
+      m_axi_wlast == m_w_last_expected)
+  else $error("tri_axi: m_axi WLAST does not close the burst of the AW in order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_aw_fire && m_aw_data_early |->
+      m_aw_len_matches)
+  else $error("tri_axi: m_axi W burst sent ahead of AW has the wrong length");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((m_aw_total >= m_wlast_total) ? m_aw_total - m_wlast_total : m_wlast_total - m_aw_total) <
+      RING)
+  else $error("tri_axi: checker master write ring overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |->
       (m_b_total < m_wlast_total) && (m_b_total < m_aw_total))
@@ -374,7 +425,7 @@ module tri_axi_checker #(
   else $error("tri_axi: host request dropped or changed before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_host_req_valid |->
-      (m_host_req_addr[1:0] == 2'b00) && (m_host_req_addr < 20'h8_3000))
+      (m_host_req_addr[1:0] == 2'b00) && (m_host_req_addr < 20'h8_4000))
   else $error("tri_axi: host request to offset %05h", m_host_req_addr);
 
   // REFILL PORTS
@@ -441,6 +492,73 @@ module tri_axi_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_host_rsp_valid |->
       host_tag_busy[m_host_rsp_tag])
   else $error("tri_axi: host response for tag %0d that is not outstanding", m_host_rsp_tag);
+
+  // SYSTEM BUS PORT
+  // One access is open at a time, from its address handshake to its R beat or
+  // B, and it leaves as one beat of at most four bytes with ID 8.
+  localparam logic [2:0] SBA_MAX_SIZE = 3'd2;
+  localparam logic [2:0] SBA_PROT = 3'b001;
+
+  logic sba_open;
+  logic sba_open_write;
+  wire  sba_ar_fire = s_sba_ar_valid && s_sba_ar_ready;
+  wire  sba_aw_fire = s_sba_aw_valid && s_sba_aw_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sba_open       <= 1'b0;
+      sba_open_write <= 1'b0;
+    end else if (sba_ar_fire || sba_aw_fire) begin
+      sba_open       <= 1'b1;
+      sba_open_write <= sba_aw_fire;
+    end else if (s_sba_r_valid || s_sba_b_valid) begin
+      sba_open <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_sba_ar_valid && !s_sba_ar_ready |=>
+      s_sba_ar_valid && $stable(
+      {s_sba_ar_addr, s_sba_ar_size}
+  ))
+  else $error("tri_axi: system bus read dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_sba_aw_valid && !s_sba_aw_ready |=>
+      s_sba_aw_valid && $stable(
+      {s_sba_aw_addr, s_sba_aw_size, s_sba_w_data, s_sba_w_strb}
+  ))
+  else $error("tri_axi: system bus write dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (sba_ar_fire || sba_aw_fire) |->
+      !sba_open && !(sba_ar_fire && sba_aw_fire))
+  else $error("tri_axi: a second system bus access started while one is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_sba_r_valid || s_sba_b_valid |->
+      sba_open && !(s_sba_r_valid && s_sba_b_valid) && (s_sba_b_valid == sba_open_write))
+  else $error("tri_axi: system bus response without its access");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sba_ar_fire |-> s_sba_ar_size <= SBA_MAX_SIZE)
+  else $error("tri_axi: system bus read of size %0d", s_sba_ar_size);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sba_aw_fire |-> s_sba_aw_size <= SBA_MAX_SIZE)
+  else $error("tri_axi: system bus write of size %0d", s_sba_aw_size);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && (m_axi_arid == `TRI_AXI_ID_SBA) |->
+      (m_axi_arlen == 8'd0) && (m_axi_arsize <= SBA_MAX_SIZE) && (m_axi_arprot == SBA_PROT))
+  else $error("tri_axi: system bus AR is not one beat of at most four bytes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && (m_axi_awid == `TRI_AXI_ID_SBA) |->
+      (m_axi_awlen == 8'd0) && (m_axi_awsize <= SBA_MAX_SIZE) && (m_axi_awprot == SBA_PROT))
+  else $error("tri_axi: system bus AW is not one beat of at most four bytes");
+
+  // The count of open DMA bursts never wraps
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(master.dma_aw_take && !master.dma_last_take && (&master.dma_bursts_reg)) &&
+      !(master.dma_last_take && !master.dma_aw_take && (master.dma_bursts_reg == '0)))
+  else $error("tri_axi: open DMA burst count wrapped");
 
   // SLAVE INTERNALS
   // A registered word response must find its read word pending, or its
@@ -552,7 +670,19 @@ bind tri_axi tri_axi_checker #(
     .m_host_rsp_valid(m_host_rsp_valid),
     .m_host_rsp_tag(m_host_rsp_tag),
     .m_host_rsp_data(m_host_rsp_data),
-    .m_host_rsp_err(m_host_rsp_err)
+    .m_host_rsp_err(m_host_rsp_err),
+    .s_sba_ar_valid(s_sba_ar_valid),
+    .s_sba_ar_ready(s_sba_ar_ready),
+    .s_sba_ar_addr(s_sba_ar_addr),
+    .s_sba_ar_size(s_sba_ar_size),
+    .s_sba_r_valid(s_sba_r_valid),
+    .s_sba_aw_valid(s_sba_aw_valid),
+    .s_sba_aw_ready(s_sba_aw_ready),
+    .s_sba_aw_addr(s_sba_aw_addr),
+    .s_sba_aw_size(s_sba_aw_size),
+    .s_sba_w_data(s_sba_w_data),
+    .s_sba_w_strb(s_sba_w_strb),
+    .s_sba_b_valid(s_sba_b_valid)
 );
 
 // COVER POINTS
@@ -581,7 +711,9 @@ module tri_axi_cover (
     input logic       s_axi_bready,
     input logic [1:0] s_axi_rresp,
     input logic       s_axi_rvalid,
-    input logic       s_axi_rready
+    input logic       s_axi_rready,
+    input logic       sba_behind_dma,
+    input logic       sba_error
 );
 
   localparam logic [1:0] BurstFixed = 2'b00;
@@ -643,6 +775,13 @@ module tri_axi_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
     s_axi_bvalid && s_axi_bready && s_axi_bresp == RespSlverr);
 
+  // A system bus write whose beat waits for the beats of earlier DMA bursts
+  c_axi_sba_write_behind_dma :
+  cover property (@(posedge clk) disable iff (!rst_n) sba_behind_dma);
+
+  c_axi_sba_error :
+  cover property (@(posedge clk) disable iff (!rst_n) sba_error);
+
   // An address taken in the first cycle after reset
   c_axi_host_first_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -675,5 +814,7 @@ bind tri_axi tri_axi_cover u_cover (
     .s_axi_bready      (s_axi_bready),
     .s_axi_rresp       (s_axi_rresp),
     .s_axi_rvalid      (s_axi_rvalid),
-    .s_axi_rready      (s_axi_rready)
+    .s_axi_rready      (s_axi_rready),
+    .sba_behind_dma    (master.sba_aw_send && (master.dma_bursts_next != '0)),
+    .sba_error         ((s_sba_r_valid && s_sba_r_resp[1]) || (s_sba_b_valid && s_sba_b_resp[1]))
 );

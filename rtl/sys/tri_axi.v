@@ -1,4 +1,4 @@
-// AXI4 system port of the cluster: the refill master and the host slave.
+// AXI4 system port of the cluster: the refill, DMA and system bus master and the host slave.
 module tri_axi #(
     parameter S_AXI_ID_W = 4
 ) (
@@ -84,6 +84,23 @@ module tri_axi #(
     output wire [  1:0] s_dma_b_valid,
     output wire         s_dma_b_err,
     output wire         s_dma_b_decerr,
+
+    // SYSTEM BUS ACCESS
+    input  wire         s_sba_ar_valid,
+    output wire         s_sba_ar_ready,
+    input  wire [ 31:0] s_sba_ar_addr,
+    input  wire [  2:0] s_sba_ar_size,
+    output wire         s_sba_r_valid,
+    output wire [127:0] s_sba_r_data,
+    output wire [  1:0] s_sba_r_resp,
+    input  wire         s_sba_aw_valid,
+    output wire         s_sba_aw_ready,
+    input  wire [ 31:0] s_sba_aw_addr,
+    input  wire [  2:0] s_sba_aw_size,
+    input  wire [127:0] s_sba_w_data,
+    input  wire [ 15:0] s_sba_w_strb,
+    output wire         s_sba_b_valid,
+    output wire [  1:0] s_sba_b_resp,
 
     // SLAVE WRITE ADDRESS
     input  wire [S_AXI_ID_W-1:0] s_axi_awid,
@@ -212,7 +229,22 @@ module tri_axi #(
       .s_dma_w_last(s_dma_w_last),
       .s_dma_b_valid(s_dma_b_valid),
       .s_dma_b_err(s_dma_b_err),
-      .s_dma_b_decerr(s_dma_b_decerr)
+      .s_dma_b_decerr(s_dma_b_decerr),
+      .s_sba_ar_valid(s_sba_ar_valid),
+      .s_sba_ar_ready(s_sba_ar_ready),
+      .s_sba_ar_addr(s_sba_ar_addr),
+      .s_sba_ar_size(s_sba_ar_size),
+      .s_sba_r_valid(s_sba_r_valid),
+      .s_sba_r_data(s_sba_r_data),
+      .s_sba_r_resp(s_sba_r_resp),
+      .s_sba_aw_valid(s_sba_aw_valid),
+      .s_sba_aw_ready(s_sba_aw_ready),
+      .s_sba_aw_addr(s_sba_aw_addr),
+      .s_sba_aw_size(s_sba_aw_size),
+      .s_sba_w_data(s_sba_w_data),
+      .s_sba_w_strb(s_sba_w_strb),
+      .s_sba_b_valid(s_sba_b_valid),
+      .s_sba_b_resp(s_sba_b_resp)
   );
 
   tri_axi_slave #(

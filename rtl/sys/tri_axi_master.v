@@ -1,4 +1,6 @@
-// System AXI4 master: refills and DMA bursts onto AR and AW, responses routed back by ID.
+// System AXI4 master: refills, DMA bursts and system bus accesses, responses routed back by ID.
+`include "tri_defs.vh"
+
 module tri_axi_master (
     input wire clk,
     input wire rst_n,
@@ -81,19 +83,37 @@ module tri_axi_master (
     input  wire         s_dma_w_last,
     output wire [  1:0] s_dma_b_valid,
     output wire         s_dma_b_err,
-    output wire         s_dma_b_decerr
+    output wire         s_dma_b_decerr,
+
+    // SYSTEM BUS ACCESS
+    input  wire         s_sba_ar_valid,
+    output wire         s_sba_ar_ready,
+    input  wire [ 31:0] s_sba_ar_addr,
+    input  wire [  2:0] s_sba_ar_size,
+    output wire         s_sba_r_valid,
+    output wire [127:0] s_sba_r_data,
+    output wire [  1:0] s_sba_r_resp,
+    input  wire         s_sba_aw_valid,
+    output wire         s_sba_aw_ready,
+    input  wire [ 31:0] s_sba_aw_addr,
+    input  wire [  2:0] s_sba_aw_size,
+    input  wire [127:0] s_sba_w_data,
+    input  wire [ 15:0] s_sba_w_strb,
+    output wire         s_sba_b_valid,
+    output wire [  1:0] s_sba_b_resp
 );
 
   localparam NUM_TILES = 4;
-  localparam NUM_SOURCES = 8;  // ID 0 to 3 tile refills, 4 to 7 DMA channels
+  localparam NUM_SOURCES = 9;  // ID 0 to 3 tile refills, 4 to 7 DMA channels, 8 system bus
   localparam NUM_CHANNELS = 2;
-  localparam SOURCE_W = 3;
   localparam ID_W = 4;
+  localparam SOURCE_W = ID_W;
   localparam INFLIGHT_W = 2;
   localparam [INFLIGHT_W-1:0] REFILL_LIMIT = 2'd2;
   localparam AR_W = ID_W + 32 + 8 + 3 + 2 + 1 + 4 + 3;
-  localparam AW_W = 1 + 32 + 8;
+  localparam AW_W = ID_W + 32 + 8 + 3 + 3;
   localparam W_W = 128 + 16 + 1;
+  localparam BURSTS_W = 4;
 
   // Refill attributes: two 16-byte beats, instruction, secure, unprivileged,
   // normal non-cacheable bufferable.
@@ -108,6 +128,13 @@ module tri_axi_master (
   localparam [3:0] DMA_CACHE = 4'b0010;
   localparam [2:0] DMA_PROT = 3'b000;
   localparam [1:0] DMA_ID_HIGH = 2'b01;
+
+  // System bus attributes: one beat, data, secure, privileged, and the same
+  // cache attribute as the other sources.
+  localparam SBA_SOURCE = 8;
+  localparam [ID_W-1:0] SBA_ID = `TRI_AXI_ID_SBA;
+  localparam [7:0] SBA_LEN = 8'd0;
+  localparam [2:0] SBA_PROT = 3'b001;
 
   // REFILL HOLDING REGISTERS
   reg     [  NUM_TILES-1:0] hold_valid_reg;
@@ -124,6 +151,7 @@ module tri_axi_master (
   wire    [           31:0] source_addr     [0:NUM_SOURCES-1];
   wire    [            7:0] source_len      [0:NUM_SOURCES-1];
   wire    [            2:0] source_prot     [0:NUM_SOURCES-1];
+  wire    [            2:0] source_size;
   wire    [NUM_SOURCES-1:0] source_grant;
   wire    [   SOURCE_W-1:0] source_index;
   wire                      source_any;
@@ -193,6 +221,17 @@ module tri_axi_master (
   assign s_dma_r_decerr = r_decerr_reg;
   assign s_dma_r_last   = r_last_reg;
 
+  // SYSTEM BUS READ SLOT
+  assign source_valid[SBA_SOURCE] = s_sba_ar_valid;
+  assign source_addr[SBA_SOURCE] = s_sba_ar_addr;
+  assign source_len[SBA_SOURCE] = SBA_LEN;
+  assign source_prot[SBA_SOURCE] = SBA_PROT;
+  assign source_size = source_grant[SBA_SOURCE] ? s_sba_ar_size : SIZE_16;
+  assign s_sba_ar_ready = rst_n && source_grant[SBA_SOURCE] && ar_slice_ready;
+  assign s_sba_r_valid = rst_n && r_valid_reg && (r_id_reg == SBA_ID);
+  assign s_sba_r_data = r_data_reg;
+  assign s_sba_r_resp = {r_err_reg, r_decerr_reg};
+
   always @* begin
     hold_valid_next = hold_valid_reg;
     for (i = 0; i < NUM_TILES; i = i + 1) begin
@@ -255,10 +294,10 @@ module tri_axi_master (
       .s_valid(source_any),
       .s_ready(ar_slice_ready),
       .s_data({
-        {1'b0, source_index},
+        source_index,
         source_addr[source_index],
         source_len[source_index],
-        SIZE_16,
+        source_size,
         BURST_INCR,
         1'b0,
         REFILL_CACHE,
@@ -298,20 +337,101 @@ module tri_axi_master (
     r_last_reg <= m_axi_rlast;
   end
 
+  // SYSTEM BUS WRITE HOLD
+  // A system bus write is taken with its data in one handshake and waits here
+  // until its AW and then its beat have entered the slices. AXI4 has no WID, so
+  // the beat enters the W slice only after the last beat of every DMA burst
+  // whose AW went ahead of it, and DMA beats wait while it is due.
+  reg                 sba_aw_hold_reg;
+  reg                 sba_w_hold_reg;
+  reg  [        31:0] sba_addr_reg;
+  reg  [         2:0] sba_size_reg;
+  reg  [       127:0] sba_data_reg;
+  reg  [        15:0] sba_strb_reg;
+  reg  [BURSTS_W-1:0] dma_bursts_reg;  // DMA AWs taken whose last beat is not yet taken
+  reg  [BURSTS_W-1:0] dma_bursts_next;
+  reg  [BURSTS_W-1:0] sba_ahead_reg;  // DMA bursts whose beats go before the held beat
+  reg  [BURSTS_W-1:0] sba_ahead_next;
+
+  wire                aw_slice_ready;
+  wire                w_slice_ready;
+  wire                sba_write_take = s_sba_aw_valid && s_sba_aw_ready;
+  wire                sba_aw_send = sba_aw_hold_reg && aw_slice_ready;
+  wire                sba_w_due = sba_w_hold_reg && !sba_aw_hold_reg &&
+                                  (sba_ahead_reg == {BURSTS_W{1'b0}});
+  wire                sba_w_send = sba_w_due && w_slice_ready;
+  wire                dma_aw_take = s_dma_aw_valid && s_dma_aw_ready;
+  wire                dma_last_take = s_dma_w_valid && s_dma_w_ready && s_dma_w_last;
+
+  assign s_sba_aw_ready = rst_n && !sba_aw_hold_reg && !sba_w_hold_reg;
+
+  always @* begin
+    dma_bursts_next = dma_bursts_reg + {{(BURSTS_W - 1) {1'b0}}, dma_aw_take} -
+                      {{(BURSTS_W - 1) {1'b0}}, dma_last_take};
+    sba_ahead_next  = sba_ahead_reg;
+    if (sba_aw_send) begin
+      sba_ahead_next = dma_bursts_next;
+    end else if (dma_last_take && (sba_ahead_reg != {BURSTS_W{1'b0}})) begin
+      sba_ahead_next = sba_ahead_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sba_aw_hold_reg <= 1'b0;
+      sba_w_hold_reg  <= 1'b0;
+      dma_bursts_reg  <= {BURSTS_W{1'b0}};
+      sba_ahead_reg   <= {BURSTS_W{1'b0}};
+    end else begin
+      if (sba_write_take) begin
+        sba_aw_hold_reg <= 1'b1;
+        sba_w_hold_reg  <= 1'b1;
+      end
+      if (sba_aw_send) begin
+        sba_aw_hold_reg <= 1'b0;
+      end
+      if (sba_w_send) begin
+        sba_w_hold_reg <= 1'b0;
+      end
+      dma_bursts_reg <= dma_bursts_next;
+      sba_ahead_reg  <= sba_ahead_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sba_write_take) begin
+      sba_addr_reg <= s_sba_aw_addr;
+      sba_size_reg <= s_sba_aw_size;
+      sba_data_reg <= s_sba_w_data;
+      sba_strb_reg <= s_sba_w_strb;
+    end
+  end
+
   // WRITE ADDRESS AND DATA
-  wire          aw_slice_valid;
+  // A held system bus AW goes ahead of a waiting DMA AW.
+  wire            aw_in_valid = s_dma_aw_valid || sba_aw_hold_reg;
+  wire [AW_W-1:0] aw_in_data = sba_aw_hold_reg ?
+      {SBA_ID, sba_addr_reg, SBA_LEN, sba_size_reg, SBA_PROT} :
+      {DMA_ID_HIGH, s_dma_aw_channel, 1'b1, s_dma_aw_addr, s_dma_aw_len, SIZE_16, DMA_PROT};
+  wire            w_in_valid = s_dma_w_valid || sba_w_due;
+  wire [ W_W-1:0] w_in_data = sba_w_due ? {sba_data_reg, sba_strb_reg, 1'b1} :
+      {s_dma_w_data, s_dma_w_strb, s_dma_w_last};
+  wire            aw_slice_valid;
   wire [AW_W-1:0] aw_slice_out;
-  wire          w_slice_valid;
+  wire            w_slice_valid;
   wire [ W_W-1:0] w_slice_out;
+
+  assign s_dma_aw_ready = aw_slice_ready && !sba_aw_hold_reg;
+  assign s_dma_w_ready  = w_slice_ready && !sba_w_due;
 
   tri_axi_skid #(
       .WIDTH(AW_W)
   ) aw_slice (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_dma_aw_valid),
-      .s_ready(s_dma_aw_ready),
-      .s_data ({s_dma_aw_channel, s_dma_aw_addr, s_dma_aw_len}),
+      .s_valid(aw_in_valid),
+      .s_ready(aw_slice_ready),
+      .s_data (aw_in_data),
       .m_valid(aw_slice_valid),
       .m_ready(m_axi_awready),
       .m_data (aw_slice_out)
@@ -322,23 +442,23 @@ module tri_axi_master (
   ) w_slice (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_dma_w_valid),
-      .s_ready(s_dma_w_ready),
-      .s_data ({s_dma_w_data, s_dma_w_strb, s_dma_w_last}),
+      .s_valid(w_in_valid),
+      .s_ready(w_slice_ready),
+      .s_data (w_in_data),
       .m_valid(w_slice_valid),
       .m_ready(m_axi_wready),
       .m_data (w_slice_out)
   );
 
   assign m_axi_awvalid = rst_n && aw_slice_valid;
-  assign m_axi_awid    = {DMA_ID_HIGH, aw_slice_out[AW_W-1], 1'b1};
-  assign m_axi_awaddr  = aw_slice_out[8+:32];
-  assign m_axi_awlen   = aw_slice_out[0+:8];
-  assign m_axi_awsize  = SIZE_16;
+  assign m_axi_awid    = aw_slice_out[AW_W-1-:ID_W];
+  assign m_axi_awaddr  = aw_slice_out[14+:32];
+  assign m_axi_awlen   = aw_slice_out[6+:8];
+  assign m_axi_awsize  = aw_slice_out[3+:3];
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awlock  = 1'b0;
   assign m_axi_awcache = DMA_CACHE;
-  assign m_axi_awprot  = DMA_PROT;
+  assign m_axi_awprot  = aw_slice_out[0+:3];
   assign m_axi_wvalid  = rst_n && w_slice_valid;
   assign m_axi_wdata   = w_slice_out[17+:128];
   assign m_axi_wstrb   = w_slice_out[1+:16];
@@ -361,5 +481,7 @@ module tri_axi_master (
   assign m_axi_bready   = rst_n;
   assign s_dma_b_err    = b_resp_reg[1];
   assign s_dma_b_decerr = b_resp_reg[0];
+  assign s_sba_b_valid  = rst_n && b_valid_reg && (b_id_reg == SBA_ID);
+  assign s_sba_b_resp   = b_resp_reg;
 
 endmodule

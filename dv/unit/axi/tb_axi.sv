@@ -19,11 +19,41 @@ class axi_txn;
   int unsigned        beat;
 endclass
 
+// A DMA burst as tri_dma presents it, with its write beats
+class dma_burst;
+  bit                 write;
+  int unsigned        channel;
+  logic        [31:0] addr;
+  int unsigned        len;
+  logic       [127:0] data      [$];
+  logic        [15:0] strb      [$];
+  int unsigned        beat;
+endclass
+
+// A system bus access as tri_dbg presents it
+class sba_op;
+  bit                 write;
+  logic        [31:0] addr;
+  logic        [ 2:0] size;
+  logic       [127:0] data;
+  logic        [15:0] strb;
+  bit                 accepted;
+endclass
+
+// An AW seen on the master port, with the source it was taken from
+class mem_write;
+  logic     [ 3:0] id;
+  logic     [31:0] addr;
+  int unsigned     len;
+  dma_burst        dma;
+  sba_op           sba;
+endclass
+
 module tb_axi;
 
   localparam int ID_W = 4;
   localparam int NUM_IDS = 1 << ID_W;
-  localparam int SPACE = 'h8_3000;
+  localparam int SPACE = 'h8_4000;  // scratchpad and the register blocks up to the debug module
   localparam int WORDS = SPACE / 4;
   localparam int MAX_INFLIGHT = 12;
   localparam int PHASE_TIMEOUT = 200000;
@@ -142,6 +172,43 @@ module tb_axi;
   logic [4:0] m_host_rsp_tag = '0;
   logic [31:0] m_host_rsp_data = '0;
   logic m_host_rsp_err = 1'b0;
+  logic [1:0] s_dma_ar_valid = '0;
+  logic [1:0] s_dma_ar_ready;
+  logic [63:0] s_dma_ar_addr = '0;
+  logic [15:0] s_dma_ar_len = '0;
+  logic [1:0] s_dma_r_valid;
+  logic [127:0] s_dma_r_data;
+  logic s_dma_r_err;
+  logic s_dma_r_decerr;
+  logic s_dma_r_last;
+  logic s_dma_aw_valid = 1'b0;
+  logic s_dma_aw_ready;
+  logic s_dma_aw_channel = 1'b0;
+  logic [31:0] s_dma_aw_addr = '0;
+  logic [7:0] s_dma_aw_len = '0;
+  logic s_dma_w_valid = 1'b0;
+  logic s_dma_w_ready;
+  logic [127:0] s_dma_w_data = '0;
+  logic [15:0] s_dma_w_strb = '0;
+  logic s_dma_w_last = 1'b0;
+  logic [1:0] s_dma_b_valid;
+  logic s_dma_b_err;
+  logic s_dma_b_decerr;
+  logic s_sba_ar_valid = 1'b0;
+  logic s_sba_ar_ready;
+  logic [31:0] s_sba_ar_addr = '0;
+  logic [2:0] s_sba_ar_size = '0;
+  logic s_sba_r_valid;
+  logic [127:0] s_sba_r_data;
+  logic [1:0] s_sba_r_resp;
+  logic s_sba_aw_valid = 1'b0;
+  logic s_sba_aw_ready;
+  logic [31:0] s_sba_aw_addr = '0;
+  logic [2:0] s_sba_aw_size = '0;
+  logic [127:0] s_sba_w_data = '0;
+  logic [15:0] s_sba_w_strb = '0;
+  logic s_sba_b_valid;
+  logic [1:0] s_sba_b_resp;
 
   tri_axi #(
       .S_AXI_ID_W(ID_W)
@@ -190,6 +257,43 @@ module tb_axi;
       .s_refill_rsp_data (s_refill_rsp_data),
       .s_refill_rsp_last (s_refill_rsp_last),
       .s_refill_rsp_err  (s_refill_rsp_err),
+      .s_dma_ar_valid    (s_dma_ar_valid),
+      .s_dma_ar_ready    (s_dma_ar_ready),
+      .s_dma_ar_addr     (s_dma_ar_addr),
+      .s_dma_ar_len      (s_dma_ar_len),
+      .s_dma_r_valid     (s_dma_r_valid),
+      .s_dma_r_data      (s_dma_r_data),
+      .s_dma_r_err       (s_dma_r_err),
+      .s_dma_r_decerr    (s_dma_r_decerr),
+      .s_dma_r_last      (s_dma_r_last),
+      .s_dma_aw_valid    (s_dma_aw_valid),
+      .s_dma_aw_ready    (s_dma_aw_ready),
+      .s_dma_aw_channel  (s_dma_aw_channel),
+      .s_dma_aw_addr     (s_dma_aw_addr),
+      .s_dma_aw_len      (s_dma_aw_len),
+      .s_dma_w_valid     (s_dma_w_valid),
+      .s_dma_w_ready     (s_dma_w_ready),
+      .s_dma_w_data      (s_dma_w_data),
+      .s_dma_w_strb      (s_dma_w_strb),
+      .s_dma_w_last      (s_dma_w_last),
+      .s_dma_b_valid     (s_dma_b_valid),
+      .s_dma_b_err       (s_dma_b_err),
+      .s_dma_b_decerr    (s_dma_b_decerr),
+      .s_sba_ar_valid    (s_sba_ar_valid),
+      .s_sba_ar_ready    (s_sba_ar_ready),
+      .s_sba_ar_addr     (s_sba_ar_addr),
+      .s_sba_ar_size     (s_sba_ar_size),
+      .s_sba_r_valid     (s_sba_r_valid),
+      .s_sba_r_data      (s_sba_r_data),
+      .s_sba_r_resp      (s_sba_r_resp),
+      .s_sba_aw_valid    (s_sba_aw_valid),
+      .s_sba_aw_ready    (s_sba_aw_ready),
+      .s_sba_aw_addr     (s_sba_aw_addr),
+      .s_sba_aw_size     (s_sba_aw_size),
+      .s_sba_w_data      (s_sba_w_data),
+      .s_sba_w_strb      (s_sba_w_strb),
+      .s_sba_b_valid     (s_sba_b_valid),
+      .s_sba_b_resp      (s_sba_b_resp),
       .s_axi_awid        (s_axi_awid),
       .s_axi_awaddr      (s_axi_awaddr),
       .s_axi_awlen       (s_axi_awlen),
@@ -257,8 +361,19 @@ module tb_axi;
   int unsigned mem_arready_pct = 70;
   int unsigned mem_lat_max = 40;
   int unsigned mem_gap_pct = 20;
+  int unsigned dma_read_remaining = 0;
+  int unsigned dma_write_remaining = 0;
+  int unsigned dma_pct = 30;
+  int unsigned dma_w_gap_pct = 20;
+  int unsigned sba_remaining = 0;
+  int unsigned sba_pct = 20;
+  int unsigned sba_write_pct = 50;
+  int unsigned mem_awready_pct = 70;
+  int unsigned mem_wready_pct = 70;
   int unsigned reset_request = 0;  // cycles of reset to apply
   bit probe_after_reset = 0;
+  bit need_sba_behind = 0;  // the phase must queue a system bus write behind DMA bursts
+  bit need_sba_cover = 0;  // the phase must see every access size and response
 
   // COVERAGE COUNTS
   int unsigned count_txn[NUM_KINDS];
@@ -278,6 +393,13 @@ module tb_axi;
   int unsigned max_aw_queue = 0;
   int unsigned max_read_slots = 0;
   int unsigned max_write_bursts = 0;
+  int unsigned count_dma_reads = 0;
+  int unsigned count_dma_writes = 0;
+  int unsigned count_dma_err = 0;
+  int unsigned count_sba[2][3];  // read or write, by size
+  int unsigned count_sba_resp[4];
+  int unsigned count_sba_behind = 0;  // system bus writes queued behind open DMA bursts
+  int unsigned count_dma_w_held = 0;  // cycles a DMA beat waited for a system bus beat
 
   // SHADOW AND DEVICE MEMORIES
   logic [7:0] shadow[SPACE];
@@ -322,10 +444,37 @@ module tb_axi;
   // MEMORY MODEL STATE
   typedef struct {
     logic [31:0] addr;
+    int unsigned len;
     int unsigned due;
   } mem_burst_t;
   mem_burst_t mem_q[16][$];
   int unsigned mem_beat[16];
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } mem_beat_t;
+  typedef struct {
+    logic [3:0]  id;
+    logic [1:0]  resp;
+    int unsigned due;
+  } mem_resp_t;
+  mem_write mem_aw_q[$];
+  mem_beat_t mem_w_q[$];
+  mem_resp_t mem_b_q[$];
+
+  // DMA AND SYSTEM BUS REQUESTER STATE
+  dma_burst dma_ar_cur[2];
+  dma_burst dma_ar_sent[2][$];  // reads taken at the DMA port, not yet on the master port
+  dma_burst dma_rd_open[2][$];  // reads whose last beat has not come back
+  dma_burst dma_aw_cur;
+  dma_burst dma_aw_sent[$];  // writes taken at the DMA port, not yet on the master port
+  dma_burst dma_w_order[$];  // writes whose beats are still to be sent
+  dma_burst dma_b_open[2][$];
+  int unsigned dma_w_sent;
+  int unsigned dma_writes_out;
+  sba_op sba_cur;
+  bit sba_on_bus;
 
   // HELPERS
   function automatic logic [31:0] mix(logic [31:0] value);
@@ -447,14 +596,14 @@ module tb_axi;
         t.size   = $urandom % 4;
         t.burst  = $urandom % 3;
         t.len    = (t.burst == WRAP) ? (2 << ($urandom % 4)) - 1 : $urandom % 8;
-        t.offset = 'h8_0000 + $urandom % 'h3000;
+        t.offset = 'h8_0000 + $urandom % 'h4000;
         if (t.burst == WRAP) t.offset &= ~((32'd1 << t.size) - 1);
       end
       K_DECERR: begin
         t.size   = $urandom % 4;
         t.burst  = $urandom % 3;
         t.len    = (t.burst == WRAP) ? (2 << ($urandom % 4)) - 1 : $urandom % 8;
-        t.offset = 'h8_3000 + $urandom % ('h10_0000 - 'h8_3000);
+        t.offset = 'h8_4000 + $urandom % ('h10_0000 - 'h8_4000);
         if (t.burst == WRAP) t.offset &= ~((32'd1 << t.size) - 1);
       end
       K_CROSS: begin
@@ -462,7 +611,7 @@ module tb_axi;
         // legal master never does (4 KiB rule), to show per-beat decode.
         t.size   = 3;
         t.len    = 4 + $urandom % 12;
-        t.offset = 'h8_3000 - 8 * (1 + $urandom % 4);
+        t.offset = 'h8_4000 - 8 * (1 + $urandom % 4);
       end
       K_EXCL: begin
         t.lock   = 1'b1;
@@ -885,14 +1034,19 @@ module tb_axi;
   endtask
 
   // SYSTEM MEMORY ON THE MASTER PORT
-  task automatic memory_model();
-    mem_burst_t burst;
-    int due_ids[$];
-    int id;
-    if (m_axi_awvalid || m_axi_wvalid) fail("master write channel active");
-    if (m_axi_arvalid && m_axi_arready) begin
-      if (m_axi_arlen != 1 || m_axi_arsize != 4 || m_axi_arburst != 2'b01 || m_axi_arprot != 3'b100 ||
-          m_axi_arcache != 4'b0010 || m_axi_arlock != 0 || m_axi_arid >= 4 || m_axi_araddr[4:0] != 0) begin
+  // Beat data and responses are functions of the 16-byte beat address, so
+  // every read can be checked where it is delivered.
+  function automatic logic [31:0] beat_address(logic [31:0] addr, int unsigned n);
+    return {addr[31:4], 4'd0} + 16 * n;
+  endfunction
+
+  function automatic void check_ar();
+    int channel;
+    dma_burst burst;
+    if (m_axi_arid < 4) begin
+      if (m_axi_arlen != 1 || m_axi_arsize != 4 || m_axi_arburst != 2'b01 ||
+          m_axi_arprot != 3'b100 || m_axi_arcache != 4'b0010 || m_axi_arlock != 0 ||
+          m_axi_araddr[4:0] != 0) begin
         fail($sformatf(
              "refill AR fields: id %0d addr %08h len %0d size %0d burst %0d prot %0d cache %0d lock %0d",
              m_axi_arid,
@@ -905,15 +1059,172 @@ module tb_axi;
              m_axi_arlock
              ));
       end
+    end else if (m_axi_arid == 4 || m_axi_arid == 6) begin
+      channel = (m_axi_arid - 4) / 2;
+      if (dma_ar_sent[channel].size() == 0) begin
+        fail($sformatf("DMA read on ID %0d that the channel did not request", m_axi_arid));
+      end else begin
+        burst = dma_ar_sent[channel].pop_front();
+        if (m_axi_araddr != burst.addr || m_axi_arlen != burst.len || m_axi_arsize != 4 ||
+            m_axi_arburst != 2'b01 || m_axi_arprot != 3'b000 || m_axi_arcache != 4'b0010 ||
+            m_axi_arlock != 0) begin
+          fail($sformatf(
+               "DMA AR fields: id %0d addr %08h len %0d size %0d prot %0d, expected addr %08h len %0d",
+               m_axi_arid,
+               m_axi_araddr,
+               m_axi_arlen,
+               m_axi_arsize,
+               m_axi_arprot,
+               burst.addr,
+               burst.len
+               ));
+        end
+      end
+    end else if (m_axi_arid == 8) begin
+      if (sba_cur == null || sba_cur.write || !sba_cur.accepted || sba_on_bus) begin
+        fail("system bus read on the master port that the port did not request");
+      end else begin
+        sba_on_bus = 1;
+        if (m_axi_araddr != sba_cur.addr || m_axi_arsize != sba_cur.size || m_axi_arlen != 0 ||
+            m_axi_arburst != 2'b01 || m_axi_arprot != 3'b001 || m_axi_arcache != 4'b0010 ||
+            m_axi_arlock != 0) begin
+          fail($sformatf(
+               "system bus AR fields: addr %08h size %0d len %0d prot %0d cache %0d, expected addr %08h size %0d",
+               m_axi_araddr,
+               m_axi_arsize,
+               m_axi_arlen,
+               m_axi_arprot,
+               m_axi_arcache,
+               sba_cur.addr,
+               sba_cur.size
+               ));
+        end
+      end
+    end else begin
+      fail($sformatf("AR with unknown ID %0d", m_axi_arid));
+    end
+  endfunction
+
+  function automatic mem_write check_aw();
+    mem_write w = new;
+    int channel;
+    w.id   = m_axi_awid;
+    w.addr = m_axi_awaddr;
+    w.len  = m_axi_awlen;
+    if (m_axi_awid == 5 || m_axi_awid == 7) begin
+      channel = (m_axi_awid - 5) / 2;
+      if (dma_aw_sent.size() == 0) begin
+        fail($sformatf("DMA write on ID %0d that the DMA did not request", m_axi_awid));
+      end else begin
+        w.dma = dma_aw_sent.pop_front();
+        if (w.dma.channel != channel || m_axi_awaddr != w.dma.addr || m_axi_awlen != w.dma.len ||
+            m_axi_awsize != 4 || m_axi_awburst != 2'b01 || m_axi_awprot != 3'b000 ||
+            m_axi_awcache != 4'b0010 || m_axi_awlock != 0) begin
+          fail($sformatf(
+               "DMA AW fields: id %0d addr %08h len %0d size %0d prot %0d, expected channel %0d addr %08h len %0d",
+               m_axi_awid,
+               m_axi_awaddr,
+               m_axi_awlen,
+               m_axi_awsize,
+               m_axi_awprot,
+               w.dma.channel,
+               w.dma.addr,
+               w.dma.len
+               ));
+        end
+      end
+    end else if (m_axi_awid == 8) begin
+      if (sba_cur == null || !sba_cur.write || !sba_cur.accepted || sba_on_bus) begin
+        fail("system bus write on the master port that the port did not request");
+      end else begin
+        sba_on_bus = 1;
+        w.sba = sba_cur;
+        if (m_axi_awaddr != sba_cur.addr || m_axi_awsize != sba_cur.size || m_axi_awlen != 0 ||
+            m_axi_awburst != 2'b01 || m_axi_awprot != 3'b001 || m_axi_awcache != 4'b0010 ||
+            m_axi_awlock != 0) begin
+          fail($sformatf(
+               "system bus AW fields: addr %08h size %0d len %0d prot %0d cache %0d, expected addr %08h size %0d",
+               m_axi_awaddr,
+               m_axi_awsize,
+               m_axi_awlen,
+               m_axi_awprot,
+               m_axi_awcache,
+               sba_cur.addr,
+               sba_cur.size
+               ));
+        end
+      end
+    end else begin
+      fail($sformatf("AW with ID %0d, which no write source uses", m_axi_awid));
+    end
+    return w;
+  endfunction
+
+  function automatic logic [127:0] lane_mask(logic [15:0] strb);
+    logic [127:0] mask;
+    for (int b = 0; b < 16; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // The beats of a write are those that follow the previous write's beats,
+  // because AXI4 has no WID.
+  function automatic void check_write_beats(mem_write w, mem_beat_t beats[$]);
+    logic [127:0] want_data;
+    logic [ 15:0] want_strb;
+    foreach (beats[n]) begin
+      if (beats[n].last !== (n == w.len)) begin
+        fail($sformatf("write ID %0d addr %08h beat %0d: WLAST %0d", w.id, w.addr, n,
+                       beats[n].last));
+      end
+      if (w.dma != null) begin
+        want_data = w.dma.data[n];
+        want_strb = w.dma.strb[n];
+      end else if (w.sba != null) begin
+        want_data = w.sba.data;
+        want_strb = w.sba.strb;
+      end else begin
+        continue;
+      end
+      if (beats[n].strb !== want_strb || ((beats[n].data ^ want_data) & lane_mask(want_strb)) != 0)
+      begin
+        fail($sformatf(
+             "write ID %0d addr %08h beat %0d: W beat %032h/%04h, expected %032h/%04h",
+             w.id,
+             w.addr,
+             n,
+             beats[n].data,
+             beats[n].strb,
+             want_data,
+             want_strb
+             ));
+      end
+    end
+  endfunction
+
+  task automatic memory_model();
+    mem_burst_t burst;
+    mem_write w;
+    mem_beat_t beat;
+    mem_beat_t beats[$];
+    mem_resp_t rsp;
+    int due_ids[$];
+    int due_b[$];
+    bit older;
+    int id;
+    // read address
+    if (m_axi_arvalid && m_axi_arready) begin
+      check_ar();
       burst.addr = m_axi_araddr;
+      burst.len  = m_axi_arlen;
       burst.due  = cycle + 1 + (chance(5) ? 120 : $urandom % mem_lat_max);
       mem_q[m_axi_arid].push_back(burst);
     end
     m_axi_arready <= chance(mem_arready_pct);
+    // read data
     if (m_axi_rvalid && m_axi_rready) begin
       id = m_axi_rid;
       mem_beat[id]++;
-      if (mem_beat[id] == 2) begin
+      if (mem_beat[id] > mem_q[id][0].len) begin
         mem_beat[id] = 0;
         void'(mem_q[id].pop_front());
       end
@@ -928,11 +1239,248 @@ module tb_axi;
         burst = mem_q[id][0];
         m_axi_rvalid <= 1'b1;
         m_axi_rid <= id[3:0];
-        m_axi_rdata <= ext_data(burst.addr + 16 * mem_beat[id]);
-        m_axi_rresp <= ext_resp(burst.addr + 16 * mem_beat[id]);
-        m_axi_rlast <= (mem_beat[id] == 1);
+        m_axi_rdata <= ext_data(beat_address(burst.addr, mem_beat[id]));
+        m_axi_rresp <= ext_resp(beat_address(burst.addr, mem_beat[id]));
+        m_axi_rlast <= (mem_beat[id] == burst.len);
       end
     end
+    // write address and data, matched in AW order
+    if (m_axi_awvalid && m_axi_awready) mem_aw_q.push_back(check_aw());
+    if (m_axi_wvalid && m_axi_wready) begin
+      beat.data = m_axi_wdata;
+      beat.strb = m_axi_wstrb;
+      beat.last = m_axi_wlast;
+      mem_w_q.push_back(beat);
+    end
+    m_axi_awready <= chance(mem_awready_pct);
+    m_axi_wready  <= chance(mem_wready_pct);
+    while (mem_aw_q.size() > 0 && mem_w_q.size() > mem_aw_q[0].len) begin
+      w = mem_aw_q.pop_front();
+      beats.delete();
+      for (int n = 0; n <= w.len; n++) beats.push_back(mem_w_q.pop_front());
+      check_write_beats(w, beats);
+      rsp.id = w.id;
+      rsp.resp = ext_resp(beat_address(w.addr, 0));
+      rsp.due = cycle + 1 + $urandom % mem_lat_max;
+      mem_b_q.push_back(rsp);
+    end
+    // write response, in order per ID
+    if (m_axi_bvalid && m_axi_bready) begin
+      foreach (mem_b_q[i]) begin
+        if (mem_b_q[i].id == m_axi_bid) begin
+          mem_b_q.delete(i);
+          break;
+        end
+      end
+    end
+    if (!(m_axi_bvalid && !m_axi_bready)) begin
+      m_axi_bvalid <= 1'b0;
+      foreach (mem_b_q[i]) begin
+        older = 0;
+        for (int k = 0; k < i; k++) if (mem_b_q[k].id == mem_b_q[i].id) older = 1;
+        if (!older && mem_b_q[i].due <= cycle) due_b.push_back(i);
+      end
+      if (due_b.size() > 0 && !chance(mem_gap_pct)) begin
+        rsp = mem_b_q[due_b[$urandom%due_b.size()]];
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid <= rsp.id;
+        m_axi_bresp <= rsp.resp;
+      end
+    end
+  endtask
+
+  // DMA REQUESTERS
+  // They follow the rules of tri_dma at this port: one channel presents AR at
+  // a time, a presented request stays until its ready, a write burst's beats
+  // are sent only after its AW was taken, and at most eight writes are open.
+  function automatic dma_burst make_dma(bit write, int unsigned channel);
+    dma_burst b = new;
+    b.write   = write;
+    b.channel = channel;
+    b.len     = $urandom % 16;
+    b.addr    = (32'h2000_0000 | ($urandom & 32'h0fff_fff0));
+    b.beat    = 0;
+    if (write) begin
+      for (int n = 0; n <= b.len; n++) begin
+        b.data.push_back({$urandom, $urandom, $urandom, $urandom});
+        b.strb.push_back(chance(20) ? 16'($urandom) : 16'hffff);
+      end
+    end
+    return b;
+  endfunction
+
+  task automatic dma_requesters();
+    int open_reads = 0;
+    int channel;
+    logic [1:0] resp;
+    dma_burst b;
+    // read address
+    for (int c = 0; c < 2; c++) begin
+      if (s_dma_ar_valid[c] && s_dma_ar_ready[c]) begin
+        dma_ar_sent[c].push_back(dma_ar_cur[c]);
+        dma_rd_open[c].push_back(dma_ar_cur[c]);
+        dma_ar_cur[c] = null;
+        count_dma_reads++;
+      end
+      open_reads += dma_rd_open[c].size();
+    end
+    if ((s_dma_ar_valid & ~s_dma_ar_ready) == 2'b00) begin
+      s_dma_ar_valid <= 2'b00;
+      if (dma_read_remaining > 0 && open_reads < 8 && chance(dma_pct)) begin
+        dma_read_remaining--;
+        channel = $urandom % 2;
+        b = make_dma(0, channel);
+        dma_ar_cur[channel] = b;
+        s_dma_ar_valid[channel] <= 1'b1;
+        s_dma_ar_addr[channel*32+:32] <= b.addr;
+        s_dma_ar_len[channel*8+:8] <= b.len[7:0];
+      end
+    end
+    // read data
+    for (int c = 0; c < 2; c++) begin
+      if (s_dma_r_valid[c]) begin
+        if (dma_rd_open[c].size() == 0) begin
+          fail($sformatf("DMA R beat for channel %0d with no read open", c));
+        end else begin
+          b = dma_rd_open[c][0];
+          resp = ext_resp(beat_address(b.addr, b.beat));
+          if ({s_dma_r_err, s_dma_r_decerr} !== resp) begin
+            fail($sformatf("DMA channel %0d read %08h beat %0d: response %0d expected %0d", c,
+                           b.addr, b.beat, {s_dma_r_err, s_dma_r_decerr}, resp));
+          end
+          if (resp != OKAY) count_dma_err++;
+          if (resp == OKAY && s_dma_r_data !== ext_data(beat_address(b.addr, b.beat))) begin
+            fail($sformatf("DMA channel %0d read %08h beat %0d: data mismatch", c, b.addr, b.beat));
+          end
+          if (s_dma_r_last !== (b.beat == b.len)) begin
+            fail($sformatf("DMA channel %0d read %08h beat %0d: last %0d", c, b.addr, b.beat,
+                           s_dma_r_last));
+          end
+          b.beat++;
+          if (b.beat > b.len) void'(dma_rd_open[c].pop_front());
+        end
+      end
+    end
+    // write address
+    if (s_dma_aw_valid && s_dma_aw_ready) begin
+      dma_aw_sent.push_back(dma_aw_cur);
+      dma_w_order.push_back(dma_aw_cur);
+      dma_b_open[dma_aw_cur.channel].push_back(dma_aw_cur);
+      dma_aw_cur = null;
+      count_dma_writes++;
+    end
+    if (!(s_dma_aw_valid && !s_dma_aw_ready)) begin
+      s_dma_aw_valid <= 1'b0;
+      if (dma_write_remaining > 0 && dma_writes_out < 8 && chance(dma_pct)) begin
+        dma_write_remaining--;
+        dma_writes_out++;
+        b = make_dma(1, $urandom % 2);
+        dma_aw_cur = b;
+        s_dma_aw_valid <= 1'b1;
+        s_dma_aw_channel <= b.channel[0];
+        s_dma_aw_addr <= b.addr;
+        s_dma_aw_len <= b.len[7:0];
+      end
+    end
+    // write data
+    if (s_dma_w_valid && !s_dma_w_ready && dut.master.sba_w_due) count_dma_w_held++;
+    if (s_dma_w_valid && s_dma_w_ready) begin
+      dma_w_sent++;
+      if (s_dma_w_last) begin
+        void'(dma_w_order.pop_front());
+        dma_w_sent = 0;
+      end
+    end
+    if (!(s_dma_w_valid && !s_dma_w_ready)) begin
+      s_dma_w_valid <= 1'b0;
+      if (dma_w_order.size() > 0 && !chance(dma_w_gap_pct)) begin
+        b = dma_w_order[0];
+        s_dma_w_valid <= 1'b1;
+        s_dma_w_data  <= b.data[dma_w_sent];
+        s_dma_w_strb  <= b.strb[dma_w_sent];
+        s_dma_w_last  <= (dma_w_sent == b.len);
+      end
+    end
+    // write response
+    for (int c = 0; c < 2; c++) begin
+      if (s_dma_b_valid[c]) begin
+        if (dma_b_open[c].size() == 0) begin
+          fail($sformatf("DMA B for channel %0d with no write open", c));
+        end else begin
+          b = dma_b_open[c].pop_front();
+          dma_writes_out--;
+          resp = ext_resp(beat_address(b.addr, 0));
+          if ({s_dma_b_err, s_dma_b_decerr} !== resp) begin
+            fail($sformatf("DMA channel %0d write %08h: response %0d expected %0d", c, b.addr,
+                           {s_dma_b_err, s_dma_b_decerr}, resp));
+          end
+        end
+      end
+    end
+  endtask
+
+  // SYSTEM BUS REQUESTER
+  // One access at a time, its request held until ready, as tri_dbg does.
+  function automatic sba_op make_sba();
+    sba_op op = new;
+    int unsigned bytes;
+    op.write = chance(sba_write_pct);
+    op.size = $urandom % 3;
+    bytes = 1 << op.size;
+    op.addr = (32'h6000_0000 | ($urandom & 32'h0fff_ffff)) & ~(bytes - 1);
+    op.data = {$urandom, $urandom, $urandom, $urandom};
+    op.strb = 16'((32'd1 << bytes) - 1) << op.addr[3:0];
+    op.accepted = 0;
+    return op;
+  endfunction
+
+  task automatic sba_requester();
+    logic [1:0] resp;
+    if (s_sba_ar_valid && s_sba_ar_ready) begin
+      sba_cur.accepted = 1;
+      s_sba_ar_valid <= 1'b0;
+    end
+    if (s_sba_aw_valid && s_sba_aw_ready) begin
+      sba_cur.accepted = 1;
+      s_sba_aw_valid <= 1'b0;
+    end
+    if (s_sba_r_valid || s_sba_b_valid) begin
+      if (sba_cur == null || !sba_cur.accepted || (s_sba_r_valid && s_sba_b_valid) ||
+          (s_sba_r_valid && sba_cur.write) || (s_sba_b_valid && !sba_cur.write)) begin
+        fail("system bus response without its access");
+      end else begin
+        resp = ext_resp(beat_address(sba_cur.addr, 0));
+        if ((sba_cur.write ? s_sba_b_resp : s_sba_r_resp) !== resp) begin
+          fail($sformatf("system bus %s %08h: response %0d expected %0d",
+                         sba_cur.write ? "write" : "read", sba_cur.addr,
+                         sba_cur.write ? s_sba_b_resp : s_sba_r_resp, resp));
+        end
+        if (!sba_cur.write && resp == OKAY &&
+            s_sba_r_data !== ext_data(beat_address(sba_cur.addr, 0))) begin
+          fail($sformatf("system bus read %08h: data mismatch", sba_cur.addr));
+        end
+        count_sba[sba_cur.write][sba_cur.size]++;
+        count_sba_resp[resp]++;
+        sba_cur = null;
+        sba_on_bus = 0;
+      end
+    end
+    if (sba_cur == null && sba_remaining > 0 && chance(sba_pct)) begin
+      sba_remaining--;
+      sba_cur = make_sba();
+      if (sba_cur.write) begin
+        s_sba_aw_valid <= 1'b1;
+        s_sba_aw_addr  <= sba_cur.addr;
+        s_sba_aw_size  <= sba_cur.size;
+        s_sba_w_data   <= sba_cur.data;
+        s_sba_w_strb   <= sba_cur.strb;
+      end else begin
+        s_sba_ar_valid <= 1'b1;
+        s_sba_ar_addr  <= sba_cur.addr;
+        s_sba_ar_size  <= sba_cur.size;
+      end
+    end
+    if (dut.master.sba_aw_send && dut.master.dma_bursts_next != 0) count_sba_behind++;
   endtask
 
   // RESET
@@ -969,6 +1517,28 @@ module tb_axi;
       mem_q[i].delete();
       mem_beat[i] = 0;
     end
+    mem_aw_q.delete();
+    mem_w_q.delete();
+    mem_b_q.delete();
+    for (int c = 0; c < 2; c++) begin
+      dma_ar_cur[c] = null;
+      dma_ar_sent[c].delete();
+      dma_rd_open[c].delete();
+      dma_b_open[c].delete();
+    end
+    dma_aw_cur = null;
+    dma_aw_sent.delete();
+    dma_w_order.delete();
+    dma_w_sent = 0;
+    dma_writes_out = 0;
+    sba_cur = null;
+    sba_on_bus = 0;
+    s_dma_ar_valid <= '0;
+    s_dma_aw_valid <= 1'b0;
+    s_dma_w_valid <= 1'b0;
+    s_sba_ar_valid <= 1'b0;
+    s_sba_aw_valid <= 1'b0;
+    m_axi_bvalid <= 1'b0;
     s_axi_arvalid <= 1'b0;
     s_axi_awvalid <= 1'b0;
     s_axi_wvalid <= 1'b0;
@@ -981,7 +1551,8 @@ module tb_axi;
     count_reset_checks++;
     if (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_rvalid || s_axi_bvalid ||
         m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rready || m_axi_bready ||
-        (|s_refill_req_ready) || (|s_refill_rsp_valid) || m_host_req_valid) begin
+        (|s_refill_req_ready) || (|s_refill_rsp_valid) || m_host_req_valid || s_sba_ar_ready ||
+        s_sba_aw_ready || s_sba_r_valid || s_sba_b_valid || (|s_dma_r_valid) || (|s_dma_b_valid)) begin
       fail("READY or VALID output high in reset");
     end
   endfunction
@@ -1038,6 +1609,8 @@ module tb_axi;
       host_monitor();
       host_responder();
       refill_requesters();
+      dma_requesters();
+      sba_requester();
       memory_model();
       host_generate();
       host_drive();
@@ -1083,6 +1656,17 @@ module tb_axi;
     mem_lat_max = 40;
     mem_gap_pct = 20;
     probe_after_reset = 0;
+    need_sba_behind = 0;
+    need_sba_cover = 0;
+    dma_read_remaining = 0;
+    dma_write_remaining = 0;
+    dma_pct = 30;
+    dma_w_gap_pct = 20;
+    sba_remaining = 0;
+    sba_pct = 20;
+    sba_write_pct = 50;
+    mem_awready_pct = 70;
+    mem_wready_pct = 70;
   endfunction
 
   function automatic bit idle();
@@ -1090,6 +1674,10 @@ module tb_axi;
         (refill_remaining > 0) || (host_pending.size() > 0) || (reset_left > 0) ||
         (reset_request > 0) || (|s_refill_req_valid);
     for (int tile = 0; tile < 4; tile++) busy |= (refill_exp[tile].size() > 0);
+    busy |= (dma_read_remaining > 0) || (dma_write_remaining > 0) || (sba_remaining > 0) ||
+        (sba_cur != null) || (dma_writes_out > 0) || (dma_aw_cur != null) ||
+        (mem_aw_q.size() > 0) || (mem_w_q.size() > 0) || (mem_b_q.size() > 0);
+    for (int c = 0; c < 2; c++) busy |= (dma_rd_open[c].size() > 0) || (dma_ar_cur[c] != null);
     return !busy;
   endfunction
 
@@ -1115,6 +1703,9 @@ module tb_axi;
     int unsigned start_errors = errors;
     int unsigned start_cycle = cycle;
     int unsigned mismatches;
+    int unsigned start_behind = count_sba_behind;
+    int unsigned start_sba[2][3] = count_sba;
+    int unsigned start_sba_resp[4] = count_sba_resp;
     words_expected = 0;
     words_seen = 0;
     phase_had_reset = 0;
@@ -1136,6 +1727,24 @@ module tb_axi;
     end
     if (!phase_had_reset && words_seen != words_expected) begin
       fail($sformatf("%s: %0d word requests, expected %0d", name, words_seen, words_expected));
+    end
+    if (need_sba_behind && count_sba_behind == start_behind) begin
+      fail($sformatf("%s: no system bus write waited behind a DMA burst", name));
+    end
+    if (need_sba_cover) begin
+      for (int wr = 0; wr < 2; wr++) begin
+        for (int size = 0; size < 3; size++) begin
+          if (count_sba[wr][size] == start_sba[wr][size]) begin
+            fail($sformatf("%s: no system bus %s of %0d bytes", name, wr ? "write" : "read",
+                           1 << size));
+          end
+        end
+      end
+      for (int r = 0; r < 4; r++) begin
+        if (r != 1 && count_sba_resp[r] == start_sba_resp[r]) begin
+          fail($sformatf("%s: no system bus response %0d", name, r));
+        end
+      end
     end
     mismatches = memory_mismatches();
     if (mismatches > 0)
@@ -1165,6 +1774,11 @@ module tb_axi;
       refill_beat[i] = 0;
     end
     for (int i = 0; i < 16; i++) mem_beat[i] = 0;
+    for (int i = 0; i < 4; i++) count_sba_resp[i] = 0;
+    for (int wr = 0; wr < 2; wr++) for (int size = 0; size < 3; size++) count_sba[wr][size] = 0;
+    dma_w_sent = 0;
+    dma_writes_out = 0;
+    sba_on_bus = 0;
     host_tag_open = '0;
     refill_accepted = 0;
     refill_completed = 0;
@@ -1259,6 +1873,49 @@ module tb_axi;
     run_phase("refills_with_errors", 50, 0, 0);
 
     defaults();
+    dma_read_remaining = 150;
+    dma_write_remaining = 150;
+    dma_pct = 60;
+    ext_err_inject = 1;
+    run_phase("dma_bursts", 0, 0, 0);
+
+    defaults();
+    sba_remaining = 400;
+    sba_pct = 50;
+    ext_err_inject = 1;
+    need_sba_cover = 1;
+    run_phase("system_bus_sizes_and_errors", 0, 0, 0);
+
+    defaults();
+    kind_mask[K_INCR] = 1;
+    refill_remaining = 200;
+    dma_read_remaining = 300;
+    dma_write_remaining = 300;
+    dma_pct = 70;
+    dma_w_gap_pct = 40;
+    sba_remaining = 300;
+    sba_pct = 60;
+    sba_write_pct = 70;
+    ext_err_inject = 1;
+    need_sba_behind = 1;
+    run_phase("system_bus_with_dma", 100, 0, 0);
+
+    defaults();
+    refill_remaining = 100;
+    dma_read_remaining = 200;
+    dma_write_remaining = 200;
+    dma_pct = 80;
+    dma_w_gap_pct = 0;
+    sba_remaining = 200;
+    sba_pct = 60;
+    mem_arready_pct = 30;
+    mem_awready_pct = 20;
+    mem_wready_pct = 40;
+    mem_gap_pct = 50;
+    need_sba_behind = 1;
+    run_phase("system_bus_with_dma_backpressure", 0, 0, 0);
+
+    defaults();
     kind_mask = '1;
     kind_mask[K_LONG] = 0;
     gap_pct = 10;
@@ -1267,6 +1924,9 @@ module tb_axi;
     refill_remaining = 300;
     refill_pct = 60;
     probe_after_reset = 1;
+    dma_read_remaining = 100;
+    dma_write_remaining = 100;
+    sba_remaining = 100;
     run_phase("reset_mid_traffic", 400, 300, 5);
 
     defaults();
@@ -1292,6 +1952,11 @@ module tb_axi;
     $display(
         "coverage: W bursts started ahead of their AW %0d, max AR queue %0d, max AW queue %0d, max read beat slots %0d, max write bursts %0d",
         count_w_early, max_ar_queue, max_aw_queue, max_read_slots, max_write_bursts);
+    $display(
+        "coverage: DMA reads %0d, DMA writes %0d, DMA error beats %0d, system bus reads %0d/%0d/%0d and writes %0d/%0d/%0d of 1/2/4 bytes, responses okay %0d slverr %0d decerr %0d, writes behind DMA bursts %0d, DMA beat cycles held %0d",
+        count_dma_reads, count_dma_writes, count_dma_err, count_sba[0][0], count_sba[0][1],
+        count_sba[0][2], count_sba[1][0], count_sba[1][1], count_sba[1][2], count_sba_resp[0],
+        count_sba_resp[2], count_sba_resp[3], count_sba_behind, count_dma_w_held);
     $display("axi: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "axi: %0d tests failed", failed);
     $finish;
