@@ -17,6 +17,7 @@ module tri_sysnode_regbus (
     output wire                                 m_reg_ctrl_valid,
     output wire                                 m_reg_sync_valid,
     output wire                                 m_reg_dma_valid,
+    output wire                                 m_reg_dbg_valid,
     output wire                                 m_reg_write,
     output wire [                          3:0] m_reg_be,
     output wire [                         31:0] m_reg_wdata,
@@ -24,7 +25,8 @@ module tri_sysnode_regbus (
     output wire [               `TRI_SRC_W-1:0] m_reg_src,
     input  wire [                         31:0] m_reg_ctrl_rdata,
     input  wire [                         31:0] m_reg_sync_rdata,
-    input  wire [                         31:0] m_reg_dma_rdata
+    input  wire [                         31:0] m_reg_dma_rdata,
+    input  wire [                         31:0] m_reg_dbg_rdata
 );
 
   localparam NUM_TILES = `TRI_NUM_TILES;
@@ -40,9 +42,11 @@ module tri_sysnode_regbus (
   localparam [`TRI_REGS_OFS_W-1:0] CTRL_OFFSET = `TRI_CTRL_OFFSET;
   localparam [`TRI_REGS_OFS_W-1:0] SYNC_OFFSET = `TRI_SYNC_OFFSET;
   localparam [`TRI_REGS_OFS_W-1:0] DMA_OFFSET = `TRI_DMA_OFFSET;
+  localparam [`TRI_REGS_OFS_W-1:0] DBG_OFFSET = `TRI_DBG_OFFSET;
   localparam [BLOCK_W-1:0] BLOCK_CTRL = CTRL_OFFSET[`TRI_REGS_OFS_W-1:`TRI_BLOCK_OFS_W];
   localparam [BLOCK_W-1:0] BLOCK_SYNC = SYNC_OFFSET[`TRI_REGS_OFS_W-1:`TRI_BLOCK_OFS_W];
   localparam [BLOCK_W-1:0] BLOCK_DMA = DMA_OFFSET[`TRI_REGS_OFS_W-1:`TRI_BLOCK_OFS_W];
+  localparam [BLOCK_W-1:0] BLOCK_DBG = DBG_OFFSET[`TRI_REGS_OFS_W-1:`TRI_BLOCK_OFS_W];
 
   // ARBITRATION
   wire [NUM_REQUESTERS-1:0] request = {s_host_req_valid, s_sysreg_req_valid};
@@ -83,14 +87,18 @@ module tri_sysnode_regbus (
   wire access_index_ok = (access_index[`TRI_INDEX_W-1:ADDR_W+BLOCK_W] == 0);
   wire access_is_read = (access_op == `TRI_OP_READ);
   wire access_is_write = (access_op == `TRI_OP_WRITE);
+  wire access_from_host = (access_dest_reg == HOST[SEL_W-1:0]);
 
-  // Reserved blocks and atomics answer with an error and change nothing
+  // Reserved blocks and atomics answer with an error and change nothing. The
+  // debug block is reserved for the harts.
   wire access_ok = access_index_ok && (access_is_read || access_is_write) &&
-      (access_block == BLOCK_CTRL || access_block == BLOCK_SYNC || access_block == BLOCK_DMA);
+      (access_block == BLOCK_CTRL || access_block == BLOCK_SYNC || access_block == BLOCK_DMA ||
+       (access_block == BLOCK_DBG && access_from_host));
 
   assign m_reg_ctrl_valid = access_valid_reg && access_ok && (access_block == BLOCK_CTRL);
   assign m_reg_sync_valid = access_valid_reg && access_ok && (access_block == BLOCK_SYNC);
   assign m_reg_dma_valid = access_valid_reg && access_ok && (access_block == BLOCK_DMA);
+  assign m_reg_dbg_valid = access_valid_reg && access_ok && (access_block == BLOCK_DBG);
   assign m_reg_write = access_is_write;
   assign m_reg_be = access_req_reg[`TRI_REQ_BE_LSB+:4];
   assign m_reg_wdata = access_req_reg[`TRI_REQ_DATA_LSB+:32];
@@ -107,6 +115,8 @@ module tri_sysnode_regbus (
         read_data = m_reg_sync_rdata;
       end else if (access_block == BLOCK_DMA) begin
         read_data = m_reg_dma_rdata;
+      end else if (access_block == BLOCK_DBG) begin
+        read_data = m_reg_dbg_rdata;
       end
     end
   end

@@ -22,6 +22,7 @@ module tb_sysnode;
   localparam logic [31:0] REGS = 32'h0008_0000;
   localparam logic [31:0] SYNC = 32'h0000_1000;
   localparam logic [31:0] DMA = 32'h0000_2000;
+  localparam logic [31:0] DBG = 32'h0000_3000;
 
   // Register values from the interface specification
   localparam logic [31:0] ID_VALUE = 32'h5452_4931;
@@ -94,6 +95,12 @@ module tb_sysnode;
   logic [38:0] ecc_inject_mask;
   logic [NB-1:0] ecc_inject_done = '0, ecc_corrected = '0, ecc_uncorrectable = '0;
   logic [NB*ROW_W-1:0] ecc_row = '0;
+  logic [NH-1:0] m_dbg_halt_req, m_dbg_resume_req, m_dbg_reset_halt;
+  logic m_dbg_stop, m_dbg_hart_reset, m_dbg_cache_inval, m_dbg_fetch_err;
+  logic [NT-1:0] m_dbg_cmd_start, m_dbg_cmd_abort, m_dbg_fetch_valid;
+  logic [1:0] m_dbg_cmd_core, m_dbg_fetch_core;
+  logic [31:0] m_dbg_cmd_data0, m_dbg_cmd_data1;
+  logic [`TRI_LINE_W-1:0] m_dbg_fetch_data;
 
   tri_sysnode #(
       .WINDOW_BASE(WBASE),
@@ -206,7 +213,34 @@ module tb_sysnode;
       .ecc_inject_done   (ecc_inject_done),
       .ecc_corrected     (ecc_corrected),
       .ecc_uncorrectable (ecc_uncorrectable),
-      .ecc_row           (ecc_row)
+      .ecc_row           (ecc_row),
+      .m_dbg_halt_req    (m_dbg_halt_req),
+      .m_dbg_resume_req  (m_dbg_resume_req),
+      .m_dbg_reset_halt  (m_dbg_reset_halt),
+      .m_dbg_stop        (m_dbg_stop),
+      .m_dbg_hart_reset  (m_dbg_hart_reset),
+      .m_dbg_cache_inval (m_dbg_cache_inval),
+      .m_dbg_cmd_start   (m_dbg_cmd_start),
+      .m_dbg_cmd_abort   (m_dbg_cmd_abort),
+      .m_dbg_cmd_core    (m_dbg_cmd_core),
+      .m_dbg_cmd_data0   (m_dbg_cmd_data0),
+      .m_dbg_cmd_data1   (m_dbg_cmd_data1),
+      .m_dbg_fetch_valid (m_dbg_fetch_valid),
+      .m_dbg_fetch_core  (m_dbg_fetch_core),
+      .m_dbg_fetch_err   (m_dbg_fetch_err),
+      .m_dbg_fetch_data  (m_dbg_fetch_data),
+      .s_dbg_halted      ('0),
+      .s_dbg_running     ('0),
+      .s_dbg_stopped     ('0),
+      .s_dbg_resume_ack  ('0),
+      .s_dbg_fetch_valid ('0),
+      .s_dbg_fetch_core  ('0),
+      .s_dbg_fetch_addr  ('0),
+      .s_dbg_done_valid  ('0),
+      .s_dbg_done_core   ('0),
+      .s_dbg_done_exception('0),
+      .s_dbg_done_data0  ('0),
+      .s_dbg_done_data1  ('0)
   );
 
   // tri_ctrl at its reduced layout size, without the counters of the harts above
@@ -368,12 +402,18 @@ module tb_sysnode;
     return 0;
   endfunction
 
+  // The debug block answers the host only, and its read data is taken from
+  // the module in the access cycle.
   function automatic void model_read(input logic [16:0] index, input logic [3:0] op,
-                                     output logic [31:0] data, output logic err);
+                                     input bit from_host, output logic [31:0] data,
+                                     output logic err);
     data = 0;
     err  = 0;
-    if (index[16:14] != 0 || index[13:10] > 2 || (op != OP_READ && op != OP_WRITE)) begin
+    if (index[16:14] != 0 || index[13:10] > 3 || (index[13:10] == 3 && !from_host) ||
+        (op != OP_READ && op != OP_WRITE)) begin
       err = 1;
+    end else if (op == OP_READ && index[13:10] == 3) begin
+      data = dut.reg_dbg_rdata;
     end else if (op == OP_READ && index[13:10] == 0) begin
       data = ctrl_read(index[9:0]);
     end else if (op == OP_READ && index[13:10] == 1) begin
@@ -479,7 +519,7 @@ module tb_sysnode;
       be = acc.req[47:44];
       wdata = acc.req[43:12];
       src = acc.req[10:5];
-      model_read(index, op, rdata, err);
+      model_read(index, op, acc.dest == HOST, rdata, err);
       e.id  = acc.id;
       e.due = cyc + 1;
       e.rsp = mk_rsp(rdata, err, acc.req[11], src, acc.req[4:0]);
@@ -651,6 +691,10 @@ module tb_sysnode;
         output_check("event_pulse in reset", 512'(event_pulse), 0);
         output_check("m_sys_req_valid in reset", 512'(m_sys_req_valid), 0);
         output_check("irq_host_err in reset", 512'(irq_host_err), 0);
+        output_check("debug link in reset", 512'({m_dbg_halt_req, m_dbg_resume_req, m_dbg_stop,
+                                                 m_dbg_hart_reset, m_dbg_cache_inval,
+                                                 m_dbg_cmd_start, m_dbg_cmd_abort,
+                                                 m_dbg_fetch_valid}), 0);
       end else if (rst_n) begin
         output_check("mtime", 512'(mtime), 512'(m_mtime));
         output_check("irq_software", 512'(irq_software), 512'(m_msip));
@@ -1360,7 +1404,7 @@ module tb_sysnode;
     end
     // Hart accesses beyond the DMA block and atomics answer with an error
     begin
-      logic [31:0] bad[] = '{32'h3000, 32'h3FFC, 32'h8000, 32'hFFFC};
+      logic [31:0] bad[] = '{32'h3000, 32'h3FFC, 32'h4000, 32'h8000, 32'hFFFC};
       logic err;
       int grant;
       foreach (bad[i]) begin
@@ -1874,6 +1918,7 @@ module tb_sysnode;
   task automatic case_host_regs();
     logic [ 1:0] resp;
     logic [31:0] value;
+    logic [31:0] reserved_offsets[] = '{32'h4000, 32'h4FFC, 32'h8000, 32'hFFFC};
     begin_case();
     host_reg_check("ID through the slave", 32'h000, ID_VALUE);
     host_reg_check("CONFIG through the slave", 32'h004, CONFIG_VALUE);
@@ -1893,9 +1938,39 @@ module tb_sysnode;
     if (resp !== 2'b00) fail("DMA CTRL write BRESP");
     host_expect_one("host write");
     host_reg_check("DMA CTRL still reads 0", DMA + 32'h04, 0);
-    host_reg_read(32'h3000, value, resp);
-    if (resp !== 2'b11) fail($sformatf("0x8_3000 RRESP %0d, expected DECERR", resp));
-    if (host_reg_expect.size() != 0) fail("reserved offset reached the register block");
+    // The debug module answers the host from 0x8_3000, and 0x8_4000 up is reserved
+    host_reg_check("dmstatus through the slave", DBG + 32'h044, 0, 0);
+    host_reg_read(DBG + 32'h044, value, resp);
+    host_expect_one("dmstatus read");
+    if (value[3:0] !== 4'd3 || value[7] !== 1'b1) begin
+      fail($sformatf("dmstatus %08h: version or authenticated wrong", value));
+    end
+    host_reg_write(DBG + 32'h040, 32'h0000_0001, 4'hF, resp);
+    if (resp !== 2'b00) fail("dmcontrol write BRESP");
+    host_expect_one("dmcontrol write");
+    host_reg_check("dmcontrol dmactive", DBG + 32'h040, 32'h0000_0001);
+    host_reg_write(DBG + 32'h040, 32'h0000_0000, 4'hF, resp);
+    host_expect_one("dmcontrol write");
+    host_reg_check("dmcontrol after dmactive 0", DBG + 32'h040, 32'h0000_0000);
+    host_reg_check("above the DMI registers", DBG + 32'h200, 32'h0000_0000);
+    begin
+      logic err;
+      int grant;
+      tile_access(2, 6'd8, OP_WRITE, DBG + 32'h040, 4'hF, 32'h0000_0001, value, err, grant);
+      if (err !== 1'b1) fail("hart write of dmcontrol not answered with err");
+      host_reg_check("dmcontrol after a hart write", DBG + 32'h040, 32'h0000_0000);
+    end
+    foreach (reserved_offsets[i]) begin
+      host_reg_read(reserved_offsets[i], value, resp);
+      if (resp !== 2'b11) begin
+        fail($sformatf("0x%05h RRESP %0d, expected DECERR", REGS + reserved_offsets[i], resp));
+      end
+      host_reg_write(reserved_offsets[i], 32'hFFFF_FFFF, 4'hF, resp);
+      if (resp !== 2'b11) begin
+        fail($sformatf("0x%05h BRESP %0d, expected DECERR", REGS + reserved_offsets[i], resp));
+      end
+      if (host_reg_expect.size() != 0) fail("reserved offset reached the register block");
+    end
     host_reg_write(32'h048, 32'h0, 4'hF, resp);
     host_expect_one("host write");
     host_reg_write(32'h04C, 32'h0, 4'hF, resp);
