@@ -57,6 +57,8 @@ rtl/core/tri_core_vmem.v
 rtl/core/tri_core_vcheck.v
 rtl/core/tri_core_hazard.v
 rtl/core/tri_core_vdisp.v
+rtl/core/tri_core_trig.v
+rtl/core/tri_core_debug.v
 rtl/core/tri_pmp.v
 rtl/vec/tri_vec_mul.v
 rtl/vec/tri_vec_div.v
@@ -81,9 +83,13 @@ rtl/sys/tri_dma_rsp.v
 rtl/sys/tri_dma_stage.v
 rtl/sys/tri_dma_walk.v
 rtl/sys/tri_sync.v
+rtl/sys/tri_dbg.v
+rtl/sys/tri_dbg_cmd.v
+rtl/sys/tri_dbg_sba.v
 rtl/sys/tri_sysnode.v
 rtl/sys/tri_sysnode_host.v
 rtl/sys/tri_sysnode_hostrsp.v
 rtl/sys/tri_sysnode_regbus.v
 rtl/top/tri_tile.v
+rtl/top/tri_tile_dbg.v
 rtl/top/tri_cluster.v

@@ -1,4 +1,4 @@
-// System node: AXI ports, host and register traffic, tri_ctrl, tri_sync and tri_dma.
+// System node: AXI ports, host and register traffic, tri_ctrl, tri_sync, tri_dma and tri_dbg.
 `include "tri_defs.vh"
 
 module tri_sysnode #(
@@ -127,7 +127,38 @@ module tri_sysnode #(
     input  wire [           `TRI_NUM_BANKS-1:0] ecc_inject_done,
     input  wire [           `TRI_NUM_BANKS-1:0] ecc_corrected,
     input  wire [           `TRI_NUM_BANKS-1:0] ecc_uncorrectable,
-    input  wire [`TRI_NUM_BANKS*`TRI_ROW_W-1:0] ecc_row
+    input  wire [`TRI_NUM_BANKS*`TRI_ROW_W-1:0] ecc_row,
+
+    // DEBUG LINK TO THE TILES
+    output wire [`TRI_NUM_HARTS-1:0] m_dbg_halt_req,
+    output wire [`TRI_NUM_HARTS-1:0] m_dbg_resume_req,
+    output wire [`TRI_NUM_HARTS-1:0] m_dbg_reset_halt,
+    output wire                      m_dbg_stop,
+    output wire                      m_dbg_hart_reset,
+    output wire                      m_dbg_cache_inval,
+    output wire [`TRI_NUM_TILES-1:0] m_dbg_cmd_start,
+    output wire [`TRI_NUM_TILES-1:0] m_dbg_cmd_abort,
+    output wire [               1:0] m_dbg_cmd_core,
+    output wire [              31:0] m_dbg_cmd_data0,
+    output wire [              31:0] m_dbg_cmd_data1,
+    output wire [`TRI_NUM_TILES-1:0] m_dbg_fetch_valid,
+    output wire [               1:0] m_dbg_fetch_core,
+    output wire                      m_dbg_fetch_err,
+    output wire [   `TRI_LINE_W-1:0] m_dbg_fetch_data,
+
+    // DEBUG LINK FROM THE TILES
+    input wire [   `TRI_NUM_HARTS-1:0] s_dbg_halted,
+    input wire [   `TRI_NUM_HARTS-1:0] s_dbg_running,
+    input wire [   `TRI_NUM_HARTS-1:0] s_dbg_stopped,
+    input wire [   `TRI_NUM_HARTS-1:0] s_dbg_resume_ack,
+    input wire [   `TRI_NUM_TILES-1:0] s_dbg_fetch_valid,
+    input wire [ `TRI_NUM_TILES*2-1:0] s_dbg_fetch_core,
+    input wire [`TRI_NUM_TILES*27-1:0] s_dbg_fetch_addr,
+    input wire [   `TRI_NUM_TILES-1:0] s_dbg_done_valid,
+    input wire [ `TRI_NUM_TILES*2-1:0] s_dbg_done_core,
+    input wire [   `TRI_NUM_TILES-1:0] s_dbg_done_exception,
+    input wire [`TRI_NUM_TILES*32-1:0] s_dbg_done_data0,
+    input wire [`TRI_NUM_TILES*32-1:0] s_dbg_done_data1
 );
 
   // DMA TO AXI MASTER
@@ -153,6 +184,23 @@ module tri_sysnode #(
   wire [  1:0] dma_b_valid;
   wire         dma_b_err;
   wire         dma_b_decerr;
+
+  // DEBUG MODULE TO AXI MASTER
+  wire         sba_ar_valid;
+  wire         sba_ar_ready;
+  wire [ 31:0] sba_ar_addr;
+  wire [  2:0] sba_ar_size;
+  wire         sba_r_valid;
+  wire [127:0] sba_r_data;
+  wire [  1:0] sba_r_resp;
+  wire         sba_aw_valid;
+  wire         sba_aw_ready;
+  wire [ 31:0] sba_aw_addr;
+  wire [  2:0] sba_aw_size;
+  wire [127:0] sba_w_data;
+  wire [ 15:0] sba_w_strb;
+  wire         sba_b_valid;
+  wire [  1:0] sba_b_resp;
 
   // DMA TO QUAD LANES
   wire                                      dma_quad_valid;
@@ -278,6 +326,21 @@ module tri_sysnode #(
       .s_dma_b_valid     (dma_b_valid),
       .s_dma_b_err       (dma_b_err),
       .s_dma_b_decerr    (dma_b_decerr),
+      .s_sba_ar_valid    (sba_ar_valid),
+      .s_sba_ar_ready    (sba_ar_ready),
+      .s_sba_ar_addr     (sba_ar_addr),
+      .s_sba_ar_size     (sba_ar_size),
+      .s_sba_r_valid     (sba_r_valid),
+      .s_sba_r_data      (sba_r_data),
+      .s_sba_r_resp      (sba_r_resp),
+      .s_sba_aw_valid    (sba_aw_valid),
+      .s_sba_aw_ready    (sba_aw_ready),
+      .s_sba_aw_addr     (sba_aw_addr),
+      .s_sba_aw_size     (sba_aw_size),
+      .s_sba_w_data      (sba_w_data),
+      .s_sba_w_strb      (sba_w_strb),
+      .s_sba_b_valid     (sba_b_valid),
+      .s_sba_b_resp      (sba_b_resp),
       .m_host_req_valid  (host_req_valid),
       .m_host_req_ready  (host_req_ready),
       .m_host_req_addr   (host_req_addr),
@@ -351,6 +414,8 @@ module tri_sysnode #(
   wire                        reg_sync_valid;
   wire                        reg_dma_valid;
   wire [                31:0] reg_dma_rdata;
+  wire                        reg_dbg_valid;
+  wire [                31:0] reg_dbg_rdata;
   wire                        reg_write;
   wire [                 3:0] reg_be;
   wire [                31:0] reg_wdata;
@@ -375,6 +440,7 @@ module tri_sysnode #(
       .m_reg_ctrl_valid  (reg_ctrl_valid),
       .m_reg_sync_valid  (reg_sync_valid),
       .m_reg_dma_valid   (reg_dma_valid),
+      .m_reg_dbg_valid   (reg_dbg_valid),
       .m_reg_write       (reg_write),
       .m_reg_be          (reg_be),
       .m_reg_wdata       (reg_wdata),
@@ -382,7 +448,8 @@ module tri_sysnode #(
       .m_reg_src         (reg_src),
       .m_reg_ctrl_rdata  (reg_ctrl_rdata),
       .m_reg_sync_rdata  (reg_sync_rdata),
-      .m_reg_dma_rdata   (reg_dma_rdata)
+      .m_reg_dma_rdata   (reg_dma_rdata),
+      .m_reg_dbg_rdata   (reg_dbg_rdata)
   );
 
   tri_ctrl #(
@@ -478,5 +545,61 @@ module tri_sysnode #(
   );
 
   assign irq_dma = {`TRI_NUM_HARTS{dma_irq}};
+
+  // DEBUG MODULE
+  tri_dbg #(
+      .WINDOW_BASE(WINDOW_BASE)
+  ) u_dbg (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_reg_valid         (reg_dbg_valid),
+      .s_reg_write         (reg_write),
+      .s_reg_be            (reg_be),
+      .s_reg_wdata         (reg_wdata),
+      .s_reg_addr          (reg_addr),
+      .s_reg_rdata         (reg_dbg_rdata),
+      .m_dbg_halt_req      (m_dbg_halt_req),
+      .m_dbg_resume_req    (m_dbg_resume_req),
+      .m_dbg_reset_halt    (m_dbg_reset_halt),
+      .m_dbg_stop          (m_dbg_stop),
+      .m_dbg_hart_reset    (m_dbg_hart_reset),
+      .m_dbg_cache_inval   (m_dbg_cache_inval),
+      .m_dbg_cmd_start     (m_dbg_cmd_start),
+      .m_dbg_cmd_abort     (m_dbg_cmd_abort),
+      .m_dbg_cmd_core      (m_dbg_cmd_core),
+      .m_dbg_cmd_data0     (m_dbg_cmd_data0),
+      .m_dbg_cmd_data1     (m_dbg_cmd_data1),
+      .m_dbg_fetch_valid   (m_dbg_fetch_valid),
+      .m_dbg_fetch_core    (m_dbg_fetch_core),
+      .m_dbg_fetch_err     (m_dbg_fetch_err),
+      .m_dbg_fetch_data    (m_dbg_fetch_data),
+      .s_dbg_halted        (s_dbg_halted),
+      .s_dbg_running       (s_dbg_running),
+      .s_dbg_stopped       (s_dbg_stopped),
+      .s_dbg_resume_ack    (s_dbg_resume_ack),
+      .s_dbg_fetch_valid   (s_dbg_fetch_valid),
+      .s_dbg_fetch_core    (s_dbg_fetch_core),
+      .s_dbg_fetch_addr    (s_dbg_fetch_addr),
+      .s_dbg_done_valid    (s_dbg_done_valid),
+      .s_dbg_done_core     (s_dbg_done_core),
+      .s_dbg_done_exception(s_dbg_done_exception),
+      .s_dbg_done_data0    (s_dbg_done_data0),
+      .s_dbg_done_data1    (s_dbg_done_data1),
+      .m_sba_ar_valid      (sba_ar_valid),
+      .m_sba_ar_ready      (sba_ar_ready),
+      .m_sba_ar_addr       (sba_ar_addr),
+      .m_sba_ar_size       (sba_ar_size),
+      .s_sba_r_valid       (sba_r_valid),
+      .s_sba_r_data        (sba_r_data),
+      .s_sba_r_resp        (sba_r_resp),
+      .m_sba_aw_valid      (sba_aw_valid),
+      .m_sba_aw_ready      (sba_aw_ready),
+      .m_sba_aw_addr       (sba_aw_addr),
+      .m_sba_aw_size       (sba_aw_size),
+      .m_sba_w_data        (sba_w_data),
+      .m_sba_w_strb        (sba_w_strb),
+      .s_sba_b_valid       (sba_b_valid),
+      .s_sba_b_resp        (sba_b_resp)
+  );
 
 endmodule

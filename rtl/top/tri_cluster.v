@@ -168,6 +168,35 @@ module tri_cluster #(
   wire [                         TILES-1:0] refill_rsp_last;
   wire [                         TILES-1:0] refill_rsp_err;
 
+  // DEBUG LINK
+  wire [                         HARTS-1:0] dbg_halt_req;
+  wire [                         HARTS-1:0] dbg_resume_req;
+  wire [                         HARTS-1:0] dbg_reset_halt;
+  wire                                      dbg_stop;
+  wire                                      dbg_hart_reset;
+  wire                                      dbg_cache_inval;
+  wire [                         TILES-1:0] dbg_cmd_start;
+  wire [                         TILES-1:0] dbg_cmd_abort;
+  wire [                               1:0] dbg_cmd_core;
+  wire [                              31:0] dbg_cmd_data0;
+  wire [                              31:0] dbg_cmd_data1;
+  wire [                         TILES-1:0] dbg_fetch_rsp_valid;
+  wire [                               1:0] dbg_fetch_rsp_core;
+  wire                                      dbg_fetch_rsp_err;
+  wire [                   `TRI_LINE_W-1:0] dbg_fetch_rsp_data;
+  wire [                         HARTS-1:0] dbg_halted;
+  wire [                         HARTS-1:0] dbg_running;
+  wire [                         HARTS-1:0] dbg_stopped;
+  wire [                         HARTS-1:0] dbg_resume_ack;
+  wire [                         TILES-1:0] dbg_fetch_valid;
+  wire [                       TILES*2-1:0] dbg_fetch_core;
+  wire [                      TILES*27-1:0] dbg_fetch_addr;
+  wire [                         TILES-1:0] dbg_done_valid;
+  wire [                       TILES*2-1:0] dbg_done_core;
+  wire [                         TILES-1:0] dbg_done_exception;
+  wire [                      TILES*32-1:0] dbg_done_data0;
+  wire [                      TILES*32-1:0] dbg_done_data1;
+
   // TILES
   genvar t;
   generate
@@ -225,7 +254,34 @@ module tri_cluster #(
           .m_refill_rsp_valid(refill_rsp_valid[t]),
           .m_refill_rsp_data (refill_rsp_data[t*`TRI_AXI_M_DATA_W+:`TRI_AXI_M_DATA_W]),
           .m_refill_rsp_last (refill_rsp_last[t]),
-          .m_refill_rsp_err  (refill_rsp_err[t])
+          .m_refill_rsp_err  (refill_rsp_err[t]),
+          .s_dbg_halt_req    (dbg_halt_req[t*CORES+:CORES]),
+          .s_dbg_resume_req  (dbg_resume_req[t*CORES+:CORES]),
+          .s_dbg_reset_halt  (dbg_reset_halt[t*CORES+:CORES]),
+          .s_dbg_stop        (dbg_stop),
+          .s_dbg_hart_reset  (dbg_hart_reset),
+          .s_dbg_cache_inval (dbg_cache_inval),
+          .s_dbg_cmd_start   (dbg_cmd_start[t]),
+          .s_dbg_cmd_abort   (dbg_cmd_abort[t]),
+          .s_dbg_cmd_core    (dbg_cmd_core),
+          .s_dbg_cmd_data0   (dbg_cmd_data0),
+          .s_dbg_cmd_data1   (dbg_cmd_data1),
+          .s_dbg_fetch_valid (dbg_fetch_rsp_valid[t]),
+          .s_dbg_fetch_core  (dbg_fetch_rsp_core),
+          .s_dbg_fetch_err   (dbg_fetch_rsp_err),
+          .s_dbg_fetch_data  (dbg_fetch_rsp_data),
+          .m_dbg_halted      (dbg_halted[t*CORES+:CORES]),
+          .m_dbg_running     (dbg_running[t*CORES+:CORES]),
+          .m_dbg_stopped     (dbg_stopped[t*CORES+:CORES]),
+          .m_dbg_resume_ack  (dbg_resume_ack[t*CORES+:CORES]),
+          .m_dbg_fetch_valid (dbg_fetch_valid[t]),
+          .m_dbg_fetch_core  (dbg_fetch_core[t*2+:2]),
+          .m_dbg_fetch_addr  (dbg_fetch_addr[t*27+:27]),
+          .m_dbg_done_valid  (dbg_done_valid[t]),
+          .m_dbg_done_core   (dbg_done_core[t*2+:2]),
+          .m_dbg_done_exception(dbg_done_exception[t]),
+          .m_dbg_done_data0  (dbg_done_data0[t*32+:32]),
+          .m_dbg_done_data1  (dbg_done_data1[t*32+:32])
       );
     end
   endgenerate
@@ -382,7 +438,34 @@ module tri_cluster #(
       .ecc_inject_done   (ecc_inject_done),
       .ecc_corrected     (ecc_corrected),
       .ecc_uncorrectable (ecc_uncorrectable),
-      .ecc_row           (ecc_row)
+      .ecc_row           (ecc_row),
+      .m_dbg_halt_req    (dbg_halt_req),
+      .m_dbg_resume_req  (dbg_resume_req),
+      .m_dbg_reset_halt  (dbg_reset_halt),
+      .m_dbg_stop        (dbg_stop),
+      .m_dbg_hart_reset  (dbg_hart_reset),
+      .m_dbg_cache_inval (dbg_cache_inval),
+      .m_dbg_cmd_start   (dbg_cmd_start),
+      .m_dbg_cmd_abort   (dbg_cmd_abort),
+      .m_dbg_cmd_core    (dbg_cmd_core),
+      .m_dbg_cmd_data0   (dbg_cmd_data0),
+      .m_dbg_cmd_data1   (dbg_cmd_data1),
+      .m_dbg_fetch_valid (dbg_fetch_rsp_valid),
+      .m_dbg_fetch_core  (dbg_fetch_rsp_core),
+      .m_dbg_fetch_err   (dbg_fetch_rsp_err),
+      .m_dbg_fetch_data  (dbg_fetch_rsp_data),
+      .s_dbg_halted      (dbg_halted),
+      .s_dbg_running     (dbg_running),
+      .s_dbg_stopped     (dbg_stopped),
+      .s_dbg_resume_ack  (dbg_resume_ack),
+      .s_dbg_fetch_valid (dbg_fetch_valid),
+      .s_dbg_fetch_core  (dbg_fetch_core),
+      .s_dbg_fetch_addr  (dbg_fetch_addr),
+      .s_dbg_done_valid  (dbg_done_valid),
+      .s_dbg_done_core   (dbg_done_core),
+      .s_dbg_done_exception(dbg_done_exception),
+      .s_dbg_done_data0  (dbg_done_data0),
+      .s_dbg_done_data1  (dbg_done_data1)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// One tile: four cores with their vector units, the tile cache, the tile crossbar and eight banks.
+// One tile: four cores with their vector units, the tile cache, the tile crossbar, eight banks and the debug link.
 `include "tri_defs.vh"
 
 module tri_tile #(
@@ -62,7 +62,38 @@ module tri_tile #(
     input  wire                         m_refill_rsp_valid,
     input  wire [`TRI_AXI_M_DATA_W-1:0] m_refill_rsp_data,
     input  wire                         m_refill_rsp_last,
-    input  wire                         m_refill_rsp_err
+    input  wire                         m_refill_rsp_err,
+
+    // DEBUG LINK FROM THE SYSTEM NODE
+    input wire [`TRI_CORES_PER_TILE-1:0] s_dbg_halt_req,
+    input wire [`TRI_CORES_PER_TILE-1:0] s_dbg_resume_req,
+    input wire [`TRI_CORES_PER_TILE-1:0] s_dbg_reset_halt,
+    input wire                           s_dbg_stop,
+    input wire                           s_dbg_hart_reset,
+    input wire                           s_dbg_cache_inval,
+    input wire                           s_dbg_cmd_start,
+    input wire                           s_dbg_cmd_abort,
+    input wire [                    1:0] s_dbg_cmd_core,
+    input wire [                   31:0] s_dbg_cmd_data0,
+    input wire [                   31:0] s_dbg_cmd_data1,
+    input wire                           s_dbg_fetch_valid,
+    input wire [                    1:0] s_dbg_fetch_core,
+    input wire                           s_dbg_fetch_err,
+    input wire [        `TRI_LINE_W-1:0] s_dbg_fetch_data,
+
+    // DEBUG LINK TO THE SYSTEM NODE
+    output wire [`TRI_CORES_PER_TILE-1:0] m_dbg_halted,
+    output wire [`TRI_CORES_PER_TILE-1:0] m_dbg_running,
+    output wire [`TRI_CORES_PER_TILE-1:0] m_dbg_stopped,
+    output wire [`TRI_CORES_PER_TILE-1:0] m_dbg_resume_ack,
+    output wire                           m_dbg_fetch_valid,
+    output wire [                    1:0] m_dbg_fetch_core,
+    output wire [                   26:0] m_dbg_fetch_addr,
+    output wire                           m_dbg_done_valid,
+    output wire [                    1:0] m_dbg_done_core,
+    output wire                           m_dbg_done_exception,
+    output wire [                   31:0] m_dbg_done_data0,
+    output wire [                   31:0] m_dbg_done_data1
 );
 
   localparam CORES = `TRI_CORES_PER_TILE;
@@ -86,6 +117,86 @@ module tri_tile #(
     end
   end
 
+  // DEBUG LINK
+  wire                 core_rst_n;
+  wire                 cache_inval;
+  wire [    CORES-1:0] dbg_halt_req;
+  wire [    CORES-1:0] dbg_resume_req;
+  wire [    CORES-1:0] dbg_reset_halt;
+  wire                 dbg_stop;
+  wire [    CORES-1:0] dbg_cmd_start;
+  wire [    CORES-1:0] dbg_cmd_abort;
+  wire [         31:0] dbg_cmd_data0;
+  wire [         31:0] dbg_cmd_data1;
+  wire [    CORES-1:0] dbg_fetch_rsp_valid;
+  wire                 dbg_fetch_rsp_err;
+  wire [   LINE_W-1:0] dbg_fetch_rsp_data;
+  wire [    CORES-1:0] dbg_halted;
+  wire [    CORES-1:0] dbg_running;
+  wire [    CORES-1:0] dbg_stopped;
+  wire [    CORES-1:0] dbg_resume_ack;
+  wire [    CORES-1:0] dbg_fetch_valid;
+  wire [ CORES*27-1:0] dbg_fetch_addr;
+  wire [    CORES-1:0] dbg_done_valid;
+  wire [    CORES-1:0] dbg_done_exception;
+  wire [ CORES*32-1:0] dbg_done_data0;
+  wire [ CORES*32-1:0] dbg_done_data1;
+
+  tri_tile_dbg u_dbg (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_dbg_halt_req      (s_dbg_halt_req),
+      .s_dbg_resume_req    (s_dbg_resume_req),
+      .s_dbg_reset_halt    (s_dbg_reset_halt),
+      .s_dbg_stop          (s_dbg_stop),
+      .s_dbg_hart_reset    (s_dbg_hart_reset),
+      .s_dbg_cache_inval   (s_dbg_cache_inval),
+      .s_dbg_cmd_start     (s_dbg_cmd_start),
+      .s_dbg_cmd_abort     (s_dbg_cmd_abort),
+      .s_dbg_cmd_core      (s_dbg_cmd_core),
+      .s_dbg_cmd_data0     (s_dbg_cmd_data0),
+      .s_dbg_cmd_data1     (s_dbg_cmd_data1),
+      .s_dbg_fetch_valid   (s_dbg_fetch_valid),
+      .s_dbg_fetch_core    (s_dbg_fetch_core),
+      .s_dbg_fetch_err     (s_dbg_fetch_err),
+      .s_dbg_fetch_data    (s_dbg_fetch_data),
+      .m_dbg_halted        (m_dbg_halted),
+      .m_dbg_running       (m_dbg_running),
+      .m_dbg_stopped       (m_dbg_stopped),
+      .m_dbg_resume_ack    (m_dbg_resume_ack),
+      .m_dbg_fetch_valid   (m_dbg_fetch_valid),
+      .m_dbg_fetch_core    (m_dbg_fetch_core),
+      .m_dbg_fetch_addr    (m_dbg_fetch_addr),
+      .m_dbg_done_valid    (m_dbg_done_valid),
+      .m_dbg_done_core     (m_dbg_done_core),
+      .m_dbg_done_exception(m_dbg_done_exception),
+      .m_dbg_done_data0    (m_dbg_done_data0),
+      .m_dbg_done_data1    (m_dbg_done_data1),
+      .core_rst_n          (core_rst_n),
+      .cache_inval         (cache_inval),
+      .core_halt_req       (dbg_halt_req),
+      .core_resume_req     (dbg_resume_req),
+      .core_reset_halt     (dbg_reset_halt),
+      .core_stop           (dbg_stop),
+      .core_cmd_start      (dbg_cmd_start),
+      .core_cmd_abort      (dbg_cmd_abort),
+      .core_cmd_data0      (dbg_cmd_data0),
+      .core_cmd_data1      (dbg_cmd_data1),
+      .core_fetch_rsp_valid(dbg_fetch_rsp_valid),
+      .core_fetch_rsp_err  (dbg_fetch_rsp_err),
+      .core_fetch_rsp_data (dbg_fetch_rsp_data),
+      .core_halted         (dbg_halted),
+      .core_running        (dbg_running),
+      .core_stopped        (dbg_stopped),
+      .core_resume_ack     (dbg_resume_ack),
+      .core_fetch_valid    (dbg_fetch_valid),
+      .core_fetch_addr     (dbg_fetch_addr),
+      .core_done_valid     (dbg_done_valid),
+      .core_done_exception (dbg_done_exception),
+      .core_done_data0     (dbg_done_data0),
+      .core_done_data1     (dbg_done_data1)
+  );
+
   // CORE TO CACHE AND CROSSBAR
   wire [          CORES-1:0] fetch_req_valid;
   wire [          CORES-1:0] fetch_req_ready;
@@ -94,6 +205,7 @@ module tri_tile #(
   wire [   CORES*LINE_W-1:0] fetch_rsp_data;
   wire [          CORES-1:0] fetch_rsp_err;
   wire [          CORES-1:0] fence_i;
+  wire [          CORES-1:0] cache_fence;
   wire [          CORES-1:0] fetch_miss;
 
   wire [          CORES-1:0] data_req_valid;
@@ -175,7 +287,7 @@ module tri_tile #(
           .ENABLE_VLSU  (ENABLE_VECTOR)
       ) u_core (
           .clk                (clk),
-          .rst_n              (rst_n),
+          .rst_n              (core_rst_n),
           .hart_id            (HartId),
           .boot_addr          (boot_addr[c*32+:32]),
           .fetch_enable       (fetch_enable[c]),
@@ -246,7 +358,28 @@ module tri_tile #(
           .m_vec_buserr_addr  (vlsu_buserr_addr[c*32+:32]),
           .pmp_cfg            (core_pmp_cfg[c*64+:64]),
           .pmp_addr           (core_pmp_addr[c*256+:256]),
-          .pmp_machine        (core_pmp_machine[c])
+          .pmp_machine        (core_pmp_machine[c]),
+          .dbg_halt_req       (dbg_halt_req[c]),
+          .dbg_resume_req     (dbg_resume_req[c]),
+          .dbg_reset_halt     (dbg_reset_halt[c]),
+          .dbg_stop           (dbg_stop),
+          .dbg_cmd_start      (dbg_cmd_start[c]),
+          .dbg_cmd_abort      (dbg_cmd_abort[c]),
+          .dbg_cmd_data0      (dbg_cmd_data0),
+          .dbg_cmd_data1      (dbg_cmd_data1),
+          .dbg_halted         (dbg_halted[c]),
+          .dbg_running        (dbg_running[c]),
+          .dbg_stopped        (dbg_stopped[c]),
+          .dbg_resume_ack     (dbg_resume_ack[c]),
+          .dbg_done_valid     (dbg_done_valid[c]),
+          .dbg_done_exception (dbg_done_exception[c]),
+          .dbg_done_data0     (dbg_done_data0[c*32+:32]),
+          .dbg_done_data1     (dbg_done_data1[c*32+:32]),
+          .dbg_fetch_valid    (dbg_fetch_valid[c]),
+          .dbg_fetch_addr     (dbg_fetch_addr[c*27+:27]),
+          .dbg_fetch_rsp_valid(dbg_fetch_rsp_valid[c]),
+          .dbg_fetch_rsp_err  (dbg_fetch_rsp_err),
+          .dbg_fetch_rsp_data (dbg_fetch_rsp_data)
       );
 
       // VECTOR UNIT AND LOAD-STORE UNIT
@@ -278,7 +411,7 @@ module tri_tile #(
 
         tri_vec u_vec (
             .clk              (clk),
-            .rst_n            (rst_n),
+            .rst_n            (core_rst_n),
             .s_vec_req_valid  (vec_req_valid[c]),
             .s_vec_req_instr  (vec_req_instr[c*32+:32]),
             .s_vec_req_rs1    (vec_req_rs1[c*32+:32]),
@@ -324,7 +457,7 @@ module tri_tile #(
             .ENABLE_PMP (ENABLE_PMP)
         ) u_vlsu (
             .clk              (clk),
-            .rst_n            (rst_n),
+            .rst_n            (core_rst_n),
             .hart_id          (HartId),
             .s_req_valid      (unit_req_valid),
             .s_req_ready      (unit_req_ready),
@@ -461,6 +594,9 @@ module tri_tile #(
   };
 
   // TILE CACHE
+  // The debug module's invalidation acts as a FENCE.I of every port.
+  assign cache_fence = fence_i | {CORES{cache_inval}};
+
   tri_icache #(
       .WINDOW_BASE(WINDOW_BASE)
   ) u_icache (
@@ -472,7 +608,7 @@ module tri_tile #(
       .s_fetch_rsp_valid (fetch_rsp_valid),
       .s_fetch_rsp_data  (fetch_rsp_data),
       .s_fetch_rsp_err   (fetch_rsp_err),
-      .fence_i           (fence_i),
+      .fence_i           (cache_fence),
       .fetch_miss        (fetch_miss),
       .m_refill_req_valid(m_refill_req_valid),
       .m_refill_req_ready(m_refill_req_ready),
