@@ -29,7 +29,9 @@ module tri_core_checker (
     input logic        trace_valid,
     input logic        trace_trap,
     input logic [31:0] trace_pc,
-    input logic        trace_wfi_wait
+    input logic        trace_wfi_wait,
+    input logic        debug_mode,
+    input logic        debug_kill
 );
 
   // SHADOW STATE
@@ -123,13 +125,15 @@ module tri_core_checker (
 
   // WFI RELEASE
   // An event pulse releases a waiting WFI in the same cycle, so it retires two cycles later.
+  // A WFI of a command program is not traced.
   a_event_releases_wfi :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   e_valid && e_is_wfi && !e_trap && event_pulse |-> e_fire);
+                   e_valid && e_is_wfi && !e_trap && !debug_kill && event_pulse |-> e_fire);
 
   a_wfi_retires :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   e_fire && e_is_wfi |-> ##2 trace_valid && !trace_trap && trace_pc == $past(
+                   e_fire && e_is_wfi && !debug_mode |-> ##2 trace_valid && !trace_trap &&
+                   trace_pc == $past(
       e_pc, 2
   ));
 
@@ -164,7 +168,9 @@ bind tri_core tri_core_checker u_core_checker (
     .trace_valid      (trace_valid),
     .trace_trap       (trace_trap),
     .trace_pc         (trace_pc),
-    .trace_wfi_wait   (trace_wfi_wait)
+    .trace_wfi_wait   (trace_wfi_wait),
+    .debug_mode       (debug_mode),
+    .debug_kill       (debug_kill)
 );
 
 // COVER POINTS

@@ -13,7 +13,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from commit_compare import (compare, compare_stores, compare_vector,  # noqa: E402
                             cut_at_tohost, parse_commit_log, parse_vector_log,
-                            strip_interrupts)
+                            strip_interrupts, value_compared)
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "core")
@@ -89,6 +89,70 @@ def symbol(elf, name):
     return None
 
 
+# DEBUG HALTS
+# The testbench's debug model logs every halt as "<kind> <entries> cause <c> dpc <pc> prv <p>"
+# followed by the 31 registers it read. At a halt after n entries of the program, dpc and the
+# mode are those of the reference's entry n and the registers hold the reference's values
+# after n entries. Registers last written by a counter or mip read are not compared.
+
+HALT_RE = re.compile(r"^(halt|step|ebreak|reset) (\d+) cause (\d+) dpc ([0-9a-f]+) prv (\d+)$")
+GPR_RE = re.compile(r"^x(\d+) ([0-9a-f]+)$")
+
+
+def read_debug_log(path):
+    halts = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.strip()
+            m = HALT_RE.match(line)
+            if m:
+                halts.append({"kind": m.group(1), "entries": int(m.group(2)),
+                              "dpc": int(m.group(4), 16), "prv": int(m.group(5)), "regs": {}})
+                continue
+            m = GPR_RE.match(line)
+            if m and halts:
+                halts[-1]["regs"][int(m.group(1))] = int(m.group(2), 16)
+                continue
+            raise ValueError("%s line %d not understood: %s" % (path, number, line))
+    return halts
+
+
+def check_halts(halts, ref):
+    """Checks each halt against the reference and returns (error, halts compared)."""
+    regs = {r: 0 for r in range(1, 32)}
+    known = {r: True for r in range(1, 32)}
+    done = 0
+    compared = 0
+    for halt in halts:
+        n = halt["entries"]
+        if n >= len(ref):
+            continue
+        while done < n:
+            entry = ref[done]
+            full = entry[0] != "commit" or value_compared(entry[2])
+            for reg, value in entry[4]:
+                if reg != 0:
+                    regs[reg] = int(value, 16)
+                    known[reg] = full
+            done += 1
+        if n < done:
+            return "%s after %d entries logged after a later one" % (halt["kind"], n), compared
+        nxt = ref[n]
+        where = "%s after %d entries" % (halt["kind"], n)
+        if halt["dpc"] != nxt[1]:
+            return "%s: dpc 0x%08x, the reference continues at 0x%08x" % (
+                where, halt["dpc"], nxt[1]), compared
+        if nxt[0] == "commit" and halt["prv"] != nxt[3]:
+            return "%s: dcsr.prv %d, the reference runs in mode %d" % (
+                where, halt["prv"], nxt[3]), compared
+        for reg in range(1, 32):
+            if known[reg] and halt["regs"].get(reg) != regs[reg]:
+                return "%s: x%d read 0x%08x, the reference holds 0x%08x" % (
+                    where, reg, halt["regs"].get(reg, -1), regs[reg]), compared
+        compared += 1
+    return None, compared
+
+
 # ONE TEST
 
 HEADER_KEYS = ["spike", "minimal", "interrupts", "plusargs", "max_cycles", "runs", "vector",
@@ -126,6 +190,10 @@ PROFILES = [
      "+remote_max=4"],
 ]
 PROFILE = {}
+
+# Debug model settings for the random programs it halts
+DEBUG_PLUSARGS = ["+dbg_halts=8", "+dbg_steps=3", "+dbg_gap_min=300", "+dbg_gap_max=5000",
+                  "+max_cycles=400000"]
 
 
 # Shipped builds: the default one and the one with PMP and the vector units removed. The
@@ -187,6 +255,7 @@ def run_test(name, source, work, config, spike, seed, extra=(), coverage=""):
                 "+commit_log=" + os.path.join(work, "rtl_hart"),
                 "+store_log=" + os.path.join(work, "rtl_stores.log"),
                 "+vec_log=" + os.path.join(work, "rtl_vec"),
+                "+dbg_log=" + os.path.join(work, "debug.log"),
                 "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + opts["plusargs"]
     if coverage:
         plusargs.append("+verilator+coverage+file+%s%s.dat" % (coverage, name))
@@ -229,6 +298,14 @@ def run_test(name, source, work, config, spike, seed, extra=(), coverage=""):
             if diff:
                 return False, diff
             note += ", %d vector instructions" % count
+        halts = read_debug_log(os.path.join(work, "debug.log"))
+        if halts:
+            diff, count = check_halts(halts, ref)
+            if diff:
+                return False, "debug: " + diff
+            if count == 0:
+                return False, "debug: no halt fell inside the reference log"
+            note += ", %d halts and steps match" % count
         return True, "%d entries and %d stores match spike%s" % (len(ref), stores, note)
     return True, "self-checked"
 
@@ -246,6 +323,8 @@ def main():
     ap.add_argument("--vec-seeds", type=int, default=4,
                     help="random vector programs, default build only")
     ap.add_argument("--vec-length", type=int, default=300)
+    ap.add_argument("--dbg-seeds", type=int, default=2,
+                    help="random programs halted, read and stepped by the debug model")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--only", default="", help="regular expression on test names")
     ap.add_argument("--no-build", action="store_true")
@@ -322,6 +401,19 @@ def main():
             results.append((name, False, "generator failed: " + r.stdout[-300:]))
             continue
         tests.append((name, src, seed, [], "default"))
+        PROFILE[name] = PROFILES[seed % len(PROFILES)]
+    for seed in range(1, args.dbg_seeds + 1):
+        name = "random_dbg_%02d" % seed
+        if not wanted(name):
+            continue
+        src = os.path.join(gen_dir, name + ".S")
+        r = run([sys.executable, GEN, "--seed", str(200 + seed), "--length", str(args.length),
+                 "--out", src], 120)
+        if r.returncode != 0:
+            results.append((name, False, "generator failed: " + r.stdout[-300:]))
+            continue
+        plusargs = DEBUG_PLUSARGS + (["+dbg_extra"] if seed == 1 else [])
+        tests.append((name, src, 200 + seed, plusargs, "default"))
         PROFILE[name] = PROFILES[seed % len(PROFILES)]
     tests = [t for t in tests if wanted(t[0])]
 

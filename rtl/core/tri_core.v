@@ -181,6 +181,7 @@ module tri_core #(
   wire        debug_hold;
   wire        boot_block;
   wire        fetch_start;
+  wire        fetch_start_debug;
   wire [31:0] fetch_start_pc;
   wire        fetch_debug;
 
@@ -200,6 +201,7 @@ module tri_core #(
       .started            (fetch_started),
       .idle               (fetch_idle),
       .start_valid        (fetch_start),
+      .start_debug        (fetch_start_debug),
       .start_pc           (fetch_start_pc),
       .stop_valid         (debug_kill),
       .debug_path         (fetch_debug),
@@ -1533,6 +1535,7 @@ module tri_core #(
       .mode_machine      (mode_machine),
       .boot_block        (boot_block),
       .fetch_start       (fetch_start),
+      .fetch_start_debug (fetch_start_debug),
       .fetch_start_pc    (fetch_start_pc),
       .fetch_debug       (fetch_debug)
   );

@@ -73,6 +73,7 @@ module tri_core_debug #(
     // fetch control
     output wire        boot_block,
     output wire        fetch_start,
+    output wire        fetch_start_debug,
     output wire [31:0] fetch_start_pc,
     output wire        fetch_debug
 );
@@ -426,6 +427,7 @@ module tri_core_debug #(
 
   assign boot_block         = !run || halt_req_reg || stop_reg || (first_reg && dbg_reset_halt);
   assign fetch_start        = start_now || resume_now;
+  assign fetch_start_debug  = start_now;
   assign fetch_start_pc     = start_now ? PROGRAM_BASE : {dpc_reg, 1'b0};
   assign fetch_debug        = in_program;
 

@@ -11,6 +11,7 @@ module tri_core_fetch (
     output wire                   idle,
     // start and stop from the debug unit
     input  wire                   start_valid,
+    input  wire                   start_debug,
     input  wire [           31:0] start_pc,
     input  wire                   stop_valid,
     input  wire                   debug_path,
@@ -185,11 +186,16 @@ module tri_core_fetch (
       debug_pending_reg <= 1'b0;
       dbg_fetch_valid   <= 1'b0;
     end else begin
+      // A command program does not start the hart: one halted before its first fetch still
+      // waits for a resume.
       if (boot_start || start_valid) begin
-        started_reg <= 1'b1;
-        active_reg  <= 1'b1;
+        active_reg <= 1'b1;
       end else if (stop_valid) begin
         active_reg <= 1'b0;
+      end
+
+      if (boot_start || (start_valid && !start_debug)) begin
+        started_reg <= 1'b1;
       end
 
       // Line buffer

@@ -4,6 +4,7 @@
 dv/checkers/tri_commit_mon.sv
 dv/unit/core/tb_core.sv
 dv/checkers/tri_core_checker.sv
+dv/checkers/tri_core_debug_checker.sv
 dv/checkers/tri_core_vec_checker.sv
 dv/checkers/tri_vec_checker.sv
 dv/checkers/tri_vec_div_checker.sv

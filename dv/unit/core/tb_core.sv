@@ -150,6 +150,18 @@ module tb_core #(
   logic [           63:0] pmp_cfg;
   logic [          255:0] pmp_addr;
   logic                   pmp_machine;
+  logic                   dbg_halt_req = 1'b0;
+  logic                   dbg_resume_req = 1'b0;
+  logic                   dbg_reset_halt = 1'b0;
+  logic                   dbg_stop = 1'b0;
+  logic                   dbg_cmd_start = 1'b0;
+  logic                   dbg_cmd_abort = 1'b0;
+  logic [           31:0] dbg_cmd_data0 = 32'd0;
+  logic [           31:0] dbg_cmd_data1 = 32'd0;
+  logic                   dbg_fetch_rsp_valid;
+  logic                   dbg_fetch_rsp_err;
+  logic [`TRI_LINE_W-1:0] dbg_fetch_rsp_data;
+  logic                   dbg_start_held = 1'b0;  // halted before the first fetch
 
   tri_core #(
       .WINDOW_BASE(WINDOW_BASE),
@@ -229,7 +241,28 @@ module tb_core #(
       .m_vec_buserr_addr(m_vec_buserr_addr),
       .pmp_cfg(pmp_cfg),
       .pmp_addr(pmp_addr),
-      .pmp_machine(pmp_machine)
+      .pmp_machine(pmp_machine),
+      .dbg_halt_req(dbg_halt_req),
+      .dbg_resume_req(dbg_resume_req),
+      .dbg_reset_halt(dbg_reset_halt),
+      .dbg_stop(dbg_stop),
+      .dbg_cmd_start(dbg_cmd_start),
+      .dbg_cmd_abort(dbg_cmd_abort),
+      .dbg_cmd_data0(dbg_cmd_data0),
+      .dbg_cmd_data1(dbg_cmd_data1),
+      .dbg_halted(),
+      .dbg_running(),
+      .dbg_stopped(),
+      .dbg_resume_ack(),
+      .dbg_done_valid(),
+      .dbg_done_exception(),
+      .dbg_done_data0(),
+      .dbg_done_data1(),
+      .dbg_fetch_valid(),
+      .dbg_fetch_addr(),
+      .dbg_fetch_rsp_valid(dbg_fetch_rsp_valid),
+      .dbg_fetch_rsp_err(dbg_fetch_rsp_err),
+      .dbg_fetch_rsp_data(dbg_fetch_rsp_data)
   );
 
   // MEMORIES
@@ -400,6 +433,7 @@ module tb_core #(
   logic [31:0] lane_data[2];
   logic lane_err[2];
   logic [31:0] lane_addr[2];
+  logic lane_debug[2];
   longint unsigned bank_last_due[32];
   logic reservation_valid;
   logic [31:0] reservation_addr;
@@ -617,17 +651,18 @@ module tb_core #(
         lane_data[lane] = rdata;
         lane_err[lane] = err;
         lane_addr[lane] = addr;
+        lane_debug[lane] = u_dut.dbg_running;
       end
 
       // drive lanes for the next cycle; two errors in one cycle are
-      // reported once, with either address
+      // reported once, with either address. Errors of a command program are not reported.
       if (lane_busy == 2'b11 && lane_due[0] == cycle + 1 && lane_due[1] == cycle + 1 &&
-          lane_err[0] && lane_err[1]) begin
+          lane_err[0] && lane_err[1] && !lane_debug[0] && !lane_debug[1]) begin
         buserr_expected.push_back(lane_addr[0]);
         buserr_alternate.push_back(lane_addr[1]);
       end else begin
         for (int l = 0; l < 2; l++) begin
-          if (lane_busy[l] && lane_due[l] == cycle + 1 && lane_err[l]) begin
+          if (lane_busy[l] && lane_due[l] == cycle + 1 && lane_err[l] && !lane_debug[l]) begin
             buserr_expected.push_back(lane_addr[l]);
             buserr_alternate.push_back(lane_addr[l]);
           end
@@ -836,8 +871,9 @@ module tb_core #(
         if (m_data_req_op == `TRI_OP_READ) read_accept_count++;
         if (m_data_req_op == `TRI_OP_WRITE) write_accept_count++;
       end
+      // a hart halted before its first fetch starts at the resume
       if (enable_seen) enabled_cycles++;
-      if (fetch_enable) enable_seen <= 1'b1;
+      if ((fetch_enable && !dbg_start_held) || u_dut.dbg_resume_ack) enable_seen <= 1'b1;
     end else begin
       enable_seen <= 1'b0;
     end
@@ -1012,6 +1048,8 @@ module tb_core #(
     return 1'b0;
   endfunction
 
+`include "tb_debug_model.svh"
+
 `ifdef TB_VEC_MODEL
 `include "tb_vec_model.svh"
 `else
@@ -1152,6 +1190,7 @@ module tb_core #(
     perf_check("vector", perf_count[`TRI_PERF_VECTOR], vector_retired_count, 0);
     vec_model_report();
     hold_report();
+    debug_report();
     $display("tb_core: retired %0d, memory stall cycles %0d", retired_count,
              perf_count[`TRI_PERF_MEM_STALL]);
     if (store_log_fd != 0) $fclose(store_log_fd);

@@ -1,6 +1,7 @@
 // spike: no
 // runs: +reset_at=150 +reset_len=1 | +reset_at=420
 // runs: +reset_at=777 +reset_len=6 +remote_max=30 | +reset_at=1500 +data_ready_low=50
+// runs: +dbg_stop_at=300 | +dbg_stop_at=1000 +dbg_stop_program | +dbg_stop_at=700 +dbg_stop_reset_halt
 #include "core_test.h"
 
   .text

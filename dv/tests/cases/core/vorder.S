@@ -2,6 +2,7 @@
 // vector: yes
 // vcompare: no
 // plusargs: +vlsu_delay_max=20
+// runs: | +dbg_halts=10 +dbg_steps=2 +dbg_gap_min=20 +dbg_gap_max=250
 // Scalar accesses behind older vector accesses of the hart keep program order for overlapping
 // bytes: loads behind stores, stores and AMOs behind loads and stores, rl AMOs, LR, SC and FENCE.
 #include "core_test.h"
