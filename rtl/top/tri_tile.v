@@ -1,4 +1,4 @@
-// One tile: four cores with their vector units, the tile cache, the tile crossbar, eight banks and the debug link.
+// One tile: four cores and vector units, the tile cache and crossbar, eight banks, the debug link.
 `include "tri_defs.vh"
 
 module tri_tile #(
