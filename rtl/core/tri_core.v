@@ -1274,7 +1274,7 @@ module tri_core #(
       .access_addr (e_csr_addr),
       .access_op   (e_funct3[1:0]),
       .access_write(e_csr_write),
-      .access_wdata(e_funct3[2] ? {27'd0, e_csr_zimm} : e_rs1_value),
+      .access_wdata(e_csr_wdata),
       .access_rdata(vcsr_rdata),
       .config_valid(e_fire && e_is_vset),
       .config_instr(e_raw),

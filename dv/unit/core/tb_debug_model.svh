@@ -16,6 +16,8 @@
   //   +dbg_stop_reset_halt  the hart halts on reset after the debug reset
   //   +dbg_ebreaks=N     ebreakm and ebreaku set at the first halt; each of the N ebreaks the
   //                      program reaches is skipped by writing dpc and then stepped over
+  //   +dbg_trigger       action-1 triggers set at the first halt: execute on U-mode code, then
+  //                      a store to the address in a0
   localparam logic [31:0] DBG_PROGRAM_BASE = {WINDOW_BASE[31:20], `TRI_DBG_PROG_OFFSET};
   localparam int DBG_LINK_CYCLES = 4;
   localparam int CSR_MHARTID = 12'hF14;
@@ -274,6 +276,7 @@
 
   // HALT, RESUME AND STEP
   logic [31:0] last_dpc;
+  logic [31:0] last_gprs[32];
 
   task automatic dbg_wait_halted(string what);
     longint unsigned start;
@@ -304,6 +307,7 @@
       dbg_error($sformatf("dcsr.prv %0d", dcsr[1:0]));
     dbg_read_gprs(values);
     last_dpc = dpc;
+    last_gprs = values;
     if (dbg_log_fd != 0) begin
       $fdisplay(dbg_log_fd, "%s %0d cause %0d dpc %08x prv %0d", kind, commits, dcsr[8:6], dpc,
                 dcsr[1:0]);
@@ -326,6 +330,7 @@
       end
       @(posedge clk);
     end
+    dbg_start_held = 1'b0;
   endtask
 
   // After a resume the first entry of the trace is the instruction at dpc.
@@ -366,6 +371,63 @@
     dbg_inspect(`TRI_DBG_CAUSE_STEP, "step");
     if (commits != commits_before + 1)
       dbg_error($sformatf("a step retired %0d entries", commits - commits_before));
+  endtask
+
+  // TRIGGERS
+  localparam logic [31:0] TDATA1_MCONTROL6 = 32'h6000_0000;
+  localparam logic [31:0] TDATA1_DMODE = 32'h0800_0000;
+  localparam logic [31:0] TDATA1_HIT0 = 32'h0040_0000;
+  localparam logic [31:0] TDATA1_ACTION_DEBUG = 32'h0000_1000;
+  localparam logic [31:0] TDATA1_NAPOT = 32'h0000_0080;
+  localparam logic [31:0] TDATA1_U = 32'h0000_0008;
+  localparam logic [31:0] TDATA1_EXECUTE = 32'h0000_0004;
+  localparam logic [31:0] TDATA1_STORE = 32'h0000_0002;
+
+  task automatic dbg_set_trigger(input int index, input logic [31:0] tdata1,
+                                 input logic [31:0] tdata2);
+    logic exception;
+    dbg_write_csr(`TRI_CSR_TSELECT, index, exception);
+    expect_no_exception("tselect write", exception);
+    dbg_write_csr(`TRI_CSR_TDATA2, tdata2, exception);
+    dbg_write_csr(`TRI_CSR_TDATA1, tdata1, exception);
+    expect_no_exception("tdata1 write", exception);
+    dbg_write_csr(`TRI_CSR_TSELECT, 0, exception);
+  endtask
+
+  task automatic dbg_trigger_halt(input int index, output logic [31:0] tdata1);
+    logic exception;
+    dbg_wait_halted("trigger");
+    dbg_halt_count++;
+    dbg_trigger_halts++;
+    dbg_inspect(`TRI_DBG_CAUSE_TRIGGER, "halt");
+    dbg_write_csr(`TRI_CSR_TSELECT, index, exception);
+    dbg_read_csr(`TRI_CSR_TDATA1, tdata1, exception);
+    if ((tdata1 & TDATA1_HIT0) == 0)
+      dbg_error($sformatf("trigger %0d fired without hit0 (tdata1 0x%08x)", index, tdata1));
+    dbg_write_csr(`TRI_CSR_TDATA1, 32'd0, exception);
+    dbg_write_csr(`TRI_CSR_TSELECT, 0, exception);
+  endtask
+
+  task automatic dbg_trigger_checks();
+    logic [31:0] tdata1, target, word;
+    // every U-mode instruction of the code region
+    dbg_set_trigger(0, TDATA1_MCONTROL6 | TDATA1_DMODE | TDATA1_ACTION_DEBUG | TDATA1_NAPOT |
+                    TDATA1_U | TDATA1_EXECUTE, CODE_BASE | (CODE_WORDS * 2 - 1));
+    dbg_resume();
+    dbg_trigger_halt(0, tdata1);
+    if (u_dut.u_debug.prv_machine_reg) dbg_error("execute trigger halted outside U mode");
+    // the store to the address in a0
+    target = last_gprs[10];
+    dbg_set_trigger(1, TDATA1_MCONTROL6 | TDATA1_DMODE | TDATA1_ACTION_DEBUG | TDATA1_U |
+                    TDATA1_STORE, target);
+    word = spm_mem[int'((target - WINDOW_BASE) >> 2)];
+    dbg_resume();
+    dbg_trigger_halt(1, tdata1);
+    if (code_mem[int'((last_dpc - CODE_BASE) >> 2)][6:0] != 7'b0100011)
+      dbg_error($sformatf("store trigger halted at 0x%08x", last_dpc));
+    if (spm_mem[int'((target - WINDOW_BASE) >> 2)] != word)
+      dbg_error("the store reached memory before the trigger halt");
+    dbg_resume();
   endtask
 
   // COMMAND CHECKS
@@ -440,6 +502,8 @@
   longint unsigned dbg_stop_at;
   logic dbg_extra, dbg_stop_program, dbg_halt_early, dbg_reset_halt_arg, dbg_stop_reset_halt;
   int dbg_ebreaks;
+  logic dbg_trigger;
+  int unsigned dbg_trigger_halts = 0;
   int dbg_expect_wfi_halts;
   int unsigned dbg_wfi_halts = 0;
   logic dbg_stop_done_seen = 1'b0;
@@ -455,6 +519,7 @@
     dbg_halt_early = $test$plusargs("dbg_halt_early");
     dbg_reset_halt_arg = $test$plusargs("dbg_reset_halt");
     dbg_stop_reset_halt = $test$plusargs("dbg_stop_reset_halt");
+    dbg_trigger = $test$plusargs("dbg_trigger");
     if (!$value$plusargs("dbg_ebreaks=%d", dbg_ebreaks)) dbg_ebreaks = 0;
     if (!$value$plusargs("dbg_expect_wfi_halts=%d", dbg_expect_wfi_halts))
       dbg_expect_wfi_halts = 0;
@@ -478,8 +543,11 @@
       dbg_halt_req <= 1'b0;
       dbg_reset_halt <= 1'b0;
       repeat (3) @(posedge clk);
-      dbg_resume();
-      dbg_start_held = 1'b0;
+      if (dbg_trigger) begin
+        dbg_trigger_checks();
+      end else begin
+        dbg_resume();
+      end
       check_resumed_at(last_dpc);
     end
 
@@ -583,7 +651,6 @@
         if (fetch_count_at_reset != fetch_count) dbg_error("fetch before the resume");
         dbg_reset_halt <= 1'b0;
         dbg_resume();
-        dbg_start_held = 1'b0;
         check_resumed_at(last_dpc);
       end
     end
@@ -594,6 +661,8 @@
       $display("tb_core: %0d halts (%0d in WFI), %0d steps, %0d commands, %0d debug fetches",
                dbg_halt_count, dbg_wfi_halts, dbg_step_count, dbg_command_count, dbg_fetch_count);
     if (dbg_halts != 0 && dbg_halt_count == 0) dbg_error("no halt was taken");
+    if (dbg_trigger && dbg_trigger_halts != 2)
+      dbg_error($sformatf("%0d trigger halts, expected 2", dbg_trigger_halts));
     if (dbg_wfi_halts < dbg_expect_wfi_halts)
       dbg_error($sformatf("%0d halts met a waiting WFI, expected at least %0d", dbg_wfi_halts,
                           dbg_expect_wfi_halts));
