@@ -16,6 +16,7 @@
   //   +dbg_stop_reset_halt  the hart halts on reset after the debug reset
   //   +dbg_ebreaks=N     ebreakm and ebreaku set at the first halt; each of the N ebreaks the
   //                      program reaches is skipped by writing dpc and then stepped over
+  //   +dbg_halt_on_vmem  each halt requested as a vector access leaves execute unchecked
   //   +dbg_trigger       action-1 triggers set at the first halt: execute on U-mode code, then
   //                      a store to the address in a0
   localparam logic [31:0] DBG_PROGRAM_BASE = {WINDOW_BASE[31:20], `TRI_DBG_PROG_OFFSET};
@@ -123,9 +124,11 @@
   logic [31:0] last_trace_pc;
   logic [31:0] last_trace_instr;
   logic wfi_waited = 1'b0;  // a WFI waited while haltreq was high
+  logic trap_waited = 1'b0;  // a trap was taken while haltreq was high
 
   always @(posedge clk) begin
     if (dbg_halt_req && u_dut.trace_wfi_wait) wfi_waited <= 1'b1;
+    if (dbg_halt_req && u_dut.trace_valid && u_dut.trace_trap) trap_waited <= 1'b1;
     if (!rst_n) begin
       commits <= 0;
     end else if (u_dut.trace_valid) begin
@@ -503,6 +506,8 @@
   logic dbg_extra, dbg_stop_program, dbg_halt_early, dbg_reset_halt_arg, dbg_stop_reset_halt;
   int dbg_ebreaks;
   logic dbg_trigger;
+  logic dbg_halt_on_vmem;
+  int unsigned dbg_trap_halts = 0;
   int unsigned dbg_trigger_halts = 0;
   int dbg_expect_wfi_halts;
   int unsigned dbg_wfi_halts = 0;
@@ -520,6 +525,7 @@
     dbg_reset_halt_arg = $test$plusargs("dbg_reset_halt");
     dbg_stop_reset_halt = $test$plusargs("dbg_stop_reset_halt");
     dbg_trigger = $test$plusargs("dbg_trigger");
+    dbg_halt_on_vmem = $test$plusargs("dbg_halt_on_vmem");
     if (!$value$plusargs("dbg_ebreaks=%d", dbg_ebreaks)) dbg_ebreaks = 0;
     if (!$value$plusargs("dbg_expect_wfi_halts=%d", dbg_expect_wfi_halts))
       dbg_expect_wfi_halts = 0;
@@ -573,14 +579,26 @@
 
     for (int h = 0; h < dbg_halts; h++) begin
       logic [31:0] saved;
-      repeat ($urandom_range(dbg_gap_max, dbg_gap_min)) @(posedge clk);
+      if (dbg_halt_on_vmem) begin
+        while (!tohost_seen && !(u_dut.e_fire && u_dut.e_is_vmem && !u_dut.e_vmem_checked))
+          @(posedge clk);
+      end else begin
+        repeat ($urandom_range(dbg_gap_max, dbg_gap_min)) @(posedge clk);
+      end
       if (tohost_seen) break;
       wfi_waited <= 1'b0;
+      trap_waited <= 1'b0;
       dbg_halt_req <= 1'b1;
       dbg_wait_halted("haltreq");
       dbg_halt_req <= 1'b0;
       dbg_halt_count++;
       dbg_inspect(`TRI_DBG_CAUSE_HALTREQ, "halt");
+      // an older access that traps is taken first, and the halt is at the handler
+      if (trap_waited) begin
+        dbg_trap_halts++;
+        if (last_dpc != {u_dut.u_csr.mtvec_reg[31:2], 2'b00})
+          dbg_error($sformatf("halt after a trap at 0x%08x, not at the handler", last_dpc));
+      end
       // a halt that met a waiting WFI completes it and stops after it
       if (wfi_waited) begin
         dbg_wfi_halts++;
@@ -658,8 +676,9 @@
 
   task automatic debug_report();
     if (dbg_halt_count != 0 || dbg_command_count != 0)
-      $display("tb_core: %0d halts (%0d in WFI), %0d steps, %0d commands, %0d debug fetches",
-               dbg_halt_count, dbg_wfi_halts, dbg_step_count, dbg_command_count, dbg_fetch_count);
+      $display("tb_core: %0d halts (%0d in WFI, %0d after a trap), %0d steps, %0d commands, %0d debug fetches",
+               dbg_halt_count, dbg_wfi_halts, dbg_trap_halts, dbg_step_count, dbg_command_count,
+               dbg_fetch_count);
     if (dbg_halts != 0 && dbg_halt_count == 0) dbg_error("no halt was taken");
     if (dbg_trigger && dbg_trigger_halts != 2)
       dbg_error($sformatf("%0d trigger halts, expected 2", dbg_trigger_halts));

@@ -2,6 +2,7 @@
 // vector: yes
 // vcompare: no
 // spike: no
+// runs: | +dbg_halts=6 +dbg_halt_on_vmem +dbg_steps=1
 // plusargs: +vlsu_delay_max=12 +hold_trace +expect_checked=1 +expect_unchecked=5
 // Ranges that fail the fast check and then fault element by element: one byte past the end of
 // the scratchpad, an address range that wraps, a misaligned base and a misaligned stride.

@@ -2,6 +2,7 @@
 // vector: yes
 // vcompare: no
 // plusargs: +vlsu_delay_max=12 +hold_trace +expect_checked=5 +expect_unchecked=1 +expect_checked_hold_max=0
+// runs: | +dbg_halts=6 +dbg_halt_on_vmem +dbg_steps=1
 // M mode with every PMP entry off: unit-stride accesses pass the fast check and never hold
 // the next instruction, an indexed access holds it until the load-store unit reports it.
 #include "core_test.h"
