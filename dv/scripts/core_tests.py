@@ -415,6 +415,17 @@ def main():
         plusargs = DEBUG_PLUSARGS + (["+dbg_extra"] if seed == 1 else [])
         tests.append((name, src, 200 + seed, plusargs, "default"))
         PROFILE[name] = PROFILES[seed % len(PROFILES)]
+    # one vector program halted in the same way
+    name = "random_dbg_vec_01"
+    if args.dbg_seeds and wanted(name):
+        src = os.path.join(gen_dir, name + ".S")
+        r = run([sys.executable, VEC_GEN, "--seed", "201", "--length", str(args.vec_length),
+                 "--out", src], 120)
+        if r.returncode != 0:
+            results.append((name, False, "generator failed: " + r.stdout[-300:]))
+        else:
+            tests.append((name, src, 201, DEBUG_PLUSARGS, "default"))
+            PROFILE[name] = PROFILES[1]
     tests = [t for t in tests if wanted(t[0])]
 
     # Only the testbench builds that the chosen tests use

@@ -186,6 +186,10 @@
     errors++;
   endfunction
 
+  // ENTRIES HELD BEHIND UNCHECKED VECTOR ACCESSES
+  int unsigned dbg_hold_cycles = 0;
+  always @(posedge clk) if (rst_n && u_dut.debug_hold) dbg_hold_cycles++;
+
   // BUS ERROR WATCH
   int unsigned dbg_buserr_seen = 0;
   always @(posedge clk) if (rst_n && buserr_valid) dbg_buserr_seen++;
@@ -676,9 +680,9 @@
 
   task automatic debug_report();
     if (dbg_halt_count != 0 || dbg_command_count != 0)
-      $display("tb_core: %0d halts (%0d in WFI, %0d after a trap), %0d steps, %0d commands, %0d debug fetches",
-               dbg_halt_count, dbg_wfi_halts, dbg_trap_halts, dbg_step_count, dbg_command_count,
-               dbg_fetch_count);
+      $display("tb_core: %0d halts (%0d in WFI, %0d after a trap, %0d cycles held), %0d steps, %0d commands, %0d debug fetches",
+               dbg_halt_count, dbg_wfi_halts, dbg_trap_halts, dbg_hold_cycles, dbg_step_count,
+               dbg_command_count, dbg_fetch_count);
     if (dbg_halts != 0 && dbg_halt_count == 0) dbg_error("no halt was taken");
     if (dbg_trigger && dbg_trigger_halts != 2)
       dbg_error($sformatf("%0d trigger halts, expected 2", dbg_trigger_halts));
