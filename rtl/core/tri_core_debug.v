@@ -335,9 +335,9 @@ module tri_core_debug #(
 
   wire write_enable = access_valid && access_write;
 
-  // DEBUG CSRS
-  // dcsr.cause, dpc and dcsr.prv are written at entry, which never meets a CSR write because
-  // the debug CSRs exist only in debug mode.
+  // DCSR
+  // dcsr.cause and dcsr.prv are written at entry, which never meets a CSR write because the
+  // debug CSRs exist only in debug mode.
   always @(posedge clk) begin
     if (!rst_n) begin
       ebreakm_reg     <= 1'b0;
@@ -347,51 +347,49 @@ module tri_core_debug #(
       mprven_reg      <= 1'b0;
       step_reg        <= 1'b0;
       prv_machine_reg <= 1'b1;
-      dpc_reg         <= 31'd0;
-      dscratch0_reg   <= 32'd0;
-      dscratch1_reg   <= 32'd0;
-    end else if (enter_reset) begin
-      cause_reg       <= `TRI_DBG_CAUSE_RESET;
+    end else if (enter_reset || enter_idle || enter_now) begin
+      cause_reg       <= enter_reset ? `TRI_DBG_CAUSE_RESET :
+                         enter_idle ? `TRI_DBG_CAUSE_HALTREQ : enter_cause;
       prv_machine_reg <= machine;
-      dpc_reg         <= boot_addr;
-    end else if (enter_idle) begin
-      cause_reg       <= `TRI_DBG_CAUSE_HALTREQ;
-      prv_machine_reg <= machine;
-      dpc_reg         <= boot_addr;
-    end else if (enter_now) begin
-      cause_reg       <= enter_cause;
-      prv_machine_reg <= machine;
-      dpc_reg         <= e_pc;
-    end else if (write_enable) begin
-      case (access_addr)
-        `TRI_CSR_DCSR: begin
-          ebreakm_reg     <= new_value[DCSR_EBREAKM];
-          ebreaku_reg     <= new_value[DCSR_EBREAKU];
-          stepie_reg      <= new_value[DCSR_STEPIE];
-          mprven_reg      <= new_value[DCSR_MPRVEN];
-          step_reg        <= new_value[DCSR_STEP];
-          prv_machine_reg <= (new_value[DCSR_PRV+:2] != 2'b00);
-        end
-        `TRI_CSR_DPC:       dpc_reg <= new_value[31:1];
-        `TRI_CSR_DSCRATCH0: dscratch0_reg <= new_value;
-        `TRI_CSR_DSCRATCH1: dscratch1_reg <= new_value;
-        default:            ;
-      endcase
+    end else if (write_enable && access_addr == `TRI_CSR_DCSR) begin
+      ebreakm_reg     <= new_value[DCSR_EBREAKM];
+      ebreaku_reg     <= new_value[DCSR_EBREAKU];
+      stepie_reg      <= new_value[DCSR_STEPIE];
+      mprven_reg      <= new_value[DCSR_MPRVEN];
+      step_reg        <= new_value[DCSR_STEP];
+      prv_machine_reg <= (new_value[DCSR_PRV+:2] != 2'b00);
     end
   end
 
-  // COMMAND DATA
+  // DATA REGISTERS
+  // dpc is written at every entry and ddata0 and ddata1 at every command start, before they
+  // can be read, so these registers are not reset.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ddata0_reg <= 32'd0;
-      ddata1_reg <= 32'd0;
-    end else if (start_now) begin
+    if (enter_reset || enter_idle) begin
+      dpc_reg <= boot_addr;
+    end else if (enter_now) begin
+      dpc_reg <= e_pc;
+    end else if (write_enable && access_addr == `TRI_CSR_DPC) begin
+      dpc_reg <= new_value[31:1];
+    end
+
+    if (write_enable && access_addr == `TRI_CSR_DSCRATCH0) begin
+      dscratch0_reg <= new_value;
+    end
+    if (write_enable && access_addr == `TRI_CSR_DSCRATCH1) begin
+      dscratch1_reg <= new_value;
+    end
+
+    if (start_now) begin
       ddata0_reg <= dbg_cmd_data0;
-      ddata1_reg <= dbg_cmd_data1;
     end else if (move_valid) begin
       ddata0_reg <= move_data;
     end else if (write_enable && access_addr == `TRI_CSR_DDATA0) begin
       ddata0_reg <= new_value;
+    end
+
+    if (start_now) begin
+      ddata1_reg <= dbg_cmd_data1;
     end else if (write_enable && access_addr == `TRI_CSR_DDATA1) begin
       ddata1_reg <= new_value;
     end
