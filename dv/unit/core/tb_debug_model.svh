@@ -7,6 +7,7 @@
   //
   //   +dbg_halts=N       halts at random points of the program, +dbg_gap_min/max cycles apart
   //   +dbg_steps=N       steps after each halt
+  //   +dbg_stepie        steps with dcsr.stepie set
   //   +dbg_extra         command checks at the first halt (CSR moves, exceptions, error
   //                      responses, a fetch outside the area, WFI, abort)
   //   +dbg_reset_halt    halt-on-reset flag set from the start
@@ -22,6 +23,20 @@
   localparam logic [31:0] DBG_PROGRAM_BASE = {WINDOW_BASE[31:20], `TRI_DBG_PROG_OFFSET};
   localparam int DBG_LINK_CYCLES = 4;
   localparam int CSR_MHARTID = 12'hF14;
+
+  // SETTINGS
+  int dbg_halts, dbg_steps, dbg_gap_min, dbg_gap_max;
+  longint unsigned dbg_stop_at;
+  logic dbg_extra, dbg_stop_program, dbg_halt_early, dbg_reset_halt_arg, dbg_stop_reset_halt;
+  int dbg_ebreaks;
+  logic dbg_trigger;
+  logic dbg_halt_on_vmem;
+  logic dbg_stepie;
+  int unsigned dbg_trap_halts = 0;
+  int unsigned dbg_trigger_halts = 0;
+  int dbg_expect_wfi_halts;
+  int unsigned dbg_wfi_halts = 0;
+  logic dbg_stop_done_seen = 1'b0;
 
   // ENCODINGS
   localparam logic [31:0] OPC_EBREAK = 32'h0010_0073;
@@ -354,6 +369,7 @@
     logic exception;
     dbg_read_csr(`TRI_CSR_DCSR, dcsr, exception);
     dcsr[2] = step;
+    dcsr[11] = step && dbg_stepie;
     dbg_write_csr(`TRI_CSR_DCSR, dcsr, exception);
     expect_no_exception("dcsr write", exception);
   endtask
@@ -505,18 +521,6 @@
   endtask
 
   // SCENARIO
-  int dbg_halts, dbg_steps, dbg_gap_min, dbg_gap_max;
-  longint unsigned dbg_stop_at;
-  logic dbg_extra, dbg_stop_program, dbg_halt_early, dbg_reset_halt_arg, dbg_stop_reset_halt;
-  int dbg_ebreaks;
-  logic dbg_trigger;
-  logic dbg_halt_on_vmem;
-  int unsigned dbg_trap_halts = 0;
-  int unsigned dbg_trigger_halts = 0;
-  int dbg_expect_wfi_halts;
-  int unsigned dbg_wfi_halts = 0;
-  logic dbg_stop_done_seen = 1'b0;
-
   initial begin
     if (!$value$plusargs("dbg_halts=%d", dbg_halts)) dbg_halts = 0;
     if (!$value$plusargs("dbg_steps=%d", dbg_steps)) dbg_steps = 0;
@@ -530,6 +534,7 @@
     dbg_stop_reset_halt = $test$plusargs("dbg_stop_reset_halt");
     dbg_trigger = $test$plusargs("dbg_trigger");
     dbg_halt_on_vmem = $test$plusargs("dbg_halt_on_vmem");
+    dbg_stepie = $test$plusargs("dbg_stepie");
     if (!$value$plusargs("dbg_ebreaks=%d", dbg_ebreaks)) dbg_ebreaks = 0;
     if (!$value$plusargs("dbg_expect_wfi_halts=%d", dbg_expect_wfi_halts))
       dbg_expect_wfi_halts = 0;

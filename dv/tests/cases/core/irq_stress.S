@@ -1,5 +1,6 @@
 // spike: no
 // plusargs: +remote_min=4 +remote_max=20
+// runs: | +dbg_halts=15 +dbg_steps=2 +dbg_gap_min=50 +dbg_gap_max=600 | +dbg_halts=15 +dbg_steps=3 +dbg_stepie +dbg_gap_min=50 +dbg_gap_max=600
 #include "core_test.h"
 
   .text
