@@ -233,7 +233,6 @@ module tri_dbg #(
       (hawindow_reg & {NUM_HARTS{write_value[DMC_HASEL]}});
   wire [NUM_HARTS-1:0] selected = hart_bit(hartsel_reg) |
       (hawindow_reg & {NUM_HARTS{hasel_reg}});
-  wire none_selected_exists = hartsel_reg[4];
 
   // RESUME
   wire resume_write = control_live && write_value[DMC_RESUMEREQ] && !write_value[DMC_HALTREQ];
@@ -431,8 +430,8 @@ module tri_dbg #(
   end
 
   // DMSTATUS
-  wire any_nonexistent = none_selected_exists;
-  wire all_nonexistent = none_selected_exists && (selected == {NUM_HARTS{1'b0}});
+  wire any_nonexistent = hartsel_reg[4];
+  wire all_nonexistent = any_nonexistent && (selected == {NUM_HARTS{1'b0}});
 
   wire [NUM_HARTS-1:0] unavailable_view = {NUM_HARTS{unavailable}};
 
