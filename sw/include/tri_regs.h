@@ -13,6 +13,7 @@
 #define TRI_CTRL_OFFSET 0x80000u
 #define TRI_SYNC_OFFSET 0x81000u
 #define TRI_DMA_OFFSET  0x82000u
+#define TRI_DBG_OFFSET  0x83000u
 
 #define TRI_NUM_HARTS   16u
 #define TRI_NUM_BANKS   32u
@@ -167,6 +168,91 @@
 #define TRI_DMA_PTR_MASK          0x7FFE0u
 #define TRI_DMA_IRQ_DONE          0x1u
 #define TRI_DMA_IRQ_ERROR         0x2u
+
+/* DEBUG MODULE (host side only; DMI register a at TRI_DBG_OFFSET + 4a) */
+#define TRI_DMI_OFS(a)            (TRI_DBG_OFFSET + 4u * (uint32_t)(a))
+#define TRI_DMI_DATA0             0x04u
+#define TRI_DMI_DATA1             0x05u
+#define TRI_DMI_DMCONTROL         0x10u
+#define TRI_DMI_DMSTATUS          0x11u
+#define TRI_DMI_HARTINFO          0x12u
+#define TRI_DMI_HAWINDOWSEL       0x14u
+#define TRI_DMI_HAWINDOW          0x15u
+#define TRI_DMI_ABSTRACTCS        0x16u
+#define TRI_DMI_COMMAND           0x17u
+#define TRI_DMI_ABSTRACTAUTO      0x18u
+#define TRI_DMI_PROGBUF(i)        (0x20u + (uint32_t)(i))
+#define TRI_DMI_SBCS              0x38u
+#define TRI_DMI_SBADDRESS0        0x39u
+#define TRI_DMI_SBDATA0           0x3Cu
+#define TRI_DMI_HALTSUM0          0x40u
+#define TRI_DBG_PROGBUF_WORDS     8u
+#define TRI_DBG_PROG_OFFSET       0x83800u
+
+#define TRI_DMCONTROL_HALTREQ         0x80000000u
+#define TRI_DMCONTROL_RESUMEREQ       0x40000000u
+#define TRI_DMCONTROL_ACKHAVERESET    0x10000000u
+#define TRI_DMCONTROL_HASEL           0x04000000u
+#define TRI_DMCONTROL_HARTSEL(h)      (((uint32_t)(h) & 0x1Fu) << 16)
+#define TRI_DMCONTROL_SETRESETHALTREQ 0x00000008u
+#define TRI_DMCONTROL_CLRRESETHALTREQ 0x00000004u
+#define TRI_DMCONTROL_NDMRESET        0x00000002u
+#define TRI_DMCONTROL_DMACTIVE        0x00000001u
+
+#define TRI_DMSTATUS_NDMRESETPENDING  0x01000000u
+#define TRI_DMSTATUS_ALLHAVERESET     0x00080000u
+#define TRI_DMSTATUS_ANYHAVERESET     0x00040000u
+#define TRI_DMSTATUS_ALLRESUMEACK     0x00020000u
+#define TRI_DMSTATUS_ANYRESUMEACK     0x00010000u
+#define TRI_DMSTATUS_ALLNONEXISTENT   0x00008000u
+#define TRI_DMSTATUS_ANYNONEXISTENT   0x00004000u
+#define TRI_DMSTATUS_ALLUNAVAIL       0x00002000u
+#define TRI_DMSTATUS_ANYUNAVAIL       0x00001000u
+#define TRI_DMSTATUS_ALLRUNNING       0x00000800u
+#define TRI_DMSTATUS_ANYRUNNING       0x00000400u
+#define TRI_DMSTATUS_ALLHALTED        0x00000200u
+#define TRI_DMSTATUS_ANYHALTED        0x00000100u
+
+#define TRI_ABSTRACTCS_BUSY           0x00001000u
+#define TRI_ABSTRACTCS_CMDERR_SHIFT   8u
+#define TRI_ABSTRACTCS_CMDERR_MASK    0x00000700u
+#define TRI_CMDERR_NONE               0u
+#define TRI_CMDERR_BUSY               1u
+#define TRI_CMDERR_NOT_SUPPORTED      2u
+#define TRI_CMDERR_EXCEPTION          3u
+#define TRI_CMDERR_HALT_RESUME        4u
+
+/* Access Register command */
+#define TRI_AR_SIZE32                 (2u << 20)
+#define TRI_AR_POSTINCREMENT          (1u << 19)
+#define TRI_AR_POSTEXEC               (1u << 18)
+#define TRI_AR_TRANSFER               (1u << 17)
+#define TRI_AR_WRITE                  (1u << 16)
+#define TRI_AR_REGNO_GPR(n)           (0x1000u + (uint32_t)(n))
+
+#define TRI_SBCS_SBBUSYERROR          0x00400000u
+#define TRI_SBCS_SBBUSY               0x00200000u
+#define TRI_SBCS_SBREADONADDR         0x00100000u
+#define TRI_SBCS_SBACCESS_SHIFT       17u
+#define TRI_SBCS_SBAUTOINCREMENT      0x00010000u
+#define TRI_SBCS_SBREADONDATA         0x00008000u
+#define TRI_SBCS_SBERROR_SHIFT        12u
+#define TRI_SBCS_SBERROR_MASK         0x00007000u
+
+/* Debug CSRs and the debug-mode CSR moves through ddata0 (custom-0) */
+#define TRI_CSR_TSELECT   0x7A0u
+#define TRI_CSR_TDATA1    0x7A1u
+#define TRI_CSR_TDATA2    0x7A2u
+#define TRI_CSR_TINFO     0x7A4u
+#define TRI_CSR_TCONTROL  0x7A5u
+#define TRI_CSR_DCSR      0x7B0u
+#define TRI_CSR_DPC       0x7B1u
+#define TRI_CSR_DSCRATCH0 0x7B2u
+#define TRI_CSR_DSCRATCH1 0x7B3u
+#define TRI_CSR_DDATA0    0x7C0u
+#define TRI_CSR_DDATA1    0x7C1u
+#define TRI_DMOVE_TO_CSR(csr)   (((uint32_t)(csr) << 20) | (1u << 12) | 0x0Bu)
+#define TRI_DMOVE_FROM_CSR(csr) (((uint32_t)(csr) << 20) | (2u << 12) | 0x0Bu)
 
 /* DMA DESCRIPTOR */
 #define TRI_DMA_DIR_TO_SPM   0u
