@@ -978,7 +978,8 @@ accessible in M mode and in debug mode.
        and 3), match [10:7] (0 equal, 1 NAPOT, 2 greater or equal, 3 less than, any other
        value gives 0), m [6], u [3], execute [2], store [1], load [0]. uncertain, hit1, vs,
        vu, uncertainen and s read 0. A write with a type other than 6 makes the trigger
-       disabled, type 15 (0xF000_0000 with dmode kept). Reset: type 15
+       disabled, type 15 (0xF000_0000 with the written dmode, which only debug mode can set).
+       Reset: type 15
    * - 0x7A2
      - tdata2
      - The compared address
@@ -994,13 +995,17 @@ accessible in M mode and in debug mode.
 
 A trigger with dmode 1 can be written only in debug mode. Writes from M mode are then
 ignored, and a debug-mode write of dmode 0 to a trigger whose successor has dmode 1 clears
-chain. A trigger matches when it is enabled for the current mode (m for M mode, u for U mode),
+chain. A write of dmode 0 by M mode to a trigger whose successor has dmode 1 also clears
+chain. A trigger matches when it is enabled for the current mode (m for M mode, u for U mode,
+for data accesses too, whatever MPRV),
 for the kind of access (execute on the instruction's PC, load on a load, LR or AMO address,
 store on a store, SC or AMO address), and its compare holds against tdata2: equal, NAPOT
 (the address equals tdata2 outside the mask formed by the trailing ones of tdata2 and one more
 bit), greater or equal, or less than (unsigned). The data address is the byte address that the
-instruction computes, whatever the access size. A trigger with chain 1 fires only together with
-its successor (0 with 1, 2 with 3), and the pair takes the action of the successor. Triggers
+instruction computes, whatever the access size, so an equal match on a byte inside a word
+access does not fire (Spike fires on any byte of the access). A trigger with chain 1 fires only
+together with its successor (0 with 1, 2 with 3), when both match the same kind of access, and
+the pair takes the action of the successor. Triggers
 act before the instruction executes or its request leaves the hart, so memory is unchanged.
 
 - Action 0 raises a breakpoint exception (mcause 3) with mtval holding the matching address

@@ -946,10 +946,10 @@ the instruction and acts on it in execute.
      - 1, 12, 2, 1, 32, 32
      - Execute: CSR access as in tri_core_csr (op 1 write, 2 set, 3 clear); rdata is the old
        value of the addressed CSR and is valid whenever access_addr names one
-   * - debug_mode, machine, data_machine
+   * - debug_mode, machine
      - in
      - 1 each
-     - Hart in debug mode; current mode is M; effective mode of data accesses is M (MPRV)
+     - Hart in debug mode; current mode is M (data matches use it too, whatever MPRV)
    * - trap_to_machine, mret
      - in
      - 1, 1
@@ -958,7 +958,7 @@ the instruction and acts on it in execute.
      - in
      - 32, 32, 1, 1
      - Decode: the instruction's PC, its data address, and whether it reads or writes memory
-       (an AMO both, LR load, SC store and load). Both flags are 0 for non-memory and vector
+       (an AMO both, LR load, SC store). Both flags are 0 for non-memory and vector
        instructions
    * - match_valid, match_action, match_exec, match_hit
      - out

@@ -608,7 +608,6 @@ module tri_core #(
       .access_rdata   (trig_rdata),
       .debug_mode     (debug_mode),
       .machine        (machine),
-      .data_machine   (data_machine),
       .trap_to_machine(e_trap),
       .mret           (e_fire && e_is_mret),
       .exec_addr      (fd_pc),

@@ -17,7 +17,6 @@ module tri_core_trig (
     // hart state
     input  wire                         debug_mode,
     input  wire                         machine,
-    input  wire                         data_machine,
     input  wire                         trap_to_machine,
     input  wire                         mret,
     // instruction in decode
@@ -311,12 +310,11 @@ module tri_core_trig (
         endcase
       end
 
-      wire exec_mode = machine ? machine_enable_reg[g] : user_enable_reg[g];
-      wire data_mode = data_machine ? machine_enable_reg[g] : user_enable_reg[g];
+      wire mode_enabled = machine ? machine_enable_reg[g] : user_enable_reg[g];
 
-      assign exec_match[g]  = execute_reg[g] && exec_mode && exec_compare;
-      assign load_match[g]  = load_reg[g] && data_load && data_mode && data_compare;
-      assign store_match[g] = store_reg[g] && data_store && data_mode && data_compare;
+      assign exec_match[g]  = execute_reg[g] && mode_enabled && exec_compare;
+      assign load_match[g]  = load_reg[g] && data_load && mode_enabled && data_compare;
+      assign store_match[g] = store_reg[g] && data_store && mode_enabled && data_compare;
 
       // Action 0 in M mode waits for tcontrol.mte
       assign allowed[g] = !debug_mode && (action_reg[g] || !machine || mte_reg);

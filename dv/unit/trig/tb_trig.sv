@@ -47,7 +47,6 @@ module tb_trig;
   logic [31:0] access_rdata;
   logic debug_mode;
   logic machine;
-  logic data_machine;
   logic trap_to_machine;
   logic mret;
   logic [31:0] exec_addr;
@@ -74,7 +73,6 @@ module tb_trig;
       .access_rdata   (access_rdata),
       .debug_mode     (debug_mode),
       .machine        (machine),
-      .data_machine   (data_machine),
       .trap_to_machine(trap_to_machine),
       .mret           (mret),
       .exec_addr      (exec_addr),
@@ -212,11 +210,11 @@ module tb_trig;
         return model[i].execute && mode && compare(i, exec_addr);
       end
       1: begin
-        mode = data_machine ? model[i].m : model[i].u;
+        mode = machine ? model[i].m : model[i].u;
         return model[i].load && data_load && mode && compare(i, data_addr);
       end
       default: begin
-        mode = data_machine ? model[i].m : model[i].u;
+        mode = machine ? model[i].m : model[i].u;
         return model[i].store && data_store && mode && compare(i, data_addr);
       end
     endcase
@@ -579,7 +577,6 @@ module tb_trig;
 
     begin_case("match_equal");
     machine = 1;
-    data_machine = 1;
     csr(OpWrite, CsrTcontrol, 32'h8);
     arm(0, Type6 | ModeM | Execute, 32'h8000_1234);
     expect_match(32'h8000_1234, 0, 0, 0, 1, 0, 1, 4'b0001);
@@ -636,18 +633,15 @@ module tb_trig;
     csr(OpWrite, CsrTcontrol, 32'h8);
     arm(0, Type6 | ModeU | Execute | Load, 32'h1000_0010);
     machine = 1;
-    data_machine = 1;
     expect_match(32'h1000_0010, 32'h1000_0010, 1, 0, 0);
-    data_machine = 0;
-    expect_match(32'h1000_0010, 32'h1000_0010, 1, 0, 1, 0, 0, 4'b0001);
     machine = 0;
-    data_machine = 1;
     expect_match(32'h1000_0010, 32'h1000_0010, 1, 0, 1, 0, 1, 4'b0001);
-    expect_match(32'h1000_0014, 32'h1000_0010, 1, 0, 0);
-    arm(0, Type6 | ModeM | Execute | Load, 32'h1000_0010);
     expect_match(32'h1000_0014, 32'h1000_0010, 1, 0, 1, 0, 0, 4'b0001);
-    expect_match(32'h1000_0010, 32'h1000_0014, 1, 0, 0);
+    arm(0, Type6 | ModeM | Execute | Load, 32'h1000_0010);
+    expect_match(32'h1000_0014, 32'h1000_0010, 1, 0, 0);
     machine = 1;
+    expect_match(32'h1000_0014, 32'h1000_0010, 1, 0, 1, 0, 0, 4'b0001);
+    expect_match(32'h1000_0010, 32'h1000_0014, 1, 0, 1, 0, 1, 4'b0001);
     clear_all();
     end_case();
 
@@ -694,7 +688,6 @@ module tb_trig;
 
     begin_case("machine_breakpoint");
     machine = 1;
-    data_machine = 1;
     arm(0, Type6 | ModeM | ModeU | Execute, 32'h8000_0040);
     csr(OpWrite, CsrTcontrol, 32'h0);
     expect_match(32'h8000_0040, 0, 0, 0, 0);
@@ -842,7 +835,6 @@ module tb_trig;
       idle_inputs();
       if ($urandom_range(0, 99) < 2) debug_mode = !debug_mode;
       if ($urandom_range(0, 99) < 10) machine = $urandom();
-      if ($urandom_range(0, 99) < 10) data_machine = $urandom();
       check_addr = ($urandom_range(0, 3) == 0) ? 12'($urandom()) :
           12'h79E + 12'($urandom_range(0, 9));
       exec_addr = random_address();
@@ -905,7 +897,6 @@ module tb_trig;
     idle_inputs();
     debug_mode = 0;
     machine = 1;
-    data_machine = 1;
     repeat (3) @(posedge clk);
     rst_n <= 1;
     @(negedge clk);
