@@ -951,6 +951,7 @@ module tb_cluster #(
 
   `include "tb_cluster_tests.svh"
   `include "tb_dma_tests.svh"
+  `include "tb_debug_smoke.svh"
 
   // TEST SELECTION
   initial begin
@@ -991,6 +992,7 @@ module tb_cluster #(
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
       "dma_held": test_dma_held();
+      "dbg_smoke": test_dbg_smoke();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();
