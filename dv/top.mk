@@ -312,6 +312,11 @@ $(foreach p,vec_mem vidx_bank vregion vseg_fault vamo_fault vorder_pair vgather_
   vreuse2 vreuse3 vreuse_seq vend_early,\
   $(eval spikeopt_$(p) := --vector))
 
+# EXTERNAL DEBUG SMOKE
+# Hart 0 halted through the host port, its registers read by abstract commands, then resumed
+TOP_TESTS += dbg_smoke
+args_dbg_smoke := +test=dbg_smoke $(call P,smoke) +harts=0001
+
 # One line of the case table: name, plusargs, Spike comparison and Spike options
 top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args_$(1)))' \
   '$(spike_$(1))' '$(spikeopt_$(1))';

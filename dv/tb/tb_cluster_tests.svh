@@ -66,7 +66,7 @@ task automatic test_host_regs();
   // Unmapped offsets answer DECERR
   begin
     logic [19:0] offsets[5];
-    offsets = '{20'h8_3000, 20'h8_8000, 20'h8_FFFC, 20'h9_0000, 20'hF_FFFC};
+    offsets = '{20'h8_4000, 20'h8_8000, 20'h8_FFFC, 20'h9_0000, 20'hF_FFFC};
     foreach (offsets[i]) begin
       host.write32(offsets[i], 32'h1234_5678, RESP_DECERR);
       host.read32(offsets[i], value, RESP_DECERR);

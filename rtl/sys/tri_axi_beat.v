@@ -11,7 +11,7 @@ module tri_axi_beat (
 
   localparam [1:0] BURST_FIXED = 2'b00;
   localparam [1:0] BURST_WRAP = 2'b10;
-  localparam [7:0] RESERVED_FIRST_PAGE = 8'h83;  // offsets from 0x8_3000 up
+  localparam [7:0] RESERVED_FIRST_PAGE = 8'h84;  // offsets from 0x8_4000 up
 
   wire [ 2:0] size_mask;
   wire [ 2:0] lower_lane;

@@ -40,7 +40,7 @@ module tri_sysnode_host #(
   localparam [PENDING_W-1:0] PENDING_MAX = RSP_DEPTH;
 
   // ADDRESS MAPPING
-  // Offsets from 0x8_0000 are registers, the slave filters everything above 0x8_2FFF
+  // Offsets from 0x8_0000 are registers, the slave filters everything above 0x8_3FFF
   wire unused_is_spm;
   wire host_is_reg;
   wire unused_is_reserved;
