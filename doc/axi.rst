@@ -35,11 +35,12 @@ empty and the tile has fewer than two refills in flight, counted from acceptance
 beat. Both conditions come from flops, so ``s_refill_req_ready`` does not depend on the
 arbiter or on ``m_axi_arready``.
 
-A round-robin arbiter over eight ID slots picks one request per cycle and loads a register
+A round-robin arbiter over nine ID slots picks one request per cycle and loads a register
 slice that drives AR. The ID is the slot number. Slots 0 to 3 are the tiles' holding registers.
 Slots 4 and 6 are the read requests of DMA channels 0 and 1, which present their burst address
-and length directly. Slots 5 and 7 are the DMA write IDs and never request AR. Refills and DMA
-reads therefore share AR round-robin, one AR per cycle.
+and length directly. Slots 5 and 7 are the DMA write IDs and never request AR. Slot 8 is the
+debug module's system bus read. Refills, DMA reads and system bus reads therefore share AR
+round-robin, one AR per cycle.
 
 .. list-table:: Refill read attributes
    :header-rows: 1
@@ -65,12 +66,21 @@ AXI keeps the beats of one ID in order, so each tile sees its refills in request
 Write channel
 ~~~~~~~~~~~~~
 
-Only the DMA writes. tri_dma presents one AW at a time with its channel, address and length,
+The DMA and the debug module's system bus port write. tri_dma presents one AW at a time with
+its channel, address and length,
 and one W beat at a time in AW order, and the master passes each through a register slice, so
 every AW and W output comes from a flop. AWID is 5+2c. AWSIZE is 4 (16 bytes), AWBURST INCR,
 AWLOCK 0, AWCACHE 0b0010 and AWPROT 0b000, and DMA reads use the same attributes. BREADY is high
 outside reset. A B response is registered once and presented to DMA channel c for BID 5+2c,
 and a B with any other ID is dropped.
+
+A system bus write is a single beat with ID 8, its size and its strobes. It is taken with its
+data in one handshake into a holding register. Its AW goes ahead of a waiting DMA AW, which
+costs the DMA one AW cycle per system bus write. AXI4 has no WID, so its beat enters the W slice
+only after the last beat of every DMA burst whose AW went before it, and DMA beats wait while it
+is due. System bus reads and writes use AxCACHE 0b0010 and AxPROT 0b001, and R and B with ID 8
+go back to the debug module. The module keeps one access outstanding, so neither response path
+needs buffering.
 
 Slave
 -----

@@ -272,6 +272,42 @@ pulse. With the pulse at the core in a+2 of a barrier, the WFI retires in a+4.
 An interrupt that becomes pending while WFI waits lets the WFI retire. The interrupt is
 then taken on the next instruction, with mepc pointing after the WFI.
 
+Debug mode
+----------
+
+tri_core_debug holds the debug CSRs and a state machine with seven states: running,
+entering, halted, running a program, draining after a program, stopping and stopped. The
+debug module's view of these states and the link are described in ``debug.rst``.
+
+- Entry is decided in execute. A trigger of action 1, an ebreak allowed by dcsr, haltreq and a
+  finished step take the instruction in execute under the guards of an interrupt, flush it and
+  everything younger without a trap, and record dpc and dcsr.prv. A hart that has not fetched
+  yet enters at once with dpc at BOOT_ADDR, for haltreq or, in its first cycle out of reset,
+  for its halt-on-reset flag.
+- The hart reports halted after two quiet cycles in a row: no older instruction left in memory
+  or writeback, both load slots and the store counter empty, the vector memory tracker empty,
+  tri_vec idle and no line fetch held or outstanding on either fetch path. The second cycle
+  lets a vector error that is reported one cycle after its last response reach the program's
+  exception flag.
+- A command start loads ddata0 and ddata1, clears the fetch line buffer and redirects fetch to
+  the program area. In debug mode the fetch unit sends line requests on the debug link instead
+  of the tile cache, and a line still goes through the line buffer, so a program line costs one
+  extra cycle over a cache hit.
+- In a program, an exception flushes execute without a trap and starts the drain with the
+  exception flag. An error response, a vector error, an abort or a stop does the same at the
+  next instruction boundary. ebreak ends the program without the flag. Errors in debug mode
+  never reach mip bit 16 or ``buserr_valid``. mret in a program behaves as in M mode.
+- The two CSR moves decode as CSR instructions whose source or destination is ddata0. They
+  use the CSR unit's own legality checks and side effects, vector CSRs included.
+- Trigger and debug CSR writes flush the younger instructions like every CSR write, so decode
+  compares with the new trigger state.
+- Step counts one instruction leaving execute, or one trap taken, after the resume. WFI in a
+  program or a step completes at once without touching the event bit.
+- While the hart is in debug mode, mcycle and minstret hold, the RETIRED and VECTOR events are
+  low and the trace wires carry nothing, so commit monitors see only the program.
+- Stop takes the instruction in execute like haltreq but ends in the stopped state, which
+  lasts until the tile resets the hart.
+
 Performance events
 ------------------
 

@@ -26,6 +26,9 @@ the register port, tri_ctrl, tri_sync and the DMA engine tri_dma, which is descr
      - mtime, mtimecmp, msip, event send and eight barriers
    * - tri_dma
      - Two DMA channels, see ``dma.rst``
+   * - tri_dbg, tri_dbg_cmd, tri_dbg_sba
+     - The debug module: DMI registers, hart status and the debug reset; abstract commands,
+       program area and fetch answers; system bus access. See ``debug.rst``
 
 Host scratchpad path
 --------------------
@@ -100,8 +103,10 @@ A requester that presents a request therefore waits at most four cycles.
      - Response valid toward the tile (``m_sysreg_rsp_valid``) or the host buffer
 
 A write therefore changes its register from cycle g+2, and a region write reaches every
-mapper in that same cycle. Reads and writes to offsets 0x8_3000 to 0x8_FFFF, and AMO, LR or
-SC operations on any register, are answered with ``err`` and change nothing. The response of a
+mapper in that same cycle. Host reads and writes to offsets 0x8_3000 to 0x8_3FFF go to the
+debug module, whose read data is selected in the access cycle like the other blocks'. A hart's
+access to that block, any access to offsets 0x8_4000 to 0x8_FFFF, and AMO, LR or SC operations
+on any register, are answered with ``err`` and change nothing. The response of a
 write carries data 0.
 
 tri_ctrl
@@ -204,8 +209,8 @@ can mark words as uncorrectable.
    * - event_send
      - Pulse timing and byte enables
    * - host_registers
-     - Register reads and writes through the slave, the write-only DMA CTRL register, DECERR
-       beyond the DMA block
+     - Register reads and writes through the slave, the write-only DMA CTRL register, the
+       debug module's block reached by the host and refused to a hart, DECERR beyond it
    * - concurrent_registers
      - Four links and the host at once, back-to-back link streams, wait bound of four cycles
    * - spm_basic
