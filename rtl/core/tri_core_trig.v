@@ -61,7 +61,6 @@ module tri_core_trig (
   // MATCH TYPES
   localparam [1:0] MATCH_EQUAL = 2'd0;
   localparam [1:0] MATCH_NAPOT = 2'd1;
-  localparam [1:0] MATCH_GREATER_EQUAL = 2'd2;
 
   // OTHER CSRS
   localparam [31:0] TINFO_VALUE = 32'h0100_8040;
@@ -267,8 +266,9 @@ module tri_core_trig (
   end
 
   // ADDRESS COMPARE
-  // Per trigger one compare set on the PC and one on the data address. The NAPOT span is
-  // the trailing ones of tdata2 and the bit above them, taken from registers only.
+  // Per trigger one compare set on the PC and one on the data address. Equal is NAPOT with an
+  // empty mask. The NAPOT span is the trailing ones of tdata2 and the bit above them, taken
+  // from registers only.
   wire [TRIGGERS-1:0] exec_match;
   wire [TRIGGERS-1:0] load_match;
   wire [TRIGGERS-1:0] store_match;
@@ -276,39 +276,20 @@ module tri_core_trig (
 
   generate
     for (g = 0; g < TRIGGERS; g = g + 1) begin : g_compare
-      wire [31:0] napot_span = tdata2_reg[g] ^ (tdata2_reg[g] + 32'd1);
       wire [ 1:0] match_type = match_type_reg[2*g+:2];
+      wire        napot = (match_type == MATCH_NAPOT);
+      wire [31:0] napot_span = tdata2_reg[g] ^ (tdata2_reg[g] + 32'd1);
+      wire [31:0] compare_mask = napot ? ~napot_span : 32'hFFFF_FFFF;
+      wire        magnitude = match_type[1];
 
-      wire        exec_equal = (exec_addr == tdata2_reg[g]);
-      wire        exec_napot = (((exec_addr ^ tdata2_reg[g]) & ~napot_span) == 32'd0);
+      wire        exec_same = (((exec_addr ^ tdata2_reg[g]) & compare_mask) == 32'd0);
       wire        exec_above = (exec_addr >= tdata2_reg[g]);
-      wire        data_equal = (data_addr == tdata2_reg[g]);
-      wire        data_napot = (((data_addr ^ tdata2_reg[g]) & ~napot_span) == 32'd0);
+      wire        data_same = (((data_addr ^ tdata2_reg[g]) & compare_mask) == 32'd0);
       wire        data_above = (data_addr >= tdata2_reg[g]);
 
-      reg         exec_compare;
-      reg         data_compare;
-
-      always @(*) begin
-        case (match_type)
-          MATCH_EQUAL: begin
-            exec_compare = exec_equal;
-            data_compare = data_equal;
-          end
-          MATCH_NAPOT: begin
-            exec_compare = exec_napot;
-            data_compare = data_napot;
-          end
-          MATCH_GREATER_EQUAL: begin
-            exec_compare = exec_above;
-            data_compare = data_above;
-          end
-          default: begin
-            exec_compare = !exec_above;
-            data_compare = !data_above;
-          end
-        endcase
-      end
+      // Greater or equal, or less than with the low match bit set
+      wire        exec_compare = magnitude ? (exec_above ^ match_type[0]) : exec_same;
+      wire        data_compare = magnitude ? (data_above ^ match_type[0]) : data_same;
 
       wire mode_enabled = machine ? machine_enable_reg[g] : user_enable_reg[g];
 
