@@ -951,6 +951,7 @@ module tb_cluster #(
 
   `include "tb_cluster_tests.svh"
   `include "tb_dma_tests.svh"
+  `include "tb_debug.svh"
 
   // TEST SELECTION
   initial begin
