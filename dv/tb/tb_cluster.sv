@@ -952,6 +952,7 @@ module tb_cluster #(
   `include "tb_cluster_tests.svh"
   `include "tb_dma_tests.svh"
   `include "tb_debug.svh"
+  `include "tb_debug_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -992,6 +993,8 @@ module tb_cluster #(
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
       "dma_held": test_dma_held();
+      "dbg_halt": test_dbg_halt();
+      "dbg_abstract": test_dbg_abstract();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();

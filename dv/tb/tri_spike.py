@@ -233,6 +233,122 @@ def compare_state(fields, expected, state_log):
     return errors
 
 
+# HALTS
+# The testbench logs every halt of a hart as "halt HART MINSTRET DPC DCSR x1 ... x31" in hex.
+# Each is compared with Spike's registers after exactly MINSTRET commits of that hart. A
+# register is left out while it holds a value from before the program's entry or from a
+# counter read. Past the mailbox store a hart only parks (fence, wfi and a jump back), so a
+# halt there is compared with the state at the store and its dpc must lie in that loop.
+HALT_CAUSE = 3
+DEBUG_VERSION = 4
+PARK_BYTES = 16
+
+
+def read_halt_log(path):
+    halts = []
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                if fields[0] != "halt" or len(fields) != 36:
+                    raise ValueError
+                values = [int(field, 16) for field in fields[1:]]
+            except ValueError:
+                sys.exit("%s line %d: cannot read %r" % (path, number, line.rstrip("\n")))
+            halts.append((values[0], values[1], values[2], values[3], [0] + values[4:]))
+    return halts
+
+
+def spike_states(entries, counts):
+    """Registers (number to value, None for an uncompared value) after each of the commit
+    counts, with the pc and privilege of the next commit, or None past the log."""
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+    import commit_compare
+
+    commits = [entry for entry in entries if entry[0] == "commit"]
+    states = {}
+    registers = {}
+    done = 0
+    for count in sorted(set(counts)):
+        while done < count and done < len(commits):
+            entry = commits[done]
+            compared = commit_compare.value_compared(entry[2])
+            for reg, value in entry[4]:
+                if reg != 0:
+                    registers[reg] = int(value, 16) if compared else None
+            done += 1
+        following = commits[count] if count < len(commits) else None
+        states[count] = (dict(registers), following)
+    return states
+
+
+def compare_halts(spike_log, halt_log, harts):
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+    import commit_compare
+
+    if not os.path.exists(halt_log):
+        print("halts: no halt log %s" % halt_log)
+        return 1
+    halts = read_halt_log(halt_log)
+    if not halts:
+        print("halts: %s holds no halt" % halt_log)
+        return 1
+    errors = 0
+    before = after = registers_compared = 0
+    for hart in sorted(set(halt[0] for halt in halts)):
+        if hart not in harts:
+            print("halt of hart %d, which is not compared" % hart)
+            errors += 1
+            continue
+        entries = commit_compare.parse_commit_log(spike_log, True, EXT_BASE, hart)
+        commits = [entry for entry in entries if entry[0] == "commit"]
+        end = MBOX_STATUS + 4 * hart
+        cut = next((n + 1 for n, entry in enumerate(commits)
+                    if any(address == end for address, _ in entry[5])), None)
+        if cut is None:
+            print("hart %d: spike log has no mailbox store" % hart)
+            errors += 1
+            continue
+        store_pc = commits[cut - 1][1]
+        mine = [halt for halt in halts if halt[0] == hart]
+        states = spike_states(entries, [min(halt[1], cut) for halt in mine])
+        for number, (_, count, dpc, dcsr, values) in enumerate(mine):
+            registers, following = states[min(count, cut)]
+            problems = []
+            if count < cut:
+                before += 1
+                if following is None or dpc != following[1]:
+                    problems.append("dpc %08x, spike's next pc %s" % (
+                        dpc, "%08x" % following[1] if following else "none"))
+                prv = following[3] if following else 3
+            else:
+                after += 1
+                if not store_pc < dpc < store_pc + PARK_BYTES:
+                    problems.append("dpc %08x outside the parking loop after %08x" % (dpc, store_pc))
+                prv = commits[cut - 1][3]
+            if (dcsr >> 6) & 7 != HALT_CAUSE or dcsr & 3 != prv or dcsr >> 28 != DEBUG_VERSION:
+                problems.append("dcsr %08x, expected cause %d, prv %d and debugver %d" % (
+                    dcsr, HALT_CAUSE, prv, DEBUG_VERSION))
+            for reg in range(1, 32):
+                expected = registers.get(reg)
+                if expected is None:
+                    continue
+                registers_compared += 1
+                if values[reg] != expected:
+                    problems.append("x%d %08x, spike %08x" % (reg, values[reg], expected))
+            if problems:
+                errors += 1
+                if errors <= 10:
+                    print("hart %d halt %d at minstret %d: %s" % (hart, number, count, "; ".join(problems)))
+    print("halts: %d compared with spike, %d before the mailbox store and %d after, "
+          "%d register values" % (len(halts), before, after, registers_compared))
+    return errors
+
+
 def read_expect(path):
     words = []
     with open(path) as source:
@@ -265,6 +381,8 @@ def main():
                         "whose final value depends on the order in which the harts met")
     parser.add_argument("--state-only", action="store_true",
                         help="compare the final state but not the commits")
+    parser.add_argument("--halt-log", help="the testbench's log of the registers at each halt, compared "
+                        "with spike's state after as many commits as the hart's minstret")
     parser.add_argument("--core-netlist", type=lambda text: int(text, 16), default=0,
                         help="harts whose core is a netlist (hex), whose commits are not compared")
     args = parser.parse_args()
@@ -283,7 +401,7 @@ def main():
     fields = state_fields(harts_in(mask), skip) if args.state_log else []
     with tempfile.TemporaryDirectory() as workdir:
         commit_log = args.commit_log
-        if args.rtl_prefix and not commit_log:
+        if (args.rtl_prefix or args.halt_log) and not commit_log:
             commit_log = os.path.join(workdir, "spike_commits.log")
         values = run(args.elf, args.harts, args.steps,
                      status_addresses + [a for a, _ in expected] + [a for _, _, a in fields], workdir, commit_log)
@@ -291,6 +409,8 @@ def main():
         if args.rtl_prefix and not args.state_only:
             errors += compare_commits(commit_log, args.rtl_prefix, harts_in(mask), args.vec_prefix,
                                       harts_in(args.vector_netlist), harts_in(args.core_netlist))
+        if args.halt_log:
+            errors += compare_halts(commit_log, args.halt_log, harts_in(mask))
     if fields:
         errors += compare_state(fields, values[args.harts + len(expected) :], args.state_log)
     for hart, status in enumerate(values[: args.harts]):
