@@ -103,7 +103,7 @@ class tb_debugger;
   axi_host_port port;
   bit trace;  // +dmi_trace logs every DMI access
 
-  // Selection last written to dmcontrol
+  // Selection last written to dmcontrol, hartsel -1 when not known
   int hartsel;
   bit hasel;
 
@@ -111,6 +111,12 @@ class tb_debugger;
     port = host_port;
     trace = $test$plusargs("dmi_trace");
     hartsel = 0;
+    hasel = 0;
+  endfunction
+
+  // A cluster reset resets the module, so the next command selects its hart again.
+  function void forget_selection();
+    hartsel = -1;
     hasel = 0;
   endfunction
 
@@ -336,9 +342,17 @@ class tb_debugger;
 endclass
 
 tb_debugger debugger;
+int debugger_resets;
 
 function automatic tb_debugger debug_port();
-  if (debugger == null) debugger = new(host.port);
+  if (debugger == null) begin
+    debugger = new(host.port);
+    debugger_resets = host.resets;
+  end
+  if (host.resets != debugger_resets) begin
+    debugger.forget_selection();
+    debugger_resets = host.resets;
+  end
   return debugger;
 endfunction
 
