@@ -176,8 +176,14 @@ class tb_debugger;
         return;
       end
     end while (cycle - start < longint'(timeout));
-    tb_error($sformatf("debug: %s not seen within %0d cycles (dmstatus %h, hartsel %0d, hasel %0d)",
-                       what, timeout, status, hartsel, hasel));
+    tb_error($sformatf(
+             "debug: %s not seen within %0d cycles (dmstatus %h, hartsel %0d, hasel %0d)",
+             what,
+             timeout,
+             status,
+             hartsel,
+             hasel
+             ));
   endtask
 
   // SELECTION
@@ -231,8 +237,8 @@ class tb_debugger;
     end
     select_mask(mask, first);
     dmi_write(DMI_DMCONTROL, control(first, 1) | (32'(1) << DMCONTROL_RESUMEREQ));
-    wait_status(DMSTATUS_ALLRESUMEACK, $sformatf("allresumeack for harts %h", mask), timeout,
-                seen, status);
+    wait_status(DMSTATUS_ALLRESUMEACK, $sformatf("allresumeack for harts %h", mask), timeout, seen,
+                status);
   endtask
 
   // ABSTRACT COMMANDS
@@ -244,8 +250,9 @@ class tb_debugger;
       dmi_read(DMI_ABSTRACTCS, abstractcs);
       if (abstractcs[ABSTRACTCS_BUSY] === 1'b0) return;
     end while (cycle - start < longint'(timeout));
-    tb_error($sformatf("debug: abstractcs.busy still 1 after %0d cycles (abstractcs %h)", timeout,
-                       abstractcs));
+    tb_error($sformatf(
+             "debug: abstractcs.busy still 1 after %0d cycles (abstractcs %h)", timeout, abstractcs
+             ));
   endtask
 
   // cmderr is returned and cleared. After a timeout it is unknown.
@@ -261,8 +268,7 @@ class tb_debugger;
     if (cmderr != CMDERR_NONE) dmi_write(DMI_ABSTRACTCS, 32'h7 << ABSTRACTCS_CMDERR);
   endtask
 
-  task read_reg(int hart, logic [15:0] regno, output logic [31:0] value,
-                output logic [2:0] cmderr);
+  task read_reg(int hart, logic [15:0] regno, output logic [31:0] value, output logic [2:0] cmderr);
     if (hartsel != hart) select(hart);
     command(access_register(regno, 0), cmderr, DBG_POLL_TIMEOUT);
     value = 'x;
@@ -302,8 +308,8 @@ class tb_debugger;
       dmi_read(DMI_SBCS, sbcs);
       if (sbcs[SBCS_SBBUSY] === 1'b0) return;
     end while (cycle - start < longint'(DBG_POLL_TIMEOUT));
-    tb_error($sformatf("debug: sbcs.sbbusy still 1 after %0d cycles (sbcs %h)", DBG_POLL_TIMEOUT,
-                       sbcs));
+    tb_error($sformatf(
+             "debug: sbcs.sbbusy still 1 after %0d cycles (sbcs %h)", DBG_POLL_TIMEOUT, sbcs));
   endtask
 
   // Returns sberror and clears it. The model never starts an access while another is busy, so
@@ -315,7 +321,8 @@ class tb_debugger;
     if (sbcs[SBCS_SBBUSYERROR] !== 1'b0)
       tb_error($sformatf("debug: sbbusyerror set by a system bus access (sbcs %h)", sbcs));
     if (sbcs[SBCS_SBBUSYERROR] !== 1'b0 || sbcs[SBCS_SBERROR+:3] !== 3'd0)
-      dmi_write(DMI_SBCS, (32'(1) << SBCS_SBBUSYERROR) | (32'h7 << SBCS_SBERROR)
+      dmi_write(DMI_SBCS,
+                (32'(1) << SBCS_SBBUSYERROR) | (32'h7 << SBCS_SBERROR)
                 | (32'(size_log2) << SBCS_SBACCESS));
   endtask
 
@@ -330,8 +337,7 @@ class tb_debugger;
     if (sberror === 3'd0) dmi_read(DMI_SBDATA0, value);
   endtask
 
-  task sb_write(logic [31:0] addr, int size_log2, logic [31:0] value,
-                output logic [2:0] sberror);
+  task sb_write(logic [31:0] addr, int size_log2, logic [31:0] value, output logic [2:0] sberror);
     logic [31:0] sbcs;
     wait_sb_idle(sbcs);
     dmi_write(DMI_SBCS, 32'(size_log2) << SBCS_SBACCESS);

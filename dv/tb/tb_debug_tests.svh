@@ -50,16 +50,16 @@ task automatic expect_dmi(logic [6:0] addr, logic [31:0] value, logic [31:0] mas
   logic [31:0] got;
   dmi_read(addr, got);
   if ((got & mask) !== (value & mask))
-    tb_error($sformatf("DMI %02h (%s): read %h, expected %h under mask %h", addr, what, got, value,
-                       mask));
+    tb_error($sformatf(
+             "DMI %02h (%s): read %h, expected %h under mask %h", addr, what, got, value, mask));
 endtask
 
 task automatic expect_cmderr(logic [31:0] command, logic [2:0] expected, string what);
   logic [2:0] cmderr;
   dbg_command(command, cmderr);
   if (cmderr !== expected)
-    tb_error($sformatf("%s: command %h gave cmderr %0d, expected %0d", what, command, cmderr,
-                       expected));
+    tb_error($sformatf(
+             "%s: command %h gave cmderr %0d, expected %0d", what, command, cmderr, expected));
 endtask
 
 task automatic expect_csr(int hart, logic [11:0] csr, logic [31:0] value, logic [31:0] mask,
@@ -67,9 +67,11 @@ task automatic expect_csr(int hart, logic [11:0] csr, logic [31:0] value, logic 
   logic [31:0] got;
   logic [2:0] cmderr;
   dbg_read_reg(hart, csr_regno(csr), got, cmderr);
-  if (cmderr !== CMDERR_NONE) tb_error($sformatf("%s: read of CSR %h gave cmderr %0d", what, csr, cmderr));
+  if (cmderr !== CMDERR_NONE)
+    tb_error($sformatf("%s: read of CSR %h gave cmderr %0d", what, csr, cmderr));
   else if ((got & mask) !== (value & mask))
-    tb_error($sformatf("%s: CSR %h read %h, expected %h under mask %h", what, csr, got, value, mask));
+    tb_error($sformatf("%s: CSR %h read %h, expected %h under mask %h", what, csr, got, value, mask
+             ));
 endtask
 
 // Reads x1 to x31 and reports each that differs from regs
@@ -84,7 +86,8 @@ task automatic expect_gprs(int hart, logic [31:0] regs[32], string what);
     if (now[r] !== regs[r]) begin
       wrong++;
       if (wrong <= 4)
-        tb_error($sformatf("%s: hart %0d x%0d reads %h, expected %h", what, hart, r, now[r], regs[r]));
+        tb_error($sformatf("%s: hart %0d x%0d reads %h, expected %h", what, hart, r, now[r], regs[r]
+                 ));
     end
   end
 endtask
@@ -105,8 +108,9 @@ task automatic log_halted(int fd, int hart);
   dbg_read_reg(hart, csr_regno(`TRI_CSR_DCSR), dcsr, cmderr[2]);
   debug_port().read_gprs(hart, regs, cmderr[3]);
   foreach (cmderr[i])
-  if (cmderr[i] !== CMDERR_NONE)
-    tb_error($sformatf("hart %0d: register read %0d at the halt gave cmderr %0d", hart, i, cmderr[i]));
+    if (cmderr[i] !== CMDERR_NONE)
+      tb_error($sformatf(
+               "hart %0d: register read %0d at the halt gave cmderr %0d", hart, i, cmderr[i]));
   line = $sformatf("halt %0h %h %h %h", hart, minstret, dpc, dcsr);
   for (int r = 1; r < 32; r++) line = {line, $sformatf(" %h", regs[r])};
   $fdisplay(fd, "%s", line);
@@ -117,8 +121,10 @@ task automatic halt_and_log(int fd, tb_rng halt_rng, int all_percent);
   logic [15:0] mask;
   int hart;
   int pick;
+  bit window;
   hart = 0;
-  if (halt_rng.percent(all_percent)) begin
+  window = halt_rng.percent(all_percent);
+  if (window) begin
     mask = hart_mask;
     dbg_halt(mask);
   end else begin
@@ -132,8 +138,8 @@ task automatic halt_and_log(int fd, tb_rng halt_rng, int all_percent);
   end
   expect_dmi(DMI_HALTSUM0, 32'(mask), '1, "haltsum0 with the halted harts");
   for (int h = 0; h < 16; h++) if (mask[h]) log_halted(fd, h);
-  if ($countones(mask) == 1) resume_one(hart);
-  else dbg_resume(mask);
+  if (window) dbg_resume(mask);
+  else resume_one(hart);
 endtask
 
 task automatic test_dbg_halt();
@@ -188,7 +194,10 @@ task automatic test_dbg_halt();
     end
   join
   $fclose(fd);
-  tb_info($sformatf("%0d halts while the program ran, %0d after every hart reported", running_halts, parked_halts));
+  tb_info(
+      $sformatf(
+      "%0d halts while the program ran, %0d after every hart reported", running_halts, parked_halts
+      ));
   if (running_halts == 0) tb_error("the program ended before the first halt");
 endtask
 
@@ -270,7 +279,8 @@ task automatic check_dm_registers();
 
   // hartsel keeps five bits and hartselhi reads 0
   dmi_write(DMI_DMCONTROL, debug_port().control(32'hF_FFFF, 0));
-  expect_dmi(DMI_DMCONTROL, debug_port().control(31, 0), '1, "dmcontrol with every hartsel bit set");
+  expect_dmi(DMI_DMCONTROL, debug_port().control(31, 0), '1,
+             "dmcontrol with every hartsel bit set");
   dbg_select(0);
 
   dmi_write(DMI_HAWINDOWSEL, 32'h7FFF);
@@ -319,12 +329,13 @@ task automatic check_command_errors(ref logic [31:0] regs[32]);
   // Unsupported sizes, types and register numbers. data0 holds a value that a wrongly
   // performed write would leave in x1.
   for (int size = 0; size < 4; size++) begin
+    logic [31:0] command;
     if (size == 2) continue;
-    expect_cmderr((32'(size) << COMMAND_AARSIZE) | (32'(1) << COMMAND_TRANSFER) | gpr_regno(1),
-                  CMDERR_NOT_SUPPORTED, $sformatf("read with aarsize %0d", size));
-    expect_cmderr((32'(size) << COMMAND_AARSIZE) | (32'(1) << COMMAND_TRANSFER)
-                  | (32'(1) << COMMAND_WRITE) | gpr_regno(1), CMDERR_NOT_SUPPORTED,
-                  $sformatf("write with aarsize %0d", size));
+    command = debug_port().access_register(gpr_regno(1), 0);
+    command[COMMAND_AARSIZE+:3] = 3'(size);
+    expect_cmderr(command, CMDERR_NOT_SUPPORTED, $sformatf("read with aarsize %0d", size));
+    command[COMMAND_WRITE] = 1'b1;
+    expect_cmderr(command, CMDERR_NOT_SUPPORTED, $sformatf("write with aarsize %0d", size));
   end
   for (int cmdtype = 1; cmdtype <= 2; cmdtype++)
     expect_cmderr((32'(cmdtype) << COMMAND_CMDTYPE) | debug_port().access_register(gpr_regno(1), 1),
@@ -351,8 +362,16 @@ task automatic check_busy(ref logic [31:0] regs[32]);
   host.write32(DBG_FLAG, 32'h0);
   dbg_write_reg(0, gpr_regno(6), WINDOW_BASE | 32'(DBG_FLAG), cmderr);
   if (cmderr !== CMDERR_NONE) tb_error($sformatf("write of t1 gave cmderr %0d", cmderr));
-  words = '{WAIT_LOAD, WAIT_BRANCH, INSN_EBREAK, INSN_EBREAK, INSN_EBREAK, INSN_EBREAK,
-            INSN_EBREAK, INSN_EBREAK};
+  words = '{
+      WAIT_LOAD,
+      WAIT_BRANCH,
+      INSN_EBREAK,
+      INSN_EBREAK,
+      INSN_EBREAK,
+      INSN_EBREAK,
+      INSN_EBREAK,
+      INSN_EBREAK
+  };
   for (int i = 0; i < 8; i++) dmi_write(DMI_PROGBUF0 + 7'(i), words[i]);
   dmi_write(DMI_DATA0, HELD);
   dmi_write(DMI_COMMAND, debug_port().access_register(REGNO_GPR0, 0, 0, 1));
@@ -361,7 +380,8 @@ task automatic check_busy(ref logic [31:0] regs[32]);
              "abstractcs while the loop runs");
   dmi_write(DMI_COMMAND, debug_port().access_register(gpr_regno(1), 1));
   expect_dmi(DMI_ABSTRACTCS, (32'(1) << ABSTRACTCS_BUSY) | (32'(CMDERR_BUSY) << ABSTRACTCS_CMDERR),
-             32'h7 << ABSTRACTCS_CMDERR | 32'(1) << ABSTRACTCS_BUSY, "cmderr after a command during busy");
+             32'h7 << ABSTRACTCS_CMDERR | 32'(1) << ABSTRACTCS_BUSY,
+             "cmderr after a command during busy");
   dmi_write(DMI_DATA0, REFUSED);
   expect_dmi(DMI_DATA0, HELD, '1, "data0 read during busy");
   dmi_write(DMI_PROGBUF0 + 7'd7, INSN_NOP);
@@ -438,33 +458,50 @@ task automatic check_resume_at_once(logic [31:0] regs[32]);
     dmi_write(DMI_DMCONTROL, debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ));
     do begin
       if (++polls > 100) begin
-        tb_error($sformatf("hart 0 not resumed after %0d dmstatus reads (dmstatus %h)", polls - 1,
-                           status));
+        tb_error($sformatf(
+                 "hart 0 not resumed after %0d dmstatus reads (dmstatus %h)", polls - 1, status));
         break;
       end
       dmi_read(DMI_DMSTATUS, status);
       if (status[DMSTATUS_ANYHALTED] !== 1'b0 || status[DMSTATUS_ALLRESUMEACK] !== status[DMSTATUS_ALLRUNNING])
-        tb_error($sformatf("dmstatus %h after resumereq: halted %0d, running %0d, resumeack %0d",
-                           status, status[DMSTATUS_ANYHALTED], status[DMSTATUS_ALLRUNNING],
-                           status[DMSTATUS_ALLRESUMEACK]));
+        tb_error($sformatf(
+                 "dmstatus %h after resumereq: halted %0d, running %0d, resumeack %0d",
+                 status,
+                 status[DMSTATUS_ANYHALTED],
+                 status[DMSTATUS_ALLRUNNING],
+                 status[DMSTATUS_ALLRESUMEACK]
+                 ));
       if (status[DMSTATUS_ALLRESUMEACK] === 1'b0) resuming++;
     end while (status[DMSTATUS_ALLRESUMEACK] === 1'b0 && status[DMSTATUS_ANYHALTED] === 1'b0);
     halt_one(0);
   end
-  tb_info($sformatf("dmstatus reads right after resumereq that showed the hart resuming: %0d", resuming));
+  tb_info($sformatf(
+          "dmstatus reads right after resumereq that showed the hart resuming: %0d", resuming));
 
-  words = '{debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ), 32'h0, 32'h0, 32'h0,
-            32'h0, 32'h0, 32'h0, debug_port().access_register(gpr_regno(1), 0)};
+  words = '{
+      debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ),
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      debug_port().access_register(gpr_regno(1), 0)
+  };
   foreach (words[i]) for (int k = 0; k < 4; k++) bytes.push_back(words[i][8*k+:8]);
   host.write(WINDOW_BASE | 32'(DMI_BASE) | 32'(4 * DMI_DMCONTROL), 3'd3, 8'd3, BURST_INCR, bytes, 1,
              resp);
-  if (resp !== RESP_OKAY) tb_error($sformatf("burst write of dmcontrol to command: resp %0d", resp));
+  if (resp !== RESP_OKAY)
+    tb_error($sformatf("burst write of dmcontrol to command: resp %0d", resp));
   debug_port().wait_idle(DBG_POLL_TIMEOUT, abstractcs);
   if (abstractcs[ABSTRACTCS_CMDERR+:3] !== CMDERR_HALT_RESUME)
-    tb_error($sformatf("command right after resumereq gave cmderr %0d, expected 4",
-                       abstractcs[ABSTRACTCS_CMDERR+:3]));
+    tb_error($sformatf(
+             "command right after resumereq gave cmderr %0d, expected 4",
+             abstractcs[ABSTRACTCS_CMDERR+:3]
+             ));
   dmi_write(DMI_ABSTRACTCS, 32'h7 << ABSTRACTCS_CMDERR);
-  debug_port().wait_status(DMSTATUS_ALLRESUMEACK, "allresumeack after the burst", 20000, seen, status);
+  debug_port().wait_status(DMSTATUS_ALLRESUMEACK, "allresumeack after the burst", 20000, seen,
+                           status);
   host.gap = saved_gap;
   host.stall = saved_stall;
   halt_one(0);
@@ -529,8 +566,10 @@ task automatic test_dbg_abstract();
   expect_csr(0, CSR_MSTATUS, info[0][INFO_MSTATUS], '1, "mstatus as the program read it");
   expect_csr(0, CSR_MTVEC, info[0][INFO_MTVEC], '1, "mtvec as the program read it");
   expect_csr(0, `TRI_CSR_DPC, info[0][INFO_SPIN], '1, "dpc at the spin loop");
-  expect_csr(0, `TRI_CSR_DCSR, DCSR_DEBUGVER | (32'(1) << DCSR_STOPCOUNT)
-             | (32'(`TRI_DBG_CAUSE_HALTREQ) << DCSR_CAUSE) | 32'(PRV_M), '1, "dcsr after haltreq");
+  expect_csr(0, `TRI_CSR_DCSR,
+             DCSR_DEBUGVER | (32'(1) << DCSR_STOPCOUNT)
+             | (32'(`TRI_DBG_CAUSE_HALTREQ) << DCSR_CAUSE) | 32'(PRV_M),
+             '1, "dcsr after haltreq");
   dbg_read_reg(0, csr_regno(CSR_MEPC), value, cmderr);
   if (cmderr !== CMDERR_NONE) tb_error($sformatf("read of mepc gave cmderr %0d", cmderr));
   dbg_read_reg(0, csr_regno(CSR_MINSTRET), first, cmderr);
@@ -545,7 +584,8 @@ task automatic test_dbg_abstract();
     csrs = '{CSR_MSCRATCH, `TRI_CSR_DSCRATCH0, `TRI_CSR_DSCRATCH1};
     foreach (csrs[i]) begin
       dbg_write_reg(0, csr_regno(csrs[i]), dbg_pattern(60 + i), cmderr);
-      if (cmderr !== CMDERR_NONE) tb_error($sformatf("write of CSR %h gave cmderr %0d", csrs[i], cmderr));
+      if (cmderr !== CMDERR_NONE)
+        tb_error($sformatf("write of CSR %h gave cmderr %0d", csrs[i], cmderr));
     end
     foreach (csrs[i]) expect_csr(0, csrs[i], dbg_pattern(60 + i), '1, "written CSR");
   end
@@ -573,10 +613,11 @@ task automatic test_dbg_abstract();
   // NONEXISTENT HARTS
   for (int hart = 16; hart < 32; hart += 15) begin
     dbg_select(hart);
-    expect_dmi(DMI_DMSTATUS, (32'(1) << DMSTATUS_ALLNONEXISTENT) | (32'(1) << DMSTATUS_ANYNONEXISTENT),
+    expect_dmi(DMI_DMSTATUS,
+               (32'(1) << DMSTATUS_ALLNONEXISTENT) | (32'(1) << DMSTATUS_ANYNONEXISTENT),
                DMSTATUS_STATE_MASK, $sformatf("dmstatus with hartsel %0d", hart));
-    expect_cmderr(debug_port().access_register(gpr_regno(1), 0), CMDERR_HALT_RESUME,
-                  $sformatf("command to hartsel %0d", hart));
+    expect_cmderr(debug_port().access_register(gpr_regno(1), 0), CMDERR_HALT_RESUME, $sformatf(
+                  "command to hartsel %0d", hart));
   end
   dbg_select(0);
 
@@ -586,7 +627,8 @@ task automatic test_dbg_abstract();
   expect_dmi(DMI_HALTSUM0, 32'h3, '1, "haltsum0 with harts 0 and 1 halted");
   for (int h = 0; h < 2; h++) begin
     dbg_write_reg(h, csr_regno(`TRI_CSR_DPC), info[h][INFO_DUMP], cmderr);
-    if (cmderr !== CMDERR_NONE) tb_error($sformatf("write of dpc of hart %0d gave cmderr %0d", h, cmderr));
+    if (cmderr !== CMDERR_NONE)
+      tb_error($sformatf("write of dpc of hart %0d gave cmderr %0d", h, cmderr));
   end
   dbg_resume(16'h0003);
   wait_program();
