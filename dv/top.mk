@@ -316,27 +316,34 @@ $(foreach p,vec_mem vidx_bank vregion vseg_fault vamo_fault vorder_pair vgather_
 # The halt cases stop the harts at random times drawn from their own seed and log the
 # registers of every halted hart. tri_spike.py compares each halt with Spike's state after as
 # many commits as the hart's minstret, and the whole commit log with Spike's as usual. The
-# programs have no tri_sync waits, whose iteration counts depend on timing.
-top-programs: $(TOP_BUILD)/prog/dbg_regs.hex
-TOP_TESTS    += dbg_halt_scalar dbg_halt_vector dbg_halt_all dbg_abstract
+# programs have no tri_sync waits, whose iteration counts depend on timing. Single harts are
+# halted through hartsel, and the _all cases halt every hart of the run through hawindow.
+top-programs: $(TOP_BUILD)/prog/dbg_regs.hex $(TOP_BUILD)/prog/dbg_loops.hex
+TOP_TESTS    += dbg_halt_scalar dbg_halt_vector dbg_halt_all dbg_halt_all_vector dbg_abstract
 HALT_LOG = +halt_log=commit/$(1)_halts.txt
-args_dbg_halt_scalar := +test=dbg_halt $(call P,order) +harts=ffff $(call HALT_LOG,dbg_halt_scalar) \
-                     +halts=5 +halts_parked=1 +halt_gap=3000 +halt_seed=11 +timeout=300000
+args_dbg_halt_scalar := +test=dbg_halt $(call P,order) +harts=ffff \
+                     $(call HALT_LOG,dbg_halt_scalar) +halts=5 +halts_parked=1 +halt_gap=3000 \
+                     +halt_seed=11 +timeout=300000
 spike_dbg_halt_scalar := 16 ffff 1000000
 spikeopt_dbg_halt_scalar := --halt-log commit/dbg_halt_scalar_halts.txt
 args_dbg_halt_vector := +test=dbg_halt $(call P,vec_random) +harts=0001 \
-                     $(call HALT_LOG,dbg_halt_vector) +halts=5 +halts_parked=1 +halt_gap=3000 \
+                     $(call HALT_LOG,dbg_halt_vector) +halts=5 +halts_parked=1 +halt_gap=2000 \
                      +halt_seed=12 +timeout=300000
 spike_dbg_halt_vector := 1 0001 400000
 spikeopt_dbg_halt_vector := --vector --halt-log commit/dbg_halt_vector_halts.txt
-args_dbg_halt_all := +test=dbg_halt $(call P,vec_random) +harts=ffff $(call HALT_LOG,dbg_halt_all) \
+args_dbg_halt_all := +test=dbg_halt $(call P,dbg_loops) +harts=ffff $(call HALT_LOG,dbg_halt_all) \
                      +halts=2 +halts_parked=1 +halt_gap=6000 +halt_all=100 +halt_seed=13 \
                      +timeout=400000
-spike_dbg_halt_all := 16 ffff 400000
-spikeopt_dbg_halt_all := --vector --halt-log commit/dbg_halt_all_halts.txt
+spike_dbg_halt_all := 16 ffff 1000000
+spikeopt_dbg_halt_all := --halt-log commit/dbg_halt_all_halts.txt
+args_dbg_halt_all_vector := +test=dbg_halt $(call P,vec_random) +harts=ffff \
+                     $(call HALT_LOG,dbg_halt_all_vector) +halts=2 +halts_parked=1 \
+                     +halt_gap=5000 +halt_all=100 +halt_seed=14 +timeout=400000
+spike_dbg_halt_all_vector := 16 ffff 400000
+spikeopt_dbg_halt_all_vector := --vector --halt-log commit/dbg_halt_all_vector_halts.txt
 args_dbg_abstract := +test=dbg_abstract $(call P,dbg_regs) +harts=0003 +timeout=400000
 ifeq ($(TOP_CONFIG),minimal)
-TOP_TESTS := $(filter-out dbg_halt_vector dbg_halt_all,$(TOP_TESTS))
+TOP_TESTS := $(filter-out dbg_halt_vector dbg_halt_all_vector,$(TOP_TESTS))
 endif
 
 # One line of the case table: name, plusargs, Spike comparison and Spike options
