@@ -328,6 +328,7 @@ task automatic check_command_errors(ref logic [31:0] regs[32]);
 
   // Unsupported sizes, types and register numbers. data0 holds a value that a wrongly
   // performed write would leave in x1.
+  dmi_write(DMI_DATA0, 32'h1357_2468);
   for (int size = 0; size < 4; size++) begin
     logic [31:0] command;
     if (size == 2) continue;
