@@ -22,55 +22,55 @@ localparam logic [6:0] DMI_SBDATA0 = 7'h3C;
 localparam logic [6:0] DMI_HALTSUM0 = 7'h40;
 
 // dmcontrol bits
-localparam int DMCONTROL_HALTREQ = 31;
-localparam int DMCONTROL_RESUMEREQ = 30;
-localparam int DMCONTROL_HARTRESET = 29;
-localparam int DMCONTROL_ACKHAVERESET = 28;
-localparam int DMCONTROL_ACKUNAVAIL = 27;
-localparam int DMCONTROL_HASEL = 26;
+localparam int DMCONTROL_HALTREQ_BIT = 31;
+localparam int DMCONTROL_RESUMEREQ_BIT = 30;
+localparam int DMCONTROL_HARTRESET_BIT = 29;
+localparam int DMCONTROL_ACKHAVERESET_BIT = 28;
+localparam int DMCONTROL_ACKUNAVAIL_BIT = 27;
+localparam int DMCONTROL_HASEL_BIT = 26;
 localparam int DMCONTROL_HARTSELLO = 16;
 localparam int DMCONTROL_HARTSELHI = 6;
-localparam int DMCONTROL_SETKEEPALIVE = 5;
-localparam int DMCONTROL_CLRKEEPALIVE = 4;
-localparam int DMCONTROL_SETRESETHALTREQ = 3;
-localparam int DMCONTROL_CLRRESETHALTREQ = 2;
-localparam int DMCONTROL_NDMRESET = 1;
-localparam int DMCONTROL_DMACTIVE = 0;
+localparam int DMCONTROL_SETKEEPALIVE_BIT = 5;
+localparam int DMCONTROL_CLRKEEPALIVE_BIT = 4;
+localparam int DMCONTROL_SETRESETHALTREQ_BIT = 3;
+localparam int DMCONTROL_CLRRESETHALTREQ_BIT = 2;
+localparam int DMCONTROL_NDMRESET_BIT = 1;
+localparam int DMCONTROL_DMACTIVE_BIT = 0;
 
 // dmstatus bits
-localparam int DMSTATUS_NDMRESETPENDING = 24;
-localparam int DMSTATUS_STICKYUNAVAIL = 23;
-localparam int DMSTATUS_IMPEBREAK = 22;
-localparam int DMSTATUS_ALLHAVERESET = 19;
-localparam int DMSTATUS_ANYHAVERESET = 18;
-localparam int DMSTATUS_ALLRESUMEACK = 17;
-localparam int DMSTATUS_ANYRESUMEACK = 16;
-localparam int DMSTATUS_ALLNONEXISTENT = 15;
-localparam int DMSTATUS_ANYNONEXISTENT = 14;
-localparam int DMSTATUS_ALLUNAVAIL = 13;
-localparam int DMSTATUS_ANYUNAVAIL = 12;
-localparam int DMSTATUS_ALLRUNNING = 11;
-localparam int DMSTATUS_ANYRUNNING = 10;
-localparam int DMSTATUS_ALLHALTED = 9;
-localparam int DMSTATUS_ANYHALTED = 8;
-localparam int DMSTATUS_AUTHENTICATED = 7;
-localparam int DMSTATUS_HASRESETHALTREQ = 5;
+localparam int DMSTATUS_NDMRESETPENDING_BIT = 24;
+localparam int DMSTATUS_STICKYUNAVAIL_BIT = 23;
+localparam int DMSTATUS_IMPEBREAK_BIT = 22;
+localparam int DMSTATUS_ALLHAVERESET_BIT = 19;
+localparam int DMSTATUS_ANYHAVERESET_BIT = 18;
+localparam int DMSTATUS_ALLRESUMEACK_BIT = 17;
+localparam int DMSTATUS_ANYRESUMEACK_BIT = 16;
+localparam int DMSTATUS_ALLNONEXISTENT_BIT = 15;
+localparam int DMSTATUS_ANYNONEXISTENT_BIT = 14;
+localparam int DMSTATUS_ALLUNAVAIL_BIT = 13;
+localparam int DMSTATUS_ANYUNAVAIL_BIT = 12;
+localparam int DMSTATUS_ALLRUNNING_BIT = 11;
+localparam int DMSTATUS_ANYRUNNING_BIT = 10;
+localparam int DMSTATUS_ALLHALTED_BIT = 9;
+localparam int DMSTATUS_ANYHALTED_BIT = 8;
+localparam int DMSTATUS_AUTHENTICATED_BIT = 7;
+localparam int DMSTATUS_HASRESETHALTREQ_BIT = 5;
 localparam logic [3:0] DMSTATUS_VERSION_1_0 = 4'd3;
 
 // abstractcs fields
 localparam int ABSTRACTCS_PROGBUFSIZE = 24;  // [28:24]
-localparam int ABSTRACTCS_BUSY = 12;
-localparam int ABSTRACTCS_RELAXEDPRIV = 11;
+localparam int ABSTRACTCS_BUSY_BIT = 12;
+localparam int ABSTRACTCS_RELAXEDPRIV_BIT = 11;
 localparam int ABSTRACTCS_CMDERR = 8;  // [10:8]
 localparam int ABSTRACTCS_DATACOUNT = 0;  // [3:0]
 
 // command fields (Access Register)
 localparam int COMMAND_CMDTYPE = 24;  // [31:24]
 localparam int COMMAND_AARSIZE = 20;  // [22:20]
-localparam int COMMAND_AARPOSTINCREMENT = 19;
-localparam int COMMAND_POSTEXEC = 18;
-localparam int COMMAND_TRANSFER = 17;
-localparam int COMMAND_WRITE = 16;
+localparam int COMMAND_AARPOSTINCREMENT_BIT = 19;
+localparam int COMMAND_POSTEXEC_BIT = 18;
+localparam int COMMAND_TRANSFER_BIT = 17;
+localparam int COMMAND_WRITE_BIT = 16;
 localparam logic [2:0] AARSIZE_32 = 3'd2;
 localparam logic [15:0] REGNO_GPR0 = 16'h1000;
 
@@ -87,12 +87,12 @@ localparam logic [2:0] CMDERR_HALT_RESUME = 3'd4;
 
 // sbcs fields
 localparam int SBCS_SBVERSION = 29;  // [31:29]
-localparam int SBCS_SBBUSYERROR = 22;
-localparam int SBCS_SBBUSY = 21;
-localparam int SBCS_SBREADONADDR = 20;
+localparam int SBCS_SBBUSYERROR_BIT = 22;
+localparam int SBCS_SBBUSY_BIT = 21;
+localparam int SBCS_SBREADONADDR_BIT = 20;
 localparam int SBCS_SBACCESS = 17;  // [19:17]
-localparam int SBCS_SBAUTOINCREMENT = 16;
-localparam int SBCS_SBREADONDATA = 15;
+localparam int SBCS_SBAUTOINCREMENT_BIT = 16;
+localparam int SBCS_SBREADONDATA_BIT = 15;
 localparam int SBCS_SBERROR = 12;  // [14:12]
 localparam int SBCS_SBASIZE = 5;  // [11:5]
 
@@ -125,9 +125,9 @@ class tb_debugger;
     port.write32(DMI_BASE + 20'(4 * addr), value, RESP_OKAY);
     if (trace) tb_info($sformatf("dmi write %02h %h", addr, value));
     if (addr == DMI_DMCONTROL) begin
-      if (value[DMCONTROL_DMACTIVE]) begin
+      if (value[DMCONTROL_DMACTIVE_BIT]) begin
         hartsel = int'({value[DMCONTROL_HARTSELHI+:10], value[DMCONTROL_HARTSELLO+:10]});
-        hasel = value[DMCONTROL_HASEL];
+        hasel = value[DMCONTROL_HASEL_BIT];
       end else begin
         hartsel = 0;
         hasel = 0;
@@ -143,10 +143,10 @@ class tb_debugger;
   // dmcontrol with dmactive 1 and a selection, all request bits 0
   function logic [31:0] control(int hart, bit window);
     logic [31:0] value;
-    value = 32'(1) << DMCONTROL_DMACTIVE;
+    value = 32'(1) << DMCONTROL_DMACTIVE_BIT;
     value |= 32'(hart & 'h3FF) << DMCONTROL_HARTSELLO;
     value |= 32'((hart >> 10) & 'h3FF) << DMCONTROL_HARTSELHI;
-    value |= 32'(window) << DMCONTROL_HASEL;
+    value |= 32'(window) << DMCONTROL_HASEL_BIT;
     return value;
   endfunction
 
@@ -155,10 +155,10 @@ class tb_debugger;
                                         bit postexec = 0, bit postincrement = 0);
     logic [31:0] value;
     value = 32'(AARSIZE_32) << COMMAND_AARSIZE;
-    value |= 32'(postincrement) << COMMAND_AARPOSTINCREMENT;
-    value |= 32'(postexec) << COMMAND_POSTEXEC;
-    value |= 32'(transfer) << COMMAND_TRANSFER;
-    value |= 32'(write) << COMMAND_WRITE;
+    value |= 32'(postincrement) << COMMAND_AARPOSTINCREMENT_BIT;
+    value |= 32'(postexec) << COMMAND_POSTEXEC_BIT;
+    value |= 32'(transfer) << COMMAND_TRANSFER_BIT;
+    value |= 32'(write) << COMMAND_WRITE_BIT;
     value |= 32'(regno);
     return value;
   endfunction
@@ -194,7 +194,7 @@ class tb_debugger;
     start = cycle;
     do begin
       dmi_read(DMI_DMCONTROL, value);
-      if (value[DMCONTROL_DMACTIVE] === 1'b1) return;
+      if (value[DMCONTROL_DMACTIVE_BIT] === 1'b1) return;
     end while (cycle - start < longint'(DBG_POLL_TIMEOUT));
     tb_error($sformatf("debug: dmactive still reads 0 after %0d cycles", DBG_POLL_TIMEOUT));
   endtask
@@ -220,8 +220,8 @@ class tb_debugger;
       return;
     end
     select_mask(mask, first);
-    dmi_write(DMI_DMCONTROL, control(first, 1) | (32'(1) << DMCONTROL_HALTREQ));
-    wait_status(DMSTATUS_ALLHALTED, $sformatf("allhalted for harts %h", mask), timeout, seen,
+    dmi_write(DMI_DMCONTROL, control(first, 1) | (32'(1) << DMCONTROL_HALTREQ_BIT));
+    wait_status(DMSTATUS_ALLHALTED_BIT, $sformatf("allhalted for harts %h", mask), timeout, seen,
                 status);
     // haltreq is held per hart until written 0
     dmi_write(DMI_DMCONTROL, control(first, 1));
@@ -236,9 +236,9 @@ class tb_debugger;
       return;
     end
     select_mask(mask, first);
-    dmi_write(DMI_DMCONTROL, control(first, 1) | (32'(1) << DMCONTROL_RESUMEREQ));
-    wait_status(DMSTATUS_ALLRESUMEACK, $sformatf("allresumeack for harts %h", mask), timeout, seen,
-                status);
+    dmi_write(DMI_DMCONTROL, control(first, 1) | (32'(1) << DMCONTROL_RESUMEREQ_BIT));
+    wait_status(DMSTATUS_ALLRESUMEACK_BIT, $sformatf("allresumeack for harts %h", mask), timeout,
+                seen, status);
   endtask
 
   // ABSTRACT COMMANDS
@@ -248,7 +248,7 @@ class tb_debugger;
     start = cycle;
     do begin
       dmi_read(DMI_ABSTRACTCS, abstractcs);
-      if (abstractcs[ABSTRACTCS_BUSY] === 1'b0) return;
+      if (abstractcs[ABSTRACTCS_BUSY_BIT] === 1'b0) return;
     end while (cycle - start < longint'(timeout));
     tb_error($sformatf(
              "debug: abstractcs.busy still 1 after %0d cycles (abstractcs %h)", timeout, abstractcs
@@ -260,7 +260,7 @@ class tb_debugger;
     logic [31:0] abstractcs;
     dmi_write(DMI_COMMAND, value);
     wait_idle(timeout, abstractcs);
-    if (abstractcs[ABSTRACTCS_BUSY] !== 1'b0) begin
+    if (abstractcs[ABSTRACTCS_BUSY_BIT] !== 1'b0) begin
       cmderr = 'x;
       return;
     end
@@ -306,7 +306,7 @@ class tb_debugger;
     start = cycle;
     do begin
       dmi_read(DMI_SBCS, sbcs);
-      if (sbcs[SBCS_SBBUSY] === 1'b0) return;
+      if (sbcs[SBCS_SBBUSY_BIT] === 1'b0) return;
     end while (cycle - start < longint'(DBG_POLL_TIMEOUT));
     tb_error($sformatf(
              "debug: sbcs.sbbusy still 1 after %0d cycles (sbcs %h)", DBG_POLL_TIMEOUT, sbcs));
@@ -317,12 +317,12 @@ class tb_debugger;
   task sb_finish(int size_log2, output logic [2:0] sberror);
     logic [31:0] sbcs;
     wait_sb_idle(sbcs);
-    sberror = sbcs[SBCS_SBBUSY] === 1'b0 ? sbcs[SBCS_SBERROR+:3] : 'x;
-    if (sbcs[SBCS_SBBUSYERROR] !== 1'b0)
+    sberror = sbcs[SBCS_SBBUSY_BIT] === 1'b0 ? sbcs[SBCS_SBERROR+:3] : 'x;
+    if (sbcs[SBCS_SBBUSYERROR_BIT] !== 1'b0)
       tb_error($sformatf("debug: sbbusyerror set by a system bus access (sbcs %h)", sbcs));
-    if (sbcs[SBCS_SBBUSYERROR] !== 1'b0 || sbcs[SBCS_SBERROR+:3] !== 3'd0)
+    if (sbcs[SBCS_SBBUSYERROR_BIT] !== 1'b0 || sbcs[SBCS_SBERROR+:3] !== 3'd0)
       dmi_write(DMI_SBCS,
-                (32'(1) << SBCS_SBBUSYERROR) | (32'h7 << SBCS_SBERROR)
+                (32'(1) << SBCS_SBBUSYERROR_BIT) | (32'h7 << SBCS_SBERROR)
                 | (32'(size_log2) << SBCS_SBACCESS));
   endtask
 
@@ -330,7 +330,7 @@ class tb_debugger;
                output logic [2:0] sberror);
     logic [31:0] sbcs;
     wait_sb_idle(sbcs);
-    dmi_write(DMI_SBCS, (32'(1) << SBCS_SBREADONADDR) | (32'(size_log2) << SBCS_SBACCESS));
+    dmi_write(DMI_SBCS, (32'(1) << SBCS_SBREADONADDR_BIT) | (32'(size_log2) << SBCS_SBACCESS));
     dmi_write(DMI_SBADDRESS0, addr);
     sb_finish(size_log2, sberror);
     value = 'x;

@@ -32,17 +32,17 @@ endfunction
 task automatic halt_one(int hart, int timeout = 20000);
   bit seen;
   logic [31:0] status;
-  dmi_write(DMI_DMCONTROL, debug_port().control(hart, 0) | (32'(1) << DMCONTROL_HALTREQ));
-  debug_port().wait_status(DMSTATUS_ALLHALTED, $sformatf("allhalted for hart %0d", hart), timeout,
-                           seen, status);
+  dmi_write(DMI_DMCONTROL, debug_port().control(hart, 0) | (32'(1) << DMCONTROL_HALTREQ_BIT));
+  debug_port().wait_status(DMSTATUS_ALLHALTED_BIT, $sformatf("allhalted for hart %0d", hart),
+                           timeout, seen, status);
   dmi_write(DMI_DMCONTROL, debug_port().control(hart, 0));
 endtask
 
 task automatic resume_one(int hart, int timeout = 20000);
   bit seen;
   logic [31:0] status;
-  dmi_write(DMI_DMCONTROL, debug_port().control(hart, 0) | (32'(1) << DMCONTROL_RESUMEREQ));
-  debug_port().wait_status(DMSTATUS_ALLRESUMEACK, $sformatf("allresumeack for hart %0d", hart),
+  dmi_write(DMI_DMCONTROL, debug_port().control(hart, 0) | (32'(1) << DMCONTROL_RESUMEREQ_BIT));
+  debug_port().wait_status(DMSTATUS_ALLRESUMEACK_BIT, $sformatf("allresumeack for hart %0d", hart),
                            timeout, seen, status);
 endtask
 
@@ -265,12 +265,13 @@ endtask
 task automatic check_dm_registers();
   logic [31:0] status;
   logic [31:0] value;
-  status = (32'(1) << DMSTATUS_IMPEBREAK) | (32'(1) << DMSTATUS_ALLHAVERESET)
-      | (32'(1) << DMSTATUS_ANYHAVERESET) | (32'(1) << DMSTATUS_ALLRUNNING)
-      | (32'(1) << DMSTATUS_ANYRUNNING) | (32'(1) << DMSTATUS_AUTHENTICATED)
-      | (32'(1) << DMSTATUS_HASRESETHALTREQ) | 32'(DMSTATUS_VERSION_1_0);
+  status = (32'(1) << DMSTATUS_IMPEBREAK_BIT) | (32'(1) << DMSTATUS_ALLHAVERESET_BIT)
+      | (32'(1) << DMSTATUS_ANYHAVERESET_BIT) | (32'(1) << DMSTATUS_ALLRUNNING_BIT)
+      | (32'(1) << DMSTATUS_ANYRUNNING_BIT) | (32'(1) << DMSTATUS_AUTHENTICATED_BIT)
+      | (32'(1) << DMSTATUS_HASRESETHALTREQ_BIT) | 32'(DMSTATUS_VERSION_1_0);
   // resumeack has no value before the first resume
-  expect_dmi(DMI_DMSTATUS, status, ~(32'h3 << DMSTATUS_ANYRESUMEACK), "dmstatus of running hart 0");
+  expect_dmi(DMI_DMSTATUS, status, ~(32'h3 << DMSTATUS_ANYRESUMEACK_BIT),
+             "dmstatus of running hart 0");
   expect_dmi(DMI_HARTINFO, HARTINFO_VALUE, '1, "hartinfo");
   expect_dmi(DMI_ABSTRACTCS, ABSTRACTCS_IDLE, '1, "abstractcs");
   expect_dmi(DMI_HALTSUM0, 32'h0, '1, "haltsum0 with every hart running");
@@ -335,7 +336,7 @@ task automatic check_command_errors(ref logic [31:0] regs[32]);
     command = debug_port().access_register(gpr_regno(1), 0);
     command[COMMAND_AARSIZE+:3] = 3'(size);
     expect_cmderr(command, CMDERR_NOT_SUPPORTED, $sformatf("read with aarsize %0d", size));
-    command[COMMAND_WRITE] = 1'b1;
+    command[COMMAND_WRITE_BIT] = 1'b1;
     expect_cmderr(command, CMDERR_NOT_SUPPORTED, $sformatf("write with aarsize %0d", size));
   end
   for (int cmdtype = 1; cmdtype <= 2; cmdtype++)
@@ -377,11 +378,12 @@ task automatic check_busy(ref logic [31:0] regs[32]);
   dmi_write(DMI_DATA0, HELD);
   dmi_write(DMI_COMMAND, debug_port().access_register(REGNO_GPR0, 0, 0, 1));
 
-  expect_dmi(DMI_ABSTRACTCS, ABSTRACTCS_IDLE | (32'(1) << ABSTRACTCS_BUSY), '1,
+  expect_dmi(DMI_ABSTRACTCS, ABSTRACTCS_IDLE | (32'(1) << ABSTRACTCS_BUSY_BIT), '1,
              "abstractcs while the loop runs");
   dmi_write(DMI_COMMAND, debug_port().access_register(gpr_regno(1), 1));
-  expect_dmi(DMI_ABSTRACTCS, (32'(1) << ABSTRACTCS_BUSY) | (32'(CMDERR_BUSY) << ABSTRACTCS_CMDERR),
-             32'h7 << ABSTRACTCS_CMDERR | 32'(1) << ABSTRACTCS_BUSY,
+  expect_dmi(DMI_ABSTRACTCS,
+             (32'(1) << ABSTRACTCS_BUSY_BIT) | (32'(CMDERR_BUSY) << ABSTRACTCS_CMDERR),
+             32'h7 << ABSTRACTCS_CMDERR | 32'(1) << ABSTRACTCS_BUSY_BIT,
              "cmderr after a command during busy");
   dmi_write(DMI_DATA0, REFUSED);
   expect_dmi(DMI_DATA0, HELD, '1, "data0 read during busy");
@@ -390,8 +392,9 @@ task automatic check_busy(ref logic [31:0] regs[32]);
   dmi_write(DMI_ABSTRACTAUTO, 32'h1);
   dmi_write(DMI_ABSTRACTCS, 32'h7 << ABSTRACTCS_CMDERR);
   // Every access above must have fallen inside busy
-  expect_dmi(DMI_ABSTRACTCS, (32'(1) << ABSTRACTCS_BUSY) | (32'(CMDERR_BUSY) << ABSTRACTCS_CMDERR),
-             32'h7 << ABSTRACTCS_CMDERR | 32'(1) << ABSTRACTCS_BUSY,
+  expect_dmi(DMI_ABSTRACTCS,
+             (32'(1) << ABSTRACTCS_BUSY_BIT) | (32'(CMDERR_BUSY) << ABSTRACTCS_CMDERR),
+             32'h7 << ABSTRACTCS_CMDERR | 32'(1) << ABSTRACTCS_BUSY_BIT,
              "abstractcs after the accesses during busy");
 
   host.write32(DBG_FLAG, 32'h1);
@@ -456,7 +459,7 @@ task automatic check_resume_at_once(logic [31:0] regs[32]);
   for (int round = 0; round < 4; round++) begin
     int polls;
     polls = 0;
-    dmi_write(DMI_DMCONTROL, debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ));
+    dmi_write(DMI_DMCONTROL, debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ_BIT));
     do begin
       if (++polls > 100) begin
         tb_error($sformatf(
@@ -464,23 +467,24 @@ task automatic check_resume_at_once(logic [31:0] regs[32]);
         break;
       end
       dmi_read(DMI_DMSTATUS, status);
-      if (status[DMSTATUS_ANYHALTED] !== 1'b0 || status[DMSTATUS_ALLRESUMEACK] !== status[DMSTATUS_ALLRUNNING])
+      if (status[DMSTATUS_ANYHALTED_BIT] !== 1'b0 || status[DMSTATUS_ALLRESUMEACK_BIT] !== status[DMSTATUS_ALLRUNNING_BIT])
         tb_error($sformatf(
                  "dmstatus %h after resumereq: halted %0d, running %0d, resumeack %0d",
                  status,
-                 status[DMSTATUS_ANYHALTED],
-                 status[DMSTATUS_ALLRUNNING],
-                 status[DMSTATUS_ALLRESUMEACK]
+                 status[DMSTATUS_ANYHALTED_BIT],
+                 status[DMSTATUS_ALLRUNNING_BIT],
+                 status[DMSTATUS_ALLRESUMEACK_BIT]
                  ));
-      if (status[DMSTATUS_ALLRESUMEACK] === 1'b0) resuming++;
-    end while (status[DMSTATUS_ALLRESUMEACK] === 1'b0 && status[DMSTATUS_ANYHALTED] === 1'b0);
+      if (status[DMSTATUS_ALLRESUMEACK_BIT] === 1'b0) resuming++;
+    end while (status[DMSTATUS_ALLRESUMEACK_BIT] === 1'b0 &&
+               status[DMSTATUS_ANYHALTED_BIT] === 1'b0);
     halt_one(0);
   end
   tb_info($sformatf(
           "dmstatus reads right after resumereq that showed the hart resuming: %0d", resuming));
 
   words = '{
-      debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ),
+      debug_port().control(0, 0) | (32'(1) << DMCONTROL_RESUMEREQ_BIT),
       32'h0,
       32'h0,
       32'h0,
@@ -501,7 +505,7 @@ task automatic check_resume_at_once(logic [31:0] regs[32]);
              abstractcs[ABSTRACTCS_CMDERR+:3]
              ));
   dmi_write(DMI_ABSTRACTCS, 32'h7 << ABSTRACTCS_CMDERR);
-  debug_port().wait_status(DMSTATUS_ALLRESUMEACK, "allresumeack after the burst", 20000, seen,
+  debug_port().wait_status(DMSTATUS_ALLRESUMEACK_BIT, "allresumeack after the burst", 20000, seen,
                            status);
   host.gap = saved_gap;
   host.stall = saved_stall;
@@ -554,7 +558,7 @@ task automatic test_dbg_abstract();
   // HALT IN THE SPIN LOOP
   halt_one(0);
   expect_dmi(DMI_HALTSUM0, 32'h1, '1, "haltsum0 with hart 0 halted");
-  expect_dmi(DMI_DMSTATUS, (32'(1) << DMSTATUS_ALLHALTED) | (32'(1) << DMSTATUS_ANYHALTED),
+  expect_dmi(DMI_DMSTATUS, (32'(1) << DMSTATUS_ALLHALTED_BIT) | (32'(1) << DMSTATUS_ANYHALTED_BIT),
              DMSTATUS_STATE_MASK, "dmstatus of halted hart 0");
   regs[0] = '0;
   for (int r = 1; r < 32; r++) regs[r] = dbg_initial(r);
@@ -615,7 +619,7 @@ task automatic test_dbg_abstract();
   for (int hart = 16; hart < 32; hart += 15) begin
     dbg_select(hart);
     expect_dmi(DMI_DMSTATUS,
-               (32'(1) << DMSTATUS_ALLNONEXISTENT) | (32'(1) << DMSTATUS_ANYNONEXISTENT),
+               (32'(1) << DMSTATUS_ALLNONEXISTENT_BIT) | (32'(1) << DMSTATUS_ANYNONEXISTENT_BIT),
                DMSTATUS_STATE_MASK, $sformatf("dmstatus with hartsel %0d", hart));
     expect_cmderr(debug_port().access_register(gpr_regno(1), 0), CMDERR_HALT_RESUME, $sformatf(
                   "command to hartsel %0d", hart));
