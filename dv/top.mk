@@ -322,7 +322,7 @@ args_dbg_smoke := +test=dbg_smoke $(call P,smoke) +harts=0001
 # registers of every halted hart. tri_spike.py compares each halt with Spike's state after as
 # many commits as the hart's minstret, and the whole commit log with Spike's as usual. The
 # programs have no tri_sync waits, whose iteration counts depend on timing. Single harts are
-# halted through hartsel, and the _all cases halt every hart of the run through hawindow.
+# halted through hartsel, and the _all cases first halt every hart of the run through hawindow.
 top-programs: $(TOP_BUILD)/prog/dbg_regs.hex $(TOP_BUILD)/prog/dbg_loops.hex
 TOP_TESTS    += dbg_halt_scalar dbg_halt_vector dbg_halt_all dbg_halt_all_vector dbg_abstract
 HALT_LOG = +halt_log=commit/$(1)_halts.txt
@@ -337,13 +337,13 @@ args_dbg_halt_vector := +test=dbg_halt $(call P,vec_random) +harts=0001 \
 spike_dbg_halt_vector := 1 0001 400000
 spikeopt_dbg_halt_vector := --vector --halt-log commit/dbg_halt_vector_halts.txt
 args_dbg_halt_all := +test=dbg_halt $(call P,dbg_loops) +harts=ffff $(call HALT_LOG,dbg_halt_all) \
-                     +halts=2 +halts_parked=1 +halt_gap=6000 +halt_all=100 +halt_seed=13 \
+                     +halts=3 +halts_window=1 +halts_parked=1 +halt_gap=4000 +halt_seed=13 \
                      +timeout=400000
 spike_dbg_halt_all := 16 ffff 1000000
 spikeopt_dbg_halt_all := --halt-log commit/dbg_halt_all_halts.txt
 args_dbg_halt_all_vector := +test=dbg_halt $(call P,vec_random) +harts=ffff \
-                     $(call HALT_LOG,dbg_halt_all_vector) +halts=2 +halts_parked=1 \
-                     +halt_gap=5000 +halt_all=100 +halt_seed=14 +timeout=400000
+                     $(call HALT_LOG,dbg_halt_all_vector) +halts=3 +halts_window=1 \
+                     +halts_parked=1 +halt_gap=3000 +halt_seed=14 +timeout=400000
 spike_dbg_halt_all_vector := 16 ffff 400000
 spikeopt_dbg_halt_all_vector := --vector --halt-log commit/dbg_halt_all_vector_halts.txt
 args_dbg_abstract := +test=dbg_abstract $(call P,dbg_regs) +harts=0003 +timeout=400000

@@ -95,9 +95,9 @@ endtask
 // HALTS AGAINST SPIKE
 // The debugger halts the running program at seeded random times and logs minstret, dpc, dcsr
 // and x1 to x31 of every halted hart for tri_spike.py, which compares them with Spike's state
-// after as many commits. A halt stops one hart through hartsel or every hart of the run through
-// hawindow (+halt_all percent of the halts). +halts halts are spread over the run at
-// +halt_gap cycles on average, and +halts_parked more follow once every hart has reported.
+// after as many commits. The first +halts_window halts stop every hart of the run through
+// hawindow and the others one random hart through hartsel. +halts halts are spread over the run
+// at +halt_gap cycles on average, and +halts_parked more follow once every hart has reported.
 task automatic log_halted(int fd, int hart);
   logic [31:0] minstret, dpc, dcsr;
   logic [31:0] regs[32];
@@ -117,13 +117,11 @@ task automatic log_halted(int fd, int hart);
   tb_info($sformatf("hart %0d halted at minstret %0d, dpc %h", hart, minstret, dpc));
 endtask
 
-task automatic halt_and_log(int fd, tb_rng halt_rng, int all_percent);
+task automatic halt_and_log(int fd, tb_rng halt_rng, bit window);
   logic [15:0] mask;
   int hart;
   int pick;
-  bit window;
   hart = 0;
-  window = halt_rng.percent(all_percent);
   if (window) begin
     mask = hart_mask;
     dbg_halt(mask);
@@ -145,7 +143,7 @@ endtask
 task automatic test_dbg_halt();
   string path;
   int fd;
-  int halts, parked, gap, all_percent;
+  int halts, parked, gap, window_halts;
   int running_halts, parked_halts;
   longint unsigned halt_seed;
   tb_rng halt_rng;
@@ -153,13 +151,13 @@ task automatic test_dbg_halt();
   halts = 4;
   parked = 1;
   gap = 20000;
-  all_percent = 0;
+  window_halts = 0;
   halt_seed = 1;
   void'($value$plusargs("halt_log=%s", path));
   void'($value$plusargs("halts=%d", halts));
   void'($value$plusargs("halts_parked=%d", parked));
   void'($value$plusargs("halt_gap=%d", gap));
-  void'($value$plusargs("halt_all=%d", all_percent));
+  void'($value$plusargs("halts_window=%d", window_halts));
   void'($value$plusargs("halt_seed=%d", halt_seed));
   if (path == "") begin
     tb_error("dbg_halt needs +halt_log");
@@ -182,13 +180,13 @@ task automatic test_dbg_halt();
       while (running_halts < halts && !program_done) begin
         repeat (gap / 2 + int'(halt_rng.below(gap))) @(posedge clk);
         if (program_done) break;
-        halt_and_log(fd, halt_rng, all_percent);
+        halt_and_log(fd, halt_rng, running_halts < window_halts);
         running_halts++;
       end
       wait (program_done);
       while (parked_halts < parked) begin
         repeat (int'(halt_rng.below(gap / 4 + 1))) @(posedge clk);
-        halt_and_log(fd, halt_rng, all_percent);
+        halt_and_log(fd, halt_rng, running_halts + parked_halts < window_halts);
         parked_halts++;
       end
     end
