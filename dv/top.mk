@@ -337,13 +337,13 @@ args_dbg_halt_vector := +test=dbg_halt $(call P,vec_random) +harts=0001 \
 spike_dbg_halt_vector := 1 0001 400000
 spikeopt_dbg_halt_vector := --vector --halt-log commit/dbg_halt_vector_halts.txt
 args_dbg_halt_all := +test=dbg_halt $(call P,dbg_loops) +harts=ffff $(call HALT_LOG,dbg_halt_all) \
-                     +halts=3 +halts_window=1 +halts_parked=1 +halt_gap=4000 +halt_seed=13 \
-                     +timeout=400000
+                     +halts=3 +halts_window=1 +window_gprs=4 +halts_parked=1 +halt_gap=4000 \
+                     +halt_seed=13 +timeout=400000
 spike_dbg_halt_all := 16 ffff 1000000
 spikeopt_dbg_halt_all := --halt-log commit/dbg_halt_all_halts.txt
 args_dbg_halt_all_vector := +test=dbg_halt $(call P,vec_random) +harts=ffff \
                      $(call HALT_LOG,dbg_halt_all_vector) +halts=3 +halts_window=1 \
-                     +halts_parked=1 +halt_gap=3000 +halt_seed=14 +timeout=400000
+                     +window_gprs=4 +halts_parked=1 +halt_gap=3000 +halt_seed=14 +timeout=400000
 spike_dbg_halt_all_vector := 16 ffff 400000
 spikeopt_dbg_halt_all_vector := --vector --halt-log commit/dbg_halt_all_vector_halts.txt
 args_dbg_abstract := +test=dbg_abstract $(call P,dbg_regs) +harts=0003 +timeout=400000

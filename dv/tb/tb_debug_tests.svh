@@ -98,7 +98,9 @@ endtask
 // after as many commits. The first +halts_window halts stop every hart of the run through
 // hawindow and the others one random hart through hartsel. +halts halts are spread over the run
 // at +halt_gap cycles on average, and +halts_parked more follow once every hart has reported.
-task automatic log_halted(int fd, int hart);
+// A window halt reads the CSRs of every hart but the GPRs of +window_gprs random harts only,
+// since a full read of sixteen harts takes longer than the case may.
+task automatic log_halted(int fd, int hart, bit with_gprs);
   logic [31:0] minstret, dpc, dcsr;
   logic [31:0] regs[32];
   logic [2:0] cmderr[4];
@@ -106,21 +108,23 @@ task automatic log_halted(int fd, int hart);
   dbg_read_reg(hart, csr_regno(CSR_MINSTRET), minstret, cmderr[0]);
   dbg_read_reg(hart, csr_regno(`TRI_CSR_DPC), dpc, cmderr[1]);
   dbg_read_reg(hart, csr_regno(`TRI_CSR_DCSR), dcsr, cmderr[2]);
-  debug_port().read_gprs(hart, regs, cmderr[3]);
+  cmderr[3] = CMDERR_NONE;
+  if (with_gprs) debug_port().read_gprs(hart, regs, cmderr[3]);
   foreach (cmderr[i])
     if (cmderr[i] !== CMDERR_NONE)
       tb_error($sformatf(
                "hart %0d: register read %0d at the halt gave cmderr %0d", hart, i, cmderr[i]));
   line = $sformatf("halt %0h %h %h %h", hart, minstret, dpc, dcsr);
-  for (int r = 1; r < 32; r++) line = {line, $sformatf(" %h", regs[r])};
+  if (with_gprs) for (int r = 1; r < 32; r++) line = {line, $sformatf(" %h", regs[r])};
   $fdisplay(fd, "%s", line);
   tb_info($sformatf("hart %0d halted at minstret %0d, dpc %h", hart, minstret, dpc));
 endtask
 
-task automatic halt_and_log(int fd, tb_rng halt_rng, bit window);
+task automatic halt_and_log(int fd, tb_rng halt_rng, bit window, int window_gprs);
   logic [15:0] mask;
   int hart;
   int pick;
+  int wanted, left;
   hart = 0;
   if (window) begin
     mask = hart_mask;
@@ -135,7 +139,17 @@ task automatic halt_and_log(int fd, tb_rng halt_rng, bit window);
     halt_one(hart);
   end
   expect_dmi(DMI_HALTSUM0, 32'(mask), '1, "haltsum0 with the halted harts");
-  for (int h = 0; h < 16; h++) if (mask[h]) log_halted(fd, h);
+  // Selection sampling: exactly the wanted number of harts, each equally likely
+  wanted = window ? window_gprs : 1;
+  left = $countones(mask);
+  for (int h = 0; h < 16; h++) begin
+    bit with_gprs;
+    if (!mask[h]) continue;
+    with_gprs = int'(halt_rng.below(left)) < wanted;
+    if (with_gprs) wanted--;
+    left--;
+    log_halted(fd, h, with_gprs);
+  end
   if (window) dbg_resume(mask);
   else resume_one(hart);
 endtask
@@ -143,7 +157,7 @@ endtask
 task automatic test_dbg_halt();
   string path;
   int fd;
-  int halts, parked, gap, window_halts;
+  int halts, parked, gap, window_halts, window_gprs;
   int running_halts, parked_halts;
   longint unsigned halt_seed;
   tb_rng halt_rng;
@@ -152,12 +166,14 @@ task automatic test_dbg_halt();
   parked = 1;
   gap = 20000;
   window_halts = 0;
+  window_gprs = 16;
   halt_seed = 1;
   void'($value$plusargs("halt_log=%s", path));
   void'($value$plusargs("halts=%d", halts));
   void'($value$plusargs("halts_parked=%d", parked));
   void'($value$plusargs("halt_gap=%d", gap));
   void'($value$plusargs("halts_window=%d", window_halts));
+  void'($value$plusargs("window_gprs=%d", window_gprs));
   void'($value$plusargs("halt_seed=%d", halt_seed));
   if (path == "") begin
     tb_error("dbg_halt needs +halt_log");
@@ -180,13 +196,13 @@ task automatic test_dbg_halt();
       while (running_halts < halts && !program_done) begin
         repeat (gap / 2 + int'(halt_rng.below(gap))) @(posedge clk);
         if (program_done) break;
-        halt_and_log(fd, halt_rng, running_halts < window_halts);
+        halt_and_log(fd, halt_rng, running_halts < window_halts, window_gprs);
         running_halts++;
       end
       wait (program_done);
       while (parked_halts < parked) begin
         repeat (int'(halt_rng.below(gap / 4 + 1))) @(posedge clk);
-        halt_and_log(fd, halt_rng, running_halts + parked_halts < window_halts);
+        halt_and_log(fd, halt_rng, running_halts + parked_halts < window_halts, window_gprs);
         parked_halts++;
       end
     end

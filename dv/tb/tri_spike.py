@@ -234,8 +234,9 @@ def compare_state(fields, expected, state_log):
 
 
 # HALTS
-# The testbench logs every halt of a hart as "halt HART MINSTRET DPC DCSR x1 ... x31" in hex.
-# Each is compared with Spike's registers after exactly MINSTRET commits of that hart. A
+# The testbench logs every halt of a hart as "halt HART MINSTRET DPC DCSR x1 ... x31" in hex, or
+# without the registers when it read only the CSRs. Each is compared with Spike's registers after
+# exactly MINSTRET commits of that hart. A
 # register is left out while it holds a value from before the program's entry or from a
 # counter read. Past the mailbox store a hart only parks (fence, wfi and a jump back), so a
 # halt there is compared with the state at the store and its dpc must lie in that loop.
@@ -252,12 +253,13 @@ def read_halt_log(path):
             if not fields:
                 continue
             try:
-                if fields[0] != "halt" or len(fields) != 36:
+                if fields[0] != "halt" or len(fields) not in (5, 36):
                     raise ValueError
                 values = [int(field, 16) for field in fields[1:]]
             except ValueError:
                 sys.exit("%s line %d: cannot read %r" % (path, number, line.rstrip("\n")))
-            halts.append((values[0], values[1], values[2], values[3], [0] + values[4:]))
+            registers = [0] + values[4:] if len(values) > 4 else None
+            halts.append((values[0], values[1], values[2], values[3], registers))
     return halts
 
 
@@ -333,7 +335,7 @@ def compare_halts(spike_log, halt_log, harts):
             if (dcsr >> 6) & 7 != HALT_CAUSE or dcsr & 3 != prv or dcsr >> 28 != DEBUG_VERSION:
                 problems.append("dcsr %08x, expected cause %d, prv %d and debugver %d" % (
                     dcsr, HALT_CAUSE, prv, DEBUG_VERSION))
-            for reg in range(1, 32):
+            for reg in range(1, 32 if values else 1):
                 expected = registers.get(reg)
                 if expected is None:
                     continue
