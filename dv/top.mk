@@ -323,6 +323,50 @@ test-top: $(TOP_BUILD)/obj/tb_cluster top-programs
 	@{ $(foreach t,$(or $(TESTS),$(TOP_TESTS)),$(call top_row,$(t))) } > $(TOP_BUILD)/cases.txt
 	@$(if $(TOP_COV_PREFIX),mkdir -p $(COV_DIR);) COV_PREFIX=$(TOP_COV_PREFIX) PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_BUILD)/cases.txt $(JOBS) $(SEED)
 
+# EXTERNAL DEBUG: STEP, TRIGGERS, EBREAK, SYSTEM BUS ACCESS AND PROGRAM BUFFER
+# The debugger cases find their labels in the program's nm table. The step case takes
+# the PC after each step from Spike, which dv/scripts/dbgt_steps.py writes with the labels.
+DBGT_PROGRAMS := dbgt_step dbgt_trig dbgt_trig_self dbgt_ebreak dbgt_swbp dbgt_pbvec dbgt_pberr
+$(foreach p,dbgt_step dbgt_trig dbgt_trig_self dbgt_pbvec,$(eval def_$(p) := $(VEC_MARCH)))
+top-programs: $(foreach p,$(DBGT_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex $(TOP_BUILD)/prog/$(p).sym) \
+              $(TOP_BUILD)/expect/dbgt_step.txt
+
+$(TOP_BUILD)/expect/dbgt_step.txt: $(TOP_BUILD)/prog/dbgt_step.elf dv/scripts/dbgt_steps.py \
+                                   dv/tb/tri_spike.py
+	@mkdir -p $(dir $@)
+	RISCV_NM=$(RISCV_NM) $(PYTHON) dv/scripts/dbgt_steps.py $< --start step_start --end step_wfi \
+	  --symbols step_irq,step_trap --vector -o $@
+
+DBGT_SYMS = +dbgt_syms=$(TOP_BUILD)/prog/$(1).sym
+DBGT_TESTS := dbgt_step dbgt_trig dbgt_trig_self dbgt_ebreak dbgt_swbp dbgt_sba dbgt_sba_err \
+              dbgt_progbuf dbgt_pbvec dbgt_pberr dbgt_autoexec
+# The build without vector units runs the cases that need neither vector instructions nor
+# SECDED.
+ifeq ($(TOP_CONFIG),minimal)
+TOP_TESTS += dbgt_ebreak dbgt_swbp dbgt_sba_err dbgt_autoexec
+else
+TOP_TESTS += $(DBGT_TESTS)
+endif
+args_dbgt_step    := +test=dbgt_step $(call P,dbgt_step) +harts=0003 +bar_mask=0003 \
+                     +dbgt_steps=$(TOP_BUILD)/expect/dbgt_step.txt
+args_dbgt_trig    := +test=dbgt_trig $(call P,dbgt_trig) $(call DBGT_SYMS,dbgt_trig) +harts=0001
+args_dbgt_trig_self := +test=program $(call P,dbgt_trig_self) +harts=0001
+args_dbgt_ebreak  := +test=dbgt_ebreak $(call P,dbgt_ebreak) $(call DBGT_SYMS,dbgt_ebreak) \
+                     +harts=0001
+args_dbgt_swbp    := +test=dbgt_swbp $(call P,dbgt_swbp) $(call DBGT_SYMS,dbgt_swbp) +harts=0001
+args_dbgt_sba     := +test=dbgt_sba
+args_dbgt_sba_err := +test=dbgt_sba_err
+args_dbgt_progbuf := +test=dbgt_progbuf
+args_dbgt_pbvec   := +test=dbgt_pbvec $(call P,dbgt_pbvec) $(call DBGT_SYMS,dbgt_pbvec) +harts=0001
+args_dbgt_pberr   := +test=dbgt_pberr $(call P,dbgt_pberr) +harts=0001
+args_dbgt_autoexec := +test=dbgt_autoexec
+# The program with its own action-0 triggers, and the one resumed after a faulting
+# program-buffer vector load, are compared with Spike commit by commit.
+spike_dbgt_trig_self := 1 0001 100000
+spikeopt_dbgt_trig_self := --vector
+spike_dbgt_pbvec  := 1 0001 100000
+spikeopt_dbgt_pbvec := --vector
+
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
 # Spike, whose final words must agree with the model (program:harts:steps:expectation,
