@@ -993,16 +993,9 @@ module tb_cluster #(
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
       "dma_held": test_dma_held();
-      "dbgt_step": test_dbgt_step();
-      "dbgt_trig": test_dbgt_trig();
-      "dbgt_ebreak": test_dbgt_ebreak();
-      "dbgt_swbp": test_dbgt_swbp();
-      "dbgt_sba": test_dbgt_sba();
-      "dbgt_sba_err": test_dbgt_sba_err();
-      "dbgt_progbuf": test_dbgt_progbuf();
-      "dbgt_pbvec": test_dbgt_pbvec();
-      "dbgt_pberr": test_dbgt_pberr();
-      "dbgt_autoexec": test_dbgt_autoexec();
+      "dbgt_step", "dbgt_trig", "dbgt_ebreak", "dbgt_swbp", "dbgt_sba", "dbgt_sba_err",
+          "dbgt_progbuf", "dbgt_pbvec", "dbgt_pberr", "dbgt_autoexec":
+      test_dbgt(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();
