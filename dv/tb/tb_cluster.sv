@@ -952,6 +952,7 @@ module tb_cluster #(
   `include "tb_cluster_tests.svh"
   `include "tb_dma_tests.svh"
   `include "tb_debug.svh"
+  `include "tb_debug_tests.svh"
   `include "tb_debug_trig_tests.svh"
 
   // TEST SELECTION
@@ -993,6 +994,8 @@ module tb_cluster #(
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
       "dma_held": test_dma_held();
+      "dbg_halt": test_dbg_halt();
+      "dbg_abstract": test_dbg_abstract();
       "dbgt_step", "dbgt_trig", "dbgt_ebreak", "dbgt_swbp", "dbgt_sba", "dbgt_sba_err",
           "dbgt_progbuf", "dbgt_pbvec", "dbgt_pberr", "dbgt_autoexec":
       test_dbgt(test_name);
