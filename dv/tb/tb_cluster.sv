@@ -954,6 +954,7 @@ module tb_cluster #(
   `include "tb_debug_smoke.svh"
   `include "tb_debug.svh"
   `include "tb_debug_tests.svh"
+  `include "tb_debug_trig_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -997,6 +998,9 @@ module tb_cluster #(
       "dbg_smoke": test_dbg_smoke();
       "dbg_halt": test_dbg_halt();
       "dbg_abstract": test_dbg_abstract();
+      "dbgt_step", "dbgt_trig", "dbgt_ebreak", "dbgt_swbp", "dbgt_sba", "dbgt_sba_err",
+          "dbgt_progbuf", "dbgt_pbvec", "dbgt_pberr", "dbgt_autoexec":
+      test_dbgt(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();
