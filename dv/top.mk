@@ -278,6 +278,42 @@ ifneq ($(TOP_CONFIG),minimal)
 TOP_TESTS += kernel
 endif
 
+# DEBUG CORNERS, DMACTIVE AND DEBUG RESET
+# The corner program loops until the stop word, and the testbench finds its markers in its
+# symbol table. The build without vector units runs the step case only.
+DBGR_PROGRAMS := dbgr_corner dbgr_traffic dbgr_step
+def_dbgr_corner := $(VEC_MARCH)
+def_dbgr_traffic := $(VEC_MARCH)
+top-programs: $(foreach p,$(DBGR_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex) \
+              $(TOP_BUILD)/prog/dbgr_corner.sym
+DBGR_CORNER = $(call P,dbgr_corner) +syms=$(TOP_BUILD)/prog/dbgr_corner.sym
+ifneq ($(TOP_CONFIG),minimal)
+TOP_TESTS += dbgr_trap dbgr_irq dbgr_trigger dbgr_loads dbgr_divide dbgr_vector dbgr_requests \
+             dbgr_kernel_wfi dbgr_dmactive dbgr_dmactive_vector dbgr_reset_held dbgr_reset_pulse \
+             dbgr_reset_halt dbgr_reset_edge
+endif
+TOP_TESTS += dbgr_step
+args_dbgr_trap    := +test=dbgr_trap $(DBGR_CORNER) +harts=0001
+args_dbgr_irq     := +test=dbgr_irq $(DBGR_CORNER) +harts=0001
+args_dbgr_trigger := +test=dbgr_trigger $(DBGR_CORNER) +harts=0001
+args_dbgr_loads   := +test=dbgr_loads $(DBGR_CORNER) +harts=0001
+args_dbgr_divide  := +test=dbgr_divide $(DBGR_CORNER) +harts=0001
+args_dbgr_vector  := +test=dbgr_vector $(DBGR_CORNER) +harts=0001
+args_dbgr_requests := +test=dbgr_requests $(DBGR_CORNER) +harts=0001
+args_dbgr_kernel_wfi := +test=dbgr_kernel_wfi $(call P,kernel) $(call E,kernel) +harts=ffff \
+                     +timeout=400000
+# Harts 5 and 6 share tile 1, and harts 8 to 15 hammer the bank of the program buffer's load.
+args_dbgr_dmactive := +test=dbgr_dmactive $(DBGR_CORNER) +harts=ff60
+args_dbgr_dmactive_vector := +test=dbgr_dmactive_vector $(DBGR_CORNER) +harts=ff60
+args_dbgr_reset_held := +test=dbgr_reset_held $(DBGR_CORNER) +harts=ffff
+args_dbgr_reset_pulse := +test=dbgr_reset_pulse $(call P,dbgr_traffic) +harts=ffff \
+                     +host_traffic=38000 +check_latency +timeout=400000
+# Hart 12 has the halt-on-reset flag without its FETCH_EN bit.
+args_dbgr_reset_halt := +test=dbgr_reset_halt $(DBGR_CORNER) +harts=efff
+args_dbgr_reset_edge := +test=dbgr_reset_edge $(DBGR_CORNER) +harts=000f
+args_dbgr_step    := +test=dbgr_step $(call P,dbgr_step) +harts=0001
+spike_dbgr_step   := 1 0001 100000
+
 # Data-race-free programs are also compared with Spike commit by commit:
 # number of harts Spike runs, harts compared (hex), Spike steps.
 spike_smoke       := 1 0001 100000

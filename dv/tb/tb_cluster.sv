@@ -952,6 +952,7 @@ module tb_cluster #(
   `include "tb_cluster_tests.svh"
   `include "tb_dma_tests.svh"
   `include "tb_debug.svh"
+  `include "tb_debug_reset_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -992,6 +993,21 @@ module tb_cluster #(
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
       "dma_held": test_dma_held();
+      "dbgr_trap": test_dbgr_trap();
+      "dbgr_irq": test_dbgr_irq();
+      "dbgr_trigger": test_dbgr_trigger();
+      "dbgr_loads": test_dbgr_loads();
+      "dbgr_divide": test_dbgr_divide();
+      "dbgr_vector": test_dbgr_vector();
+      "dbgr_requests": test_dbgr_requests();
+      "dbgr_kernel_wfi": test_dbgr_kernel_wfi();
+      "dbgr_dmactive": test_dbgr_dmactive();
+      "dbgr_dmactive_vector": test_dbgr_dmactive_vector();
+      "dbgr_reset_held": test_dbgr_reset_held();
+      "dbgr_reset_pulse": test_dbgr_reset_pulse();
+      "dbgr_reset_halt": test_dbgr_reset_halt();
+      "dbgr_reset_edge": test_dbgr_reset_edge();
+      "dbgr_step": test_dbgr_step();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();
