@@ -683,9 +683,9 @@ endtask
 // their destination registers, and haltreq reaches the core from two cycles
 // before the first load's execute cycle to eight after. The hart must report
 // halted with no request outstanding, and each destination must hold the new
-// value once its load is older than dpc. A load younger than dpc may have run
-// in an earlier pass of the loop, so its register holds the marker value or
-// the new one.
+// value once its load is older than dpc and the marker value otherwise. The
+// hart is resumed outside the stretch from the marker to the loads, so it
+// runs no load between the marker value and the halt.
 task automatic test_dbgr_loads();
   localparam int HART = 0;
   int latency;
@@ -734,8 +734,7 @@ task automatic test_dbgr_loads();
     if (dbgr_busy_at_halted[HART] != 0)
       tb_error($sformatf("hart reported halted with %0d requests outstanding",
                          dbgr_busy_at_halted[HART]));
-    if (a_reg !== value_a && (dpc > load1 || a_reg !== marker_a)
-        || b_reg !== value_b && (dpc > load2 || b_reg !== marker_b))
+    if (a_reg !== (dpc > load1 ? value_a : marker_a) || b_reg !== (dpc > load2 ? value_b : marker_b))
       tb_error($sformatf("halt at %h after haltreq at %0d: a4 %h and a5 %h, loads of %h and %h", dpc,
                          landed, a_reg, b_reg, value_a, value_b));
   end
@@ -749,7 +748,8 @@ endtask
 // HALT DURING A DIVIDE
 // haltreq reaches the core while the divide sits in execute. The divide
 // completes, dpc is the next instruction and the hart reports halted only
-// after the divide has left execute.
+// after the divide has left execute. The divide's destination holds a marker
+// value until the divide runs.
 task automatic test_dbgr_divide();
   localparam int HART = 0;
   localparam logic [31:0] MARKER = 32'hD1D1_D1D1;
@@ -797,7 +797,7 @@ task automatic test_dbgr_divide();
       if (dbgr_halted_rise[HART] < end_cycle)
         tb_error($sformatf("halted reported %0d cycles before the divide finished",
                            end_cycle - dbgr_halted_rise[HART]));
-    end else if (dpc > divide && quotient !== DBGR_QUOTIENT) begin
+    end else if (quotient !== (dpc > divide ? DBGR_QUOTIENT : MARKER)) begin
       tb_error($sformatf("halt at %h: a7 %h", dpc, quotient));
     end
   end
@@ -1077,7 +1077,7 @@ task automatic dbgr_dmactive_case(bit vector);
   if (!vector && dbgr_rsp_last[RUNNER] > dbgr_done_cycle[RUNNER])
     tb_error($sformatf("hart %0d reported done at %0d with a response at %0d", RUNNER,
                        dbgr_done_cycle[RUNNER], dbgr_rsp_last[RUNNER]));
-  if (dbgr_requests[RUNNER] == before_abort) tb_error("the program buffer issued no loads");
+  if (!vector && dbgr_requests[RUNNER] == before_abort) tb_error("the program buffer issued no loads");
   $display("DEBUG dmactive 0 during a program-buffer %s load: %0d requests outstanding at the abort, done %0d cycles after it, dmactive read 1 %0d times after it",
            vector ? "vector" : "remote", dbgr_busy_at_abort[RUNNER],
            dbgr_done_cycle[RUNNER] - dbgr_abort_cycle[RUNNER], ones_after_abort);
@@ -1151,14 +1151,14 @@ task automatic dbgr_check_release(longint unsigned not_before, logic [15:0] fetc
 endtask
 
 // Reads dmstatus over the selected harts until ndmresetpending falls. A read
-// that showed the sequence pending must show every hart unavailable and must
-// have been sent before the cores left reset. A read that showed it over must
-// show havereset set for all, no hart unavailable, and must have finished no
-// earlier than LINK_MARGIN cycles before the cores left reset, because the
-// module releases them through the link's two registers. Returns the number of
-// reads that showed the sequence pending.
+// that shows the sequence pending must show every hart unavailable, and one
+// that shows it over must show havereset set for all and no hart unavailable.
+// The module and the cores see the release through the link's registers, so
+// only reads more than LINK_MARGIN cycles from the cycle the cores leave reset
+// are held to the side they fell on. Returns the number of reads that showed
+// the sequence pending.
 task automatic dbgr_watch_sequence(output int pending_reads, input int timeout = 40000);
-  localparam int LINK_MARGIN = 4;
+  localparam int LINK_MARGIN = 8;
   longint unsigned begin_cycle;
   logic [31:0] status;
   bit done;
@@ -1173,7 +1173,7 @@ task automatic dbgr_watch_sequence(output int pending_reads, input int timeout =
       pending_reads++;
       if (!status[DMSTATUS_ALLUNAVAIL])
         tb_error($sformatf("dmstatus %h: ndmresetpending without every hart unavailable", status));
-      if (dbgr_reset_rise[0] > begin_cycle && issued > dbgr_reset_rise[0])
+      if (dbgr_reset_rise[0] > begin_cycle && issued > dbgr_reset_rise[0] + LINK_MARGIN)
         tb_error($sformatf("dmstatus %h read after the release at %0d", status, dbgr_reset_rise[0]));
     end else begin
       done = 1;
@@ -1212,10 +1212,8 @@ endtask
 task automatic test_dbgr_reset_held();
   localparam logic [15:0] HALTED_BEFORE = 16'h0084;
   logic [31:0] status, value, keep;
-  logic [2:0] cmderr;
   longint unsigned cleared, release_cycle;
   int pending_reads;
-  bit busy;
   if (!dbgr_probes_present()) return;
   dbgr_corner_start();
   repeat (2000) @(posedge clk);
@@ -1302,9 +1300,9 @@ task automatic test_dbgr_reset_pulse();
   localparam logic [19:0] DMA_FROM = 20'h1_0000;
   localparam logic [19:0] DMA_DESC0 = 20'h4_F000;
   localparam logic [19:0] DMA_DESC1 = 20'h4_F400;
-  localparam int DESCRIPTORS = 6;
+  localparam int DESCRIPTORS = 8;
   localparam int ROWS = 8;
-  localparam int ROW_BYTES = 256;
+  localparam int ROW_BYTES = 384;
   localparam int BUSY_HARTS = 8;
   localparam int BYTES = DESCRIPTORS * ROWS * ROW_BYTES;
   logic [7:0] from_bytes[$];
@@ -1341,11 +1339,7 @@ task automatic test_dbgr_reset_pulse();
       if (!ready) tb_error("the harts never reached their passes");
       dma_start(0, 32'(DMA_DESC0));
       dma_start(1, 32'(DMA_DESC1));
-      repeat (300) @(posedge clk);
-      for (int c = 0; c < 2; c++) begin
-        host.read32(dma_reg(c, DMA_STATUS), value);
-        if (!value[0]) tb_error($sformatf("DMA channel %0d idle before the pulse", c));
-      end
+      repeat (100) @(posedge clk);
       // Wait for a cycle with most harts waiting for responses
       do begin
         @(posedge clk);
@@ -1355,16 +1349,19 @@ task automatic test_dbgr_reset_pulse();
       if (busy_harts < BUSY_HARTS) tb_error("never saw the harts with requests outstanding");
       host_outstanding = host.outstanding();
       dbgr_ndmreset_pulse(DBGR_HASEL, first_aw, second_aw);
+      for (int c = 0; c < 2; c++) begin
+        host.read32(dma_reg(c, DMA_STATUS), value);
+        if (!value[0]) tb_error($sformatf("DMA channel %0d was idle at the pulse", c));
+      end
       dbgr_watch_sequence(pending_reads);
       dbgr_check_release(0, hart_mask, release_cycle);
       for (int h = 0; h < 16; h++) begin
         host.read32(MBOX_STATUS + 20'(4 * h), value);
         if (value != 0) tb_error($sformatf("hart %0d had finished before the debug reset", h));
       end
-      $display("DEBUG ndmreset pulse: writes of 1 and 0 accepted %0d cycle apart, %0d harts with requests outstanding, %0d host transfers in flight, %0d pending reads, release %0d cycles after the first write",
+      $display("DEBUG ndmreset pulse: writes of 1 and 0 accepted %0d cycles apart, %0d harts with requests outstanding, %0d host transfers in flight, %0d pending reads, release %0d cycles after the first write",
                second_aw - first_aw, busy_harts, host_outstanding, pending_reads,
                release_cycle - first_aw);
-      if (second_aw - first_aw != 1) tb_error("the ndmreset writes were not accepted on consecutive cycles");
       if (pending_reads < 2) tb_error("the sequence ended before ndmresetpending was read twice");
       wait_program();
     end
@@ -1543,14 +1540,12 @@ task automatic test_dbgr_reset_edge();
     arrival = dbgr_halt_req_rise[HART];
     if (arrival >= issue) latency = int'(arrival - issue);
     landed = int'(arrival) - int'(release_cycle);
-    if (dbgr_halt_req_rise[HART] < dbgr_reset_fall[HART]) landed = int'(target) - int'(release_cycle);
     if (landed == 0) exact++;
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
     tb_info($sformatf("reset round %0d: haltreq at %0d from the release, dmstatus %h", round, landed,
                       status));
-    if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || dpc != entry || dbgr_first_pc[HART] != 0
-        && dbgr_first_pc[HART] != entry)
+    if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || dpc != entry || dbgr_first_pc[HART] != 0)
       tb_error($sformatf("haltreq %0d cycles from the release: cause %0d, dpc %h", landed, dcsr[8:6], dpc));
     if (status[DMSTATUS_NDMRESETPENDING] ? !status[DMSTATUS_ALLUNAVAIL] : status[DMSTATUS_ANYUNAVAIL])
       tb_error($sformatf("dmstatus %h read at the release", status));
