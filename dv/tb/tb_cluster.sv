@@ -952,6 +952,7 @@ module tb_cluster #(
   `include "tb_cluster_tests.svh"
   `include "tb_dma_tests.svh"
   `include "tb_debug.svh"
+  `include "tb_debug_tests.svh"
   `include "tb_debug_reset_tests.svh"
 
   // TEST SELECTION
@@ -993,6 +994,8 @@ module tb_cluster #(
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();
       "dma_held": test_dma_held();
+      "dbg_halt": test_dbg_halt();
+      "dbg_abstract": test_dbg_abstract();
       "dbgr_trap": test_dbgr_trap();
       "dbgr_irq": test_dbgr_irq();
       "dbgr_trigger": test_dbgr_trigger();
