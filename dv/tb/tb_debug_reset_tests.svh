@@ -124,7 +124,7 @@ end
 
 `ifndef TRI_GATE_TOP
 for (genvar h = 0; h < 16; h++) begin : g_dbgr_probe
-`define DBGR_CORE dut.gen_tile[h / 4].u_tile.gen_core[h % 4].u_core
+  `define DBGR_CORE dut.gen_tile[h / 4].u_tile.gen_core[h % 4].u_core
   logic halt_req_q = 1'b0;
   logic halted_q = 1'b0;
   logic timer_q = 1'b0;
@@ -214,13 +214,14 @@ for (genvar h = 0; h < 16; h++) begin : g_dbgr_probe
       for (int s = 0; s < 2; s++)
       if (`DBGR_CORE.trace_lwb_valid[s])
         dbgr_regs[h][`DBGR_CORE.trace_lwb_rd[5*s+:5]] = `DBGR_CORE.trace_lwb_data[32*s+:32];
-      if (`DBGR_CORE.trace_vwb_valid) dbgr_regs[h][`DBGR_CORE.trace_vwb_rd] = `DBGR_CORE.trace_vwb_data;
+      if (`DBGR_CORE.trace_vwb_valid)
+        dbgr_regs[h][`DBGR_CORE.trace_vwb_rd] = `DBGR_CORE.trace_vwb_data;
     end
     halted_q = `DBGR_CORE.rst_n && `DBGR_CORE.dbg_halted;
     timer_q = `DBGR_CORE.rst_n && `DBGR_CORE.irq_timer;
     wfi_q = `DBGR_CORE.rst_n && `DBGR_CORE.trace_wfi_wait;
   end
-`undef DBGR_CORE
+  `undef DBGR_CORE
 end
 `endif
 
@@ -251,7 +252,9 @@ task automatic dbgr_read_symbols();
     tb_error($sformatf("cannot open the symbol table %s", path));
     return;
   end
-  while ($fgets(line, fd) > 0) begin
+  while ($fgets(
+      line, fd
+  ) > 0) begin
     logic [31:0] a;
     string kind, name;
     if (line.len() > 0 && line.getc(0) == " ") continue;
@@ -289,7 +292,8 @@ task automatic dbgr_window(logic [15:0] mask, logic [31:0] extra = 0);
 endtask
 
 // dmstatus over the harts of mask, without touching haltreq or ndmreset
-task automatic dbgr_status(logic [15:0] mask, output logic [31:0] value, input logic [31:0] keep = 0);
+task automatic dbgr_status(logic [15:0] mask, output logic [31:0] value,
+                           input logic [31:0] keep = 0);
   dbgr_window(mask, keep);
   dmi_read(DMI_DMSTATUS, value);
 endtask
@@ -305,7 +309,8 @@ task automatic dbgr_write(int hart, logic [15:0] regno, logic [31:0] value);
   logic [2:0] cmderr;
   dbg_write_reg(hart, regno, value, cmderr);
   if (cmderr != 0)
-    tb_error($sformatf("hart %0d: write of register %h ended with cmderr %0d", hart, regno, cmderr));
+    tb_error($sformatf("hart %0d: write of register %h ended with cmderr %0d", hart, regno, cmderr
+             ));
 endtask
 
 // Waits for haltsum0 to show the hart halted.
@@ -367,8 +372,10 @@ task automatic dbgr_halt_at(int hart, longint unsigned target, inout int latency
   bit halted;
   issue = target - latency;
   if (issue <= cycle) begin
-    tb_error($sformatf("hart %0d: haltreq for cycle %0d would leave at %0d, now is %0d", hart,
-                       target, issue, cycle));
+    tb_error(
+        $sformatf(
+        "hart %0d: haltreq for cycle %0d would leave at %0d, now is %0d", hart, target, issue, cycle
+        ));
     issue = cycle + 1;
   end
   dbgr_wait_cycle(issue);
@@ -442,8 +449,8 @@ task automatic test_dbgr_trap();
     delta[pass] = int'(trap_cycle - 2 - mark_cycle);
   end
   if (delta[0] != delta[1])
-    tb_error($sformatf("ecall reached execute %0d and %0d cycles after the marker", delta[0],
-                       delta[1]));
+    tb_error($sformatf(
+             "ecall reached execute %0d and %0d cycles after the marker", delta[0], delta[1]));
   tb_info($sformatf("ecall in execute %0d cycles after the marker retires", delta[1]));
 
   latency = 12;
@@ -462,25 +469,35 @@ task automatic test_dbgr_trap();
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, DBGR_MCAUSE, mcause);
     dbgr_read(HART, DBGR_MEPC, mepc);
-    tb_info($sformatf("trap sweep: haltreq at %0d from the ecall's cycle, dpc %h, trap %0d", landed,
-                      dpc, took));
+    tb_info($sformatf(
+            "trap sweep: haltreq at %0d from the ecall's cycle, dpc %h, trap %0d", landed, dpc, took
+            ));
     if (dcsr[8:6] != DBGR_CAUSE_HALTREQ)
       tb_error($sformatf("trap sweep at %0d: dcsr.cause %0d", landed, dcsr[8:6]));
     if (landed <= 0) begin
       // The halt wins: no trap, dpc at the ecall or before it
-      if (took) tb_error($sformatf("haltreq %0d cycles from the ecall: the trap was taken", landed));
+      if (took)
+        tb_error($sformatf("haltreq %0d cycles from the ecall: the trap was taken", landed));
       if (dpc < mark || dpc > ecall)
-        tb_error($sformatf("haltreq %0d cycles from the ecall: dpc %h outside %h to %h", landed,
-                           dpc, mark, ecall));
+        tb_error(
+            $sformatf(
+            "haltreq %0d cycles from the ecall: dpc %h outside %h to %h", landed, dpc, mark, ecall
+            ));
       if (landed == 0) begin
         exact++;
-        if (dpc != ecall) tb_error($sformatf("haltreq in the ecall's cycle: dpc %h, not %h", dpc, ecall));
+        if (dpc != ecall)
+          tb_error($sformatf("haltreq in the ecall's cycle: dpc %h, not %h", dpc, ecall));
       end
     end else if (took) begin
       trapped++;
       if (dpc != handler || mcause != DBGR_MCAUSE_ECALL || mepc != ecall)
-        tb_error($sformatf("haltreq %0d cycles after the ecall: dpc %h, mcause %h, mepc %h", landed,
-                           dpc, mcause, mepc));
+        tb_error($sformatf(
+                 "haltreq %0d cycles after the ecall: dpc %h, mcause %h, mepc %h",
+                 landed,
+                 dpc,
+                 mcause,
+                 mepc
+                 ));
     end else if (dpc != ecall) begin
       tb_error($sformatf("haltreq %0d cycles after the ecall: no trap, dpc %h", landed, dpc));
     end
@@ -544,10 +561,11 @@ task automatic test_dbgr_irq();
     host.write32(mtimecmp + 4, compare[63:32]);
     if (i < 0) begin
       while (dbgr_timer_traps[HART] == timer_traps && cycle < due + 2000) @(posedge clk);
-      if (dbgr_timer_traps[HART] == timer_traps) tb_error("the calibration interrupt was not taken");
+      if (dbgr_timer_traps[HART] == timer_traps)
+        tb_error("the calibration interrupt was not taken");
       rise_delay = int'(dbgr_timer_rise[HART]) - int'(due);
-      tb_info($sformatf("irq_timer reaches the core %0d cycles after mtime reaches mtimecmp",
-                        rise_delay));
+      tb_info($sformatf(
+              "irq_timer reaches the core %0d cycles after mtime reaches mtimecmp", rise_delay));
       continue;
     end
     dbgr_halt_at(HART, due + rise_delay + offsets[i], latency, arrival);
@@ -558,14 +576,21 @@ task automatic test_dbgr_irq();
     dbgr_read(HART, DBGR_MCAUSE, mcause);
     dbgr_read(HART, DBGR_MIP, mip);
     dbgr_read(HART, DBGR_MSTATUS, mstatus);
-    tb_info($sformatf("interrupt sweep: haltreq at %0d from irq_timer, dpc %h, interrupts %0d", landed,
-                      dpc, dbgr_timer_traps[HART] - timer_traps));
+    tb_info($sformatf(
+            "interrupt sweep: haltreq at %0d from irq_timer, dpc %h, interrupts %0d",
+            landed,
+            dpc,
+            dbgr_timer_traps[HART] - timer_traps
+            ));
     if (dcsr[8:6] != DBGR_CAUSE_HALTREQ)
       tb_error($sformatf("interrupt sweep at %0d: dcsr.cause %0d", landed, dcsr[8:6]));
     if (dbgr_timer_traps[HART] == timer_traps) begin
       if (!(mip & DBGR_MIP_MTIP))
-        tb_error($sformatf("haltreq %0d cycles from irq_timer: halted without the interrupt, and mip %h",
-                           landed, mip));
+        tb_error($sformatf(
+                 "haltreq %0d cycles from irq_timer: halted without the interrupt, and mip %h",
+                 landed,
+                 mip
+                 ));
       if (landed == 0 && (dpc < handler || dpc >= handler_end) && mstatus[3]) exact++;
       else if (landed == 0 && retries < RETRIES) begin
         retries++;
@@ -574,23 +599,27 @@ task automatic test_dbgr_irq();
       dbgr_resume(HART);
       while (dbgr_timer_traps[HART] == timer_traps && cycle < due + 4000) @(posedge clk);
       if (dbgr_timer_traps[HART] == timer_traps)
-        tb_error($sformatf("haltreq %0d cycles from irq_timer: the pending interrupt was lost", landed));
+        tb_error($sformatf(
+                 "haltreq %0d cycles from irq_timer: the pending interrupt was lost", landed));
     end else begin
       taken++;
       if (landed <= 0)
-        tb_error($sformatf("haltreq %0d cycles from irq_timer: the interrupt was taken first", landed));
+        tb_error($sformatf(
+                 "haltreq %0d cycles from irq_timer: the interrupt was taken first", landed));
       if (mcause != DBGR_MCAUSE_TIMER || dpc < handler || dpc >= handler_end)
-        tb_error($sformatf("haltreq %0d cycles after irq_timer: mcause %h, dpc %h", landed, mcause,
-                           dpc));
+        tb_error($sformatf(
+                 "haltreq %0d cycles after irq_timer: mcause %h, dpc %h", landed, mcause, dpc));
       dbgr_resume(HART);
     end
     if (dbgr_timer_traps[HART] != timer_traps + 1)
-      tb_error($sformatf("%0d timer interrupts taken for one mtimecmp", dbgr_timer_traps[HART]
-                         - timer_traps));
+      tb_error($sformatf(
+               "%0d timer interrupts taken for one mtimecmp", dbgr_timer_traps[HART] - timer_traps
+               ));
     repeat (200) @(posedge clk);
   end
-  $display("DEBUG haltreq against an interrupt: offsets %s, %0d in irq_timer's cycle with interrupts enabled, %0d after the interrupt was taken",
-           dbgr_offsets(offsets), exact, taken);
+  $display(
+      "DEBUG haltreq against an interrupt: offsets %s, %0d in irq_timer's cycle with interrupts enabled, %0d after the interrupt was taken",
+      dbgr_offsets(offsets), exact, taken);
   if (exact == 0) tb_error("no haltreq reached the core in the cycle irq_timer rose");
   if (taken == 0) tb_error("no haltreq came after the interrupt");
   dbgr_stop_program();
@@ -645,8 +674,12 @@ task automatic test_dbgr_trigger();
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, DBGR_TDATA1, tdata1);
-    tb_info($sformatf("trigger sweep: haltreq at %0d from the target's cycle, cause %0d, dpc %h",
-                      landed, dcsr[8:6], dpc));
+    tb_info($sformatf(
+            "trigger sweep: haltreq at %0d from the target's cycle, cause %0d, dpc %h",
+            landed,
+            dcsr[8:6],
+            dpc
+            ));
     if (landed == 0) exact++;
     if (dcsr[8:6] == DBGR_CAUSE_HALTREQ && landed < 0 && dpc >= mark && dpc < target) begin
       early++;
@@ -657,21 +690,28 @@ task automatic test_dbgr_trigger();
       dbgr_read(HART, DBGR_DPC, dpc);
       dbgr_read(HART, DBGR_TDATA1, tdata1);
       if (dcsr[8:6] != DBGR_CAUSE_TRIGGER || dpc != target)
-        tb_error($sformatf("after an early halt the trigger halted with cause %0d at %h", dcsr[8:6],
-                           dpc));
+        tb_error($sformatf(
+                 "after an early halt the trigger halted with cause %0d at %h", dcsr[8:6], dpc));
     end else if (dcsr[8:6] != DBGR_CAUSE_TRIGGER || dpc != target) begin
-      tb_error($sformatf("haltreq %0d cycles from the target: cause %0d, dpc %h, expected cause 2 at %h",
-                         landed, dcsr[8:6], dpc, target));
+      tb_error($sformatf(
+               "haltreq %0d cycles from the target: cause %0d, dpc %h, expected cause 2 at %h",
+               landed,
+               dcsr[8:6],
+               dpc,
+               target
+               ));
     end
-    if (!(tdata1 & DBGR_HIT0)) tb_error($sformatf("hit0 clear after the trigger halt (tdata1 %h)", tdata1));
+    if (!(tdata1 & DBGR_HIT0))
+      tb_error($sformatf("hit0 clear after the trigger halt (tdata1 %h)", tdata1));
     dbgr_write(HART, DBGR_TDATA1, 0);
     dbgr_resume(HART);
     repeat (100) @(posedge clk);
     dbgr_halt(HART, dpc);
   end
   dbgr_resume(HART);
-  $display("DEBUG haltreq against a trigger: offsets %s, %0d in the target's cycle, %0d halted before the target",
-           dbgr_offsets(offsets), exact, early);
+  $display(
+      "DEBUG haltreq against a trigger: offsets %s, %0d in the target's cycle, %0d halted before the target",
+      dbgr_offsets(offsets), exact, early);
   if (exact == 0) tb_error("no haltreq reached the core in the target's cycle");
   if (early == 0) tb_error("no haltreq halted the hart before the target");
   dbgr_stop_program();
@@ -728,19 +768,31 @@ task automatic test_dbgr_loads();
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, REGNO_GPR0 + 14, a_reg);
     dbgr_read(HART, REGNO_GPR0 + 15, b_reg);
-    tb_info($sformatf("load sweep: haltreq at %0d from the first load's cycle, %0d outstanding, dpc %h",
-                      landed, dbgr_busy_at_halt_req[HART], dpc));
+    tb_info($sformatf(
+            "load sweep: haltreq at %0d from the first load's cycle, %0d outstanding, dpc %h",
+            landed,
+            dbgr_busy_at_halt_req[HART],
+            dpc
+            ));
     if (dbgr_busy_at_halt_req[HART] == 2) both++;
     if (dbgr_busy_at_halted[HART] != 0)
-      tb_error($sformatf("hart reported halted with %0d requests outstanding",
-                         dbgr_busy_at_halted[HART]));
+      tb_error($sformatf(
+               "hart reported halted with %0d requests outstanding", dbgr_busy_at_halted[HART]));
     if (a_reg !== (dpc > load1 ? value_a : marker_a) || b_reg !== (dpc > load2 ? value_b : marker_b))
-      tb_error($sformatf("halt at %h after haltreq at %0d: a4 %h and a5 %h, loads of %h and %h", dpc,
-                         landed, a_reg, b_reg, value_a, value_b));
+      tb_error($sformatf(
+               "halt at %h after haltreq at %0d: a4 %h and a5 %h, loads of %h and %h",
+               dpc,
+               landed,
+               a_reg,
+               b_reg,
+               value_a,
+               value_b
+               ));
   end
   dbgr_resume(HART);
-  $display("DEBUG halt with remote loads outstanding: %0d of 12 halt requests met both loads in flight",
-           both);
+  $display(
+      "DEBUG halt with remote loads outstanding: %0d of 12 halt requests met both loads in flight",
+      both);
   if (both == 0) tb_error("no haltreq reached the core with both loads outstanding");
   dbgr_stop_program();
 endtask
@@ -787,16 +839,28 @@ task automatic test_dbgr_divide();
     landed = int'(arrival) - int'(end_cycle);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, REGNO_GPR0 + 17, quotient);
-    tb_info($sformatf("divide sweep: haltreq at %0d from the divide's last cycle, dpc %h, a7 %h",
-                      landed, dpc, quotient));
+    tb_info($sformatf(
+            "divide sweep: haltreq at %0d from the divide's last cycle, dpc %h, a7 %h",
+            landed,
+            dpc,
+            quotient
+            ));
     if (landed >= -30 && landed <= 0) begin
       during++;
       if (dpc != divide + 4 || quotient !== DBGR_QUOTIENT)
-        tb_error($sformatf("haltreq during the divide (%0d): dpc %h, a7 %h, expected %h and %0d",
-                           landed, dpc, quotient, divide + 4, DBGR_QUOTIENT));
+        tb_error($sformatf(
+                 "haltreq during the divide (%0d): dpc %h, a7 %h, expected %h and %0d",
+                 landed,
+                 dpc,
+                 quotient,
+                 divide + 4,
+                 DBGR_QUOTIENT
+                 ));
       if (dbgr_halted_rise[HART] < end_cycle)
-        tb_error($sformatf("halted reported %0d cycles before the divide finished",
-                           end_cycle - dbgr_halted_rise[HART]));
+        tb_error($sformatf(
+                 "halted reported %0d cycles before the divide finished",
+                 end_cycle - dbgr_halted_rise[HART]
+                 ));
     end else if (quotient !== (dpc > divide ? DBGR_QUOTIENT : MARKER)) begin
       tb_error($sformatf("halt at %h: a7 %h", dpc, quotient));
     end
@@ -832,8 +896,11 @@ task automatic test_dbgr_vector();
   dbgr_wait_trap(HART, vector, DBGR_MCAUSE_LOAD_FAULT, vector_cycle, trap_cycle);
   issued = int'(vector_cycle - 2 - mark_cycle);
   taken = int'(trap_cycle - 2 - mark_cycle);
-  tb_info($sformatf("vector load leaves execute %0d and its trap is taken %0d cycles after the marker",
-                    issued, taken));
+  tb_info($sformatf(
+          "vector load leaves execute %0d and its trap is taken %0d cycles after the marker",
+          issued,
+          taken
+          ));
   if (taken - issued > 24) tb_error($sformatf("trap %0d cycles after the load", taken - issued));
   latency = 12;
   during = 0;
@@ -843,7 +910,9 @@ task automatic test_dbgr_vector();
     longint unsigned arrival;
     int landed;
     bit took;
-    while (dpc >= mark && dpc <= vector + 4 || dpc >= handler && dpc < dbgr_sym("trap_fail")) begin
+    while (dpc >= mark && dpc <= vector + 4 || dpc >= handler && dpc < dbgr_sym(
+        "trap_fail"
+    )) begin
       dbgr_resume(HART);
       repeat (300) @(posedge clk);
       dbgr_halt(HART, dpc);
@@ -855,8 +924,13 @@ task automatic test_dbgr_vector();
     took = dbgr_trap_cycle[HART] > mark_cycle && dbgr_trap_pc[HART] == vector;
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
-    tb_info($sformatf("vector sweep: haltreq at %0d from the marker (load %0d, trap %0d), dpc %h",
-                      landed, issued, taken, dpc));
+    tb_info($sformatf(
+            "vector sweep: haltreq at %0d from the marker (load %0d, trap %0d), dpc %h",
+            landed,
+            issued,
+            taken,
+            dpc
+            ));
     if (dcsr[8:6] != DBGR_CAUSE_HALTREQ)
       tb_error($sformatf("vector sweep at %0d: dcsr.cause %0d", landed, dcsr[8:6]));
     if (landed > issued && landed <= taken) begin
@@ -867,16 +941,25 @@ task automatic test_dbgr_vector();
       dbgr_read(HART, DBGR_VSTART, vstart);
       if (!took || dpc != handler || mcause != DBGR_MCAUSE_LOAD_FAULT || mepc != vector
           || mtval != DBGR_FAULT_ADDR || vstart != DBGR_FAULT_ELEMENT)
-        tb_error($sformatf("haltreq with the vector load in flight: trap %0d, dpc %h, mcause %h, mepc %h, mtval %h, vstart %0d",
-                           took, dpc, mcause, mepc, mtval, vstart));
+        tb_error($sformatf(
+                 "haltreq with the vector load in flight: trap %0d, dpc %h, mcause %h, mepc %h, mtval %h, vstart %0d",
+                 took,
+                 dpc,
+                 mcause,
+                 mepc,
+                 mtval,
+                 vstart
+                 ));
     end else if (landed < issued && took) begin
-      tb_error($sformatf("haltreq before the vector load left execute, yet its trap was taken (dpc %h)",
-                         dpc));
+      tb_error($sformatf(
+               "haltreq before the vector load left execute, yet its trap was taken (dpc %h)", dpc
+               ));
     end
   end
   dbgr_resume(HART);
-  $display("DEBUG halt behind a faulting indexed load: %0d halt requests while the load was in flight",
-           during);
+  $display(
+      "DEBUG halt behind a faulting indexed load: %0d halt requests while the load was in flight",
+      during);
   if (during == 0) tb_error("no haltreq reached the core while the vector load was in flight");
   dbgr_stop_program();
 endtask
@@ -900,7 +983,8 @@ task automatic test_dbgr_requests();
   dbgr_halt(WAITING, dpc);
   dbgr_read(WAITING, DBGR_DCSR, dcsr);
   if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || dpc != entry)
-    tb_error($sformatf("hart %0d halted before FETCH_EN: cause %0d, dpc %h", WAITING, dcsr[8:6], dpc));
+    tb_error($sformatf("hart %0d halted before FETCH_EN: cause %0d, dpc %h", WAITING, dcsr[8:6], dpc
+             ));
   if (dbgr_retired[WAITING] != 0 || dbgr_first_fetch_cycle[WAITING] != 0)
     tb_error($sformatf("hart %0d fetched or retired before it was resumed", WAITING));
 
@@ -912,19 +996,20 @@ task automatic test_dbgr_requests();
   repeat (300) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
   if (!status[DMSTATUS_ALLHALTED] || dbgr_retired[HART] != retired || dbgr_resume_acks[HART] != acks)
-    tb_error($sformatf("haltreq with resumereq: hart %0d did not stay halted (dmstatus %h)", HART,
-                       status));
+    tb_error($sformatf(
+             "haltreq with resumereq: hart %0d did not stay halted (dmstatus %h)", HART, status));
   dmi_write(DMI_DMCONTROL, dbgr_select(HART));
 
   // The same write to the halted hart
   dmi_write(DMI_DMCONTROL, DBGR_HALTREQ | DBGR_RESUMEREQ | dbgr_select(HART));
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_ALLHALTED]) tb_error($sformatf("halted hart shows dmstatus %h after haltreq with resumereq",
-                                                  status));
+  if (!status[DMSTATUS_ALLHALTED])
+    tb_error($sformatf("halted hart shows dmstatus %h after haltreq with resumereq", status));
   repeat (300) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
   if (!status[DMSTATUS_ALLHALTED] || dbgr_retired[HART] != retired || dbgr_resume_acks[HART] != acks)
-    tb_error($sformatf("halted hart resumed by a write with haltreq and resumereq (dmstatus %h)", status));
+    tb_error($sformatf(
+             "halted hart resumed by a write with haltreq and resumereq (dmstatus %h)", status));
   dmi_write(DMI_DMCONTROL, dbgr_select(HART));
   dbgr_resume(HART);
   if (dbgr_resume_acks[HART] != acks + 1) tb_error("hart 0 did not resume once");
@@ -933,8 +1018,13 @@ task automatic test_dbgr_requests();
   dbgr_resume(WAITING);
   repeat (3000) @(posedge clk);
   if (dbgr_first_pc[WAITING] != entry || dbgr_first_fetch[WAITING] != (entry & ~32'h1F))
-    tb_error($sformatf("hart %0d resumed with first fetch %h and first retire %h, expected %h",
-                       WAITING, dbgr_first_fetch[WAITING], dbgr_first_pc[WAITING], entry));
+    tb_error($sformatf(
+             "hart %0d resumed with first fetch %h and first retire %h, expected %h",
+             WAITING,
+             dbgr_first_fetch[WAITING],
+             dbgr_first_pc[WAITING],
+             entry
+             ));
   expect_reg(CTRL_FETCH_EN, 32'(hart_mask), '1, "FETCH_EN after the resume");
   dbgr_stop_program();
   host.read32(MBOX_STATUS + 20'(4 * WAITING), value);
@@ -979,15 +1069,25 @@ task automatic test_dbgr_kernel_wfi();
         dbgr_read(hart, DBGR_DPC, dpc);
         if (dbgr_wfi_at_halt_req[hart]) begin
           in_wfi++;
-          previous = {mem.read_byte(dpc - 1), mem.read_byte(dpc - 2), mem.read_byte(dpc - 3),
-                    mem.read_byte(dpc - 4)};
+          previous = {
+            mem.read_byte(dpc - 1),
+            mem.read_byte(dpc - 2),
+            mem.read_byte(dpc - 3),
+            mem.read_byte(dpc - 4)
+          };
           if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || previous != DBGR_WFI)
-            tb_error($sformatf("hart %0d halted in WFI: cause %0d, dpc %h after %h", hart, dcsr[8:6],
-                               dpc, previous));
+            tb_error(
+                $sformatf(
+                "hart %0d halted in WFI: cause %0d, dpc %h after %h", hart, dcsr[8:6], dpc, previous
+                ));
           if (dbgr_event_pulse_cycle[hart] < dbgr_halt_req_rise[hart]
               && dbgr_event_at_halted[hart] != dbgr_event_at_halt_req[hart])
-            tb_error($sformatf("hart %0d: event bit %0d before the halt and %0d once halted", hart,
-                               dbgr_event_at_halt_req[hart], dbgr_event_at_halted[hart]));
+            tb_error($sformatf(
+                     "hart %0d: event bit %0d before the halt and %0d once halted",
+                     hart,
+                     dbgr_event_at_halt_req[hart],
+                     dbgr_event_at_halted[hart]
+                     ));
           tb_info($sformatf("hart %0d halted in WFI, dpc %h", hart, dpc));
         end
         repeat (1500) @(posedge clk);
@@ -998,8 +1098,8 @@ task automatic test_dbgr_kernel_wfi();
   if (exp_word_addr.size() > 0) check_words();
   else tb_error("no kernel expectation (+expect)");
   report_monitors();
-  $display("DEBUG halt in the kernel's barrier WFI: %0d of %0d halts found the hart in WFI", in_wfi,
-           attempts);
+  $display("DEBUG halt in the kernel's barrier WFI: %0d of %0d halts found the hart in WFI",
+           in_wfi, attempts);
   if (in_wfi < WANTED) tb_error($sformatf("only %0d halts in WFI, %0d wanted", in_wfi, WANTED));
 endtask
 
@@ -1036,11 +1136,27 @@ task automatic dbgr_dmactive_case(bit vector);
   dbgr_write(RUNNER, REGNO_GPR0 + 7, vector ? DBGR_REMOTE_ROW : DBGR_HAMMER);
 
   if (vector)
-    program_words = '{DBGR_VSETIVLI_16_E32_M4, DBGR_VLE32_V8_T2, DBGR_ADDI_T1_M1, DBGR_BNEZ_T1_BACK2,
-                      DBGR_EBREAK, DBGR_EBREAK, DBGR_EBREAK, DBGR_EBREAK};
+    program_words = '{
+        DBGR_VSETIVLI_16_E32_M4,
+        DBGR_VLE32_V8_T2,
+        DBGR_ADDI_T1_M1,
+        DBGR_BNEZ_T1_BACK2,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK
+    };
   else
-    program_words = '{DBGR_LW_T0_T2, DBGR_ADDI_T1_M1, DBGR_BNEZ_T1_BACK2, DBGR_EBREAK, DBGR_EBREAK,
-                      DBGR_EBREAK, DBGR_EBREAK, DBGR_EBREAK};
+    program_words = '{
+        DBGR_LW_T0_T2,
+        DBGR_ADDI_T1_M1,
+        DBGR_BNEZ_T1_BACK2,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK
+    };
   dmi_write(DMI_DMCONTROL, dbgr_select(RUNNER));
   foreach (program_words[i]) dmi_write(DMI_PROGBUF0 + 7'(i), program_words[i]);
   dmi_write(DMI_DATA0, COUNT);
@@ -1066,21 +1182,36 @@ task automatic dbgr_dmactive_case(bit vector);
       zero_cycle = cycle;
     end else if (dbgr_abort_cycle[RUNNER] > drop_cycle) ones_after_abort++;
   end
-  tb_info($sformatf("dmactive read 1 %0d times, %0d of them after the abort reached hart %0d", reads - 1,
-                    ones_after_abort, RUNNER));
+  tb_info($sformatf(
+          "dmactive read 1 %0d times, %0d of them after the abort reached hart %0d",
+          reads - 1,
+          ones_after_abort,
+          RUNNER
+          ));
   if (!seen_zero) tb_error("dmactive never read 0 after the write of 0");
   if (dbgr_abort_cycle[RUNNER] <= drop_cycle)
     tb_error($sformatf("no abort reached hart %0d", RUNNER));
   if (dbgr_done_cycle[RUNNER] <= dbgr_abort_cycle[RUNNER] || dbgr_done_cycle[RUNNER] >= zero_cycle)
-    tb_error($sformatf("hart %0d: abort at %0d, done at %0d, dmactive read 0 at %0d", RUNNER,
-                       dbgr_abort_cycle[RUNNER], dbgr_done_cycle[RUNNER], zero_cycle));
+    tb_error($sformatf(
+             "hart %0d: abort at %0d, done at %0d, dmactive read 0 at %0d",
+             RUNNER,
+             dbgr_abort_cycle[RUNNER],
+             dbgr_done_cycle[RUNNER],
+             zero_cycle
+             ));
   if (!vector && dbgr_rsp_last[RUNNER] > dbgr_done_cycle[RUNNER])
-    tb_error($sformatf("hart %0d reported done at %0d with a response at %0d", RUNNER,
-                       dbgr_done_cycle[RUNNER], dbgr_rsp_last[RUNNER]));
-  if (!vector && dbgr_requests[RUNNER] == before_abort) tb_error("the program buffer issued no loads");
-  $display("DEBUG dmactive 0 during a program-buffer %s load: %0d requests outstanding at the abort, done %0d cycles after it, dmactive read 1 %0d times after it",
-           vector ? "vector" : "remote", dbgr_busy_at_abort[RUNNER],
-           dbgr_done_cycle[RUNNER] - dbgr_abort_cycle[RUNNER], ones_after_abort);
+    tb_error($sformatf(
+             "hart %0d reported done at %0d with a response at %0d",
+             RUNNER,
+             dbgr_done_cycle[RUNNER],
+             dbgr_rsp_last[RUNNER]
+             ));
+  if (!vector && dbgr_requests[RUNNER] == before_abort)
+    tb_error("the program buffer issued no loads");
+  $display(
+      "DEBUG dmactive 0 during a program-buffer %s load: %0d requests outstanding at the abort, done %0d cycles after it, dmactive read 1 %0d times after it",
+      vector ? "vector" : "remote", dbgr_busy_at_abort[RUNNER],
+      dbgr_done_cycle[RUNNER] - dbgr_abort_cycle[RUNNER], ones_after_abort);
 
   // Registers at their reset values, and writes other than dmactive 1 ignored
   dmi_write(DMI_DATA0, 32'h1234_5678);
@@ -1089,7 +1220,8 @@ task automatic dbgr_dmactive_case(bit vector);
   dmi_read(DMI_PROGBUF0, value);
   if (value != 0) tb_error($sformatf("progbuf0 %h while dmactive is 0", value));
   dmi_read(DMI_ABSTRACTCS, value);
-  if (value[ABSTRACTCS_BUSY] || value[ABSTRACTCS_CMDERR+:3] != 0) tb_error($sformatf("abstractcs %h while dmactive is 0", value));
+  if (value[ABSTRACTCS_BUSY] || value[ABSTRACTCS_CMDERR+:3] != 0)
+    tb_error($sformatf("abstractcs %h while dmactive is 0", value));
 
   dbg_activate();
   dmi_read(DMI_HALTSUM0, value);
@@ -1099,11 +1231,20 @@ task automatic dbgr_dmactive_case(bit vector);
   if (value !== neighbour_value)
     tb_error($sformatf("hart %0d x31 %h, expected %h", NEIGHBOUR, value, neighbour_value));
   dbgr_read(RUNNER, REGNO_GPR0 + 31, value);
-  if (value !== runner_value) tb_error($sformatf("hart %0d x31 %h, expected %h", RUNNER, value, runner_value));
+  if (value !== runner_value)
+    tb_error($sformatf("hart %0d x31 %h, expected %h", RUNNER, value, runner_value));
   for (int r = 0; r < 3; r++) dbgr_write(RUNNER, REGNO_GPR0 + 16'(5 + r), saved[r]);
   if (vector) begin
-    program_words = '{DBGR_VSETIVLI_4_E32_M1, DBGR_EBREAK, DBGR_EBREAK, DBGR_EBREAK, DBGR_EBREAK,
-                      DBGR_EBREAK, DBGR_EBREAK, DBGR_EBREAK};
+    program_words = '{
+        DBGR_VSETIVLI_4_E32_M1,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK,
+        DBGR_EBREAK
+    };
     dbg_exec_progbuf(RUNNER, program_words, cmderr);
     if (cmderr != 0) tb_error($sformatf("restoring vtype ended with cmderr %0d", cmderr));
   end
@@ -1132,8 +1273,8 @@ task automatic dbgr_check_release(longint unsigned not_before, logic [15:0] fetc
   for (int h = 0; h < 16; h++) begin
     if (dbgr_reset_fall[h] > last_fall) last_fall = dbgr_reset_fall[h];
     if (dbgr_reset_rise[h] != release_cycle)
-      tb_error($sformatf("hart %0d left reset at %0d, hart 0 at %0d", h, dbgr_reset_rise[h],
-                         release_cycle));
+      tb_error($sformatf(
+               "hart %0d left reset at %0d, hart 0 at %0d", h, dbgr_reset_rise[h], release_cycle));
   end
   if (release_cycle <= last_fall || release_cycle - last_fall < `TRI_DBG_RESET_CYCLES)
     tb_error($sformatf("harts held in reset from %0d to %0d", last_fall, release_cycle));
@@ -1142,8 +1283,13 @@ task automatic dbgr_check_release(longint unsigned not_before, logic [15:0] fetc
   for (int h = 0; h < 16; h++) begin
     if (!fetching[h]) continue;
     if (dbgr_first_fetch[h] != (entry & ~32'h1F) || dbgr_first_fetch_cycle[h] < release_cycle)
-      tb_error($sformatf("hart %0d: first fetch %h at %0d after the release at %0d", h,
-                         dbgr_first_fetch[h], dbgr_first_fetch_cycle[h], release_cycle));
+      tb_error($sformatf(
+               "hart %0d: first fetch %h at %0d after the release at %0d",
+               h,
+               dbgr_first_fetch[h],
+               dbgr_first_fetch_cycle[h],
+               release_cycle
+               ));
     if (dbgr_first_pc[h] != entry)
       tb_error($sformatf("hart %0d: first instruction after the reset at %h", h, dbgr_first_pc[h]));
   end
@@ -1174,7 +1320,8 @@ task automatic dbgr_watch_sequence(output int pending_reads, input int timeout =
       if (!status[DMSTATUS_ALLUNAVAIL])
         tb_error($sformatf("dmstatus %h: ndmresetpending without every hart unavailable", status));
       if (dbgr_reset_rise[0] > begin_cycle && issued > dbgr_reset_rise[0] + LINK_MARGIN)
-        tb_error($sformatf("dmstatus %h read after the release at %0d", status, dbgr_reset_rise[0]));
+        tb_error($sformatf("dmstatus %h read after the release at %0d", status, dbgr_reset_rise[0]
+                 ));
     end else begin
       done = 1;
       if (dbgr_reset_rise[0] <= begin_cycle || cycle + LINK_MARGIN < dbgr_reset_rise[0])
@@ -1220,7 +1367,8 @@ task automatic test_dbgr_reset_held();
   dbg_halt(HALTED_BEFORE);
   dbgr_window(16'hFFFF, DBGR_ACKHAVERESET);
   dmi_read(DMI_DMSTATUS, status);
-  if (status[DMSTATUS_ANYHAVERESET]) tb_error($sformatf("havereset set after ackhavereset: %h", status));
+  if (status[DMSTATUS_ANYHAVERESET])
+    tb_error($sformatf("havereset set after ackhavereset: %h", status));
 
   keep = DBGR_HASEL | DBGR_NDMRESET;
   dbgr_control(keep);
@@ -1238,7 +1386,8 @@ task automatic test_dbgr_reset_held();
   do begin
     dmi_read(DMI_ABSTRACTCS, value);
   end while (value[ABSTRACTCS_BUSY]);
-  if (value[ABSTRACTCS_CMDERR+:3] != 3'd4) tb_error($sformatf("command to a hart in reset: abstractcs %h", value));
+  if (value[ABSTRACTCS_CMDERR+:3] != 3'd4)
+    tb_error($sformatf("command to a hart in reset: abstractcs %h", value));
   dmi_write(DMI_ABSTRACTCS, DBGR_CMDERR_CLEAR);
   dmi_write(DMI_DMCONTROL, DBGR_NDMRESET | DBGR_RESUMEREQ | dbgr_select(3));
 
@@ -1255,11 +1404,14 @@ task automatic test_dbgr_reset_held();
   // ackhavereset for harts 0 to 7
   dbgr_window(16'h00FF, DBGR_ACKHAVERESET);
   dbgr_status(16'h00FF, status);
-  if (status[DMSTATUS_ANYHAVERESET]) tb_error($sformatf("harts 0 to 7 after ackhavereset: %h", status));
+  if (status[DMSTATUS_ANYHAVERESET])
+    tb_error($sformatf("harts 0 to 7 after ackhavereset: %h", status));
   dbgr_status(16'hFF00, status);
-  if (!status[DMSTATUS_ALLHAVERESET]) tb_error($sformatf("harts 8 to 15 after ackhavereset to 0 to 7: %h", status));
-  $display("DEBUG ndmreset held: %0d pending reads, harts released %0d cycles after ndmreset 0 was sent",
-           pending_reads, release_cycle - cleared);
+  if (!status[DMSTATUS_ALLHAVERESET])
+    tb_error($sformatf("harts 8 to 15 after ackhavereset to 0 to 7: %h", status));
+  $display(
+      "DEBUG ndmreset held: %0d pending reads, harts released %0d cycles after ndmreset 0 was sent",
+      pending_reads, release_cycle - cleared);
   dbgr_stop_program();
 endtask
 
@@ -1359,9 +1511,10 @@ task automatic test_dbgr_reset_pulse();
         host.read32(MBOX_STATUS + 20'(4 * h), value);
         if (value != 0) tb_error($sformatf("hart %0d had finished before the debug reset", h));
       end
-      $display("DEBUG ndmreset pulse: writes of 1 and 0 accepted %0d cycles apart, %0d harts with requests outstanding, %0d host transfers in flight, %0d pending reads, release %0d cycles after the first write",
-               second_aw - first_aw, busy_harts, host_outstanding, pending_reads,
-               release_cycle - first_aw);
+      $display(
+          "DEBUG ndmreset pulse: writes of 1 and 0 accepted %0d cycles apart, %0d harts with requests outstanding, %0d host transfers in flight, %0d pending reads, release %0d cycles after the first write",
+          second_aw - first_aw, busy_harts, host_outstanding, pending_reads,
+          release_cycle - first_aw);
       if (pending_reads < 2) tb_error("the sequence ended before ndmresetpending was read twice");
       wait_program();
     end
@@ -1373,7 +1526,8 @@ task automatic test_dbgr_reset_pulse();
     if (status[15:8] != DMA_CODE_OK) tb_error($sformatf("DMA channel %0d STATUS %h", c, status));
     for (int d = 0; d < DESCRIPTORS; d++) begin
       host.read32((c == 0 ? DMA_DESC0 : DMA_DESC1) + 20'(32 * d + 28), value);
-      if (value != DMA_CODE_OK) tb_error($sformatf("DMA channel %0d descriptor %0d status %h", c, d, value));
+      if (value != DMA_CODE_OK)
+        tb_error($sformatf("DMA channel %0d descriptor %0d status %h", c, d, value));
     end
   end
   for (int k = 0; k < BYTES; k += 4) begin
@@ -1427,7 +1581,8 @@ task automatic test_dbgr_reset_halt();
   dbgr_window(16'hFFFF, DBGR_ACKHAVERESET);
   dbgr_window(FLAGGED, DBGR_SETRESETHALTREQ);
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_HASRESETHALTREQ]) tb_error($sformatf("hasresethaltreq clear: dmstatus %h", status));
+  if (!status[DMSTATUS_HASRESETHALTREQ])
+    tb_error($sformatf("hasresethaltreq clear: dmstatus %h", status));
 
   dbgr_window(16'hFFFF);
   dbgr_ndmreset_pulse(DBGR_HASEL, first_aw, second_aw);
@@ -1453,9 +1608,11 @@ task automatic test_dbgr_reset_halt();
   // ackhavereset for harts 1 and 9 only
   dbgr_window(16'h0202, DBGR_ACKHAVERESET);
   dbgr_status(16'h0202, status);
-  if (status[DMSTATUS_ANYHAVERESET]) tb_error($sformatf("harts 1 and 9 after ackhavereset: %h", status));
+  if (status[DMSTATUS_ANYHAVERESET])
+    tb_error($sformatf("harts 1 and 9 after ackhavereset: %h", status));
   dbgr_status(16'hFDFD, status);
-  if (!status[DMSTATUS_ALLHAVERESET]) tb_error($sformatf("other harts after ackhavereset to 1 and 9: %h", status));
+  if (!status[DMSTATUS_ALLHAVERESET])
+    tb_error($sformatf("other harts after ackhavereset to 1 and 9: %h", status));
 
   // Flags cleared, flagged harts resumed, and a second reset halts nobody
   dbgr_window(FLAGGED, DBGR_CLRRESETHALTREQ);
@@ -1468,11 +1625,13 @@ task automatic test_dbgr_reset_halt();
   dbgr_watch_sequence(pending_reads);
   repeat (500) @(posedge clk);
   dbgr_status(hart_mask, status);
-  if (status[DMSTATUS_ANYHALTED]) tb_error($sformatf("a hart halted after a reset with no flag: %h", status));
+  if (status[DMSTATUS_ANYHALTED])
+    tb_error($sformatf("a hart halted after a reset with no flag: %h", status));
   host.write32(CTRL_FETCH_EN, 32'(hart_mask) | (32'h1 << NO_FETCH));
   repeat (2000) @(posedge clk);
-  $display("DEBUG halt on reset: harts %h halted with cause 5 at BOOT_ADDR, hart %0d without FETCH_EN",
-           FLAGGED, NO_FETCH);
+  $display(
+      "DEBUG halt on reset: harts %h halted with cause 5 at BOOT_ADDR, hart %0d without FETCH_EN",
+      FLAGGED, NO_FETCH);
   dbgr_stop_program();
   host.read32(MBOX_STATUS + 20'(4 * NO_FETCH), value);
   if (value != MBOX_PASS) tb_error($sformatf("hart %0d reported %h", NO_FETCH, value));
@@ -1543,17 +1702,24 @@ task automatic test_dbgr_reset_edge();
     if (landed == 0) exact++;
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
-    tb_info($sformatf("reset round %0d: haltreq at %0d from the release, dmstatus %h", round, landed,
-                      status));
+    tb_info($sformatf(
+            "reset round %0d: haltreq at %0d from the release, dmstatus %h", round, landed, status
+            ));
     if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || dpc != entry || dbgr_first_pc[HART] != 0)
-      tb_error($sformatf("haltreq %0d cycles from the release: cause %0d, dpc %h", landed, dcsr[8:6], dpc));
+      tb_error($sformatf(
+               "haltreq %0d cycles from the release: cause %0d, dpc %h", landed, dcsr[8:6], dpc));
     if (status[DMSTATUS_NDMRESETPENDING] ? !status[DMSTATUS_ALLUNAVAIL] : status[DMSTATUS_ANYUNAVAIL])
       tb_error($sformatf("dmstatus %h read at the release", status));
     for (int h = 0; h < 16; h++) begin
       if (!hart_mask[h] || h == HART) continue;
       if (dbgr_first_fetch[h] != (entry & ~32'h1F) || dbgr_first_fetch_cycle[h] != release_cycle + 1)
-        tb_error($sformatf("hart %0d: first fetch %h at %0d, release at %0d", h, dbgr_first_fetch[h],
-                           dbgr_first_fetch_cycle[h], release_cycle));
+        tb_error($sformatf(
+                 "hart %0d: first fetch %h at %0d, release at %0d",
+                 h,
+                 dbgr_first_fetch[h],
+                 dbgr_first_fetch_cycle[h],
+                 release_cycle
+                 ));
     end
     dbgr_resume(HART);
     repeat (500) @(posedge clk);
@@ -1600,8 +1766,10 @@ task automatic test_dbgr_step();
         tb_info($sformatf("step %0d: %h to %h", s, step_pc, dpc));
         if (dcsr[8:6] != DBGR_CAUSE_STEP) tb_error($sformatf("step %0d: cause %0d", s, dcsr[8:6]));
         if (dbgr_retired[HART] != retired + 1 || dbgr_watch_cycle[HART][0] == 0)
-          tb_error($sformatf("step %0d from %h retired %0d instructions", s, step_pc,
-                             dbgr_retired[HART] - retired));
+          tb_error(
+              $sformatf(
+              "step %0d from %h retired %0d instructions", s, step_pc, dbgr_retired[HART] - retired
+              ));
         dbgr_check_registers(HART);
       end
       dbgr_write(HART, DBGR_DCSR, dcsr & ~DBGR_DCSR_STEP);
@@ -1610,7 +1778,8 @@ task automatic test_dbgr_step();
       value = dbgr_retired[HART];
       dbgr_resume(HART);
       repeat (200) @(posedge clk);
-      if (dbgr_watch_cycle[HART][0] == 0) tb_error($sformatf("no retire at %h after the resume", dpc));
+      if (dbgr_watch_cycle[HART][0] == 0)
+        tb_error($sformatf("no retire at %h after the resume", dpc));
       $display("DEBUG halt, step and resume: %0d steps from the halt at %0d retired instructions",
                STEPS, value);
     end
@@ -1626,7 +1795,8 @@ task automatic dbgr_check_registers(int hart);
     dbgr_read(hart, REGNO_GPR0 + 16'(r), value);
     if (value !== dbgr_regs[hart][r]) begin
       mismatches++;
-      tb_error($sformatf("hart %0d x%0d %h, the trace wrote %h", hart, r, value, dbgr_regs[hart][r]));
+      tb_error($sformatf("hart %0d x%0d %h, the trace wrote %h", hart, r, value, dbgr_regs[hart][r]
+               ));
     end
   end
   tb_info($sformatf("hart %0d: 31 registers read, %0d mismatches", hart, mismatches));
