@@ -382,6 +382,11 @@ ifeq ($(TOP_CONFIG),minimal)
 TOP_TESTS := $(filter-out dbg_halt_vector dbg_halt_all_vector,$(TOP_TESTS))
 endif
 
+# EXTERNAL DEBUG SMOKE
+# Hart 0 halted through the host port, its registers read by abstract commands, then resumed
+TOP_TESTS += dbg_smoke
+args_dbg_smoke := +test=dbg_smoke $(call P,smoke) +harts=0001
+
 # One line of the case table: name, plusargs, Spike comparison and Spike options
 top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args_$(1)))' \
   '$(spike_$(1))' '$(spikeopt_$(1))';
