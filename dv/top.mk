@@ -348,6 +348,11 @@ $(foreach p,vec_mem vidx_bank vregion vseg_fault vamo_fault vorder_pair vgather_
   vreuse2 vreuse3 vreuse_seq vend_early,\
   $(eval spikeopt_$(p) := --vector))
 
+# EXTERNAL DEBUG SMOKE
+# Hart 0 halted through the host port, its registers read by abstract commands, then resumed
+TOP_TESTS += dbg_smoke
+args_dbg_smoke := +test=dbg_smoke $(call P,smoke) +harts=0001
+
 # DEBUGGER: HALTS AGAINST SPIKE AND ABSTRACT COMMANDS
 # The halt cases stop the harts at random times drawn from their own seed and log the
 # registers of every halted hart. tri_spike.py compares each halt with Spike's state after as
@@ -381,11 +386,6 @@ args_dbg_abstract := +test=dbg_abstract $(call P,dbg_regs) +harts=0003 +timeout=
 ifeq ($(TOP_CONFIG),minimal)
 TOP_TESTS := $(filter-out dbg_halt_vector dbg_halt_all_vector,$(TOP_TESTS))
 endif
-
-# EXTERNAL DEBUG SMOKE
-# Hart 0 halted through the host port, its registers read by abstract commands, then resumed
-TOP_TESTS += dbg_smoke
-args_dbg_smoke := +test=dbg_smoke $(call P,smoke) +harts=0001
 
 # One line of the case table: name, plusargs, Spike comparison and Spike options
 top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args_$(1)))' \
