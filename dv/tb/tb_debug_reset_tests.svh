@@ -1,12 +1,12 @@
 // DEBUG REGISTER FIELDS
-localparam logic [31:0] DBGR_HALTREQ = 32'(1) << DMCONTROL_HALTREQ;
-localparam logic [31:0] DBGR_RESUMEREQ = 32'(1) << DMCONTROL_RESUMEREQ;
-localparam logic [31:0] DBGR_ACKHAVERESET = 32'(1) << DMCONTROL_ACKHAVERESET;
-localparam logic [31:0] DBGR_HASEL = 32'(1) << DMCONTROL_HASEL;
-localparam logic [31:0] DBGR_SETRESETHALTREQ = 32'(1) << DMCONTROL_SETRESETHALTREQ;
-localparam logic [31:0] DBGR_CLRRESETHALTREQ = 32'(1) << DMCONTROL_CLRRESETHALTREQ;
-localparam logic [31:0] DBGR_NDMRESET = 32'(1) << DMCONTROL_NDMRESET;
-localparam logic [31:0] DBGR_DMACTIVE = 32'(1) << DMCONTROL_DMACTIVE;
+localparam logic [31:0] DBGR_HALTREQ = 32'(1) << DMCONTROL_HALTREQ_BIT;
+localparam logic [31:0] DBGR_RESUMEREQ = 32'(1) << DMCONTROL_RESUMEREQ_BIT;
+localparam logic [31:0] DBGR_ACKHAVERESET = 32'(1) << DMCONTROL_ACKHAVERESET_BIT;
+localparam logic [31:0] DBGR_HASEL = 32'(1) << DMCONTROL_HASEL_BIT;
+localparam logic [31:0] DBGR_SETRESETHALTREQ = 32'(1) << DMCONTROL_SETRESETHALTREQ_BIT;
+localparam logic [31:0] DBGR_CLRRESETHALTREQ = 32'(1) << DMCONTROL_CLRRESETHALTREQ_BIT;
+localparam logic [31:0] DBGR_NDMRESET = 32'(1) << DMCONTROL_NDMRESET_BIT;
+localparam logic [31:0] DBGR_DMACTIVE = 32'(1) << DMCONTROL_DMACTIVE_BIT;
 
 localparam logic [31:0] DBGR_CMDERR_CLEAR = 32'h7 << ABSTRACTCS_CMDERR;
 
@@ -995,7 +995,7 @@ task automatic test_dbgr_requests();
   retired = dbgr_retired[HART];
   repeat (300) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_ALLHALTED] || dbgr_retired[HART] != retired || dbgr_resume_acks[HART] != acks)
+  if (!status[DMSTATUS_ALLHALTED_BIT] || dbgr_retired[HART] != retired || dbgr_resume_acks[HART] != acks)
     tb_error($sformatf(
              "haltreq with resumereq: hart %0d did not stay halted (dmstatus %h)", HART, status));
   dmi_write(DMI_DMCONTROL, dbgr_select(HART));
@@ -1003,11 +1003,11 @@ task automatic test_dbgr_requests();
   // The same write to the halted hart
   dmi_write(DMI_DMCONTROL, DBGR_HALTREQ | DBGR_RESUMEREQ | dbgr_select(HART));
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_ALLHALTED])
+  if (!status[DMSTATUS_ALLHALTED_BIT])
     tb_error($sformatf("halted hart shows dmstatus %h after haltreq with resumereq", status));
   repeat (300) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_ALLHALTED] || dbgr_retired[HART] != retired || dbgr_resume_acks[HART] != acks)
+  if (!status[DMSTATUS_ALLHALTED_BIT] || dbgr_retired[HART] != retired || dbgr_resume_acks[HART] != acks)
     tb_error($sformatf(
              "halted hart resumed by a write with haltreq and resumereq (dmstatus %h)", status));
   dmi_write(DMI_DMCONTROL, dbgr_select(HART));
@@ -1164,7 +1164,7 @@ task automatic dbgr_dmactive_case(bit vector);
   dmi_write(DMI_COMMAND, command);
   repeat (400) @(posedge clk);
   dmi_read(DMI_ABSTRACTCS, value);
-  if (!value[ABSTRACTCS_BUSY]) tb_error("the program buffer loop is not running");
+  if (!value[ABSTRACTCS_BUSY_BIT]) tb_error("the program buffer loop is not running");
   before_abort = dbgr_requests[RUNNER];
 
   // Drop dmactive and read dmcontrol until it shows 0
@@ -1220,7 +1220,7 @@ task automatic dbgr_dmactive_case(bit vector);
   dmi_read(DMI_PROGBUF0, value);
   if (value != 0) tb_error($sformatf("progbuf0 %h while dmactive is 0", value));
   dmi_read(DMI_ABSTRACTCS, value);
-  if (value[ABSTRACTCS_BUSY] || value[ABSTRACTCS_CMDERR+:3] != 0)
+  if (value[ABSTRACTCS_BUSY_BIT] || value[ABSTRACTCS_CMDERR+:3] != 0)
     tb_error($sformatf("abstractcs %h while dmactive is 0", value));
 
   dbg_activate();
@@ -1315,9 +1315,9 @@ task automatic dbgr_watch_sequence(output int pending_reads, input int timeout =
     longint unsigned issued;
     issued = cycle;
     dmi_read(DMI_DMSTATUS, status);
-    if (status[DMSTATUS_NDMRESETPENDING]) begin
+    if (status[DMSTATUS_NDMRESETPENDING_BIT]) begin
       pending_reads++;
-      if (!status[DMSTATUS_ALLUNAVAIL])
+      if (!status[DMSTATUS_ALLUNAVAIL_BIT])
         tb_error($sformatf("dmstatus %h: ndmresetpending without every hart unavailable", status));
       if (dbgr_reset_rise[0] > begin_cycle && issued > dbgr_reset_rise[0] + LINK_MARGIN)
         tb_error($sformatf("dmstatus %h read after the release at %0d", status, dbgr_reset_rise[0]
@@ -1326,7 +1326,7 @@ task automatic dbgr_watch_sequence(output int pending_reads, input int timeout =
       done = 1;
       if (dbgr_reset_rise[0] <= begin_cycle || cycle + LINK_MARGIN < dbgr_reset_rise[0])
         tb_error($sformatf("ndmresetpending read 0 at %0d, before the harts left reset", cycle));
-      if (status[DMSTATUS_ANYUNAVAIL] || !status[DMSTATUS_ALLHAVERESET])
+      if (status[DMSTATUS_ANYUNAVAIL_BIT] || !status[DMSTATUS_ALLHAVERESET_BIT])
         tb_error($sformatf("dmstatus %h after the debug reset", status));
     end
   end
@@ -1367,14 +1367,14 @@ task automatic test_dbgr_reset_held();
   dbg_halt(HALTED_BEFORE);
   dbgr_window(16'hFFFF, DBGR_ACKHAVERESET);
   dmi_read(DMI_DMSTATUS, status);
-  if (status[DMSTATUS_ANYHAVERESET])
+  if (status[DMSTATUS_ANYHAVERESET_BIT])
     tb_error($sformatf("havereset set after ackhavereset: %h", status));
 
   keep = DBGR_HASEL | DBGR_NDMRESET;
   dbgr_control(keep);
   repeat (600) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_NDMRESETPENDING] || !status[DMSTATUS_ALLUNAVAIL])
+  if (!status[DMSTATUS_NDMRESETPENDING_BIT] || !status[DMSTATUS_ALLUNAVAIL_BIT])
     tb_error($sformatf("dmstatus %h with ndmreset held", status));
   for (int h = 0; h < 16; h++)
     if (dbgr_reset_fall[h] == 0 || dbgr_reset_rise[h] > dbgr_reset_fall[h])
@@ -1385,7 +1385,7 @@ task automatic test_dbgr_reset_held();
   dmi_write(DMI_COMMAND, DBGR_ACCESS_READ | 32'(REGNO_GPR0 + 8));
   do begin
     dmi_read(DMI_ABSTRACTCS, value);
-  end while (value[ABSTRACTCS_BUSY]);
+  end while (value[ABSTRACTCS_BUSY_BIT]);
   if (value[ABSTRACTCS_CMDERR+:3] != 3'd4)
     tb_error($sformatf("command to a hart in reset: abstractcs %h", value));
   dmi_write(DMI_ABSTRACTCS, DBGR_CMDERR_CLEAR);
@@ -1398,16 +1398,16 @@ task automatic test_dbgr_reset_held();
   dbgr_check_release(cleared, hart_mask, release_cycle);
   repeat (500) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_ALLRUNNING] || status[DMSTATUS_ANYHALTED])
+  if (!status[DMSTATUS_ALLRUNNING_BIT] || status[DMSTATUS_ANYHALTED_BIT])
     tb_error($sformatf("dmstatus %h after the reset: every hart should run", status));
 
   // ackhavereset for harts 0 to 7
   dbgr_window(16'h00FF, DBGR_ACKHAVERESET);
   dbgr_status(16'h00FF, status);
-  if (status[DMSTATUS_ANYHAVERESET])
+  if (status[DMSTATUS_ANYHAVERESET_BIT])
     tb_error($sformatf("harts 0 to 7 after ackhavereset: %h", status));
   dbgr_status(16'hFF00, status);
-  if (!status[DMSTATUS_ALLHAVERESET])
+  if (!status[DMSTATUS_ALLHAVERESET_BIT])
     tb_error($sformatf("harts 8 to 15 after ackhavereset to 0 to 7: %h", status));
   $display(
       "DEBUG ndmreset held: %0d pending reads, harts released %0d cycles after ndmreset 0 was sent",
@@ -1581,7 +1581,7 @@ task automatic test_dbgr_reset_halt();
   dbgr_window(16'hFFFF, DBGR_ACKHAVERESET);
   dbgr_window(FLAGGED, DBGR_SETRESETHALTREQ);
   dmi_read(DMI_DMSTATUS, status);
-  if (!status[DMSTATUS_HASRESETHALTREQ])
+  if (!status[DMSTATUS_HASRESETHALTREQ_BIT])
     tb_error($sformatf("hasresethaltreq clear: dmstatus %h", status));
 
   dbgr_window(16'hFFFF);
@@ -1600,7 +1600,7 @@ task automatic test_dbgr_reset_halt();
     bit flagged;
     flagged = FLAGGED[h];
     dbgr_status(16'(1 << h), status);
-    if (flagged && !status[DMSTATUS_ALLHALTED] || !flagged && h != NO_FETCH && !status[DMSTATUS_ALLRUNNING])
+    if (flagged && !status[DMSTATUS_ALLHALTED_BIT] || !flagged && h != NO_FETCH && !status[DMSTATUS_ALLRUNNING_BIT])
       tb_error($sformatf("hart %0d after the reset: dmstatus %h", h, status));
   end
   expect_reg(CTRL_FETCH_EN, 32'(hart_mask), '1, "FETCH_EN after the debug reset");
@@ -1608,10 +1608,10 @@ task automatic test_dbgr_reset_halt();
   // ackhavereset for harts 1 and 9 only
   dbgr_window(16'h0202, DBGR_ACKHAVERESET);
   dbgr_status(16'h0202, status);
-  if (status[DMSTATUS_ANYHAVERESET])
+  if (status[DMSTATUS_ANYHAVERESET_BIT])
     tb_error($sformatf("harts 1 and 9 after ackhavereset: %h", status));
   dbgr_status(16'hFDFD, status);
-  if (!status[DMSTATUS_ALLHAVERESET])
+  if (!status[DMSTATUS_ALLHAVERESET_BIT])
     tb_error($sformatf("other harts after ackhavereset to 1 and 9: %h", status));
 
   // Flags cleared, flagged harts resumed, and a second reset halts nobody
@@ -1625,7 +1625,7 @@ task automatic test_dbgr_reset_halt();
   dbgr_watch_sequence(pending_reads);
   repeat (500) @(posedge clk);
   dbgr_status(hart_mask, status);
-  if (status[DMSTATUS_ANYHALTED])
+  if (status[DMSTATUS_ANYHALTED_BIT])
     tb_error($sformatf("a hart halted after a reset with no flag: %h", status));
   host.write32(CTRL_FETCH_EN, 32'(hart_mask) | (32'h1 << NO_FETCH));
   repeat (2000) @(posedge clk);
@@ -1708,7 +1708,7 @@ task automatic test_dbgr_reset_edge();
     if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || dpc != entry || dbgr_first_pc[HART] != 0)
       tb_error($sformatf(
                "haltreq %0d cycles from the release: cause %0d, dpc %h", landed, dcsr[8:6], dpc));
-    if (status[DMSTATUS_NDMRESETPENDING] ? !status[DMSTATUS_ALLUNAVAIL] : status[DMSTATUS_ANYUNAVAIL])
+    if (status[DMSTATUS_NDMRESETPENDING_BIT] ? !status[DMSTATUS_ALLUNAVAIL_BIT] : status[DMSTATUS_ANYUNAVAIL_BIT])
       tb_error($sformatf("dmstatus %h read at the release", status));
     for (int h = 0; h < 16; h++) begin
       if (!hart_mask[h] || h == HART) continue;
