@@ -411,8 +411,8 @@ class tb_dbgt;
     dbg.select(hart);
     start = cycle;
     do dbg.dmi_read(DMI_DMSTATUS, status);
-    while (status[DMSTATUS_ALLHALTED] !== 1'b1 && cycle - start < longint'(limit));
-    halted = status[DMSTATUS_ALLHALTED] === 1'b1;
+    while (status[DMSTATUS_ALLHALTED_BIT] !== 1'b1 && cycle - start < longint'(limit));
+    halted = status[DMSTATUS_ALLHALTED_BIT] === 1'b1;
   endtask
 
   // Waits for the halt, then checks dcsr.cause, dpc and the mode in dcsr.prv. ok is 0 when
@@ -627,7 +627,7 @@ task automatic dbgt_case_step(output bit finish);
   repeat (2000) @(posedge clk);
   dbg_select(0);
   dmi_read(DMI_DMSTATUS, value);
-  if (!value[DMSTATUS_ALLRUNNING])
+  if (!value[DMSTATUS_ALLRUNNING_BIT])
     tb_error($sformatf("hart 0 not running at the barrier, dmstatus %h", value));
   dbgt().host_expect(SYNC_BAR + 20'h8, generation, "barrier 0 status before hart 1 starts");
   dbgt().resume(1);
@@ -939,7 +939,7 @@ task automatic dbgt_case_sba_err();
   dmi_write(DMI_SBADDRESS0, BASE);
   dmi_write(DMI_SBADDRESS0, BASE + 32'h10);
   dbgt().sb_wait(sbcs);
-  if (!sbcs[SBCS_SBBUSYERROR])
+  if (!sbcs[SBCS_SBBUSYERROR_BIT])
     tb_error($sformatf("no sbbusyerror after a write of sbaddress0 while busy, sbcs %h", sbcs));
   dmi_read(DMI_SBADDRESS0, value);
   if (value !== BASE) tb_error($sformatf("sbaddress0 %h after the ignored write", value));
@@ -953,7 +953,7 @@ task automatic dbgt_case_sba_err();
   if (mem.read_word(BASE) !== 32'h5BA0_0000) tb_error("write performed while sbbusyerror was set");
   dmi_write(DMI_SBCS, DBGT_SBBUSYERROR | 32'(2 << 17));
   dmi_read(DMI_SBCS, sbcs);
-  if (sbcs[SBCS_SBBUSYERROR]) tb_error("sbbusyerror not cleared by writing 1");
+  if (sbcs[SBCS_SBBUSYERROR_BIT]) tb_error("sbbusyerror not cleared by writing 1");
 
   // BUSY ERROR: an sbdata0 read while a read is out returns the current value
   dmi_read(DMI_SBDATA0, saved);
@@ -963,7 +963,7 @@ task automatic dbgt_case_sba_err();
   if (value !== saved)
     tb_error($sformatf("sbdata0 read while busy returned %h, held %h", value, saved));
   dbgt().sb_wait(sbcs);
-  if (!sbcs[SBCS_SBBUSYERROR]) tb_error("no sbbusyerror after an sbdata0 read while busy");
+  if (!sbcs[SBCS_SBBUSYERROR_BIT]) tb_error("no sbbusyerror after an sbdata0 read while busy");
   dmi_read(DMI_SBDATA0, value);
   if (value !== 32'h5BA0_0001) tb_error($sformatf("sbdata0 %h after the read of word 1", value));
   dbgt_sb_expect_traffic(reads + 2, writes, "sbdata0 read while busy");
@@ -1334,7 +1334,7 @@ task automatic dbgt_case_autoexec();
   dmi_write(DMI_DATA1, 32'hC000_0001);
   dmi_write(DMI_COMMAND, DBGT_CMD_POSTEXEC);
   dmi_read(DMI_ABSTRACTCS, abstractcs);
-  if (!abstractcs[ABSTRACTCS_BUSY]) tb_error("busy low right after a command of seven divides");
+  if (!abstractcs[ABSTRACTCS_BUSY_BIT]) tb_error("busy low right after a command of seven divides");
   dmi_write(DMI_DATA1, 32'hC000_0002);
   dmi_read(DMI_PROGBUF0, value);
   if (value !== words[0]) tb_error($sformatf("progbuf0 read while busy returned %h", value));
