@@ -575,3 +575,115 @@ is freed on its last beat.
        vector unit streams down those banks; worst waits printed against the bounds of
        ``interface.rst``, vector results compared with Spike), bound checker of
        ``tri_xbar_bank_arb``
+
+Review of external debug
+------------------------
+
+The external debug plan was reviewed before design work by a reviewer who had only the
+requirements and the plan. The reviewer worked cases through ordinary operation, limits,
+errors, resets and mode changes, and recomputed the budgets. The rows follow the table's
+numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 52
+     - Hart 5 runs a command whose program buffer holds a remote load. The debugger writes
+       dmactive 0 and then 1. The reset clears the program area and the fetch server, so
+       hart 5 waits for a program word forever or runs zeroed words, and a later command to
+       hart 6 of the same tile takes hart 5's late completion as its own.
+     - serious
+     - dmactive 0 does not reset the command engine. A running program is aborted over the
+       link, the hart drains and returns to halted, and dmactive reads 1 until it has
+       reported. Fetches and completions carry the core number, and stray ones are dropped.
+     - ``unit-dbg``: deactivate_command, deactivate_bus; ``test-top``: dbgr_dmactive (dmactive
+       dropped during a program-buffer remote load, then a command to another hart of the same
+       tile), dbgr_dmactive_vector (the same during a program-buffer vector load)
+   * - 53
+     - The debugger writes ndmreset 1 and 0 a few cycles apart. A hart with an indexed vector
+       load in flight to a busy bank drains for hundreds of cycles, finds ndmreset 0 and is
+       never reset, and its late stores land on the restarted program's data.
+     - serious
+     - ndmreset 1 starts a latched sequence. Every hart stops and drains, all are held in
+       reset for a minimum time and until ndmreset is 0, and all are released together.
+       ndmresetpending and unavailable stay 1 throughout.
+     - ``unit-dbg``: ndmreset_pulse, ndmreset_held, ndmreset_command; ``test-top``:
+       dbgr_reset_pulse (one-cycle pulse with scalar, vector, DMA and host traffic in flight
+       and the latency checker on), dbgr_reset_held, dbgr_reset_edge (a DMI access and the
+       first fetch right after the release), dbgr_reset_halt
+   * - 54
+     - A program-buffer load of a reserved register offset or of a word with a double-bit
+       error turns into the bus-error interrupt, so the command ends with cmderr 0, the
+       debugger shows garbage as memory, and the resumed program takes an interrupt it did
+       not cause.
+     - serious
+     - In debug mode an error response ends the program with cmderr 3 and sets neither mip
+       bit 16 nor tri_ctrl's error status.
+     - ``test-core``: random_dbg_01 (``+dbg_extra``: error responses in a program);
+       ``test-top``: dbgt_pberr (loads and stores of a reserved offset, of the debug block and of a word with a double-bit
+       error). dbgt_pberr fails and is a known failure, because the bank still records the
+       double-bit read in ERR_STATUS bit 1 and raises irq_host_err
+   * - 55
+     - Harts execute from external memory, but program-buffer accesses outside the window
+       fault and the host port reaches only the window, so a debugger can neither insert a
+       software breakpoint nor load a program.
+     - serious
+     - System bus access in tri_dbg as an AXI master requester with its own ID, 8, 16 and
+       32-bit accesses and one access outstanding. The tile caches are invalidated after a
+       system bus write, before the next resume.
+     - ``unit-dbg``: sb_errors, sb_busyerror, sb_streams, cache_inval; ``unit-axi``; ``test-top``:
+       dbgt_swbp (an ebreak patched into external memory and restored), dbgt_sba, dbgt_sba_err
+   * - 56
+     - The other 15 harts are halted and the debugger steps a hart at the WFI of its
+       barrier loop. No interrupt is pending and the barrier cannot complete, so the step
+       never ends.
+     - serious
+     - A stepped WFI is a no-op and leaves the event bit alone.
+     - ``test-core``: debug_wfi; ``test-top``: dbgt_step (WFI stepped with its barrier partner
+       halted, halting with cause 4 at the next instruction)
+   * - 57
+     - Saving s0 in dscratch1 for CSR transfers makes a read of dscratch1 return s0, a write
+       corrupt s0, and a CSR write that traps leave s0 holding the debugger's value.
+     - minor
+     - Two debug-mode-only custom-0 instructions move a CSR to or from ddata0. No GPR is
+       used, and both dscratch registers are the debugger's.
+     - ``test-top``: dbg_abstract (dscratch0, dscratch1, a read-only and a nonexistent CSR, with
+       every GPR compared before and after)
+   * - 58
+     - A program-buffer vector load faults at element i and writes vstart, so the resumed
+       program's next vector instruction starts at element i.
+     - minor
+     - In debug mode an exception writes no CSR, vstart and vl included.
+     - ``test-top``: dbgt_pbvec (a faulting program-buffer vector load, then the resumed
+       program compared with Spike). vstart and vl stay, but the elements before the fault
+       are written, so the case fails and is a known failure
+   * - 59
+     - The module learns of a hart's state a few cycles late, so a dmstatus read right after
+       resumereq shows the old halted state, and a command sent then reaches a running hart
+       and never completes.
+     - minor
+     - A resumereq write marks the harts resuming and clears resumeack at once, and a
+       command for a resuming hart sets cmderr 4 until the hart reports.
+     - ``unit-dbg``: command_after_resume; ``test-top``: dbg_abstract (a command and a dmstatus
+       read right after resumereq)
+   * - 60
+     - A barrier wait loop runs a timing-dependent number of iterations, so Spike's state
+       after minstret commits does not match the hart's.
+     - minor
+     - The halt comparisons use programs without tri_sync waits.
+     - ``test-top``: dbg_halt_scalar, dbg_halt_vector, dbg_halt_all, dbg_halt_all_vector
+   * - 61
+     - This design does not match vector accesses against load and store triggers, and Spike
+       does, so a comparison differs on a vector access in a matched range.
+     - minor
+     - The specification states the limit, and Spike-compared trigger programs keep vector
+       accesses out of matched ranges.
+     - ``test-top``: dbgt_trig (a vector access inside a matched range runs on),
+       dbgt_trig_self (action-0 triggers compared with Spike, vector accesses outside the
+       ranges)
