@@ -55,6 +55,7 @@ localparam logic [31:0] DBGR_REMOTE_ROW = WINDOW_BASE | 32'h6_0040;
 localparam logic [31:0] DBGR_QUOTIENT = 32'd1000003 / 32'd97;
 localparam logic [31:0] DBGR_FAULT_ADDR = WINDOW_BASE | 32'h8_0000;
 localparam int DBGR_FAULT_ELEMENT = 3;
+localparam int DBGR_NOP_BYTES = 2;  // the assembler compresses every nop of the runs
 
 // Program buffers: a remote load loop, and the same with a vector load
 localparam logic [31:0] DBGR_LW_T0_T2 = 32'h0003_A283;
@@ -423,24 +424,35 @@ endfunction
 // HALT AGAINST A TRAP
 // The loop reaches an ecall SLED nops after its marker. A calibration pass
 // gives the ecall's execute cycle from its trap record, two cycles before
-// writeback. The sweep then lands haltreq at the core from three cycles
-// before that cycle to six after. Up to the ecall's own cycle the halt wins,
-// at the ecall or before it, with no trap taken. Later, the trap is taken and
-// the hart halts at the handler's first instruction.
+// writeback, and the sweep lands haltreq at the core from eight cycles before
+// that cycle to six after. The hart acts on haltreq a fixed number of cycles
+// after it reaches its port. That delay is taken from the halts that land on
+// the nops just before the ecall, two bytes each, so the halt taken in the
+// ecall's own execute cycle is known. There the halt must win with dpc at the
+// ecall and no trap taken. Later halts find the trap taken and the hart in the
+// handler.
 task automatic test_dbgr_trap();
   localparam int HART = 0;
   int offsets[$] = '{-8, -3, -2, -1, 0, 1, 2, 3, 6};
   int latency;
   int delta[2];
+  int landed[$];
+  bit took[$];
+  bit ahead[$];
+  logic [31:0] dpcs[$];
+  logic [31:0] causes[$];
+  logic [31:0] epcs[$];
+  int delay;
   int exact;
   int trapped;
-  logic [31:0] mark, ecall, handler;
-  longint unsigned at, mark_cycle, trap_cycle;
+  logic [31:0] mark, ecall, handler, handler_end;
+  longint unsigned mark_cycle, trap_cycle;
   if (!dbgr_probes_present()) return;
   dbgr_corner_start();
   mark = dbgr_sym("dbgr_mark_trap");
   ecall = dbgr_sym("dbgr_ecall");
   handler = dbgr_sym("trap_entry");
+  handler_end = dbgr_sym("trap_fail");
 
   // Calibration
   for (int pass = 0; pass < 2; pass++) begin
@@ -454,78 +466,115 @@ task automatic test_dbgr_trap();
   tb_info($sformatf("ecall in execute %0d cycles after the marker retires", delta[1]));
 
   latency = 12;
-  exact = 0;
-  trapped = 0;
   foreach (offsets[i]) begin
     logic [31:0] dcsr, dpc, mcause, mepc;
     longint unsigned arrival;
-    int landed;
-    bit took;
     dbgr_wait_retire(HART, 0, mark, mark_cycle);
-    dbgr_halt_at(HART, mark_cycle + delta[1] + offsets[i], latency, arrival);
-    landed = int'(arrival) - int'(mark_cycle) - delta[1];
-    took = dbgr_trap_cycle[HART] > mark_cycle && dbgr_trap_pc[HART] == ecall;
+    dbgr_halt_at(HART, mark_cycle + delta[1] + longint'(offsets[i]), latency, arrival);
+    landed.push_back(int'(arrival) - int'(mark_cycle) - delta[1]);
+    took.push_back(dbgr_trap_cycle[HART] > mark_cycle && dbgr_trap_pc[HART] == ecall);
+    ahead.push_back(!took[i]);
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, DBGR_MCAUSE, mcause);
     dbgr_read(HART, DBGR_MEPC, mepc);
+    dpcs.push_back(dpc);
+    causes.push_back(mcause);
+    epcs.push_back(mepc);
     tb_info($sformatf(
-            "trap sweep: haltreq at %0d from the ecall's cycle, dpc %h, trap %0d", landed, dpc, took
+            "trap sweep: haltreq at the port %0d cycles from the ecall's cycle, dpc %h, trap %0d",
+            landed[i],
+            dpc,
+            took[i]
             ));
     if (dcsr[8:6] != DBGR_CAUSE_HALTREQ)
-      tb_error($sformatf("trap sweep at %0d: dcsr.cause %0d", landed, dcsr[8:6]));
-    if (landed <= 0) begin
-      // The halt wins: no trap, dpc at the ecall or before it
-      if (took)
-        tb_error($sformatf("haltreq %0d cycles from the ecall: the trap was taken", landed));
-      if (dpc < mark || dpc > ecall)
-        tb_error(
-            $sformatf(
-            "haltreq %0d cycles from the ecall: dpc %h outside %h to %h", landed, dpc, mark, ecall
-            ));
-      if (landed == 0) begin
-        exact++;
-        if (dpc != ecall)
-          tb_error($sformatf("haltreq in the ecall's cycle: dpc %h, not %h", dpc, ecall));
-      end
-    end else if (took) begin
-      trapped++;
-      if (dpc != handler || mcause != DBGR_MCAUSE_ECALL || mepc != ecall)
-        tb_error($sformatf(
-                 "haltreq %0d cycles after the ecall: dpc %h, mcause %h, mepc %h",
-                 landed,
-                 dpc,
-                 mcause,
-                 mepc
-                 ));
-    end else if (dpc != ecall) begin
-      tb_error($sformatf("haltreq %0d cycles after the ecall: no trap, dpc %h", landed, dpc));
-    end
+      tb_error($sformatf("trap sweep at %0d: dcsr.cause %0d", landed[i], dcsr[8:6]));
     dbgr_resume(HART);
   end
-  $display("DEBUG haltreq against a trap: offsets %s, %0d in the ecall's cycle, %0d after the trap",
-           dbgr_offsets(offsets), exact, trapped);
-  if (exact == 0) tb_error("no haltreq reached the core in the ecall's cycle");
+
+  dbgr_sled_delay(landed, ahead, dpcs, ecall, delay);
+  exact = 0;
+  trapped = 0;
+  foreach (landed[i]) begin
+    int at;
+    at = landed[i] + delay;
+    if (at < 0) begin
+      if (took[i] || dpcs[i] != ecall - 32'(DBGR_NOP_BYTES * -at) && dpcs[i] >= (ecall & ~32'h1F))
+        tb_error(
+            $sformatf(
+            "haltreq taken %0d cycles before the ecall: dpc %h, trap %0d", -at, dpcs[i], took[i]));
+    end else if (at == 0) begin
+      exact++;
+      if (took[i] || dpcs[i] != ecall)
+        tb_error($sformatf(
+                 "haltreq taken in the ecall's cycle: dpc %h, trap %0d, expected dpc %h and no trap",
+                 dpcs[i],
+                 took[i],
+                 ecall
+                 ));
+    end else begin
+      trapped++;
+      if (!took[i] || dpcs[i] < handler || dpcs[i] >= handler_end || causes[i] != DBGR_MCAUSE_ECALL
+          || epcs[i] != ecall)
+        tb_error($sformatf(
+                 "haltreq taken %0d cycles after the ecall: trap %0d, dpc %h, mcause %h, mepc %h",
+                 at,
+                 took[i],
+                 dpcs[i],
+                 causes[i],
+                 epcs[i]
+                 ));
+    end
+  end
+  $display(
+      "DEBUG haltreq against a trap: port offsets %s, taken %0d cycles after the port, %0d in the ecall's cycle, %0d after the trap",
+      dbgr_offsets(offsets), delay, exact, trapped);
+  if (exact == 0) tb_error("no haltreq was taken in the ecall's cycle");
   if (trapped == 0) tb_error("no haltreq came after the trap");
   dbgr_stop_program();
 endtask
 
+// The cycles from haltreq at the core port to the halt, from the halts that
+// landed on the nops in the line of the event instruction. Every such halt
+// must give the same figure, and one is needed.
+task automatic dbgr_sled_delay(int landed[$], bit early[$], logic [31:0] dpcs[$],
+                               logic [31:0] event_pc, output int delay);
+  int found;
+  delay = 0;
+  found = 0;
+  foreach (landed[i]) begin
+    int d;
+    if (!early[i] || dpcs[i] > event_pc || dpcs[i] < (event_pc & ~32'h1F)) continue;
+    d = -landed[i] - int'(event_pc - dpcs[i]) / DBGR_NOP_BYTES;
+    if (found > 0 && d != delay)
+      tb_error($sformatf("halts on the nops give %0d and %0d cycles from the port", delay, d));
+    delay = d;
+    found++;
+  end
+  if (found == 0) tb_error($sformatf("no halt landed on the nops before %h", event_pc));
+endtask
+
 // HALT AGAINST AN INTERRUPT
-// The testbench sets mtimecmp ahead of mtime and lands haltreq at the core
-// from two cycles before the cycle irq_timer rises there to ten after. In and
-// before that cycle the halt wins: no interrupt is taken, mip.MTIP reads 1,
-// and the interrupt is taken once the hart resumes. Later, the hart halts in
-// the handler with mcause set. The loop's own ecall handler runs with
-// interrupts off, so a halt in that cycle counts only when it finds the hart
-// outside the handler with mstatus.MIE set, and that offset is tried again
-// until it does.
+// The testbench sets mtimecmp ahead of mtime. A calibration interrupt, taken
+// in the loop's nops, gives the cycles from irq_timer at the core port to the
+// cycle the interrupt is taken, and halts on the nops before the loop's ecall
+// give the cycles from haltreq at the port to the halt. The sweep then has
+// the hart take haltreq from two cycles before the interrupt's cycle to ten
+// after. In and before that cycle the halt wins: no interrupt is taken,
+// mip.MTIP reads 1, and the interrupt is taken once the hart resumes. Later,
+// the hart halts in the handler with mcause set. The loop's ecall handler runs
+// with interrupts off, so a halt in the interrupt's cycle counts only when it
+// finds the hart outside the handler with mstatus.MIE set, and that offset is
+// tried again until it does.
 task automatic test_dbgr_irq();
   localparam int HART = 0;
   localparam int AHEAD = 600;
   localparam int RETRIES = 4;
-  int offsets[$] = '{-8, -2, -1, 0, 1, 2, 3, 10};
+  int offsets[$] = '{-2, -1, 0, 1, 2, 3, 10};
   int latency;
   int rise_delay;
+  int irq_delay;
+  int halt_delay;
   int exact;
   int taken;
   int retries;
@@ -536,11 +585,10 @@ task automatic test_dbgr_irq();
   handler = dbgr_sym("trap_entry");
   handler_end = dbgr_sym("trap_fail");
   mtimecmp = SYNC_MTIMECMP + 20'(8 * HART);
-
-  // Calibration: mtime reaching mtimecmp to irq_timer at the core, then the
-  // latency of haltreq from a halt well before the interrupt
-  rise_delay = 0;
   latency = 12;
+  dbgr_measure_delay(HART, latency, halt_delay);
+  rise_delay = 0;
+  irq_delay = -1;
   exact = 0;
   taken = 0;
   retries = 0;
@@ -550,7 +598,6 @@ task automatic test_dbgr_irq();
     logic [31:0] dcsr, dpc, mcause, mip, mstatus;
     int timer_traps;
     int landed;
-    bit halted;
     dbgr_wait_cycle(cycle + 1);
     now_time = dut.mtime;
     now_cycle = cycle;
@@ -559,25 +606,41 @@ task automatic test_dbgr_irq();
     timer_traps = dbgr_timer_traps[HART];
     host.write32(mtimecmp, compare[31:0]);
     host.write32(mtimecmp + 4, compare[63:32]);
+
+    // Calibration, repeated until the interrupt finds the hart outside its handler
     if (i < 0) begin
       while (dbgr_timer_traps[HART] == timer_traps && cycle < due + 2000) @(posedge clk);
-      if (dbgr_timer_traps[HART] == timer_traps)
+      if (dbgr_timer_traps[HART] == timer_traps) begin
         tb_error("the calibration interrupt was not taken");
+        break;
+      end
       rise_delay = int'(dbgr_timer_rise[HART]) - int'(due);
+      repeat (300) @(posedge clk);
+      if (dbgr_trap_pc[HART] >= handler && dbgr_trap_pc[HART] < handler_end && retries < RETRIES) begin
+        retries++;
+        i--;
+        continue;
+      end
+      irq_delay = int'(dbgr_trap_cycle[HART] - 2 - dbgr_timer_rise[HART]);
       tb_info($sformatf(
-              "irq_timer reaches the core %0d cycles after mtime reaches mtimecmp", rise_delay));
+              "irq_timer reaches the core %0d cycles after mtime reaches mtimecmp, and the interrupt is taken %0d cycles later",
+              rise_delay,
+              irq_delay
+              ));
+      retries = 0;
       continue;
     end
-    dbgr_halt_at(HART, due + rise_delay + offsets[i], latency, arrival);
-    landed = int'(arrival) - int'(dbgr_timer_rise[HART]);
-    if (dbgr_timer_rise[HART] < now_cycle) landed = int'(arrival) - int'(due) - rise_delay;
+
+    dbgr_halt_at(HART, due + longint'(rise_delay + irq_delay - halt_delay + offsets[i]), latency,
+                 arrival);
+    landed = int'(arrival) + halt_delay - int'(due) - rise_delay - irq_delay;
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, DBGR_MCAUSE, mcause);
     dbgr_read(HART, DBGR_MIP, mip);
     dbgr_read(HART, DBGR_MSTATUS, mstatus);
     tb_info($sformatf(
-            "interrupt sweep: haltreq at %0d from irq_timer, dpc %h, interrupts %0d",
+            "interrupt sweep: haltreq taken %0d cycles from the interrupt's, dpc %h, interrupts %0d",
             landed,
             dpc,
             dbgr_timer_traps[HART] - timer_traps
@@ -587,9 +650,7 @@ task automatic test_dbgr_irq();
     if (dbgr_timer_traps[HART] == timer_traps) begin
       if (!(mip & DBGR_MIP_MTIP))
         tb_error($sformatf(
-                 "haltreq %0d cycles from irq_timer: halted without the interrupt, and mip %h",
-                 landed,
-                 mip
+                 "haltreq taken %0d cycles from the interrupt: no interrupt and mip %h", landed, mip
                  ));
       if (landed == 0 && (dpc < handler || dpc >= handler_end) && mstatus[3]) exact++;
       else if (landed == 0 && retries < RETRIES) begin
@@ -599,43 +660,82 @@ task automatic test_dbgr_irq();
       dbgr_resume(HART);
       while (dbgr_timer_traps[HART] == timer_traps && cycle < due + 4000) @(posedge clk);
       if (dbgr_timer_traps[HART] == timer_traps)
-        tb_error($sformatf(
-                 "haltreq %0d cycles from irq_timer: the pending interrupt was lost", landed));
+        tb_error(
+            $sformatf(
+            "haltreq taken %0d cycles from the interrupt: the pending interrupt was lost", landed));
     end else begin
       taken++;
       if (landed <= 0)
-        tb_error($sformatf(
-                 "haltreq %0d cycles from irq_timer: the interrupt was taken first", landed));
+        tb_error(
+            $sformatf(
+            "haltreq taken %0d cycles from the interrupt: the interrupt was taken first", landed));
       if (mcause != DBGR_MCAUSE_TIMER || dpc < handler || dpc >= handler_end)
-        tb_error($sformatf(
-                 "haltreq %0d cycles after irq_timer: mcause %h, dpc %h", landed, mcause, dpc));
+        tb_error(
+            $sformatf(
+            "haltreq taken %0d cycles after the interrupt: mcause %h, dpc %h", landed, mcause, dpc
+            ));
       dbgr_resume(HART);
     end
+    repeat (300) @(posedge clk);
     if (dbgr_timer_traps[HART] != timer_traps + 1)
       tb_error($sformatf(
                "%0d timer interrupts taken for one mtimecmp", dbgr_timer_traps[HART] - timer_traps
                ));
-    repeat (200) @(posedge clk);
   end
   $display(
-      "DEBUG haltreq against an interrupt: offsets %s, %0d in irq_timer's cycle with interrupts enabled, %0d after the interrupt was taken",
+      "DEBUG haltreq against an interrupt: offsets %s from the interrupt's cycle, %0d in that cycle with interrupts enabled, %0d after the interrupt was taken",
       dbgr_offsets(offsets), exact, taken);
-  if (exact == 0) tb_error("no haltreq reached the core in the cycle irq_timer rose");
+  if (exact == 0) tb_error("no haltreq was taken in the cycle the interrupt was");
   if (taken == 0) tb_error("no haltreq came after the interrupt");
   dbgr_stop_program();
 endtask
 
+// Cycles from haltreq at the core port to the halt, from two halts on the
+// nops before the loop's ecall
+task automatic dbgr_measure_delay(int hart, inout int latency, output int delay);
+  int offsets[2] = '{-4, -3};
+  int landed[$];
+  bit ahead[$];
+  logic [31:0] dpcs[$];
+  logic [31:0] mark, ecall, dpc;
+  longint unsigned mark_cycle, trap_cycle, arrival;
+  int delta;
+  mark = dbgr_sym("dbgr_mark_trap");
+  ecall = dbgr_sym("dbgr_ecall");
+  dbgr_wait_retire(hart, 0, mark, mark_cycle);
+  dbgr_wait_trap(hart, ecall, DBGR_MCAUSE_ECALL, mark_cycle, trap_cycle);
+  delta = int'(trap_cycle - 2 - mark_cycle);
+  for (int pass = -1; pass < 2; pass++) begin
+    dbgr_wait_retire(hart, 0, mark, mark_cycle);
+    dbgr_halt_at(hart, mark_cycle + longint'(delta + (pass < 0 ? -12 : offsets[pass])), latency,
+                 arrival);
+    dbgr_read(hart, DBGR_DPC, dpc);
+    if (pass >= 0) begin
+      landed.push_back(int'(arrival) - int'(mark_cycle) - delta);
+      ahead.push_back(!(dbgr_trap_cycle[hart] > mark_cycle && dbgr_trap_pc[hart] == ecall));
+      dpcs.push_back(dpc);
+    end
+    dbgr_resume(hart);
+  end
+  dbgr_sled_delay(landed, ahead, dpcs, ecall, delay);
+  tb_info($sformatf("haltreq taken %0d cycles after it reaches the core port", delay));
+endtask
+
 // HALT AGAINST A TRIGGER
 // Trigger 0 (action 1) matches the execute address of the loop's target
-// instruction. A pass with the trigger off gives the target's execute cycle.
-// From that cycle on, the trigger wins with cause 2 and dpc at the target.
-// Before it the halt request may win with cause 3, and the trigger then halts
-// the resumed hart at the target.
+// instruction. A pass with the trigger off gives the target's execute cycle,
+// and halts on the nops before the loop's ecall give the cycles from haltreq
+// at the port to the halt. The sweep has the hart take haltreq from seven
+// cycles before the target's cycle to three after. From that cycle on the
+// trigger wins, with cause 2, dpc at the target and hit0 set. Before it the
+// halt wins at the nop then in execute with cause 3, and the trigger then
+// halts the resumed hart at the target.
 task automatic test_dbgr_trigger();
   localparam int HART = 0;
-  int offsets[$] = '{-8, -3, -2, -1, 0, 1, 3};
+  int offsets[$] = '{-7, -3, -2, -1, 0, 1, 3};
   int latency;
   int delta;
+  int delay;
   int exact;
   int early;
   logic [31:0] mark, target, dpc;
@@ -644,12 +744,13 @@ task automatic test_dbgr_trigger();
   dbgr_corner_start();
   mark = dbgr_sym("dbgr_mark_trigger");
   target = dbgr_sym("dbgr_target");
+  latency = 12;
+  dbgr_measure_delay(HART, latency, delay);
   dbgr_wait_retire(HART, 0, mark, mark_cycle);
   dbgr_wait_retire(HART, 1, target, target_cycle);
   delta = int'(target_cycle - 2 - mark_cycle);
   tb_info($sformatf("target in execute %0d cycles after the marker retires", delta));
 
-  latency = 12;
   exact = 0;
   early = 0;
   dbgr_halt(HART, dpc);
@@ -669,20 +770,26 @@ task automatic test_dbgr_trigger();
     dbgr_write(HART, DBGR_TDATA1, DBGR_TRIGGER_ARMED);
     dbgr_resume(HART);
     dbgr_wait_retire(HART, 0, mark, mark_cycle);
-    dbgr_halt_at(HART, mark_cycle + delta + offsets[i], latency, arrival);
-    landed = int'(arrival) - int'(mark_cycle) - delta;
+    dbgr_halt_at(HART, mark_cycle + longint'(delta - delay + offsets[i]), latency, arrival);
+    landed = int'(arrival) + delay - int'(mark_cycle) - delta;
     dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, DBGR_TDATA1, tdata1);
     tb_info($sformatf(
-            "trigger sweep: haltreq at %0d from the target's cycle, cause %0d, dpc %h",
+            "trigger sweep: haltreq taken %0d cycles from the target's cycle, cause %0d, dpc %h",
             landed,
             dcsr[8:6],
             dpc
             ));
     if (landed == 0) exact++;
-    if (dcsr[8:6] == DBGR_CAUSE_HALTREQ && landed < 0 && dpc >= mark && dpc < target) begin
+    if (landed < 0) begin
       early++;
+      if (dcsr[8:6] != DBGR_CAUSE_HALTREQ || dpc < mark || dpc >= target
+          || dpc >= (target & ~32'h1F) && dpc != target - 32'(DBGR_NOP_BYTES * -landed))
+        tb_error(
+            $sformatf(
+            "haltreq taken %0d cycles before the target: cause %0d, dpc %h", -landed, dcsr[8:6], dpc
+            ));
       if (tdata1 & DBGR_HIT0) tb_error("hit0 set by a halt before the target");
       dbgr_resume(HART);
       dbgr_wait_halted(HART, halted);
@@ -694,7 +801,7 @@ task automatic test_dbgr_trigger();
                  "after an early halt the trigger halted with cause %0d at %h", dcsr[8:6], dpc));
     end else if (dcsr[8:6] != DBGR_CAUSE_TRIGGER || dpc != target) begin
       tb_error($sformatf(
-               "haltreq %0d cycles from the target: cause %0d, dpc %h, expected cause 2 at %h",
+               "haltreq taken %0d cycles from the target: cause %0d, dpc %h, expected cause 2 at %h",
                landed,
                dcsr[8:6],
                dpc,
@@ -710,9 +817,9 @@ task automatic test_dbgr_trigger();
   end
   dbgr_resume(HART);
   $display(
-      "DEBUG haltreq against a trigger: offsets %s, %0d in the target's cycle, %0d halted before the target",
+      "DEBUG haltreq against a trigger: offsets %s from the target's cycle, %0d in that cycle, %0d before the target",
       dbgr_offsets(offsets), exact, early);
-  if (exact == 0) tb_error("no haltreq reached the core in the target's cycle");
+  if (exact == 0) tb_error("no haltreq was taken in the target's cycle");
   if (early == 0) tb_error("no haltreq halted the hart before the target");
   dbgr_stop_program();
 endtask
@@ -763,7 +870,7 @@ task automatic test_dbgr_loads();
     dbgr_write(HART, REGNO_GPR0 + 15, marker_b);
     dbgr_resume(HART);
     dbgr_wait_retire(HART, 0, mark, mark_cycle);
-    dbgr_halt_at(HART, mark_cycle + delta + offset, latency, arrival);
+    dbgr_halt_at(HART, mark_cycle + delta + longint'(offset), latency, arrival);
     landed = int'(arrival) - int'(mark_cycle) - delta;
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, REGNO_GPR0 + 14, a_reg);
@@ -835,7 +942,7 @@ task automatic test_dbgr_divide();
     dbgr_resume(HART);
     dbgr_wait_retire(HART, 0, mark, mark_cycle);
     end_cycle = mark_cycle + delta;
-    dbgr_halt_at(HART, end_cycle + offsets[i], latency, arrival);
+    dbgr_halt_at(HART, end_cycle + longint'(offsets[i]), latency, arrival);
     landed = int'(arrival) - int'(end_cycle);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, REGNO_GPR0 + 17, quotient);
@@ -919,7 +1026,7 @@ task automatic test_dbgr_vector();
     end
     dbgr_resume(HART);
     dbgr_wait_retire(HART, 0, mark, mark_cycle);
-    dbgr_halt_at(HART, mark_cycle + offset, latency, arrival);
+    dbgr_halt_at(HART, mark_cycle + longint'(offset), latency, arrival);
     landed = int'(arrival) - int'(mark_cycle);
     took = dbgr_trap_cycle[HART] > mark_cycle && dbgr_trap_pc[HART] == vector;
     dbgr_read(HART, DBGR_DCSR, dcsr);
@@ -1681,7 +1788,7 @@ task automatic test_dbgr_reset_edge();
       repeat (500) @(posedge clk);
       continue;
     end
-    target = cleared + release_delay + offsets[round];
+    target = cleared + longint'(release_delay) + longint'(offsets[round]);
     issue = target - latency;
     fork
       dbgr_control(DBGR_HASEL);

@@ -8,6 +8,7 @@
 #define WORD_A (WINDOW_BASE + 0x60020)
 #define WORD_B (WINDOW_BASE + 0x60044)
 #define HAMMER (WINDOW_BASE + 0x60064)
+#define ROW (WINDOW_BASE + 0x60000)
 #define VECTOR_BASE (WINDOW_BASE + 0x61000)
 #define DIVIDEND 1000003
 #define DIVISOR 97
@@ -45,6 +46,20 @@ main:
     li s9, 0
     li s10, 0
     li s11, 0
+
+    // The scratchpad words the loop and the program buffers read, written
+    // first because their check bits are undefined after power-up
+    li t0, ROW
+    addi t1, t0, 128
+1:
+    sw zero, 0(t0)
+    addi t0, t0, 4
+    bltu t0, t1, 1b
+    li t0, VECTOR_BASE
+    sw zero, 0(t0)
+    sw zero, 4(t0)
+    sw zero, 8(t0)
+    fence
 #ifdef __riscv_vector
     li t0, MSTATUS_VS_INITIAL
     csrs mstatus, t0
@@ -109,6 +124,7 @@ dbgr_vector:
 hammer:
     li t1, HAMMER
     li t2, STOP
+    sw zero, 0(t1)
 1:
     lw t0, 0(t1)
     lw t0, 0(t1)
