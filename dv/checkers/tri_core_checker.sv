@@ -4,6 +4,7 @@ module tri_core_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        fetch_enable,
+    input logic        dbg_resume_ack,
     // fetch port
     input logic        m_fetch_req_valid,
     input logic        m_fetch_req_ready,
@@ -52,7 +53,8 @@ module tri_core_checker (
       slot_busy_reg     <= 2'b00;
       lane_expected_reg <= 2'b00;
     end else begin
-      if (fetch_enable) enabled_reg <= 1'b1;
+      // A debug resume starts a hart whatever its FETCH_EN bit
+      if (fetch_enable || dbg_resume_ack) enabled_reg <= 1'b1;
       if (fetch_accept) fetch_busy_reg <= 1'b1;
       else if (m_fetch_rsp_valid) fetch_busy_reg <= 1'b0;
       for (int lane = 0; lane < 2; lane++) begin
@@ -146,6 +148,7 @@ bind tri_core tri_core_checker u_core_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .fetch_enable     (fetch_enable),
+    .dbg_resume_ack   (dbg_resume_ack),
     .m_fetch_req_valid(m_fetch_req_valid),
     .m_fetch_req_ready(m_fetch_req_ready),
     .m_fetch_req_addr (m_fetch_req_addr),
