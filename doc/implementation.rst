@@ -566,12 +566,31 @@ says so.
      - 38.1 / 3.9
      - not recorded
      -
-   * - ``tri_core``, default
-     - 56,947 / 7132.6
-     - 935.2 / 1384.7
-     - 13.4 / 3.2
-     - 9a21194, current constraints
-     - 5.4 min (916.4 / 1384.7 and 13.4 / 7.3 on c959c27 with the earlier ones)
+   * - ``tri_core``, default, with debug mode and triggers
+     - 62,007 / 7720.9
+     - 943.0 / 1390.8
+     - 15.5 / 3.2
+     - 37034f7, current constraints (``BLOCK_F=rtl/core/tri_core.f``)
+     - above the 60,000 cells of a laid-out unit; 56,947 / 7132.6, 935.2 / 1384.7 and 13.4 /
+       3.2 on 9a21194 before debug, in 5.4 min
+   * - ``tri_dbg``, default
+     - 8,605 / 1178.1
+     - 1310.7 / 1563.3
+     - 47.8 / 3.2
+     - the module before 9337851 (a five-line change), not otherwise recorded
+     - with tri_dbg_cmd and tri_dbg_sba
+   * - ``tri_axi``, default, with the system bus port
+     - 14,269 / 2018.0
+     - 1534.4 / 1674.2
+     - 22.6 / 3.6
+     - 85c5a08 (``BLOCK_F`` of its own files)
+     - 12,731 / 1789.1 and 1573.5 at WC before the port (3654360)
+   * - ``tri_sysnode_regbus``, default, with the debug block
+     - 1,801 / 211.4
+     - 1379.0 / 1594.9
+     - 47.8 / 3.2
+     - 48e4e76 (``BLOCK_F`` of its own files)
+     - 1,368 / 156.7 and 1311.1 at WC before (3654360)
    * - ``tri_icache``, default
      - 50,291 and 1 RAM / not read
      - 1349.0 / 1586.4

@@ -553,6 +553,72 @@ of CI. The core testbench cannot run these programs, because its hart has tri_ve
 load-store ports and ``ENABLE_VLSU`` at 0, so vector loads and stores are compared at the top
 level only.
 
+External debug
+--------------
+
+The debug tests drive the debug module through the host port with a debugger model
+(``dv/tb/tb_debug.svh``). Its tasks write and read DMI registers at window offset 0x8_3000, halt
+and resume harts by hartsel or through hawindow, run Access Register commands and program
+buffers, and make system bus accesses. The cases were written from ``interface.rst``, not from
+the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cases
+     - Checks
+   * - Halt and resume
+     - dbg_halt_scalar, dbg_halt_vector, dbg_halt_all, dbg_halt_all_vector
+     - Halts at seeded random times of Spike-compared scalar and vector programs without
+       tri_sync waits, one hart by hartsel or all 16 through hawindow. At each halt minstret
+       and the GPRs read by abstract commands are logged, and ``tri_spike.py --halt-log``
+       compares them with Spike's state after that many commits. The commit logs of the
+       resumed programs are compared with Spike as usual
+   * - Abstract commands
+     - dbg_abstract, dbg_smoke
+     - Every GPR read and written, legal, read-only and nonexistent CSRs and dscratch0 and
+       dscratch1 with every GPR compared before and after, aarsize, cmdtype and regno errors,
+       busy, commands to running, resuming and nonexistent harts, postincrement with
+       abstractauto streaming, and the constant fields
+   * - Step, triggers, ebreak
+     - dbgt_step, dbgt_trig, dbgt_trig_self, dbgt_ebreak, dbgt_swbp
+     - Steps over a remote load, a branch, an AMO, an ecall, a vector load, a WFI with its
+       barrier partner halted and a pending interrupt with stepie 0 and 1, each dpc against
+       Spike's next PC (``dv/scripts/dbgt_steps.py``); action-1 triggers on execute, load,
+       store and AMO addresses with equal, NAPOT and chained matches and memory read back
+       unchanged; a program with its own action-0 triggers compared with Spike; ebreak in M
+       and U mode; a software breakpoint patched and restored by system bus access
+   * - System bus and program buffer
+     - dbgt_sba, dbgt_sba_err, dbgt_progbuf, dbgt_pbvec, dbgt_pberr, dbgt_autoexec
+     - Every size at every byte offset, autoincrement and read-on-data streams, busy,
+       alignment, size, SLVERR and DECERR errors; program buffers that load, store, branch and
+       run vector instructions; a faulting vector access and error responses in the program
+       buffer; abstractauto on data1 and progbuf
+   * - Corners and debug reset
+     - dbgr_trap, dbgr_irq, dbgr_trigger, dbgr_loads, dbgr_divide, dbgr_vector,
+       dbgr_requests, dbgr_kernel_wfi, dbgr_dmactive, dbgr_dmactive_vector, dbgr_reset_held,
+       dbgr_reset_pulse, dbgr_reset_halt, dbgr_reset_edge, dbgr_step
+     - haltreq swept across the cycle of a trap, an interrupt and a trigger; halts with loads
+       outstanding, during a divide and with a trapping indexed vector load in flight; a
+       halt in WFI inside the kernel's barrier loop with the kernel still equal to NumPy;
+       dmactive dropped during program-buffer loads; the debug reset held, as a one-cycle
+       pulse in mid-traffic, with halt on reset and at its first cycle; a step in the build
+       without vector units
+
+``make unit-dbg`` tests tri_dbg alone against a model of 16 harts behind the link with its
+fixed delays and an AXI responder on the system bus port, and ``make unit-trig`` tests
+tri_core_trig against a model of the trigger rules with 200,000 random cycles. The core
+testbench has its own debug module model (``dv/unit/core/tb_debug_model.svh``), which halts,
+reads and steps random programs in ``test-core`` and compares each halt with Spike.
+
+Two program-buffer cases and six corner and debug reset cases fail and are listed in
+``dv/known_failures.txt``. dbgt_pbvec shows a faulting vector load in debug mode writing the
+elements before the fault, and dbgt_pberr shows a double-bit error met by the program buffer
+setting ERR_STATUS bit 1 and irq_host_err. The six dbgr cases (dbgr_irq, dbgr_divide,
+dbgr_requests, dbgr_reset_held, dbgr_reset_pulse, dbgr_reset_halt) have not yet been traced to
+the stimulus or the design.
+
 DMA unit testbench
 ------------------
 

@@ -8,24 +8,26 @@ the synchronisation unit. The RTL is Verilog-2005 for one 333 MHz clock on ASAP7
 is `doc/interface.rst`, with the unit boundaries in `doc/units.rst` and a design note per unit, and
 `sw/include/tri_regs.h` is the register header for software.
 
-This is release 1.0. Its RTL and tests are those of commit e0db52d, on which the pinned CI run
-of the results below was measured. The later commits change only documents, the recorded mutant
-proofs, the make files of the flow and gate-level runs (the RAM models they read and where the
-30% use of three blocks is set) and how `dv/tb/tri_spike.py` lists state mismatches. The pinned
-CI run on c4f1f76, which has all of these but the last documents, gave the same figures in every
-top-level case log.
+Release 1.0 is commit e0db52d, on which the pinned CI run of its results below was measured.
+Since then RISC-V external debug has been added: a Debug Specification 1.0 debug module with
+system bus access in the system node, debug mode with four triggers in every hart, and the debug
+reset (`doc/debug.rst`). Debug is not yet a release. Its open items are in the known issues, and
+the rows measured on the debug tree name commit 5eccc8f, whose RTL is that of the current tree.
 
 ```
             +---------------------------- tri_cluster ----------------------------+
             |  tri_tile x4                                   tri_sysnode           |
             |  +-----------------------------------+        +-------------------+ |
-            |  | 4 x tri_core (RV32IMAC, PMP)      |        | tri_dma (2 ch)    | |
-            |  | 4 x tri_vec (Zve32x, VLEN 128)    |        | tri_axi master ---+-+--> m_axi (128 bit)
-            |  | 4 x tri_vlsu (vector loads/stores)|        |                   | |
-            |  | tri_icache (4 fetch ports)        |        | tri_axi slave  <--+-+--- s_axi (64 bit)
-            |  | tri_tilexbar (arbiters)           |<-net-->| tri_ctrl          | |
-            |  | 8 x tri_bank (write FIFO, AMO,    |        | tri_sync          | |
-            |  |   LR/SC, SECDED)                  |        +-------------------+ |
+            |  | 4 x tri_core (RV32IMAC, PMP,      |        | tri_dma (2 ch)    | |
+            |  |   debug mode, 4 triggers)         |        | tri_axi master ---+-+--> m_axi (128 bit)
+            |  | 4 x tri_vec (Zve32x, VLEN 128)    |        |                   | |
+            |  | 4 x tri_vlsu (vector loads/stores)|        | tri_axi slave  <--+-+--- s_axi (64 bit)
+            |  | tri_icache (4 fetch ports)        |        | tri_ctrl          | |
+            |  | tri_tilexbar (arbiters)           |<-net-->| tri_sync          | |
+            |  | 8 x tri_bank (write FIFO, AMO,    |<-dbg-->| tri_dbg (debug    | |
+            |  |   LR/SC, SECDED)                  |        |   module, system  | |
+            |  |                                   |        |   bus access)     | |
+            |  |                                   |        +-------------------+ |
             |  +-----------------------------------+                              |
             +---------------------------------------------------------------------+
 ```
@@ -52,6 +54,10 @@ top-level case log.
   the host reaches the scratchpad and registers.
 - Eight hardware barriers, event flags with WFI wake, mtime, mtimecmp and msip per hart, boot
   address and fetch enable per hart, performance counters and error status.
+- External debug through the AXI slave: halt, resume and step of one hart or all 16, abstract
+  register commands with an eight-word program buffer, system bus access to external memory,
+  four mcontrol6 triggers per hart, ebreak entry and a debug reset of the harts alone, in every
+  build.
 - Build parameters `ENABLE_VECTOR`, `ENABLE_SECDED` and `ENABLE_PMP` remove the vector units,
   SECDED and PMP, and the build without all three is linted and tested.
 
@@ -92,6 +98,11 @@ every block in `doc/implementation.rst`.
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
+| External debug cases at the top level, both builds | pass | 24 of 32 pass in the default build; 2 fail in the program buffer and 6 of the corner and debug reset cases fail, all listed in `dv/known_failures.txt` | `make test-top` | 5eccc8f and the testbench of 735b119 |
+| Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | 5eccc8f |
+| Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,477 / 99.6% of 2,242; 94 of 95 cover points, cover_dbg_cancel not hit | `make coverage` | 5eccc8f |
+| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +943.0 ps at WC, 62,007 cells | `make synth BLOCK=tri_core` | 37034f7 |
+| tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
@@ -151,8 +162,16 @@ describes the test runs, coverage and mutants.
 
 ## Known issues
 
-The documents named in the items give the details. None is data corruption or a hang, and `dv/known_failures.txt` lists no failing case.
+The documents named in the items give the details. No known issue is data corruption or a hang, but the untraced debug cases below may hide one. `dv/known_failures.txt` lists the failing debug cases named below, which `make test` reports apart.
 
+- External debug is not closed: its new RTL has no mutant rows and no SymbiYosys proofs yet, its checkers' cover points have not been compared with the list the closure needs, tri_core with debug, tri_dbg and tri_tile_dbg have no layout, no netlist with debug has run at gate level, and the cluster has not been synthesized with debug (`doc/debug.rst`).
+- A faulting vector load in the program buffer writes the elements before the fault into its destination, although an exception in debug mode must change no register, so dbgt_pbvec fails; vstart and vl are kept (`doc/verification.rst`).
+- A program-buffer access to a word with a double-bit error sets ERR_STATUS bit 1 and raises irq_host_err, because the bank reports the uncorrectable read to tri_ctrl whatever the requester, so dbgt_pberr fails; mip bit 16, ERR_STATUS bit 2 and BUSERR_ADDR are kept (`doc/verification.rst`).
+- Six corner and debug reset cases fail and are listed in `dv/known_failures.txt` with their symptoms: dbgr_irq, dbgr_divide (whether a divide in execute completes before a halt is not settled in the specification), dbgr_requests, dbgr_reset_held, dbgr_reset_pulse and dbgr_reset_halt. They have not been traced to the stimulus or the design, so a design fault among them is not ruled out (`doc/verification.rst`).
+- The cover point of a command cancelled between acceptance and start (cover_dbg_cancel) is never reached, and is listed as a known coverage failure.
+- `.ci/run` from a clean clone took 2,631 s on eight CPUs beside other runs, with 184 CPU minutes of user time, so pinned to two CPUs it would take about 95 minutes, above the 90-minute budget. It was not run pinned.
+- tri_core with debug mode and triggers synthesizes to 62,007 cells, above the 60,000 of a laid-out unit, 5,060 more than before, 2,300 to 2,900 of them in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
+- No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
 - The levels of tri_vec and tri_dma above their laid-out units have no layout, because one layout runs at a time and these did not fit (`doc/implementation.rst`).
@@ -161,7 +180,7 @@ The documents named in the items give the details. None is data corruption or a 
 - Three blocks are above their cell budgets: tri_tilexbar (98,509 against 60,000, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
-- Every `make synth` figure but those of tri_core and tri_vec on 9a21194 was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
+- Every `make synth` figure but those of tri_core on 37034f7, tri_vec on 9a21194 and tri_dbg, tri_axi and tri_sysnode_regbus with debug was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
 - No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator, and the X-start check has run only on tri_bank's netlists and the routed netlists of the laid-out blocks (`doc/implementation.rst`).
