@@ -873,9 +873,10 @@ Debug mode
 ~~~~~~~~~~
 
 A hart enters debug mode for the causes below and reports halted when every older instruction
-has completed: outstanding loads, store acknowledgements, the divider and every vector
-instruction already passed to its vector unit. Entry flushes the instruction at dpc and
-everything younger. An older vector access that traps is taken first, and the hart then halts
+has completed: outstanding loads, store acknowledgements and every vector instruction already
+passed to its vector unit. Entry flushes the instruction at dpc and everything younger. A
+divide in execute is abandoned, as it is for an interrupt, so dpc is the divide and it runs
+again in full after the resume. An older vector access that traps is taken first, and the hart then halts
 at the first instruction of the handler.
 
 .. list-table::
@@ -917,11 +918,15 @@ In debug mode the hart runs in M mode. MPRV applies to data accesses only when d
 is 1. Interrupts are not taken, triggers do not match, mcycle and minstret do not count, and
 the instructions are not retired instructions of the program (tri_ctrl's retired counter
 leaves them out). WFI is a no-op and dret is an illegal instruction. ebreak ends the program.
-An exception ends the program with cmderr 3 and changes no architectural state: no CSR
-(mepc, mcause, mtval, mstatus, dpc, dcsr, vstart, vl) and no register is written by the
-faulting instruction. An error response to a debug-mode load, store, AMO or vector access
+An exception ends the program with cmderr 3 and changes no CSR (mepc, mcause, mtval,
+mstatus, dpc, dcsr, vstart, vl). A faulting scalar instruction writes no register. A vector
+load that faults at element i has already written elements 0 to i-1 of its destination, as it
+would before a vector trap, and the rest of the destination is unchanged. Because vstart is not
+written, the debugger must treat the whole destination group as changed. An error response to a debug-mode load, store, AMO or vector access
 ends the program with cmderr 3 once every request has been answered. It does not set mip bit
-16, ERR_STATUS, BUSERR_ADDR or irq_host_err. Program-buffer loads, stores, AMOs, fences and
+16, ERR_STATUS, BUSERR_ADDR or irq_host_err. A debug-mode read of a scratchpad word with a
+single-bit or double-bit error is not reported either: the ECC counters and ERR_STATUS bits 0
+and 1 keep their values. Debug-mode requests carry a marker in their tag for this. Program-buffer loads, stores, AMOs, fences and
 vector instructions use the normal paths and ordering rules, and FENCE.I invalidates the tile
 cache. A debug-mode fetch outside the program area is an instruction access fault. The
 program area is fetched over the debug link, never through the tile cache.
@@ -1087,8 +1092,10 @@ Outcomes when debug operations meet
      - WFI completes, dpc after it, event bit unchanged
    * - haltreq with an older vector access that traps
      - The vector trap is taken, the hart halts at the handler's first instruction
-   * - haltreq with loads, stores, a divide or vector instructions outstanding
+   * - haltreq with loads, stores or vector instructions outstanding
      - The hart reports halted once all of them have completed
+   * - haltreq during a divide
+     - The divide is abandoned and dpc is the divide
    * - haltreq and resumereq in one write
      - resumereq is ignored
    * - A command or an access to data or progbuf during busy
