@@ -285,7 +285,7 @@ DBGR_PROGRAMS := dbgr_corner dbgr_traffic dbgr_step
 def_dbgr_corner := $(VEC_MARCH)
 def_dbgr_traffic := $(VEC_MARCH)
 top-programs: $(foreach p,$(DBGR_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex) \
-              $(TOP_BUILD)/prog/dbgr_corner.sym
+              $(TOP_BUILD)/prog/dbgr_corner.sym $(TOP_BUILD)/prog/dbgr_traffic.sym
 DBGR_CORNER = $(call P,dbgr_corner) +syms=$(TOP_BUILD)/prog/dbgr_corner.sym
 ifneq ($(TOP_CONFIG),minimal)
 TOP_TESTS += dbgr_trap dbgr_irq dbgr_trigger dbgr_loads dbgr_divide dbgr_vector dbgr_requests \
@@ -307,6 +307,7 @@ args_dbgr_dmactive := +test=dbgr_dmactive $(DBGR_CORNER) +harts=ff60
 args_dbgr_dmactive_vector := +test=dbgr_dmactive_vector $(DBGR_CORNER) +harts=ff60
 args_dbgr_reset_held := +test=dbgr_reset_held $(DBGR_CORNER) +harts=ffff
 args_dbgr_reset_pulse := +test=dbgr_reset_pulse $(call P,dbgr_traffic) +harts=ffff \
+                     +syms=$(TOP_BUILD)/prog/dbgr_traffic.sym \
                      +host_traffic=38000 +check_latency +timeout=400000
 # Hart 12 has the halt-on-reset flag without its FETCH_EN bit.
 args_dbgr_reset_halt := +test=dbgr_reset_halt $(DBGR_CORNER) +harts=efff

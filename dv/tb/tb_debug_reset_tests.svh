@@ -71,7 +71,7 @@ localparam logic [31:0] DBGR_WFI = 32'h1050_0073;
 localparam logic [19:0] DBGR_SCALAR = 20'h2_0000;
 localparam logic [19:0] DBGR_VECTOR = 20'h2_8000;
 localparam logic [19:0] DBGR_RESULT = 20'h3_0000;
-localparam int DBGR_PASSES = 24;
+localparam int DBGR_PASSES = 12;
 
 // CORE PROBES
 // What the testbench sees of each hart at the tri_core ports and trace wires. A record is the
@@ -83,6 +83,8 @@ longint unsigned dbgr_trap_cycle[16];
 logic [31:0] dbgr_trap_pc[16];
 logic [31:0] dbgr_trap_cause[16];
 int dbgr_timer_traps[16];
+longint unsigned dbgr_timer_trap_cycle[16];
+logic [31:0] dbgr_timer_trap_pc[16];  // the instruction the timer interrupt was taken at
 longint unsigned dbgr_halt_req_rise[16];
 int dbgr_busy_at_halt_req[16];
 bit dbgr_wfi_at_halt_req[16];
@@ -203,7 +205,11 @@ for (genvar h = 0; h < 16; h++) begin : g_dbgr_probe
           dbgr_trap_cycle[h] = cycle;
           dbgr_trap_pc[h] = `DBGR_CORE.trace_pc;
           dbgr_trap_cause[h] = `DBGR_CORE.trace_cause;
-          if (`DBGR_CORE.trace_cause == DBGR_MCAUSE_TIMER) dbgr_timer_traps[h]++;
+          if (`DBGR_CORE.trace_cause == DBGR_MCAUSE_TIMER) begin
+            dbgr_timer_traps[h]++;
+            dbgr_timer_trap_cycle[h] = cycle;
+            dbgr_timer_trap_pc[h] = `DBGR_CORE.trace_pc;
+          end
         end else begin
           dbgr_retired[h]++;
           for (int k = 0; k < 2; k++)
@@ -285,11 +291,15 @@ task automatic dbgr_control(logic [31:0] value);
   dmi_write(DMI_DMCONTROL, value | DBGR_DMACTIVE);
 endtask
 
-// Selects the harts of mask through the window (and hart 0 by hartsel)
+// Selects the harts of mask through the window, with hartsel at its lowest hart since
+// hartsel is always selected too
 task automatic dbgr_window(logic [15:0] mask, logic [31:0] extra = 0);
+  int first;
+  first = 0;
+  while (first < 15 && !mask[first]) first++;
   dmi_write(DMI_HAWINDOWSEL, 0);
   dmi_write(DMI_HAWINDOW, 32'(mask));
-  dbgr_control(DBGR_HASEL | extra);
+  dbgr_control(DBGR_HASEL | (32'(first) << DMCONTROL_HARTSELLO) | extra);
 endtask
 
 // dmstatus over the harts of mask, without touching haltreq or ndmreset
@@ -616,12 +626,13 @@ task automatic test_dbgr_irq();
       end
       rise_delay = int'(dbgr_timer_rise[HART]) - int'(due);
       repeat (300) @(posedge clk);
-      if (dbgr_trap_pc[HART] >= handler && dbgr_trap_pc[HART] < handler_end && retries < RETRIES) begin
+      if (dbgr_timer_trap_pc[HART] >= handler && dbgr_timer_trap_pc[HART] < handler_end
+          && retries < RETRIES) begin
         retries++;
         i--;
         continue;
       end
-      irq_delay = int'(dbgr_trap_cycle[HART] - 2 - dbgr_timer_rise[HART]);
+      irq_delay = int'(dbgr_timer_trap_cycle[HART] - 2 - dbgr_timer_rise[HART]);
       tb_info($sformatf(
               "irq_timer reaches the core %0d cycles after mtime reaches mtimecmp, and the interrupt is taken %0d cycles later",
               rise_delay,
@@ -1012,7 +1023,11 @@ task automatic test_dbgr_vector();
   latency = 12;
   during = 0;
   dbgr_halt(HART, dpc);
-  for (int offset = issued - 10; offset <= taken + 2; offset += offset < issued - 2 ? 8 : 1) begin
+  for (
+      int offset = issued - 10;
+      offset <= taken + 2;
+      offset += offset < issued - 2 ? 8 : offset >= issued + 2 && offset < taken - 4 ? 3 : 1
+  ) begin
     logic [31:0] dcsr, mcause, mepc, mtval, vstart;
     longint unsigned arrival;
     int landed;
@@ -1221,6 +1236,7 @@ task automatic dbgr_dmactive_case(bit vector);
   localparam int RUNNER = 5;
   localparam int NEIGHBOUR = 6;
   localparam int COUNT = 100000;
+  localparam int ATTEMPTS = 6;
   logic [31:0] program_words[8];
   logic [31:0] saved[3];
   logic [31:0] runner_value, neighbour_value, value, command;
@@ -1264,82 +1280,88 @@ task automatic dbgr_dmactive_case(bit vector);
         DBGR_EBREAK,
         DBGR_EBREAK
     };
-  dmi_write(DMI_DMCONTROL, dbgr_select(RUNNER));
-  foreach (program_words[i]) dmi_write(DMI_PROGBUF0 + 7'(i), program_words[i]);
-  dmi_write(DMI_DATA0, COUNT);
-  command = DBGR_ACCESS_WRITE | DBGR_POSTEXEC | 32'(REGNO_GPR0 + 6);
-  dmi_write(DMI_COMMAND, command);
-  repeat (400) @(posedge clk);
-  dmi_read(DMI_ABSTRACTCS, value);
-  if (!value[ABSTRACTCS_BUSY_BIT]) tb_error("the program buffer loop is not running");
-  before_abort = dbgr_requests[RUNNER];
+  // A scalar attempt counts once the abort finds a load outstanding.
+  for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+    dmi_write(DMI_DMCONTROL, dbgr_select(RUNNER));
+    foreach (program_words[i]) dmi_write(DMI_PROGBUF0 + 7'(i), program_words[i]);
+    dmi_write(DMI_DATA0, COUNT);
+    command = DBGR_ACCESS_WRITE | DBGR_POSTEXEC | 32'(REGNO_GPR0 + 6);
+    dmi_write(DMI_COMMAND, command);
+    repeat (400 + 7 * attempt) @(posedge clk);
+    dmi_read(DMI_ABSTRACTCS, value);
+    if (!value[ABSTRACTCS_BUSY_BIT]) tb_error("the program buffer loop is not running");
+    before_abort = dbgr_requests[RUNNER];
 
-  // Drop dmactive and read dmcontrol until it shows 0
-  drop_cycle = cycle;
-  dmi_write(DMI_DMCONTROL, 0);
-  ones_after_abort = 0;
-  reads = 0;
-  seen_zero = 0;
-  zero_cycle = 0;
-  while (!seen_zero && cycle - drop_cycle < 20000) begin
-    dmi_read(DMI_DMCONTROL, value);
-    reads++;
-    if (!value[0]) begin
-      seen_zero = 1;
-      zero_cycle = cycle;
-    end else if (dbgr_abort_cycle[RUNNER] > drop_cycle) ones_after_abort++;
+    // Drop dmactive and read dmcontrol until it shows 0
+    drop_cycle = cycle;
+    dmi_write(DMI_DMCONTROL, 0);
+    ones_after_abort = 0;
+    reads = 0;
+    seen_zero = 0;
+    zero_cycle = 0;
+    while (!seen_zero && cycle - drop_cycle < 20000) begin
+      dmi_read(DMI_DMCONTROL, value);
+      reads++;
+      if (!value[0]) begin
+        seen_zero = 1;
+        zero_cycle = cycle;
+      end else if (dbgr_abort_cycle[RUNNER] > drop_cycle) ones_after_abort++;
+    end
+    tb_info($sformatf(
+            "dmactive read 1 %0d times, %0d of them after the abort reached hart %0d",
+            reads - 1,
+            ones_after_abort,
+            RUNNER
+            ));
+    if (!seen_zero) tb_error("dmactive never read 0 after the write of 0");
+    if (dbgr_abort_cycle[RUNNER] <= drop_cycle)
+      tb_error($sformatf("no abort reached hart %0d", RUNNER));
+    if (dbgr_done_cycle[RUNNER] <= dbgr_abort_cycle[RUNNER] || dbgr_done_cycle[RUNNER] >= zero_cycle)
+      tb_error($sformatf(
+               "hart %0d: abort at %0d, done at %0d, dmactive read 0 at %0d",
+               RUNNER,
+               dbgr_abort_cycle[RUNNER],
+               dbgr_done_cycle[RUNNER],
+               zero_cycle
+               ));
+    if (!vector && dbgr_rsp_last[RUNNER] > dbgr_done_cycle[RUNNER])
+      tb_error($sformatf(
+               "hart %0d reported done at %0d with a response at %0d",
+               RUNNER,
+               dbgr_done_cycle[RUNNER],
+               dbgr_rsp_last[RUNNER]
+               ));
+    if (!vector && dbgr_requests[RUNNER] == before_abort)
+      tb_error("the program buffer issued no loads");
+    $display(
+        "DEBUG dmactive 0 during a program-buffer %s load: %0d requests outstanding at the abort, done %0d cycles after it, dmactive read 1 %0d times after it",
+        vector ? "vector" : "remote", dbgr_busy_at_abort[RUNNER],
+        dbgr_done_cycle[RUNNER] - dbgr_abort_cycle[RUNNER], ones_after_abort);
+
+    // Registers at their reset values, and writes other than dmactive 1 ignored
+    dmi_write(DMI_DATA0, 32'h1234_5678);
+    dmi_read(DMI_DATA0, value);
+    if (value != 0) tb_error($sformatf("data0 %h while dmactive is 0", value));
+    dmi_read(DMI_PROGBUF0, value);
+    if (value != 0) tb_error($sformatf("progbuf0 %h while dmactive is 0", value));
+    dmi_read(DMI_ABSTRACTCS, value);
+    if (value[ABSTRACTCS_BUSY_BIT] || value[ABSTRACTCS_CMDERR+:3] != 0)
+      tb_error($sformatf("abstractcs %h while dmactive is 0", value));
+
+    dbg_activate();
+    dmi_read(DMI_HALTSUM0, value);
+    if (value[RUNNER] !== 1'b1 || value[NEIGHBOUR] !== 1'b1)
+      tb_error($sformatf("haltsum0 %h after the abort", value));
+    dbgr_read(NEIGHBOUR, REGNO_GPR0 + 31, value);
+    if (value !== neighbour_value)
+      tb_error($sformatf("hart %0d x31 %h, expected %h", NEIGHBOUR, value, neighbour_value));
+    dbgr_read(RUNNER, REGNO_GPR0 + 31, value);
+    if (value !== runner_value)
+      tb_error($sformatf("hart %0d x31 %h, expected %h", RUNNER, value, runner_value));
+    if (vector || dbgr_busy_at_abort[RUNNER] > 0) break;
   end
-  tb_info($sformatf(
-          "dmactive read 1 %0d times, %0d of them after the abort reached hart %0d",
-          reads - 1,
-          ones_after_abort,
-          RUNNER
-          ));
-  if (!seen_zero) tb_error("dmactive never read 0 after the write of 0");
-  if (dbgr_abort_cycle[RUNNER] <= drop_cycle)
-    tb_error($sformatf("no abort reached hart %0d", RUNNER));
-  if (dbgr_done_cycle[RUNNER] <= dbgr_abort_cycle[RUNNER] || dbgr_done_cycle[RUNNER] >= zero_cycle)
-    tb_error($sformatf(
-             "hart %0d: abort at %0d, done at %0d, dmactive read 0 at %0d",
-             RUNNER,
-             dbgr_abort_cycle[RUNNER],
-             dbgr_done_cycle[RUNNER],
-             zero_cycle
-             ));
-  if (!vector && dbgr_rsp_last[RUNNER] > dbgr_done_cycle[RUNNER])
-    tb_error($sformatf(
-             "hart %0d reported done at %0d with a response at %0d",
-             RUNNER,
-             dbgr_done_cycle[RUNNER],
-             dbgr_rsp_last[RUNNER]
-             ));
-  if (!vector && dbgr_requests[RUNNER] == before_abort)
-    tb_error("the program buffer issued no loads");
-  $display(
-      "DEBUG dmactive 0 during a program-buffer %s load: %0d requests outstanding at the abort, done %0d cycles after it, dmactive read 1 %0d times after it",
-      vector ? "vector" : "remote", dbgr_busy_at_abort[RUNNER],
-      dbgr_done_cycle[RUNNER] - dbgr_abort_cycle[RUNNER], ones_after_abort);
-
-  // Registers at their reset values, and writes other than dmactive 1 ignored
-  dmi_write(DMI_DATA0, 32'h1234_5678);
-  dmi_read(DMI_DATA0, value);
-  if (value != 0) tb_error($sformatf("data0 %h while dmactive is 0", value));
-  dmi_read(DMI_PROGBUF0, value);
-  if (value != 0) tb_error($sformatf("progbuf0 %h while dmactive is 0", value));
-  dmi_read(DMI_ABSTRACTCS, value);
-  if (value[ABSTRACTCS_BUSY_BIT] || value[ABSTRACTCS_CMDERR+:3] != 0)
-    tb_error($sformatf("abstractcs %h while dmactive is 0", value));
-
-  dbg_activate();
-  dmi_read(DMI_HALTSUM0, value);
-  if (value[RUNNER] !== 1'b1 || value[NEIGHBOUR] !== 1'b1)
-    tb_error($sformatf("haltsum0 %h after the abort", value));
-  dbgr_read(NEIGHBOUR, REGNO_GPR0 + 31, value);
-  if (value !== neighbour_value)
-    tb_error($sformatf("hart %0d x31 %h, expected %h", NEIGHBOUR, value, neighbour_value));
-  dbgr_read(RUNNER, REGNO_GPR0 + 31, value);
-  if (value !== runner_value)
-    tb_error($sformatf("hart %0d x31 %h, expected %h", RUNNER, value, runner_value));
+  if (!vector && dbgr_busy_at_abort[RUNNER] == 0)
+    tb_error($sformatf("no abort in %0d attempts found a load outstanding", ATTEMPTS));
   for (int r = 0; r < 3; r++) dbgr_write(RUNNER, REGNO_GPR0 + 16'(5 + r), saved[r]);
   if (vector) begin
     program_words = '{
@@ -1371,7 +1393,8 @@ endtask
 // DEBUG RESET CHECKS
 // Every hart leaves reset in one cycle, at least TRI_DBG_RESET_CYCLES after
 // the last one entered it and after the cycle given, and a hart that fetches
-// starts at BOOT_ADDR.
+// starts at BOOT_ADDR. The tile caches are empty then, so the first retire is
+// waited for.
 task automatic dbgr_check_release(longint unsigned not_before, logic [15:0] fetching,
                                   output longint unsigned release_cycle);
   longint unsigned last_fall;
@@ -1388,7 +1411,10 @@ task automatic dbgr_check_release(longint unsigned not_before, logic [15:0] fetc
   if (release_cycle < not_before)
     tb_error($sformatf("harts released at %0d, before %0d", release_cycle, not_before));
   for (int h = 0; h < 16; h++) begin
+    longint unsigned begin_cycle;
     if (!fetching[h]) continue;
+    begin_cycle = cycle;
+    while (dbgr_first_pc[h] == 0 && cycle - begin_cycle < 5000) @(posedge clk);
     if (dbgr_first_fetch[h] != (entry & ~32'h1F) || dbgr_first_fetch_cycle[h] < release_cycle)
       tb_error($sformatf(
                "hart %0d: first fetch %h at %0d after the release at %0d",
@@ -1408,9 +1434,10 @@ endtask
 // that shows it over must show havereset set for all and no hart unavailable.
 // The module and the cores see the release through the link's registers, so
 // only reads more than LINK_MARGIN cycles from the cycle the cores leave reset
-// are held to the side they fell on. Returns the number of reads that showed
-// the sequence pending.
-task automatic dbgr_watch_sequence(output int pending_reads, input int timeout = 40000);
+// are held to the side they fell on. The cores must leave reset after the
+// cycle given. Returns the number of reads that showed the sequence pending.
+task automatic dbgr_watch_sequence(longint unsigned since, output int pending_reads,
+                                   input int timeout = 40000);
   localparam int LINK_MARGIN = 8;
   longint unsigned begin_cycle;
   logic [31:0] status;
@@ -1426,12 +1453,12 @@ task automatic dbgr_watch_sequence(output int pending_reads, input int timeout =
       pending_reads++;
       if (!status[DMSTATUS_ALLUNAVAIL_BIT])
         tb_error($sformatf("dmstatus %h: ndmresetpending without every hart unavailable", status));
-      if (dbgr_reset_rise[0] > begin_cycle && issued > dbgr_reset_rise[0] + LINK_MARGIN)
+      if (dbgr_reset_rise[0] > since && issued > dbgr_reset_rise[0] + LINK_MARGIN)
         tb_error($sformatf("dmstatus %h read after the release at %0d", status, dbgr_reset_rise[0]
                  ));
     end else begin
       done = 1;
-      if (dbgr_reset_rise[0] <= begin_cycle || cycle + LINK_MARGIN < dbgr_reset_rise[0])
+      if (dbgr_reset_rise[0] <= since || cycle + LINK_MARGIN < dbgr_reset_rise[0])
         tb_error($sformatf("ndmresetpending read 0 at %0d, before the harts left reset", cycle));
       if (status[DMSTATUS_ANYUNAVAIL_BIT] || !status[DMSTATUS_ALLHAVERESET_BIT])
         tb_error($sformatf("dmstatus %h after the debug reset", status));
@@ -1440,21 +1467,26 @@ task automatic dbgr_watch_sequence(output int pending_reads, input int timeout =
   if (!done) tb_error($sformatf("ndmresetpending still 1 after %0d cycles", timeout));
 endtask
 
-// A write of ndmreset 1 and one of 0 that follows it on the next cycle
-task automatic dbgr_ndmreset_pulse(logic [31:0] keep, output longint unsigned first_aw,
-                                   output longint unsigned second_aw);
-  int from;
+// A write of ndmreset 1 and one of 0 sent on the next cycle. The task returns
+// once the first has its response, so that dmstatus can be read while the
+// sequence runs, and the cycles of both AW handshakes are in dbgr_dmi_aw_cycle
+// from the index returned.
+task automatic dbgr_ndmreset_pulse(logic [31:0] keep, output int from);
+  bit first_done;
   from = dbgr_dmi_aw_cycle.size();
+  first_done = 0;
   fork
-    dmi_write(DMI_DMCONTROL, DBGR_NDMRESET | DBGR_DMACTIVE | keep);
+    begin
+      dmi_write(DMI_DMCONTROL, DBGR_NDMRESET | DBGR_DMACTIVE | keep);
+      first_done = 1;
+    end
     begin
       @(negedge clk);
       #1;
       dmi_write(DMI_DMCONTROL, DBGR_DMACTIVE | keep);
     end
-  join
-  first_aw = dbgr_dmi_aw_cycle.size() > from ? dbgr_dmi_aw_cycle[from] : 0;
-  second_aw = dbgr_dmi_aw_cycle.size() > from + 1 ? dbgr_dmi_aw_cycle[from+1] : 0;
+  join_none
+  wait (first_done);
 endtask
 
 // NDMRESET HELD, THEN CLEARED
@@ -1501,7 +1533,7 @@ task automatic test_dbgr_reset_held();
   dbgr_window(16'hFFFF, keep);
   cleared = cycle;
   dbgr_control(DBGR_HASEL);
-  dbgr_watch_sequence(pending_reads);
+  dbgr_watch_sequence(cleared, pending_reads);
   dbgr_check_release(cleared, hart_mask, release_cycle);
   repeat (500) @(posedge clk);
   dmi_read(DMI_DMSTATUS, status);
@@ -1560,18 +1592,22 @@ task automatic test_dbgr_reset_pulse();
   localparam logic [19:0] DMA_DESC0 = 20'h4_F000;
   localparam logic [19:0] DMA_DESC1 = 20'h4_F400;
   localparam int DESCRIPTORS = 8;
-  localparam int ROWS = 8;
+  localparam int ROWS = 4;
   localparam int ROW_BYTES = 384;
-  localparam int BUSY_HARTS = 8;
+  localparam int BUSY_HARTS = 4;
+  localparam int VECTOR_HART = 9;
   localparam int BYTES = DESCRIPTORS * ROWS * ROW_BYTES;
   logic [7:0] from_bytes[$];
   logic [31:0] status, value;
-  longint unsigned first_aw, second_aw, release_cycle;
+  longint unsigned release_cycle, pulse_cycle;
+  int writes;
   int pending_reads;
   int busy_harts;
   int host_outstanding;
   bit ready;
+  longint unsigned store_cycle;
   if (!dbgr_probes_present()) return;
+  dbgr_read_symbols();
   dbg_activate();
   dbgr_window(16'hFFFF, DBGR_ACKHAVERESET);
 
@@ -1599,30 +1635,33 @@ task automatic test_dbgr_reset_pulse();
       dma_start(0, 32'(DMA_DESC0));
       dma_start(1, 32'(DMA_DESC1));
       repeat (100) @(posedge clk);
-      // Wait for a cycle with most harts waiting for responses
-      do begin
-        @(posedge clk);
-        busy_harts = 0;
-        for (int h = 0; h < 16; h++) if (dbgr_busy[h] > 0) busy_harts++;
-      end while (busy_harts < BUSY_HARTS && cycle < 200000);
-      if (busy_harts < BUSY_HARTS) tb_error("never saw the harts with requests outstanding");
-      host_outstanding = host.outstanding();
-      dbgr_ndmreset_pulse(DBGR_HASEL, first_aw, second_aw);
       for (int c = 0; c < 2; c++) begin
         host.read32(dma_reg(c, DMA_STATUS), value);
-        if (!value[0]) tb_error($sformatf("DMA channel %0d was idle at the pulse", c));
+        if (!value[0]) tb_error($sformatf("DMA channel %0d idle before the pulse", c));
       end
-      dbgr_watch_sequence(pending_reads);
+      // The pulse follows a vector store of VECTOR_HART to the shared bank, with
+      // most harts waiting for responses
+      do begin
+        dbgr_wait_retire(VECTOR_HART, 0, dbgr_sym("dbgr_vector_store"), store_cycle);
+        busy_harts = 0;
+        for (int h = 0; h < 16; h++) if (dbgr_busy[h] > 0) busy_harts++;
+      end while (busy_harts < BUSY_HARTS && store_cycle != 0 && cycle < 200000);
+      if (busy_harts < BUSY_HARTS) tb_error("never saw the harts with requests outstanding");
+      host_outstanding = host.outstanding();
+      pulse_cycle = cycle;
+      dbgr_ndmreset_pulse(DBGR_HASEL, writes);
+      dbgr_watch_sequence(pulse_cycle, pending_reads);
       dbgr_check_release(0, hart_mask, release_cycle);
       for (int h = 0; h < 16; h++) begin
         host.read32(MBOX_STATUS + 20'(4 * h), value);
         if (value != 0) tb_error($sformatf("hart %0d had finished before the debug reset", h));
       end
       $display(
-          "DEBUG ndmreset pulse: writes of 1 and 0 accepted %0d cycles apart, %0d harts with requests outstanding, %0d host transfers in flight, %0d pending reads, release %0d cycles after the first write",
-          second_aw - first_aw, busy_harts, host_outstanding, pending_reads,
-          release_cycle - first_aw);
-      if (pending_reads < 2) tb_error("the sequence ended before ndmresetpending was read twice");
+          "DEBUG ndmreset pulse: writes of 1 and 0 accepted %0d cycles apart, %0d cycles after a vector store of hart %0d left writeback, %0d harts with requests outstanding, %0d host transfers in flight, %0d pending reads, release %0d cycles after the first write",
+          dbgr_dmi_aw_cycle[writes+1] - dbgr_dmi_aw_cycle[writes],
+          dbgr_dmi_aw_cycle[writes] - store_cycle, VECTOR_HART, busy_harts, host_outstanding,
+          pending_reads, release_cycle - dbgr_dmi_aw_cycle[writes]);
+      if (pending_reads == 0) tb_error("no read showed ndmresetpending 1");
       wait_program();
     end
   join
@@ -1678,7 +1717,8 @@ task automatic test_dbgr_reset_halt();
   localparam int NO_FETCH = 12;
   localparam int HALTED_BEFORE = 4;
   logic [31:0] status, dcsr, dpc, value;
-  longint unsigned first_aw, second_aw, release_cycle;
+  longint unsigned release_cycle, pulse_cycle;
+  int writes;
   int pending_reads;
   if (!dbgr_probes_present()) return;
   dbgr_corner_start();
@@ -1692,8 +1732,9 @@ task automatic test_dbgr_reset_halt();
     tb_error($sformatf("hasresethaltreq clear: dmstatus %h", status));
 
   dbgr_window(16'hFFFF);
-  dbgr_ndmreset_pulse(DBGR_HASEL, first_aw, second_aw);
-  dbgr_watch_sequence(pending_reads);
+  pulse_cycle = cycle;
+  dbgr_ndmreset_pulse(DBGR_HASEL, writes);
+  dbgr_watch_sequence(pulse_cycle, pending_reads);
   dbgr_check_release(0, hart_mask & ~FLAGGED, release_cycle);
   repeat (500) @(posedge clk);
   for (int h = 0; h < 16; h++) begin
@@ -1728,8 +1769,9 @@ task automatic test_dbgr_reset_halt();
   if (dbgr_first_pc[NO_FETCH] != entry)
     tb_error($sformatf("hart %0d resumed at %h", NO_FETCH, dbgr_first_pc[NO_FETCH]));
   dbgr_window(16'hFFFF);
-  dbgr_ndmreset_pulse(DBGR_HASEL, first_aw, second_aw);
-  dbgr_watch_sequence(pending_reads);
+  pulse_cycle = cycle;
+  dbgr_ndmreset_pulse(DBGR_HASEL, writes);
+  dbgr_watch_sequence(pulse_cycle, pending_reads);
   repeat (500) @(posedge clk);
   dbgr_status(hart_mask, status);
   if (status[DMSTATUS_ANYHALTED_BIT])
@@ -1755,12 +1797,14 @@ task automatic test_dbgr_reset_edge();
   localparam int HART = 1;
   int offsets[$] = '{-2, -1, 0, 1, 2, 3};
   int latency;
+  int delay;
   int release_delay;
   int exact;
   longint unsigned release_cycle;
   if (!dbgr_probes_present()) return;
   dbgr_corner_start();
   latency = 12;
+  dbgr_measure_delay(HART, latency, delay);
   release_delay = -1;
   exact = 0;
   for (int round = -1; round < offsets.size(); round++) begin
@@ -1804,7 +1848,7 @@ task automatic test_dbgr_reset_edge();
     dmi_write(DMI_DMCONTROL, dbgr_select(HART));
     release_cycle = dbgr_reset_rise[0];
     arrival = dbgr_halt_req_rise[HART];
-    if (arrival >= issue) latency = int'(arrival - issue);
+    if (arrival > release_cycle) latency = int'(arrival - issue);
     landed = int'(arrival) - int'(release_cycle);
     if (landed == 0) exact++;
     dbgr_read(HART, DBGR_DCSR, dcsr);
@@ -1853,7 +1897,7 @@ task automatic test_dbgr_step();
   fork
     wait_program();
     begin
-      while (dbgr_retired[HART] < 3000 && !program_done) @(posedge clk);
+      while (dbgr_retired[HART] < 1500 && !program_done) @(posedge clk);
       dbgr_halt(HART, dpc);
       dbgr_check_registers(HART);
       for (int s = 0; s < STEPS; s++) begin

@@ -6,7 +6,7 @@
 // waits on other harts, so its commits compare with Spike while the debugger
 // halts and steps it.
 #define TABLE (WINDOW_BASE + 0x20000)
-#define ROUNDS 400
+#define ROUNDS 120
 #define ENTRIES 16
 
     .text

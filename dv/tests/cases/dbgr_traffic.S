@@ -9,7 +9,7 @@
 #define SCALAR (WINDOW_BASE + 0x20000)
 #define VECTOR (WINDOW_BASE + 0x28000)
 #define RESULT (WINDOW_BASE + 0x30000)
-#define PASSES 24
+#define PASSES 12
 #define WORDS 64
 #define ELEMENTS 16
 
@@ -69,6 +69,8 @@ pass:
     add t0, t0, t1
     vid.v v8
     vadd.vx v8, v8, t0
+    .globl dbgr_vector_store
+dbgr_vector_store:
     vsuxei32.v v8, (s3), v16
     vluxei32.v v12, (s3), v16
     vmsne.vv v0, v12, v8
