@@ -1112,23 +1112,30 @@ endtask
 // FAULTING VECTOR LOAD IN THE PROGRAM BUFFER
 // The hart halts at pbvec_halt on an execute trigger. A program-buffer load with the
 // program's vl of 5 faults at element 2 (the register block follows the scratchpad), which
-// must give cmderr 3 and leave vl, vtype, vstart, the trap CSRs, dpc, dcsr and the
-// destination register as they were. The program is then compared with Spike.
+// must give cmderr 3, write elements 0 and 1 of v8 and leave the rest of its group, vl,
+// vtype, vstart, the trap CSRs, dpc and dcsr as they were. The whole group is saved with vl
+// at VLMAX and the program's vl and vtype are set again after each save. The debugger then
+// restores v8 and the program is compared with Spike.
 task automatic dbgt_case_pbvec(output bit finish);
   localparam logic [31:0] FAULT_BASE = WINDOW_BASE + 32'h7_FFF8;
   localparam logic [31:0] SAVE_BEFORE = WINDOW_BASE + 32'h3_0000;
   localparam logic [31:0] SAVE_AFTER = WINDOW_BASE + 32'h3_0040;
   localparam int NUM_CSRS = 9;
+  localparam int FAULT_ELEMENT = 2;
+  localparam int GROUP_ELEMENTS = 8;  // v8 and v9 at e32, m2 with vlenb 16
+  localparam logic [9:0] RV_E32_M2 = 10'h0D1;  // e32, m2, ta, ma
   logic [15:0] csrs[NUM_CSRS];
   logic [31:0] csr_at_halt[NUM_CSRS];
   logic [31:0] words[8];
+  logic [31:0] loaded[FAULT_ELEMENT];
   logic [31:0] a0_value, value, saved;
+  logic [9:0] vtypei;
   bit ok;
   csrs = '{DBGT_VL, DBGT_VTYPE, DBGT_VSTART, DBGT_MSTATUS, DBGT_MEPC, DBGT_MCAUSE, DBGT_MTVAL,
            DBGT_DCSR, DBGT_DPC};
   finish = 0;
-  host.write32(FAULT_BASE[19:0], 32'hF00D_0000);
-  host.write32(FAULT_BASE[19:0] + 20'h4, 32'hF00D_0001);
+  loaded = '{32'hF00D_0000, 32'hF00D_0001};
+  foreach (loaded[k]) host.write32(FAULT_BASE[19:0] + 20'(4 * k), loaded[k]);
   dbgt().trigger(0, 0, DBGT_DEBUG_TRIGGER | DBGT_MODE_M | DBGT_EXECUTE, dbgt_addr("pbvec_halt"));
   dbgt_trig_halt("pbvec_halt", "execute trigger before the vector work", ok);
   if (!ok) return;
@@ -1137,27 +1144,44 @@ task automatic dbgt_case_pbvec(output bit finish);
   foreach (csrs[i]) dbgt().get(0, csrs[i], csr_at_halt[i], $sformatf("CSR %h", csrs[i]));
   if (csr_at_halt[0] !== 5)
     tb_error($sformatf("vl %0d at pbvec_halt, the program set 5", csr_at_halt[0]));
+  if (csr_at_halt[1] !== 32'(RV_E32_M2))
+    tb_error($sformatf("vtype %h at pbvec_halt, the program set %h", csr_at_halt[1], RV_E32_M2));
+  vtypei = 10'(csr_at_halt[1]);
   dbgt().get(0, dbgt_gpr(DBGT_A0), a0_value, "a0");
 
-  dbgt_words(words, rv_vse32(8, DBGT_A0));
+  // Group saved, load faulting at element 2, group saved again
+  dbgt_words(words, rv_vsetivli(0, GROUP_ELEMENTS, RV_E32_M2), rv_vse32(8, DBGT_A0),
+             rv_vsetivli(0, int'(csr_at_halt[0]), vtypei));
   dbgt().set(0, dbgt_gpr(DBGT_A0), SAVE_BEFORE, "a0");
   dbgt().run_progbuf(0, words, 0, "saving v8");
   dbgt().set(0, dbgt_gpr(DBGT_A0), FAULT_BASE, "a0");
   dbgt_words(words, rv_vle32(8, DBGT_A0));
   dbgt().run_progbuf(0, words, 3, "with a vector load faulting at element 2");
-  dbgt_words(words, rv_vse32(8, DBGT_A0));
+  dbgt_words(words, rv_vsetivli(0, GROUP_ELEMENTS, RV_E32_M2), rv_vse32(8, DBGT_A0),
+             rv_vsetivli(0, int'(csr_at_halt[0]), vtypei));
   dbgt().set(0, dbgt_gpr(DBGT_A0), SAVE_AFTER, "a0");
   dbgt().run_progbuf(0, words, 0, "saving v8 again");
 
   foreach (csrs[i])
     dbgt().expect_reg(0, csrs[i], csr_at_halt[i], $sformatf("CSR %h after the fault", csrs[i]));
-  for (int k = 0; k < 5; k++) begin
+  for (int k = 0; k < GROUP_ELEMENTS; k++) begin
     host.read32(SAVE_BEFORE[19:0] + 20'(4 * k), saved);
     host.read32(SAVE_AFTER[19:0] + 20'(4 * k), value);
-    if (value !== saved)
+    if (k < FAULT_ELEMENT && value !== loaded[k])
+      tb_error($sformatf("v8 element %0d before the fault: %h, expected the loaded %h", k, value,
+                         loaded[k]));
+    if (k >= FAULT_ELEMENT && value !== saved)
       tb_error($sformatf("v8 element %0d changed by the faulting load: %h, was %h", k, value,
                          saved));
   end
+
+  // The debugger restores the whole group
+  dbgt_words(words, rv_vsetivli(0, GROUP_ELEMENTS, RV_E32_M2), rv_vle32(8, DBGT_A0),
+             rv_vsetivli(0, int'(csr_at_halt[0]), vtypei));
+  dbgt().set(0, dbgt_gpr(DBGT_A0), SAVE_BEFORE, "a0");
+  dbgt().run_progbuf(0, words, 0, "restoring v8");
+  foreach (csrs[i])
+    dbgt().expect_reg(0, csrs[i], csr_at_halt[i], $sformatf("CSR %h after the restore", csrs[i]));
   dbgt().set(0, dbgt_gpr(DBGT_A0), a0_value, "a0");
   dbgt().resume(0);
   finish = 1;
@@ -1166,17 +1190,22 @@ endtask
 // ERROR RESPONSES IN THE PROGRAM BUFFER
 // Loads and stores of a reserved register offset, of the debug module's own range and of
 // a word with a double-bit error end the program buffer with cmderr 3, and none of them
-// may set mip bit 16, ERR_STATUS, BUSERR_ADDR or irq_host_err. The program, waiting with
-// the bus-error interrupt enabled, must then finish without taking it.
-task automatic dbgt_pberr_case(logic [31:0] addr, logic [31:0] instr, logic [31:0] status,
-                               logic [31:0] buserr_addr, string what);
+// may set mip bit 16, ERR_STATUS, BUSERR_ADDR or irq_host_err, or count in ECC_CE_COUNT or
+// ECC_UE_COUNT. A load of a word with a single-bit error returns the corrected value with
+// cmderr 0 and is not reported either. The program, waiting with the bus-error interrupt
+// enabled, must then finish without taking it.
+task automatic dbgt_pberr_case(logic [31:0] addr, logic [31:0] instr, logic [2:0] cmderr,
+                               logic [31:0] status, logic [31:0] buserr_addr,
+                               logic [31:0] ce_count, logic [31:0] ue_count, string what);
   logic [31:0] words[8];
   logic [31:0] value;
   dbgt().set(0, dbgt_gpr(DBGT_A0), addr, "a0");
   dbgt_words(words, instr);
-  dbgt().run_progbuf(0, words, 3, what);
+  dbgt().run_progbuf(0, words, cmderr, what);
   dbgt().get(0, DBGT_MIP, value, "mip");
   if (value[16]) tb_error($sformatf("%s: mip bit 16 set (mip %h)", what, value));
+  dbgt().host_expect(CTRL_ECC_CE_COUNT, ce_count, {what, ": ECC_CE_COUNT"});
+  dbgt().host_expect(CTRL_ECC_UE_COUNT, ue_count, {what, ": ECC_UE_COUNT"});
   host.read32(CTRL_ERR_STATUS, value);
   if (value[2] != status[2])
     tb_error($sformatf("%s: ERR_STATUS bit 2 (hart error response) %h, was %h", what, value,
@@ -1184,6 +1213,8 @@ task automatic dbgt_pberr_case(logic [31:0] addr, logic [31:0] instr, logic [31:
   if (value[1] != status[1])
     tb_error($sformatf("%s: ERR_STATUS bit 1 (uncorrectable read) %h, was %h", what, value,
                        status));
+  if (value[0] != status[0])
+    tb_error($sformatf("%s: ERR_STATUS bit 0 (corrected read) %h, was %h", what, value, status));
   dbgt().host_expect(CTRL_BUSERR_ADDR, buserr_addr, {what, ": BUSERR_ADDR"});
   if (irq_host_err !== 1'b0) tb_error($sformatf("%s: irq_host_err high", what));
 
@@ -1193,7 +1224,9 @@ endtask
 
 task automatic dbgt_case_pberr(output bit finish);
   localparam logic [31:0] BAD_WORD = WINDOW_BASE + 32'h2_4A04;
-  logic [31:0] status, buserr_addr, value, a0_value, s0_value, mip_value;
+  localparam logic [31:0] FLIPPED_WORD = WINDOW_BASE + 32'h2_4A88;
+  localparam logic [31:0] FLIPPED_VALUE = 32'h600D_F11E;
+  logic [31:0] status, buserr_addr, value, a0_value, s0_value, mip_value, ce_count, ue_count;
   longint unsigned start;
   bit applied, ok;
   finish = 0;
@@ -1217,6 +1250,8 @@ task automatic dbgt_case_pberr(output bit finish);
   host.write32(CTRL_ERR_IRQ_EN, 32'h7);
   host.read32(CTRL_ERR_STATUS, status);
   host.read32(CTRL_BUSERR_ADDR, buserr_addr);
+  host.read32(CTRL_ECC_CE_COUNT, ce_count);
+  host.read32(CTRL_ECC_UE_COUNT, ue_count);
   dbgt().get(0, DBGT_MIP, mip_value, "mip");
   if (mip_value[16] || status != 0 || irq_host_err !== 1'b0)
     tb_error($sformatf("error state before the program buffers: mip %h, ERR_STATUS %h", mip_value,
@@ -1224,24 +1259,38 @@ task automatic dbgt_case_pberr(output bit finish);
   dbgt().get(0, dbgt_gpr(DBGT_A0), a0_value, "a0");
   dbgt().get(0, dbgt_gpr(DBGT_S0), s0_value, "s0");
 
-  dbgt_pberr_case(WINDOW_BASE + 32'h8_4000, rv_lw(DBGT_S0, DBGT_A0, 0), status, buserr_addr,
-                  "load of a reserved register offset");
-  dbgt_pberr_case(WINDOW_BASE + 32'h8_4000, rv_sw(DBGT_S0, DBGT_A0, 0), status, buserr_addr,
-                  "store to a reserved register offset");
-  dbgt_pberr_case(WINDOW_BASE + 32'h8_3000, rv_lw(DBGT_S0, DBGT_A0, 0), status, buserr_addr,
-                  "load of the debug module from the hart");
+  dbgt_pberr_case(WINDOW_BASE + 32'h8_4000, rv_lw(DBGT_S0, DBGT_A0, 0), 3, status, buserr_addr,
+                  ce_count, ue_count, "load of a reserved register offset");
+  dbgt_pberr_case(WINDOW_BASE + 32'h8_4000, rv_sw(DBGT_S0, DBGT_A0, 0), 3, status, buserr_addr,
+                  ce_count, ue_count, "store to a reserved register offset");
+  dbgt_pberr_case(WINDOW_BASE + 32'h8_3000, rv_lw(DBGT_S0, DBGT_A0, 0), 3, status, buserr_addr,
+                  ce_count, ue_count, "load of the debug module from the hart");
   if (ENABLE_SECDED) begin
     probe_addr.push_back(BAD_WORD);
     probe_bank.push_back(int'(BAD_WORD[6:2]));
     probe_row.push_back(int'(BAD_WORD[18:7]));
     inject_word(BAD_WORD, 32'hBAD0_0BAD, 32'h0000_0003, 7'd0, applied);
     if (!applied) return;
-    dbgt_pberr_case(BAD_WORD, rv_lw(DBGT_S0, DBGT_A0, 0), status, buserr_addr,
-                    "load of a word with a double-bit error");
-    dbgt_pberr_case(BAD_WORD, rv_sb(DBGT_S0, DBGT_A0, 1), status, buserr_addr,
-                    "byte store into a word with a double-bit error");
+    dbgt_pberr_case(BAD_WORD, rv_lw(DBGT_S0, DBGT_A0, 0), 3, status, buserr_addr, ce_count,
+                    ue_count, "load of a word with a double-bit error");
+    dbgt_pberr_case(BAD_WORD, rv_sb(DBGT_S0, DBGT_A0, 1), 3, status, buserr_addr, ce_count,
+                    ue_count, "byte store into a word with a double-bit error");
     host.read32(BAD_WORD[19:0], value, RESP_SLVERR);
     host.write32(BAD_WORD[19:0], 0);
+    host.write32(CTRL_ERR_STATUS, 32'h7);
+    host.read32(CTRL_ECC_CE_COUNT, ce_count);
+    host.read32(CTRL_ECC_UE_COUNT, ue_count);
+
+    // Single-bit error, corrected and not reported
+    probe_addr.push_back(FLIPPED_WORD);
+    probe_bank.push_back(int'(FLIPPED_WORD[6:2]));
+    probe_row.push_back(int'(FLIPPED_WORD[18:7]));
+    inject_word(FLIPPED_WORD, FLIPPED_VALUE, 32'h0001_0000, 7'd0, applied);
+    if (!applied) return;
+    dbgt_pberr_case(FLIPPED_WORD, rv_lw(DBGT_S0, DBGT_A0, 0), 0, status, buserr_addr, ce_count,
+                    ue_count, "load of a word with a single-bit error");
+    dbgt().expect_reg(0, dbgt_gpr(DBGT_S0), FLIPPED_VALUE, "s0 loaded from the corrected word");
+    host.write32(FLIPPED_WORD[19:0], 0);
   end
   host.write32(CTRL_ERR_IRQ_EN, 0);
   host.write32(CTRL_ERR_STATUS, 32'h7);
