@@ -413,6 +413,19 @@ task automatic dbgr_stop_program();
   wait_program();
 endtask
 
+// A hart outside +harts, which wait_program does not wait for, may still be
+// finishing its last pass, so its mailbox is polled until it reports.
+task automatic dbgr_expect_pass(int hart, input int timeout = 20000);
+  logic [31:0] value;
+  longint unsigned begin_cycle;
+  begin_cycle = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    host.read32(MBOX_STATUS + 20'(4 * hart), value);
+  end while (value == 0 && cycle - begin_cycle < timeout);
+  if (value != MBOX_PASS) tb_error($sformatf("hart %0d reported %h", hart, value));
+endtask
+
 // Loads the corner program on the harts of +harts and lets every running hart
 // go round its loop a few times.
 task automatic dbgr_corner_start(int warm_hart = 0);
@@ -564,6 +577,17 @@ task automatic dbgr_sled_delay(int landed[$], bit early[$], logic [31:0] dpcs[$]
   if (found == 0) tb_error($sformatf("no halt landed on the nops before %h", event_pc));
 endtask
 
+// Whether pc is a nop of a corner's run, far enough from the marker that an
+// interrupt which became pending in a handler has been taken at the mret's target
+// before it.
+function automatic bit dbgr_in_sled(logic [31:0] pc);
+  string corners[$] = '{"trap", "trigger", "loads", "divide"};
+  string events[$] = '{"dbgr_ecall", "dbgr_target", "dbgr_load1", "dbgr_divide"};
+  foreach (corners[i])
+  if (pc >= dbgr_sym({"dbgr_mark_", corners[i]}) + 8 && pc < dbgr_sym(events[i])) return 1;
+  return 0;
+endfunction
+
 // HALT AGAINST AN INTERRUPT
 // The testbench sets mtimecmp ahead of mtime. A calibration interrupt, taken
 // in the loop's nops, gives the cycles from irq_timer at the core port to the
@@ -572,14 +596,16 @@ endtask
 // the hart take haltreq from two cycles before the interrupt's cycle to ten
 // after. In and before that cycle the halt wins: no interrupt is taken,
 // mip.MTIP reads 1, and the interrupt is taken once the hart resumes. Later,
-// the hart halts in the handler with mcause set. The loop's ecall handler runs
-// with interrupts off, so a halt in the interrupt's cycle counts only when it
-// finds the hart outside the handler with mstatus.MIE set, and that offset is
-// tried again until it does.
+// the hart halts in the handler with mcause set. The loop's handlers run with
+// interrupts off and hold back an interrupt that becomes pending there, so the
+// calibration is repeated until its interrupt is taken on a nop, and a halt in
+// the interrupt's cycle counts only when it finds the hart on a nop with
+// mstatus.MIE set. That offset is tried again until it does.
 task automatic test_dbgr_irq();
   localparam int HART = 0;
   localparam int AHEAD = 600;
   localparam int RETRIES = 4;
+  localparam int CALIBRATIONS = 10;
   int offsets[$] = '{-2, -1, 0, 1, 2, 3, 10};
   int latency;
   int rise_delay;
@@ -617,7 +643,7 @@ task automatic test_dbgr_irq();
     host.write32(mtimecmp, compare[31:0]);
     host.write32(mtimecmp + 4, compare[63:32]);
 
-    // Calibration, repeated until the interrupt finds the hart outside its handler
+    // Calibration, repeated until the interrupt is taken on a nop
     if (i < 0) begin
       while (dbgr_timer_traps[HART] == timer_traps && cycle < due + 2000) @(posedge clk);
       if (dbgr_timer_traps[HART] == timer_traps) begin
@@ -626,8 +652,11 @@ task automatic test_dbgr_irq();
       end
       rise_delay = int'(dbgr_timer_rise[HART]) - int'(due);
       repeat (300) @(posedge clk);
-      if (dbgr_timer_trap_pc[HART] >= handler && dbgr_timer_trap_pc[HART] < handler_end
-          && retries < RETRIES) begin
+      if (!dbgr_in_sled(dbgr_timer_trap_pc[HART])) begin
+        if (retries == CALIBRATIONS) begin
+          tb_error($sformatf("no calibration interrupt in %0d was taken on a nop", CALIBRATIONS));
+          break;
+        end
         retries++;
         i--;
         continue;
@@ -663,7 +692,7 @@ task automatic test_dbgr_irq();
         tb_error($sformatf(
                  "haltreq taken %0d cycles from the interrupt: no interrupt and mip %h", landed, mip
                  ));
-      if (landed == 0 && (dpc < handler || dpc >= handler_end) && mstatus[3]) exact++;
+      if (landed == 0 && dbgr_in_sled(dpc) && mstatus[3]) exact++;
       else if (landed == 0 && retries < RETRIES) begin
         retries++;
         offsets.push_back(0);
@@ -916,33 +945,54 @@ task automatic test_dbgr_loads();
 endtask
 
 // HALT DURING A DIVIDE
-// haltreq reaches the core while the divide sits in execute. The divide
-// completes, dpc is the next instruction and the hart reports halted only
-// after the divide has left execute. The divide's destination holds a marker
-// value until the divide runs.
+// A pass with no halt gives the cycles the divide spends in execute, from the
+// retires of the nop before it and of the divide itself, and halts on the nops
+// before the loop's ecall give the cycles from haltreq at the port to the
+// halt. The sweep has the hart take haltreq from before the divide enters
+// execute to after it leaves. A halt taken while the divide is in execute
+// abandons it: dpc is the divide and its destination still holds the marker
+// value. After the resume the divide runs again in full and writes the
+// quotient. Halts on either side find the divide not yet run or complete.
 task automatic test_dbgr_divide();
   localparam int HART = 0;
   localparam logic [31:0] MARKER = 32'hD1D1_D1D1;
-  int offsets[$] = '{-45, -30, -20, -10, -3, 0, 2};
   int latency;
-  int delta;
+  int delay;
+  int first;
+  int last;
   int during;
+  int offsets[$];
   logic [31:0] mark, divide, dpc;
-  longint unsigned mark_cycle, divide_cycle;
+  longint unsigned mark_cycle, before_cycle, divide_cycle;
   if (!dbgr_probes_present()) return;
   dbgr_corner_start();
   mark = dbgr_sym("dbgr_mark_divide");
   divide = dbgr_sym("dbgr_divide");
-  dbgr_wait_retire(HART, 0, mark, mark_cycle);
-  dbgr_wait_retire(HART, 1, divide, divide_cycle);
-  delta = int'(divide_cycle - 2 - mark_cycle);
-  tb_info($sformatf("divide leaves execute %0d cycles after the marker retires", delta));
   latency = 12;
+  dbgr_measure_delay(HART, latency, delay);
+
+  // Execute cycles of the divide, counted from the marker's retire
+  dbgr_wait_retire(HART, 0, mark, mark_cycle);
+  dbgr_watch_pc[HART][0] = divide - DBGR_NOP_BYTES;
+  dbgr_watch_cycle[HART][0] = 0;
+  dbgr_wait_retire(HART, 1, divide, divide_cycle);
+  before_cycle = dbgr_watch_cycle[HART][0];
+  if (before_cycle == 0 || before_cycle < mark_cycle) begin
+    tb_error("the nop before the divide was not seen to retire");
+    return;
+  end
+  first = int'(before_cycle - 2 - mark_cycle) + 1;
+  last = int'(divide_cycle - 2 - mark_cycle);
+  tb_info($sformatf("divide in execute from %0d to %0d cycles after the marker retires", first,
+                    last));
+  if (last - first < 4) tb_error($sformatf("divide in execute for %0d cycles", last - first + 1));
+  offsets = '{first - 3, first, (first + last) / 2, last - 1, last, last + 1, last + 3};
+
   during = 0;
   dbgr_halt(HART, dpc);
   foreach (offsets[i]) begin
-    logic [31:0] quotient;
-    longint unsigned arrival, end_cycle;
+    logic [31:0] dcsr, quotient;
+    longint unsigned arrival, rerun_cycle;
     int landed;
     while (dpc >= mark && dpc <= divide + 4) begin
       dbgr_resume(HART);
@@ -952,41 +1002,54 @@ task automatic test_dbgr_divide();
     dbgr_write(HART, REGNO_GPR0 + 17, MARKER);
     dbgr_resume(HART);
     dbgr_wait_retire(HART, 0, mark, mark_cycle);
-    end_cycle = mark_cycle + delta;
-    dbgr_halt_at(HART, end_cycle + longint'(offsets[i]), latency, arrival);
-    landed = int'(arrival) - int'(end_cycle);
+    dbgr_halt_at(HART, mark_cycle + longint'(offsets[i] - delay), latency, arrival);
+    landed = int'(arrival) + delay - int'(mark_cycle);
+    dbgr_read(HART, DBGR_DCSR, dcsr);
     dbgr_read(HART, DBGR_DPC, dpc);
     dbgr_read(HART, REGNO_GPR0 + 17, quotient);
     tb_info($sformatf(
-            "divide sweep: haltreq at %0d from the divide's last cycle, dpc %h, a7 %h",
+            "divide sweep: haltreq taken %0d cycles after the marker (divide %0d to %0d), dpc %h, a7 %h",
             landed,
+            first,
+            last,
             dpc,
             quotient
             ));
-    if (landed >= -30 && landed <= 0) begin
+    if (dcsr[8:6] != DBGR_CAUSE_HALTREQ)
+      tb_error($sformatf("divide sweep at %0d: dcsr.cause %0d", landed, dcsr[8:6]));
+    if (landed >= first && landed <= last) begin
       during++;
-      if (dpc != divide + 4 || quotient !== DBGR_QUOTIENT)
+      if (dpc != divide || quotient !== MARKER)
         tb_error($sformatf(
-                 "haltreq during the divide (%0d): dpc %h, a7 %h, expected %h and %0d",
-                 landed,
+                 "haltreq taken %0d cycles into the divide: dpc %h, a7 %h, expected dpc %h and a7 %h",
+                 landed - first,
                  dpc,
                  quotient,
-                 divide + 4,
-                 DBGR_QUOTIENT
+                 divide,
+                 MARKER
                  ));
-      if (dbgr_halted_rise[HART] < end_cycle)
-        tb_error($sformatf(
-                 "halted reported %0d cycles before the divide finished",
-                 end_cycle - dbgr_halted_rise[HART]
-                 ));
+
+      // The abandoned divide runs again in full after the resume
+      dbgr_watch_pc[HART][1] = divide;
+      dbgr_watch_cycle[HART][1] = 0;
+      dbgr_resume(HART);
+      rerun_cycle = cycle;
+      while (dbgr_watch_cycle[HART][1] == 0 && cycle - rerun_cycle < 2000) @(posedge clk);
+      if (dbgr_watch_cycle[HART][1] == 0) tb_error("the divide did not retire after the resume");
+      dbgr_halt(HART, dpc);
+      dbgr_read(HART, REGNO_GPR0 + 17, quotient);
+      if (quotient !== DBGR_QUOTIENT)
+        tb_error($sformatf("divide run again after the resume: a7 %h, expected %h", quotient,
+                           DBGR_QUOTIENT));
     end else if (quotient !== (dpc > divide ? DBGR_QUOTIENT : MARKER)) begin
       tb_error($sformatf("halt at %h: a7 %h", dpc, quotient));
     end
   end
   dbgr_resume(HART);
-  $display("DEBUG halt during a divide: offsets %s, %0d during the divide", dbgr_offsets(offsets),
-           during);
-  if (during == 0) tb_error("no haltreq reached the core during the divide");
+  $display(
+      "DEBUG halt during a divide: divide in execute from %0d to %0d, offsets %s, %0d during the divide",
+      first, last, dbgr_offsets(offsets), during);
+  if (during == 0) tb_error("no haltreq was taken during the divide");
   dbgr_stop_program();
 endtask
 
@@ -1094,7 +1157,7 @@ endtask
 task automatic test_dbgr_requests();
   localparam int HART = 0;
   localparam int WAITING = 5;
-  logic [31:0] dcsr, dpc, status, value;
+  logic [31:0] dcsr, dpc, status;
   longint unsigned acks, retired;
   bit halted;
   if (!dbgr_probes_present()) return;
@@ -1149,8 +1212,7 @@ task automatic test_dbgr_requests();
              ));
   expect_reg(CTRL_FETCH_EN, 32'(hart_mask), '1, "FETCH_EN after the resume");
   dbgr_stop_program();
-  host.read32(MBOX_STATUS + 20'(4 * WAITING), value);
-  if (value != MBOX_PASS) tb_error($sformatf("hart %0d reported %h", WAITING, value));
+  dbgr_expect_pass(WAITING);
 endtask
 
 // HALT IN WFI INSIDE THE KERNEL'S BARRIER LOOP
@@ -1716,7 +1778,7 @@ task automatic test_dbgr_reset_halt();
   localparam logic [15:0] FLAGGED = 16'h1202;
   localparam int NO_FETCH = 12;
   localparam int HALTED_BEFORE = 4;
-  logic [31:0] status, dcsr, dpc, value;
+  logic [31:0] status, dcsr, dpc;
   longint unsigned release_cycle, pulse_cycle;
   int writes;
   int pending_reads;
@@ -1782,8 +1844,7 @@ task automatic test_dbgr_reset_halt();
       "DEBUG halt on reset: harts %h halted with cause 5 at BOOT_ADDR, hart %0d without FETCH_EN",
       FLAGGED, NO_FETCH);
   dbgr_stop_program();
-  host.read32(MBOX_STATUS + 20'(4 * NO_FETCH), value);
-  if (value != MBOX_PASS) tb_error($sformatf("hart %0d reported %h", NO_FETCH, value));
+  dbgr_expect_pass(NO_FETCH);
 endtask
 
 // THE FIRST CYCLE AFTER A DEBUG RESET
