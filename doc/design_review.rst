@@ -581,8 +581,8 @@ Review of external debug
 
 The external debug plan was reviewed before design work by a reviewer who had only the
 requirements and the plan. The reviewer worked cases through ordinary operation, limits,
-errors, resets and mode changes, and recomputed the budgets. The rows follow the table's
-numbering.
+errors, resets and mode changes, and recomputed the budgets. The rows follow this table's
+numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the same order.
 
 .. list-table::
    :header-rows: 1
