@@ -1059,6 +1059,32 @@ gained ``PERF_HARTS`` (``make mutants-equiv IDS=M24``) and passed in 509 s on on
 rerun (``make mutants-equiv IDS="M65 M67"``) after ``tri_xbar_core_map.v``, which their miter
 reads, was formatted with Verible, and passed in 205 s and 216 s.
 
+Debug rows
+~~~~~~~~~~
+
+Rows M69 to M86 were drawn on the debug RTL of commit 4085464 with seed 11, with one
+``draw.sh`` call per unit in this order:
+
+.. code-block:: sh
+
+   D=dv/mutants/draw.sh L=dv/mutants/debug_lines.txt
+   bash $D dbg unit-dbg 6 11 rtl/sys/tri_dbg.v rtl/sys/tri_dbg_cmd.v rtl/sys/tri_dbg_sba.v
+   DRAW_LINES=$L bash $D core 'test-core CASES=^(debug_|random_dbg_)' 4 11 \
+     rtl/core/tri_core_debug.v rtl/core/tri_core.v
+   bash $D trig unit-trig 2 11 rtl/core/tri_core_trig.v
+   bash $D tile_dbg 'unit-tile_dbg UNIT_F_tile_dbg=dv/unit/dbg/tile_dbg.f' 2 11 \
+     rtl/top/tri_tile_dbg.v
+   DRAW_LINES=$L bash $D sysnode unit-sysnode 2 11 rtl/sys/tri_sysnode.v \
+     rtl/sys/tri_sysnode_host.v rtl/sys/tri_sysnode_regbus.v
+   DRAW_LINES=$L bash $D axi unit-axi 2 11 rtl/sys/tri_axi_master.v
+
+The files that existed before debug are drawn only on the lines that changed for it. These
+are listed in ``dv/mutants/debug_lines.txt``, written by ``dv/mutants/changed_lines.sh
+3654360`` with the five files of the calls above, where 3654360 is the parent of the commit
+that added ``tri_dbg.v``. A file named in ``DRAW_LINES`` is limited to its listed lines and
+every other file is drawn whole, so a call without it draws as before. Nine of the 18 rows are
+in control logic.
+
 Coverage
 --------
 

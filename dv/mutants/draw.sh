@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draw mutant lines for one unit and append them to the mutant table.
 # usage: draw.sh UNIT TEST COUNT SEED FILE...
+# DRAW_LINES may name a file of "path:line" entries (from changed_lines.sh): a FILE that
+# appears in it is limited to its listed lines, and every other FILE is drawn whole.
 set -euo pipefail
 unit=$1; test=$2; count=$3; seed=$4; shift 4
 table=$(dirname "$0")/mutants.tsv
@@ -19,6 +21,11 @@ for f in "$@"; do
       printf "%s\t%d\t%s\n", f, NR, cls
     }' "$f"
 done > "$candidates"
+if [ -n "${DRAW_LINES:-}" ]; then
+  awk -F'\t' 'NR == FNR { split($0, at, ":"); limited[at[1]] = 1; allowed[$0] = 1; next }
+    !($1 in limited) || (($1 ":" $2) in allowed)' "$DRAW_LINES" "$candidates" > "$candidates.lines"
+  mv "$candidates.lines" "$candidates"
+fi
 
 half=$(( count / 2 ))
 pick() {
