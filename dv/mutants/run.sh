@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of the given units to a copy of the tree and run its test.
-# usage: run.sh UNIT...           (no unit: every row), rows of the first unit start first
+# usage: run.sh UNIT...           (no unit: every row), rows of the first unit start first;
+#                                 MUTANT_IDS="ID..." runs only those rows of the units
 #        run.sh --equiv [ID...]   rerun the equivalence proofs and rewrite their status file
 # A row with a proof in dv/mutants/equiv is not rerun by the first form, which reports the
 # committed result of make mutants-equiv, and fails when the files the proof reads have
@@ -94,9 +95,10 @@ run_one() {
   # A suite target builds its testbench through the unit of the same name. The copies keep the
   # test builds' flags, coverage included, so ccache serves every file the mutant leaves alone.
   # test-core builds the testbench configurations its cases use, and the time limit covers
-  # only the run
-  local build_cmd=("build-$test") run_cmd=("run-$test") verdict
-  if [[ $test == test-* ]]; then build_cmd=("build-unit-${test#test-}"); run_cmd=("$test"); fi
+  # only the run. The build gets the row's variables too, so a row can give its unit another
+  # file list (UNIT_F_<unit>)
+  local build_cmd=("build-$test" "${test_vars[@]}") run_cmd=("run-$test") verdict
+  if [[ $test == test-* ]]; then build_cmd=("build-unit-${test#test-}" "${test_vars[@]}"); run_cmd=("$test"); fi
   if [ "$test" = test-core ]; then
     build_cmd=(test-core "${test_vars[@]}" CORE_FLAGS=--build-only)
     run_cmd=(test-core CORE_FLAGS=--no-build)
@@ -170,8 +172,12 @@ fi
 # In the order of the units given, so the costly units go first
 ids=$(for unit in ${*:-$(awk -F'\t' 'NR > 1 { print $2 }' "$table" | awk '!seen[$0]++')}; do
   awk -F'\t' -v unit="$unit" 'NR > 1 && $2 == unit { print $1 }' "$table"; done)
+# MUTANT_IDS narrows the rows of those units to the given ones
+if [ -n "${MUTANT_IDS:-}" ]; then
+  ids=$(grep -xF -f <(tr ' ' '\n' <<<"$MUTANT_IDS") <<<"$ids" || true)
+fi
 if [ -z "$ids" ]; then
-  echo "mutants: no row for units: $*"
+  echo "mutants: no row for units: $* ${MUTANT_IDS:+(rows $MUTANT_IDS)}"
   exit 1
 fi
 
