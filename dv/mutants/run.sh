@@ -110,8 +110,11 @@ run_one() {
   timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs \
     "${test_vars[@]}" "${run_cmd[@]}" > "$copy/run.log" 2>&1
   local rc=$?
+  # A selection that names no case fails the suite without running anything, which is no kill
   if [ $rc -eq 124 ]; then
     verdict=timeout
+  elif grep -q "no test matches" "$copy/run.log"; then
+    verdict=no-test
   elif [ $rc -ne 0 ]; then
     verdict=killed
   else
@@ -190,6 +193,6 @@ unproved=$(( $(count proof-missing) + $(count proof-stale) + $(count proof-faile
 echo "mutants: $(count killed) killed, $(count equivalent-not-rerun) equivalent by committed proof" \
   "(not rerun), $(count survived) survived, $(count timeout) timed out, $(count waived-not-run)" \
   "waived (not run), $unproved without a valid proof," \
-  "$(( $(count no-build) + $(count line-gone) )) dropped"
+  "$(( $(count no-build) + $(count line-gone) )) dropped, $(count no-test) without their test"
 [ "$reported" -eq "$total" ] && [ "$(count survived)" -eq 0 ] && [ "$(count timeout)" -eq 0 ] &&
-  [ "$unproved" -eq 0 ]
+  [ "$unproved" -eq 0 ] && [ "$(count no-test)" -eq 0 ]
