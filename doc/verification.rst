@@ -1085,6 +1085,100 @@ that added ``tri_dbg.v``. A file named in ``DRAW_LINES`` is limited to its liste
 every other file is drawn whole, so a call without it draws as before. Nine of the 18 rows are
 in control logic.
 
+tri_tile_dbg had no testbench of its own, so its rows run ``dv/unit/dbg/tb_tile_dbg.sv``, which
+drives random traffic on both sides of the tile end of the link and checks every output against
+one register each way, each payload with its valid bit. The Makefile has no file list for it,
+so the rows give one (``UNIT_F_tile_dbg``), and ``run.sh`` passes a row's variables to the
+unit build as well as to the run. After the first runs, the core rows and the trigger rows were
+narrowed to the quickest core case that kills them. The trigger rows name the core suite's
+``debug_trigger`` cases rather than ``unit-trig``, whose build takes about 14 minutes, and the
+two cases kill both rows.
+
+.. list-table:: Debug rows, with the seconds of each row as CI runs it (unit builds in ccache)
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Test or proof
+     - Seconds
+   * - M69 to M74
+     - tri_dbg_cmd.v and tri_dbg.v
+     - killed
+     - ``unit-dbg``
+     - 9 to 12 each
+   * - M75
+     - dcsr.prv reset value in tri_core_debug.v
+     - equivalent
+     - SymbiYosys miter (abc pdr)
+     - 6
+   * - M76
+     - running flag in tri_core_debug.v
+     - killed
+     - core ``debug_ebreak``
+     - 15
+   * - M77
+     - divider kill in tri_core.v
+     - survives the CI cases
+     - core ``irq_divide``, not in the tree yet
+     -
+   * - M78
+     - interrupt guard with break_pending in tri_core.v
+     - killed
+     - core ``debug_csr_4``
+     - 20
+   * - M79, M80
+     - tselect write and dmode reset in tri_core_trig.v
+     - killed
+     - core ``debug_trigger`` and ``debug_trigger_halt``
+     - 18, 21
+   * - M81
+     - done_exception reset value in tri_tile_dbg.v
+     - equivalent
+     - SymbiYosys miter (abc pdr)
+     - 2
+   * - M82
+     - fan-out loop bound in tri_tile_dbg.v
+     - equivalent
+     - eqy
+     - 303
+   * - M83, M84
+     - debug block in tri_sysnode_regbus.v
+     - killed
+     - ``unit-sysnode``
+     - 20, 23
+   * - M85, M86
+     - system bus port and DMA write ID in tri_axi_master.v
+     - killed
+     - ``unit-axi``
+     - 18, 8
+
+The killed rows add 205 seconds of row time to ``make mutants``, under two minutes on two
+workers. The proofs are the
+following:
+
+- M75 sets the reset value of dcsr.prv to U mode. The field is loaded at every entry into debug
+  mode and read only through dcsr, in a command program, and as ``mode_machine`` with a resume.
+  The miter starts in reset, allows a debug CSR access only while a command program runs (decode
+  makes them illegal outside debug mode, and only programs execute in it), and compares dpc,
+  dscratch0, dscratch1, ddata0 and ddata1, which are not reset, once both copies hold the same
+  value.
+- M81 sets the reset value of the tile's done_exception register. tri_dbg reads the flag only
+  with done_valid, because its other program end, a stopped hart, occurs only while the debug
+  reset holds ``stop_request`` high. The miter compares every output of tri_tile_dbg, each
+  payload with its valid bit.
+- M82 runs the fan-out loop once past the last core, and the three assignments to bit 4 fall
+  outside the ports and are dropped.
+
+M77 keeps the divider running when a trap or a halt abandons the divide in execute. No core,
+debug or interrupt case of the suite kills it, because the abandoned divide runs again with the
+same operands and gets the same quotient. A core case that takes a software interrupt while a
+divide waits in execute, and runs a divide of its own in the handler, kills it (the handler
+receives the abandoned quotient) and passes on the design. Until that case is in
+``dv/tests/cases/core``, ``make mutants`` reports M77 as run without its test and fails.
+A case selection that names no case fails the suite without running anything, and ``run.sh``
+does not count it as a kill.
+
 Coverage
 --------
 
