@@ -1154,8 +1154,7 @@ two cases kill both rows.
      - 18, 8
 
 The killed rows add 205 seconds of row time to ``make mutants``, under two minutes on two
-workers. The proofs are the
-following:
+workers. The proofs are the following:
 
 - M75 sets the reset value of dcsr.prv to U mode. The field is loaded at every entry into debug
   mode and read only through dcsr, in a command program, and as ``mode_machine`` with a resume.
