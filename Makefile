@@ -114,6 +114,9 @@ run-unit-vperm: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vperm_spike.txt
 unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
 
+# TILE END OF THE DEBUG LINK
+UNIT_F_tile_dbg := dv/unit/dbg/tile_dbg.f
+
 # CROSSBAR WITH THE REAL BANK (outside CI)
 # tb_xbar with every bank model replaced by tri_bank, run by make unit-xbar-realbank
 UNIT_TOP_xbar-realbank := tb_xbar
