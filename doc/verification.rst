@@ -1119,9 +1119,9 @@ two cases kill both rows.
      - 15
    * - M77
      - divider kill in tri_core.v
-     - survives the CI cases
-     - core ``irq_divide``, not in the tree yet
-     -
+     - killed
+     - core ``irq_divide``
+     - 141, with the core build outside ccache
    * - M78
      - interrupt guard with break_pending in tri_core.v
      - killed
@@ -1170,11 +1170,10 @@ workers. The proofs are the following:
   outside the ports and are dropped.
 
 M77 keeps the divider running when a trap or a halt abandons the divide in execute. No core,
-debug or interrupt case of the suite kills it, because the abandoned divide runs again with the
-same operands and gets the same quotient. A core case that takes a software interrupt while a
-divide waits in execute, and runs a divide of its own in the handler, kills it (the handler
-receives the abandoned quotient) and passes on the design. Until that case is in
-``dv/tests/cases/core``, ``make mutants`` reports M77 as run without its test and fails.
+debug or interrupt case of the suite killed it, because the abandoned divide runs again with the
+same operands and gets the same quotient. The core case ``irq_divide`` takes a software
+interrupt while a divide waits in execute and runs a divide of its own in the handler, which
+then receives the abandoned quotient on the mutant.
 A case selection that names no case fails the suite without running anything, and ``run.sh``
 does not count it as a kill.
 
