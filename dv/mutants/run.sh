@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of the given units to a copy of the tree and run its test.
-# usage: run.sh UNIT...           (no unit: every row), rows of the first unit start first
+# usage: run.sh UNIT...           (no unit: every row), rows of the first unit start first;
+#                                 MUTANT_IDS="ID..." runs only those rows of the units
 #        run.sh --equiv [ID...]   rerun the equivalence proofs and rewrite their status file
 # A row with a proof in dv/mutants/equiv is not rerun by the first form, which reports the
 # committed result of make mutants-equiv, and fails when the files the proof reads have
@@ -94,9 +95,10 @@ run_one() {
   # A suite target builds its testbench through the unit of the same name. The copies keep the
   # test builds' flags, coverage included, so ccache serves every file the mutant leaves alone.
   # test-core builds the testbench configurations its cases use, and the time limit covers
-  # only the run
-  local build_cmd=("build-$test") run_cmd=("run-$test") verdict
-  if [[ $test == test-* ]]; then build_cmd=("build-unit-${test#test-}"); run_cmd=("$test"); fi
+  # only the run. The build gets the row's variables too, so a row can give its unit another
+  # file list (UNIT_F_<unit>)
+  local build_cmd=("build-$test" "${test_vars[@]}") run_cmd=("run-$test") verdict
+  if [[ $test == test-* ]]; then build_cmd=("build-unit-${test#test-}" "${test_vars[@]}"); run_cmd=("$test"); fi
   if [ "$test" = test-core ]; then
     build_cmd=(test-core "${test_vars[@]}" CORE_FLAGS=--build-only)
     run_cmd=(test-core CORE_FLAGS=--no-build)
@@ -108,8 +110,11 @@ run_one() {
   timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=$jobs \
     "${test_vars[@]}" "${run_cmd[@]}" > "$copy/run.log" 2>&1
   local rc=$?
+  # A selection that names no case fails the suite without running anything, which is no kill
   if [ $rc -eq 124 ]; then
     verdict=timeout
+  elif grep -q "no test matches" "$copy/run.log"; then
+    verdict=no-test
   elif [ $rc -ne 0 ]; then
     verdict=killed
   else
@@ -170,8 +175,12 @@ fi
 # In the order of the units given, so the costly units go first
 ids=$(for unit in ${*:-$(awk -F'\t' 'NR > 1 { print $2 }' "$table" | awk '!seen[$0]++')}; do
   awk -F'\t' -v unit="$unit" 'NR > 1 && $2 == unit { print $1 }' "$table"; done)
+# MUTANT_IDS narrows the rows of those units to the given ones
+if [ -n "${MUTANT_IDS:-}" ]; then
+  ids=$(grep -xF -f <(tr ' ' '\n' <<<"$MUTANT_IDS") <<<"$ids" || true)
+fi
 if [ -z "$ids" ]; then
-  echo "mutants: no row for units: $*"
+  echo "mutants: no row for units: $* ${MUTANT_IDS:+(rows $MUTANT_IDS)}"
   exit 1
 fi
 
@@ -184,6 +193,6 @@ unproved=$(( $(count proof-missing) + $(count proof-stale) + $(count proof-faile
 echo "mutants: $(count killed) killed, $(count equivalent-not-rerun) equivalent by committed proof" \
   "(not rerun), $(count survived) survived, $(count timeout) timed out, $(count waived-not-run)" \
   "waived (not run), $unproved without a valid proof," \
-  "$(( $(count no-build) + $(count line-gone) )) dropped"
+  "$(( $(count no-build) + $(count line-gone) )) dropped, $(count no-test) without their test"
 [ "$reported" -eq "$total" ] && [ "$(count survived)" -eq 0 ] && [ "$(count timeout)" -eq 0 ] &&
-  [ "$unproved" -eq 0 ]
+  [ "$unproved" -eq 0 ] && [ "$(count no-test)" -eq 0 ]
