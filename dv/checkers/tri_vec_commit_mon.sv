@@ -1,6 +1,31 @@
 // Vector write monitor logging the final value of each register every dispatched instruction wrote.
 `include "tri_defs.vh"
 
+// Vector instructions that a hart dispatched in debug mode, by dispatch number. A command
+// program's instructions are not program instructions, so the write log leaves them out.
+package tri_vec_debug_pkg;
+  bit debug_dispatch[int][int];
+
+  // Hart number from the instance path: the last two generate indices are the tile and the core
+  // in the cluster, and a unit or core testbench has none.
+  function automatic int hart_from_path(string path);
+    int indices[$];
+    int value = -1;
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] == "[") value = 0;
+      else if (path[i] == "]" && value >= 0) begin
+        indices.push_back(value);
+        value = -1;
+      end else if (value >= 0 && path[i] >= "0" && path[i] <= "9")
+        value = value * 10 + (path[i] - "0");
+    end
+    if (indices.size() >= 2)
+      return indices[indices.size()-2] * `TRI_CORES_PER_TILE + indices[indices.size()-1];
+    if (indices.size() == 1) return indices[0];
+    return 0;
+  endfunction
+endpackage
+
 module tri_vec_commit_mon (
     input wire           clk,
     input wire           rst_n,
@@ -24,6 +49,7 @@ module tri_vec_commit_mon (
   localparam int VLEN = 128;
 
   typedef struct {
+    int              number;
     logic [7:0]      seq;
     logic [31:0]     instr;
     logic            done;
@@ -36,32 +62,16 @@ module tri_vec_commit_mon (
   int     errors = 0;
   bit     detail = 0;
   logic [7:0] next_seq = 8'd0;
-
-  // Hart number from the instance path: the last two generate indices are the tile and the core
-  // in the cluster, and a unit or core testbench has none.
-  function automatic int hart_from_path(string path);
-    int indices[$];
-    int value = -1;
-    for (int i = 0; i < path.len(); i++) begin
-      if (path[i] == "[") value = 0;
-      else if (path[i] == "]" && value >= 0) begin
-        indices.push_back(value);
-        value = -1;
-      end else if (value >= 0 && path[i] >= "0" && path[i] <= "9")
-        value = value * 10 + (path[i] - "0");
-    end
-    if (indices.size() >= 2)
-      return indices[indices.size()-2] * `TRI_CORES_PER_TILE + indices[indices.size()-1];
-    if (indices.size() == 1) return indices[0];
-    return 0;
-  endfunction
+  int     dispatched = 0;
+  int     hart;
 
   initial begin
     string prefix, name;
     // +vec_log_detail adds a comment line with the operands of every dispatch
     detail = $test$plusargs("vec_log_detail");
+    hart   = tri_vec_debug_pkg::hart_from_path($sformatf("%m"));
     if ($value$plusargs("vec_log=%s", prefix)) begin
-      name   = $sformatf("%s%0d.log", prefix, hart_from_path($sformatf("%m")));
+      name   = $sformatf("%s%0d.log", prefix, hart);
       log_fd = $fopen(name, "w");
       if (log_fd == 0) $display("tri_vec_commit_mon: cannot open %s", name);
     end
@@ -91,16 +101,19 @@ module tri_vec_commit_mon (
     int i;
     if (!rst_n) begin
       pending.delete();
-      next_seq = 8'd0;
+      next_seq   = 8'd0;
+      dispatched = 0;
     end else begin
       if (dispatch_valid) begin
         entry_t entry;
         entry.value.delete();
+        entry.number = dispatched;
         entry.seq   = next_seq;
         entry.instr = dispatch_instr;
         entry.done  = 1'b0;
         pending.push_back(entry);
         next_seq = next_seq + 8'd1;
+        dispatched++;
         if (detail && log_fd != 0)
           $fdisplay(log_fd, "# %0t dispatch %0d 0x%08x rs1 %08x vtype %08x vl %0d vstart %0d vxrm %0d",
                     $time, entry.seq, dispatch_instr, dispatch_rs1, dispatch_vtype, dispatch_vl,
@@ -124,8 +137,12 @@ module tri_vec_commit_mon (
         end
       end
       while (pending.size() != 0 && pending[0].done) begin
-        if (log_fd != 0) $fdisplay(log_fd, "%s", entry_text(pending[0], count));
-        count++;
+        if (tri_vec_debug_pkg::debug_dispatch[hart].exists(pending[0].number)) begin
+          tri_vec_debug_pkg::debug_dispatch[hart].delete(pending[0].number);
+        end else begin
+          if (log_fd != 0) $fdisplay(log_fd, "%s", entry_text(pending[0], count));
+          count++;
+        end
         void'(pending.pop_front());
       end
     end
@@ -159,4 +176,36 @@ bind tri_vec tri_vec_commit_mon u_vec_commit_mon (
     .wr_seq        (trace_wr_seq),
     .done_valid    (trace_done_valid),
     .done_seq      (trace_done_seq)
+);
+
+// Debug-mode dispatches, seen at the core
+module tri_vec_debug_mon (
+    input wire clk,
+    input wire rst_n,
+    input wire dispatch_valid,
+    input wire debug_mode
+);
+
+  int hart;
+  int dispatched = 0;
+
+  initial hart = tri_vec_debug_pkg::hart_from_path($sformatf("%m"));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dispatched = 0;
+      tri_vec_debug_pkg::debug_dispatch[hart].delete();
+    end else if (dispatch_valid) begin
+      if (debug_mode) tri_vec_debug_pkg::debug_dispatch[hart][dispatched] = 1'b1;
+      dispatched++;
+    end
+  end
+
+endmodule
+
+bind tri_core tri_vec_debug_mon u_vec_debug_mon (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dispatch_valid(m_vec_req_valid),
+    .debug_mode    (debug_mode)
 );
