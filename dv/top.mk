@@ -442,6 +442,16 @@ spikeopt_dbgt_trig_self := --vector
 spike_dbgt_pbvec  := 1 0001 100000
 spikeopt_dbgt_pbvec := --vector
 
+# DEBUG COVERAGE CLOSURE
+# Cases that reach the cover points of the debug logic left open by the cases above. They run
+# the corner program, which needs vector instructions.
+ifneq ($(TOP_CONFIG),minimal)
+TOP_TESTS += dbgc_cancel dbgc_reset_command
+endif
+args_dbgc_cancel  := +test=dbgc_cancel $(DBGR_CORNER) +harts=0001
+# Harts 8 to 15 hammer the word that the scalar program-buffer loop of hart 0 loads.
+args_dbgc_reset_command := +test=dbgc_reset_command $(DBGR_CORNER) +harts=ff01
+
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
 # Spike, whose final words must agree with the model (program:harts:steps:expectation,
