@@ -560,7 +560,8 @@ The debug tests drive the debug module through the host port with a debugger mod
 (``dv/tb/tb_debug.svh``). Its tasks write and read DMI registers at window offset 0x8_3000, halt
 and resume harts by hartsel or through hawindow, run Access Register commands and program
 buffers, and make system bus accesses. The cases were written from ``interface.rst``, not from
-the RTL.
+the RTL, except the dbgc cases. Those were written with the RTL open, to reach the cover points
+of the debug logic that the other cases left without a hit.
 
 .. list-table::
    :header-rows: 1
@@ -605,6 +606,14 @@ the RTL.
        dmactive dropped during program-buffer loads; the debug reset held, as a one-cycle
        pulse in mid-traffic, with halt on reset and at its first cycle; a step in the build
        without vector units
+   * - Coverage closure
+     - dbgc_cancel, dbgc_reset_command
+     - A command dropped before its start by dmactive 0 and by ndmreset 1 in the next cycle
+       (one WRAP burst from abstractcs writes command and then dmcontrol), with x31 unchanged,
+       cmderr 4 for the debug reset and a halt on reset at BOOT_ADDR; a halt of a hart still
+       waiting for its FETCH_EN bit; dmactive 0 behind a system bus read; ndmreset during
+       scalar and vector program-buffer loops, with cmderr 4 and busy falling only after the
+       hart has stopped
 
 ``make unit-dbg`` tests tri_dbg alone against a model of 16 harts behind the link with its
 fixed delays and an AXI responder on the system bus port, and ``make unit-trig`` tests
@@ -1240,6 +1249,61 @@ instances and runs (``cover_<name>``). A point with no hit fails the stage.
      - ``irq_host_err`` is raised
    * - ctrl_err_status_clear
      - ERR_STATUS is written while ``irq_host_err`` is high
+
+Debug cover points
+~~~~~~~~~~~~~~~~~~
+
+``dv/checkers/tri_dbg_cover.sv`` holds the cover points of the debug logic that the debug
+checkers do not have. With those (``dbg_cancel``, ``dbg_abort``, ``debug_halt_entry`` and the
+others) they cover every halt cause, every cmderr and sberror value the module can raise,
+every trigger match type, a step over each kind of instruction of dbgt_step, and the debug
+resets and dmactive writes that meet a command or a bus access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - dbg_deactivate_busy
+     - dmactive is written 0 while a command is busy
+   * - dbg_deactivate_bus
+     - dmactive is written 0 while a system bus access is outstanding
+   * - dbg_reset_busy
+     - ndmreset 1 starts a debug reset while a command is busy
+   * - dbg_reset_halt_set, dbg_reset_halt_clear
+     - setresethaltreq and clrresethaltreq are written
+   * - dbg_cmderr_busy, dbg_cmderr_not_supported, dbg_cmderr_exception, dbg_cmderr_halt_resume
+     - cmderr goes from 0 to 1, 2, 3 or 4 (4 for a command that finds its hart not halted)
+   * - dbg_cmderr_reset_stop
+     - cmderr goes from 0 to 4 because a debug reset stopped the hart of a running command
+   * - dbg_sberror_address, dbg_sberror_alignment, dbg_sberror_size, dbg_sberror_other
+     - sberror goes from 0 to 2 (DECERR), 3, 4 or 7 (SLVERR)
+   * - dbg_sbbusyerror
+     - sbbusyerror is set
+   * - debug_reset_entry, debug_idle_entry
+     - A hart halts on reset, or halts while it waits for its FETCH_EN bit
+   * - debug_step_remote_load, debug_step_taken_branch, debug_step_amo, debug_step_ecall,
+       debug_step_vector_load, debug_step_wfi
+     - The stepped instruction is a load from another tile, a taken branch, an AMO, an ecall,
+       a vector load or a WFI
+   * - debug_step_irq_masked, debug_step_irq_taken
+     - A step with an interrupt pending completes the instruction (stepie 0) or takes the
+       interrupt (stepie 1)
+   * - debug_stop_scalar_outstanding, debug_stop_program_outstanding,
+       debug_stop_vector_outstanding
+     - A hart that a debug reset is stopping still has scalar requests outstanding, in the
+       program or in a command program, or vector requests outstanding
+   * - trig_match_equal, trig_match_napot, trig_match_greater_equal, trig_match_less_than
+     - A firing trigger or chain holds a trigger of that match type
+
+The module can raise neither cmderr 5 nor cmderr 7, and it never sets sberror 1. The Debug
+Specification gives cmderr 5 as "The abstract command failed due to a bus error (e.g.
+alignment, access size, or timeout)". Access Register is the only command, and its transfers
+are instructions of the hart, so an error response met by a command program is an exception
+of that program and ends with cmderr 3. cmderr 7 is "The command failed for another reason",
+and every failure of a command here has one of the causes of cmderr 1 to 4. sberror 1 is
+"There was a timeout". The system bus port waits for its AXI response without a time limit.
+cmderr 6 and sberror 5 and 6 are reserved.
 
 Known limits
 ------------
