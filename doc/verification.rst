@@ -1423,6 +1423,9 @@ and every failure of a command here has one of the causes of cmderr 1 to 4. sber
 "There was a timeout". The system bus port waits for its AXI response without a time limit.
 cmderr 6 and sberror 5 and 6 are reserved.
 
+``dbg_stray_done`` of the debug checker is hit by ``make unit-dbg`` only. In the cluster only the
+hart of the running command runs a program, so no other hart can report the end of one.
+
 Known limits
 ------------
 
