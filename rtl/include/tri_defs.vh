@@ -153,6 +153,11 @@
 `define TRI_NUM_TRIGGERS       4
 `define TRI_AXI_ID_SBA         4'd8
 
+// Tag bit of every request that a hart or its vector load-store unit issues while a command
+// program runs. Neither numbers its requests that high, and the banks report no ECC error
+// for a marked request of theirs.
+`define TRI_TAG_DEBUG_BIT      4
+
 // Debug CSRs (ddata0 and ddata1 are custom, debug mode only)
 `define TRI_CSR_TSELECT        12'h7A0
 `define TRI_CSR_TDATA1         12'h7A1

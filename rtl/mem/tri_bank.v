@@ -58,6 +58,10 @@ module tri_bank #(
   wire req_is_read = !req_is_write && !req_is_sc && !req_is_amo;  // read, LR, reserved codes
   wire req_uses_old = req_is_read || req_is_rmw;
   wire req_from_hart = req_src < `TRI_NUM_HARTS;
+
+  // Reads of a command program are answered but never reported to tri_ctrl. The host and the
+  // DMA channels use every tag bit, so the marker counts only for harts and vector units.
+  wire req_debug = req_tag[`TRI_TAG_DEBUG_BIT] && (req_src < `TRI_SRC_HOST);
   wire [HART_W-1:0] req_hart = req_src[HART_W-1:0];
 
   wire resv_hit;
@@ -90,6 +94,7 @@ module tri_bank #(
   reg [DATA_W-1:0] p1_rsp_const_reg;  // response data of SC and writes
   reg p1_fwd_fifo_reg;
   reg p1_fwd_rmw_reg;
+  reg p1_debug_reg;
   reg [DATA_W-1:0] p1_fwd_data_reg;
 
   reg wb_active_reg;
@@ -332,6 +337,7 @@ module tri_bank #(
       p1_fwd_rmw_reg     <= fwd_rmw_next;
       p1_fwd_fifo_reg    <= req_uses_old && fifo_hit && !fwd_rmw_next;
       p1_fwd_data_reg    <= fifo_hit_data;
+      p1_debug_reg       <= req_debug;
     end
   end
 
@@ -375,8 +381,8 @@ module tri_bank #(
       ecc_corrected_reg     <= 1'b0;
       ecc_uncorrectable_reg <= 1'b0;
     end else begin
-      ecc_corrected_reg     <= p1_from_ram && ram_single;
-      ecc_uncorrectable_reg <= p1_from_ram && ram_double;
+      ecc_corrected_reg     <= p1_from_ram && ram_single && !p1_debug_reg;
+      ecc_uncorrectable_reg <= p1_from_ram && ram_double && !p1_debug_reg;
     end
   end
 

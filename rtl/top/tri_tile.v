@@ -505,6 +505,7 @@ module tri_tile #(
             .pmp_addr         (core_pmp_addr[c*256+:256]),
             .pmp_machine      (core_pmp_machine[c]),
             .region_cfg       (region_cfg),
+            .debug_mode       (dbg_running[c]),
             .m_mem_req_valid  (vlsu_req_valid[c]),
             .m_mem_req_ready  (vlsu_req_ready[c]),
             .m_mem_req_dest   (vlsu_req_dest[c*`TRI_DEST_W+:`TRI_DEST_W]),

@@ -61,6 +61,8 @@ module tri_vlsu #(
     input  wire [                             255:0] pmp_addr,
     input  wire                                      pmp_machine,
     input  wire [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg,
+    // the hart runs a command program
+    input  wire                                      debug_mode,
     // crossbar
     output wire                                      m_mem_req_valid,
     input  wire                                      m_mem_req_ready,
@@ -502,10 +504,13 @@ module tri_vlsu #(
   // REQUEST REGISTER
   // ---------------------------------------------------------------------------------------
   wire [`TRI_REQ_W-1:0] request;
+  wire [`TRI_TAG_W-1:0] debug_tag = {{(`TRI_TAG_W - 1) {1'b0}}, debug_mode} << `TRI_TAG_DEBUG_BIT;
 
+  // A command program's instructions are the only ones in the unit while it runs, because
+  // the hart halts only once every older vector access has completed.
   assign request[`TRI_REQ_TAG_LSB+:`TRI_TAG_W] = {
     {(`TRI_TAG_W - `TRI_VLSU_TAG_W) {1'b0}}, alloc_tag
-  };
+  } | debug_tag;
   assign request[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] = source;
   assign request[`TRI_REQ_CLS_LSB] = `TRI_CLS_BULK;
   assign request[`TRI_REQ_DATA_LSB+:32] = c_store_reg ? c_wdata_reg : 32'd0;
