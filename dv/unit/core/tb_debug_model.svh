@@ -18,6 +18,8 @@
   //   +dbg_ebreaks=N     ebreakm and ebreaku set at the first halt; each of the N ebreaks the
   //                      program reaches is skipped by writing dpc and then stepped over
   //   +dbg_halt_on_vmem  each halt requested as a vector access leaves execute unchecked
+  //   +dbg_halt_on_divide  each halt requested while a divide runs in execute, which must be
+  //                      abandoned with dpc at the divide (+dbg_expect_divide_halts=N)
   //   +dbg_trigger       action-1 triggers set at the first halt: execute on U-mode code, then
   //                      a store to the address in a0
   localparam logic [31:0] DBG_PROGRAM_BASE = {WINDOW_BASE[31:20], `TRI_DBG_PROG_OFFSET};
@@ -31,6 +33,9 @@
   int dbg_ebreaks;
   logic dbg_trigger;
   logic dbg_halt_on_vmem;
+  logic dbg_halt_on_divide;
+  int dbg_expect_divide_halts;
+  int unsigned dbg_divide_halts = 0;
   logic dbg_stepie;
   int unsigned dbg_trap_halts = 0;
   int unsigned dbg_trigger_halts = 0;
@@ -534,6 +539,9 @@
     dbg_stop_reset_halt = $test$plusargs("dbg_stop_reset_halt");
     dbg_trigger = $test$plusargs("dbg_trigger");
     dbg_halt_on_vmem = $test$plusargs("dbg_halt_on_vmem");
+    dbg_halt_on_divide = $test$plusargs("dbg_halt_on_divide");
+    if (!$value$plusargs("dbg_expect_divide_halts=%d", dbg_expect_divide_halts))
+      dbg_expect_divide_halts = 0;
     dbg_stepie = $test$plusargs("dbg_stepie");
     if (!$value$plusargs("dbg_ebreaks=%d", dbg_ebreaks)) dbg_ebreaks = 0;
     if (!$value$plusargs("dbg_expect_wfi_halts=%d", dbg_expect_wfi_halts))
@@ -588,9 +596,22 @@
 
     for (int h = 0; h < dbg_halts; h++) begin
       logic [31:0] saved;
+      logic [31:0] divide_pc;
+      logic divide_running;
+      divide_running = 1'b0;
       if (dbg_halt_on_vmem) begin
         while (!tohost_seen && !(u_dut.e_fire && u_dut.e_is_vmem && !u_dut.e_vmem_checked))
           @(posedge clk);
+      end else if (dbg_halt_on_divide) begin
+        // haltreq reaches execute a few cycles into a divide, far from its end
+        repeat ($urandom_range(dbg_gap_max, dbg_gap_min)) @(posedge clk);
+        while (!tohost_seen && !(u_dut.e_valid && u_dut.e_is_div && u_dut.div_busy &&
+                                 u_dut.u_div.count_reg < 5'd4))
+          @(posedge clk);
+        repeat ($urandom_range(6, 0)) @(posedge clk);
+        divide_running = u_dut.e_valid && u_dut.e_is_div && u_dut.div_busy &&
+            u_dut.u_div.count_reg < 5'd16;
+        divide_pc = u_dut.e_pc;
       end else begin
         repeat ($urandom_range(dbg_gap_max, dbg_gap_min)) @(posedge clk);
       end
@@ -602,6 +623,15 @@
       dbg_halt_req <= 1'b0;
       dbg_halt_count++;
       dbg_inspect(`TRI_DBG_CAUSE_HALTREQ, "halt");
+      // a divide in flight is abandoned, and the divider is idle for its next start
+      if (divide_running) begin
+        dbg_divide_halts++;
+        if (last_dpc != divide_pc)
+          dbg_error($sformatf("halt during the divide at 0x%08x has dpc 0x%08x", divide_pc,
+                              last_dpc));
+        if (u_dut.div_busy || u_dut.div_done)
+          dbg_error("the divider still runs after the halt");
+      end
       // an older access that traps is taken first, and the halt is at the handler
       if (trap_waited) begin
         dbg_trap_halts++;
@@ -694,6 +724,9 @@
     if (dbg_wfi_halts < dbg_expect_wfi_halts)
       dbg_error($sformatf("%0d halts met a waiting WFI, expected at least %0d", dbg_wfi_halts,
                           dbg_expect_wfi_halts));
+    if (dbg_divide_halts < dbg_expect_divide_halts)
+      dbg_error($sformatf("%0d halts met a divide in flight, expected at least %0d",
+                          dbg_divide_halts, dbg_expect_divide_halts));
     if (dbg_ebreaks != 0 && dbg_halt_count < dbg_ebreaks + 1)
       dbg_error($sformatf("%0d halts, expected %0d ebreaks", dbg_halt_count, dbg_ebreaks));
     if (dbg_log_fd != 0) $fclose(dbg_log_fd);
