@@ -31,6 +31,8 @@ module tri_core_vcfg #(
     // a vector memory access faulted at an element
     input  wire        fault_valid,
     input  wire [ 6:0] fault_vstart,
+    // a vector memory access of a command program faulted, and no trap is taken
+    input  wire        fault_restore,
     // a fault-only-first load stopped early and vl becomes its element count
     input  wire        trim_valid,
     input  wire [ 7:0] trim_vl,
@@ -190,11 +192,26 @@ module tri_core_vcfg #(
     end
   end
 
+  // VSTART
+  // A vector memory access leaves execute before its elements are checked, and it clears
+  // vstart then. Every younger instruction waits until the access is checked, so when one
+  // faults in debug mode it is the last to have left execute, and vstart goes back to the
+  // value it had before that access.
+  reg [VSTART_W-1:0] vstart_prior_reg;
+
+  always @(posedge clk) begin
+    if (vector_done) begin
+      vstart_prior_reg <= vstart_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       vstart_reg <= {VSTART_W{1'b0}};
     end else if (fault_valid && ENABLE_VECTOR != 0) begin
       vstart_reg <= fault_vstart;
+    end else if (fault_restore && ENABLE_VECTOR != 0) begin
+      vstart_reg <= vstart_prior_reg;
     end else if ((config_valid || vector_done || trim_valid) && ENABLE_VECTOR != 0) begin
       vstart_reg <= {VSTART_W{1'b0}};
     end else if (write_enable && access_addr == CSR_VSTART) begin

@@ -20,6 +20,8 @@
   //   +dbg_halt_on_vmem  each halt requested as a vector access leaves execute unchecked
   //   +dbg_halt_on_divide  each halt requested while a divide runs in execute, which must be
   //                      abandoned with dpc at the divide (+dbg_expect_divide_halts=N)
+  //   +dbg_vfault        at the first halt, a command's vector load that faults with vstart set
+  //                      must leave vstart, vl and vtype as they were
   //   +dbg_trigger       action-1 triggers set at the first halt: execute on U-mode code, then
   //                      a store to the address in a0
   localparam logic [31:0] DBG_PROGRAM_BASE = {WINDOW_BASE[31:20], `TRI_DBG_PROG_OFFSET};
@@ -34,6 +36,7 @@
   logic dbg_trigger;
   logic dbg_halt_on_vmem;
   logic dbg_halt_on_divide;
+  logic dbg_vfault;
   int dbg_expect_divide_halts;
   int unsigned dbg_divide_halts = 0;
   logic dbg_stepie;
@@ -80,6 +83,11 @@
 
   function automatic logic [31:0] enc_sw(int rs2, int rs1);
     return {7'd0, rs2[4:0], rs1[4:0], 3'b010, 5'd0, 7'b0100011};
+  endfunction
+
+  // vle32.v vd, (rs1), unmasked
+  function automatic logic [31:0] enc_vle32(int vd, int rs1);
+    return {6'b000000, 1'b1, 5'd0, rs1[4:0], 3'b110, vd[4:0], 7'b0000111};
   endfunction
 
   function automatic logic [31:0] enc_jal(int offset);
@@ -525,6 +533,41 @@
     dbg_command('{OPC_LOOP}, 32'd0, 32'd0, r0, r1, exception, 40);
   endtask
 
+  // VECTOR FAULT IN A COMMAND
+  // The load starts at element 1 and faults at element 3, one word past the scratchpad. It
+  // left execute unchecked and cleared vstart, which must come back to 1 since no trap is taken.
+  localparam int CSR_VSTART = 12'h008;
+  localparam int CSR_VL = 12'hC20;
+  localparam int CSR_VTYPE = 12'hC21;
+  localparam logic [31:0] VFAULT_BASE = WINDOW_BASE + 32'h8_0000 - 32'd12;
+
+  task automatic dbg_vfault_checks();
+    logic [31:0] vl_before, vtype_before, vstart_before, value, saved, r0, r1;
+    logic exception;
+    dbg_read_csr(CSR_VL, vl_before, exception);
+    dbg_read_csr(CSR_VTYPE, vtype_before, exception);
+    dbg_read_csr(CSR_VSTART, vstart_before, exception);
+    expect_no_exception("vector CSR reads", exception);
+    if (vl_before != 32'd4 || vtype_before[31])
+      dbg_error($sformatf("vl %0d and vtype 0x%08x before the vector fault", vl_before,
+                          vtype_before));
+    dbg_write_csr(CSR_VSTART, 32'd1, exception);
+    expect_no_exception("vstart write", exception);
+    dbg_command('{enc_csr_write_ddata(`TRI_CSR_DDATA0, 31)}, 32'd0, 32'd0, saved, r1, exception);
+    dbg_command('{enc_lui(31, VFAULT_BASE + 32'h800), enc_addi(31, 31, VFAULT_BASE[11:0]),
+                  enc_vle32(8, 31)}, 32'd0, 32'd0, r0, r1, exception);
+    if (!exception) dbg_error("vector load past the scratchpad ended without an exception");
+    dbg_read_csr(CSR_VSTART, value, exception);
+    if (value != 32'd1) dbg_error($sformatf("vstart %0d after the faulting load, was 1", value));
+    dbg_read_csr(CSR_VL, value, exception);
+    if (value != vl_before) dbg_error($sformatf("vl %0d after the faulting load", value));
+    dbg_read_csr(CSR_VTYPE, value, exception);
+    if (value != vtype_before)
+      dbg_error($sformatf("vtype 0x%08x after the faulting load", value));
+    dbg_write_csr(CSR_VSTART, vstart_before, exception);
+    dbg_write_gpr(31, saved);
+  endtask
+
   // SCENARIO
   initial begin
     if (!$value$plusargs("dbg_halts=%d", dbg_halts)) dbg_halts = 0;
@@ -540,6 +583,7 @@
     dbg_trigger = $test$plusargs("dbg_trigger");
     dbg_halt_on_vmem = $test$plusargs("dbg_halt_on_vmem");
     dbg_halt_on_divide = $test$plusargs("dbg_halt_on_divide");
+    dbg_vfault = $test$plusargs("dbg_vfault");
     if (!$value$plusargs("dbg_expect_divide_halts=%d", dbg_expect_divide_halts))
       dbg_expect_divide_halts = 0;
     dbg_stepie = $test$plusargs("dbg_stepie");
@@ -646,6 +690,7 @@
                               last_trace_instr, last_trace_pc, last_dpc));
       end
       if (h == 0 && dbg_extra) dbg_extra_checks();
+      if (h == 0 && dbg_vfault) dbg_vfault_checks();
       // write one register back with its own value
       begin
         int r;
