@@ -284,6 +284,9 @@ debug module's view of these states and the link are described in ``debug.rst``.
   everything younger without a trap, and record dpc and dcsr.prv. A hart that has not fetched
   yet enters at once with dpc at BOOT_ADDR, for haltreq or, in its first cycle out of reset,
   for its halt-on-reset flag.
+- A divide in execute is killed by the entry as an interrupt kills it. dpc is then the divide,
+  which starts again from its operands after the resume. The core case ``debug_divide`` halts
+  the hart a few cycles into divides and checks dpc and the idle divider at each halt.
 - The hart reports halted after two quiet cycles in a row: no older instruction left in memory
   or writeback, both load slots and the store counter empty, the vector memory tracker empty,
   tri_vec idle and no line fetch held or outstanding on either fetch path. The second cycle
@@ -297,6 +300,17 @@ debug module's view of these states and the link are described in ``debug.rst``.
   exception flag. An error response, a vector error, an abort or a stop does the same at the
   next instruction boundary. ebreak ends the program without the flag. Errors in debug mode
   never reach mip bit 16 or ``buserr_valid``. mret in a program behaves as in M mode.
+- A vector load of a program that faults at element i has written elements 0 to i-1, as it
+  does before a vector trap, and leaves the rest of its destination alone. The access cleared
+  vstart when it left execute unchecked, and because every younger instruction waited for the
+  check, tri_core_vcfg puts back the value it kept from that cycle. vl and vtype are not
+  touched. The core case ``debug_vfault`` runs such a load with vstart 1 and reads the CSRs
+  back.
+- Every request of a program carries the debug marker, tag bit ``TRI_TAG_DEBUG_BIT``. The tile
+  sets it on the core's requests from ``dbg_running``, and tri_vlsu sets it on its own from the
+  same signal. A bank still answers a marked read of a word with a single-bit or double-bit
+  error as usual, but leaves it out of tri_ctrl's ECC counters and error status. The marker
+  comes back in the response tag, and the slot of a core response is still the low tag bit.
 - The two CSR moves decode as CSR instructions whose source or destination is ddata0. They
   use the CSR unit's own legality checks and side effects, vector CSRs included.
 - Trigger and debug CSR writes flush the younger instructions like every CSR write, so decode

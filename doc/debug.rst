@@ -92,9 +92,20 @@ In debug mode the fetch port goes to the link instead of the tile cache. The swi
 only with no fetch outstanding, and the fetch line buffer is cleared at every command start
 because the program changes between commands. An exception in debug mode is not taken. It
 ends the program with the exception flag and writes no CSR, which also keeps vstart and vl as
-they were. An error response to a debug-mode access ends the program the same way and never
+they were. A vector load that faults at element i has still written elements 0 to i-1 of its
+destination. An error response to a debug-mode access ends the program the same way and never
 reaches mip bit 16 or tri_ctrl's error status. The program ends only when every request it
 issued has been answered, so a late error cannot leak into the resumed program.
+
+The hart's requests and those of its tri_vlsu carry a marker bit in their tag while a program
+runs (``TRI_TAG_DEBUG_BIT``, above every tag bit that harts and vector units number). A bank
+that reads a word with a single-bit or double-bit error for a marked request answers as usual
+but does not report the error, so a debugger that reads a damaged word changes neither the
+ECC counters nor ERR_STATUS. The marker counts only for hart and vector sources, because the
+host and the DMA channels use all five tag bits.
+
+haltreq abandons a divide in execute, as an interrupt does, so dpc is the divide and the
+divide runs again in full after the resume.
 
 Instructions in debug mode are not commits of the program. The trace wires that the commit
 monitors read, tri_ctrl's retired-instruction event and the mcycle and minstret counters all
