@@ -13,6 +13,8 @@ module tri_bank_checker (
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                   ecc_inject_arm,
     input logic                                   ecc_inject_done,
+    input logic                                   ecc_corrected,
+    input logic                                   ecc_uncorrectable,
     input logic                                   wb_active,
     input logic                                   port_read,
     input logic                                   port_through,
@@ -31,11 +33,17 @@ module tri_bank_checker (
 
   logic            accepted_reg;
   logic [ID_W-1:0] accepted_id_reg;
+  logic            accepted_marked_reg;
   wire             accept = s_req_valid && s_req_ready;
 
+  // a hart or vector request of a command program
+  wire req_marked = s_req[`TRI_REQ_TAG_LSB+`TRI_TAG_DEBUG_BIT] &&
+      (s_req[`TRI_REQ_SRC_LSB+:`TRI_SRC_W] < `TRI_SRC_HOST);
+
   always_ff @(posedge clk) begin
-    accepted_reg    <= rst_n && accept;
-    accepted_id_reg <= s_req[ID_W-1:0];
+    accepted_reg        <= rst_n && accept;
+    accepted_id_reg     <= s_req[ID_W-1:0];
+    accepted_marked_reg <= req_marked;
   end
 
   // HANDSHAKE
@@ -85,28 +93,36 @@ module tri_bank_checker (
   a_inject_armed :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_inject_done |-> ecc_inject_arm);
 
+  // ERROR REPORTS
+  // The report of a read comes the cycle after its response, and a marked read has none.
+  a_marked_not_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accepted_reg && accepted_marked_reg |=> !ecc_corrected && !ecc_uncorrectable);
+
 endmodule
 
 bind tri_bank tri_bank_checker u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_req_valid     (s_req_valid),
-    .s_req_ready     (s_req_ready),
-    .s_req           (s_req),
-    .m_rsp_valid     (m_rsp_valid),
-    .m_rsp           (m_rsp),
-    .ecc_inject_arm  (ecc_inject_arm),
-    .ecc_inject_done (ecc_inject_done),
-    .wb_active       (wb_active_reg),
-    .port_read       (port_read),
-    .port_through    (port_through),
-    .drain_valid     (drain_valid),
-    .take_valid      (u_wfifo.take_valid),
-    .fifo_write_alloc(u_wfifo.write_alloc),
-    .fifo_full       (fifo_full),
-    .fwd_rmw         (p1_valid_reg && p1_fwd_rmw_reg),
-    .fifo_valid      (u_wfifo.valid_reg),
-    .fifo_row        (u_wfifo.row_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_req_valid      (s_req_valid),
+    .s_req_ready      (s_req_ready),
+    .s_req            (s_req),
+    .m_rsp_valid      (m_rsp_valid),
+    .m_rsp            (m_rsp),
+    .ecc_inject_arm   (ecc_inject_arm),
+    .ecc_inject_done  (ecc_inject_done),
+    .ecc_corrected    (ecc_corrected),
+    .ecc_uncorrectable(ecc_uncorrectable),
+    .wb_active        (wb_active_reg),
+    .port_read        (port_read),
+    .port_through     (port_through),
+    .drain_valid      (drain_valid),
+    .take_valid       (u_wfifo.take_valid),
+    .fifo_write_alloc (u_wfifo.write_alloc),
+    .fifo_full        (fifo_full),
+    .fwd_rmw          (p1_valid_reg && p1_fwd_rmw_reg),
+    .fifo_valid       (u_wfifo.valid_reg),
+    .fifo_row         (u_wfifo.row_reg)
 );
 
 // COVER POINTS
