@@ -73,8 +73,10 @@ module tri_core_checker (
   end
 
   // FETCH HANDSHAKE
+  // The first line request of a hart started by a resume comes in the cycle of its resumeack.
   a_fetch_after_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fetch_req_valid |-> enabled_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_fetch_req_valid |-> enabled_reg || dbg_resume_ack);
 
   a_fetch_line_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
