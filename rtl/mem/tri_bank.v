@@ -58,11 +58,11 @@ module tri_bank #(
   wire req_is_read = !req_is_write && !req_is_sc && !req_is_amo;  // read, LR, reserved codes
   wire req_uses_old = req_is_read || req_is_rmw;
   wire req_from_hart = req_src < `TRI_NUM_HARTS;
+  wire [HART_W-1:0] req_hart = req_src[HART_W-1:0];
 
   // Reads of a command program are answered but never reported to tri_ctrl. The host and the
   // DMA channels use every tag bit, so the marker counts only for harts and vector units.
   wire req_debug = req_tag[`TRI_TAG_DEBUG_BIT] && (req_src < `TRI_SRC_HOST);
-  wire [HART_W-1:0] req_hart = req_src[HART_W-1:0];
 
   wire resv_hit;
   wire sc_success = req_is_sc && req_from_hart && resv_hit;
