@@ -1059,6 +1059,124 @@ gained ``PERF_HARTS`` (``make mutants-equiv IDS=M24``) and passed in 509 s on on
 rerun (``make mutants-equiv IDS="M65 M67"``) after ``tri_xbar_core_map.v``, which their miter
 reads, was formatted with Verible, and passed in 205 s and 216 s.
 
+Debug rows
+~~~~~~~~~~
+
+Rows M69 to M86 were drawn on the debug RTL of commit 4085464 with seed 11, with one
+``draw.sh`` call per unit in this order:
+
+.. code-block:: sh
+
+   D=dv/mutants/draw.sh L=dv/mutants/debug_lines.txt
+   bash $D dbg unit-dbg 6 11 rtl/sys/tri_dbg.v rtl/sys/tri_dbg_cmd.v rtl/sys/tri_dbg_sba.v
+   DRAW_LINES=$L bash $D core 'test-core CASES=^(debug_|random_dbg_)' 4 11 \
+     rtl/core/tri_core_debug.v rtl/core/tri_core.v
+   bash $D trig unit-trig 2 11 rtl/core/tri_core_trig.v
+   bash $D tile_dbg 'unit-tile_dbg UNIT_F_tile_dbg=dv/unit/dbg/tile_dbg.f' 2 11 \
+     rtl/top/tri_tile_dbg.v
+   DRAW_LINES=$L bash $D sysnode unit-sysnode 2 11 rtl/sys/tri_sysnode.v \
+     rtl/sys/tri_sysnode_host.v rtl/sys/tri_sysnode_regbus.v
+   DRAW_LINES=$L bash $D axi unit-axi 2 11 rtl/sys/tri_axi_master.v
+
+The files that existed before debug are drawn only on the lines that changed for it. These
+are listed in ``dv/mutants/debug_lines.txt``, written by ``dv/mutants/changed_lines.sh
+3654360`` with the five files of the calls above, where 3654360 is the parent of the commit
+that added ``tri_dbg.v``. A file named in ``DRAW_LINES`` is limited to its listed lines and
+every other file is drawn whole, so a call without it draws as before. Nine of the 18 rows are
+in control logic.
+
+tri_tile_dbg had no testbench of its own, so its rows run ``dv/unit/dbg/tb_tile_dbg.sv``, which
+drives random traffic on both sides of the tile end of the link and checks every output against
+one register each way, each payload with its valid bit. The Makefile has no file list for it,
+so the rows give one (``UNIT_F_tile_dbg``), and ``run.sh`` passes a row's variables to the
+unit build as well as to the run. After the first runs, the core rows and the trigger rows were
+narrowed to the quickest core case that kills them. The trigger rows name the core suite's
+``debug_trigger`` cases rather than ``unit-trig``, whose build takes about 14 minutes, and the
+two cases kill both rows.
+
+.. list-table:: Debug rows, with the seconds of each row as CI runs it (unit builds in ccache)
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Test or proof
+     - Seconds
+   * - M69 to M74
+     - tri_dbg_cmd.v and tri_dbg.v
+     - killed
+     - ``unit-dbg``
+     - 9 to 12 each
+   * - M75
+     - dcsr.prv reset value in tri_core_debug.v
+     - equivalent
+     - SymbiYosys miter (abc pdr)
+     - 6
+   * - M76
+     - running flag in tri_core_debug.v
+     - killed
+     - core ``debug_ebreak``
+     - 15
+   * - M77
+     - divider kill in tri_core.v
+     - killed
+     - core ``irq_divide``
+     - 141, with the core build outside ccache
+   * - M78
+     - interrupt guard with break_pending in tri_core.v
+     - killed
+     - core ``debug_csr_4``
+     - 20
+   * - M79, M80
+     - tselect write and dmode reset in tri_core_trig.v
+     - killed
+     - core ``debug_trigger`` and ``debug_trigger_halt``
+     - 18, 21
+   * - M81
+     - done_exception reset value in tri_tile_dbg.v
+     - equivalent
+     - SymbiYosys miter (abc pdr)
+     - 2
+   * - M82
+     - fan-out loop bound in tri_tile_dbg.v
+     - equivalent
+     - eqy
+     - 303
+   * - M83, M84
+     - debug block in tri_sysnode_regbus.v
+     - killed
+     - ``unit-sysnode``
+     - 20, 23
+   * - M85, M86
+     - system bus port and DMA write ID in tri_axi_master.v
+     - killed
+     - ``unit-axi``
+     - 18, 8
+
+The killed rows add 205 seconds of row time to ``make mutants``, under two minutes on two
+workers. The proofs are the following:
+
+- M75 sets the reset value of dcsr.prv to U mode. The field is loaded at every entry into debug
+  mode and read only through dcsr, in a command program, and as ``mode_machine`` with a resume.
+  The miter starts in reset, allows a debug CSR access only while a command program runs (decode
+  makes them illegal outside debug mode, and only programs execute in it), and compares dpc,
+  dscratch0, dscratch1, ddata0 and ddata1, which are not reset, once both copies hold the same
+  value.
+- M81 sets the reset value of the tile's done_exception register. tri_dbg reads the flag only
+  with done_valid, because its other program end, a stopped hart, occurs only while the debug
+  reset holds ``stop_request`` high. The miter compares every output of tri_tile_dbg, each
+  payload with its valid bit.
+- M82 runs the fan-out loop once past the last core, and the three assignments to bit 4 fall
+  outside the ports and are dropped.
+
+M77 keeps the divider running when a trap or a halt abandons the divide in execute. No core,
+debug or interrupt case of the suite killed it, because the abandoned divide runs again with the
+same operands and gets the same quotient. The core case ``irq_divide`` takes a software
+interrupt while a divide waits in execute and runs a divide of its own in the handler, which
+then receives the abandoned quotient on the mutant.
+A case selection that names no case fails the suite without running anything, and ``run.sh``
+does not count it as a kill.
+
 Coverage
 --------
 
