@@ -15,7 +15,7 @@ module tri_xbar_order_checker #(
     input logic [            15:0] src_in_valid,
     input logic [           127:0] src_in_sel,
     /* verilator lint_off UNUSEDSIGNAL */  // only the slot tag of each payload
-    input logic [       16*58-1:0] src_in_pay,
+    input logic [       16*59-1:0] src_in_pay,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [             7:0] m_bank_req_valid,
     input logic [             7:0] m_bank_req_ready,
@@ -25,7 +25,7 @@ module tri_xbar_order_checker #(
   localparam int ReqW = `TRI_REQ_W;
   localparam int Banks = `TRI_BANKS_PER_TILE;
   localparam int Harts = `TRI_NUM_HARTS;
-  localparam int PayW = 58;
+  localparam int PayW = 59;
 
   logic [Harts-1:0] src_in_tag;
 

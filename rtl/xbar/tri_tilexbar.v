@@ -16,6 +16,7 @@ module tri_tilexbar #(
     input wire [`TRI_CORES_PER_TILE*4-1:0] s_core_req_be,
     input wire [`TRI_CORES_PER_TILE*32-1:0] s_core_req_wdata,
     input wire [`TRI_CORES_PER_TILE-1:0] s_core_req_tag,
+    input wire [`TRI_CORES_PER_TILE-1:0] s_core_req_debug,
     input wire [`TRI_CORES_PER_TILE*`TRI_DEST_W-1:0] s_core_req_dest,
     input wire [`TRI_CORES_PER_TILE*`TRI_INDEX_W-1:0] s_core_req_index,
     output wire [`TRI_CORES_PER_TILE*2-1:0] s_core_rsp_valid,
@@ -77,13 +78,14 @@ module tri_tilexbar #(
   localparam integer VlsuDepth = 2;
   localparam integer RspLanes = Banks + Tiles * Lanes;
 
-  // Buffered scalar payload: op, index, byte enables, data and the slot tag
-  localparam integer PayW = `TRI_OP_W + IndexW + 4 + 32 + 1;
+  // Buffered scalar payload: debug marker, op, index, byte enables, data and the slot tag
+  localparam integer PayW = 1 + `TRI_OP_W + IndexW + 4 + 32 + 1;
   localparam integer PayTag = 0;
   localparam integer PayData = 1;
   localparam integer PayBe = 33;
   localparam integer PayIndex = 37;
   localparam integer PayOp = 37 + IndexW;
+  localparam integer PayDebug = PayOp + `TRI_OP_W;
 
   localparam [1:0] TileId = TILE_ID[1:0];
 
@@ -102,6 +104,14 @@ module tri_tilexbar #(
   endgenerate
 
   // PAYLOAD TO WORD REQUEST
+  // A scalar tag is the slot, plus the debug marker of a command program's request.
+  function automatic [`TRI_TAG_W-1:0] scalar_tag(input debug, input slot);
+    begin
+      scalar_tag = ({{(`TRI_TAG_W - 1) {1'b0}}, debug} << `TRI_TAG_DEBUG_BIT) |
+          {{(`TRI_TAG_W - 1) {1'b0}}, slot};
+    end
+  endfunction
+
   function automatic [ReqW-1:0] scalar_request(input [PayW-1:0] pay, input [`TRI_SRC_W-1:0] src);
     begin
       scalar_request = {
@@ -111,8 +121,7 @@ module tri_tilexbar #(
         pay[PayData+:32],
         `TRI_CLS_SCALAR,
         src,
-        {(`TRI_TAG_W - 1) {1'b0}},
-        pay[PayTag]
+        scalar_tag(pay[PayDebug], pay[PayTag])
       };
     end
   endfunction
@@ -149,6 +158,7 @@ module tri_tilexbar #(
         assign src_in_kind[h*DestW+:DestW] = dest;
         assign src_in_sel[h*Banks+:Banks] = (dest == `TRI_DEST_BANK) ? bank_onehot : {Banks{1'b0}};
         assign src_in_pay[h*PayW+:PayW] = {
+          s_core_req_debug[Core],
           s_core_req_op[Core*`TRI_OP_W+:`TRI_OP_W],
           index,
           s_core_req_be[Core*4+:4],
@@ -177,6 +187,7 @@ module tri_tilexbar #(
         assign src_in_sel[h*Banks+:Banks] =
             {{(Banks - 1) {1'b0}}, 1'b1} << req[`TRI_REQ_BANK_LSB+:`TRI_LOCAL_BANK_W];
         assign src_in_pay[h*PayW+:PayW] = {
+          req[`TRI_REQ_TAG_LSB+`TRI_TAG_DEBUG_BIT],
           req[`TRI_REQ_OP_LSB+:`TRI_OP_W],
           req[`TRI_REQ_INDEX_LSB+:IndexW],
           req[`TRI_REQ_BE_LSB+:4],
@@ -184,7 +195,8 @@ module tri_tilexbar #(
           req[`TRI_REQ_TAG_LSB]
         };
 
-        // The tile bits of the bank were used by the sender, and a scalar tag is one bit.
+        // The tile bits of the bank were used by the sender, and a scalar tag has only its
+        // slot and marker bits.
         wire unused_remote = &{1'b0, req[`TRI_REQ_TAG_LSB+1+:`TRI_REQ_CLS_LSB]};
       end
 
@@ -443,7 +455,7 @@ module tri_tilexbar #(
       // is this bank, a scalar request's source is the granted hart, and every
       // bulk head is of the bulk class, so none of these passes through the
       // multiplexer.
-      localparam integer ScalarW = `TRI_OP_W + `TRI_ROW_W + 4 + 32 + 1;
+      localparam integer ScalarW = 1 + `TRI_OP_W + `TRI_ROW_W + 4 + 32 + 1;
       localparam integer BulkW = ReqW - `TRI_BANK_W - 1;
       wire [Harts*ScalarW-1:0] scalar_term;
       wire [Bulk*BulkW-1:0] bulk_term;
@@ -451,6 +463,7 @@ module tri_tilexbar #(
       for (h = 0; h < Harts; h = h + 1) begin : g_scalar_term
         wire [PayW-1:0] pay = cand0[b*Harts+h] ? pos_pay[h*2] : pos_pay[h*2+1];
         wire [ScalarW-1:0] fields = {
+          pay[PayDebug],
           pay[PayOp+:`TRI_OP_W],
           pay[PayIndex+`TRI_BANK_W+:`TRI_ROW_W],
           pay[PayBe+:4],
@@ -512,15 +525,14 @@ module tri_tilexbar #(
 
       wire [`TRI_SRC_W-1:0] scalar_src = {{(`TRI_SRC_W - `TRI_HART_W) {1'b0}}, grant_hart};
       wire [ReqW-1:0] scalar_req = {
-        scalar_granted[ScalarW-1-:`TRI_OP_W],
+        scalar_granted[ScalarW-2-:`TRI_OP_W],
         scalar_granted[37+:`TRI_ROW_W],
         TileId,
         b[`TRI_LOCAL_BANK_W-1:0],
         scalar_granted[1+:36],
         `TRI_CLS_SCALAR,
         scalar_src,
-        {(`TRI_TAG_W - 1) {1'b0}},
-        scalar_granted[0]
+        scalar_tag(scalar_granted[ScalarW-1], scalar_granted[0])
       };
       wire [ReqW-1:0] bulk_req = {
         bulk_granted[BulkW-1:`TRI_REQ_BANK_LSB-1],

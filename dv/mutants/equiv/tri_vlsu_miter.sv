@@ -23,6 +23,7 @@ module tri_mutant_miter (
     input logic [255:0] pmp_addr,
     input logic pmp_machine,
     input logic [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg,
+    input logic debug_mode,
     input logic m_mem_req_ready,
     input logic [`TRI_VLSU_RSP_LANES-1:0] s_mem_rsp_valid,
     input logic [`TRI_VLSU_RSP_LANES*`TRI_RSP_W-1:0] s_mem_rsp
@@ -48,6 +49,7 @@ module tri_mutant_miter (
       .m_range_last(out[265+:32]), .s_probe_valid(s_probe_valid), .s_probe_word(s_probe_word), \
       .s_probe_store(s_probe_store), .m_probe_done(out[297]), .m_probe_hit(out[298]), \
       .pmp_cfg(pmp_cfg), .pmp_addr(pmp_addr), .pmp_machine(pmp_machine), .region_cfg(region_cfg), \
+      .debug_mode(debug_mode), \
       .m_mem_req_valid(out[299]), .m_mem_req_ready(m_mem_req_ready), \
       .m_mem_req_dest(out[300+:`TRI_DEST_W]), .m_mem_req(out[300+`TRI_DEST_W+:`TRI_REQ_W]), \
       .s_mem_rsp_valid(s_mem_rsp_valid), .s_mem_rsp(s_mem_rsp), \

@@ -223,6 +223,7 @@ module tb_vlsu;
       .pmp_addr         (pmp_addr),
       .pmp_machine      (pmp_machine),
       .region_cfg       (region_cfg),
+      .debug_mode       (1'b0),
       .m_mem_req_valid  (m_mem_req_valid),
       .m_mem_req_ready  (m_mem_req_ready),
       .m_mem_req_dest   (m_mem_req_dest),
