@@ -444,6 +444,11 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
      - in
      - 4 x ``TRI_REGION_W``
      - 2D region registers for the unit's mapper
+   * - debug_mode
+     - in
+     - 1
+     - The hart runs a command program. Requests then carry the debug marker, tag bit
+       ``TRI_TAG_DEBUG_BIT``
    * - m_mem_req_valid / ready
      - out / in
      - 1
@@ -585,7 +590,9 @@ bank ports (``m_bank_req_valid``, ``m_bank_req_ready``, ``m_bank_req``, ``m_bank
 ``m_bank_rsp``, 8 each), the vector load-store ports below and the network ports of the tile.
 It does not map core requests. The tile places one ``tri_xbar_core_map`` per core (the
 window check, ``tri_addr_map`` and the destination decode) on the core's ``m_map_addr``, fed
-by ``region_cfg`` (4 x ``TRI_REGION_W``).
+by ``region_cfg`` (4 x ``TRI_REGION_W``). ``s_core_req_debug`` (4 bits, from the cores'
+``dbg_running``) sets the debug marker, tag bit ``TRI_TAG_DEBUG_BIT``, in the tag of each core's
+scalar requests, local and remote.
 
 .. list-table:: Vector load-store ports (bulk class)
    :header-rows: 1
