@@ -646,6 +646,10 @@ module tb_dbg;
     end
   end
 
+  // Commands dropped before their start left the module
+  int cancels_seen = 0;
+  always @(posedge clk) if (rst_n && dut.u_cmd.cancel) cancels_seen++;
+
   // TILE-SIDE MONITOR
   int resume_pulses[NH];
   int stop_rise = -1, stop_fall = -1, reset_rise = -1, reset_fall = -1;
@@ -985,6 +989,7 @@ module tb_dbg;
     case_ndmreset_pulse();
     case_ndmreset_held();
     case_ndmreset_command();
+    case_command_cancel();
     case_halt_on_reset();
     case_sb_errors();
     case_sb_busyerror();

@@ -713,6 +713,69 @@
     end_case("ndmreset_command");
   endtask
 
+  // A command accepted in one cycle meets ndmreset 1 or dmactive 0 in the next,
+  // before its start has left the module. The start is dropped, nothing reaches
+  // the hart, and busy falls at once.
+  task automatic case_command_cancel();
+    logic [31:0] value;
+    int starts, aborts, cancels, command_cycle, write_cycle, inactive_cycle;
+    begin_case();
+    dmi_write(A_DMCONTROL, dmcontrol());
+    halt_harts("halt hart 9", 9);
+    dmi_write(A_DATA0, 32'h5555_0009);
+    exp_start = 0;
+
+    // Debug reset
+    starts = starts_seen;
+    aborts = aborts_seen;
+    cancels = cancels_seen;
+    dmi_write(A_COMMAND, access_register(16'h1003));
+    command_cycle = access_cycle;
+    dmi_write(A_DMCONTROL, dmcontrol(.haltreq(1), .hartsel(9), .ndmreset(1)));
+    write_cycle = access_cycle;
+    dmi_write(A_DMCONTROL, dmcontrol(.haltreq(1), .hartsel(9)));
+    if (write_cycle != command_cycle + 1) fail("ndmreset did not follow the command by one cycle");
+    dmi_read(A_ABSTRACTCS, value);
+    if (value[12]) fail($sformatf("busy still up after the cancel (abstractcs %08h)", value));
+    if (cancels_seen != cancels + 1) fail("the command was not cancelled by the debug reset");
+    expect_cmderr("command cancelled by the debug reset", 4);
+    expect_reg("data0 after the cancel", A_DATA0, 32'h5555_0009);
+    clear_cmderr();
+    watch_reset("cancel", write_cycle, RESET_CYCLES);
+    if (starts_seen != starts) fail("a cancelled command started after the debug reset");
+    if (aborts_seen != aborts) fail("a cancelled command sent an abort");
+    wait_status("hart 9 halted again after the reset", ST_ALLHALTED, 1);
+    dmi_write(A_HAWINDOW, 32'h0000_ffff);
+    dmi_write(A_DMCONTROL, dmcontrol(.hartsel(9), .hasel(1), .ackhavereset(1)));
+
+    // Deactivation
+    cancels = cancels_seen;
+    dmi_write(A_COMMAND, access_register(16'h1003));
+    command_cycle = access_cycle;
+    dmi_write(A_DMCONTROL, dmcontrol(.hartsel(9), .dmactive(0)));
+    write_cycle = access_cycle;
+    if (write_cycle != command_cycle + 1) fail("dmactive 0 did not follow the command by one cycle");
+    inactive_cycle = -1;
+    for (int n = 0; n < 20 && inactive_cycle < 0; n++) begin
+      dmi_read(A_DMCONTROL, value);
+      if (!value[0]) inactive_cycle = access_cycle;
+    end
+    if (inactive_cycle < 0) fail("dmactive never read 0");
+    else if (inactive_cycle > write_cycle + 2)
+      fail($sformatf("dmactive read 0 at %0d after the write at %0d", inactive_cycle, write_cycle));
+    if (cancels_seen != cancels + 1) fail("the command was not cancelled by the deactivation");
+    tick(20);
+    if (starts_seen != starts) fail("a command started after the deactivation");
+    if (aborts_seen != aborts) fail("a cancelled command sent an abort");
+    for (int i = 0; i < 8; i++) tb_progbuf[i] = 32'd0;
+    activate();
+    expect_reg("abstractcs after the deactivation", A_ABSTRACTCS, ABSTRACTCS_RESET);
+    expect_reg("hart 9 still halted", A_HALTSUM0, 32'h0000_0200);
+    for (int i = 0; i < 8; i++) write_progbuf(i, NOP);
+    resume_harts("resume hart 9", 9);
+    end_case("command_cancel");
+  endtask
+
   task automatic case_halt_on_reset();
     logic [31:0] value;
     int write_cycle;
