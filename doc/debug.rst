@@ -76,7 +76,8 @@ running, the module sends an abort to its hart, which stops fetching, waits for 
 and reports the end. The module keeps dmactive at 1 until that report and any system bus
 response have arrived, and only then resets the registers. Because the completion carries the
 core number, a late report cannot be taken as the end of a later command to another hart of
-the same tile.
+the same tile. A command accepted in the cycle before the write of dmactive 0 has not sent its
+start yet, so the module drops it, and neither a start nor an abort reaches the hart.
 
 Debug mode in the core
 ----------------------
@@ -126,6 +127,12 @@ reset for at least 16 cycles and until ndmreset is 0, invalidates the tile cache
 drops reset and stop together, so the harts leave reset in the same cycle. The banks,
 crossbars, network, DMA, AXI ports, tri_sync and tri_ctrl never see the reset, and because
 every hart has drained first, no response is ever sent to a requester in reset.
+
+When the hold time is already over, the harts leave reset three cycles after the register
+access that writes ndmreset 0, and ndmresetpending reads 0 from the cycle after. A debugger
+that writes ndmreset 0 therefore usually finds the sequence over at its next read. A command
+accepted in the cycle before the write of ndmreset 1 has not sent its start yet. The module
+drops it with cmderr 4, and busy falls at once.
 
 System bus access
 -----------------
