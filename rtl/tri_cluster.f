@@ -76,6 +76,7 @@ rtl/sys/tri_axi_slave_read.v
 rtl/sys/tri_axi_slave_write.v
 rtl/sys/tri_ctrl.v
 rtl/sys/tri_dma.v
+rtl/sys/tri_dma_ctrl.v
 rtl/sys/tri_dma_buffer.v
 rtl/sys/tri_dma_chan.v
 rtl/sys/tri_dma_desc.v
