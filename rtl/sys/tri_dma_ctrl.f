@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/sys/tri_dma_ctrl.v
