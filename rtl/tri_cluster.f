@@ -25,6 +25,8 @@ rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v
 rtl/vec/tri_vec.v
+rtl/vec/tri_vec_issue.v
+rtl/vec/tri_vec_trace.v
 rtl/vec/tri_vec_alu_elem.v
 rtl/vec/tri_vec_alu_seq.v
 rtl/vec/tri_vec_alu_simd.v

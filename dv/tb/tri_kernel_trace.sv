@@ -130,6 +130,7 @@ module tri_kernel_trace_mon #(
 `define KT_HART tb_cluster.dut.gen_tile[TILE].u_tile.gen_core[CORE]
 `define KT_VEC `KT_HART.g_vec.u_vec
 `define KT_MD `KT_VEC.u_md
+`define KT_ISSUE `KT_VEC.u_issue
 `define KT_CORE `KT_HART.u_core
 
   // UNIT OF EVERY TAG
@@ -147,12 +148,12 @@ module tri_kernel_trace_mon #(
   unit_e tag_unit[TAGS];
 
   always @(posedge clk) begin
-    if (`KT_VEC.tag_take) begin
-      if (`KT_VEC.alu_take) tag_unit[`KT_VEC.new_tag] <= UNIT_ALU;
-      else if (`KT_VEC.md_take) tag_unit[`KT_VEC.new_tag] <= UNIT_MD;
-      else if (`KT_VEC.perm_take) tag_unit[`KT_VEC.new_tag] <= UNIT_PERM;
-      else if (`KT_VEC.cand_instr[6:0] == OPCODE_LOAD_FP) tag_unit[`KT_VEC.new_tag] <= UNIT_LOAD;
-      else tag_unit[`KT_VEC.new_tag] <= UNIT_STORE;
+    if (`KT_ISSUE.tag_take) begin
+      if (`KT_ISSUE.alu_take) tag_unit[`KT_ISSUE.new_tag] <= UNIT_ALU;
+      else if (`KT_ISSUE.md_take) tag_unit[`KT_ISSUE.new_tag] <= UNIT_MD;
+      else if (`KT_ISSUE.perm_take) tag_unit[`KT_ISSUE.new_tag] <= UNIT_PERM;
+      else if (`KT_VEC.cand_instr[6:0] == OPCODE_LOAD_FP) tag_unit[`KT_ISSUE.new_tag] <= UNIT_LOAD;
+      else tag_unit[`KT_ISSUE.new_tag] <= UNIT_STORE;
     end
   end
 
@@ -167,12 +168,12 @@ module tri_kernel_trace_mon #(
     writes = 32'd1 << `KT_VEC.md_rd_d_reg;
     if (`KT_MD.use_vs1_reg) reads |= 32'd1 << `KT_VEC.md_rd_b_reg;
     if (`KT_MD.mask_en_reg) reads |= 32'd1;
-    tag = `KT_VEC.md_sb_tag;
+    tag = `KT_ISSUE.md_sb_tag;
     for (int u = 0; u <= UNIT_STORE; u++) found[u] = 0;
     for (int k = 0; k < TAGS; k++) begin
-      if (!`KT_VEC.tag_older_reg[tag][k]) continue;
-      if (|(`KT_VEC.pend_write_reg[k] & (reads | writes)) ||
-          |(`KT_VEC.pend_read_reg[k] & writes))
+      if (!`KT_ISSUE.tag_older_reg[tag][k]) continue;
+      if (|(`KT_ISSUE.pend_write_reg[k] & (reads | writes)) ||
+          |(`KT_ISSUE.pend_read_reg[k] & writes))
         found[tag_unit[k]] = 1;
     end
     if (found[UNIT_LOAD]) return KT_WAIT_LOAD;
@@ -204,13 +205,13 @@ module tri_kernel_trace_mon #(
   // CLASS OF THE CYCLE
   function automatic kt_class_e cycle_class();
     logic head;
-    head = `KT_VEC.cand_valid && !`KT_VEC.issue_fire;
+    head = `KT_ISSUE.cand_valid && !`KT_ISSUE.issue_fire;
     if (`KT_MD.fire) return KT_MUL;
     if (`KT_MD.busy_reg) return md_blocker();
-    if (`KT_VEC.md_take) return KT_MD_ISSUE;
-    if (head && !`KT_VEC.dec_no_work) begin
-      if (!`KT_VEC.tag_free) return KT_NO_TAG;
-      case (`KT_VEC.dec_unit)
+    if (`KT_ISSUE.md_take) return KT_MD_ISSUE;
+    if (head && !`KT_ISSUE.dec_no_work) begin
+      if (!`KT_ISSUE.tag_free) return KT_NO_TAG;
+      case (`KT_ISSUE.dec_unit)
         `TRI_VEC_UNIT_MD:   return KT_UNIT_MUL;
         `TRI_VEC_UNIT_PERM: return KT_UNIT_SLIDE;
         `TRI_VEC_UNIT_VLSU: return KT_UNIT_VLSU;
@@ -233,6 +234,7 @@ module tri_kernel_trace_mon #(
   end
 
 `undef KT_CORE
+`undef KT_ISSUE
 `undef KT_MD
 `undef KT_VEC
 `undef KT_HART

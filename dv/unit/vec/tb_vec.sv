@@ -185,8 +185,8 @@ module tb_vec;
     if (rst_n) begin
       if (rsp_valid) responses.push_back(rsp_data);
       if (sat) sat_count <= sat_count + 1;
-      if ($countones(u_dut.tag_held_reg) > most_tags) begin
-        most_tags <= $countones(u_dut.tag_held_reg);
+      if ($countones(u_dut.u_issue.tag_held_reg) > most_tags) begin
+        most_tags <= $countones(u_dut.u_issue.tag_held_reg);
       end
     end
   end
@@ -278,10 +278,11 @@ module tb_vec;
       @(negedge clk);
       waited++;
     end
-    if (u_vlsu.in_flight != 4 || $countones(u_dut.tag_held_reg) != 7 || !u_dut.perm_busy_reg ||
-        u_dut.alu_count_reg != 3'd1 || u_dut.md_count_reg != 3'd1) begin
+    if (u_vlsu.in_flight != 4 || $countones(u_dut.u_issue.tag_held_reg) != 7 ||
+        !u_dut.u_issue.perm_busy_reg || u_dut.u_issue.alu_count_reg != 3'd1 ||
+        u_dut.u_issue.md_count_reg != 3'd1) begin
       prelude_error = $sformatf("reset prelude not in flight (loads %0d, tags %b)",
-                                u_vlsu.in_flight, u_dut.tag_held_reg);
+                                u_vlsu.in_flight, u_dut.u_issue.tag_held_reg);
     end
     rst_n = 1'b0;
     idle_inputs();

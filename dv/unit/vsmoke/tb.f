@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/vec/tri_vec.v
+rtl/vec/tri_vec_issue.v
+rtl/vec/tri_vec_trace.v
 rtl/vec/tri_vec_alu_elem.v
 rtl/vec/tri_vec_alu_seq.v
 rtl/vec/tri_vec_alu_simd.v
