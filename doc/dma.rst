@@ -14,6 +14,8 @@ the ports of the unit in ``units.rst``. This note describes how the unit works.
    * - Module
      - Contents
    * - tri_dma
+     - The two channels and the control unit, joined with no logic of its own
+   * - tri_dma_ctrl
      - Register block, interrupts, lane arbitration, write burst order, shared burst limits
    * - tri_dma_chan
      - One channel: walkers, quad requests, write counts, errors and the status sequence
@@ -133,7 +135,7 @@ Shared resources
   AXI master until it is accepted. The master arbitrates its AR channel round-robin among the
   four tile refill slots and the two DMA read slots, one AR per cycle. At most 16 DMA read
   bursts are in flight, counted from AR acceptance to the last R beat, across both channels.
-- AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma, which
+- AW and W. The two channels' AW requests meet in a round-robin arbiter in tri_dma_ctrl, which
   keeps a presented AW until it is accepted. A write-order FIFO of eight entries records the
   channel and length of every accepted AW, and the W sequencer takes beats from the channel at
   its head and drives WLAST. At most eight write bursts are in flight, counted from AW

@@ -678,8 +678,8 @@ the same cells and slack, and an earlier run of ``tri_icache`` with one cell mor
 became a port (fa19e83). ``tri_vec`` has 1,467 cells more and 24.3 ps less slack than in its
 previous run. Its vector register file is synthesized to flip-flops, so its netlist needs no RAM
 model. Five units are above the limits of a unit layout: ``tri_dma`` (laid out by its two
-channels), ``tri_tilexbar`` and ``tri_net`` (two tiles, or by units), ``tri_ctrl``
-(``PERF_HARTS`` 8) and ``tri_vec`` (by its submodules).
+channels and ``tri_dma_ctrl``), ``tri_tilexbar`` and ``tri_net`` (two tiles, or by units),
+``tri_ctrl`` (``PERF_HARTS`` 8) and ``tri_vec`` (by its submodules and ``tri_vec_issue``).
 
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
@@ -1300,8 +1300,12 @@ Vector unit, core and reduced blocks
 ``tri_vec`` is laid out by its large submodules. ``tri_vec_alu_seq`` (the ALU's sequencer with
 its SIMD and fixed-point units, 48,241 cells in the first cluster netlist) and ``tri_vec_md_seq``
 (the multiply and divide sequencer, 48,553 there) were laid out whole at their default sizes,
-``tri_vec_perm`` at its default size and ``tri_vec_regfile`` at ``WIDTH`` 64. The vector unit's
-top level, which joins them, has not been laid out on its own.
+``tri_vec_perm`` at its default size and ``tri_vec_regfile`` at ``WIDTH`` 64. The logic of the
+vector unit's own level (queue, issue, tags, scoreboard and core responses) is the unit
+``tri_vec_issue``, which is laid out alone with its file list ``rtl/vec/tri_vec_issue.f``.
+``tri_vec`` itself only connects the units, and its trace module ``tri_vec_trace`` drives
+nothing but monitor wires, so synthesis removes it. The DMA is split the same way into its two
+channels and ``tri_dma_ctrl`` (``rtl/sys/tri_dma_ctrl.f``).
 
 ``tri_core`` was laid out whole on commit fbadc3e, whose core RTL is that of the release tree.
 Its worst setup path at WC keeps 426.7 ps after routing, against 916.4 ps in the synthesis of the

@@ -320,6 +320,91 @@ every instruction tri_vec receives is architecturally committed and nothing is f
 
 The ``s_vlsu_*`` and ``m_vlsu_*`` ports connect to the hart's tri_vlsu in the tile.
 
+Inside tri_vec, ``tri_vec_issue`` holds the queue, issue, the tags, the scoreboard and the core
+responses, and tri_vec only connects it to the register file and the three sequencers. Its core
+and load-store ports are the tri_vec ports of the same names, apart from
+``m_vlsu_req_instr``, ``m_vlsu_req_vl`` and ``m_vlsu_req_vstart``, which tri_vec takes from
+``cand_instr``, ``cand_vl`` and ``cand_vstart``, and the data ports, which belong to the register
+file. The multiply-divide ports follow the ALU ports with ``md_`` for ``alu_``, without
+``alu_sb_rd_a`` and ``alu_sb_wr_reg``, and with ``md_rd_d_reg`` for the destination it reads and
+writes.
+
+.. list-table:: Ports of tri_vec_issue toward the units
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - cand_instr, cand_sew, cand_vlmul, cand_vl, cand_vstart, cand_vxrm
+     - out
+     - 32, 2, 3, 8, 8, 2
+     - The head entry of the queue, offered to every unit
+   * - dec_alu_op, dec_form, dec_use_vs2, dec_use_vs1, dec_ext_signed, dec_mask_en,
+       dec_v0_data, dec_fxp, dec_md_div, dec_md_wide, dec_md_vd_read, dec_vl, dec_scalar
+     - out
+     - ``TRI_VALU_OP_W``, ``TRI_VFORM_W``, 1 each, 8, 32
+     - Controls of the head entry from ``tri_vec_decode``
+   * - m_alu_valid / ready
+     - out / in
+     - 1
+     - Issue of the head entry to the ALU sequencer
+   * - m_alu_entry
+     - out
+     - 2
+     - Number of the instruction issued, modulo four
+   * - alu_sb_entry, alu_sb_rd_a, alu_sb_rd_b, alu_sb_rd_v0, alu_sb_wr_reg
+     - in
+     - 2, 1, 1, 1, 5
+     - The ALU's next step: its instruction's number, the sources it reads and the register
+       it writes
+   * - alu_rd_a_reg, alu_rd_b_reg
+     - in
+     - 5, 5
+     - Source registers of that step, also the register file read addresses
+   * - alu_sb_ok
+     - out
+     - 1
+     - The step may read and write its registers in this cycle
+   * - alu_rel_rd_a, alu_rel_rd_b
+     - in
+     - 1
+     - The step is the last read of its source register
+   * - alu_rel_wr, alu_rel_wr_entry, alu_rel_wr_reg
+     - in
+     - 1, 2, 5
+     - Last write of a register by the instruction of that number
+   * - alu_done, alu_done_entry
+     - in
+     - 1, 2
+     - The instruction of that number is done and its tag is released
+   * - alu_sat, alu_busy
+     - in
+     - 1
+     - Saturation and activity for ``s_vec_sat`` and ``s_vec_idle``
+   * - m_perm_valid / ready
+     - out / in
+     - 1
+     - Issue of the head entry to the permutation unit
+   * - perm_rd_valid / grant, perm_rd_reg, perm_rd_last
+     - in / out, in, in
+     - 1, 5, 1
+     - Register read of the permutation unit, granted once no older instruction has to write
+       the register
+   * - perm_wr_valid / grant, perm_wr_reg
+     - in / out, in
+     - 1, 5
+     - Register write of the permutation unit, granted once no older instruction has to read
+       or write the register
+   * - perm_scalar_valid, perm_scalar_data, perm_done
+     - in
+     - 1, 32, 1
+     - Scalar result for ``s_vec_rsp_*``, and the end of the instruction
+   * - trace_wr_seq, trace_done_valid, trace_done_seq
+     - out
+     - 4 x 8, 9, 9 x 8
+     - Trace wires of ``vec.rst``
+
 tri_vlsu
 --------
 
@@ -1118,3 +1203,59 @@ two channels in every cycle, and the system node decides on it afresh in every c
 DMA lane register that a valid lane needs is empty or sends its word in that cycle. Each word
 then leaves on its own when its bank has a lane credit and the host does not issue on its lane,
 and the host and the DMA share the credit counters of ``tri_sysnode_host``.
+
+tri_dma connects its two ``tri_dma_chan`` channels to ``tri_dma_ctrl``, which holds the
+registers and interrupt flops and arbitrates the channels onto the AXI and quad ports. The
+other ports of tri_dma_ctrl are the tri_dma ports of the same names, apart from ``m_ar_addr``
+and ``m_ar_len``, which the channels drive directly, and the ports it does not use
+(``region_cfg``, ``s_r_data``, the error inputs and the bank responses), which go to the
+channels only. Channel c uses bit c, or bits c x W to c x W + W - 1, of each port below.
+
+.. list-table:: Ports of tri_dma_ctrl toward the channels
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ch_start, ch_abort
+     - out
+     - 2, 2
+     - A write of START or ABORT to the channel's CTRL register, in the access cycle
+   * - ch_desc_ptr
+     - out
+     - 2 x 14
+     - DESC_PTR bits [18:5] of each channel
+   * - ch_busy, ch_aborting, ch_code, ch_cur_desc
+     - in
+     - 2, 2, 2 x 8, 2 x 14
+     - Channel state read through STATUS and CUR_DESC
+   * - ch_done, ch_error
+     - in
+     - 2, 2
+     - One-cycle pulses that set IRQ_STATUS bits 0 and 1
+   * - ch_draining
+     - in
+     - 2
+     - The channel's W beats at the head of the write order are sent with zero strobes
+   * - s_ch_ar_valid / ready
+     - in / out
+     - 2
+     - Read burst request of each channel. Its address and length go straight to
+       ``m_ar_addr`` and ``m_ar_len``
+   * - ch_ar_hold, ch_aw_hold
+     - out
+     - 2, 2
+     - The channel's AR or AW is presented and not yet taken
+   * - s_ch_aw_valid / ready, s_ch_aw_addr, s_ch_aw_len
+     - in / out, in, in
+     - 2, 2 x 32, 2 x 8
+     - Write burst request of each channel
+   * - s_ch_w_valid / ready, s_ch_w_data, s_ch_w_strb
+     - in / out, in, in
+     - 2, 2 x 128, 2 x 16
+     - Write beats, taken from the channel at the head of the write order
+   * - s_ch_quad_valid / ready, s_ch_quad_tile, s_ch_quad_lane_valid, s_ch_quad_req
+     - in / out, in, in, in
+     - 2, 2 x 2, 2 x 4, 2 x 4 x ``TRI_REQ_W``
+     - Quad of each channel, granted round-robin when both are valid

@@ -33,6 +33,11 @@ We split the unit into five parts.
 - The register file is 32 registers of 128 flops with a write port per unit and a read port
   per operand.
 
+``tri_vec.v`` only connects its modules. The queue, issue, the tags, the scoreboard and the
+results for the core are in ``tri_vec_issue``, which contains ``tri_vec_decode``. The units are
+``tri_vec_alu_seq``, ``tri_vec_md_seq`` and ``tri_vec_perm``, the register file is
+``tri_vec_regfile``, and ``tri_vec_trace`` forms the register values of the write trace.
+
 Instruction queue and issue
 ---------------------------
 
@@ -49,8 +54,8 @@ Permutation and load-store instructions always go to their unit, because some of
 vl = 0 (vcpop.m returns 0, for example). When the next instruction's unit is busy, issue
 waits, and younger instructions wait behind it.
 
-There are eight tags (``TAGS`` in ``tri_vec.v``). A tag is taken at issue and released when the
-unit reports the instruction done, in any order. The ALU and the multiply-divide sequencer
+There are eight tags (``TAGS`` in ``tri_vec_issue.v``). A tag is taken at issue and released
+when the unit reports the instruction done, in any order. The ALU and the multiply-divide sequencer
 number their instructions modulo four, as tri_vlsu numbers its slots, and tri_vec keeps the tag
 of every number and every slot. Issue to the ALU or the multiplier waits while four of its
 instructions are in flight. A load or store issues whenever tri_vlsu takes it, so up to four
@@ -329,7 +334,10 @@ Trace wires
 -----------
 
 tri_vec carries these wires for bound monitors. Port n is write port n of the register file
-(0 ALU, 1 multiply-divide, 2 permutation, 3 load-store).
+(0 ALU, 1 multiply-divide, 2 permutation, 3 load-store). The dispatch numbers come out of
+``tri_vec_issue`` as ports and the values out of ``tri_vec_trace``. Nothing in the design reads
+them, so synthesis of tri_vec removes both. ``tri_vec_issue`` synthesized alone keeps the
+dispatch numbers of its tags and of the head entry (72 flops), because they drive its ports.
 
 .. list-table::
    :header-rows: 1
