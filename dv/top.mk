@@ -285,7 +285,7 @@ DBGR_PROGRAMS := dbgr_corner dbgr_traffic dbgr_step
 def_dbgr_corner := $(VEC_MARCH)
 def_dbgr_traffic := $(VEC_MARCH)
 top-programs: $(foreach p,$(DBGR_PROGRAMS),$(TOP_BUILD)/prog/$(p).hex) \
-              $(TOP_BUILD)/prog/dbgr_corner.sym
+              $(TOP_BUILD)/prog/dbgr_corner.sym $(TOP_BUILD)/prog/dbgr_traffic.sym
 DBGR_CORNER = $(call P,dbgr_corner) +syms=$(TOP_BUILD)/prog/dbgr_corner.sym
 ifneq ($(TOP_CONFIG),minimal)
 TOP_TESTS += dbgr_trap dbgr_irq dbgr_trigger dbgr_loads dbgr_divide dbgr_vector dbgr_requests \
@@ -307,6 +307,7 @@ args_dbgr_dmactive := +test=dbgr_dmactive $(DBGR_CORNER) +harts=ff60
 args_dbgr_dmactive_vector := +test=dbgr_dmactive_vector $(DBGR_CORNER) +harts=ff60
 args_dbgr_reset_held := +test=dbgr_reset_held $(DBGR_CORNER) +harts=ffff
 args_dbgr_reset_pulse := +test=dbgr_reset_pulse $(call P,dbgr_traffic) +harts=ffff \
+                     +syms=$(TOP_BUILD)/prog/dbgr_traffic.sym \
                      +host_traffic=38000 +check_latency +timeout=400000
 # Hart 12 has the halt-on-reset flag without its FETCH_EN bit.
 args_dbgr_reset_halt := +test=dbgr_reset_halt $(DBGR_CORNER) +harts=efff
@@ -441,6 +442,16 @@ spike_dbgt_trig_self := 1 0001 100000
 spikeopt_dbgt_trig_self := --vector
 spike_dbgt_pbvec  := 1 0001 100000
 spikeopt_dbgt_pbvec := --vector
+
+# DEBUG COVERAGE CLOSURE
+# Cases that reach the cover points of the debug logic left open by the cases above. They run
+# the corner program, which needs vector instructions.
+ifneq ($(TOP_CONFIG),minimal)
+TOP_TESTS += dbgc_cancel dbgc_reset_command
+endif
+args_dbgc_cancel  := +test=dbgc_cancel $(DBGR_CORNER) +harts=0001
+# Harts 8 to 15 hammer the word that the scalar program-buffer loop of hart 0 loads.
+args_dbgc_reset_command := +test=dbgc_reset_command $(DBGR_CORNER) +harts=ff01
 
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
