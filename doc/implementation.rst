@@ -652,6 +652,12 @@ says so.
      - 28.2 / 22.9
      - not recorded
      - same source as the row above
+   * - ``tri_vec_issue``, default
+     - 17,416 / 2086.9
+     - 1101.2 / 1466.5
+     - 11.4 / 3.2
+     - 8f87eec (``BLOCK_F=rtl/vec/tri_vec_issue.f``)
+     - the own level of ``tri_vec``, with ``tri_vec_decode``, 711 pins
    * - ``tri_vec_regfile``, ``WIDTH 64``
      - 43,546 / 4904.1
      - 1467.2 / 1638.3
