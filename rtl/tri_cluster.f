@@ -25,6 +25,8 @@ rtl/icache/tri_icache.v
 rtl/icache/tri_icache_refill.v
 rtl/icache/tri_icache_tags.v
 rtl/vec/tri_vec.v
+rtl/vec/tri_vec_issue.v
+rtl/vec/tri_vec_trace.v
 rtl/vec/tri_vec_alu_elem.v
 rtl/vec/tri_vec_alu_seq.v
 rtl/vec/tri_vec_alu_simd.v
@@ -76,6 +78,7 @@ rtl/sys/tri_axi_slave_read.v
 rtl/sys/tri_axi_slave_write.v
 rtl/sys/tri_ctrl.v
 rtl/sys/tri_dma.v
+rtl/sys/tri_dma_ctrl.v
 rtl/sys/tri_dma_buffer.v
 rtl/sys/tri_dma_chan.v
 rtl/sys/tri_dma_desc.v
