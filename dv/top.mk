@@ -442,6 +442,37 @@ spikeopt_dbgt_trig_self := --vector
 spike_dbgt_pbvec  := 1 0001 100000
 spikeopt_dbgt_pbvec := --vector
 
+# EXTERNAL DEBUG THROUGH THE DEBUG PORTS ALONE (not in CI)
+# dbg_gate reads hart 0 only through abstract commands, so it also runs where hart 0's core is
+# a netlist (make gate-debug). Its program sits with the gate-level flow, and
+# dv/gate/debug_halts.py compares every logged halt and step with Spike after the case.
+# test-top-dbg-gate runs it on the RTL build.
+GATE_TESTS  := dbg_gate
+DBG_GATE_HALTS := 6
+DBG_GATE_STEPS := 2
+$(TOP_BUILD)/prog/dbg_gate.elf: dv/gate/dbg_gate.S $(TOP_CASES)/crt0.S $(TOP_CASES)/tri_test.h \
+                                $(TOP_CASES)/link.ld
+	@mkdir -p $(dir $@)
+	$(RISCV_CC) $(RISCV_FLAGS) $(VEC_MARCH) -o $@ $(TOP_CASES)/crt0.S dv/gate/dbg_gate.S
+args_dbg_gate := +test=dbg_gate $(call P,dbg_gate) +harts=0001 \
+                 +halt_log=commit/dbg_gate_halts.txt +halts=$(DBG_GATE_HALTS) \
+                 +halt_steps=$(DBG_GATE_STEPS) +halt_from=150 +halt_to=2300 +write_halt=1 \
+                 +halt_seed=21 +timeout=600000
+spike_dbg_gate := 1 0001 100000
+spikeopt_dbg_gate := --vector
+# The halt comparison of a run folder
+dbg_gate_halts = $(PYTHON) dv/gate/debug_halts.py $(TOP_BUILD)/prog/dbg_gate.elf \
+                 $(1)/commit/dbg_gate_halts.txt --vector \
+                 --min-stops $$(( $(DBG_GATE_HALTS) * ($(DBG_GATE_STEPS) + 1) ))
+
+test-top-dbg-gate: $(TOP_BUILD)/obj/tb_cluster $(TOP_BUILD)/prog/dbg_gate.hex
+	@printf '%s|%s|%s|%s\n' dbg_gate '$(args_dbg_gate)' '$(spike_dbg_gate)' \
+	  '$(spikeopt_dbg_gate)' > $(TOP_BUILD)/cases_dbg_gate.txt
+	@PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_BUILD)/cases_dbg_gate.txt 1 \
+	  $(SEED); status=$$?; $(call dbg_gate_halts,$(TOP_BUILD)) || status=1; exit $$status
+
+.PHONY: test-top-dbg-gate
+
 # SPIKE CROSS-CHECK
 # The self-checking programs that need no testbench service also run on
 # Spike, whose final words must agree with the model (program:harts:steps:expectation,

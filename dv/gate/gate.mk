@@ -46,14 +46,14 @@ GATE_ROW       = $(foreach c,$(GATE_CASE),printf '%s|%s|%s|%s\n' '$(c)' \
                  '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(c)))' \
                  '$(spikeopt_$(c)) '"$$netlist_options";)
 
-.PHONY: gate-top
+.PHONY: gate-top gate-debug
 
 gate-top: flow-check $(GATE_INPUTS)
 	@test -n "$(GATE_NETLIST)" -a -n '$(GATE_TOP_MODULE)' -a -n "$(GATE_REPLACES)" || \
 	  { echo "name GATE_NETLIST, GATE_MODULE and GATE_REPLACES"; exit 1; }
 	@test -f "$(GATE_NETLIST)" || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
-	@test -n "$(strip $(GATE_CASE))" -a -z "$(filter-out $(TOP_TESTS),$(GATE_CASE))" || \
-	  { echo "no top-level case $(filter-out $(TOP_TESTS),$(GATE_CASE))"; exit 1; }
+	@test -n "$(strip $(GATE_CASE))" -a -z "$(filter-out $(TOP_TESTS) $(GATE_TESTS),$(GATE_CASE))" || \
+	  { echo "no top-level case $(filter-out $(TOP_TESTS) $(GATE_TESTS),$(GATE_CASE))"; exit 1; }
 	rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)/netlist $(GATE_DIR)/obj
 	python3 dv/gate/flatten.py --netlist $(GATE_NETLIST) --module '$(GATE_TOP_MODULE)' \
@@ -78,3 +78,13 @@ gate-top: flow-check $(GATE_INPUTS)
 	    sed -n "s/^hart .* not compared, .*/gate-top: $$c, &/p" $(GATE_DIR)/$$c.log; \
 	  done; \
 	  exit $$status
+
+# DEBUG CASE ON A CORE NETLIST
+# dbg_gate with the tri_core netlist in place of hart 0's core, then the comparison of its
+# halts and steps with Spike (dv/top.mk). GATE_NETLIST names the netlist.
+GATE_DEBUG_CORE := gen_tile[0].u_tile.gen_core[0].u_core
+
+gate-debug:
+	@$(MAKE) --no-print-directory gate-top GATE_MODULE=tri_core GATE_REPLACES='$(GATE_DEBUG_CORE)' \
+	  GATE_CASE=dbg_gate; status=$$?; \
+	  $(call dbg_gate_halts,$(GATE_DIR)) || status=1; exit $$status

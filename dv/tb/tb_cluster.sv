@@ -956,6 +956,7 @@ module tb_cluster #(
   `include "tb_debug_tests.svh"
   `include "tb_debug_trig_tests.svh"
   `include "tb_debug_reset_tests.svh"
+  `include "tb_debug_gate_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -1017,6 +1018,7 @@ module tb_cluster #(
       "dbgr_reset_halt": test_dbgr_reset_halt();
       "dbgr_reset_edge": test_dbgr_reset_edge();
       "dbgr_step": test_dbgr_step();
+      "dbg_gate": test_dbg_gate();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_case();
