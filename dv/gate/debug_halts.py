@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import struct
 import subprocess
 import sys
 import tempfile
@@ -55,26 +56,49 @@ def read_log(path):
     return stops
 
 
-def spike_snapshots(elf, count, blob, workdir):
-    """Spike's pc, minstret, CSRs and GPRs after count commits and after one and two more steps."""
-    names = ["minstret"] + SCALAR_CSRS + VECTOR_CSRS + ABI_NAMES[1:]
+def entry_point(elf):
+    with open(elf, "rb") as source:
+        header = source.read(28)
+    if header[:5] != b"\x7fELF\x01":
+        sys.exit("%s is not a 32-bit ELF file" % elf)
+    return struct.unpack_from("<I", header, 24)[0]
+
+
+def run_spike(elf, blob, workdir, lines):
+    """Values that Spike prints for a list of interactive commands, None after a timeout."""
     commands = os.path.join(workdir, "commands")
     with open(commands, "w") as out:
-        out.write("until reg 0 minstret 0x%x\n" % count)
-        for snapshot in range(SNAPSHOTS):
-            if snapshot:
-                out.write("rs 1\n")
-            out.write("pc 0\n")
-            for name in names:
-                out.write("reg 0 %s\n" % name)
-        out.write("q\n")
+        out.write("".join(line + "\n" for line in lines + ["q"]))
     args = [tri_spike.spike_binary()] + tri_spike.common_args(1) + \
         ["--dtb=" + blob, "-d", "--debug-cmd=" + commands, elf]
     try:
         result = subprocess.run(args, capture_output=True, text=True, timeout=SPIKE_TIMEOUT)
     except subprocess.TimeoutExpired:
         return None
-    values = [int(v, 16) for v in re.findall(r"^:?\s*0x([0-9a-fA-F]{8})\s*$", result.stderr, re.M)]
+    return [int(v, 16) for v in re.findall(r"^:?\s*0x([0-9a-fA-F]{8})\s*$", result.stderr, re.M)]
+
+
+def boot_commits(elf, blob, workdir):
+    """Spike's minstret when it reaches the program's entry. Its boot code runs first, while the
+    hart starts at the entry, so this count is added to the hart's minstret."""
+    values = run_spike(elf, blob, workdir, ["until pc 0 0x%x" % entry_point(elf), "reg 0 minstret"])
+    if not values or len(values) != 1:
+        sys.exit("spike did not report its minstret at the entry")
+    return values[0]
+
+
+def spike_snapshots(elf, count, blob, workdir):
+    """Spike's pc, minstret, CSRs and GPRs after count commits and after one and two more steps."""
+    names = ["minstret"] + SCALAR_CSRS + VECTOR_CSRS + ABI_NAMES[1:]
+    lines = ["until reg 0 minstret 0x%x" % count]
+    for snapshot in range(SNAPSHOTS):
+        if snapshot:
+            lines.append("rs 1")
+        lines.append("pc 0")
+        lines += ["reg 0 %s" % name for name in names]
+    values = run_spike(elf, blob, workdir, lines)
+    if values is None:
+        return None
     per = 1 + len(names)
     if len(values) != SNAPSHOTS * per:
         sys.exit("spike printed %d values for %d" % (len(values), SNAPSHOTS * per))
@@ -139,9 +163,12 @@ def main():
     kinds = {kind: 0 for kind in CAUSES}
     with tempfile.TemporaryDirectory() as workdir:
         blob = tri_spike.make_dtb(1, args.elf, workdir)
+        boot = boot_commits(args.elf, blob, workdir)
         for number, (kind, stop) in enumerate(stops):
             kinds[kind] += 1
-            snapshots = spike_snapshots(args.elf, stop["minstret"], blob, workdir)
+            snapshots = spike_snapshots(args.elf, stop["minstret"] + boot, blob, workdir)
+            for state in snapshots or []:
+                state["minstret"] -= boot
             if snapshots is None:
                 problems, values = ["spike did not reach minstret %d in %d s" % (stop["minstret"], SPIKE_TIMEOUT)], 0
             else:
