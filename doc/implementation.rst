@@ -71,6 +71,10 @@ Flow
    * - ``make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...``
      - top-level cases with part of the cluster replaced by a netlist (Gate-level simulation)
      - a step fails, or a case does not print PASS
+   * - ``make gate-debug GATE_NETLIST=...``
+     - the debug case ``dbg_gate`` with the core of hart 0 replaced by a ``tri_core`` netlist,
+       then the comparison of its halts with Spike (Gate-level simulation)
+     - as ``make gate-top``, or a halt or step differs from Spike
 
 .. list-table:: Flow variables
    :header-rows: 1
@@ -1811,6 +1815,42 @@ final contents of the area reach the compared commits of hart 0. The final state
 adds every element of v0 to v31, vtype, vl, vstart and vxsat of hart 0, as its program stores
 them at the end. The counts of scalar results above are those of the 7915068 run, before the
 start-up code stored the vector registers.
+
+Debug case on a core netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With its commit monitor gone, a ``tri_core`` netlist is checked by ``make gate-top`` through
+its final state alone. ``make gate-debug GATE_NETLIST=<netlist>`` also checks hart 0 while the
+program runs, through its debug ports, which the netlist has. It runs the case ``dbg_gate``
+with the netlist in place of ``gen_tile[0].u_tile.gen_core[0].u_core`` and then compares the
+debugger's reads with Spike in ``dv/gate/debug_halts.py``. ``make test-top-dbg-gate`` runs the
+same case and comparison on the RTL testbench. Neither target is in CI.
+
+The program, ``dv/gate/dbg_gate.S``, runs on hart 0 alone for about 2,700 instructions. Each of
+its 36 passes loads, multiplies, divides and stores words of all 32 banks, runs an AMO, and
+runs a vector load, add, saturating add, reduction and store with vl from 1 to 4. Every third
+pass takes an ecall, a misaligned load or an access to a missing CSR, and mtvec switches to
+vectored mode halfway. The program reads no counter, so every register it writes is comparable.
+
+The debugger halts hart 0 six times, each when the hart's retired count in tri_ctrl passes a
+seeded target between 150 and 2,300, and steps it twice at every halt. At each of the 18 stops
+it reads with Access Register commands:
+
+- minstret, mcycle, dpc and dcsr,
+- mstatus, mie, mtvec, mscratch, mepc, mcause and mtval,
+- vstart, vxsat, vxrm, vcsr, vl, vtype and vlenb,
+- x1 to x31, and then minstret, mcycle and mhartid again.
+
+Neither counter may move while the hart is halted, and mcycle must exceed minstret. At the
+second halt the debugger writes s3, mtvec, mscratch and dscratch0, reads each back and then
+restores the first three, so the run stays comparable with Spike. The script runs Spike to the
+stop's minstret, adding the five instructions of Spike's boot code, and takes Spike's state
+there or one or two steps later, because a hart halted at a trap handler's first instruction
+has the count of the trapping instruction. The stop's dpc must equal Spike's pc, and every
+other register its value, except a GPR that the start-up code has not yet cleared. dcsr must read debugver 4, stopcount 1, prv 3 and cause 3 after a
+halt or cause 4 with the step bit after a step. A vector CSR must read with cmderr 3 exactly
+when Spike's mstatus.VS is Off. The final state of hart 0 is compared by ``make gate-top`` as
+in the other cases.
 
 Size limits
 ~~~~~~~~~~~
