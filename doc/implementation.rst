@@ -1849,8 +1849,9 @@ there or one or two steps later, because a hart halted at a trap handler's first
 has the count of the trapping instruction. The stop's dpc must equal Spike's pc, and every
 other register its value, except a GPR that the start-up code has not yet cleared. dcsr must read debugver 4, stopcount 1, prv 3 and cause 3 after a
 halt or cause 4 with the step bit after a step. A vector CSR must read with cmderr 3 exactly
-when Spike's mstatus.VS is Off. The final state of hart 0 is compared by ``make gate-top`` as
-in the other cases.
+when Spike's mstatus.VS is Off. As a check of the check, x5 and mcause of the first stop are
+changed in turn and must each be reported. The final state of hart 0 is compared by
+``make gate-top`` as in the other cases.
 
 Size limits
 ~~~~~~~~~~~

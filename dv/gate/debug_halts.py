@@ -29,6 +29,7 @@ DCSR_FIXED = (4 << 28) | (1 << 10) | 3
 # because a hart that halts just after taking a trap has the same count as before the trap.
 SNAPSHOTS = 3
 SPIKE_TIMEOUT = 120
+PLANTED = ["x5", "mcause"]
 
 
 def read_log(path):
@@ -144,6 +145,22 @@ def compare(kind, stop, snapshots):
     return problems, compared
 
 
+def check_planted(kind, stop, snapshots):
+    """A changed GPR and a changed CSR of a matching stop must both be reported."""
+    missed = []
+    for name in PLANTED:
+        planted = dict(stop)
+        planted[name] ^= 1
+        problems, _ = compare(kind, planted, snapshots)
+        if not any(problem.startswith(name + " ") for problem in problems):
+            missed.append(name)
+    if missed:
+        print("halts: a change planted in %s of the first stop was not reported" % " and ".join(missed))
+        return 1
+    print("halts: a change planted in %s of the first stop is reported" % " and ".join(PLANTED))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("elf")
@@ -177,6 +194,8 @@ def main():
             if problems:
                 errors += 1
                 print("stop %d (%s) at minstret %d: %s" % (number, kind, stop["minstret"], "; ".join(problems)))
+            elif number == 0:
+                errors += check_planted(kind, stop, snapshots)
     if len(stops) < args.min_stops:
         print("%d stops logged, at least %d wanted" % (len(stops), args.min_stops))
         errors += 1
