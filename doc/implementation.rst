@@ -1758,6 +1758,17 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
        state in ``vec_mem``
      - the vector register writes of hart 0 (49 and 844 instructions), and the checkers of
        ``tri_vec`` and of its divider, multiplier, fixed-point and permutation units for hart 0
+   * - synthesized ``tri_core`` with debug, 0573c90, 62,007 cells (5,535 flip-flops), testbench
+       of 2c00ea5
+     - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
+     - 29.4 / 34.1 min, 8.14 / 3.57 GB
+     - PASS. 67,736 cycles, 62 s of simulation. 18 stops (6 halts between minstret 302 and
+       1,876, each followed by 2 steps) match Spike on dpc, dcsr and 45 registers each, 810
+       values in all. The writes of s3, mtvec, mscratch and dscratch0 read back. Hart 0 matches
+       Spike on its 167 state words. Every stop came in the same cycle and at the same minstret
+       as in the RTL run
+     - the 2,699 commits of hart 0, and the commit monitor, core checkers and ``tri_core_mon`` of
+       hart 0
 
 The bank netlists come from the revision just before the bank's unused ``BANK_ID`` parameter was
 removed. That removal is the only change in ``rtl/mem``, ``rtl/lib`` and ``rtl/include`` since,
