@@ -1759,7 +1759,7 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - the vector register writes of hart 0 (49 and 844 instructions), and the checkers of
        ``tri_vec`` and of its divider, multiplier, fixed-point and permutation units for hart 0
    * - synthesized ``tri_core`` with debug, 0573c90, 62,007 cells (5,535 flip-flops), testbench
-       of 2c00ea5
+       of 2c00ea5 and comparison script of 7f14588
      - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
      - 29.4 / 34.1 min, 8.14 / 3.57 GB
      - PASS. 67,736 cycles, 62 s of simulation. 18 stops (6 halts between minstret 302 and
