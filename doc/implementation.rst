@@ -1769,6 +1769,12 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
        as in the RTL run
      - the 2,699 commits of hart 0, and the commit monitor, core checkers and ``tri_core_mon`` of
        hart 0
+   * - synthesized ``tri_core`` with debug, a68734f (``make synth``), the same netlist byte for
+       byte, testbench and comparison of a68734f
+     - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
+     - 27.9 / 33.1 min, 8.15 / 3.57 GB
+     - PASS, 81 s of simulation, the same 18 stops, 810 values and halt log as above
+     - as above
 
 The bank netlists come from the revision just before the bank's unused ``BANK_ID`` parameter was
 removed. That removal is the only change in ``rtl/mem``, ``rtl/lib`` and ``rtl/include`` since,
