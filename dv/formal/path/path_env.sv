@@ -186,6 +186,7 @@ module path_env #(
       .s_core_req_be   ({12'd0, core_be}),
       .s_core_req_wdata({96'd0, 30'd0, issue_seq_reg[0][core_bank]}),
       .s_core_req_tag  ({3'd0, core_tag}),
+      .s_core_req_debug(4'd0),
       .s_core_req_dest ({6'd0, `TRI_DEST_BANK}),
       .s_core_req_index({(3 * IndexW)'(0), core_index}),
       .s_core_rsp_valid(core_rsp_valid),

@@ -19,6 +19,7 @@ module tb_bank;
     bit [31:0] data;
     bit [3:0]  be;
     bit [11:0] row;
+    bit        debug;  // a hart or vector request of a command program
   } req_t;
 
   typedef struct {
@@ -205,6 +206,7 @@ module tb_bank;
       r.be   = be;
       r.cls  = (src >= 16);
       r.tag  = 0;
+      r.debug = 0;
       return r;
     endfunction
 
@@ -445,6 +447,8 @@ module tb_bank;
         end
         if (valid[d]) begin
           r[d].tag = next_tag[d][r[d].src];
+          // Harts and vector units number their tags below the debug marker.
+          if (r[d].src < `TRI_SRC_HOST) r[d].tag[`TRI_TAG_DEBUG_BIT] = r[d].debug;
         end
         req_valid[d] = valid[d];
         req_bus[d]   = pack(r[d], d == 0 ? BANK_ECC : BANK_PLAIN);
@@ -1055,6 +1059,44 @@ module tb_bank;
       end_test();
     endtask
 
+    // A marked hart read of a damaged word is answered as usual and not reported, and a host
+    // read whose tag has the same bit set is reported.
+    task automatic test_debug_marker();
+      int w = 1320;
+      req_t r;
+      cur = 0;
+      begin_test("dut0_debug_marker");
+      begin
+        int ce_before, ue_before;
+        inject_word(w, 32'h7777_0000, one_bit(5));
+        ce_before = ce_count[0];
+        r = mk(`TRI_OP_READ, w, 0, 2);
+        r.debug = 1;
+        issue(r);
+        r = mk(`TRI_OP_READ, w, 0, 16 + 2);
+        r.debug = 1;
+        issue(r);
+        idle(3);
+        if (ce_count[0] != ce_before) fail("marked read reported a corrected error");
+        drain_all();
+        inject_word(w + 1, 32'h7777_0001, one_bit(4) | one_bit(9));
+        ue_before = ue_count[0];
+        r = mk(`TRI_OP_READ, w + 1, 0, 2);
+        r.debug = 1;
+        issue(r);
+        idle(3);
+        if (ue_count[0] != ue_before) fail("marked read reported an uncorrectable error");
+        next_tag[0][`TRI_SRC_HOST] = 5'h10;
+        rd(w + 1, `TRI_SRC_HOST);
+        idle(3);
+        if (ue_count[0] != ue_before + 1) fail("host read with tag bit 4 not reported");
+        drain_all();
+        wr(w + 1, 32'd0);
+        drain_all();
+      end
+      end_test();
+    endtask
+
     task automatic test_double_error();
       int w = 1300;
       cur = 0;
@@ -1346,6 +1388,7 @@ module tb_bank;
       test_case5();
       test_review1();
       test_double_error();
+      test_debug_marker();
       test_atomics_16(0, 20, 1);
       test_coverage();
 

@@ -173,6 +173,7 @@ module tb_xbar;
           .s_core_req_be   (core_req_be[gt*16+:16]),
           .s_core_req_wdata(core_req_wdata[gt*128+:128]),
           .s_core_req_tag  (core_req_tag[gt*4+:4]),
+          .s_core_req_debug(4'b0000),
           .s_core_req_dest (core_dest),
           .s_core_req_index(core_index),
           .s_core_rsp_valid(core_rsp_valid[gt*8+:8]),
