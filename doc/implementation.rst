@@ -1787,6 +1787,9 @@ serves reads, full writes and read-modify-writes. The simulation itself took 4 t
 netlists of that layout were not run again on later testbenches. The routed netlist of the
 second layout, on d8cf465, replaced all 32 banks in ``smoke`` on the release testbench.
 
+The two ``dbg_gate`` rows predate the debug marker in the requests of ``tri_core`` (0ea82ce),
+and the case has not yet been run on a netlist that carries it.
+
 The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile netlist
 would leave unseen (``design_review.rst``, row 43). The DMA and network netlists come from the
 first cluster run, and the case ran the RTL of its time around them. ``tri_net`` had since gained
