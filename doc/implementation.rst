@@ -1776,6 +1776,9 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - PASS, 81 s of simulation, the same 18 stops, 810 values and halt log as above
      - as above
 
+The two ``dbg_gate`` rows predate the debug marker in the requests of ``tri_core`` (0ea82ce),
+and the case has not yet been run on a netlist that carries it.
+
 The bank netlists come from the revision just before the bank's unused ``BANK_ID`` parameter was
 removed. That removal is the only change in ``rtl/mem``, ``rtl/lib`` and ``rtl/include`` since,
 so their ports and logic are those of the release ``tri_bank``. Both flatten to the same 13,653
@@ -1786,9 +1789,6 @@ in flattening. The smoke program on hart 0 writes and reads 64 consecutive words
 serves reads, full writes and read-modify-writes. The simulation itself took 4 to 11 s. The
 netlists of that layout were not run again on later testbenches. The routed netlist of the
 second layout, on d8cf465, replaced all 32 banks in ``smoke`` on the release testbench.
-
-The two ``dbg_gate`` rows predate the debug marker in the requests of ``tri_core`` (0ea82ce),
-and the case has not yet been run on a netlist that carries it.
 
 The DMA's macro wrapper and the network are the parts whose synthesis mismatches a tile netlist
 would leave unseen (``design_review.rst``, row 43). The DMA and network netlists come from the
