@@ -92,10 +92,16 @@ elab-%:
 # The generated files are compiled one by one rather than in groups, so a mutant copy
 # recompiles only the files of the module it changes and takes the rest from ccache.
 UNIT_GROUPS := --output-groups 0
+# Unit testbenches are compiled at -O0. Their runs take seconds, and GCC takes over twice as
+# long at Verilator's default -Os, in every unit build and every mutant copy. tb_core, whose
+# suite runs 153 programs, is compiled at -O1, which costs least in build and run together.
+UNIT_OPT ?= -O0
+UNIT_OPT_core ?= -O1
+UNIT_CXX_OPT = -MAKEFLAGS OPT_FAST=$(or $(UNIT_OPT_$*),$(UNIT_OPT))
 # UNIT_TOP_<name> and UNIT_F_<name> give a unit another top and file list.
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/$* \
+	$(VERILATOR) $(VFLAGS_TB) $(UNIT_CXX_OPT) $(UNIT_GROUPS) $(INC) -Mdir $(BUILD)/unit/$* \
 	  --top-module $(or $(UNIT_TOP_$*),tb_$*) -f $(or $(UNIT_F_$*),dv/unit/$*/tb.f) -o tb_$* \
 	  > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
@@ -172,8 +178,9 @@ formal-vlsu-rsp:
 # MUTANTS
 # Rows with an equivalence proof report its committed result in CI, and make mutants-equiv
 # reruns the proofs (IDS= for some of them) and rewrites dv/mutants/equiv/status.tsv.
+# The core rows run one program each, so their copies of tb_core are compiled at -O0.
 mutants:
-	bash dv/mutants/run.sh $(CI_MUTANTS)
+	UNIT_OPT_core=-O0 bash dv/mutants/run.sh $(CI_MUTANTS)
 
 mutants-equiv:
 	bash dv/mutants/run.sh --equiv $(IDS)

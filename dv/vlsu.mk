@@ -6,7 +6,7 @@ VLSU_RANDOM ?= 4000
 
 build-unit-vlsu-nopmp:
 	@mkdir -p $(BUILD)/unit/vlsu_nopmp
-	$(VERILATOR) $(VFLAGS_TB) $(UNIT_GROUPS) $(INC) -GENABLE_PMP=0 -GHART_ID=14 -Mdir $(BUILD)/unit/vlsu_nopmp \
+	$(VERILATOR) $(VFLAGS_TB) -MAKEFLAGS OPT_FAST=$(UNIT_OPT) $(UNIT_GROUPS) $(INC) -GENABLE_PMP=0 -GHART_ID=14 -Mdir $(BUILD)/unit/vlsu_nopmp \
 	  --top-module tb_vlsu -f dv/unit/vlsu/tb.f -o tb_vlsu > $(BUILD)/unit/vlsu_nopmp/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/vlsu_nopmp/build.log; exit 1; }
 
