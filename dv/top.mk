@@ -124,15 +124,29 @@ top-programs: $(foreach p,$(TOP_SYMBOLS),$(TOP_BUILD)/prog/$(p).sym)
 # The cluster's C++ is compiled at -O1 rather than Verilator's default -Os. At -Os GCC spends
 # over five times longer on the coverage-instrumented files, and the cases run about a quarter
 # faster, which does not make up for it.
-TOP_CXX_OPT ?= -MAKEFLAGS OPT_FAST=-O1
+TOP_OPT_FAST ?= -O1
+TOP_CXX_OPT ?= -MAKEFLAGS OPT_FAST=$(TOP_OPT_FAST)
+# The file holding the body of the testbench's main process, every test task inlined into one
+# coroutine of over 100,000 lines, is compiled at -O0. GCC needs about 15 minutes of one core
+# for it at -O1 and one minute at -O0, and the process spends its time waiting on the clock.
+# The files are compiled one by one, so that the level applies to that file alone, and the
+# processes it forks stay at -O1. The file is compiled without the precompiled header, which
+# GCC refuses at another level, and the level is private so that the header keeps -O1.
+TOP_MAIN_PROCESS := ^VlCoroutine [A-Za-z0-9_]*___eval_initial__TOP__tb_cluster__Vtiming__[0-9]+__[0-9]+\(
+TOP_MAIN_OPT ?= -O0
 
 $(TOP_BUILD)/obj/tb_cluster: $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TOP_CHECKERS) \
                              $(wildcard rtl/*/*.v rtl/include/*.vh) $(RTL_F)
 	@mkdir -p $(TOP_BUILD)/obj
-	$(VERILATOR) $(VFLAGS_TB) $(TOP_CXX_OPT) $(INC) $(TOP_GFLAGS) -Mdir $(TOP_BUILD)/obj \
-	  --top-module tb_cluster \
-	  -f $(RTL_F) -f $(SIM_F) -f dv/tb/tb.f $(TOP_CHECKERS) -o tb_cluster \
-	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
+	@{ $(VERILATOR) $(filter-out --binary,$(VFLAGS_TB)) --cc --exe --main --output-groups 0 \
+	     $(INC) $(TOP_GFLAGS) -Mdir $(TOP_BUILD)/obj --top-module tb_cluster \
+	     -f $(RTL_F) -f $(SIM_F) -f dv/tb/tb.f $(TOP_CHECKERS) -o tb_cluster && \
+	   main=$$(cd $(TOP_BUILD)/obj && grep -lE '$(TOP_MAIN_PROCESS)' *.cpp | sed 's/cpp$$/o/') && \
+	   echo "compiled at $(TOP_MAIN_OPT):" $$main && \
+	   MAKEFLAGS= make -C $(TOP_BUILD)/obj -f Vtb_cluster.mk -j $(JOBS) OPT_FAST=$(TOP_OPT_FAST) \
+	     --eval="$${main:+$$(echo $$main): private override OPT_FAST := $(TOP_MAIN_OPT)}" \
+	     --eval="$${main:+$$(echo $$main): private override VK_PCH_I_FAST :=}"; \
+	 } > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
 top-lint:
 	$(VERILATOR) --lint-only --timing -Wall -Wno-fatal $(INC) --top-module tb_cluster \
