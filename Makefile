@@ -95,11 +95,12 @@ UNIT_GROUPS := --output-groups 0
 # Unit testbenches are compiled at -O0. Their runs take seconds, and GCC takes over twice as
 # long at Verilator's default -Os, in every unit build and every mutant copy. tb_core, whose
 # suite runs 153 programs, is compiled at -O1, which costs least in build and run together.
-# tb_dma stays at -Os, because two of its mutant rows run to the testbench's watchdog at
-# 20,000,000 cycles, which at -O0 would take longer than the mutant time limit.
+# tb_dma and tb_vperm stay at -Os, because some of their mutant rows run to the testbench's
+# watchdog, which for tb_dma at -O0 takes longer than the mutant time limit.
 UNIT_OPT ?= -O0
 UNIT_OPT_core ?= -O1
 UNIT_OPT_dma ?= -Os
+UNIT_OPT_vperm ?= -Os
 UNIT_CXX_OPT = -MAKEFLAGS OPT_FAST=$(or $(UNIT_OPT_$*),$(UNIT_OPT))
 # UNIT_TOP_<name> and UNIT_F_<name> give a unit another top and file list.
 build-unit-%:
