@@ -94,7 +94,7 @@ elab-%:
 UNIT_GROUPS := --output-groups 0
 # Unit testbenches are compiled at -O0. Their runs take seconds, and GCC takes over twice as
 # long at Verilator's default -Os, in every unit build and every mutant copy. tb_core, whose
-# suite runs 153 programs, is compiled at -O1, which costs least in build and run together.
+# suite runs over 150 programs, is compiled at -O1, which costs least in build and run together.
 # tb_dma and tb_vperm stay at -Os, because some of their mutant rows run to the testbench's
 # watchdog, which for tb_dma at -O0 takes longer than the mutant time limit.
 UNIT_OPT ?= -O0
