@@ -169,7 +169,7 @@ The documents named in the items give the details. No known issue is data corrup
 - A program-buffer access to a word with a double-bit error sets ERR_STATUS bit 1 and raises irq_host_err, because the bank reports the uncorrectable read to tri_ctrl whatever the requester, so dbgt_pberr fails; mip bit 16, ERR_STATUS bit 2 and BUSERR_ADDR are kept (`doc/verification.rst`).
 - Six corner and debug reset cases fail and are listed in `dv/known_failures.txt` with their symptoms: dbgr_irq, dbgr_divide (whether a divide in execute completes before a halt is not settled in the specification), dbgr_requests, dbgr_reset_held, dbgr_reset_pulse and dbgr_reset_halt. They have not been traced to the stimulus or the design, so a design fault among them is not ruled out (`doc/verification.rst`).
 - The cover point of a command cancelled between acceptance and start (cover_dbg_cancel) is never reached, and is listed as a known coverage failure.
-- `.ci/run` has not been run pinned to two CPUs since external debug was added. Its last unpinned run used 195 CPU minutes up to the coverage stage and 62 more in the mutants, about 128 minutes on two CPUs. The unit testbenches are now compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os), the trigger unit testbench's model once, and the body of the cluster testbench's main process at -O0, which brings the stages to about 179 CPU minutes, about 90 minutes on two CPUs and no margin under the budget. The two cluster builds and their cases take 124 of these minutes. Their figure is estimated from the main process's file compiled alone (696 CPU seconds at -O1, 64 at -O0), and the others were measured on the current tree.
+- `.ci/run` has not been run pinned to two CPUs since external debug was added. Its last unpinned run used 195 CPU minutes up to the coverage stage and 62 more in the mutants, about 128 minutes on two CPUs. The unit testbenches are now compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os), the trigger unit testbench's model once, and the body of the cluster testbench's main process at -O0, which brings the stages to about 159 CPU minutes, about 80 minutes on two CPUs. The two cluster suites take 104 of these minutes. The default cluster build was measured at 1,381 CPU seconds (775 s on two jobs), the build without vector units, SECDED and PMP is scaled from it by its C++ size, the cluster cases are taken from the last run, and the other stages were measured on the current tree.
 - tri_core with debug mode and triggers synthesizes to 62,007 cells, above the 60,000 of a laid-out unit, 5,060 more than before, 2,300 to 2,900 of them in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
