@@ -140,7 +140,8 @@ test:
 # FORMAL
 # Every proof must end in PASS. A failure, an error or an undecided proof
 # (sby status other than PASS, or the time limit) fails the target.
-FORMAL_PROOFS := addr_map bank_arb bank_resv bank_wfifo path vlsu_tags dma_stage
+FORMAL_PROOFS := addr_map bank_arb bank_resv bank_wfifo path vlsu_tags dma_stage \
+                 dbg_halt dbg_cmd dbg_reset
 FORMAL_LIMIT ?= 600
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
@@ -161,6 +162,23 @@ formal-%:
 	else \
 	  { echo "formal $*: FAIL rc=$$rc ($$secs s)"; tail -5 $(BUILD)/formal/$*.log; } \
 	    > $(BUILD)/formal/$*.result; \
+	fi
+
+# The debug proofs hold a proof task and a cover task, each under the time limit, and pass
+# only when both end in PASS
+formal-dbg_%:
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/dbg_$*.result; start=$$(date +%s); failed=0; \
+	for task in prove cover; do \
+	  timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/dbg_$*_$$task dv/formal/dbg_$*/dbg_$*.sby \
+	    $$task > $(BUILD)/formal/dbg_$*_$$task.log 2>&1 || failed=1; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/dbg_$*_$$task.log || failed=1; \
+	done; \
+	secs=$$(( $$(date +%s) - start )); \
+	if [ $$failed -eq 0 ]; then \
+	  echo "formal dbg_$*: PASS ($$secs s)" > $(BUILD)/formal/dbg_$*.result; \
+	else \
+	  { echo "formal dbg_$*: FAIL ($$secs s)"; tail -n 3 $(BUILD)/formal/dbg_$*_*.log; } \
+	    > $(BUILD)/formal/dbg_$*.result; \
 	fi
 
 # Bounded check and covers of the vector response unit, outside CI (about seven minutes)
