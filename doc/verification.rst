@@ -915,6 +915,11 @@ specification (assumptions) and states the property as immediate assertions. The
 concurrent assertions in the bound checkers named in the table, so the unit and top-level
 simulations check them too.
 
+The debug proofs (``dbg_*``) hold a second task, a cover task, that ``make formal`` runs after
+the proof. Every cover statement of the environment must be reached within the cover depth,
+so a property cannot pass only because its condition never arises. A proof or cover task that
+ends in anything but PASS, or runs past ``FORMAL_LIMIT``, fails the proof.
+
 Where a property is about one of many entries (a word, a hart, a bulk head), the environment
 picks it freely in the first cycle and holds it, so the proof covers every choice. Every
 proof except the address mapper's was also run once on a copy of the RTL with a planted fault
@@ -985,6 +990,30 @@ and produced a counterexample.
      - smtbmc yices, k-induction
      - unbounded (k = 2)
      - 14 s
+   * - A halted hart with no program running presents no data request, vector request,
+       debug-link fetch or tile cache fetch, and debug mode never fetches through the tile
+       cache
+     - tri_core (``tri_core_halt_checker``)
+     - default build, every input free; the multiplier and divider results and the two
+       products of the vector memory span are free values
+     - abc pdr; covers btormc
+     - unbounded; covers within 24 steps
+     - 66 s
+   * - At most one abstract command is in flight: none is accepted while busy is 1, busy is 1
+       exactly from acceptance to the command's end, so it falls once per command, the start
+       goes out once and only to the command's hart, and the hart's report of the program's
+       end drops busy in the next cycle
+     - tri_dbg, tri_dbg_cmd, tri_dbg_sba (``tri_dbg_props``)
+     - full size, register port, debug link and system bus free
+     - smtbmc yices, k-induction
+     - unbounded (k = 4); covers within 18 steps
+     - 25 s
+   * - A core enters and stays in the debug reset only with no request outstanding
+     - tri_dbg and four tri_tile_dbg, with a model of each core (``tri_tile_reset_checker``)
+     - full size, 16 core models, register port and system bus free
+     - abc pdr; covers smtbmc yices
+     - unbounded; covers within 40 steps
+     - 15 s
 
 The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
 load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and
@@ -1006,6 +1035,21 @@ We note these limits of the proofs:
   The bound checker asserts the two channel rules but not the walker geometry. The proof
   replaces the register-file macros by a model whose read data is free in every cycle, so it
   covers the entry bookkeeping but not the data path.
+- The halted-hart proof replaces the multiplier result, the divider result and the two
+  products of the vector memory span (element count and stride span) by free values, because
+  the SMT solver of the cover task stalls on them. Free values allow every behaviour of the
+  real design and more, so the proof still holds for it, and the pipeline control, the fetch
+  unit, the load-store slots and the vector dispatch stay exact.
+- The debug reset proof replaces each core by a model of its contract. A core issues requests
+  only until it takes the stop, takes the stop only while its tile presents it, reports
+  stopped only once it has taken the stop and every response has arrived, and keeps the
+  report until its reset. The core checker asserts the last two rules in simulation
+  (``a_stopped_quiet`` and ``a_stopped_sticky``), but no proof covers them. The tile checker
+  asserts the property itself in the top-level simulation, as a reset entry after every core
+  of the tile reported stopped and no response to a core held in reset.
+- The command proof leaves the debug link inputs free, so it also holds for a hart that
+  reports an end it never started. That a hart reports exactly one end per start is not
+  proved.
 - The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
   (16 harts, 8 bulk heads, AGE_LIMIT 40) abc pdr ran 18 minutes without a result. The bound
   checker asserts the same properties at that size in simulation. Both bulk bounds are

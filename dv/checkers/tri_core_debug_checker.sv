@@ -178,3 +178,41 @@ bind tri_core tri_core_debug_cover u_debug_cover (
     .program_abort(u_debug.end_flush && u_debug.abort_reg),
     .stop_running (u_debug.end_flush && u_debug.stop_reg)
 );
+
+// HALTED HART REQUESTS
+// Debug mode fetches over the debug link only, and a halted hart without a program issues nothing.
+module tri_core_halt_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic dbg_halted,
+    input logic dbg_running,
+    input logic dbg_fetch_valid,
+    input logic m_fetch_req_valid,
+    input logic m_data_req_valid,
+    input logic m_vec_req_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire halted_idle = dbg_halted && !dbg_running;
+
+  a_debug_fetch_on_link :
+  assert property (dbg_halted |-> !m_fetch_req_valid);
+
+  a_halted_idle_no_request :
+  assert property (halted_idle |-> !m_data_req_valid && !m_vec_req_valid && !dbg_fetch_valid);
+
+endmodule
+
+bind tri_core tri_core_halt_checker u_core_halt_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dbg_halted       (dbg_halted),
+    .dbg_running      (dbg_running),
+    .dbg_fetch_valid  (dbg_fetch_valid),
+    .m_fetch_req_valid(m_fetch_req_valid),
+    .m_data_req_valid (m_data_req_valid),
+    .m_vec_req_valid  (m_vec_req_valid)
+);

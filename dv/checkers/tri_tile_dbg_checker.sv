@@ -77,3 +77,43 @@ bind tri_tile_dbg tri_tile_dbg_checker u_tri_tile_dbg_checker (
     .core_fetch_valid    (core_fetch_valid),
     .core_done_valid     (core_done_valid)
 );
+
+// DEBUG RESET ENTRY
+// The cores of a tile enter the debug reset only once every one has reported stopped, and no
+// response reaches a core, its vector unit or its load-store unit while they are held.
+module tri_tile_reset_checker (
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               core_rst_n,
+    input logic [                    `TRI_CORES_PER_TILE-1:0] dbg_stopped,
+    input logic [                    `TRI_CORES_PER_TILE-1:0] fetch_rsp_valid,
+    input logic [                    `TRI_CORES_PER_TILE-1:0] dbg_fetch_rsp_valid,
+    input logic [                  `TRI_CORES_PER_TILE*2-1:0] data_rsp_valid,
+    input logic [`TRI_CORES_PER_TILE*`TRI_VLSU_RSP_LANES-1:0] vlsu_rsp_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_reset_after_stopped :
+  assert property ($fell(core_rst_n) |-> $past(&dbg_stopped))
+  else $error("tri_tile: debug reset entered before every core reported stopped");
+
+  a_no_response_in_reset :
+  assert property (!core_rst_n |-> fetch_rsp_valid == '0 && dbg_fetch_rsp_valid == '0 &&
+                   data_rsp_valid == '0 && vlsu_rsp_valid == '0)
+  else $error("tri_tile: response to a core held in the debug reset");
+
+endmodule
+
+bind tri_tile tri_tile_reset_checker u_tri_tile_reset_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .core_rst_n         (core_rst_n),
+    .dbg_stopped        (dbg_stopped),
+    .fetch_rsp_valid    (fetch_rsp_valid),
+    .dbg_fetch_rsp_valid(dbg_fetch_rsp_valid),
+    .data_rsp_valid     (data_rsp_valid),
+    .vlsu_rsp_valid     (vlsu_rsp_valid)
+);
