@@ -992,8 +992,10 @@ and produced a counterexample.
      - 14 s
    * - A halted hart with no program running presents no data request, vector request,
        debug-link fetch or tile cache fetch, and debug mode never fetches through the tile
-       cache
-     - tri_core (``tri_core_halt_checker``)
+       cache. A stopped hart presents no request, has no load-store slot, line fetch or vector
+       memory instruction outstanding, and stays stopped until its reset
+     - tri_core (``tri_core_halt_checker``, and ``a_stopped_quiet`` and ``a_stopped_sticky``
+       of ``tri_core_debug_checker``)
      - default build, every input free; the multiplier and divider results and the two
        products of the vector memory span are free values
      - abc pdr; covers btormc
@@ -1043,10 +1045,12 @@ We note these limits of the proofs:
 - The debug reset proof replaces each core by a model of its contract. A core issues requests
   only until it takes the stop, takes the stop only while its tile presents it, reports
   stopped only once it has taken the stop and every response has arrived, and keeps the
-  report until its reset. The core checker asserts the last two rules in simulation
-  (``a_stopped_quiet`` and ``a_stopped_sticky``), but no proof covers them. The tile checker
-  asserts the property itself in the top-level simulation, as a reset entry after every core
-  of the tile reported stopped and no response to a core held in reset.
+  report until its reset. The halted-hart proof shows the last two rules on tri_core for the
+  requests the core itself tracks. Requests still inside the vector unit and the load-store
+  unit are seen by the core only through its vector memory tracking and the vector unit's idle
+  signal, so for them the contract rests on simulation. The tile checker asserts the property
+  itself in the top-level simulation, as a reset entry after every core of the tile reported
+  stopped and no response to a core held in reset.
 - The command proof leaves the debug link inputs free, so it also holds for a hart that
   reports an end it never started. That a hart reports exactly one end per start is not
   proved.
