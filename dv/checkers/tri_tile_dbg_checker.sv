@@ -96,6 +96,7 @@ module tri_tile_reset_checker (
   endclocking
   default disable iff (!rst_n);
 
+  // ENTRY AND HOLD
   a_reset_after_stopped :
   assert property ($fell(core_rst_n) |-> $past(&dbg_stopped))
   else $error("tri_tile: debug reset entered before every core reported stopped");

@@ -54,7 +54,7 @@ module dbg_cmd_env (
       done_arrived_reg <= 1'b0;
       reported_reg     <= 2'd0;
     end else begin
-      open_count_reg   <= open_count_reg + 2'(accept) - 2'(command_end);
+      open_count_reg <= open_count_reg + 2'(accept) - 2'(command_end);
       if (accept) started_reg <= 1'b0;
       else if (m_dbg_cmd_start != '0) started_reg <= 1'b1;
       if (command_end) program_reg <= 1'b0;
