@@ -164,11 +164,13 @@ formal-%:
 	    > $(BUILD)/formal/$*.result; \
 	fi
 
-# The debug proofs hold a proof task and a cover task, each under the time limit, and pass
-# only when both end in PASS
+# The debug proofs hold proof tasks and a cover task, listed in the [tasks] section of the
+# .sby file. Each task runs under the time limit, and the proof passes only when all end in PASS.
 formal-dbg_%:
 	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/dbg_$*.result; start=$$(date +%s); failed=0; \
-	for task in prove cover; do \
+	tasks=$$(sed -n '/^\[tasks\]/,/^\[options\]/p' dv/formal/dbg_$*/dbg_$*.sby | grep -v '^\[' | grep .); \
+	[ -n "$$tasks" ] || failed=1; \
+	for task in $$tasks; do \
 	  timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/dbg_$*_$$task dv/formal/dbg_$*/dbg_$*.sby \
 	    $$task > $(BUILD)/formal/dbg_$*_$$task.log 2>&1 || failed=1; \
 	  grep -q "DONE (PASS" $(BUILD)/formal/dbg_$*_$$task.log || failed=1; \

@@ -915,8 +915,8 @@ specification (assumptions) and states the property as immediate assertions. The
 concurrent assertions in the bound checkers named in the table, so the unit and top-level
 simulations check them too.
 
-The debug proofs (``dbg_*``) hold a second task, a cover task, that ``make formal`` runs after
-the proof. Every cover statement of the environment must be reached within the cover depth,
+The debug proofs (``dbg_*``) also hold a cover task, which ``make formal`` runs after the
+proof tasks listed in the ``.sby`` file. Every cover statement of the environment must be reached within the cover depth,
 so a property cannot pass only because its condition never arises. A proof or cover task that
 ends in anything but PASS, or runs past ``FORMAL_LIMIT``, fails the proof.
 
@@ -996,8 +996,8 @@ and produced a counterexample.
        memory instruction outstanding, and stays stopped until its reset
      - tri_core (``tri_core_halt_checker``, and ``a_stopped_quiet`` and ``a_stopped_sticky``
        of ``tri_core_debug_checker``)
-     - default build, every input free; the multiplier and divider results and the two
-       products of the vector memory span are free values
+     - default and minimal builds (two proof tasks), every input free; the multiplier and
+       divider results and the two products of the vector memory span are free values
      - abc pdr; covers btormc
      - unbounded; covers within 24 steps
      - 66 s
