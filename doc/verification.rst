@@ -939,7 +939,7 @@ and produced a counterexample.
      - full size
      - smtbmc bitwuzla
      - 1 (combinational, covers every input)
-     - 8 s
+     - 3 s
    * - A waiting scalar request sees at most two grants of each other hart and 2(N-1) in
        all; bulk passes a pending scalar request only with the age at AGE_LIMIT; the system
        node lane waits fewer than 2 x (AGE_LIMIT + 1) ready cycles and a lower bulk head
@@ -950,14 +950,14 @@ and produced a counterexample.
        BULK_AGE_LIMIT 2
      - abc pdr
      - unbounded
-     - 10 s
+     - 9 s
    * - A reservation is valid exactly while no write to its word and no SC of its hart
        followed the LR
      - tri_bank_resv (``tri_bank_resv_checker``)
      - full size, requests from two harts
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 15 s
+     - 3 s
    * - The write FIFO holds at most one entry per word with its newest value, a lookup
        returns it, a drain writes it, the older of two words drains first, and a correction
        takes only a slot left free by the write of the same cycle
@@ -965,7 +965,7 @@ and produced a counterexample.
      - full size, two watched words
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 42 s
+     - 5 s
    * - Per-source, per-bank order of grants and exactly one response per request, on the
        request's slot, in issue order per bank
      - tri_net_req_link, tri_tilexbar, tri_bank, tri_net_rsp_link (``tri_xbar_order_checker``)
@@ -973,14 +973,14 @@ and produced a counterexample.
        (real, RAM data free) and 1 (model of the bank contract); no bulk traffic
      - abc scorr, pdr
      - unbounded
-     - 286 s
+     - 79 s
    * - A load-store tag is never given out while in use, and is freed once, after its
        response
      - tri_vlsu_rsp (``tri_vlsu_tag_checker``)
      - full size, 16 tags, 24 lanes
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 117 s
+     - 28 s
    * - A staging entry never takes a beat while it holds one, only entries holding a beat
        written before the last edge are read and freed, reservations never exceed the
        buffer, and the realignment register and quad FIFO never hold more than three beats
@@ -989,7 +989,7 @@ and produced a counterexample.
        data
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 14 s
+     - 7 s
    * - A halted hart with no program running presents no data request, vector request,
        debug-link fetch or tile cache fetch, and debug mode never fetches through the tile
        cache. A stopped hart presents no request, has no load-store slot, line fetch or vector
@@ -1000,7 +1000,7 @@ and produced a counterexample.
        divider results and the two products of the vector memory span are free values
      - abc pdr; covers btormc
      - unbounded; covers within 24 steps
-     - 66 s
+     - 106 s
    * - At most one abstract command is in flight: none is accepted while busy is 1, busy is 1
        exactly from acceptance to the command's end, so it falls once per command, the start
        goes out once and only to the command's hart, and the hart's report of the program's
@@ -1009,17 +1009,18 @@ and produced a counterexample.
      - full size, register port, debug link and system bus free
      - smtbmc yices, k-induction
      - unbounded (k = 4); covers within 18 steps
-     - 25 s
+     - 23 s
    * - A core enters and stays in the debug reset only with no request outstanding
      - tri_dbg and four tri_tile_dbg, with a model of each core (``tri_tile_reset_checker``)
      - full size, 16 core models, register port and system bus free
      - abc pdr; covers smtbmc yices
      - unbounded; covers within 40 steps
-     - 15 s
+     - 12 s
 
 The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
-load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and
-3 minutes 43 seconds of CPU time, on one CPU, since the proofs run one after another.
+load from other jobs. The whole target took 4 minutes 35 seconds of wall-clock time and
+4 minutes 13 seconds of CPU time, on one CPU, since the proofs run one after another. The
+times of the debug proofs include their cover tasks.
 
 We note these limits of the proofs:
 
