@@ -991,8 +991,8 @@ and produced a counterexample.
      - unbounded (k = 2)
      - 7 s
    * - A halted hart with no program running presents no data request, vector request,
-       debug-link fetch or tile cache fetch, and debug mode never fetches through the tile
-       cache. A stopped hart presents no request, has no load-store slot, line fetch or vector
+       debug-link fetch or tile cache fetch and has no load-store slot, line fetch or vector
+       memory instruction outstanding, and debug mode never fetches through the tile cache. A stopped hart presents no request, has no load-store slot, line fetch or vector
        memory instruction outstanding, and stays stopped until its reset
      - tri_core (``tri_core_halt_checker``, and ``a_stopped_quiet`` and ``a_stopped_sticky``
        of ``tri_core_debug_checker``)

@@ -180,7 +180,8 @@ bind tri_core tri_core_debug_cover u_debug_cover (
 );
 
 // HALTED HART REQUESTS
-// Debug mode fetches over the debug link only, and a halted hart without a program issues nothing.
+// Debug mode fetches over the debug link only, and a halted hart without a program issues
+// nothing and has nothing outstanding.
 module tri_core_halt_checker (
     input logic clk,
     input logic rst_n,
@@ -189,7 +190,10 @@ module tri_core_halt_checker (
     input logic dbg_fetch_valid,
     input logic m_fetch_req_valid,
     input logic m_data_req_valid,
-    input logic m_vec_req_valid
+    input logic m_vec_req_valid,
+    input logic [1:0] slot_busy,
+    input logic fetch_idle,
+    input logic vmem_empty
 );
 
   default clocking cb @(posedge clk);
@@ -204,6 +208,9 @@ module tri_core_halt_checker (
   a_halted_idle_no_request :
   assert property (halted_idle |-> !m_data_req_valid && !m_vec_req_valid && !dbg_fetch_valid);
 
+  a_halted_idle_drained :
+  assert property (halted_idle |-> slot_busy == 2'b00 && fetch_idle && vmem_empty);
+
 endmodule
 
 bind tri_core tri_core_halt_checker u_core_halt_checker (
@@ -214,5 +221,8 @@ bind tri_core tri_core_halt_checker u_core_halt_checker (
     .dbg_fetch_valid  (dbg_fetch_valid),
     .m_fetch_req_valid(m_fetch_req_valid),
     .m_data_req_valid (m_data_req_valid),
-    .m_vec_req_valid  (m_vec_req_valid)
+    .m_vec_req_valid  (m_vec_req_valid),
+    .slot_busy        (slot_busy),
+    .fetch_idle       (fetch_idle),
+    .vmem_empty       (vmem_empty)
 );

@@ -35,11 +35,12 @@ module dbg_halt_env (
 
   // PROPERTIES
   // Debug mode never fetches through the tile cache, and a halted hart without a program
-  // issues nothing at all.
+  // issues nothing at all and has nothing outstanding.
   always_comb begin
     if (!init_reg && rst_n) begin
       assert (!dbg_halted || !m_fetch_req_valid);
       assert (!halted_idle || (!m_data_req_valid && !m_vec_req_valid && !dbg_fetch_valid));
+      assert (!halted_idle || (slot_busy == 2'b00 && fetch_idle && vmem_empty));
     end
   end
 
