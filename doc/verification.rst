@@ -924,6 +924,11 @@ specification (assumptions) and states the property as immediate assertions. The
 concurrent assertions in the bound checkers named in the table, so the unit and top-level
 simulations check them too.
 
+The debug proofs (``dbg_*``) also hold a cover task, which ``make formal`` runs after the
+proof tasks listed in the ``.sby`` file. Every cover statement of the environment must be reached within the cover depth,
+so a property cannot pass only because its condition never arises. A proof or cover task that
+ends in anything but PASS, or runs past ``FORMAL_LIMIT``, fails the proof.
+
 Where a property is about one of many entries (a word, a hart, a bulk head), the environment
 picks it freely in the first cycle and holds it, so the proof covers every choice. Every
 proof except the address mapper's was also run once on a copy of the RTL with a planted fault
@@ -943,7 +948,7 @@ and produced a counterexample.
      - full size
      - smtbmc bitwuzla
      - 1 (combinational, covers every input)
-     - 8 s
+     - 3 s
    * - A waiting scalar request sees at most two grants of each other hart and 2(N-1) in
        all; bulk passes a pending scalar request only with the age at AGE_LIMIT; the system
        node lane waits fewer than 2 x (AGE_LIMIT + 1) ready cycles and a lower bulk head
@@ -954,14 +959,14 @@ and produced a counterexample.
        BULK_AGE_LIMIT 2
      - abc pdr
      - unbounded
-     - 10 s
+     - 9 s
    * - A reservation is valid exactly while no write to its word and no SC of its hart
        followed the LR
      - tri_bank_resv (``tri_bank_resv_checker``)
      - full size, requests from two harts
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 15 s
+     - 3 s
    * - The write FIFO holds at most one entry per word with its newest value, a lookup
        returns it, a drain writes it, the older of two words drains first, and a correction
        takes only a slot left free by the write of the same cycle
@@ -969,7 +974,7 @@ and produced a counterexample.
      - full size, two watched words
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 42 s
+     - 5 s
    * - Per-source, per-bank order of grants and exactly one response per request, on the
        request's slot, in issue order per bank
      - tri_net_req_link, tri_tilexbar, tri_bank, tri_net_rsp_link (``tri_xbar_order_checker``)
@@ -977,14 +982,14 @@ and produced a counterexample.
        (real, RAM data free) and 1 (model of the bank contract); no bulk traffic
      - abc scorr, pdr
      - unbounded
-     - 286 s
+     - 79 s
    * - A load-store tag is never given out while in use, and is freed once, after its
        response
      - tri_vlsu_rsp (``tri_vlsu_tag_checker``)
      - full size, 16 tags, 24 lanes
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 117 s
+     - 28 s
    * - A staging entry never takes a beat while it holds one, only entries holding a beat
        written before the last edge are read and freed, reservations never exceed the
        buffer, and the realignment register and quad FIFO never hold more than three beats
@@ -993,11 +998,38 @@ and produced a counterexample.
        data
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 14 s
+     - 7 s
+   * - A halted hart with no program running presents no data request, vector request,
+       debug-link fetch or tile cache fetch and has no load-store slot, line fetch or vector
+       memory instruction outstanding, and debug mode never fetches through the tile cache. A stopped hart presents no request, has no load-store slot, line fetch or vector
+       memory instruction outstanding, and stays stopped until its reset
+     - tri_core (``tri_core_halt_checker``, and ``a_stopped_quiet`` and ``a_stopped_sticky``
+       of ``tri_core_debug_checker``)
+     - default and minimal builds (two proof tasks), every input free; the multiplier and
+       divider results and the two products of the vector memory span are free values
+     - abc pdr; covers btormc
+     - unbounded; covers within 24 steps
+     - 106 s
+   * - At most one abstract command is in flight: none is accepted while busy is 1, busy is 1
+       exactly from acceptance to the command's end, so it falls once per command, the start
+       goes out once and only to the command's hart, and the hart's report of the program's
+       end drops busy in the next cycle
+     - tri_dbg, tri_dbg_cmd, tri_dbg_sba (``tri_dbg_props``)
+     - full size, register port, debug link and system bus free
+     - smtbmc yices, k-induction
+     - unbounded (k = 4); covers within 18 steps
+     - 23 s
+   * - A core enters and stays in the debug reset only with no request outstanding
+     - tri_dbg and four tri_tile_dbg, with a model of each core (``tri_tile_reset_checker``)
+     - full size, 16 core models, register port and system bus free
+     - abc pdr; covers smtbmc yices
+     - unbounded; covers within 40 steps
+     - 12 s
 
 The run times are wall-clock times of one ``make formal`` on a shared 8-core machine under
-load from other jobs. The whole target took 8 minutes 30 seconds of wall-clock time and
-3 minutes 43 seconds of CPU time, on one CPU, since the proofs run one after another.
+load from other jobs. The whole target took 4 minutes 35 seconds of wall-clock time and
+4 minutes 13 seconds of CPU time, on one CPU, since the proofs run one after another. The
+times of the debug proofs include their cover tasks.
 
 We note these limits of the proofs:
 
@@ -1015,6 +1047,23 @@ We note these limits of the proofs:
   The bound checker asserts the two channel rules but not the walker geometry. The proof
   replaces the register-file macros by a model whose read data is free in every cycle, so it
   covers the entry bookkeeping but not the data path.
+- The halted-hart proof replaces the multiplier result, the divider result and the two
+  products of the vector memory span (element count and stride span) by free values, because
+  the SMT solver of the cover task stalls on them. Free values allow every behaviour of the
+  real design and more, so the proof still holds for it, and the pipeline control, the fetch
+  unit, the load-store slots and the vector dispatch stay exact.
+- The debug reset proof replaces each core by a model of its contract. A core issues requests
+  only until it takes the stop, takes the stop only while its tile presents it, reports
+  stopped only once it has taken the stop and every response has arrived, and keeps the
+  report until its reset. The halted-hart proof shows the last two rules on tri_core for the
+  requests the core itself tracks. Requests still inside the vector unit and the load-store
+  unit are seen by the core only through its vector memory tracking and the vector unit's idle
+  signal, so for them the contract rests on simulation. The tile checker asserts the property
+  itself in the top-level simulation, as a reset entry after every core of the tile reported
+  stopped and no response to a core held in reset.
+- The command proof leaves the debug link inputs free, so it also holds for a hart that
+  reports an end it never started. That a hart reports exactly one end per start is not
+  proved.
 - The arbiter proof runs at 4 harts, 4 bulk heads and AGE_LIMIT 6. At the crossbar's size
   (16 harts, 8 bulk heads, AGE_LIMIT 40) abc pdr ran 18 minutes without a result. The bound
   checker asserts the same properties at that size in simulation. Both bulk bounds are
