@@ -949,6 +949,30 @@ its hold margin.
      - 63.0 / 43.8
      - 0 / 0
      - met, 13 min
+   * - ``tri_axi`` with the system bus port
+     - 9ece007, current, 50 ps
+     - 16,582 / 2225.1
+     - 73.8 x 73.8, 47 %
+     - 1410.5 / 1594.8
+     - 59.4 / 41.9
+     - 0 / 0
+     - met, 24 min
+   * - ``tri_dbg``
+     - 6134913, current, 50 ps
+     - 11,056 / 1396.4
+     - 58.3 x 58.3, 48 %
+     - 1053.1 / 1491.9
+     - 57.9 / 47.1
+     - 0 / 0
+     - met, 18 min
+   * - ``tri_sysnode_regbus`` with the debug block
+     - 2ab68b5, current, 50 ps
+     - 2,496 / 266.6
+     - 27.0 x 27.0, 52 %
+     - 1207.6 / 1533.1
+     - 99.9 / 47.5
+     - 0 / 0
+     - met, 7 min
    * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 2
      - aba3ffe, current, 50 ps
      - 39,601 / 5566.8
@@ -1312,15 +1336,21 @@ its SIMD and fixed-point units, 48,241 cells in the first cluster netlist) and `
 (the multiply and divide sequencer, 48,553 there) were laid out whole at their default sizes,
 ``tri_vec_perm`` at its default size and ``tri_vec_regfile`` at ``WIDTH`` 64. The logic of the
 vector unit's own level (queue, issue, tags, scoreboard and core responses) is the unit
-``tri_vec_issue``, which is laid out alone with its file list ``rtl/vec/tri_vec_issue.f``.
+``tri_vec_issue``, with its own file list ``rtl/vec/tri_vec_issue.f`` for a layout alone.
 ``tri_vec`` itself only connects the units, and its trace module ``tri_vec_trace`` drives
 nothing but monitor wires, so synthesis removes it. The DMA is split the same way into its two
-channels and ``tri_dma_ctrl`` (``rtl/sys/tri_dma_ctrl.f``).
+channels and ``tri_dma_ctrl`` (``rtl/sys/tri_dma_ctrl.f``). Neither unit has been laid out
+yet (Blocks not laid out).
 
 ``tri_core`` was laid out whole on commit fbadc3e, whose core RTL is that of the release tree.
 Its worst setup path at WC keeps 426.7 ps after routing, against 916.4 ps in the synthesis of the
 same core RTL on c959c27. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps the whole of
 the block but half of its counters. Every routed netlist of this section passes ``make xstart``.
+
+The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
+``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
+table gives, whose RTL of these units is that of the current tree. ``tri_core`` with debug mode
+and triggers has no layout yet (Blocks not laid out).
 
 .. list-table:: Detailed router, from the ``make pnr`` runs of the tables above
    :header-rows: 1
@@ -1433,15 +1463,24 @@ the build machine, and the open rows wait for it.
        after the seventh, and 103, 100 and 99 after the last three, which ran on about one
        thread for three to ten minutes each. The run was stopped after 95 min in the router
      - stopped. Attempt 2 at 30 % use met (Routed blocks)
+   * - ``tri_core`` with debug mode and triggers
+     - default, 62,007 cells after synthesis on 0573c90 (61,564 on 0ea82ce)
+     - The run on 0573c90 placed the block, built the clock tree and routed it globally. Its
+       detailed router was killed by the kernel for memory at 11.5 GB, while eight cluster
+       testbench builds and simulations shared the machine, so it gives no figure and is not
+       counted as an attempt. A run on 0ea82ce was started with the machine quieter
+     - not met yet
    * - ``tri_dma`` level above its channels
      - the level that joins the two channels (register file, interrupts, read burst limit,
        quad arbitration and write burst order), 67,875 cells and 8 macros for the whole block
        in the cluster netlist
      - none. The channel ``tri_dma_chan``, of which the block holds two that differ only in
-       a source constant, met on 1ce45ff (Routed blocks)
+       a source constant, met on 1ce45ff (Routed blocks). The level's logic is now the unit
+       ``tri_dma_ctrl``, which has not been synthesized or laid out
      - not run
    * - ``tri_vec`` top level
-     - the level that joins its laid-out submodules
+     - the level that joins its laid-out submodules, now the unit ``tri_vec_issue`` (17,416
+       cells after synthesis on 8f87eec, +1101.2 / +1466.5 ps of setup at WC / BC)
      - none
      - not run
    * - ``tri_tile``, ``tri_cluster``
