@@ -178,7 +178,8 @@ bind tri_vec tri_vec_commit_mon u_vec_commit_mon (
     .done_seq      (trace_done_seq)
 );
 
-// Debug-mode dispatches, seen at the core
+// Debug-mode dispatches, seen at the core. A vector instruction leaves the core in writeback,
+// so its mode is the one that stage carries.
 module tri_vec_debug_mon (
     input wire clk,
     input wire rst_n,
@@ -207,5 +208,5 @@ bind tri_core tri_vec_debug_mon u_vec_debug_mon (
     .clk           (clk),
     .rst_n         (rst_n),
     .dispatch_valid(m_vec_req_valid),
-    .debug_mode    (debug_mode)
+    .debug_mode    (w_debug)
 );
