@@ -11,8 +11,8 @@ is `doc/interface.rst`, with the unit boundaries in `doc/units.rst` and a design
 Release 1.0 is commit e0db52d, on which the pinned CI run of its results below was measured.
 Since then RISC-V external debug has been added: a Debug Specification 1.0 debug module with
 system bus access in the system node, debug mode with four triggers in every hart, and the debug
-reset (`doc/debug.rst`). Debug is not yet a release. Its open items are in the known issues, and
-the rows measured on the debug tree name commit 5eccc8f, whose RTL is that of the current tree.
+reset (`doc/debug.rst`). Debug is not yet a release: its closure for release 1.1 is under way,
+its open items are in the known issues, and each row measured on the debug tree names its commit.
 
 ```
             +---------------------------- tri_cluster ----------------------------+
@@ -86,6 +86,7 @@ every block in `doc/implementation.rst`.
 | Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants` | e0db52d |
 | Equivalence proofs of the mutant rows | all proved | 11 of 11 proved, 933 s | `make mutants-equiv` | 1ce45ff |
 | Formal proofs | all proved | 7 of 7 | `make formal` | e0db52d |
+| Formal proofs with the three debug proofs (a halted hart issues no request, one command in flight with one fall of busy, debug reset only with nothing outstanding), all unbounded | all proved | 10 of 10 in 4 min 35 s | `make formal` | 1b8cadc |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 20 blocks and units met (below); the levels of tri_vec and tri_dma above their units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
@@ -101,8 +102,11 @@ every block in `doc/implementation.rst`.
 | External debug cases at the top level, both builds | pass | 24 of 32 pass in the default build; 2 fail in the program buffer and 6 of the corner and debug reset cases fail, all listed in `dv/known_failures.txt` | `make test-top` | 5eccc8f and the testbench of 735b119 |
 | Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | 5eccc8f |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,477 / 99.6% of 2,242; 94 of 95 cover points, cover_dbg_cancel not hit | `make coverage` | 5eccc8f |
-| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +943.0 ps at WC, 62,007 cells | `make synth BLOCK=tri_core` | 37034f7 |
+| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +987.3 ps at WC, +1524.9 at BC, 61,564 cells | `make synth BLOCK=tri_core` | core RTL of 0ea82ce |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
+| Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
+| tri_dbg, tri_axi with the system bus port and tri_sysnode_regbus laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5 and +1207.6 ps of setup at WC, hold +57.9, +59.4 and +99.9 ps at WC and +47.1, +41.9 and +47.5 ps at BC, and each passes the X-start check | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5 |
+| Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | 18 stops (6 halts, 12 steps), 810 register values and dpc and dcsr at each equal to Spike, writes read back, 167 final state words equal | `make gate-debug` | netlist of 0573c90 |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
@@ -144,7 +148,7 @@ to 40% slower).
 | `make ci` | lint, elab and formal side by side, then test, coverage and mutants | yes |
 | `make lint` | Verilator `-Wall` and slang on both builds and on tri_ctrl at `PERF_HARTS` 8 | yes |
 | `make elab` | Yosys on both builds, for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make formal` | the seven SymbiYosys proofs | yes |
+| `make formal` | the ten SymbiYosys proofs | yes |
 | `make test` | every testbench of `dv/ci_units.txt`, with the cases of `dv/known_failures.txt` reported apart | yes |
 | `make test-core`, `make test-top`, `make test-top-minimal` | core programs against Spike, and cluster programs and host traffic in both builds | yes |
 | `make unit-NAME` | the unit testbench in `dv/unit/NAME` | if in `dv/ci_units.txt` |
@@ -155,6 +159,7 @@ to 40% slower).
 | `make unit-xbar-realbank` | the crossbar testbench with the real tri_bank | no |
 | `make formal-vlsu-rsp`, `make model` | the bounded check of tri_vlsu's response side and the Murphi protocol models | no |
 | `make format`, `make format-check` | Verible on every RTL file, rewriting or reporting | no |
+| `make gate-debug GATE_NETLIST=<tri_core netlist>`, `make test-top-dbg-gate` | the debug case dbg_gate, which halts, steps and reads hart 0 through its debug ports and compares every stop with Spike, with hart 0's core a netlist or in RTL | no |
 | `make synth`, `make pnr`, `make pnr-results`, `make xstart`, `make gate-top` | synthesis, layout, X start and gate-level runs of one block (`BLOCK=`), see `doc/implementation.rst` | no |
 
 The long suites run outside CI, each under its own target above. `doc/verification.rst`
@@ -162,19 +167,18 @@ describes the test runs, coverage and mutants.
 
 ## Known issues
 
-The documents named in the items give the details. No known issue is data corruption or a hang, but the untraced debug cases below may hide one. `dv/known_failures.txt` lists the failing debug cases named below, which `make test` reports apart.
+The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not closed: its new RTL has no mutant rows and no SymbiYosys proofs yet, its checkers' cover points have not been compared with the list the closure needs, tri_core with debug, tri_dbg and tri_tile_dbg have no layout, no netlist with debug has run at gate level, and the cluster has not been synthesized with debug (`doc/debug.rst`).
-- A faulting vector load in the program buffer writes the elements before the fault into its destination, although an exception in debug mode must change no register, so dbgt_pbvec fails; vstart and vl are kept (`doc/verification.rst`).
-- A program-buffer access to a word with a double-bit error sets ERR_STATUS bit 1 and raises irq_host_err, because the bank reports the uncorrectable read to tri_ctrl whatever the requester, so dbgt_pberr fails; mip bit 16, ERR_STATUS bit 2 and BUSERR_ADDR are kept (`doc/verification.rst`).
-- Six corner and debug reset cases fail and are listed in `dv/known_failures.txt` with their symptoms: dbgr_irq, dbgr_divide (whether a divide in execute completes before a halt is not settled in the specification), dbgr_requests, dbgr_reset_held, dbgr_reset_pulse and dbgr_reset_halt. They have not been traced to the stimulus or the design, so a design fault among them is not ruled out (`doc/verification.rst`).
-- The cover point of a command cancelled between acceptance and start (cover_dbg_cancel) is never reached, and is listed as a known coverage failure.
-- `.ci/run` has not been run pinned to two CPUs since external debug was added. Its last unpinned run used 195 CPU minutes up to the coverage stage and 62 more in the mutants, about 128 minutes on two CPUs. The unit testbenches are now compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os), the trigger unit testbench's model once, and the body of the cluster testbench's main process at -O0, which brings the stages to about 159 CPU minutes, about 80 minutes on two CPUs. The two cluster suites take 104 of these minutes. The default cluster build was measured at 1,381 CPU seconds (775 s on two jobs), the build without vector units, SECDED and PMP is scaled from it by its C++ size, the cluster cases are taken from the last run, and the other stages were measured on the current tree.
-- tri_core with debug mode and triggers synthesizes to 62,007 cells, above the 60,000 of a laid-out unit, 5,060 more than before, 2,300 to 2,900 of them in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
+- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and a second run had not finished. tri_tilexbar, tri_bank and tri_vlsu, which gained the debug marker, have not been synthesized or laid out again. The new units tri_vec_issue and tri_dma_ctrl are not laid out, and tri_dma_ctrl is not synthesized. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
+- The gate-level debug case ran on the tri_core netlist of 0573c90, before the core's vector-fault fix and the debug marker, not on the current core (`doc/implementation.rst`).
+- dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
+- An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
+- One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
+- tri_core with debug mode and triggers synthesizes to 61,564 cells, above the 60,000 of a laid-out unit, most of the increase in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
-- The levels of tri_vec and tri_dma above their laid-out units have no layout, because one layout runs at a time and these did not fit (`doc/implementation.rst`).
+- The levels of tri_vec and tri_dma above their laid-out units, now the units tri_vec_issue and tri_dma_ctrl, have no layout, because one layout runs at a time and these did not fit (`doc/implementation.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
 - tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
 - Three blocks are above their cell budgets: tri_tilexbar (98,509 against 60,000, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
@@ -196,7 +200,7 @@ The documents named in the items give the details. No known issue is data corrup
 - vsetvl gives VLMAX for AVL between VLMAX and 2 x VLMAX, as Spike does, rather than the also legal ceil(AVL / 2) (`doc/verification_vec.rst`).
 - Top-level tests time barrier release and load-to-use at the core, reach the DMA windows only by holding a B response, get the quads of dma_spm_tiles through timing, run the scalar kernel in the minimal build's dma_accept and do not match ECC corrections with injections (`doc/verification.rst`).
 - Stores alone never fill a bank write FIFO, because it drains in every free port cycle, so full-FIFO cases are reached only through SECDED corrections (`doc/protocol_models.rst`).
-- Mutant rows M57, M59 and M66 left with the lines they mutated and no new rows were drawn, and M28 and M50 are waived with written reasons (`dv/mutants/waivers.tsv`, `doc/verification.rst`).
+- Mutant rows M57, M59 and M66 left with the lines they mutated and no rows were drawn in their place, and M28 and M50 are waived with written reasons (`dv/mutants/waivers.tsv`, `doc/verification.rst`).
 - A change to a file that a mutant proof reads fails `make mutants` until `make mutants-equiv` has been rerun, and every proof reads `rtl/include` (`doc/verification.rst`).
 
 ## Known limits
