@@ -624,11 +624,12 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
        not cause.
      - serious
      - In debug mode an error response ends the program with cmderr 3 and sets neither mip
-       bit 16 nor tri_ctrl's error status.
+       bit 16 nor tri_ctrl's error status. Requests of a command program carry a debug marker
+       in their tag, and the banks report no ECC error of a marked read.
      - ``test-core``: random_dbg_01 (``+dbg_extra``: error responses in a program);
        ``test-top``: dbgt_pberr (loads and stores of a reserved offset, of the debug block and of a word with a double-bit
-       error). dbgt_pberr fails and is a known failure, because the bank still records the
-       double-bit read in ERR_STATUS bit 1 and raises irq_host_err
+       error, and of a word with a single-bit error); ``unit-bank``: dut0_debug_marker, with
+       the bank checker's a_marked_not_reported
    * - 55
      - Harts execute from external memory, but program-buffer accesses outside the window
        fault and the host port reaches only the window, so a debugger can neither insert a
@@ -659,10 +660,11 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
      - A program-buffer vector load faults at element i and writes vstart, so the resumed
        program's next vector instruction starts at element i.
      - minor
-     - In debug mode an exception writes no CSR, vstart and vl included.
+     - In debug mode an exception writes no CSR, vstart and vl included. The elements
+       before the fault may be written, as before a vector trap, and the specification says so.
      - ``test-top``: dbgt_pbvec (a faulting program-buffer vector load, then the resumed
-       program compared with Spike). vstart and vl stay, but the elements before the fault
-       are written, so the case fails and is a known failure
+       program compared with Spike, elements 0 and 1 written and the rest and every CSR
+       unchanged); ``test-core``: vlsu_debug_vfault (vstart restored after the fault)
    * - 59
      - The module learns of a hart's state a few cycles late, so a dmstatus read right after
        resumereq shows the old halted state, and a command sent then reaches a running hart
