@@ -621,12 +621,24 @@ tri_core_trig against a model of the trigger rules with 200,000 random cycles. T
 testbench has its own debug module model (``dv/unit/core/tb_debug_model.svh``), which halts,
 reads and steps random programs in ``test-core`` and compares each halt with Spike.
 
-Two program-buffer cases and six corner and debug reset cases fail and are listed in
-``dv/known_failures.txt``. dbgt_pbvec shows a faulting vector load in debug mode writing the
-elements before the fault, and dbgt_pberr shows a double-bit error met by the program buffer
-setting ERR_STATUS bit 1 and irq_host_err. The six dbgr cases (dbgr_irq, dbgr_divide,
-dbgr_requests, dbgr_reset_held, dbgr_reset_pulse, dbgr_reset_halt) have not yet been traced to
-the stimulus or the design.
+Of the debug cases, dbgr_reset_edge fails and is listed in ``dv/known_failures.txt``. Its two
+halts on nops, which calibrate haltreq's delay at the core, disagree by two cycles when harts 0
+to 3 share the tile cache, because fetch stalls break the one-nop-per-cycle spacing that the
+calibration assumes. Its checks of the debug reset pass. The earlier failures were traced as
+follows:
+
+- dbgt_pberr was a design fault. Program-buffer reads of words with ECC errors were reported
+  to tri_ctrl, and requests now carry the debug marker.
+- dbgt_pbvec wrote vstart on a fault in debug mode (fixed in tri_core_vcfg). Its expectation
+  that the elements before the fault stay unchanged went beyond the specification, which now
+  allows them to be written, and the vector write log left the program buffer's vector
+  instructions in (fixed in the monitor).
+- dbgr_divide expected a halted divide to complete, and the specification abandons it.
+- dbgr_irq calibrated on the wrong trap, and dbgr_requests read a mailbox before its hart had
+  finished.
+- dbgr_reset_held, dbgr_reset_pulse and dbgr_reset_halt selected hart 0 beside the window,
+  checked the first instruction before its fetch, and started their watch late. The core
+  checker also rejected a fetch in the cycle of a hart's resume acknowledgement.
 
 DMA unit testbench
 ------------------
