@@ -83,8 +83,8 @@ every block in `doc/implementation.rst`.
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of 64 MACs per cycle, equal to NumPy | 60.9% on warm caches, every output matches | `make test-top` (kernel) | e0db52d |
 | 16 harts x 64 atomic increments of one word | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) | e0db52d |
 | Line / branch coverage, both builds, and cover points | 90% each, every point hit | 100.0% of 1,348 / 99.5% of 1,990, no exclusion, 70 of 70 points | `make coverage` | e0db52d |
-| Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 50 killed, 11 proved equivalent, 2 waived of 63 | `make mutants` | e0db52d |
-| Equivalence proofs of the mutant rows | all proved | 11 of 11 proved, 933 s | `make mutants-equiv` | 1ce45ff |
+| Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 65 killed, 14 proved equivalent, 2 waived of 81 | `make mutants` | feee0bb |
+| Equivalence proofs of the mutant rows | all proved | 14 of 14 proved | `make mutants-equiv` | 0ea82ce to feee0bb (same proof inputs) |
 | Formal proofs | all proved | 7 of 7 | `make formal` | e0db52d |
 | Formal proofs with the three debug proofs (a halted hart issues no request, one command in flight with one fall of busy, debug reset only with nothing outstanding), all unbounded | all proved | 10 of 10 in 4 min 35 s | `make formal` | 1b8cadc |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
@@ -99,15 +99,16 @@ every block in `doc/implementation.rst`.
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
-| External debug cases at the top level, both builds | pass | 24 of 32 pass in the default build; 2 fail in the program buffer and 6 of the corner and debug reset cases fail, all listed in `dv/known_failures.txt` | `make test-top` | 5eccc8f and the testbench of 735b119 |
-| Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | 5eccc8f |
-| Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,477 / 99.6% of 2,242; 94 of 95 cover points, cover_dbg_cancel not hit | `make coverage` | 5eccc8f |
+| External debug cases at the top level, both builds | pass | 34 of 35 pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | feee0bb |
+| Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | feee0bb |
+| Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
 | tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +987.3 ps at WC, +1524.9 at BC, 61,564 cells | `make synth BLOCK=tri_core` | core RTL of 0ea82ce |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port and tri_sysnode_regbus laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5 and +1207.6 ps of setup at WC, hold +57.9, +59.4 and +99.9 ps at WC and +47.1, +41.9 and +47.5 ps at BC, and each passes the X-start check | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5 |
 | Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | 18 stops (6 halts, 12 steps), 810 register values and dpc and dcsr at each equal to Spike, writes read back, 167 final state words equal | `make gate-debug` | netlist of 0573c90 |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 1,406 s on eight CPUs beside a layout, with 9,731 CPU seconds (162 CPU minutes, so about 81 minutes on two CPUs); not run pinned | `make ci`, run by `.ci/run` | feee0bb |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -174,6 +175,7 @@ The documents named in the items give the details. No known issue is data corrup
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
+- `.ci/run` with debug has not been run pinned to two CPUs. Unpinned it used 162 CPU minutes, so pinned it should take about 81 minutes of the 90-minute budget. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode and triggers synthesizes to 61,564 cells, above the 60,000 of a laid-out unit, most of the increase in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
