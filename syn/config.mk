@@ -72,6 +72,13 @@ ifeq ($(BLOCK),tri_net_sys_port)
   export CORE_UTILIZATION = 25
 endif
 
+# The DMA control level is 1,964 cells (205 um2) behind 1,606 pins. At 40%
+# use its die would offer about 930 pin positions, so its core is made large
+# enough for the pins, about 1,780 positions at 11%.
+ifeq ($(BLOCK),tri_dma_ctrl)
+  export CORE_UTILIZATION = 11
+endif
+
 # The instruction cache's data RAM has its 525 pins on one 84 um edge. At 40%
 # use the first layout of tri_icache left 18,876 violations after the detailed
 # router's first pass (24 min 48 s on six threads) and was stopped for time, so
