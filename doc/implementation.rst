@@ -179,6 +179,10 @@ Settings
      - 25 %
      - 962 cells of flip-flops behind 1,314 pins would leave about 4 % spare pin positions at
        40 %
+   * - ``CORE_UTILIZATION`` for ``tri_dma_ctrl``
+     - 11 %
+     - 1,964 cells behind 1,606 pins would leave about 930 pin positions at 40 %, and 11 %
+       gives about 1,780
    * - ``CORE_UTILIZATION`` for ``tri_icache``
      - 30 %
      - the data RAM has its 525 pins on one 84 um edge, and the first layout at 40 % left
@@ -564,17 +568,19 @@ says so.
      - Hold WC / BC
      - Commit
      - Note
-   * - ``tri_bank``, default
-     - 4997 and 2 RAMs / 7408
-     - 1339.2 / 1711.1
-     - 38.1 / 3.9
-     - not recorded
-     -
+   * - ``tri_bank``, default, with the debug marker
+     - 4,961 and 2 RAMs / 7470.0
+     - 1496.7 / 1864.2
+     - 47.8 / 3.2
+     - 6ce253f
+     - 4997 and 2 RAMs / 7408, 1339.2 / 1711.1 and 38.1 / 3.9 before debug (commit not
+       recorded)
    * - ``tri_core``, default, with debug mode and triggers
      - 62,007 / 7720.9
      - 943.0 / 1390.8
      - 15.5 / 3.2
-     - 37034f7, current constraints (``BLOCK_F=rtl/core/tri_core.f``)
+     - 37034f7, current constraints (``BLOCK_F=rtl/core/tri_core.f``). 61,564 / 7680.8,
+       987.3 / 1524.9 and 15.5 / 3.2 on 0ea82ce and again on 6ce253f
      - above the 60,000 cells of a laid-out unit; 56,947 / 7132.6, 935.2 / 1384.7 and 13.4 /
        3.2 on 9a21194 before debug, in 5.4 min
    * - ``tri_dbg``, default
@@ -601,12 +607,12 @@ says so.
      - 26.2 / -0.9
      - c959c27
      - 3.0 min
-   * - ``tri_vlsu``, default
-     - 51,754 / not read
-     - 1201.1 / 1891.9
-     - 31.6 / 23.2
-     - c959c27
-     - 6.1 min, four instructions in flight
+   * - ``tri_vlsu``, default, with the debug marker
+     - 51,614 / 6608.1
+     - 1083.3 / 1776.7
+     - 47.8 / 3.2
+     - 6ce253f
+     - four instructions in flight. 51,754 cells and 1201.1 / 1891.9 on c959c27, in 6.1 min
    * - ``tri_vec``, default
      - 212,640 / 24,619.2
      - 949.2 / 1393.2
@@ -614,12 +620,13 @@ says so.
      - 9a21194, current constraints
      - 24.5 min, eight in-flight tags (205,357 cells before them). 54.7 / 23.2 of hold on
        7915068 with the earlier constraints
-   * - ``tri_tilexbar``, default
-     - 98,509 / 11,587
-     - 716.2 / 1287.6
-     - 14.5 / 6.7
-     - c959c27
-     - 10.2 min, above the 60,000-cell budget (attempt 4 below)
+   * - ``tri_tilexbar``, default, with the debug marker
+     - 98,978 / 11,626.7
+     - 744.4 / 1291.6
+     - 14.5 / 3.2
+     - 6ce253f
+     - above the 60,000-cell budget. 98,509 / 11,587, 716.2 / 1287.6 and 14.5 / 6.7 on
+       c959c27 (attempt 4 below), in 10.2 min
    * - ``tri_tilexbar``, ``TILES 2``
      - 53,282 / 6105.6
      - 865.8 / 1351.4
@@ -662,6 +669,12 @@ says so.
      - 11.4 / 3.2
      - 8f87eec (``BLOCK_F=rtl/vec/tri_vec_issue.f``)
      - the own level of ``tri_vec``, with ``tri_vec_decode``, 711 pins
+   * - ``tri_dma_ctrl``, default
+     - 1,964 / 204.7
+     - 1502.5 / 1655.0
+     - 14.5 / 4.0
+     - 6ce253f (``BLOCK_F=rtl/sys/tri_dma_ctrl.f``)
+     - the own level of ``tri_dma``, 1,606 pins
    * - ``tri_vec_regfile``, ``WIDTH 64``
      - 43,546 / 4904.1
      - 1467.2 / 1638.3
@@ -973,6 +986,14 @@ its hold margin.
      - 99.9 / 47.5
      - 0 / 0
      - met, 7 min
+   * - ``tri_dma_ctrl``
+     - f0a4509, current, 50 ps
+     - 4,105 / 364.1
+     - 47.1 x 47.1, 20 %
+     - 1176.6 / 1472.9
+     - 66.2 / 43.7
+     - 0 / 0
+     - met, 5 min
    * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 2
      - aba3ffe, current, 50 ps
      - 39,601 / 5566.8
@@ -1349,7 +1370,8 @@ the block but half of its counters. Every routed netlist of this section passes 
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
-table gives, whose RTL of these units is that of the current tree. ``tri_core`` with debug mode
+table gives, whose RTL of these units is that of the current tree. So was ``tri_dma_ctrl``, the
+level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 pins. ``tri_core`` with debug mode
 and triggers has no layout yet (Blocks not laid out).
 
 .. list-table:: Detailed router, from the ``make pnr`` runs of the tables above
@@ -1415,6 +1437,10 @@ and triggers has no layout yet (Blocks not laid out).
      - 32 min 17 s, 6, beside a CI run pinned to two other CPUs and simulations on two more
      - 12.5 GB
      - 9513, then 1265, 788, 13, 2, 2 and 0
+   * - ``tri_dma_ctrl``
+     - 2 min 24 s, 4, beside four unit synthesis runs
+     - 2.7 GB
+     - 870, then 68, 21 and 0
    * - ``tri_tilexbar``, ``TILES 2``
      - 57 min 57 s, 6, with no other job of size running
      - 23.7 GB
@@ -1468,16 +1494,17 @@ the build machine, and the open rows wait for it.
      - The run on 0573c90 placed the block, built the clock tree and routed it globally. Its
        detailed router was killed by the kernel for memory at 11.5 GB, while eight cluster
        testbench builds and simulations shared the machine, so it gives no figure and is not
-       counted as an attempt. A run on 0ea82ce was started with the machine quieter
+       counted as an attempt. Runs on 0ea82ce and 6ce253f, whose core RTL is the same, were
+       stopped for time in global routing and before it, and are not counted either
      - not met yet
    * - ``tri_dma`` level above its channels
      - the level that joins the two channels (register file, interrupts, read burst limit,
        quad arbitration and write burst order), 67,875 cells and 8 macros for the whole block
        in the cluster netlist
-     - none. The channel ``tri_dma_chan``, of which the block holds two that differ only in
-       a source constant, met on 1ce45ff (Routed blocks). The level's logic is now the unit
-       ``tri_dma_ctrl``, which has not been synthesized or laid out
-     - not run
+     - The channel ``tri_dma_chan``, of which the block holds two that differ only in a
+       source constant, met on 1ce45ff, and the level's own logic, the unit ``tri_dma_ctrl``,
+       met on f0a4509 (Routed blocks)
+     - met by its units
    * - ``tri_vec`` top level
      - the level that joins its laid-out submodules, now the unit ``tri_vec_issue`` (17,416
        cells after synthesis on 8f87eec, +1101.2 / +1466.5 ps of setup at WC / BC)
@@ -1586,6 +1613,11 @@ check instead.
      - ``m_bank_req_valid``, ``m_net_credit``, ``m_net_req_valid``, ``m_net_rsp_valid``,
        ``m_quad_credit``, ``m_reg_req_valid``, ``s_core_req_ready``, ``s_core_rsp_valid``,
        ``s_vlsu_req_ready``, ``s_vlsu_rsp_valid``
+     - pass
+   * - ``tri_dma_ctrl``, f0a4509
+     - ``irq_dma``, ``irq_host_dma``, ``m_ar_valid``, ``m_aw_valid``, ``m_quad_lane_valid``,
+       ``m_quad_valid``, ``m_w_valid``, ``s_ch_ar_ready``, ``s_ch_aw_ready``,
+       ``s_ch_quad_ready``, ``s_ch_w_ready``
      - pass
 
 No other routed netlist has been started from X, and the X start of the cluster netlist was not

@@ -89,9 +89,9 @@ every block in `doc/implementation.rst`.
 | Formal proofs with the three debug proofs (a halted hart issues no request, one command in flight with one fall of busy, debug reset only with nothing outstanding), all unbounded | all proved | 10 of 10 in 4 min 35 s | `make formal` | 1b8cadc |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
-| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 20 blocks and units met (below); the levels of tri_vec and tri_dma above their units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
+| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 22 blocks and units met (below); the level of tri_vec above its units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
-| Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 20 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
+| Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 22 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
 | Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 581 s | `make unit-vlsu-long` | 1ce45ff |
@@ -102,10 +102,11 @@ every block in `doc/implementation.rst`.
 | External debug cases at the top level, both builds | pass | 34 of 35 pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | feee0bb |
 | Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | feee0bb |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
-| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +987.3 ps at WC, +1524.9 at BC, 61,564 cells | `make synth BLOCK=tri_core` | core RTL of 0ea82ce |
+| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +987.3 ps at WC, +1524.9 at BC, 61,564 cells | `make synth BLOCK=tri_core` | core RTL of 0ea82ce, again on 6ce253f |
+| tri_bank, tri_vlsu and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +1083.3, +744.4 and +1502.5 ps at WC; 4,961, 51,614, 98,978 and 1,964 cells | `make synth` | 6ce253f |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
-| tri_dbg, tri_axi with the system bus port and tri_sysnode_regbus laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5 and +1207.6 ps of setup at WC, hold +57.9, +59.4 and +99.9 ps at WC and +47.1, +41.9 and +47.5 ps at BC, and each passes the X-start check | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5 |
+| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC, and each passes the X-start check | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
 | Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | 18 stops (6 halts, 12 steps), 810 register values and dpc and dcsr at each equal to Spike, writes read back, 167 final state words equal | `make gate-debug` | netlist of 0573c90 |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 | `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 1,406 s on eight CPUs beside a layout, with 9,731 CPU seconds (162 CPU minutes, so about 81 minutes on two CPUs); not run pinned | `make ci`, run by `.ci/run` | feee0bb |
@@ -115,16 +116,19 @@ Blocks of the cluster are laid out whole, at a reduced size or by their units, a
 no negative slack at WC and BC:
 
 - whole: tri_bank, tri_sync, tri_axi, tri_core, tri_icache and tri_vlsu (the last two at 30%
-  use, after a first attempt at 40% was stopped for time in the router)
+  use, after a first attempt at 40% was stopped for time in the router), and tri_dbg
 - at a reduced size: tri_ctrl (`PERF_HARTS` 8), tri_vec_regfile (`WIDTH` 64) and tri_tilexbar
   (`TILES` 2, at 30% use)
 - by units: tri_net (request, response and register links, system node port), the system node's
   host and register paths (tri_sysnode_host, tri_sysnode_hostrsp, tri_sysnode_regbus), tri_vec
-  (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile) and tri_dma (tri_dma_chan)
+  (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile) and tri_dma (tri_dma_chan and
+  its own level tri_dma_ctrl, at 11% use for its pins)
 
-The top levels of tri_vec and tri_dma above their laid-out units, the tile and the cluster have
-no layout, and tri_net as one block at two tiles missed twice. Every routed block's RTL is that of
-the release tree. Every layout uses the current port delays but tri_vec_regfile's, which was timed
+The top level of tri_vec above its laid-out units (tri_vec_issue), the tile and the cluster have
+no layout, and tri_net as one block at two tiles missed twice. The routed tri_dbg, tri_axi,
+tri_sysnode_regbus and tri_dma_ctrl have the RTL of the current tree, and every other routed
+block that of release 1.0. Of those, tri_core, tri_bank, tri_vlsu and tri_tilexbar have changed
+for debug and have not been laid out again. Every layout uses the current port delays but tri_vec_regfile's, which was timed
 again with them.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks), the
@@ -170,7 +174,7 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and a second run had not finished. tri_tilexbar, tri_bank and tri_vlsu, which gained the debug marker, have not been synthesized or laid out again. The new units tri_vec_issue and tri_dma_ctrl are not laid out, and tri_dma_ctrl is not synthesized. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
+- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and two more were stopped for time before detailed routing. tri_tilexbar, tri_bank and tri_vlsu, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. The new unit tri_vec_issue is not laid out. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
 - The gate-level debug case ran on the tri_core netlist of 0573c90, before the core's vector-fault fix and the debug marker, not on the current core (`doc/implementation.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
@@ -183,7 +187,7 @@ The documents named in the items give the details. No known issue is data corrup
 - The levels of tri_vec and tri_dma above their laid-out units, now the units tri_vec_issue and tri_dma_ctrl, have no layout, because one layout runs at a time and these did not fit (`doc/implementation.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
 - tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
-- Three blocks are above their cell budgets: tri_tilexbar (98,509 against 60,000, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
+- Three blocks are above their cell budgets: tri_tilexbar (98,978 against 60,000 with the debug marker, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
 - Every `make synth` figure but those of tri_core on 37034f7, tri_vec on 9a21194 and tri_dbg, tri_axi and tri_sysnode_regbus with debug was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
