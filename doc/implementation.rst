@@ -994,6 +994,14 @@ its hold margin.
      - 66.2 / 43.7
      - 0 / 0
      - met, 5 min
+   * - ``tri_vec_issue``
+     - f0a4509, current, 50 ps
+     - 16,904 / 2093.1
+     - 76.2 x 76.2, 41 %
+     - 689.1 / 1233.0
+     - 79.6 / 47.6
+     - 0 / 0
+     - met, 27 min
    * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 2
      - aba3ffe, current, 50 ps
      - 39,601 / 5566.8
@@ -1371,7 +1379,8 @@ the block but half of its counters. Every routed netlist of this section passes 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
 table gives, whose RTL of these units is that of the current tree. So was ``tri_dma_ctrl``, the
-level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 pins. ``tri_core`` with debug mode
+level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 pins, and
+``tri_vec_issue``, the level of ``tri_vec`` above its laid-out units. ``tri_core`` with debug mode
 and triggers has no layout yet (Blocks not laid out).
 
 .. list-table:: Detailed router, from the ``make pnr`` runs of the tables above
@@ -1441,6 +1450,10 @@ and triggers has no layout yet (Blocks not laid out).
      - 2 min 24 s, 4, beside four unit synthesis runs
      - 2.7 GB
      - 870, then 68, 21 and 0
+   * - ``tri_vec_issue``
+     - 19 min 18 s, 4, beside a gate-level build on three other CPUs
+     - 6.6 GB
+     - 6,769, then 1,407, 1,092, 8 and 0
    * - ``tri_tilexbar``, ``TILES 2``
      - 57 min 57 s, 6, with no other job of size running
      - 23.7 GB
@@ -1508,8 +1521,8 @@ the build machine, and the open rows wait for it.
    * - ``tri_vec`` top level
      - the level that joins its laid-out submodules, now the unit ``tri_vec_issue`` (17,416
        cells after synthesis on 8f87eec, +1101.2 / +1466.5 ps of setup at WC / BC)
-     - none
-     - not run
+     - ``tri_vec_issue`` met on f0a4509 (Routed blocks)
+     - met by its units
    * - ``tri_tile``, ``tri_cluster``
      - whole
      - none
@@ -1618,6 +1631,10 @@ check instead.
      - ``irq_dma``, ``irq_host_dma``, ``m_ar_valid``, ``m_aw_valid``, ``m_quad_lane_valid``,
        ``m_quad_valid``, ``m_w_valid``, ``s_ch_ar_ready``, ``s_ch_aw_ready``,
        ``s_ch_quad_ready``, ``s_ch_w_ready``
+     - pass
+   * - ``tri_vec_issue``, f0a4509
+     - ``m_alu_valid``, ``m_md_valid``, ``m_perm_valid``, ``m_vlsu_req_valid``,
+       ``s_vec_credit``, ``s_vec_rsp_valid``, ``trace_done_valid``
      - pass
 
 No other routed netlist has been started from X, and the X start of the cluster netlist was not
@@ -1856,9 +1873,16 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - 27.9 / 33.1 min, 8.15 / 3.57 GB
      - PASS, 81 s of simulation, the same 18 stops, 810 values and halt log as above
      - as above
+   * - synthesized ``tri_core`` with debug and the debug marker, 6ce253f (``make synth``),
+       61,564 cells, testbench and comparison of 6ce253f
+     - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
+     - 26.2 / 32.6 min, 8.63 / 3.65 GB
+     - PASS, 83 s of simulation, 18 stops (6 halts, 12 steps) and 810 register values equal
+       to Spike, and the planted change in the first stop reported
+     - as above
 
-The two ``dbg_gate`` rows predate the debug marker in the requests of ``tri_core`` (0ea82ce),
-and the case has not yet been run on a netlist that carries it.
+The first two ``dbg_gate`` rows predate the debug marker in the requests of ``tri_core``
+(0ea82ce). The third netlist carries it.
 
 The bank netlists come from the revision just before the bank's unused ``BANK_ID`` parameter was
 removed. That removal is the only change in ``rtl/mem``, ``rtl/lib`` and ``rtl/include`` since,

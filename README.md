@@ -89,9 +89,9 @@ every block in `doc/implementation.rst`.
 | Formal proofs with the three debug proofs (a halted hart issues no request, one command in flight with one fall of busy, debug reset only with nothing outstanding), all unbounded | all proved | 10 of 10 in 4 min 35 s | `make formal` | 1b8cadc |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
-| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 22 blocks and units met (below); the level of tri_vec above its units not laid out | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
+| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 23 blocks and units met (below) | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
-| Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 22 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
+| Gate level: control outputs known after reset from X, in Icarus | all known | all known in the 23 routed blocks and units and the synthesized tri_bank | `make xstart` | the layout's, `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
 | Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 581 s | `make unit-vlsu-long` | 1ce45ff |
@@ -106,8 +106,8 @@ every block in `doc/implementation.rst`.
 | tri_bank, tri_vlsu and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +1083.3, +744.4 and +1502.5 ps at WC; 4,961, 51,614, 98,978 and 1,964 cells | `make synth` | 6ce253f |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
-| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC, and each passes the X-start check | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
-| Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | 18 stops (6 halts, 12 steps), 810 register values and dpc and dcsr at each equal to Spike, writes read back, 167 final state words equal | `make gate-debug` | netlist of 0573c90 |
+| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC, and each passes the X-start check | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
+| Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | 18 stops (6 halts, 12 steps), 810 register values and dpc and dcsr at each equal to Spike, writes read back, 167 final state words equal | `make gate-debug` | netlists of 0573c90 and of 6ce253f (with the debug marker) |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 | `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 1,406 s on eight CPUs beside a layout, with 9,731 CPU seconds (162 CPU minutes, so about 81 minutes on two CPUs); not run pinned | `make ci`, run by `.ci/run` | feee0bb |
 
@@ -121,15 +121,16 @@ no negative slack at WC and BC:
   (`TILES` 2, at 30% use)
 - by units: tri_net (request, response and register links, system node port), the system node's
   host and register paths (tri_sysnode_host, tri_sysnode_hostrsp, tri_sysnode_regbus), tri_vec
-  (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile) and tri_dma (tri_dma_chan and
-  its own level tri_dma_ctrl, at 11% use for its pins)
+  (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile and its own level
+  tri_vec_issue) and tri_dma (tri_dma_chan and its own level tri_dma_ctrl, at 11% use for its
+  pins)
 
-The top level of tri_vec above its laid-out units (tri_vec_issue), the tile and the cluster have
-no layout, and tri_net as one block at two tiles missed twice. The routed tri_dbg, tri_axi,
-tri_sysnode_regbus and tri_dma_ctrl have the RTL of the current tree, and every other routed
-block that of release 1.0. Of those, tri_core, tri_bank, tri_vlsu and tri_tilexbar have changed
-for debug and have not been laid out again. Every layout uses the current port delays but tri_vec_regfile's, which was timed
-again with them.
+The tile and the cluster have no layout, and tri_net as one block at two tiles missed twice.
+The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue have the RTL of
+the current tree, and every other routed block that of release 1.0. Of those, tri_core,
+tri_bank, tri_vlsu and tri_tilexbar have changed for debug and have not been laid out again.
+Every layout uses the current port delays but tri_vec_regfile's, which was timed again with
+them.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks), the
 routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both laid out
@@ -174,8 +175,7 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and two more were stopped for time before detailed routing. tri_tilexbar, tri_bank and tri_vlsu, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. The new unit tri_vec_issue is not laid out. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
-- The gate-level debug case ran on the tri_core netlist of 0573c90, before the core's vector-fault fix and the debug marker, not on the current core (`doc/implementation.rst`).
+- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and two more were stopped for time before detailed routing. tri_tilexbar, tri_bank and tri_vlsu, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
@@ -184,7 +184,6 @@ The documents named in the items give the details. No known issue is data corrup
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
-- The levels of tri_vec and tri_dma above their laid-out units, now the units tri_vec_issue and tri_dma_ctrl, have no layout, because one layout runs at a time and these did not fit (`doc/implementation.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
 - tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
 - Three blocks are above their cell budgets: tri_tilexbar (98,978 against 60,000 with the debug marker, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
