@@ -1508,7 +1508,8 @@ the build machine, and the open rows wait for it.
        detailed router was killed by the kernel for memory at 11.5 GB, while eight cluster
        testbench builds and simulations shared the machine, so it gives no figure and is not
        counted as an attempt. Runs on 0ea82ce and 6ce253f, whose core RTL is the same, were
-       stopped for time in global routing and before it, and are not counted either
+       stopped for time, the first in the detailed router's pin access and the second in
+       synthesis, and are not counted either
      - not met yet
    * - ``tri_dma`` level above its channels
      - the level that joins the two channels (register file, interrupts, read burst limit,
