@@ -151,13 +151,16 @@ Each beat is decoded on its own 8-byte container.
    * - 0x8_0000 to 0x8_2FFF
      - Register blocks, through the host stream
      - OKAY, or SLVERR if a word response has err set
-   * - 0x8_3000 to 0xF_FFFF
+   * - 0x8_3000 to 0x8_3FFF
+     - Debug module (DMI registers)
+     - OKAY
+   * - 0x8_4000 to 0xF_FFFF
      - No request
      - DECERR for the whole beat
 
 A read beat answers DECERR, SLVERR or OKAY on its own. A write burst answers DECERR if any of
 its beats was DECERR, otherwise SLVERR if any word response had err set, otherwise OKAY. A legal
-burst cannot cross 0x8_3000 because the boundary is 4 KiB aligned. A burst that crosses it
+burst cannot cross 0x8_4000 because the boundary is 4 KiB aligned. A burst that crosses it
 anyway gets DECERR on the beats above the boundary and normal handling below it.
 
 Reset
@@ -180,7 +183,7 @@ beat of the oldest read of that RID, that every RID and BID belongs to an outsta
 transaction, that WLAST matches AWLEN (also when W runs ahead of AW), and that a B comes only
 after its AW and last W beat. It also checks the reset rule above, the limit of two refills per
 tile, that only the DMA write IDs appear on AW, that no B comes before its AW and last W beat, that a host tag is never reissued while
-outstanding, and that host requests stay below offset 0x8_3000. Inside the slave it checks that
+outstanding, and that host requests stay below offset 0x8_4000. Inside the slave it checks that
 every word response finds its read word pending, or its write burst with an unacknowledged
 word.
 

@@ -177,7 +177,7 @@ CSRs
    * - CSR
      - Behaviour
    * - misa
-     - 0x4010_1105 (RV32 I M A C U), read only. V stays 0, as Zve32x is not the V extension
+     - 0x4010_1105 (RV32 I M A C U), writes are ignored. V stays 0, as Zve32x is not the V extension
    * - mvendorid, marchid, mimpid, mconfigptr
      - 0
    * - mhartid
@@ -193,7 +193,7 @@ CSRs
      - Bits 3, 7, 11, 16 and 17 writable
    * - mip
      - MSIP (3), MTIP (7), MEIP (11) and DMA (17) follow the inputs. Bus error (16) is set by
-       an error response and cleared only by a CSR write of 0
+       an error response or a CSR write of 1 and cleared only by a CSR write of 0
    * - mscratch, mepc, mcause, mtval
      - mepc bit 0 reads 0, mcause and mtval are fully writable
    * - mcounteren

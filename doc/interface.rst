@@ -55,7 +55,7 @@ Ports
    * - irq_external
      - in
      - 16
-     - Machine external interrupt level, one per hart (hart h on bit h)
+     - Machine external interrupt level, one per hart (hart h on bit h), synchronous to clk
    * - irq_host_dma
      - out
      - 2
@@ -150,9 +150,9 @@ Registers
 
 All registers are 32 bits wide and word aligned. A sub-word write updates only the enabled
 bytes. Reads of reserved offsets inside a register block return 0, and writes to them are
-ignored. Offsets from 0x8_3000 to 0x8_FFFF return an error response to a hart (a bus error
-interrupt). On the slave port, 0x8_3000 to 0x8_3FFF reaches the debug module and 0x8_4000 to
-0x8_FFFF returns DECERR.
+ignored. A hart load or store at offsets 0x8_3000 and above raises a precise access fault
+(mcause 5 or 7). On the slave port, 0x8_3000 to 0x8_3FFF reaches the debug module and
+0x8_4000 to 0x8_FFFF returns DECERR.
 
 tri_ctrl (0x8_0000)
 ~~~~~~~~~~~~~~~~~~~
@@ -239,7 +239,7 @@ tri_ctrl (0x8_0000)
      - BOOT_ADDR[h]
      - RW
      - 0
-     - First fetch address of hart h (h = 0 to 15)
+     - First fetch address of hart h (h = 0 to 15). Bit 0 must be 0.
    * - 0x080 + 16r
      - REGION_BASE[r]
      - RW
@@ -410,7 +410,9 @@ ahead that get no status are dropped one per cycle after that acknowledge, and B
 the cycle after the last of them (or after the acknowledge when there is none). CODE, CUR_DESC
 and IRQ_STATUS take their final values in the cycle BUSY falls. When the chain was
 stopped by an error, the final CODE is the code of the descriptor whose error stopped it, and
-after an ABORT it is ABORTED, even when the last status written holds another code.
+after an ABORT it is ABORTED, even when the last status written holds another code. When an
+error and an ABORT both stop a chain, the first to stop it gives the final CODE. A descriptor
+that failed its read or its check stops the chain when its status write is acknowledged.
 
 ``irq_host_dma[c]`` is high while ``IRQ_STATUS[c] & IRQ_EN[c]`` is not zero. Every hart's DMA
 local interrupt (mip bit 17) is high while either ``irq_host_dma`` line is high. Both follow
@@ -463,7 +465,8 @@ modulo 2^32 and are never checked, and an external address inside the cluster wi
 to the AXI master like any other. The channel never reads DESC_STATUS. Software writes 0 there
 before the start if it wants to poll for completion.
 
-Rows are transferred in order, and the bytes of a row in increasing address order. The
+Rows are transferred in order, and the bytes of a row in increasing address order. A channel
+issues its read bursts, and its write bursts, in row and beat order. The
 channel writes DESC_STATUS only after every write of the descriptor has been acknowledged by
 its bank or by a B response, and after the status write of the previous descriptor of the
 chain has been acknowledged. A descriptor whose DESC_STATUS reads OK therefore has all its
@@ -708,7 +711,7 @@ The cluster implements the RISC-V Debug Specification 1.0 (dmstatus.version 3) w
 execution-based debug module, tri_dbg, in the system node and debug mode in every hart. There
 is no JTAG port. The SoC's debug transport reaches the module through the AXI slave, where DMI
 register a sits at window offset 0x8_3000 + 4a. Harts cannot reach that block: their loads and
-stores to it get the error response of the reserved range. Debug is present in every build.
+stores to it raise the access fault of the reserved range. Debug is present in every build.
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -795,6 +798,7 @@ hartsel alone. The any and all fields of dmstatus are taken over the selected ha
   cycle of the write. Selected harts that are running are not affected. A resuming hart reads
   neither halted nor running nor resumeack until it has resumed, then it reads running and
   resumeack. A command for a resuming hart sets cmderr 4.
+- A hart waiting for its FETCH_EN bit reads running.
 - havereset is set for every hart by the cluster reset and by every debug reset, and is
   cleared for the selected harts by a write with ackhavereset 1.
 - The halt-on-reset flag of every selected hart is set by setresethaltreq 1 and cleared by
@@ -1106,8 +1110,7 @@ Outcomes when debug operations meet
    * - ndmreset during a command
      - The program is stopped, cmderr 4, busy falls when the hart has stopped
    * - A hart load or store to 0x8_3000 to 0x8_3FFF
-     - Error response, as for the reserved range (bus-error interrupt and ERR_STATUS, or
-       cmderr 3 in debug mode)
+     - Access fault, as for the reserved range (cmderr 3 in debug mode)
    * - A fetch of the program area outside debug mode
      - Instruction access fault, as for any fetch inside the window
 
@@ -1125,9 +1128,10 @@ host port and each DMA channel.
   them. That order is free, within the latency bound below.
 - Requests from one source to different words complete in any order.
 - An AMO is performed atomically at the bank. An LR sets the hart's reservation on the word,
-  and an SC succeeds only if that reservation is still valid. Any write to a word, from any
+  and an SC succeeds exactly when that reservation is still valid. Any write to a word, from any
   source, including AMOs and successful SCs, clears every reservation on that word. Every SC,
-  successful or not, clears the hart's reservation.
+  successful or not, clears the hart's reservation. Traps, interrupts and debug mode leave a
+  reservation in place.
 - A hart's scalar accesses are performed in program order with respect to its own earlier
   overlapping accesses. FENCE waits until every earlier access of the hart is acknowledged.
 
@@ -1186,7 +1190,9 @@ instruction started with vstart above 0 begins at element vstart.
 
 Elements of one instruction are performed in element order to any one word, and a segment's
 fields in field order. Between different words the order is free, for ordered indexed
-accesses too, because the scratchpad has no side effects. A vector load or store that gets an
+accesses too, because the scratchpad has no side effects. A unit-stride store whose active
+elements cover all four bytes of a word writes that word as one full-word write. Strided,
+indexed and segment stores send one request per element field. A vector load or store that gets an
 error response (a double-bit error under a load, for example) completes, writes an undefined
 value into a loaded element, leaves vstart unchanged and raises the hart's bus-error local
 interrupt (mip bit 16) with the address recorded, as for a scalar access. This holds whether
@@ -1278,7 +1284,7 @@ in ECC_UE_COUNT and sets bit 1. An error response reaches a hart as the bus-erro
 interrupt (mip bit 16) and the host port as SLVERR. A corrected word may be written back by
 the bank, but never over data written after the read was accepted. A read-modify-write (AMO
 or sub-word write) of an uncorrectable word returns an error response and leaves the word
-uncorrectable.
+uncorrectable. The read of a read-modify-write is counted and reported like that of a load.
 
 After power-up the scratchpad contents and check bits are undefined, so software writes a word
 before it reads it.
@@ -1286,10 +1292,10 @@ before it reads it.
 Reset
 -----
 
-rst_n resets the whole cluster, since there is one clock domain. While rst_n is low and for
-the two cycles the synchronizer takes to release it, every AXI READY and VALID output is low,
-every interrupt output is low, and no request is accepted. In the first cycle after the
-internal reset is released, the slave port accepts an address. An AXI transfer that was in
+rst_n resets the whole cluster, since there is one clock domain. While rst_n is low and until
+the second rising edge of clk that samples rst_n high, every AXI READY and VALID output is low,
+every interrupt output is low, and no request is accepted. In the cycle that starts at that
+edge, the slave port accepts an address. An AXI transfer that was in
 flight at either port when reset was asserted is abandoned: the cluster never completes it,
 and the testbench must reset its side of the interconnect with the cluster.
 
