@@ -152,13 +152,13 @@ pnr-results:
 
 # X START
 # The routed netlist of the block starts from X in Icarus with the
-# platform's cell models and our RAM models, and its control outputs must be
-# known once reset ends (dv/gate/xstart.py).
+# platform's cell models and our RAM models, and every output but payload must
+# be known once reset ends (dv/gate/xstart.py).
 XSTART_NETLIST ?= $(PNR_DIR)/results/$(FLOW_RESULT_PATH)/6_final.v
 # Simulation models of the RAM macros, also read by make gate-top
 MACRO_MODELS := $(wildcard $(ROOT)/rtl/sim/fakeram*.v $(ROOT)/rtl/sim/fakeregfile*.v)
-# A block without control outputs names the outputs to check instead, for
-# example XSTART_OUTPUTS=. for every output of tri_vec_regfile
+# A block whose outputs are all register state names the outputs to check
+# instead, for example XSTART_OUTPUTS=. for every output of tri_vec_regfile
 XSTART_OUTPUTS ?=
 
 xstart: flow-check
