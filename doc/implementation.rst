@@ -67,7 +67,8 @@ Flow
      - as ``make pnr-check``, for any block
    * - ``make xstart BLOCK=<top>``
      - the routed netlist started from X in Icarus (Gate-level simulation)
-     - a control output is X or Z in one of the 32 cycles after reset, or no netlist
+     - a checked output is X or Z in one of the 32 cycles after reset, no netlist, an unparsed
+       port declaration or no output to check
    * - ``make gate-top GATE_NETLIST=... GATE_MODULE=... GATE_REPLACES=...``
      - top-level cases with part of the cluster replaced by a netlist (Gate-level simulation)
      - a step fails, or a case does not print PASS
@@ -1374,7 +1375,7 @@ yet (Blocks not laid out).
 ``tri_core`` was laid out whole on commit fbadc3e, whose core RTL is that of the release tree.
 Its worst setup path at WC keeps 426.7 ps after routing, against 916.4 ps in the synthesis of the
 same core RTL on c959c27. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps the whole of
-the block but half of its counters. Every routed netlist of this section passes ``make xstart``.
+the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
@@ -1543,21 +1544,56 @@ X start
 with the platform's cell models and the RAM models of ``rtl/sim``. ``dv/gate/xstart.py``
 writes the testbench from the ports of the netlist. Every input but ``clk`` and ``rst_n`` is X
 during the eight reset cycles, as the neighbouring blocks start from X as well, and 0
-afterwards, so only the reset can make the control outputs known. The control outputs are
-those whose names contain ``valid``, ``ready``, ``credit``, ``irq``, ``drained``, ``enable``,
-``inject``, ``corrected``, ``uncorrectable``, ``pulse``, ``region_cfg``, ``boot_addr`` or
-``mtime``. Each is checked in every one of the 32 cycles after reset, 1 ns after the falling edge
-at which the inputs change, and one X or Z bit fails the run. Payload outputs are not checked,
-because they may stay unknown until a transfer loads them. ``XSTART_NETLIST`` names another
-netlist (the synthesized one, for example), and ``XSTART_OUTPUTS`` a pattern of the outputs to
-check instead.
+afterwards, so only the reset can make the outputs known. Each checked output is sampled in
+every one of the 32 cycles after reset, 1 ns after the falling edge at which the inputs change,
+and one X or Z bit fails the run.
 
-.. list-table:: X start, ``make xstart BLOCK=<top>`` on the netlists of the layouts above
+Every output is checked unless it is payload, which may stay unknown until a transfer loads
+it, so a control output is checked whatever its name. The script takes as payload:
+
+- an output whose name ends in a field word, alone or after an AXI channel letter (``addr``,
+  ``data`` with or without a digit, ``strb``, ``id``, ``len``, ``size``, ``burst``, ``lock``,
+  ``cache``, ``prot``, ``last``, ``resp``), or in ``be``, ``tag``, ``mask``, ``instr``,
+  ``op``, ``dest``, ``dst``, ``src`` or ``index``, or an ``err`` or ``decerr`` after ``rsp``,
+  ``r``, ``b`` or ``fetch``
+- a request or response bus beside its own valid (``m_rsp`` and ``m_rsp_valid``)
+- the outputs of a per-block list in the script, each entry with the valid or strobe that
+  qualifies it (the hart of a ``tri_dbg`` command, the decoded head instruction of
+  ``tri_vec_issue``)
+
+A name that contains ``valid``, ``ready``, ``credit``, ``irq``, ``drained``, ``enable``,
+``inject``, ``corrected``, ``uncorrectable``, ``pulse``, ``region_cfg``, ``boot_addr``,
+``pmp`` or ``mtime`` is always checked, even where it ends in a field word (``boot_addr``,
+``pmp_addr``, ``ecc_inject_mask``). The run prints the checked outputs and every excluded one
+with its reason. A port declaration the script cannot read, a port of the module header
+without a declaration, a list entry that is not an output of the block, and an empty set of
+checked outputs fail the run. ``XSTART_NETLIST`` names another netlist (the synthesized one,
+for example), and ``XSTART_OUTPUTS`` a pattern of the outputs to check instead, for a block
+whose outputs are all register state.
+
+The rows that name a commit of the script ran with this selection. The others ran when it
+checked only the outputs whose names contained one of the words above, and their second column
+lists those outputs. That selection missed control outputs with other names, for example the
+halt, resume, stop, reset and command strobes of ``tri_dbg`` and ``fence_i``, ``perf_event``
+and the debug state outputs of ``tri_core``, so those rows say nothing about them.
+
+.. list-table:: X start, ``make xstart BLOCK=<top>``
    :header-rows: 1
 
    * - Block and netlist
      - Outputs checked
      - Result
+   * - ``tri_dbg``, synthesized (``1_2_yosys.v``, ``XSTART_NETLIST``) on f964ad6, script of
+       9e48db7
+     - ``m_dbg_halt_req``, ``m_dbg_resume_req``, ``m_dbg_reset_halt``, ``m_dbg_stop``,
+       ``m_dbg_hart_reset``, ``m_dbg_cache_inval``, ``m_dbg_cmd_start``, ``m_dbg_cmd_abort``,
+       ``m_dbg_fetch_valid``, ``m_sba_ar_valid``, ``m_sba_aw_valid``
+     - pass
+   * - ``tri_sysnode_regbus``, synthesized on f964ad6, script of 9e48db7
+     - ``s_sysreg_req_ready``, ``m_sysreg_rsp_valid``, ``s_host_req_ready``,
+       ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
+       ``m_reg_dbg_valid``
+     - pass
    * - ``tri_bank``, synthesized (``1_2_yosys.v``, ``XSTART_NETLIST``) and routed netlists of
        the earlier layout, and the routed netlist of d8cf465
      - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
@@ -1638,13 +1674,15 @@ check instead.
        ``s_vec_credit``, ``s_vec_rsp_valid``, ``trace_done_valid``
      - pass
 
-No other routed netlist has been started from X, and the X start of the cluster netlist was not
-tried, because its 6.3 million cells would not fit beside the flow's jobs. The routed netlists
+No other routed netlist has been started from X, among them the layouts of ``tri_dbg``
+(6134913), ``tri_axi`` with the system bus port (9ece007) and ``tri_sysnode_regbus`` with the
+debug block (2ab68b5), and the X start of the cluster netlist was not tried, because its 6.3 million cells would not fit beside the flow's jobs. The routed netlists
 pass with the flow's hold buffers and resized cells in place, and the first layouts of
 ``tri_sync`` and ``tri_axi`` pass although they miss hold, because the simulation has no delays.
 Icarus does not support three ``ifnone`` timing paths of the flip-flop models and warns about
-them, which does not change the result for the same reason. The register file has no control
-output, since its outputs are the contents of its registers, and every register is reset.
+them, which does not change the result for the same reason. The outputs of the register file
+are the contents of its registers, and every register is reset, so all of them are checked
+there.
 
 The first version of the testbench sampled the outputs at the falling edge itself, in the same
 time step as the input change. It failed the routed ``tri_axi`` in the first cycle on
@@ -1654,7 +1692,9 @@ either sampling and were run again with the current one. As a check of the check
 version with ``rst_n`` held high from the start failed the synthesized bank netlist with eight
 unknown samples, all five outputs in the first cycle and three in the second. The idle inputs
 make every output known from the third cycle on, which is why the check starts in the first
-cycle after reset.
+cycle after reset. A copy of the ``tri_dbg`` RTL without the reset of ``haltreq_reg``,
+synthesized by Yosys alone with its own cell models, passes the earlier selection and fails the
+current one on ``m_dbg_halt_req`` in the first cycle after reset.
 
 Top-level test with netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
