@@ -292,6 +292,26 @@ ifneq ($(TOP_CONFIG),minimal)
 TOP_TESTS += kernel
 endif
 
+# KERNEL PLACEMENT SWEEP (not in CI)
+# The kernel case with main at each 4-byte placement in a 32-byte line of the instruction cache,
+# each run from random register and RAM contents on several seeds. kernel_atN is kernel.S built
+# with main N bytes into a line.
+KERNEL_SWEEP_PLACEMENTS ?= 0 4 8 12 16 20 24 28
+KERNEL_SWEEP_SEEDS ?= 1 2 3 4
+$(foreach o,$(KERNEL_SWEEP_PLACEMENTS),$(eval src_kernel_at$(o) := kernel.S) \
+  $(eval def_kernel_at$(o) := $(def_kernel) -DKERNEL_OFFSET=$(o)))
+kernel_sweep_row = printf '%s|%s|%s|%s\n' kernel_at$(1)_seed$(2) $(1) $(2) \
+  '$(subst $(call P,kernel),$(call P,kernel_at$(1)),$(args_kernel)) +verilator+rand+reset+2';
+
+kernel-sweep: $(TOP_BUILD)/obj/tb_cluster $(TOP_BUILD)/expect/kernel.txt \
+              $(foreach o,$(KERNEL_SWEEP_PLACEMENTS),$(TOP_BUILD)/prog/kernel_at$(o).hex \
+                $(TOP_BUILD)/prog/kernel_at$(o).sym)
+	@{ $(foreach o,$(KERNEL_SWEEP_PLACEMENTS),$(foreach s,$(KERNEL_SWEEP_SEEDS),\
+	     $(call kernel_sweep_row,$(o),$(s)))) } > $(TOP_BUILD)/kernel_sweep.txt
+	@bash dv/scripts/kernel_sweep.sh $(TOP_BUILD) $(TOP_BUILD)/kernel_sweep.txt $(JOBS)
+
+.PHONY: kernel-sweep
+
 # DEBUG CORNERS, DMACTIVE AND DEBUG RESET
 # The corner program loops until the stop word, and the testbench finds its markers in its
 # symbol table. The build without vector units runs the step case only.

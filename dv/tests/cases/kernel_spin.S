@@ -14,6 +14,12 @@ arrivals:
 
     .text
     .globl main
+#ifdef KERNEL_OFFSET
+    .balign 32
+    .if KERNEL_OFFSET
+    .skip KERNEL_OFFSET
+    .endif
+#endif
 main:
     mv s0, a0
     li t0, 0x200

@@ -90,9 +90,17 @@ class Program:
                 "    .word 0, 0, 0",
                 "",
             ]
+        # KERNEL_OFFSET, given by make kernel-sweep, starts main that many bytes into a
+        # 32-byte line of the instruction cache. Without it main follows the start-up code.
         self.lines += [
             "    .text",
             "    .globl main",
+            "#ifdef KERNEL_OFFSET",
+            "    .balign 32",
+            "    .if KERNEL_OFFSET",
+            "    .skip KERNEL_OFFSET",
+            "    .endif",
+            "#endif",
             "main:",
         ]
         self.emit("mv s0, a0")
