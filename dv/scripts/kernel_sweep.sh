@@ -31,7 +31,7 @@ xargs -0 -n 4 -P "$jobs" bash -c 'run_one "$@"' _ < sweep/runs.args
 # REPORT
 # The rate is worked out again from the span, because the testbench rounds it to 0.1%.
 printf '%-9s %-4s %-10s %-10s %-8s %-16s %s\n' placement seed main "warm span" rate outputs case
-runs=0; broken=0; below=0; low_span=0; high_span=0; worst=""
+runs=0; broken=0; below=0; low_span=0; high_span=0; worst=""; total_macs=0; goal=0
 for name in "${names[@]}"; do
   runs=$((runs + 1))
   log=sweep/$name.log
@@ -52,6 +52,7 @@ for name in "${names[@]}"; do
     printf '%-9s %-4s %-10s %s\n' "$placement" "$seed" "$main" "no rate or no output check, log $build/$log"
     broken=$((broken + 1)); continue
   fi
+  total_macs=$macs; goal=$target
   rate=$(awk -v m="$macs" -v s="$span" 'BEGIN { printf "%.2f", 100 * m / (64 * s) }')
   if [ "$mismatches" -eq 0 ] && [ "$checked" -gt 0 ]; then
     outputs="match ($checked)"
@@ -69,9 +70,9 @@ for name in "${names[@]}"; do
 done
 
 if [ "$high_span" -gt 0 ]; then
-  minimum=$(awk -v m="$macs" -v s="$high_span" 'BEGIN { printf "%.2f", 100 * m / (64 * s) }')
+  minimum=$(awk -v m="$total_macs" -v s="$high_span" 'BEGIN { printf "%.2f", 100 * m / (64 * s) }')
   echo "kernel-sweep: $runs runs, warm span $low_span to $high_span cycles, minimum rate" \
-       "$minimum% ($worst), $below below the $target% target, $broken without a result or" \
+       "$minimum% ($worst), $below below the $goal% target, $broken without a result or" \
        "with outputs that differ"
 else
   echo "kernel-sweep: $runs runs, none with a result"
