@@ -447,6 +447,10 @@ class Program:
                         self.e16()
                         self.emit("addi t0, s1, 2")
                         self.emit("vle16.v v28, (t0)")
+                        if "P" not in self.unit_order:
+                            self.pair_words()
+                elif token == "P":
+                    if more:
                         self.pair_words()
                 elif token == "N":
                     self.e16()
@@ -524,6 +528,9 @@ class Program:
                     self.e16()
                     self.emit("addi t0, s1, 2")
                     self.emit("vle16.v v28, (t0)")
+                    if "P" not in self.unit_order:
+                        self.pair_words()
+                elif token == "P":
                     self.pair_words()
                 elif token == "N":
                     self.e16()
