@@ -49,7 +49,9 @@ for name in "${names[@]}"; do
     result=fail
   fi
   if [ -z "${span:-}" ] || [ -z "${checked:-}" ]; then
-    printf '%-9s %-4s %-10s %s\n' "$placement" "$seed" "$main" "no rate or no output check, log $build/$log"
+    printf '%-9s %-4s %-10s %s\n' "$placement" "$seed" "$main" \
+      "no rate or no output check, log $build/$log"
+    grep -m1 -E '%Error|ERROR' "$log"
     broken=$((broken + 1)); continue
   fi
   total_macs=$macs; goal=$target
