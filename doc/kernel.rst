@@ -275,40 +275,132 @@ pass runs from the first start to the last end of the pass, the barrier from tha
 the last start of the vertical pass, and the vertical pass from its first start to the last
 finish.
 
-.. list-table:: ``make test-top TESTS=kernel``, seed 1, on 3ac8462, every output equal to NumPy's
+Placement and initial state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The kernel case (``make test-top TESTS=kernel``) runs the program where the start-up code
+leaves it, with main at 0x8000_0340, the start of a 32-byte line of the instruction cache. The
+placement of the code and the initial state of the cluster both move the warm span, so the rate
+is measured with ``make kernel-sweep``, which is not part of CI. The target builds
+``kernel.S`` with ``-DKERNEL_OFFSET=N``, which starts main N bytes into a 32-byte line
+(program ``kernel_atN``), for N in ``KERNEL_SWEEP_PLACEMENTS`` (0, 4 and so on up to 28). It
+runs each program with the plusargs of the kernel case and ``+verilator+rand+reset+2`` for
+every seed in ``KERNEL_SWEEP_SEEDS``, so the flops and RAMs that reset does not set start from
+the seed's random contents. ``dv/scripts/kernel_sweep.sh`` prints a line per run with the
+placement, the seed, the address of main, the warm span, the rate, the output check and the
+case's result, then the range and the minimum. The target fails when a run misses the target
+of the case or has no rate or output check.
+
+.. list-table:: Warm span in cycles, ``make kernel-sweep``, on 15b77a4, every output equal to NumPy's
    :header-rows: 1
 
-   * - Run
-     - Span (cycles)
-     - Horizontal pass
-     - Second barrier
-     - Vertical pass
-     - Rate
-     - Target
-   * - warm
+   * - Placement (bytes)
+     - main
+     - Seed 1
+     - Seed 7
+     - Seed 9
+     - Seed 13
+     - Seed 15
+     - Seed 16
+     - Lowest rate
+   * - 0
+     - 0x8000_0340
      - 1,772
-     - 999
-     - 66
-     - 747
-     - 60.9%
-     - 60%
-   * - cold
-     - 8,636
-     - 5,194
-     - 264
-     - 3,340
-     - 12.5%
-     - none
+     - 1,877
+     - 1,749
+     - 1,776
+     - 1,796
+     - 1,773
+     - 57.5%
+   * - 4
+     - 0x8000_0344
+     - 1,769
+     - 1,748
+     - 1,784
+     - 1,762
+     - 1,764
+     - 1,781
+     - 60.5%
+   * - 8
+     - 0x8000_0348
+     - 1,770
+     - 1,786
+     - 1,782
+     - 1,778
+     - 1,779
+     - 1,806
+     - 59.8%
+   * - 12
+     - 0x8000_034C
+     - 1,831
+     - 1,754
+     - 1,796
+     - 1,775
+     - 1,800
+     - 1,800
+     - 59.0%
+   * - 16
+     - 0x8000_0350
+     - 1,753
+     - 1,756
+     - 1,746
+     - 1,751
+     - 1,858
+     - 1,786
+     - 58.1%
+   * - 20
+     - 0x8000_0354
+     - 1,717
+     - 1,793
+     - 1,763
+     - 1,761
+     - 1,777
+     - 1,773
+     - 60.2%
+   * - 24
+     - 0x8000_0358
+     - 1,754
+     - 1,785
+     - 1,767
+     - 1,769
+     - 1,779
+     - 1,812
+     - 59.6%
+   * - 28
+     - 0x8000_035C
+     - 1,747
+     - 1,778
+     - 1,753
+     - 1,763
+     - 1,759
+     - 1,764
+     - 60.7%
 
-The RTL and ``kernel.S`` have not changed since 537f373, where the warm run took 1,788 cycles
-(60.4%) and the cold run 8,585 (12.6%). Commit 3ac8462 added the register clear and the final
-state store of ``crt0.S``, which move the kernel's code in memory, and the spans moved with it.
+Over the 48 runs the warm span is 1,717 to 1,877 cycles, a rate of 62.9% to 57.5%, and 5 runs
+miss the target. Every placement but 4, 20 and 28 has a seed below 60%, and the seed moves the
+span as much as the placement does. At placement 0 the four next seeds that run (17, 21, 22 and
+23) give 1,737 to 1,775 cycles, so the ten seeds there span 1,737 to 1,877. In the runs of
+seeds 7, 9 and 13 the horizontal pass takes 958 to 1,101 cycles, the vertical pass 714 to 822
+and the cold run 8,601 to 8,776 (12.6% to 12.3%).
 
-The margin over the 1,800 cycles of the target is 28 cycles. The horizontal orders that we
-measured with the queue freed at issue spread over 70 warm cycles (see Alternatives measured), so a
-change to the schedule or to the RTL can move the rate back below 60%. The multiplier is busy
+Placement 0 with seed 1 gives the figures of the kernel case on 3ac8462 (a warm span of 1,772
+cycles with 999 in the horizontal pass, 66 at the second barrier and 747 in the vertical pass,
+and a cold span of 8,636), so the random initial state did not move that run.
+
+In the slowest runs one or two harts of a half spend 100 to 150 cycles longer in the
+horizontal pass than the others, and the whole half waits for them at the second barrier. At
+placement 0 with seed 7, hart 4 takes 1,086 cycles for its horizontal pass, of which its
+multiply-adds wait 296 on load data, against 926 and 129 with seed 9. The multiplier is busy
 for 576 cycles of a hart's horizontal pass (nine half rows of 64) and 512 of its vertical pass
 (eight pairs of 64), so the passes take about 1.7 and 1.5 times their multiply time.
+
+Seeds 2 to 4 are not in the table. With them the case stops in the first clock cycle at an
+assertion of a core's bound checker (``tri_core_vec_checker``), which sees the random state of
+the core while the random contents of the reset synchronizer still keep the internal reset
+deasserted. With ``+verilator+noassert`` a check of the system node's DMA lanes stops seed 2 at
+the same time. Of the seeds 2 to 60, 33 ended within four seconds and were not examined one by
+one, and 26 ran on. The sweep uses seed 1 and the first five seeds above it that run (7, 9, 13,
+15 and 16).
 
 Cycle classes
 ~~~~~~~~~~~~~
@@ -567,12 +659,56 @@ The cold pass times of the load schedule were not kept.
   from the same banks. The vertical pass got slightly slower with the regions, because most of
   its rows of H then come from other tiles.
 
+Two later changes were measured with ``make kernel-sweep`` and compared with the committed
+program on the same placements and seeds, every output equal to NumPy's. The generator keeps
+both (``--claims``, and a ``P`` token in its unit order), and no case builds them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Placements and seeds
+     - Warm span
+     - Warm rate
+     - Tree
+   * - Committed program
+     - 0 and 4, seeds 1, 7, 9 and 13
+     - 1,748 to 1,877
+     - 57.5% to 61.8%
+     - 15b77a4
+   * - Claimed half rows
+     - 0 and 4, seeds 1, 7, 9 and 13
+     - 1,772 to 1,837
+     - 58.8% to 60.9%
+     - c3bf38e
+   * - Tap 1 load after L0
+     - 0, seeds 1, 7, 9 and 13
+     - 1,907 to 1,931
+     - 55.9% to 56.6%
+     - d75e7fe
+
+- Claimed half rows. The harts of a half take their rows from a counter in the scratchpad
+  (amoadd.w, one half row ahead) instead of every eighth row, so a hart slowed by its loads
+  computes fewer rows. The worst run gained 40 cycles, but the mean of the eight runs lost
+  about 30 (1,811 against 1,780). With 71 rows over eight harts one hart still ends on a ninth
+  or tenth row, and every half row now carries the claim and its address arithmetic.
+- Tap 1 load after L0. The order ``S2 M1 S3 M0 L0 L1 M2 S4 ST M3 S5 P M4 S6 M5 S7 M6 M7 N``,
+  with P the pair words, issues L1 four slides earlier. The multiply-adds of hart 9 at seed 1
+  waited only 57 cycles on load data in the horizontal pass, but the head of its queue waited
+  261 cycles for the permutation unit, and the horizontal pass grew to 1,128 to 1,153 cycles.
+
 Known issues and limits
 -----------------------
 
-- The warm rate clears the 60% target by 28 cycles (60.9%, 1,772 cycles), within the 70-cycle
-  spread of the measured orders. Moving the code in memory alone changed the span by 16 cycles
-  (see Rate). The multiply-adds still wait for load data (see Where the cycles go).
+- The warm rate misses the 60% target at some code placements and initial states. Over 8
+  placements and 6 seeds of ``make kernel-sweep`` on 15b77a4 the warm span is 1,717 to 1,877
+  cycles (62.9% to 57.5%), and 5 of the 48 runs are below 60% (see Placement and initial
+  state). The kernel case itself, at placement 0 with seed 1, measures 60.9%. The multiply-adds
+  of the slowest harts wait for load data (see Where the cycles go). Claimed half rows and an
+  earlier tap 1 load did not help (see Alternatives measured).
+- Seeds 2 to 4, and 33 of the seeds 2 to 60, stop the sweep's runs in the first cycles at the
+  bound checkers, so the sweep runs on seeds 1, 7, 9, 13, 15 and 16 (see Placement and initial
+  state).
 - The split of the load wait between queue order, the request rate of tri_vlsu and bank
   conflicts is not measured.
 - The cold run reaches 12.5% and has no target. It is bound by instruction fetch.
@@ -604,6 +740,11 @@ per-pixel loop, the input against the hash written as scalar code, and that H st
      - ``kernel.S``
      - pass, 60.9% (3ac8462)
      - ``make test-top TESTS=kernel``
+   * - Every output word against NumPy and warm rate against 60%, at 8 placements and 6 seeds
+       from random initial state
+     - ``kernel_at0`` to ``kernel_at28``
+     - fail, 5 of 48 runs below 60%, 57.5% to 62.9%, every output equal (15b77a4)
+     - ``make kernel-sweep``
    * - Final output words on Spike, 16 harts with Zve32x, against NumPy
      - ``kernel_spin.S``
      - pass (13 of 13 programs passed on fbadc3e)

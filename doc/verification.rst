@@ -799,6 +799,10 @@ top-level case logs compared), are:
    * - Interpolation kernel MAC rate on warm instruction caches (kernel, outputs match NumPy)
      - 60.9 %
      - 60 %
+   * - The same at 8 code placements and 6 seeds from random initial state (``make
+       kernel-sweep``, not in CI, on 15b77a4, ``doc/kernel.rst``)
+     - 57.5 % to 62.9 %, 5 of 48 runs below the target
+     - 60 %
    * - Load or store whose address is the value just loaded, own tile / another tile
        (lat_addr)
      - 3 / 6 cycles

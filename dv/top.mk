@@ -298,8 +298,8 @@ endif
 # with main N bytes into a line.
 KERNEL_SWEEP_PLACEMENTS ?= 0 4 8 12 16 20 24 28
 # Seeds 2 to 4 stop in the first cycle at the bound checkers of the cores, before reset has
-# reached them (doc/kernel.rst), so the default seeds are 1 and the first three that run.
-KERNEL_SWEEP_SEEDS ?= 1 7 9 13
+# reached them (doc/kernel.rst), so the default seeds are 1 and the first five that run.
+KERNEL_SWEEP_SEEDS ?= 1 7 9 13 15 16
 $(foreach o,$(KERNEL_SWEEP_PLACEMENTS),$(eval src_kernel_at$(o) := kernel.S) \
   $(eval def_kernel_at$(o) := $(def_kernel) -DKERNEL_OFFSET=$(o)))
 kernel_sweep_row = printf '%s|%s|%s|%s\n' kernel_at$(1)_seed$(2) $(1) $(2) \
