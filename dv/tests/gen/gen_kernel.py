@@ -447,10 +447,6 @@ class Program:
                         self.e16()
                         self.emit("addi t0, s1, 2")
                         self.emit("vle16.v v28, (t0)")
-                        if "P" not in self.unit_order:
-                            self.pair_words()
-                elif token == "P":
-                    if more:
                         self.pair_words()
                 elif token == "N":
                     self.e16()
@@ -528,9 +524,6 @@ class Program:
                     self.e16()
                     self.emit("addi t0, s1, 2")
                     self.emit("vle16.v v28, (t0)")
-                    if "P" not in self.unit_order:
-                        self.pair_words()
-                elif token == "P":
                     self.pair_words()
                 elif token == "N":
                     self.e16()
