@@ -660,8 +660,8 @@ The cold pass times of the load schedule were not kept.
   its rows of H then come from other tiles.
 
 Two later changes were measured with ``make kernel-sweep`` and compared with the committed
-program on the same placements and seeds, every output equal to NumPy's. The generator keeps
-both (``--claims``, and a ``P`` token in its unit order), and no case builds them.
+program on the same placements and seeds, every output equal to NumPy's. Neither is in the
+generator now. They are the generator of c3bf38e and d75e7fe.
 
 .. list-table::
    :header-rows: 1
