@@ -171,6 +171,13 @@ is abandoned. The system node must drop word responses owed to the slave, and th
 both AXI ports must be reset with the cluster. In the first cycle with ``rst_n`` high the queues
 are empty, so AWREADY, WREADY, ARREADY and every ``s_refill_req_ready`` are high.
 
+In the cluster ``rst_n`` is the internal reset, which changes only at clock edges. The port
+gate at the cluster boundary (``tri_port_gate``) ANDs every READY and VALID of both ports,
+inputs and outputs alike, with the port reset, so the ports close as soon as the cluster's
+rst_n falls and tri_axi takes no transfer that the pins did not show. An input VALID of the
+slave can therefore fall before its READY in the cycle or two before this unit's reset, and
+the checker accepts that only when the reset follows within two edges.
+
 Checker
 -------
 

@@ -51,7 +51,7 @@ Ports
    * - rst_n
      - in
      - 1
-     - Active-low reset, asserted asynchronously, released through a two-stage synchronizer
+     - Active-low reset, asserted asynchronously, released at a clock edge (Reset)
    * - irq_external
      - in
      - 16
@@ -1286,16 +1286,30 @@ before it reads it.
 Reset
 -----
 
-rst_n resets the whole cluster, since there is one clock domain. While rst_n is low and for
-the two cycles the synchronizer takes to release it, every AXI READY and VALID output is low,
-every interrupt output is low, and no request is accepted. In the first cycle after the
-internal reset is released, the slave port accepts an address. An AXI transfer that was in
-flight at either port when reset was asserted is abandoned: the cluster never completes it,
-and the testbench must reset its side of the interconnect with the cluster.
+rst_n resets the whole cluster, since there is one clock domain. Two resets are taken from it
+at the cluster boundary:
+
+- The port reset is asserted as soon as rst_n falls. While it is asserted, every AXI READY and
+  VALID output and every interrupt output is low, and neither port takes a transfer.
+- The internal reset resets every block. It is rst_n passed through a two-stage synchronizer,
+  so it is asserted at the second rising edge of clk that samples rst_n low. Until then the
+  blocks keep running behind the closed ports.
+
+Both resets are held until the second rising edge of clk that samples rst_n high, and are
+released together at that edge. In the cycle that starts at that edge, the slave port accepts
+an address. The ports are never open while the internal reset is asserted.
+
+rst_n must be held low for at least three rising edges of clk. A shorter pulse can close the
+ports for up to two cycles and leave the blocks out of reset.
+
+An AXI transfer that was in flight at either port when rst_n fell is abandoned: the cluster
+never completes it, and the testbench must reset its side of the interconnect with the cluster.
 
 Reset clears every register to the value in the tables, invalidates the tile caches, clears
 every reservation and write FIFO and leaves every hart waiting for its FETCH_EN bit. The
 scratchpad contents are not changed by reset, but a write that was waiting in a write FIFO when
-reset was asserted, or the result of a read-modify-write (an AMO, SC or sub-word store) not yet
-written back, may be lost, although the request has been answered. Reset stops both DMA channels where they are, and their
-descriptors are left as they were, DESC_STATUS included.
+the internal reset was asserted, or the result of a read-modify-write (an AMO, SC or sub-word
+store) not yet written back, may be lost, although the request has been answered. The inputs
+of every RAM change only at rising edges of clk, in reset as at any other time. Reset stops
+both DMA channels where they are, and their descriptors are left as they were, DESC_STATUS
+included.

@@ -886,6 +886,12 @@ toward the system node above (mirrored), four ``s_refill_*`` ports, and per hart
 ``perf_event``, ``buserr_valid`` and ``buserr_addr``, plus ``mtime``, ``region_cfg``
 (from flops) and the per-bank ECC signals (32 of each, with one shared ``ecc_inject_mask``).
 
+Between the cluster ports and tri_sysnode sits ``tri_port_gate``. It has no clock or reset of its
+own, only ``port_rst_n`` from ``tri_rst_sync``, and it passes every AXI READY and VALID and both
+host interrupt outputs through an AND with it, toward the pins and toward tri_sysnode alike
+(``node_`` prefix on the tri_sysnode side). Payload signals bypass it. Every other block,
+tri_sysnode included, takes ``rst_n_sync``.
+
 External debug
 --------------
 

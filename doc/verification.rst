@@ -55,6 +55,11 @@ Testbench
   cycle before the grant, as ``interface.rst`` (Latency bound) counts them, and keeps the
   worst wait of the system node lane, that of the heads below it, and the number of system
   node grants made while a lower head waited.
+- ``tri_ram_pin_checker`` is bound into every RAM wrapper (``tri_sram_2048x39``,
+  ``tri_sram_256x256`` and ``tri_rf_64x64``). It fails the run when an input of the macro (chip
+  enable, write enable, address, write data with the check bits) changes at any time other than
+  a rising edge of clk. The reset case drops rst_n halfway between two edges, so the checker
+  covers the reset path too.
 - A watchdog ends the run with a failure after ``+timeout`` cycles (150,000 by default).
 
 All random choices come from seeded generators (``+seed``, 1 by default), so a run repeats

@@ -95,4 +95,5 @@ rtl/sys/tri_sysnode_hostrsp.v
 rtl/sys/tri_sysnode_regbus.v
 rtl/top/tri_tile.v
 rtl/top/tri_tile_dbg.v
+rtl/top/tri_port_gate.v
 rtl/top/tri_cluster.v

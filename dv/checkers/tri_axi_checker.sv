@@ -249,25 +249,63 @@ module tri_axi_checker #(
   else $error("tri_axi: READY or VALID output high in reset");
 
   // SLAVE PORT HANDSHAKES
+  // In the cluster the port reset closes the inputs as soon as rst_n falls, and this unit's
+  // reset follows at the next edges. An input VALID may therefore fall before its READY, but
+  // only when that reset comes within two edges of the fall.
+  logic       s_input_drop;
+  logic [2:0] s_input_wait_reg;  // AR, AW and W valid without ready at the last edge
+  logic       s_drop_pending_reg;
+  logic [1:0] s_drop_age_reg;
+
+  assign s_input_drop = (s_input_wait_reg[0] && !s_axi_arvalid) ||
+      (s_input_wait_reg[1] && !s_axi_awvalid) || (s_input_wait_reg[2] && !s_axi_wvalid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_input_wait_reg <= 3'd0;
+    end else begin
+      s_input_wait_reg <= {
+        s_axi_wvalid && !s_axi_wready,
+        s_axi_awvalid && !s_axi_awready,
+        s_axi_arvalid && !s_axi_arready
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_drop_pending_reg <= 1'b0;
+      s_drop_age_reg     <= 2'd0;
+    end else if (s_input_drop) begin
+      s_drop_pending_reg <= 1'b1;
+      s_drop_age_reg     <= 2'd0;
+    end else if (s_drop_pending_reg) begin
+      s_drop_age_reg <= s_drop_age_reg + 2'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_drop_pending_reg && s_drop_age_reg[1]))
+  else $error("tri_axi: s_axi input VALID dropped before its READY without a reset");
+
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && !s_axi_arready |=>
-      s_axi_arvalid && $stable(
+      !s_axi_arvalid || $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
       s_axi_arlock, s_axi_arcache, s_axi_arprot}
   ))
-  else $error("tri_axi: s_axi AR dropped or changed before ARREADY");
+  else $error("tri_axi: s_axi AR changed before ARREADY");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid && !s_axi_awready |=>
-      s_axi_awvalid && $stable(
+      !s_axi_awvalid || $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
       s_axi_awlock, s_axi_awcache, s_axi_awprot}
   ))
-  else $error("tri_axi: s_axi AW dropped or changed before AWREADY");
+  else $error("tri_axi: s_axi AW changed before AWREADY");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && !s_axi_wready |=>
-      s_axi_wvalid && $stable(
+      !s_axi_wvalid || $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ))
-  else $error("tri_axi: s_axi W dropped or changed before WREADY");
+  else $error("tri_axi: s_axi W changed before WREADY");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready |=>
       s_axi_rvalid && $stable(

@@ -101,12 +101,89 @@ module tri_cluster #(
   localparam NET_PORTS = 2 * CORES;
 
   // RESET
+  // Every block takes the internal reset, which changes only at clock edges.
+  // The port reset closes the AXI handshakes and host interrupts as soon as
+  // rst_n falls.
   wire rst_n_sync;
+  wire port_rst_n;
 
   tri_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_n_sync(rst_n_sync)
+      .rst_n_sync(rst_n_sync),
+      .port_rst_n(port_rst_n)
+  );
+
+  // PORT GATING
+  wire       node_s_axi_awvalid;
+  wire       node_s_axi_awready;
+  wire       node_s_axi_wvalid;
+  wire       node_s_axi_wready;
+  wire       node_s_axi_bvalid;
+  wire       node_s_axi_bready;
+  wire       node_s_axi_arvalid;
+  wire       node_s_axi_arready;
+  wire       node_s_axi_rvalid;
+  wire       node_s_axi_rready;
+  wire       node_m_axi_awvalid;
+  wire       node_m_axi_awready;
+  wire       node_m_axi_wvalid;
+  wire       node_m_axi_wready;
+  wire       node_m_axi_bvalid;
+  wire       node_m_axi_bready;
+  wire       node_m_axi_arvalid;
+  wire       node_m_axi_arready;
+  wire       node_m_axi_rvalid;
+  wire       node_m_axi_rready;
+  wire [1:0] node_irq_host_dma;
+  wire       node_irq_host_err;
+
+  tri_port_gate u_port_gate (
+      .port_rst_n        (port_rst_n),
+      .s_axi_awvalid      (s_axi_awvalid),
+      .node_s_axi_awvalid (node_s_axi_awvalid),
+      .s_axi_awready      (s_axi_awready),
+      .node_s_axi_awready (node_s_axi_awready),
+      .s_axi_wvalid       (s_axi_wvalid),
+      .node_s_axi_wvalid  (node_s_axi_wvalid),
+      .s_axi_wready       (s_axi_wready),
+      .node_s_axi_wready  (node_s_axi_wready),
+      .s_axi_bvalid       (s_axi_bvalid),
+      .node_s_axi_bvalid  (node_s_axi_bvalid),
+      .s_axi_bready       (s_axi_bready),
+      .node_s_axi_bready  (node_s_axi_bready),
+      .s_axi_arvalid      (s_axi_arvalid),
+      .node_s_axi_arvalid (node_s_axi_arvalid),
+      .s_axi_arready      (s_axi_arready),
+      .node_s_axi_arready (node_s_axi_arready),
+      .s_axi_rvalid       (s_axi_rvalid),
+      .node_s_axi_rvalid  (node_s_axi_rvalid),
+      .s_axi_rready       (s_axi_rready),
+      .node_s_axi_rready  (node_s_axi_rready),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .node_m_axi_awvalid (node_m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .node_m_axi_awready (node_m_axi_awready),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .node_m_axi_wvalid  (node_m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .node_m_axi_wready  (node_m_axi_wready),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .node_m_axi_bvalid  (node_m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .node_m_axi_bready  (node_m_axi_bready),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .node_m_axi_arvalid (node_m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .node_m_axi_arready (node_m_axi_arready),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .node_m_axi_rvalid  (node_m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .node_m_axi_rready  (node_m_axi_rready),
+      .node_irq_host_dma  (node_irq_host_dma),
+      .node_irq_host_err  (node_irq_host_err),
+      .irq_host_dma       (irq_host_dma),
+      .irq_host_err       (irq_host_err)
   );
 
   // TILE TO NETWORK
@@ -333,8 +410,8 @@ module tri_cluster #(
   ) u_sysnode (
       .clk               (clk),
       .rst_n             (rst_n_sync),
-      .irq_host_dma      (irq_host_dma),
-      .irq_host_err      (irq_host_err),
+      .irq_host_dma      (node_irq_host_dma),
+      .irq_host_err      (node_irq_host_err),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
       .m_axi_awlen       (m_axi_awlen),
@@ -343,17 +420,17 @@ module tri_cluster #(
       .m_axi_awlock      (m_axi_awlock),
       .m_axi_awcache     (m_axi_awcache),
       .m_axi_awprot      (m_axi_awprot),
-      .m_axi_awvalid     (m_axi_awvalid),
-      .m_axi_awready     (m_axi_awready),
+      .m_axi_awvalid     (node_m_axi_awvalid),
+      .m_axi_awready     (node_m_axi_awready),
       .m_axi_wdata       (m_axi_wdata),
       .m_axi_wstrb       (m_axi_wstrb),
       .m_axi_wlast       (m_axi_wlast),
-      .m_axi_wvalid      (m_axi_wvalid),
-      .m_axi_wready      (m_axi_wready),
+      .m_axi_wvalid      (node_m_axi_wvalid),
+      .m_axi_wready      (node_m_axi_wready),
       .m_axi_bid         (m_axi_bid),
       .m_axi_bresp       (m_axi_bresp),
-      .m_axi_bvalid      (m_axi_bvalid),
-      .m_axi_bready      (m_axi_bready),
+      .m_axi_bvalid      (node_m_axi_bvalid),
+      .m_axi_bready      (node_m_axi_bready),
       .m_axi_arid        (m_axi_arid),
       .m_axi_araddr      (m_axi_araddr),
       .m_axi_arlen       (m_axi_arlen),
@@ -362,14 +439,14 @@ module tri_cluster #(
       .m_axi_arlock      (m_axi_arlock),
       .m_axi_arcache     (m_axi_arcache),
       .m_axi_arprot      (m_axi_arprot),
-      .m_axi_arvalid     (m_axi_arvalid),
-      .m_axi_arready     (m_axi_arready),
+      .m_axi_arvalid     (node_m_axi_arvalid),
+      .m_axi_arready     (node_m_axi_arready),
       .m_axi_rid         (m_axi_rid),
       .m_axi_rdata       (m_axi_rdata),
       .m_axi_rresp       (m_axi_rresp),
       .m_axi_rlast       (m_axi_rlast),
-      .m_axi_rvalid      (m_axi_rvalid),
-      .m_axi_rready      (m_axi_rready),
+      .m_axi_rvalid      (node_m_axi_rvalid),
+      .m_axi_rready      (node_m_axi_rready),
       .s_axi_awid        (s_axi_awid),
       .s_axi_awaddr      (s_axi_awaddr),
       .s_axi_awlen       (s_axi_awlen),
@@ -378,17 +455,17 @@ module tri_cluster #(
       .s_axi_awlock      (s_axi_awlock),
       .s_axi_awcache     (s_axi_awcache),
       .s_axi_awprot      (s_axi_awprot),
-      .s_axi_awvalid     (s_axi_awvalid),
-      .s_axi_awready     (s_axi_awready),
+      .s_axi_awvalid     (node_s_axi_awvalid),
+      .s_axi_awready     (node_s_axi_awready),
       .s_axi_wdata       (s_axi_wdata),
       .s_axi_wstrb       (s_axi_wstrb),
       .s_axi_wlast       (s_axi_wlast),
-      .s_axi_wvalid      (s_axi_wvalid),
-      .s_axi_wready      (s_axi_wready),
+      .s_axi_wvalid      (node_s_axi_wvalid),
+      .s_axi_wready      (node_s_axi_wready),
       .s_axi_bid         (s_axi_bid),
       .s_axi_bresp       (s_axi_bresp),
-      .s_axi_bvalid      (s_axi_bvalid),
-      .s_axi_bready      (s_axi_bready),
+      .s_axi_bvalid      (node_s_axi_bvalid),
+      .s_axi_bready      (node_s_axi_bready),
       .s_axi_arid        (s_axi_arid),
       .s_axi_araddr      (s_axi_araddr),
       .s_axi_arlen       (s_axi_arlen),
@@ -397,14 +474,14 @@ module tri_cluster #(
       .s_axi_arlock      (s_axi_arlock),
       .s_axi_arcache     (s_axi_arcache),
       .s_axi_arprot      (s_axi_arprot),
-      .s_axi_arvalid     (s_axi_arvalid),
-      .s_axi_arready     (s_axi_arready),
+      .s_axi_arvalid     (node_s_axi_arvalid),
+      .s_axi_arready     (node_s_axi_arready),
       .s_axi_rid         (s_axi_rid),
       .s_axi_rdata       (s_axi_rdata),
       .s_axi_rresp       (s_axi_rresp),
       .s_axi_rlast       (s_axi_rlast),
-      .s_axi_rvalid      (s_axi_rvalid),
-      .s_axi_rready      (s_axi_rready),
+      .s_axi_rvalid      (node_s_axi_rvalid),
+      .s_axi_rready      (node_s_axi_rready),
       .m_sys_req_valid   (sys_req_valid),
       .m_sys_req         (sys_req),
       .s_sys_credit      (sys_credit),
