@@ -687,6 +687,12 @@ says so.
      - not read
      - not recorded
      -
+   * - ``tri_rst_sync``
+     - 6 / 1.4
+     - 2274.1 / 2342.1
+     - 48.8 / 3.8
+     - RTL of c7f17d5
+     - internal and port reset
    * - ``tri_tile``, ``ENABLE_VECTOR 0``
      - 373,421 and 17 RAMs / 102,655
      - 553.5 / 1337.6
@@ -694,7 +700,10 @@ says so.
      - not recorded
      - run 3 (Tile)
 
-Every unit meets the 300 ps budget. The area of ``tri_tilexbar`` comes from an earlier run with
+Every unit meets the 300 ps budget. ``tri_port_gate`` has no row, because ``make synth`` cannot
+time it alone: it holds no register, and ``constraint.sdc`` refers every port delay to one. It
+puts one two-input AND on each AXI READY and VALID and host interrupt between the pins and
+tri_sysnode. The area of ``tri_tilexbar`` comes from an earlier run with
 the same cells and slack, and an earlier run of ``tri_icache`` with one cell more had
 9014 um\ :sup:`2`. In c959c27 ``tri_core`` has 73 cells fewer and 107.3 ps less setup slack, and
 ``tri_vlsu`` 2,381 cells fewer and 36.3 ps more, than in their runs before the hart number
