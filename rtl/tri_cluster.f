@@ -42,7 +42,9 @@ rtl/vec/tri_vlsu_agen.v
 rtl/vec/tri_vlsu_check.v
 rtl/vec/tri_vlsu_decode.v
 rtl/vec/tri_vlsu_operand.v
+rtl/vec/tri_vlsu_precheck.v
 rtl/vec/tri_vlsu_probe.v
+rtl/vec/tri_vlsu_walk.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v
 rtl/core/tri_core_csr.v

@@ -338,7 +338,8 @@ module tri_vlsu_cover (
     input logic fault,
     input logic misaligned,
     input logic buserr,
-    input logic request_stall
+    input logic request_stall,
+    input logic clean_ahead
 );
 
   c_vlsu_fault :
@@ -353,6 +354,9 @@ module tri_vlsu_cover (
   c_vlsu_request_stall :
   cover property (@(posedge clk) disable iff (!rst_n) request_stall);
 
+  c_vlsu_clean_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_ahead);
+
 endmodule
 
 bind tri_vlsu tri_vlsu_cover u_cover (
@@ -361,5 +365,6 @@ bind tri_vlsu tri_vlsu_cover u_cover (
     .fault        (m_done_valid && m_done_fault),
     .misaligned   (m_done_valid && m_done_fault && m_done_misaligned),
     .buserr       (buserr_valid),
-    .request_stall(m_mem_req_valid && !m_mem_req_ready)
+    .request_stall(m_mem_req_valid && !m_mem_req_ready),
+    .clean_ahead  (clean_now && ~checked_reg && ~alloc_ready && ~seq_done)
 );

@@ -309,6 +309,8 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   wire           kill;
   wire           issue_ready;
+  wire           step_allowed;
+  wire           step_fire;
   wire           step_valid;
   wire [   31:0] step_addr;
   wire [   31:0] step_first_addr;
@@ -326,6 +328,9 @@ module tri_vlsu #(
   wire           range_wrap;
   wire [   31:0] range_low;
   wire [   31:0] range_high;
+  wire           setup_ready;
+  wire [   31:0] setup_addr;
+  wire [   31:0] setup_stride;
 
   tri_vlsu_agen u_agen (
       .clk            (clk),
@@ -356,7 +361,9 @@ module tri_vlsu #(
       .index_valid    (index_valid),
       .data_copy      (data_copy),
       .data_valid     (data_valid),
+      .step_allowed   (step_allowed),
       .issue_ready    (issue_ready),
+      .step_fire      (step_fire),
       .step_valid     (step_valid),
       .step_addr      (step_addr),
       .step_first_addr(step_first_addr),
@@ -369,6 +376,9 @@ module tri_vlsu #(
       .step_reg_last  (step_reg_last),
       .seq_done       (seq_done),
       .seq_last       (seq_last),
+      .setup_ready    (setup_ready),
+      .setup_addr     (setup_addr),
+      .setup_stride   (setup_stride),
       .range_valid    (range_valid),
       .range_empty    (range_empty),
       .range_wrap     (range_wrap),
@@ -379,27 +389,69 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------------------
-  wire [ `TRI_DEST_W-1:0] elem_dest;
-  wire [`TRI_INDEX_W-1:0] elem_index;
-  wire                    elem_misaligned;
-  wire                    elem_fault;
+  // The check walker runs from the start of an unchecked access, on its own copy of the steps,
+  // and lets the issue walker take only the steps it has found clean and the step it stopped
+  // at. A checked access is not walked.
+  wire issue_allowed;
+  wire issue_fault;
+  wire fault_misaligned;
+  wire checks_done;
 
-  tri_vlsu_check #(
+  tri_vlsu_precheck #(
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP (ENABLE_PMP)
-  ) u_check (
-      .tile_id        (tile_id),
-      .pmp_cfg        (pmp_cfg),
-      .pmp_addr       (pmp_addr),
-      .pmp_machine    (pmp_machine),
-      .region_cfg     (region_cfg),
-      .store          (store_reg),
-      .eew_log        (eew_log_reg),
-      .elem_addr      (step_addr),
-      .elem_dest      (elem_dest),
-      .elem_index     (elem_index),
-      .elem_misaligned(elem_misaligned),
-      .elem_fault     (elem_fault)
+  ) u_precheck (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tile_id         (tile_id),
+      .pmp_cfg         (pmp_cfg),
+      .pmp_addr        (pmp_addr),
+      .pmp_machine     (pmp_machine),
+      .region_cfg      (region_cfg),
+      .launch          (start_now),
+      .launch_direct   (launch_direct && ~next_checked_reg),
+      .launch_pending  (launch_pending && ~next_checked_reg),
+      .launch_addr     (next_rs1_reg),
+      .launch_elem     (next_vstart_reg),
+      .base            (base_reg),
+      .element_stride  (setup_stride),
+      .vstart          (vstart_reg),
+      .evl             (evl_reg),
+      .store           (store_reg),
+      .masked          (masked_reg),
+      .indexed         (indexed_reg),
+      .packing         (packing_reg),
+      .fields          (fields_reg),
+      .eew_log         (eew_log_reg),
+      .index_eew_log   (index_eew_log_reg),
+      .field_regs_log  (field_regs_log_reg),
+      .setup_ready     (setup_ready),
+      .setup_addr      (setup_addr),
+      .mask            (mask),
+      .mask_valid      (mask_valid),
+      .index_copy      (index_copy),
+      .index_valid     (index_valid),
+      .issue_fire      (step_fire),
+      .issue_allowed   (issue_allowed),
+      .issue_fault     (issue_fault),
+      .fault_misaligned(fault_misaligned),
+      .checks_done     (checks_done)
+  );
+
+  assign step_allowed = checked_reg || issue_allowed;
+
+  // MAPPING
+  wire [ `TRI_DEST_W-1:0] elem_dest;
+  wire [`TRI_INDEX_W-1:0] elem_index;
+
+  tri_xbar_core_map #(
+      .WINDOW_BASE(WINDOW_BASE)
+  ) u_map (
+      .tile_id   (tile_id),
+      .addr      (step_addr),
+      .region_cfg(region_cfg),
+      .dest      (elem_dest),
+      .index     (elem_index)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -422,11 +474,10 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // CHECK STAGE
   // ---------------------------------------------------------------------------------------
-  // A step is held here with its check results and the slot and kind of its instruction. It
-  // allocates a tag and moves to the request register, or it stops the instruction at its
-  // element. A checked access ignores the results of the element check.
+  // A step is held here with its mapping and the slot and kind of its instruction. It
+  // allocates a tag and moves to the request register, or, when the check walker stopped at
+  // it, it stops the instruction at its element.
   reg c_valid_reg;
-  reg c_checked_reg;
   reg c_store_reg;
   reg [SlotW-1:0] c_slot_reg;
   reg c_misaligned_reg;
@@ -449,7 +500,7 @@ module tri_vlsu #(
   wire alloc_ready;
   wire [`TRI_VLSU_TAG_W-1:0] alloc_tag;
 
-  wire c_stop = c_valid_reg && ~c_checked_reg && (c_misaligned_reg || c_fault_reg);
+  wire c_stop = c_valid_reg && c_fault_reg;
   wire q_free = ~q_valid_reg || m_mem_req_ready;
   wire c_issue = c_valid_reg && ~c_stop && q_free && alloc_ready;
 
@@ -463,7 +514,6 @@ module tri_vlsu #(
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg      <= 1'b0;
-      c_checked_reg    <= 1'b0;
       c_store_reg      <= 1'b0;
       c_slot_reg       <= {SlotW{1'b0}};
       c_misaligned_reg <= 1'b0;
@@ -480,11 +530,10 @@ module tri_vlsu #(
       c_reg_last_reg   <= 1'b0;
     end else if (step_valid) begin
       c_valid_reg      <= 1'b1;
-      c_checked_reg    <= checked_reg;
       c_store_reg      <= store_reg;
       c_slot_reg       <= front_slot_reg;
-      c_misaligned_reg <= elem_misaligned;
-      c_fault_reg      <= elem_fault;
+      c_misaligned_reg <= fault_misaligned;
+      c_fault_reg      <= issue_fault && ~checked_reg;
       c_addr_reg       <= step_first_addr;
       c_elem_reg       <= step_first_elem;
       c_dest_reg       <= elem_dest;
@@ -596,9 +645,8 @@ module tri_vlsu #(
 
   wire probe_busy;
   wire running = front_reg && ~start_reg;
-  wire all_checked = running && seq_done && ~c_valid_reg;
   wire clean_now = front_reg && ~clean_sent_reg && ~stopped_reg && ~c_stop &&
-      (checked_reg || all_checked);
+      (checked_reg || (running && checks_done));
   wire range_now = running && ~range_sent_reg && (indexed_reg ? index_done : range_valid);
   wire done_stopped = stopped_reg && (head_slot_reg == front_slot_reg);
 

@@ -19,6 +19,8 @@ module tb_vlsu;
   localparam int RATE_SLACK = 3;
   localparam int RANGE_CYCLE = 6;
   localparam int CLEAN_CYCLE = 3;
+  // clean of an unchecked access after acceptance, over its step count
+  localparam int CHECK_CYCLES = 6;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
 
@@ -631,6 +633,12 @@ module tb_vlsu;
   bit reverse_hold = 1'b0;
   longint last_request_cycle = 0;
   int reversed_rounds = 0;
+  // Responses held from acceptance until the clean report, or for hold_limit cycles
+  bit hold_responses = 1'b0;
+  int hold_limit = 0;
+  bit hold_started = 1'b0;
+  longint hold_start_cycle = 0;
+  longint hold_release_cycle = 0;
 
   assign m_mem_req_ready = crossbar_ready;
 
@@ -729,7 +737,7 @@ module tb_vlsu;
         if (p.due <= bank_last[bank]) p.due = bank_last[bank] + 1;
         while (lane_taken(p.due, p.lane)) p.due++;
         bank_last[bank] = p.due;
-        if (reverse_hold) p.due = cycle + 1000000;
+        if (reverse_hold || hold_responses) p.due = cycle + 1000000;
         last_request_cycle = cycle;
         pending.push_back(p);
       end
@@ -737,6 +745,18 @@ module tb_vlsu;
           (inflight == TAGS || cycle - last_request_cycle > 30)) begin
         for (int i = 0; i < pending.size(); i++) pending[i].due = cycle + 1 + (pending.size() - i);
         reversed_rounds++;
+      end
+
+      if (hold_responses && s_req_valid && s_req_ready) begin
+        hold_started = 1'b1;
+        hold_start_cycle = cycle;
+      end
+      if (hold_responses && hold_started &&
+          (m_clean_valid || cycle - hold_start_cycle >= hold_limit)) begin
+        for (int i = 0; i < pending.size(); i++) pending[i].due = cycle + 1 + i;
+        hold_responses = 1'b0;
+        hold_started = 1'b0;
+        hold_release_cycle = cycle;
       end
 
       // Responses for the next cycle

@@ -911,6 +911,106 @@
     run_instr(d, "zero_stride_st_last_wins");
   endtask
 
+  // CHECKS AHEAD OF THE REQUESTS
+  // Responses are held from acceptance, so at most 16 requests go out. Clean must still come
+  // within CHECK_CYCLES plus one cycle per step of acceptance, and a fault past the sixteenth
+  // element must stop the access at that element once the responses return.
+  function automatic int step_count(instruction_t d);
+    int n;
+    n = 0;
+    for (int e = d.vstart; e < evl_of(d); e++) n += active(d, e) ? fields_of(d) : 1;
+    return n;
+  endfunction
+
+  task automatic held_case(instruction_t d, string name);
+    int bound;
+    int failed_before;
+    bus_knobs(100, 0, 0, 0, 0);
+    checked_mode = 0;
+    build_reference(d);
+    bound = CHECK_CYCLES + step_count(d);
+    hold_responses = 1'b1;
+    hold_started = 1'b0;
+    hold_limit = bound + 40;
+    failed_before = failed;
+    run_instr(d, name);
+    hold_responses = 1'b0;
+    checked_mode = 1;
+    if (expected_fault || expected_trim) begin
+      if (clean_count != 0) begin
+        $display("CASE %s_held: FAIL clean for an access that stops", name);
+        failed++;
+      end else passed++;
+    end else if (clean_count != 1 || clean_cycle - accept_cycle > bound ||
+                 clean_cycle > hold_release_cycle) begin
+      $display("CASE %s_held: FAIL clean in cycle %0d, bound %0d, responses held until %0d",
+               name, clean_cycle - accept_cycle, bound, hold_release_cycle - accept_cycle);
+      failed++;
+    end else passed++;
+    if ((verbose || failed != failed_before) && clean_count != 0)
+      $display("%s: clean in cycle %0d of at most %0d, %0d steps", name,
+               clean_cycle - accept_cycle, bound, step_count(d));
+  endtask
+
+  task automatic run_held_responses();
+    instruction_t d;
+    scramble_regs();
+    // 32 elements in rows 0 to 31 of one bank
+    d = plain(1'b1, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_0000);
+    d.form = F_INDEXED;
+    d.index_eew = 4;
+    d.vd = 16;
+    d.vs2 = 8;
+    for (int e = 0; e < 32; e++) set_index(d, e, 32'(128 * e));
+    held_case(d, "held_indexed_one_bank_st");
+    d.store = 1'b0;
+    held_case(d, "held_indexed_one_bank_ld");
+    // masked, narrow indices, vstart above 0
+    d = plain(1'b0, 1, `TRI_VLMUL_4, 64, WINDOW_BASE + 32'h1_1000);
+    d.form = F_INDEXED;
+    d.index_eew = 1;
+    d.vm = 1'b0;
+    d.vstart = 3;
+    d.vd = 8;
+    d.vs2 = 12;
+    rf[0] = '{32'hf7ff_dfbf, 32'hffef_ff7e, 32'd0, 32'd0};
+    for (int e = 0; e < 64; e++) set_index(d, e, 32'((e * 29) % 256));
+    held_case(d, "held_indexed_masked_vstart_ld");
+    // unit-stride and strided segment accesses left to the element checks
+    d = plain(1'b1, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_2000);
+    held_case(d, "held_unit_st");
+    d = plain(1'b0, 2, `TRI_VLMUL_2, 16, WINDOW_BASE + 32'h1_3000);
+    d.form = F_STRIDED;
+    d.rs2 = 32'd24;
+    d.nf = 3;
+    held_case(d, "held_strided_segment3_ld");
+    d.vstart = 2;
+    d.store = 1'b1;
+    held_case(d, "held_strided_segment3_vstart_st");
+    // faults past the sixteenth element
+    d = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_4000);
+    d.form = F_INDEXED;
+    d.index_eew = 4;
+    d.vd = 16;
+    d.vs2 = 8;
+    for (int e = 0; e < 32; e++) set_index(d, e, 32'(128 * e));
+    set_index(d, 23, 32'(SPM_BYTES));
+    held_case(d, "held_indexed_fault_element23_ld");
+    set_index(d, 23, 32'(128 * 23 + 2));
+    d.store = 1'b1;
+    held_case(d, "held_indexed_misaligned_element23_st");
+    pmp_user_window();
+    pmp_cfg[8*0+:8] = 8'b0001_0000;
+    pmp_addr[32*0+:32] = (WINDOW_BASE + 32'h1_5050) >> 2;
+    d = plain(1'b1, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_5000);
+    held_case(d, "held_unit_pmp_element20_st");
+    pmp_clear(1'b1);
+    d = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + SPM_BYTES - 80);
+    d.form = F_FOF;
+    held_case(d, "held_fof_trim_element20");
+    random_knobs();
+  endtask
+
   task automatic run_random(int count);
     instruction_t d;
     for (int i = 0; i < count; i++) begin
@@ -1202,6 +1302,7 @@
     run_probe();
     run_one_bank();
     run_wrapping_indices();
+    run_held_responses();
     run_overlap();
     run_mask_and_whole();
     run_forms_sweep();
