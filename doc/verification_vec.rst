@@ -242,7 +242,11 @@ into the register block and below or above the window, wrapping strides whose fi
 elements pass, a PMP hole inside a range whose ends pass, read-only, TOR, unmatched U-mode
 and locked M-mode entries, checked accesses (their report cycles, and a checked access that the PMP
 denies by the time it runs, which completes, beside the same access unchecked, which stops),
-resuming a store from the reported vstart, fault-only-first trims,
+resuming a store from the reported vstart, fault-only-first trims, unchecked accesses of
+more than 16 steps with every response held back (``held_*``: indexed, masked with vstart,
+unit-stride and strided segments report clean within 6 + n cycles of acceptance for n steps
+while the responses are still held, and a fault, a misaligned element, a PMP hole and a
+fault-only-first trim past element 16 stop at the right element once they return),
 bus errors on loads and stores, accesses across 2D region boundaries, probes, indexed
 accesses into one bank, groups shared between data, index and v0, and a sweep of every form
 over every SEW, legal LMUL, EEW and index EEW, with 2 to 8 fields in unit-stride, strided
@@ -269,7 +273,8 @@ hart 14 in tile 3.
 The testbench does not cover a region change while an access is in flight, probes while
 several instructions are in flight, or the unit together with the real tri_vec and crossbar.
 
-The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63 and M64.
+The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63 and M64,
+whose line is now in tri_vlsu_walk and changes both walkers.
 M66 mutated the fast check of tri_vlsu_check, which moved into the core. M68 runs the copy loop of tri_vlsu_operand once past the last register, where the write
 falls outside both copies, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
 
@@ -322,6 +327,8 @@ that binds them (see the Coverage section of ``verification.rst``).
      - A vector access gets an error response
    * - vlsu_request_stall
      - A tri_vlsu request is held back by the crossbar
+   * - vlsu_clean_ahead
+     - An unchecked access reports clean while no tag is free and steps are still to be sent
    * - vlsu_tags_full
      - All 16 tags of tri_vlsu are in flight
    * - vlsu_rsp_lanes

@@ -12,7 +12,7 @@ flight at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The 
 Design
 ------
 
-We split the unit into seven modules.
+We split the unit into nine modules.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +28,13 @@ We split the unit into seven modules.
    * - tri_vlsu_operand
      - Reads v0, the index registers and the store data registers into the unit's own copies
    * - tri_vlsu_agen
-     - Setup arithmetic for the byte range and the element sequencer with its addresses
+     - Setup arithmetic for the byte range, the issue walker and the store data lanes
+   * - tri_vlsu_walk
+     - Element walker: the step register with its element, field and address, and the next
+       step. Used twice, for the requests and for the checks
+   * - tri_vlsu_precheck
+     - Check walker of an unchecked access with the element check, and the step counts that
+       pace the issue walker
    * - tri_vlsu_check
      - Element check with the unit's ``tri_xbar_core_map`` and a ``tri_pmp``
    * - tri_vlsu_probe
@@ -52,8 +58,7 @@ sequencer, which we call starting it, when all of these hold:
 
 The instruction in the sequencer is released in the cycle its last step leaves the sequencer
 for the check stage, once its register reads are done, its range is reported and its clean
-report is sent (for an unchecked access this is only after its last step has passed the check
-stage). From then on it lives only in its tags and in the list.
+report is sent. From then on it lives only in its tags and in the list.
 
 Each started instruction takes the next of four slots in turn, so the slot of the n-th
 instruction since reset is n mod 4. A slot holds whether the instruction is a store, whether
@@ -157,14 +162,14 @@ skipped in one step.
        away: the current address plus the step's bytes, the element address plus the element
        stride, or rs1 plus the next element's index from the index copy
    * - Check
-     - Map, PMP and alignment results of the step's address, the store data rotated into its
-       byte lanes, the slot and kind of the step's instruction, and the tag allocation
+     - Mapping of the step's address, the store data rotated into its byte lanes, the slot
+       and kind of the step's instruction, whether the step is the one the check walker
+       stopped at, and the tag allocation
    * - Request
      - The request register drives the crossbar with the mapped destination and index
 
 Every request field, the destination and the index come from registers, and the step address
-is a register before the mapper and PMP see it. The add, the map and the PMP check are in
-separate stages.
+is a register before the mapper sees it. The add and the map are in separate stages.
 
 Checks
 ------
@@ -176,22 +181,32 @@ The core runs the fast check of unit-stride, strided and segment accesses itself
 (``core.rst``), and hands the result over with the instruction on ``s_req_checked``, which
 tri_vlsu samples with ``s_req_valid`` and ``s_req_instr``.
 
-- ``s_req_checked`` 1: the access passed the core's fast check. tri_vlsu still maps every
-  step, but it ignores the PMP, window and alignment results of the element check, so the
-  access never stops, and it sends its clean report in the first cycle after the start. The
-  core does not wait for that report. A PMP or MPRV change that the core retires after such
-  an access therefore never turns it into a fault.
+- ``s_req_checked`` 1: the access passed the core's fast check. tri_vlsu maps every step but
+  does not check it, so the access never stops, and it sends its clean report in the first
+  cycle after the start. The core does not wait for that report. A PMP or MPRV change that
+  the core retires after such an access therefore never turns it into a fault.
 - ``s_req_checked`` 0: indexed accesses, accesses that failed the fast check and
-  fault-only-first loads. Every step is checked as below, and clean is reported only after
-  the last step has passed.
+  fault-only-first loads. Every step is checked by the check walker as below, and clean is
+  reported once the last step has passed.
 
 The unit has no fast check of its own.
 
 Element check
 ~~~~~~~~~~~~~
 
-Every step of an unchecked access is checked in the check stage, in element order, before
-its request is sent.
+Every step of an unchecked access is checked by the check walker, in element order, before
+its request is sent. The check walker is a second tri_vlsu_walk with its own
+``tri_vlsu_check``. It starts with the instruction and takes the same steps as the issue
+walker, from the same mask and index copies, one step per cycle, but it needs no tag, no
+store data and no crossbar ready. Its pace therefore depends only on the register reads and
+never on the unit's own requests or on other traffic.
+
+The two walkers count their steps. The issue walker may take step n only once the check
+walker has found steps 0 to n clean, or has stopped at step n. A step that stopped the
+check walker moves into the check stage marked, and from there it stops the instruction as
+below. No address is stored between the two walkers, because the issue walker computes the
+same addresses again from the same copies, which do not change while the instruction is in
+the sequencer.
 
 - An element whose address is not a multiple of its size is address-misaligned. A plain
   unit-stride access with a misaligned base is not packed, so its first active element
@@ -199,12 +214,14 @@ its request is sent.
 - An element whose word maps to the register block, the reserved range or outside the window
   (``TRI_DEST_REG`` or ``TRI_DEST_FAULT``), or which ``tri_pmp`` denies, has an access fault.
 
-The first faulting step stops the sequencer. Older steps are already in the request register
-or in flight and complete. Done then carries the element index as vstart and the byte
-address of the faulting element as tval (the first active element of a packed store step).
-A fault-only-first load that faults at an element above 0 reports trim instead of a fault.
-Fields of a faulting segment element that come before the faulting field have already been
-performed, which the V extension allows.
+The first faulting step stops the check walker, in the cycle after it was checked. The issue
+walker still sends the steps before it, and the faulting step then stops the sequencer from the
+check stage, so nothing at or after it is requested. Older steps are in the request register or
+in flight and complete, and done follows once they are performed. Done carries the element
+index as vstart and the byte address of the faulting element as tval (the first active element
+of a packed store step). A fault-only-first load that faults at an element above 0 reports trim
+instead of a fault. Fields of a faulting segment element that come before the faulting field
+have already been performed, which the V extension allows.
 
 Reports
 -------
@@ -222,8 +239,9 @@ Every instruction sends one range, at most one clean and one done, each kind in 
        that the core relies on the probe. A wrapping range reports the whole address space
        too, and an access with no element reports first 0xFFFF_FFFF and last 0
    * - m_clean_valid
-     - A checked access two cycles after its start. An unchecked access after its last step
-       passed the element check. Never for an access that faults or trims
+     - A checked access two cycles after its start. An unchecked access two cycles after the
+       check walker took its last step, at most 5 + n cycles after its start for n steps
+       (below). Never for an access that faults or trims
    * - m_done_valid, m_done
      - For the oldest instruction in flight, once it is released (or stopped with the check
        stage empty and its reads done) and every one of its tags is retired. Both are
@@ -304,39 +322,57 @@ is always ready, register reads are granted at once and there is no mask.
      - cycle 7
      - as above
 
-Range is reported in cycle 6 and the clean of a checked access in cycle 3. A masked-off
-element costs one cycle, or one per run in a packed access. A packed load whose mask has
-holes inside a word sends one request per run of active elements.
+Range is reported in cycle 6 and the clean of a checked access in cycle 3. An unchecked access
+presents its first request one cycle later than the table says, because its issue walker waits
+for the check walker's first step. A masked-off element costs one cycle, or one per run in a
+packed access. A packed load whose mask has holes inside a word sends one request per run of
+active elements.
 
 Behind a checked unit-stride or strided access, the next one waiting in the next-instruction
 register starts in the cycle the last step of the current one leaves the sequencer, as long
 as the current one has reported its range (setup 3, four cycles after its start). Its first
 step follows in the next cycle, so back-to-back checked loads of one register or more each
-keep one request per cycle without a gap. An unchecked access releases the sequencer two
-cycles after its last step, once that step has passed the check stage. Done no longer paces
-the unit: it only frees the slot.
+keep one request per cycle without a gap. An unchecked access releases the sequencer in the
+same way, because its check walker is done before its issue walker. Done no longer paces the
+unit: it only frees the slot.
+
+The clean of an unchecked access comes at most 5 + n cycles after its start, where n is the
+number of steps from vstart to evl - 1: one per active element field, one per masked-off
+element, and for a packed access one per word or run. The worst case is a masked indexed
+access or one with vstart above 0, whose first check waits three cycles for v0 and the first
+index register or for the setup. Every cycle in which one of its mask or index reads waits
+for ``s_rd_grant`` adds one. The unit's own requests, tags and responses do not enter the
+figure. ``make unit-vlsu`` checks it with the responses held back (cases ``held_*``).
 
 Timing and size
 ---------------
 
-The start of the next instruction is the longest new path: it follows the sequencer's fire
-decision (the crossbar's ready, the tag count, the mask and index readiness) through the
-release condition into the enables of the instruction registers, the operand reader and the
-sequencer. Done is decoded from the slot registers only.
+The worst path runs from the probe word input through the subtraction of rs1 into the
+probe's key register. The worst register-to-register path is the start of the next
+instruction: it follows the issue walker's fire decision (the crossbar's ready, the tag
+count, the check walker's step count, the mask and index readiness) through the release
+condition into the enables of the instruction registers and the operand reader. The check
+walker's element check ends in its own verdict registers and does not reach the issue walker
+in the same cycle. Done is decoded from the slot registers only.
 
-.. list-table:: ``make synth BLOCK=tri_vlsu`` (ASAP7, 3.0 ns)
+.. list-table:: ``make synth BLOCK=tri_vlsu FLOW_CORES=2`` (ASAP7, 3.0 ns), on 4408cc5
    :header-rows: 1
 
    * - Result
      - Value
    * - Setup slack, slow corner (WC)
-     - 1164.8 ps
-   * - Hold slack, fast corner (BC)
-     - 23.2 ps
+     - 999.1 ps (1732.3 ps at BC)
+   * - Worst register-to-register path, WC
+     - issue walker element to the operand reader's last flag, 1267.9 ps slack
+   * - Hold slack
+     - 47.8 ps at WC, 3.2 ps at BC
    * - Standard cells
-     - 54,135, of which 5,476 flops
+     - 56,220, of which 5,577 flops
    * - Area
-     - 6,859 um2
+     - 7,108 um2
+
+The unit had 51,614 cells on 6ce253f (``doc/implementation.rst``). The check walker with
+its element check adds about 4,600, net of the PMP check that the issue path no longer has.
 
 Responses
 ---------
