@@ -466,8 +466,7 @@ taken, and no new probe is raised before it arrives.
      - Waits (and presents no request) until
    * - Any instruction
      - Every older vector memory instruction that did not pass the fast check, and every
-       older fault-only-first load, is reported clean or faulting (a fault-only-first load:
-       done)
+       older fault-only-first load, is reported clean or faulting
    * - Load
      - No older vector store overlapping its word is pending
    * - Store, AMO, LR, SC
@@ -481,10 +480,14 @@ reported while the scalar access already waits in execute does not release it be
 vector access is done. Interrupts are not taken while a vector memory instruction is
 unchecked.
 
+tri_vlsu reports such an access within the bound of ``interface.rst`` (Vector memory
+accesses), which does not depend on the access's own requests or on other traffic, so the
+wait in execute is bounded too.
+
 A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
-and vstart to 0, and takes no trap. Because its vl is known only then, such a load counts as
-unchecked until it is done, even after ``m_vec_clean_valid``, so no younger instruction leaves
-execute with the old vl. A fault (``m_vec_done_fault``) is taken as a trap on the next
+and vstart to 0, and takes no trap. tri_vlsu never reports clean for a load that trims, so
+such a load counts as unchecked until its clean report or, when it trims, until it is done,
+and no younger instruction leaves execute with the old vl. A fault (``m_vec_done_fault``) is taken as a trap on the next
 instruction in execute, which is younger and has waited. mepc is the pc of the vector
 instruction, mcause is 5 or 7 (``m_vec_done_store``), or 4 or 6 with
 ``m_vec_done_misaligned``, mtval is ``m_vec_done_tval`` and vstart becomes
@@ -540,8 +543,8 @@ check runs. Each access is therefore checked with the values of its own program 
 vl is an operand of the range like a register. The size and the stride product are computed
 in decode from vl, and a vector instruction in decode waits one cycle behind a vset in
 execute, so an access right behind a vsetvli uses the new vl. A vector load or store also
-waits in decode while an older fault-only-first load is pending, because that load can still
-shorten vl. vtype does not enter the range, since the EEW comes from the encoding.
+waits in decode while an older fault-only-first load is pending and not yet reported clean,
+because that load can still shorten vl. vtype does not enter the range, since the EEW comes from the encoding.
 
 Vector ports
 ------------
@@ -597,7 +600,7 @@ Vector ports
      - in
      - 1
      - The oldest vector memory instruction not yet reported clean passed its checks and will
-       not fault. Sent for accesses that passed the fast check as well
+       neither fault nor trim. Sent for accesses that passed the fast check as well
    * - m_vec_done_valid
      - in
      - 1

@@ -1168,8 +1168,8 @@ It is performed under the PMP and region state of its check: a pmpcfg, pmpaddr o
 in its range passes.
 
 Indexed accesses, fault-only-first loads and accesses that fail the fast check are checked
-element by element before any request of the instruction is granted, in element order, and
-younger instructions retire only after the check is done:
+element by element, in element order, each element before its request is sent, and younger
+instructions retire only after the check is done:
 
 - An element whose address is not a multiple of its size raises address-misaligned (mcause 4
   for a load, 6 for a store).
@@ -1183,6 +1183,18 @@ checks their whole byte range at once (``core.rst``). Such an access never delay
 instruction, and the trap rules above are unchanged by it, since it cannot fault. A fault-only-first load that faults at an element i above 0 sets vl to i instead
 and takes no trap. Masked-off and tail elements are not accessed and never fault. An
 instruction started with vstart above 0 begins at element vstart.
+
+The element check runs ahead of the access's requests and does not wait for them. The
+hart's load-store unit reports an access free of faults, or has found its first faulting
+element, at most 5 + n cycles after it starts the instruction, whatever the traffic of the
+hart's other accesses and of every other source. n is the number of element steps from vstart
+to vl - 1: one per field of an active element, one per masked-off element, and for a
+unit-stride access of one field with an aligned base one per word (or per run of equal mask
+bits in a word), 128 at most. The unit starts an instruction once the vector memory
+instruction before it has sent its last request, and each cycle in which one of its mask or
+index register reads waits for an older vector instruction adds one. A fault at element i is
+taken once elements 0 to i-1 are performed, and a fault-only-first load that trims releases
+the younger instructions when it is done.
 
 Elements of one instruction are performed in element order to any one word, and a segment's
 fields in field order. Between different words the order is free, for ordered indexed

@@ -247,11 +247,12 @@ module tri_core_vmem #(
       assign probe_store   = probe_store_reg;
       assign exec_block    = block;
 
-      // A fault-only-first load may still shorten vl, so it counts as unchecked until done.
-      assign unclean       = |(valid_reg & (~clean_reg | first_only_reg)) || fault_valid_reg;
+      // The unit never reports a fault-only-first load clean when it trims, so such a load
+      // stops holding vl at its clean report.
+      assign unclean       = |(valid_reg & ~clean_reg) || fault_valid_reg;
       assign empty         = (valid_reg == {DEPTH{1'b0}});
       assign full          = valid_reg[tail_reg];
-      assign first_pending = |(valid_reg & first_only_reg);
+      assign first_pending = |(valid_reg & first_only_reg & ~clean_reg);
 
       /* verilator lint_off UNUSEDSIGNAL */  // the upper vstart bits are never set with VLEN 128
       wire unused_vstart = ^done_vstart[31:7];

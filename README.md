@@ -212,7 +212,7 @@ The documents named in the items give the details. No known issue is data corrup
 
 - DMA reaches 85.7% of the AXI read bandwidth when software spins on one scratchpad word, against 96.9% at tri_sync barriers (`make test-top`, dma_accept_spin and dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a waiting DMA word holds its lane and the quad FIFO, so software should wait for other harts at the barriers of tri_sync with WFI (`doc/dma.rst`).
 - A strided vector access whose stride register was just written waits in decode until the value is in a flop, because its stride product is formed in decode (`doc/core.rst`).
-- An indexed access reports the whole address space as its range, so younger scalar accesses wait up to 9 cycles for the overlap probe, a fault-only-first load holds younger instructions until done, and no interrupt is taken while a vector access is unchecked (`doc/vlsu.rst`, `doc/core.rst`).
+- An indexed access reports the whole address space as its range, so younger scalar accesses wait up to 9 cycles for the overlap probe, and a vector access left to the element checks holds younger instructions and interrupts until it is reported clean, at most 5 + n cycles after its start for n element steps, or, when it faults or a fault-only-first load trims, until it is done (`doc/interface.rst`, `doc/vlsu.rst`, `doc/core.rst`).
 - The vector ALU and multiplier hold their source registers until done when the vs1 and vs2 groups overlap, because the two operands reach a shared register at different steps, and a masked instruction whose source group holds v0 keeps v0 until done (`doc/vec.rst`).
 - When a vector and a scalar bus error meet in one cycle, BUSERR_ADDR keeps the vector address, as the specification says, and a waiting vector error that a newer one replaces is never recorded, so software reads the loaded words again to find the others (`doc/interface.rst`, `doc/core.rst`).
 - A load or store whose address is the value just loaded runs one cycle later (3 cycles in the own tile, 6 in another), because addresses are added and mapped in decode (`doc/core.rst`).
