@@ -1104,7 +1104,9 @@ runs only its test, narrowed to the killing cases where the suite allows it.
 A row keeps its old and new text for good, but its line number follows the text when lines
 are added above it. The numbers of M14 and M15 moved when the request link gained its aged
 lane rule, and that of M49 twice, with the in-flight tags and when ``tri_vec.v`` was
-formatted with Verible. No row was added or removed for these moves.
+formatted with Verible. M64 and M65 moved with their lines from ``tri_vlsu_agen.v`` into
+``tri_vlsu_walk.v`` when the element walker became a module of its own, and M67 took the
+current number of its line in ``tri_vlsu.v``. No row was added or removed for these moves.
 
 - eqy proves rows whose change is combinational or cut back by the logic around it (M05,
   M10, M14, M24, M39, M40 and M68).
@@ -1114,8 +1116,8 @@ formatted with Verible. No row was added or removed for these moves.
   the module and compares every output whenever its consumer reads it.
 - A change whose effect the rest of the unit ignores cannot be proved at the module's ports.
   M65 and M67 are proved by SymbiYosys on a miter of the whole tri_vlsu that starts in reset
-  and compares every output in every cycle (ABC ``scorr`` followed by ``pdr``, 9 and 12
-  minutes, see ``verification_vec.rst``).
+  and compares every output in every cycle (ABC ``scorr`` followed by ``pdr``, see
+  ``verification_vec.rst``).
 - At most two rows are waived, each with its reason in ``dv/mutants/waivers.tsv`` (M28 and
   M50). The miter of M50 ran 40 minutes without a result.
 

@@ -283,8 +283,8 @@ whole tri_vlsu (``dv/mutants/equiv/tri_vlsu_miter.sv``), in which the original a
 unit get the same inputs, start in reset and have every output compared in every cycle.
 Registers without a reset and undefined constants start at zero in both copies. The engine
 first merges the registers that the two copies share by signal correspondence (ABC ``scorr``)
-and then runs ``pdr`` on what is left. In ``make mutants`` the proof took 9 minutes for M67
-and 12 for M65. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
+and then runs ``pdr`` on what is left. ``make mutants-equiv IDS="M65 M67"`` on 84f2215, with
+both proofs side by side on a busy machine, proved M67 in 39 minutes and M65 in 42. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
 minutes on each row without a result.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
