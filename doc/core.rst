@@ -762,3 +762,7 @@ side, so the adder reaches ``m_map_addr`` about 1246 ps after the clock and the 
 destination needs about 72 ps to its register. The mapper and its wires in the tile therefore
 have about 1.25 ns before the 300 ps margin is used up. Hold was not checked, because there is
 no clock tree at that stage.
+
+``make synth BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f FLOW_CORES=2`` on 84f2215 gives 847.3 ps
+of setup slack at WC (the same path to ``m_map_addr``), 1011.1 ps between registers and
+1473.5 ps at BC, with 61,448 standard cells (5,542 flops) and 7,648 um2.
