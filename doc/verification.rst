@@ -250,6 +250,16 @@ Tests
        scratchpad words written long before the reset survive, and the program then runs
        again to the model's image
      - doc/interface.rst reset rules, model
+   * - reset_edge_ram
+     - Five times, rst_n falls between clock edges (0.1, 0.3, 0.4, 0.7 and 0.9 of the period
+       after a rising edge) while every hart loops over full-word stores, loads, halfword stores
+       and amoadd.w on tagged words of all 32 banks and the host runs its bursts. Every READY,
+       VALID and interrupt output must be low one time unit after the fall and at each edge in
+       reset, the host access waiting at the release must be taken in the first cycle after
+       it, the loaded rows and 1024 words nobody writes must be unchanged, every written word
+       must keep its tag with a count no higher than the harts can have reached, and no AMO
+       count may fall
+     - doc/interface.rst reset rules, tags written by the host
    * - fencei
      - A next-line prefetch is held in the memory model while the line is rewritten and the hart
        executes FENCE.I. The stale data returns after the FENCE.I, and the new code must run.
@@ -525,9 +535,21 @@ logs one, and otherwise its elements only update the reference copy of the regis
        at once by a writer and a reader of the registers it left unwritten, at the full vl.
        The program checks the five faults' vstart
      - Spike commit logs, vector register writes
+   * - vidx_hammer
+     - Hart 1 times ``fence; csrr t0, mcycle; vsuxei32.v v16, (a4), v8; lw a1, 0(s2); add a2,
+       a1, a1; csrr t1, mcycle`` with the 32 elements on rows 0 to 31 of bank 5 and s2 in bank
+       2, the same with vluxei32.v followed by sw or amoadd.w, with vsse32.v under a locked PMP
+       entry that fails the fast check, and with vsuxei32.v faulting at element 20 up to the
+       trap handler. It runs each form first with the other harts parked at barrier 0, then
+       800 cycles after they start hammering bank 5 with pairs of lw. The worst hammered time
+       of each form must stay within the worst idle time plus the 40-cycle load bound, and
+       both are printed (``LATENCY`` lines). The loaded word, the gathered rows, the AMO's
+       old value, vstart, mtval and mepc at the fault and the rows stored before it are
+       checked
+     - doc/interface.rst vector memory rules and latency bound, model
 
-All seventeen are in the default ``test-top`` list. Every program except vdma_hammer, which waits
-for the testbench's stop word, vbuserr_fast, which needs the testbench's injection, and
+All eighteen are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+for the testbench's stop word, vidx_hammer, whose figures are cycle counts, vbuserr_fast, which needs the testbench's injection, and
 vfast_hold, whose figures are cycle counts, was also run on Spike alone (16 harts where the
 test uses 16),
 and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in

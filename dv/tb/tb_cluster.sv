@@ -570,6 +570,16 @@ module tb_cluster #(
       7: return "retirement hold of vluxei32.v, M mode with PMP off";
       8: return "retirement hold of a fast-checked vle32.v, U mode under a granting PMP entry";
       9: return "retirement hold of vluxei32.v, U mode under a granting PMP entry";
+      20: return "vsuxei32.v of rows 0 to 31 of bank 5 then lw from bank 2, other harts idle";
+      21: return "vsuxei32.v of rows 0 to 31 of bank 5 then lw from bank 2, bank 5 hammered";
+      22: return "vluxei32.v of rows 0 to 31 of bank 5 then sw to bank 3, other harts idle";
+      23: return "vluxei32.v of rows 0 to 31 of bank 5 then sw to bank 3, bank 5 hammered";
+      24: return "vluxei32.v of rows 0 to 31 of bank 5 then amoadd.w on bank 2, other harts idle";
+      25: return "vluxei32.v of rows 0 to 31 of bank 5 then amoadd.w on bank 2, bank 5 hammered";
+      26: return "vsse32.v under a locked PMP entry then lw from bank 2, other harts idle";
+      27: return "vsse32.v under a locked PMP entry then lw from bank 2, bank 5 hammered";
+      28: return "vsuxei32.v faulting at element 20 to trap entry, other harts idle";
+      29: return "vsuxei32.v faulting at element 20 to trap entry, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction
@@ -628,7 +638,10 @@ module tb_cluster #(
           inject_word(addr, value, data, 7'd0, applied);
         end
         ACT_NONE: ;
-        ACT_REPORT: $display("ORDER hart %0d, %s: %0d cycles", h, report_name(int'(addr)), data);
+        // Codes from 20 on are load and trap times that a program checks against its bound.
+        ACT_REPORT:
+        $display("%s hart %0d, %s: %0d cycles", addr >= 20 ? "LATENCY" : "ORDER", h,
+                 report_name(int'(addr)), data);
         default: tb_error($sformatf("hart %0d: unknown request %h", h, req));
       endcase
       served_seq[h] = req[31:24];
@@ -994,6 +1007,7 @@ module tb_cluster #(
       "addr_probe": test_addr_probe();
       "secded": test_secded();
       "reset": test_reset();
+      "reset_edge_ram": test_reset_edge_ram();
       "dma": test_dma();
       "dma_abort_ecc": test_dma_abort_ecc();
       "dma_window": test_dma_window();

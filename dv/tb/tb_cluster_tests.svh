@@ -468,3 +468,173 @@ task automatic test_reset();
   mem.clear_log();
   run_program();
 endtask
+
+// RESET BETWEEN CLOCK EDGES
+// The reset_words program keeps every bank busy with full-word stores, loads, halfword stores
+// and AMOs on tagged words, and the host adds its bursts. rst_n falls at a different point of
+// the cycle in each round. The hart words must keep their tags, the loaded rows and the words
+// nobody writes must not change, and the AMO counts must not fall.
+localparam logic [19:0] EDGE_WORDS = 20'h4_0000;
+localparam int EDGE_WORD_COUNT = 2048;
+localparam logic [19:0] EDGE_KEEP = 20'h5_0000;
+localparam int EDGE_KEEP_COUNT = 1024;
+logic [15:0] edge_amo_count[EDGE_WORD_COUNT];
+
+function automatic logic [31:0] edge_keep_value(int k);
+  return 32'h9E37_79B9 * 32'(k + 1) ^ 32'(seed);
+endfunction
+
+task automatic edge_words_init();
+  logic [7:0] bytes[$];
+  for (int k = 0; k < EDGE_WORD_COUNT; k++) begin
+    logic [31:0] offset;
+    offset = 32'(EDGE_WORDS) + 32'(4 * k);
+    for (int b = 0; b < 4; b++) bytes.push_back(b < 2 ? 8'h00 : 8'(offset[17:2] >> (8 * (b - 2))));
+    edge_amo_count[k] = 0;
+  end
+  host.write_block(EDGE_WORDS, bytes);
+  bytes.delete();
+  for (int k = 0; k < EDGE_KEEP_COUNT; k++) begin
+    logic [31:0] value;
+    value = edge_keep_value(k);
+    for (int b = 0; b < 4; b++) bytes.push_back(value[8*b+:8]);
+  end
+  host.write_block(EDGE_KEEP, bytes);
+endtask
+
+// Reads count words from offset in 128-byte bursts.
+task automatic edge_read(logic [19:0] offset, int count, output logic [31:0] words[$]);
+  words.delete();
+  for (int a = 0; a < 4 * count; a += 128) begin
+    logic [7:0] bytes[$];
+    logic [1:0] resp[$];
+    host.read(WINDOW_BASE | 32'(offset) | 32'(a), 3'd3, 8'd15, BURST_INCR, bytes, 2, resp);
+    foreach (resp[k])
+    if (resp[k] != RESP_OKAY)
+      tb_error($sformatf("read of %h after reset: resp %0d", 32'(offset) + 32'(a), resp[k]));
+    for (int k = 0; k < 32; k++)
+    words.push_back(bytes.size() >= 4 * k + 4 ?
+                    {bytes[4*k+3], bytes[4*k+2], bytes[4*k+1], bytes[4*k]} : 'x);
+  end
+endtask
+
+// Checks the hart words and the untouched words; passes bounds the count of any word.
+task automatic edge_words_check(int round, longint unsigned passes);
+  logic [31:0] words[$];
+  int bad;
+  bad = 0;
+  edge_read(EDGE_WORDS, EDGE_WORD_COUNT, words);
+  for (int k = 0; k < EDGE_WORD_COUNT; k++) begin
+    logic [31:0] offset;
+    logic [15:0] tag;
+    logic [15:0] count;
+    int kind;
+    offset = 32'(EDGE_WORDS) + 32'(4 * k);
+    tag = offset[17:2];
+    kind = (k / 32) % 4;
+    count = words[k][15:0];
+    if (words[k][31:16] !== tag || (kind == 1 && count !== 0) || longint'(count) > passes
+        || (kind == 3 && count < edge_amo_count[k])) begin
+      bad++;
+      tb_error($sformatf(
+               "round %0d: word %h (%s) reads %h after reset, tag %h, count bound %0d, last AMO count %0d",
+               round,
+               offset,
+               kind == 0 ? "stored" : kind == 1 ? "loaded" : kind == 2 ? "halfword" : "AMO",
+               words[k],
+               tag,
+               passes,
+               edge_amo_count[k]
+               ));
+    end
+    if (kind == 3) edge_amo_count[k] = count;
+  end
+  edge_read(EDGE_KEEP, EDGE_KEEP_COUNT, words);
+  for (int k = 0; k < EDGE_KEEP_COUNT; k++)
+  if (words[k] !== edge_keep_value(k)) begin
+    bad++;
+    tb_error($sformatf("round %0d: unwritten word %h reads %h after reset, written as %h", round,
+                       32'(EDGE_KEEP) + 32'(4 * k), words[k], edge_keep_value(k)));
+  end
+  tb_info($sformatf("round %0d: %0d words checked after reset, %0d wrong", round,
+                    EDGE_WORD_COUNT + EDGE_KEEP_COUNT, bad));
+endtask
+
+// Drops rst_n offset time units after a rising edge and checks the outputs right after the
+// fall, at each edge in reset and after it, then releases rst_n with a host access waiting.
+task automatic reset_between_edges(int offset, bit use_write, output int busy_banks);
+  logic [31:0] value;
+  @(posedge clk);
+  #(offset);
+  busy_banks = wfifo_busy_banks;
+  rst_n = 1'b0;
+  if (offset < 9) begin
+    #1 check_outputs_quiet("one time unit after the fall of rst_n");
+  end
+  for (int i = 0; i < 5; i++) begin
+    @(posedge clk);
+    check_outputs_quiet("at a clock edge in reset");
+    #1 check_outputs_quiet("in reset");
+  end
+  host.gap = 0;
+  fork
+    if (use_write) host.write32(20'h7_E000, 32'h5EED_0000 | 32'(offset));
+    else host.read32(CTRL_ID, value);
+  join_none
+  @(negedge clk);
+  rst_n = 1'b1;
+  #1;
+  for (int i = 0; i < 2; i++) begin
+    if (s_axi.awready || s_axi.arready || s_axi.wready || s_axi.bvalid || s_axi.rvalid
+        || m_axi.arvalid || m_axi.awvalid || m_axi.wvalid || irq_host_err || irq_host_dma != 0)
+      tb_error($sformatf("output high in synchronizer cycle %0d after reset release", i));
+    @(negedge clk);
+  end
+  wait fork;
+  host.gap = 10;
+  if (use_write) begin
+    if (host.aw_accept_cycle - host.rise_cycle != 2)
+      tb_error($sformatf(
+               "first AW accepted %0d cycles after reset release, expected 2",
+               host.aw_accept_cycle - host.rise_cycle
+               ));
+    host.read32(20'h7_E000, value);
+    if (value !== (32'h5EED_0000 | 32'(offset)))
+      tb_error($sformatf("first write after reset read back %h", value));
+  end else begin
+    if (host.ar_accept_cycle - host.rise_cycle != 2)
+      tb_error($sformatf(
+               "first AR accepted %0d cycles after reset release, expected 2",
+               host.ar_accept_cycle - host.rise_cycle
+               ));
+    if (value !== ID_VALUE) tb_error($sformatf("first read after reset returned %h", value));
+  end
+endtask
+
+task automatic test_reset_edge_ram();
+  // Fall times after a rising edge, in tenths of the period (0.3 to 2.7 ns at 333 MHz)
+  int offsets[5] = '{1, 3, 7, 9, 4};
+  int busy_rounds;
+  longint unsigned start;
+  busy_rounds = 0;
+  edge_words_init();
+  start = cycle;
+  foreach (offsets[round]) begin
+    int busy_banks;
+    start_program();
+    fork
+      host_traffic_loop();
+    join_none
+    repeat (1500 + 173 * round) @(posedge clk);
+    reset_between_edges(offsets[round], round % 2 == 1, busy_banks);
+    wait fork;
+    program_done = 1;
+    tb_info($sformatf("round %0d: rst_n fell %0d tenths of a period after an edge, %0d banks with a queued write",
+                      round, offsets[round], busy_banks));
+    if (busy_banks > 0) busy_rounds++;
+    expect_reg(CTRL_FETCH_EN, 0, '1, "FETCH_EN after reset");
+    // A pass of a hart takes more than one cycle, so the count never exceeds the cycles run.
+    edge_words_check(round, cycle - start);
+  end
+  if (busy_rounds == 0) tb_error("no bank held a queued write when rst_n fell");
+endtask

@@ -186,6 +186,7 @@ package tri_tb_pkg;
   longint unsigned dma_abort_cycle[2];
   int dma_abort_corr_banks[2];  // banks with a queued correction when the abort was performed
   int corr_pending_banks;
+  int wfifo_busy_banks;  // banks whose write FIFO held an entry at the last edge
   // DMA read quads, from tri_dma_quad_mon
   int dma_quad_reads[2];
   int dma_quad_disordered[2];  // some word before a lower lane's word

@@ -1,4 +1,5 @@
-// Counts the banks whose write FIFO holds a queued SECDED correction, bound to tri_bank_wfifo.
+// Counts the banks whose write FIFO holds a queued SECDED correction or any entry, bound to
+// tri_bank_wfifo.
 `include "tri_defs.vh"
 module tri_wfifo_mon (
     input logic clk,
@@ -10,6 +11,15 @@ module tri_wfifo_mon (
 
   // A correction counts as pending from its cycle until the FIFO is empty
   bit pending = 0;
+  bit busy = 0;
+
+  always @(posedge clk) begin
+    if (busy != (valid_reg != 0)) begin
+      busy = !busy;
+      if (busy) wfifo_busy_banks++;
+      else wfifo_busy_banks--;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
