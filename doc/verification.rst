@@ -538,20 +538,20 @@ logs one, and otherwise its elements only update the reference copy of the regis
    * - vidx_hammer
      - Hart 1 times ``fence; csrr t0, mcycle; vsuxei32.v v16, (a4), v8; lw a1, 0(s2); add a2,
        a1, a1; csrr t1, mcycle`` with the 32 elements on rows 0 to 31 of bank 5 and s2 in bank
-       2, the same with vluxei32.v followed by sw or amoadd.w, with vsse32.v under a locked PMP
-       entry that fails the fast check, and with vsuxei32.v faulting at element 20 up to the
-       trap handler. It runs each form first with the other harts parked at barrier 0, then
-       800 cycles after they start hammering bank 5 with pairs of lw. The worst hammered time
-       of each form must stay within the worst idle time plus the 40-cycle load bound, and
-       both are printed (``LATENCY`` lines). The loaded word, the gathered rows, the AMO's
-       old value, vstart, mtval and mepc at the fault and the rows stored before it are
-       checked
+       2, the same with vluxei32.v followed by sw or amoadd.w, with vsse32.v whose rows 0 to 15
+       lie under a locked PMP entry, so that it fails the fast check, and with vsuxei32.v
+       faulting at element 20 up to the trap handler. It runs each form first with the other
+       harts parked at barrier 0, then 800 cycles after they start hammering bank 5 with pairs
+       of lw. The worst hammered time of each form must stay within the worst idle time plus
+       the 40-cycle load bound, and both are printed (``LATENCY`` lines). The loaded word, the
+       gathered rows, the AMO's old value, vstart, mtval and mepc at the fault and the rows
+       stored before it are checked
      - doc/interface.rst vector memory rules and latency bound, model
 
 All eighteen are in the default ``test-top`` list. Every program except vdma_hammer, which waits
-for the testbench's stop word, vidx_hammer, whose figures are cycle counts, vbuserr_fast, which needs the testbench's injection, and
-vfast_hold, whose figures are cycle counts, was also run on Spike alone (16 harts where the
-test uses 16),
+for the testbench's stop word, vidx_hammer, which needs the barriers of tri_sync, vbuserr_fast,
+which needs the testbench's injection, and vfast_hold, whose figures are cycle counts, was also
+run on Spike alone (16 harts where the test uses 16),
 and vidx_bank, vregion, vseg_fault, vamo_fault and vrelease are in
 ``make -f dv/top.mk top-spike``, where Spike's final words match the model's image.
 

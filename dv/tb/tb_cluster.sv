@@ -576,8 +576,8 @@ module tb_cluster #(
       23: return "vluxei32.v of rows 0 to 31 of bank 5 then sw to bank 3, bank 5 hammered";
       24: return "vluxei32.v of rows 0 to 31 of bank 5 then amoadd.w on bank 2, other harts idle";
       25: return "vluxei32.v of rows 0 to 31 of bank 5 then amoadd.w on bank 2, bank 5 hammered";
-      26: return "vsse32.v under a locked PMP entry then lw from bank 2, other harts idle";
-      27: return "vsse32.v under a locked PMP entry then lw from bank 2, bank 5 hammered";
+      26: return "vsse32.v half under a locked PMP entry then lw from bank 2, other harts idle";
+      27: return "vsse32.v half under a locked PMP entry then lw from bank 2, bank 5 hammered";
       28: return "vsuxei32.v faulting at element 20 to trap entry, other harts idle";
       29: return "vsuxei32.v faulting at element 20 to trap entry, bank 5 hammered";
       default: return $sformatf("report %0d", code);

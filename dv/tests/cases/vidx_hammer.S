@@ -9,7 +9,8 @@
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
 //   3: vluxei32.v then amoadd.w and a dependent add
-//   4: vsse32.v under a locked PMP entry, which fails the fast check, then lw and add
+//   4: vsse32.v with rows 0 to 15 under a locked PMP entry, so that it fails the fast check,
+//      then lw and add
 //   5: vsuxei32.v whose element 20 lies outside the window, to the trap handler's mcycle
 // Hart 1 reports both figures of every form (ACT_REPORT 20 to 29) and checks the loaded
 // values, the gathered rows, the counter and, after the trap, vstart, mtval, mepc and rows 0
@@ -26,7 +27,7 @@
 #define HAMMER_ROUNDS 4
 #define HAMMER_DELAY 800
 #define LOAD_BOUND 40
-#define PMP_NAPOT_4K ((WINDOW_BASE >> 2) | 0x1FF)
+#define PMP_NAPOT_2K ((WINDOW_BASE >> 2) | 0xFF)
 #define PMP_LOCKED_RWX 0x9F
 
 // Keeps the larger of a figure and a running worst
@@ -82,7 +83,7 @@ main:
     vmseq.vx v0, v8, t0
     li t0, FAULT_INDEX
     vmerge.vxm v24, v8, t0, v0
-    li t0, PMP_NAPOT_4K
+    li t0, PMP_NAPOT_2K
     csrw pmpaddr0, t0
     li t0, PMP_LOCKED_RWX
     csrw pmpcfg0, t0
@@ -205,7 +206,7 @@ round:
     bne a1, s0, fail
     check_gather 0x24
 
-    // strided store under the locked entry, then a load of another bank
+    // strided store half under the locked entry, then a load of another bank
     fence
     csrr t0, mcycle
     vsse32.v v16, (a4), a5
