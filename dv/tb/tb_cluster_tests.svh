@@ -513,8 +513,8 @@ task automatic edge_read(logic [19:0] offset, int count, output logic [31:0] wor
     if (resp[k] != RESP_OKAY)
       tb_error($sformatf("read of %h after reset: resp %0d", 32'(offset) + 32'(a), resp[k]));
     for (int k = 0; k < 32; k++)
-    words.push_back(bytes.size() >= 4 * k + 4 ?
-                    {bytes[4*k+3], bytes[4*k+2], bytes[4*k+1], bytes[4*k]} : 'x);
+    words.push_back(
+        bytes.size() >= 4 * k + 4 ? {bytes[4*k+3], bytes[4*k+2], bytes[4*k+1], bytes[4*k]} : 'x);
   end
 endtask
 
@@ -551,13 +551,24 @@ task automatic edge_words_check(int round, longint unsigned passes);
   end
   edge_read(EDGE_KEEP, EDGE_KEEP_COUNT, words);
   for (int k = 0; k < EDGE_KEEP_COUNT; k++)
-  if (words[k] !== edge_keep_value(k)) begin
-    bad++;
-    tb_error($sformatf("round %0d: unwritten word %h reads %h after reset, written as %h", round,
-                       32'(EDGE_KEEP) + 32'(4 * k), words[k], edge_keep_value(k)));
-  end
-  tb_info($sformatf("round %0d: %0d words checked after reset, %0d wrong", round,
-                    EDGE_WORD_COUNT + EDGE_KEEP_COUNT, bad));
+    if (words[k] !== edge_keep_value(k)) begin
+      bad++;
+      tb_error($sformatf(
+               "round %0d: unwritten word %h reads %h after reset, written as %h",
+               round,
+               32'(EDGE_KEEP) + 32'(4 * k),
+               words[k],
+               edge_keep_value(
+                   k
+               )
+               ));
+    end
+  tb_info($sformatf(
+          "round %0d: %0d words checked after reset, %0d wrong",
+          round,
+          EDGE_WORD_COUNT + EDGE_KEEP_COUNT,
+          bad
+          ));
 endtask
 
 // Drops rst_n offset time units after a rising edge and checks the outputs right after the
@@ -629,8 +640,12 @@ task automatic test_reset_edge_ram();
     reset_between_edges(offsets[round], round % 2 == 1, busy_banks);
     wait fork;
     program_done = 1;
-    tb_info($sformatf("round %0d: rst_n fell %0d tenths of a period after an edge, %0d banks with a queued write",
-                      round, offsets[round], busy_banks));
+    tb_info($sformatf(
+            "round %0d: rst_n fell %0d tenths of a period after an edge, %0d banks with a queued write",
+            round,
+            offsets[round],
+            busy_banks
+            ));
     if (busy_banks > 0) busy_rounds++;
     expect_reg(CTRL_FETCH_EN, 0, '1, "FETCH_EN after reset");
     // A pass of a hart takes more than one cycle, so the count never exceeds the cycles run.
