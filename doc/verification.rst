@@ -547,8 +547,10 @@ logs one, and otherwise its elements only update the reference copy of the regis
        lie under a locked PMP entry, so that it fails the fast check, and with vsuxei32.v
        faulting at element 20 up to the trap handler. It runs each form first with the other
        harts parked at barrier 0, then 800 cycles after they start hammering bank 5 with pairs
-       of lw. The worst hammered time of each form must stay within the worst idle time plus
-       the 40-cycle load bound, and both are printed (``LATENCY`` lines). The loaded word, the
+       of lw. The worst hammered time of each form but the faulting one must stay within the
+       worst idle time plus the 40-cycle load bound, and both are printed (``LATENCY`` lines).
+       The faulting form has no bound, because its trap is taken once elements 0 to 19 are
+       performed, which waits for the bulk grants of the hammered bank. The loaded word, the
        gathered rows, the AMO's old value, vstart, mtval and mepc at the fault and the rows
        stored before it are checked
      - doc/interface.rst vector memory rules and latency bound, model

@@ -5,13 +5,16 @@
 // hammer bank 5 with pairs of loads. Every access covers rows 0 to 31 of bank 5 and the scalar
 // access goes to bank 2 or 3, so it overlaps no element. Each figure is t1 - t0 of
 //   fence; csrr t0, mcycle; <vector access>; <scalar access>; [add]; csrr t1, mcycle
-// and the hammered worst must stay within the idle worst plus the 40-cycle load bound:
+// and the hammered worst of forms 1 to 4 must stay within the idle worst plus the 40-cycle load
+// bound:
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
 //   3: vluxei32.v then amoadd.w and a dependent add
 //   4: vsse32.v with rows 0 to 15 under a locked PMP entry, so that it fails the fast check,
 //      then lw and add
-//   5: vsuxei32.v whose element 20 lies outside the window, to the trap handler's mcycle
+//   5: vsuxei32.v whose element 20 lies outside the window, to the trap handler's mcycle,
+//      reported without a bound, because the trap waits until elements 0 to 19 are performed
+//      and so for the hammered bank's bulk grants
 // Hart 1 reports both figures of every form (ACT_REPORT 20 to 29) and checks the loaded
 // values, the gathered rows, the counter and, after the trap, vstart, mtval, mepc and rows 0
 // to 31 of bank 5.
@@ -156,7 +159,6 @@ main:
     bound 0x12, s10, s5
     bound 0x13, s11, s6
     bound 0x14, gp, s7
-    bound 0x15, tp, s8
     mv a0, s3
     j tri_finish
 
