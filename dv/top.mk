@@ -535,7 +535,8 @@ test-top-vec-long: $(TOP_BUILD)/obj/tb_cluster
 	         $(RISCV_CC) $(RISCV_FLAGS) $(VEC_MARCH) -o $$d.elf $(TOP_CASES)/crt0.S $$d.S && \
 	         $(RISCV_OBJCOPY) -O verilog $$d.elf $$d.hex; }; then \
 	    echo "CASE $$t: FAIL (program build)"; failed=$$((failed+1)); continue; fi; \
-	  $(TOP_BUILD)/obj/tb_cluster +verilator+seed+$$seed +seed=$$seed +test=program +hex=$$d.hex \
+	  $(TOP_BUILD)/obj/tb_cluster +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed \
+	    +test=program +hex=$$d.hex \
 	    $(if $(TOP_COV_PREFIX),+verilator+coverage+file+$(TOP_COV_PREFIX)vec_long_$$seed.dat) +harts=ffff +timeout=3000000 +commit_log=$${d}_hart +vec_log=$${d}_vec +state_log=$${d}_state.txt \
 	    > $$d.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ]; then \

@@ -36,13 +36,13 @@ GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 GATE_INPUTS    = $(foreach c,$(GATE_CASE),$(patsubst +hex=%,%,$(filter +hex=%,$(args_$(c)))) \
                  $(patsubst +expect=%,%,$(filter +expect=%,$(args_$(c)))))
 
-# The flops of the netlist start from random values rather than zero, so that
-# a case does not pass only because they happen to start cleared. GATE_CASE
-# may name several cases, which run one after another on the one build. The
-# Spike options gain those that gate_top.py writes for a tri_core or tri_vec
-# netlist, whose hart has no commit log or no vector write log.
+# GATE_CASE may name several cases, which run one after another on the one
+# build. run_top.sh starts the flops of the netlist from random values, as it
+# does every unreset register. The Spike options gain those that gate_top.py
+# writes for a tri_core or tri_vec netlist, whose hart has no commit log or no
+# vector write log.
 GATE_ROW       = $(foreach c,$(GATE_CASE),printf '%s|%s|%s|%s\n' '$(c)' \
-                 '$(args_$(c)) +verilator+rand+reset+2' \
+                 '$(args_$(c))' \
                  '$(if $(filter 1,$(GATE_SPIKE)),$(spike_$(c)))' \
                  '$(spikeopt_$(c)) '"$$netlist_options";)
 

@@ -22,8 +22,10 @@ run_case() {
   [ -n "$spike" ] && args="$args +commit_log=commit/${name}_hart +vec_log=commit/${name}_vec \
     +state_log=commit/${name}_state.txt"
   [ -n "$cov_prefix" ] && args="$args +verilator+coverage+file+$cov_prefix$name.dat"
+  # Every unreset register and memory starts from random values that the seed fixes.
   # shellcheck disable=SC2086  # plusargs are split on spaces
-  ./obj/tb_cluster +verilator+seed+"$seed" +seed="$seed" $args > "$name.log" 2>&1
+  ./obj/tb_cluster +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
+    > "$name.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && [ -n "$spike" ]; then
     read -r harts mask steps <<< "$spike"
