@@ -58,7 +58,10 @@ Testbench
 - A watchdog ends the run with a failure after ``+timeout`` cycles (150,000 by default).
 
 All random choices come from seeded generators (``+seed``, 1 by default), so a run repeats
-exactly.
+exactly. Every register and memory without a reset, in the cluster and in the models, starts from
+random values that the same seed fixes (``+verilator+rand+reset+2`` with ``+verilator+seed``), so
+no test passes because state happens to start at zero. Only the testbench's two-state variables
+(``bit``, ``int``) start at zero, as SystemVerilog defines them.
 
 Running a program
 ~~~~~~~~~~~~~~~~~
