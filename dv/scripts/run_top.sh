@@ -5,7 +5,8 @@
 # the harts compared (hex) and the Spike steps, or is empty for no commit comparison.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=$1; table=$2; jobs=$3; seed=$4
+build=$1; table=$(realpath -e "$2") || { echo "top: 0 passed, 1 failed (no case table $2)"; exit 1; }
+jobs=$3; seed=$4
 python=${PYTHON:-python3}
 # COV_PREFIX, when set, names each case's coverage data file (prefix, case name, .dat)
 cov_prefix=${COV_PREFIX:-}
@@ -57,6 +58,9 @@ while IFS='|' read -r name args spike spike_options; do
   names+=("$name")
   printf '%s\0%s\0%s\0%s\0' "$name" "$args" "$spike" "$spike_options"
 done < "$table" > cases.args
+if [ ${#names[@]} -eq 0 ]; then
+  echo "top: 0 passed, 1 failed (no case in $table)"; exit 1
+fi
 xargs -0 -n 4 -P "$jobs" bash -c 'run_case "$@"' _ < cases.args
 
 # REPORT
