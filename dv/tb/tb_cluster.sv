@@ -25,13 +25,18 @@ module tb_cluster #(
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic [15:0] irq_external = '0;
   logic [1:0] irq_host_dma;
   logic irq_host_err;
 
   always #5 clk = ~clk;
   always @(negedge clk) cycle++;
+
+  // Reset falls at time 1 rather than starting low, so that the cluster's reset synchronizer
+  // is cleared by the edge before the first clock. Without an edge it keeps its random start
+  // value up to that clock, and the bound checkers see the cluster out of reset.
+  initial #1 rst_n = 1'b0;
 
   tri_axi_if #(
       .ID_W  (M_ID_W),
