@@ -33,10 +33,16 @@ module tb_cluster #(
   always #5 clk = ~clk;
   always @(negedge clk) cycle++;
 
-  // Reset falls at time 1 rather than starting low, so that the cluster's reset synchronizer
-  // is cleared by the edge before the first clock. Without an edge it keeps its random start
-  // value up to that clock, and the bound checkers see the cluster out of reset.
-  initial #1 rst_n = 1'b0;
+  // The run starts as if rst_n had been low for many clock edges before time 0. Reset falls at
+  // time 1, so that the edge clears the port reset flop, and the internal reset synchronizer,
+  // which has no asynchronous clear, starts asserted instead of at its random value, which it
+  // would keep up to the second clock edge.
+  initial begin
+    force dut.u_rst_sync.stage_reg = '0;
+    #1 rst_n = 1'b0;
+    @(negedge clk);
+    release dut.u_rst_sync.stage_reg;
+  end
 
   tri_axi_if #(
       .ID_W  (M_ID_W),
