@@ -394,10 +394,10 @@ multiply-adds wait 296 on load data, against 926 and 129 with seed 9. The multip
 for 576 cycles of a hart's horizontal pass (nine half rows of 64) and 512 of its vertical pass
 (eight pairs of 64), so the passes take about 1.7 and 1.5 times their multiply time.
 
-Seeds 2 to 4 are not in the table. With them the case stops in the first clock cycle at an
-assertion of a core's bound checker (``tri_core_vec_checker``), which sees the random state of
-the core while the random contents of the reset synchronizer still keep the internal reset
-deasserted. With ``+verilator+noassert`` a check of the system node's DMA lanes stops seed 2 at
+Seeds 2 to 4 are not in the table. On 15b77a4 the case stopped with them in the first clock
+cycle at an assertion of a core's bound checker (``tri_core_vec_checker``), which saw the random
+state of the core while the random contents of the reset synchronizer still kept the internal
+reset deasserted. The testbench now starts the synchronizer in reset. With ``+verilator+noassert`` a check of the system node's DMA lanes stops seed 2 at
 the same time. Of the seeds 2 to 60, 33 ended within four seconds and were not examined one by
 one, and 26 ran on. The sweep uses seed 1 and the first five seeds above it that run (7, 9, 13,
 15 and 16).
@@ -706,9 +706,10 @@ Known issues and limits
   state). The kernel case itself, at placement 0 with seed 1, measures 60.9%. The multiply-adds
   of the slowest harts wait for load data (see Where the cycles go). Claimed half rows and an
   earlier tap 1 load did not help (see Alternatives measured).
-- Seeds 2 to 4, and 33 of the seeds 2 to 60, stop the sweep's runs in the first cycles at the
-  bound checkers, so the sweep runs on seeds 1, 7, 9, 13, 15 and 16 (see Placement and initial
-  state).
+- Seeds 2 to 4, and 33 of the seeds 2 to 60, stopped the sweep's runs on 15b77a4 in the first
+  cycles at the bound checkers, so the sweep ran on seeds 1, 7, 9, 13, 15 and 16 (see Placement
+  and initial state), and it has not been run since the testbench starts the synchronizer in
+  reset.
 - The split of the load wait between queue order, the request rate of tri_vlsu and bank
   conflicts is not measured.
 - The cold run reaches 12.5% and has no target. It is bound by instruction fetch.

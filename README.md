@@ -13,6 +13,9 @@ Since then RISC-V external debug has been added: a Debug Specification 1.0 debug
 system bus access in the system node, debug mode with four triggers in every hart, and the debug
 reset (`doc/debug.rst`). Debug is not yet a release: its closure for release 1.1 is under way,
 its open items are in the known issues, and each row measured on the debug tree names its commit.
+The element checks of a vector access now run ahead of its requests (`doc/vlsu.rst`), and every
+block takes an internal reset that changes only at clock edges, while a port reset closes the AXI
+handshakes and interrupts as soon as rst_n falls (`doc/interface.rst`, Reset).
 
 ```
             +---------------------------- tri_cluster ----------------------------+
@@ -80,7 +83,7 @@ every block in `doc/implementation.rst`.
 | DMA read bandwidth on 8x8 access units, 16 harts running the kernel | 90%, scalar bound held | 96.9%, worst scalar load or AMO 22 cycles | `make test-top` (dma_accept) | e0db52d |
 | The same in the build without vector units, SECDED and PMP, harts running a scalar kernel | 90% | 97.7% | `make test-top-minimal` (dma_accept) | e0db52d |
 | DMA read bandwidth on one-beat raster rows | at most 13% (specification) | 12.4% | `make test-top` (dma_raster) | e0db52d |
-| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of 64 MACs per cycle, equal to NumPy | 60.9% on warm caches, every output matches | `make test-top` (kernel) | e0db52d |
+| 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of 64 MACs per cycle, equal to NumPy | missed: 57.5% to 62.9% on warm caches over 8 code placements and 6 seeds from random initial state, 5 of 48 runs below 60%, every output matches; the kernel case itself 60.9% | `make kernel-sweep`, `make test-top` (kernel) | 15b77a4 |
 | 16 harts x 64 atomic increments of one word | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) | e0db52d |
 | Line / branch coverage, both builds, and cover points | 90% each, every point hit | 100.0% of 1,348 / 99.5% of 1,990, no exclusion, 70 of 70 points | `make coverage` | e0db52d |
 | Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 65 killed, 14 proved equivalent, 2 waived of 81 | `make mutants` | feee0bb |
@@ -163,6 +166,7 @@ to 40% slower).
 | `make mutants-equiv` | the equivalence proofs of the mutant rows, before a release and after a change to a file they read | no |
 | `make unit-dma-long`, `make unit-vlsu-long`, `make test-vec-long`, `make test-top-vec-long` | the long random suites | no |
 | `make unit-xbar-realbank` | the crossbar testbench with the real tri_bank | no |
+| `make kernel-sweep` | the kernel case at every 4-byte code placement in a cache line and on several seeds from random initial state (`KERNEL_SWEEP_PLACEMENTS`, `KERNEL_SWEEP_SEEDS`) | no |
 | `make formal-vlsu-rsp`, `make model` | the bounded check of tri_vlsu's response side and the Murphi protocol models | no |
 | `make format`, `make format-check` | Verible on every RTL file, rewriting or reporting | no |
 | `make gate-debug GATE_NETLIST=<tri_core netlist>`, `make test-top-dbg-gate` | the debug case dbg_gate, which halts, steps and reads hart 0 through its debug ports and compares every stop with Spike, with hart 0's core a netlist or in RTL | no |
@@ -182,7 +186,11 @@ The documents named in the items give the details. No known issue is data corrup
 - `.ci/run` with debug has not been run pinned to two CPUs. Unpinned it used 162 CPU minutes, so pinned it should take about 81 minutes of the 90-minute budget. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode and triggers synthesizes to 61,564 cells, above the 60,000 of a laid-out unit, most of the increase in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
-- The kernel clears its 60% target by only 28 cycles (60.9%), within the 70-cycle spread between instruction orders, because multiply-adds still wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured (`doc/kernel.rst`).
+- The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
+- Seeds 2 to 4 of the kernel sweep are not run: on the tree of the sweep (15b77a4) they stopped in the first cycle at the bound checkers, because the testbench then started rst_n low and the reset synchronizer kept its random start value up to the first clock. The testbench now starts the synchronizer in reset, but the sweep was not rerun (`doc/kernel.rst`).
+- The element checks of an access that is checked element by element start when tri_vlsu starts the access, which waits until the vector memory access before it has sent its last request. Behind an older vector access to a busy bank, a younger scalar access therefore still waits for that older access's grants. Checking earlier needs a second set of operand copies (`doc/interface.rst`, `doc/vlsu.rst`).
+- The core change that lets a fault-only-first load release younger instructions at its clean report has no test that fails without it. It runs in the vector and core suites, which pass (`doc/core.rst`).
+- tri_port_gate, the AND gates of the port reset at the cluster boundary, cannot be synthesized alone, because it has no register to which the port delays of `syn/constraint.sdc` refer, so it is timed only as part of the cluster, whose synthesis has not been run since (`doc/implementation.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
 - tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
