@@ -1594,6 +1594,26 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
    * - Block and netlist
      - Outputs checked
      - Result
+   * - ``tri_dbg``, routed netlist of a layout of f964ad6 (``XSTART_NETLIST``), script of
+       9e48db7
+     - ``m_dbg_halt_req``, ``m_dbg_resume_req``, ``m_dbg_reset_halt``, ``m_dbg_stop``,
+       ``m_dbg_hart_reset``, ``m_dbg_cache_inval``, ``m_dbg_cmd_start``, ``m_dbg_cmd_abort``,
+       ``m_dbg_fetch_valid``, ``m_sba_ar_valid``, ``m_sba_aw_valid``
+     - pass
+   * - ``tri_axi``, routed netlist of a layout of f964ad6, script of 9e48db7
+     - the 22 valid and ready outputs of its AXI, DMA, system bus, refill and host ports
+     - pass
+   * - ``tri_sysnode_regbus``, routed netlist of a layout of f964ad6, script of 9e48db7
+     - ``s_sysreg_req_ready``, ``m_sysreg_rsp_valid``, ``s_host_req_ready``,
+       ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
+       ``m_reg_dbg_valid``
+     - pass
+   * - ``tri_core``, synthesized on 84f2215, script of 9e48db7
+     - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
+       ``buserr_valid``, ``m_vec_req_valid``, ``m_vec_probe_valid``, ``pmp_cfg``, ``pmp_addr``,
+       ``pmp_machine``, ``dbg_halted``, ``dbg_running``, ``dbg_stopped``, ``dbg_resume_ack``,
+       ``dbg_done_valid``, ``dbg_fetch_valid``
+     - pass
    * - ``tri_dbg``, synthesized (``1_2_yosys.v``, ``XSTART_NETLIST``) on f964ad6, script of
        9e48db7
      - ``m_dbg_halt_req``, ``m_dbg_resume_req``, ``m_dbg_reset_halt``, ``m_dbg_stop``,
@@ -1685,9 +1705,11 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
        ``s_vec_credit``, ``s_vec_rsp_valid``, ``trace_done_valid``
      - pass
 
-No other routed netlist has been started from X, among them the layouts of ``tri_dbg``
-(6134913), ``tri_axi`` with the system bus port (9ece007) and ``tri_sysnode_regbus`` with the
-debug block (2ab68b5), and the X start of the cluster netlist was not tried, because its 6.3 million cells would not fit beside the flow's jobs. The routed netlists
+The layouts of ``tri_dbg``, ``tri_axi`` and ``tri_sysnode_regbus`` on f964ad6, whose sources of
+these blocks differ from those of 6134913, 9ece007 and 2ab68b5 only by five added definitions in
+``tri_defs.vh``, gave the same cells and slacks as those layouts (Routed blocks). No other
+routed netlist has been started from X, and the X start of the cluster netlist was not tried,
+because its 6.3 million cells would not fit beside the flow's jobs. The routed netlists
 pass with the flow's hold buffers and resized cells in place, and the first layouts of
 ``tri_sync`` and ``tri_axi`` pass although they miss hold, because the simulation has no delays.
 Icarus does not support three ``ifnone`` timing paths of the flip-flop models and warns about
