@@ -94,7 +94,7 @@ every block in `doc/implementation.rst`.
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 23 blocks and units met (below) | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
-| Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the synthesized tri_dbg and tri_sysnode_regbus; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units (not tri_dbg, nor the latest tri_axi and tri_sysnode_regbus layouts) and the synthesized tri_bank | `make xstart` | f964ad6 with the script of 9e48db7; the layout's, `doc/implementation.rst` |
+| Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi and tri_sysnode_regbus and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, tri_core of 84f2215, script of 9e48db7; the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
 | Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 581 s | `make unit-vlsu-long` | 1ce45ff |
@@ -105,11 +105,12 @@ every block in `doc/implementation.rst`.
 | External debug cases at the top level, both builds | pass | 34 of 35 pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | feee0bb |
 | Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | feee0bb |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
-| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +987.3 ps at WC, +1524.9 at BC, 61,564 cells | `make synth BLOCK=tri_core` | core RTL of 0ea82ce, again on 6ce253f |
-| tri_bank, tri_vlsu and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +1083.3, +744.4 and +1502.5 ps at WC; 4,961, 51,614, 98,978 and 1,964 cells | `make synth` | 6ce253f |
+| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
+| tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
+| tri_vlsu with its check walker, and tri_rst_sync, synthesized alone | 300 ps of setup slack | +999.1 and +2274.1 ps at WC; 56,220 and 6 cells | `make synth` | 4408cc5, c7f17d5 |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
-| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; tri_dma_ctrl and tri_vec_issue pass the X-start check with the earlier selection, and the other three were not started from X | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
+| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
 | Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on both netlists 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 also writes read back and 167 final state words equal, which the 6ce253f log does not print | `make gate-debug` | netlists of 0573c90 and of 6ce253f (with the debug marker) |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 | `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 1,406 s on eight CPUs beside a layout, with 9,731 CPU seconds (162 CPU minutes, so about 81 minutes on two CPUs); not run pinned | `make ci`, run by `.ci/run` | feee0bb |
@@ -200,7 +201,7 @@ The documents named in the items give the details. No known issue is data corrup
 - Every `make synth` figure but those of tri_core on 37034f7, tri_vec on 9a21194, tri_dbg, tri_axi and tri_sysnode_regbus with debug, tri_vec_issue on 8f87eec, and tri_core, tri_bank, tri_vlsu, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
-- No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator, and the X-start check has run only on the netlists of its table, which leaves out the layouts of tri_dbg, tri_axi with the system bus port and tri_sysnode_regbus with the debug block; of those netlists only the synthesized tri_dbg and tri_sysnode_regbus ran with every output but payload checked, the others with the earlier selection of control outputs by name, which missed control outputs with other names (`doc/implementation.rst`).
+- No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator. The X-start check has run only on the netlists of its table, and with every output but payload checked only on the routed tri_dbg, tri_axi and tri_sysnode_regbus and the synthesized tri_dbg, tri_sysnode_regbus and tri_core. The others ran with the earlier selection of control outputs by name, which missed control outputs with other names, and their routed netlists were not kept (`doc/implementation.rst`).
 - A gate-level run checks the hart whose tri_core or tri_vec is a netlist through the final state its program stores instead of its commits or vector register writes, so a wrong value overwritten before the end of the program goes unseen, and the replaced instance has none of its checkers (`doc/implementation.rst`).
 - The network netlist that replaced its RTL in a top-level case comes from the first cluster run, before later changes, and was not run again, the level of tri_dma above its channels ran as a netlist only in that run's earlier form, no routed tri_core or tri_icache netlist has replaced its RTL, because their routed netlists were not kept, and no kernel run has used a netlist, where `+kernel_trace` fails (`doc/implementation.rst`).
 - The order proof runs with two active harts, no bulk traffic and registers started at zero, and the arbiter proof at 4 harts and AGE_LIMIT 6, because their full forms did not finish, and the DMA staging proof runs at 16 of 128 entries with free macro read data and assumes the walker's geometry, which no checker asserts (`doc/verification.rst`).
