@@ -102,8 +102,10 @@ every block in `doc/implementation.rst`.
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
-| External debug cases at the top level, both builds | pass | 34 of 35 pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | feee0bb |
-| Release 1.0 figures rerun with debug | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%) | `make test-top` | feee0bb |
+| External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of `make test-top` pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | b920096, from random initial state |
+| Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-minimal` | b920096 |
+| Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | b920096 |
+| rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
 | tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
