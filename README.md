@@ -115,7 +115,7 @@ every block in `doc/implementation.rst`.
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
 | Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on both netlists 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 also writes read back and 167 final state words equal, which the 6ce253f log does not print | `make gate-debug` | netlists of 0573c90 and of 6ce253f (with the debug marker) |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
-| `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 1,406 s on eight CPUs beside a layout, with 9,731 CPU seconds (162 CPU minutes, so about 81 minutes on two CPUs); not run pinned | `make ci`, run by `.ci/run` | feee0bb |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 3,228 s on eight CPUs beside a 6-thread layout, with 14,556 CPU seconds (243 CPU minutes, of which 121 in `make test-top` and 34 in `make test-top-minimal`); not run pinned; on feee0bb 1,406 s and 9,731 CPU seconds beside a layout | `make ci`, run by `.ci/run` | b920096 |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -134,7 +134,7 @@ no negative slack at WC and BC:
 The tile and the cluster have no layout, and tri_net as one block at two tiles missed twice.
 The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue have the RTL of
 the current tree, and every other routed block that of release 1.0. Of those, tri_core,
-tri_bank, tri_vlsu and tri_tilexbar have changed for debug and have not been laid out again.
+tri_bank, tri_vlsu and tri_tilexbar have changed since, for debug and for tri_vlsu's check walker, and have not been laid out again.
 Every layout uses the current port delays but tri_vec_regfile's, which was timed again with
 them.
 
@@ -182,11 +182,11 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and two more were stopped for time, one in the detailed router's pin access and one in synthesis. tri_tilexbar, tri_bank and tri_vlsu, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
+- External debug is not yet closed for release 1.1. tri_core with debug has no layout: its first run was killed by the kernel for memory in the detailed router while other builds shared the machine, and two more were stopped for time, one in the detailed router's pin access and one in synthesis. tri_tilexbar and tri_bank, which gained the debug marker, and tri_vlsu, which also gained its check walker, were synthesized again and meet timing, but have not been laid out again. A layout of tri_vlsu on 6b104af passed global routing and was in the detailed router's first optimization pass (37,309 violations, as the earlier layout's first passes) when the work stopped. tri_core, with the two-line change of 84f2215, has no layout either, and tri_port_gate and the new tri_rst_sync have none. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` with debug has not been run pinned to two CPUs. Unpinned it used 162 CPU minutes, so pinned it should take about 81 minutes of the 90-minute budget. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` has not been run pinned to two CPUs, and may not fit its 90-minute budget there. On b920096, beside a 6-thread layout on the same eight CPUs, it used 243 CPU minutes against 162 on feee0bb, which would be about two hours on two CPUs. How much of the increase is the new cases (vidx_hammer, reset_edge_ram in both builds, the rst_sync unit) and how much the contention with the layout was not measured. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode and triggers synthesizes to 61,564 cells, above the 60,000 of a laid-out unit, most of the increase in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
