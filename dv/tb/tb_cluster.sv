@@ -649,7 +649,7 @@ module tb_cluster #(
           inject_word(addr, value, data, 7'd0, applied);
         end
         ACT_NONE: ;
-        // Codes from 20 on are load and trap times that a program checks against its bound.
+        // Codes from 20 on are the access and trap times of vidx_hammer.
         ACT_REPORT:
         $display("%s hart %0d, %s: %0d cycles", addr >= 20 ? "LATENCY" : "ORDER", h,
                  report_name(int'(addr)), data);
