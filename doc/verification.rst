@@ -548,14 +548,17 @@ logs one, and otherwise its elements only update the reference copy of the regis
        a1, a1; csrr t1, mcycle`` with the 32 elements on rows 0 to 31 of bank 5 and s2 in bank
        2, the same with vluxei32.v followed by sw or amoadd.w, with vsse32.v whose rows 0 to 15
        lie under a locked PMP entry, so that it fails the fast check, and with vsuxei32.v
-       faulting at element 20 up to the trap handler. It runs each form first with the other
+       faulting at element 20 up to the trap handler, and ``vle32ff.v`` of row 0, whose word 5
+       is in bank 5, followed by lw and add. It runs each form first with the other
        harts parked at barrier 0, then 800 cycles after they start hammering bank 5 with pairs
-       of lw. The worst hammered time of each form but the faulting one must stay within the
+       of lw. The worst hammered time of each form but the last two must stay within the
        worst idle time plus the 40-cycle load bound, and both are printed (``LATENCY`` lines).
-       The faulting form has no bound, because its trap is taken once elements 0 to 19 are
+       The fault-only-first form must stay within the idle time plus 4 cycles, because its
+       clean report releases the load before its own bank 5 element is granted. The faulting
+       form has no bound, because its trap is taken once elements 0 to 19 are
        performed, which waits for the bulk grants of the hammered bank. The loaded word, the
-       gathered rows, the AMO's old value, vstart, mtval and mepc at the fault and the rows
-       stored before it are checked
+       gathered rows, the AMO's old value, vl and element 5 after the fault-only-first load,
+       vstart, mtval and mepc at the fault and the rows stored before it are checked
      - doc/interface.rst vector memory rules and latency bound, model
 
 All eighteen are in the default ``test-top`` list. Every program except vdma_hammer, which waits

@@ -591,6 +591,8 @@ module tb_cluster #(
       27: return "vsse32.v half under a locked PMP entry then lw from bank 2, bank 5 hammered";
       28: return "vsuxei32.v faulting at element 20 to trap entry, other harts idle";
       29: return "vsuxei32.v faulting at element 20 to trap entry, bank 5 hammered";
+      30: return "vle32ff.v of row 0 then lw from bank 2, other harts idle";
+      31: return "vle32ff.v of row 0 then lw from bank 2, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

@@ -15,9 +15,12 @@
 //   5: vsuxei32.v whose element 20 lies outside the window, to the trap handler's mcycle,
 //      reported without a bound, because the trap waits until elements 0 to 19 are performed
 //      and so for the hammered bank's bulk grants
-// Hart 1 reports both figures of every form (ACT_REPORT 20 to 29) and checks the loaded
-// values, the gathered rows, the counter and, after the trap, vstart, mtval, mepc and rows 0
-// to 31 of bank 5.
+//   6: vle32ff.v of row 0, one word of which lies in bank 5, then lw and add. Its clean report
+//      releases the load, so the hammered worst must stay within the idle worst plus
+//      FIRST_SLACK cycles, although the vle32ff.v itself ends later.
+// Hart 1 reports both figures of every form (ACT_REPORT 20 to 31) and checks the loaded
+// values, the gathered rows, the counter, vl and element 5 after the vle32ff.v and, after the
+// trap, vstart, mtval, mepc and rows 0 to 31 of bank 5.
 #define BANKX (WINDOW_BASE + 0x14)
 #define LOAD_WORD (WINDOW_BASE + 128 * 3000 + 8)
 #define LOAD_VALUE 0x600DF00D
@@ -30,6 +33,7 @@
 #define HAMMER_ROUNDS 4
 #define HAMMER_DELAY 800
 #define LOAD_BOUND 40
+#define FIRST_SLACK 4
 #define PMP_NAPOT_2K ((WINDOW_BASE >> 2) | 0xFF)
 #define PMP_LOCKED_RWX 0x9F
 
@@ -57,9 +61,9 @@
     call tb_request
 .endm
 
-// Sets s3 to code if the hammered worst exceeds the idle worst plus the bound
-.macro bound code, idle, hammered
-    addi t0, \idle, LOAD_BOUND
+// Sets s3 to code if the hammered worst exceeds the idle worst plus the slack
+.macro bound code, idle, hammered, slack=LOAD_BOUND
+    addi t0, \idle, \slack
     bgeu t0, \hammered, 1f
     bnez s3, 1f
     li s3, \code
@@ -108,6 +112,7 @@ main:
     li s6, 0
     li s7, 0
     li s8, 0
+    li a7, 0
 2:
     addi s0, s0, 1
     call round
@@ -118,6 +123,8 @@ main:
     mv s11, s6
     mv gp, s7
     mv tp, s8
+    mv a6, a7
+    li a7, 0
     li s4, 0
     li s5, 0
     li s6, 0
@@ -144,6 +151,8 @@ main:
     fence
 
     // REPORTS
+    mv s1, a6
+    mv s2, a7
     report 20, s9
     report 21, s4
     report 22, s10
@@ -154,11 +163,14 @@ main:
     report 27, s7
     report 28, tp
     report 29, s8
+    report 30, s1
+    report 31, s2
     li s3, 0
     bound 0x11, s9, s4
     bound 0x12, s10, s5
     bound 0x13, s11, s6
     bound 0x14, gp, s7
+    bound 0x15, s1, s2, FIRST_SLACK
     mv a0, s3
     j tri_finish
 
@@ -220,6 +232,35 @@ round:
     li t2, LOAD_VALUE
     li a0, 0x25
     bne a1, t2, fail
+
+    // fault-only-first load of row 0, then a load of another bank
+    addi t3, a4, -0x14
+    fence
+    csrr t0, mcycle
+    vle32ff.v v0, (t3)
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst a7, t1
+    li t2, LOAD_VALUE
+    li a0, 0x29
+    bne a1, t2, fail
+
+    // no trim, and element 5 is row 0 of bank 5 from the strided store
+    csrr t3, vl
+    li t4, 32
+    li a0, 0x2A
+    bne t3, t4, fail
+    vsetivli zero, 4, e32, m1, ta, ma
+    vslidedown.vi v2, v1, 1
+    vmv.x.s t3, v2
+    vsetvli zero, t4, e32, m8, ta, ma
+    li t2, ROW_BASE
+    slli t5, s0, 12
+    add t2, t2, t5
+    li a0, 0x2B
+    bne t3, t2, fail
 
     // indexed store faulting at element 20; the handler reads t1 and returns to fault_back
     li t2, FAULT_DELTA

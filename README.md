@@ -105,6 +105,7 @@ every block in `doc/implementation.rst`.
 | External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of `make test-top` pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | b920096, from random initial state |
 | Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-minimal` | b920096 |
 | Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | b920096 |
+| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the clean report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | FOFCOMMIT |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
 | tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
@@ -192,7 +193,6 @@ The documents named in the items give the details. No known issue is data corrup
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
 - Seeds 2 to 4 of the kernel sweep are not run: on the tree of the sweep (15b77a4) they stopped in the first cycle at the bound checkers, because the testbench then started rst_n low and the reset synchronizer kept its random start value up to the first clock. The testbench now starts the synchronizer in reset, but the sweep was not rerun (`doc/kernel.rst`).
 - The element checks of an access that is checked element by element start when tri_vlsu starts the access, which waits until the vector memory access before it has sent its last request. Behind an older vector access to a busy bank, a younger scalar access therefore still waits for that older access's grants. Checking earlier needs a second set of operand copies (`doc/interface.rst`, `doc/vlsu.rst`).
-- The core change that lets a fault-only-first load release younger instructions at its clean report has no test that fails without it. It runs in the vector and core suites, which pass (`doc/core.rst`).
 - tri_port_gate, the AND gates of the port reset at the cluster boundary, cannot be synthesized alone, because it has no register to which the port delays of `syn/constraint.sdc` refer, so it is timed only as part of the cluster, whose synthesis has not been run since (`doc/implementation.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
