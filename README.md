@@ -105,7 +105,7 @@ every block in `doc/implementation.rst`.
 | External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of `make test-top` pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | b920096, from random initial state |
 | Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-minimal` | b920096 |
 | Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | b920096 |
-| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the clean report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | FOFCOMMIT |
+| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the clean report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 2bd88af |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
 | tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
