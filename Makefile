@@ -115,11 +115,14 @@ run-unit-%:
 	cd $(BUILD)/unit/$* && ./tb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  $(call COV_ARG,unit_$*) $(PLUSARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; exit $$rc
 
+# A unit's own plusargs are appended with override, because a PLUSARGS on the command line (a
+# mutant row's case selection) would otherwise drop them.
+
 # The tri_vec smoke test reads its generated program from dv/tests/cases
-run-unit-vsmoke: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
+run-unit-vsmoke: override PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
 
 # The permutation unit compares with results that Spike computed ahead of time
-run-unit-vperm: PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vperm_spike.txt
+run-unit-vperm: override PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vperm_spike.txt
 
 unit-%: build-unit-%
 	$(MAKE) --no-print-directory run-unit-$*
@@ -131,7 +134,7 @@ UNIT_F_tile_dbg := dv/unit/dbg/tile_dbg.f
 # tb_xbar with every bank model replaced by tri_bank, run by make unit-xbar-realbank
 UNIT_TOP_xbar-realbank := tb_xbar
 UNIT_F_xbar-realbank   := dv/unit/xbar/tb_realbank.f
-run-unit-xbar-realbank: PLUSARGS += +seed=$(SEED)
+run-unit-xbar-realbank: override PLUSARGS += +seed=$(SEED)
 
 # DMA RANDOM SUITE (outside CI)
 # More seeds, abort points and random chains than the CI run of unit-dma

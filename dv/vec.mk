@@ -14,7 +14,7 @@ $(BUILD)/unit/vec/cases.txt: $(VEC_GEN_DEPS)
 	$(PYTHON) dv/tests/gen/gen_vec_unit.py --seed $(VEC_SEED) --spike $(SPIKE) --out $@
 
 build-unit-vec: $(BUILD)/unit/vec/cases.txt
-run-unit-vec: PLUSARGS += +cases=$(BUILD)/unit/vec/cases.txt
+run-unit-vec: override PLUSARGS += +cases=$(BUILD)/unit/vec/cases.txt
 
 # LONG SUITE (outside CI)
 # Every instruction on every vtype for several seeds, then long random programs on tb_core.

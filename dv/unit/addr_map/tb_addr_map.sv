@@ -39,6 +39,17 @@ module tb_addr_map;
   int passed = 0;
   int failed = 0;
 
+  // CASE SELECTION
+  // +case=<name> runs only that group of checks
+  string only = "";
+  int ran_cases = 0;
+
+  function automatic bit wanted(string name);
+    if (only != "" && only != name) return 0;
+    ran_cases++;
+    return 1;
+  endfunction
+
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin
@@ -211,54 +222,70 @@ module tb_addr_map;
 
   initial begin
     region_cfg = '0;
+    void'($value$plusargs("case=%s", only));
 
-    decode();
+    if (wanted("decode")) decode();
 
-    set_regions(region_off(), region_off(), region_off(), region_off());
-    sweep("default interleave");
+    if (wanted("default_interleave")) begin
+      set_regions(region_off(), region_off(), region_off(), region_off());
+      sweep("default interleave");
+    end
 
     // one region over the whole scratchpad but the last block, for every pitch
-    for (int k = 4; k <= 14; k++) begin
-      set_regions(region_on(k, 0, 4095), region_off(), region_off(), region_off());
-      sweep($sformatf("pitch 2^%0d", k));
-      walks(0, k, 0, 4095);
+    if (wanted("pitch")) begin
+      for (int k = 4; k <= 14; k++) begin
+        set_regions(region_on(k, 0, 4095), region_off(), region_off(), region_off());
+        sweep($sformatf("pitch 2^%0d", k));
+        walks(0, k, 0, 4095);
+      end
     end
 
     // illegal pitches never match
-    for (int k = 0; k < 16; k++) begin
-      if (k >= 4 && k <= 14) continue;
-      set_regions(region_on(k, 0, 4095), region_off(), region_off(), region_off());
-      sweep($sformatf("illegal pitch %0d", k));
+    if (wanted("illegal_pitch")) begin
+      for (int k = 0; k < 16; k++) begin
+        if (k >= 4 && k <= 14) continue;
+        set_regions(region_on(k, 0, 4095), region_off(), region_off(), region_off());
+        sweep($sformatf("illegal pitch %0d", k));
+      end
     end
 
     // overlapping regions: the lower index wins
-    set_regions(region_on(6, 64, 128), region_on(9, 96, 200), region_off(), region_on(3, 0, 4095));
-    sweep("overlap 6/9");
-    set_regions(region_on(12, 1024, 2048), region_on(5, 0, 4095), region_on(8, 1500, 1600),
-                region_on(14, 0, 4095));
-    sweep("overlap 12/5/8/14");
-    set_regions(region_off(), region_on(7, 200, 100), region_on(10, 0, 300), region_off());
-    sweep("empty region");
-
-    // random configurations
-    for (int n = 0; n < 12; n++) begin
-      region_t r[4];
-      for (int i = 0; i < 4; i++) begin
-        int a;
-        int b;
-        a = $urandom_range(4095);
-        b = $urandom_range(4095);
-        r[i].en = $urandom_range(3) != 0;
-        r[i].k = $urandom_range(15);
-        r[i].base = (a < b) ? a : b;
-        r[i].limit = (a < b) ? b : a;
-      end
-      set_regions(r[0], r[1], r[2], r[3]);
-      sweep($sformatf("random configuration %0d", n));
-      for (int i = 0; i < 4; i++)
-      if (r[i].en && r[i].k >= 4 && r[i].k <= 14) walks(i, r[i].k, r[i].base, r[i].limit);
+    if (wanted("overlap")) begin
+      set_regions(region_on(6, 64, 128), region_on(9, 96, 200), region_off(),
+                  region_on(3, 0, 4095));
+      sweep("overlap 6/9");
+      set_regions(region_on(12, 1024, 2048), region_on(5, 0, 4095), region_on(8, 1500, 1600),
+                  region_on(14, 0, 4095));
+      sweep("overlap 12/5/8/14");
+      set_regions(region_off(), region_on(7, 200, 100), region_on(10, 0, 300), region_off());
+      sweep("empty region");
     end
 
+    // random configurations
+    if (wanted("random")) begin
+      for (int n = 0; n < 12; n++) begin
+        region_t r[4];
+        for (int i = 0; i < 4; i++) begin
+          int a;
+          int b;
+          a = $urandom_range(4095);
+          b = $urandom_range(4095);
+          r[i].en = $urandom_range(3) != 0;
+          r[i].k = $urandom_range(15);
+          r[i].base = (a < b) ? a : b;
+          r[i].limit = (a < b) ? b : a;
+        end
+        set_regions(r[0], r[1], r[2], r[3]);
+        sweep($sformatf("random configuration %0d", n));
+        for (int i = 0; i < 4; i++)
+        if (r[i].en && r[i].k >= 4 && r[i].k <= 14) walks(i, r[i].k, r[i].base, r[i].limit);
+      end
+    end
+
+    if (ran_cases == 0) begin
+      $display("addr_map: no test matches %s", only);
+      failed++;
+    end
     $display("addr_map: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "addr_map: failures");
     $finish;

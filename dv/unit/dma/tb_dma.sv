@@ -2571,11 +2571,13 @@ module tb_dma;
   };
 
   string only = "";
+  int ran_cases = 0;
   int abort_rounds = 6;
   int random_rounds = 1;
 
   task automatic run(string name);
     if (only != "" && only != name) return;
+    ran_cases++;
     case_setup();
     begin_case(name);
     do_reset();
@@ -2647,6 +2649,10 @@ module tb_dma;
     void'($value$plusargs("random_rounds=%d", random_rounds));
     rng = new(seed);
     foreach (CASE_NAMES[i]) run(CASE_NAMES[i]);
+    if (ran_cases == 0) begin
+      $display("tb_dma: no test matches %s", only);
+      cases_failed++;
+    end
     tb_info($sformatf("read bursts in flight at most %0d, write bursts %0d, read beats per channel %0d",
                       rd_bursts_max, wr_bursts_max, rd_beats_max));
     $display("dma: %0d passed, %0d failed", cases_passed, cases_failed);

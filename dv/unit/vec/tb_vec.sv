@@ -530,7 +530,8 @@ module tb_vec;
     end
     $fclose(fd);
     if (count == 0) begin
-      $display("tb_vec: no case ran");
+      if (only != "") $display("tb_vec: no test matches %s", only);
+      else $display("tb_vec: no case ran");
       failed++;
     end
     $display("vec: %0d passed, %0d failed", passed, failed);

@@ -1268,9 +1268,21 @@
     run_instr(d, "load_after_reset");
   endtask
 
+  // CASE SELECTION
+  // +case=<name> runs only the group of that name, for example +case=rate for run_rate
+  string only = "";
+  int ran_cases = 0;
+
+  function automatic bit wanted(string name);
+    if (only != "" && only != name) return 0;
+    ran_cases++;
+    return 1;
+  endfunction
+
   // MAIN SEQUENCE
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("case=%s", only));
     if (!$value$plusargs("random_count=%d", random_count)) random_count = 300;
     rng_state = 32'h9e37_79b9 ^ 32'(seed * 32'h85eb_ca6b);
     if (rng_state == 0) rng_state = 1;
@@ -1293,24 +1305,28 @@
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    run_vstart_and_tail();
-    run_rate();
-    run_tags_in_flight();
-    run_faults();
-    run_buserr();
-    run_regions();
-    run_probe();
-    run_one_bank();
-    run_wrapping_indices();
-    run_held_responses();
-    run_overlap();
-    run_mask_and_whole();
-    run_forms_sweep();
-    run_segments();
-    run_random(random_count);
-    run_checked();
-    run_several();
-    run_reset_in_flight();
+    if (wanted("vstart_and_tail")) run_vstart_and_tail();
+    if (wanted("rate")) run_rate();
+    if (wanted("tags_in_flight")) run_tags_in_flight();
+    if (wanted("faults")) run_faults();
+    if (wanted("buserr")) run_buserr();
+    if (wanted("regions")) run_regions();
+    if (wanted("probe")) run_probe();
+    if (wanted("one_bank")) run_one_bank();
+    if (wanted("wrapping_indices")) run_wrapping_indices();
+    if (wanted("held_responses")) run_held_responses();
+    if (wanted("overlap")) run_overlap();
+    if (wanted("mask_and_whole")) run_mask_and_whole();
+    if (wanted("forms_sweep")) run_forms_sweep();
+    if (wanted("segments")) run_segments();
+    if (wanted("random")) run_random(random_count);
+    if (wanted("checked")) run_checked();
+    if (wanted("several")) run_several();
+    if (wanted("reset_in_flight")) run_reset_in_flight();
+    if (ran_cases == 0) begin
+      $display("vlsu: no test matches %s", only);
+      failed++;
+    end
 
     $display("responses: %0d cycles with several, %0d out of issue order", multi_rsp_cycles,
              out_of_order);

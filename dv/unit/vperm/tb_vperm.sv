@@ -353,6 +353,18 @@ module tb_vperm;
   int passed = 0;
   int failed = 0;
 
+  // CASE SELECTION
+  // +case=<name> runs only the case of that name. The other cases still draw their operands,
+  // so the chosen one gets the stimulus it has in the full run.
+  string only = "";
+  int ran_cases = 0;
+
+  function automatic bit wanted(string name);
+    if (only != "" && only != name) return 0;
+    ran_cases++;
+    return 1;
+  endfunction
+
   task automatic add(string name, kind_t kind, bit [5:0] f6, bit [2:0] f3, bit [4:0] fixed = 0);
     op_t op;
     op.name   = name;
@@ -450,6 +462,7 @@ module tb_vperm;
 
     if (lmul_den > 1) cname = $sformatf("%s_e%0d_mf%0d_t%0d", op.name, 8 * bytes, lmul_den, trial);
     else cname = $sformatf("%s_e%0d_m%0d_t%0d", op.name, 8 * bytes, lmul_num, trial);
+    if (!wanted(cname)) return;
     // trial 1 first runs into a reset
     if (trial == 1) reset_mid_instruction(instr, sew, lmul_code, vl, vstart, x);
     execute(instr, sew, lmul_code, vl, vstart, x, trial % 4);
@@ -649,8 +662,10 @@ module tb_vperm;
       has_scalar = hs != 0;
       exp_scalar = scalar;
 
-      execute(instr, sew, lmul, vl, 0, x, count % 4);
-      check({"spike_", name}, int'(instr[11:7]), vl, 0, instr[25], x, 1'b0);
+      if (wanted({"spike_", name})) begin
+        execute(instr, sew, lmul, vl, 0, x, count % 4);
+        check({"spike_", name}, int'(instr[11:7]), vl, 0, instr[25], x, 1'b0);
+      end
       count++;
     end
     $fclose(fd);
@@ -722,6 +737,7 @@ module tb_vperm;
     add("vmv_x_s", K_MV_X_S, 6'b010000, 3'b010, 5'b00000);
     add("vmv_s_x", K_MV_S_X, 6'b010000, 3'b110, 5'b00000);
 
+    void'($value$plusargs("case=%s", only));
     rst_n   = 1'b0;
     s_valid = 1'b0;
     repeat (4) @(posedge clk);
@@ -736,31 +752,38 @@ module tb_vperm;
       end
     end
     run_spike_cases();
-    report_latency("vrgather.vv e8 m8 vl 128", {
-                   6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vrgather.vv e32 m1 vl 4", {
-                   6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 2, 0, 4);
-    report_latency("vslideup.vx e32 m8 vl 32", {
-                   6'b001110, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 2, 3, 32);
-    report_latency("vslidedown.vx e8 m1 vl 16", {
-                   6'b001111, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 0, 0, 16);
-    report_latency("vcompress.vm e8 m8 vl 128", {
-                   6'b010111, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vredsum.vs e8 m8 vl 128", {
-                   6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vredsum.vs e32 m1 vl 4", {
-                   6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 2, 0, 4);
-    report_latency("vmand.mm vl 128", {6'b011001, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0,
-                   3, 128);
-    report_latency("vcpop.m vl 128", {6'b010000, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd10, 7'b1010111},
-                   0, 3, 128);
-    report_latency("viota.m e8 m8 vl 128", {
-                   6'b010100, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
-    report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0,
-                   4);
-    report_latency("vmv.s.x", {6'b010000, 1'b1, 5'd0, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 0, 4);
-    report_latency("vslide1down.vx e32 m4 vl 16", {
-                   6'b001111, 1'b1, 5'd8, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 2, 16);
+    // latencies only in the full run
+    if (only == "") begin
+      report_latency("vrgather.vv e8 m8 vl 128", {
+                     6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 0, 3, 128);
+      report_latency("vrgather.vv e32 m1 vl 4", {
+                     6'b001100, 1'b1, 5'd8, 5'd16, 3'b000, 5'd24, 7'b1010111}, 2, 0, 4);
+      report_latency("vslideup.vx e32 m8 vl 32", {
+                     6'b001110, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 2, 3, 32);
+      report_latency("vslidedown.vx e8 m1 vl 16", {
+                     6'b001111, 1'b1, 5'd8, 5'd11, 3'b100, 5'd24, 7'b1010111}, 0, 0, 16);
+      report_latency("vcompress.vm e8 m8 vl 128", {
+                     6'b010111, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+      report_latency("vredsum.vs e8 m8 vl 128", {
+                     6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+      report_latency("vredsum.vs e32 m1 vl 4", {
+                     6'b000000, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 2, 0, 4);
+      report_latency("vmand.mm vl 128", {6'b011001, 1'b1, 5'd8, 5'd16, 3'b010, 5'd24, 7'b1010111}, 0,
+                     3, 128);
+      report_latency("vcpop.m vl 128", {6'b010000, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd10, 7'b1010111},
+                     0, 3, 128);
+      report_latency("viota.m e8 m8 vl 128", {
+                     6'b010100, 1'b1, 5'd8, 5'b10000, 3'b010, 5'd24, 7'b1010111}, 0, 3, 128);
+      report_latency("vmv.x.s", {6'b010000, 1'b1, 5'd8, 5'b00000, 3'b010, 5'd10, 7'b1010111}, 2, 0,
+                     4);
+      report_latency("vmv.s.x", {6'b010000, 1'b1, 5'd0, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 0, 4);
+      report_latency("vslide1down.vx e32 m4 vl 16", {
+                     6'b001111, 1'b1, 5'd8, 5'd11, 3'b110, 5'd24, 7'b1010111}, 2, 2, 16);
+    end
+    if (ran_cases == 0) begin
+      $display("vperm: no test matches %s", only);
+      failed++;
+    end
     $display("vperm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vperm: %0d cases failed", failed);
     $finish;
