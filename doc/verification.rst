@@ -1138,7 +1138,99 @@ A row that survives needs a new test, an equivalence proof or a waiver. The proo
 proved row as equivalent by its committed proof without rerunning it, and fails on a row whose
 proof is missing, failed or older than its files. A copy of the tree for a killed row builds
 with the test flags through ccache, so it compiles only the files of the module it changes, and
-runs only its test, narrowed to the killing cases where the suite allows it.
+runs only its test, narrowed to the quickest killing case where the suite allows it.
+
+A row narrows a unit suite with the testbench's own case plusarg, given as ``PLUSARGS`` in its
+test column (``+case=`` on tb_dma, tb_vlsu, tb_vperm and tb_addr_map, ``+only=`` on tb_vec),
+and a core row with ``CASES``. A selection that names no case prints ``no test matches``, and
+``run.sh`` reports the row as without its test, never as killed. The units that add a case file
+of their own (tri_vec, tri_vperm) append it with ``override``, so a row's ``PLUSARGS`` keeps it.
+On tb_vlsu and tb_addr_map a case is one group of checks, named after its task or block
+(``rate`` for ``run_rate``). tb_vperm still draws the operands of the cases it skips, so the
+chosen case gets the stimulus it has in the full run, and it leaves out the latency report.
+
+.. list-table:: Narrowed unit rows, with the seconds of the row and of its testbench run
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - Row before
+     - Row after
+     - Run before
+     - Run after
+   * - M58
+     - ``unit-dma PLUSARGS=+case=align_to_spm``
+     - 38
+     - 15
+     - 0.06
+     - 0.05
+   * - M60
+     - ``unit-dma PLUSARGS=+case=rd_slverr``
+     - 364
+     - 15
+     - 345
+     - 0.04
+   * - M61
+     - ``unit-dma PLUSARGS=+case=registers``
+     - 14
+     - 17
+     - under 0.1
+     - under 0.1
+   * - M62
+     - ``unit-dma PLUSARGS=+case=align_to_spm``
+     - 349
+     - 16
+     - 316
+     - 0.09
+   * - M63
+     - ``unit-vlsu PLUSARGS=+case=rate``
+     - 91
+     - 48
+     - 27
+     - 0.3
+   * - M64
+     - ``unit-vlsu PLUSARGS=+case=rate``
+     - 74
+     - 48
+     - 15
+     - 0.4
+   * - M53
+     - ``unit-vperm PLUSARGS=+case=vrgather_vv_e8_mf4_t0``
+     - 67
+     - 8
+     - 35
+     - 0.1
+   * - M16
+     - ``unit-addr_map PLUSARGS=+case=overlap``
+     - 89
+     - 9
+     - 52
+     - 0.6
+   * - M51
+     - ``unit-vec PLUSARGS=+only=vadd_vi_t1_e32m1_6``
+     - 50
+     - 23
+     - 19
+     - 0.2
+   * - M52
+     - ``unit-vec PLUSARGS=+only=vslidedown_vi_t0_e8m8_399``
+     - 46
+     - 22
+     - 20
+     - 0.2
+
+The ten rows took 1182 s before and 221 s after, measured with ``MUTANT_IDS="..." JOBS=2
+MUTANT_WORKERS=2 bash dv/mutants/run.sh <units>`` on 725844e and then on 68ec7d6, with the
+mutated files of both already in ccache, on a busy machine. The run seconds are those of the
+mutated testbench alone, built as ``run.sh`` builds it, and the rest of a row's time is its
+build, which narrowing leaves as it is. In the full suite M60 and M62 ended at the tb_dma
+watchdog (M60 waits 400,000 cycles in most cases), and M53 hung after its first case until the
+tb_vperm watchdog. M58 and M61 trip a checker assertion within the first two cases, so
+narrowing gains them nothing.
+
+The crossbar rows M11, M12 and M15 still run the whole of ``unit-xbar``, because their checkers
+fire within the first 16,000 cycles and nearly all of their time (255, 285 and 110 s on
+725844e, with the mutated file outside ccache) is the tb_xbar build. The core rows already run one program each, and their time is the tb_core build.
 
 A row keeps its old and new text for good, but its line number follows the text when lines
 are added above it. The numbers of M14 and M15 moved when the request link gained its aged
@@ -1285,8 +1377,6 @@ debug or interrupt case of the suite killed it, because the abandoned divide run
 same operands and gets the same quotient. The core case ``irq_divide`` takes a software
 interrupt while a divide waits in execute and runs a divide of its own in the handler, which
 then receives the abandoned quotient on the mutant.
-A case selection that names no case fails the suite without running anything, and ``run.sh``
-does not count it as a kill.
 
 Coverage
 --------
