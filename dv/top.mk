@@ -431,6 +431,23 @@ ifeq ($(TOP_CONFIG),minimal)
 TOP_TESTS := $(filter-out dbg_halt_vector dbg_halt_all_vector,$(TOP_TESTS))
 endif
 
+# CI AND LONG SETS
+# CI runs the cases of TOP_CI in the default build, which measure every latency, bandwidth and
+# rate target and reach every cover point, and make test-top-long runs the other cases outside
+# CI, which would otherwise take CI past its time on two CPUs. The minimal build runs every case
+# in make test-top-minimal, outside CI.
+TOP_CI := host_regs smoke amo_add resv waw lat_local lat_addr hammer barrier barrier_wfi reset \
+          reset_edge_ram fencei refill_err buserr irq_ext event timer secded amo_add_ecc \
+          region_fence dma_hammer dma_accept dma_abort_ecc dma_err_window dma_error_held kernel \
+          vmem_smoke vidx_bank vregion vseg_fault vidx_hammer vbuserr_fast vend_early vreuse3 \
+          dbg_smoke dbgt_step dbgt_trig dbgt_trig_self dbgt_ebreak dbgt_swbp dbgt_sba dbgt_sba_err \
+          dbgt_progbuf dbgt_autoexec dbgt_pberr dbgc_cancel dbgc_reset_command dbgr_dmactive \
+          dbgr_trap dbgr_reset_held dbgr_reset_edge
+ifeq ($(TOP_CONFIG),minimal)
+TOP_CI = $(TOP_TESTS)
+endif
+TOP_SET = $(if $(LONG),$(filter-out $(TOP_CI),$(TOP_TESTS)),$(filter $(TOP_CI),$(TOP_TESTS)))
+
 # One line of the case table: name, plusargs, Spike comparison and Spike options
 top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args_$(1)))' \
   '$(spike_$(1))' '$(spikeopt_$(1))';
@@ -438,9 +455,13 @@ top_row = printf '%s|%s|%s|%s\n' '$(1)' '$(if $(filter $(1),$(TOP_TESTS)),$(args
 # Each test runs in its own simulation, JOBS at a time; a test without a PASS line failed.
 # With COVERAGE=1 each case writes $(COV_DIR)/<suite>_<case>.dat.
 TOP_COV_PREFIX = $(if $(filter 1,$(COVERAGE)),$(COV_DIR)/$(TOP_SUITE)_)
+TOP_TABLE = $(TOP_BUILD)/cases$(if $(LONG),_long).txt
 test-top: $(TOP_BUILD)/obj/tb_cluster top-programs
-	@{ $(foreach t,$(or $(TESTS),$(TOP_TESTS)),$(call top_row,$(t))) } > $(TOP_BUILD)/cases.txt
-	@$(if $(TOP_COV_PREFIX),mkdir -p $(COV_DIR);) COV_PREFIX=$(TOP_COV_PREFIX) PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_BUILD)/cases.txt $(JOBS) $(SEED)
+	@{ $(foreach t,$(or $(TESTS),$(TOP_SET)),$(call top_row,$(t))) } > $(TOP_TABLE)
+	@$(if $(TOP_COV_PREFIX),mkdir -p $(COV_DIR);) COV_PREFIX=$(TOP_COV_PREFIX) PYTHON=$(PYTHON) bash dv/scripts/run_top.sh $(TOP_BUILD) $(TOP_TABLE) $(JOBS) $(SEED)
+
+test-top-long:
+	@$(MAKE) --no-print-directory test-top LONG=1
 
 # EXTERNAL DEBUG: STEP, TRIGGERS, EBREAK, SYSTEM BUS ACCESS AND PROGRAM BUFFER
 # The debugger cases find their labels in the program's nm table. The step case takes
@@ -580,5 +601,5 @@ test-top-vec-long: $(TOP_BUILD)/obj/tb_cluster
 	done; \
 	echo "vec_long: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-.PHONY: top-programs top-lint test-top top-spike test-top-vec-long
+.PHONY: top-programs top-lint test-top test-top-long top-spike test-top-vec-long
 .SECONDARY:
