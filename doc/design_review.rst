@@ -5,9 +5,10 @@ and the plan, and a second review later worked more cases through it. Each row b
 fault that was shown with a concrete case. The plan was fixed as the Fix column says, and the
 last column names the make target and the case or run that covers it. A row whose test or run
 has not been done says so. Row 51 was added to the second review's table last, so it
-follows row 19. The unit testbenches of ``dv/ci_units.txt``, ``test-core``,
-``test-top`` and ``make formal`` run in ``make ci``. Any other target is marked outside CI
-where a row names it.
+follows row 19. The unit testbenches of ``dv/ci_units.txt``, ``test-core``, the ``test-top``
+cases of ``TOP_CI`` in ``dv/top.mk`` and ``make formal`` run in ``make ci``. The other
+``test-top`` cases, marked (long), run in ``make test-top-long``, and any other target is marked
+outside CI where a row names it.
 
 First review
 ------------
@@ -32,7 +33,7 @@ First review
        RAM check bits.
      - ``unit-bank``: dut0_forwarded_read_bad_ram_copy, dut0_amoadd_with_pending_correction,
        dut0_correction_three_entries_and_write, dut0_16_harts_lrsc_and_amoadd_injected;
-       ``test-top``: amo_add_ecc, amo_lrsc_ecc; ``make model`` (outside CI): bank_pipe
+       ``test-top``: amo_add_ecc, amo_lrsc_ecc (long); ``make model`` (outside CI): bank_pipe
    * - 2
      - A vector access whose first and last bytes pass PMP reads a denied hole in between,
        and a strided access that wraps the address space is never faulted.
@@ -61,7 +62,7 @@ First review
        rows of them with 2D descriptors. The bound for raster rows is stated.
      - The bound is stated in the interface specification (DMA bursts and bandwidth).
        ``test-top``: dma_accept (the acceptance workload, read bandwidth printed against
-       90 %), dma_raster (one-beat raster rows, printed against the bound 16 / (120 + 1));
+       90 %), dma_raster (long) (one-beat raster rows, printed against the bound 16 / (120 + 1));
        ``unit-dma``: bandwidth
    * - 5
      - With the row shift clamped for pitches under 128 bytes, rows 1 and 32 of a column map
@@ -78,8 +79,8 @@ First review
        younger scalar access in execute.
      - ``test-core``, ordering build with a behavioural load-store unit: vlsu_vorder (store
        and AMO behind a vector load and store), vlsu_vorder_fault (AMO behind a faulting
-       vector store performed once); ``test-top``: vorder_pair (store and amoadd behind a
-       vector load, compared with Spike), vamo_fault (AMO after a faulting segment load, 16 x
+       vector store performed once); ``test-top``: vorder_pair (long) (store and amoadd behind a
+       vector load, compared with Spike), vamo_fault (long) (AMO after a faulting segment load, 16 x
        8 exactly)
    * - 7
      - A remote load followed by a local load (or li) to the same rd leaves the older value,
@@ -87,7 +88,7 @@ First review
      - serious
      - The core stalls on WAW with a pending load. The vector scoreboard orders WAR and WAW
        per element group.
-     - ``test-core`` and ``test-top``: waw, compared with Spike; ``test-top``: vorder_pair
+     - ``test-core`` and ``test-top``: waw, compared with Spike; ``test-top``: vorder_pair (long)
        (vse32.v v8 then vmv.v.i v8, vle32.v v8 then vadd.vv v8, compared with Spike)
    * - 8
      - A barrier's event bit cleared through registered paths releases the hart's next WFI
@@ -97,7 +98,7 @@ First review
        set in the same cycle as a clear wins. Barriers have a generation count.
      - ``test-core``: wfi_event (pulse before, in the same cycle as, and after the WFI, and an
        old event that must not release the next WFI); ``test-top``: barrier (48 back-to-back
-       barriers with a generation check), barrier_wfi, barrier16 (128 passes, and a WFI left
+       barriers with a generation check), barrier_wfi, barrier16 (long) (128 passes, and a WFI left
        without a release since the hart's arrival fails the case)
    * - 9
      - A store merges into the FIFO entry of its word in the cycle that entry drains, and
@@ -111,9 +112,9 @@ First review
        hammered bank, about 320 cycles.
      - serious
      - Scalar accesses are held only by overlapping vector accesses.
-     - ``test-top``: vhammer (hart 0 runs vlse32.v into the hammered bank and then lw to
+     - ``test-top``: vhammer (long) (hart 0 runs vlse32.v into the hammered bank and then lw to
        another bank; the lw stays within 40 cycles of presentation with the assertion on),
-       vdma_hammer (the same with both DMA channels on the hammered bank)
+       vdma_hammer (long) (the same with both DMA channels on the hammered bank)
    * - 11
      - A drain bubble after a full write FIFO, and an aged bulk request taking a link lane
        a scalar request needed, bring the worst case to 42 cycles.
@@ -164,7 +165,7 @@ Second review
      - An AMO, LR or SC with rl set waits, as FENCE does, until every older vector access of
        the hart is acknowledged.
      - ``test-core``, ordering build with a behavioural load-store unit: vlsu_vorder
-       (amoswap.w.rl, lr.w.rl and sc.w.rl behind a vector store); ``test-top``: vrelease
+       (amoswap.w.rl, lr.w.rl and sc.w.rl behind a vector store); ``test-top``: vrelease (long)
        (amoswap.w.rl behind a vector store held at a busy bank, and a second hart that takes
        the lock reads the new buffer)
    * - 16
@@ -174,7 +175,7 @@ Second review
      - Younger stores, AMOs, SCs and register accesses wait before issue until every older
        vector access is reported clean.
      - ``test-core``, ordering build with a behavioural load-store unit: vlsu_vorder_fault;
-       ``test-top``: vamo_fault (segment load faulting at an element, then amoadd, resumed)
+       ``test-top``: vamo_fault (long) (segment load faulting at an element, then amoadd, resumed)
    * - 17
      - An SC that fails locally leaves the reservation, so a later SC of another thread on
        the same hart succeeds (LR A, SC B, SC A).
@@ -196,8 +197,8 @@ Second review
      - serious
      - The scalar address is compared with the element addresses of a pending indexed
        store, and the load waits only on a real match.
-     - ``test-top``: vorder_pair (vsoxei32.v, vmv.v.i on the index register, lw with and
-       without overlap, compared with Spike), vhammer (vsuxei32.v into the hammered bank,
+     - ``test-top``: vorder_pair (long) (vsoxei32.v, vmv.v.i on the index register, lw with and
+       without overlap, compared with Spike), vhammer (long) (vsuxei32.v into the hammered bank,
        then an unrelated lw within 40 cycles); ``test-core``: vlsu_vprobe; ``unit-vlsu``:
        probe_0_ld to probe_11_st, probe_count
    * - 51
@@ -207,7 +208,7 @@ Second review
      - The core forms the range of a unit-stride, strided or segment access from rs1, rs2,
        vl and vtype as the access leaves decode, and a younger scalar access is checked
        against it before it issues (the indexed form is row 19).
-     - ``test-top``: vorder_pair (the store, then lw with a1 inside and outside the stored
+     - ``test-top``: vorder_pair (long) (the store, then lw with a1 inside and outside the stored
        bytes, compared with Spike)
 
 Review of the request-path change
@@ -303,9 +304,9 @@ cases again and added rows 30 to 35.
      - The bound counts from the cycle the request is first presented to the crossbar. The
        waits imposed by the hart's own program order are listed in the specification.
      - ``test-top``: hammer (assertion from presentation, maximum printed); ``unit-xbar``
-       hammers; ``test-top``: vhammer (hart 1 runs vsuxei32.v into the hammered bank and then
+       hammers; ``test-top``: vhammer (long) (hart 1 runs vsuxei32.v into the hammered bank and then
        amoadd.w.aqrl, its ordering wait printed apart from the figure from presentation) and
-       vdma_hammer (the same with both DMA channels on the hammered bank)
+       vdma_hammer (long) (the same with both DMA channels on the hammered bank)
    * - 29
      - ``csrs mstatus`` (MPRV with MPP=U) or a locking ``pmpcfg`` write followed at once by
        an access. The access is checked in decode while the CSR write is in execute.
@@ -401,7 +402,7 @@ is freed on its last beat.
      - vrgather and vrgatherei16 hold their whole data source group until their last
        destination register is written and release only the index group as it is read.
        Slides and reductions release their sources as read.
-     - ``unit-vec``: war_gather_load cases at LMUL 1 and 8; ``test-top``: vgather_load
+     - ``unit-vec``: war_gather_load cases at LMUL 1 and 8; ``test-top``: vgather_load (long)
        (compared with Spike). The gather buffers its source group before its first write, so
        these results alone would not show an early release. The bound checker of
        tri_vec_perm asserts that a gather never releases its source group before done
@@ -414,7 +415,7 @@ is freed on its last beat.
      - The PMP term also passes for an M-mode access (after MPRV) with no locked entry
        overlapping the range, and always when PMP is built out.
      - ``test-core``: vlsu_vhold_mmode, vlsu_vhold_locked, vlsu_vhold_user (retirement
-       hold printed), nopmp_vhold_nopmp in the build without PMP; ``test-top``: vfast_hold
+       hold printed), nopmp_vhold_nopmp in the build without PMP; ``test-top``: vfast_hold (long)
    * - 38
      - vl is 1 from the previous strip. ``vsetvli`` sets vl to 4 in execute while
        ``vse32.v v1,(a0)`` builds its range in decode from vl 1. A younger ``lw 12(a0)`` is
@@ -436,7 +437,7 @@ is freed on its last beat.
        in issue order, one per cycle.
      - ``unit-dma``: rsp_all_tiles (responses released every eight cycles, failing without a
        cycle of responses from all four tiles), rsp_reverse_words (lane l delayed by
-       3 * (3 - l) cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (with
+       3 * (3 - l) cycles), align_to_ext, lengths_to_ext; ``test-top``: dma_spm_tiles (long) (with
        seed 1 on f2c3b1b, 35 cycles with one channel's read responses from all four tiles and
        100 of 1,524 quads in reverse lane order)
    * - 40
@@ -451,7 +452,7 @@ is freed on its last beat.
      - ``unit-dma``: b_error_window (D1 WR_SLVERR, D2 ABORTED, D3 read and untouched),
        abort_in_b_window (D1 OK, D2 ABORTED, D3 untouched), wr_slverr, wr_decerr,
        prefetch_rd_error, abort_prefetched, abort_status_pending_to_spm and _to_ext;
-       ``test-top``: dma_err_window, dma_abort_window, checked against the reference model's
+       ``test-top``: dma_err_window, dma_abort_window (long), checked against the reference model's
        status words
    * - 41
      - D1 copies fresh descriptors into the scratchpad and its next pointer names one of them,
@@ -464,7 +465,7 @@ is freed on its last beat.
        ``interface.rst`` (DMA chains) states when each descriptor is read.
      - ``unit-dma``: self_writing_chain (the fresh D2 moves its rows, the old one is never
        used), ring_of_two (D1's second read follows its first status write); ``test-top``:
-       dma_self_chain, dma_ring
+       dma_self_chain (long), dma_ring (long)
    * - 42
      - A ``vle32.v`` that passed the fast check gets a double-bit error on element 3 after
        younger instructions retired, so a trap through vstart is impossible. A misaligned
@@ -507,10 +508,10 @@ is freed on its last beat.
        reader and writer, so any number of each can be in flight.
      - ``unit-vec``: mem_load_store_load, mem_load_mul_store_slide_load, mem_four_in_flight,
        war_<reader>_<writer> for the ALU, multiplier, permutation unit and load-store port,
-       each at three vtypes; assertions in ``tri_vec_checker.sv``; ``test-top``: vreuse_seq
+       each at three vtypes; assertions in ``tri_vec_checker.sv``; ``test-top``: vreuse_seq (long)
        (that sequence at LMUL 1 and 4, and with a multiply, a slide, an add or a widening
        multiply-add between, four loads of one group, strided, indexed and segment forms, at
-       three vtypes on 16 harts), vreuse1 to vreuse3 (generated by ``gen_vreuse.py``), each
+       three vtypes on 16 harts), vreuse1 to vreuse3 (vreuse1 and vreuse2 long, generated by ``gen_vreuse.py``), each
        compared with Spike including the vector register writes; ``test-core``:
        vlsu_vreuse_seq, vlsu_vreuse1 to vlsu_vreuse3 (the core's dispatch of the same
        sequences, behavioural vector unit)
@@ -537,7 +538,7 @@ is freed on its last beat.
      - No error or abort status is written, and the channel does not report stopped, until
        the quad register and FIFO are empty and every scratchpad and AXI write is
        acknowledged.
-     - ``test-top``: dma_abort_held (the harts hold bank 6 with scalar loads, ABORT while a
+     - ``test-top``: dma_abort_held (long) (the harts hold bank 6 with scalar loads, ABORT while a
        quad waits; no word in flight when the error interrupt rises, the reused words keep
        their new value, statuses and image from the model)
    * - 47
@@ -571,7 +572,7 @@ is freed on its last beat.
      - minor
      - The plan gives the real figure. The system node lane ranks above the other bulk
        heads, and BULK_AGE_LIMIT bounds the wait of the lower tier.
-     - ``test-top``: dma_bank_tier (both channels on the quad of banks 4 to 7 while every
+     - ``test-top``: dma_bank_tier (long) (both channels on the quad of banks 4 to 7 while every
        vector unit streams down those banks; worst waits printed against the bounds of
        ``interface.rst``, vector results compared with Spike), bound checker of
        ``tri_xbar_bank_arb``
@@ -604,7 +605,7 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
        reported. Fetches and completions carry the core number, and stray ones are dropped.
      - ``unit-dbg``: deactivate_command, deactivate_bus; ``test-top``: dbgr_dmactive (dmactive
        dropped during a program-buffer remote load, then a command to another hart of the same
-       tile), dbgr_dmactive_vector (the same during a program-buffer vector load)
+       tile), dbgr_dmactive_vector (long) (the same during a program-buffer vector load)
    * - 53
      - The debugger writes ndmreset 1 and 0 a few cycles apart. A hart with an indexed vector
        load in flight to a busy bank drains for hundreds of cycles, finds ndmreset 0 and is
@@ -614,9 +615,9 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
        reset for a minimum time and until ndmreset is 0, and all are released together.
        ndmresetpending and unavailable stay 1 throughout.
      - ``unit-dbg``: ndmreset_pulse, ndmreset_held, ndmreset_command; ``test-top``:
-       dbgr_reset_pulse (one-cycle pulse with scalar, vector, DMA and host traffic in flight
+       dbgr_reset_pulse (long) (one-cycle pulse with scalar, vector, DMA and host traffic in flight
        and the latency checker on), dbgr_reset_held, dbgr_reset_edge (a DMI access and the
-       first fetch right after the release), dbgr_reset_halt
+       first fetch right after the release), dbgr_reset_halt (long)
    * - 54
      - A program-buffer load of a reserved register offset or of a word with a double-bit
        error turns into the bus-error interrupt, so the command ends with cmderr 0, the
@@ -654,7 +655,7 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
      - minor
      - Two debug-mode-only custom-0 instructions move a CSR to or from ddata0. No GPR is
        used, and both dscratch registers are the debugger's.
-     - ``test-top``: dbg_abstract (dscratch0, dscratch1, a read-only and a nonexistent CSR, with
+     - ``test-top``: dbg_abstract (long) (dscratch0, dscratch1, a read-only and a nonexistent CSR, with
        every GPR compared before and after)
    * - 58
      - A program-buffer vector load faults at element i and writes vstart, so the resumed
@@ -662,7 +663,7 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
      - minor
      - In debug mode an exception writes no CSR, vstart and vl included. The elements
        before the fault may be written, as before a vector trap, and the specification says so.
-     - ``test-top``: dbgt_pbvec (a faulting program-buffer vector load, then the resumed
+     - ``test-top``: dbgt_pbvec (long) (a faulting program-buffer vector load, then the resumed
        program compared with Spike, elements 0 and 1 written and the rest and every CSR
        unchanged); ``test-core``: vlsu_debug_vfault (vstart restored after the fault)
    * - 59
@@ -672,14 +673,14 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
      - minor
      - A resumereq write marks the harts resuming and clears resumeack at once, and a
        command for a resuming hart sets cmderr 4 until the hart reports.
-     - ``unit-dbg``: command_after_resume; ``test-top``: dbg_abstract (a command and a dmstatus
+     - ``unit-dbg``: command_after_resume; ``test-top``: dbg_abstract (long) (a command and a dmstatus
        read right after resumereq)
    * - 60
      - A barrier wait loop runs a timing-dependent number of iterations, so Spike's state
        after minstret commits does not match the hart's.
      - minor
      - The halt comparisons use programs without tri_sync waits.
-     - ``test-top``: dbg_halt_scalar, dbg_halt_vector, dbg_halt_all, dbg_halt_all_vector
+     - ``test-top``: dbg_halt_scalar (long), dbg_halt_vector (long), dbg_halt_all (long), dbg_halt_all_vector (long)
    * - 61
      - This design does not match vector accesses against load and store triggers, and Spike
        does, so a comparison differs on a vector access in a matched range.

@@ -213,7 +213,7 @@ in 8458 cycles from the first AR, 96.9 % against the 90 % target, and a quad lea
 the 8303 cycles in which one waits, 99.0 %. The worst scalar load or AMO of the run takes 22
 cycles, and the kernel's 4,096 outputs match NumPy (``.ci/run`` on f2c3b1b).
 
-The case dma_accept_spin of ``make test-top`` runs the same chains beside the spinning form of
+The case dma_accept_spin of ``make test-top-long`` runs the same chains beside the spinning form of
 the kernel, whose harts poll a scratchpad word at every barrier. There the R channel needs 9556
 cycles, 85.7 %, and a quad leaves in 8216 of 9453 cycles, 86.9 % (worst scalar load or AMO 26
 cycles). Fifteen harts polling one word keep its bank busy with scalar loads in nearly every
@@ -248,7 +248,7 @@ that held tile 0 were most likely the polls of the barriers.
 Scalar grants at tile 0
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The dma_accept and dma_accept_spin cases of ``make test-top`` print a census of the scalar
+The dma_accept case of ``make test-top`` and the dma_accept_spin case of ``make test-top-long`` print a census of the scalar
 requests granted at the eight banks of tile 0 (``+grant_census``). It covers the bandwidth
 window, from the first DMA AR to the last DMA R beat, and names each word after the data
 symbol below it in ``riscv64-unknown-elf-nm -n`` of the program. The figures below come from
@@ -260,7 +260,7 @@ starts at the window base, these five words sit in banks 0 to 4 of tile 0.
 
 In the 10,161 cycles of the window the banks of tile 0 granted 3,430 scalar requests.
 
-.. list-table:: Scalar grants per bank of tile 0 (dma_accept_spin, ``make test-top``)
+.. list-table:: Scalar grants per bank of tile 0 (dma_accept_spin, ``make test-top-long``)
    :header-rows: 1
 
    * - Bank
@@ -285,7 +285,7 @@ In the 10,161 cycles of the window the banks of tile 0 granted 3,430 scalar requ
      - 136 each
      - 1.3 % each
 
-.. list-table:: Busiest words of tile 0 (dma_accept_spin, ``make test-top``)
+.. list-table:: Busiest words of tile 0 (dma_accept_spin, ``make test-top-long``)
    :header-rows: 1
 
    * - Word

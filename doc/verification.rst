@@ -561,7 +561,8 @@ logs one, and otherwise its elements only update the reference copy of the regis
        vstart, mtval and mepc at the fault and the rows stored before it are checked
      - doc/interface.rst vector memory rules and latency bound, model
 
-All eighteen are in the default ``test-top`` list. Every program except vdma_hammer, which waits
+All eighteen are in the default build's top-level list, and vmem_smoke, vidx_bank, vregion,
+vseg_fault, vbuserr_fast, vend_early, vreuse3 and vidx_hammer are in its CI set (Running). Every program except vdma_hammer, which waits
 for the testbench's stop word, vidx_hammer, which needs the barriers of tri_sync, vbuserr_fast,
 which needs the testbench's injection, and vfast_hold, whose figures are cycle counts, was also
 run on Spike alone (16 harts where the test uses 16),
@@ -772,6 +773,18 @@ the make target prints, in list order, one ``CASE <test>: PASS`` or ``FAIL`` lin
 its latency and barrier figures, and a closing line ``top: N passed, M failed``.
 ``TESTS="smoke order"`` selects tests and ``SEED=n`` changes every random stream. A test that
 does not print its PASS line, ends early, or hits the watchdog counts as failed.
+
+CI runs only the 52 cases of ``TOP_CI`` (``dv/top.mk``) in the default build, because the two
+cluster builds with all 137 top-level cases take CI far past its 90 minutes on two CPUs. The set
+measures every latency, bandwidth and rate target of the requirements, runs their corner cases,
+the reset, error and ECC cases, the regression cases of the load-store unit, one generated vector
+program (vreuse3) and a debug case for each debug function with a cover point. With the unit and
+core testbenches it reaches the same coverage as all 97 cases of the default build: 100.0 % of
+1,484 lines, 99.6 % of 2,248 branches and every cover point, which we computed by running
+``dv/coverage/report.sh`` over the data files of a full run (unit and core data of 725844e,
+top-level data of 4b5f2cc). ``make test-top-long`` runs the other 45 cases of the
+default build, and ``make test-top-minimal`` every case of the build without vector units,
+SECDED and PMP, both outside CI. CI still lints and elaborates that build.
 
 ``TOP_CONFIG=minimal`` builds the cluster without vector units, SECDED and PMP into
 ``build/top-minimal`` and runs every test that does not inject ECC errors.

@@ -347,13 +347,15 @@ Targets
    * - ``make test-core``
      - ``random_vec_01`` to ``random_vec_04``, 300 items each, default build (CI)
    * - ``make test-top``
+     - The vector load and store tests of the CI set of ``verification.rst``, among them
+       vbuserr_fast (a double-bit error under a fast-checked vle32.v: bus-error interrupt,
+       vstart unchanged) (CI, default build only)
+   * - ``make test-top-long``
      - ``vec_random``, the program ``dv/tests/cases/vec_random.S`` (gen_vec.py seed 7, 400
        items, committed) on all 16 harts, each hart's commit log and vector log compared with
-       Spike (CI, default build only). The vector load and store tests of
-       ``verification.rst``, among them vbuserr_fast (a double-bit error under a
-       fast-checked vle32.v: bus-error interrupt, vstart unchanged) and vfast_hold (the
+       Spike, and the other vector load and store tests, among them vfast_hold (the
        retirement hold of a fast-checked load in M mode with PMP off and in U mode under a
-       granting PMP entry, printed and required to be zero)
+       granting PMP entry, printed and required to be zero) (not in CI)
    * - ``make test-vec-long``
      - The long suites above (not in CI)
 

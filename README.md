@@ -77,14 +77,14 @@ every block in `doc/implementation.rst`.
 |---|---|---|---|---|
 | Load-to-use, own tile / other tile | 2 / 5 cycles | 2 / 5 | `make test-top` (lat_local), `make unit-xbar` | e0db52d |
 | Load or store whose address is the value just loaded, own tile / other tile | 3 / 6 cycles (specification) | 3 / 6 | `make test-top` (lat_addr) | e0db52d |
-| Worst scalar load or AMO, 16 harts and both DMA channels on one bank, without / with vector traffic from every hart | 40 cycles | 32 / 32 | `make test-top` (dma_hammer, vdma_hammer) | e0db52d |
-| Worst scalar load or AMO, 16 harts and host bursts / vector traffic from every hart on one bank | 40 cycles | 32 / 34 | `make test-top` (hammer, vhammer) | e0db52d |
-| Barrier release after the last arrival, WFI included | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi, barrier16) | e0db52d |
+| Worst scalar load or AMO, 16 harts and both DMA channels on one bank, without / with vector traffic from every hart | 40 cycles | 32 / 32 | `make test-top` (dma_hammer), `make test-top-long` (vdma_hammer) | e0db52d |
+| Worst scalar load or AMO, 16 harts and host bursts / vector traffic from every hart on one bank | 40 cycles | 32 / 34 | `make test-top` (hammer), `make test-top-long` (vhammer) | e0db52d |
+| Barrier release after the last arrival, WFI included | 4 cycles | 4 | `make test-top` (barrier, barrier_wfi), `make test-top-long` (barrier16) | e0db52d |
 | DMA read bandwidth on 8x8 access units, 16 harts running the kernel | 90%, scalar bound held | 96.9%, worst scalar load or AMO 22 cycles | `make test-top` (dma_accept) | e0db52d |
 | The same in the build without vector units, SECDED and PMP, harts running a scalar kernel | 90% | 97.7% | `make test-top-minimal` (dma_accept) | e0db52d |
-| DMA read bandwidth on one-beat raster rows | at most 13% (specification) | 12.4% | `make test-top` (dma_raster) | e0db52d |
+| DMA read bandwidth on one-beat raster rows | at most 13% (specification) | 12.4% | `make test-top-long` (dma_raster) | e0db52d |
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of 64 MACs per cycle, equal to NumPy | missed: 57.5% to 62.9% on warm caches over 8 code placements and 6 seeds from random initial state, 5 of 48 runs below 60%, every output matches; the kernel case itself 60.9% | `make kernel-sweep`, `make test-top` (kernel) | 15b77a4 |
-| 16 harts x 64 atomic increments of one word | 1024 | 1024 | `make test-top` (amo_add, amo_lrsc and their ECC forms) | e0db52d |
+| 16 harts x 64 atomic increments of one word | 1024 | 1024 | `make test-top` (amo_add, amo_add_ecc), `make test-top-long` (amo_lrsc, amo_lrsc_ecc) | e0db52d |
 | Line / branch coverage, both builds, and cover points | 90% each, every point hit | 100.0% of 1,348 / 99.5% of 1,990, no exclusion, 70 of 70 points | `make coverage` | e0db52d |
 | Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 65 killed, 14 proved equivalent, 2 waived of 81 | `make mutants` | feee0bb |
 | Equivalence proofs of the mutant rows | all proved | 14 of 14 proved | `make mutants-equiv` | 0ea82ce to feee0bb (same proof inputs) |
@@ -102,8 +102,8 @@ every block in `doc/implementation.rst`.
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
-| External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of `make test-top` pass in the default build and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-minimal` | b920096, from random initial state |
-| Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-minimal` | b920096 |
+| External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of the default build pass (those now split between `make test-top` and `make test-top-long`) and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-long`, `make test-top-minimal` | b920096, from random initial state |
+| Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-long`, `make test-top-minimal` | b920096 |
 | Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | b920096 |
 | Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the clean report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 2bd88af |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
@@ -163,7 +163,8 @@ to 40% slower).
 | `make elab` | Yosys on both builds, for latches, combinational loops, undriven and multiply driven nets | yes |
 | `make formal` | the ten SymbiYosys proofs | yes |
 | `make test` | every testbench of `dv/ci_units.txt`, with the cases of `dv/known_failures.txt` reported apart | yes |
-| `make test-core`, `make test-top`, `make test-top-minimal` | core programs against Spike, and cluster programs and host traffic in both builds | yes |
+| `make test-core`, `make test-top` | core programs against Spike, and the CI set of cluster programs and host traffic in the default build (`TOP_CI` in `dv/top.mk`) | yes |
+| `make test-top-long`, `make test-top-minimal` | the other top-level cases of the default build, and every top-level case of the build without vector units, SECDED and PMP | no |
 | `make unit-NAME` | the unit testbench in `dv/unit/NAME` | if in `dv/ci_units.txt` |
 | `make coverage` | line, branch and cover point coverage of the test stage | yes |
 | `make mutants` | the mutant rows of `dv/mutants/ci_units.txt` | yes |
@@ -221,7 +222,7 @@ The documents named in the items give the details. No known issue is data corrup
 
 ## Known limits
 
-- DMA reaches 85.7% of the AXI read bandwidth when software spins on one scratchpad word, against 96.9% at tri_sync barriers (`make test-top`, dma_accept_spin and dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a waiting DMA word holds its lane and the quad FIFO, so software should wait for other harts at the barriers of tri_sync with WFI (`doc/dma.rst`).
+- DMA reaches 85.7% of the AXI read bandwidth when software spins on one scratchpad word, against 96.9% at tri_sync barriers (`make test-top-long`, dma_accept_spin, and `make test-top`, dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a waiting DMA word holds its lane and the quad FIFO, so software should wait for other harts at the barriers of tri_sync with WFI (`doc/dma.rst`).
 - A strided vector access whose stride register was just written waits in decode until the value is in a flop, because its stride product is formed in decode (`doc/core.rst`).
 - An indexed access reports the whole address space as its range, so younger scalar accesses wait up to 9 cycles for the overlap probe, and a vector access left to the element checks holds younger instructions and interrupts until it is reported clean, at most 5 + n cycles after its start for n element steps, or, when it faults or a fault-only-first load trims, until it is done (`doc/interface.rst`, `doc/vlsu.rst`, `doc/core.rst`).
 - The vector ALU and multiplier hold their source registers until done when the vs1 and vs2 groups overlap, because the two operands reach a shared register at different steps, and a masked instruction whose source group holds v0 keeps v0 until done (`doc/vec.rst`).
