@@ -1110,14 +1110,14 @@ its hold margin.
      - 76.0 / 46.0
      - 0 / 0
      - met, 49 min
-   * - ``tri_core``
-     - fbadc3e, current, 50 ps
-     - 55,790 / 7224.9
-     - 137.5 x 137.5, 41 %
-     - 426.7 / 1401.1
-     - 62.5 / 43.5
+   * - ``tri_core`` with debug mode and triggers
+     - 4b5f2cc, current, 50 ps
+     - 61,253 / 7825.9
+     - 142.3 x 142.3, 41 %
+     - 197.1 / 1447.7
+     - 86.2 / 41.2
      - 0 / 0
-     - met, 84 min
+     - met, 3 h 29 min of steps, 48 min of them in the killed router
    * - ``tri_icache``, attempt 2 at 30 % use
      - 9a21194, current, 50 ps
      - 49,720 and 1 RAM / 9232.9
@@ -1301,6 +1301,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 11.4 / 15.2
      - met
      - 1 h 50 min
+   * - ``tri_core``, release RTL
+     - fbadc3e, current, 50 ps
+     - 55,790
+     - 426.7 / 1401.1
+     - 62.5 / 43.5
+     - met
+     - 84 min
 
 Hold at registered outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1383,17 +1390,20 @@ nothing but monitor wires, so synthesis removes it. The DMA is split the same wa
 channels and ``tri_dma_ctrl`` (``rtl/sys/tri_dma_ctrl.f``). Neither unit has been laid out
 yet (Blocks not laid out).
 
-``tri_core`` was laid out whole on commit fbadc3e, whose core RTL is that of the release tree.
-Its worst setup path at WC keeps 426.7 ps after routing, against 916.4 ps in the synthesis of the
-same core RTL on c959c27. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps the whole of
+``tri_core`` was laid out whole on commit 4b5f2cc, whose core RTL is that of 84f2215, with
+debug mode, triggers and the fault-only-first release at the clean report. Its worst setup path
+at WC keeps 197.1 ps after routing, against 847.3 ps in the synthesis of the same RTL, and the
+layout of the release RTL on fbadc3e (Earlier layouts) kept 426.7 ps. The first run on 4b5f2cc
+was killed by the kernel for memory in the detailed router's second pass, while a cluster
+testbench build and a CI run shared the machine, and was resumed from global routing with
+``make pnr-resume`` and a 16 GB swap file. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps the whole of
 the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
 table gives, whose RTL of these units is that of the current tree. So was ``tri_dma_ctrl``, the
 level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 pins, and
-``tri_vec_issue``, the level of ``tri_vec`` above its laid-out units. ``tri_core`` with debug mode
-and triggers has no layout yet (Blocks not laid out).
+``tri_vec_issue``, the level of ``tri_vec`` above its laid-out units.
 
 .. list-table:: Detailed router, from the ``make pnr`` runs of the tables above
    :header-rows: 1
@@ -1446,10 +1456,15 @@ and triggers has no layout yet (Blocks not laid out).
      - 28 min 43 s, 6
      - 15.1 GB
      - 13,381 after the first, then 0
-   * - ``tri_core``
+   * - ``tri_core``, release RTL (fbadc3e)
      - 44 min 25 s, 6, beside a CI run pinned to the other two CPUs
      - 18.3 GB
      - 19,754 after the first, then 0
+   * - ``tri_core`` with debug (4b5f2cc), after the restart
+     - 1 h 52 min, 6, beside a CI run pinned to the other two CPUs and cluster testbench builds,
+       with the machine in swap
+     - 19.8 GB
+     - 20,600, then 3,764, 3,005, 85, 5, 5 and 0
    * - ``tri_vlsu``, attempt 2
      - 1 h 42 min, 6, beside simulations on two other CPUs
      - 23.4 GB
@@ -1522,7 +1537,7 @@ the build machine, and the open rows wait for it.
        counted as an attempt. Runs on 0ea82ce and 6ce253f, whose core RTL is the same, were
        stopped for time, the first in the detailed router's pin access and the second in
        synthesis, and are not counted either
-     - not met yet
+     - met on 4b5f2cc (Routed blocks)
    * - ``tri_dma`` level above its channels
      - the level that joins the two channels (register file, interrupts, read burst limit,
        quad arbitration and write burst order), 67,875 cells and 8 macros for the whole block
@@ -1607,6 +1622,12 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
      - ``s_sysreg_req_ready``, ``m_sysreg_rsp_valid``, ``s_host_req_ready``,
        ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
        ``m_reg_dbg_valid``
+     - pass
+   * - ``tri_core``, routed netlist of the layout of 4b5f2cc, script of 9e48db7
+     - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
+       ``buserr_valid``, ``m_vec_req_valid``, ``m_vec_probe_valid``, ``pmp_cfg``, ``pmp_addr``,
+       ``pmp_machine``, ``dbg_halted``, ``dbg_running``, ``dbg_stopped``, ``dbg_resume_ack``,
+       ``dbg_done_valid``, ``dbg_fetch_valid``
      - pass
    * - ``tri_core``, synthesized on 84f2215, script of 9e48db7
      - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
