@@ -116,7 +116,7 @@ every block in `doc/implementation.rst`.
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
 | Gate level: synthesized tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on both netlists 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 also writes read back and 167 final state words equal, which the 6ce253f log does not print | `make gate-debug` | netlists of 0573c90 and of 6ce253f (with the debug marker) |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
-| `.ci/run` from a clean clone with debug, CI=true, empty HOME, not pinned | 90 minutes pinned to two CPUs | passed in 3,228 s on eight CPUs beside a 6-thread layout, with 14,556 CPU seconds (243 CPU minutes, of which 121 in `make test-top` and 34 in `make test-top-minimal`); not run pinned; on feee0bb 1,406 s and 9,731 CPU seconds beside a layout | `make ci`, run by `.ci/run` | b920096 |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | missed by 3 minutes: passed in 5,600 s (93 min) with 11,003 CPU seconds (183 CPU minutes, 96 of them in `make test-top`), beside a six-thread layout, two gate-level builds and swap on the other six CPUs; test 869,330 passed, 0 failed, 1 known; coverage 100.0% of 1,484 lines, 99.6% of 2,248 branches, 130 of 130 checks; mutants 65 killed, 14 proved, 2 waived. On 725844e, with every top-level case of both builds, the same run had not finished the default build's cases after 71 minutes | `make ci`, run by `.ci/run` | a16d3a7 |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -189,7 +189,7 @@ The documents named in the items give the details. No known issue is data corrup
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` has not been run pinned to two CPUs, and may not fit its 90-minute budget there. On b920096, beside a 6-thread layout on the same eight CPUs, it used 243 CPU minutes against 162 on feee0bb, which would be about two hours on two CPUs. How much of the increase is the new cases (vidx_hammer, reset_edge_ram in both builds, the rst_sync unit) and how much the contention with the layout was not measured. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` pinned to two CPUs took 93 minutes on a16d3a7, 3 minutes over its 90-minute budget, beside a layout and gate-level builds on the other six CPUs. It has not been timed on an otherwise idle machine. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI, and were last run in full on b920096 (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode and triggers synthesizes to 61,564 cells, above the 60,000 of a laid-out unit, most of the increase in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
