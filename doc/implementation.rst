@@ -1975,6 +1975,22 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - PASS, 83 s of simulation, 18 stops (6 halts, 12 steps) and 810 register values equal
        to Spike, and the planted change in the first stop reported
      - as above
+   * - routed ``tri_core`` with debug of 4b5f2cc (Routed blocks), 61,253 cells, testbench and
+       comparison of 17703c3
+     - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
+     - 53.2 / 60.8 min, 8.10 / 4.06 GB, beside a layout on six threads
+     - PASS. 67,736 cycles, 233 s of simulation, 18 stops (6 halts, 12 steps) and 810 register
+       values equal to Spike, the planted change in the first stop reported, and hart 0's 167
+       state words equal to Spike
+     - as above
+   * - synthesized ``tri_vlsu`` with the check walker, from the layout run of d61c167 (RTL of
+       6b104af), 56,220 cells, testbench of 17703c3
+     - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
+     - 57.0 / 65.0 min, 7.74 / 3.95 GB, beside a layout on six threads
+     - PASS both. ``vmem_smoke`` 3,972 cycles, 931 commits of hart 0 match Spike, 49 of them
+       vector instructions, and its 167 state words. ``vec_mem`` 51,503 cycles, 5,913 commits
+       of each of the 16 harts match Spike, 844 of them vector instructions
+     - the checkers of the replaced unit
 
 The first two ``dbg_gate`` rows predate the debug marker in the requests of ``tri_core``
 (0ea82ce). The third netlist carries it.
