@@ -93,7 +93,7 @@ every block in `doc/implementation.rst`.
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 23 blocks and units met (below) | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
-| Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run |
+| Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run; tri_core (routed, 4b5f2cc) and tri_vlsu (synthesized, d61c167) again on the current RTL |
 | Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus and tri_core and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of 4b5f2cc, synthesized tri_core of 84f2215, script of 9e48db7; the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
@@ -146,7 +146,8 @@ routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases
 on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0 (c959c27,
 whose RTL of these units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the
 routed tri_sysnode_host (4893032), and tri_dma and tri_net from the first cluster run, before
-later changes to their RTL.
+later changes to their RTL. With the current RTL, the routed tri_core of 4b5f2cc ran the debug
+case dbg_gate and the synthesized tri_vlsu of d61c167 ran vmem_smoke and vec_mem as hart 0's.
 
 ## Running
 
