@@ -117,7 +117,6 @@ run-unit-%:
 
 # A unit's own plusargs are appended with override, because a PLUSARGS on the command line (a
 # mutant row's case selection) would otherwise drop them.
-
 # The tri_vec smoke test reads its generated program from dv/tests/cases
 run-unit-vsmoke: override PLUSARGS += +cases=$(ROOT)/dv/tests/cases/vsmoke
 
