@@ -785,7 +785,8 @@ core testbenches it reaches the same coverage as all 97 cases of the default bui
 top-level data of 4b5f2cc). ``make test-top-long`` runs the other 45 cases of the
 default build, and ``make test-top-minimal`` every case of the build without vector units,
 SECDED and PMP, both outside CI. CI still lints and elaborates that build. On a16d3a7
-``make test-top-long JOBS=2`` passed all 45 cases in 36 minutes on two CPUs.
+``make test-top-long JOBS=2`` passed all 45 cases in 36 minutes on two CPUs, and
+``make test-top-minimal JOBS=2`` all 40 cases in 23 minutes with its testbench build.
 
 ``TOP_CONFIG=minimal`` builds the cluster without vector units, SECDED and PMP into
 ``build/top-minimal`` and runs every test that does not inject ECC errors.
