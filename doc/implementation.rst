@@ -1126,14 +1126,14 @@ its hold margin.
      - 67.6 / 21.9
      - 0 / 0
      - met, 2 h 14 min
-   * - ``tri_vlsu``, attempt 2 at 30 % use
-     - 4ed3004, current, 50 ps
-     - 52,725 / 6890.6
-     - 152.6 x 152.6, 32 %
-     - 580.6 / 1615.8
-     - 69.1 / 38.6
+   * - ``tri_vlsu`` with the check walker, at 30 % use
+     - d61c167, current, 50 ps
+     - 55,358 / 7243.8
+     - 157.9 x 157.9, 31 %
+     - 426.2 / 1691.6
+     - 57.1 / 41.4
      - 0 / 0
-     - met, 2 h 8 min
+     - met, 3 h 13 min
    * - ``tri_dma_chan``, one DMA channel
      - 1ce45ff, current, 50 ps
      - 35,343 and 4 RAMs / 5477.2
@@ -1308,6 +1308,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 62.5 / 43.5
      - met
      - 84 min
+   * - ``tri_vlsu``, release RTL, attempt 2 at 30 % use
+     - 4ed3004, current, 50 ps
+     - 52,725
+     - 580.6 / 1615.8
+     - 69.1 / 38.6
+     - met
+     - 2 h 8 min
 
 Hold at registered outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1465,7 +1472,11 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
        with the machine in swap
      - 19.8 GB
      - 20,600, then 3,764, 3,005, 85, 5, 5 and 0
-   * - ``tri_vlsu``, attempt 2
+   * - ``tri_vlsu`` with the check walker (d61c167)
+     - 2 h 22 min, 6, beside simulations and gate-level builds on the other two CPUs
+     - 21.9 GB
+     - 37,309, then 14,626, 13,791, 2,284, 753, 379, 212, 127, 47, 40, 5, 5 and 0
+   * - ``tri_vlsu``, release RTL, attempt 2
      - 1 h 42 min, 6, beside simulations on two other CPUs
      - 23.4 GB
      - 34,945, then 14,021, 13,678, 2,422, 687, 336, 210, 123, 64, 25, 15, 11, 3, 3, 1, 1 and 0
@@ -1622,6 +1633,10 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
      - ``s_sysreg_req_ready``, ``m_sysreg_rsp_valid``, ``s_host_req_ready``,
        ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
        ``m_reg_dbg_valid``
+     - pass
+   * - ``tri_vlsu``, routed netlist of the layout of d61c167, script of 9e48db7
+     - ``buserr_valid``, ``m_clean_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
+       ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
      - pass
    * - ``tri_core``, routed netlist of the layout of 4b5f2cc, script of 9e48db7
      - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
@@ -1932,7 +1947,7 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
        instructions. ``vec_mem`` 45,689 cycles, 5,279 commits of each of the 16 harts match Spike,
        808 of them vector instructions
      - the checkers of the replaced unit
-   * - routed ``tri_vlsu`` of 4ed3004 (Routed blocks), run on the RTL and testbench of aba3ffe,
+   * - routed ``tri_vlsu`` of 4ed3004 (Earlier layouts), run on the RTL and testbench of aba3ffe,
        121,995 gates (5,480 flip-flops)
      - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
      - 11.1 / 15.5 min, 6.77 / 2.74 GB, 279.8 MB of C++

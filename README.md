@@ -94,7 +94,7 @@ every block in `doc/implementation.rst`.
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 23 blocks and units met (below) | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run; tri_core (routed, 4b5f2cc) and tri_vlsu (synthesized, d61c167) again on the current RTL |
-| Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus and tri_core and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of 4b5f2cc, synthesized tri_core of 84f2215, script of 9e48db7; the earlier ones in `doc/implementation.rst` |
+| Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of 4b5f2cc and tri_vlsu of d61c167, synthesized tri_core of 84f2215, script of 9e48db7; the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
 | Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 581 s | `make unit-vlsu-long` | 1ce45ff |
@@ -134,10 +134,10 @@ no negative slack at WC and BC:
   pins)
 
 The tile and the cluster have no layout, and tri_net as one block at two tiles missed twice.
-The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core (4b5f2cc), tri_dma_ctrl and
-tri_vec_issue have the RTL of the current tree, and every other routed block that of release 1.0.
-Of those, tri_bank, tri_vlsu and tri_tilexbar have changed since, for debug and for tri_vlsu's
-check walker, and have not been laid out again.
+The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core (4b5f2cc), tri_vlsu (d61c167),
+tri_dma_ctrl and tri_vec_issue have the RTL of the current tree, and every other routed block
+that of release 1.0. Of those, tri_bank and tri_tilexbar have changed since, for debug, and have
+not been laid out again.
 Every layout uses the current port delays but tri_vec_regfile's, which was timed again with
 them.
 
@@ -187,7 +187,7 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with debug met its layout on 4b5f2cc with 197.1 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), after three earlier runs were killed for memory or stopped for time, and its own router was killed once for memory and resumed. tri_tilexbar and tri_bank, which gained the debug marker, and tri_vlsu, which also gained its check walker, were synthesized again and meet timing, but have not been laid out again. A layout of tri_vlsu on 6b104af passed global routing and was in the detailed router's first optimization pass (37,309 violations, as the earlier layout's first passes) when the work stopped. tri_port_gate and the new tri_rst_sync have no layout. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
+- External debug is not yet closed for release 1.1. tri_core with debug met its layout on 4b5f2cc with 197.1 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), after three earlier runs were killed for memory or stopped for time, and its own router was killed once for memory and resumed. tri_vlsu with its check walker met its layout on d61c167 with 426.2 ps of setup slack at WC (`make pnr BLOCK=tri_vlsu`). tri_tilexbar and tri_bank, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. tri_port_gate and the new tri_rst_sync have no layout. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
@@ -207,7 +207,7 @@ The documents named in the items give the details. No known issue is data corrup
 - Every `make synth` figure but those of tri_core on 37034f7, tri_vec on 9a21194, tri_dbg, tri_axi and tri_sysnode_regbus with debug, tri_vec_issue on 8f87eec, and tri_core, tri_bank, tri_vlsu, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
-- No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator. The X-start check has run only on the netlists of its table, and with every output but payload checked only on the routed tri_dbg, tri_axi, tri_sysnode_regbus and tri_core and the synthesized tri_dbg, tri_sysnode_regbus and tri_core. The others ran with the earlier selection of control outputs by name, which missed control outputs with other names, and their routed netlists were not kept (`doc/implementation.rst`).
+- No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator. The X-start check has run only on the netlists of its table, and with every output but payload checked only on the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core. The others ran with the earlier selection of control outputs by name, which missed control outputs with other names, and their routed netlists were not kept (`doc/implementation.rst`).
 - A gate-level run checks the hart whose tri_core or tri_vec is a netlist through the final state its program stores instead of its commits or vector register writes, so a wrong value overwritten before the end of the program goes unseen, and the replaced instance has none of its checkers (`doc/implementation.rst`).
 - The network netlist that replaced its RTL in a top-level case comes from the first cluster run, before later changes, and was not run again, the level of tri_dma above its channels ran as a netlist only in that run's earlier form, no routed tri_core or tri_icache netlist has replaced its RTL, because their routed netlists were not kept, and no kernel run has used a netlist, where `+kernel_trace` fails (`doc/implementation.rst`).
 - The order proof runs with two active harts, no bulk traffic and registers started at zero, and the arbiter proof at 4 harts and AGE_LIMIT 6, because their full forms did not finish, and the DMA staging proof runs at 16 of 128 entries with free macro read data and assumes the walker's geometry, which no checker asserts (`doc/verification.rst`).
