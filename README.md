@@ -114,6 +114,7 @@ every block in `doc/implementation.rst`.
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
+| tri_core with debug and tri_vlsu with its check walker laid out whole | every net routed, no violation, no negative slack | met: +197.1 and +426.2 ps of setup at WC, +1447.7 and +1691.6 at BC, hold +86.2 and +57.1 ps at WC and +41.2 and +41.4 at BC, 61,253 and 55,358 cells; X start of both routed netlists passes | `make pnr`, `make xstart` | 4b5f2cc, d61c167 |
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlist of 4b5f2cc |
 | Gate level: synthesized tri_vlsu with the check walker as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of d61c167 |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
