@@ -107,7 +107,7 @@ every block in `doc/implementation.rst`.
 | Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | b920096 |
 | Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the clean report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 2bd88af |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
-| Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,478 / 99.6% of 2,244, no exclusion; 125 of 125 cover points; the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | feee0bb |
+| Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,484 / 99.6% of 2,248, no exclusion; every cover point (130 of 130 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | a16d3a7 |
 | tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
 | tri_vlsu with its check walker, and tri_rst_sync, synthesized alone | 300 ps of setup slack | +999.1 and +2274.1 ps at WC; 56,220 and 6 cells | `make synth` | 4408cc5, c7f17d5 |
