@@ -1403,7 +1403,8 @@ at WC keeps 197.1 ps after routing, against 847.3 ps in the synthesis of the sam
 layout of the release RTL on fbadc3e (Earlier layouts) kept 426.7 ps. The first run on 4b5f2cc
 was killed by the kernel for memory in the detailed router's second pass, while a cluster
 testbench build and a CI run shared the machine, and was resumed from global routing with
-``make pnr-resume`` and a 16 GB swap file. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps the whole of
+``make pnr-resume`` and a 16 GB swap file. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and
+keeps the whole of
 the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
@@ -1473,7 +1474,7 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
      - 19.8 GB
      - 20,600, then 3,764, 3,005, 85, 5, 5 and 0
    * - ``tri_vlsu`` with the check walker (d61c167)
-     - 2 h 22 min, 6, beside simulations and gate-level builds on the other two CPUs
+     - 2 h 22 min, 6, beside simulations and two gate-level builds, with the machine in swap
      - 21.9 GB
      - 37,309, then 14,626, 13,791, 2,284, 753, 379, 212, 127, 47, 40, 5, 5 and 0
    * - ``tri_vlsu``, release RTL, attempt 2
