@@ -1404,8 +1404,7 @@ layout of the release RTL on fbadc3e (Earlier layouts) kept 426.7 ps. The first 
 was killed by the kernel for memory in the detailed router's second pass, while a cluster
 testbench build and a CI run shared the machine, and was resumed from global routing with
 ``make pnr-resume`` and a 16 GB swap file. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and
-keeps the whole of
-the block but half of its counters.
+keeps the whole of the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
