@@ -44,6 +44,7 @@ rtl/vec/tri_vlsu_decode.v
 rtl/vec/tri_vlsu_operand.v
 rtl/vec/tri_vlsu_precheck.v
 rtl/vec/tri_vlsu_probe.v
+rtl/vec/tri_vlsu_probe_slice.v
 rtl/vec/tri_vlsu_walk.v
 rtl/core/tri_core.v
 rtl/core/tri_core_alu.v

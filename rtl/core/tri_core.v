@@ -67,14 +67,13 @@ module tri_core #(
     input  wire                    m_vec_sat,
     input  wire                    m_vec_idle,
     // vector memory instruction checked and completed
-    input  wire                    m_vec_clean_valid,
+    input  wire                    m_vec_check_valid,
+    input  wire                    m_vec_check_fault,
+    input  wire                    m_vec_check_trim,
+    input  wire                    m_vec_check_misaligned,
+    input  wire [            31:0] m_vec_check_vstart,
+    input  wire [            31:0] m_vec_check_tval,
     input  wire                    m_vec_done_valid,
-    input  wire                    m_vec_done_fault,
-    input  wire                    m_vec_done_store,
-    input  wire [            31:0] m_vec_done_vstart,
-    input  wire [            31:0] m_vec_done_tval,
-    input  wire                    m_vec_done_trim,
-    input  wire                    m_vec_done_misaligned,
     // vector memory byte range
     input  wire                    m_vec_range_valid,
     input  wire                    m_vec_range_store,
@@ -1254,7 +1253,7 @@ module tri_core #(
   wire [ 1:0] vec_vxrm;
   wire        vmem_fault_taken = e_trap && vmem_fault;
   wire        vmem_fault_drop;
-  wire        vmem_trim = (ENABLE_VLSU != 0) && m_vec_done_valid && m_vec_done_trim;
+  wire        vmem_trim = (ENABLE_VLSU != 0) && m_vec_check_valid && m_vec_check_trim;
   wire [ 6:0] vmem_fault_vstart;
 
   tri_core_vcfg #(
@@ -1285,7 +1284,7 @@ module tri_core #(
       .fault_vstart (vmem_fault_vstart),
       .fault_restore(vmem_fault_drop),
       .trim_valid   (vmem_trim),
-      .trim_vl      (m_vec_done_vstart[7:0]),
+      .trim_vl      (m_vec_check_vstart[7:0]),
       .saturated    (m_vec_sat),
       .vtype        (vec_vtype),
       .vl           (vec_vl),
@@ -1366,17 +1365,15 @@ module tri_core #(
       .empty              (vmem_empty),
       .full               (vmem_full),
       .first_pending      (vmem_first_pending),
-      .clean_valid        (m_vec_clean_valid),
+      .check_valid        (m_vec_check_valid),
+      .check_fault        (m_vec_check_fault),
+      .check_misaligned   (m_vec_check_misaligned),
+      .check_vstart       (m_vec_check_vstart),
+      .check_tval         (m_vec_check_tval),
       .range_valid        (m_vec_range_valid),
       .range_first        (m_vec_range_first),
       .range_last         (m_vec_range_last),
       .done_valid         (m_vec_done_valid),
-      .done_fault         (m_vec_done_fault),
-      .done_trim          (m_vec_done_trim),
-      .done_misaligned    (m_vec_done_misaligned),
-      .done_store         (m_vec_done_store),
-      .done_vstart        (m_vec_done_vstart),
-      .done_tval          (m_vec_done_tval),
       .fault_taken        (vmem_fault_taken || vmem_fault_drop),
       .fault_valid        (vmem_fault),
       .fault_store        (vmem_fault_store),

@@ -37,17 +37,15 @@ module tri_core_vmem #(
     output wire        full,
     output wire        first_pending,
     // reports from the vector load-store unit
-    input  wire        clean_valid,
+    input  wire        check_valid,
+    input  wire        check_fault,
+    input  wire        check_misaligned,
+    input  wire [31:0] check_vstart,
+    input  wire [31:0] check_tval,
     input  wire        range_valid,
     input  wire [31:0] range_first,
     input  wire [31:0] range_last,
     input  wire        done_valid,
-    input  wire        done_fault,
-    input  wire        done_trim,
-    input  wire        done_misaligned,
-    input  wire        done_store,
-    input  wire [31:0] done_vstart,
-    input  wire [31:0] done_tval,
     // fault of the oldest entry, held until the trap is taken
     input  wire        fault_taken,
     output wire        fault_valid,
@@ -84,7 +82,8 @@ module tri_core_vmem #(
       reg [6:0] fault_vstart_reg;
 
       // POINTERS
-      wire clean_step = clean_valid || (done_valid && clean_ptr_reg == head_reg);
+      // Every entry gets exactly one check report, clean or with its first fault, before it
+      // is done.
       wire range_step = range_valid || (done_valid && range_ptr_reg == head_reg);
 
       always @(posedge clk) begin
@@ -96,7 +95,7 @@ module tri_core_vmem #(
         end else begin
           if (alloc_valid) tail_reg <= tail_reg + 1'b1;
           if (done_valid) head_reg <= head_reg + 1'b1;
-          if (clean_step) clean_ptr_reg <= clean_ptr_reg + 1'b1;
+          if (check_valid) clean_ptr_reg <= clean_ptr_reg + 1'b1;
           if (range_step) range_ptr_reg <= range_ptr_reg + 1'b1;
         end
       end
@@ -135,7 +134,7 @@ module tri_core_vmem #(
               if (done_valid && head_reg == i[PTR_W-1:0]) begin
                 valid_reg[i] <= 1'b0;
               end
-              if (clean_valid && clean_ptr_reg == i[PTR_W-1:0]) begin
+              if (check_valid && clean_ptr_reg == i[PTR_W-1:0]) begin
                 clean_reg[i] <= 1'b1;
               end
               if (range_valid && range_ptr_reg == i[PTR_W-1:0] && !known_reg[i]) begin
@@ -149,6 +148,9 @@ module tri_core_vmem #(
       end
 
       // FAULT
+      // The trap is taken at the report, while older entries and the elements before the
+      // fault may still be in flight. The entry stays until done, so younger scalar accesses
+      // still wait for those elements where they overlap.
       always @(posedge clk) begin
         if (!rst_n) begin
           fault_valid_reg      <= 1'b0;
@@ -157,13 +159,13 @@ module tri_core_vmem #(
           fault_pc_reg         <= 32'd0;
           fault_tval_reg       <= 32'd0;
           fault_vstart_reg     <= 7'd0;
-        end else if (done_valid && done_fault && !done_trim) begin
+        end else if (check_valid && check_fault) begin
           fault_valid_reg      <= 1'b1;
-          fault_store_reg      <= done_store;
-          fault_misaligned_reg <= done_misaligned;
-          fault_pc_reg         <= pc_reg[head_reg];
-          fault_tval_reg       <= done_tval;
-          fault_vstart_reg     <= done_vstart[6:0];
+          fault_store_reg      <= store_reg[clean_ptr_reg];
+          fault_misaligned_reg <= check_misaligned;
+          fault_pc_reg         <= pc_reg[clean_ptr_reg];
+          fault_tval_reg       <= check_tval;
+          fault_vstart_reg     <= check_vstart[6:0];
         end else if (fault_taken) begin
           fault_valid_reg <= 1'b0;
         end
@@ -247,15 +249,15 @@ module tri_core_vmem #(
       assign probe_store   = probe_store_reg;
       assign exec_block    = block;
 
-      // The unit never reports a fault-only-first load clean when it trims, so such a load
-      // stops holding vl at its clean report.
+      // A fault-only-first load that trims stops holding vl at its check report, which also
+      // carries the new vl.
       assign unclean       = |(valid_reg & ~clean_reg) || fault_valid_reg;
       assign empty         = (valid_reg == {DEPTH{1'b0}});
       assign full          = valid_reg[tail_reg];
       assign first_pending = |(valid_reg & first_only_reg & ~clean_reg);
 
       /* verilator lint_off UNUSEDSIGNAL */  // the upper vstart bits are never set with VLEN 128
-      wire unused_vstart = ^done_vstart[31:7];
+      wire unused_vstart = ^check_vstart[31:7];
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_none
       assign match_any          = 4'd0;
@@ -296,18 +298,16 @@ module tri_core_vmem #(
         exec_store,
         probe_done,
         probe_hit,
-        clean_valid,
+        check_valid,
+        check_fault,
+        check_misaligned,
+        check_vstart,
+        check_tval,
         range_valid,
         range_first,
         range_last,
         done_valid,
-        done_fault,
-        done_trim,
-        done_misaligned,
-        done_store,
-        done_vstart,
-        fault_taken,
-        done_tval
+        fault_taken
       };
       /* verilator lint_on UNUSEDSIGNAL */
     end

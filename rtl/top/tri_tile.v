@@ -243,14 +243,13 @@ module tri_tile #(
   wire [          CORES-1:0] vec_idle;
 
   // VECTOR LOAD-STORE REPORTS AND CROSSBAR PORTS OF EACH CORE
-  wire [                CORES-1:0] vlsu_clean_valid;
+  wire [                CORES-1:0] vlsu_check_valid;
+  wire [                CORES-1:0] vlsu_check_fault;
+  wire [                CORES-1:0] vlsu_check_trim;
+  wire [                CORES-1:0] vlsu_check_misaligned;
+  wire [             CORES*32-1:0] vlsu_check_vstart;
+  wire [             CORES*32-1:0] vlsu_check_tval;
   wire [                CORES-1:0] vlsu_done_valid;
-  wire [                CORES-1:0] vlsu_done_fault;
-  wire [                CORES-1:0] vlsu_done_trim;
-  wire [                CORES-1:0] vlsu_done_misaligned;
-  wire [                CORES-1:0] vlsu_done_store;
-  wire [             CORES*32-1:0] vlsu_done_vstart;
-  wire [             CORES*32-1:0] vlsu_done_tval;
   wire [                CORES-1:0] vlsu_range_valid;
   wire [                CORES-1:0] vlsu_range_store;
   wire [                CORES-1:0] vlsu_range_indexed;
@@ -336,14 +335,13 @@ module tri_tile #(
           .m_vec_rsp_data     (vec_rsp_data[c*32+:32]),
           .m_vec_sat          (vec_sat[c]),
           .m_vec_idle         (vec_idle[c]),
-          .m_vec_clean_valid  (vlsu_clean_valid[c]),
+          .m_vec_check_valid  (vlsu_check_valid[c]),
+          .m_vec_check_fault  (vlsu_check_fault[c]),
+          .m_vec_check_trim   (vlsu_check_trim[c]),
+          .m_vec_check_misaligned(vlsu_check_misaligned[c]),
+          .m_vec_check_vstart (vlsu_check_vstart[c*32+:32]),
+          .m_vec_check_tval   (vlsu_check_tval[c*32+:32]),
           .m_vec_done_valid   (vlsu_done_valid[c]),
-          .m_vec_done_fault   (vlsu_done_fault[c]),
-          .m_vec_done_store   (vlsu_done_store[c]),
-          .m_vec_done_vstart  (vlsu_done_vstart[c*32+:32]),
-          .m_vec_done_tval    (vlsu_done_tval[c*32+:32]),
-          .m_vec_done_trim    (vlsu_done_trim[c]),
-          .m_vec_done_misaligned(vlsu_done_misaligned[c]),
           .m_vec_range_valid  (vlsu_range_valid[c]),
           .m_vec_range_store  (vlsu_range_store[c]),
           .m_vec_range_indexed(vlsu_range_indexed[c]),
@@ -483,14 +481,13 @@ module tri_tile #(
             .m_wr_be          (unit_wr_be),
             .m_wr_last        (unit_wr_last),
             .m_done           (unit_done),
-            .m_clean_valid    (vlsu_clean_valid[c]),
-            .m_done_valid     (vlsu_done_valid[c]),
-            .m_done_fault     (vlsu_done_fault[c]),
-            .m_done_trim      (vlsu_done_trim[c]),
-            .m_done_misaligned(vlsu_done_misaligned[c]),
-            .m_done_store     (vlsu_done_store[c]),
-            .m_done_vstart    (vlsu_done_vstart[c*32+:32]),
-            .m_done_tval      (vlsu_done_tval[c*32+:32]),
+            .m_check_valid     (vlsu_check_valid[c]),
+            .m_check_fault     (vlsu_check_fault[c]),
+            .m_check_trim      (vlsu_check_trim[c]),
+            .m_check_misaligned(vlsu_check_misaligned[c]),
+            .m_check_vstart    (vlsu_check_vstart[c*32+:32]),
+            .m_check_tval      (vlsu_check_tval[c*32+:32]),
+            .m_done_valid      (vlsu_done_valid[c]),
             .m_range_valid    (vlsu_range_valid[c]),
             .m_range_store    (vlsu_range_store[c]),
             .m_range_indexed  (vlsu_range_indexed[c]),
@@ -523,14 +520,13 @@ module tri_tile #(
         assign vec_rsp_data[c*32+:32]                     = 32'd0;
         assign vec_sat[c]                                 = 1'b0;
         assign vec_idle[c]                                = 1'b1;
-        assign vlsu_clean_valid[c]                        = 1'b0;
+        assign vlsu_check_valid[c]                        = 1'b0;
+        assign vlsu_check_fault[c]                        = 1'b0;
+        assign vlsu_check_trim[c]                         = 1'b0;
+        assign vlsu_check_misaligned[c]                   = 1'b0;
+        assign vlsu_check_vstart[c*32+:32]                = 32'd0;
+        assign vlsu_check_tval[c*32+:32]                  = 32'd0;
         assign vlsu_done_valid[c]                         = 1'b0;
-        assign vlsu_done_fault[c]                         = 1'b0;
-        assign vlsu_done_trim[c]                          = 1'b0;
-        assign vlsu_done_misaligned[c]                    = 1'b0;
-        assign vlsu_done_store[c]                         = 1'b0;
-        assign vlsu_done_vstart[c*32+:32]                 = 32'd0;
-        assign vlsu_done_tval[c*32+:32]                   = 32'd0;
         assign vlsu_range_valid[c]                        = 1'b0;
         assign vlsu_range_store[c]                        = 1'b0;
         assign vlsu_range_indexed[c]                      = 1'b0;

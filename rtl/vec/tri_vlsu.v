@@ -38,14 +38,13 @@ module tri_vlsu #(
     output wire                                      m_done,
     output wire [              `TRI_VLSU_SLOT_W-1:0] m_done_slot,
     // reports to the core
-    output wire                                      m_clean_valid,
+    output wire                                      m_check_valid,
+    output wire                                      m_check_fault,
+    output wire                                      m_check_trim,
+    output wire                                      m_check_misaligned,
+    output wire [                              31:0] m_check_vstart,
+    output wire [                              31:0] m_check_tval,
     output wire                                      m_done_valid,
-    output wire                                      m_done_fault,
-    output wire                                      m_done_trim,
-    output wire                                      m_done_misaligned,
-    output wire                                      m_done_store,
-    output wire [                              31:0] m_done_vstart,
-    output wire [                              31:0] m_done_tval,
     output wire                                      m_range_valid,
     output wire                                      m_range_store,
     output wire                                      m_range_indexed,
@@ -81,12 +80,14 @@ module tri_vlsu #(
   localparam integer Slots = `TRI_VLSU_SLOTS;
   localparam integer SlotW = `TRI_VLSU_SLOT_W;
   localparam integer CountW = `TRI_VLSU_TAG_W + 1;
+  localparam integer StepW = VLW + 1;
 
   // ---------------------------------------------------------------------------------------
   // NEXT INSTRUCTION
   // ---------------------------------------------------------------------------------------
   // tri_vec hands the instruction into this register, so that ready is a register and the
-  // start below can follow the sequencer's last step in the same cycle.
+  // start below can follow the sequencer's last step in the same cycle. Its checks and its mask
+  // and index reads begin here, ahead of the start.
   reg            next_valid_reg;
   reg  [   31:0] next_instr_reg;
   reg  [   31:0] next_rs1_reg;
@@ -170,7 +171,6 @@ module tri_vlsu #(
   reg            masked_reg;
   reg            strided_reg;
   reg            indexed_reg;
-  reg            fault_first_reg;
   reg            packing_reg;
   reg  [    2:0] fields_reg;
   reg  [    1:0] eew_log_reg;
@@ -178,10 +178,8 @@ module tri_vlsu #(
   reg  [    1:0] field_regs_log_reg;
   reg  [VLW-1:0] evl_reg;
   reg  [VLW-1:0] vstart_reg;
-  reg  [    3:0] data_regs_reg;
   reg  [    3:0] index_regs_reg;
   reg  [ RW-1:0] vd_reg;
-  reg  [ RW-1:0] vs2_reg;
   reg  [   31:0] base_reg;
   reg  [   31:0] stride_reg;
 
@@ -211,7 +209,6 @@ module tri_vlsu #(
       masked_reg         <= 1'b0;
       strided_reg        <= 1'b0;
       indexed_reg        <= 1'b0;
-      fault_first_reg    <= 1'b0;
       packing_reg        <= 1'b0;
       fields_reg         <= 3'd0;
       eew_log_reg        <= 2'd0;
@@ -219,10 +216,8 @@ module tri_vlsu #(
       field_regs_log_reg <= 2'd0;
       evl_reg            <= {VLW{1'b0}};
       vstart_reg         <= {VLW{1'b0}};
-      data_regs_reg      <= 4'd0;
       index_regs_reg     <= 4'd0;
       vd_reg             <= {RW{1'b0}};
-      vs2_reg            <= {RW{1'b0}};
       base_reg           <= 32'd0;
       stride_reg         <= 32'd0;
     end else if (start_now) begin
@@ -231,7 +226,6 @@ module tri_vlsu #(
       masked_reg         <= dec_masked;
       strided_reg        <= dec_strided;
       indexed_reg        <= dec_indexed;
-      fault_first_reg    <= dec_fault_first;
       packing_reg        <= dec_packing;
       fields_reg         <= dec_fields;
       eew_log_reg        <= dec_eew_log;
@@ -239,69 +233,146 @@ module tri_vlsu #(
       field_regs_log_reg <= dec_field_regs_log;
       evl_reg            <= dec_evl;
       vstart_reg         <= next_vstart_reg;
-      data_regs_reg      <= dec_data_regs;
       index_regs_reg     <= dec_index_regs;
       vd_reg             <= next_instr_reg[`TRI_VVD_LSB+:RW];
-      vs2_reg            <= next_instr_reg[`TRI_VVS2_LSB+:RW];
       base_reg           <= next_rs1_reg;
       stride_reg         <= next_rs2_reg;
     end
   end
-
-  // The operand reads and the first step start from the decoder in the start cycle, and from
-  // the instruction registers after it.
-  wire cur_masked = start_now ? dec_masked : masked_reg;
-  wire cur_indexed = start_now ? dec_indexed : indexed_reg;
-  wire cur_store = start_now ? dec_store : store_reg;
-  wire [RW-1:0] cur_vd = start_now ? next_instr_reg[`TRI_VVD_LSB+:RW] : vd_reg;
-  wire [RW-1:0] cur_vs2 = start_now ? next_instr_reg[`TRI_VVS2_LSB+:RW] : vs2_reg;
-  wire [2:0] cur_fields = start_now ? dec_fields : fields_reg;
-  wire [1:0] cur_field_regs_log = start_now ? dec_field_regs_log : field_regs_log_reg;
-  wire [3:0] cur_data_regs = start_now ? dec_data_regs : data_regs_reg;
-  wire [3:0] cur_index_regs = start_now ? dec_index_regs : index_regs_reg;
 
   wire launch_some = (next_vstart_reg < dec_evl);
   wire launch_direct = launch_some && ~dec_indexed && (next_vstart_reg == {VLW{1'b0}});
   wire launch_pending = launch_some && ~launch_direct;
 
   // ---------------------------------------------------------------------------------------
+  // CHECK CONTEXT
+  // ---------------------------------------------------------------------------------------
+  // The check context takes each instruction in turn as soon as it is in the next register
+  // and the instruction before has been checked, and follows it into the sequencer. It reads
+  // the mask and index registers, walks the element checks and sends the check report, so
+  // that the report waits for no request, neither the instruction's own nor an older one's.
+  reg bind_reg;
+  reg bind_front_reg;
+  reg bind_checked_reg;
+  reg bind_indexed_reg;
+  reg bind_store_reg;
+  reg bind_fault_first_reg;
+  reg report_sent_reg;
+  reg bind_range_sent_reg;
+
+  wire probe_busy;
+  wire report_now;
+  wire range_now_bind;
+  wire check_stop;
+  wire checks_done;
+  wire check_reads_done;
+  wire check_index_done;
+
+  wire next_bound = bind_reg && ~bind_front_reg;
+  wire bind_finished = check_reads_done && report_sent_reg &&
+      (~bind_indexed_reg || bind_range_sent_reg);
+  wire bind_release = bind_reg && bind_front_reg && bind_finished;
+
+  // A launch replaces the check copies and a start the issue copies, so neither is made while
+  // the probe may scan them.
+  wire probe_quiet = ~s_probe_valid && ~probe_busy;
+  wire check_launch = next_valid_reg && ~next_bound && (~bind_reg || bind_release) &&
+      probe_quiet;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bind_reg             <= 1'b0;
+      bind_front_reg       <= 1'b0;
+      bind_checked_reg     <= 1'b0;
+      bind_indexed_reg     <= 1'b0;
+      bind_store_reg       <= 1'b0;
+      bind_fault_first_reg <= 1'b0;
+      report_sent_reg      <= 1'b0;
+      bind_range_sent_reg  <= 1'b0;
+    end else if (check_launch) begin
+      bind_reg             <= 1'b1;
+      bind_front_reg       <= start_now;
+      bind_checked_reg     <= next_checked_reg;
+      bind_indexed_reg     <= dec_indexed;
+      bind_store_reg       <= dec_store;
+      bind_fault_first_reg <= dec_fault_first;
+      report_sent_reg      <= 1'b0;
+      bind_range_sent_reg  <= 1'b0;
+    end else begin
+      if (bind_release) begin
+        bind_reg <= 1'b0;
+      end
+      if (start_now) begin
+        bind_front_reg <= 1'b1;
+      end
+      if (report_now) begin
+        report_sent_reg <= 1'b1;
+      end
+      if (range_now_bind) begin
+        bind_range_sent_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // OPERANDS
   // ---------------------------------------------------------------------------------------
+  wire [`TRI_VLEN-1:0] check_mask;
+  wire check_mask_valid;
+  wire [`TRI_VLSU_GROUP_W-1:0] check_index_copy;
+  wire [7:0] check_index_valid;
   wire [`TRI_VLEN-1:0] mask;
   wire mask_valid;
   wire [`TRI_VLSU_GROUP_W-1:0] index_copy;
   wire [7:0] index_valid;
   wire [`TRI_VLSU_GROUP_W-1:0] data_copy;
   wire [7:0] data_valid;
-  wire index_done;
   wire reads_done;
 
+  reg [SlotW-1:0] tail_slot_reg;
+  reg [SlotW-1:0] front_slot_reg;
+
   tri_vlsu_operand u_operand (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start_now),
-      .masked        (cur_masked),
-      .indexed       (cur_indexed),
-      .store         (cur_store),
-      .vd            (cur_vd),
-      .vs2           (cur_vs2),
-      .fields        (cur_fields),
-      .field_regs_log(cur_field_regs_log),
-      .data_regs     (cur_data_regs),
-      .index_regs    (cur_index_regs),
-      .m_rd_valid    (m_rd_valid),
-      .s_rd_grant    (s_rd_grant),
-      .m_rd_reg      (m_rd_reg),
-      .m_rd_last     (m_rd_last),
-      .s_rd_data     (s_rd_data),
-      .mask          (mask),
-      .mask_valid    (mask_valid),
-      .index_copy    (index_copy),
-      .index_valid   (index_valid),
-      .data_copy     (data_copy),
-      .data_valid    (data_valid),
-      .index_done    (index_done),
-      .reads_done    (reads_done)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .check_launch        (check_launch),
+      .check_masked        (dec_masked),
+      .check_indexed       (dec_indexed),
+      .check_store         (dec_store),
+      .check_vd            (next_instr_reg[`TRI_VVD_LSB+:RW]),
+      .check_vs2           (next_instr_reg[`TRI_VVS2_LSB+:RW]),
+      .check_fields        (dec_fields),
+      .check_field_regs_log(dec_field_regs_log),
+      .check_data_regs     (dec_data_regs),
+      .check_index_regs    (dec_index_regs),
+      .check_slot          (bind_front_reg ? front_slot_reg : tail_slot_reg),
+      .check_front         (bind_reg && bind_front_reg),
+      .start               (start_now),
+      .start_store         (dec_store),
+      .start_vd            (next_instr_reg[`TRI_VVD_LSB+:RW]),
+      .start_fields        (dec_fields),
+      .start_field_regs_log(dec_field_regs_log),
+      .start_data_regs     (dec_data_regs),
+      .data_slot           (front_slot_reg),
+      .m_rd_slot           (m_rd_slot),
+      .m_rd_valid          (m_rd_valid),
+      .s_rd_grant          (s_rd_grant),
+      .m_rd_reg            (m_rd_reg),
+      .m_rd_last           (m_rd_last),
+      .s_rd_data           (s_rd_data),
+      .check_mask          (check_mask),
+      .check_mask_valid    (check_mask_valid),
+      .check_index_copy    (check_index_copy),
+      .check_index_valid   (check_index_valid),
+      .check_index_done    (check_index_done),
+      .check_reads_done    (check_reads_done),
+      .mask                (mask),
+      .mask_valid          (mask_valid),
+      .index_copy          (index_copy),
+      .index_valid         (index_valid),
+      .data_copy           (data_copy),
+      .data_valid          (data_valid),
+      .reads_done          (reads_done)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -314,7 +385,6 @@ module tri_vlsu #(
   wire           step_valid;
   wire [   31:0] step_addr;
   wire [   31:0] step_first_addr;
-  wire [VLW-1:0] step_first_elem;
   wire [    2:0] step_reg;
   wire [    3:0] step_reg_offset;
   wire [    2:0] step_bytes;
@@ -328,9 +398,6 @@ module tri_vlsu #(
   wire           range_wrap;
   wire [   31:0] range_low;
   wire [   31:0] range_high;
-  wire           setup_ready;
-  wire [   31:0] setup_addr;
-  wire [   31:0] setup_stride;
 
   tri_vlsu_agen u_agen (
       .clk            (clk),
@@ -367,7 +434,6 @@ module tri_vlsu #(
       .step_valid     (step_valid),
       .step_addr      (step_addr),
       .step_first_addr(step_first_addr),
-      .step_first_elem(step_first_elem),
       .step_reg       (step_reg),
       .step_reg_offset(step_reg_offset),
       .step_bytes     (step_bytes),
@@ -376,9 +442,6 @@ module tri_vlsu #(
       .step_reg_last  (step_reg_last),
       .seq_done       (seq_done),
       .seq_last       (seq_last),
-      .setup_ready    (setup_ready),
-      .setup_addr     (setup_addr),
-      .setup_stride   (setup_stride),
       .range_valid    (range_valid),
       .range_empty    (range_empty),
       .range_wrap     (range_wrap),
@@ -389,54 +452,101 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------------------
-  // The check walker runs from the start of an unchecked access, on its own copy of the steps,
+  // The check walker runs from the launch of an unchecked access, on its own copy of the steps,
   // and lets the issue walker take only the steps it has found clean and the step it stopped
-  // at. A checked access is not walked.
-  wire issue_allowed;
-  wire issue_fault;
+  // at. A checked access is not walked. Once the check context has moved on, the sequencer
+  // keeps the verdict of its instruction.
+  wire [StepW-1:0] checked_count;
   wire fault_misaligned;
-  wire checks_done;
+  wire [VLW-1:0] fault_elem;
+  wire [31:0] fault_addr;
+  wire [31:0] check_base;
+  wire check_store;
+  wire check_masked;
+  wire [2:0] check_fields;
+  wire [1:0] check_eew_log;
+  wire [1:0] check_index_eew_log;
+  wire [3:0] check_index_regs;
+  wire [VLW-1:0] check_vstart;
+  wire [VLW-1:0] check_evl;
 
   tri_vlsu_precheck #(
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP (ENABLE_PMP)
   ) u_precheck (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .tile_id         (tile_id),
-      .pmp_cfg         (pmp_cfg),
-      .pmp_addr        (pmp_addr),
-      .pmp_machine     (pmp_machine),
-      .region_cfg      (region_cfg),
-      .launch          (start_now),
-      .launch_direct   (launch_direct && ~next_checked_reg),
-      .launch_pending  (launch_pending && ~next_checked_reg),
-      .launch_addr     (next_rs1_reg),
-      .launch_elem     (next_vstart_reg),
-      .base            (base_reg),
-      .element_stride  (setup_stride),
-      .vstart          (vstart_reg),
-      .evl             (evl_reg),
-      .store           (store_reg),
-      .masked          (masked_reg),
-      .indexed         (indexed_reg),
-      .packing         (packing_reg),
-      .fields          (fields_reg),
-      .eew_log         (eew_log_reg),
-      .index_eew_log   (index_eew_log_reg),
-      .field_regs_log  (field_regs_log_reg),
-      .setup_ready     (setup_ready),
-      .setup_addr      (setup_addr),
-      .mask            (mask),
-      .mask_valid      (mask_valid),
-      .index_copy      (index_copy),
-      .index_valid     (index_valid),
-      .issue_fire      (step_fire),
-      .issue_allowed   (issue_allowed),
-      .issue_fault     (issue_fault),
-      .fault_misaligned(fault_misaligned),
-      .checks_done     (checks_done)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tile_id              (tile_id),
+      .pmp_cfg              (pmp_cfg),
+      .pmp_addr             (pmp_addr),
+      .pmp_machine          (pmp_machine),
+      .region_cfg           (region_cfg),
+      .launch               (check_launch),
+      .launch_direct        (launch_direct && ~next_checked_reg),
+      .launch_pending       (launch_pending && ~next_checked_reg),
+      .launch_addr          (next_rs1_reg),
+      .launch_stride        (next_rs2_reg),
+      .launch_elem          (next_vstart_reg),
+      .launch_evl           (dec_evl),
+      .launch_store         (dec_store),
+      .launch_masked        (dec_masked),
+      .launch_strided       (dec_strided),
+      .launch_indexed       (dec_indexed),
+      .launch_packing       (dec_packing),
+      .launch_fields        (dec_fields),
+      .launch_eew_log       (dec_eew_log),
+      .launch_index_eew_log (dec_index_eew_log),
+      .launch_field_regs_log(dec_field_regs_log),
+      .launch_index_regs    (dec_index_regs),
+      .mask                 (check_mask),
+      .mask_valid           (check_mask_valid),
+      .index_copy           (check_index_copy),
+      .index_valid          (check_index_valid),
+      .checked_count        (checked_count),
+      .stop                 (check_stop),
+      .checks_done          (checks_done),
+      .fault_misaligned     (fault_misaligned),
+      .fault_elem           (fault_elem),
+      .fault_addr           (fault_addr),
+      .base                 (check_base),
+      .store                (check_store),
+      .masked               (check_masked),
+      .fields               (check_fields),
+      .eew_log              (check_eew_log),
+      .index_eew_log        (check_index_eew_log),
+      .index_regs           (check_index_regs),
+      .vstart               (check_vstart),
+      .evl                  (check_evl)
   );
+
+  // ISSUE PERMISSION
+  reg  [StepW-1:0] issue_count_reg;
+  reg  [StepW-1:0] front_count_reg;
+  reg              front_stop_reg;
+
+  wire             live = bind_reg && bind_front_reg;
+  wire [StepW-1:0] allowed_count = live ? checked_count : front_count_reg;
+  wire             allowed_stop = live ? check_stop : front_stop_reg;
+  wire             issue_fault = allowed_stop && (issue_count_reg == allowed_count);
+  wire             issue_allowed = (issue_count_reg < allowed_count) || issue_fault;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_count_reg <= {StepW{1'b0}};
+      front_count_reg <= {StepW{1'b0}};
+      front_stop_reg  <= 1'b0;
+    end else begin
+      if (start_now) begin
+        issue_count_reg <= {StepW{1'b0}};
+      end else if (step_fire) begin
+        issue_count_reg <= issue_count_reg + {{(StepW - 1) {1'b0}}, 1'b1};
+      end
+      if (bind_release) begin
+        front_count_reg <= checked_count;
+        front_stop_reg  <= check_stop;
+      end
+    end
+  end
 
   assign step_allowed = checked_reg || issue_allowed;
 
@@ -460,12 +570,9 @@ module tri_vlsu #(
   // One slot per instruction in flight, taken in turn at the start. A slot counts the tags
   // of its instruction that are still in use and reports done once it is released and its
   // count is zero. The oldest slot reports first.
-  reg [SlotW-1:0] tail_slot_reg;
   reg [SlotW-1:0] head_slot_reg;
-  reg [SlotW-1:0] front_slot_reg;
   reg [2:0] flight_reg;
   reg [Slots-1:0] slot_valid_reg;
-  reg [Slots-1:0] slot_store_reg;
   reg [Slots-1:0] slot_released_reg;
   reg [CountW-1:0] slot_count_reg[0:Slots-1];
 
@@ -480,10 +587,8 @@ module tri_vlsu #(
   reg c_valid_reg;
   reg c_store_reg;
   reg [SlotW-1:0] c_slot_reg;
-  reg c_misaligned_reg;
   reg c_fault_reg;
   reg [31:0] c_addr_reg;
-  reg [VLW-1:0] c_elem_reg;
   reg [`TRI_DEST_W-1:0] c_dest_reg;
   reg [`TRI_INDEX_W-1:0] c_index_reg;
   reg [RW-1:0] c_reg_reg;
@@ -516,10 +621,8 @@ module tri_vlsu #(
       c_valid_reg      <= 1'b0;
       c_store_reg      <= 1'b0;
       c_slot_reg       <= {SlotW{1'b0}};
-      c_misaligned_reg <= 1'b0;
       c_fault_reg      <= 1'b0;
       c_addr_reg       <= 32'd0;
-      c_elem_reg       <= {VLW{1'b0}};
       c_dest_reg       <= `TRI_DEST_BANK;
       c_index_reg      <= {`TRI_INDEX_W{1'b0}};
       c_reg_reg        <= {RW{1'b0}};
@@ -532,10 +635,8 @@ module tri_vlsu #(
       c_valid_reg      <= 1'b1;
       c_store_reg      <= store_reg;
       c_slot_reg       <= front_slot_reg;
-      c_misaligned_reg <= fault_misaligned;
       c_fault_reg      <= issue_fault && ~checked_reg;
       c_addr_reg       <= step_first_addr;
-      c_elem_reg       <= step_first_elem;
       c_dest_reg       <= elem_dest;
       c_index_reg      <= elem_index;
       c_reg_reg        <= vd_reg + {2'b00, step_reg};
@@ -629,92 +730,99 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // REPORTS
   // ---------------------------------------------------------------------------------------
-  // Each instruction sends exactly one range and at most one clean while it is in the
-  // sequencer, so the reports of different instructions keep program order.
+  // Every instruction sends exactly one check report, from the check context, and one range,
+  // from the check context for an indexed access and from the sequencer otherwise, so the
+  // reports of different instructions keep program order.
   reg stopped_reg;
-  reg trim_reg;
-  reg misaligned_reg;
-  reg [VLW-1:0] fault_elem_reg;
-  reg [31:0] fault_addr_reg;
-  reg clean_sent_reg;
   reg range_sent_reg;
-  reg clean_reg;
+  reg check_valid_reg;
+  reg check_fault_reg;
+  reg check_trim_reg;
+  reg check_misaligned_reg;
+  reg [VLW-1:0] check_vstart_reg;
+  reg [31:0] check_tval_reg;
   reg range_reg;
+  reg range_store_reg;
+  reg range_indexed_reg;
   reg [31:0] range_first_reg;
   reg [31:0] range_last_reg;
 
-  wire probe_busy;
   wire running = front_reg && ~start_reg;
-  wire clean_now = front_reg && ~clean_sent_reg && ~stopped_reg && ~c_stop &&
-      (checked_reg || (running && checks_done));
-  wire range_now = running && ~range_sent_reg && (indexed_reg ? index_done : range_valid);
+  wire range_now_front = running && ~range_sent_reg && ~indexed_reg && range_valid;
   wire done_stopped = stopped_reg && (head_slot_reg == front_slot_reg);
+  wire trims = bind_fault_first_reg && (fault_elem != {VLW{1'b0}});
+
+  assign report_now = bind_reg && ~report_sent_reg && (bind_checked_reg || checks_done ||
+      check_stop);
+  assign range_now_bind = bind_reg && bind_indexed_reg && ~bind_range_sent_reg &&
+      check_index_done && (bind_front_reg || ~front_reg || range_sent_reg);
 
   // The next instruction starts in the cycle the current one sends its last step on, once its
-  // reads, range and clean are through. A stopped instruction blocks the start until its
-  // done, and so does a probe, which reads the index copy that a start replaces.
+  // data reads and range are through. A stopped instruction blocks the start until its done.
+  wire range_front_sent = range_sent_reg || range_now_front || (range_now_bind && bind_front_reg);
+
   assign release_now = front_reg && ~stopped_reg && ~c_stop && (seq_done || seq_last) &&
-      reads_done && (range_sent_reg || range_now) && (clean_sent_reg || clean_now);
+      reads_done && range_front_sent;
   assign stop_end = front_reg && stopped_reg && seq_done && ~c_valid_reg && reads_done &&
       range_sent_reg;
-  assign start_now = next_valid_reg && (~front_reg || release_now) && ~stopped_reg &&
-      (flight_reg != 3'd4) && ~s_probe_valid && ~probe_busy;
+  assign start_now = next_valid_reg && (next_bound || check_launch) &&
+      (~front_reg || release_now) && ~stopped_reg && (flight_reg != 3'd4) && probe_quiet;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stopped_reg    <= 1'b0;
-      trim_reg       <= 1'b0;
-      misaligned_reg <= 1'b0;
-      fault_elem_reg <= {VLW{1'b0}};
-      fault_addr_reg <= 32'd0;
-      clean_sent_reg <= 1'b0;
       range_sent_reg <= 1'b0;
     end else if (start_now) begin
       stopped_reg    <= 1'b0;
-      trim_reg       <= 1'b0;
-      misaligned_reg <= 1'b0;
-      fault_elem_reg <= {VLW{1'b0}};
-      fault_addr_reg <= 32'd0;
-      clean_sent_reg <= 1'b0;
-      range_sent_reg <= 1'b0;
+      range_sent_reg <= next_bound && (bind_range_sent_reg || range_now_bind);
     end else begin
       if (c_stop) begin
-        stopped_reg    <= 1'b1;
-        trim_reg       <= fault_first_reg && (c_elem_reg != {VLW{1'b0}});
-        misaligned_reg <= c_misaligned_reg;
-        fault_elem_reg <= c_elem_reg;
-        fault_addr_reg <= c_addr_reg;
+        stopped_reg <= 1'b1;
       end else if (done_now && done_stopped) begin
         stopped_reg <= 1'b0;
       end
-      if (clean_now) begin
-        clean_sent_reg <= 1'b1;
-      end
-      if (range_now) begin
+      if (range_now_front || (range_now_bind && bind_front_reg)) begin
         range_sent_reg <= 1'b1;
       end
     end
   end
 
-  // An indexed access reports the whole address space and leaves the real overlap to the
-  // probe. A range that wraps does the same, and an access with no element reports none.
-  wire [31:0] first_byte = (indexed_reg || range_wrap) ? 32'd0 :
+  // A range that wraps reports the whole address space, and an access with no element
+  // reports none. An indexed access reports the whole address space and leaves the real
+  // overlap to the probe.
+  wire [31:0] first_byte = range_now_bind ? 32'd0 : range_wrap ? 32'd0 :
                            range_empty ? 32'hFFFF_FFFF : range_low;
-  wire [31:0] last_byte = (indexed_reg || range_wrap) ? 32'hFFFF_FFFF :
+  wire [31:0] last_byte = range_now_bind ? 32'hFFFF_FFFF : range_wrap ? 32'hFFFF_FFFF :
                           range_empty ? 32'd0 : range_high;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      clean_reg       <= 1'b0;
-      range_reg       <= 1'b0;
-      range_first_reg <= 32'd0;
-      range_last_reg  <= 32'd0;
+      check_valid_reg      <= 1'b0;
+      check_fault_reg      <= 1'b0;
+      check_trim_reg       <= 1'b0;
+      check_misaligned_reg <= 1'b0;
+      check_vstart_reg     <= {VLW{1'b0}};
+      check_tval_reg       <= 32'd0;
+      range_reg            <= 1'b0;
+      range_store_reg      <= 1'b0;
+      range_indexed_reg    <= 1'b0;
+      range_first_reg      <= 32'd0;
+      range_last_reg       <= 32'd0;
     end else begin
-      clean_reg <= clean_now;
-      range_reg <= range_now;
-      if (range_now) begin
-        range_first_reg <= first_byte;
-        range_last_reg  <= last_byte;
+      check_valid_reg <= report_now;
+      range_reg       <= range_now_front || range_now_bind;
+      if (report_now) begin
+        check_fault_reg      <= check_stop && ~trims;
+        check_trim_reg       <= check_stop && trims;
+        check_misaligned_reg <= fault_misaligned;
+        check_vstart_reg     <= fault_elem;
+        check_tval_reg       <= fault_addr;
+      end
+      if (range_now_front || range_now_bind) begin
+        range_store_reg   <= range_now_bind ? bind_store_reg : store_reg;
+        range_indexed_reg <= range_now_bind;
+        range_first_reg   <= first_byte;
+        range_last_reg    <= last_byte;
       end
     end
   end
@@ -731,7 +839,6 @@ module tri_vlsu #(
       front_slot_reg    <= {SlotW{1'b0}};
       flight_reg        <= 3'd0;
       slot_valid_reg    <= {Slots{1'b0}};
-      slot_store_reg    <= {Slots{1'b0}};
       slot_released_reg <= {Slots{1'b0}};
       for (k = 0; k < Slots; k = k + 1) begin
         slot_count_reg[k] <= {CountW{1'b0}};
@@ -748,7 +855,6 @@ module tri_vlsu #(
       for (k = 0; k < Slots; k = k + 1) begin
         if (start_now && tail_slot_reg == k[SlotW-1:0]) begin
           slot_valid_reg[k]    <= 1'b1;
-          slot_store_reg[k]    <= dec_store;
           slot_released_reg[k] <= 1'b0;
         end else begin
           if (done_now && head_slot_reg == k[SlotW-1:0]) begin
@@ -766,54 +872,64 @@ module tri_vlsu #(
     end
   end
 
-  assign m_rd_slot         = front_slot_reg;
-  assign m_done            = done_now;
-  assign m_done_slot       = head_slot_reg;
-  assign m_clean_valid     = clean_reg;
-  assign m_done_valid      = done_now;
-  assign m_done_fault      = done_stopped && ~trim_reg;
-  assign m_done_trim       = done_stopped && trim_reg;
-  assign m_done_misaligned = misaligned_reg;
-  assign m_done_store      = slot_store_reg[head_slot_reg];
-  assign m_done_vstart     = {{(32 - VLW) {1'b0}}, fault_elem_reg};
-  assign m_done_tval       = fault_addr_reg;
-  assign m_range_valid     = range_reg;
-  assign m_range_store     = store_reg;
-  assign m_range_indexed   = indexed_reg;
-  assign m_range_first     = range_first_reg;
-  assign m_range_last      = range_last_reg;
+  assign m_done             = done_now;
+  assign m_done_slot        = head_slot_reg;
+  assign m_done_valid       = done_now;
+  assign m_check_valid      = check_valid_reg;
+  assign m_check_fault      = check_fault_reg;
+  assign m_check_trim       = check_trim_reg;
+  assign m_check_misaligned = check_misaligned_reg;
+  assign m_check_vstart     = {{(32 - VLW) {1'b0}}, check_vstart_reg};
+  assign m_check_tval       = check_tval_reg;
+  assign m_range_valid      = range_reg;
+  assign m_range_store      = range_store_reg;
+  assign m_range_indexed    = range_indexed_reg;
+  assign m_range_first      = range_first_reg;
+  assign m_range_last       = range_last_reg;
 
   // ---------------------------------------------------------------------------------------
   // PROBE
   // ---------------------------------------------------------------------------------------
   // Every request of a released instruction is in the check stage or holds a tag, so the
-  // scan covers only the instruction still in the sequencer.
+  // scan covers only the instruction in the sequencer and the checked one after it.
   wire c_match = c_valid_reg && (c_addr_reg[31:2] == s_probe_word) &&
       (s_probe_store || c_store_reg);
 
   tri_vlsu_probe u_probe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .hold         (running && indexed_reg && range_sent_reg),
-      .hold_store   (store_reg),
-      .finishing    (done_now),
-      .base         (base_reg),
-      .index_copy   (index_copy),
-      .index_regs   (index_regs_reg),
-      .index_eew_log(index_eew_log_reg),
-      .eew_log      (eew_log_reg),
-      .fields       (fields_reg),
-      .vstart       (vstart_reg),
-      .evl          (evl_reg),
-      .masked       (masked_reg),
-      .mask         (mask),
-      .flight_hit   (probe_match || c_match),
-      .busy         (probe_busy),
-      .s_probe_valid(s_probe_valid),
-      .s_probe_word (s_probe_word),
-      .s_probe_store(s_probe_store),
-      .m_probe_done (m_probe_done),
-      .m_probe_hit  (m_probe_hit)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .front_hold         (running && indexed_reg && range_sent_reg),
+      .front_store        (store_reg),
+      .front_base         (base_reg),
+      .front_index_copy   (index_copy),
+      .front_index_regs   (index_regs_reg),
+      .front_index_eew_log(index_eew_log_reg),
+      .front_eew_log      (eew_log_reg),
+      .front_fields       (fields_reg),
+      .front_vstart       (vstart_reg),
+      .front_evl          (evl_reg),
+      .front_masked       (masked_reg),
+      .front_mask         (mask),
+      .next_hold          (next_bound && bind_indexed_reg && bind_range_sent_reg),
+      .next_store         (check_store),
+      .next_base          (check_base),
+      .next_index_copy    (check_index_copy),
+      .next_index_regs    (check_index_regs),
+      .next_index_eew_log (check_index_eew_log),
+      .next_eew_log       (check_eew_log),
+      .next_fields        (check_fields),
+      .next_vstart        (check_vstart),
+      .next_evl           (check_evl),
+      .next_masked        (check_masked),
+      .next_mask          (check_mask),
+      .finishing          (done_now),
+      .flight_hit         (probe_match || c_match),
+      .busy               (probe_busy),
+      .s_probe_valid      (s_probe_valid),
+      .s_probe_word       (s_probe_word),
+      .s_probe_store      (s_probe_store),
+      .m_probe_done       (m_probe_done),
+      .m_probe_hit        (m_probe_hit)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */  // the slot counts decide done, the unit test reads empty

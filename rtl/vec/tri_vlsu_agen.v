@@ -39,7 +39,6 @@ module tri_vlsu_agen (
     output wire                         step_valid,
     output wire [                 31:0] step_addr,
     output wire [                 31:0] step_first_addr,
-    output wire [    `TRI_VEC_VL_W-1:0] step_first_elem,
     output wire [                  2:0] step_reg,
     output wire [                  3:0] step_reg_offset,
     output wire [                  2:0] step_bytes,
@@ -48,10 +47,6 @@ module tri_vlsu_agen (
     output wire                         step_reg_last,
     output wire                         seq_done,
     output wire                         seq_last,
-    // setup results for the check walker
-    output wire                         setup_ready,
-    output wire [                 31:0] setup_addr,
-    output wire [                 31:0] setup_stride,
     // byte range for the core
     output wire                         range_valid,
     output wire                         range_empty,
@@ -129,7 +124,8 @@ module tri_vlsu_agen (
   assign range_high  = high_reg[31:0];
 
   // ISSUE WALKER
-  wire [3:0] step_rotate;
+  wire [           3:0] step_rotate;
+  wire [`TRI_VEC_VL_W-1:0] step_first_elem;
 
   tri_vlsu_walk u_walk (
       .clk            (clk),
@@ -176,10 +172,6 @@ module tri_vlsu_agen (
       .seq_last       (seq_last)
   );
 
-  assign setup_ready = setup2_reg;
-  assign setup_addr  = start_sum_reg[31:0];
-  assign setup_stride = element_stride;
-
   // STORE DATA
   // Register bytes are rotated into the word lanes they are stored from.
   wire [  VLEN-1:0] data_word = data_copy[step_reg*VLEN+:VLEN];
@@ -187,8 +179,9 @@ module tri_vlsu_agen (
 
   assign step_wdata = data_twice[31:0];
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the sums stay below 2^41
-  wire unused_agen = ^{start_sum_reg[41:32], end_sum_reg[41:32], data_twice[2*VLEN-1:32]};
+  /* verilator lint_off UNUSEDSIGNAL */  // the sums stay below 2^41, and the check walker names faults
+  wire unused_agen = ^{start_sum_reg[41:32], end_sum_reg[41:32], data_twice[2*VLEN-1:32],
+                       step_first_elem};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

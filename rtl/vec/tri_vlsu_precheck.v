@@ -1,4 +1,4 @@
-// Element checks of an unchecked vector access, ahead of its requests.
+// Element checks of one unchecked vector access, ahead of its requests and of older accesses.
 `include "tri_defs.vh"
 `include "tri_vec_defs.vh"
 
@@ -14,42 +14,134 @@ module tri_vlsu_precheck #(
     input  wire [                             255:0] pmp_addr,
     input  wire                                      pmp_machine,
     input  wire [`TRI_NUM_REGIONS*`TRI_REGION_W-1:0] region_cfg,
-    // instruction, held while it runs
+    // instruction, taken at the launch
     input  wire                                      launch,
     input  wire                                      launch_direct,
     input  wire                                      launch_pending,
     input  wire [                              31:0] launch_addr,
+    input  wire [                              31:0] launch_stride,
     input  wire [                 `TRI_VEC_VL_W-1:0] launch_elem,
-    input  wire [                              31:0] base,
-    input  wire [                              31:0] element_stride,
-    input  wire [                 `TRI_VEC_VL_W-1:0] vstart,
-    input  wire [                 `TRI_VEC_VL_W-1:0] evl,
-    input  wire                                      store,
-    input  wire                                      masked,
-    input  wire                                      indexed,
-    input  wire                                      packing,
-    input  wire [                               2:0] fields,
-    input  wire [                               1:0] eew_log,
-    input  wire [                               1:0] index_eew_log,
-    input  wire [                               1:0] field_regs_log,
-    input  wire                                      setup_ready,
-    input  wire [                              31:0] setup_addr,
-    // operand copies
+    input  wire [                 `TRI_VEC_VL_W-1:0] launch_evl,
+    input  wire                                      launch_store,
+    input  wire                                      launch_masked,
+    input  wire                                      launch_strided,
+    input  wire                                      launch_indexed,
+    input  wire                                      launch_packing,
+    input  wire [                               2:0] launch_fields,
+    input  wire [                               1:0] launch_eew_log,
+    input  wire [                               1:0] launch_index_eew_log,
+    input  wire [                               1:0] launch_field_regs_log,
+    input  wire [                               3:0] launch_index_regs,
+    // operand copies of the instruction
     input  wire [                     `TRI_VLEN-1:0] mask,
     input  wire                                      mask_valid,
     input  wire [             `TRI_VLSU_GROUP_W-1:0] index_copy,
     input  wire [                               7:0] index_valid,
-    // issue walker
-    input  wire                                      issue_fire,
-    output wire                                      issue_allowed,
-    output wire                                      issue_fault,
+    // verdict
+    output wire [                 `TRI_VEC_VL_W:0]   checked_count,
+    output wire                                      stop,
+    output wire                                      checks_done,
     output wire                                      fault_misaligned,
-    // every step is checked and none faulted
-    output wire                                      checks_done
+    output wire [                 `TRI_VEC_VL_W-1:0] fault_elem,
+    output wire [                              31:0] fault_addr,
+    // instruction fields for the overlap probe
+    output wire [                              31:0] base,
+    output wire                                      store,
+    output wire                                      masked,
+    output wire [                               2:0] fields,
+    output wire [                               1:0] eew_log,
+    output wire [                               1:0] index_eew_log,
+    output wire [                               3:0] index_regs,
+    output wire [                 `TRI_VEC_VL_W-1:0] vstart,
+    output wire [                 `TRI_VEC_VL_W-1:0] evl
 );
 
   localparam integer VLW = `TRI_VEC_VL_W;
   localparam integer CountW = VLW + 1;
+
+  // INSTRUCTION
+  reg  [         31:0] base_reg;
+  reg  [         31:0] stride_reg;
+  reg  [      VLW-1:0] vstart_reg;
+  reg  [      VLW-1:0] evl_reg;
+  reg                  store_reg;
+  reg                  masked_reg;
+  reg                  strided_reg;
+  reg                  indexed_reg;
+  reg                  packing_reg;
+  reg  [          2:0] fields_reg;
+  reg  [          1:0] eew_log_reg;
+  reg  [          1:0] index_eew_log_reg;
+  reg  [          1:0] field_regs_log_reg;
+  reg  [          3:0] index_regs_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      base_reg           <= 32'd0;
+      stride_reg         <= 32'd0;
+      vstart_reg         <= {VLW{1'b0}};
+      evl_reg            <= {VLW{1'b0}};
+      store_reg          <= 1'b0;
+      masked_reg         <= 1'b0;
+      strided_reg        <= 1'b0;
+      indexed_reg        <= 1'b0;
+      packing_reg        <= 1'b0;
+      fields_reg         <= 3'd0;
+      eew_log_reg        <= 2'd0;
+      index_eew_log_reg  <= 2'd0;
+      field_regs_log_reg <= 2'd0;
+      index_regs_reg     <= 4'd0;
+    end else if (launch) begin
+      base_reg           <= launch_addr;
+      stride_reg         <= launch_stride;
+      vstart_reg         <= launch_elem;
+      evl_reg            <= launch_evl;
+      store_reg          <= launch_store;
+      masked_reg         <= launch_masked;
+      strided_reg        <= launch_strided;
+      indexed_reg        <= launch_indexed;
+      packing_reg        <= launch_packing;
+      fields_reg         <= launch_fields;
+      eew_log_reg        <= launch_eew_log;
+      index_eew_log_reg  <= launch_index_eew_log;
+      field_regs_log_reg <= launch_field_regs_log;
+      index_regs_reg     <= launch_index_regs;
+    end
+  end
+
+  // SETUP
+  // The address of element vstart takes three cycles, as in the issue walker's setup. A launch
+  // cancels the setup of the instruction before it.
+  wire [5:0] span = {2'b00, {1'b0, fields_reg} + 4'd1} << eew_log_reg;
+  wire [31:0] element_stride = strided_reg ? stride_reg : {26'd0, span};
+  wire [31:0] start_offset = {{(32 - VLW) {1'b0}}, vstart_reg} * element_stride;
+
+  reg         launched_reg;
+  reg         setup1_reg;
+  reg         setup2_reg;
+  reg  [31:0] start_offset_reg;
+  reg  [31:0] start_sum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      launched_reg <= 1'b0;
+      setup1_reg   <= 1'b0;
+      setup2_reg   <= 1'b0;
+    end else begin
+      launched_reg <= launch;
+      setup1_reg   <= launched_reg && ~launch;
+      setup2_reg   <= setup1_reg && ~launch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (launched_reg) begin
+      start_offset_reg <= start_offset;
+    end
+    if (setup1_reg) begin
+      start_sum_reg <= base_reg + start_offset_reg;
+    end
+  end
 
   // CHECK WALKER
   // The walker needs neither a tag nor store data, so it takes one step per cycle once its
@@ -57,16 +149,17 @@ module tri_vlsu_precheck #(
   reg               stop_reg;
   reg               misaligned_reg;
   reg  [CountW-1:0] checked_count_reg;
-  reg  [CountW-1:0] issue_count_reg;
+  reg  [   VLW-1:0] fault_elem_reg;
+  reg  [      31:0] fault_addr_reg;
 
   wire              walk_fire;
   wire              walk_valid;
   wire [      31:0] walk_addr;
+  wire [      31:0] walk_first_addr;
+  wire [   VLW-1:0] walk_first_elem;
   wire              walk_done;
 
   // The walker's placement outputs serve the issue walker only.
-  wire [      31:0] spare_first_addr;
-  wire [ VLW-1:0] spare_first_elem;
   wire [       2:0] spare_reg;
   wire [       3:0] spare_reg_offset;
   wire [       3:0] spare_rotate;
@@ -84,20 +177,20 @@ module tri_vlsu_precheck #(
       .launch_addr    (launch_addr),
       .launch_elem    (launch_elem),
       .kill           (stop_reg),
-      .base           (base),
+      .base           (base_reg),
       .element_stride (element_stride),
-      .vstart         (vstart),
-      .evl            (evl),
-      .store          (store),
-      .masked         (masked),
-      .indexed        (indexed),
-      .packing        (packing),
-      .fields         (fields),
-      .eew_log        (eew_log),
-      .index_eew_log  (index_eew_log),
-      .field_regs_log (field_regs_log),
-      .setup_ready    (setup_ready),
-      .setup_addr     (setup_addr),
+      .vstart         (vstart_reg),
+      .evl            (evl_reg),
+      .store          (store_reg),
+      .masked         (masked_reg),
+      .indexed        (indexed_reg),
+      .packing        (packing_reg),
+      .fields         (fields_reg),
+      .eew_log        (eew_log_reg),
+      .index_eew_log  (index_eew_log_reg),
+      .field_regs_log (field_regs_log_reg),
+      .setup_ready    (setup2_reg),
+      .setup_addr     (start_sum_reg),
       .mask           (mask),
       .mask_valid     (mask_valid),
       .index_copy     (index_copy),
@@ -108,8 +201,8 @@ module tri_vlsu_precheck #(
       .step_fire      (walk_fire),
       .step_valid     (walk_valid),
       .step_addr      (walk_addr),
-      .step_first_addr(spare_first_addr),
-      .step_first_elem(spare_first_elem),
+      .step_first_addr(walk_first_addr),
+      .step_first_elem(walk_first_elem),
       .step_reg       (spare_reg),
       .step_reg_offset(spare_reg_offset),
       .step_rotate    (spare_rotate),
@@ -135,8 +228,8 @@ module tri_vlsu_precheck #(
       .pmp_addr       (pmp_addr),
       .pmp_machine    (pmp_machine),
       .region_cfg     (region_cfg),
-      .store          (store),
-      .eew_log        (eew_log),
+      .store          (store_reg),
+      .eew_log        (eew_log_reg),
       .elem_addr      (walk_addr),
       .elem_dest      (spare_dest),
       .elem_index     (spare_index),
@@ -145,44 +238,53 @@ module tri_vlsu_precheck #(
   );
 
   // VERDICT
-  // The walker and the issue walker take the same steps, so a step is named by its count. A
+  // The walker and the issue walker take the same steps, so a step is named by its count and
+  // the stopping step's element and first byte are those the issue walker would trap on. A
   // step without a request is always clean.
-  wire   [CountW-1:0] one = {{(CountW - 1) {1'b0}}, 1'b1};
-  wire                step_stops = walk_valid && (elem_misaligned || elem_fault);
+  wire [CountW-1:0] one = {{(CountW - 1) {1'b0}}, 1'b1};
+  wire              step_stops = walk_valid && (elem_misaligned || elem_fault);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stop_reg          <= 1'b0;
       misaligned_reg    <= 1'b0;
       checked_count_reg <= {CountW{1'b0}};
-      issue_count_reg   <= {CountW{1'b0}};
+      fault_elem_reg    <= {VLW{1'b0}};
+      fault_addr_reg    <= 32'd0;
     end else if (launch) begin
       stop_reg          <= 1'b0;
       misaligned_reg    <= 1'b0;
       checked_count_reg <= {CountW{1'b0}};
-      issue_count_reg   <= {CountW{1'b0}};
-    end else begin
-      if (step_stops) begin
-        stop_reg       <= 1'b1;
-        misaligned_reg <= elem_misaligned;
-      end else if (walk_fire) begin
-        checked_count_reg <= checked_count_reg + one;
-      end
-      if (issue_fire) begin
-        issue_count_reg <= issue_count_reg + one;
-      end
+    end else if (step_stops) begin
+      stop_reg       <= 1'b1;
+      misaligned_reg <= elem_misaligned;
+      fault_elem_reg <= walk_first_elem;
+      fault_addr_reg <= walk_first_addr;
+    end else if (walk_fire) begin
+      checked_count_reg <= checked_count_reg + one;
     end
   end
 
-  assign issue_fault      = stop_reg && (issue_count_reg == checked_count_reg);
-  assign issue_allowed    = (issue_count_reg < checked_count_reg) || issue_fault;
-  assign fault_misaligned = misaligned_reg;
+  assign checked_count    = checked_count_reg;
+  assign stop             = stop_reg;
   assign checks_done      = walk_done && ~stop_reg;
+  assign fault_misaligned = misaligned_reg;
+  assign fault_elem       = fault_elem_reg;
+  assign fault_addr       = fault_addr_reg;
+
+  assign base             = base_reg;
+  assign store            = store_reg;
+  assign masked           = masked_reg;
+  assign fields           = fields_reg;
+  assign eew_log          = eew_log_reg;
+  assign index_eew_log    = index_eew_log_reg;
+  assign index_regs       = index_regs_reg;
+  assign vstart           = vstart_reg;
+  assign evl              = evl_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the requests take their placement from the issue walker
-  wire unused_spare = ^{spare_first_addr, spare_first_elem, spare_reg, spare_reg_offset,
-                        spare_rotate, spare_bytes, spare_be, spare_reg_last, spare_last,
-                        spare_dest, spare_index};
+  wire unused_spare = ^{spare_reg, spare_reg_offset, spare_rotate, spare_bytes, spare_be,
+                        spare_reg_last, spare_last, spare_dest, spare_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
