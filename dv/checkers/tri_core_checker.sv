@@ -236,7 +236,7 @@ bind tri_core tri_core_cover u_cover (
     .wfi_event    (e_valid && e_is_wfi && !e_trap && event_pulse),
     .fetch_stall  (m_fetch_req_valid && !m_fetch_req_ready),
     .vmem_fault   (vmem_fault_taken),
-    .vec_trim     (m_vec_done_valid && m_vec_done_trim),
+    .vec_trim     (m_vec_check_valid && m_vec_check_trim),
     .probe_hit    (m_vec_probe_done && m_vec_probe_hit),
     .probe_miss   (m_vec_probe_done && !m_vec_probe_hit)
 );

@@ -11,10 +11,10 @@ module tri_core_vec_checker #(
     input logic [31:0] m_vec_req_vstart,
     input logic        m_vec_credit,
     input logic        m_vec_rsp_valid,
-    input logic        m_vec_clean_valid,
+    input logic        m_vec_check_valid,
+    input logic        m_vec_check_fault,
+    input logic        m_vec_check_trim,
     input logic        m_vec_done_valid,
-    input logic        m_vec_done_fault,
-    input logic        m_vec_done_trim,
     input logic        m_vec_probe_valid,
     input logic [29:0] m_vec_probe_word,
     input logic        m_vec_probe_store,
@@ -67,7 +67,7 @@ module tri_core_vec_checker #(
                           int'(m_vec_done_valid);
       accesses_unchecked <= accesses_unchecked +
                             int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
-                            int'(m_vec_clean_valid);
+                            int'(m_vec_check_valid);
     end
   end
 
@@ -85,15 +85,18 @@ module tri_core_vec_checker #(
 
   // VECTOR MEMORY ORDERING
   // Nothing younger leaves execute and no scalar access is presented while an older vector
-  // access is unchecked, and reports never outnumber the accesses.
+  // access is unchecked, reports never outnumber the accesses, and an access is done only
+  // after its check report.
   assert property (@(posedge clk) disable iff (!rst_n) e_fire |-> !vmem_unclean);
   assert property (@(posedge clk) disable iff (!rst_n) m_data_req_valid |-> !vmem_unclean);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_done_valid |-> accesses_pending > 0 && !vmem_empty);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_vec_clean_valid |-> accesses_unchecked > 0);
+                   m_vec_check_valid |-> accesses_unchecked > 0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_vec_done_valid && m_vec_done_trim |-> !m_vec_done_fault);
+                   m_vec_done_valid |-> accesses_unchecked < accesses_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_check_valid && m_vec_check_trim |-> !m_vec_check_fault);
 
   // FAST CHECK
   // An access that passed holds nothing behind it and can neither fault nor trim, and only
@@ -104,8 +107,8 @@ module tri_core_vec_checker #(
     if (!rst_n) begin
       checked_fifo.delete();
     end else begin
-      if (m_vec_done_valid && checked_fifo.size() != 0) begin
-        assert (!(checked_fifo[0] && (m_vec_done_fault || m_vec_done_trim)))
+      if (m_vec_check_valid && checked_fifo.size() != 0) begin
+        assert (!(checked_fifo[0] && (m_vec_check_fault || m_vec_check_trim)))
         else $error("tri_core: a vector access that passed the fast check faulted or trimmed");
         void'(checked_fifo.pop_front());
       end
@@ -154,10 +157,10 @@ bind tri_core tri_core_vec_checker #(
     .m_vec_req_vstart (m_vec_req_vstart),
     .m_vec_credit     (m_vec_credit),
     .m_vec_rsp_valid  (m_vec_rsp_valid),
-    .m_vec_clean_valid(m_vec_clean_valid),
+    .m_vec_check_valid(m_vec_check_valid),
+    .m_vec_check_fault(m_vec_check_fault),
+    .m_vec_check_trim (m_vec_check_trim),
     .m_vec_done_valid (m_vec_done_valid),
-    .m_vec_done_fault (m_vec_done_fault),
-    .m_vec_done_trim  (m_vec_done_trim),
     .m_vec_probe_valid(m_vec_probe_valid),
     .m_vec_probe_word (m_vec_probe_word),
     .m_vec_probe_store(m_vec_probe_store),

@@ -339,7 +339,8 @@ module tri_vlsu_cover (
     input logic misaligned,
     input logic buserr,
     input logic request_stall,
-    input logic clean_ahead
+    input logic clean_ahead,
+    input logic clean_before
 );
 
   c_vlsu_fault :
@@ -357,14 +358,18 @@ module tri_vlsu_cover (
   c_vlsu_clean_ahead :
   cover property (@(posedge clk) disable iff (!rst_n) clean_ahead);
 
+  c_vlsu_clean_before_start :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_before);
+
 endmodule
 
 bind tri_vlsu tri_vlsu_cover u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
-    .fault        (m_done_valid && m_done_fault),
-    .misaligned   (m_done_valid && m_done_fault && m_done_misaligned),
+    .fault        (m_check_valid && m_check_fault),
+    .misaligned   (m_check_valid && m_check_fault && m_check_misaligned),
     .buserr       (buserr_valid),
     .request_stall(m_mem_req_valid && !m_mem_req_ready),
-    .clean_ahead  (clean_now && ~checked_reg && ~alloc_ready && ~seq_done)
+    .clean_ahead  (report_now && ~bind_checked_reg && ~check_stop && ~alloc_ready && ~seq_done),
+    .clean_before (report_now && ~bind_checked_reg && ~check_stop && next_bound && front_reg)
 );
