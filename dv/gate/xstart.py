@@ -81,9 +81,9 @@ PAYLOAD_BY_BLOCK = {
         (["m_wr_slot", "m_wr_reg"], "write slot and register, qualified by m_wr_valid"),
         (["m_done_slot"], "finished slot, qualified by m_done"),
         (
-            ["m_done_fault", "m_done_trim", "m_done_misaligned", "m_done_store", "m_done_vstart",
-             "m_done_tval"],
-            "outcome of the instruction, qualified by m_done_valid",
+            ["m_check_fault", "m_check_trim", "m_check_misaligned", "m_check_vstart",
+             "m_check_tval"],
+            "outcome of the element checks, qualified by m_check_valid",
         ),
         (
             ["m_range_store", "m_range_indexed", "m_range_first", "m_range_last"],

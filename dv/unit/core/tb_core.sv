@@ -129,17 +129,16 @@ module tb_core #(
   logic [           31:0] m_vec_rsp_data;
   logic                   m_vec_sat;
   logic                   m_vec_idle;
-  logic                   m_vec_clean_valid;
+  logic                   m_vec_check_valid;
+  logic                   m_vec_check_fault;
+  logic                   m_vec_check_trim;
+  logic                   m_vec_check_misaligned;
+  logic [           31:0] m_vec_check_vstart;
+  logic [           31:0] m_vec_check_tval;
   logic                   m_vec_done_valid;
-  logic                   m_vec_done_fault;
-  logic                   m_vec_done_store;
-  logic [           31:0] m_vec_done_vstart;
-  logic [           31:0] m_vec_done_tval;
   logic                   m_vec_range_valid;
   logic [           31:0] m_vec_range_first;
   logic [           31:0] m_vec_range_last;
-  logic                   m_vec_done_trim;
-  logic                   m_vec_done_misaligned;
   logic                   m_vec_probe_valid;
   logic [           29:0] m_vec_probe_word;
   logic                   m_vec_probe_store;
@@ -219,19 +218,18 @@ module tb_core #(
       .m_vec_rsp_data(m_vec_rsp_data),
       .m_vec_sat(m_vec_sat),
       .m_vec_idle(m_vec_idle),
-      .m_vec_clean_valid(m_vec_clean_valid),
+      .m_vec_check_valid(m_vec_check_valid),
+      .m_vec_check_fault(m_vec_check_fault),
+      .m_vec_check_trim(m_vec_check_trim),
+      .m_vec_check_misaligned(m_vec_check_misaligned),
+      .m_vec_check_vstart(m_vec_check_vstart),
+      .m_vec_check_tval(m_vec_check_tval),
       .m_vec_done_valid(m_vec_done_valid),
-      .m_vec_done_fault(m_vec_done_fault),
-      .m_vec_done_store(m_vec_done_store),
-      .m_vec_done_vstart(m_vec_done_vstart),
-      .m_vec_done_tval(m_vec_done_tval),
       .m_vec_range_valid(m_vec_range_valid),
       .m_vec_range_store(1'b0),
       .m_vec_range_indexed(1'b0),
       .m_vec_range_first(m_vec_range_first),
       .m_vec_range_last(m_vec_range_last),
-      .m_vec_done_trim(m_vec_done_trim),
-      .m_vec_done_misaligned(m_vec_done_misaligned),
       .m_vec_probe_valid(m_vec_probe_valid),
       .m_vec_probe_word(m_vec_probe_word),
       .m_vec_probe_store(m_vec_probe_store),
@@ -1058,17 +1056,16 @@ module tb_core #(
 
   always @(posedge clk) if (rst_n && m_vec_req_valid) vec_dispatched++;
 
-  assign m_vec_clean_valid = 1'b0;
-  assign m_vec_done_valid  = 1'b0;
-  assign m_vec_done_fault  = 1'b0;
-  assign m_vec_done_store  = 1'b0;
-  assign m_vec_done_vstart = 32'd0;
-  assign m_vec_done_tval   = 32'd0;
+  assign m_vec_check_valid      = 1'b0;
+  assign m_vec_check_fault      = 1'b0;
+  assign m_vec_check_trim       = 1'b0;
+  assign m_vec_check_misaligned = 1'b0;
+  assign m_vec_check_vstart     = 32'd0;
+  assign m_vec_check_tval       = 32'd0;
+  assign m_vec_done_valid       = 1'b0;
   assign m_vec_range_valid = 1'b0;
   assign m_vec_range_first = 32'd0;
   assign m_vec_range_last  = 32'd0;
-  assign m_vec_done_trim   = 1'b0;
-  assign m_vec_done_misaligned = 1'b0;
   assign m_vec_probe_done  = 1'b0;
   assign m_vec_probe_hit   = 1'b0;
   assign m_vec_buserr_valid = 1'b0;
