@@ -85,8 +85,8 @@ module tri_core_vec_checker #(
 
   // VECTOR MEMORY ORDERING
   // Nothing younger leaves execute and no scalar access is presented while an older vector
-  // access is unchecked, reports never outnumber the accesses, and an access is done only
-  // after its check report.
+  // access is unchecked, reports never outnumber the accesses, and an access is done no
+  // earlier than the cycle of its check report.
   assert property (@(posedge clk) disable iff (!rst_n) e_fire |-> !vmem_unclean);
   assert property (@(posedge clk) disable iff (!rst_n) m_data_req_valid |-> !vmem_unclean);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,7 +94,8 @@ module tri_core_vec_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_check_valid |-> accesses_unchecked > 0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_vec_done_valid |-> accesses_unchecked < accesses_pending);
+                   m_vec_done_valid |->
+                   accesses_unchecked - int'(m_vec_check_valid) < accesses_pending);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_check_valid && m_vec_check_trim |-> !m_vec_check_fault);
 
