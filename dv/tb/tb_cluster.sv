@@ -593,6 +593,12 @@ module tb_cluster #(
       29: return "vsuxei32.v faulting at element 20 to trap entry, bank 5 hammered";
       30: return "vle32ff.v of row 0 then lw from bank 2, other harts idle";
       31: return "vle32ff.v of row 0 then lw from bank 2, bank 5 hammered";
+      32: return "vsse32.v, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      33: return "vsse32.v, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      34: return "vsse32.v, vsuxei32.v faulting at element 20 to trap entry, other harts idle";
+      35: return "vsse32.v, vsuxei32.v faulting at element 20 to trap entry, bank 5 hammered";
+      36: return "vsse32.v, vle32ff.v trimmed to 8 elements then csrr vl, other harts idle";
+      37: return "vsse32.v, vle32ff.v trimmed to 8 elements then csrr vl, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

@@ -2,25 +2,32 @@
 
 // Hart 1 times vector accesses that are checked element by element, each followed by an
 // unrelated scalar access, first with the other harts parked at barrier 0 and then while they
-// hammer bank 5 with pairs of loads. Every access covers rows 0 to 31 of bank 5 and the scalar
-// access goes to bank 2 or 3, so it overlaps no element. Each figure is t1 - t0 of
-//   fence; csrr t0, mcycle; <vector access>; <scalar access>; [add]; csrr t1, mcycle
-// and the hammered worst of forms 1 to 4 must stay within the idle worst plus the 40-cycle load
-// bound:
+// hammer bank 5 with pairs of loads. Forms 1 to 6 cover rows 0 to 31 of bank 5 and the scalar
+// access goes to bank 2 or 3, so it overlaps no element. Forms 7 to 9 begin with a vsse32.v of
+// rows 32 to 63 of bank 5, which passes the fast check, and put the element-checked access
+// behind it into idle banks. Each figure is t1 - t0 of
+//   fence; csrr t0, mcycle; <vector accesses>; <scalar access>; [add]; csrr t1, mcycle
+// and the hammered worst of forms 1 to 4 and 7 must stay within the idle worst plus the
+// 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK:
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
 //   3: vluxei32.v then amoadd.w and a dependent add
 //   4: vsse32.v with rows 0 to 15 under a locked PMP entry, so that it fails the fast check,
 //      then lw and add
-//   5: vsuxei32.v whose element 20 lies outside the window, to the trap handler's mcycle,
-//      reported without a bound, because the trap waits until elements 0 to 19 are performed
-//      and so for the hammered bank's bulk grants
+//   5: vsuxei32.v whose element 20 lies outside the window, to the trap handler's mcycle. The
+//      trap is taken at the check's report, while elements 0 to 19 may still be in flight
 //   6: vle32ff.v of row 0, one word of which lies in bank 5, then lw and add. Its clean report
-//      releases the load, so the hammered worst must stay within the idle worst plus
-//      FIRST_SLACK cycles, although the vle32ff.v itself ends later.
-// Hart 1 reports both figures of every form (ACT_REPORT 20 to 31) and checks the loaded
-// values, the gathered rows, the counter, vl and element 5 after the vle32ff.v and, after the
-// trap, vstart, mtval, mepc and rows 0 to 31 of bank 5.
+//      releases the load, although the vle32ff.v itself ends later
+//   7: vsse32.v, then vsuxei32.v of rows 0 to 31 of bank 6 in the second 16 KiB of the
+//      scratchpad, then lw and add
+//   8: vsse32.v, then vsuxei32.v into bank 6 faulting at element 20, to the trap handler's
+//      mcycle
+//   9: vsse32.v, then vle32ff.v of the last eight scratchpad words, which the register block
+//      behind them trims to vl 8, then csrr of vl
+// Hart 1 reports both figures of every form (ACT_REPORT 20 to 37) and checks the loaded
+// values, the gathered rows, the counter, vl and element 5 after the untrimmed vle32ff.v, vl
+// and element 7 after the trimmed one, vstart, mtval and mepc at both traps, and the rows
+// every store wrote.
 #define BANKX (WINDOW_BASE + 0x14)
 #define LOAD_WORD (WINDOW_BASE + 128 * 3000 + 8)
 #define LOAD_VALUE 0x600DF00D
@@ -36,6 +43,13 @@
 #define FIRST_SLACK 4
 #define PMP_NAPOT_2K ((WINDOW_BASE >> 2) | 0xFF)
 #define PMP_LOCKED_RWX 0x9F
+#define HIGH_ROWS (BANKX + 128 * 32)
+#define BANKY (WINDOW_BASE + 0x4000 + 0x18)
+#define FORM_DELTA 0x100
+#define TRIM_LENGTH 8
+#define TRIM_BASE (WINDOW_BASE + 0x80000 - 4 * TRIM_LENGTH)
+#define TRIM_VALUE 0x0FF00000
+#define IDLE(form) (4 * ((form) - 1))
 
 // Keeps the larger of a figure and a running worst
 .macro worst reg, value
@@ -61,13 +75,34 @@
     call tb_request
 .endm
 
+// Reports the idle worst of a form from its stack slot, then the hammered worst
+.macro report_pair code, form, hammered
+    lw s1, IDLE(\form)(sp)
+    report \code, s1
+    report \code + 1, \hammered
+.endm
+
 // Sets s3 to code if the hammered worst exceeds the idle worst plus the slack
-.macro bound code, idle, hammered, slack=LOAD_BOUND
-    addi t0, \idle, \slack
+.macro bound code, form, hammered, slack=LOAD_BOUND
+    lw t0, IDLE(\form)(sp)
+    addi t0, t0, \slack
     bgeu t0, \hammered, 1f
     bnez s3, 1f
     li s3, \code
 1:
+.endm
+
+// Fails with code unless count rows from t3 on hold t4, t4 + 1 and so on
+.macro check_rows code, count
+    li t5, \count
+    li a0, \code
+1:
+    lw a1, 0(t3)
+    bne a1, t4, fail
+    addi t3, t3, 128
+    addi t4, t4, 1
+    addi t5, t5, -1
+    bnez t5, 1b
 .endm
 
     .text
@@ -79,7 +114,11 @@ main:
     bne a0, t0, hammer
 
     // SETUP
+    addi sp, sp, -48
     li a4, BANKX
+    li tp, HIGH_ROWS
+    li gp, BANKY
+    li a6, TRIM_BASE
     li s2, LOAD_WORD
     addi s1, s2, 128
     li t0, 32
@@ -107,29 +146,26 @@ main:
     // IDLE ROUNDS (round 0 warms the caches)
     li s0, 0
     call round
-    li s4, 0
-    li s5, 0
-    li s6, 0
-    li s7, 0
-    li s8, 0
-    li a7, 0
+    .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
+    li \reg, 0
+    .endr
 2:
     addi s0, s0, 1
     call round
     li t0, IDLE_ROUNDS
     bltu s0, t0, 2b
-    mv s9, s4
-    mv s10, s5
-    mv s11, s6
-    mv gp, s7
-    mv tp, s8
-    mv a6, a7
-    li a7, 0
-    li s4, 0
-    li s5, 0
-    li s6, 0
-    li s7, 0
-    li s8, 0
+    sw s4, IDLE(1)(sp)
+    sw s5, IDLE(2)(sp)
+    sw s6, IDLE(3)(sp)
+    sw s7, IDLE(4)(sp)
+    sw s8, IDLE(5)(sp)
+    sw a7, IDLE(6)(sp)
+    sw s9, IDLE(7)(sp)
+    sw s10, IDLE(8)(sp)
+    sw s11, IDLE(9)(sp)
+    .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
+    li \reg, 0
+    .endr
 
     // HAMMERED ROUNDS
     li t0, SYNC_BAR_ARRIVE(0)
@@ -151,30 +187,31 @@ main:
     fence
 
     // REPORTS
-    mv s1, a6
     mv s2, a7
-    report 20, s9
-    report 21, s4
-    report 22, s10
-    report 23, s5
-    report 24, s11
-    report 25, s6
-    report 26, gp
-    report 27, s7
-    report 28, tp
-    report 29, s8
-    report 30, s1
-    report 31, s2
+    report_pair 20, 1, s4
+    report_pair 22, 2, s5
+    report_pair 24, 3, s6
+    report_pair 26, 4, s7
+    report_pair 28, 5, s8
+    report_pair 30, 6, s2
+    report_pair 32, 7, s9
+    report_pair 34, 8, s10
+    report_pair 36, 9, s11
     li s3, 0
-    bound 0x11, s9, s4
-    bound 0x12, s10, s5
-    bound 0x13, s11, s6
-    bound 0x14, gp, s7
-    bound 0x15, s1, s2, FIRST_SLACK
+    bound 0x11, 1, s4
+    bound 0x12, 2, s5
+    bound 0x13, 3, s6
+    bound 0x14, 4, s7
+    bound 0x15, 6, s2, FIRST_SLACK
+    bound 0x16, 5, s8, FIRST_SLACK
+    bound 0x17, 7, s9
+    bound 0x18, 8, s10, FIRST_SLACK
+    bound 0x19, 9, s11, FIRST_SLACK
     mv a0, s3
     j tri_finish
 
-// One round of the five forms with round number s0; the worsts are s4 to s8
+// One round of the nine forms with round number s0. The worsts of forms 1 to 9 are s4 to s8,
+// a7 and s9 to s11.
 round:
     li t2, ROW_BASE
     slli t3, s0, 12
@@ -298,6 +335,84 @@ fault_back:
     addi t4, t4, 1
     li t6, 32
     bltu t4, t6, 5b
+
+    // strided store, indexed store to bank 6, then a load of another bank
+    vid.v v16
+    li t2, ROW_BASE + FORM_DELTA
+    slli t3, s0, 12
+    add t2, t2, t3
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vsse32.v v16, (tp), a5
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst s9, t1
+    li t2, LOAD_VALUE
+    li a0, 0x51
+    bne a1, t2, fail
+    vmv.x.s t4, v16
+    mv t3, tp
+    check_rows 0x52, 32
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x53, 32
+
+    // strided store, then an indexed store to bank 6 faulting at element 20
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    li s3, 0
+    fence
+    csrr t0, mcycle
+    vsse32.v v16, (tp), a5
+second_fault_access:
+    vsuxei32.v v16, (gp), v24
+    li a0, 0x54
+    j fail
+second_fault_back:
+    sub t1, t1, t0
+    worst s10, t1
+    li a0, 0x55
+    beqz s3, fail
+
+    // rows 0 to 19 of bank 6 hold this form's data, rows 20 to 31 that of the form before
+    vmv.x.s t4, v16
+    mv t3, tp
+    check_rows 0x56, 32
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x57, FAULT_ELEMENT
+    addi t4, t4, -FORM_DELTA
+    check_rows 0x58, 32 - FAULT_ELEMENT
+
+    // strided store, then a fault-only-first load trimmed by the register block
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vsse32.v v16, (tp), a5
+    vle32ff.v v0, (a6)
+    csrr t3, vl
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst s11, t1
+    li t4, TRIM_LENGTH
+    li a0, 0x59
+    bne t3, t4, fail
+    vsetivli zero, 4, e32, m1, ta, ma
+    vslidedown.vi v2, v1, 3
+    vmv.x.s t3, v2
+    li t4, 32
+    vsetvli zero, t4, e32, m8, ta, ma
+    li t4, TRIM_VALUE + TRIM_LENGTH - 1
+    li a0, 0x5A
+    bne t3, t4, fail
+    vmv.x.s t4, v16
+    mv t3, tp
+    check_rows 0x5B, 32
     ret
 
 // HAMMER (every hart but hart 1)
@@ -337,7 +452,7 @@ fail:
     j tri_finish
 
 // FAULT HANDLER
-// The expected trap sets s3 and returns past the faulting store with vstart cleared. Any
+// The expected traps set s3 and return past the faulting store with vstart cleared. Any
 // other trap ends the run with 0x100 plus its cause.
     .balign 4
     .globl trap_entry
@@ -345,24 +460,31 @@ trap_entry:
     csrr t1, mcycle
     csrr a0, mcause
     li t2, 7
-    bne a0, t2, 1f
+    bne a0, t2, 3f
     csrr t2, mepc
     la t3, fault_access
+    beq t2, t3, 1f
+    la t3, second_fault_access
     li a0, 0x41
     bne t2, t3, fail
+    li t2, BANKY + FAULT_INDEX
+    la t3, second_fault_back
+    j 2f
+1:
+    li t2, BANKX + FAULT_INDEX
+    la t3, fault_back
+2:
+    csrw mepc, t3
+    csrr t3, mtval
+    li a0, 0x43
+    bne t3, t2, fail
     csrr t2, vstart
     li t3, FAULT_ELEMENT
     li a0, 0x42
     bne t2, t3, fail
-    csrr t2, mtval
-    li t3, BANKX + FAULT_INDEX
-    li a0, 0x43
-    bne t2, t3, fail
     csrw vstart, zero
-    la t2, fault_back
-    csrw mepc, t2
     li s3, 1
     mret
-1:
+3:
     addi a0, a0, 0x100
     j tri_finish
