@@ -480,18 +480,20 @@ reported while the scalar access already waits in execute does not release it be
 vector access is done. Interrupts are not taken while a vector memory instruction is
 unchecked.
 
-tri_vlsu reports such an access within the bound of ``interface.rst`` (Vector memory
-accesses), which does not depend on the access's own requests or on other traffic, so the
-wait in execute is bounded too.
+tri_vlsu sends one check report per vector memory instruction, in program order, within the
+bound of ``interface.rst`` (Vector memory accesses). The bound depends neither on the requests
+of the access or of older accesses nor on other traffic, so the wait in execute is bounded
+too. The entry stays pending after its report until ``m_vec_done_valid``.
 
-A fault-only-first load that reports ``m_vec_done_trim`` sets vl to ``m_vec_done_vstart``
-and vstart to 0, and takes no trap. tri_vlsu never reports clean for a load that trims, so
-such a load counts as unchecked until its clean report or, when it trims, until it is done,
-and no younger instruction leaves execute with the old vl. A fault (``m_vec_done_fault``) is taken as a trap on the next
-instruction in execute, which is younger and has waited. mepc is the pc of the vector
-instruction, mcause is 5 or 7 (``m_vec_done_store``), or 4 or 6 with
-``m_vec_done_misaligned``, mtval is ``m_vec_done_tval`` and vstart becomes
-``m_vec_done_vstart``. The vector instruction itself has already retired in the trace, so the
+A fault-only-first load whose report carries ``m_vec_check_trim`` sets vl to
+``m_vec_check_vstart`` and vstart to 0, and takes no trap. Such a load counts as unchecked
+until its report, so no younger instruction leaves execute with the old vl. A fault
+(``m_vec_check_fault``) is taken as a trap on the next instruction in execute, which is
+younger and has waited. mepc is the pc of the vector instruction, mcause is 5 or 7 by the
+entry's kind, or 4 or 6 with ``m_vec_check_misaligned``, mtval is ``m_vec_check_tval`` and
+vstart becomes ``m_vec_check_vstart``. The trap does not wait for the elements before the
+fault, which tri_vlsu still performs, and the entry keeps younger overlapping accesses behind
+them until it is done. The vector instruction itself has already retired in the trace, so the
 trace shows it followed by the trap record with its pc.
 
 ``pmp_cfg`` and ``pmp_addr`` are the PMP registers as the CSR file holds them, and
@@ -543,8 +545,8 @@ check runs. Each access is therefore checked with the values of its own program 
 vl is an operand of the range like a register. The size and the stride product are computed
 in decode from vl, and a vector instruction in decode waits one cycle behind a vset in
 execute, so an access right behind a vsetvli uses the new vl. A vector load or store also
-waits in decode while an older fault-only-first load is pending and not yet reported clean,
-because that load can still shorten vl. vtype does not enter the range, since the EEW comes from the encoding.
+waits in decode while an older fault-only-first load is pending and has not sent its check
+report, because that load can still shorten vl. vtype does not enter the range, since the EEW comes from the encoding.
 
 Vector ports
 ------------
@@ -596,23 +598,26 @@ Vector ports
      - in
      - 1
      - Registered. tri_vec has nothing queued or in flight
-   * - m_vec_clean_valid
+   * - m_vec_check_valid
      - in
      - 1
-     - The oldest vector memory instruction not yet reported clean passed its checks and will
-       neither fault nor trim. Sent for accesses that passed the fast check as well
+     - Check report of the oldest vector memory instruction not yet reported. Without fault or
+       trim it will neither fault nor trim. Sent for accesses that passed the fast check as
+       well
+   * - m_vec_check_fault, m_vec_check_trim, m_vec_check_misaligned
+     - in
+     - 1, 1, 1
+     - Its first faulting element traps, or a fault-only-first load trims to
+       ``m_vec_check_vstart`` elements with no trap, and whether a fault is
+       address-misaligned (mcause 4 or 6) rather than an access fault
+   * - m_vec_check_vstart, m_vec_check_tval
+     - in
+     - 32, 32
+     - Element index and byte address of the first faulting element
    * - m_vec_done_valid
      - in
      - 1
      - A vector memory instruction finished, oldest first
-   * - m_vec_done_fault, m_vec_done_store
-     - in
-     - 1, 1
-     - It faulted, and whether it is a store
-   * - m_vec_done_vstart, m_vec_done_tval
-     - in
-     - 32, 32
-     - Element index and byte address of the fault
    * - m_vec_range_valid
      - in
      - 1
@@ -625,12 +630,6 @@ Vector ports
      - in
      - 32, 32
      - First and last byte address, inclusive
-   * - m_vec_done_trim, m_vec_done_misaligned
-     - in
-     - 1, 1
-     - A fault-only-first load stopped at element ``m_vec_done_vstart``, which becomes vl with
-       no trap, and whether a fault is address-misaligned (mcause 4 or 6) rather than an
-       access fault
    * - m_vec_probe_valid, m_vec_probe_word, m_vec_probe_store
      - out
      - 1, 30, 1

@@ -1188,17 +1188,20 @@ instruction, and the trap rules above are unchanged by it, since it cannot fault
 and takes no trap. Masked-off and tail elements are not accessed and never fault. An
 instruction started with vstart above 0 begins at element vstart.
 
-The element check runs ahead of the access's requests and does not wait for them. The
-hart's load-store unit reports an access free of faults, or has found its first faulting
-element, at most 5 + n cycles after it starts the instruction, whatever the traffic of the
-hart's other accesses and of every other source. n is the number of element steps from vstart
-to vl - 1: one per field of an active element, one per masked-off element, and for a
-unit-stride access of one field with an aligned base one per word (or per run of equal mask
-bits in a word), 128 at most. The unit starts an instruction once the vector memory
-instruction before it has sent its last request, and each cycle in which one of its mask or
-index register reads waits for an older vector instruction adds one. A fault at element i is
-taken once elements 0 to i-1 are performed, and a fault-only-first load that trims releases
-the younger instructions when it is done.
+The element check runs ahead of the requests of the access and of every older vector access,
+and waits for none of them. The hart's load-store unit checks an access as soon as tri_vec has
+handed it over and the access before it is checked, and reports it free of faults, or reports
+its first faulting element, at most 5 + n cycles later, whatever the traffic of the hart's
+other accesses and of every other source. n is the number of element steps from vstart to
+vl - 1: one per field of an active element, one per masked-off element, and for a unit-stride
+access of one field with an aligned base one per word (or per run of equal mask bits in a
+word), 128 at most. Each cycle in which one of its mask or index register reads waits for an
+older vector instruction adds one.
+
+The trap of a fault at element i, and the new vl of a fault-only-first load that trims, take
+effect at that report. Elements 0 to i-1 may still be in flight then. They are performed, and
+every younger access of the hart that overlaps them, scalar or vector, comes after them, as
+the rules below say for any pending vector access. A FENCE waits for them.
 
 Elements of one instruction are performed in element order to any one word, and a segment's
 fields in field order. Between different words the order is free, for ordered indexed

@@ -481,34 +481,34 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
      - To tri_vec: the oldest instruction in flight finished, and its slot. Up to four
        instructions are in flight. On a fault at element i the elements before i are written
        first
-   * - m_clean_valid
+   * - m_check_valid
      - out
      - 1
-     - To the core: the oldest instruction not yet reported clean passed its checks and will
-       not fault, oldest first. Sent for checked accesses too, which the core does not wait
-       for
+     - To the core: check report of the oldest instruction not yet reported, once its checks
+       are done or have found its first faulting element. Sent for checked accesses too,
+       which the core does not wait for
+   * - m_check_fault, m_check_trim, m_check_misaligned
+     - out
+     - 1 each
+     - The instruction traps at element ``m_check_vstart``, or (trim) a fault-only-first load
+       stops there and vl becomes ``m_check_vstart`` without a trap. misaligned selects
+       address-misaligned over access fault. Neither: it will not fault
+   * - m_check_vstart, m_check_tval
+     - out
+     - 32, 32
+     - Element index and byte address of the first faulting element
    * - m_done_valid
      - out
      - 1
      - To the core: an instruction finished, oldest first. Every request it issued has been
        answered
-   * - m_done_fault, m_done_trim, m_done_misaligned, m_done_store
-     - out
-     - 1 each
-     - It trapped at element ``m_done_vstart``, or (trim) a fault-only-first load stopped
-       there and vl becomes ``m_done_vstart`` without a trap. misaligned selects
-       address-misaligned over access fault. store gives the kind of the instruction
-   * - m_done_vstart, m_done_tval
-     - out
-     - 32, 32
-     - Element index and byte address of the fault
    * - m_range_valid, m_range_store, m_range_indexed, m_range_first, m_range_last
      - out
      - 1, 1, 1, 32, 32
      - To the core: byte range of the oldest instruction whose range was not yet reported,
-       sent as soon as its operands are read. An indexed access reports its range once the
-       unit holds its own copy of the element addresses, and the probe answers for it from
-       then on
+       with its kind. An indexed access reports the whole address space once the unit holds
+       its own copy of the element addresses, possibly before it starts, and the probe answers
+       for it from then on. Other forms report after their setup
    * - s_probe_valid, s_probe_word, s_probe_store
      - in
      - 1, 30, 1

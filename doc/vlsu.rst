@@ -4,15 +4,15 @@ Vector load-store unit (tri_vlsu)
 Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes vector loads
 and stores from tri_vec in order, reads the registers it needs, checks and maps every
 element, sends word requests into the crossbar as bulk traffic and writes load data back in
-element order. Consecutive instructions overlap: the next one starts as soon as the address
-sequencer has sent the last request of the current one, and up to four instructions are in
-flight at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
+element order. Consecutive instructions overlap: the next one is checked while the current one
+still sends its requests, it starts as soon as the address sequencer has sent the last request
+of the current one, and up to four instructions are in flight at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
 ``interface.rst`` (Vector memory accesses).
 
 Design
 ------
 
-We split the unit into nine modules.
+We split the unit into ten modules.
 
 .. list-table::
    :header-rows: 1
@@ -20,25 +20,28 @@ We split the unit into nine modules.
    * - Module
      - Role
    * - tri_vlsu
-     - Top. Holds the next instruction, the list of instructions in flight, the check stage
-       and the request register, and sends the clean, range and done reports
+     - Top. Holds the next instruction, the check context, the list of instructions in
+       flight, the check stage and the request register, and sends the check, range and done
+       reports
    * - tri_vlsu_decode
      - Access form, element sizes, field count, register group sizes and the element count
        (evl) from the encoding, vtype and vl
    * - tri_vlsu_operand
-     - Reads v0, the index registers and the store data registers into the unit's own copies
+     - Reads v0 and the index registers into the check copies, which the sequencer's copies
+       take over at the start, and the store data registers into the data copy
    * - tri_vlsu_agen
      - Setup arithmetic for the byte range, the issue walker and the store data lanes
    * - tri_vlsu_walk
      - Element walker: the step register with its element, field and address, and the next
        step. Used twice, for the requests and for the checks
    * - tri_vlsu_precheck
-     - Check walker of an unchecked access with the element check, and the step counts that
-       pace the issue walker
+     - Check walker of an unchecked access with its own instruction registers, setup and
+       element check, and the step count that paces the issue walker
    * - tri_vlsu_check
      - Element check with the unit's ``tri_xbar_core_map`` and a ``tri_pmp``
    * - tri_vlsu_probe
-     - Compares a scalar word with the held element addresses of an indexed access
+     - Compares a scalar word with the held element addresses of up to two indexed accesses,
+       through one tri_vlsu_probe_slice each
    * - tri_vlsu_rsp
      - Tags, response capture, reordering and register writes (section Responses), and the
        compare of a probe with the requests in flight
@@ -47,9 +50,19 @@ Instructions in flight
 ----------------------
 
 An instruction from tri_vec first lands in the next-instruction register, so ``s_req_ready``
-is a register (high while that register is empty). The instruction moves on into the
-sequencer, which we call starting it, when all of these hold:
+is a register (high while that register is empty). The check context takes it from there,
+which we call launching it, in its first cycle there or as soon as the check context is free,
+unless a probe is raised or being answered. The check context reads the instruction's mask and index registers, walks its
+element checks and sends its check report (Checks), and follows it into the sequencer. It is
+free again once the instruction has started and its reads, its check report and, for an
+indexed access, its range are through. Because it takes every instruction in turn, an
+instruction is checked while the one in front of it still sends its requests, and neither a
+busy bank nor the four-instruction limit delays its report.
 
+The instruction moves on into the sequencer, which we call starting it, when all of these
+hold:
+
+- it is launched, or is launched in this cycle,
 - the sequencer is free, or the instruction in it is released in this cycle,
 - fewer than four instructions are in flight,
 - no instruction in flight has stopped at a fault, and
@@ -57,8 +70,8 @@ sequencer, which we call starting it, when all of these hold:
   start replaces.
 
 The instruction in the sequencer is released in the cycle its last step leaves the sequencer
-for the check stage, once its register reads are done, its range is reported and its clean
-report is sent. From then on it lives only in its tags and in the list.
+for the check stage, once its data reads are done and its range is reported. From then on it
+lives only in its tags and in the list.
 
 Each started instruction takes the next of four slots in turn, so the slot of the n-th
 instruction since reset is n mod 4. A slot holds whether the instruction is a store, whether
@@ -117,17 +130,26 @@ masked-off elements are neither accessed nor written.
 Operand reads
 -------------
 
-The operand reader goes through one list per instruction, one register per granted read: v0
-when the access is masked, then the index registers that hold body indices, then for a store
-the data registers that hold body elements. Data registers are read register by register
-across the fields (register 0 of every field, then register 1), so the fields of the first
-elements arrive first. A register is marked last unless it is read again later in the list,
-which happens when v0 or an index register is also part of the store data.
+The operand reader goes through two lists, one register per granted read. From the launch it
+reads, for the launched instruction, v0 when the access is masked and then the index registers
+that hold body indices, into the check copies (the mask and eight index registers). From the
+start it reads, for the instruction in the sequencer, the data registers of a store that hold
+body elements into the data copy (eight registers). Data registers are read register by
+register across the fields (register 0 of every field, then register 1), so the fields of the
+first elements arrive first. A register is marked last unless it is read again later by the
+same instruction, which happens when v0 or an index register is also part of the store data,
+and an instruction's data reads wait until its own mask and index reads are done.
+``m_rd_slot`` carries the slot the instruction has or will take at its start.
 
-Each register read lands in the unit's own copy (the mask, eight index registers and eight
-data registers) with a valid bit. The sequencer waits on the valid bit of the register it
-needs, so a unit-stride store streams behind its reads, and a younger instruction may
-overwrite the index registers of an indexed access once they are read.
+The two lists share the read port. When both have a read to make they take turns, cycle by
+cycle, so a data read that waits for an older writer never holds up the check of the next
+instruction, and the reverse.
+
+At the start, the sequencer's mask and index copies take over the check copies, together with
+a read granted in that cycle, and later reads of the same instruction land in both. Every copy
+has a valid bit per register. The sequencer waits on the valid bit of the register it needs,
+so a unit-stride store streams behind its reads, and a younger instruction may overwrite the
+index registers of an indexed access once they are read.
 
 Sequencer and pipeline
 ----------------------
@@ -182,12 +204,12 @@ The core runs the fast check of unit-stride, strided and segment accesses itself
 tri_vlsu samples with ``s_req_valid`` and ``s_req_instr``.
 
 - ``s_req_checked`` 1: the access passed the core's fast check. tri_vlsu maps every step but
-  does not check it, so the access never stops, and it sends its clean report in the first
-  cycle after the start. The core does not wait for that report. A PMP or MPRV change that
+  does not check it, so the access never stops, and it sends a clean check report two cycles
+  after its launch. The core does not wait for that report. A PMP or MPRV change that
   the core retires after such an access therefore never turns it into a fault.
 - ``s_req_checked`` 0: indexed accesses, accesses that failed the fast check and
-  fault-only-first loads. Every step is checked by the check walker as below, and clean is
-  reported once the last step has passed.
+  fault-only-first loads. Every step is checked by the check walker as below, and the check
+  report follows the last step or the first faulting one.
 
 The unit has no fast check of its own.
 
@@ -196,17 +218,18 @@ Element check
 
 Every step of an unchecked access is checked by the check walker, in element order, before
 its request is sent. The check walker is a second tri_vlsu_walk with its own
-``tri_vlsu_check``. It starts with the instruction and takes the same steps as the issue
-walker, from the same mask and index copies, one step per cycle, but it needs no tag, no
-store data and no crossbar ready. Its pace therefore depends only on the register reads and
-never on the unit's own requests or on other traffic.
+``tri_vlsu_check``, its own copy of the instruction fields and its own setup of the address of
+element vstart. It starts at the launch and takes the same steps as the issue walker, from
+the check copies, one step per cycle, but it needs no tag, no store data, no crossbar ready
+and no start. Its pace therefore depends only on the register reads and never on the unit's
+own requests, on an older instruction's requests or on other traffic.
 
 The two walkers count their steps. The issue walker may take step n only once the check
-walker has found steps 0 to n clean, or has stopped at step n. A step that stopped the
-check walker moves into the check stage marked, and from there it stops the instruction as
-below. No address is stored between the two walkers, because the issue walker computes the
-same addresses again from the same copies, which do not change while the instruction is in
-the sequencer.
+walker has found steps 0 to n clean, or has stopped at step n. When the check context moves on
+to the next instruction, the sequencer keeps the final count and whether the walk stopped. A
+step that stopped the check walker moves into the check stage marked, and from there it stops
+the instruction as below. No address is stored between the two walkers, because the issue
+walker computes the same addresses again from copies with the same contents.
 
 - An element whose address is not a multiple of its size is address-misaligned. A plain
   unit-stride access with a misaligned base is not packed, so its first active element
@@ -214,19 +237,19 @@ the sequencer.
 - An element whose word maps to the register block, the reserved range or outside the window
   (``TRI_DEST_REG`` or ``TRI_DEST_FAULT``), or which ``tri_pmp`` denies, has an access fault.
 
-The first faulting step stops the check walker, in the cycle after it was checked. The issue
-walker still sends the steps before it, and the faulting step then stops the sequencer from the
-check stage, so nothing at or after it is requested. Older steps are in the request register or
-in flight and complete, and done follows once they are performed. Done carries the element
-index as vstart and the byte address of the faulting element as tval (the first active element
-of a packed store step). A fault-only-first load that faults at an element above 0 reports trim
-instead of a fault. Fields of a faulting segment element that come before the faulting field
-have already been performed, which the V extension allows.
+The first faulting step stops the check walker, in the cycle after it was checked, and the
+check report carries its element index as vstart and the byte address of the faulting element
+as tval (the first active element of a packed store step). A fault-only-first load that faults
+at an element above 0 reports trim instead of a fault. The issue walker still sends the steps
+before it, and the faulting step then stops the sequencer from the check stage, so nothing at
+or after it is requested. Older steps are in the request register or in flight and complete,
+and done follows once they are performed. Fields of a faulting segment element that come
+before the faulting field are performed too, which the V extension allows.
 
 Reports
 -------
 
-Every instruction sends one range, at most one clean and one done, each kind in program order.
+Every instruction sends one range, one check report and one done, each kind in program order.
 
 .. list-table::
    :header-rows: 1
@@ -234,23 +257,25 @@ Every instruction sends one range, at most one clean and one done, each kind in 
    * - Report
      - When
    * - m_range_valid
-     - Setup 3 for unit-stride and strided forms. An indexed access reports once every index
-       register is in its copy, and it reports the whole address space (0 to 0xFFFF_FFFF) so
-       that the core relies on the probe. A wrapping range reports the whole address space
-       too, and an access with no element reports first 0xFFFF_FFFF and last 0
-   * - m_clean_valid
-     - A checked access two cycles after its start. An unchecked access two cycles after the
-       check walker took its last step, at most 5 + n cycles after its start for n steps
-       (below). Never for an access that faults or trims
+     - Setup 3 for unit-stride and strided forms. An indexed access reports from the check
+       context once every index register is in the check copy, and after the instruction in
+       front of it has reported. It reports the whole address space (0 to 0xFFFF_FFFF) so that
+       the core relies on the probe. A wrapping range reports the whole address space too,
+       and an access with no element reports first 0xFFFF_FFFF and last 0
+   * - m_check_valid
+     - A checked access two cycles after its launch. An unchecked access two cycles after the
+       check walker took its last step or stopped, at most 5 + n cycles after its launch for
+       n steps (below). Carries fault or trim with vstart, tval and misaligned
    * - m_done_valid, m_done
      - For the oldest instruction in flight, once it is released (or stopped with the check
        stage empty and its reads done) and every one of its tags is retired. Both are
        decoded from registers and are not registered again
 
-An instruction is released only after its range and clean are sent, and a younger one starts
-only then, so the reports of different instructions never cross. A stopped instruction blocks
-the next start until its done, and the fault fields of done (``m_done_fault``, trim,
-misaligned, vstart, tval) belong to it. ``m_done_store`` is the kind of the slot that reports.
+The check context sends the check reports and takes the instructions in turn, and the
+sequencer sends the ranges of unit-stride and strided forms for the instructions in turn, so
+the reports of one kind never cross. A stopped instruction blocks the next start until its
+done, but not the launch, so the check of the next instruction (the first of a trap handler,
+for example) goes on.
 
 Probe
 -----
@@ -263,11 +288,13 @@ together:
   whose response has not arrived and whose word is w (for a scalar load only store tags),
   and the step in the check stage. Every request of a released instruction is in one of
   these, and a request whose response has arrived is already performed at its bank;
-- the scan of the instruction in the sequencer when it is indexed, has reported its range and
-  either it or the probe is a store, because its later elements are not requested yet.
+- the scan of the instruction in the sequencer, and of the launched instruction waiting
+  behind it, each when it is indexed, has reported its range and either it or the probe is a
+  store, because their later elements are not requested yet.
 
-The scan compares w with the element addresses held in the index copy and rs1. One
-index register is compared per cycle, sixteen, eight or four elements at a time. An element
+The scan compares w with the element addresses held in the index copies and rs1. One index
+register of each scanned instruction is compared per cycle, sixteen, eight or four elements
+at a time. An element
 of len bytes (the fields times SEW/8) at address a touches w when 4w + 3 - a, taken modulo
 2^32, is below len + 3, so one subtraction per element covers a segment and an address
 that wraps. Only elements from vstart to evl - 1 with their mask bit count. The answer is a
@@ -275,14 +302,15 @@ one-cycle pulse on ``m_probe_done``. It comes in the cycle after the probe is fi
 probe that needs no scan. The request compare is registered in that first cycle and joins
 the answer of the scan.
 Otherwise the first cycle computes 4w + 3 - rs1, one index register follows per cycle, and
-the answer comes in the cycle after the register that hit or the last register, at most nine
-cycles after the probe is first seen. The probe ignores ``s_probe_valid`` in the cycle after an
+the answer comes in the cycle after the register that hit or the last register of either
+instruction, at most nine cycles after the probe is first seen. The probe ignores ``s_probe_valid`` in the cycle after an
 answer, while the core drops the request it has just had answered.
 
 Done releases every scalar access that waits on the instruction, so no probe is taken or
 answered in a cycle with a done. A scan still running then ends without an answer, and a
-probe that stays raised is taken again from the start. No instruction starts while a probe
-is raised or answered, so the index copy and rs1 stay those of the scanned instruction.
+probe that stays raised is taken again from the start. No instruction is launched or started
+while a probe is raised or answered, so the index copies and rs1 stay those of the scanned
+instructions.
 
 Requests
 --------
@@ -322,7 +350,7 @@ is always ready, register reads are granted at once and there is no mask.
      - cycle 7
      - as above
 
-Range is reported in cycle 6 and the clean of a checked access in cycle 3. An unchecked access
+Range is reported in cycle 6 and the check report of a checked access in cycle 3. An unchecked access
 presents its first request one cycle later than the table says, because its issue walker waits
 for the check walker's first step. A masked-off element costs one cycle, or one per run in a
 packed access. A packed load whose mask has holes inside a word sends one request per run of
@@ -333,46 +361,53 @@ register starts in the cycle the last step of the current one leaves the sequenc
 as the current one has reported its range (setup 3, four cycles after its start). Its first
 step follows in the next cycle, so back-to-back checked loads of one register or more each
 keep one request per cycle without a gap. An unchecked access releases the sequencer in the
-same way, because its check walker is done before its issue walker. Done no longer paces the
-unit: it only frees the slot.
+same way, because its check walker is done before its issue walker, and the next one is
+launched while it still sends its requests. Done does not pace the unit: it only frees the
+slot.
 
-The clean of an unchecked access comes at most 5 + n cycles after its start, where n is the
-number of steps from vstart to evl - 1: one per active element field, one per masked-off
-element, and for a packed access one per word or run. The worst case is a masked indexed
-access or one with vstart above 0, whose first check waits three cycles for v0 and the first
-index register or for the setup. Every cycle in which one of its mask or index reads waits
-for ``s_rd_grant`` adds one. The unit's own requests, tags and responses do not enter the
-figure. ``make unit-vlsu`` checks it with the responses held back (cases ``held_*``).
+The check report of an unchecked access comes at most 5 + n cycles after its launch, where n
+is the number of steps from vstart to evl - 1: one per active element field, one per
+masked-off element, and for a packed access one per word or run. The worst case is a masked
+indexed access or one with vstart above 0, whose first check waits three cycles for v0 and
+the first index register or for the setup. Every cycle in which one of its mask or index
+reads waits for ``s_rd_grant`` adds one, and so does every cycle in which such a read waits
+its turn behind a store data read of the instruction in front. The requests, tags and
+responses of the access and of the instructions in front of it do not enter the figure. The
+launch itself waits only for the check of the instruction in front, which is bounded the same
+way. ``make unit-vlsu`` checks the figure with the responses held back (cases ``held_*``).
 
 Timing and size
 ---------------
 
-The worst path runs from the probe word input through the subtraction of rs1 into the
-probe's key register. The worst register-to-register path is the start of the next
-instruction: it follows the issue walker's fire decision (the crossbar's ready, the tag
-count, the check walker's step count, the mask and index readiness) through the release
-condition into the enables of the instruction registers and the operand reader. The check
-walker's element check ends in its own verdict registers and does not reach the issue walker
-in the same cycle. Done is decoded from the slot registers only.
+The worst path runs from the probe word input through the subtraction of rs1 into a probe
+slice's key register. The worst register-to-register path runs in the issue walker, from its
+element register through the next element's index lookup and address add into its element
+address register. The start of the next instruction follows the issue walker's fire decision
+(the crossbar's ready, the tag count, the step count, the mask and index readiness) through
+the release condition into the enables of the instruction registers, the data reader and the
+take-over of the check copies. The check walker's element check ends in its own verdict
+registers and does not reach the issue walker in the same cycle. Done is decoded from the slot
+registers only.
 
-.. list-table:: ``make synth BLOCK=tri_vlsu FLOW_CORES=2`` (ASAP7, 3.0 ns), on 4408cc5
+.. list-table:: ``make synth BLOCK=tri_vlsu FLOW_CORES=2`` (ASAP7, 3.0 ns), on 39ed1e5
    :header-rows: 1
 
    * - Result
      - Value
    * - Setup slack, slow corner (WC)
-     - 999.1 ps (1732.3 ps at BC)
+     - 987.0 ps (1723.7 ps at BC)
    * - Worst register-to-register path, WC
-     - issue walker element to the operand reader's last flag, 1267.9 ps slack
+     - issue walker element to its element address, 1245.3 ps slack
    * - Hold slack
-     - 47.8 ps at WC, 3.2 ps at BC
+     - 42.5 ps at WC, 3.2 ps at BC
    * - Standard cells
-     - 56,220, of which 5,577 flops
+     - 67,200, of which 7,002 flops
    * - Area
-     - 7,108 um2
+     - 8,553 um2
 
-The unit had 51,614 cells on 6ce253f (``doc/implementation.rst``). The check walker with
-its element check adds about 4,600, net of the PMP check that the issue path no longer has.
+The unit had 56,220 cells with one check walker that followed the sequencer, on 4408cc5. The
+check copies, the second probe slice and the check walker's own instruction registers and
+setup add about 11,000.
 
 Responses
 ---------
