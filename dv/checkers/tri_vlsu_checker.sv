@@ -370,6 +370,6 @@ bind tri_vlsu tri_vlsu_cover u_cover (
     .misaligned   (m_check_valid && m_check_fault && m_check_misaligned),
     .buserr       (buserr_valid),
     .request_stall(m_mem_req_valid && !m_mem_req_ready),
-    .clean_ahead  (report_now && ~bind_checked_reg && ~check_stop && ~alloc_ready && ~seq_done),
-    .clean_before (report_now && ~bind_checked_reg && ~check_stop && next_bound && front_reg)
+    .clean_ahead  (check_report && ~check_stop && ~alloc_ready && ~seq_done),
+    .clean_before (check_report && ~check_stop && front_reg && check_slot_reg != front_slot_reg)
 );

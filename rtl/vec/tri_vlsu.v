@@ -81,74 +81,158 @@ module tri_vlsu #(
   localparam integer SlotW = `TRI_VLSU_SLOT_W;
   localparam integer CountW = `TRI_VLSU_TAG_W + 1;
   localparam integer StepW = VLW + 1;
+  localparam integer VtypeW = 5;
 
   // ---------------------------------------------------------------------------------------
-  // NEXT INSTRUCTION
+  // WAITING INSTRUCTIONS
   // ---------------------------------------------------------------------------------------
-  // tri_vec hands the instruction into this register, so that ready is a register and the
-  // start below can follow the sequencer's last step in the same cycle. Its checks and its mask
-  // and index reads begin here, ahead of the start.
-  reg            next_valid_reg;
-  reg  [   31:0] next_instr_reg;
-  reg  [   31:0] next_rs1_reg;
-  reg  [   31:0] next_rs2_reg;
-  reg  [   31:0] next_vtype_reg;
-  reg  [VLW-1:0] next_vl_reg;
-  reg  [VLW-1:0] next_vstart_reg;
-  reg            next_checked_reg;
+  // An accepted instruction waits in the entry of its slot until it starts. The n-th
+  // instruction since reset takes slot n mod 4, as tri_vec numbers them, and no more than four
+  // are accepted and not yet done, so a slot is free again before it is reused. An entry
+  // also keeps the verdict of the element checks and whether the range was reported.
+  reg  [       Slots-1:0] wait_valid_reg;
+  reg  [       Slots-1:0] wait_checked_reg;
+  reg  [       Slots-1:0] wait_walked_reg;
+  reg  [       Slots-1:0] wait_stop_reg;
+  reg  [       Slots-1:0] wait_range_reg;
+  reg  [            31:0] wait_instr_reg                    [0:Slots-1];
+  reg  [            31:0] wait_rs1_reg                      [0:Slots-1];
+  reg  [            31:0] wait_rs2_reg                      [0:Slots-1];
+  reg  [      VtypeW-1:0] wait_vtype_reg                    [0:Slots-1];
+  reg  [         VLW-1:0] wait_vl_reg                       [0:Slots-1];
+  reg  [         VLW-1:0] wait_vstart_reg                   [0:Slots-1];
+  reg  [       StepW-1:0] wait_count_reg                    [0:Slots-1];
 
-  wire           accept = s_req_valid && s_req_ready;
-  wire           start_now;
+  reg  [       SlotW-1:0] accept_slot_reg;
+  reg  [             2:0] pending_reg;
+  reg                     stage_valid_reg;
+  reg  [       SlotW-1:0] stage_slot_reg;
+  reg                     stage_checked_reg;
+  reg                     stage_indexed_reg;
+  reg                     stage_store_reg;
+
+  wire                    accept = s_req_valid && s_req_ready;
+  wire                    done_now;
+  wire                    start_now;
+  wire [       SlotW-1:0] start_slot;
+  wire                    check_report;
+  wire                    check_range;
+  wire [       SlotW-1:0] check_slot;
+  wire [       StepW-1:0] checked_count;
+  wire                    check_stop;
+
+  // Nothing is taken while the unit is in reset.
+  assign s_req_ready = (pending_reg != 3'd4) && rst_n;
+
+  integer i;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_valid_reg   <= 1'b0;
-      next_instr_reg   <= 32'd0;
-      next_rs1_reg     <= 32'd0;
-      next_rs2_reg     <= 32'd0;
-      next_vtype_reg   <= 32'd0;
-      next_vl_reg      <= {VLW{1'b0}};
-      next_vstart_reg  <= {VLW{1'b0}};
-      next_checked_reg <= 1'b0;
-    end else if (accept) begin
-      next_valid_reg   <= 1'b1;
-      next_instr_reg   <= s_req_instr;
-      next_rs1_reg     <= s_req_rs1;
-      next_rs2_reg     <= s_req_rs2;
-      next_vtype_reg   <= s_req_vtype;
-      next_vl_reg      <= s_req_vl;
-      next_vstart_reg  <= s_req_vstart;
-      next_checked_reg <= s_req_checked;
-    end else if (start_now) begin
-      next_valid_reg <= 1'b0;
+      wait_valid_reg    <= {Slots{1'b0}};
+      wait_checked_reg  <= {Slots{1'b0}};
+      wait_walked_reg   <= {Slots{1'b0}};
+      wait_stop_reg     <= {Slots{1'b0}};
+      wait_range_reg    <= {Slots{1'b0}};
+      accept_slot_reg   <= {SlotW{1'b0}};
+      pending_reg       <= 3'd0;
+      stage_valid_reg   <= 1'b0;
+      stage_slot_reg    <= {SlotW{1'b0}};
+      stage_checked_reg <= 1'b0;
+      stage_indexed_reg <= 1'b0;
+      stage_store_reg   <= 1'b0;
+      for (i = 0; i < Slots; i = i + 1) begin
+        wait_instr_reg[i]  <= 32'd0;
+        wait_rs1_reg[i]    <= 32'd0;
+        wait_rs2_reg[i]    <= 32'd0;
+        wait_vtype_reg[i]  <= {VtypeW{1'b0}};
+        wait_vl_reg[i]     <= {VLW{1'b0}};
+        wait_vstart_reg[i] <= {VLW{1'b0}};
+        wait_count_reg[i]  <= {StepW{1'b0}};
+      end
+    end else begin
+      if (accept) begin
+        accept_slot_reg <= accept_slot_reg + {{(SlotW - 1) {1'b0}}, 1'b1};
+      end
+      pending_reg       <= pending_reg + {2'b00, accept} - {2'b00, done_now};
+      stage_valid_reg   <= accept;
+      stage_slot_reg    <= accept_slot_reg;
+      stage_checked_reg <= s_req_checked;
+      stage_indexed_reg <= s_req_instr[`TRI_VMOP_LSB];
+      stage_store_reg   <= (s_req_instr[6:0] == `TRI_OPC_STORE_FP);
+      for (i = 0; i < Slots; i = i + 1) begin
+        if (accept && accept_slot_reg == i[SlotW-1:0]) begin
+          wait_valid_reg[i]   <= 1'b1;
+          wait_checked_reg[i] <= s_req_checked;
+          wait_walked_reg[i]  <= s_req_checked;
+          wait_stop_reg[i]    <= 1'b0;
+          wait_range_reg[i]   <= 1'b0;
+          wait_instr_reg[i]   <= s_req_instr;
+          wait_rs1_reg[i]     <= s_req_rs1;
+          wait_rs2_reg[i]     <= s_req_rs2;
+          wait_vtype_reg[i]   <= s_req_vtype[VtypeW-1:0];
+          wait_vl_reg[i]      <= s_req_vl;
+          wait_vstart_reg[i]  <= s_req_vstart;
+        end else begin
+          if (start_now && start_slot == i[SlotW-1:0]) begin
+            wait_valid_reg[i] <= 1'b0;
+          end
+          if (check_report && check_slot == i[SlotW-1:0]) begin
+            wait_walked_reg[i] <= 1'b1;
+            wait_stop_reg[i]   <= check_stop;
+            wait_count_reg[i]  <= checked_count;
+          end
+          if ((stage_valid_reg && ~stage_indexed_reg && stage_slot_reg == i[SlotW-1:0]) ||
+              (check_range && check_slot == i[SlotW-1:0])) begin
+            wait_range_reg[i] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
-  // Nothing is taken while the unit is in reset.
-  assign s_req_ready = ~next_valid_reg && rst_n;
+  wire [Slots-1:0] wait_indexed;
+  wire [Slots-1:0] wait_store;
+
+  genvar w;
+  generate
+    for (w = 0; w < Slots; w = w + 1) begin : g_wait
+      assign wait_indexed[w] = wait_instr_reg[w][`TRI_VMOP_LSB];
+      assign wait_store[w]   = (wait_instr_reg[w][6:0] == `TRI_OPC_STORE_FP);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------
   // INSTRUCTION
   // ---------------------------------------------------------------------------------------
-  wire           dec_store;
-  wire           dec_masked;
-  wire           dec_strided;
-  wire           dec_indexed;
-  wire           dec_fault_first;
-  wire           dec_packing;
-  wire [    2:0] dec_fields;
-  wire [    1:0] dec_eew_log;
-  wire [    1:0] dec_index_eew_log;
-  wire [    1:0] dec_field_regs_log;
-  wire [VLW-1:0] dec_evl;
-  wire [    3:0] dec_data_regs;
-  wire [    3:0] dec_index_regs;
+  // The sequencer starts the entry of the next slot in turn.
+  reg  [    SlotW-1:0] tail_slot_reg;
+
+  wire [         31:0] head_instr = wait_instr_reg[tail_slot_reg];
+  wire [         31:0] head_rs1 = wait_rs1_reg[tail_slot_reg];
+  wire [         31:0] head_rs2 = wait_rs2_reg[tail_slot_reg];
+  wire [      VLW-1:0] head_vstart = wait_vstart_reg[tail_slot_reg];
+
+  assign start_slot = tail_slot_reg;
+
+  wire                 dec_store;
+  wire                 dec_masked;
+  wire                 dec_strided;
+  wire                 dec_indexed;
+  wire                 dec_fault_first;
+  wire                 dec_packing;
+  wire [          2:0] dec_fields;
+  wire [          1:0] dec_eew_log;
+  wire [          1:0] dec_index_eew_log;
+  wire [          1:0] dec_field_regs_log;
+  wire [      VLW-1:0] dec_evl;
+  wire [          3:0] dec_data_regs;
+  wire [          3:0] dec_index_regs;
 
   tri_vlsu_decode u_decode (
-      .instr         (next_instr_reg),
-      .vtype         (next_vtype_reg),
-      .vl            (next_vl_reg),
-      .base_low      (next_rs1_reg[1:0]),
+      .instr         (head_instr),
+      .vtype         ({{(32 - VtypeW) {1'b0}}, wait_vtype_reg[tail_slot_reg]}),
+      .vl            (wait_vl_reg[tail_slot_reg]),
+      .base_low      (head_rs1[1:0]),
       .store         (dec_store),
       .masked        (dec_masked),
       .strided       (dec_strided),
@@ -178,8 +262,10 @@ module tri_vlsu #(
   reg  [    1:0] field_regs_log_reg;
   reg  [VLW-1:0] evl_reg;
   reg  [VLW-1:0] vstart_reg;
+  reg  [    3:0] data_regs_reg;
   reg  [    3:0] index_regs_reg;
   reg  [ RW-1:0] vd_reg;
+  reg  [ RW-1:0] vs2_reg;
   reg  [   31:0] base_reg;
   reg  [   31:0] stride_reg;
 
@@ -216,12 +302,14 @@ module tri_vlsu #(
       field_regs_log_reg <= 2'd0;
       evl_reg            <= {VLW{1'b0}};
       vstart_reg         <= {VLW{1'b0}};
+      data_regs_reg      <= 4'd0;
       index_regs_reg     <= 4'd0;
       vd_reg             <= {RW{1'b0}};
+      vs2_reg            <= {RW{1'b0}};
       base_reg           <= 32'd0;
       stride_reg         <= 32'd0;
     end else if (start_now) begin
-      checked_reg        <= next_checked_reg;
+      checked_reg        <= wait_checked_reg[tail_slot_reg];
       store_reg          <= dec_store;
       masked_reg         <= dec_masked;
       strided_reg        <= dec_strided;
@@ -232,87 +320,98 @@ module tri_vlsu #(
       index_eew_log_reg  <= dec_index_eew_log;
       field_regs_log_reg <= dec_field_regs_log;
       evl_reg            <= dec_evl;
-      vstart_reg         <= next_vstart_reg;
+      vstart_reg         <= head_vstart;
+      data_regs_reg      <= dec_data_regs;
       index_regs_reg     <= dec_index_regs;
-      vd_reg             <= next_instr_reg[`TRI_VVD_LSB+:RW];
-      base_reg           <= next_rs1_reg;
-      stride_reg         <= next_rs2_reg;
+      vd_reg             <= head_instr[`TRI_VVD_LSB+:RW];
+      vs2_reg            <= head_instr[`TRI_VVS2_LSB+:RW];
+      base_reg           <= head_rs1;
+      stride_reg         <= head_rs2;
     end
   end
 
-  wire launch_some = (next_vstart_reg < dec_evl);
-  wire launch_direct = launch_some && ~dec_indexed && (next_vstart_reg == {VLW{1'b0}});
+  // The operand reads and the first step start from the decoder in the start cycle, and from
+  // the instruction registers after it.
+  wire cur_masked = start_now ? dec_masked : masked_reg;
+  wire cur_indexed = start_now ? dec_indexed : indexed_reg;
+  wire cur_store = start_now ? dec_store : store_reg;
+  wire [RW-1:0] cur_vd = start_now ? head_instr[`TRI_VVD_LSB+:RW] : vd_reg;
+  wire [RW-1:0] cur_vs2 = start_now ? head_instr[`TRI_VVS2_LSB+:RW] : vs2_reg;
+  wire [2:0] cur_fields = start_now ? dec_fields : fields_reg;
+  wire [1:0] cur_field_regs_log = start_now ? dec_field_regs_log : field_regs_log_reg;
+  wire [3:0] cur_data_regs = start_now ? dec_data_regs : data_regs_reg;
+  wire [3:0] cur_index_regs = start_now ? dec_index_regs : index_regs_reg;
+
+  wire launch_some = (head_vstart < dec_evl);
+  wire launch_direct = launch_some && ~dec_indexed && (head_vstart == {VLW{1'b0}});
   wire launch_pending = launch_some && ~launch_direct;
 
   // ---------------------------------------------------------------------------------------
-  // CHECK CONTEXT
+  // CHECK SELECTION
   // ---------------------------------------------------------------------------------------
-  // The check context takes each instruction in turn as soon as it is in the next register
-  // and the instruction before has been checked, and follows it into the sequencer. It reads
-  // the mask and index registers, walks the element checks and sends the check report, so
-  // that the report waits for no request, neither the instruction's own nor an older one's.
-  reg bind_reg;
-  reg bind_front_reg;
-  reg bind_checked_reg;
-  reg bind_indexed_reg;
-  reg bind_store_reg;
-  reg bind_fault_first_reg;
-  reg report_sent_reg;
-  reg bind_range_sent_reg;
+  // The check walker takes an unchecked instruction from its entry in the cycle after it is
+  // accepted, or later while the walker or a probe still uses the check copies. The core
+  // sends nothing after an unchecked instruction until its check report, so at most one waits.
+  // A probe points the selection at the waiting instruction whose copies it loads and scans.
+  reg              launch_wait_reg;
+  reg  [SlotW-1:0] launch_slot_reg;
+  reg              check_busy_reg;
+  reg  [SlotW-1:0] check_slot_reg;
+  reg              owner_valid_reg;
+  reg  [SlotW-1:0] owner_slot_reg;
 
-  wire probe_busy;
-  wire report_now;
-  wire range_now_bind;
-  wire check_stop;
-  wire checks_done;
-  wire check_reads_done;
-  wire check_index_done;
+  wire             probe_busy;
+  wire             probe_reload;
+  wire [SlotW-1:0] probe_slot;
+  wire             check_reads_done;
 
-  wire next_bound = bind_reg && ~bind_front_reg;
-  wire bind_finished = check_reads_done && report_sent_reg &&
-      (~bind_indexed_reg || bind_range_sent_reg);
-  wire bind_release = bind_reg && bind_front_reg && bind_finished;
+  wire             launch_ready = (stage_valid_reg && ~stage_checked_reg) || launch_wait_reg;
+  wire [SlotW-1:0] launch_slot = launch_wait_reg ? launch_slot_reg : stage_slot_reg;
+  wire             copies_free = ~check_busy_reg && check_reads_done;
+  wire             probe_quiet = ~s_probe_valid && ~probe_busy;
+  wire             check_launch = launch_ready && copies_free && probe_quiet;
+  wire             reload_launch = probe_reload && copies_free;
+  wire [SlotW-1:0] select_slot = probe_busy ? probe_slot : launch_slot;
 
-  // A launch replaces the check copies and a start the issue copies, so neither is made while
-  // the probe may scan them.
-  wire probe_quiet = ~s_probe_valid && ~probe_busy;
-  wire check_launch = next_valid_reg && ~next_bound && (~bind_reg || bind_release) &&
-      probe_quiet;
+  wire             sel_store;
+  wire             sel_masked;
+  wire             sel_strided;
+  wire             sel_indexed;
+  wire             sel_fault_first;
+  wire             sel_packing;
+  wire [      2:0] sel_fields;
+  wire [      1:0] sel_eew_log;
+  wire [      1:0] sel_index_eew_log;
+  wire [      1:0] sel_field_regs_log;
+  wire [  VLW-1:0] sel_evl;
+  wire [      3:0] sel_data_regs;
+  wire [      3:0] sel_index_regs;
+  wire [     31:0] sel_instr = wait_instr_reg[select_slot];
+  wire [     31:0] sel_rs1 = wait_rs1_reg[select_slot];
+  wire [  VLW-1:0] sel_vstart = wait_vstart_reg[select_slot];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bind_reg             <= 1'b0;
-      bind_front_reg       <= 1'b0;
-      bind_checked_reg     <= 1'b0;
-      bind_indexed_reg     <= 1'b0;
-      bind_store_reg       <= 1'b0;
-      bind_fault_first_reg <= 1'b0;
-      report_sent_reg      <= 1'b0;
-      bind_range_sent_reg  <= 1'b0;
-    end else if (check_launch) begin
-      bind_reg             <= 1'b1;
-      bind_front_reg       <= start_now;
-      bind_checked_reg     <= next_checked_reg;
-      bind_indexed_reg     <= dec_indexed;
-      bind_store_reg       <= dec_store;
-      bind_fault_first_reg <= dec_fault_first;
-      report_sent_reg      <= 1'b0;
-      bind_range_sent_reg  <= 1'b0;
-    end else begin
-      if (bind_release) begin
-        bind_reg <= 1'b0;
-      end
-      if (start_now) begin
-        bind_front_reg <= 1'b1;
-      end
-      if (report_now) begin
-        report_sent_reg <= 1'b1;
-      end
-      if (range_now_bind) begin
-        bind_range_sent_reg <= 1'b1;
-      end
-    end
-  end
+  tri_vlsu_decode u_select_decode (
+      .instr         (sel_instr),
+      .vtype         ({{(32 - VtypeW) {1'b0}}, wait_vtype_reg[select_slot]}),
+      .vl            (wait_vl_reg[select_slot]),
+      .base_low      (sel_rs1[1:0]),
+      .store         (sel_store),
+      .masked        (sel_masked),
+      .strided       (sel_strided),
+      .indexed       (sel_indexed),
+      .fault_first   (sel_fault_first),
+      .packing       (sel_packing),
+      .fields        (sel_fields),
+      .eew_log       (sel_eew_log),
+      .index_eew_log (sel_index_eew_log),
+      .field_regs_log(sel_field_regs_log),
+      .evl           (sel_evl),
+      .data_regs     (sel_data_regs),
+      .index_regs    (sel_index_regs)
+  );
+
+  wire sel_some = (sel_vstart < sel_evl);
+  wire sel_direct = sel_some && ~sel_indexed && (sel_vstart == {VLW{1'b0}});
 
   // ---------------------------------------------------------------------------------------
   // OPERANDS
@@ -327,52 +426,50 @@ module tri_vlsu #(
   wire [7:0] index_valid;
   wire [`TRI_VLSU_GROUP_W-1:0] data_copy;
   wire [7:0] data_valid;
+  wire index_done;
   wire reads_done;
 
-  reg [SlotW-1:0] tail_slot_reg;
   reg [SlotW-1:0] front_slot_reg;
 
   tri_vlsu_operand u_operand (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .check_launch        (check_launch),
-      .check_masked        (dec_masked),
-      .check_indexed       (dec_indexed),
-      .check_store         (dec_store),
-      .check_vd            (next_instr_reg[`TRI_VVD_LSB+:RW]),
-      .check_vs2           (next_instr_reg[`TRI_VVS2_LSB+:RW]),
-      .check_fields        (dec_fields),
-      .check_field_regs_log(dec_field_regs_log),
-      .check_data_regs     (dec_data_regs),
-      .check_index_regs    (dec_index_regs),
-      .check_slot          (bind_front_reg ? front_slot_reg : tail_slot_reg),
-      .check_front         (bind_reg && bind_front_reg),
-      .start               (start_now),
-      .start_store         (dec_store),
-      .start_vd            (next_instr_reg[`TRI_VVD_LSB+:RW]),
-      .start_fields        (dec_fields),
-      .start_field_regs_log(dec_field_regs_log),
-      .start_data_regs     (dec_data_regs),
-      .data_slot           (front_slot_reg),
-      .m_rd_slot           (m_rd_slot),
-      .m_rd_valid          (m_rd_valid),
-      .s_rd_grant          (s_rd_grant),
-      .m_rd_reg            (m_rd_reg),
-      .m_rd_last           (m_rd_last),
-      .s_rd_data           (s_rd_data),
-      .check_mask          (check_mask),
-      .check_mask_valid    (check_mask_valid),
-      .check_index_copy    (check_index_copy),
-      .check_index_valid   (check_index_valid),
-      .check_index_done    (check_index_done),
-      .check_reads_done    (check_reads_done),
-      .mask                (mask),
-      .mask_valid          (mask_valid),
-      .index_copy          (index_copy),
-      .index_valid         (index_valid),
-      .data_copy           (data_copy),
-      .data_valid          (data_valid),
-      .reads_done          (reads_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .check_launch     (check_launch || reload_launch),
+      .check_masked     (sel_masked),
+      .check_indexed    (sel_indexed),
+      .check_vs2        (sel_instr[`TRI_VVS2_LSB+:RW]),
+      .check_index_regs (sel_index_regs),
+      .check_slot       (select_slot),
+      .start            (start_now),
+      .masked           (cur_masked),
+      .indexed          (cur_indexed),
+      .store            (cur_store),
+      .vd               (cur_vd),
+      .vs2              (cur_vs2),
+      .fields           (cur_fields),
+      .field_regs_log   (cur_field_regs_log),
+      .data_regs        (cur_data_regs),
+      .index_regs       (cur_index_regs),
+      .issue_slot       (start_now ? tail_slot_reg : front_slot_reg),
+      .m_rd_slot        (m_rd_slot),
+      .m_rd_valid       (m_rd_valid),
+      .s_rd_grant       (s_rd_grant),
+      .m_rd_reg         (m_rd_reg),
+      .m_rd_last        (m_rd_last),
+      .s_rd_data        (s_rd_data),
+      .check_mask       (check_mask),
+      .check_mask_valid (check_mask_valid),
+      .check_index_copy (check_index_copy),
+      .check_index_valid(check_index_valid),
+      .check_reads_done (check_reads_done),
+      .mask             (mask),
+      .mask_valid       (mask_valid),
+      .index_copy       (index_copy),
+      .index_valid      (index_valid),
+      .data_copy        (data_copy),
+      .data_valid       (data_valid),
+      .index_done       (index_done),
+      .reads_done       (reads_done)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -393,11 +490,6 @@ module tri_vlsu #(
   wire           step_reg_last;
   wire           seq_done;
   wire           seq_last;
-  wire           range_valid;
-  wire           range_empty;
-  wire           range_wrap;
-  wire [   31:0] range_low;
-  wire [   31:0] range_high;
 
   tri_vlsu_agen u_agen (
       .clk            (clk),
@@ -406,8 +498,8 @@ module tri_vlsu #(
       .launch         (start_now),
       .launch_direct  (launch_direct),
       .launch_pending (launch_pending),
-      .launch_addr    (next_rs1_reg),
-      .launch_elem    (next_vstart_reg),
+      .launch_addr    (head_rs1),
+      .launch_elem    (head_vstart),
       .kill           (kill),
       .base           (base_reg),
       .stride         (stride_reg),
@@ -441,12 +533,7 @@ module tri_vlsu #(
       .step_wdata     (step_wdata),
       .step_reg_last  (step_reg_last),
       .seq_done       (seq_done),
-      .seq_last       (seq_last),
-      .range_valid    (range_valid),
-      .range_empty    (range_empty),
-      .range_wrap     (range_wrap),
-      .range_low      (range_low),
-      .range_high     (range_high)
+      .seq_last       (seq_last)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -454,21 +541,18 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // The check walker runs from the launch of an unchecked access, on its own copy of the steps,
   // and lets the issue walker take only the steps it has found clean and the step it stopped
-  // at. A checked access is not walked. Once the check context has moved on, the sequencer
-  // keeps the verdict of its instruction.
-  wire [StepW-1:0] checked_count;
+  // at. A checked access is not walked. The entry, and once it has started the sequencer,
+  // keeps the verdict after the walker has moved on.
+  reg check_indexed_reg;
+  reg check_trim_first_reg;
+  reg report_sent_reg;
+  reg check_range_sent_reg;
+
+  wire checks_done;
   wire fault_misaligned;
   wire [VLW-1:0] fault_elem;
   wire [31:0] fault_addr;
-  wire [31:0] check_base;
   wire check_store;
-  wire check_masked;
-  wire [2:0] check_fields;
-  wire [1:0] check_eew_log;
-  wire [1:0] check_index_eew_log;
-  wire [3:0] check_index_regs;
-  wire [VLW-1:0] check_vstart;
-  wire [VLW-1:0] check_evl;
 
   tri_vlsu_precheck #(
       .WINDOW_BASE(WINDOW_BASE),
@@ -482,22 +566,21 @@ module tri_vlsu #(
       .pmp_machine          (pmp_machine),
       .region_cfg           (region_cfg),
       .launch               (check_launch),
-      .launch_direct        (launch_direct && ~next_checked_reg),
-      .launch_pending       (launch_pending && ~next_checked_reg),
-      .launch_addr          (next_rs1_reg),
-      .launch_stride        (next_rs2_reg),
-      .launch_elem          (next_vstart_reg),
-      .launch_evl           (dec_evl),
-      .launch_store         (dec_store),
-      .launch_masked        (dec_masked),
-      .launch_strided       (dec_strided),
-      .launch_indexed       (dec_indexed),
-      .launch_packing       (dec_packing),
-      .launch_fields        (dec_fields),
-      .launch_eew_log       (dec_eew_log),
-      .launch_index_eew_log (dec_index_eew_log),
-      .launch_field_regs_log(dec_field_regs_log),
-      .launch_index_regs    (dec_index_regs),
+      .launch_direct        (sel_direct),
+      .launch_pending       (sel_some && ~sel_direct),
+      .launch_addr          (sel_rs1),
+      .launch_stride        (wait_rs2_reg[select_slot]),
+      .launch_elem          (sel_vstart),
+      .launch_evl           (sel_evl),
+      .launch_store         (sel_store),
+      .launch_masked        (sel_masked),
+      .launch_strided       (sel_strided),
+      .launch_indexed       (sel_indexed),
+      .launch_packing       (sel_packing),
+      .launch_fields        (sel_fields),
+      .launch_eew_log       (sel_eew_log),
+      .launch_index_eew_log (sel_index_eew_log),
+      .launch_field_regs_log(sel_field_regs_log),
       .mask                 (check_mask),
       .mask_valid           (check_mask_valid),
       .index_copy           (check_index_copy),
@@ -508,42 +591,95 @@ module tri_vlsu #(
       .fault_misaligned     (fault_misaligned),
       .fault_elem           (fault_elem),
       .fault_addr           (fault_addr),
-      .base                 (check_base),
-      .store                (check_store),
-      .masked               (check_masked),
-      .fields               (check_fields),
-      .eew_log              (check_eew_log),
-      .index_eew_log        (check_index_eew_log),
-      .index_regs           (check_index_regs),
-      .vstart               (check_vstart),
-      .evl                  (check_evl)
+      .store                (check_store)
   );
 
+  // An indexed access reports its range, the whole address space, as soon as its index
+  // registers are in the check copies, and its check report waits for that.
+  assign check_range = check_busy_reg && check_indexed_reg && ~check_range_sent_reg &&
+      check_reads_done;
+  assign check_report = check_busy_reg && ~report_sent_reg && (checks_done || check_stop) &&
+      (~check_indexed_reg || check_range_sent_reg);
+  assign check_slot = check_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      launch_wait_reg      <= 1'b0;
+      launch_slot_reg      <= {SlotW{1'b0}};
+      check_busy_reg       <= 1'b0;
+      check_slot_reg       <= {SlotW{1'b0}};
+      check_indexed_reg    <= 1'b0;
+      check_trim_first_reg <= 1'b0;
+      report_sent_reg      <= 1'b0;
+      check_range_sent_reg <= 1'b0;
+      owner_valid_reg      <= 1'b0;
+      owner_slot_reg       <= {SlotW{1'b0}};
+    end else begin
+      if (check_launch) begin
+        launch_wait_reg <= 1'b0;
+      end else if (stage_valid_reg && ~stage_checked_reg) begin
+        launch_wait_reg <= 1'b1;
+        launch_slot_reg <= stage_slot_reg;
+      end
+      if (check_launch) begin
+        check_busy_reg       <= 1'b1;
+        check_slot_reg       <= launch_slot;
+        check_indexed_reg    <= sel_indexed;
+        check_trim_first_reg <= sel_fault_first;
+        report_sent_reg      <= 1'b0;
+        check_range_sent_reg <= 1'b0;
+      end else begin
+        if (check_report) begin
+          report_sent_reg <= 1'b1;
+        end
+        if (check_range) begin
+          check_range_sent_reg <= 1'b1;
+        end
+        if (report_sent_reg) begin
+          check_busy_reg <= 1'b0;
+        end
+      end
+      if (check_launch || reload_launch) begin
+        owner_valid_reg <= 1'b1;
+        owner_slot_reg  <= select_slot;
+      end
+    end
+  end
+
   // ISSUE PERMISSION
+  // Until its verdict is known, the instruction in the sequencer is the one the check walker
+  // runs on, and its live step count paces the issue walker.
   reg  [StepW-1:0] issue_count_reg;
   reg  [StepW-1:0] front_count_reg;
   reg              front_stop_reg;
+  reg              front_walked_reg;
 
-  wire             live = bind_reg && bind_front_reg;
-  wire [StepW-1:0] allowed_count = live ? checked_count : front_count_reg;
-  wire             allowed_stop = live ? check_stop : front_stop_reg;
+  wire             head_verdict = check_report && (check_slot == tail_slot_reg);
+  wire             front_verdict = check_report && (check_slot == front_slot_reg) && front_reg;
+  wire [StepW-1:0] allowed_count = front_walked_reg ? front_count_reg : checked_count;
+  wire             allowed_stop = front_walked_reg ? front_stop_reg : check_stop;
   wire             issue_fault = allowed_stop && (issue_count_reg == allowed_count);
   wire             issue_allowed = (issue_count_reg < allowed_count) || issue_fault;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_count_reg <= {StepW{1'b0}};
-      front_count_reg <= {StepW{1'b0}};
-      front_stop_reg  <= 1'b0;
+      issue_count_reg  <= {StepW{1'b0}};
+      front_count_reg  <= {StepW{1'b0}};
+      front_stop_reg   <= 1'b0;
+      front_walked_reg <= 1'b0;
+    end else if (start_now) begin
+      issue_count_reg  <= {StepW{1'b0}};
+      front_walked_reg <= wait_walked_reg[tail_slot_reg] || head_verdict;
+      front_count_reg  <= head_verdict ? checked_count : wait_count_reg[tail_slot_reg];
+      front_stop_reg   <= head_verdict ? check_stop : wait_stop_reg[tail_slot_reg];
     end else begin
-      if (start_now) begin
-        issue_count_reg <= {StepW{1'b0}};
-      end else if (step_fire) begin
+      if (step_fire) begin
         issue_count_reg <= issue_count_reg + {{(StepW - 1) {1'b0}}, 1'b1};
       end
-      if (bind_release) begin
-        front_count_reg <= checked_count;
-        front_stop_reg  <= check_stop;
+      if (front_verdict) begin
+        front_walked_reg <= 1'b1;
+        front_count_reg  <= checked_count;
+        front_stop_reg   <= check_stop;
       end
     end
   end
@@ -571,19 +707,16 @@ module tri_vlsu #(
   // of its instruction that are still in use and reports done once it is released and its
   // count is zero. The oldest slot reports first.
   reg [SlotW-1:0] head_slot_reg;
-  reg [2:0] flight_reg;
   reg [Slots-1:0] slot_valid_reg;
   reg [Slots-1:0] slot_released_reg;
   reg [CountW-1:0] slot_count_reg[0:Slots-1];
-
-  wire done_now;
 
   // ---------------------------------------------------------------------------------------
   // CHECK STAGE
   // ---------------------------------------------------------------------------------------
   // A step is held here with its mapping and the slot and kind of its instruction. It
   // allocates a tag and moves to the request register, or, when the check walker stopped at
-  // it, it stops the instruction at its element.
+  // it, it stops the instruction.
   reg c_valid_reg;
   reg c_store_reg;
   reg [SlotW-1:0] c_slot_reg;
@@ -730,9 +863,11 @@ module tri_vlsu #(
   // ---------------------------------------------------------------------------------------
   // REPORTS
   // ---------------------------------------------------------------------------------------
-  // Every instruction sends exactly one check report, from the check context, and one range,
-  // from the check context for an indexed access and from the sequencer otherwise, so the
-  // reports of different instructions keep program order.
+  // Every instruction sends exactly one check report and one range, in program order. A
+  // checked instruction reports clean, and one that is not indexed its range, in the cycle
+  // after it is accepted. The check walker reports the rest. The range is always the whole
+  // address space: the core keeps the range it computed for a unit-stride or strided access,
+  // and asks the probe about an indexed one.
   reg stopped_reg;
   reg range_sent_reg;
   reg check_valid_reg;
@@ -744,29 +879,29 @@ module tri_vlsu #(
   reg range_reg;
   reg range_store_reg;
   reg range_indexed_reg;
-  reg [31:0] range_first_reg;
-  reg [31:0] range_last_reg;
 
   wire running = front_reg && ~start_reg;
-  wire range_now_front = running && ~range_sent_reg && ~indexed_reg && range_valid;
   wire done_stopped = stopped_reg && (head_slot_reg == front_slot_reg);
-  wire trims = bind_fault_first_reg && (fault_elem != {VLW{1'b0}});
-
-  assign report_now = bind_reg && ~report_sent_reg && (bind_checked_reg || checks_done ||
-      check_stop);
-  assign range_now_bind = bind_reg && bind_indexed_reg && ~bind_range_sent_reg &&
-      check_index_done && (bind_front_reg || ~front_reg || range_sent_reg);
+  wire trims = check_trim_first_reg && (fault_elem != {VLW{1'b0}});
+  wire stage_report = stage_valid_reg && stage_checked_reg;
+  wire stage_range = stage_valid_reg && ~stage_indexed_reg;
+  wire range_front = (stage_range && stage_slot_reg == front_slot_reg) ||
+      (check_range && check_slot == front_slot_reg);
+  wire head_range = wait_range_reg[tail_slot_reg] ||
+      (stage_range && stage_slot_reg == tail_slot_reg) ||
+      (check_range && check_slot == tail_slot_reg);
+  wire head_launched = wait_walked_reg[tail_slot_reg] ||
+      (check_busy_reg && check_slot_reg == tail_slot_reg) ||
+      (check_launch && launch_slot == tail_slot_reg);
 
   // The next instruction starts in the cycle the current one sends its last step on, once its
-  // data reads and range are through. A stopped instruction blocks the start until its done.
-  wire range_front_sent = range_sent_reg || range_now_front || (range_now_bind && bind_front_reg);
-
+  // reads and range are through. A stopped instruction blocks the start until its done.
   assign release_now = front_reg && ~stopped_reg && ~c_stop && (seq_done || seq_last) &&
-      reads_done && range_front_sent;
+      reads_done && (range_sent_reg || (running && range_front));
   assign stop_end = front_reg && stopped_reg && seq_done && ~c_valid_reg && reads_done &&
       range_sent_reg;
-  assign start_now = next_valid_reg && (next_bound || check_launch) &&
-      (~front_reg || release_now) && ~stopped_reg && (flight_reg != 3'd4) && probe_quiet;
+  assign start_now = wait_valid_reg[tail_slot_reg] && head_launched &&
+      (~front_reg || release_now) && ~stopped_reg && probe_quiet;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -774,26 +909,18 @@ module tri_vlsu #(
       range_sent_reg <= 1'b0;
     end else if (start_now) begin
       stopped_reg    <= 1'b0;
-      range_sent_reg <= next_bound && (bind_range_sent_reg || range_now_bind);
+      range_sent_reg <= head_range;
     end else begin
       if (c_stop) begin
         stopped_reg <= 1'b1;
       end else if (done_now && done_stopped) begin
         stopped_reg <= 1'b0;
       end
-      if (range_now_front || (range_now_bind && bind_front_reg)) begin
+      if (front_reg && range_front) begin
         range_sent_reg <= 1'b1;
       end
     end
   end
-
-  // A range that wraps reports the whole address space, and an access with no element
-  // reports none. An indexed access reports the whole address space and leaves the real
-  // overlap to the probe.
-  wire [31:0] first_byte = range_now_bind ? 32'd0 : range_wrap ? 32'd0 :
-                           range_empty ? 32'hFFFF_FFFF : range_low;
-  wire [31:0] last_byte = range_now_bind ? 32'hFFFF_FFFF : range_wrap ? 32'hFFFF_FFFF :
-                          range_empty ? 32'd0 : range_high;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -806,23 +933,28 @@ module tri_vlsu #(
       range_reg            <= 1'b0;
       range_store_reg      <= 1'b0;
       range_indexed_reg    <= 1'b0;
-      range_first_reg      <= 32'd0;
-      range_last_reg       <= 32'd0;
     end else begin
-      check_valid_reg <= report_now;
-      range_reg       <= range_now_front || range_now_bind;
-      if (report_now) begin
+      check_valid_reg <= stage_report || check_report;
+      range_reg       <= stage_range || check_range;
+      if (stage_report) begin
+        check_fault_reg      <= 1'b0;
+        check_trim_reg       <= 1'b0;
+        check_misaligned_reg <= 1'b0;
+        check_vstart_reg     <= {VLW{1'b0}};
+        check_tval_reg       <= 32'd0;
+      end else if (check_report) begin
         check_fault_reg      <= check_stop && ~trims;
         check_trim_reg       <= check_stop && trims;
         check_misaligned_reg <= fault_misaligned;
         check_vstart_reg     <= fault_elem;
         check_tval_reg       <= fault_addr;
       end
-      if (range_now_front || range_now_bind) begin
-        range_store_reg   <= range_now_bind ? bind_store_reg : store_reg;
-        range_indexed_reg <= range_now_bind;
-        range_first_reg   <= first_byte;
-        range_last_reg    <= last_byte;
+      if (stage_range) begin
+        range_store_reg   <= stage_store_reg;
+        range_indexed_reg <= 1'b0;
+      end else if (check_range) begin
+        range_store_reg   <= check_store;
+        range_indexed_reg <= 1'b1;
       end
     end
   end
@@ -837,7 +969,6 @@ module tri_vlsu #(
       tail_slot_reg     <= {SlotW{1'b0}};
       head_slot_reg     <= {SlotW{1'b0}};
       front_slot_reg    <= {SlotW{1'b0}};
-      flight_reg        <= 3'd0;
       slot_valid_reg    <= {Slots{1'b0}};
       slot_released_reg <= {Slots{1'b0}};
       for (k = 0; k < Slots; k = k + 1) begin
@@ -851,7 +982,6 @@ module tri_vlsu #(
       if (done_now) begin
         head_slot_reg <= head_slot_reg + one_slot;
       end
-      flight_reg <= flight_reg + {2'b00, start_now} - {2'b00, done_now};
       for (k = 0; k < Slots; k = k + 1) begin
         if (start_now && tail_slot_reg == k[SlotW-1:0]) begin
           slot_valid_reg[k]    <= 1'b1;
@@ -884,56 +1014,63 @@ module tri_vlsu #(
   assign m_range_valid      = range_reg;
   assign m_range_store      = range_store_reg;
   assign m_range_indexed    = range_indexed_reg;
-  assign m_range_first      = range_first_reg;
-  assign m_range_last       = range_last_reg;
+  assign m_range_first      = 32'd0;
+  assign m_range_last       = 32'hFFFF_FFFF;
 
   // ---------------------------------------------------------------------------------------
   // PROBE
   // ---------------------------------------------------------------------------------------
   // Every request of a released instruction is in the check stage or holds a tag, so the
-  // scan covers only the instruction in the sequencer and the checked one after it.
+  // scan covers the instruction in the sequencer and the indexed instructions still waiting.
   wire c_match = c_valid_reg && (c_addr_reg[31:2] == s_probe_word) &&
       (s_probe_store || c_store_reg);
 
   tri_vlsu_probe u_probe (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .front_hold         (running && indexed_reg && range_sent_reg),
-      .front_store        (store_reg),
-      .front_base         (base_reg),
-      .front_index_copy   (index_copy),
-      .front_index_regs   (index_regs_reg),
-      .front_index_eew_log(index_eew_log_reg),
-      .front_eew_log      (eew_log_reg),
-      .front_fields       (fields_reg),
-      .front_vstart       (vstart_reg),
-      .front_evl          (evl_reg),
-      .front_masked       (masked_reg),
-      .front_mask         (mask),
-      .next_hold          (next_bound && bind_indexed_reg && bind_range_sent_reg),
-      .next_store         (check_store),
-      .next_base          (check_base),
-      .next_index_copy    (check_index_copy),
-      .next_index_regs    (check_index_regs),
-      .next_index_eew_log (check_index_eew_log),
-      .next_eew_log       (check_eew_log),
-      .next_fields        (check_fields),
-      .next_vstart        (check_vstart),
-      .next_evl           (check_evl),
-      .next_masked        (check_masked),
-      .next_mask          (check_mask),
-      .finishing          (done_now),
-      .flight_hit         (probe_match || c_match),
-      .busy               (probe_busy),
-      .s_probe_valid      (s_probe_valid),
-      .s_probe_word       (s_probe_word),
-      .s_probe_store      (s_probe_store),
-      .m_probe_done       (m_probe_done),
-      .m_probe_hit        (m_probe_hit)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .front_hold          (running && indexed_reg && range_sent_reg && index_done),
+      .front_store         (store_reg),
+      .front_base          (base_reg),
+      .front_index_copy    (index_copy),
+      .front_index_regs    (index_regs_reg),
+      .front_index_eew_log (index_eew_log_reg),
+      .front_eew_log       (eew_log_reg),
+      .front_fields        (fields_reg),
+      .front_vstart        (vstart_reg),
+      .front_evl           (evl_reg),
+      .front_masked        (masked_reg),
+      .front_mask          (mask),
+      .waiting_hold        (wait_valid_reg & wait_indexed & wait_range_reg),
+      .waiting_store       (wait_store),
+      .copies_valid        (owner_valid_reg),
+      .copies_slot         (owner_slot_reg),
+      .copies_ready        (check_reads_done && ~check_launch && ~reload_launch),
+      .reload              (probe_reload),
+      .target_slot         (probe_slot),
+      .target_base         (sel_rs1),
+      .target_index_copy   (check_index_copy),
+      .target_index_regs   (sel_index_regs),
+      .target_index_eew_log(sel_index_eew_log),
+      .target_eew_log      (sel_eew_log),
+      .target_fields       (sel_fields),
+      .target_vstart       (sel_vstart),
+      .target_evl          (sel_evl),
+      .target_masked       (sel_masked),
+      .target_mask         (check_mask),
+      .finishing           (done_now),
+      .flight_hit          (probe_match || c_match),
+      .busy                (probe_busy),
+      .s_probe_valid       (s_probe_valid),
+      .s_probe_word        (s_probe_word),
+      .s_probe_store       (s_probe_store),
+      .m_probe_done        (m_probe_done),
+      .m_probe_hit         (m_probe_hit)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the slot counts decide done, the unit test reads empty
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot counts decide done, the unit test reads empty,
+                                          // and fault-only-first is the check walker's
   wire unused_empty = rsp_empty;
+  wire unused_decode = ^{sel_data_regs, dec_fault_first, s_req_vtype[31:VtypeW]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -46,82 +46,43 @@ module tri_vlsu_agen (
     output wire [                 31:0] step_wdata,
     output wire                         step_reg_last,
     output wire                         seq_done,
-    output wire                         seq_last,
-    // byte range for the core
-    output wire                         range_valid,
-    output wire                         range_empty,
-    output wire                         range_wrap,
-    output wire [                 31:0] range_low,
-    output wire [                 31:0] range_high
+    output wire                         seq_last
 );
 
   localparam integer VLEN = `TRI_VLEN;
   localparam integer VLW = `TRI_VEC_VL_W;
 
   // SETUP
-  // Cycle 1 multiplies the element stride by vstart and by evl - 1, cycle 2 adds the base and
-  // cycle 3 orders the ends. The sums are kept in 42 bits so that a wrap shows in the top bits.
+  // Cycle 1 multiplies the element stride by vstart and cycle 2 adds the base, for an access
+  // that starts above element 0.
   wire [5:0] span = {2'b00, {1'b0, fields} + 4'd1} << eew_log;
   wire [31:0] element_stride = strided ? stride : {26'd0, span};
-  wire empty = (vstart >= evl);
-  wire [VLW-1:0] evl_minus_one = evl - {{(VLW - 1) {1'b0}}, 1'b1};
-  wire signed [41:0] start_product = $signed({1'b0, vstart}) * $signed(element_stride);
-  wire signed [41:0] end_product = $signed({1'b0, evl_minus_one}) * $signed(element_stride);
+  wire [31:0] start_offset = {{(32 - VLW) {1'b0}}, vstart} * element_stride;
 
-  reg setup1_reg;
-  reg setup2_reg;
-  reg range_valid_reg;
-  reg signed [41:0] start_product_reg;
-  reg signed [41:0] end_product_reg;
-  reg signed [41:0] start_sum_reg;
-  reg signed [41:0] end_sum_reg;
-  reg [41:0] low_reg;
-  reg [41:0] high_reg;
-  reg empty_reg;
-
-  wire signed [41:0] base_wide = $signed({10'd0, base});
-  wire stride_negative = strided && stride[31];
-  wire signed [41:0] low_sum = stride_negative ? end_sum_reg : start_sum_reg;
-  wire signed [41:0] high_sum = (stride_negative ? start_sum_reg : end_sum_reg) + $signed(
-      {36'd0, span}
-  ) - 42'sd1;
+  reg        setup1_reg;
+  reg        setup2_reg;
+  reg [31:0] start_offset_reg;
+  reg [31:0] start_sum_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      setup1_reg      <= 1'b0;
-      setup2_reg      <= 1'b0;
-      range_valid_reg <= 1'b0;
-      empty_reg       <= 1'b0;
+      setup1_reg <= 1'b0;
+      setup2_reg <= 1'b0;
     end else begin
-      setup1_reg      <= start;
-      setup2_reg      <= setup1_reg;
-      range_valid_reg <= setup2_reg;
-      if (start) begin
-        empty_reg <= empty;
-      end
+      setup1_reg <= start;
+      setup2_reg <= setup1_reg;
     end
   end
 
+  // The sums carry no reset, because the walker takes them only with setup2.
   always @(posedge clk) begin
     if (start) begin
-      start_product_reg <= start_product;
-      end_product_reg   <= end_product;
+      start_offset_reg <= start_offset;
     end
     if (setup1_reg) begin
-      start_sum_reg <= base_wide + start_product_reg;
-      end_sum_reg   <= base_wide + end_product_reg;
-    end
-    if (setup2_reg) begin
-      low_reg  <= low_sum;
-      high_reg <= high_sum;
+      start_sum_reg <= base + start_offset_reg;
     end
   end
-
-  assign range_valid = range_valid_reg;
-  assign range_empty = empty_reg;
-  assign range_wrap  = (low_reg[41:32] != 10'd0) || (high_reg[41:32] != 10'd0);
-  assign range_low   = low_reg[31:0];
-  assign range_high  = high_reg[31:0];
 
   // ISSUE WALKER
   wire [           3:0] step_rotate;
@@ -149,7 +110,7 @@ module tri_vlsu_agen (
       .index_eew_log  (index_eew_log),
       .field_regs_log (field_regs_log),
       .setup_ready    (setup2_reg),
-      .setup_addr     (start_sum_reg[31:0]),
+      .setup_addr     (start_sum_reg),
       .mask           (mask),
       .mask_valid     (mask_valid),
       .index_copy     (index_copy),
@@ -179,9 +140,8 @@ module tri_vlsu_agen (
 
   assign step_wdata = data_twice[31:0];
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the sums stay below 2^41, and the check walker names faults
-  wire unused_agen = ^{start_sum_reg[41:32], end_sum_reg[41:32], data_twice[2*VLEN-1:32],
-                       step_first_elem};
+  /* verilator lint_off UNUSEDSIGNAL */  // the check walker names the faulting element
+  wire unused_agen = ^{data_twice[2*VLEN-1:32], step_first_elem};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -31,7 +31,6 @@ module tri_vlsu_precheck #(
     input  wire [                               1:0] launch_eew_log,
     input  wire [                               1:0] launch_index_eew_log,
     input  wire [                               1:0] launch_field_regs_log,
-    input  wire [                               3:0] launch_index_regs,
     // operand copies of the instruction
     input  wire [                     `TRI_VLEN-1:0] mask,
     input  wire                                      mask_valid,
@@ -44,16 +43,8 @@ module tri_vlsu_precheck #(
     output wire                                      fault_misaligned,
     output wire [                 `TRI_VEC_VL_W-1:0] fault_elem,
     output wire [                              31:0] fault_addr,
-    // instruction fields for the overlap probe
-    output wire [                              31:0] base,
-    output wire                                      store,
-    output wire                                      masked,
-    output wire [                               2:0] fields,
-    output wire [                               1:0] eew_log,
-    output wire [                               1:0] index_eew_log,
-    output wire [                               3:0] index_regs,
-    output wire [                 `TRI_VEC_VL_W-1:0] vstart,
-    output wire [                 `TRI_VEC_VL_W-1:0] evl
+    // kind of the walked instruction
+    output wire                                      store
 );
 
   localparam integer VLW = `TRI_VEC_VL_W;
@@ -73,7 +64,6 @@ module tri_vlsu_precheck #(
   reg  [          1:0] eew_log_reg;
   reg  [          1:0] index_eew_log_reg;
   reg  [          1:0] field_regs_log_reg;
-  reg  [          3:0] index_regs_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +80,6 @@ module tri_vlsu_precheck #(
       eew_log_reg        <= 2'd0;
       index_eew_log_reg  <= 2'd0;
       field_regs_log_reg <= 2'd0;
-      index_regs_reg     <= 4'd0;
     end else if (launch) begin
       base_reg           <= launch_addr;
       stride_reg         <= launch_stride;
@@ -105,7 +94,6 @@ module tri_vlsu_precheck #(
       eew_log_reg        <= launch_eew_log;
       index_eew_log_reg  <= launch_index_eew_log;
       field_regs_log_reg <= launch_field_regs_log;
-      index_regs_reg     <= launch_index_regs;
     end
   end
 
@@ -272,15 +260,7 @@ module tri_vlsu_precheck #(
   assign fault_elem       = fault_elem_reg;
   assign fault_addr       = fault_addr_reg;
 
-  assign base             = base_reg;
   assign store            = store_reg;
-  assign masked           = masked_reg;
-  assign fields           = fields_reg;
-  assign eew_log          = eew_log_reg;
-  assign index_eew_log    = index_eew_log_reg;
-  assign index_regs       = index_regs_reg;
-  assign vstart           = vstart_reg;
-  assign evl              = evl_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the requests take their placement from the issue walker
   wire unused_spare = ^{spare_reg, spare_reg_offset, spare_rotate, spare_bytes, spare_be,
