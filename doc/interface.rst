@@ -1142,8 +1142,9 @@ Scalar and vector accesses of one hart
   scalar load waits only while it overlaps a pending older vector store. For an indexed store
   the overlap is checked against the element addresses, not the whole window.
 - A younger scalar store, AMO, LR, SC or register access waits before issue until every older
-  vector access of the hart has been reported free of faults, so a trap at element i never
-  follows a performed younger side effect. An access that passed the fast check (Vector
+  vector access of the hart has been checked, so a trap at element i never follows a
+  performed younger side effect. A checked access is reported free of faults, or its fault is
+  taken as a trap (Vector memory accesses, below). An access that passed the fast check (Vector
   memory accesses, below) is free of faults from the start.
 - An AMO, LR or SC with the rl bit set waits, as FENCE does, until every older vector access
   of the hart has been acknowledged, every instruction in flight in the load-store unit
@@ -1182,7 +1183,7 @@ instructions retire only after the check is done:
 
 On a fault at element i the elements before i are performed, vstart becomes i, mtval holds
 the element's byte address and mepc the vector instruction, and no younger instruction has
-executed. Most accesses are known to be free of faults before they start, because the core
+executed before the trap. Most accesses are known to be free of faults before they start, because the core
 checks their whole byte range at once (``core.rst``). Such an access never delays a younger
 instruction, and the trap rules above are unchanged by it, since it cannot fault. A fault-only-first load that faults at an element i above 0 sets vl to i instead
 and takes no trap. Masked-off and tail elements are not accessed and never fault. An
@@ -1190,18 +1191,23 @@ instruction started with vstart above 0 begins at element vstart.
 
 The element check runs ahead of the requests of the access and of every older vector access,
 and waits for none of them. The hart's load-store unit checks an access as soon as tri_vec has
-handed it over and the access before it is checked, and reports it free of faults, or reports
-its first faulting element, at most 5 + n cycles later, whatever the traffic of the hart's
-other accesses and of every other source. n is the number of element steps from vstart to
-vl - 1: one per field of an active element, one per masked-off element, and for a unit-stride
-access of one field with an aligned base one per word (or per run of equal mask bits in a
-word), 128 at most. Each cycle in which one of its mask or index register reads waits for an
-older vector instruction adds one.
+handed it over, and reports it free of faults, or reports its first faulting element, at most
+5 + n cycles later. n is the number of element steps from vstart to vl - 1: one per field of
+an active element, one per masked-off element, and for a unit-stride access of one field with
+an aligned base one per word (or per run of equal mask bits in a word), 128 at most. Each
+cycle in which one of its mask or index register reads waits adds one, whether for an older
+vector instruction that still has to write the register or for its turn at the unit's read
+port. Apart from that wait, which follows the older instruction's progress when the register
+is loaded from memory, the report depends neither on the traffic of the hart's other accesses
+nor on that of any other source. tri_vec hands vector memory instructions over in order, and
+the hart keeps up to four of them pending (Vector memory instructions of one hart overlap,
+below), so a fifth waits in execute until the oldest is done.
 
 The trap of a fault at element i, and the new vl of a fault-only-first load that trims, take
 effect at that report. Elements 0 to i-1 may still be in flight then. They are performed, and
 every younger access of the hart that overlaps them, scalar or vector, comes after them, as
-the rules below say for any pending vector access. A FENCE waits for them.
+the rules below say for any pending vector access. A FENCE waits for them, and a bus error on
+one of them raises mip bit 16 when it arrives, which may be after the trap.
 
 Elements of one instruction are performed in element order to any one word, and a segment's
 fields in field order. Between different words the order is free, for ordered indexed
@@ -1213,8 +1219,10 @@ value into a loaded element, leaves vstart unchanged and raises the hart's bus-e
 interrupt (mip bit 16) with the address recorded, as for a scalar access. This holds whether
 or not the access passed the fast check.
 
-Vector memory instructions of one hart overlap. Up to four are in flight in the hart's
-load-store unit, and the next one starts as soon as the current one has sent its last request.
+Vector memory instructions of one hart overlap. Up to four are pending, from the cycle they
+leave execute until they are done, and a fifth waits in execute. The hart's load-store unit
+checks each as soon as it has it, and starts sending the requests of the next one as soon as
+the current one has sent its last request.
 They are performed in program order for every word, in either order of load and store, and
 their register writes are made in program order, so a younger load that writes a register
 never writes it before an older load's last write to it. A younger vector load that

@@ -410,7 +410,7 @@ tri_vlsu
 
 The vector load-store unit of one hart (``vlsu.rst``). Parameters:
 ``WINDOW_BASE``, ``ENABLE_PMP``. Its instruction and register ports mirror the ``m_vlsu_*``
-and ``s_vlsu_*`` ports of tri_vec. Its clean, done, range and probe ports connect to the
+and ``s_vlsu_*`` ports of tri_vec. Its check, done, range and probe ports connect to the
 core's ``m_vec_*`` ports of the same names (``core.rst``), and its memory port is the hart's
 bulk port into the tile crossbar. The unit maps its own element addresses with a
 ``tri_xbar_core_map`` fed by ``region_cfg``.
@@ -430,8 +430,9 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
    * - s_req_valid / ready
      - in / out
      - 1
-     - Instruction from tri_vec, in dispatch order. ready is a register, high while the
-       next-instruction register is empty
+     - Instruction from tri_vec, in dispatch order. ready is decoded from a register, high
+       while fewer than four instructions are accepted and not done. Nothing may be offered
+       after an instruction with ``s_req_checked`` 0 until its check report
    * - s_req_instr, s_req_rs1, s_req_rs2, s_req_vtype
      - in
      - 32 each
@@ -454,11 +455,12 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
    * - m_rd_valid / s_rd_grant
      - out / in
      - 1
-     - Register read for store data, indices and v0
+     - Register read for store data, indices and v0. The register and slot may change while
+       valid is high and not granted
    * - m_rd_reg, m_rd_last
      - out
      - 5, 1
-     - Register, last read of it by this instruction
+     - Register, last read of it by this instruction (never for a read of the checks)
    * - s_rd_data
      - in
      - 128
@@ -518,7 +520,7 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
    * - m_probe_done, m_probe_hit
      - out
      - 1, 1
-     - Answer, one cycle. hit means an element of an instruction in flight that is not yet
+     - Answer, one cycle. hit means an element of an accepted instruction that is not yet
        performed touches the word (for a scalar load, an element of a store)
    * - pmp_cfg, pmp_addr, pmp_machine
      - in

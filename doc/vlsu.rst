@@ -4,9 +4,10 @@ Vector load-store unit (tri_vlsu)
 Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes vector loads
 and stores from tri_vec in order, reads the registers it needs, checks and maps every
 element, sends word requests into the crossbar as bulk traffic and writes load data back in
-element order. Consecutive instructions overlap: the next one is checked while the current one
-still sends its requests, it starts as soon as the address sequencer has sent the last request
-of the current one, and up to four instructions are in flight at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
+element order. Consecutive instructions overlap: each is checked as soon as it is accepted,
+while older ones still wait or send their requests, it starts as soon as the address sequencer
+has sent the last request of the one before, and up to four instructions are accepted at once,
+sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
 ``interface.rst`` (Vector memory accesses).
 
 Design
@@ -20,15 +21,14 @@ We split the unit into ten modules.
    * - Module
      - Role
    * - tri_vlsu
-     - Top. Holds the next instruction, the check context, the list of instructions in
-       flight, the check stage and the request register, and sends the check, range and done
-       reports
+     - Top. Holds the waiting instructions, the list of instructions in flight, the check
+       stage and the request register, and sends the check, range and done reports
    * - tri_vlsu_decode
      - Access form, element sizes, field count, register group sizes and the element count
        (evl) from the encoding, vtype and vl
    * - tri_vlsu_operand
-     - Reads v0 and the index registers into the check copies, which the sequencer's copies
-       take over at the start, and the store data registers into the data copy
+     - Reads v0 and the index registers into the check copies, and v0, the index registers
+       and the store data registers into the sequencer's copies
    * - tri_vlsu_agen
      - Setup arithmetic for the byte range, the issue walker and the store data lanes
    * - tri_vlsu_walk
@@ -40,8 +40,8 @@ We split the unit into ten modules.
    * - tri_vlsu_check
      - Element check with the unit's ``tri_xbar_core_map`` and a ``tri_pmp``
    * - tri_vlsu_probe
-     - Compares a scalar word with the held element addresses of up to two indexed accesses,
-       through one tri_vlsu_probe_slice each
+     - Compares a scalar word with the held element addresses of the indexed accesses, in
+       the sequencer and waiting, through two tri_vlsu_probe_slice compares
    * - tri_vlsu_rsp
      - Tags, response capture, reordering and register writes (section Responses), and the
        compare of a probe with the requests in flight
@@ -49,37 +49,40 @@ We split the unit into ten modules.
 Instructions in flight
 ----------------------
 
-An instruction from tri_vec first lands in the next-instruction register, so ``s_req_ready``
-is a register (high while that register is empty). The check context takes it from there,
-which we call launching it, in its first cycle there or as soon as the check context is free,
-unless a probe is raised or being answered. The check context reads the instruction's mask and index registers, walks its
-element checks and sends its check report (Checks), and follows it into the sequencer. It is
-free again once the instruction has started and its reads, its check report and, for an
-indexed access, its range are through. Because it takes every instruction in turn, an
-instruction is checked while the one in front of it still sends its requests, and neither a
-busy bank nor the four-instruction limit delays its report.
+Every instruction from tri_vec takes the next of four slots in turn, so the slot of the n-th
+instruction since reset is n mod 4, as tri_vec numbers them. It waits in its slot's entry
+until it starts, with its encoding, rs1, rs2, vtype, vl and vstart. ``s_req_ready`` is low
+while four instructions are accepted and not yet done. The core never has more than four
+vector memory instructions pending, so the limit only guards the slot numbers.
 
-The instruction moves on into the sequencer, which we call starting it, when all of these
-hold:
+In the cycle after it is accepted an instruction sends its first reports (Reports), and an
+unchecked one is taken by the check walker, which we call launching it. The launch waits only
+while the walker is still busy with an earlier instruction's checks or a probe uses the check
+copies. The core sends nothing after an unchecked instruction until its check report, so at
+most one instruction waits for its launch. The walker reads the instruction's mask and index
+registers into the check copies, walks its element checks and sends its check report
+(Checks). The entry then keeps the verdict, and the walker is free for the next instruction
+whether or not this one has started. An instruction is therefore checked while any number of
+older ones still wait or send their requests, and no bank's traffic delays its report.
 
-- it is launched, or is launched in this cycle,
+The entry of the next slot in turn moves on into the sequencer, which we call starting it,
+when all of these hold:
+
+- its verdict is known, or the check walker runs on it, or it is launched in this cycle,
 - the sequencer is free, or the instruction in it is released in this cycle,
-- fewer than four instructions are in flight,
 - no instruction in flight has stopped at a fault, and
-- no probe is raised or being answered, because the probe reads the index copy that the
-  start replaces.
+- no probe is raised or being answered, because the probe reads the copies that the start
+  replaces.
 
 The instruction in the sequencer is released in the cycle its last step leaves the sequencer
-for the check stage, once its data reads are done and its range is reported. From then on it
-lives only in its tags and in the list.
+for the check stage, once its register reads are done and its range is reported. From then
+on it lives only in its tags and in the list.
 
-Each started instruction takes the next of four slots in turn, so the slot of the n-th
-instruction since reset is n mod 4. A slot holds whether the instruction is a store, whether
-it was released and how many of its tags are still in use (allocated and not yet retired, a
-load counting until its register write is granted). The oldest slot reports done, to tri_vec
-(``m_done`` with ``m_done_slot``) and to the core (``m_done_valid``) in the same cycle, when
-it was released (or stopped) and its count is zero. Done is decoded from registers and comes
-in slot order, at most one per cycle.
+A started instruction's slot holds whether it was released and how many of its tags are still
+in use (allocated and not yet retired, a load counting until its register write is granted).
+The oldest slot reports done, to tri_vec (``m_done`` with ``m_done_slot``) and to the core
+(``m_done_valid``) in the same cycle, when it was released (or stopped) and its count is
+zero. Done is decoded from registers and comes in slot order, at most one per cycle.
 
 Every tag carries its slot, and the register reads and writes carry the slot of their
 instruction on ``m_rd_slot`` and ``m_wr_slot``, so tri_vec can keep each instruction's reads
@@ -130,26 +133,30 @@ masked-off elements are neither accessed nor written.
 Operand reads
 -------------
 
-The operand reader goes through two lists, one register per granted read. From the launch it
-reads, for the launched instruction, v0 when the access is masked and then the index registers
-that hold body indices, into the check copies (the mask and eight index registers). From the
-start it reads, for the instruction in the sequencer, the data registers of a store that hold
-body elements into the data copy (eight registers). Data registers are read register by
+The operand reader goes through one list per started instruction, one register per granted
+read: v0 when the access is masked, then the index registers that hold body indices, then for
+a store the data registers that hold body elements. Data registers are read register by
 register across the fields (register 0 of every field, then register 1), so the fields of the
-first elements arrive first. A register is marked last unless it is read again later by the
-same instruction, which happens when v0 or an index register is also part of the store data,
-and an instruction's data reads wait until its own mask and index reads are done.
-``m_rd_slot`` carries the slot the instruction has or will take at its start.
+first elements arrive first. A register is marked last unless it is read again later in the
+list, which happens when v0 or an index register is also part of the store data.
 
-The two lists share the read port. When both have a read to make they take turns, cycle by
-cycle, so a data read that waits for an older writer never holds up the check of the next
-instruction, and the reverse.
+For the checks, v0 and the index registers of an unchecked instruction are read a first time
+at its launch, into the check copies (the mask and eight index registers), and a probe may
+read those of a waiting indexed instruction again (Probe). None of these reads is marked
+last, so the registers keep their values until the sequencer's own reads, and a check read of
+a register always sees the value the sequencer reads later. The sequencer's reads of an
+instruction wait until its check reads are done. ``m_rd_slot`` carries the slot of the
+instruction whose register is read. The check reads and the sequencer's reads share the read
+port and take turns, cycle by cycle, when both have a read to make, so a read that waits for
+an older writer never holds up the other list for more than every other cycle.
+``m_rd_reg`` and ``m_rd_slot`` may therefore change while ``m_rd_valid`` is high and not
+granted.
 
-At the start, the sequencer's mask and index copies take over the check copies, together with
-a read granted in that cycle, and later reads of the same instruction land in both. Every copy
-has a valid bit per register. The sequencer waits on the valid bit of the register it needs,
-so a unit-stride store streams behind its reads, and a younger instruction may overwrite the
-index registers of an indexed access once they are read.
+Each register read lands in the unit's own copy (the sequencer's mask, eight index registers
+and eight data registers, or the check copies) with a valid bit. The sequencer waits on the
+valid bit of the register it needs, so a unit-stride store streams behind its reads, and a
+younger instruction may overwrite the index registers of an indexed access once they are
+read.
 
 Sequencer and pipeline
 ----------------------
@@ -169,16 +176,15 @@ skipped in one step.
    * - Stage
      - Work
    * - Start
-     - Decode of the next-instruction register into the instruction registers. The first
-       operand read is set up, and an access that is not indexed and starts at element 0
-       loads its first step from rs1
+     - Decode of the waiting entry into the instruction registers. The first operand read is
+       set up, and an access that is not indexed and starts at element 0 loads its first step
+       from rs1
    * - Setup 1
-     - vstart * stride and (evl - 1) * stride into 42-bit registers
+     - vstart * stride into a register
    * - Setup 2
-     - Both products added to rs1
+     - The product added to rs1
    * - Setup 3
-     - Lowest and highest byte of the range, the wrap flag, and the first step when vstart is
-       above 0
+     - The first step when vstart is above 0
    * - Step
      - The step register holds the element, field and address. The next address is one add
        away: the current address plus the step's bytes, the element address plus the element
@@ -205,7 +211,7 @@ tri_vlsu samples with ``s_req_valid`` and ``s_req_instr``.
 
 - ``s_req_checked`` 1: the access passed the core's fast check. tri_vlsu maps every step but
   does not check it, so the access never stops, and it sends a clean check report two cycles
-  after its launch. The core does not wait for that report. A PMP or MPRV change that
+  after it is accepted. The core does not wait for that report. A PMP or MPRV change that
   the core retires after such an access therefore never turns it into a fault.
 - ``s_req_checked`` 0: indexed accesses, accesses that failed the fast check and
   fault-only-first loads. Every step is checked by the check walker as below, and the check
@@ -221,15 +227,16 @@ its request is sent. The check walker is a second tri_vlsu_walk with its own
 ``tri_vlsu_check``, its own copy of the instruction fields and its own setup of the address of
 element vstart. It starts at the launch and takes the same steps as the issue walker, from
 the check copies, one step per cycle, but it needs no tag, no store data, no crossbar ready
-and no start. Its pace therefore depends only on the register reads and never on the unit's
+and no start. Its pace therefore depends only on its register reads and never on the unit's
 own requests, on an older instruction's requests or on other traffic.
 
 The two walkers count their steps. The issue walker may take step n only once the check
-walker has found steps 0 to n clean, or has stopped at step n. When the check context moves on
-to the next instruction, the sequencer keeps the final count and whether the walk stopped. A
-step that stopped the check walker moves into the check stage marked, and from there it stops
-the instruction as below. No address is stored between the two walkers, because the issue
-walker computes the same addresses again from copies with the same contents.
+walker has found steps 0 to n clean, or has stopped at step n. With the check report, the
+instruction's entry (or the sequencer, once it has started) takes the final count and whether
+the walk stopped. A step that stopped the check walker moves into the check stage marked, and
+from there it stops the instruction as below. No address is stored between the two walkers,
+because the issue walker computes the same addresses again from registers with the same
+values.
 
 - An element whose address is not a multiple of its size is address-misaligned. A plain
   unit-stride access with a misaligned base is not packed, so its first active element
@@ -257,59 +264,72 @@ Every instruction sends one range, one check report and one done, each kind in p
    * - Report
      - When
    * - m_range_valid
-     - Setup 3 for unit-stride and strided forms. An indexed access reports from the check
-       context once every index register is in the check copy, and after the instruction in
-       front of it has reported. It reports the whole address space (0 to 0xFFFF_FFFF) so that
-       the core relies on the probe. A wrapping range reports the whole address space too,
-       and an access with no element reports first 0xFFFF_FFFF and last 0
+     - Always the whole address space (0 to 0xFFFF_FFFF), with the kind of the instruction.
+       A unit-stride or strided access reports in the cycle after it is accepted, and the core
+       keeps the range it computed itself (``core.rst``), so one whose range leaves the
+       address space covers every address until it is done. An indexed access reports once
+       its index registers are in the check copies, and from then on the core relies on the
+       probe
    * - m_check_valid
-     - A checked access two cycles after its launch. An unchecked access two cycles after the
-       check walker took its last step or stopped, at most 5 + n cycles after its launch for
-       n steps (below). Carries fault or trim with vstart, tval and misaligned
+     - A checked access two cycles after it is accepted. An unchecked access two cycles after
+       the check walker took its last step or stopped, and not before its range, at most
+       5 + n cycles after its launch for n steps (below). Carries fault or trim with vstart,
+       tval and misaligned
    * - m_done_valid, m_done
      - For the oldest instruction in flight, once it is released (or stopped with the check
-       stage empty and its reads done) and every one of its tags is retired. Both are
+       stage empty and its reads done) and every one of its tags is retired, never before its
+       check report and range (at the earliest in the cycle of the check report). Both are
        decoded from registers and are not registered again
 
-The check context sends the check reports and takes the instructions in turn, and the
-sequencer sends the ranges of unit-stride and strided forms for the instructions in turn, so
-the reports of one kind never cross. A stopped instruction blocks the next start until its
-done, but not the launch, so the check of the next instruction (the first of a trap handler,
-for example) goes on.
+Reports of one kind never cross. An instruction accepted before an unchecked one reports
+within two cycles, before the unchecked one can, and nothing is accepted after an unchecked
+one until its check report. The unit relies on the core for the second rule (the core holds
+every younger instruction in execute while an older one is unchecked), and the bound checker
+asserts it. A stopped instruction blocks the next start until its done, but not the launch, so
+the checks of the next instruction (the first of a trap handler, for example) go on.
 
 Probe
 -----
 
-A probe from the core asks whether any instruction in flight still has to perform an access
-that touches the scalar word w (for a scalar load, a store access). Two parts answer it
+A probe from the core asks whether any accepted instruction still has to perform an access
+that touches the scalar word w (for a scalar load, a store access). Three parts answer it
 together:
 
 - the request compare in tri_vlsu_rsp, in the first cycle of the probe: every tag in use
   whose response has not arrived and whose word is w (for a scalar load only store tags),
   and the step in the check stage. Every request of a released instruction is in one of
   these, and a request whose response has arrived is already performed at its bank;
-- the scan of the instruction in the sequencer, and of the launched instruction waiting
-  behind it, each when it is indexed, has reported its range and either it or the probe is a
-  store, because their later elements are not requested yet.
+- the scan of the instruction in the sequencer when it is indexed, has its index registers
+  in the sequencer's copies and either it or the probe is a store, because its later
+  elements are not requested yet;
+- the scan of each waiting indexed instruction that has reported its range, where it or the
+  probe is a store, from the check copies.
 
-The scan compares w with the element addresses held in the index copies and rs1. One index
-register of each scanned instruction is compared per cycle, sixteen, eight or four elements
-at a time. An element
-of len bytes (the fields times SEW/8) at address a touches w when 4w + 3 - a, taken modulo
-2^32, is below len + 3, so one subtraction per element covers a segment and an address
-that wraps. Only elements from vstart to evl - 1 with their mask bit count. The answer is a
-one-cycle pulse on ``m_probe_done``. It comes in the cycle after the probe is first seen for a
-probe that needs no scan. The request compare is registered in that first cycle and joins
-the answer of the scan.
-Otherwise the first cycle computes 4w + 3 - rs1, one index register follows per cycle, and
-the answer comes in the cycle after the register that hit or the last register of either
-instruction, at most nine cycles after the probe is first seen. The probe ignores ``s_probe_valid`` in the cycle after an
-answer, while the core drops the request it has just had answered.
+A scan compares w with the element addresses held in index copies and rs1. One index register
+is compared per cycle, sixteen, eight or four elements at a time. An element of len bytes (the
+fields times SEW/8) at address a touches w when 4w + 3 - a, taken modulo 2^32, is below
+len + 3, so one subtraction per element covers a segment and an address that wraps. Only
+elements from vstart to evl - 1 with their mask bit count. The instruction in the sequencer is
+scanned first. The waiting instructions follow in slot order. The check copies hold the mask
+and index registers of the instruction the check walker last took, so before the scan of
+another waiting instruction the probe loads them again, once the walker has finished. Those
+registers cannot have changed, because that instruction has not yet made its last read of
+them.
+
+The answer is a one-cycle pulse on ``m_probe_done``, hit when any part hits. It comes in the
+cycle after the probe is first seen for a probe that needs no scan. The request compare is
+registered in that first cycle. A scan of the instruction in the sequencer adds one cycle per
+index register and one more, so the answer comes at most nine cycles after the probe is first
+seen when no instruction waits. Each waiting indexed instruction adds two cycles and one per
+index register, and, when the copies must be loaded again, one cycle per mask or index
+register read, each of which may wait a cycle for its turn, and the rest of the check
+walker's current walk. The probe ignores ``s_probe_valid`` in the cycle after an answer, while
+the core drops the request it has just had answered.
 
 Done releases every scalar access that waits on the instruction, so no probe is taken or
 answered in a cycle with a done. A scan still running then ends without an answer, and a
 probe that stays raised is taken again from the start. No instruction is launched or started
-while a probe is raised or answered, so the index copies and rs1 stay those of the scanned
+while a probe is raised or answered, so the copies and rs1 stay those of the scanned
 instructions.
 
 Requests
@@ -324,8 +344,8 @@ instructions too.
 Cycle costs
 -----------
 
-The figures count from the cycle tri_vlsu accepts the instruction into its next-instruction
-register (cycle 0) with the sequencer free, so the instruction starts in cycle 1. The crossbar
+The figures count from the cycle tri_vlsu accepts the instruction (cycle 0) with the
+sequencer free, so the instruction starts in cycle 1. The crossbar
 is always ready, register reads are granted at once and there is no mask.
 
 .. list-table::
@@ -350,19 +370,18 @@ is always ready, register reads are granted at once and there is no mask.
      - cycle 7
      - as above
 
-Range is reported in cycle 6 and the check report of a checked access in cycle 3. An unchecked access
-presents its first request one cycle later than the table says, because its issue walker waits
-for the check walker's first step. A masked-off element costs one cycle, or one per run in a
-packed access. A packed load whose mask has holes inside a word sends one request per run of
+A unit-stride or strided access reports its range in cycle 2 and a checked access its check
+report in cycle 3. An unchecked access presents its first request later than the table says,
+by one cycle because its issue walker waits for the check walker's first step, and by one
+cycle per mask or index register, because the sequencer reads them again after the check
+reads. A masked-off element costs one cycle, or one per run in a packed access. A packed load whose mask has holes inside a word sends one request per run of
 active elements.
 
-Behind a checked unit-stride or strided access, the next one waiting in the next-instruction
-register starts in the cycle the last step of the current one leaves the sequencer, as long
-as the current one has reported its range (setup 3, four cycles after its start). Its first
-step follows in the next cycle, so back-to-back checked loads of one register or more each
-keep one request per cycle without a gap. An unchecked access releases the sequencer in the
-same way, because its check walker is done before its issue walker, and the next one is
-launched while it still sends its requests. Done does not pace the unit: it only frees the
+Behind a checked unit-stride or strided access, the next one waiting in its entry starts in
+the cycle the last step of the current one leaves the sequencer. Its first step follows in the
+next cycle, so back-to-back checked loads of one register or more each keep one request per
+cycle without a gap. An unchecked access releases the sequencer in the same way, because its
+check walker is done before its issue walker. Done does not pace the unit: it only frees the
 slot.
 
 The check report of an unchecked access comes at most 5 + n cycles after its launch, where n
@@ -371,10 +390,11 @@ masked-off element, and for a packed access one per word or run. The worst case 
 indexed access or one with vstart above 0, whose first check waits three cycles for v0 and
 the first index register or for the setup. Every cycle in which one of its mask or index
 reads waits for ``s_rd_grant`` adds one, and so does every cycle in which such a read waits
-its turn behind a store data read of the instruction in front. The requests, tags and
-responses of the access and of the instructions in front of it do not enter the figure. The
-launch itself waits only for the check of the instruction in front, which is bounded the same
-way. ``make unit-vlsu`` checks the figure with the responses held back (cases ``held_*``).
+its turn behind a read of the sequencer. The requests, tags and responses of the access and
+of the instructions in front of it do not enter the figure. The launch waits only for the
+check walker to finish an earlier walk, which is bounded the same way, and for a probe that
+uses the check copies. ``make unit-vlsu`` checks the figure with the responses held back
+(cases ``held_*``).
 
 Timing and size
 ---------------

@@ -373,3 +373,78 @@ bind tri_vlsu tri_vlsu_cover u_cover (
     .clean_ahead  (check_report && ~check_stop && ~alloc_ready && ~seq_done),
     .clean_before (check_report && ~check_stop && front_reg && check_slot_reg != front_slot_reg)
 );
+
+// Order of the check and range reports, and the core's promise that the unit relies on: nothing
+// is accepted after an unchecked instruction until its check report.
+module tri_vlsu_report_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic accept,
+    input logic accept_checked,
+    input logic check_valid,
+    input logic check_fault,
+    input logic check_trim,
+    input logic stage_report,
+    input logic check_report,
+    input logic stage_range,
+    input logic check_range
+);
+
+  int unsigned accepted;
+  int unsigned reported;
+  int unsigned unchecked_index;
+  logic        unchecked_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted        <= 0;
+      reported        <= 0;
+      unchecked_index <= 0;
+      unchecked_open  <= 1'b0;
+    end else begin
+      if (accept) begin
+        accepted <= accepted + 1;
+        if (!accept_checked) begin
+          unchecked_open  <= 1'b1;
+          unchecked_index <= accepted;
+        end
+      end
+      if (check_valid) begin
+        reported <= reported + 1;
+        if (unchecked_open && reported == unchecked_index && !(accept && !accept_checked)) begin
+          unchecked_open <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_vlsu_quiet_behind_unchecked :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !unchecked_open);
+
+  a_vlsu_report_follows_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> reported < accepted);
+
+  a_vlsu_report_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> !(check_fault && check_trim));
+
+  a_vlsu_one_report :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_report && check_report));
+
+  a_vlsu_one_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_range && check_range));
+
+endmodule
+
+bind tri_vlsu tri_vlsu_report_checker u_report_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .accept        (accept),
+    .accept_checked(s_req_checked),
+    .check_valid   (m_check_valid),
+    .check_fault   (m_check_fault),
+    .check_trim    (m_check_trim),
+    .stage_report  (stage_report),
+    .check_report  (check_report),
+    .stage_range   (stage_range),
+    .check_range   (check_range)
+);

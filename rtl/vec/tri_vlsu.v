@@ -1028,7 +1028,8 @@ module tri_vlsu #(
   tri_vlsu_probe u_probe (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .front_hold          (running && indexed_reg && range_sent_reg && index_done),
+      .front_hold          (front_reg && indexed_reg && range_sent_reg),
+      .front_ready         (index_done),
       .front_store         (store_reg),
       .front_base          (base_reg),
       .front_index_copy    (index_copy),

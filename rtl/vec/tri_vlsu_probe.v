@@ -4,8 +4,9 @@
 module tri_vlsu_probe (
     input  wire                         clk,
     input  wire                         rst_n,
-    // indexed access in the sequencer, with its copies complete
+    // indexed access in the sequencer, and its copies complete
     input  wire                         front_hold,
+    input  wire                         front_ready,
     input  wire                         front_store,
     input  wire [                 31:0] front_base,
     input  wire [`TRI_VLSU_GROUP_W-1:0] front_index_copy,
@@ -127,7 +128,7 @@ module tri_vlsu_probe (
 
   // SCAN
   // The instruction in the sequencer is scanned first from its own copies, one index register
-  // per cycle. Each indexed access still waiting is then scanned from the check copies, which
+  // per cycle, once they are complete. Each indexed access still waiting is then scanned from the check copies, which
   // are loaded again with its mask and index registers unless they already hold them. The
   // rest state skips one cycle after an answer, while the core drops the request it has just
   // had answered. A scan stops without an answer when the probe is withdrawn, the scanned
@@ -154,7 +155,9 @@ module tri_vlsu_probe (
             left_reg   <= waiting_relevant;
             flight_reg <= flight_hit;
             if (s_probe_valid && !finishing) begin
-              if (front_relevant) begin
+              if (front_relevant && !front_ready) begin
+                state_reg <= StateIdle;
+              end else if (front_relevant) begin
                 state_reg <= StateFront;
               end else if (waiting_relevant != 4'd0) begin
                 state_reg <= StatePick;

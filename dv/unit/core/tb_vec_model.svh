@@ -370,14 +370,13 @@
       m_vec_rsp_data        <= 32'd0;
       m_vec_sat             <= 1'b0;
       m_vec_idle            <= 1'b1;
-      m_vec_clean_valid     <= 1'b0;
-      m_vec_done_valid      <= 1'b0;
-      m_vec_done_fault      <= 1'b0;
-      m_vec_done_store      <= 1'b0;
-      m_vec_done_trim       <= 1'b0;
-      m_vec_done_misaligned <= 1'b0;
-      m_vec_done_vstart     <= 32'd0;
-      m_vec_done_tval       <= 32'd0;
+      m_vec_check_valid      <= 1'b0;
+      m_vec_check_fault      <= 1'b0;
+      m_vec_check_trim       <= 1'b0;
+      m_vec_check_misaligned <= 1'b0;
+      m_vec_check_vstart     <= 32'd0;
+      m_vec_check_tval       <= 32'd0;
+      m_vec_done_valid       <= 1'b0;
       m_vec_range_valid     <= 1'b0;
       m_vec_range_first     <= 32'd0;
       m_vec_range_last      <= 32'd0;
@@ -395,7 +394,7 @@
       m_vec_credit       <= 1'b0;
       m_vec_rsp_valid    <= 1'b0;
       m_vec_sat          <= 1'b0;
-      m_vec_clean_valid  <= 1'b0;
+      m_vec_check_valid  <= 1'b0;
       m_vec_done_valid   <= 1'b0;
       m_vec_range_valid  <= 1'b0;
       m_vec_buserr_valid <= 1'b0;
@@ -476,7 +475,8 @@
         probe_wait = $urandom_range(vlsu_probe_delay_max, 0);
       end
 
-      // the load-store unit reports range, check, bus errors and completion in order
+      // the load-store unit reports range, check, bus errors and completion in order, and a
+      // fault or trim in its check report, before the elements ahead of it are performed
       if (vlsu_busy) begin
         logic fault;
         fault = vlsu_fault_element != int'(vlsu_req.vl);
@@ -489,8 +489,16 @@
           m_vec_range_first <= vlsu_first();
           m_vec_range_last  <= vlsu_last();
           vlsu_range_sent = 1'b1;
-        end else if (vlsu_range_sent && !vlsu_clean_sent && vlsu_clean_wait == 0 && !fault) begin
-          m_vec_clean_valid <= 1'b1;
+        end else if (vlsu_range_sent && !vlsu_clean_sent && vlsu_clean_wait == 0) begin
+          m_vec_check_valid      <= 1'b1;
+          m_vec_check_fault      <= fault && !vlsu_trim;
+          m_vec_check_trim       <= vlsu_trim;
+          m_vec_check_misaligned <= vlsu_fault_misaligned && !vlsu_trim;
+          m_vec_check_vstart     <= 32'(vlsu_fault_element);
+          m_vec_check_tval       <= fault ? vlsu_addr[vlsu_fault_element] : 32'd0;
+          if (fault && !vlsu_trim) vlsu_faults++;
+          if (vlsu_trim) vlsu_trims++;
+          if (fault && !vlsu_trim && vlsu_fault_misaligned) vlsu_misaligned++;
           vlsu_clean_sent = 1'b1;
         end else if (vlsu_range_sent && vlsu_buserr_queue.size() != 0) begin
           // with collisions asked for, a report waits for a scalar error response
@@ -500,18 +508,9 @@
             m_vec_buserr_addr  <= vlsu_buserr_queue.pop_front();
             vec_buserr_sent++;
           end
-        end else if (vlsu_range_sent && (vlsu_clean_sent || fault) && vlsu_done_wait == 0) begin
+        end else if (vlsu_range_sent && vlsu_clean_sent && vlsu_done_wait == 0) begin
           vlsu_perform();
-          m_vec_done_valid      <= 1'b1;
-          m_vec_done_fault      <= fault && !vlsu_trim;
-          m_vec_done_trim       <= vlsu_trim;
-          m_vec_done_misaligned <= vlsu_fault_misaligned && !vlsu_trim;
-          m_vec_done_store      <= vlsu_store;
-          m_vec_done_vstart     <= 32'(vlsu_fault_element);
-          m_vec_done_tval       <= fault ? vlsu_addr[vlsu_fault_element] : 32'd0;
-          if (fault && !vlsu_trim) vlsu_faults++;
-          if (vlsu_trim) vlsu_trims++;
-          if (fault && !vlsu_trim && vlsu_fault_misaligned) vlsu_misaligned++;
+          m_vec_done_valid <= 1'b1;
           vlsu_busy = 1'b0;
           probe_released_armed = 1'b0;
         end
