@@ -445,8 +445,9 @@ offsets of the first and the last byte from rs1, and execute adds both to rs1.
 - Strided accesses: decode multiplies the stride by vl - 1. The range runs from the lowest to
   the highest element plus the bytes of one element and its fields, so a negative stride puts
   the product in the first offset and a positive one in the last.
-- Indexed accesses, and ranges that leave the address space, cover every address until
-  ``m_vec_range_valid`` reports the range of that instruction.
+- Indexed accesses, and ranges that leave the address space, cover every address. tri_vlsu
+  reports the whole address space as the range of every access, so such an entry keeps
+  covering every address until it is done, unless it is indexed (next item).
 - Once an indexed access has reported its range, a scalar access that waits in execute only
   because of such entries raises ``m_vec_probe_valid``. The unit compares the word with its
   own copy of the element addresses, and on a miss the access stops waiting for them. A hit

@@ -199,8 +199,9 @@ Second review
        store, and the load waits only on a real match.
      - ``test-top``: vorder_pair (long) (vsoxei32.v, vmv.v.i on the index register, lw with and
        without overlap, compared with Spike), vhammer (long) (vsuxei32.v into the hammered bank,
-       then an unrelated lw within 40 cycles); ``test-core``: vlsu_vprobe; ``unit-vlsu``:
-       probe_0_ld to probe_11_st, probe_count
+       then an unrelated lw within 40 cycles), vidx_hammer (forms 1, 7, 10 and 11, the last
+       with two indexed stores waiting behind a hammered one); ``test-core``: vlsu_vprobe;
+       ``unit-vlsu``: probe_0_ld to probe_11_st, probe_count
    * - 51
      - ``vse32.v v8,(a0); lw t0,0(a1)`` with overlapping bytes. The vector store is handed
        over at writeback while the lw is already in execute, so the lw reads old data.
@@ -690,3 +691,83 @@ numbering, so the plan review's findings 35 to 44 are rows 52 to 61 here, in the
      - ``test-top``: dbgt_trig (a vector access inside a matched range runs on),
        dbgt_trig_self (action-0 triggers compared with Spike, vector accesses outside the
        ranges)
+
+Review of the early element checks
+----------------------------------
+
+The change that checks an element-checked vector access ahead of the requests of older
+accesses, and takes its fault at the check report, was reviewed on its specification by a
+reviewer with no part in it, who had the requirements and the changed documents only. Rows 62
+and 63 are the cases that led to the change, and rows 64 to 68 the review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 62
+     - ``vsse32.v`` into a bank that 15 harts hammer (it passes the fast check), then
+       ``vsuxei32.v`` into an idle bank, then an unrelated ``lw``. The indexed store starts,
+       and is checked, only after the strided store has sent its last request, so the load
+       waits about 800 cycles for the hammered bank's bulk grants.
+     - serious
+     - tri_vlsu checks each unchecked access as soon as it has it, with its own copies of
+       the mask and index registers, and its report releases the load.
+     - ``test-top``: vidx_hammer (form 7, within the idle time plus 40 cycles)
+   * - 63
+     - An indexed store that faults at element 20, or a fault-only-first load that trims,
+       behind or into a hammered bank. The trap and the new vl come only when the access is
+       done, after the bank has granted every earlier element.
+     - serious
+     - The check report carries the fault or the trim, and the core takes the trap or sets
+       vl at once. The entry stays pending until done, so younger overlapping accesses still
+       wait for the earlier elements.
+     - ``test-top``: vidx_hammer (forms 5, 8 and 9, within the idle time plus 4 cycles, with
+       the faulting store's rows read back after the trap)
+   * - 64
+     - A hammered ``vle32.v``, then a fast-checked ``vle32.v``, then ``vluxei32.v``. The
+       second access waits in the one-entry next-instruction register until it starts, so
+       the indexed load cannot be accepted or checked before the first access has sent its
+       last request.
+     - serious
+     - Every accepted instruction waits in the entry of its slot, up to the four the core
+       allows, and the check walker is free again at each report instead of at the start.
+       The sequencer reads the mask and index registers again at the start, and the check
+       reads are never the last, so the registers cannot change in between. A probe scans a
+       waiting indexed access from the check copies, loading them again when they hold
+       another instruction.
+     - ``test-top``: vidx_hammer (forms 10 and 11); ``unit-vlsu``: the held cases
+   * - 65
+     - A mask or index register of the access is written by an older load from a busy bank,
+       so its report waits for that load, yet the specification said the report depends on no
+       traffic, and left out the wait for the read port.
+     - minor
+     - The specification counts every cycle a mask or index read waits, for an older writer
+       or for its turn at the read port, and says that the first follows the older
+       instruction's progress.
+     - ``unit-vlsu``: the held cases (read grants held back)
+   * - 66
+     - After the early trap, the handler's first store or register access is held by the rule
+       that it waits until every older access is reported free of faults, which a faulting
+       access never is, while the core issues it.
+     - minor
+     - The rule now says checked, a fault taken counting as checked, and that a bus error on
+       an earlier element may be raised after the trap.
+     - ``test-top``: vidx_hammer (forms 5 and 8, rows read back in the handler's return path)
+   * - 67
+     - The order of the check report and done of one access, and the check report of an
+       access with no element, were not stated.
+     - minor
+     - Done comes in the cycle of the check report at the earliest, and an access with no
+       step reports two cycles after its launch. The core's checker asserts the first.
+     - bound checker of ``tri_core`` (done after the check report)
+   * - 68
+     - With two read lists taking turns, the register and slot of a read request may change
+       before the grant, which the port description did not allow for.
+     - minor
+     - The port description says that they may change while the request waits.
+     - ``test-top``: vec_mem, vreuse1 to vreuse3 (register reads checked through Spike)

@@ -544,21 +544,26 @@ logs one, and otherwise its elements only update the reference copy of the regis
        The program checks the five faults' vstart
      - Spike commit logs, vector register writes
    * - vidx_hammer
-     - Hart 1 times ``fence; csrr t0, mcycle; vsuxei32.v v16, (a4), v8; lw a1, 0(s2); add a2,
-       a1, a1; csrr t1, mcycle`` with the 32 elements on rows 0 to 31 of bank 5 and s2 in bank
-       2, the same with vluxei32.v followed by sw or amoadd.w, with vsse32.v whose rows 0 to 15
-       lie under a locked PMP entry, so that it fails the fast check, and with vsuxei32.v
-       faulting at element 20 up to the trap handler, and ``vle32ff.v`` of row 0, whose word 5
-       is in bank 5, followed by lw and add. It runs each form first with the other
-       harts parked at barrier 0, then 800 cycles after they start hammering bank 5 with pairs
-       of lw. The worst hammered time of each form but the last two must stay within the
-       worst idle time plus the 40-cycle load bound, and both are printed (``LATENCY`` lines).
-       The fault-only-first form must stay within the idle time plus 4 cycles, because its
-       clean report releases the load before its own bank 5 element is granted. The faulting
-       form has no bound, because its trap is taken once elements 0 to 19 are
-       performed, which waits for the bulk grants of the hammered bank. The loaded word, the
-       gathered rows, the AMO's old value, vl and element 5 after the fault-only-first load,
-       vstart, mtval and mepc at the fault and the rows stored before it are checked
+     - Hart 1 times ``fence; csrr t0, mcycle; <vector accesses>; <scalar access>; [add];
+       csrr t1, mcycle`` in eleven forms. Forms 1 to 6 access rows 0 to 31 of bank 5:
+       ``vsuxei32.v`` then lw and add, ``vluxei32.v`` then sw or amoadd.w, ``vsse32.v`` whose
+       rows 0 to 15 lie under a locked PMP entry, so that it fails the fast check, then lw,
+       ``vsuxei32.v`` faulting at element 20 up to the trap handler, and ``vle32ff.v`` of row 0,
+       whose word 5 is in bank 5, then lw. Forms 7 to 11 start with a ``vsse32.v`` of rows 32
+       to 63 of bank 5, which passes the fast check, and put element-checked accesses to idle
+       banks behind it: ``vsuxei32.v`` into bank 6 then lw, the same faulting at element 20
+       up to the trap handler, ``vle32ff.v`` that the register block trims to vl 8 then
+       ``csrr`` of vl, a fast-checked ``vle32.v`` and then the ``vsuxei32.v`` and lw, and two
+       indexed stores into banks 6 and 7 then lw of a bank 6 word that the first does not
+       write (and, untimed, of one it does). It runs each form first with the other harts
+       parked at barrier 0, then 800 cycles after they start hammering bank 5 with pairs of
+       lw, and prints the worst of both (``LATENCY`` lines). The hammered worst of the forms
+       ending in a scalar access must stay within the idle worst plus the 40-cycle load bound,
+       and that of the faulting, trimming and fault-only-first forms within the idle worst plus
+       4 cycles, because the check report releases the load, takes the trap or sets vl before
+       the hammered bank grants anything. The loaded words, the gathered rows, the AMO's old
+       value, vl and the loaded elements after both fault-only-first loads, vstart, mtval and
+       mepc at both faults and the rows stored before them are checked
      - doc/interface.rst vector memory rules and latency bound, model
 
 All eighteen are in the default build's top-level list, and vmem_smoke, vidx_bank, vregion,

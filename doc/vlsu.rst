@@ -272,9 +272,9 @@ Every instruction sends one range, one check report and one done, each kind in p
        probe
    * - m_check_valid
      - A checked access two cycles after it is accepted. An unchecked access two cycles after
-       the check walker took its last step or stopped, and not before its range, at most
-       5 + n cycles after its launch for n steps (below). Carries fault or trim with vstart,
-       tval and misaligned
+       the check walker took its last step or stopped (after its launch when it has no step),
+       and not before its range, at most 5 + n cycles after its launch for n steps (below).
+       Carries fault or trim with vstart, tval and misaligned
    * - m_done_valid, m_done
      - For the oldest instruction in flight, once it is released (or stopped with the check
        stage empty and its reads done) and every one of its tags is retired, never before its

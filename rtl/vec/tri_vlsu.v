@@ -450,7 +450,7 @@ module tri_vlsu #(
       .field_regs_log   (cur_field_regs_log),
       .data_regs        (cur_data_regs),
       .index_regs       (cur_index_regs),
-      .issue_slot       (start_now ? tail_slot_reg : front_slot_reg),
+      .issue_slot       (front_slot_reg),
       .m_rd_slot        (m_rd_slot),
       .m_rd_valid       (m_rd_valid),
       .s_rd_grant       (s_rd_grant),
