@@ -404,30 +404,30 @@ slice's key register. The worst register-to-register path runs in the issue walk
 element register through the next element's index lookup and address add into its element
 address register. The start of the next instruction follows the issue walker's fire decision
 (the crossbar's ready, the tag count, the step count, the mask and index readiness) through
-the release condition into the enables of the instruction registers, the data reader and the
-take-over of the check copies. The check walker's element check ends in its own verdict
-registers and does not reach the issue walker in the same cycle. Done is decoded from the slot
-registers only.
+the release condition into the enables of the instruction registers and the operand reader.
+The check walker's element check ends in its own verdict registers and does not reach the
+issue walker in the same cycle. Done is decoded from the slot registers only.
 
-.. list-table:: ``make synth BLOCK=tri_vlsu FLOW_CORES=2`` (ASAP7, 3.0 ns), on 39ed1e5
+.. list-table:: ``make synth BLOCK=tri_vlsu FLOW_CORES=2`` (ASAP7, 3.0 ns), on 4f50546
    :header-rows: 1
 
    * - Result
      - Value
    * - Setup slack, slow corner (WC)
-     - 987.0 ps (1723.7 ps at BC)
+     - 979.2 ps (1722.3 ps at BC)
    * - Worst register-to-register path, WC
-     - issue walker element to its element address, 1245.3 ps slack
+     - issue walker element to its element address, 1166.6 ps slack
    * - Hold slack
-     - 42.5 ps at WC, 3.2 ps at BC
+     - 47.8 ps at WC, 3.2 ps at BC
    * - Standard cells
-     - 67,200, of which 7,002 flops
+     - 66,596, of which 7,152 flops
    * - Area
-     - 8,553 um2
+     - 8,469 um2
 
-The unit had 56,220 cells with one check walker that followed the sequencer, on 4408cc5. The
-check copies, the second probe slice and the check walker's own instruction registers and
-setup add about 11,000.
+The unit had 56,220 cells on 4408cc5, with one check walker that followed the sequencer. The
+check copies, the waiting entries with their second decoder, the second probe slice and the
+check walker's own instruction registers and setup add about 10,400, net of the range
+arithmetic that the unit no longer has.
 
 Responses
 ---------

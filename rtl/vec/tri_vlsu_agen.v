@@ -54,7 +54,8 @@ module tri_vlsu_agen (
 
   // SETUP
   // Cycle 1 multiplies the element stride by vstart and cycle 2 adds the base, for an access
-  // that starts above element 0.
+  // that starts above element 0. A start cancels the setup of the instruction before it, which
+  // may leave the sequencer at once when it has no element.
   wire [5:0] span = {2'b00, {1'b0, fields} + 4'd1} << eew_log;
   wire [31:0] element_stride = strided ? stride : {26'd0, span};
   wire [31:0] start_offset = {{(32 - VLW) {1'b0}}, vstart} * element_stride;
@@ -69,8 +70,8 @@ module tri_vlsu_agen (
       setup1_reg <= 1'b0;
       setup2_reg <= 1'b0;
     end else begin
-      setup1_reg <= start;
-      setup2_reg <= setup1_reg;
+      setup1_reg <= start && ~launch;
+      setup2_reg <= setup1_reg && ~launch;
     end
   end
 
