@@ -1,6 +1,6 @@
-# vs2_reg feeds only the operand reader's index register addresses, which it uses only after
-# an accept has loaded vs2_reg, so its reset value is never seen. The miter of the whole unit
-# starts in reset and compares every output in every cycle.
+# vd_reg feeds only the register number of a step entering the check stage. Every step
+# belongs to a started instruction and the start loads vd_reg, so its reset value is never
+# seen. The miter of the whole unit starts in reset and compares every output in every cycle.
 [options]
 mode prove
 

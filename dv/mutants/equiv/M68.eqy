@@ -1,5 +1,5 @@
-# The copy loop runs once past the last register, where both copies are out of range and
-# the write is dropped. Only the loop variable differs, so it is not matched.
+# The copy loop runs once past the last register, where every copy is out of range and
+# the writes are dropped. Only the loop variable differs, so it is not matched.
 [gold]
 read_verilog -sv -I@INC@ gold.v
 prep -top @TOP@

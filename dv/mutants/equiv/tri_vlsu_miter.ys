@@ -3,8 +3,8 @@
 read -formal -Irtl/include rtl/vec/tri_vlsu.v rtl/vec/tri_vlsu_decode.v rtl/vec/tri_vlsu_operand.v
 read -formal -Irtl/include rtl/vec/tri_vlsu_agen.v rtl/vec/tri_vlsu_check.v rtl/vec/tri_vlsu_rsp.v
 read -formal -Irtl/include rtl/vec/tri_vlsu_precheck.v rtl/vec/tri_vlsu_walk.v
-read -formal -Irtl/include rtl/vec/tri_vlsu_probe.v rtl/xbar/tri_xbar_core_map.v
-read -formal -Irtl/include rtl/xbar/tri_addr_map.v rtl/core/tri_pmp.v
+read -formal -Irtl/include rtl/vec/tri_vlsu_probe.v rtl/vec/tri_vlsu_probe_slice.v
+read -formal -Irtl/include rtl/xbar/tri_xbar_core_map.v rtl/xbar/tri_addr_map.v rtl/core/tri_pmp.v
 design -save original
 read_verilog -formal -sv -overwrite -Irtl/include mutated.v
 hierarchy -top tri_vlsu
