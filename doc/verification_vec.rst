@@ -200,15 +200,17 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
    * - Registers
      - Every register compared after done. Writes only to loaded bytes, each byte once, in
        element order, nothing after a last write or after done. Reads only inside the
-       footprint tri_vec reserves, nothing after a last read
+       footprint tri_vec reserves, nothing after a last read or after done
    * - Scratchpad
      - Every word the access touched compared with the model
    * - Done
-     - One m_done and one m_done_valid, every request answered, fault or trim with vstart,
-       tval, misaligned and store as the model has them
-   * - Clean and range
-     - At most one each and never after done. Clean for an access with elements that does
-       not fault, never for a fault. The range contains every accessed byte
+     - One m_done and one m_done_valid, every request answered
+   * - Check report
+     - Exactly one, clean, fault or trim as the model has it, with vstart for a fault or trim
+       and tval and misaligned for a fault. Clean for a checked access. Never after done, and
+       accepted in the cycle of done, which tri_core_vmem takes in one cycle
+   * - Range
+     - At most one, never after done, with the kind of the access and every accessed byte
    * - Probe
      - Answered within 9 cycles. Hit when an element that touches the word is not requested
        yet or still waits for its response, and the access or the probe is a store. Miss when
@@ -220,21 +222,21 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
      - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
        accesses send one request per cycle, with 3 cycles of slack over the whole access
    * - Report cycles
-     - In the directed checked cases, range and clean in exactly the cycles that
+     - In the directed checked cases, range and check report in exactly the cycles that
        ``vlsu.rst`` gives under Cycle costs, counted from the accept
    * - Several in flight
      - Lists of instructions handed over back to back end with the registers and scratchpad
-       of the instructions applied one after the other. One done, clean and range per
-       instruction, done in slot order with the kind of its instruction, register writes in
-       program order, reads and writes only in the footprint of the slot's instruction, and
-       nothing after its last read or write
+       of the instructions applied one after the other. One done, check report and range per
+       instruction, done in slot order, check reports and ranges in program order with the
+       model's values as above, register writes in program order, reads and writes only in the
+       footprint of the slot's instruction, nothing after its last read or write, and no read
+       of the mask or an index register after a read of the same instruction's store data
 
 Where the rules leave a choice, the testbench accepts either outcome. Fields of a faulting
 segment element ahead of the faulting field may or may not be performed, and the model then
 expects the registers or the scratchpad to match whichever happened. A probe word that only
-elements at or after the fault touch may hit or miss. A fault-only-first load that trims may
-report clean or not, and an access without elements may leave out clean and range. tval of a
-segment is the address of the faulting field.
+elements at or after the fault touch may hit or miss. An access without elements may leave
+out its range. tval of a segment is the address of the faulting field.
 
 The directed part covers vstart, vl 0 and tail cases, the request rate, 16 tags in flight,
 responses out of order, misaligned base, stride and index, accesses leaving the scratchpad
@@ -244,9 +246,11 @@ and locked M-mode entries, checked accesses (their report cycles, and a checked 
 denies by the time it runs, which completes, beside the same access unchecked, which stops),
 resuming a store from the reported vstart, fault-only-first trims, unchecked accesses of
 more than 16 steps with every response held back (``held_*``: indexed, masked with vstart,
-unit-stride and strided segments report clean within 6 + n cycles of acceptance for n steps
-while the responses are still held, and a fault, a misaligned element, a PMP hole and a
-fault-only-first trim past element 16 stop at the right element once they return),
+unit-stride and strided segments, a fault, a misaligned element, a PMP hole and a
+fault-only-first trim past element 16 send their check report within 6 + n cycles of
+acceptance for n steps while the responses are still held, and the stopped ones stop at the
+right element once they return), masked accesses without a body element whose v0 read is
+granted ten cycles late (``late_mask_reads``, which must end every read before done),
 bus errors on loads and stores, accesses across 2D region boundaries, probes, indexed
 accesses into one bank, groups shared between data, index and v0, and a sweep of every form
 over every SEW, legal LMUL, EEW and index EEW, with 2 to 8 fields in unit-stride, strided
@@ -258,39 +262,79 @@ The cases with several instructions in flight are: four loads and four stores of
 each holding all 16 tags and four slots, with late responses and with responses held until
 every tag is in use and then sent in reverse order; a load and a store of the same bytes in
 both orders; two loads into one register; a load into the index group of an older gather,
-followed by a store from that register; four unchecked accesses; checked loads back to back
-with no gap between their requests and stores with one cycle between instructions; and 60
-random lists of two to six instructions of every form. Reset is asserted with four
-instructions and 16 requests in flight, every output and ``s_req_ready`` must stay low in
-reset, and a store is handed over in the first cycle after reset. The run prints the tags
-reached, the probes answered, how many responses came back out of issue order, and the
-instructions run by form and by ending.
+followed by a store from that register; strided stores and a unit-stride load from vstart 2
+behind an indexed load with vl 0 (``behind_empty_gather_*``); four unchecked accesses;
+checked loads back to back with no gap between their requests and stores with one cycle
+between instructions; and 60 random lists of two to six instructions of every form. Reset is
+asserted with four instructions and 16 requests in flight, every output and ``s_req_ready``
+must stay low in reset, and a store is handed over in the first cycle after reset. The run
+prints the tags reached, the probes answered, how many responses came back out of issue
+order, and the instructions run by form and by ending.
+
+The checks ahead of an older access have cases of their own. An older checked load of 32
+words is stalled, either by a crossbar that is never ready or by responses held back once its
+16 tags are in use, and an unchecked access is handed over behind it once the older one has
+sent its check report. The younger access must send its check report within 6 + n cycles of
+its acceptance for n steps, plus one per cycle in which one of its reads waits for its grant,
+while the older load is still stalled. The stall is then released and the pair is compared as
+above.
+
+- ``held_ahead``: a masked indexed load with vstart 2 and a fault-only-first load behind the
+  crossbar stall, and an indexed store and a fault-only-first load behind the held
+  responses, all clean.
+- ``fault_ahead``: an indexed load with an access fault at element 5, an indexed store
+  misaligned at element 7, a unit-stride store handed over unchecked with a PMP hole at
+  element 9, and a fault-only-first load that faults at element 0. The younger access must be
+  done with no request in flight and only its elements ahead of the fault performed.
+- ``trim_ahead``: fault-only-first loads that trim at element 10, and masked with vstart 3 at
+  element 6.
+- ``probe_two``: an indexed load of 32 elements is stalled in the sequencer (both stall kinds)
+  and a masked indexed store of 8 elements, whose words interleave with the load's, waits
+  behind it with its check report and range sent. Eight probes must hit the word of a load
+  element not yet requested (store probe), the word of the load's element 0, which waits at
+  the crossbar or for its response, and the words of two store elements, and must miss for a
+  load probe of a load element's word, the word of a masked-off store element and two words
+  that no element touches.
 
 ``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
 and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0) for
 hart 14 in tile 3.
 
-The testbench does not cover a region change while an access is in flight, probes while
-several instructions are in flight, or the unit together with the real tri_vec and crossbar.
+On the RTL of 41cd977, ``make unit-vlsu`` fails six cases on seed 1, all from two faults of
+the unit. A masked access without a body element (vstart at or past vl) presents its v0 read
+and is done without waiting for the grant, so the read is granted after done under the slot
+of that access (``late_mask_read_vstart_past_vl_ld`` and its checked twin). A unit-stride or
+strided access behind an indexed access without a body element reports a range that is
+derived from the indexed access's rs1, and from vstart above 0 it also reads its elements
+from wrong addresses (the three ``behind_empty_gather_*`` cases and ``several_random_39``).
+The second fault is also present at 7373ccb. The testbench of 7373ccb compared no ranges of
+several instructions in flight, and the same lists ported to it report the same wrong
+ranges and the same wrong load data.
+
+The testbench does not cover a region change while an access is in flight, random probes
+while several instructions are in flight (only the ``probe_two`` cases), or the unit together
+with the real tri_vec and crossbar.
 
 The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63 and M64,
 whose line is now in tri_vlsu_walk and changes both walkers.
-M66 mutated the fast check of tri_vlsu_check, which moved into the core. M68 runs the copy loop of tri_vlsu_operand once past the last register, where the write
-falls outside both copies, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
+M66 mutated the fast check of tri_vlsu_check, which moved into the core. M68 runs the copy
+loop of tri_vlsu_operand once past the last register, where the writes fall outside every
+copy, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
 
 M65 and M67 survive the testbench and are proved equivalent by SymbiYosys on a miter of the
 whole tri_vlsu (``dv/mutants/equiv/tri_vlsu_miter.sv``), in which the original and the mutated
 unit get the same inputs, start in reset and have every output compared in every cycle.
 Registers without a reset and undefined constants start at zero in both copies. The engine
 first merges the registers that the two copies share by signal correspondence (ABC ``scorr``)
-and then runs ``pdr`` on what is left. ``make mutants-equiv IDS="M65 M67"`` on 84f2215, with
-both proofs side by side on a busy machine, proved M67 in 39 minutes and M65 in 42. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
+and then runs ``pdr`` on what is left. ``make mutants-equiv IDS="M65 M67 M68"`` with the RTL
+of 41cd977, two proofs at a time on a busy machine, proved M65 in 483 s, M68 in 397 s and
+M67 in 1,536 s. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
 minutes on each row without a result.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
   store step does, and only a load entry of tri_vlsu_rsp uses the byte count.
-- M67 changes the reset value of ``vs2_reg``, which every accepted instruction loads before
-  the operand reader uses it.
+- M67 changes the reset value of ``vd_reg``, which only sets the register number of a step
+  entering the check stage. Every start loads it before the first step.
 
 Cover points
 ------------
@@ -320,15 +364,18 @@ that binds them (see the Coverage section of ``verification.rst``).
    * - vec_div_busy
      - The divider refuses an operand while busy
    * - vlsu_fault
-     - A vector access ends with a fault
+     - A vector access reports a fault
    * - vlsu_misaligned
-     - A vector access ends with a misaligned fault
+     - A vector access reports a misaligned fault
    * - vlsu_buserr
      - A vector access gets an error response
    * - vlsu_request_stall
      - A tri_vlsu request is held back by the crossbar
    * - vlsu_clean_ahead
      - An unchecked access reports clean while no tag is free and steps are still to be sent
+   * - vlsu_clean_before_start
+     - An unchecked access reports clean while it waits in the next-instruction register
+       behind the access in the sequencer
    * - vlsu_tags_full
      - All 16 tags of tri_vlsu are in flight
    * - vlsu_rsp_lanes

@@ -19,7 +19,7 @@ module tb_vlsu;
   localparam int RATE_SLACK = 3;
   localparam int RANGE_CYCLE = 6;
   localparam int CLEAN_CYCLE = 3;
-  // clean of an unchecked access after acceptance, over its step count
+  // check report of an unchecked access after acceptance, over its step count
   localparam int CHECK_CYCLES = 6;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
@@ -141,14 +141,13 @@ module tb_vlsu;
   logic [                              15:0] m_wr_be;
   logic                                      m_wr_last;
   logic                                      m_done;
-  logic                                      m_clean_valid;
+  logic                                      m_check_valid;
+  logic                                      m_check_fault;
+  logic                                      m_check_trim;
+  logic                                      m_check_misaligned;
+  logic [                              31:0] m_check_vstart;
+  logic [                              31:0] m_check_tval;
   logic                                      m_done_valid;
-  logic                                      m_done_fault;
-  logic                                      m_done_trim;
-  logic                                      m_done_misaligned;
-  logic                                      m_done_store;
-  logic [                              31:0] m_done_vstart;
-  logic [                              31:0] m_done_tval;
   logic                                      m_range_valid;
   logic                                      m_range_store;
   logic                                      m_range_indexed;
@@ -176,64 +175,63 @@ module tb_vlsu;
       .WINDOW_BASE(WINDOW_BASE),
       .ENABLE_PMP (ENABLE_PMP)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .hart_id          (4'(HART_ID)),
-      .s_req_valid      (s_req_valid),
-      .s_req_ready      (s_req_ready),
-      .s_req_instr      (s_req_instr),
-      .s_req_rs1        (s_req_rs1),
-      .s_req_rs2        (s_req_rs2),
-      .s_req_vtype      (s_req_vtype),
-      .s_req_vl         (s_req_vl),
-      .s_req_vstart     (s_req_vstart),
-      .s_req_checked    (s_req_checked),
-      .m_rd_slot        (m_rd_slot),
-      .m_rd_valid       (m_rd_valid),
-      .s_rd_grant       (s_rd_grant),
-      .m_rd_reg         (m_rd_reg),
-      .m_rd_last        (m_rd_last),
-      .s_rd_data        (s_rd_data),
-      .m_wr_valid       (m_wr_valid),
-      .s_wr_grant       (s_wr_grant),
-      .m_wr_reg         (m_wr_reg),
-      .m_wr_data        (m_wr_data),
-      .m_wr_be          (m_wr_be),
-      .m_wr_last        (m_wr_last),
-      .m_wr_slot        (m_wr_slot),
-      .m_done           (m_done),
-      .m_done_slot      (m_done_slot),
-      .m_clean_valid    (m_clean_valid),
-      .m_done_valid     (m_done_valid),
-      .m_done_fault     (m_done_fault),
-      .m_done_trim      (m_done_trim),
-      .m_done_misaligned(m_done_misaligned),
-      .m_done_store     (m_done_store),
-      .m_done_vstart    (m_done_vstart),
-      .m_done_tval      (m_done_tval),
-      .m_range_valid    (m_range_valid),
-      .m_range_store    (m_range_store),
-      .m_range_indexed  (m_range_indexed),
-      .m_range_first    (m_range_first),
-      .m_range_last     (m_range_last),
-      .s_probe_valid    (s_probe_valid),
-      .s_probe_word     (s_probe_word),
-      .s_probe_store    (s_probe_store),
-      .m_probe_done     (m_probe_done),
-      .m_probe_hit      (m_probe_hit),
-      .pmp_cfg          (pmp_cfg),
-      .pmp_addr         (pmp_addr),
-      .pmp_machine      (pmp_machine),
-      .region_cfg       (region_cfg),
-      .debug_mode       (1'b0),
-      .m_mem_req_valid  (m_mem_req_valid),
-      .m_mem_req_ready  (m_mem_req_ready),
-      .m_mem_req_dest   (m_mem_req_dest),
-      .m_mem_req        (m_mem_req),
-      .s_mem_rsp_valid  (s_mem_rsp_valid),
-      .s_mem_rsp        (s_mem_rsp),
-      .buserr_valid     (buserr_valid),
-      .buserr_addr      (buserr_addr)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .hart_id            (4'(HART_ID)),
+      .s_req_valid        (s_req_valid),
+      .s_req_ready        (s_req_ready),
+      .s_req_instr        (s_req_instr),
+      .s_req_rs1          (s_req_rs1),
+      .s_req_rs2          (s_req_rs2),
+      .s_req_vtype        (s_req_vtype),
+      .s_req_vl           (s_req_vl),
+      .s_req_vstart       (s_req_vstart),
+      .s_req_checked      (s_req_checked),
+      .m_rd_slot          (m_rd_slot),
+      .m_rd_valid         (m_rd_valid),
+      .s_rd_grant         (s_rd_grant),
+      .m_rd_reg           (m_rd_reg),
+      .m_rd_last          (m_rd_last),
+      .s_rd_data          (s_rd_data),
+      .m_wr_valid         (m_wr_valid),
+      .s_wr_grant         (s_wr_grant),
+      .m_wr_reg           (m_wr_reg),
+      .m_wr_data          (m_wr_data),
+      .m_wr_be            (m_wr_be),
+      .m_wr_last          (m_wr_last),
+      .m_wr_slot          (m_wr_slot),
+      .m_done             (m_done),
+      .m_done_slot        (m_done_slot),
+      .m_check_valid      (m_check_valid),
+      .m_check_fault      (m_check_fault),
+      .m_check_trim       (m_check_trim),
+      .m_check_misaligned (m_check_misaligned),
+      .m_check_vstart     (m_check_vstart),
+      .m_check_tval       (m_check_tval),
+      .m_done_valid       (m_done_valid),
+      .m_range_valid      (m_range_valid),
+      .m_range_store      (m_range_store),
+      .m_range_indexed    (m_range_indexed),
+      .m_range_first      (m_range_first),
+      .m_range_last       (m_range_last),
+      .s_probe_valid      (s_probe_valid),
+      .s_probe_word       (s_probe_word),
+      .s_probe_store      (s_probe_store),
+      .m_probe_done       (m_probe_done),
+      .m_probe_hit        (m_probe_hit),
+      .pmp_cfg            (pmp_cfg),
+      .pmp_addr           (pmp_addr),
+      .pmp_machine        (pmp_machine),
+      .region_cfg         (region_cfg),
+      .debug_mode         (1'b0),
+      .m_mem_req_valid    (m_mem_req_valid),
+      .m_mem_req_ready    (m_mem_req_ready),
+      .m_mem_req_dest     (m_mem_req_dest),
+      .m_mem_req          (m_mem_req),
+      .s_mem_rsp_valid    (s_mem_rsp_valid),
+      .s_mem_rsp          (s_mem_rsp),
+      .buserr_valid       (buserr_valid),
+      .buserr_addr        (buserr_addr)
   );
 
   // TEST STATE
@@ -260,6 +258,7 @@ module tb_vlsu;
   int lat_local_max = 6;
   int lat_remote_max = 10;
   int rd_delay_max = 3;
+  int rd_delay_min = 0;
   int wr_delay_max = 3;
   int drain_cycles = 12;
   int lat_min = 0;
@@ -633,12 +632,14 @@ module tb_vlsu;
   bit reverse_hold = 1'b0;
   longint last_request_cycle = 0;
   int reversed_rounds = 0;
-  // Responses held from acceptance until the clean report, or for hold_limit cycles
+  // Responses held from acceptance until the check report, or for hold_limit cycles
   bit hold_responses = 1'b0;
   int hold_limit = 0;
   bit hold_started = 1'b0;
   longint hold_start_cycle = 0;
   longint hold_release_cycle = 0;
+  // Responses held while set, and sent in request order by release_responses
+  bit hold_all = 1'b0;
 
   assign m_mem_req_ready = crossbar_ready;
 
@@ -737,7 +738,7 @@ module tb_vlsu;
         if (p.due <= bank_last[bank]) p.due = bank_last[bank] + 1;
         while (lane_taken(p.due, p.lane)) p.due++;
         bank_last[bank] = p.due;
-        if (reverse_hold || hold_responses) p.due = cycle + 1000000;
+        if (reverse_hold || hold_responses || hold_all) p.due = cycle + 1000000;
         last_request_cycle = cycle;
         pending.push_back(p);
       end
@@ -752,7 +753,7 @@ module tb_vlsu;
         hold_start_cycle = cycle;
       end
       if (hold_responses && hold_started &&
-          (m_clean_valid || cycle - hold_start_cycle >= hold_limit)) begin
+          (m_check_valid || cycle - hold_start_cycle >= hold_limit)) begin
         for (int i = 0; i < pending.size(); i++) pending[i].due = cycle + 1 + i;
         hold_responses = 1'b0;
         hold_started = 1'b0;
@@ -773,6 +774,23 @@ module tb_vlsu;
       s_mem_rsp <= rsp_next;
       crossbar_ready <= chance(ready_percent);
     end
+  end
+
+  task automatic release_responses();
+    hold_all = 1'b0;
+    for (int i = 0; i < pending.size(); i++) pending[i].due = cycle + 2 + i;
+  endtask
+
+  // Cycles in which a read of watch_slot waits for its grant, until watch_reports check
+  // reports have been seen
+  int watch_slot = -1;
+  int watch_reports = 0;
+  int watch_read_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_slot >= 0 && checks_seen.size() < watch_reports && m_rd_valid &&
+        !s_rd_grant && int'(m_rd_slot) == watch_slot)
+      watch_read_waits++;
   end
 
   // Bus errors reported by the unit
@@ -812,8 +830,10 @@ module tb_vlsu;
   instruction_t multi_list[$];
   bit [NREGS-1:0] multi_reads[$];
   bit [NREGS-1:0] multi_writes[$];
+  bit [NREGS-1:0] multi_selects[$];
   bit [NREGS-1:0] multi_rd_last[$];
   bit [NREGS-1:0] multi_wr_last[$];
+  bit multi_data_read[$];
   int multi_accepted = 0;
   int multi_done = 0;
   int slot_base = 0;
@@ -827,15 +847,31 @@ module tb_vlsu;
     return -1;
   endfunction
 
+  // With four instructions in flight, the one waiting behind them reads its mask and index
+  // registers under the slot it will take, which is still the slot of the oldest. Such a read
+  // belongs to the waiting one when the oldest has nothing left to read in that register.
+  function automatic int read_owner(int slot, int r);
+    int n;
+    n = seq_of_slot(slot);
+    if (n < 0 || n + 4 >= multi_accepted) return n;
+    if (multi_selects[n+4][r] && !(multi_reads[n][r] && !multi_rd_last[n][r])) return n + 4;
+    return n;
+  endfunction
+
   always @(negedge clk) begin
     for (int slot = 0; slot < 4; slot++) begin
       int n;
       n = seq_of_slot(slot);
       rd_ok_slot[slot] = '1;
       wr_ok_slot[slot] = '1;
+      for (int r = 0; r < NREGS; r++) begin
+        int owner;
+        owner = read_owner(slot, r);
+        for (int m = multi_done; m < owner; m++)
+        if (multi_writes[m][r] && !multi_wr_last[m][r]) rd_ok_slot[slot][r] = 1'b0;
+      end
       if (n >= 0) begin
         for (int m = multi_done; m < n; m++) begin
-          rd_ok_slot[slot] &= ~(multi_writes[m] & ~multi_wr_last[m]);
           wr_ok_slot[slot] &= ~(multi_reads[m] & ~multi_rd_last[m]);
           wr_ok_slot[slot] &= ~(multi_writes[m] & ~multi_wr_last[m]);
         end
@@ -856,7 +892,7 @@ module tb_vlsu;
       if (m_rd_valid && multi_mode) begin
         if (s_rd_grant) begin
           int n;
-          n = seq_of_slot(int'(m_rd_slot));
+          n = read_owner(int'(m_rd_slot), int'(m_rd_reg));
           if (n < 0) error($sformatf("read of v%0d for slot %0d, not in flight", m_rd_reg, m_rd_slot));
           else begin
             if (!multi_reads[n][m_rd_reg])
@@ -864,17 +900,28 @@ module tb_vlsu;
             if (multi_rd_last[n][m_rd_reg])
               error($sformatf("instruction %0d reads v%0d after its last read", n, m_rd_reg));
             if (m_rd_last) multi_rd_last[n][m_rd_reg] = 1'b1;
+            // Store data comes after the mask and index reads of the same instruction
+            if (n < multi_data_read.size()) begin
+              if (multi_selects[n][m_rd_reg] && !data_reg_of(multi_list[n], m_rd_reg) &&
+                  multi_data_read[n])
+                error($sformatf("instruction %0d reads v%0d for its mask or index after its data",
+                                n, m_rd_reg));
+              if (data_reg_of(multi_list[n], m_rd_reg) && !multi_selects[n][m_rd_reg])
+                multi_data_read[n] = 1'b1;
+            end
           end
-          rd_wait <= random_range(0, rd_delay_max);
+          rd_wait <= random_range(rd_delay_min, rd_delay_max);
         end else if (rd_wait != 0) rd_wait <= rd_wait - 1;
       end else if (m_rd_valid) begin
         if (rd_wait == 0) begin
           reads++;
+          if (done_cycles.size() != 0 && cycle > done_cycles[0])
+            error($sformatf("read of v%0d after done", m_rd_reg));
           if (!in_footprint(cur, m_rd_reg))
             error($sformatf("read of v%0d outside the footprint", m_rd_reg));
           if (rd_last_seen[m_rd_reg]) error($sformatf("v%0d read after its last read", m_rd_reg));
           if (m_rd_last) rd_last_seen[m_rd_reg] = 1'b1;
-          rd_wait <= random_range(0, rd_delay_max);
+          rd_wait <= random_range(rd_delay_min, rd_delay_max);
         end else rd_wait <= rd_wait - 1;
       end
       if (m_wr_valid && multi_mode) begin
@@ -938,27 +985,48 @@ module tb_vlsu;
   end
 
   // COMPLETION MONITOR
+  typedef struct {
+    bit fault;
+    bit trim;
+    bit misaligned;
+    bit [31:0] vstart;
+    bit [31:0] tval;
+    longint cycle;
+  } check_report_t;
+
+  typedef struct {
+    bit store;
+    bit indexed;
+    bit [31:0] first;
+    bit [31:0] last;
+  } range_report_t;
+
+  // What the model expects of one check report, and the bytes the range must contain
+  typedef struct {
+    bit fault;
+    bit trim;
+    bit misaligned;
+    int vstart;
+    bit [31:0] tval;
+    bit has_bytes;
+    bit [31:0] low;
+    bit [31:0] high;
+  } expected_check_t;
+
   int done_count = 0;
   int done_valid_count = 0;
-  int clean_count = 0;
   int range_count = 0;
-  bit clean_after_done = 1'b0;
-  bit range_after_done = 1'b0;
-  bit seen_fault;
-  bit seen_trim;
-  bit seen_misaligned;
-  bit seen_store;
-  bit [31:0] seen_vstart;
-  bit [31:0] seen_tval;
-  bit seen_range_store;
-  bit seen_range_indexed;
-  bit [31:0] seen_range_first;
-  bit [31:0] seen_range_last;
+  check_report_t checks_seen[$];
+  range_report_t ranges_seen[$];
+  longint done_cycles[$];
+  int inflight_at_done[$];
+  // Instruction numbers whose check report or range came after their own done
+  int check_after_done[$];
+  int range_after_done[$];
   int pending_at_done = 0;
   int accept_count = 0;
 
   longint accept_cycle = 0;
-  longint clean_cycle = 0;
   longint range_cycle = 0;
   bit want_fast_clean = 1'b0;
 
@@ -971,48 +1039,112 @@ module tb_vlsu;
     end
     if (rst_n && m_done_valid && multi_mode) begin
       if (multi_done >= multi_accepted) error("done with no instruction in flight");
-      else begin
-        if (int'(m_done_slot) != (slot_base + multi_done) % 4)
-          error($sformatf("done of slot %0d, expected %0d", m_done_slot,
-                          (slot_base + multi_done) % 4));
-        if (m_done_store !== multi_list[multi_done].store || m_done_fault || m_done_trim)
-          error($sformatf("done of instruction %0d: store %0b fault %0b trim %0b", multi_done,
-                          m_done_store, m_done_fault, m_done_trim));
-      end
+      else if (int'(m_done_slot) != (slot_base + multi_done) % 4)
+        error($sformatf("done of slot %0d, expected %0d", m_done_slot,
+                        (slot_base + multi_done) % 4));
       multi_done++;
     end
     if (!rst_n) starts_total = 0;
   end
 
+  // The check report and the range of instruction n come no later than the n-th done. The core
+  // takes a check report and a done of the same instruction in one cycle.
   always @(posedge clk) begin
     if (rst_n) begin
       if (m_done) done_count++;
-      if (m_clean_valid) begin
-        if (done_valid_count != 0) clean_after_done = 1'b1;
-        clean_count++;
-        clean_cycle = cycle;
+      if (m_check_valid) begin
+        check_report_t c;
+        c.fault = m_check_fault;
+        c.trim = m_check_trim;
+        c.misaligned = m_check_misaligned;
+        c.vstart = m_check_vstart;
+        c.tval = m_check_tval;
+        c.cycle = cycle;
+        if (done_valid_count > checks_seen.size()) check_after_done.push_back(checks_seen.size());
+        checks_seen.push_back(c);
       end
       if (m_range_valid) begin
-        if (done_valid_count != 0) range_after_done = 1'b1;
+        range_report_t r;
+        if (done_valid_count > ranges_seen.size()) range_after_done.push_back(ranges_seen.size());
         range_count++;
         range_cycle = cycle;
-        seen_range_store = m_range_store;
-        seen_range_indexed = m_range_indexed;
-        seen_range_first = m_range_first;
-        seen_range_last = m_range_last;
+        r.store = m_range_store;
+        r.indexed = m_range_indexed;
+        r.first = m_range_first;
+        r.last = m_range_last;
+        ranges_seen.push_back(r);
       end
       if (m_done_valid) begin
         done_valid_count++;
         pending_at_done = inflight;
-        seen_fault = m_done_fault;
-        seen_trim = m_done_trim;
-        seen_misaligned = m_done_misaligned;
-        seen_store = m_done_store;
-        seen_vstart = m_done_vstart;
-        seen_tval = m_done_tval;
+        done_cycles.push_back(cycle);
+        inflight_at_done.push_back(inflight);
       end
     end
   end
+
+  function automatic string check_text(bit fault, bit trim, bit misaligned, int vstart,
+                                       bit [31:0] tval);
+    if (trim) return $sformatf("trim%s at %0d", fault ? " and fault" : "", vstart);
+    if (fault) return $sformatf("%s fault at %0d tval %h", misaligned ? "misaligned" : "access",
+                                vstart, tval);
+    return "clean";
+  endfunction
+
+  // Compare the n-th check report with the model. vstart counts for a fault or trim, tval and
+  // misaligned for a fault only.
+  task automatic compare_check(int n, expected_check_t want);
+    check_report_t c;
+    bit same;
+    if (n >= checks_seen.size()) begin
+      error($sformatf("no check report for instruction %0d, expected %s", n,
+                      check_text(want.fault, want.trim, want.misaligned, want.vstart, want.tval)));
+      return;
+    end
+    c = checks_seen[n];
+    same = c.fault == want.fault && c.trim == want.trim;
+    if (same && (want.fault || want.trim)) same = c.vstart == 32'(want.vstart);
+    if (same && want.fault) same = c.tval == want.tval && c.misaligned == want.misaligned;
+    if (!same)
+      error($sformatf("check report of instruction %0d: %s, expected %s", n,
+                      check_text(c.fault, c.trim, c.misaligned, int'(c.vstart), c.tval),
+                      check_text(want.fault, want.trim, want.misaligned, want.vstart,
+                                 want.tval)));
+  endtask
+
+  // The n-th range report: the kind of the instruction and every byte it accesses
+  task automatic compare_range(int n, instruction_t d, expected_check_t want);
+    range_report_t r;
+    if (n >= ranges_seen.size()) begin
+      if (want.has_bytes) error($sformatf("no range report for instruction %0d", n));
+      return;
+    end
+    r = ranges_seen[n];
+    if (r.store !== d.store || r.indexed !== (d.form == F_INDEXED))
+      error($sformatf("range of instruction %0d: store %0b indexed %0b", n, r.store, r.indexed));
+    if (want.has_bytes && (want.low < r.first || want.high > r.last))
+      error($sformatf("range %h..%h of instruction %0d misses bytes %h..%h", r.first, r.last, n,
+                      want.low, want.high));
+  endtask
+
+  // The model's report and byte span of the instruction that build_reference last ran on
+  function automatic expected_check_t expected_check();
+    expected_check_t want;
+    want.fault = expected_fault;
+    want.trim = expected_trim;
+    want.misaligned = expected_misaligned;
+    want.vstart = expected_vstart;
+    want.tval = expected_tval;
+    want.has_bytes = accesses.size() != 0;
+    want.low = 32'hffff_ffff;
+    want.high = 32'd0;
+    foreach (accesses[i]) begin
+      if (accesses[i].addr < want.low) want.low = accesses[i].addr;
+      if (accesses[i].addr + 32'(accesses[i].nbytes) - 1 > want.high)
+        want.high = accesses[i].addr + 32'(accesses[i].nbytes) - 1;
+    end
+    return want;
+  endfunction
 
   // PROBE DRIVER
   // Probes run while an indexed access with a reported range is in progress.
@@ -1155,10 +1287,13 @@ module tb_vlsu;
   task automatic reset_monitors();
     done_count = 0;
     done_valid_count = 0;
-    clean_count = 0;
     range_count = 0;
-    clean_after_done = 1'b0;
-    range_after_done = 1'b0;
+    checks_seen.delete();
+    ranges_seen.delete();
+    done_cycles.delete();
+    inflight_at_done.delete();
+    check_after_done.delete();
+    range_after_done.delete();
     sent_requests.delete();
     buserr_seen.delete();
     done_before_buserr = 1'b0;
@@ -1297,53 +1432,16 @@ module tb_vlsu;
       error($sformatf("done_valid with %0d requests unanswered", pending_at_done));
     if (drain_cycles >= 12 && s_req_ready !== 1'b1)
       error("not ready for a new instruction while idle");
-    if (seen_fault !== expected_fault || seen_trim !== expected_trim)
-      error($sformatf(
-            "done fault %0b trim %0b, expected fault %0b trim %0b",
-            seen_fault,
-            seen_trim,
-            expected_fault,
-            expected_trim
-            ));
-    if (expected_fault || expected_trim) begin
-      if (seen_vstart !== expected_vstart)
-        error($sformatf("done vstart %0d, expected %0d", seen_vstart, expected_vstart));
-    end
-    if (expected_fault) begin
-      if (seen_tval !== expected_tval)
-        error($sformatf("done tval %h, expected %h", seen_tval, expected_tval));
-      if (seen_misaligned !== expected_misaligned)
-        error($sformatf("done misaligned %0b, expected %0b", seen_misaligned, expected_misaligned));
-      if (seen_store !== d.store) error($sformatf("done store %0b", seen_store));
-    end
-    // An instruction without elements may leave both reports to done_valid
-    if (expected_fault && clean_count != 0) error("reported clean and then faulted");
-    if (!expected_fault && !expected_trim && (accesses.size() != 0 || checked_now) &&
-        clean_count != 1)
-      error($sformatf("%0d clean reports for an access without a fault", clean_count));
-    if (clean_count > 1) error($sformatf("%0d clean reports", clean_count));
-    if (clean_after_done) error("clean reported after done");
+    if (checks_seen.size() != 1) error($sformatf("%0d check reports", checks_seen.size()));
+    compare_check(0, expected_check());
+    if (check_after_done.size() != 0)
+      error($sformatf("check report in cycle %0d, after done in cycle %0d",
+                      checks_seen[0].cycle - accept_cycle,
+                      done_cycles.size() != 0 ? done_cycles[0] - accept_cycle : -1));
     if (range_count > 1 || (range_count == 0 && accesses.size() != 0))
       error($sformatf("%0d range reports", range_count));
-    if (range_after_done) error("range reported after done");
-    if (range_count != 0) begin
-      if (seen_range_store !== d.store || seen_range_indexed !== (d.form == F_INDEXED))
-        error($sformatf("range kind store %0b indexed %0b", seen_range_store, seen_range_indexed));
-      for (int i = 0; i < accesses.size(); i++) begin
-        if (accesses[i].addr < seen_range_first ||
-            accesses[i].addr + accesses[i].nbytes - 1 > seen_range_last) begin
-          error($sformatf(
-                "range %h..%h misses element %0d field %0d at %h",
-                seen_range_first,
-                seen_range_last,
-                accesses[i].e,
-                accesses[i].f,
-                accesses[i].addr
-                ));
-          break;
-        end
-      end
-    end
+    if (range_after_done.size() != 0) error("range reported after done");
+    compare_range(0, d, expected_check());
 
     if (want_rate && sent_requests.size() > 1 &&
         sent_requests[$].cycle - sent_requests[0].cycle > sent_requests.size() - 1 + RATE_SLACK)
@@ -1354,8 +1452,11 @@ module tb_vlsu;
             ));
     if (want_fast_clean && (range_count != 1 || range_cycle - accept_cycle != RANGE_CYCLE))
       error($sformatf("range in cycle %0d, expected %0d", range_cycle - accept_cycle, RANGE_CYCLE));
-    if (want_fast_clean && (clean_count != 1 || clean_cycle - accept_cycle != CLEAN_CYCLE))
-      error($sformatf("clean in cycle %0d, expected %0d", clean_cycle - accept_cycle, CLEAN_CYCLE));
+    if (want_fast_clean &&
+        (checks_seen.size() != 1 || checks_seen[0].cycle - accept_cycle != CLEAN_CYCLE))
+      error($sformatf("check report in cycle %0d, expected %0d",
+                      checks_seen.size() != 0 ? checks_seen[0].cycle - accept_cycle : -1,
+                      CLEAN_CYCLE));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 
@@ -1541,6 +1642,12 @@ module tb_vlsu;
     return r;
   endfunction
 
+  function automatic bit data_reg_of(instruction_t d, int r);
+    int span;
+    span = (d.form == F_WHOLE) ? d.whole_n : (d.form == F_MASK ? 1 : field_regs(d) * d.nf);
+    return d.store && r >= d.vd && r < d.vd + span;
+  endfunction
+
   function automatic bit [NREGS-1:0] writes_of(instruction_t d);
     bit [NREGS-1:0] w;
     int span;
@@ -1551,25 +1658,46 @@ module tb_vlsu;
     return w;
   endfunction
 
-  // Returns 0 when an instruction of the list would fault, so the caller picks another list
-  task automatic run_multi(instruction_t list[$], string name, int want_flight, int want_tags,
-                           output bit usable);
+  // The mask and index registers of an instruction, which it reads ahead of its store data
+  function automatic bit [NREGS-1:0] selects_of(instruction_t d);
+    bit [NREGS-1:0] r;
+    r = '0;
+    for (int k = 0; k < NREGS; k++)
+    if (d.form == F_INDEXED && k >= d.vs2 && k < d.vs2 + index_regs(d)) r[k] = 1'b1;
+    if (!d.vm) r[0] = 1'b1;
+    return r;
+  endfunction
+
+  expected_check_t multi_expect[$];
+  bit multi_stops[$];
+  bit [31:0] multi_expect_rf[NREGS][4];
+  int multi_touched[$];
+  string multi_name;
+
+  // Sequential reference of a list and the monitors for it. usable is 0 when an instruction
+  // would fault or trim, unless allow_stop is set and it is the last one, whose elements ahead
+  // of the fault are then applied (it must have no optional fields).
+  task automatic multi_begin(instruction_t list[$], string name, bit allow_stop,
+                             output bit usable);
     bit [31:0] start_rf[NREGS][4];
-    bit [31:0] expect_rf[NREGS][4];
     bit [31:0] start_mem[int];
-    int touched[$];
-    int waited;
-    int n;
 
     usable = 1'b0;
     case_name = name;
     case_errors = 0;
+    multi_name = name;
     for (int r = 0; r < NREGS; r++) start_rf[r] = rf[r];
+    multi_expect.delete();
+    multi_stops.delete();
+    multi_touched.delete();
 
     // sequential reference
     foreach (list[i]) begin
       build_reference(list[i]);
-      if (expected_fault || expected_trim) begin
+      multi_expect.push_back(expected_check());
+      multi_stops.push_back(expected_fault || expected_trim);
+      if ((expected_fault || expected_trim) &&
+          (!allow_stop || i != list.size() - 1 || mandatory != accesses.size())) begin
         for (int r = 0; r < NREGS; r++) rf[r] = start_rf[r];
         foreach (start_mem[w]) ref_mem[w] = start_mem[w];
         return;
@@ -1578,7 +1706,7 @@ module tb_vlsu;
         int w;
         w = accesses[a].w;
         if (!start_mem.exists(w)) start_mem[w] = ref_mem[w];
-        touched.push_back(w);
+        multi_touched.push_back(w);
         if (list[i].store) begin
           for (int b = 0; b < 4; b++)
           if (accesses[a].be[b]) ref_mem[w][8*b+:8] = accesses[a].data[8*b+:8];
@@ -1591,7 +1719,7 @@ module tb_vlsu;
       end
     end
     for (int r = 0; r < NREGS; r++) begin
-      expect_rf[r] = rf[r];
+      multi_expect_rf[r] = rf[r];
       rf[r] = start_rf[r];
     end
     usable = 1'b1;
@@ -1602,13 +1730,17 @@ module tb_vlsu;
     multi_list = list;
     multi_reads.delete();
     multi_writes.delete();
+    multi_selects.delete();
     multi_rd_last.delete();
     multi_wr_last.delete();
+    multi_data_read.delete();
     foreach (list[i]) begin
       multi_reads.push_back(reads_of(list[i]));
       multi_writes.push_back(writes_of(list[i]));
+      multi_selects.push_back(selects_of(list[i]));
       multi_rd_last.push_back('0);
       multi_wr_last.push_back('0);
+      multi_data_read.push_back(1'b0);
     end
     multi_accepted = 0;
     multi_done = 0;
@@ -1617,82 +1749,116 @@ module tb_vlsu;
     multi_max_tags = 0;
     slot_base = starts_total;
     multi_mode = 1'b1;
+  endtask
 
-    // hand over back to back
-    foreach (list[i]) begin
-      instruction_t d;
-      d = list[i];
-      @(negedge clk);
-      s_req_valid = 1'b1;
-      s_req_instr = encode(d);
-      s_req_rs1 = d.rs1;
-      s_req_rs2 = d.rs2;
-      s_req_vtype = vtype_of(d);
-      s_req_vl = 8'(d.vl);
-      s_req_vstart = 8'(d.vstart);
-      s_req_checked = d.form != F_INDEXED && d.form != F_FOF &&
-          (checked_mode == 2 || (checked_mode == 1 && chance(50)));
-      n = multi_accepted;
-      waited = 0;
+  // Present instruction i of the list from the next falling edge until the unit takes it. An
+  // access that stops is never handed over as checked.
+  task automatic multi_hand_over(int i);
+    instruction_t d;
+    int n;
+    int waited;
+    d = multi_list[i];
+    @(negedge clk);
+    s_req_valid = 1'b1;
+    s_req_instr = encode(d);
+    s_req_rs1 = d.rs1;
+    s_req_rs2 = d.rs2;
+    s_req_vtype = vtype_of(d);
+    s_req_vl = 8'(d.vl);
+    s_req_vstart = 8'(d.vstart);
+    s_req_checked = d.form != F_INDEXED && d.form != F_FOF && !multi_stops[i] &&
+        (checked_mode == 2 || (checked_mode == 1 && chance(50)));
+    n = multi_accepted;
+    waited = 0;
+    @(posedge clk);
+    while (multi_accepted == n && waited < INSTR_TIMEOUT) begin
       @(posedge clk);
-      while (multi_accepted == n && waited < INSTR_TIMEOUT) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (waited >= INSTR_TIMEOUT) error($sformatf("instruction %0d never accepted", i));
+      waited++;
     end
+    if (waited >= INSTR_TIMEOUT) error($sformatf("instruction %0d never accepted", i));
+  endtask
+
+  task automatic multi_idle_inputs();
     @(negedge clk);
     s_req_valid = 1'b0;
     s_req_instr = random_word();
     s_req_checked = chance(50);
+  endtask
 
+  // Wait for every done and compare the reports, registers and scratchpad with the reference
+  task automatic multi_finish(int want_flight, int want_tags);
+    int waited;
+    int count;
+    count = multi_list.size();
     waited = 0;
-    while (multi_done < list.size() && waited < INSTR_TIMEOUT) begin
+    while (multi_done < count && waited < INSTR_TIMEOUT) begin
       @(negedge clk);
       waited++;
     end
     if (waited >= INSTR_TIMEOUT)
-      error($sformatf("%0d of %0d instructions done", multi_done, list.size()));
+      error($sformatf("%0d of %0d instructions done", multi_done, count));
     repeat (drain_cycles) @(negedge clk);
     multi_mode = 1'b0;
 
-    if (done_count != list.size() || done_valid_count != list.size())
+    if (done_count != count || done_valid_count != count)
       error($sformatf("%0d and %0d done reports for %0d instructions", done_count,
-                      done_valid_count, list.size()));
-    if (clean_count != list.size())
-      error($sformatf("%0d clean reports for %0d instructions", clean_count, list.size()));
-    if (range_count != list.size())
-      error($sformatf("%0d range reports for %0d instructions", range_count, list.size()));
+                      done_valid_count, count));
+    if (checks_seen.size() != count)
+      error($sformatf("%0d check reports for %0d instructions", checks_seen.size(), count));
+    for (int i = 0; i < count; i++) compare_check(i, multi_expect[i]);
+    if (check_after_done.size() != 0)
+      error($sformatf("check report of instruction %0d after its done", check_after_done[0]));
+    if (range_count != count)
+      error($sformatf("%0d range reports for %0d instructions", range_count, count));
+    for (int i = 0; i < count; i++) compare_range(i, multi_list[i], multi_expect[i]);
+    if (range_after_done.size() != 0)
+      error($sformatf("range of instruction %0d after its done", range_after_done[0]));
+    if (inflight_at_done.size() == count && inflight_at_done[count-1] != 0)
+      error($sformatf("last done with %0d requests unanswered", inflight_at_done[count-1]));
     if (inflight != 0) error($sformatf("%0d requests unanswered", inflight));
     if (want_flight != 0 && multi_max_flight != want_flight)
       error($sformatf("%0d instructions in flight at most, expected %0d", multi_max_flight,
                       want_flight));
     if (want_rate && sent_requests.size() > 1 &&
         sent_requests[$].cycle - sent_requests[0].cycle != sent_requests.size() - 1 +
-        (list[0].store ? list.size() - 1 : 0))
+        (multi_list[0].store ? count - 1 : 0))
       error($sformatf("%0d requests took %0d cycles from the first to the last",
                       sent_requests.size(), sent_requests[$].cycle - sent_requests[0].cycle + 1));
     if (want_tags != 0 && multi_max_tags != want_tags)
       error($sformatf("%0d requests in flight at most, expected %0d", multi_max_tags, want_tags));
     for (int r = 0; r < NREGS; r++) begin
       for (int j = 0; j < 4; j++) begin
-        if (rf[r][j] !== expect_rf[r][j]) begin
-          error($sformatf("v%0d word %0d is %h, expected %h", r, j, rf[r][j], expect_rf[r][j]));
-          rf[r][j] = expect_rf[r][j];
+        if (rf[r][j] !== multi_expect_rf[r][j]) begin
+          error($sformatf("v%0d word %0d is %h, expected %h", r, j, rf[r][j],
+                          multi_expect_rf[r][j]));
+          rf[r][j] = multi_expect_rf[r][j];
         end
       end
     end
-    foreach (touched[i]) begin
-      if (phys[map_index(touched[i])] !== ref_mem[touched[i]]) begin
-        error($sformatf("scratchpad offset %h is %h, expected %h", touched[i] * 4,
-                        phys[map_index(touched[i])], ref_mem[touched[i]]));
-        phys[map_index(touched[i])] = ref_mem[touched[i]];
+    foreach (multi_touched[i]) begin
+      if (phys[map_index(multi_touched[i])] !== ref_mem[multi_touched[i]]) begin
+        error($sformatf("scratchpad offset %h is %h, expected %h", multi_touched[i] * 4,
+                        phys[map_index(multi_touched[i])], ref_mem[multi_touched[i]]));
+        phys[map_index(multi_touched[i])] = ref_mem[multi_touched[i]];
       end
     end
-    $display("%s: %0d instructions, at most %0d in flight and %0d requests", name, list.size(),
+    $display("%s: %0d instructions, at most %0d in flight and %0d requests", multi_name, count,
              multi_max_flight, multi_max_tags);
     if (case_errors == 0) passed++;
-    else failed++;
+    else begin
+      failed++;
+      foreach (multi_list[i]) $display("  %0d: %s", i, form_name(multi_list[i]));
+    end
+  endtask
+
+  // Returns 0 when an instruction of the list would fault, so the caller picks another list
+  task automatic run_multi(instruction_t list[$], string name, int want_flight, int want_tags,
+                           output bit usable);
+    multi_begin(list, name, 1'b0, usable);
+    if (!usable) return;
+    foreach (list[i]) multi_hand_over(i);
+    multi_idle_inputs();
+    multi_finish(want_flight, want_tags);
   endtask
 
   `include "vlsu_cases.svh"

@@ -593,6 +593,33 @@
     run_instr(d, "mask_all_off_st");
   endtask
 
+  // Masked accesses without a body element behind one with a body, every read granted ten
+  // cycles after it is presented. A v0 read, if the unit makes one, must end before done.
+  task automatic run_late_mask_reads();
+    instruction_t d;
+    bus_knobs(100, 0, 0, 10, 0);
+    rd_delay_min = 10;
+    scramble_regs();
+    d = plain(1'b0, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h2800);
+    d.vm = 1'b0;
+    rf[0][0] = 32'h0000_000b;
+    run_instr(d, "late_mask_read_body_ld");
+    d.vstart = 8;
+    checked_mode = 0;
+    run_instr(d, "late_mask_read_vstart_past_vl_ld");
+    checked_mode = 2;
+    run_instr(d, "late_mask_read_vstart_past_vl_checked_ld");
+    d.form = F_INDEXED;
+    d.store = 1'b1;
+    d.vs2 = 2;
+    d.vstart = 4;
+    checked_mode = 0;
+    run_instr(d, "late_mask_read_vstart_at_vl_indexed_st");
+    checked_mode = 1;
+    rd_delay_min = 0;
+    random_knobs();
+  endtask
+
   task automatic run_faults();
     instruction_t d;
     bus_knobs(70, 6, 10, 2, 2);
@@ -912,9 +939,10 @@
   endtask
 
   // CHECKS AHEAD OF THE REQUESTS
-  // Responses are held from acceptance, so at most 16 requests go out. Clean must still come
-  // within CHECK_CYCLES plus one cycle per step of acceptance, and a fault past the sixteenth
-  // element must stop the access at that element once the responses return.
+  // Responses are held from acceptance, so at most 16 requests go out. The check report, clean,
+  // fault or trim, must still come within CHECK_CYCLES plus one cycle per step of acceptance,
+  // and a fault past the sixteenth element must stop the access at that element once the
+  // responses return.
   function automatic int step_count(instruction_t d);
     int n;
     n = 0;
@@ -925,6 +953,7 @@
   task automatic held_case(instruction_t d, string name);
     int bound;
     int failed_before;
+    longint report;
     bus_knobs(100, 0, 0, 0, 0);
     checked_mode = 0;
     build_reference(d);
@@ -936,20 +965,16 @@
     run_instr(d, name);
     hold_responses = 1'b0;
     checked_mode = 1;
-    if (expected_fault || expected_trim) begin
-      if (clean_count != 0) begin
-        $display("CASE %s_held: FAIL clean for an access that stops", name);
-        failed++;
-      end else passed++;
-    end else if (clean_count != 1 || clean_cycle - accept_cycle > bound ||
-                 clean_cycle > hold_release_cycle) begin
-      $display("CASE %s_held: FAIL clean in cycle %0d, bound %0d, responses held until %0d",
-               name, clean_cycle - accept_cycle, bound, hold_release_cycle - accept_cycle);
+    report = checks_seen.size() != 0 ? checks_seen[0].cycle - accept_cycle : -1;
+    if (checks_seen.size() != 1 || report > bound ||
+        checks_seen[0].cycle > hold_release_cycle) begin
+      $display("CASE %s_held: FAIL check report in cycle %0d, bound %0d, responses held until %0d",
+               name, report, bound, hold_release_cycle - accept_cycle);
       failed++;
     end else passed++;
-    if ((verbose || failed != failed_before) && clean_count != 0)
-      $display("%s: clean in cycle %0d of at most %0d, %0d steps", name,
-               clean_cycle - accept_cycle, bound, step_count(d));
+    if (verbose || failed != failed_before)
+      $display("%s: check report in cycle %0d of at most %0d, %0d steps", name, report, bound,
+               step_count(d));
   endtask
 
   task automatic run_held_responses();
@@ -1008,6 +1033,250 @@
     d = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + SPM_BYTES - 80);
     d.form = F_FOF;
     held_case(d, "held_fof_trim_element20");
+    random_knobs();
+  endtask
+
+  // CHECKS AHEAD OF AN OLDER ACCESS
+  // An older checked load of 32 words is stalled, by a crossbar that is never ready or by
+  // responses held back, and the unchecked access behind it must send its check report within
+  // CHECK_CYCLES plus one cycle per step (and per read wait) of its acceptance, while the
+  // older load still waits.
+  task automatic stall_older(bit stall_crossbar);
+    int waited;
+    if (stall_crossbar) ready_percent = 0;
+    else hold_all = 1'b1;
+    multi_hand_over(0);
+    multi_idle_inputs();
+    waited = 0;
+    while ((checks_seen.size() == 0 || (stall_crossbar ? !m_mem_req_valid : inflight != TAGS)) &&
+           waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) error("the older access never stalled");
+  endtask
+
+  task automatic release_older(bit stall_crossbar);
+    if (stall_crossbar) ready_percent = 100;
+    else release_responses();
+  endtask
+
+  task automatic ahead_case(string name, bit stall_crossbar, instruction_t younger);
+    instruction_t list[$];
+    instruction_t older;
+    bit usable;
+    int bound;
+    int waited;
+    longint younger_accept;
+    longint report;
+    int errors_before;
+
+    bus_knobs(100, 0, 0, 0, 0);
+    checked_mode = 2;
+    older = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_8000);
+    older.vd = 8;
+    list.push_back(older);
+    list.push_back(younger);
+    multi_begin(list, name, 1'b1, usable);
+    if (!usable) begin
+      $display("CASE %s: FAIL the list cannot be modelled", name);
+      failed++;
+      checked_mode = 1;
+      return;
+    end
+    bound = CHECK_CYCLES + step_count(younger);
+    stall_older(stall_crossbar);
+
+    watch_slot = (slot_base + 1) % 4;
+    watch_reports = 2;
+    watch_read_waits = 0;
+    multi_hand_over(1);
+    younger_accept = accept_cycle;
+    multi_idle_inputs();
+    waited = 0;
+    while (checks_seen.size() < 2 && waited < bound + 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    report = checks_seen.size() >= 2 ? checks_seen[1].cycle - younger_accept : -1;
+    errors_before = case_errors;
+    if (done_valid_count != 0) error("the older load finished while it was stalled");
+    if (report < 0 || report > bound + watch_read_waits)
+      error($sformatf("check report in cycle %0d of the younger access, bound %0d + %0d read waits",
+                      report, bound, watch_read_waits));
+    if (verbose || case_errors != errors_before)
+      $display("%s: check report in cycle %0d of at most %0d, %0d read waits", name, report,
+               bound, watch_read_waits);
+    release_older(stall_crossbar);
+    watch_slot = -1;
+    multi_finish(0, 0);
+    checked_mode = 1;
+  endtask
+
+  // Younger accesses of the cases below, with their data at v16 and indices at v24
+  function automatic instruction_t younger_indexed(bit store, int index_eew, bit [31:0] rs1);
+    instruction_t d;
+    d = plain(store, 4, `TRI_VLMUL_4, 16, rs1);
+    d.form = F_INDEXED;
+    d.index_eew = index_eew;
+    d.vd = 16;
+    d.vs2 = 24;
+    for (int e = 0; e < 16; e++) set_index(d, e, 32'(4 * ((e * 7) % 64)));
+    return d;
+  endfunction
+
+  function automatic instruction_t younger_fof(int vl, bit [31:0] rs1);
+    instruction_t d;
+    d = plain(1'b0, 4, `TRI_VLMUL_4, vl, rs1);
+    d.form = F_FOF;
+    d.vd = 16;
+    return d;
+  endfunction
+
+  task automatic run_held_ahead();
+    instruction_t d;
+    scramble_regs();
+    d = younger_indexed(1'b0, 2, WINDOW_BASE + 32'h1_a000);
+    d.vm = 1'b0;
+    d.vstart = 2;
+    rf[0] = '{32'h0000_b7ed, 32'd0, 32'd0, 32'd0};
+    ahead_case("held_ahead_xbar_indexed_masked_ld", 1'b1, d);
+    d = younger_fof(16, WINDOW_BASE + 32'h1_a400);
+    ahead_case("held_ahead_xbar_fof", 1'b1, d);
+    d = younger_indexed(1'b1, 4, WINDOW_BASE + 32'h1_a800);
+    ahead_case("held_ahead_rsp_indexed_st", 1'b0, d);
+    d = younger_fof(16, WINDOW_BASE + 32'h1_ac00);
+    ahead_case("held_ahead_rsp_fof", 1'b0, d);
+    random_knobs();
+  endtask
+
+  task automatic run_fault_ahead();
+    instruction_t d;
+    scramble_regs();
+    d = younger_indexed(1'b0, 4, WINDOW_BASE + 32'h1_b000);
+    set_index(d, 5, 32'(SPM_BYTES));
+    ahead_case("fault_ahead_xbar_indexed_ld", 1'b1, d);
+    d = younger_indexed(1'b1, 4, WINDOW_BASE + 32'h1_b400);
+    set_index(d, 7, 32'(4 * ((7 * 7) % 64) + 2));
+    ahead_case("fault_ahead_rsp_indexed_misaligned_st", 1'b0, d);
+    // an access that failed the core's fast check
+    pmp_user_window();
+    pmp_cfg[8*0+:8] = 8'b0001_0000;
+    pmp_addr[32*0+:32] = (WINDOW_BASE + 32'h1_b824) >> 2;
+    d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h1_b800);
+    d.vd = 16;
+    ahead_case("fault_ahead_xbar_unit_pmp_element9_st", 1'b1, d);
+    pmp_clear(1'b1);
+    d = younger_fof(16, WINDOW_BASE + SPM_BYTES);
+    ahead_case("fault_ahead_rsp_fof_element0", 1'b0, d);
+    random_knobs();
+  endtask
+
+  task automatic run_trim_ahead();
+    instruction_t d;
+    scramble_regs();
+    d = younger_fof(16, WINDOW_BASE + SPM_BYTES - 40);
+    ahead_case("trim_ahead_xbar_element10", 1'b1, d);
+    d = younger_fof(16, WINDOW_BASE + SPM_BYTES - 24);
+    d.vm = 1'b0;
+    d.vstart = 3;
+    rf[0] = '{32'hffff_fffd, 32'd0, 32'd0, 32'd0};
+    ahead_case("trim_ahead_rsp_masked_vstart_element6", 1'b0, d);
+    random_knobs();
+  endtask
+
+  // PROBE WITH TWO INDEXED ACCESSES
+  // An indexed load is stalled in the sequencer and a masked indexed store waits behind it,
+  // checked and with its range reported. Their elements interleave word by word.
+  task automatic probe_once(bit [31:0] addr, bit store, bit want_hit, string what);
+    int waited;
+    @(negedge clk);
+    probe_answer = 1'b0;
+    s_probe_valid = 1'b1;
+    s_probe_word = addr[31:2];
+    s_probe_store = store;
+    waited = 0;
+    while (!probe_answer && waited <= PROBE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    s_probe_valid = 1'b0;
+    if (!probe_answer) error($sformatf("probe of %h (%s) not answered", addr, what));
+    else begin
+      probes_answered++;
+      if (probe_answer_hit) probes_hit++;
+      if (probe_answer_hit !== want_hit)
+        error($sformatf("%s probe of %h (%s) answered hit %0b", store ? "store" : "load", addr,
+                        what, probe_answer_hit));
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic probe_two_case(string name, bit stall_crossbar);
+    instruction_t list[$];
+    instruction_t older;
+    instruction_t younger;
+    bit [31:0] base;
+    bit usable;
+    int waited;
+
+    bus_knobs(100, 0, 0, 0, 0);
+    checked_mode = 0;
+    base = WINDOW_BASE + 32'h1_c000;
+    scramble_regs();
+    older = plain(1'b0, 4, `TRI_VLMUL_8, 32, base);
+    older.form = F_INDEXED;
+    older.index_eew = 2;
+    older.vd = 8;
+    older.vs2 = 16;
+    for (int e = 0; e < 32; e++) set_index(older, e, 32'(8 * e));
+    younger = plain(1'b1, 4, `TRI_VLMUL_2, 8, base);
+    younger.form = F_INDEXED;
+    younger.index_eew = 4;
+    younger.vm = 1'b0;
+    younger.vd = 24;
+    younger.vs2 = 26;
+    for (int e = 0; e < 8; e++) set_index(younger, e, 32'(8 * e + 4));
+    rf[0] = '{32'h0000_00f7, 32'd0, 32'd0, 32'd0};
+    list.push_back(older);
+    list.push_back(younger);
+    multi_begin(list, name, 1'b0, usable);
+    if (!usable) begin
+      $display("CASE %s: FAIL the list cannot be modelled", name);
+      failed++;
+      checked_mode = 1;
+      return;
+    end
+    stall_older(stall_crossbar);
+    multi_hand_over(1);
+    multi_idle_inputs();
+    waited = 0;
+    while ((checks_seen.size() < 2 || ranges_seen.size() < 2) && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 100)
+      error($sformatf("the waiting store sent %0d check and %0d range reports",
+                      checks_seen.size() - 1, ranges_seen.size() - 1));
+    else begin
+      probe_once(base + 8 * 20, 1'b1, 1'b1, "load element 20");
+      probe_once(base + 8 * 20, 1'b0, 1'b0, "load element 20");
+      probe_once(base, 1'b1, 1'b1, "load element 0, requested");
+      probe_once(base + 8 * 5 + 4, 1'b0, 1'b1, "store element 5");
+      probe_once(base + 8 * 0 + 4, 1'b1, 1'b1, "store element 0");
+      probe_once(base + 8 * 3 + 4, 1'b1, 1'b0, "store element 3, masked off");
+      probe_once(base + 8 * 8 + 4, 1'b1, 1'b0, "past the store's elements");
+      probe_once(base + 32'h400, 1'b1, 1'b0, "no element");
+      if (done_valid_count != 0) error("the older load finished while it was stalled");
+    end
+    release_older(stall_crossbar);
+    multi_finish(0, 0);
+    checked_mode = 1;
+  endtask
+
+  task automatic run_probe_two();
+    probe_two_case("probe_two_xbar", 1'b1);
+    probe_two_case("probe_two_rsp", 1'b0);
     random_knobs();
   endtask
 
@@ -1137,6 +1406,25 @@
     list.push_back(d);
     multi_directed(list, "load_over_older_gather_index", 0, 0);
 
+    // strided accesses and a load from vstart 2 behind an indexed load without elements
+    for (int k = 0; k < 3; k++) begin
+      bus_knobs(100, 0, 0, 0, 0);
+      checked_mode = 0;
+      scramble_regs();
+      list.delete();
+      list.push_back(gather(1'b0, 16, 8, 0, WINDOW_BASE + 32'h4000));
+      d = plain(k < 2, 4, `TRI_VLMUL_1, 4, WINDOW_BASE + 32'h6000);
+      d.form = k < 2 ? F_STRIDED : F_UNIT;
+      d.rs2 = k == 0 ? -32'd8 : 32'd8;
+      d.vstart = k < 2 ? 0 : 2;
+      d.vd = 20;
+      list.push_back(d);
+      multi_directed(list, k == 0 ? "behind_empty_gather_stride_down_st" :
+                     k == 1 ? "behind_empty_gather_stride_up_st" :
+                     "behind_empty_gather_vstart_ld", 0, 0);
+      checked_mode = 1;
+    end
+
     // checked loads of one register each back to back without a gap, and stores with one cycle
     // between instructions for the first data read
     for (int is_store = 0; is_store < 2; is_store++) begin
@@ -1202,8 +1490,10 @@
     multi_list.delete();
     multi_reads.delete();
     multi_writes.delete();
+    multi_selects.delete();
     multi_rd_last.delete();
     multi_wr_last.delete();
+    multi_data_read.delete();
     multi_accepted = 0;
     multi_done = 0;
     slot_base = starts_total;
@@ -1213,8 +1503,10 @@
       multi_list.push_back(d);
       multi_reads.push_back('0);
       multi_writes.push_back(writes_of(d));
+      multi_selects.push_back('0);
       multi_rd_last.push_back('0);
       multi_wr_last.push_back('0);
+      multi_data_read.push_back(1'b0);
       @(negedge clk);
       s_req_valid = 1'b1;
       s_req_instr = encode(d);
@@ -1250,7 +1542,7 @@
     multi_mode = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      if (m_mem_req_valid || m_wr_valid || m_rd_valid || m_done_valid || m_clean_valid ||
+      if (m_mem_req_valid || m_wr_valid || m_rd_valid || m_done_valid || m_check_valid ||
           m_range_valid || s_req_ready)
         error("an output is active or ready is high in reset");
     end
@@ -1308,6 +1600,7 @@
     if (wanted("vstart_and_tail")) run_vstart_and_tail();
     if (wanted("rate")) run_rate();
     if (wanted("tags_in_flight")) run_tags_in_flight();
+    if (wanted("late_mask_reads")) run_late_mask_reads();
     if (wanted("faults")) run_faults();
     if (wanted("buserr")) run_buserr();
     if (wanted("regions")) run_regions();
@@ -1315,6 +1608,10 @@
     if (wanted("one_bank")) run_one_bank();
     if (wanted("wrapping_indices")) run_wrapping_indices();
     if (wanted("held_responses")) run_held_responses();
+    if (wanted("held_ahead")) run_held_ahead();
+    if (wanted("fault_ahead")) run_fault_ahead();
+    if (wanted("trim_ahead")) run_trim_ahead();
+    if (wanted("probe_two")) run_probe_two();
     if (wanted("overlap")) run_overlap();
     if (wanted("mask_and_whole")) run_mask_and_whole();
     if (wanted("forms_sweep")) run_forms_sweep();
