@@ -1256,7 +1256,7 @@ program order imposes before the request is presented:
 - a FENCE ahead of it, which waits until every older access of the hart is acknowledged;
 - aq and rl ordering of AMOs, LR and SC, including the wait for older vector accesses;
 - overlap with an older vector access of the hart, and the wait until older vector accesses
-  are reported free of faults;
+  are checked;
 - a CSR write ahead of it, which flushes the younger instructions;
 - the hart's own two-request limit (both response slots busy).
 

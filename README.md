@@ -13,7 +13,8 @@ Since then RISC-V external debug has been added: a Debug Specification 1.0 debug
 system bus access in the system node, debug mode with four triggers in every hart, and the debug
 reset (`doc/debug.rst`). Debug is not yet a release: its closure for release 1.1 is under way,
 its open items are in the known issues, and each row measured on the debug tree names its commit.
-The element checks of a vector access now run ahead of its requests (`doc/vlsu.rst`), and every
+The element checks of a vector access now run as soon as tri_vlsu has it, ahead of its own
+requests and those of older accesses, and a fault is taken at the check (`doc/vlsu.rst`), and every
 block takes an internal reset that changes only at clock edges, while a port reset closes the AXI
 handshakes and interrupts as soon as rst_n falls (`doc/interface.rst`, Reset).
 
@@ -104,8 +105,10 @@ every block in `doc/implementation.rst`.
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
 | External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of the default build pass (those now split between `make test-top` and `make test-top-long`) and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-long`, `make test-top-minimal` | b920096, from random initial state |
 | Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-long`, `make test-top-minimal` | b920096 |
-| Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | b920096 |
-| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the clean report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 2bd88af |
+| Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | 4f50546 |
+| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the check report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 4f50546 |
+| Behind a fast-checked vsse32.v into the hammered bank: vsuxei32.v into an idle bank then lw, idle / hammered | at most the idle time plus 40 cycles | 48 / 48; 81 / 1,690 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
+| Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 35 / 35, 38 / 39, 19 / 19; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,484 / 99.6% of 2,248, no exclusion; every cover point (130 of 130 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | a16d3a7 |
 | tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
@@ -197,7 +200,6 @@ The documents named in the items give the details. No known issue is data corrup
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
 - Seeds 2 to 4 of the kernel sweep are not run: on the tree of the sweep (15b77a4) they stopped in the first cycle at the bound checkers, because the testbench then started rst_n low and the reset synchronizer kept its random start value up to the first clock. The testbench now starts the synchronizer in reset, but the sweep was not rerun (`doc/kernel.rst`).
-- The element checks of an access that is checked element by element start when tri_vlsu starts the access, which waits until the vector memory access before it has sent its last request. Behind an older vector access to a busy bank, a younger scalar access therefore still waits for that older access's grants. Checking earlier needs a second set of operand copies (`doc/interface.rst`, `doc/vlsu.rst`).
 - tri_port_gate, the AND gates of the port reset at the cluster boundary, cannot be synthesized alone, because it has no register to which the port delays of `syn/constraint.sdc` refer, so it is timed only as part of the cluster, whose synthesis has not been run since (`doc/implementation.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
@@ -228,7 +230,9 @@ The documents named in the items give the details. No known issue is data corrup
 
 - DMA reaches 85.7% of the AXI read bandwidth when software spins on one scratchpad word, against 96.9% at tri_sync barriers (`make test-top-long`, dma_accept_spin, and `make test-top`, dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a waiting DMA word holds its lane and the quad FIFO, so software should wait for other harts at the barriers of tri_sync with WFI (`doc/dma.rst`).
 - A strided vector access whose stride register was just written waits in decode until the value is in a flop, because its stride product is formed in decode (`doc/core.rst`).
-- An indexed access reports the whole address space as its range, so younger scalar accesses wait up to 9 cycles for the overlap probe, and a vector access left to the element checks holds younger instructions and interrupts until it is reported clean, at most 5 + n cycles after its start for n element steps, or, when it faults or a fault-only-first load trims, until it is done (`doc/interface.rst`, `doc/vlsu.rst`, `doc/core.rst`).
+- An indexed access reports the whole address space as its range, so younger scalar accesses wait for the overlap probe, up to 9 cycles when the access has started and more for each indexed access still waiting behind it, whose mask and index registers the probe may read again. A vector access left to the element checks holds younger instructions and interrupts until its check report, at most 5 + n cycles after tri_vlsu takes it for n element steps, plus the cycles its mask and index reads wait, which follow an older load when that load writes those registers (`doc/interface.rst`, `doc/vlsu.rst`, `doc/core.rst`).
+- An access left to the element checks reads its mask and index registers twice, once for the checks and again when it starts, so its first request comes one cycle later per such register (`doc/vlsu.rst`).
+- A unit-stride or strided access whose byte range, as the core computes it from vl, leaves the address space covers every address until it is done, because tri_vlsu reports the whole address space as the range of every access (`doc/core.rst`).
 - The vector ALU and multiplier hold their source registers until done when the vs1 and vs2 groups overlap, because the two operands reach a shared register at different steps, and a masked instruction whose source group holds v0 keeps v0 until done (`doc/vec.rst`).
 - When a vector and a scalar bus error meet in one cycle, BUSERR_ADDR keeps the vector address, as the specification says, and a waiting vector error that a newer one replaces is never recorded, so software reads the loaded words again to find the others (`doc/interface.rst`, `doc/core.rst`).
 - A load or store whose address is the value just loaded runs one cycle later (3 cycles in the own tile, 6 in another), because addresses are added and mapped in decode (`doc/core.rst`).
