@@ -576,11 +576,12 @@ says so.
      - 6ce253f
      - 4997 and 2 RAMs / 7408, 1339.2 / 1711.1 and 38.1 / 3.9 before debug (commit not
        recorded)
-   * - ``tri_core``, default, with debug mode and triggers
-     - 61,448 / 7648
-     - 847.3 / 1473.5
-     - not read
-     - 84f2215, current constraints (``BLOCK_F=rtl/core/tri_core.f``). 61,564 / 7680.8,
+   * - ``tri_core``, default, with debug mode and triggers and the check report
+     - 62,019 / 7728.5
+     - 940.3 / 1383.5
+     - 15.5 / 3.2
+     - 39ed1e5, current constraints (``BLOCK_F=rtl/core/tri_core.f``). 61,448 / 7648 and
+       847.3 / 1473.5 on 84f2215 before the check report, 61,564 / 7680.8,
        987.3 / 1524.9 and 15.5 / 3.2 on 0ea82ce and again on 6ce253f, 62,007 / 7720.9 and
        943.0 / 1390.8 on 37034f7
      - above the 60,000 cells of a laid-out unit; 56,947 / 7132.6, 935.2 / 1384.7 and 13.4 /
@@ -609,13 +610,15 @@ says so.
      - 26.2 / -0.9
      - c959c27
      - 3.0 min
-   * - ``tri_vlsu``, default, with the check walker
-     - 56,220 / 7108
-     - 999.1 / 1732.3
+   * - ``tri_vlsu``, default, with the checks ahead of older accesses
+     - 66,596 / 8469.4
+     - 979.2 / 1722.3
      - 47.8 / 3.2
-     - 4408cc5
-     - four instructions in flight. 51,614 / 6608.1 and 1083.3 / 1776.7 on 6ce253f before the
-       check walker, 51,754 cells and 1201.1 / 1891.9 on c959c27, in 6.1 min
+     - 4f50546
+     - four instructions accepted, above the 60,000 cells of a laid-out unit. 56,220 / 7108
+       and 999.1 / 1732.3 on 4408cc5 with the check walker that followed the sequencer,
+       51,614 / 6608.1 and 1083.3 / 1776.7 on 6ce253f before it, 51,754 cells and
+       1201.1 / 1891.9 on c959c27, in 6.1 min
    * - ``tri_vec``, default
      - 212,640 / 24,619.2
      - 949.2 / 1393.2

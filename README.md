@@ -111,9 +111,9 @@ every block in `doc/implementation.rst`.
 | Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 35 / 35, 38 / 39, 19 / 19; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,484 / 99.6% of 2,248, no exclusion; every cover point (130 of 130 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | a16d3a7 |
-| tri_core synthesized alone with debug | 300 ps of setup slack, 60,000 cells of a unit | +847.3 ps at WC, +1473.5 at BC, 61,448 cells | `make synth BLOCK=tri_core` | 84f2215 |
+| tri_core synthesized alone with debug and the check report | 300 ps of setup slack, 60,000 cells of a unit | +940.3 ps at WC, +1383.5 at BC, 62,019 cells | `make synth BLOCK=tri_core` | 39ed1e5 |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
-| tri_vlsu with its check walker, and tri_rst_sync, synthesized alone | 300 ps of setup slack | +999.1 and +2274.1 ps at WC; 56,220 and 6 cells | `make synth` | 4408cc5, c7f17d5 |
+| tri_vlsu with the checks ahead of older accesses, and tri_rst_sync, synthesized alone | 300 ps of setup slack, 60,000 cells of a unit | +979.2 and +2274.1 ps at WC; 66,596 and 6 cells | `make synth` | 4f50546, c7f17d5 |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
@@ -196,7 +196,7 @@ The documents named in the items give the details. No known issue is data corrup
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
 - `.ci/run` pinned to two CPUs took 93 minutes on a16d3a7, 3 minutes over its 90-minute budget, beside a layout and gate-level builds on the other six CPUs. It has not been timed on an otherwise idle machine. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. On a16d3a7 `make test-top-long` passed all 45 of its cases (36 minutes, 71 CPU minutes on two CPUs) and `make test-top-minimal` all 40 of its own (23 minutes with its build, 43 CPU minutes) (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
-- tri_core with debug mode and triggers synthesizes to 61,564 cells, above the 60,000 of a laid-out unit, most of the increase in the trigger compares (`make synth BLOCK=tri_core`, `doc/implementation.rst`).
+- tri_core with debug mode, triggers and the check report synthesizes to 62,019 cells and tri_vlsu with the checks ahead of older accesses to 66,596, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
 - Seeds 2 to 4 of the kernel sweep are not run: on the tree of the sweep (15b77a4) they stopped in the first cycle at the bound checkers, because the testbench then started rst_n low and the reset synchronizer kept its random start value up to the first clock. The testbench now starts the synchronizer in reset, but the sweep was not rerun (`doc/kernel.rst`).
