@@ -105,7 +105,8 @@ module tri_vlsu_probe (
       .hit          (target_slice_hit)
   );
 
-  // The lowest waiting slot still to scan
+  // The waiting instruction whose registers the check copies hold is scanned first, then the
+  // lowest slot still to scan, which saves one load of the copies.
   reg [SlotW-1:0] pick;
   integer         s;
 
@@ -115,6 +116,9 @@ module tri_vlsu_probe (
       if (left_reg[s]) begin
         pick = s[SlotW-1:0];
       end
+    end
+    if (copies_valid && left_reg[copies_slot]) begin
+      pick = copies_slot;
     end
   end
 
@@ -128,13 +132,14 @@ module tri_vlsu_probe (
 
   // SCAN
   // The instruction in the sequencer is scanned first from its own copies, one index register
-  // per cycle, once they are complete. Each indexed access still waiting is then scanned from the check copies, which
-  // are loaded again with its mask and index registers unless they already hold them. The
-  // rest state skips one cycle after an answer, while the core drops the request it has just
-  // had answered. A scan stops without an answer when the probe is withdrawn, the scanned
-  // instruction leaves or an instruction finishes, because done releases the waiting access,
-  // and a probe still held after that is scanned again from the idle state. For the same
-  // reason no probe is taken or answered in the cycle the unit reports done.
+  // per cycle, once they are complete. Each indexed access still waiting is then scanned from
+  // the check copies, which are loaded again with its mask and index registers unless they
+  // already hold them. The rest state skips one cycle after an answer, while the core drops
+  // the request it has just had answered. A scan stops without an answer when the probe is
+  // withdrawn, the scanned instruction leaves or an instruction finishes, because done
+  // releases the waiting access, and a probe still held after that is scanned again from the
+  // idle state. For the same reason no probe is taken or answered in the cycle the unit
+  // reports done.
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg  <= StateIdle;
