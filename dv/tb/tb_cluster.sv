@@ -599,6 +599,10 @@ module tb_cluster #(
       35: return "vsse32.v, vsuxei32.v faulting at element 20 to trap entry, bank 5 hammered";
       36: return "vsse32.v, vle32ff.v trimmed to 8 elements then csrr vl, other harts idle";
       37: return "vsse32.v, vle32ff.v trimmed to 8 elements then csrr vl, bank 5 hammered";
+      38: return "vsse32.v, vle32.v, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      39: return "vsse32.v, vle32.v, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      40: return "vsse32.v, vsuxei32.v to banks 6 and 7 then lw from bank 6, other harts idle";
+      41: return "vsse32.v, vsuxei32.v to banks 6 and 7 then lw from bank 6, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

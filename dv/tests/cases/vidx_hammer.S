@@ -3,11 +3,11 @@
 // Hart 1 times vector accesses that are checked element by element, each followed by an
 // unrelated scalar access, first with the other harts parked at barrier 0 and then while they
 // hammer bank 5 with pairs of loads. Forms 1 to 6 cover rows 0 to 31 of bank 5 and the scalar
-// access goes to bank 2 or 3, so it overlaps no element. Forms 7 to 9 begin with a vsse32.v of
-// rows 32 to 63 of bank 5, which passes the fast check, and put the element-checked access
+// access goes to bank 2 or 3, so it overlaps no element. Forms 7 to 11 begin with a vsse32.v of
+// rows 32 to 63 of bank 5, which passes the fast check, and put the element-checked accesses
 // behind it into idle banks. Each figure is t1 - t0 of
 //   fence; csrr t0, mcycle; <vector accesses>; <scalar access>; [add]; csrr t1, mcycle
-// and the hammered worst of forms 1 to 4 and 7 must stay within the idle worst plus the
+// and the hammered worst of forms 1 to 4, 7, 10 and 11 must stay within the idle worst plus the
 // 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK:
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
@@ -24,10 +24,16 @@
 //      mcycle
 //   9: vsse32.v, then vle32ff.v of the last eight scratchpad words, which the register block
 //      behind them trims to vl 8, then csrr of vl
-// Hart 1 reports both figures of every form (ACT_REPORT 20 to 37) and checks the loaded
+//  10: vsse32.v, then a vle32.v of eight words in banks 8 to 15, which passes the fast check,
+//      then vsuxei32.v of rows 0 to 31 of bank 6, then lw and add
+//  11: vsse32.v, then vsuxei32.v of rows 0 to 31 of bank 6 and vsuxei32.v of rows 0 to 31 of
+//      bank 7, then lw of row 40 of bank 6, which neither store writes, and add. The same
+//      sequence follows untimed with lw of row 5 of bank 6, which must return the first
+//      store's element 5
+// Hart 1 reports both figures of every form (ACT_REPORT 20 to 41) and checks the loaded
 // values, the gathered rows, the counter, vl and element 5 after the untrimmed vle32ff.v, vl
-// and element 7 after the trimmed one, vstart, mtval and mepc at both traps, and the rows
-// every store wrote.
+// and element 7 after the trimmed one, vstart, mtval and mepc at both traps, the words of the
+// vle32.v, and the rows every store wrote.
 #define BANKX (WINDOW_BASE + 0x14)
 #define LOAD_WORD (WINDOW_BASE + 128 * 3000 + 8)
 #define LOAD_VALUE 0x600DF00D
@@ -49,12 +55,30 @@
 #define TRIM_LENGTH 8
 #define TRIM_BASE (WINDOW_BASE + 0x80000 - 4 * TRIM_LENGTH)
 #define TRIM_VALUE 0x0FF00000
+#define UNIT_LENGTH 8
+#define UNIT_WORDS (WINDOW_BASE + 128 * 1000 + 4 * 8)
+#define UNIT_VALUE 0x0DD00000
+#define BANKZ (WINDOW_BASE + 0x4000 + 0x1C)
+#define BANKZ_DELTA 0x800
+#define SPARE_WORD (BANKY + 128 * 40)
+#define SPARE_VALUE 0x5AFE0006
+#define SHARED_ROW 5
+#define FRAME 64
 #define IDLE(form) (4 * ((form) - 1))
+#define WORST(form) (48 + 4 * ((form) - 10))
 
 // Keeps the larger of a figure and a running worst
 .macro worst reg, value
     bgeu \reg, \value, 1f
     mv \reg, \value
+1:
+.endm
+
+// Keeps the larger of a figure and the running worst in a stack slot
+.macro worst_slot slot, value
+    lw t2, \slot(sp)
+    bgeu t2, \value, 1f
+    sw \value, \slot(sp)
 1:
 .endm
 
@@ -105,6 +129,20 @@
     bnez t5, 1b
 .endm
 
+// Fails with code to code + 2 unless the strided rows and the rows of bank 6 hold v16 and those
+// of bank 7 hold v0
+.macro check_three code
+    vmv.x.s t4, v16
+    mv t3, tp
+    check_rows \code, 32
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows \code + 1, 32
+    vmv.x.s t4, v0
+    li t3, BANKZ
+    check_rows \code + 2, 32
+.endm
+
     .text
     .globl main
 main:
@@ -114,7 +152,9 @@ main:
     bne a0, t0, hammer
 
     // SETUP
-    addi sp, sp, -48
+    addi sp, sp, -FRAME
+    sw zero, WORST(10)(sp)
+    sw zero, WORST(11)(sp)
     li a4, BANKX
     li tp, HIGH_ROWS
     li gp, BANKY
@@ -149,6 +189,8 @@ main:
     .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
     li \reg, 0
     .endr
+    sw zero, WORST(10)(sp)
+    sw zero, WORST(11)(sp)
 2:
     addi s0, s0, 1
     call round
@@ -163,6 +205,11 @@ main:
     sw s9, IDLE(7)(sp)
     sw s10, IDLE(8)(sp)
     sw s11, IDLE(9)(sp)
+    .irp form, 10, 11
+    lw t0, WORST(\form)(sp)
+    sw t0, IDLE(\form)(sp)
+    sw zero, WORST(\form)(sp)
+    .endr
     .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
     li \reg, 0
     .endr
@@ -197,6 +244,10 @@ main:
     report_pair 32, 7, s9
     report_pair 34, 8, s10
     report_pair 36, 9, s11
+    lw s0, WORST(10)(sp)
+    report_pair 38, 10, s0
+    lw s0, WORST(11)(sp)
+    report_pair 40, 11, s0
     li s3, 0
     bound 0x11, 1, s4
     bound 0x12, 2, s5
@@ -207,11 +258,15 @@ main:
     bound 0x17, 7, s9
     bound 0x18, 8, s10, FIRST_SLACK
     bound 0x19, 9, s11, FIRST_SLACK
+    lw s0, WORST(10)(sp)
+    bound 0x1A, 10, s0
+    lw s0, WORST(11)(sp)
+    bound 0x1B, 11, s0
     mv a0, s3
     j tri_finish
 
-// One round of the nine forms with round number s0. The worsts of forms 1 to 9 are s4 to s8,
-// a7 and s9 to s11.
+// One round of the eleven forms with round number s0. The worsts of forms 1 to 9 are s4 to s8,
+// a7 and s9 to s11, those of forms 10 and 11 are in their stack slots.
 round:
     li t2, ROW_BASE
     slli t3, s0, 12
@@ -413,6 +468,85 @@ second_fault_back:
     vmv.x.s t4, v16
     mv t3, tp
     check_rows 0x5B, 32
+
+    // strided store, unit-stride load of banks 8 to 15, indexed store to bank 6, then a load
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    li t3, UNIT_WORDS
+    li t4, 32
+    fence
+    csrr t0, mcycle
+    vsse32.v v16, (tp), a5
+    vsetivli zero, UNIT_LENGTH, e32, m2, ta, ma
+    vle32.v v2, (t3)
+    vsetvli zero, t4, e32, m8, ta, ma
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(10), t1
+    li t2, LOAD_VALUE
+    li a0, 0x61
+    bne a1, t2, fail
+
+    // words of the unit-stride load, then the rows of both stores
+    vsetivli zero, UNIT_LENGTH, e32, m2, ta, ma
+    vid.v v4
+    li t2, UNIT_VALUE
+    vadd.vx v4, v4, t2
+    vxor.vv v4, v4, v2
+    vredor.vs v4, v4, v4
+    vmv.x.s t2, v4
+    li t4, 32
+    vsetvli zero, t4, e32, m8, ta, ma
+    li a0, 0x62
+    bnez t2, fail
+    vmv.x.s t4, v16
+    mv t3, tp
+    check_rows 0x63, 32
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x64, 32
+
+    // strided store, indexed stores to banks 6 and 7, then a load of bank 6 that neither writes
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    li t2, BANKZ_DELTA
+    vadd.vx v0, v16, t2
+    li t3, BANKZ
+    li t4, SPARE_WORD
+    fence
+    csrr t0, mcycle
+    vsse32.v v16, (tp), a5
+    vsuxei32.v v16, (gp), v8
+    vsuxei32.v v0, (t3), v8
+    lw a1, 0(t4)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(11), t1
+    li t2, SPARE_VALUE
+    li a0, 0x65
+    bne a1, t2, fail
+    check_three 0x67
+
+    // the same with a load of row 5 of bank 6, which has to wait for the first indexed store
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    li t2, BANKZ_DELTA
+    vadd.vx v0, v16, t2
+    li t3, BANKZ
+    fence
+    vsse32.v v16, (tp), a5
+    vsuxei32.v v16, (gp), v8
+    vsuxei32.v v0, (t3), v8
+    lw a1, 128 * SHARED_ROW(gp)
+    vmv.x.s t2, v16
+    addi t2, t2, SHARED_ROW
+    li a0, 0x66
+    bne a1, t2, fail
+    check_three 0x6A
     ret
 
 // HAMMER (every hart but hart 1)
