@@ -1113,14 +1113,14 @@ its hold margin.
      - 76.0 / 46.0
      - 0 / 0
      - met, 49 min
-   * - ``tri_core`` with debug mode and triggers
-     - 4b5f2cc, current, 50 ps
-     - 61,253 / 7825.9
-     - 142.3 x 142.3, 41 %
-     - 197.1 / 1447.7
-     - 86.2 / 41.2
+   * - ``tri_core`` with debug mode, triggers and the check report
+     - ad264ce, current, 50 ps
+     - 61,655 / 7883.0
+     - 143.0 x 143.0, 41 %
+     - 378.3 / 1383.3
+     - 61.4 / 39.7
      - 0 / 0
-     - met, 3 h 29 min of steps, 48 min of them in the killed router
+     - met, 1 h 46 min
    * - ``tri_icache``, attempt 2 at 30 % use
      - 9a21194, current, 50 ps
      - 49,720 and 1 RAM / 9232.9
@@ -1311,6 +1311,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 62.5 / 43.5
      - met
      - 84 min
+   * - ``tri_core`` with debug mode and triggers, before the check report
+     - 4b5f2cc, current, 50 ps
+     - 61,253
+     - 197.1 / 1447.7
+     - 86.2 / 41.2
+     - met
+     - 3 h 29 min of steps, 48 min of them in the killed router
    * - ``tri_vlsu``, release RTL, attempt 2 at 30 % use
      - 4ed3004, current, 50 ps
      - 52,725
@@ -1400,13 +1407,12 @@ nothing but monitor wires, so synthesis removes it. The DMA is split the same wa
 channels and ``tri_dma_ctrl`` (``rtl/sys/tri_dma_ctrl.f``). Neither unit has been laid out
 yet (Blocks not laid out).
 
-``tri_core`` was laid out whole on commit 4b5f2cc, whose core RTL is that of 84f2215, with
-debug mode, triggers and the fault-only-first release at the clean report. Its worst setup path
-at WC keeps 197.1 ps after routing, against 847.3 ps in the synthesis of the same RTL, and the
-layout of the release RTL on fbadc3e (Earlier layouts) kept 426.7 ps. The first run on 4b5f2cc
-was killed by the kernel for memory in the detailed router's second pass, while a cluster
-testbench build and a CI run shared the machine, and was resumed from global routing with
-``make pnr-resume`` and a 16 GB swap file. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and
+``tri_core`` was laid out whole on commit ad264ce, with debug mode, triggers and the check
+report that carries a vector access's fault. Its worst setup path at WC keeps 378.3 ps after
+routing, against 940.3 ps in the synthesis of the same RTL. The layout before the check
+report, on 4b5f2cc (Earlier layouts), kept 197.1 ps, and that of the release RTL on fbadc3e
+426.7 ps. The run had a 32 GB swap file on the build machine, which it did not need beyond
+about 2 GB. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and
 keeps the whole of the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
@@ -1470,6 +1476,11 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
      - 44 min 25 s, 6, beside a CI run pinned to the other two CPUs
      - 18.3 GB
      - 19,754 after the first, then 0
+   * - ``tri_core`` with the check report (ad264ce)
+     - 1 h 16 min, 4, beside two layouts' earlier steps, top-level simulations and cluster
+       testbench builds
+     - 18.9 GB (18,856,320 KiB)
+     - 21,158, then 3,863, 3,185, 151, 9 and 0
    * - ``tri_core`` with debug (4b5f2cc), after the restart
      - 1 h 52 min, 6, beside a CI run pinned to the other two CPUs and cluster testbench builds,
        with the machine in swap
@@ -1640,6 +1651,12 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
    * - ``tri_vlsu``, routed netlist of the layout of d61c167, script of 9e48db7
      - ``buserr_valid``, ``m_clean_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
        ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
+     - pass
+   * - ``tri_core``, routed netlist of the layout of ad264ce, script of 39ed1e5
+     - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
+       ``buserr_valid``, ``m_vec_req_valid``, ``m_vec_probe_valid``, ``pmp_cfg``, ``pmp_addr``,
+       ``pmp_machine``, ``dbg_halted``, ``dbg_running``, ``dbg_stopped``, ``dbg_resume_ack``,
+       ``dbg_done_valid``, ``dbg_fetch_valid``
      - pass
    * - ``tri_core``, routed netlist of the layout of 4b5f2cc, script of 9e48db7
      - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
