@@ -15,12 +15,16 @@ module tb_vlsu;
   localparam int LANES = `TRI_VLSU_RSP_LANES;
   localparam int TAGS = 16;
   localparam int INSTR_TIMEOUT = 20000;
-  localparam int PROBE_TIMEOUT = 10;
+  // Probe answer after the probe is first seen, with no indexed instruction waiting: the cycle
+  // of the request compare, then one per index register of the access in the sequencer and one
+  // more
+  localparam int PROBE_CYCLES = 10;
   localparam int RATE_SLACK = 3;
-  localparam int RANGE_CYCLE = 6;
-  localparam int CLEAN_CYCLE = 3;
+  // range of a unit-stride or strided access and check report of a checked one, after acceptance
+  localparam int REPORT_CYCLE = 2;
   // check report of an unchecked access after acceptance, over its step count
   localparam int CHECK_CYCLES = 6;
+  localparam int SLOTS = 4;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam bit [31:0] JUNK = 32'h5a3c_c3a5;
 
@@ -479,6 +483,14 @@ module tb_vlsu;
     return (d.form == F_MASK || d.form == F_WHOLE) ? 1 : d.nf;
   endfunction
 
+  // Steps of the check walker from vstart, at most one per element field or masked-off element
+  function automatic int step_count(instruction_t d);
+    int n;
+    n = 0;
+    for (int e = d.vstart; e < evl_of(d); e++) n += active(d, e) ? fields_of(d) : 1;
+    return n;
+  endfunction
+
   // An access handed over as checked is performed under the core's earlier verdict, so PMP
   // changed after that check no longer stops it.
   bit model_checked = 1'b0;
@@ -781,18 +793,6 @@ module tb_vlsu;
     for (int i = 0; i < pending.size(); i++) pending[i].due = cycle + 2 + i;
   endtask
 
-  // Cycles in which a read of watch_slot waits for its grant, until watch_reports check
-  // reports have been seen
-  int watch_slot = -1;
-  int watch_reports = 0;
-  int watch_read_waits = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && watch_slot >= 0 && checks_seen.size() < watch_reports && m_rd_valid &&
-        !s_rd_grant && int'(m_rd_slot) == watch_slot)
-      watch_read_waits++;
-  end
-
   // Bus errors reported by the unit
   // Bus errors come in request order, no later than the done report
   bit done_before_buserr = 1'b0;
@@ -836,6 +836,8 @@ module tb_vlsu;
   bit multi_data_read[$];
   int multi_accepted = 0;
   int multi_done = 0;
+  // The last instruction of the list handed over unchecked, or -1
+  int multi_unchecked = -1;
   int slot_base = 0;
   int starts_total = 0;
   int multi_last_writer = -1;
@@ -847,31 +849,15 @@ module tb_vlsu;
     return -1;
   endfunction
 
-  // With four instructions in flight, the one waiting behind them reads its mask and index
-  // registers under the slot it will take, which is still the slot of the oldest. Such a read
-  // belongs to the waiting one when the oldest has nothing left to read in that register.
-  function automatic int read_owner(int slot, int r);
-    int n;
-    n = seq_of_slot(slot);
-    if (n < 0 || n + 4 >= multi_accepted) return n;
-    if (multi_selects[n+4][r] && !(multi_reads[n][r] && !multi_rd_last[n][r])) return n + 4;
-    return n;
-  endfunction
-
   always @(negedge clk) begin
     for (int slot = 0; slot < 4; slot++) begin
       int n;
       n = seq_of_slot(slot);
       rd_ok_slot[slot] = '1;
       wr_ok_slot[slot] = '1;
-      for (int r = 0; r < NREGS; r++) begin
-        int owner;
-        owner = read_owner(slot, r);
-        for (int m = multi_done; m < owner; m++)
-        if (multi_writes[m][r] && !multi_wr_last[m][r]) rd_ok_slot[slot][r] = 1'b0;
-      end
       if (n >= 0) begin
         for (int m = multi_done; m < n; m++) begin
+          rd_ok_slot[slot] &= ~(multi_writes[m] & ~multi_wr_last[m]);
           wr_ok_slot[slot] &= ~(multi_reads[m] & ~multi_rd_last[m]);
           wr_ok_slot[slot] &= ~(multi_writes[m] & ~multi_wr_last[m]);
         end
@@ -892,7 +878,7 @@ module tb_vlsu;
       if (m_rd_valid && multi_mode) begin
         if (s_rd_grant) begin
           int n;
-          n = read_owner(int'(m_rd_slot), int'(m_rd_reg));
+          n = seq_of_slot(int'(m_rd_slot));
           if (n < 0) error($sformatf("read of v%0d for slot %0d, not in flight", m_rd_reg, m_rd_slot));
           else begin
             if (!multi_reads[n][m_rd_reg])
@@ -999,18 +985,30 @@ module tb_vlsu;
     bit indexed;
     bit [31:0] first;
     bit [31:0] last;
+    longint cycle;
   } range_report_t;
 
-  // What the model expects of one check report, and the bytes the range must contain
+  // An accepted instruction of the case, with the cycles in which a read could hold up its checks
+  typedef struct {
+    instruction_t d;
+    bit checked;
+    int slot;
+    longint cycle;
+    int steps;
+    int read_waits;
+    bit read_seen;
+    bit [NREGS-1:0] regs_read;
+    bit [NREGS-1:0] regs_read_twice;
+    longint copies_cycle;  // last grant of the sequencer's index reads
+  } accepted_t;
+
+  // What the model expects of one check report
   typedef struct {
     bit fault;
     bit trim;
     bit misaligned;
     int vstart;
     bit [31:0] tval;
-    bit has_bytes;
-    bit [31:0] low;
-    bit [31:0] high;
   } expected_check_t;
 
   int done_count = 0;
@@ -1025,12 +1023,22 @@ module tb_vlsu;
   int range_after_done[$];
   int pending_at_done = 0;
   int accept_count = 0;
-
   longint accept_cycle = 0;
-  longint range_cycle = 0;
-  bit want_fast_clean = 1'b0;
+  accepted_t accepted[$];
+  // What the driver presents, for the log of accepted instructions
+  instruction_t offered;
+  // Instructions accepted and not yet done since reset
+  int instr_flight = 0;
+  int accepts_since_reset = 0;
+  int multi_max_flight;
 
   always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_req_ready !== (instr_flight < SLOTS))
+        error($sformatf("ready %b with %0d instructions in flight", s_req_ready, instr_flight));
+      instr_flight += int'(s_req_valid && s_req_ready) - int'(m_done_valid);
+      if (multi_mode && instr_flight > multi_max_flight) multi_max_flight = instr_flight;
+    end else instr_flight = 0;
     if (rst_n && s_req_valid && s_req_ready) begin
       accept_count++;
       accept_cycle = cycle;
@@ -1047,10 +1055,83 @@ module tb_vlsu;
     if (!rst_n) starts_total = 0;
   end
 
+  // Index registers that hold body elements
+  function automatic bit [NREGS-1:0] body_index_regs(instruction_t d);
+    bit [NREGS-1:0] r;
+    r = '0;
+    if (d.form != F_INDEXED) return r;
+    for (int e = d.vstart; e < evl_of(d); e++) r[d.vs2+(e*d.index_eew)/VLENB] = 1'b1;
+    return r;
+  endfunction
+
+  // The sequencer's copies of a started indexed access are read once every body index register
+  // was read a second time, after the read for the checks. They hold the values from the cycle
+  // after the last grant.
+  function automatic bit copies_read(int n);
+    if (n >= accepted.size()) return 1'b0;
+    if ((body_index_regs(accepted[n].d) & ~accepted[n].regs_read_twice) != '0) return 1'b0;
+    return cycle > accepted[n].copies_cycle + 1;
+  endfunction
+
+  function automatic int entry_of_slot(int slot);
+    for (int n = done_valid_count; n < accepted.size(); n++) if (accepted[n].slot == slot) return n;
+    return -1;
+  endfunction
+
   // The check report and the range of instruction n come no later than the n-th done. The core
   // takes a check report and a done of the same instruction in one cycle.
   always @(posedge clk) begin
     if (rst_n) begin
+      // A read of another slot, or one not granted, may hold up an unchecked access's checks
+      foreach (accepted[i])
+      if (!accepted[i].checked && i >= checks_seen.size() && cycle > accepted[i].cycle &&
+          m_rd_valid && (int'(m_rd_slot) != accepted[i].slot || !s_rd_grant))
+        accepted[i].read_waits++;
+
+      // An indexed access reports its range once its index registers are in the check copies
+      if (m_range_valid && ranges_seen.size() < accepted.size()) begin
+        accepted_t a;
+        a = accepted[ranges_seen.size()];
+        if ((body_index_regs(a.d) & ~a.regs_read) != '0)
+          error($sformatf("range of instruction %0d before its index registers were read",
+                          ranges_seen.size()));
+      end
+
+      // The first read of an unchecked access with a body is a check read of v0 or an index
+      if (m_rd_valid && s_rd_grant) begin
+        int n;
+        n = entry_of_slot(int'(m_rd_slot));
+        if (n >= 0) begin
+          accepted_t a;
+          a = accepted[n];
+          if (!a.read_seen && !a.checked && a.d.vstart < evl_of(a.d) && selects_of(a.d) != '0 &&
+              (!selects_of(a.d)[m_rd_reg] || m_rd_last))
+            error($sformatf("first read of instruction %0d is v%0d last %b, not a check read", n,
+                            m_rd_reg, m_rd_last));
+          accepted[n].read_seen = 1'b1;
+          if (a.regs_read[m_rd_reg]) accepted[n].regs_read_twice[m_rd_reg] = 1'b1;
+          accepted[n].regs_read[m_rd_reg] = 1'b1;
+          if (body_index_regs(a.d) != '0 && a.copies_cycle < 0 && copies_read(n))
+            accepted[n].copies_cycle = cycle;
+        end
+      end
+
+      if (s_req_valid && s_req_ready) begin
+        accepted_t a;
+        a.d = offered;
+        a.checked = s_req_checked;
+        a.slot = accepts_since_reset % SLOTS;
+        accepts_since_reset++;
+        a.cycle = cycle;
+        a.steps = step_count(offered);
+        a.read_waits = 0;
+        a.read_seen = 1'b0;
+        a.regs_read = '0;
+        a.regs_read_twice = '0;
+        a.copies_cycle = -1;
+        accepted.push_back(a);
+      end
+
       if (m_done) done_count++;
       if (m_check_valid) begin
         check_report_t c;
@@ -1067,7 +1148,7 @@ module tb_vlsu;
         range_report_t r;
         if (done_valid_count > ranges_seen.size()) range_after_done.push_back(ranges_seen.size());
         range_count++;
-        range_cycle = cycle;
+        r.cycle = cycle;
         r.store = m_range_store;
         r.indexed = m_range_indexed;
         r.first = m_range_first;
@@ -1080,7 +1161,7 @@ module tb_vlsu;
         done_cycles.push_back(cycle);
         inflight_at_done.push_back(inflight);
       end
-    end
+    end else accepts_since_reset = 0;
   end
 
   function automatic string check_text(bit fault, bit trim, bit misaligned, int vstart,
@@ -1112,22 +1193,49 @@ module tb_vlsu;
                                  want.tval)));
   endtask
 
-  // The n-th range report: the kind of the instruction and every byte it accesses
-  task automatic compare_range(int n, instruction_t d, expected_check_t want);
+  // The n-th range report: the whole address space with the kind of the instruction
+  task automatic compare_range(int n, instruction_t d);
     range_report_t r;
     if (n >= ranges_seen.size()) begin
-      if (want.has_bytes) error($sformatf("no range report for instruction %0d", n));
+      error($sformatf("no range report for instruction %0d", n));
       return;
     end
     r = ranges_seen[n];
     if (r.store !== d.store || r.indexed !== (d.form == F_INDEXED))
       error($sformatf("range of instruction %0d: store %0b indexed %0b", n, r.store, r.indexed));
-    if (want.has_bytes && (want.low < r.first || want.high > r.last))
-      error($sformatf("range %h..%h of instruction %0d misses bytes %h..%h", r.first, r.last, n,
-                      want.low, want.high));
+    if (r.first !== 32'd0 || r.last !== 32'hffff_ffff)
+      error($sformatf("range of instruction %0d is %h..%h", n, r.first, r.last));
   endtask
 
-  // The model's report and byte span of the instruction that build_reference last ran on
+  // Cycles of the check report and the range of every instruction of the case, from its
+  // acceptance. An unchecked access is allowed one cycle more for each cycle in which a read
+  // could hold up its checks.
+  task automatic compare_report_cycles();
+    foreach (accepted[i]) begin
+      accepted_t a;
+      longint check;
+      longint range;
+      a = accepted[i];
+      check = i < checks_seen.size() ? checks_seen[i].cycle - a.cycle : -1;
+      range = i < ranges_seen.size() ? ranges_seen[i].cycle - a.cycle : -1;
+      if (check < 0 || range < 0) continue;
+      if (a.checked && check != REPORT_CYCLE)
+        error($sformatf("check report of checked instruction %0d in cycle %0d, expected %0d", i,
+                        check, REPORT_CYCLE));
+      if (!a.checked && check > CHECK_CYCLES + a.steps + a.read_waits)
+        error($sformatf("check report of instruction %0d in cycle %0d, bound %0d for %0d %s", i,
+                        check, CHECK_CYCLES + a.steps + a.read_waits, a.steps,
+                        $sformatf("steps and %0d read waits", a.read_waits)));
+      if (a.d.form != F_INDEXED && range != REPORT_CYCLE)
+        error($sformatf("range of instruction %0d in cycle %0d, expected %0d", i, range,
+                        REPORT_CYCLE));
+      if (range > check)
+        error($sformatf("range of instruction %0d in cycle %0d, after its check report in %0d", i,
+                        range, check));
+    end
+  endtask
+
+  // The model's report of the instruction that build_reference last ran on
   function automatic expected_check_t expected_check();
     expected_check_t want;
     want.fault = expected_fault;
@@ -1135,14 +1243,6 @@ module tb_vlsu;
     want.misaligned = expected_misaligned;
     want.vstart = expected_vstart;
     want.tval = expected_tval;
-    want.has_bytes = accesses.size() != 0;
-    want.low = 32'hffff_ffff;
-    want.high = 32'd0;
-    foreach (accesses[i]) begin
-      if (accesses[i].addr < want.low) want.low = accesses[i].addr;
-      if (accesses[i].addr + 32'(accesses[i].nbytes) - 1 > want.high)
-        want.high = accesses[i].addr + 32'(accesses[i].nbytes) - 1;
-    end
     return want;
   endfunction
 
@@ -1240,6 +1340,7 @@ module tb_vlsu;
         bit store;
         int expect_hit;
         int waited;
+        int dones;
         probe_busy = 1'b1;
         word = probe_words[random_range(0, probe_words.size()-1)];
         store = chance(50);
@@ -1249,15 +1350,23 @@ module tb_vlsu;
         s_probe_word = word;
         s_probe_store = store;
         waited = 0;
+        dones = done_valid_count;
         forever begin
           @(negedge clk);
           if (probe_answer) break;
           waited++;
-          if (waited > PROBE_TIMEOUT) begin
-            error($sformatf("probe of word %h not answered in %0d cycles", word, PROBE_TIMEOUT));
-            break;
+          // A done ends the scan, and the probe is taken again. The access is scanned once its
+          // own index copies are read.
+          if (done_valid_count != dones || !copies_read(0)) begin
+            dones = done_valid_count;
+            waited = 0;
           end
+          if (waited > INSTR_TIMEOUT) break;
         end
+        if (!probe_answer) error($sformatf("probe of word %h not answered", word));
+        else if (waited > PROBE_CYCLES)
+          error($sformatf("probe of word %h (%s) answered in cycle %0d, expected %0d at most", word,
+                          store ? "store" : "load", waited, PROBE_CYCLES));
         if (probe_answer && !probe_answer_late) begin
           probes_answered++;
           if (probe_answer_hit) probes_hit++;
@@ -1288,6 +1397,7 @@ module tb_vlsu;
     done_count = 0;
     done_valid_count = 0;
     range_count = 0;
+    accepted.delete();
     checks_seen.delete();
     ranges_seen.delete();
     done_cycles.delete();
@@ -1384,6 +1494,7 @@ module tb_vlsu;
 
     // Hand over the instruction
     if (!first_cycle_after_reset) @(negedge clk);
+    offered = d;
     s_req_valid = 1'b1;
     s_req_instr = encode(d);
     s_req_rs1 = d.rs1;
@@ -1438,10 +1549,10 @@ module tb_vlsu;
       error($sformatf("check report in cycle %0d, after done in cycle %0d",
                       checks_seen[0].cycle - accept_cycle,
                       done_cycles.size() != 0 ? done_cycles[0] - accept_cycle : -1));
-    if (range_count > 1 || (range_count == 0 && accesses.size() != 0))
-      error($sformatf("%0d range reports", range_count));
+    if (range_count != 1) error($sformatf("%0d range reports", range_count));
     if (range_after_done.size() != 0) error("range reported after done");
-    compare_range(0, d, expected_check());
+    compare_range(0, d);
+    compare_report_cycles();
 
     if (want_rate && sent_requests.size() > 1 &&
         sent_requests[$].cycle - sent_requests[0].cycle > sent_requests.size() - 1 + RATE_SLACK)
@@ -1450,13 +1561,6 @@ module tb_vlsu;
             sent_requests.size(),
             sent_requests[$].cycle - sent_requests[0].cycle + 1
             ));
-    if (want_fast_clean && (range_count != 1 || range_cycle - accept_cycle != RANGE_CYCLE))
-      error($sformatf("range in cycle %0d, expected %0d", range_cycle - accept_cycle, RANGE_CYCLE));
-    if (want_fast_clean &&
-        (checks_seen.size() != 1 || checks_seen[0].cycle - accept_cycle != CLEAN_CYCLE))
-      error($sformatf("check report in cycle %0d, expected %0d",
-                      checks_seen.size() != 0 ? checks_seen[0].cycle - accept_cycle : -1,
-                      CLEAN_CYCLE));
     if (want_inflight != 0 && max_inflight != want_inflight)
       error($sformatf("%0d requests in flight at most, expected %0d", max_inflight, want_inflight));
 
@@ -1621,14 +1725,10 @@ module tb_vlsu;
   // RUN SEVERAL INSTRUCTIONS BACK TO BACK
   // The reference applies the instructions one after the other. The unit gets them as fast as
   // it takes them, and the registers and scratchpad must end as the reference says.
-  int multi_max_flight;
   int multi_max_tags;
 
   always @(posedge clk) begin
-    if (rst_n && multi_mode) begin
-      if (int'(dut.flight_reg) > multi_max_flight) multi_max_flight = int'(dut.flight_reg);
-      if (inflight > multi_max_tags) multi_max_tags = inflight;
-    end
+    if (rst_n && multi_mode && inflight > multi_max_tags) multi_max_tags = inflight;
   end
 
   function automatic bit [NREGS-1:0] reads_of(instruction_t d);
@@ -1744,6 +1844,7 @@ module tb_vlsu;
     end
     multi_accepted = 0;
     multi_done = 0;
+    multi_unchecked = -1;
     multi_last_writer = -1;
     multi_max_flight = 0;
     multi_max_tags = 0;
@@ -1751,14 +1852,27 @@ module tb_vlsu;
     multi_mode = 1'b1;
   endtask
 
-  // Present instruction i of the list from the next falling edge until the unit takes it. An
-  // access that stops is never handed over as checked.
+  // Present instruction i of the list from the next falling edge until the unit takes it, and
+  // return before the rising edge that takes it. As the core does, nothing is presented behind
+  // an unchecked instruction until its check report. An access that stops is never handed over
+  // as checked.
   task automatic multi_hand_over(int i);
     instruction_t d;
-    int n;
     int waited;
     d = multi_list[i];
     @(negedge clk);
+    waited = 0;
+    while (multi_unchecked >= checks_seen.size() && waited < INSTR_TIMEOUT) begin
+      s_req_valid = 1'b0;
+      s_req_instr = random_word();
+      s_req_checked = chance(50);
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= INSTR_TIMEOUT)
+      error($sformatf("no check report of instruction %0d, so %0d is never handed over",
+                      multi_unchecked, i));
+    offered = d;
     s_req_valid = 1'b1;
     s_req_instr = encode(d);
     s_req_rs1 = d.rs1;
@@ -1768,11 +1882,11 @@ module tb_vlsu;
     s_req_vstart = 8'(d.vstart);
     s_req_checked = d.form != F_INDEXED && d.form != F_FOF && !multi_stops[i] &&
         (checked_mode == 2 || (checked_mode == 1 && chance(50)));
-    n = multi_accepted;
+    if (!s_req_checked) multi_unchecked = i;
+    // ready is decoded from a register, so its value between the edges decides the acceptance
     waited = 0;
-    @(posedge clk);
-    while (multi_accepted == n && waited < INSTR_TIMEOUT) begin
-      @(posedge clk);
+    while (!s_req_ready && waited < INSTR_TIMEOUT) begin
+      @(negedge clk);
       waited++;
     end
     if (waited >= INSTR_TIMEOUT) error($sformatf("instruction %0d never accepted", i));
@@ -1810,7 +1924,8 @@ module tb_vlsu;
       error($sformatf("check report of instruction %0d after its done", check_after_done[0]));
     if (range_count != count)
       error($sformatf("%0d range reports for %0d instructions", range_count, count));
-    for (int i = 0; i < count; i++) compare_range(i, multi_list[i], multi_expect[i]);
+    for (int i = 0; i < count; i++) compare_range(i, multi_list[i]);
+    compare_report_cycles();
     if (range_after_done.size() != 0)
       error($sformatf("range of instruction %0d after its done", range_after_done[0]));
     if (inflight_at_done.size() == count && inflight_at_done[count-1] != 0)
@@ -1862,6 +1977,7 @@ module tb_vlsu;
   endtask
 
   `include "vlsu_cases.svh"
+
 
   // WATCHDOG
   initial begin

@@ -533,13 +533,11 @@
     instruction_t d;
     bus_knobs(100, 0, 0, 0, 0);
     checked_mode = 2;
-    want_fast_clean = 1'b1;
     d = plain(1'b0, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h6f00);
     scramble_regs();
     run_instr(d, "checked_clean_ld");
     d = plain(1'b1, 4, `TRI_VLMUL_4, 16, WINDOW_BASE + 32'h7020);
     run_instr(d, "checked_clean_st");
-    want_fast_clean = 1'b0;
     pmp_user_window();
     pmp_cfg[8*0+:8] = 8'b0001_1000;
     pmp_addr[32*0+:32] = napot(WINDOW_BASE + 32'h7000, 32);
@@ -943,13 +941,6 @@
   // fault or trim, must still come within CHECK_CYCLES plus one cycle per step of acceptance,
   // and a fault past the sixteenth element must stop the access at that element once the
   // responses return.
-  function automatic int step_count(instruction_t d);
-    int n;
-    n = 0;
-    for (int e = d.vstart; e < evl_of(d); e++) n += active(d, e) ? fields_of(d) : 1;
-    return n;
-  endfunction
-
   task automatic held_case(instruction_t d, string name);
     int bound;
     int failed_before;
@@ -1001,6 +992,22 @@
     rf[0] = '{32'hf7ff_dfbf, 32'hffef_ff7e, 32'd0, 32'd0};
     for (int e = 0; e < 64; e++) set_index(d, e, 32'((e * 29) % 256));
     held_case(d, "held_indexed_masked_vstart_ld");
+    // body indices only in the last two of four index registers, and none at all
+    d = plain(1'b0, 2, `TRI_VLMUL_4, 32, WINDOW_BASE + 32'h1_1800);
+    d.form = F_INDEXED;
+    d.index_eew = 2;
+    d.vm = 1'b0;
+    d.vstart = 16;
+    d.vd = 8;
+    d.vs2 = 24;
+    rf[0] = '{32'hffff_ffff, 32'hffff_ffff, 32'd0, 32'd0};
+    for (int e = 0; e < 32; e++) set_index(d, e, 32'(2 * ((e * 13) % 256)));
+    held_case(d, "held_indexed_vstart_in_third_index_register_ld");
+    d.store = 1'b1;
+    d.vm = 1'b1;
+    d.vl = 19;
+    d.vstart = 79;
+    held_case(d, "held_indexed_vstart_past_vl_st");
     // unit-stride and strided segment accesses left to the element checks
     d = plain(1'b1, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_2000);
     held_case(d, "held_unit_st");
@@ -1067,6 +1074,7 @@
     bit usable;
     int bound;
     int waited;
+    int read_waits;
     longint younger_accept;
     longint report;
     int errors_before;
@@ -1087,28 +1095,25 @@
     bound = CHECK_CYCLES + step_count(younger);
     stall_older(stall_crossbar);
 
-    watch_slot = (slot_base + 1) % 4;
-    watch_reports = 2;
-    watch_read_waits = 0;
     multi_hand_over(1);
-    younger_accept = accept_cycle;
     multi_idle_inputs();
+    younger_accept = accept_cycle;
     waited = 0;
     while (checks_seen.size() < 2 && waited < bound + 40) begin
       @(negedge clk);
       waited++;
     end
     report = checks_seen.size() >= 2 ? checks_seen[1].cycle - younger_accept : -1;
+    read_waits = accepted.size() >= 2 ? accepted[1].read_waits : 0;
     errors_before = case_errors;
     if (done_valid_count != 0) error("the older load finished while it was stalled");
-    if (report < 0 || report > bound + watch_read_waits)
+    if (report < 0 || report > bound + read_waits)
       error($sformatf("check report in cycle %0d of the younger access, bound %0d + %0d read waits",
-                      report, bound, watch_read_waits));
+                      report, bound, read_waits));
     if (verbose || case_errors != errors_before)
       $display("%s: check report in cycle %0d of at most %0d, %0d read waits", name, report,
-               bound, watch_read_waits);
+               bound, read_waits);
     release_older(stall_crossbar);
-    watch_slot = -1;
     multi_finish(0, 0);
     checked_mode = 1;
   endtask
@@ -1185,23 +1190,40 @@
     random_knobs();
   endtask
 
-  // PROBE WITH TWO INDEXED ACCESSES
-  // An indexed load is stalled in the sequencer and a masked indexed store waits behind it,
-  // checked and with its range reported. Their elements interleave word by word.
-  task automatic probe_once(bit [31:0] addr, bit store, bit want_hit, string what);
+  // PROBES OF WAITING INDEXED ACCESSES
+  // Cycles a probe may add for one waiting indexed instruction: its scan, and, when the check
+  // copies hold another instruction, the reads of its mask and index registers, each of which
+  // may wait a cycle for its turn
+  function automatic int waiting_scan_cycles(instruction_t d, bit reload);
+    int reads;
+    reads = index_regs(d) + (d.vm ? 0 : 1);
+    return 2 + index_regs(d) + (reload ? 2 * reads : 0);
+  endfunction
+
+  // Cycles in which a read waits for its grant while a probe is raised
+  int probe_read_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_probe_valid && m_rd_valid && !s_rd_grant) probe_read_waits++;
+  end
+
+  // One probe, answered within bound cycles of being first seen plus its read waits
+  task automatic probe_once(bit [31:0] addr, bit store, bit want_hit, string what, int bound);
     int waited;
     @(negedge clk);
     probe_answer = 1'b0;
+    probe_read_waits = 0;
     s_probe_valid = 1'b1;
     s_probe_word = addr[31:2];
     s_probe_store = store;
     waited = 0;
-    while (!probe_answer && waited <= PROBE_TIMEOUT) begin
+    while (!probe_answer && waited <= bound + probe_read_waits) begin
       @(negedge clk);
       waited++;
     end
     s_probe_valid = 1'b0;
-    if (!probe_answer) error($sformatf("probe of %h (%s) not answered", addr, what));
+    if (!probe_answer) error($sformatf("probe of %h (%s) not answered in %0d cycles", addr, what,
+                                       bound + probe_read_waits));
     else begin
       probes_answered++;
       if (probe_answer_hit) probes_hit++;
@@ -1212,6 +1234,9 @@
     repeat (2) @(negedge clk);
   endtask
 
+  // An indexed load is stalled in the sequencer and a masked indexed store waits behind it,
+  // checked and with its range reported. Their elements interleave word by word. The check
+  // copies still hold the store.
   task automatic probe_two_case(string name, bit stall_crossbar);
     instruction_t list[$];
     instruction_t older;
@@ -1219,6 +1244,7 @@
     bit [31:0] base;
     bit usable;
     int waited;
+    int bound;
 
     bus_knobs(100, 0, 0, 0, 0);
     checked_mode = 0;
@@ -1259,14 +1285,15 @@
       error($sformatf("the waiting store sent %0d check and %0d range reports",
                       checks_seen.size() - 1, ranges_seen.size() - 1));
     else begin
-      probe_once(base + 8 * 20, 1'b1, 1'b1, "load element 20");
-      probe_once(base + 8 * 20, 1'b0, 1'b0, "load element 20");
-      probe_once(base, 1'b1, 1'b1, "load element 0, requested");
-      probe_once(base + 8 * 5 + 4, 1'b0, 1'b1, "store element 5");
-      probe_once(base + 8 * 0 + 4, 1'b1, 1'b1, "store element 0");
-      probe_once(base + 8 * 3 + 4, 1'b1, 1'b0, "store element 3, masked off");
-      probe_once(base + 8 * 8 + 4, 1'b1, 1'b0, "past the store's elements");
-      probe_once(base + 32'h400, 1'b1, 1'b0, "no element");
+      bound = PROBE_CYCLES + waiting_scan_cycles(younger, 1'b0);
+      probe_once(base + 8 * 20, 1'b1, 1'b1, "load element 20", bound);
+      probe_once(base + 8 * 20, 1'b0, 1'b0, "load element 20", bound);
+      probe_once(base, 1'b1, 1'b1, "load element 0, requested", bound);
+      probe_once(base + 8 * 5 + 4, 1'b0, 1'b1, "store element 5", bound);
+      probe_once(base + 8 * 0 + 4, 1'b1, 1'b1, "store element 0", bound);
+      probe_once(base + 8 * 3 + 4, 1'b1, 1'b0, "store element 3, masked off", bound);
+      probe_once(base + 8 * 8 + 4, 1'b1, 1'b0, "past the store's elements", bound);
+      probe_once(base + 32'h400, 1'b1, 1'b0, "no element", bound);
       if (done_valid_count != 0) error("the older load finished while it was stalled");
     end
     release_older(stall_crossbar);
@@ -1277,6 +1304,85 @@
   task automatic run_probe_two();
     probe_two_case("probe_two_xbar", 1'b1);
     probe_two_case("probe_two_rsp", 1'b0);
+    random_knobs();
+  endtask
+
+  // A checked load is stalled in the sequencer, and two indexed stores wait behind it with their
+  // check reports and ranges sent, the second handed over after the first's check report. The
+  // check copies hold the second store, so a probe loads them again to scan the first.
+  task automatic probe_waiting_case(string name, bit stall_crossbar);
+    instruction_t list[$];
+    instruction_t older;
+    instruction_t first;
+    instruction_t second;
+    bit [31:0] base;
+    bit usable;
+    int waited;
+    int bound;
+
+    bus_knobs(100, 0, 0, 0, 0);
+    checked_mode = 2;
+    base = WINDOW_BASE + 32'h1_d000;
+    scramble_regs();
+    older = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_8000);
+    older.vd = 8;
+    first = plain(1'b1, 4, `TRI_VLMUL_1, 4, base);
+    first.form = F_INDEXED;
+    first.index_eew = 4;
+    first.vm = 1'b0;
+    first.vd = 16;
+    first.vs2 = 24;
+    for (int e = 0; e < 4; e++) set_index(first, e, 32'(16 * e));
+    rf[0] = '{32'h0000_000d, 32'd0, 32'd0, 32'd0};
+    second = plain(1'b1, 4, `TRI_VLMUL_2, 8, base + 32'h100);
+    second.form = F_INDEXED;
+    second.index_eew = 1;
+    second.vd = 18;
+    second.vs2 = 25;
+    for (int e = 0; e < 8; e++) set_index(second, e, 32'(8 * e));
+    list.push_back(older);
+    list.push_back(first);
+    list.push_back(second);
+    multi_begin(list, name, 1'b0, usable);
+    if (!usable) begin
+      $display("CASE %s: FAIL the list cannot be modelled", name);
+      failed++;
+      checked_mode = 1;
+      return;
+    end
+    stall_older(stall_crossbar);
+    for (int i = 1; i < 3; i++) begin
+      multi_hand_over(i);
+      multi_idle_inputs();
+      waited = 0;
+      while ((checks_seen.size() <= i || ranges_seen.size() <= i) && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 100)
+        error($sformatf("waiting store %0d sent no check report or range", i));
+    end
+    if (case_errors == 0) begin
+      bound = PROBE_CYCLES + waiting_scan_cycles(first, 1'b1) + waiting_scan_cycles(second, 1'b1);
+      probe_once(base, 1'b1, 1'b1, "first store, element 0", bound);
+      probe_once(base + 32'h100 + 8 * 5, 1'b1, 1'b1, "second store, element 5", bound);
+      probe_once(base + 32, 1'b0, 1'b1, "first store, element 2", bound);
+      probe_once(base + 32'h100, 1'b0, 1'b1, "second store, element 0", bound);
+      probe_once(base + 16, 1'b1, 1'b0, "first store, element 1 masked off", bound);
+      probe_once(base + 32'h100 + 8 * 8, 1'b1, 1'b0, "past the second store's elements", bound);
+      probe_once(base + 32'h80, 1'b0, 1'b0, "between the stores", bound);
+      probe_once(base + 48, 1'b1, 1'b1, "first store, element 3", bound);
+      probe_once(base + 32'h100 + 8 * 7, 1'b0, 1'b1, "second store, element 7", bound);
+      if (done_valid_count != 0) error("the older load finished while it was stalled");
+    end
+    release_older(stall_crossbar);
+    multi_finish(0, 0);
+    checked_mode = 1;
+  endtask
+
+  task automatic run_probe_waiting();
+    probe_waiting_case("probe_waiting_xbar", 1'b1);
+    probe_waiting_case("probe_waiting_rsp", 1'b0);
     random_knobs();
   endtask
 
@@ -1486,6 +1592,7 @@
     lat_min = 60;
     case_name = "reset_four_in_flight";
     case_errors = 0;
+    reset_monitors();
     multi_mode = 1'b1;
     multi_list.delete();
     multi_reads.delete();
@@ -1508,6 +1615,7 @@
       multi_wr_last.push_back('0);
       multi_data_read.push_back(1'b0);
       @(negedge clk);
+      offered = d;
       s_req_valid = 1'b1;
       s_req_instr = encode(d);
       s_req_rs1 = d.rs1;
@@ -1517,21 +1625,20 @@
       s_req_vstart = 8'(d.vstart);
       s_req_checked = 1'b1;
       waited = 0;
-      @(posedge clk);
-      while (multi_accepted == i && waited < 200) begin
-        @(posedge clk);
+      while (!s_req_ready && waited < 200) begin
+        @(negedge clk);
         waited++;
       end
     end
     @(negedge clk);
     s_req_valid = 1'b0;
     waited = 0;
-    while ((dut.flight_reg != 3'd4 || inflight != TAGS) && waited < 200) begin
+    while ((instr_flight != SLOTS || inflight != TAGS) && waited < 200) begin
       @(negedge clk);
       waited++;
     end
     if (waited >= 200) error($sformatf("%0d instructions and %0d requests in flight before reset",
-                                       dut.flight_reg, inflight));
+                                       instr_flight, inflight));
     rst_n = 1'b0;
     @(negedge clk);
     pending.delete();
@@ -1612,6 +1719,7 @@
     if (wanted("fault_ahead")) run_fault_ahead();
     if (wanted("trim_ahead")) run_trim_ahead();
     if (wanted("probe_two")) run_probe_two();
+    if (wanted("probe_waiting")) run_probe_waiting();
     if (wanted("overlap")) run_overlap();
     if (wanted("mask_and_whole")) run_mask_and_whole();
     if (wanted("forms_sweep")) run_forms_sweep();
