@@ -167,7 +167,8 @@ checkers, for hart 5 (tile 1). The testbench plays tri_vec, the core and the cro
 - an instruction driver that hands over one encoded load or store with rs1, rs2, vtype, vl,
   vstart and the checked flag, and scrambles those inputs once the unit has taken them. An
   access that cannot fault is handed over as checked at random, as the core would after its
-  fast check,
+  fast check. As the core does, the driver presents nothing behind an unchecked access until
+  its check report,
 - a register file that grants reads and writes after random delays, and, while several
   instructions are in flight, only as tri_vec would: a read waits for older writers of the
   register and a write for older readers and writers, told apart by the slots,
@@ -197,10 +198,15 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
        element field
    * - Tags
      - No tag reused while in flight, at most 16 in flight, and a directed case must reach 16
+   * - Acceptance
+     - ``s_req_ready`` high exactly while fewer than four instructions are accepted and not
+       done
    * - Registers
      - Every register compared after done. Writes only to loaded bytes, each byte once, in
        element order, nothing after a last write or after done. Reads only inside the
-       footprint tri_vec reserves, nothing after a last read or after done
+       footprint tri_vec reserves, nothing after a last read or after done. The first read of
+       an unchecked access with a body element is a read of v0 or an index register that is
+       not marked last
    * - Scratchpad
      - Every word the access touched compared with the model
    * - Done
@@ -210,22 +216,32 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
        and tval and misaligned for a fault. Clean for a checked access. Never after done, and
        accepted in the cycle of done, which tri_core_vmem takes in one cycle
    * - Range
-     - At most one, never after done, with the kind of the access and every accessed byte
+     - Exactly one, never after done and never after the check report, from 0 to 0xFFFF_FFFF
+       with the kind of the access. An indexed access reports it only once every index
+       register that holds a body index has been read
+   * - Report cycles
+     - Counted from the cycle of acceptance (cycle 0). The check report of a checked access and
+       the range of every access that is not indexed come in cycle 2. The check report of an
+       unchecked access comes by cycle 6 + n for n steps (one per active element field or
+       masked-off element from vstart), plus one for every cycle in which a read of another
+       instruction is presented or one of its own reads waits for its grant
    * - Probe
-     - Answered within 9 cycles. Hit when an element that touches the word is not requested
-       yet or still waits for its response, and the access or the probe is a store. Miss when
-       no active element touches it. Either answer for an element already answered
+     - Answered within 10 cycles of being first seen (the request compare, then one cycle per
+       index register and one more) when no indexed access waits. The count starts no earlier
+       than the cycle after the sequencer has read the access's own index registers that hold
+       body indices. Hit when an element that touches
+       the word is not requested yet or still waits for its response, and the access or the
+       probe is a store. Miss when no active element touches it. Either answer for an element
+       already answered
    * - Bus errors
      - One report with the word's byte address per error response, in request order and no
        later than done
    * - Rate
      - With a ready crossbar and immediate grants, unit-stride, strided, segment and indexed
        accesses send one request per cycle, with 3 cycles of slack over the whole access
-   * - Report cycles
-     - In the directed checked cases, range and check report in exactly the cycles that
-       ``vlsu.rst`` gives under Cycle costs, counted from the accept
    * - Several in flight
-     - Lists of instructions handed over back to back end with the registers and scratchpad
+     - Lists of instructions handed over as fast as the unit takes them (behind an unchecked
+       one only after its check report) end with the registers and scratchpad
        of the instructions applied one after the other. One done, check report and range per
        instruction, done in slot order, check reports and ranges in program order with the
        model's values as above, register writes in program order, reads and writes only in the
@@ -235,8 +251,8 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
 Where the rules leave a choice, the testbench accepts either outcome. Fields of a faulting
 segment element ahead of the faulting field may or may not be performed, and the model then
 expects the registers or the scratchpad to match whichever happened. A probe word that only
-elements at or after the fault touch may hit or miss. An access without elements may leave
-out its range. tval of a segment is the address of the faulting field.
+elements at or after the fault touch may hit or miss. tval of a segment is the address of the
+faulting field.
 
 The directed part covers vstart, vl 0 and tail cases, the request rate, 16 tags in flight,
 responses out of order, misaligned base, stride and index, accesses leaving the scratchpad
@@ -246,8 +262,9 @@ and locked M-mode entries, checked accesses (their report cycles, and a checked 
 denies by the time it runs, which completes, beside the same access unchecked, which stops),
 resuming a store from the reported vstart, fault-only-first trims, unchecked accesses of
 more than 16 steps with every response held back (``held_*``: indexed, masked with vstart,
-unit-stride and strided segments, a fault, a misaligned element, a PMP hole and a
-fault-only-first trim past element 16 send their check report within 6 + n cycles of
+indexed from vstart 16 with the body in the last two of four index registers, indexed with
+vstart past vl, unit-stride and strided segments, a fault, a misaligned element, a PMP hole
+and a fault-only-first trim past element 16 send their check report within 6 + n cycles of
 acceptance for n steps while the responses are still held, and the stopped ones stop at the
 right element once they return), masked accesses without a body element whose v0 read is
 granted ten cycles late (``late_mask_reads``, which must end every read before done),
@@ -274,10 +291,9 @@ order, and the instructions run by form and by ending.
 The checks ahead of an older access have cases of their own. An older checked load of 32
 words is stalled, either by a crossbar that is never ready or by responses held back once its
 16 tags are in use, and an unchecked access is handed over behind it once the older one has
-sent its check report. The younger access must send its check report within 6 + n cycles of
-its acceptance for n steps, plus one per cycle in which one of its reads waits for its grant,
-while the older load is still stalled. The stall is then released and the pair is compared as
-above.
+sent its check report. The younger access must send its check report within the bound of the
+table above while the older load is still stalled. The stall is then released and the pair is
+compared as above.
 
 - ``held_ahead``: a masked indexed load with vstart 2 and a fault-only-first load behind the
   crossbar stall, and an indexed store and a fault-only-first load behind the held
@@ -294,29 +310,46 @@ above.
   element not yet requested (store probe), the word of the load's element 0, which waits at
   the crossbar or for its response, and the words of two store elements, and must miss for a
   load probe of a load element's word, the word of a masked-off store element and two words
-  that no element touches.
+  that no element touches. The bound of each answer is 10 cycles plus two and one per index
+  register for the waiting store, whose registers are still in the check copies.
+- ``probe_waiting``: the older checked load is stalled (both stall kinds), and two indexed
+  stores wait behind it with their check reports and ranges sent, the second handed over after
+  the first's check report. The first is masked with one element off and has four elements in
+  one index register, the second has eight elements in one index register of 8-bit indices.
+  Nine probes, alternating between the stores so that the unit loads the check copies again,
+  must hit a word of each store for store and load probes and miss for the masked-off
+  element, a word past the second store's elements and a word between the two. The bound of
+  each answer is 10 cycles, plus for each store two cycles, one per index register and two per
+  mask or index register read into the check copies, plus the cycles in which a read waits for
+  its grant.
 
 ``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
 and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0) for
 hart 14 in tile 3.
 
-On the RTL of 41cd977, ``make unit-vlsu`` fails six cases on seed 1, all from two faults of
-the unit. A masked access without a body element (vstart at or past vl) presents its v0 read
-and is done without waiting for the grant, so the read is granted after done under the slot
-of that access (``late_mask_read_vstart_past_vl_ld`` and its checked twin). A unit-stride or
-strided access behind an indexed access without a body element reports a range that is
-derived from the indexed access's rs1, and from vstart above 0 it also reads its elements
-from wrong addresses (the three ``behind_empty_gather_*`` cases and ``several_random_39``).
-The second fault is also present at 7373ccb. The testbench of 7373ccb compared no ranges of
-several instructions in flight, and the same lists ported to it report the same wrong
-ranges and the same wrong load data.
+On the RTL of 8096372, ``make unit-vlsu`` passes 1,047 of 1,056 cases on seed 1, and
+``make unit-vlsu-long`` fails every run, with 30 to 53 of 4,756 cases failed per seed on
+both builds. Every failure comes from one behaviour of the unit. For the checks of an
+unchecked indexed access it reads every register of the index group, also those ahead of the
+register that holds element vstart, and all of them when vstart is at or past vl. Each such
+read costs a cycle that the bound of ``vlsu.rst`` (5 + n cycles after the launch) does not
+allow, so the check report comes 1 to 7 cycles late, for example in cycle 24 for a bound of 22
+in ``held_indexed_vstart_in_third_index_register_ld`` and in cycle 7 for a bound of 6 in
+``held_indexed_vstart_past_vl_st``. A probe of an indexed access without a body element also
+waits for the sequencer's reads of those registers, so it is answered in cycle 21 in
+``late_mask_read_vstart_at_vl_indexed_st``, whose reads are granted ten cycles late, and in
+up to cycle 39 in the random part. The two faults found on 41cd977 (a v0 read granted after
+done, and a wrong range and wrong addresses behind an indexed access without a body element)
+no longer show.
 
 The testbench does not cover a region change while an access is in flight, random probes
-while several instructions are in flight (only the ``probe_two`` cases), or the unit together
-with the real tri_vec and crossbar.
+while several instructions are in flight (only the ``probe_two`` and ``probe_waiting``
+cases), or the unit together with the real tri_vec and crossbar.
 
-The mutant table has six rows for tri_vlsu (M63 to M68). The testbench kills M63 and M64,
-whose line is now in tri_vlsu_walk and changes both walkers.
+The mutant table has six rows for tri_vlsu (M63 to M68). On the RTL of 8096372 the ``rate``
+cases of the testbench kill M63, which inverts the reset of tri_vlsu_probe, and M64, whose
+line is in tri_vlsu_walk and changes both walkers. Both fail two of the ten cases, which all
+pass on the unmutated unit.
 M66 mutated the fast check of tri_vlsu_check, which moved into the core. M68 runs the copy
 loop of tri_vlsu_operand once past the last register, where the writes fall outside every
 copy, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
@@ -327,8 +360,8 @@ unit get the same inputs, start in reset and have every output compared in every
 Registers without a reset and undefined constants start at zero in both copies. The engine
 first merges the registers that the two copies share by signal correspondence (ABC ``scorr``)
 and then runs ``pdr`` on what is left. ``make mutants-equiv IDS="M65 M67 M68"`` with the RTL
-of 41cd977, two proofs at a time on a busy machine, proved M65 in 483 s, M68 in 397 s and
-M67 in 1,536 s. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
+of 8096372, two proofs at a time on a busy machine, proved M65 in 474 s, M68 in 269 s and
+M67 in 1,893 s. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
 minutes on each row without a result.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
