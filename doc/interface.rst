@@ -1194,7 +1194,9 @@ and waits for none of them. The hart's load-store unit checks an access as soon 
 handed it over, and reports it free of faults, or reports its first faulting element, at most
 5 + n cycles later. n is the number of element steps from vstart to vl - 1: one per field of
 an active element, one per masked-off element, and for a unit-stride access of one field with
-an aligned base one per word (or per run of equal mask bits in a word), 128 at most. Each
+an aligned base one per word (or per run of equal mask bits in a word), 128 at most. An
+indexed access adds one per index register that holds only elements below vstart (every
+index register of elements 0 to vl - 1 when vstart is at or past vl), and each
 cycle in which one of its mask or index register reads waits adds one, whether for an older
 vector instruction that still has to write the register or for its turn at the unit's read
 port. Apart from that wait, which follows the older instruction's progress when the register

@@ -134,8 +134,9 @@ Operand reads
 -------------
 
 The operand reader goes through one list per started instruction, one register per granted
-read: v0 when the access is masked, then the index registers that hold body indices, then for
-a store the data registers that hold body elements. Data registers are read register by
+read: v0 when the access is masked, then the index registers of elements 0 to evl - 1 (those
+that hold only elements below vstart too), then for a store the data registers that hold body
+elements. Data registers are read register by
 register across the fields (register 0 of every field, then register 1), so the fields of the
 first elements arrive first. A register is marked last unless it is read again later in the
 list, which happens when v0 or an index register is also part of the store data.
@@ -319,8 +320,9 @@ them.
 The answer is a one-cycle pulse on ``m_probe_done``, hit when any part hits. It comes in the
 cycle after the probe is first seen for a probe that needs no scan. The request compare is
 registered in that first cycle. A scan of the instruction in the sequencer adds one cycle per
-index register and one more, so the answer comes at most nine cycles after the probe is first
-seen when no instruction waits. Each waiting indexed instruction adds two cycles and one per
+index register and one more, so the answer comes at most ten cycles after the probe is first
+seen when no instruction waits, counted from the cycle after the sequencer's last index read
+of that instruction. Each waiting indexed instruction adds two cycles and one per
 index register, and, when the copies must be loaded again, one cycle per mask or index
 register read, each of which may wait a cycle for its turn, and the rest of the check
 walker's current walk. The probe ignores ``s_probe_valid`` in the cycle after an answer, while
@@ -371,7 +373,7 @@ is always ready, register reads are granted at once and there is no mask.
      - as above
 
 A unit-stride or strided access reports its range in cycle 2 and a checked access its check
-report in cycle 3. An unchecked access presents its first request later than the table says,
+report in cycle 2. An unchecked access presents its first request later than the table says,
 by one cycle because its issue walker waits for the check walker's first step, and by one
 cycle per mask or index register, because the sequencer reads them again after the check
 reads. A masked-off element costs one cycle, or one per run in a packed access. A packed load whose mask has holes inside a word sends one request per run of
@@ -388,9 +390,11 @@ The check report of an unchecked access comes at most 5 + n cycles after its lau
 is the number of steps from vstart to evl - 1: one per active element field, one per
 masked-off element, and for a packed access one per word or run. The worst case is a masked
 indexed access or one with vstart above 0, whose first check waits three cycles for v0 and
-the first index register or for the setup. Every cycle in which one of its mask or index
-reads waits for ``s_rd_grant`` adds one, and so does every cycle in which such a read waits
-its turn behind a read of the sequencer. The requests, tags and responses of the access and
+the first index register or for the setup. Every index register read that holds no element
+from vstart on (one below the register of element vstart, or any when vstart is at or past
+evl) adds one, every cycle in which one of its mask or index reads waits for ``s_rd_grant``
+adds one, and so does every cycle in which such a read waits its turn behind a read of the
+sequencer. The requests, tags and responses of the access and
 of the instructions in front of it do not enter the figure. The launch waits only for the
 check walker to finish an earlier walk, which is bounded the same way, and for a probe that
 uses the check copies. ``make unit-vlsu`` checks the figure with the responses held back

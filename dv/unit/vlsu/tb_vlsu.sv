@@ -1064,12 +1064,30 @@ module tb_vlsu;
     return r;
   endfunction
 
-  // The sequencer's copies of a started indexed access are read once every body index register
-  // was read a second time, after the read for the checks. They hold the values from the cycle
-  // after the last grant.
+  // Index registers that the unit reads: those of elements 0 to evl - 1, the ones that hold
+  // only elements below vstart included
+  function automatic bit [NREGS-1:0] read_index_regs(instruction_t d);
+    bit [NREGS-1:0] r;
+    r = '0;
+    if (d.form != F_INDEXED) return r;
+    for (int e = 0; e < evl_of(d); e++) r[d.vs2+(e*d.index_eew)/VLENB] = 1'b1;
+    return r;
+  endfunction
+
+  // Index registers read although they hold no body element, each one read more ahead of the
+  // checks
+  function automatic int extra_index_reads(instruction_t d);
+    bit [NREGS-1:0] r;
+    r = read_index_regs(d) & ~body_index_regs(d);
+    return $countones(r);
+  endfunction
+
+  // The sequencer's copies of a started indexed access are read once every index register it
+  // reads was read a second time, after the read for the checks. They hold the values from the
+  // cycle after the last grant.
   function automatic bit copies_read(int n);
     if (n >= accepted.size()) return 1'b0;
-    if ((body_index_regs(accepted[n].d) & ~accepted[n].regs_read_twice) != '0) return 1'b0;
+    if ((read_index_regs(accepted[n].d) & ~accepted[n].regs_read_twice) != '0) return 1'b0;
     return cycle > accepted[n].copies_cycle + 1;
   endfunction
 
@@ -1111,7 +1129,7 @@ module tb_vlsu;
           accepted[n].read_seen = 1'b1;
           if (a.regs_read[m_rd_reg]) accepted[n].regs_read_twice[m_rd_reg] = 1'b1;
           accepted[n].regs_read[m_rd_reg] = 1'b1;
-          if (body_index_regs(a.d) != '0 && a.copies_cycle < 0 && copies_read(n))
+          if (read_index_regs(a.d) != '0 && a.copies_cycle < 0 && copies_read(n))
             accepted[n].copies_cycle = cycle;
         end
       end
@@ -1123,7 +1141,7 @@ module tb_vlsu;
         a.slot = accepts_since_reset % SLOTS;
         accepts_since_reset++;
         a.cycle = cycle;
-        a.steps = step_count(offered);
+        a.steps = step_count(offered) + extra_index_reads(offered);
         a.read_waits = 0;
         a.read_seen = 1'b0;
         a.regs_read = '0;
@@ -1209,7 +1227,7 @@ module tb_vlsu;
 
   // Cycles of the check report and the range of every instruction of the case, from its
   // acceptance. An unchecked access is allowed one cycle more for each cycle in which a read
-  // could hold up its checks.
+  // could hold up its checks, and for each index register it reads that holds no body element.
   task automatic compare_report_cycles();
     foreach (accepted[i]) begin
       accepted_t a;
