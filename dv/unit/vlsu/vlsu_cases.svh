@@ -938,9 +938,9 @@
 
   // CHECKS AHEAD OF THE REQUESTS
   // Responses are held from acceptance, so at most 16 requests go out. The check report, clean,
-  // fault or trim, must still come within CHECK_CYCLES plus one cycle per step of acceptance,
-  // and a fault past the sixteenth element must stop the access at that element once the
-  // responses return.
+  // fault or trim, must still come within CHECK_CYCLES of acceptance plus one cycle per step
+  // and per index register read that holds no body element, and a fault past the sixteenth
+  // element must stop the access at that element once the responses return.
   task automatic held_case(instruction_t d, string name);
     int bound;
     int failed_before;
@@ -948,7 +948,7 @@
     bus_knobs(100, 0, 0, 0, 0);
     checked_mode = 0;
     build_reference(d);
-    bound = CHECK_CYCLES + step_count(d);
+    bound = CHECK_CYCLES + step_count(d) + extra_index_reads(d);
     hold_responses = 1'b1;
     hold_started = 1'b0;
     hold_limit = bound + 40;
@@ -1092,7 +1092,7 @@
       checked_mode = 1;
       return;
     end
-    bound = CHECK_CYCLES + step_count(younger);
+    bound = CHECK_CYCLES + step_count(younger) + extra_index_reads(younger);
     stall_older(stall_crossbar);
 
     multi_hand_over(1);
