@@ -2010,7 +2010,15 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - PASS, 83 s of simulation, 18 stops (6 halts, 12 steps) and 810 register values equal
        to Spike, and the planted change in the first stop reported
      - as above
-   * - routed ``tri_core`` with debug of 4b5f2cc (Routed blocks), 61,253 cells, testbench and
+   * - routed ``tri_core`` with the check report of ad264ce (Routed blocks), 61,655 cells,
+       testbench and comparison of 43e8f3b
+     - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
+     - 43.9 min / 161 s, 7.92 GB, beside a layout on six threads, a second gate-level build and
+       a CI run
+     - PASS. 18 stops (6 halts, 12 steps) and 810 register values equal to Spike, the planted
+       change in the first stop reported, and hart 0's 167 state words equal to Spike
+     - as above
+   * - routed ``tri_core`` with debug of 4b5f2cc (Earlier layouts), 61,253 cells, testbench and
        comparison of 17703c3
      - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
      - 53.2 / 60.8 min, 8.10 / 4.06 GB, beside a layout on six threads
@@ -2018,6 +2026,15 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
        values equal to Spike, the planted change in the first stop reported, and hart 0's 167
        state words equal to Spike
      - as above
+   * - synthesized ``tri_vlsu`` with the checks ahead of older accesses, from the layout run of
+       43e8f3b, 66,855 cells, testbench of 43e8f3b
+     - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
+     - 53.6 min / 8 and 97 s, 8.29 GB, beside a layout on six threads, a second gate-level
+       build and a CI run
+     - PASS both. ``vmem_smoke`` 3,972 cycles, 931 commits of hart 0 match Spike, 49 of them
+       vector instructions, and its 167 state words. ``vec_mem`` 50,128 cycles, 5,913 commits
+       of each of the 16 harts match Spike, 844 of them vector instructions
+     - the checkers of the replaced unit
    * - synthesized ``tri_vlsu`` with the check walker, from the layout run of d61c167 (RTL of
        6b104af), 56,220 cells, testbench of 17703c3
      - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
