@@ -98,7 +98,7 @@ every block in `doc/implementation.rst`.
 | Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of 4b5f2cc and tri_vlsu of d61c167, synthesized tri_core of 84f2215, script of 9e48db7; the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
-| Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 581 s | `make unit-vlsu-long` | 1ce45ff |
+| Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 4,756 cases each | `make unit-vlsu-long` | 18cf55d |
 | Long vector suite, 5 seeds and 40 core programs | no failure | 6 passed, 0 failed (3,467 to 3,470 unit cases a seed), 192 s | `make test-vec-long` | 1ce45ff |
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
