@@ -110,7 +110,7 @@ every block in `doc/implementation.rst`.
 | Behind a fast-checked vsse32.v into the hammered bank: vsuxei32.v into an idle bank then lw, idle / hammered | at most the idle time plus 40 cycles | 48 / 48; 81 / 1,690 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
 | Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 35 / 35, 38 / 39, 19 / 19; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
-| Line / branch coverage and cover points with debug | 90% each, every point hit | 100.0% of 1,484 / 99.6% of 2,248, no exclusion; every cover point (130 of 130 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | a16d3a7 |
+| Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,511 / 99.5% of 2,328, no exclusion; every cover point (131 of 131 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 18cf55d |
 | tri_core synthesized alone with debug and the check report | 300 ps of setup slack, 60,000 cells of a unit | +940.3 ps at WC, +1383.5 at BC, 62,019 cells | `make synth BLOCK=tri_core` | 39ed1e5 |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
 | tri_vlsu with the checks ahead of older accesses, and tri_rst_sync, synthesized alone | 300 ps of setup slack, 60,000 cells of a unit | +979.2 and +2274.1 ps at WC; 66,596 and 6 cells | `make synth` | 4f50546, c7f17d5 |
@@ -121,7 +121,7 @@ every block in `doc/implementation.rst`.
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlist of 4b5f2cc |
 | Gate level: synthesized tri_vlsu with the check walker as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of d61c167 |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
-| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | missed by 3 minutes: passed in 5,600 s (93 min) with 11,003 CPU seconds (183 CPU minutes, 96 of them in `make test-top`), beside a six-thread layout, two gate-level builds and swap on the other six CPUs; test 869,330 passed, 0 failed, 1 known; coverage 100.0% of 1,484 lines, 99.6% of 2,248 branches, 130 of 130 checks; mutants 65 killed, 14 proved, 2 waived. On 725844e, with every top-level case of both builds, the same run had not finished the default build's cases after 71 minutes | `make ci`, run by `.ci/run` | a16d3a7 |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,416 s (74 min) on 18cf55d, beside a six-thread layout, two gate-level builds and the long load-store suite on the other six CPUs, with the machine in swap; test 869,355 passed, 0 failed, 1 known; coverage 99.9% of 1,511 lines, 99.5% of 2,328 branches, 131 of 131 checks; mutants 65 killed, 14 proved, 2 waived. On a16d3a7 the same run took 5,600 s (93 min) beside a layout and gate-level builds | `make ci`, run by `.ci/run` | 18cf55d |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -195,7 +195,7 @@ The documents named in the items give the details. No known issue is data corrup
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` pinned to two CPUs took 93 minutes on a16d3a7, 3 minutes over its 90-minute budget, beside a layout and gate-level builds on the other six CPUs. It has not been timed on an otherwise idle machine. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. On a16d3a7 `make test-top-long` passed all 45 of its cases (36 minutes, 71 CPU minutes on two CPUs) and `make test-top-minimal` all 40 of its own (23 minutes with its build, 43 CPU minutes) (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` pinned to two CPUs took 74 minutes on 18cf55d, within its 90-minute budget, but beside a layout and gate-level builds on the other six CPUs. It has not been timed on an otherwise idle machine. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 4f50546, whose tri_vlsu differs from the final one only in the cancelled setup of an instruction without elements and the probe's order of scans, and `make test-top-minimal` all 40 of its own on a16d3a7, before the core's check report, and was not rerun (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode, triggers and the check report synthesizes to 62,019 cells and tri_vlsu with the checks ahead of older accesses to 66,596, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
