@@ -1129,14 +1129,14 @@ its hold margin.
      - 67.6 / 21.9
      - 0 / 0
      - met, 2 h 14 min
-   * - ``tri_vlsu`` with the check walker, at 30 % use
-     - d61c167, current, 50 ps
-     - 55,358 / 7243.8
-     - 157.9 x 157.9, 31 %
-     - 426.2 / 1691.6
-     - 57.1 / 41.4
+   * - ``tri_vlsu`` with the checks ahead of older accesses, at 30 % use
+     - 43e8f3b, current, 50 ps
+     - 66,700 / 8742.1
+     - 172.4 x 172.4, 31 %
+     - 491.9 / 1693.0
+     - 70.3 / 44.4
      - 0 / 0
-     - met, 3 h 13 min
+     - met, 2 h 23 min
    * - ``tri_dma_chan``, one DMA channel
      - 1ce45ff, current, 50 ps
      - 35,343 and 4 RAMs / 5477.2
@@ -1325,6 +1325,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 69.1 / 38.6
      - met
      - 2 h 8 min
+   * - ``tri_vlsu`` with the check walker that followed the sequencer, at 30 % use
+     - d61c167, current, 50 ps
+     - 55,358
+     - 426.2 / 1691.6
+     - 57.1 / 41.4
+     - met
+     - 3 h 13 min
 
 Hold at registered outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1411,9 +1418,13 @@ yet (Blocks not laid out).
 report that carries a vector access's fault. Its worst setup path at WC keeps 378.3 ps after
 routing, against 940.3 ps in the synthesis of the same RTL. The layout before the check
 report, on 4b5f2cc (Earlier layouts), kept 197.1 ps, and that of the release RTL on fbadc3e
-426.7 ps. The run had a 32 GB swap file on the build machine, which it did not need beyond
-about 2 GB. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and
-keeps the whole of the block but half of its counters.
+426.7 ps. ``tri_vlsu`` was laid out whole on commit 43e8f3b, with the checks ahead of older
+accesses, at 30 % use like its earlier layouts. Its 66,700 cells are above the 60,000 of a
+unit, and its detailed router reached 23.4 GB, so it ran with a 32 GB swap file on the build
+machine, which held up to about 15 GB while gate-level builds shared the machine. It keeps
+491.9 ps of setup slack at WC, against 426.2 ps in the layout with the check walker that
+followed the sequencer (d61c167, Earlier layouts). ``tri_ctrl`` was laid out at
+``PERF_HARTS`` 8 and keeps the whole of the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
@@ -1486,6 +1497,11 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
        with the machine in swap
      - 19.8 GB
      - 20,600, then 3,764, 3,005, 85, 5, 5 and 0
+   * - ``tri_vlsu`` with the checks ahead of older accesses (43e8f3b)
+     - 1 h 47 min, 6, beside two gate-level builds, a CI run pinned to two CPUs and the long
+       load-store suite, with the machine in swap
+     - 23.4 GB (23,389,136 KiB)
+     - 39,028, then 15,674, 15,587, 2,567, 875, 255, 132, 64, 34, 33, 20, 11, 11 and 0
    * - ``tri_vlsu`` with the check walker (d61c167)
      - 2 h 22 min, 6, beside simulations and two gate-level builds, with the machine in swap
      - 21.9 GB
@@ -1647,6 +1663,10 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
      - ``s_sysreg_req_ready``, ``m_sysreg_rsp_valid``, ``s_host_req_ready``,
        ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
        ``m_reg_dbg_valid``
+     - pass
+   * - ``tri_vlsu``, routed netlist of the layout of 43e8f3b, script of 43e8f3b
+     - ``buserr_valid``, ``m_check_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
+       ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
      - pass
    * - ``tri_vlsu``, routed netlist of the layout of d61c167, script of 9e48db7
      - ``buserr_valid``, ``m_clean_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
