@@ -95,7 +95,7 @@ every block in `doc/implementation.rst`.
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
 | Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 23 blocks and units met (below) | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run; tri_core (routed, 4b5f2cc) and tri_vlsu (synthesized, d61c167) again on the current RTL |
-| Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of 4b5f2cc and tri_vlsu of d61c167, synthesized tri_core of 84f2215, script of 9e48db7; the earlier ones in `doc/implementation.rst` |
+| Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of ad264ce and tri_vlsu of 43e8f3b, synthesized tri_core of 84f2215, script of 9e48db7 (43e8f3b for the two routed units); the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
 | Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 4,756 cases each | `make unit-vlsu-long` | 18cf55d |
@@ -117,9 +117,9 @@ every block in `doc/implementation.rst`.
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
-| tri_core with debug and tri_vlsu with its check walker laid out whole | every net routed, no violation, no negative slack | met: +197.1 and +426.2 ps of setup at WC, +1447.7 and +1691.6 at BC, hold +86.2 and +57.1 ps at WC and +41.2 and +41.4 at BC, 61,253 and 55,358 cells; X start of both routed netlists passes | `make pnr`, `make xstart` | 4b5f2cc, d61c167 |
-| Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlist of 4b5f2cc |
-| Gate level: synthesized tri_vlsu with the check walker as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of d61c167 |
+| tri_core with debug and the check report, and tri_vlsu with the checks ahead of older accesses, laid out whole | every net routed, no violation, no negative slack | met: +378.3 and +491.9 ps of setup at WC, +1383.3 and +1693.0 at BC, hold +61.4 and +70.3 ps at WC and +39.7 and +44.4 at BC, 61,655 and 66,700 cells; X start of both routed netlists passes (16 and 10 control outputs) | `make pnr`, `make xstart` | ad264ce, 43e8f3b |
+| Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
+| Gate level: synthesized tri_vlsu with the checks ahead of older accesses as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of 43e8f3b |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 | `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,416 s (74 min) on 18cf55d, beside a six-thread layout, two gate-level builds and the long load-store suite on the other six CPUs, with the machine in swap; test 869,355 passed, 0 failed, 1 known; coverage 99.9% of 1,511 lines, 99.5% of 2,328 branches, 131 of 131 checks; mutants 65 killed, 14 proved, 2 waived. On a16d3a7 the same run took 5,600 s (93 min) beside a layout and gate-level builds | `make ci`, run by `.ci/run` | 18cf55d |
 
@@ -138,7 +138,7 @@ no negative slack at WC and BC:
   pins)
 
 The tile and the cluster have no layout, and tri_net as one block at two tiles missed twice.
-The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core (4b5f2cc), tri_vlsu (d61c167),
+The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core (ad264ce), tri_vlsu (43e8f3b),
 tri_dma_ctrl and tri_vec_issue have the RTL of the current tree, and every other routed block
 that of release 1.0. Of those, tri_bank and tri_tilexbar have changed since, for debug, and have
 not been laid out again.
@@ -150,8 +150,8 @@ routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases
 on the release RTL, the synthesized tri_icache, tri_tilexbar and tri_vlsu of tile 0 (c959c27,
 whose RTL of these units is the release tree's), tri_core and tri_vec of hart 0 (9a21194), the
 routed tri_sysnode_host (4893032), and tri_dma and tri_net from the first cluster run, before
-later changes to their RTL. With the current RTL, the routed tri_core of 4b5f2cc ran the debug
-case dbg_gate and the synthesized tri_vlsu of d61c167 ran vmem_smoke and vec_mem as hart 0's.
+later changes to their RTL. With the current RTL, the routed tri_core of ad264ce ran the debug
+case dbg_gate and the synthesized tri_vlsu of 43e8f3b ran vmem_smoke and vec_mem as hart 0's.
 
 ## Running
 
@@ -191,7 +191,7 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with debug met its layout on 4b5f2cc with 197.1 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), after three earlier runs were killed for memory or stopped for time, and its own router was killed once for memory and resumed. tri_vlsu with its check walker met its layout on d61c167 with 426.2 ps of setup slack at WC (`make pnr BLOCK=tri_vlsu`). tri_tilexbar and tri_bank, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. tri_port_gate and the new tri_rst_sync have no layout. The cluster has not been synthesized with debug, and the long suites, `make model` and `make formal-vlsu-rsp` have not been rerun on the debug tree (`doc/implementation.rst`, `doc/verification.rst`).
+- External debug is not yet closed for release 1.1. tri_core with debug and the check report met its layout on ad264ce with 378.3 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), and tri_vlsu with the checks ahead of older accesses on 43e8f3b with 491.9 ps (`make pnr BLOCK=tri_vlsu`), with a swap file for its router's 23.4 GB. tri_tilexbar and tri_bank, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. tri_port_gate and the new tri_rst_sync have no layout. The tile, whose wiring between the core and tri_vlsu changed, and the cluster have not been synthesized with debug. Of the long suites only `make unit-vlsu-long` has been rerun on the debug tree, and `make model` and `make formal-vlsu-rsp` have not (`doc/implementation.rst`, `doc/verification.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
