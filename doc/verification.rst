@@ -784,14 +784,16 @@ cluster builds with all 137 top-level cases take CI far past its 90 minutes on t
 measures every latency, bandwidth and rate target of the requirements, runs their corner cases,
 the reset, error and ECC cases, the regression cases of the load-store unit, one generated vector
 program (vreuse3) and a debug case for each debug function with a cover point. With the unit and
-core testbenches it reaches the same coverage as all 97 cases of the default build: 100.0 % of
-1,484 lines, 99.6 % of 2,248 branches and every cover point, which we computed by running
-``dv/coverage/report.sh`` over the data files of a full run (unit and core data of 725844e,
-top-level data of 4b5f2cc). ``make test-top-long`` runs the other 45 cases of the
-default build, and ``make test-top-minimal`` every case of the build without vector units,
-SECDED and PMP, both outside CI. CI still lints and elaborates that build. On a16d3a7
-``make test-top-long JOBS=2`` passed all 45 cases in 36 minutes on two CPUs, and
-``make test-top-minimal JOBS=2`` all 40 cases in 23 minutes with its testbench build.
+core testbenches it reached the same coverage as all 97 cases of the default build when the set
+was chosen: 100.0 % of 1,484 lines, 99.6 % of 2,248 branches and every cover point, which we
+computed by running ``dv/coverage/report.sh`` over the data files of a full run (unit and core
+data of 725844e, top-level data of 4b5f2cc). On 18cf55d, with the checks ahead of older
+accesses, the CI run reaches 99.9 % of 1,511 lines, 99.5 % of 2,328 branches and all 131
+cover points, and the full set was not measured. ``make test-top-long`` runs the other 45
+cases of the default build, and ``make test-top-minimal`` every case of the build without
+vector units, SECDED and PMP, both outside CI. CI still lints and elaborates that build.
+``make test-top-long JOBS=4`` passed all 45 cases on 4f50546, and ``make test-top-minimal
+JOBS=2`` all 40 cases on e8f84ec.
 
 ``TOP_CONFIG=minimal`` builds the cluster without vector units, SECDED and PMP into
 ``build/top-minimal`` and runs every test that does not inject ECC errors.
