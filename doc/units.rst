@@ -444,8 +444,8 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
    * - s_req_checked
      - in
      - 1
-     - The access passed the core's fast check: no element of it stops, and its clean report
-       is not awaited. 0 for indexed accesses, fault-only-first loads and accesses that failed
+     - The access passed the core's fast check: no element of it stops, and its clean check
+       report is not awaited. 0 for indexed accesses, fault-only-first loads and accesses that failed
        the fast check
    * - m_rd_slot
      - out

@@ -401,8 +401,8 @@ that binds them (see the Coverage section of ``verification.rst``).
    * - vlsu_clean_ahead
      - An unchecked access reports clean while no tag is free and steps are still to be sent
    * - vlsu_clean_before_start
-     - An unchecked access reports clean while it waits in the next-instruction register
-       behind the access in the sequencer
+     - An unchecked access reports clean while it waits in its entry behind the access in the
+       sequencer
    * - vlsu_tags_full
      - All 16 tags of tri_vlsu are in flight
    * - vlsu_rsp_lanes
