@@ -1260,9 +1260,8 @@ lane rule, and that of M49 twice, with the in-flight tags and when ``tri_vec.v``
 formatted with Verible. M64 and M65 moved with their lines from ``tri_vlsu_agen.v`` into
 ``tri_vlsu_walk.v`` when the element walker became a module of its own, and M67 took the
 current number of its line in ``tri_vlsu.v``. M63 and M68 moved again when tri_vlsu began to
-check instructions ahead of older ones. An intermediate form of that change removed
-``vs2_reg``, whose reset value M67 changed, so M67 now changes the reset value of ``vd_reg`` in
-the same file. No row was added or removed for these moves.
+check instructions ahead of older ones, and M67 now changes the reset value of ``vd_reg`` in
+``tri_vlsu.v``. No row was added or removed for these moves.
 
 - eqy proves rows whose change is combinational or cut back by the logic around it (M05,
   M10, M14, M24, M39, M40 and M68).
