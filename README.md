@@ -108,6 +108,7 @@ every block in `doc/implementation.rst`.
 | Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 45 / 45 (indexed store, then lw), 43 / 43 (indexed load, then sw), 45 / 45 (indexed load, then amoadd.w), 43 / 43 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | 4f50546 |
 | Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the check report releases it) | 43 / 43; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 4f50546 |
 | Behind a fast-checked vsse32.v into the hammered bank: vsuxei32.v into an idle bank then lw, idle / hammered | at most the idle time plus 40 cycles | 48 / 48; 81 / 1,690 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
+| Behind the fast-checked vsse32.v into the hammered bank: a fast-checked vle32.v, vsuxei32.v and lw; and two waiting indexed stores then lw of a word the first does not write, idle / hammered | at most the idle time plus 40 cycles | 51 / 51 and 90 / 107; 87 / 1,940 and 120 / 1,964 on 7373ccb | `make test-top` (vidx_hammer) | 43e8f3b |
 | Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 35 / 35, 38 / 39, 19 / 19; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | 4f50546 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,511 / 99.5% of 2,328, no exclusion; every cover point (131 of 131 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 18cf55d |
