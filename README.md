@@ -122,7 +122,7 @@ every block in `doc/implementation.rst`.
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
 | Gate level: synthesized tri_vlsu with the checks ahead of older accesses as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of 43e8f3b |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
-| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,416 s (74 min) on 18cf55d, beside a six-thread layout, two gate-level builds and the long load-store suite on the other six CPUs, with the machine in swap; test 869,355 passed, 0 failed, 1 known; coverage 99.9% of 1,511 lines, 99.5% of 2,328 branches, 131 of 131 checks; mutants 65 killed, 14 proved, 2 waived. On a16d3a7 the same run took 5,600 s (93 min) beside a layout and gate-level builds | `make ci`, run by `.ci/run` | 18cf55d |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,487 s (75 min) on 0f46ccd with nothing else running, and in 4,416 s on 18cf55d, whose code is the same, beside a six-thread layout and gate-level builds; test 869,355 passed, 0 failed, 1 known; coverage 99.9% of 1,511 lines, 99.5% of 2,328 branches, 131 of 131 checks; mutants 65 killed, 14 proved, 2 waived | `make ci`, run by `.ci/run` | 0f46ccd, 18cf55d |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -196,7 +196,7 @@ The documents named in the items give the details. No known issue is data corrup
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` pinned to two CPUs took 74 minutes on 18cf55d, within its 90-minute budget, but beside a layout and gate-level builds on the other six CPUs. It has not been timed on an otherwise idle machine. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 4f50546, whose tri_vlsu differs from the final one only in the cancelled setup of an instruction without elements and the probe's order of scans, and `make test-top-minimal` all 40 of its own on e8f84ec (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd), within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 4f50546, whose tri_vlsu differs from the final one only in the cancelled setup of an instruction without elements and the probe's order of scans, and `make test-top-minimal` all 40 of its own on e8f84ec (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode, triggers and the check report synthesizes to 62,019 cells and tri_vlsu with the checks ahead of older accesses to 66,596, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
