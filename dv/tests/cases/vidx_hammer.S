@@ -129,15 +129,20 @@
     bnez t5, 1b
 .endm
 
-// Fails with code to code + 2 unless the strided rows and the rows of bank 6 hold v16 and those
-// of bank 7 hold v0
-.macro check_three code
+// Fails with code or code + 1 unless the strided rows and the rows of bank 6 hold v16
+.macro check_pair code
     vmv.x.s t4, v16
     mv t3, tp
     check_rows \code, 32
     vmv.x.s t4, v16
     mv t3, gp
     check_rows \code + 1, 32
+.endm
+
+// Fails with code to code + 2 unless the strided rows and the rows of bank 6 hold v16 and those
+// of bank 7 hold v0
+.macro check_three code
+    check_pair \code
     vmv.x.s t4, v0
     li t3, BANKZ
     check_rows \code + 2, 32
@@ -409,12 +414,7 @@ fault_back:
     li t2, LOAD_VALUE
     li a0, 0x51
     bne a1, t2, fail
-    vmv.x.s t4, v16
-    mv t3, tp
-    check_rows 0x52, 32
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x53, 32
+    check_pair 0x52
 
     // strided store, then an indexed store to bank 6 faulting at element 20
     li t2, FORM_DELTA
@@ -502,12 +502,7 @@ second_fault_back:
     vsetvli zero, t4, e32, m8, ta, ma
     li a0, 0x62
     bnez t2, fail
-    vmv.x.s t4, v16
-    mv t3, tp
-    check_rows 0x63, 32
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x64, 32
+    check_pair 0x63
 
     // strided store, indexed stores to banks 6 and 7, then a load of bank 6 that neither writes
     li t2, FORM_DELTA
