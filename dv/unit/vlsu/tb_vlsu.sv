@@ -1055,31 +1055,30 @@ module tb_vlsu;
     if (!rst_n) starts_total = 0;
   end
 
-  // Index registers that hold body elements
-  function automatic bit [NREGS-1:0] body_index_regs(instruction_t d);
+  // Index registers that hold elements first to evl - 1
+  function automatic bit [NREGS-1:0] index_regs_from(instruction_t d, int first);
     bit [NREGS-1:0] r;
     r = '0;
     if (d.form != F_INDEXED) return r;
-    for (int e = d.vstart; e < evl_of(d); e++) r[d.vs2+(e*d.index_eew)/VLENB] = 1'b1;
+    for (int e = first; e < evl_of(d); e++) r[d.vs2+(e*d.index_eew)/VLENB] = 1'b1;
     return r;
+  endfunction
+
+  // Index registers that hold body elements
+  function automatic bit [NREGS-1:0] body_index_regs(instruction_t d);
+    return index_regs_from(d, d.vstart);
   endfunction
 
   // Index registers that the unit reads: those of elements 0 to evl - 1, the ones that hold
   // only elements below vstart included
   function automatic bit [NREGS-1:0] read_index_regs(instruction_t d);
-    bit [NREGS-1:0] r;
-    r = '0;
-    if (d.form != F_INDEXED) return r;
-    for (int e = 0; e < evl_of(d); e++) r[d.vs2+(e*d.index_eew)/VLENB] = 1'b1;
-    return r;
+    return index_regs_from(d, 0);
   endfunction
 
   // Index registers read although they hold no body element, each one read more ahead of the
   // checks
   function automatic int extra_index_reads(instruction_t d);
-    bit [NREGS-1:0] r;
-    r = read_index_regs(d) & ~body_index_regs(d);
-    return $countones(r);
+    return $countones(read_index_regs(d) & ~body_index_regs(d));
   endfunction
 
   // The sequencer's copies of a started indexed access are read once every index register it
