@@ -13,10 +13,13 @@ module tri_vec_checker #(
     input logic                           s_vec_rsp_valid,
     input logic                           s_vec_idle,
     input logic                           m_vlsu_req_valid,
-    input logic                           m_vlsu_req_ready,
     input logic [                   31:0] m_vlsu_req_instr,
+    input logic                           m_vlsu_issue,
     input logic [              DEPTH-1:0] q_valid,
+    input logic [                    1:0] head,
     input logic [                    1:0] tail,
+    input logic [           DEPTH*32-1:0] q_write,
+    input logic [                   31:0] head_write,
     input logic                           tag_take,
     input logic [                    2:0] new_tag,
     input logic [               TAGS-1:0] tag_held,
@@ -42,7 +45,9 @@ module tri_vec_checker #(
     input logic [                    2:0] perm_tag,
     input logic                           vlsu_rd_grant,
     input logic [                    4:0] vlsu_rd_reg,
-    input logic [                    2:0] vlsu_rd_tag
+    input logic [                    2:0] vlsu_rd_tag,
+    input logic                           vlsu_rd_issued,
+    input logic [                    1:0] vlsu_rd_entry
 );
 
   // CREDITS
@@ -98,10 +103,33 @@ module tri_vec_checker #(
   a_idle_no_tag :
   assert property (@(posedge clk) disable iff (!rst_n) s_vec_idle |-> tag_held == '0);
 
-  // LOAD-STORE HAND-OFF
-  a_vlsu_req_held :
+  // LOAD-STORE HAND-OVER
+  // Every vector memory instruction is handed over in the cycle it enters the queue, and
+  // issued later, in the same order.
+  wire enters_memory = (s_vec_req_instr[6:0] == `TRI_OPC_LOAD_FP) ||
+      (s_vec_req_instr[6:0] == `TRI_OPC_STORE_FP);
+  int handed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) handed_reg <= 0;
+    else handed_reg <= handed_reg + int'(m_vlsu_req_valid) - int'(m_vlsu_issue);
+  end
+
+  a_vlsu_handed_on_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_vlsu_req_valid && !m_vlsu_req_ready |=> m_vlsu_req_valid && $stable(m_vlsu_req_instr));
+      m_vlsu_req_valid == (s_vec_req_valid && enters_memory));
+
+  a_vlsu_handed_instr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vlsu_req_valid |-> m_vlsu_req_instr == s_vec_req_instr);
+
+  a_vlsu_issue_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_vlsu_issue |-> handed_reg > 0);
+
+  // The writes an entry records as it enters are those decoded when it issues
+  a_queue_write_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_take |-> q_write[head*32+:32] == head_write);
 
   // TAGS
   // A tag is never handed out while held, and is released exactly once
@@ -179,9 +207,29 @@ module tri_vec_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       perm_rd_grant |-> !older_writes(perm_tag, perm_rd_reg));
 
+  // A slot that has not issued reads only once no tag and no queue entry ahead of its own
+  // has the register left to write.
+  function automatic logic ahead_writes(input logic [1:0] entry, input logic [4:0] register);
+    ahead_writes = 1'b0;
+    for (int k = 0; k < TAGS; k++) begin
+      if (pend_write[k*32+register]) ahead_writes = 1'b1;
+    end
+    for (int q = 0; q < DEPTH; q++) begin
+      if (q_valid[q] && 2'(q - head) < 2'(entry - head) && q_write[q*32+register]) begin
+        ahead_writes = 1'b1;
+      end
+    end
+  endfunction
+
   a_vlsu_read_after_writer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vlsu_rd_grant |-> tag_held[vlsu_rd_tag] && !older_writes(vlsu_rd_tag, vlsu_rd_reg));
+      vlsu_rd_grant && vlsu_rd_issued |->
+      tag_held[vlsu_rd_tag] && !older_writes(vlsu_rd_tag, vlsu_rd_reg));
+
+  a_vlsu_early_read_after_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vlsu_rd_grant && !vlsu_rd_issued |->
+      q_valid[vlsu_rd_entry] && !ahead_writes(vlsu_rd_entry, vlsu_rd_reg));
 
 endmodule
 
@@ -194,10 +242,14 @@ bind tri_vec tri_vec_checker u_vec_checker (
     .s_vec_rsp_valid (s_vec_rsp_valid),
     .s_vec_idle      (s_vec_idle),
     .m_vlsu_req_valid(m_vlsu_req_valid),
-    .m_vlsu_req_ready(m_vlsu_req_ready),
     .m_vlsu_req_instr(m_vlsu_req_instr),
+    .m_vlsu_issue    (m_vlsu_issue),
     .q_valid         (u_issue.q_valid_reg),
+    .head            (u_issue.head_reg),
     .tail            (u_issue.tail_reg),
+    .q_write         ({u_issue.q_write_reg[3], u_issue.q_write_reg[2], u_issue.q_write_reg[1],
+                       u_issue.q_write_reg[0]}),
+    .head_write      (u_issue.dec_pend_write),
     .tag_take        (u_issue.tag_take),
     .new_tag         (u_issue.new_tag),
     .tag_held        (u_issue.tag_held_reg),
@@ -235,7 +287,9 @@ bind tri_vec tri_vec_checker u_vec_checker (
     .perm_tag        (u_issue.perm_tag_reg),
     .vlsu_rd_grant   (s_vlsu_rd_grant),
     .vlsu_rd_reg     (s_vlsu_rd_reg),
-    .vlsu_rd_tag     (u_issue.vlsu_rd_tag)
+    .vlsu_rd_tag     (u_issue.vlsu_rd_tag),
+    .vlsu_rd_issued  (u_issue.rd_issued),
+    .vlsu_rd_entry   (u_issue.vlsu_entry_reg[s_vlsu_rd_slot])
 );
 
 // COVER POINTS
@@ -245,7 +299,8 @@ module tri_vec_cover (
     input logic [3:0] q_valid,
     input logic [7:0] tag_held,
     input logic [2:0] vlsu_count,
-    input logic       vlsu_stall
+    input logic       read_ahead,
+    input logic       handed_behind
 );
 
   c_vec_queue_full :
@@ -257,8 +312,13 @@ module tri_vec_cover (
   c_vec_vlsu_four :
   cover property (@(posedge clk) disable iff (!rst_n) vlsu_count == 3'd4);
 
-  c_vec_vlsu_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) vlsu_stall);
+  // A mask or index read of a memory instruction that has not issued yet, and a hand-over while
+  // an older instruction waits at the head of the queue
+  c_vec_vlsu_read_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) read_ahead);
+
+  c_vec_vlsu_handed_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) handed_behind);
 
 endmodule
 
@@ -268,5 +328,6 @@ bind tri_vec tri_vec_cover u_cover (
     .q_valid   (u_issue.q_valid_reg),
     .tag_held  (u_issue.tag_held_reg),
     .vlsu_count(u_issue.vlsu_count_reg),
-    .vlsu_stall(m_vlsu_req_valid && !m_vlsu_req_ready)
+    .read_ahead(s_vlsu_rd_grant && !u_issue.rd_issued),
+    .handed_behind(m_vlsu_req_valid && u_issue.cand_valid && !u_issue.issue_fire)
 );

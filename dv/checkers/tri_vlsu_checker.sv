@@ -379,8 +379,12 @@ bind tri_vlsu tri_vlsu_cover u_cover (
 module tri_vlsu_report_checker (
     input logic clk,
     input logic rst_n,
+    input logic req_valid,
+    input logic req_ready,
     input logic accept,
     input logic accept_checked,
+    input logic issue,
+    input logic start,
     input logic check_valid,
     input logic check_fault,
     input logic check_trim,
@@ -391,6 +395,8 @@ module tri_vlsu_report_checker (
 );
 
   int unsigned accepted;
+  int unsigned issued;
+  int unsigned started;
   int unsigned reported;
   int unsigned unchecked_index;
   logic        unchecked_open;
@@ -398,6 +404,8 @@ module tri_vlsu_report_checker (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accepted        <= 0;
+      issued          <= 0;
+      started         <= 0;
       reported        <= 0;
       unchecked_index <= 0;
       unchecked_open  <= 1'b0;
@@ -409,6 +417,8 @@ module tri_vlsu_report_checker (
           unchecked_index <= accepted;
         end
       end
+      if (issue) issued <= issued + 1;
+      if (start) started <= started + 1;
       if (check_valid) begin
         reported <= reported + 1;
         if (unchecked_open && reported == unchecked_index && !(accept && !accept_checked)) begin
@@ -417,6 +427,17 @@ module tri_vlsu_report_checker (
       end
     end
   end
+
+  // tri_vec hands an instruction over only while the unit has a free entry, and issues the
+  // handed-over instructions in order; an instruction starts only once issued.
+  a_vlsu_handed_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_ready);
+
+  a_vlsu_issue_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> issued < accepted);
+
+  a_vlsu_start_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> started < issued);
 
   a_vlsu_quiet_behind_unchecked :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !unchecked_open);
@@ -438,8 +459,12 @@ endmodule
 bind tri_vlsu tri_vlsu_report_checker u_report_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .req_valid     (s_req_valid),
+    .req_ready     (s_req_ready),
     .accept        (accept),
     .accept_checked(s_req_checked),
+    .issue         (s_issue),
+    .start         (start_now),
     .check_valid   (m_check_valid),
     .check_fault   (m_check_fault),
     .check_trim    (m_check_trim),

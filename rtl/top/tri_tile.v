@@ -383,7 +383,11 @@ module tri_tile #(
       // VECTOR UNIT AND LOAD-STORE UNIT
       if (ENABLE_VECTOR != 0) begin : g_vec
         wire         unit_req_valid;
+        // The hart keeps at most four vector memory instructions pending, so the unit always
+        // has a free entry when tri_vec hands one over (asserted by tri_vlsu_checker).
+        /* verilator lint_off UNUSEDSIGNAL */
         wire         unit_req_ready;
+        /* verilator lint_on UNUSEDSIGNAL */
         wire [ 31:0] unit_req_instr;
         wire [ 31:0] unit_req_rs1;
         wire [ 31:0] unit_req_rs2;
@@ -391,6 +395,7 @@ module tri_tile #(
         wire [  7:0] unit_req_vl;
         wire [  7:0] unit_req_vstart;
         wire         unit_req_checked;
+        wire         unit_issue;
         wire [  1:0] unit_rd_slot;
         wire [  1:0] unit_wr_slot;
         wire [  1:0] unit_done_slot;
@@ -425,7 +430,6 @@ module tri_tile #(
             .s_vec_sat        (vec_sat[c]),
             .s_vec_idle       (vec_idle[c]),
             .m_vlsu_req_valid (unit_req_valid),
-            .m_vlsu_req_ready (unit_req_ready),
             .m_vlsu_req_instr (unit_req_instr),
             .m_vlsu_req_rs1   (unit_req_rs1),
             .m_vlsu_req_rs2   (unit_req_rs2),
@@ -433,6 +437,7 @@ module tri_tile #(
             .m_vlsu_req_vl    (unit_req_vl),
             .m_vlsu_req_vstart(unit_req_vstart),
             .m_vlsu_req_checked(unit_req_checked),
+            .m_vlsu_issue     (unit_issue),
             .s_vlsu_rd_slot   (unit_rd_slot),
             .s_vlsu_wr_slot   (unit_wr_slot),
             .s_vlsu_done_slot (unit_done_slot),
@@ -466,6 +471,7 @@ module tri_tile #(
             .s_req_vl         (unit_req_vl),
             .s_req_vstart     (unit_req_vstart),
             .s_req_checked    (unit_req_checked),
+            .s_issue          (unit_issue),
             .m_rd_slot        (unit_rd_slot),
             .m_wr_slot        (unit_wr_slot),
             .m_done_slot      (unit_done_slot),

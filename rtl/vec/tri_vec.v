@@ -22,8 +22,8 @@ module tri_vec (
     output wire        s_vec_idle,
 
     // LOAD-STORE UNIT
+    // The hand-over of a vector memory instruction as it enters the queue, and its issue
     output wire                         m_vlsu_req_valid,
-    input  wire                         m_vlsu_req_ready,
     output wire [                 31:0] m_vlsu_req_instr,
     output wire [                 31:0] m_vlsu_req_rs1,
     output wire [                 31:0] m_vlsu_req_rs2,
@@ -31,6 +31,7 @@ module tri_vec (
     output wire [  `TRI_VEC_VL_W-1:0]   m_vlsu_req_vl,
     output wire [  `TRI_VEC_VL_W-1:0]   m_vlsu_req_vstart,
     output wire                         m_vlsu_req_checked,
+    output wire                         m_vlsu_issue,
     input  wire [                  1:0] s_vlsu_rd_slot,
     input  wire [                  1:0] s_vlsu_wr_slot,
     input  wire [                  1:0] s_vlsu_done_slot,
@@ -157,12 +158,10 @@ module tri_vec (
       .s_vec_req_valid   (s_vec_req_valid),
       .s_vec_req_instr   (s_vec_req_instr),
       .s_vec_req_rs1     (s_vec_req_rs1),
-      .s_vec_req_rs2     (s_vec_req_rs2),
       .s_vec_req_vtype   (s_vec_req_vtype),
       .s_vec_req_vl      (s_vec_req_vl),
       .s_vec_req_vstart  (s_vec_req_vstart),
       .s_vec_req_vxrm    (s_vec_req_vxrm),
-      .s_vec_req_checked (s_vec_req_checked),
       .s_vec_credit      (s_vec_credit),
       .s_vec_rsp_valid   (s_vec_rsp_valid),
       .s_vec_rsp_data    (s_vec_rsp_data),
@@ -239,11 +238,7 @@ module tri_vec (
       .perm_scalar_data  (perm_scalar_data),
       .perm_done         (perm_done),
       .m_vlsu_req_valid  (m_vlsu_req_valid),
-      .m_vlsu_req_ready  (m_vlsu_req_ready),
-      .m_vlsu_req_rs1    (m_vlsu_req_rs1),
-      .m_vlsu_req_rs2    (m_vlsu_req_rs2),
-      .m_vlsu_req_vtype  (m_vlsu_req_vtype),
-      .m_vlsu_req_checked(m_vlsu_req_checked),
+      .m_vlsu_issue      (m_vlsu_issue),
       .s_vlsu_rd_slot    (s_vlsu_rd_slot),
       .s_vlsu_wr_slot    (s_vlsu_wr_slot),
       .s_vlsu_done_slot  (s_vlsu_done_slot),
@@ -437,9 +432,13 @@ module tri_vec (
   // ---------------------------------------------------------------------------------------
   // LOAD-STORE UNIT PORT
   // ---------------------------------------------------------------------------------------
-  assign m_vlsu_req_instr  = cand_instr;
-  assign m_vlsu_req_vl     = cand_vl;
-  assign m_vlsu_req_vstart = cand_vstart;
+  assign m_vlsu_req_instr   = s_vec_req_instr;
+  assign m_vlsu_req_rs1     = s_vec_req_rs1;
+  assign m_vlsu_req_rs2     = s_vec_req_rs2;
+  assign m_vlsu_req_vtype   = s_vec_req_vtype;
+  assign m_vlsu_req_vl      = s_vec_req_vl[`TRI_VEC_VL_W-1:0];
+  assign m_vlsu_req_vstart  = s_vec_req_vstart[`TRI_VEC_VL_W-1:0];
+  assign m_vlsu_req_checked = s_vec_req_checked;
   assign s_vlsu_rd_data    = rf_rd_data[RD_VLSU*VLEN+:VLEN];
 
   // REGISTER FILE CONNECTIONS

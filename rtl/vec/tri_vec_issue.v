@@ -9,12 +9,10 @@ module tri_vec_issue (
     input  wire        s_vec_req_valid,
     input  wire [31:0] s_vec_req_instr,
     input  wire [31:0] s_vec_req_rs1,
-    input  wire [31:0] s_vec_req_rs2,
     input  wire [31:0] s_vec_req_vtype,
     input  wire [31:0] s_vec_req_vl,
     input  wire [31:0] s_vec_req_vstart,
     input  wire [ 1:0] s_vec_req_vxrm,
-    input  wire        s_vec_req_checked,
     output wire        s_vec_credit,
     output wire        s_vec_rsp_valid,
     output wire [31:0] s_vec_rsp_data,
@@ -100,12 +98,10 @@ module tri_vec_issue (
     input  wire                       perm_done,
 
     // LOAD-STORE UNIT
+    // A vector memory instruction is handed over with the core's request, in the cycle it
+    // enters the queue, and issued later in queue order.
     output wire                         m_vlsu_req_valid,
-    input  wire                         m_vlsu_req_ready,
-    output wire [                 31:0] m_vlsu_req_rs1,
-    output wire [                 31:0] m_vlsu_req_rs2,
-    output wire [                 31:0] m_vlsu_req_vtype,
-    output wire                         m_vlsu_req_checked,
+    output wire                         m_vlsu_issue,
     input  wire [                  1:0] s_vlsu_rd_slot,
     input  wire [                  1:0] s_vlsu_wr_slot,
     input  wire [                  1:0] s_vlsu_done_slot,
@@ -150,12 +146,11 @@ module tri_vec_issue (
   // An entry holds its instruction from dispatch until the instruction issues to its unit.
   reg [          31:0] q_instr_reg  [0:DEPTH-1];
   reg [          31:0] q_rs1_reg    [0:DEPTH-1];
-  reg [          31:0] q_rs2_reg    [0:DEPTH-1];
-  reg [           7:0] q_vtype_reg  [0:DEPTH-1];
+  reg [           4:0] q_vtype_reg  [0:DEPTH-1];
   reg [`TRI_VEC_VL_W-1:0] q_vl_reg  [0:DEPTH-1];
   reg [`TRI_VEC_VL_W-1:0] q_vstart_reg[0:DEPTH-1];
   reg [           1:0] q_vxrm_reg   [0:DEPTH-1];
-  reg [     DEPTH-1:0] q_checked_reg;
+  reg [  NUM_REGS-1:0] q_write_reg  [0:DEPTH-1];
   reg [     DEPTH-1:0] q_valid_reg;
   reg [        QW-1:0] head_reg;
   reg [        QW-1:0] tail_reg;
@@ -164,16 +159,50 @@ module tri_vec_issue (
   wire issue_fire;
   wire issue_no_work;
 
+  // The registers an entry will write, decoded as it enters. A vector memory instruction that
+  // has been handed over but not issued reads its mask and index registers once no older
+  // entry and no tag has them left to write.
+  wire [`TRI_VEC_UNIT_W-1:0] in_unit;
+  wire [       NUM_REGS-1:0] in_write;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // only the unit and the writes are needed here
+  tri_vec_decode u_in_decode (
+      .instr      (s_vec_req_instr),
+      .vlmul      (s_vec_req_vtype[`TRI_VTYPE_VLMUL_LSB+:3]),
+      .sew        (s_vec_req_vtype[`TRI_VTYPE_VSEW_LSB+:`TRI_SEW_W]),
+      .vl         (s_vec_req_vl[`TRI_VEC_VL_W-1:0]),
+      .vstart     (s_vec_req_vstart[`TRI_VEC_VL_W-1:0]),
+      .rs1        (s_vec_req_rs1),
+      .unit       (in_unit),
+      .alu_op     (),
+      .form       (),
+      .use_vs2    (),
+      .use_vs1    (),
+      .ext_signed (),
+      .mask_en    (),
+      .v0_data    (),
+      .fxp        (),
+      .md_div     (),
+      .md_wide    (),
+      .md_vd_read (),
+      .vl_eff     (),
+      .scalar     (),
+      .pend_write (in_write),
+      .pend_read  (),
+      .no_work    (),
+      .src_overlap()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always @(posedge clk) begin
     if (s_vec_req_valid) begin
       q_instr_reg[tail_reg]  <= s_vec_req_instr;
       q_rs1_reg[tail_reg]    <= s_vec_req_rs1;
-      q_rs2_reg[tail_reg]    <= s_vec_req_rs2;
-      q_vtype_reg[tail_reg]  <= s_vec_req_vtype[7:0];
+      q_vtype_reg[tail_reg]  <= s_vec_req_vtype[4:0];
       q_vl_reg[tail_reg]     <= s_vec_req_vl[`TRI_VEC_VL_W-1:0];
       q_vstart_reg[tail_reg] <= s_vec_req_vstart[`TRI_VEC_VL_W-1:0];
       q_vxrm_reg[tail_reg]   <= s_vec_req_vxrm;
-      q_checked_reg[tail_reg] <= s_vec_req_checked;
+      q_write_reg[tail_reg]  <= in_write;
     end
   end
 
@@ -199,7 +228,7 @@ module tri_vec_issue (
   // ---------------------------------------------------------------------------------------
   // DECODE OF THE NEXT INSTRUCTION TO ISSUE
   // ---------------------------------------------------------------------------------------
-  wire [ 7:0] cand_vtype = q_vtype_reg[head_reg];
+  wire [ 4:0] cand_vtype = q_vtype_reg[head_reg];
   wire cand_valid = q_valid_reg[head_reg];
 
   assign cand_instr  = q_instr_reg[head_reg];
@@ -301,16 +330,24 @@ module tri_vec_issue (
   wire [ TAG_W-1:0] vlsu_done_tag = vlsu_slot_tag_reg[s_vlsu_done_slot];
   wire              vlsu_busy = vlsu_count_reg != 3'd0;
 
+  // The load-store unit numbers its slots in hand-over order, which is also issue order. A
+  // slot keeps the queue entry of its instruction until the instruction issues.
+  reg  [SLOT_W-1:0] vlsu_in_slot_reg;
+  reg  [ SLOTS-1:0] vlsu_issued_reg;
+  reg  [    QW-1:0] vlsu_entry_reg    [0:SLOTS-1];
+  wire              vlsu_in = s_vec_req_valid && (in_unit == `TRI_VEC_UNIT_VLSU);
+
   wire to_alu = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_ALU) && tag_free &&
       (alu_count_reg != 3'd4);
   wire to_md = cand_valid && ~dec_no_work && (dec_unit == `TRI_VEC_UNIT_MD) && tag_free &&
       (md_count_reg != 3'd4);
   wire to_perm = cand_valid && (dec_unit == `TRI_VEC_UNIT_PERM) && tag_free && ~perm_busy_reg;
+  // The load-store unit already holds the instruction, so it needs only a tag.
   wire to_vlsu = cand_valid && (dec_unit == `TRI_VEC_UNIT_VLSU) && tag_free;
   wire alu_take = to_alu && alu_ready;
   wire md_take = to_md && md_ready;
   wire perm_take = to_perm && perm_ready;
-  wire vlsu_take = to_vlsu && m_vlsu_req_ready;
+  wire vlsu_take = to_vlsu;
   wire tag_take = alu_take || md_take || perm_take || vlsu_take;
 
   assign issue_no_work = cand_valid && dec_no_work;
@@ -326,10 +363,13 @@ module tri_vec_issue (
       perm_tag_reg   <= {TAG_W{1'b0}};
       vlsu_slot_reg  <= {SLOT_W{1'b0}};
       vlsu_count_reg <= 3'd0;
+      vlsu_in_slot_reg <= {SLOT_W{1'b0}};
+      vlsu_issued_reg  <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         alu_tag_reg[i]       <= {TAG_W{1'b0}};
         md_tag_reg[i]        <= {TAG_W{1'b0}};
         vlsu_slot_tag_reg[i] <= {TAG_W{1'b0}};
+        vlsu_entry_reg[i]    <= {QW{1'b0}};
       end
     end else begin
       if (alu_take) begin
@@ -353,6 +393,16 @@ module tri_vec_issue (
         vlsu_slot_reg <= vlsu_slot_reg + 1'b1;
       end
       vlsu_count_reg <= vlsu_count_reg + {2'd0, vlsu_take} - {2'd0, s_vlsu_done};
+      if (vlsu_in) begin
+        vlsu_entry_reg[vlsu_in_slot_reg] <= tail_reg;
+        vlsu_in_slot_reg <= vlsu_in_slot_reg + 1'b1;
+      end
+      if (s_vlsu_done) begin
+        vlsu_issued_reg[s_vlsu_done_slot] <= 1'b0;
+      end
+      if (vlsu_take) begin
+        vlsu_issued_reg[vlsu_slot_reg] <= 1'b1;
+      end
     end
   end
 
@@ -403,7 +453,28 @@ module tri_vec_issue (
   assign perm_rd_grant = perm_rd_valid && perm_busy_reg && ~perm_ow[perm_rd_reg];
   assign perm_wr_grant = perm_wr_valid && perm_busy_reg && ~perm_oa[perm_wr_reg];
 
-  assign s_vlsu_rd_grant = s_vlsu_rd_valid && vlsu_busy && ~vlsu_ow[s_vlsu_rd_reg];
+  // A read for a slot that has not issued yet comes from the unit's element check or its
+  // probe. Every tag is older then, and so is every queue entry ahead of the slot's entry.
+  wire              rd_issued = vlsu_issued_reg[s_vlsu_rd_slot];
+  wire [    QW-1:0] rd_age = vlsu_entry_reg[s_vlsu_rd_slot] - head_reg;
+  reg  [    QW-1:0] entry_age;
+  reg  [NUM_REGS-1:0] ahead_write;
+
+  always @(*) begin
+    ahead_write = {NUM_REGS{1'b0}};
+    for (i = 0; i < TAGS; i = i + 1) begin
+      ahead_write = ahead_write | pend_write_reg[i];
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      entry_age = i[QW-1:0] - head_reg;
+      if (q_valid_reg[i] && (entry_age < rd_age)) begin
+        ahead_write = ahead_write | q_write_reg[i];
+      end
+    end
+  end
+
+  assign s_vlsu_rd_grant = s_vlsu_rd_valid &&
+      (rd_issued ? ~vlsu_ow[s_vlsu_rd_reg] : ~ahead_write[s_vlsu_rd_reg]);
   assign s_vlsu_wr_grant = s_vlsu_wr_valid && vlsu_busy && ~vlsu_oa[s_vlsu_wr_reg];
 
   // Releases
@@ -528,11 +599,8 @@ module tri_vec_issue (
   assign m_md_entry   = md_number_reg;
   assign m_perm_valid = to_perm;
 
-  assign m_vlsu_req_valid   = to_vlsu;
-  assign m_vlsu_req_rs1     = q_rs1_reg[head_reg];
-  assign m_vlsu_req_rs2     = q_rs2_reg[head_reg];
-  assign m_vlsu_req_vtype   = {24'd0, cand_vtype};
-  assign m_vlsu_req_checked = q_checked_reg[head_reg];
+  assign m_vlsu_req_valid = vlsu_in;
+  assign m_vlsu_issue     = vlsu_take;
 
   // ---------------------------------------------------------------------------------------
   // CORE RESPONSES
@@ -593,8 +661,10 @@ module tri_vec_issue (
     end
   endgenerate
 
-  /* verilator lint_off UNUSEDSIGNAL */  // vl and vstart never exceed 128, vtype bits above vma are 0
-  wire unused_req = ^{s_vec_req_vtype[31:8], s_vec_req_vl[31:`TRI_VEC_VL_W],
+  /* verilator lint_off UNUSEDSIGNAL */  // vl and vstart never exceed 128, vsew bit 2 is 0 with
+                                          // SEW 32 at most, and the tail and mask policies
+                                          // do not change issue
+  wire unused_req = ^{s_vec_req_vtype[31:5], s_vec_req_vl[31:`TRI_VEC_VL_W],
                       s_vec_req_vstart[31:`TRI_VEC_VL_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -10,7 +10,7 @@ module tri_vlsu #(
     input  wire                                      rst_n,
     // the hart's number, fixed by the tile: the request source and the tile
     input  wire [                   `TRI_HART_W-1:0] hart_id,
-    // instruction from tri_vec
+    // instruction handed over by tri_vec as it enters tri_vec's queue, and its later issue
     input  wire                                      s_req_valid,
     output wire                                      s_req_ready,
     input  wire [                              31:0] s_req_instr,
@@ -20,6 +20,7 @@ module tri_vlsu #(
     input  wire [                 `TRI_VEC_VL_W-1:0] s_req_vl,
     input  wire [                 `TRI_VEC_VL_W-1:0] s_req_vstart,
     input  wire                                      s_req_checked,
+    input  wire                                      s_issue,
     // register read
     output wire [              `TRI_VLSU_SLOT_W-1:0] m_rd_slot,
     output wire                                      m_rd_valid,
@@ -89,8 +90,11 @@ module tri_vlsu #(
   // An accepted instruction waits in the entry of its slot until it starts. The n-th
   // instruction since reset takes slot n mod 4, as tri_vec numbers them, and no more than four
   // are accepted and not yet done, so a slot is free again before it is reused. An entry
-  // also keeps the verdict of the element checks and whether the range was reported.
+  // also keeps the verdict of the element checks, whether the range was reported and whether
+  // tri_vec has issued it. tri_vec issues the accepted instructions in slot order, and one
+  // starts only once it is issued.
   reg  [       Slots-1:0] wait_valid_reg;
+  reg  [       Slots-1:0] wait_issued_reg;
   reg  [       Slots-1:0] wait_checked_reg;
   reg  [       Slots-1:0] wait_walked_reg;
   reg  [       Slots-1:0] wait_stop_reg;
@@ -104,6 +108,7 @@ module tri_vlsu #(
   reg  [       StepW-1:0] wait_count_reg                    [0:Slots-1];
 
   reg  [       SlotW-1:0] accept_slot_reg;
+  reg  [       SlotW-1:0] issue_slot_reg;
   reg  [             2:0] pending_reg;
   reg                     stage_valid_reg;
   reg  [       SlotW-1:0] stage_slot_reg;
@@ -129,11 +134,13 @@ module tri_vlsu #(
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_valid_reg    <= {Slots{1'b0}};
+      wait_issued_reg   <= {Slots{1'b0}};
       wait_checked_reg  <= {Slots{1'b0}};
       wait_walked_reg   <= {Slots{1'b0}};
       wait_stop_reg     <= {Slots{1'b0}};
       wait_range_reg    <= {Slots{1'b0}};
       accept_slot_reg   <= {SlotW{1'b0}};
+      issue_slot_reg    <= {SlotW{1'b0}};
       pending_reg       <= 3'd0;
       stage_valid_reg   <= 1'b0;
       stage_slot_reg    <= {SlotW{1'b0}};
@@ -153,6 +160,9 @@ module tri_vlsu #(
       if (accept) begin
         accept_slot_reg <= accept_slot_reg + {{(SlotW - 1) {1'b0}}, 1'b1};
       end
+      if (s_issue) begin
+        issue_slot_reg <= issue_slot_reg + {{(SlotW - 1) {1'b0}}, 1'b1};
+      end
       pending_reg       <= pending_reg + {2'b00, accept} - {2'b00, done_now};
       stage_valid_reg   <= accept;
       stage_slot_reg    <= accept_slot_reg;
@@ -162,6 +172,7 @@ module tri_vlsu #(
       for (i = 0; i < Slots; i = i + 1) begin
         if (accept && accept_slot_reg == i[SlotW-1:0]) begin
           wait_valid_reg[i]   <= 1'b1;
+          wait_issued_reg[i]  <= 1'b0;
           wait_checked_reg[i] <= s_req_checked;
           wait_walked_reg[i]  <= s_req_checked;
           wait_stop_reg[i]    <= 1'b0;
@@ -175,6 +186,9 @@ module tri_vlsu #(
         end else begin
           if (start_now && start_slot == i[SlotW-1:0]) begin
             wait_valid_reg[i] <= 1'b0;
+          end
+          if (s_issue && issue_slot_reg == i[SlotW-1:0]) begin
+            wait_issued_reg[i] <= 1'b1;
           end
           if (check_report && check_slot == i[SlotW-1:0]) begin
             wait_walked_reg[i] <= 1'b1;
@@ -894,14 +908,15 @@ module tri_vlsu #(
       (check_busy_reg && check_slot_reg == tail_slot_reg) ||
       (check_launch && launch_slot == tail_slot_reg);
 
-  // The next instruction starts in the cycle the current one sends its last step on, once its
-  // reads and range are through. A stopped instruction blocks the start until its done.
+  // The next instruction starts once tri_vec has issued it, in the cycle the current one sends
+  // its last step on, once its reads and range are through. A stopped instruction blocks the
+  // start until its done.
   assign release_now = front_reg && ~stopped_reg && ~c_stop && (seq_done || seq_last) &&
       reads_done && (range_sent_reg || (running && range_front));
   assign stop_end = front_reg && stopped_reg && seq_done && ~c_valid_reg && reads_done &&
       range_sent_reg;
-  assign start_now = wait_valid_reg[tail_slot_reg] && head_launched &&
-      (~front_reg || release_now) && ~stopped_reg && probe_quiet;
+  assign start_now = wait_valid_reg[tail_slot_reg] && wait_issued_reg[tail_slot_reg] &&
+      head_launched && (~front_reg || release_now) && ~stopped_reg && probe_quiet;
 
   always @(posedge clk) begin
     if (!rst_n) begin
