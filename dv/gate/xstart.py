@@ -110,10 +110,6 @@ PAYLOAD_BY_BLOCK = {
         ),
         (["m_alu_entry", "m_md_entry"], "issued entry, qualified by m_alu_valid and m_md_valid"),
         (
-            ["m_vlsu_req_rs1", "m_vlsu_req_rs2", "m_vlsu_req_vtype", "m_vlsu_req_checked"],
-            "operands and vector state of the request, qualified by m_vlsu_req_valid",
-        ),
-        (
             ["trace_wr_seq", "trace_done_seq"],
             "sequence numbers for the trace, qualified by the write valids and trace_done_valid",
         ),

@@ -1073,6 +1073,7 @@ module tb_core #(
 
   if (ENABLE_VECTOR != 0) begin : g_vec
     logic         vlsu_req_valid;
+    logic         vlsu_issue;
     logic [ 31:0] vlsu_req_instr;
     logic [ 31:0] vlsu_req_rs1;
     logic [ 31:0] vlsu_req_rs2;
@@ -1101,7 +1102,6 @@ module tb_core #(
         .s_vec_sat(m_vec_sat),
         .s_vec_idle(m_vec_idle),
         .m_vlsu_req_valid(vlsu_req_valid),
-        .m_vlsu_req_ready(1'b0),
         .m_vlsu_req_instr(vlsu_req_instr),
         .m_vlsu_req_rs1(vlsu_req_rs1),
         .m_vlsu_req_rs2(vlsu_req_rs2),
@@ -1109,6 +1109,7 @@ module tb_core #(
         .m_vlsu_req_vl(vlsu_req_vl),
         .m_vlsu_req_vstart(vlsu_req_vstart),
         .m_vlsu_req_checked(),
+        .m_vlsu_issue(vlsu_issue),
         .s_vlsu_rd_slot(2'd0),
         .s_vlsu_wr_slot(2'd0),
         .s_vlsu_done_slot(2'd0),
@@ -1129,8 +1130,8 @@ module tb_core #(
     // The idle load-store ports are legal only while the core traps every vector load and
     // store (ENABLE_VLSU 0), so an access offered to them is an error rather than a hang.
     always @(posedge clk) begin
-      if (rst_n && vlsu_req_valid) begin
-        $display("tb_core: ERROR cycle %0d tri_vec offers 0x%08x to the idle load-store port",
+      if (rst_n && (vlsu_req_valid || vlsu_issue)) begin
+        $display("tb_core: ERROR cycle %0d tri_vec hands 0x%08x to the idle load-store port",
                  cycle, vlsu_req_instr);
         errors++;
       end
