@@ -2,6 +2,7 @@
 
 module tri_vec_checker #(
     parameter int DEPTH  = `TRI_VEC_QUEUE_DEPTH,
+    parameter int ENTRIES = `TRI_VEC_QUEUE_ENTRIES,
     parameter int TAGS   = 8,
     parameter int WRITES = 4
 ) (
@@ -15,11 +16,13 @@ module tri_vec_checker #(
     input logic                           m_vlsu_req_valid,
     input logic [                   31:0] m_vlsu_req_instr,
     input logic                           m_vlsu_issue,
-    input logic [              DEPTH-1:0] q_valid,
-    input logic [                    1:0] head,
-    input logic [                    1:0] tail,
-    input logic [           DEPTH*32-1:0] q_write,
+    input logic [            ENTRIES-1:0] q_valid,
+    input logic [                    2:0] head,
+    input logic [                    2:0] tail,
+    input logic [         ENTRIES*32-1:0] q_instr,
+    input logic [         ENTRIES*32-1:0] q_write,
     input logic [                   31:0] head_write,
+    input logic [                    2:0] credit_owed,
     input logic                           tag_take,
     input logic [                    2:0] new_tag,
     input logic [               TAGS-1:0] tag_held,
@@ -47,13 +50,25 @@ module tri_vec_checker #(
     input logic [                    4:0] vlsu_rd_reg,
     input logic [                    2:0] vlsu_rd_tag,
     input logic                           vlsu_rd_issued,
-    input logic [                    1:0] vlsu_rd_entry
+    input logic [                    2:0] vlsu_rd_entry
 );
 
   // CREDITS
-  // The core's credits, the valid entries and a credit pulse in flight always add up to the
-  // queue depth.
+  // The core's credits, the valid entries other than memory instructions, the credits owed
+  // and a credit pulse in flight always add up to the credit count. A memory instruction's
+  // entry is counted by the core's limit of four pending instead.
   int credits_reg;
+
+  function automatic logic is_memory(input logic [31:0] instr);
+    is_memory = (instr[6:0] == `TRI_OPC_LOAD_FP) || (instr[6:0] == `TRI_OPC_STORE_FP);
+  endfunction
+
+  function automatic int entries_of(input logic memory);
+    entries_of = 0;
+    for (int q = 0; q < ENTRIES; q++) begin
+      if (q_valid[q] && is_memory(q_instr[q*32+:32]) == memory) entries_of++;
+    end
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) credits_reg <= DEPTH;
@@ -68,7 +83,17 @@ module tri_vec_checker #(
 
   a_credits_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credits_reg + $countones(q_valid) + int'(s_vec_credit) == DEPTH);
+      credits_reg + entries_of(1'b0) + int'(credit_owed) + int'(s_vec_credit) == DEPTH);
+
+  a_memory_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_of(1'b1) <= ENTRIES - DEPTH);
+
+  // Every credit held by a waiting instruction, and a memory instruction entering then
+  c_vec_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) entries_of(1'b0) == DEPTH);
+
+  c_vec_queue_full_memory :
+  cover property (@(posedge clk) disable iff (!rst_n) entries_of(1'b0) == DEPTH && m_vlsu_req_valid);
 
   // SCALAR RESULTS
   // vmv.x.s, vcpop.m and vfirst.m: OPMVV with funct6 010000 and vs1 00000, 10000 or 10001.
@@ -106,8 +131,7 @@ module tri_vec_checker #(
   // LOAD-STORE HAND-OVER
   // Every vector memory instruction is handed over in the cycle it enters the queue, and
   // issued later, in the same order.
-  wire enters_memory = (s_vec_req_instr[6:0] == `TRI_OPC_LOAD_FP) ||
-      (s_vec_req_instr[6:0] == `TRI_OPC_STORE_FP);
+  wire enters_memory = is_memory(s_vec_req_instr);
   int handed_reg;
 
   always_ff @(posedge clk) begin
@@ -209,13 +233,13 @@ module tri_vec_checker #(
 
   // A slot that has not issued reads only once no tag and no queue entry ahead of its own
   // has the register left to write.
-  function automatic logic ahead_writes(input logic [1:0] entry, input logic [4:0] register);
+  function automatic logic ahead_writes(input logic [2:0] entry, input logic [4:0] register);
     ahead_writes = 1'b0;
     for (int k = 0; k < TAGS; k++) begin
       if (pend_write[k*32+register]) ahead_writes = 1'b1;
     end
-    for (int q = 0; q < DEPTH; q++) begin
-      if (q_valid[q] && 2'(q - head) < 2'(entry - head) && q_write[q*32+register]) begin
+    for (int q = 0; q < ENTRIES; q++) begin
+      if (q_valid[q] && 3'(q - head) < 3'(entry - head) && q_write[q*32+register]) begin
         ahead_writes = 1'b1;
       end
     end
@@ -247,9 +271,14 @@ bind tri_vec tri_vec_checker u_vec_checker (
     .q_valid         (u_issue.q_valid_reg),
     .head            (u_issue.head_reg),
     .tail            (u_issue.tail_reg),
-    .q_write         ({u_issue.q_write_reg[3], u_issue.q_write_reg[2], u_issue.q_write_reg[1],
-                       u_issue.q_write_reg[0]}),
+    .q_instr         ({u_issue.q_instr_reg[7], u_issue.q_instr_reg[6], u_issue.q_instr_reg[5],
+                       u_issue.q_instr_reg[4], u_issue.q_instr_reg[3], u_issue.q_instr_reg[2],
+                       u_issue.q_instr_reg[1], u_issue.q_instr_reg[0]}),
+    .q_write         ({u_issue.q_write_reg[7], u_issue.q_write_reg[6], u_issue.q_write_reg[5],
+                       u_issue.q_write_reg[4], u_issue.q_write_reg[3], u_issue.q_write_reg[2],
+                       u_issue.q_write_reg[1], u_issue.q_write_reg[0]}),
     .head_write      (u_issue.dec_pend_write),
+    .credit_owed     (u_issue.credit_owed_reg),
     .tag_take        (u_issue.tag_take),
     .new_tag         (u_issue.new_tag),
     .tag_held        (u_issue.tag_held_reg),
@@ -296,15 +325,11 @@ bind tri_vec tri_vec_checker u_vec_checker (
 module tri_vec_cover (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] q_valid,
     input logic [7:0] tag_held,
     input logic [2:0] vlsu_count,
     input logic       read_ahead,
     input logic       handed_behind
 );
-
-  c_vec_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) &q_valid);
 
   c_vec_tags_all_held :
   cover property (@(posedge clk) disable iff (!rst_n) &tag_held);
@@ -325,7 +350,6 @@ endmodule
 bind tri_vec tri_vec_cover u_cover (
     .clk       (clk),
     .rst_n     (rst_n),
-    .q_valid   (u_issue.q_valid_reg),
     .tag_held  (u_issue.tag_held_reg),
     .vlsu_count(u_issue.vlsu_count_reg),
     .read_ahead(s_vlsu_rd_grant && !u_issue.rd_issued),

@@ -15,8 +15,14 @@
 `define TRI_VEC_VL_W             8
 
 // INSTRUCTION QUEUE
+// The core holds QUEUE_DEPTH dispatch credits. The queue has one entry per credit and one per
+// vector memory instruction the core may keep pending, because a memory instruction gives its
+// credit back as soon as it is handed to tri_vlsu. QUEUE_W numbers the ALU and
+// multiply-divide instructions modulo four.
 `define TRI_VEC_QUEUE_DEPTH      4
 `define TRI_VEC_QUEUE_W          2
+`define TRI_VEC_QUEUE_ENTRIES    8
+`define TRI_VEC_QUEUE_ENTRY_W    3
 `define TRI_VEC_TAG_W            8
 
 // VTYPE FIELDS

@@ -121,8 +121,8 @@ module tri_vec_issue (
     output wire [ 9*8-1:0] trace_done_seq
 );
 
-  localparam integer DEPTH = `TRI_VEC_QUEUE_DEPTH;
-  localparam integer QW = `TRI_VEC_QUEUE_W;
+  localparam integer DEPTH = `TRI_VEC_QUEUE_ENTRIES;
+  localparam integer QW = `TRI_VEC_QUEUE_ENTRY_W;
   localparam integer RW = `TRI_VEC_REG_W;
   localparam integer NUM_REGS = `TRI_VEC_NUM_REGS;
   localparam integer SEQ_W = 8;
@@ -314,10 +314,10 @@ module tri_vec_issue (
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
 
-  reg  [    QW-1:0] alu_number_reg;
+  reg  [SLOT_W-1:0] alu_number_reg;
   reg  [ TAG_W-1:0] alu_tag_reg       [0:SLOTS-1];
   reg  [       2:0] alu_count_reg;
-  reg  [    QW-1:0] md_number_reg;
+  reg  [SLOT_W-1:0] md_number_reg;
   reg  [ TAG_W-1:0] md_tag_reg        [0:SLOTS-1];
   reg  [       2:0] md_count_reg;
   reg               perm_busy_reg;
@@ -355,9 +355,9 @@ module tri_vec_issue (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      alu_number_reg <= {QW{1'b0}};
+      alu_number_reg <= {SLOT_W{1'b0}};
       alu_count_reg  <= 3'd0;
-      md_number_reg  <= {QW{1'b0}};
+      md_number_reg  <= {SLOT_W{1'b0}};
       md_count_reg   <= 3'd0;
       perm_busy_reg  <= 1'b0;
       perm_tag_reg   <= {TAG_W{1'b0}};
@@ -605,7 +605,12 @@ module tri_vec_issue (
   // ---------------------------------------------------------------------------------------
   // CORE RESPONSES
   // ---------------------------------------------------------------------------------------
+  // A vector memory instruction gives its credit back once handed over, any other one at
+  // issue, so two credits can fall due in one cycle. The core takes one per cycle.
   reg        credit_reg;
+  reg  [2:0] credit_owed_reg;
+  wire [2:0] credit_due = credit_owed_reg + {2'd0, issue_fire && ~vlsu_take} + {2'd0, vlsu_in};
+  wire       credit_send = credit_due != 3'd0;
   reg        rsp_valid_reg;
   reg [31:0] rsp_data_reg;
   reg        sat_reg;
@@ -614,12 +619,14 @@ module tri_vec_issue (
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg    <= 1'b0;
+      credit_owed_reg <= 3'd0;
       rsp_valid_reg <= 1'b0;
       rsp_data_reg  <= 32'd0;
       sat_reg       <= 1'b0;
       idle_reg      <= 1'b1;
     end else begin
-      credit_reg    <= issue_fire;
+      credit_reg    <= credit_send;
+      credit_owed_reg <= credit_due - {2'd0, credit_send};
       rsp_valid_reg <= perm_scalar_valid;
       rsp_data_reg  <= perm_scalar_valid ? perm_scalar_data : rsp_data_reg;
       sat_reg       <= alu_sat || md_sat;
