@@ -59,7 +59,8 @@ module tri_core_vec_checker #(
       accesses_pending   <= 0;
       accesses_unchecked <= 0;
     end else begin
-      outstanding <= outstanding + int'(m_vec_req_valid) - int'(m_vec_credit);
+      outstanding <= outstanding + int'(m_vec_req_valid && !memory_access(m_vec_req_instr)) -
+                     int'(m_vec_credit);
       results_due <= results_due + int'(m_vec_req_valid && scalar_result(m_vec_req_instr)) -
                      int'(m_vec_rsp_valid);
       accesses_pending <= accesses_pending +
@@ -73,7 +74,8 @@ module tri_core_vec_checker #(
 
   // DISPATCH
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_vec_req_valid |-> ENABLE_VECTOR != 0 && outstanding < QUEUE_DEPTH);
+                   m_vec_req_valid |-> ENABLE_VECTOR != 0 &&
+                                       (memory_access(m_vec_req_instr) || outstanding < QUEUE_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_credit |-> outstanding > 0);
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,7 +22,6 @@ module tri_vec_checker #(
     input logic [         ENTRIES*32-1:0] q_instr,
     input logic [         ENTRIES*32-1:0] q_write,
     input logic [                   31:0] head_write,
-    input logic [                    2:0] credit_owed,
     input logic                           tag_take,
     input logic [                    2:0] new_tag,
     input logic [               TAGS-1:0] tag_held,
@@ -54,9 +53,9 @@ module tri_vec_checker #(
 );
 
   // CREDITS
-  // The core's credits, the valid entries other than memory instructions, the credits owed
-  // and a credit pulse in flight always add up to the credit count. A memory instruction's
-  // entry is counted by the core's limit of four pending instead.
+  // The core's credits, the valid entries other than memory instructions and a credit pulse in
+  // flight always add up to the credit count. Memory instructions take no credit, and the
+  // core's limit of four pending bounds their entries.
   int credits_reg;
 
   function automatic logic is_memory(input logic [31:0] instr);
@@ -72,18 +71,20 @@ module tri_vec_checker #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) credits_reg <= DEPTH;
-    else credits_reg <= credits_reg - int'(s_vec_req_valid) + int'(s_vec_credit);
+    else credits_reg <= credits_reg - int'(s_vec_req_valid && !is_memory(s_vec_req_instr)) +
+                        int'(s_vec_credit);
   end
 
   a_dispatch_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) s_vec_req_valid |-> credits_reg > 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_vec_req_valid && !is_memory(s_vec_req_instr) |-> credits_reg > 0);
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) s_vec_req_valid |-> !q_valid[tail]);
 
   a_credits_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credits_reg + entries_of(1'b0) + int'(credit_owed) + int'(s_vec_credit) == DEPTH);
+      credits_reg + entries_of(1'b0) + int'(s_vec_credit) == DEPTH);
 
   a_memory_entries :
   assert property (@(posedge clk) disable iff (!rst_n) entries_of(1'b1) <= ENTRIES - DEPTH);
@@ -278,7 +279,6 @@ bind tri_vec tri_vec_checker u_vec_checker (
                        u_issue.q_write_reg[4], u_issue.q_write_reg[3], u_issue.q_write_reg[2],
                        u_issue.q_write_reg[1], u_issue.q_write_reg[0]}),
     .head_write      (u_issue.dec_pend_write),
-    .credit_owed     (u_issue.credit_owed_reg),
     .tag_take        (u_issue.tag_take),
     .new_tag         (u_issue.new_tag),
     .tag_held        (u_issue.tag_held_reg),

@@ -40,10 +40,11 @@ module tri_core_vdisp (
 
   // CREDITS
   // A credit is taken when the instruction leaves execute, so dispatch from writeback is
-  // never refused.
+  // never refused. Vector loads and stores take none: tri_vec keeps an entry for each of the
+  // four the core lets pend, so they never wait behind arithmetic that holds the credits.
   reg  [2:0] credit_reg;
   reg        quiet_reg;
-  wire       take_credit = e_fire && (e_is_vector || e_is_vmem);
+  wire       take_credit = e_fire && e_is_vector;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -65,7 +66,7 @@ module tri_core_vdisp (
 
   wire vec_quiet = quiet_reg && vec_idle && (credit_reg == VEC_CREDITS);
 
-  assign credit_wait = ((e_is_vector || e_is_vmem) && credit_reg == 3'd0) ||
+  assign credit_wait = (e_is_vector && credit_reg == 3'd0) ||
                        (e_vec_sync && !vec_quiet);
   assign quiet = vec_quiet;
 

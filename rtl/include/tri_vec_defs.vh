@@ -15,10 +15,9 @@
 `define TRI_VEC_VL_W             8
 
 // INSTRUCTION QUEUE
-// The core holds QUEUE_DEPTH dispatch credits. The queue has one entry per credit and one per
-// vector memory instruction the core may keep pending, because a memory instruction gives its
-// credit back as soon as it is handed to tri_vlsu. QUEUE_W numbers the ALU and
-// multiply-divide instructions modulo four.
+// The core holds QUEUE_DEPTH dispatch credits for instructions other than loads and stores.
+// The queue has one entry per credit and one per vector memory instruction the core may keep
+// pending. QUEUE_W numbers the ALU and multiply-divide instructions modulo four.
 `define TRI_VEC_QUEUE_DEPTH      4
 `define TRI_VEC_QUEUE_W          2
 `define TRI_VEC_QUEUE_ENTRIES    8

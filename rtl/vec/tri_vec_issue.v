@@ -605,12 +605,8 @@ module tri_vec_issue (
   // ---------------------------------------------------------------------------------------
   // CORE RESPONSES
   // ---------------------------------------------------------------------------------------
-  // A vector memory instruction gives its credit back once handed over, any other one at
-  // issue, so two credits can fall due in one cycle. The core takes one per cycle.
+  // Vector memory instructions hold no credit
   reg        credit_reg;
-  reg  [2:0] credit_owed_reg;
-  wire [2:0] credit_due = credit_owed_reg + {2'd0, issue_fire && ~vlsu_take} + {2'd0, vlsu_in};
-  wire       credit_send = credit_due != 3'd0;
   reg        rsp_valid_reg;
   reg [31:0] rsp_data_reg;
   reg        sat_reg;
@@ -619,14 +615,12 @@ module tri_vec_issue (
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg    <= 1'b0;
-      credit_owed_reg <= 3'd0;
       rsp_valid_reg <= 1'b0;
       rsp_data_reg  <= 32'd0;
       sat_reg       <= 1'b0;
       idle_reg      <= 1'b1;
     end else begin
-      credit_reg    <= credit_send;
-      credit_owed_reg <= credit_due - {2'd0, credit_send};
+      credit_reg    <= issue_fire && ~vlsu_take;
       rsp_valid_reg <= perm_scalar_valid;
       rsp_data_reg  <= perm_scalar_valid ? perm_scalar_data : rsp_data_reg;
       sat_reg       <= alu_sat || md_sat;
