@@ -412,10 +412,12 @@ vector CSR is written. Reads leave it unchanged.
 Dispatch
 ~~~~~~~~
 
-The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset. A vector instruction takes a
-credit as it leaves execute and waits in execute while none is left. It reaches writeback two
-cycles later and is presented on ``m_vec_req_*`` for that one cycle with rs1, rs2 and the
-vtype, vl, vstart and vxrm it saw in execute. A vector load or store also carries the result
+The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset. A vector instruction other than
+a load or store takes a credit as it leaves execute and waits in execute while none is left.
+A vector load or store takes none, because it is bounded by the four pending vector memory
+instructions (Ordering with vector memory accesses) and tri_vec keeps a queue entry for each.
+A vector instruction reaches writeback two cycles later and is presented on ``m_vec_req_*``
+for that one cycle with rs1, rs2 and the vtype, vl, vstart and vxrm it saw in execute. A vector load or store also carries the result
 of its fast check on ``m_vec_req_checked``. Each ``m_vec_credit`` pulse returns a credit.
 
 vmv.x.s, vcpop.m and vfirst.m retire without writing rd. Their rd stays busy in the scoreboard
@@ -482,9 +484,11 @@ vector access is done. Interrupts are not taken while a vector memory instructio
 unchecked.
 
 tri_vlsu sends one check report per vector memory instruction, in program order, within the
-bound of ``interface.rst`` (Vector memory accesses). The bound depends neither on the requests
-of the access or of older accesses nor on other traffic, so the wait in execute is bounded
-too. The entry stays pending after its report until ``m_vec_done_valid``.
+bound of ``interface.rst`` (Vector memory accesses), counted from the cycle tri_vec takes the
+instruction from writeback. tri_vec hands it to tri_vlsu at once, whatever older vector
+instructions wait at its issue. The bound depends on older vector instructions only where they
+write the access's mask or index registers, and neither on the requests of any access nor on
+other traffic, so the wait in execute is bounded too. The entry stays pending after its report until ``m_vec_done_valid``.
 
 A fault-only-first load whose report carries ``m_vec_check_trim`` sets vl to
 ``m_vec_check_vstart`` and vstart to 0, and takes no trap. Such a load counts as unchecked
@@ -586,7 +590,8 @@ Vector ports
    * - m_vec_credit
      - in
      - 1
-     - One pulse per queue entry freed in tri_vec
+     - One pulse per returned credit, when an instruction other than a load or store issues
+       in tri_vec
    * - m_vec_rsp_valid, m_vec_rsp_data
      - in
      - 1, 32

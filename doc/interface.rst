@@ -1190,9 +1190,11 @@ and takes no trap. Masked-off and tail elements are not accessed and never fault
 instruction started with vstart above 0 begins at element vstart.
 
 The element check runs ahead of the requests of the access and of every older vector access,
-and waits for none of them. The hart's load-store unit checks an access as soon as tri_vec has
-handed it over, and reports it free of faults, or reports its first faulting element, at most
-5 + n cycles later. n is the number of element steps from vstart to vl - 1: one per field of
+and waits for none of them. tri_vec hands a vector memory instruction to the hart's load-store
+unit in the cycle it enters tri_vec's queue, two cycles after it leaves execute, whatever older
+vector instructions still wait there to issue. The unit checks the access at once and reports
+it free of faults, or reports its first faulting element, at most 5 + n cycles after the
+hand-over. n is the number of element steps from vstart to vl - 1: one per field of
 an active element, one per masked-off element, and for a unit-stride access of one field with
 an aligned base one per word (or per run of equal mask bits in a word), 128 at most. An
 indexed access adds one per index register that holds only elements below vstart (every
@@ -1201,9 +1203,10 @@ cycle in which one of its mask or index register reads waits adds one, whether f
 vector instruction that still has to write the register or for its turn at the unit's read
 port. Apart from that wait, which follows the older instruction's progress when the register
 is loaded from memory, the report depends neither on the traffic of the hart's other accesses
-nor on that of any other source. tri_vec hands vector memory instructions over in order, and
-the hart keeps up to four of them pending (Vector memory instructions of one hart overlap,
-below), so a fifth waits in execute until the oldest is done.
+nor on that of any other source. A vector load or store takes none of tri_vec's dispatch
+credits, so it never waits in execute behind older vector arithmetic. The hart keeps up to four
+vector memory instructions pending (Vector memory instructions of one hart overlap, below), so
+a fifth waits in execute until the oldest is done.
 
 The trap of a fault at element i, and the new vl of a fault-only-first load that trims, take
 effect at that report. Elements 0 to i-1 may still be in flight then. They are performed, and
@@ -1223,8 +1226,8 @@ or not the access passed the fast check.
 
 Vector memory instructions of one hart overlap. Up to four are pending, from the cycle they
 leave execute until they are done, and a fifth waits in execute. The hart's load-store unit
-checks each as soon as it has it, and starts sending the requests of the next one as soon as
-the current one has sent its last request.
+checks each as soon as it has it, and starts sending the requests of the next one once tri_vec
+has issued it and the current one has sent its last request.
 They are performed in program order for every word, in either order of load and store, and
 their register writes are made in program order, so a younger load that writes a register
 never writes it before an older load's last write to it. A younger vector load that
@@ -1232,9 +1235,8 @@ overwrites a register which an older vector instruction still reads (the data of
 index group, or the data source of a vrgather) waits until that register has been read.
 
 The vector unit returns the core's dispatch credit when an instruction issues to its unit, not
-when it finishes. A load or store therefore holds no dispatch credit while the load-store unit
-runs it, and arithmetic behind up to four memory instructions issues and chains on their
-registers as their writes land. Several readers and writers of one vector register can be in
+when it finishes, and loads and stores take none. Arithmetic behind up to four memory
+instructions therefore issues and chains on their registers as their writes land. Several readers and writers of one vector register can be in
 flight at once. Each reads the value left by the youngest older writer and writes only after
 every older reader and writer is done with that register, so the register values are those of
 program order. An instruction that ends early (a trap at element i, a fault-only-first load

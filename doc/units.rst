@@ -261,12 +261,12 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - 1
      - Registered. The queue is empty, no instruction is in flight, and no scalar result or
        saturation pulse is still to be sent
-   * - m_vlsu_req_valid / ready
-     - out / in
+   * - m_vlsu_req_valid
+     - out
      - 1
      - A vector load or store (LOAD-FP or STORE-FP with a vector width) is handed to tri_vlsu
-       in dispatch order. Several can be in flight, and tri_vlsu numbers them modulo four
-       (slots) in the order it takes them
+       in the cycle it enters the queue. tri_vlsu always has room, because the core keeps at
+       most four pending, and numbers them modulo four (slots) in this order
    * - m_vlsu_req_instr, m_vlsu_req_rs1, m_vlsu_req_rs2, m_vlsu_req_vtype
      - out
      - 32 each
@@ -279,6 +279,11 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - out
      - 1
      - The core's fast-check result for the instruction, for tri_vlsu's ``s_req_checked``
+   * - m_vlsu_issue
+     - out
+     - 1
+     - The oldest handed-over instruction not yet issued leaves the head of the queue with a
+       tag. Until then tri_vlsu may only read its mask and index registers
    * - s_vlsu_rd_slot, s_vlsu_wr_slot, s_vlsu_done_slot
      - in
      - 2 each
@@ -287,7 +292,7 @@ every instruction tri_vec receives is architecturally committed and nothing is f
      - in / out
      - 1
      - tri_vlsu reads a register (store data, index or v0). Granted when no older instruction
-       still has to write it
+       still has to write it, counting the queue entries ahead of a slot that has not issued
    * - s_vlsu_rd_reg, s_vlsu_rd_last
      - in
      - 5, 1
@@ -322,10 +327,10 @@ The ``s_vlsu_*`` and ``m_vlsu_*`` ports connect to the hart's tri_vlsu in the ti
 
 Inside tri_vec, ``tri_vec_issue`` holds the queue, issue, the tags, the scoreboard and the core
 responses, and tri_vec only connects it to the register file and the three sequencers. Its core
-and load-store ports are the tri_vec ports of the same names, apart from
-``m_vlsu_req_instr``, ``m_vlsu_req_vl`` and ``m_vlsu_req_vstart``, which tri_vec takes from
-``cand_instr``, ``cand_vl`` and ``cand_vstart``, and the data ports, which belong to the register
-file. The multiply-divide ports follow the ALU ports with ``md_`` for ``alu_``, without
+and load-store ports are the tri_vec ports of the same names, apart from the fields of
+``m_vlsu_req_*``, which tri_vec passes on from the core's request, ``s_vec_req_rs2`` and
+``s_vec_req_checked``, which only those fields use, and the data ports, which belong to the
+register file. The multiply-divide ports follow the ALU ports with ``md_`` for ``alu_``, without
 ``alu_sb_rd_a`` and ``alu_sb_wr_reg``, and with ``md_rd_d_reg`` for the destination it reads and
 writes.
 
@@ -430,9 +435,16 @@ bulk port into the tile crossbar. The unit maps its own element addresses with a
    * - s_req_valid / ready
      - in / out
      - 1
-     - Instruction from tri_vec, in dispatch order. ready is decoded from a register, high
-       while fewer than four instructions are accepted and not done. Nothing may be offered
-       after an instruction with ``s_req_checked`` 0 until its check report
+     - Instruction handed over by tri_vec as it enters tri_vec's queue, in dispatch order.
+       ready is decoded from a register, high while fewer than four instructions are
+       accepted and not done, and valid must not be raised while it is low. Nothing may be
+       offered after an instruction with ``s_req_checked`` 0 until its check report
+   * - s_issue
+     - in
+     - 1
+     - tri_vec issues the oldest accepted instruction not yet issued, at the earliest in the
+       cycle after it was accepted. An instruction starts only once issued, and before that
+       the unit only reads its mask and index registers (for its element check and the probe)
    * - s_req_instr, s_req_rs1, s_req_rs2, s_req_vtype
      - in
      - 32 each

@@ -16,8 +16,10 @@ Design
 
 We split the unit into five parts.
 
-- The instruction queue holds up to four dispatched instructions until they issue. It only
-  decouples dispatch from issue.
+- The instruction queue holds dispatched instructions until they issue, up to four that hold
+  the core's dispatch credits and up to four vector memory instructions, which take no credit.
+  It decouples dispatch from issue, and it hands every vector memory instruction to tri_vlsu as
+  it enters.
 - Issue decodes the oldest instruction in the queue and hands it to its unit, in program
   order, one instruction per cycle. An instruction that issues gets an in-flight tag and
   leaves the queue.
@@ -42,9 +44,21 @@ Instruction queue and issue
 ---------------------------
 
 The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset and spends one per dispatched
-instruction, so a dispatch is never refused. An entry is written at the tail and freed when
-its instruction issues, which sends one ``s_vec_credit`` pulse in the next cycle. Credits
-therefore return in program order, at most one per cycle.
+instruction other than a vector load or store, so a dispatch is never refused. An entry is
+written at the tail and freed when its instruction issues, and an instruction that took a
+credit sends one ``s_vec_credit`` pulse in the next cycle. Credits therefore return in program
+order, at most one per cycle. The queue has ``TRI_VEC_QUEUE_ENTRIES`` (8) entries: one per
+credit, and one for each of the four vector memory instructions the core may keep pending. A
+load or store therefore never waits in execute for a credit that older arithmetic holds while
+it waits at issue.
+
+A vector memory instruction is handed to tri_vlsu in the cycle it enters the queue, and
+tri_vlsu checks its elements at once (``vlsu.rst``). The queue records, as each entry enters,
+the registers its instruction will write. Until the memory instruction issues, tri_vlsu reads
+only its mask and index registers, and each such read is granted once no tag and no entry
+ahead of it still has that register to write. Its check report therefore waits only for the
+older instructions that write those registers, never for one that waits at issue for its unit
+or a tag.
 
 Issue looks at the head entry. It decodes the encoding with the entry's vtype and vl into a
 unit and that unit's controls (``tri_vec_decode``), and starts it when the unit can take it and
@@ -58,7 +72,7 @@ There are eight tags (``TAGS`` in ``tri_vec_issue.v``). A tag is taken at issue 
 when the unit reports the instruction done, in any order. The ALU and the multiply-divide sequencer
 number their instructions modulo four, as tri_vlsu numbers its slots, and tri_vec keeps the tag
 of every number and every slot. Issue to the ALU or the multiplier waits while four of its
-instructions are in flight. A load or store issues whenever tri_vlsu takes it, so up to four
+instructions are in flight. A load or store issues whenever a tag is free, so up to four
 memory instructions run in tri_vlsu while the arithmetic behind them issues.
 
 Units
@@ -293,15 +307,18 @@ Results for the core
 Load-store port
 ---------------
 
-A LOAD-FP or STORE-FP instruction is offered on ``m_vlsu_req_*`` when it is at the head of the
-queue and a tag is free, whether or not older load-store instructions are still in progress.
-tri_vlsu decides when to take it, and the instruction leaves the queue then. The queue entry
-keeps the core's fast-check result from ``s_vec_req_checked`` and offers it on
-``m_vlsu_req_checked``. tri_vlsu numbers the instructions it takes modulo four (its slots), and
-tri_vec remembers the tag of each slot. tri_vlsu reads store data, indices and v0 through
-``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, naming the slot
-on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``, and each access is granted by the scoreboard for
-the tag of that slot. A write lands at the end of its grant cycle, so a younger reader of that
+A LOAD-FP or STORE-FP instruction is handed over on ``m_vlsu_req_*`` in the cycle it enters
+the queue, with the core's request fields and its fast-check result (``s_vec_req_checked`` on
+``m_vlsu_req_checked``). The hand-over cannot be refused, because tri_vlsu has room for the four
+memory instructions the core may keep pending. The instruction issues from the head of the
+queue in program order, as any other, once a tag is free, whether or not older load-store
+instructions are still in progress, and ``m_vlsu_issue`` tells tri_vlsu so. tri_vlsu numbers the
+instructions in hand-over order modulo four (its slots), and tri_vec remembers the queue entry
+of each slot until it issues and its tag afterwards. tri_vlsu reads store data, indices and v0
+through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, naming
+the slot on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``. Each access of an issued slot is granted
+by the scoreboard for the tag of that slot, and a read of a slot that has not issued as
+described under Instruction queue and issue. A write lands at the end of its grant cycle, so a younger reader of that
 register chains from the next cycle once the write carries ``s_vlsu_wr_last``. ``s_vlsu_done``
 ends the instruction of slot ``s_vlsu_done_slot`` and releases its tag and the rest of its
 reservations. Faults and byte ranges go from tri_vlsu to the core directly, and the trap rules

@@ -2,12 +2,12 @@ Vector load-store unit (tri_vlsu)
 =================================
 
 Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes vector loads
-and stores from tri_vec in order, reads the registers it needs, checks and maps every
-element, sends word requests into the crossbar as bulk traffic and writes load data back in
-element order. Consecutive instructions overlap: each is checked as soon as it is accepted,
-while older ones still wait or send their requests, it starts as soon as the address sequencer
-has sent the last request of the one before, and up to four instructions are accepted at once,
-sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
+and stores from tri_vec in order, as they enter tri_vec's queue, reads the registers it needs,
+checks and maps every element, sends word requests into the crossbar as bulk traffic and
+writes load data back in element order. Consecutive instructions overlap: each is checked as
+soon as it is accepted, while older instructions of any unit still wait or run, it starts once
+tri_vec has issued it and the address sequencer has sent the last request of the one before,
+and up to four instructions are accepted at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
 ``interface.rst`` (Vector memory accesses).
 
 Design
@@ -49,11 +49,16 @@ We split the unit into ten modules.
 Instructions in flight
 ----------------------
 
-Every instruction from tri_vec takes the next of four slots in turn, so the slot of the n-th
-instruction since reset is n mod 4, as tri_vec numbers them. It waits in its slot's entry
-until it starts, with its encoding, rs1, rs2, vtype, vl and vstart. ``s_req_ready`` is low
-while four instructions are accepted and not yet done. The core never has more than four
-vector memory instructions pending, so the limit only guards the slot numbers.
+tri_vec hands every vector memory instruction over in the cycle it enters tri_vec's queue,
+and signals on ``s_issue`` when the instruction later leaves the head of that queue with a
+tag, in the same order and never in the cycle of the hand-over. Every instruction takes the next of four slots in turn, so the slot of
+the n-th instruction since reset is n mod 4, as tri_vec numbers them. It waits in its slot's
+entry until it starts, with its encoding, rs1, rs2, vtype, vl and vstart, and the entry notes
+its issue. ``s_req_ready`` is low while four instructions are accepted and not yet done, and
+tri_vec never hands one over then, because the core never has more than four vector memory
+instructions pending. Until an instruction is issued, the unit reads only its mask and index
+registers, for its checks and the probe, and tri_vec grants those reads once no older
+instruction, issued or still queued, has the register left to write.
 
 In the cycle after it is accepted an instruction sends its first reports (Reports), and an
 unchecked one is taken by the check walker, which we call launching it. The launch waits only
@@ -63,11 +68,13 @@ most one instruction waits for its launch. The walker reads the instruction's ma
 registers into the check copies, walks its element checks and sends its check report
 (Checks). The entry then keeps the verdict, and the walker is free for the next instruction
 whether or not this one has started. An instruction is therefore checked while any number of
-older ones still wait or send their requests, and no bank's traffic delays its report.
+older ones still wait in tri_vec or here, or send their requests, and no bank's traffic delays
+its report.
 
 The entry of the next slot in turn moves on into the sequencer, which we call starting it,
 when all of these hold:
 
+- tri_vec has issued it,
 - its verdict is known, or the check walker runs on it, or it is launched in this cycle,
 - the sequencer is free, or the instruction in it is released in this cycle,
 - no instruction in flight has stopped at a fault, and
@@ -346,8 +353,9 @@ instructions too.
 Cycle costs
 -----------
 
-The figures count from the cycle tri_vlsu accepts the instruction (cycle 0) with the
-sequencer free, so the instruction starts in cycle 1. The crossbar
+The request figures count from the cycle tri_vec issues the instruction (cycle 0), and the
+reports from the cycle tri_vlsu accepts it. tri_vec issues an instruction at the earliest in
+the cycle after the hand-over. With the sequencer free, the instruction starts in cycle 1. The crossbar
 is always ready, register reads are granted at once and there is no mask.
 
 .. list-table::

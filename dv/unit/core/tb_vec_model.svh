@@ -524,9 +524,9 @@
         logic saturated;
         req = vec_queue[0];
         if (is_vector_encoding(req.instr) && req.instr[6:0] != OPC_OP_V) begin
+          // loads and stores take no dispatch credit
           if (!vlsu_busy) begin
             void'(vec_queue.pop_front());
-            m_vec_credit <= 1'b1;
             vlsu_start(req);
             vlsu_busy = 1'b1;
             vlsu_range_sent = 1'b0;
