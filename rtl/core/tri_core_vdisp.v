@@ -44,7 +44,8 @@ module tri_core_vdisp (
   // four the core lets pend, so they never wait behind arithmetic that holds the credits.
   reg  [2:0] credit_reg;
   reg        quiet_reg;
-  wire       take_credit = e_fire && e_is_vector;
+  wire       takes_credit = e_is_vector && !e_is_vmem;
+  wire       take_credit = e_fire && takes_credit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -66,7 +67,7 @@ module tri_core_vdisp (
 
   wire vec_quiet = quiet_reg && vec_idle && (credit_reg == VEC_CREDITS);
 
-  assign credit_wait = (e_is_vector && credit_reg == 3'd0) ||
+  assign credit_wait = (takes_credit && credit_reg == 3'd0) ||
                        (e_vec_sync && !vec_quiet);
   assign quiet = vec_quiet;
 
