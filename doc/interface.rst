@@ -1193,7 +1193,7 @@ The element check runs ahead of the requests of the access and of every older ve
 and waits for none of them. tri_vec hands a vector memory instruction to the hart's load-store
 unit in the cycle it enters tri_vec's queue, two cycles after it leaves execute, whatever older
 vector instructions still wait there to issue. The unit checks the access at once and reports
-it free of faults, or reports its first faulting element, at most 5 + n cycles after the
+it free of faults, or reports its first faulting element, at most 6 + n cycles after the
 hand-over. n is the number of element steps from vstart to vl - 1: one per field of
 an active element, one per masked-off element, and for a unit-stride access of one field with
 an aligned base one per word (or per run of equal mask bits in a word), 128 at most. An
@@ -1201,9 +1201,12 @@ indexed access adds one per index register that holds only elements below vstart
 index register of elements 0 to vl - 1 when vstart is at or past vl), and each
 cycle in which one of its mask or index register reads waits adds one, whether for an older
 vector instruction that still has to write the register or for its turn at the unit's read
-port. Apart from that wait, which follows the older instruction's progress when the register
+port, and each cycle in which the unit still answers a probe raised before the hand-over adds
+one. Apart from that wait, which follows the older instruction's progress when the register
 is loaded from memory, the report depends neither on the traffic of the hart's other accesses
-nor on that of any other source. A vector load or store takes none of tri_vec's dispatch
+nor on that of any other source. The hart holds every younger instruction in execute while an
+older access is not yet checked, so an access behind one is handed over only after that
+access's report. A vector load or store takes none of tri_vec's dispatch
 credits, so it never waits in execute behind older vector arithmetic. The hart keeps up to four
 vector memory instructions pending (Vector memory instructions of one hart overlap, below), so
 a fifth waits in execute until the oldest is done.
@@ -1261,6 +1264,8 @@ program order imposes before the request is presented:
 - aq and rl ordering of AMOs, LR and SC, including the wait for older vector accesses;
 - overlap with an older vector access of the hart, and the wait until older vector accesses
   are checked;
+- an older vector load or store that waits in execute while four are pending, until the
+  oldest of them is done;
 - a CSR write ahead of it, which flushes the younger instructions;
 - the hart's own two-request limit (both response slots busy).
 

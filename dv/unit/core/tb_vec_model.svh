@@ -90,6 +90,13 @@
   end
 
   // ELEMENT ACCESS
+  function automatic int vec_queue_count(logic memory);
+    vec_queue_count = 0;
+    foreach (vec_queue[i]) begin
+      if ((vec_queue[i].instr[6:0] != OPC_OP_V) == memory) vec_queue_count++;
+    end
+  endfunction
+
   function automatic int sew_bits(logic [31:0] vtype);
     return 8 << vtype[4:3];
   endfunction
@@ -405,7 +412,8 @@
           $display("tb_core: ERROR cycle %0d vector dispatch without vector units", cycle);
           errors++;
         end
-        if (vec_queue.size() >= VEC_QUEUE_DEPTH) begin
+        // loads and stores have entries of their own beside the credited ones
+        if (vec_queue_count(m_vec_req_instr[6:0] != OPC_OP_V) >= VEC_QUEUE_DEPTH) begin
           $display("tb_core: ERROR cycle %0d vector dispatch into a full queue", cycle);
           errors++;
         end
@@ -429,7 +437,7 @@
           $display("tb_core: cycle %0d vector dispatch %08x rs1 %08x vtype %08x vl %0d vstart %0d",
                    cycle, req.instr, req.rs1, req.vtype, req.vl, req.vstart);
       end
-      if (vec_queue.size() >= VEC_QUEUE_DEPTH) vec_queue_full_cycles++;
+      if (vec_queue_count(1'b0) >= VEC_QUEUE_DEPTH) vec_queue_full_cycles++;
       if (u_dut.e_fire && u_dut.e_is_vmem) begin
         pmp_snapshot_t snap;
         snap.cfg = u_dut.pmp_cfg;
