@@ -43,13 +43,14 @@ module tb_vec;
   logic         idle;
 
   logic         vlsu_req_valid;
-  logic         vlsu_req_ready;
+  logic         vlsu_issue;
   logic [ 31:0] vlsu_req_instr;
   logic [ 31:0] vlsu_req_rs1;
   logic [ 31:0] vlsu_req_rs2;
   logic [ 31:0] vlsu_req_vtype;
   logic [  7:0] vlsu_req_vl;
   logic [  7:0] vlsu_req_vstart;
+  logic [  1:0] vlsu_rd_slot;
   logic         vlsu_rd_valid;
   logic         vlsu_rd_grant;
   logic [  4:0] vlsu_rd_reg;
@@ -57,16 +58,15 @@ module tb_vec;
   logic [127:0] vlsu_rd_data;
   logic         vlsu_wr_valid;
   logic         vlsu_wr_grant;
+  logic [  1:0] vlsu_wr_slot;
   logic [  4:0] vlsu_wr_reg;
   logic [127:0] vlsu_wr_data;
   logic [ 15:0] vlsu_wr_be;
   logic         vlsu_wr_last;
+  logic [  1:0] vlsu_done_slot;
   logic         vlsu_done;
 
   always #5 clk = ~clk;
-
-  // The load-store model names the slot of the instruction it runs
-  logic [1:0] vlsu_slot;
 
   tri_vec u_dut (
       .clk              (clk),
@@ -86,7 +86,6 @@ module tb_vec;
       .s_vec_sat        (sat),
       .s_vec_idle       (idle),
       .m_vlsu_req_valid (vlsu_req_valid),
-      .m_vlsu_req_ready (vlsu_req_ready),
       .m_vlsu_req_instr (vlsu_req_instr),
       .m_vlsu_req_rs1   (vlsu_req_rs1),
       .m_vlsu_req_rs2   (vlsu_req_rs2),
@@ -94,9 +93,10 @@ module tb_vec;
       .m_vlsu_req_vl    (vlsu_req_vl),
       .m_vlsu_req_vstart(vlsu_req_vstart),
       .m_vlsu_req_checked(),
-      .s_vlsu_rd_slot   (vlsu_slot),
-      .s_vlsu_wr_slot   (vlsu_slot),
-      .s_vlsu_done_slot (vlsu_slot),
+      .m_vlsu_issue     (vlsu_issue),
+      .s_vlsu_rd_slot   (vlsu_rd_slot),
+      .s_vlsu_wr_slot   (vlsu_wr_slot),
+      .s_vlsu_done_slot (vlsu_done_slot),
       .s_vlsu_rd_valid  (vlsu_rd_valid),
       .s_vlsu_rd_grant  (vlsu_rd_grant),
       .s_vlsu_rd_reg    (vlsu_rd_reg),
@@ -116,26 +116,28 @@ module tb_vec;
       .clk            (clk),
       .rst_n          (rst_n),
       .s_req_valid    (vlsu_req_valid),
-      .s_req_ready    (vlsu_req_ready),
       .s_req_instr    (vlsu_req_instr),
       .s_req_rs1      (vlsu_req_rs1),
       .s_req_rs2      (vlsu_req_rs2),
       .s_req_vtype    (vlsu_req_vtype),
       .s_req_vl       (vlsu_req_vl),
       .s_req_vstart   (vlsu_req_vstart),
+      .s_issue        (vlsu_issue),
+      .m_rd_slot      (vlsu_rd_slot),
       .m_rd_valid     (vlsu_rd_valid),
       .s_rd_grant     (vlsu_rd_grant),
       .m_rd_reg       (vlsu_rd_reg),
       .m_rd_last      (vlsu_rd_last),
       .s_rd_data      (vlsu_rd_data),
+      .m_wr_slot      (vlsu_wr_slot),
       .m_wr_valid     (vlsu_wr_valid),
       .s_wr_grant     (vlsu_wr_grant),
       .m_wr_reg       (vlsu_wr_reg),
       .m_wr_data      (vlsu_wr_data),
       .m_wr_be        (vlsu_wr_be),
       .m_wr_last      (vlsu_wr_last),
-      .m_done         (vlsu_done),
-      .m_slot         (vlsu_slot)
+      .m_done_slot    (vlsu_done_slot),
+      .m_done         (vlsu_done)
   );
 
   // DISPATCH ITEMS
@@ -202,6 +204,84 @@ module tb_vec;
         min_credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
     end
   end
+
+  // MEMORY INSTRUCTIONS PENDING
+  // As the core does, no vector memory instruction is dispatched while four are pending from
+  // dispatch until done.
+  localparam int MEMORY_PENDING = 4;
+  int memory_pending = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) memory_pending <= 0;
+    else memory_pending <= memory_pending + int'(vlsu_req_valid) - int'(vlsu_done);
+  end
+
+  function automatic bit is_memory(logic [31:0] instr);
+    return instr[6:0] == 7'b0000111 || instr[6:0] == 7'b0100111;
+  endfunction
+
+  // V0 IN PROGRAM ORDER
+  // v0 after the last write of every dispatch that wrote it, numbered from reset, and the
+  // dispatch number of every hand-over. The trace gives a write's dispatch number modulo 256,
+  // and the writer is always among the last few dispatches.
+  int           dispatched = 0;
+  logic [127:0] v0_start;
+  bit           v0_start_due = 1'b1;
+  logic [127:0] v0_written[int];
+  int           handed_number[$];
+
+  always @(posedge clk) begin
+    logic [7:0] back;
+    if (!rst_n) begin
+      dispatched = 0;
+      v0_start_due = 1'b1;
+      v0_written.delete();
+      handed_number.delete();
+    end else begin
+      if (v0_start_due) begin
+        v0_start = rf_state[127:0];
+        v0_start_due = 1'b0;
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (u_dut.trace_wr_valid[p] && u_dut.trace_wr_reg[p*5+:5] == 5'd0) begin
+          back = 8'(dispatched - 1) - u_dut.trace_wr_seq[p*8+:8];
+          v0_written[dispatched-1-int'(back)] = u_dut.trace_wr_value[p*128+:128];
+        end
+      end
+      if (req_valid) begin
+        if (vlsu_req_valid) handed_number.push_back(dispatched);
+        dispatched++;
+      end
+    end
+  end
+
+  // Every v0 read of the load-store model must give v0 as the last older writer left it. Once
+  // the unit is idle, v0 as it stands is the start for the next case.
+  function automatic string mask_read_error();
+    string text = "";
+    foreach (u_vlsu.mask_reads[k]) begin
+      int number = u_vlsu.mask_reads[k].number;
+      logic [127:0] want = v0_start;
+      if (number >= handed_number.size()) begin
+        text = $sformatf("v0 read for hand-over %0d, which never happened", number);
+        break;
+      end
+      foreach (v0_written[n]) begin
+        if (n < handed_number[number]) want = v0_written[n];
+      end
+      if (u_vlsu.mask_reads[k].value !== want) begin
+        text = $sformatf("v0 read %s issue by dispatch %0d (slot %0d) observed %032x expected %032x",
+                         u_vlsu.mask_reads[k].ahead ? "ahead of" : "after",
+                         handed_number[number], u_vlsu.mask_reads[k].slot,
+                         u_vlsu.mask_reads[k].value, want);
+        break;
+      end
+    end
+    u_vlsu.mask_reads.delete();
+    v0_written.delete();
+    v0_start = rf_state[127:0];
+    return text;
+  endfunction
 
   function automatic item_t plain(logic [31:0] instr, logic [31:0] rs1, string text);
     item_t item;
@@ -295,7 +375,7 @@ module tb_vec;
     int waited = 0;
     timed_out = 0;
     if (item.delay > 0) repeat (item.delay) @(negedge clk);
-    while (credits == 0) begin
+    while (credits == 0 || (is_memory(item.instr) && memory_pending == MEMORY_PENDING)) begin
       @(negedge clk);
       waited++;
       if (waited > CASE_CYCLES) begin
@@ -321,9 +401,12 @@ module tb_vec;
     int waited = 0;
     bit ok = 1;
     string why = "";
+    string mask_why;
     sat_count = 0;
     min_credits = QUEUE_DEPTH;
     most_tags = 0;
+    u_vlsu.reads_ahead = 0;
+    u_vlsu.reads_held = 0;
     responses.delete();
     foreach (items[k]) begin
       dispatch(items[k], mode == "gap", timed_out);
@@ -353,6 +436,16 @@ module tb_vec;
         end
       end
     end
+    mask_why = mask_read_error();
+    if (ok && mask_why != "") begin
+      ok = 0;
+      why = mask_why;
+    end
+    if (ok && u_vlsu.errors != 0) begin
+      ok = 0;
+      why = u_vlsu.first_error;
+    end
+    u_vlsu.errors = 0;
     if (ok) begin
       foreach (checks[k]) begin
         logic [31:0] word;
@@ -385,6 +478,16 @@ module tb_vec;
     if (ok && name.substr(0, 12) == "tags_all_held" && most_tags != TAGS) begin
       ok = 0;
       why = $sformatf("at most %0d tags held at once", most_tags);
+    end
+    // a mask_ahead case must have read v0 before its access issued, and a mask_wait case must
+    // have had such a read refused
+    if (ok && name.substr(0, 9) == "mask_ahead" && u_vlsu.reads_ahead == 0) begin
+      ok = 0;
+      why = "no v0 read granted ahead of issue";
+    end
+    if (ok && name.substr(0, 8) == "mask_wait" && u_vlsu.reads_held == 0) begin
+      ok = 0;
+      why = "no v0 read ahead of issue held back";
     end
     if (ok && prelude_error != "") begin
       ok = 0;

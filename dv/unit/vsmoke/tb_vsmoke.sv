@@ -27,7 +27,7 @@ module tb_vsmoke;
   logic        idle;
 
   logic         vlsu_req_valid;
-  logic         vlsu_req_ready;
+  logic         vlsu_issue;
   logic [ 31:0] vlsu_req_instr;
   logic [ 31:0] vlsu_req_rs1;
   logic [ 31:0] vlsu_req_rs2;
@@ -41,14 +41,7 @@ module tb_vsmoke;
   logic [  4:0] vlsu_wr_reg;
   logic [127:0] vlsu_wr_data;
   logic         vlsu_done;
-
-  // The load model takes one instruction at a time, so every access names the newest
-  logic [1:0] vlsu_slot;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) vlsu_slot <= 2'd0;
-    else if (vlsu_req_valid && vlsu_req_ready) vlsu_slot <= vlsu_slot + 2'd1;
-  end
+  logic [  1:0] vlsu_run_slot;
 
   tri_vec u_dut (
       .clk              (clk),
@@ -68,7 +61,6 @@ module tb_vsmoke;
       .s_vec_sat        (sat),
       .s_vec_idle       (idle),
       .m_vlsu_req_valid (vlsu_req_valid),
-      .m_vlsu_req_ready (vlsu_req_ready),
       .m_vlsu_req_instr (vlsu_req_instr),
       .m_vlsu_req_rs1   (vlsu_req_rs1),
       .m_vlsu_req_rs2   (vlsu_req_rs2),
@@ -76,9 +68,10 @@ module tb_vsmoke;
       .m_vlsu_req_vl    (vlsu_req_vl),
       .m_vlsu_req_vstart(vlsu_req_vstart),
       .m_vlsu_req_checked(),
-      .s_vlsu_rd_slot   (vlsu_slot - 2'd1),
-      .s_vlsu_wr_slot   (vlsu_slot - 2'd1),
-      .s_vlsu_done_slot (vlsu_slot - 2'd1),
+      .m_vlsu_issue     (vlsu_issue),
+      .s_vlsu_rd_slot   (2'd0),
+      .s_vlsu_wr_slot   (vlsu_run_slot),
+      .s_vlsu_done_slot (vlsu_run_slot),
       .s_vlsu_rd_valid  (1'b0),
       .s_vlsu_rd_grant  (vlsu_rd_grant),
       .s_vlsu_rd_reg    (5'd0),
@@ -143,30 +136,64 @@ module tb_vsmoke;
   end
 
   // LOAD-STORE MODEL
-  // Each whole-group load writes eight registers from the initial image.
-  logic       vlsu_busy;
-  logic [4:0] vlsu_base;
-  logic [3:0] vlsu_count;
+  // Each whole-group load writes eight registers from the initial image. The n-th load handed
+  // over takes slot n mod 4, and the loads run one after the other in slot order, each once
+  // issued. tri_vec must never hand over a fifth while four are not done, and must issue only
+  // loads it handed over.
+  localparam int SLOTS = 4;
 
-  assign vlsu_req_ready = !vlsu_busy;
-  assign vlsu_wr_valid  = vlsu_busy && (vlsu_count < GROUP_REGS);
-  assign vlsu_wr_reg    = vlsu_base + vlsu_count[2:0];
-  assign vlsu_wr_data   = init_regs[vlsu_wr_reg];
-  assign vlsu_done      = vlsu_busy && (vlsu_count == GROUP_REGS);
+  logic [      4:0] vlsu_base     [SLOTS];
+  logic [SLOTS-1:0] vlsu_held;
+  logic [SLOTS-1:0] vlsu_issued;
+  logic [      1:0] vlsu_hand_slot;
+  logic [      1:0] vlsu_issue_slot;
+  logic [      3:0] vlsu_count;
+  int               vlsu_errors;
+
+  wire vlsu_running = vlsu_held[vlsu_run_slot] && vlsu_issued[vlsu_run_slot];
+
+  assign vlsu_wr_valid = vlsu_running && (vlsu_count < GROUP_REGS);
+  assign vlsu_wr_reg   = vlsu_base[vlsu_run_slot] + vlsu_count[2:0];
+  assign vlsu_wr_data  = init_regs[vlsu_wr_reg];
+  assign vlsu_done     = vlsu_running && (vlsu_count == GROUP_REGS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      vlsu_busy  <= 1'b0;
-      vlsu_count <= '0;
-      vlsu_base  <= '0;
-    end else if (vlsu_req_valid && vlsu_req_ready) begin
-      vlsu_busy  <= 1'b1;
-      vlsu_count <= '0;
-      vlsu_base  <= vlsu_req_instr[11:7];
-    end else if (vlsu_done) begin
-      vlsu_busy <= 1'b0;
-    end else if (vlsu_wr_valid && vlsu_wr_grant) begin
-      vlsu_count <= vlsu_count + 1'b1;
+      vlsu_held       <= '0;
+      vlsu_issued     <= '0;
+      vlsu_hand_slot  <= '0;
+      vlsu_issue_slot <= '0;
+      vlsu_run_slot   <= '0;
+      vlsu_count      <= '0;
+      vlsu_errors     <= 0;
+    end else begin
+      if (vlsu_req_valid) begin
+        if (vlsu_held[vlsu_hand_slot]) begin
+          $display("CASE vlsu_handover: FAIL %08x handed over with four loads not done",
+                   vlsu_req_instr);
+          vlsu_errors <= vlsu_errors + 1;
+        end
+        vlsu_held[vlsu_hand_slot]   <= 1'b1;
+        vlsu_issued[vlsu_hand_slot] <= 1'b0;
+        vlsu_base[vlsu_hand_slot]   <= vlsu_req_instr[11:7];
+        vlsu_hand_slot              <= vlsu_hand_slot + 2'd1;
+      end
+      if (vlsu_issue) begin
+        if (!vlsu_held[vlsu_issue_slot] || vlsu_issued[vlsu_issue_slot]) begin
+          $display("CASE vlsu_issue: FAIL issue of slot %0d, which holds no load waiting for it",
+                   vlsu_issue_slot);
+          vlsu_errors <= vlsu_errors + 1;
+        end
+        vlsu_issued[vlsu_issue_slot] <= 1'b1;
+        vlsu_issue_slot              <= vlsu_issue_slot + 2'd1;
+      end
+      if (vlsu_done) begin
+        vlsu_held[vlsu_run_slot] <= 1'b0;
+        vlsu_run_slot            <= vlsu_run_slot + 2'd1;
+        vlsu_count               <= '0;
+      end else if (vlsu_wr_valid && vlsu_wr_grant) begin
+        vlsu_count <= vlsu_count + 1'b1;
+      end
     end
   end
 
@@ -243,7 +270,7 @@ module tb_vsmoke;
       $display("CASE rsp_count: FAIL expected %0d scalar results got %0d", rsp_count, rsp_seen);
       failed++;
     end
-    failed += rsp_failed;
+    failed += rsp_failed + vlsu_errors;
     passed += rsp_seen - rsp_failed;
     $display("vsmoke: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vsmoke failed");
