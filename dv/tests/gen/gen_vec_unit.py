@@ -467,18 +467,64 @@ class Builder:
                 self.add_op(case, text, sew, (1, 1), top)
             self.cases.append(case)
 
+    def masks_ahead(self):
+        """A load and a store masked by v0 handed over while an older instruction waits. In
+        mask_wait_queue an ALU instruction that writes v0 waits in the queue behind a slide
+        held by a busy permutation unit, and in mask_wait_alu it waits in the ALU for a divide,
+        so the v0 reads of the element check wait for its write. In mask_ahead v0 is left
+        alone behind the same held slide, so those reads go ahead of the issue. A load of the
+        stored bytes ends each case. Each case starts from the memory pattern, so it can run
+        alone."""
+        programs = {
+            "mask_wait_queue": ["vdivu.vv v4, v5, v6", "vslidedown.vi v8, v4, 1",
+                                "vslideup.vi v9, v5, 1", "vadd.vv v0, v5, v6",
+                                "vleS.v v10, (P), v0.t", "vseS.v v11, (Q), v0.t",
+                                "vleS.v v12, (Q)"],
+            "mask_wait_alu": ["vdivu.vv v4, v5, v6", "vadd.vv v0, v4, v6",
+                              "vleS.v v10, (P), v0.t", "vseS.v v11, (Q), v0.t",
+                              "vleS.v v12, (Q)"],
+            "mask_ahead": ["vdivu.vv v4, v5, v6", "vslidedown.vi v8, v4, 1",
+                           "vslideup.vi v9, v5, 1", "vadd.vv v13, v5, v6",
+                           "vleS.v v10, (P), v0.t", "vseS.v v11, (Q), v0.t",
+                           "vleS.v v12, (Q)"],
+        }
+        # The random state is put back afterwards, so the register values that the other cases
+        # draw later stay as they were without these cases
+        state = self.rnd.getstate()
+        for sew in (32, 8):
+            top = vlmax(sew, (1, 1))
+            size = top * sew // 8
+            for name, seq in programs.items():
+                case = Case("%s_e%dm1" % (name, sew), "burst")
+                case.fresh_memory = True
+                spots = self.rnd.sample(range(0, MEM_BYTES - size + 1, size), 2)
+                places = {"P": MEM_BASE + spots[0], "Q": MEM_BASE + spots[1]}
+                for text in seq:
+                    t = text.replace("S.v", "%d.v" % sew)
+                    address = places["P"]
+                    m = re.search(r"\(([PQ])\)", t)
+                    if m:
+                        address = places[m.group(1)]
+                        t = t.replace("(%s)" % m.group(1), "(x11)")
+                    self.add_op(case, t, sew, (1, 1), top, rs1=address)
+                self.cases.append(case)
+        self.rnd.setstate(state)
+
     # SPIKE
     def program(self, first, last):
         """One program for cases first to last - 1. It starts from the memory pattern, and so
-        does the testbench's load-store model at the first of these cases."""
+        does the testbench's load-store model at the first of these cases and at every case
+        that asks for fresh memory."""
         lines = ['#include "core_test.h"', "  .text", "  .option norvc", "  .globl test_main",
                  "test_main:", "  li t0, 0x600", "  csrs mstatus, t0", "  csrwi vxsat, 0"]
-        for address in range(MEM_BASE, MEM_BASE + MEM_BYTES, 4):
-            word = sum(pattern(address + b) << (8 * b) for b in range(4))
-            lines += ["  li t0, 0x%x" % address, "  li t1, 0x%x" % word, "  sw t1, 0(t0)"]
         self.cases[first].fresh_memory = True
         for c in range(first, last):
             case = self.cases[c]
+            if case.fresh_memory:
+                for address in range(MEM_BASE, MEM_BASE + MEM_BYTES, 4):
+                    word = sum(pattern(address + b) << (8 * b) for b in range(4))
+                    lines += ["  li t0, 0x%x" % address, "  li t1, 0x%x" % word,
+                              "  sw t1, 0(t0)"]
             case.words = {}
             for reg in sorted(case.init):
                 case.words[reg] = [self.word() for _ in range(4)]
@@ -507,7 +553,7 @@ class Builder:
         # programs of about 30,000 lines keep the code inside the test memory
         first, size = 0, 0
         for c, case in enumerate(self.cases):
-            size += 8 * len(case.init) + 9 * len(case.ops)
+            size += 8 * len(case.init) + 9 * len(case.ops) + (768 if case.fresh_memory else 0)
             if size > 30000:
                 self.run_program(spike, work, first, c + 1)
                 first, size = c + 1, 0
@@ -631,6 +677,7 @@ def main():
     b.overlap()
     b.immediates()
     b.tags()
+    b.masks_ahead()
     with tempfile.TemporaryDirectory() as work:
         b.run_spike(args.spike, work)
     b.write(args.out, args.seed)
