@@ -114,12 +114,12 @@ case fails with the assertion's name. The vector load-store and nopmp builds put
 behavioural unit in place of tri_vec and the minimal build has no vector unit, so there the
 checker is compiled but bound to nothing.
 
-The load-store ports of tri_vec are idle here. ``m_vlsu_req_ready`` is held low and no read,
-write or done arrives. This is legal only because the core of the default build
-(``ENABLE_VLSU`` 0) traps every vector load and store, so tri_vec never offers one, and the
-testbench reports an error if ``m_vlsu_req_valid`` is ever asserted. The checks on the
-load-store port therefore hold trivially in ``tb_core`` and are exercised by ``make unit-vec``
-and the cluster testbench.
+The load-store ports of tri_vec are idle here. Every slot input is 0 and no read, write or
+done arrives. This is legal only because the core of the default build (``ENABLE_VLSU`` 0)
+traps every vector load and store, so tri_vec never hands one over or issues one, and the
+testbench reports an error if ``m_vlsu_req_valid`` or ``m_vlsu_issue`` is ever asserted. The
+checks on the load-store port therefore hold trivially in ``tb_core`` and are exercised by
+``make unit-vec`` and the cluster testbench.
 
 We checked once that the checker runs here, with ``make test-core`` on two copies of the tree
 whose ``tri_vec.v`` carries a planted fault. A copy that also releases the ALU's done tag when

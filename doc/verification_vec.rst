@@ -116,18 +116,40 @@ By default the registers are read from ``trace_regs`` once the unit is idle. ``+
 stores them through the load-store model instead, and ``+readback=scalar`` reads them with
 vmv.x.s and vslidedown.vi, which also exercises those paths. ``+only=NAME`` runs one case.
 
-The testbench holds the four credits of the core, and a case fails when
+The testbench holds the four credits of the core and, as the core does, dispatches no vector
+memory instruction while four are pending from dispatch until done. A case fails when
 
 - a scalar result, a register word or vxsat differs from Spike,
 - a credit returns beyond the queue depth, or a case named queue_full never used every credit,
 - a case named tags_all_held never held all eight in-flight tags in one cycle,
+- the load-store model is handed a fifth instruction while four are not done, or sees an issue
+  for a slot that holds no instruction waiting for it,
+- a v0 read of the load-store model, ahead of the issue or after it, differs from v0 as the
+  last older writer left it,
+- a case named mask_ahead never had a v0 read granted ahead of its issue, or a case named
+  mask_wait never had one held back,
 - the unit is not idle with all credits back within 200,000 cycles (the case fails and the
   testbench resets the unit before the next one).
 
 ``dv/unit/vec/tb_vec_vlsu.sv`` models tri_vlsu for unit-stride loads and stores (vle8, vle16,
-vle32, vse8, vse16, vse32, masked or not). It reads and writes registers through the
-scoreboard ports of tri_vec with random pauses, one register per access and each marked last,
-over a memory whose bytes follow a fixed pattern that the generator also stores on Spike.
+vle32, vse8, vse16, vse32, masked or not) over a memory whose bytes follow a fixed pattern
+that the generator also stores on Spike. It takes every instruction tri_vec hands over, up to
+four, gives the n-th since reset slot n mod 4, and marks them issued on ``m_vlsu_issue`` in
+the same order. For a masked access it reads v0 in the cycle after the hand-over, with the
+slot's number and not marked last, as the element check of tri_vlsu does, whether or not the
+access has issued by then. An access runs once it is issued and this read is done, one after
+the other in slot order. It then reads v0 again marked last, and reads or writes its data
+registers one per access, each marked last, with random pauses.
+
+The model has one read port. The running access goes first, and a v0 read ahead of issue that
+is not granted leaves the port free in every cycle, so it never holds up an older access.
+
+The reference for the v0 reads comes from the trace wires. The testbench numbers the
+dispatches since reset and keeps v0 as the last write of each dispatch left it
+(``trace_wr_*``, whose dispatch number is taken modulo 256). Once the case is idle, every v0
+read of the model is compared with v0 after the last write by a dispatch older than the access.
+A read granted too early returns v0 from before that write, which the comparison catches even
+where no destination register changes.
 
 The cases in CI are
 
@@ -150,6 +172,30 @@ The cases in CI are
 - every tag held at once (tags_all_held, SEW 32 and 8 with LMUL 1). A divide writes v0, four
   loads masked by v0 wait for it in the load-store model, a slide waits for the first load, and
   two independent ALU instructions take the last two tags while the divide runs.
+- v0 reads ahead of issue (mask_wait_queue, mask_wait_alu and mask_ahead, SEW 32 and 8 with
+  LMUL 1). A load and a store masked by v0 are handed over while an older instruction waits,
+  and a load of the stored bytes follows. In mask_wait_queue an ALU instruction that writes v0
+  waits in the queue behind a slide held by the busy permutation unit, and in mask_wait_alu it
+  waits in the ALU for a divide, so the v0 reads must wait for its write. In mask_ahead v0 is
+  not written, and the reads are granted while the slide still holds the queue. These cases
+  start from the memory pattern, so each also runs alone with ``+only``.
+
+``make unit-vsmoke`` runs ``dv/unit/vsmoke/tb_vsmoke.sv`` on the program in
+``dv/tests/cases/vsmoke``, which ``dv/unit/vsmoke/gen_vsmoke.py`` generated with Spike. Four
+whole-group loads (vle32.v at LMUL 8) first fill the register file from ``init.hex``, and
+random ALU, multiply, divide and fixed-point instructions follow, each dispatched in a random
+three of four cycles while a credit is free. The testbench's load model takes the loads as
+they are handed over, gives them slots in hand-over order, and runs each once it is issued,
+in slot order, writing its eight registers. The run fails when tri_vec hands over a fifth load
+while four are not done or issues a slot that holds no load waiting for it, and at the end
+the register file must match ``expect.hex`` and the scalar results ``rsp.hex``.
+
+Mutant M87 turns the age compare of the early read grant in ``tri_vec_issue.v`` around
+(``entry_age > rd_age``), so a queue entry ahead of the access no longer holds back its v0
+read. Its row runs ``mask_wait_queue`` at SEW 32 alone, where the checker assertion
+``a_vlsu_early_read_after_writer`` stops the run at the first early read. With the assertions
+let through (``+verilator+error+limit+1000``) the testbench's own comparison of v0 fails
+mask_wait_queue and mask_wait_alu at SEW 32 and 8 on the mutant, and mask_ahead passes.
 
 ``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
 ``VEC_UNIT_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
@@ -381,9 +427,12 @@ that binds them (see the Coverage section of ``verification.rst``).
    * - vec_tags_all_held
      - All eight in-flight tags of tri_vec are held
    * - vec_vlsu_four
-     - Four memory instructions are in tri_vlsu
-   * - vec_vlsu_stall
-     - tri_vec holds an access for tri_vlsu that is not yet taken
+     - Four issued memory instructions are not done
+   * - vec_vlsu_read_ahead
+     - A read of a memory instruction that has not issued yet is granted
+   * - vec_vlsu_handed_behind
+     - A memory instruction is handed over while an older instruction waits at the head of
+       the queue
    * - vec_mul_sat
      - A multiplier result saturates
    * - vec_fxp_sat
@@ -438,7 +487,8 @@ Not covered
 
 - The tri_vec unit testbench reaches memory through a model of the load-store unit with
   unit-stride accesses only. The other forms run against tri_vlsu in ``make unit-vlsu`` and at
-  core and top level.
+  core and top level. Index register reads ahead of issue therefore meet the grant rule of
+  tri_vec only where tri_vlsu runs beside it, at top level.
 - vstart above 0 is not compared with Spike for arithmetic, only with the vstart rule applied
   to Spike's vstart 0 results. vxsat is not checked for fixed-point cases with vstart above 0.
 - Illegal encodings and reserved register overlaps are never generated. Their traps belong to
