@@ -193,15 +193,18 @@ module tb_vec;
     end
   end
 
-  // credit counter, updated at the clock edge that samples a dispatch
+  // credit counter, updated at the clock edge that samples a dispatch; loads and stores take
+  // no credit
+  wire credit_taken = req_valid && !is_memory(req_instr);
+
   always @(posedge clk) begin
     if (!rst_n) credits <= QUEUE_DEPTH;
     else begin
-      if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) > QUEUE_DEPTH)
+      if (credits - (credit_taken ? 1 : 0) + (credit ? 1 : 0) > QUEUE_DEPTH)
         credit_errors <= credit_errors + 1;
-      credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
-      if (credits - (req_valid ? 1 : 0) + (credit ? 1 : 0) < min_credits)
-        min_credits <= credits - (req_valid ? 1 : 0) + (credit ? 1 : 0);
+      credits <= credits - (credit_taken ? 1 : 0) + (credit ? 1 : 0);
+      if (credits - (credit_taken ? 1 : 0) + (credit ? 1 : 0) < min_credits)
+        min_credits <= credits - (credit_taken ? 1 : 0) + (credit ? 1 : 0);
     end
   end
 
@@ -375,7 +378,7 @@ module tb_vec;
     int waited = 0;
     timed_out = 0;
     if (item.delay > 0) repeat (item.delay) @(negedge clk);
-    while (credits == 0 || (is_memory(item.instr) && memory_pending == MEMORY_PENDING)) begin
+    while (is_memory(item.instr) ? memory_pending == MEMORY_PENDING : credits == 0) begin
       @(negedge clk);
       waited++;
       if (waited > CASE_CYCLES) begin

@@ -200,6 +200,7 @@ module tb_vsmoke;
   // DISPATCH
   int credits;
   int sent;
+  wire req_load = (req_instr[6:0] == 7'h07);
   int cycles;
   int failed;
   int passed;
@@ -212,7 +213,7 @@ module tb_vsmoke;
     if (!rst_n) begin
       credits <= `TRI_VEC_QUEUE_DEPTH;
     end else begin
-      credits <= credits - int'(req_valid) + int'(credit);
+      credits <= credits - int'(req_valid && !req_load) + int'(credit);
     end
   end
 
@@ -234,7 +235,8 @@ module tb_vsmoke;
     while (sent < stim_count + GROUPS) begin
       #1;
       req_valid = 1'b0;
-      if (credits > 0 && ($urandom_range(0, 3) != 0)) begin
+      // the group loads take no credit
+      if ((sent < GROUPS || credits > 0) && ($urandom_range(0, 3) != 0)) begin
         req_valid = 1'b1;
         if (sent < GROUPS) begin
           req_instr = load_group(sent);
