@@ -544,8 +544,8 @@ logs one, and otherwise its elements only update the reference copy of the regis
        The program checks the five faults' vstart
      - Spike commit logs, vector register writes
    * - vidx_hammer
-     - Hart 1 times ``fence; csrr t0, mcycle; <vector accesses>; <scalar access>; [add];
-       csrr t1, mcycle`` in eleven forms. Forms 1 to 6 access rows 0 to 31 of bank 5:
+     - Hart 1 times ``fence; csrr t0, mcycle; <vector instructions>; <scalar access>; [add];
+       csrr t1, mcycle`` in fifteen forms. Forms 1 to 6 access rows 0 to 31 of bank 5:
        ``vsuxei32.v`` then lw and add, ``vluxei32.v`` then sw or amoadd.w, ``vsse32.v`` whose
        rows 0 to 15 lie under a locked PMP entry, so that it fails the fast check, then lw,
        ``vsuxei32.v`` faulting at element 20 up to the trap handler, and ``vle32ff.v`` of row 0,
@@ -555,15 +555,25 @@ logs one, and otherwise its elements only update the reference copy of the regis
        up to the trap handler, ``vle32ff.v`` that the register block trims to vl 8 then
        ``csrr`` of vl, a fast-checked ``vle32.v`` and then the ``vsuxei32.v`` and lw, and two
        indexed stores into banks 6 and 7 then lw of a bank 6 word that the first does not
-       write (and, untimed, of one it does). It runs each form first with the other harts
-       parked at barrier 0, then 800 cycles after they start hammering bank 5 with pairs of
-       lw, and prints the worst of both (``LATENCY`` lines). The hammered worst of the forms
-       ending in a scalar access must stay within the idle worst plus the 40-cycle load bound,
-       and that of the faulting, trimming and fault-only-first forms within the idle worst plus
-       4 cycles, because the check report releases the load, takes the trap or sets vl before
-       the hammered bank grants anything. The loaded words, the gathered rows, the AMO's old
-       value, vl and the loaded elements after both fault-only-first loads, vstart, mtval and
-       mepc at both faults and the rows stored before them are checked
+       write (and, untimed, of one it does). Forms 12 to 15 start with a ``vlse32.v`` of rows
+       32 to 63 of bank 5, which passes the fast check, and keep a ``vsuxei32.v`` into bank 6
+       waiting in tri_vec's queue behind an instruction held at issue by a unit that waits
+       for the loaded registers: ``vadd.vi`` behind ``vadd.vv`` in the ALU, three ``vmul.vx``
+       behind a fourth in the multiply-divide sequencer, and ``vslidedown.vi`` behind
+       ``vslideup.vi`` in the permutation unit, each followed by lw, and the ALU form again
+       followed by sw. No form waits for a tag. The core keeps at most three memory
+       instructions pending ahead of the indexed store, and each unit holds one waiting
+       instruction, so at most six of the eight tags can wait for the load. It runs each form first with
+       the other harts parked at barrier 0, then 800 cycles after they start hammering bank 5
+       with pairs of lw, and prints the worst of both (``LATENCY`` lines). The hammered worst
+       of the forms ending in a scalar access must stay within the idle worst plus the
+       40-cycle load bound, and that of the faulting, trimming and fault-only-first forms
+       within the idle worst plus 4 cycles, because the check report releases the load, takes
+       the trap or sets vl before the hammered bank grants anything. The loaded words, the
+       gathered rows, the AMO's old value, vl and the loaded elements after both
+       fault-only-first loads, vstart, mtval and mepc at both faults, the rows stored before
+       them, the strided loads of forms 12 to 15 and the sums, products and slides made from
+       them are checked
      - doc/interface.rst vector memory rules and latency bound, model
 
 All eighteen are in the default build's top-level list, and vmem_smoke, vidx_bank, vregion,

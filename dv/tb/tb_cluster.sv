@@ -603,6 +603,14 @@ module tb_cluster #(
       39: return "vsse32.v, vle32.v, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
       40: return "vsse32.v, vsuxei32.v to banks 6 and 7 then lw from bank 6, other harts idle";
       41: return "vsse32.v, vsuxei32.v to banks 6 and 7 then lw from bank 6, bank 5 hammered";
+      42: return "vlse32.v, two vadd, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      43: return "vlse32.v, two vadd, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      44: return "vlse32.v, four vmul, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      45: return "vlse32.v, four vmul, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      46: return "vlse32.v, two slides, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      47: return "vlse32.v, two slides, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      48: return "vlse32.v, two vadd, vsuxei32.v to bank 6 then sw to bank 3, other harts idle";
+      49: return "vlse32.v, two vadd, vsuxei32.v to bank 6 then sw to bank 3, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

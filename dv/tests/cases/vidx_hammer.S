@@ -5,10 +5,13 @@
 // hammer bank 5 with pairs of loads. Forms 1 to 6 cover rows 0 to 31 of bank 5 and the scalar
 // access goes to bank 2 or 3, so it overlaps no element. Forms 7 to 11 begin with a vsse32.v of
 // rows 32 to 63 of bank 5, which passes the fast check, and put the element-checked accesses
-// behind it into idle banks. Each figure is t1 - t0 of
-//   fence; csrr t0, mcycle; <vector accesses>; <scalar access>; [add]; csrr t1, mcycle
-// and the hammered worst of forms 1 to 4, 7, 10 and 11 must stay within the idle worst plus the
-// 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK:
+// behind it into idle banks. Forms 12 to 15 begin with a vlse32.v of rows 32 to 63 of bank 5,
+// which passes the fast check, and an instruction on the loaded registers that holds the next
+// one at issue, and a vsuxei32.v of rows 0 to 31 of bank 6 waits behind both in tri_vec's
+// queue. Each figure is t1 - t0 of
+//   fence; csrr t0, mcycle; <vector instructions>; <scalar access>; [add]; csrr t1, mcycle
+// and the hammered worst of forms 1 to 4, 7 and 10 to 15 must stay within the idle worst plus
+// the 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK:
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
 //   3: vluxei32.v then amoadd.w and a dependent add
@@ -30,10 +33,18 @@
 //      bank 7, then lw of row 40 of bank 6, which neither store writes, and add. The same
 //      sequence follows untimed with lw of row 5 of bank 6, which must return the first
 //      store's element 5
-// Hart 1 reports both figures of every form (ACT_REPORT 20 to 41) and checks the loaded
+//  12: vlse32.v, vadd.vv on the loaded rows, vadd.vi waiting for the ALU, then vsuxei32.v, lw
+//      and add
+//  13: vlse32.v, four chained vmul.vx, the last three waiting for the multiply-divide
+//      sequencer, then vsuxei32.v, lw and add
+//  14: vlse32.v, vslideup.vi and vslidedown.vi of the loaded rows, the second waiting for the
+//      permutation unit, then vsuxei32.v, lw and add
+//  15: form 12 with sw to a word of bank 3 in place of lw and add
+// Hart 1 reports both figures of every form (ACT_REPORT 20 to 49) and checks the loaded
 // values, the gathered rows, the counter, vl and element 5 after the untrimmed vle32ff.v, vl
 // and element 7 after the trimmed one, vstart, mtval and mepc at both traps, the words of the
-// vle32.v, and the rows every store wrote.
+// vle32.v, the strided loads and what was computed from them, the stored word, and the rows
+// every store wrote.
 #define BANKX (WINDOW_BASE + 0x14)
 #define LOAD_WORD (WINDOW_BASE + 128 * 3000 + 8)
 #define LOAD_VALUE 0x600DF00D
@@ -63,9 +74,10 @@
 #define SPARE_WORD (BANKY + 128 * 40)
 #define SPARE_VALUE 0x5AFE0006
 #define SHARED_ROW 5
-#define FRAME 64
+#define MUL_FACTOR 3
+#define FRAME 96
 #define IDLE(form) (4 * ((form) - 1))
-#define WORST(form) (48 + 4 * ((form) - 10))
+#define WORST(form) (64 + 4 * ((form) - 10))
 
 // Keeps the larger of a figure and a running worst
 .macro worst reg, value
@@ -129,6 +141,35 @@
     bnez t5, 1b
 .endm
 
+// Fails with code unless every element of v0 is zero
+.macro check_zero code
+    vredor.vs v0, v0, v0
+    vmv.x.s t2, v0
+    li a0, \code
+    bnez t2, fail
+.endm
+
+// Fails with code unless v24 holds the strided rows as the last vsse32.v left them, which is
+// v16 less steps times FORM_DELTA
+.macro check_high_rows code, steps
+    vsub.vv v0, v16, v24
+    li t2, \steps * FORM_DELTA
+    vsub.vx v0, v0, t2
+    check_zero \code
+.endm
+
+// Sets t2 to element index of v0, through v8
+.macro element index
+    vslidedown.vi v8, v0, \index
+    vmv.x.s t2, v8
+.endm
+
+// Rebuilds the indices in v8
+.macro indices
+    vid.v v8
+    vsll.vi v8, v8, 7
+.endm
+
 // Fails with code or code + 1 unless the strided rows and the rows of bank 6 hold v16
 .macro check_pair code
     vmv.x.s t4, v16
@@ -158,8 +199,9 @@ main:
 
     // SETUP
     addi sp, sp, -FRAME
-    sw zero, WORST(10)(sp)
-    sw zero, WORST(11)(sp)
+    .irp form, 10, 11, 12, 13, 14, 15
+    sw zero, WORST(\form)(sp)
+    .endr
     li a4, BANKX
     li tp, HIGH_ROWS
     li gp, BANKY
@@ -170,10 +212,6 @@ main:
     vsetvli zero, t0, e32, m8, ta, ma
     vid.v v8
     vsll.vi v8, v8, 7
-    li t0, 128 * FAULT_ELEMENT
-    vmseq.vx v0, v8, t0
-    li t0, FAULT_INDEX
-    vmerge.vxm v24, v8, t0, v0
     li t0, PMP_NAPOT_2K
     csrw pmpaddr0, t0
     li t0, PMP_LOCKED_RWX
@@ -194,8 +232,9 @@ main:
     .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
     li \reg, 0
     .endr
-    sw zero, WORST(10)(sp)
-    sw zero, WORST(11)(sp)
+    .irp form, 10, 11, 12, 13, 14, 15
+    sw zero, WORST(\form)(sp)
+    .endr
 2:
     addi s0, s0, 1
     call round
@@ -210,7 +249,7 @@ main:
     sw s9, IDLE(7)(sp)
     sw s10, IDLE(8)(sp)
     sw s11, IDLE(9)(sp)
-    .irp form, 10, 11
+    .irp form, 10, 11, 12, 13, 14, 15
     lw t0, WORST(\form)(sp)
     sw t0, IDLE(\form)(sp)
     sw zero, WORST(\form)(sp)
@@ -253,6 +292,14 @@ main:
     report_pair 38, 10, s0
     lw s0, WORST(11)(sp)
     report_pair 40, 11, s0
+    lw s0, WORST(12)(sp)
+    report_pair 42, 12, s0
+    lw s0, WORST(13)(sp)
+    report_pair 44, 13, s0
+    lw s0, WORST(14)(sp)
+    report_pair 46, 14, s0
+    lw s0, WORST(15)(sp)
+    report_pair 48, 15, s0
     li s3, 0
     bound 0x11, 1, s4
     bound 0x12, 2, s5
@@ -267,12 +314,25 @@ main:
     bound 0x1A, 10, s0
     lw s0, WORST(11)(sp)
     bound 0x1B, 11, s0
+    lw s0, WORST(12)(sp)
+    bound 0x1C, 12, s0
+    lw s0, WORST(13)(sp)
+    bound 0x1D, 13, s0
+    lw s0, WORST(14)(sp)
+    bound 0x1E, 14, s0
+    lw s0, WORST(15)(sp)
+    bound 0x1F, 15, s0
     mv a0, s3
     j tri_finish
 
-// One round of the eleven forms with round number s0. The worsts of forms 1 to 9 are s4 to s8,
-// a7 and s9 to s11, those of forms 10 and 11 are in their stack slots.
+// One round of the fifteen forms with round number s0. The worsts of forms 1 to 9 are s4 to s8,
+// a7 and s9 to s11, those of forms 10 to 15 are in their stack slots.
 round:
+    // indices with element 20 outside the window, rebuilt because forms 12 to 15 load v24
+    li t0, 128 * FAULT_ELEMENT
+    vmseq.vx v0, v8, t0
+    li t0, FAULT_INDEX
+    vmerge.vxm v24, v8, t0, v0
     li t2, ROW_BASE
     slli t3, s0, 12
     add t2, t2, t3
@@ -542,6 +602,136 @@ second_fault_back:
     li a0, 0x66
     bne a1, t2, fail
     check_three 0x6A
+
+    // strided load of bank 5, two additions on it, indexed store to bank 6, then a load
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (tp), a5
+    vadd.vv v0, v24, v24
+    vadd.vi v0, v0, 1
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(12), t1
+    li t2, LOAD_VALUE
+    li a0, 0x71
+    bne a1, t2, fail
+
+    // v0 is twice v24 plus one
+    vsub.vv v0, v0, v24
+    vsub.vv v0, v0, v24
+    vadd.vi v0, v0, -1
+    check_zero 0x72
+    check_high_rows 0x73, 1
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x74, 32
+
+    // the same with multiplies on the load, the second waiting for the first to leave the
+    // sequencer. A fifth multiply would fill tri_vec's queue and keep the indexed store in the
+    // core.
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    li t4, MUL_FACTOR
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (tp), a5
+    vmul.vx v0, v24, t4
+    vmul.vx v0, v0, t4
+    vmul.vx v0, v0, t4
+    vmul.vx v0, v0, t4
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(13), t1
+    li t2, LOAD_VALUE
+    li a0, 0x75
+    bne a1, t2, fail
+
+    // v0 is 81 times v24
+    vsll.vi v8, v24, 6
+    vsub.vv v0, v0, v8
+    vsll.vi v8, v24, 4
+    vsub.vv v0, v0, v8
+    vsub.vv v0, v0, v24
+    check_zero 0x76
+    indices
+    check_high_rows 0x77, 2
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x78, 32
+
+    // the same with two slides of the load, the second waiting for the permutation unit
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (tp), a5
+    vslideup.vi v0, v24, 1
+    vslidedown.vi v0, v24, 1
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(14), t1
+    li t2, LOAD_VALUE
+    li a0, 0x79
+    bne a1, t2, fail
+
+    // v0 holds strided rows 1 to 31 and zero
+    vmv.x.s t3, v16
+    li t2, 3 * FORM_DELTA
+    sub t3, t3, t2
+    vmv.x.s t2, v0
+    addi t4, t3, 1
+    li a0, 0x7A
+    bne t2, t4, fail
+    element 30
+    addi t4, t3, 31
+    li a0, 0x7B
+    bne t2, t4, fail
+    element 31
+    li a0, 0x7C
+    bnez t2, fail
+    indices
+    check_high_rows 0x7D, 3
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x7E, 32
+
+    // form 12 with a store to a word of bank 3 in place of the load
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (tp), a5
+    vadd.vv v0, v24, v24
+    vadd.vi v0, v0, 1
+    vsuxei32.v v16, (gp), v8
+    sw s0, 4(s1)
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(15), t1
+    lw a1, 4(s1)
+    li a0, 0x81
+    bne a1, s0, fail
+
+    // v0 is twice v24 plus one
+    vsub.vv v0, v0, v24
+    vsub.vv v0, v0, v24
+    vadd.vi v0, v0, -1
+    check_zero 0x82
+    check_high_rows 0x83, 4
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x84, 32
     ret
 
 // HAMMER (every hart but hart 1)
