@@ -611,6 +611,10 @@ module tb_cluster #(
       47: return "vlse32.v, two slides, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
       48: return "vlse32.v, two vadd, vsuxei32.v to bank 6 then sw to bank 3, other harts idle";
       49: return "vlse32.v, two vadd, vsuxei32.v to bank 6 then sw to bank 3, bank 5 hammered";
+      50: return "vlse32.v, five vadd, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      51: return "vlse32.v, five vadd, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      52: return "four vlse32.v, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
+      53: return "four vlse32.v, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

@@ -5,13 +5,14 @@
 // hammer bank 5 with pairs of loads. Forms 1 to 6 cover rows 0 to 31 of bank 5 and the scalar
 // access goes to bank 2 or 3, so it overlaps no element. Forms 7 to 11 begin with a vsse32.v of
 // rows 32 to 63 of bank 5, which passes the fast check, and put the element-checked accesses
-// behind it into idle banks. Forms 12 to 15 begin with a vlse32.v of rows 32 to 63 of bank 5,
-// which passes the fast check, and an instruction on the loaded registers that holds the next
-// one at issue, and a vsuxei32.v of rows 0 to 31 of bank 6 waits behind both in tri_vec's
-// queue. Each figure is t1 - t0 of
+// behind it into idle banks. Forms 12 to 17 begin with a vlse32.v of rows 32 to 63 of bank 5,
+// which passes the fast check. In forms 12 to 16 an instruction on the loaded registers holds
+// the next one at issue, and a vsuxei32.v of rows 0 to 31 of bank 6 waits behind both in
+// tri_vec's queue. Each figure is t1 - t0 of
 //   fence; csrr t0, mcycle; <vector instructions>; <scalar access>; [add]; csrr t1, mcycle
-// and the hammered worst of forms 1 to 4, 7 and 10 to 15 must stay within the idle worst plus
-// the 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK:
+// and the hammered worst of forms 1 to 4, 7 and 10 to 16 must stay within the idle worst plus
+// the 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK.
+// Form 17 is measured against no bound:
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
 //   3: vluxei32.v then amoadd.w and a dependent add
@@ -40,7 +41,11 @@
 //  14: vlse32.v, vslideup.vi and vslidedown.vi of the loaded rows, the second waiting for the
 //      permutation unit, then vsuxei32.v, lw and add
 //  15: form 12 with sw to a word of bank 3 in place of lw and add
-// Hart 1 reports both figures of every form (ACT_REPORT 20 to 49) and checks the loaded
+//  16: form 12 with four vadd.vi, which wait in tri_vec's queue and hold every dispatch
+//      credit of the core
+//  17: four vlse32.v, so that the vsuxei32.v is the fifth pending vector memory instruction
+//      and waits in execute until the first load is done, then lw and add
+// Hart 1 reports both figures of every form (ACT_REPORT 20 to 53) and checks the loaded
 // values, the gathered rows, the counter, vl and element 5 after the untrimmed vle32ff.v, vl
 // and element 7 after the trimmed one, vstart, mtval and mepc at both traps, the words of the
 // vle32.v, the strided loads and what was computed from them, the stored word, and the rows
@@ -199,7 +204,7 @@ main:
 
     // SETUP
     addi sp, sp, -FRAME
-    .irp form, 10, 11, 12, 13, 14, 15
+    .irp form, 10, 11, 12, 13, 14, 15, 16, 17
     sw zero, WORST(\form)(sp)
     .endr
     li a4, BANKX
@@ -232,7 +237,7 @@ main:
     .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
     li \reg, 0
     .endr
-    .irp form, 10, 11, 12, 13, 14, 15
+    .irp form, 10, 11, 12, 13, 14, 15, 16, 17
     sw zero, WORST(\form)(sp)
     .endr
 2:
@@ -249,7 +254,7 @@ main:
     sw s9, IDLE(7)(sp)
     sw s10, IDLE(8)(sp)
     sw s11, IDLE(9)(sp)
-    .irp form, 10, 11, 12, 13, 14, 15
+    .irp form, 10, 11, 12, 13, 14, 15, 16, 17
     lw t0, WORST(\form)(sp)
     sw t0, IDLE(\form)(sp)
     sw zero, WORST(\form)(sp)
@@ -300,6 +305,10 @@ main:
     report_pair 46, 14, s0
     lw s0, WORST(15)(sp)
     report_pair 48, 15, s0
+    lw s0, WORST(16)(sp)
+    report_pair 50, 16, s0
+    lw s0, WORST(17)(sp)
+    report_pair 52, 17, s0
     li s3, 0
     bound 0x11, 1, s4
     bound 0x12, 2, s5
@@ -322,13 +331,15 @@ main:
     bound 0x1E, 14, s0
     lw s0, WORST(15)(sp)
     bound 0x1F, 15, s0
+    lw s0, WORST(16)(sp)
+    bound 0x20, 16, s0
     mv a0, s3
     j tri_finish
 
-// One round of the fifteen forms with round number s0. The worsts of forms 1 to 9 are s4 to s8,
-// a7 and s9 to s11, those of forms 10 to 15 are in their stack slots.
+// One round of the seventeen forms with round number s0. The worsts of forms 1 to 9 are s4 to
+// s8, a7 and s9 to s11, those of forms 10 to 17 are in their stack slots.
 round:
-    // indices with element 20 outside the window, rebuilt because forms 12 to 15 load v24
+    // indices with element 20 outside the window, rebuilt because forms 12 to 17 load v24
     li t0, 128 * FAULT_ELEMENT
     vmseq.vx v0, v8, t0
     li t0, FAULT_INDEX
@@ -732,6 +743,62 @@ second_fault_back:
     vmv.x.s t4, v16
     mv t3, gp
     check_rows 0x84, 32
+
+    // form 12 with three more additions, so that four wait in tri_vec's queue and hold every
+    // dispatch credit of the core
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (tp), a5
+    vadd.vv v0, v24, v24
+    vadd.vi v0, v0, 1
+    vadd.vi v0, v0, 1
+    vadd.vi v0, v0, 1
+    vadd.vi v0, v0, 1
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(16), t1
+    li t2, LOAD_VALUE
+    li a0, 0x85
+    bne a1, t2, fail
+
+    // v0 is twice v24 plus four
+    vsub.vv v0, v0, v24
+    vsub.vv v0, v0, v24
+    vadd.vi v0, v0, -4
+    check_zero 0x86
+    check_high_rows 0x87, 5
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x88, 32
+
+    // four strided loads of bank 5, so that the indexed store is the fifth pending memory
+    // instruction and waits in execute until the first load is done. This form has no bound.
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (tp), a5
+    vlse32.v v24, (tp), a5
+    vlse32.v v24, (tp), a5
+    vlse32.v v24, (tp), a5
+    vsuxei32.v v16, (gp), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(17), t1
+    li t2, LOAD_VALUE
+    li a0, 0x89
+    bne a1, t2, fail
+    check_high_rows 0x8A, 6
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x8B, 32
     ret
 
 // HAMMER (every hart but hart 1)
