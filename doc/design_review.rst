@@ -771,3 +771,84 @@ and 63 are the cases that led to the change, and rows 64 to 68 the review's find
      - minor
      - The port description says that they may change while the request waits.
      - ``test-top``: vec_mem, vreuse1 to vreuse3 (register reads checked through Spike)
+
+Review of the hand-over at queue entry
+--------------------------------------
+
+The change that hands every vector memory instruction to tri_vlsu as it enters tri_vec's queue,
+and issues it separately, was reviewed on its plan and RTL by a reviewer with no part in it, who
+worked cases through it and timed sequences on the cluster testbench. Row 69 is the case that led
+to the change, row 70 a case of the same cause, and rows 71 to 75 the review's further
+findings. The review found row 70 too, in a tree that did not yet hold its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 69
+     - ``vlse32.v`` from a bank that 15 harts hammer (it passes the fast check), then
+       ``vadd.vv`` on the loaded data and ``vadd.vi``, then ``vsuxei32.v`` into an idle bank and
+       an unrelated ``lw``. tri_vec issues only the head of its queue, ``vadd.vi`` waits there
+       for the ALU, and the indexed store is not handed to tri_vlsu, so its check and the load
+       wait about 1,300 cycles for the hammered bank. The same holds behind an instruction that
+       waits for the multiply-divide sequencer, the permutation unit or a tag.
+     - serious
+     - tri_vec hands every vector memory instruction to tri_vlsu in the cycle it enters the
+       queue and signals its issue later. tri_vlsu checks it at once and starts it only once
+       issued. A mask or index read of an instruction not yet issued is granted once no tag
+       and no queue entry ahead of it has the register left to write, and the queue records
+       each entry's writes as it enters.
+     - ``test-top``: vidx_hammer (forms 12 to 16); ``unit-vec``: the mask_wait and
+       mask_ahead cases; ``unit-vlsu``: the cases issued late
+   * - 70
+     - Four vector arithmetic instructions wait at issue behind an instruction that waits for
+       the hammered load, and hold the core's four dispatch credits, so the indexed store
+       waits in execute for a credit and is not handed over. Measured by the review: 45 idle
+       and 287 hammered cycles to the ``lw``.
+     - serious
+     - Vector loads and stores take no dispatch credit. The core's limit of four pending
+       memory instructions bounds them, and tri_vec has four queue entries for them beside
+       the four of the credits.
+     - ``test-top``: vidx_hammer (form 17); cover ``c_vec_queue_full_memory``
+   * - 71
+     - Four hammered ``vlse32.v``, then ``vluxei32.v`` and ``lw``: the fifth memory
+       instruction waits in execute until the oldest is done, and so its check does too.
+       Measured by the review: 48 idle and 1,016 hammered cycles.
+     - serious
+     - None in this change. Four pending memory instructions are a limit of the core and of
+       tri_vlsu, and more entries would only move the limit. The specification lists the wait
+       among those outside the scalar bound, and the README lists it as a known limit.
+     - ``test-top``: vidx_hammer (form 18, measured against no bound)
+   * - 72
+     - tb_vec, tb_vsmoke and tb_vlsu still used the old port, and tb_vlsu never issued, so
+       three CI suites failed.
+     - serious
+     - The models and drivers hand over at entry and issue later, in order, with late issues
+       drawn at random.
+     - ``unit-vec``, ``unit-vsmoke``, ``unit-vlsu``
+   * - 73
+     - The bound of the check report was given as 5 + n cycles after the hand-over, while the
+       check walker launches in the next cycle, and a probe raised before the hand-over delays
+       the launch.
+     - minor
+     - The specification gives 6 + n cycles after the hand-over and counts each cycle the
+       unit still answers such a probe.
+     - ``unit-vlsu``: the report bound of every case
+   * - 74
+     - An access behind an older access that is not yet checked is handed over only after that
+       access's report, so it also waits for the writers of the older access's mask and index
+       registers, which the bound did not say.
+     - minor
+     - The specification says so.
+     - ``test-top``: vidx_hammer (form 11)
+   * - 75
+     - vec.rst, units.rst and vlsu.rst still described the hand-over at issue.
+     - minor
+     - They describe the hand-over at entry, the issue signal and the read grants before
+       issue.
+     - none (documents)

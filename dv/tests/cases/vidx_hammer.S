@@ -80,9 +80,9 @@
 #define SPARE_VALUE 0x5AFE0006
 #define SHARED_ROW 5
 #define MUL_FACTOR 3
-#define FRAME 96
+#define FRAME 112
 #define IDLE(form) (4 * ((form) - 1))
-#define WORST(form) (64 + 4 * ((form) - 10))
+#define WORST(form) (IDLE(18) + 4 * ((form) - 10))
 
 // Keeps the larger of a figure and a running worst
 .macro worst reg, value

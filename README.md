@@ -232,7 +232,8 @@ The documents named in the items give the details. No known issue is data corrup
 
 - DMA reaches 85.7% of the AXI read bandwidth when software spins on one scratchpad word, against 96.9% at tri_sync barriers (`make test-top-long`, dma_accept_spin, and `make test-top`, dma_accept), because a bank kept busy by scalar polling grants bulk traffic once in every AGE_LIMIT + 1 cycles and a waiting DMA word holds its lane and the quad FIFO, so software should wait for other harts at the barriers of tri_sync with WFI (`doc/dma.rst`).
 - A strided vector access whose stride register was just written waits in decode until the value is in a flop, because its stride product is formed in decode (`doc/core.rst`).
-- An indexed access reports the whole address space as its range, so younger scalar accesses wait for the overlap probe, up to 10 cycles when the access has started and more for each indexed access still waiting behind it, whose mask and index registers the probe may read again. A vector access left to the element checks holds younger instructions and interrupts until its check report, at most 5 + n cycles after tri_vlsu takes it for n element steps, plus the cycles its mask and index reads wait, which follow an older load when that load writes those registers (`doc/interface.rst`, `doc/vlsu.rst`, `doc/core.rst`).
+- An indexed access reports the whole address space as its range, so younger scalar accesses wait for the overlap probe, up to 10 cycles when the access has started and more for each indexed access still waiting behind it, whose mask and index registers the probe may read again. A vector access left to the element checks holds younger instructions and interrupts until its check report, at most 6 + n cycles after tri_vec takes it from the core for n element steps, plus the cycles its mask and index reads wait, which follow an older instruction when that instruction writes those registers, a load of them following its bank's traffic (`doc/interface.rst`, `doc/vlsu.rst`, `doc/core.rst`).
+- A fifth vector load or store waits in execute until the oldest of the four pending ones is done, and that wait follows the oldest one's bank grants, so the element check of a fifth access, and the younger instructions and interrupts behind it, wait for other sources' traffic. Four pending memory instructions are a limit of tri_core_vmem and tri_vlsu (`doc/interface.rst`, Latency bound).
 - An access left to the element checks reads its mask and index registers twice, once for the checks and again when it starts, so its first request comes one cycle later per such register. An indexed access also reads the index registers that hold only elements below vstart, which delays its check report by one cycle each (`doc/vlsu.rst`).
 - A unit-stride or strided access whose byte range, as the core computes it from vl, leaves the address space covers every address until it is done, because tri_vlsu reports the whole address space as the range of every access (`doc/core.rst`).
 - The vector ALU and multiplier hold their source registers until done when the vs1 and vs2 groups overlap, because the two operands reach a shared register at different steps, and a masked instruction whose source group holds v0 keeps v0 until done (`doc/vec.rst`).
