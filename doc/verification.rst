@@ -1271,7 +1271,15 @@ formatted with Verible. M64 and M65 moved with their lines from ``tri_vlsu_agen.
 ``tri_vlsu_walk.v`` when the element walker became a module of its own, and M67 took the
 current number of its line in ``tri_vlsu.v``. M63 and M68 moved again when tri_vlsu began to
 check instructions ahead of older ones, and M67 now changes the reset value of ``vd_reg`` in
-``tri_vlsu.v``. No row was added or removed for these moves.
+``tri_vlsu.v``. M49 moved again when tri_vec's queue began to record the writes of its entries
+and to hand memory instructions over as they enter. No row was added or removed for these
+moves.
+
+M87 was added by hand with that change. It reverses the age compare by which a mask or index
+read of a memory instruction that has not issued waits for the queue entries ahead of it, so
+the read no longer waits for an older instruction in the queue that writes v0. The tb_vec
+case ``mask_wait_queue_e32m1_1089`` kills it, and the checker assertion
+``a_vlsu_early_read_after_writer`` fires at its first early read.
 
 - eqy proves rows whose change is combinational or cut back by the logic around it (M05,
   M10, M14, M24, M39, M40 and M68).
