@@ -14,6 +14,7 @@ module tri_core_vec_checker #(
     input logic        m_vec_check_valid,
     input logic        m_vec_check_fault,
     input logic        m_vec_check_trim,
+    input logic        m_vec_range_valid,
     input logic        m_vec_done_valid,
     input logic        m_vec_probe_valid,
     input logic [29:0] m_vec_probe_word,
@@ -49,6 +50,7 @@ module tri_core_vec_checker #(
 
   int outstanding;
   int results_due;
+  int ranges_due;
   int accesses_pending;
   int accesses_unchecked;
 
@@ -56,6 +58,7 @@ module tri_core_vec_checker #(
     if (!rst_n) begin
       outstanding        <= 0;
       results_due        <= 0;
+      ranges_due         <= 0;
       accesses_pending   <= 0;
       accesses_unchecked <= 0;
     end else begin
@@ -66,6 +69,8 @@ module tri_core_vec_checker #(
       accesses_pending <= accesses_pending +
                           int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
                           int'(m_vec_done_valid);
+      ranges_due <= ranges_due + int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
+                    int'(m_vec_range_valid);
       accesses_unchecked <= accesses_unchecked +
                             int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
                             int'(m_vec_check_valid);
@@ -98,6 +103,9 @@ module tri_core_vec_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_done_valid |->
                    accesses_unchecked - int'(m_vec_check_valid) < accesses_pending);
+  // and no earlier than the cycle of its range
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_vec_done_valid |-> ranges_due - int'(m_vec_range_valid) < accesses_pending);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_vec_check_valid && m_vec_check_trim |-> !m_vec_check_fault);
 
@@ -163,6 +171,7 @@ bind tri_core tri_core_vec_checker #(
     .m_vec_check_valid(m_vec_check_valid),
     .m_vec_check_fault(m_vec_check_fault),
     .m_vec_check_trim (m_vec_check_trim),
+    .m_vec_range_valid(m_vec_range_valid),
     .m_vec_done_valid (m_vec_done_valid),
     .m_vec_probe_valid(m_vec_probe_valid),
     .m_vec_probe_word (m_vec_probe_word),

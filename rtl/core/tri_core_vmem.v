@@ -82,9 +82,10 @@ module tri_core_vmem #(
       reg [6:0] fault_vstart_reg;
 
       // POINTERS
-      // Every entry gets exactly one check report, clean or with its first fault, before it
-      // is done.
-      wire range_step = range_valid || (done_valid && range_ptr_reg == head_reg);
+      // Every entry gets exactly one check report, clean or with its first fault, and one
+      // range, each no later than its done. With all four entries reported the range pointer
+      // equals the head, so only a range report may move it.
+      wire range_step = range_valid;
 
       always @(posedge clk) begin
         if (!rst_n) begin
