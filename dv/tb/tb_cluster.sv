@@ -615,6 +615,8 @@ module tb_cluster #(
       51: return "vlse32.v, five vadd, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
       52: return "four vlse32.v, vsuxei32.v to bank 6 then lw from bank 2, other harts idle";
       53: return "four vlse32.v, vsuxei32.v to bank 6 then lw from bank 2, bank 5 hammered";
+      54: return "three vlse32.v, vsuxei32.v to banks 6 and 7 then lw from bank 2, other harts idle";
+      55: return "three vlse32.v, vsuxei32.v to banks 6 and 7 then lw from bank 2, bank 5 hammered";
       default: return $sformatf("report %0d", code);
     endcase
   endfunction

@@ -10,9 +10,9 @@
 // the next one at issue, and a vsuxei32.v of rows 0 to 31 of bank 6 waits behind both in
 // tri_vec's queue. Each figure is t1 - t0 of
 //   fence; csrr t0, mcycle; <vector instructions>; <scalar access>; [add]; csrr t1, mcycle
-// and the hammered worst of forms 1 to 4, 7 and 10 to 16 must stay within the idle worst plus
-// the 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus FIRST_SLACK.
-// Form 17 is measured against no bound:
+// and the hammered worst of forms 1 to 4, 7, 10 to 16 and 18 must stay within the idle worst
+// plus the 40-cycle load bound, that of forms 5, 6, 8 and 9 within the idle worst plus
+// FIRST_SLACK. Form 17 is measured against no bound:
 //   1: vsuxei32.v then lw and a dependent add
 //   2: vluxei32.v then sw
 //   3: vluxei32.v then amoadd.w and a dependent add
@@ -45,7 +45,10 @@
 //      credit of the core
 //  17: four vlse32.v, so that the vsuxei32.v is the fifth pending vector memory instruction
 //      and waits in execute until the first load is done, then lw and add
-// Hart 1 reports both figures of every form (ACT_REPORT 20 to 53) and checks the loaded
+//  18: vlse32.v of rows 0 to 31 of bank 6, of rows 32 to 63 of bank 5 and of bank 6 again,
+//      vsuxei32.v into bank 6 and vsuxei32.v into bank 7, which enters once the first load is
+//      done, then lw and add
+// Hart 1 reports both figures of every form (ACT_REPORT 20 to 55) and checks the loaded
 // values, the gathered rows, the counter, vl and element 5 after the untrimmed vle32ff.v, vl
 // and element 7 after the trimmed one, vstart, mtval and mepc at both traps, the words of the
 // vle32.v, the strided loads and what was computed from them, the stored word, and the rows
@@ -82,7 +85,7 @@
 #define MUL_FACTOR 3
 #define FRAME 112
 #define IDLE(form) (4 * ((form) - 1))
-#define WORST(form) (IDLE(18) + 4 * ((form) - 10))
+#define WORST(form) (IDLE(19) + 4 * ((form) - 10))
 
 // Keeps the larger of a figure and a running worst
 .macro worst reg, value
@@ -204,7 +207,7 @@ main:
 
     // SETUP
     addi sp, sp, -FRAME
-    .irp form, 10, 11, 12, 13, 14, 15, 16, 17
+    .irp form, 10, 11, 12, 13, 14, 15, 16, 17, 18
     sw zero, WORST(\form)(sp)
     .endr
     li a4, BANKX
@@ -237,7 +240,7 @@ main:
     .irp reg, s4, s5, s6, s7, s8, a7, s9, s10, s11
     li \reg, 0
     .endr
-    .irp form, 10, 11, 12, 13, 14, 15, 16, 17
+    .irp form, 10, 11, 12, 13, 14, 15, 16, 17, 18
     sw zero, WORST(\form)(sp)
     .endr
 2:
@@ -254,7 +257,7 @@ main:
     sw s9, IDLE(7)(sp)
     sw s10, IDLE(8)(sp)
     sw s11, IDLE(9)(sp)
-    .irp form, 10, 11, 12, 13, 14, 15, 16, 17
+    .irp form, 10, 11, 12, 13, 14, 15, 16, 17, 18
     lw t0, WORST(\form)(sp)
     sw t0, IDLE(\form)(sp)
     sw zero, WORST(\form)(sp)
@@ -309,6 +312,8 @@ main:
     report_pair 50, 16, s0
     lw s0, WORST(17)(sp)
     report_pair 52, 17, s0
+    lw s0, WORST(18)(sp)
+    report_pair 54, 18, s0
     li s3, 0
     bound 0x11, 1, s4
     bound 0x12, 2, s5
@@ -333,13 +338,15 @@ main:
     bound 0x1F, 15, s0
     lw s0, WORST(16)(sp)
     bound 0x20, 16, s0
+    lw s0, WORST(18)(sp)
+    bound 0x21, 18, s0
     mv a0, s3
     j tri_finish
 
-// One round of the seventeen forms with round number s0. The worsts of forms 1 to 9 are s4 to
-// s8, a7 and s9 to s11, those of forms 10 to 17 are in their stack slots.
+// One round of the eighteen forms with round number s0. The worsts of forms 1 to 9 are s4 to
+// s8, a7 and s9 to s11, those of forms 10 to 18 are in their stack slots.
 round:
-    // indices with element 20 outside the window, rebuilt because forms 12 to 17 load v24
+    // indices with element 20 outside the window, rebuilt because forms 12 to 18 load v24
     li t0, 128 * FAULT_ELEMENT
     vmseq.vx v0, v8, t0
     li t0, FAULT_INDEX
@@ -799,6 +806,37 @@ second_fault_back:
     vmv.x.s t4, v16
     mv t3, gp
     check_rows 0x8B, 32
+
+    // strided loads of bank 6, of bank 5 and of bank 6 again and an indexed store to bank 6
+    // fill the four pending entries, and an indexed store to bank 7 takes the first load's
+    // entry once that load is done, while the load of bank 5 still waits for its grants
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+    li t3, BANKZ
+    fence
+    csrr t0, mcycle
+    vlse32.v v24, (gp), a5
+    vlse32.v v24, (tp), a5
+    vlse32.v v24, (gp), a5
+    vsuxei32.v v16, (gp), v8
+    vsuxei32.v v16, (t3), v8
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot WORST(18), t1
+    li t2, LOAD_VALUE
+    li a0, 0x8C
+    bne a1, t2, fail
+
+    // v24 holds the rows of bank 6 before this form's store
+    check_high_rows 0x8D, 1
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows 0x8E, 32
+    vmv.x.s t4, v16
+    li t3, BANKZ
+    check_rows 0x8F, 32
     ret
 
 // HAMMER (every hart but hart 1)
