@@ -779,7 +779,8 @@ The change that hands every vector memory instruction to tri_vlsu as it enters t
 and issues it separately, was reviewed on its plan and RTL by a reviewer with no part in it, who
 worked cases through it and timed sequences on the cluster testbench. Row 69 is the case that led
 to the change, row 70 a case of the same cause, and rows 71 to 75 the review's further
-findings. The review found row 70 too, in a tree that did not yet hold its fix.
+findings. The review found row 70 too, in a tree that did not yet hold its fix. Row 76 is a
+fault in the core that the forms added for row 71 showed.
 
 .. list-table::
    :header-rows: 1
@@ -803,8 +804,9 @@ findings. The review found row 70 too, in a tree that did not yet hold its fix.
        issued. A mask or index read of an instruction not yet issued is granted once no tag
        and no queue entry ahead of it has the register left to write, and the queue records
        each entry's writes as it enters.
-     - ``test-top``: vidx_hammer (forms 12 to 16); ``unit-vec``: the mask_wait and
-       mask_ahead cases; ``unit-vlsu``: the cases issued late
+     - ``test-top``: vidx_hammer (forms 12 to 15, no form for a tag, because at most six
+       of the eight tags can wait for the load); ``unit-vec``: the mask_wait and mask_ahead
+       cases; ``unit-vlsu``: the cases issued late
    * - 70
      - Four vector arithmetic instructions wait at issue behind an instruction that waits for
        the hammered load, and hold the core's four dispatch credits, so the indexed store
@@ -814,7 +816,7 @@ findings. The review found row 70 too, in a tree that did not yet hold its fix.
      - Vector loads and stores take no dispatch credit. The core's limit of four pending
        memory instructions bounds them, and tri_vec has four queue entries for them beside
        the four of the credits.
-     - ``test-top``: vidx_hammer (form 17); cover ``c_vec_queue_full_memory``
+     - ``test-top``: vidx_hammer (form 16); cover ``c_vec_queue_full_memory``
    * - 71
      - Four hammered ``vlse32.v``, then ``vluxei32.v`` and ``lw``: the fifth memory
        instruction waits in execute until the oldest is done, and so its check does too.
@@ -823,7 +825,7 @@ findings. The review found row 70 too, in a tree that did not yet hold its fix.
      - None in this change. Four pending memory instructions are a limit of the core and of
        tri_vlsu, and more entries would only move the limit. The specification lists the wait
        among those outside the scalar bound, and the README lists it as a known limit.
-     - ``test-top``: vidx_hammer (form 18, measured against no bound)
+     - ``test-top``: vidx_hammer (form 17, measured against no bound)
    * - 72
      - tb_vec, tb_vsmoke and tb_vlsu still used the old port, and tb_vlsu never issued, so
        three CI suites failed.
@@ -852,3 +854,13 @@ findings. The review found row 70 too, in a tree that did not yet hold its fix.
      - They describe the hand-over at entry, the issue signal and the read grants before
        issue.
      - none (documents)
+   * - 76
+     - Three strided loads and an indexed store pending, all four with their ranges reported,
+       so the core's range pointer equals the head. The first load's done moved the pointer
+       on, the next indexed store's range was written to the wrong entry, and a younger ``lw``
+       that overlaps nothing waited for that store's done, behind a hammered load.
+     - serious
+     - The range pointer moves only on a range report, which tri_vlsu sends for every access
+       no later than its done. The core's checker asserts that order.
+     - ``test-top``: vidx_hammer (form 18); bound checker of ``tri_core`` (done after the
+       range)

@@ -105,12 +105,13 @@ every block in `doc/implementation.rst`.
 | Crossbar with the real tri_bank, seeds 1 to 5 | no failure | 595,334 to 596,494 checks passed each, 0 failed | `make unit-xbar-realbank SEED=<seed>` | 1ce45ff |
 | External debug cases at the top level, both builds | pass | 33 of the 34 debug cases of the default build pass (those now split between `make test-top` and `make test-top-long`) and the nine debug cases of the minimal build pass; dbgr_reset_edge fails in its calibration stimulus and is listed in `dv/known_failures.txt` | `make test-top`, `make test-top-long`, `make test-top-minimal` | b920096, from random initial state |
 | Release 1.0 figures rerun with debug, from random initial state | unchanged | every LATENCY, BARRIER, BANDWIDTH and RATE line equal to release 1.0's (load-to-use 2 / 5 and 3 / 6, hammers 32 / 32 / 32 / 34, barrier 4, dma_accept 96.9% with worst 22, raster 12.4%, kernel 60.9%, minimal dma_accept 97.7%) | `make test-top`, `make test-top-long`, `make test-top-minimal` | b920096 |
-| Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 44 / 44 (indexed store, then lw), 42 / 42 (indexed load, then sw), 46 / 46 (indexed load, then amoadd.w), 42 / 42 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | 5e2fa3c |
-| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the check report releases it) | 42 / 42; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | 5e2fa3c |
-| Behind a fast-checked vsse32.v into the hammered bank: vsuxei32.v into an idle bank then lw, idle / hammered | at most the idle time plus 40 cycles | 46 / 46; 81 / 1,690 on 7373ccb | `make test-top` (vidx_hammer) | 5e2fa3c |
-| Behind the fast-checked vsse32.v into the hammered bank: a fast-checked vle32.v, vsuxei32.v and lw; and two waiting indexed stores then lw of a word the first does not write, idle / hammered | at most the idle time plus 40 cycles | 50 / 50 and 90 / 107; 87 / 1,940 and 120 / 1,964 on 7373ccb | `make test-top` (vidx_hammer) | 5e2fa3c |
-| Behind a fast-checked vlse32.v of the hammered bank and an instruction on the loaded registers that the ALU, the multiply-divide sequencer or the permutation unit holds at issue: vsuxei32.v into an idle bank then lw, and in the ALU form also then sw, idle / hammered | at most the idle time plus 40 cycles | 47 / 47 (ALU), 50 / 50 (multiply-divide), 47 / 47 (permutation), 45 / 45 (ALU, then sw); 87 / 1,900, 103 / 1,957, 102 / 1,956 and 85 / 1,939 on 0904eb0 | `make test-top` (vidx_hammer) | 5e2fa3c |
-| Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 36 / 34, 36 / 36, 18 / 18; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | 5e2fa3c |
+| Scalar load, store or AMO behind an element-checked vector access to rows 0 to 31 of a bank that 15 harts hammer, idle / hammered | at most the idle time plus 40 cycles | 44 / 44 (indexed store, then lw), 42 / 42 (indexed load, then sw), 44 / 44 (indexed load, then amoadd.w), 42 / 42 (strided store failing the fast check, then lw); the first 53 / 1,705 on f964ad6 | `make test-top` (vidx_hammer) | a0b18d7 |
+| Scalar load behind a vle32ff.v of a row with one word in the hammered bank, idle / hammered | at most the idle time plus 4 cycles (the check report releases it) | 44 / 42; 54 / 176 with the tri_core_vmem of 84f2215's parent | `make test-top` (vidx_hammer) | a0b18d7 |
+| Behind a fast-checked vsse32.v into the hammered bank: vsuxei32.v into an idle bank then lw, idle / hammered | at most the idle time plus 40 cycles | 46 / 46; 81 / 1,690 on 7373ccb | `make test-top` (vidx_hammer) | a0b18d7 |
+| Behind the fast-checked vsse32.v into the hammered bank: a fast-checked vle32.v, vsuxei32.v and lw; and two waiting indexed stores then lw of a word the first does not write, idle / hammered | at most the idle time plus 40 cycles | 52 / 52 and 89 / 105; 87 / 1,940 and 120 / 1,964 on 7373ccb | `make test-top` (vidx_hammer) | a0b18d7 |
+| Behind a fast-checked vlse32.v of the hammered bank and an instruction on the loaded registers that the ALU, the multiply-divide sequencer or the permutation unit holds at issue: vsuxei32.v into an idle bank then lw, in the ALU form also then sw, and with four additions that hold every dispatch credit; and three loads, the middle one of the hammered bank, then indexed stores into two idle banks and lw, idle / hammered | at most the idle time plus 40 cycles | 48 / 48 (ALU), 51 / 51 (multiply-divide), 49 / 49 (permutation), 45 / 45 (ALU, then sw), 55 / 55 (credits held), 115 / 109 (three loads); 87 / 1,941, 105 / 1,960, 103 / 1,942, 86 / 1,867, 112 / 1,956 and 196 / 2,048 on 0904eb0 | `make test-top` (vidx_hammer) | a0b18d7 |
+| Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 34 / 34, 36 / 36, 18 / 18; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | a0b18d7 |
+| Four loads of the hammered bank, then vsuxei32.v as the fifth pending vector memory instruction and lw, idle / hammered | no bound (known limit: the fifth waits in execute until the first load is done) | 90 / 1,861; 187 / 7,428 on 0904eb0, where the lw also waited for the store's done | `make test-top` (vidx_hammer) | a0b18d7 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,511 / 99.5% of 2,328, no exclusion; every cover point (131 of 131 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 18cf55d |
 | tri_core synthesized alone with debug and the check report | 300 ps of setup slack, 60,000 cells of a unit | +940.3 ps at WC, +1383.5 at BC, 62,019 cells | `make synth BLOCK=tri_core` | 39ed1e5 |
