@@ -545,7 +545,7 @@ logs one, and otherwise its elements only update the reference copy of the regis
      - Spike commit logs, vector register writes
    * - vidx_hammer
      - Hart 1 times ``fence; csrr t0, mcycle; <vector instructions>; <scalar access>; [add];
-       csrr t1, mcycle`` in fifteen forms. Forms 1 to 6 access rows 0 to 31 of bank 5:
+       csrr t1, mcycle`` in eighteen forms. Forms 1 to 6 access rows 0 to 31 of bank 5:
        ``vsuxei32.v`` then lw and add, ``vluxei32.v`` then sw or amoadd.w, ``vsse32.v`` whose
        rows 0 to 15 lie under a locked PMP entry, so that it fails the fast check, then lw,
        ``vsuxei32.v`` faulting at element 20 up to the trap handler, and ``vle32ff.v`` of row 0,
@@ -563,7 +563,12 @@ logs one, and otherwise its elements only update the reference copy of the regis
        ``vslideup.vi`` in the permutation unit, each followed by lw, and the ALU form again
        followed by sw. No form waits for a tag. The core keeps at most three memory
        instructions pending ahead of the indexed store, and each unit holds one waiting
-       instruction, so at most six of the eight tags can wait for the load. It runs each form first with
+       instruction, so at most six of the eight tags can wait for the load. Form 16 puts four
+       ``vadd.vi`` in tri_vec's queue, which hold every dispatch credit, form 17 puts four
+       ``vlse32.v`` ahead of the ``vsuxei32.v``, which as the fifth pending memory instruction
+       waits in execute until the first is done, and form 18 loads bank 6, bank 5 and bank 6
+       again before indexed stores into banks 6 and 7, the second of which takes the pending
+       entry that the first load frees. It runs each form first with
        the other harts parked at barrier 0, then 800 cycles after they start hammering bank 5
        with pairs of lw, and prints the worst of both (``LATENCY`` lines). The hammered worst
        of the forms ending in a scalar access must stay within the idle worst plus the
@@ -573,7 +578,7 @@ logs one, and otherwise its elements only update the reference copy of the regis
        gathered rows, the AMO's old value, vl and the loaded elements after both
        fault-only-first loads, vstart, mtval and mepc at both faults, the rows stored before
        them, the strided loads of forms 12 to 15 and the sums, products and slides made from
-       them are checked
+       them are checked. Form 17 is measured against no bound
      - doc/interface.rst vector memory rules and latency bound, model
 
 All eighteen are in the default build's top-level list, and vmem_smoke, vidx_bank, vregion,
