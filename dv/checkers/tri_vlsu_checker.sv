@@ -385,6 +385,15 @@ module tri_vlsu_report_checker (
     input logic accept_checked,
     input logic issue,
     input logic start,
+    input logic rd_valid,
+    input logic rd_last,
+    input logic [1:0] rd_slot,
+    input logic wr_valid,
+    input logic [1:0] wr_slot,
+    input logic alloc,
+    input logic [1:0] alloc_slot,
+    input logic done,
+    input logic [1:0] done_slot,
     input logic check_valid,
     input logic check_fault,
     input logic check_trim,
@@ -439,6 +448,38 @@ module tri_vlsu_report_checker (
   a_vlsu_start_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> started < issued);
 
+  // Slots issued and not yet done, numbered like the acceptances. Before its issue an
+  // instruction reads only its mask and index registers, for its checks or a probe, and never
+  // marks a read last.
+  logic [3:0] issued_slot;
+  logic [1:0] issue_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_slot <= '0;
+      issue_slot  <= '0;
+    end else begin
+      if (done) issued_slot[done_slot] <= 1'b0;
+      if (issue) begin
+        issued_slot[issue_slot] <= 1'b1;
+        issue_slot <= issue_slot + 2'd1;
+      end
+    end
+  end
+
+  a_vlsu_last_read_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_last |-> issued_slot[rd_slot]);
+
+  a_vlsu_write_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> issued_slot[wr_slot]);
+
+  a_vlsu_request_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> issued_slot[alloc_slot]);
+
+  a_vlsu_done_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> issued_slot[done_slot]);
+
   a_vlsu_quiet_behind_unchecked :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !unchecked_open);
 
@@ -465,6 +506,15 @@ bind tri_vlsu tri_vlsu_report_checker u_report_checker (
     .accept_checked(s_req_checked),
     .issue         (s_issue),
     .start         (start_now),
+    .rd_valid      (m_rd_valid),
+    .rd_last       (m_rd_last),
+    .rd_slot       (m_rd_slot),
+    .wr_valid      (m_wr_valid),
+    .wr_slot       (m_wr_slot),
+    .alloc         (c_issue),
+    .alloc_slot    (c_slot_reg),
+    .done          (m_done),
+    .done_slot     (m_done_slot),
     .check_valid   (m_check_valid),
     .check_fault   (m_check_fault),
     .check_trim    (m_check_trim),

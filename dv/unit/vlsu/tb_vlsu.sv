@@ -130,6 +130,7 @@ module tb_vlsu;
   logic [                               7:0] s_req_vl;
   logic [                               7:0] s_req_vstart;
   logic                                      s_req_checked;
+  logic                                      s_issue;
   logic [                               1:0] m_rd_slot;
   logic [                               1:0] m_wr_slot;
   logic [                               1:0] m_done_slot;
@@ -191,6 +192,7 @@ module tb_vlsu;
       .s_req_vl           (s_req_vl),
       .s_req_vstart       (s_req_vstart),
       .s_req_checked      (s_req_checked),
+      .s_issue            (s_issue),
       .m_rd_slot          (m_rd_slot),
       .m_rd_valid         (m_rd_valid),
       .s_rd_grant         (s_rd_grant),
@@ -248,11 +250,13 @@ module tb_vlsu;
   int passed = 0;
   int failed = 0;
   string case_name = "reset";
+  // Prefix of the case names in the late_issue pass
+  string pass_prefix = "";
   int case_errors = 0;
   int total_errors = 0;
 
   task automatic error(string msg);
-    if (case_errors < 6) $display("CASE %s: FAIL %s", case_name, msg);
+    if (case_errors < 6) $display("CASE %s%s: FAIL %s", pass_prefix, case_name, msg);
     case_errors++;
     total_errors++;
   endtask
@@ -1000,6 +1004,7 @@ module tb_vlsu;
     bit [NREGS-1:0] regs_read;
     bit [NREGS-1:0] regs_read_twice;
     longint copies_cycle;  // last grant of the sequencer's index reads
+    int number;  // acceptances since reset before this one, which is also its issue number
   } accepted_t;
 
   // What the model expects of one check report
@@ -1031,6 +1036,91 @@ module tb_vlsu;
   int instr_flight = 0;
   int accepts_since_reset = 0;
   int multi_max_flight;
+
+  // ISSUE DRIVER
+  // tri_vec issues the accepted instructions in order, at most one per cycle, each once a delay
+  // drawn at its acceptance has passed. The delay counts from the cycle after the acceptance,
+  // the earliest issue. A long one stands for an older instruction that holds the head of
+  // tri_vec's queue. The delays come from a generator of their own, so the cases draw the same
+  // instructions whatever the delays.
+  bit [31:0] issue_rng_state = 32'h2545_f491;
+  int issue_short_max = 3;
+  int issue_long_percent = 5;
+  int issue_long_min = 50;
+  int issue_long_max = 400;
+  // Set for the late_issue pass, in which most delays are long
+  bit issue_late = 1'b0;
+  localparam int LATE_PERCENT = 75;
+  // Only the first instruction of a case draws a delay, and the others are issued right behind it
+  bit issue_burst = 1'b0;
+  // Delays of the next accepted instructions, taken before any drawn one
+  int issue_fixed[$];
+  longint issue_due[$];
+  // Issue cycle by issue number since reset
+  longint issued_at[int];
+  int issues_since_reset = 0;
+  int long_issues = 0;
+
+  function automatic bit [31:0] issue_random();
+    issue_rng_state ^= issue_rng_state << 13;
+    issue_rng_state ^= issue_rng_state >> 17;
+    issue_rng_state ^= issue_rng_state << 5;
+    return issue_rng_state;
+  endfunction
+
+  function automatic int issue_delay(bit first_of_case);
+    int percent;
+    if (issue_fixed.size() != 0) return issue_fixed.pop_front();
+    if (issue_burst && !first_of_case) return 0;
+    percent = issue_late ? LATE_PERCENT : issue_long_percent;
+    if (int'(issue_random() % 100) < percent) begin
+      long_issues++;
+      return issue_long_min + int'(issue_random() % 32'(issue_long_max - issue_long_min + 1));
+    end
+    return int'(issue_random() % 32'(issue_short_max + 1));
+  endfunction
+
+  task automatic issue_knobs(int short_max, int long_percent, bit burst);
+    issue_short_max = short_max;
+    issue_long_percent = long_percent;
+    issue_burst = burst;
+  endtask
+
+  task automatic issue_knobs_default();
+    issue_knobs(3, 5, 1'b0);
+  endtask
+
+  initial begin
+    s_issue = 1'b0;
+    forever begin
+      @(negedge clk);
+      s_issue = rst_n && issue_due.size() != 0 && cycle >= issue_due[0];
+      if (s_issue) void'(issue_due.pop_front());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_due.delete();
+      issued_at.delete();
+      issues_since_reset = 0;
+    end else if (s_issue) begin
+      issued_at[issues_since_reset] = cycle;
+      issues_since_reset++;
+    end
+  end
+
+  // The cycle in which instruction n of the case was issued, or -1. It acts from the next cycle.
+  function automatic longint issue_cycle(int n);
+    if (n < 0 || n >= accepted.size() || !issued_at.exists(accepted[n].number)) return -1;
+    return issued_at[accepted[n].number];
+  endfunction
+
+  function automatic bit entry_issued(int n);
+    longint c;
+    c = issue_cycle(n);
+    return c >= 0 && c < cycle;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1099,6 +1189,33 @@ module tb_vlsu;
   // takes a check report and a done of the same instruction in one cycle.
   always @(posedge clk) begin
     if (rst_n) begin
+      // Before its issue an instruction reads only its mask and index registers, for its checks
+      // and the probe, and never marks a read last. It writes no register, sends no request
+      // and is not done.
+      if (m_rd_valid) begin
+        int n;
+        n = entry_of_slot(int'(m_rd_slot));
+        if (n >= 0 && !entry_issued(n)) begin
+          if (accepted[n].checked)
+            error($sformatf("read of v%0d by checked instruction %0d before its issue", m_rd_reg,
+                            n));
+          else if (m_rd_last || !selects_of(accepted[n].d)[m_rd_reg])
+            error($sformatf("read of v%0d last %b by instruction %0d before its issue", m_rd_reg,
+                            m_rd_last, n));
+        end
+      end
+      if (m_wr_valid) begin
+        int n;
+        n = entry_of_slot(int'(m_wr_slot));
+        if (n >= 0 && !entry_issued(n))
+          error($sformatf("write of v%0d by instruction %0d before its issue", m_wr_reg, n));
+      end
+      if (m_mem_req_valid && !entry_issued(done_valid_count))
+        error($sformatf("request while instruction %0d, the oldest not done, is not issued",
+                        done_valid_count));
+      if (m_done_valid && !entry_issued(done_valid_count))
+        error($sformatf("done of instruction %0d before its issue", done_valid_count));
+
       // A read of another slot, or one not granted, may hold up an unchecked access's checks
       foreach (accepted[i])
       if (!accepted[i].checked && i >= checks_seen.size() && cycle > accepted[i].cycle &&
@@ -1126,7 +1243,8 @@ module tb_vlsu;
             error($sformatf("first read of instruction %0d is v%0d last %b, not a check read", n,
                             m_rd_reg, m_rd_last));
           accepted[n].read_seen = 1'b1;
-          if (a.regs_read[m_rd_reg]) accepted[n].regs_read_twice[m_rd_reg] = 1'b1;
+          if (a.regs_read[m_rd_reg] && entry_issued(n))
+            accepted[n].regs_read_twice[m_rd_reg] = 1'b1;
           accepted[n].regs_read[m_rd_reg] = 1'b1;
           if (read_index_regs(a.d) != '0 && a.copies_cycle < 0 && copies_read(n))
             accepted[n].copies_cycle = cycle;
@@ -1146,6 +1264,8 @@ module tb_vlsu;
         a.regs_read = '0;
         a.regs_read_twice = '0;
         a.copies_cycle = -1;
+        a.number = accepts_since_reset - 1;
+        issue_due.push_back(cycle + 1 + longint'(issue_delay(accepted.size() == 0)));
         accepted.push_back(a);
       end
 
@@ -1267,6 +1387,7 @@ module tb_vlsu;
   // Probes run while an indexed access with a reported range is in progress.
   bit probe_enable = 1'b0;
   int probes_answered = 0;
+  int probes_before_issue = 0;
   int probes_hit = 0;
   bit [29:0] probe_words[$];
   instruction_t cur;
@@ -1316,6 +1437,8 @@ module tb_vlsu;
   bit probe_answer_late = 1'b0;
   bit probe_busy = 1'b0;
   bit done_before_probe = 1'b0;
+  // Cycles in which a read waits for its grant while a probe is raised
+  int probe_read_waits = 0;
 
   // An answer after done_valid concerns an access the core no longer waits for
   always @(posedge clk) begin
@@ -1358,6 +1481,8 @@ module tb_vlsu;
         int expect_hit;
         int waited;
         int dones;
+        int bound;
+        bit waiting;
         probe_busy = 1'b1;
         word = probe_words[random_range(0, probe_words.size()-1)];
         store = chance(50);
@@ -1366,6 +1491,10 @@ module tb_vlsu;
         s_probe_valid = 1'b1;
         s_probe_word = word;
         s_probe_store = store;
+        // An access not issued yet cannot start while the probe is raised, so the probe scans
+        // it in its check copies as a waiting access.
+        waiting = !entry_issued(0);
+        probe_read_waits = 0;
         waited = 0;
         dones = done_valid_count;
         forever begin
@@ -1374,18 +1503,21 @@ module tb_vlsu;
           waited++;
           // A done ends the scan, and the probe is taken again. The access is scanned once its
           // own index copies are read.
-          if (done_valid_count != dones || !copies_read(0)) begin
+          if (!waiting && (done_valid_count != dones || !copies_read(0))) begin
             dones = done_valid_count;
             waited = 0;
           end
           if (waited > INSTR_TIMEOUT) break;
         end
+        bound = PROBE_CYCLES + (waiting ? waiting_scan_cycles(cur, 1'b0) + probe_read_waits : 0);
         if (!probe_answer) error($sformatf("probe of word %h not answered", word));
-        else if (waited > PROBE_CYCLES)
-          error($sformatf("probe of word %h (%s) answered in cycle %0d, expected %0d at most", word,
-                          store ? "store" : "load", waited, PROBE_CYCLES));
+        else if (waited > bound)
+          error($sformatf("probe of word %h (%s%s) answered in cycle %0d, expected %0d at most",
+                          word, store ? "store" : "load", waiting ? ", not issued" : "", waited,
+                          bound));
         if (probe_answer && !probe_answer_late) begin
           probes_answered++;
+          if (waiting) probes_before_issue++;
           if (probe_answer_hit) probes_hit++;
           if (expect_hit == 1 && !probe_must_hit) expect_hit = 2;
           if (expect_hit != 2 && probe_answer_hit !== expect_hit[0])
@@ -1509,8 +1641,13 @@ module tb_vlsu;
     end
     probe_enable = d.form == F_INDEXED;
 
-    // Hand over the instruction
+    // Hand over the instruction, as tri_vec does only while the unit has room
     if (!first_cycle_after_reset) @(negedge clk);
+    waited = 0;
+    while (!s_req_ready && waited <= INSTR_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
     offered = d;
     s_req_valid = 1'b1;
     s_req_instr = encode(d);
@@ -1869,26 +2006,29 @@ module tb_vlsu;
     multi_mode = 1'b1;
   endtask
 
-  // Present instruction i of the list from the next falling edge until the unit takes it, and
-  // return before the rising edge that takes it. As the core does, nothing is presented behind
-  // an unchecked instruction until its check report. An access that stops is never handed over
-  // as checked.
+  // Present instruction i of the list from the next falling edge on which the unit has room,
+  // and return before the rising edge that takes it. As the core does, nothing is presented
+  // behind an unchecked instruction until its check report. An access that stops is never
+  // handed over as checked. ready is decoded from a register, so the unit takes an
+  // instruction presented while ready is high at a falling edge.
   task automatic multi_hand_over(int i);
     instruction_t d;
     int waited;
     d = multi_list[i];
     @(negedge clk);
     waited = 0;
-    while (multi_unchecked >= checks_seen.size() && waited < INSTR_TIMEOUT) begin
+    while ((multi_unchecked >= checks_seen.size() || !s_req_ready) && waited < INSTR_TIMEOUT) begin
       s_req_valid = 1'b0;
       s_req_instr = random_word();
       s_req_checked = chance(50);
       @(negedge clk);
       waited++;
     end
-    if (waited >= INSTR_TIMEOUT)
+    if (waited >= INSTR_TIMEOUT && multi_unchecked >= checks_seen.size())
       error($sformatf("no check report of instruction %0d, so %0d is never handed over",
                       multi_unchecked, i));
+    else if (waited >= INSTR_TIMEOUT)
+      error($sformatf("no room for instruction %0d", i));
     offered = d;
     s_req_valid = 1'b1;
     s_req_instr = encode(d);
@@ -1900,13 +2040,6 @@ module tb_vlsu;
     s_req_checked = d.form != F_INDEXED && d.form != F_FOF && !multi_stops[i] &&
         (checked_mode == 2 || (checked_mode == 1 && chance(50)));
     if (!s_req_checked) multi_unchecked = i;
-    // ready is decoded from a register, so its value between the edges decides the acceptance
-    waited = 0;
-    while (!s_req_ready && waited < INSTR_TIMEOUT) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (waited >= INSTR_TIMEOUT) error($sformatf("instruction %0d never accepted", i));
   endtask
 
   task automatic multi_idle_inputs();

@@ -842,7 +842,8 @@
     end
     $display("probe: %0d probes answered, %0d hits", probes_answered - answered, probes_hit);
     if (probes_answered - answered < 20) begin
-      $display("CASE probe_count: FAIL only %0d probes were answered", probes_answered - answered);
+      $display("CASE %sprobe_count: FAIL only %0d probes were answered", pass_prefix,
+               probes_answered - answered);
       failed++;
     end else passed++;
   endtask
@@ -959,8 +960,8 @@
     report = checks_seen.size() != 0 ? checks_seen[0].cycle - accept_cycle : -1;
     if (checks_seen.size() != 1 || report > bound ||
         checks_seen[0].cycle > hold_release_cycle) begin
-      $display("CASE %s_held: FAIL check report in cycle %0d, bound %0d, responses held until %0d",
-               name, report, bound, hold_release_cycle - accept_cycle);
+      $display("CASE %s%s_held: FAIL check report in cycle %0d, bound %0d, %s %0d", pass_prefix,
+               name, report, bound, "responses held until", hold_release_cycle - accept_cycle);
       failed++;
     end else passed++;
     if (verbose || failed != failed_before)
@@ -1054,11 +1055,12 @@
     else hold_all = 1'b1;
     multi_hand_over(0);
     multi_idle_inputs();
+    // The wait counts from the older access's issue
     waited = 0;
     while ((checks_seen.size() == 0 || (stall_crossbar ? !m_mem_req_valid : inflight != TAGS)) &&
            waited < 200) begin
       @(negedge clk);
-      waited++;
+      if (entry_issued(0) || cycle - accept_cycle > INSTR_TIMEOUT) waited++;
     end
     if (waited >= 200) error("the older access never stalled");
   endtask
@@ -1087,7 +1089,7 @@
     list.push_back(younger);
     multi_begin(list, name, 1'b1, usable);
     if (!usable) begin
-      $display("CASE %s: FAIL the list cannot be modelled", name);
+      $display("CASE %s%s: FAIL the list cannot be modelled", pass_prefix, name);
       failed++;
       checked_mode = 1;
       return;
@@ -1200,9 +1202,6 @@
     return 2 + index_regs(d) + (reload ? 2 * reads : 0);
   endfunction
 
-  // Cycles in which a read waits for its grant while a probe is raised
-  int probe_read_waits = 0;
-
   always @(posedge clk) begin
     if (rst_n && s_probe_valid && m_rd_valid && !s_rd_grant) probe_read_waits++;
   end
@@ -1226,6 +1225,7 @@
                                        bound + probe_read_waits));
     else begin
       probes_answered++;
+      if (issue_cycle(accepted.size() - 1) < 0) probes_before_issue++;
       if (probe_answer_hit) probes_hit++;
       if (probe_answer_hit !== want_hit)
         error($sformatf("%s probe of %h (%s) answered hit %0b", store ? "store" : "load", addr,
@@ -1268,7 +1268,7 @@
     list.push_back(younger);
     multi_begin(list, name, 1'b0, usable);
     if (!usable) begin
-      $display("CASE %s: FAIL the list cannot be modelled", name);
+      $display("CASE %s%s: FAIL the list cannot be modelled", pass_prefix, name);
       failed++;
       checked_mode = 1;
       return;
@@ -1345,7 +1345,7 @@
     list.push_back(second);
     multi_begin(list, name, 1'b0, usable);
     if (!usable) begin
-      $display("CASE %s: FAIL the list cannot be modelled", name);
+      $display("CASE %s%s: FAIL the list cannot be modelled", pass_prefix, name);
       failed++;
       checked_mode = 1;
       return;
@@ -1383,6 +1383,161 @@
   task automatic run_probe_waiting();
     probe_waiting_case("probe_waiting_xbar", 1'b1);
     probe_waiting_case("probe_waiting_rsp", 1'b0);
+    random_knobs();
+  endtask
+
+  // CHECKS AHEAD OF THE ISSUE
+  // The access is issued LATE_ISSUE cycles after its earliest issue. Its check report and range
+  // must still come within the bound of the held cases, counted from its acceptance, and before
+  // the issue. The access then runs as usual up to its fault or trim, and its first request
+  // follows the issue.
+  localparam int LATE_ISSUE = 300;
+
+  task automatic before_issue_case(instruction_t d, string name);
+    int bound;
+    longint accept;
+    longint issue;
+    bus_knobs(70, 6, 10, 3, 3);
+    checked_mode = 0;
+    build_reference(d);
+    bound = CHECK_CYCLES + step_count(d) + extra_index_reads(d);
+    issue_fixed.push_back(LATE_ISSUE);
+    run_instr(d, name);
+    checked_mode = 1;
+
+    case_name = {name, "_order"};
+    case_errors = 0;
+    if (accepted.size() != 1 || checks_seen.size() != 1 || ranges_seen.size() != 1) begin
+      error($sformatf("%0d acceptances, %0d check reports and %0d ranges", accepted.size(),
+                      checks_seen.size(), ranges_seen.size()));
+    end else begin
+      accept = accepted[0].cycle;
+      issue = issue_cycle(0);
+      if (issue - accept != LATE_ISSUE + 1)
+        error($sformatf("issued in cycle %0d, expected %0d", issue - accept, LATE_ISSUE + 1));
+      if (checks_seen[0].cycle - accept > bound + accepted[0].read_waits)
+        error($sformatf("check report in cycle %0d, bound %0d + %0d read waits",
+                        checks_seen[0].cycle - accept, bound, accepted[0].read_waits));
+      if (checks_seen[0].cycle >= issue)
+        error($sformatf("check report in cycle %0d, not before the issue in cycle %0d",
+                        checks_seen[0].cycle - accept, issue - accept));
+      if (ranges_seen[0].cycle >= issue)
+        error($sformatf("range in cycle %0d, not before the issue in cycle %0d",
+                        ranges_seen[0].cycle - accept, issue - accept));
+      if (mandatory != 0 && sent_requests.size() == 0) error("no request sent");
+      if (sent_requests.size() != 0 && sent_requests[0].cycle <= issue)
+        error($sformatf("first request in cycle %0d, issue in cycle %0d",
+                        sent_requests[0].cycle - accept, issue - accept));
+      if (verbose || case_errors != 0)
+        $display("%s: check report in cycle %0d of at most %0d, range in %0d, issue in %0d", name,
+                 checks_seen[0].cycle - accept, bound + accepted[0].read_waits,
+                 ranges_seen[0].cycle - accept, issue - accept);
+    end
+    if (case_errors == 0) passed++;
+    else failed++;
+  endtask
+
+  task automatic run_report_before_issue();
+    instruction_t d;
+    scramble_regs();
+    d = younger_indexed(1'b1, 2, WINDOW_BASE + 32'h1_e000);
+    before_issue_case(d, "report_before_issue_indexed_st");
+    d.vm = 1'b0;
+    d.vstart = 3;
+    rf[0] = '{32'h0000_b6dd, 32'd0, 32'd0, 32'd0};
+    before_issue_case(d, "report_before_issue_indexed_masked_vstart_st");
+    d = plain(1'b0, 4, `TRI_VLMUL_8, 32, WINDOW_BASE + 32'h1_e400);
+    d.vd = 16;
+    before_issue_case(d, "report_before_issue_unit_ld");
+    random_knobs();
+  endtask
+
+  task automatic run_fault_before_issue();
+    instruction_t d;
+    scramble_regs();
+    d = younger_indexed(1'b0, 4, WINDOW_BASE + 32'h1_e800);
+    set_index(d, 5, 32'(SPM_BYTES));
+    before_issue_case(d, "fault_before_issue_indexed_ld");
+    d = younger_indexed(1'b1, 4, WINDOW_BASE + 32'h1_ec00);
+    set_index(d, 7, 32'(4 * ((7 * 7) % 64) + 2));
+    before_issue_case(d, "fault_before_issue_indexed_misaligned_st");
+    random_knobs();
+  endtask
+
+  task automatic run_trim_before_issue();
+    instruction_t d;
+    scramble_regs();
+    d = younger_fof(16, WINDOW_BASE + SPM_BYTES - 40);
+    before_issue_case(d, "trim_before_issue_element10");
+    d = younger_fof(16, WINDOW_BASE + SPM_BYTES - 24);
+    d.vm = 1'b0;
+    d.vstart = 3;
+    rf[0] = '{32'hffff_fffd, 32'd0, 32'd0, 32'd0};
+    before_issue_case(d, "trim_before_issue_masked_vstart_element6");
+    random_knobs();
+  endtask
+
+  // A masked indexed access of eight elements, one word apart by 16 bytes and element 4 masked
+  // off, is handed over and issued LATE_ISSUE cycles later. Once its check report and range are
+  // sent, probes must hit the words of its elements (load probes only against a store) and
+  // miss the masked-off element, a word between elements and a word past them, all before the
+  // issue. The check copies still hold the access.
+  task automatic probe_before_issue_case(string name, bit store);
+    instruction_t list[$];
+    instruction_t d;
+    bit [31:0] base;
+    bit usable;
+    int waited;
+    int bound;
+
+    bus_knobs(100, 0, 0, 0, 0);
+    checked_mode = 0;
+    base = WINDOW_BASE + (store ? 32'h1_f000 : 32'h1_f400);
+    scramble_regs();
+    d = plain(store, 4, `TRI_VLMUL_2, 8, base);
+    d.form = F_INDEXED;
+    d.index_eew = 4;
+    d.vm = 1'b0;
+    d.vd = 16;
+    d.vs2 = 24;
+    for (int e = 0; e < 8; e++) set_index(d, e, 32'(16 * e));
+    rf[0] = '{32'h0000_00ef, 32'd0, 32'd0, 32'd0};
+    list.push_back(d);
+    multi_begin(list, name, 1'b0, usable);
+    if (!usable) begin
+      $display("CASE %s%s: FAIL the list cannot be modelled", pass_prefix, name);
+      failed++;
+      checked_mode = 1;
+      return;
+    end
+    issue_fixed.push_back(LATE_ISSUE);
+    multi_hand_over(0);
+    multi_idle_inputs();
+    waited = 0;
+    while ((checks_seen.size() == 0 || ranges_seen.size() == 0) && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 100)
+      error($sformatf("%0d check reports and %0d ranges", checks_seen.size(), ranges_seen.size()));
+    else begin
+      bound = PROBE_CYCLES + waiting_scan_cycles(d, 1'b0);
+      probe_once(base, 1'b1, 1'b1, "element 0", bound);
+      probe_once(base + 32, 1'b0, store, "element 2", bound);
+      probe_once(base + 64, 1'b1, 1'b0, "element 4, masked off", bound);
+      probe_once(base + 8, 1'b1, 1'b0, "between elements 0 and 1", bound);
+      probe_once(base + 128, 1'b1, 1'b0, "past the elements", bound);
+      probe_once(base + 112, 1'b1, 1'b1, "element 7", bound);
+      probe_once(base + 112, 1'b0, store, "element 7", bound);
+      if (issue_cycle(0) >= 0) error("the access was issued before the last probe was answered");
+    end
+    multi_finish(0, 0);
+    checked_mode = 1;
+  endtask
+
+  task automatic run_probe_before_issue();
+    probe_before_issue_case("probe_before_issue_st", 1'b1);
+    probe_before_issue_case("probe_before_issue_ld", 1'b0);
     random_knobs();
   endtask
 
@@ -1451,7 +1606,7 @@
     bit usable;
     run_multi(list, name, want_flight, want_tags, usable);
     if (!usable) begin
-      $display("CASE %s: FAIL the list would fault", name);
+      $display("CASE %s%s: FAIL the list would fault", pass_prefix, name);
       failed++;
     end
   endtask
@@ -1466,6 +1621,7 @@
     for (int reverse = 0; reverse < 2; reverse++) begin
       for (int is_store = 0; is_store < 2; is_store++) begin
         bus_knobs(100, 0, 0, 0, 0);
+        issue_knobs(3, 0, 1'b1);
         lat_min = 40;
         reverse_hold = reverse[0];
         scramble_regs();
@@ -1479,6 +1635,7 @@
                                        is_store ? "st" : "ld"), 4, TAGS);
         lat_min = 0;
         reverse_hold = 1'b0;
+        issue_knobs_default();
       end
     end
     $display("reverse rounds: %0d", reversed_rounds);
@@ -1535,6 +1692,7 @@
     // between instructions for the first data read
     for (int is_store = 0; is_store < 2; is_store++) begin
       bus_knobs(100, 0, 0, 0, 0);
+      issue_knobs(0, 0, 1'b1);
       checked_mode = 2;
       want_rate = 1'b1;
       list.delete();
@@ -1545,6 +1703,7 @@
       end
       multi_directed(list, $sformatf("back_to_back_rate_%s", is_store ? "st" : "ld"), 0, 0);
       want_rate = 1'b0;
+      issue_knobs_default();
       checked_mode = 1;
     end
 
@@ -1590,6 +1749,7 @@
     int waited;
     bus_knobs(100, 0, 0, 0, 0);
     lat_min = 60;
+    issue_knobs(3, 0, 1'b1);
     case_name = "reset_four_in_flight";
     case_errors = 0;
     reset_monitors();
@@ -1615,6 +1775,12 @@
       multi_wr_last.push_back('0);
       multi_data_read.push_back(1'b0);
       @(negedge clk);
+      waited = 0;
+      while (!s_req_ready && waited < 200) begin
+        s_req_valid = 1'b0;
+        @(negedge clk);
+        waited++;
+      end
       offered = d;
       s_req_valid = 1'b1;
       s_req_instr = encode(d);
@@ -1624,21 +1790,19 @@
       s_req_vl = 8'(d.vl);
       s_req_vstart = 8'(d.vstart);
       s_req_checked = 1'b1;
-      waited = 0;
-      while (!s_req_ready && waited < 200) begin
-        @(negedge clk);
-        waited++;
-      end
     end
     @(negedge clk);
     s_req_valid = 1'b0;
+    // The wait counts from the last issue
     waited = 0;
     while ((instr_flight != SLOTS || inflight != TAGS) && waited < 200) begin
       @(negedge clk);
-      waited++;
+      if (issue_due.size() == 0 || cycle - accept_cycle > INSTR_TIMEOUT) waited++;
     end
-    if (waited >= 200) error($sformatf("%0d instructions and %0d requests in flight before reset",
-                                       instr_flight, inflight));
+    if (waited >= 200)
+      error($sformatf("%0d instructions and %0d requests in flight before reset", instr_flight,
+                      inflight));
+    issue_knobs_default();
     rst_n = 1'b0;
     @(negedge clk);
     pending.delete();
@@ -1668,15 +1832,42 @@
   endtask
 
   // CASE SELECTION
-  // +case=<name> runs only the group of that name, for example +case=rate for run_rate
+  // +case=<name> runs only the group of that name, for example +case=rate for run_rate. Every
+  // group runs a second time in the late_issue pass, in which most instructions are issued 50
+  // to 400 cycles after their acceptance and case names begin with late_issue_. +case=late_issue
+  // runs that pass of every group alone, and +issue=late makes the first pass late as well.
   string only = "";
   int ran_cases = 0;
+  int first_pass;
+  int last_pass;
+  int pass_now = 0;
+  int pass_passed[2];
+  int pass_failed[2];
+  int passed_mark = 0;
+  int failed_mark = 0;
 
-  function automatic bit wanted(string name);
-    if (only != "" && only != name) return 0;
+  // Cases counted so far go to the pass that ran them
+  function automatic void count_pass();
+    pass_passed[pass_now] += passed - passed_mark;
+    pass_failed[pass_now] += failed - failed_mark;
+    passed_mark = passed;
+    failed_mark = failed;
+  endfunction
+
+  function automatic bit wanted(string name, int pass);
+    count_pass();
+    pass_now = pass;
+    issue_late = pass == 1 || $test$plusargs("issue=late");
+    pass_prefix = pass == 1 ? "late_issue_" : "";
+    if (only != "" && only != name && !(pass == 1 && only == "late_issue")) return 0;
     ran_cases++;
     return 1;
   endfunction
+
+  // The simulator build inlines a task at every call and unrolls a loop with constant bounds,
+  // so each group is called once, from a loop over the passes whose bounds are variables.
+  `define TB_VLSU_GROUP(NAME, CALL) \
+    for (int pass = first_pass; pass <= last_pass; pass++) if (wanted(NAME, pass)) CALL;
 
   // MAIN SEQUENCE
   initial begin
@@ -1685,6 +1876,8 @@
     if (!$value$plusargs("random_count=%d", random_count)) random_count = 300;
     rng_state = 32'h9e37_79b9 ^ 32'(seed * 32'h85eb_ca6b);
     if (rng_state == 0) rng_state = 1;
+    issue_rng_state ^= 32'(seed * 32'h27d4_eb2f);
+    if (issue_rng_state == 0) issue_rng_state = 1;
     rst_n = 1'b0;
     s_req_valid = 1'b0;
     s_req_instr = '0;
@@ -1704,30 +1897,37 @@
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    if (wanted("vstart_and_tail")) run_vstart_and_tail();
-    if (wanted("rate")) run_rate();
-    if (wanted("tags_in_flight")) run_tags_in_flight();
-    if (wanted("late_mask_reads")) run_late_mask_reads();
-    if (wanted("faults")) run_faults();
-    if (wanted("buserr")) run_buserr();
-    if (wanted("regions")) run_regions();
-    if (wanted("probe")) run_probe();
-    if (wanted("one_bank")) run_one_bank();
-    if (wanted("wrapping_indices")) run_wrapping_indices();
-    if (wanted("held_responses")) run_held_responses();
-    if (wanted("held_ahead")) run_held_ahead();
-    if (wanted("fault_ahead")) run_fault_ahead();
-    if (wanted("trim_ahead")) run_trim_ahead();
-    if (wanted("probe_two")) run_probe_two();
-    if (wanted("probe_waiting")) run_probe_waiting();
-    if (wanted("overlap")) run_overlap();
-    if (wanted("mask_and_whole")) run_mask_and_whole();
-    if (wanted("forms_sweep")) run_forms_sweep();
-    if (wanted("segments")) run_segments();
-    if (wanted("random")) run_random(random_count);
-    if (wanted("checked")) run_checked();
-    if (wanted("several")) run_several();
-    if (wanted("reset_in_flight")) run_reset_in_flight();
+    first_pass = only == "late_issue" ? 1 : 0;
+    last_pass = (only == "" || only == "late_issue") ? 1 : 0;
+    `TB_VLSU_GROUP("vstart_and_tail", run_vstart_and_tail())
+    `TB_VLSU_GROUP("rate", run_rate())
+    `TB_VLSU_GROUP("tags_in_flight", run_tags_in_flight())
+    `TB_VLSU_GROUP("late_mask_reads", run_late_mask_reads())
+    `TB_VLSU_GROUP("faults", run_faults())
+    `TB_VLSU_GROUP("buserr", run_buserr())
+    `TB_VLSU_GROUP("regions", run_regions())
+    `TB_VLSU_GROUP("probe", run_probe())
+    `TB_VLSU_GROUP("one_bank", run_one_bank())
+    `TB_VLSU_GROUP("wrapping_indices", run_wrapping_indices())
+    `TB_VLSU_GROUP("held_responses", run_held_responses())
+    `TB_VLSU_GROUP("held_ahead", run_held_ahead())
+    `TB_VLSU_GROUP("fault_ahead", run_fault_ahead())
+    `TB_VLSU_GROUP("trim_ahead", run_trim_ahead())
+    `TB_VLSU_GROUP("probe_two", run_probe_two())
+    `TB_VLSU_GROUP("probe_waiting", run_probe_waiting())
+    `TB_VLSU_GROUP("report_before_issue", run_report_before_issue())
+    `TB_VLSU_GROUP("fault_before_issue", run_fault_before_issue())
+    `TB_VLSU_GROUP("trim_before_issue", run_trim_before_issue())
+    `TB_VLSU_GROUP("probe_before_issue", run_probe_before_issue())
+    `TB_VLSU_GROUP("overlap", run_overlap())
+    `TB_VLSU_GROUP("mask_and_whole", run_mask_and_whole())
+    `TB_VLSU_GROUP("forms_sweep", run_forms_sweep())
+    `TB_VLSU_GROUP("segments", run_segments())
+    `TB_VLSU_GROUP("random", run_random(random_count))
+    `TB_VLSU_GROUP("checked", run_checked())
+    `TB_VLSU_GROUP("several", run_several())
+    `TB_VLSU_GROUP("reset_in_flight", run_reset_in_flight())
+    count_pass();
     if (ran_cases == 0) begin
       $display("vlsu: no test matches %s", only);
       failed++;
@@ -1746,6 +1946,11 @@
              segment_count[8]);
     $display("endings: %0d clean, %0d access faults, %0d misaligned, %0d trimmed",
              ending_count[0], ending_count[1], ending_count[2], ending_count[3]);
+    $display("issues: %0d with a long delay, %0d cycles in all", long_issues, cycle);
+    $display("probes: %0d answered, %0d of them ahead of the access's issue", probes_answered,
+             probes_before_issue);
+    $display("passes: %0d passed and %0d failed in the first, %0d and %0d in late_issue",
+             pass_passed[0], pass_failed[0], pass_passed[1], pass_failed[1]);
     $display("vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
