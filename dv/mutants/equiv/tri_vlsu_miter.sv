@@ -13,6 +13,7 @@ module tri_mutant_miter (
     input logic [`TRI_VEC_VL_W-1:0] s_req_vl,
     input logic [`TRI_VEC_VL_W-1:0] s_req_vstart,
     input logic s_req_checked,
+    input logic s_issue,
     input logic s_rd_grant,
     input logic [`TRI_VLEN-1:0] s_rd_data,
     input logic s_wr_grant,
@@ -37,7 +38,8 @@ module tri_mutant_miter (
       .clk(clk), .rst_n(rst_n), .s_req_valid(s_req_valid), .s_req_ready(out[0]), \
       .s_req_instr(s_req_instr), .s_req_rs1(s_req_rs1), .s_req_rs2(s_req_rs2), \
       .s_req_vtype(s_req_vtype), .s_req_vl(s_req_vl), .s_req_vstart(s_req_vstart), \
-      .s_req_checked(s_req_checked), .m_rd_slot(out[SlotLsb+:2]), .m_wr_slot(out[SlotLsb+2+:2]), \
+      .s_req_checked(s_req_checked), .s_issue(s_issue), .m_rd_slot(out[SlotLsb+:2]), \
+      .m_wr_slot(out[SlotLsb+2+:2]), \
       .m_done_slot(out[SlotLsb+4+:2]), \
       .m_rd_valid(out[1]), .s_rd_grant(s_rd_grant), .m_rd_reg(out[2+:5]), .m_rd_last(out[7]), \
       .s_rd_data(s_rd_data), .m_wr_valid(out[8]), .s_wr_grant(s_wr_grant), .m_wr_reg(out[9+:5]), \
