@@ -211,10 +211,17 @@ Load-store unit testbench
 checkers, for hart 5 (tile 1). The testbench plays tri_vec, the core and the crossbar:
 
 - an instruction driver that hands over one encoded load or store with rs1, rs2, vtype, vl,
-  vstart and the checked flag, and scrambles those inputs once the unit has taken them. An
-  access that cannot fault is handed over as checked at random, as the core would after its
-  fast check. As the core does, the driver presents nothing behind an unchecked access until
-  its check report,
+  vstart and the checked flag, and scrambles those inputs once the unit has taken them. It
+  raises ``s_req_valid`` only while ``s_req_ready`` is high, because tri_vec cannot hold a
+  hand-over back. An access that cannot fault is handed over as checked at random, as the
+  core would after its fast check. As the core does, the driver presents nothing behind an
+  unchecked access until its check report,
+- an issue driver that pulses ``s_issue`` for the accepted instructions in order, at most one
+  per cycle, each once a delay drawn at its acceptance has passed. The delay counts from the
+  cycle after the acceptance and is 0 to 3 cycles, or 50 to 400 cycles for 5 % of the
+  instructions. The cases that need their instructions to overlap (four in flight, the
+  back-to-back rate and reset with four in flight) issue every instruction after the first
+  right behind it,
 - a register file that grants reads and writes after random delays, and, while several
   instructions are in flight, only as tri_vec would: a read waits for older writers of the
   register and a write for older readers and writers, told apart by the slots,
@@ -246,7 +253,14 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
      - No tag reused while in flight, at most 16 in flight, and a directed case must reach 16
    * - Acceptance
      - ``s_req_ready`` high exactly while fewer than four instructions are accepted and not
-       done
+       done. The bound checker asserts that ``s_req_valid`` is never high while it is low
+   * - Issue
+     - Before its issue an instruction presents only reads of v0 and its index registers, for
+       its checks or a probe, and none of them is marked last. A checked one presents no read.
+       It writes no register, sends no request and is not done. The bound checker asserts for
+       every slot that no read marked last, register write, tag allocation or done comes
+       before its issue, and that no instruction is issued before it is accepted or starts
+       before it is issued
    * - Registers
      - Every register compared after done. Writes only to loaded bytes, each byte once, in
        element order, nothing after a last write or after done. Reads only inside the
@@ -266,16 +280,18 @@ mapped bank and row, so a wrong region mapping shows up as wrong data.
        with the kind of the access. An indexed access reports it only once every index
        register that holds a body index has been read
    * - Report cycles
-     - Counted from the cycle of acceptance (cycle 0). The check report of a checked access and
-       the range of every access that is not indexed come in cycle 2. The check report of an
-       unchecked access comes by cycle 6 + n for n steps (one per active element field or
-       masked-off element from vstart), plus one for every cycle in which a read of another
-       instruction is presented or one of its own reads waits for its grant
+     - Counted from the cycle of acceptance (cycle 0), whatever the issue. The check report of
+       a checked access and the range of every access that is not indexed come in cycle 2. The
+       check report of an unchecked access comes by cycle 6 + n for n steps (one per active
+       element field or masked-off element from vstart), plus one for every cycle in which a
+       read of another instruction is presented or one of its own reads waits for its grant
    * - Probe
      - Answered within 10 cycles of being first seen (the request compare, then one cycle per
        index register and one more) when no indexed access waits. The count starts no earlier
        than the cycle after the sequencer has read the access's own index registers that hold
-       body indices. Hit when an element that touches
+       body indices. An access that has not issued when the probe is raised cannot start until
+       it is answered, and the bound is then 12 cycles and one per index register, plus the
+       cycles in which a read waits for its grant. Hit when an element that touches
        the word is not requested yet or still waits for its response, and the access or the
        probe is a store. Miss when no active element touches it. Either answer for an element
        already answered
@@ -331,8 +347,9 @@ checked loads back to back with no gap between their requests and stores with on
 between instructions; and 60 random lists of two to six instructions of every form. Reset is
 asserted with four instructions and 16 requests in flight, every output and ``s_req_ready``
 must stay low in reset, and a store is handed over in the first cycle after reset. The run
-prints the tags reached, the probes answered, how many responses came back out of issue
-order, and the instructions run by form and by ending.
+prints the tags reached, the probes answered (and how many of them ahead of the access's
+issue), how many responses came back out of issue order, how many issues had a long delay,
+and the instructions run by form and by ending.
 
 The checks ahead of an older access have cases of their own. An older checked load of 32
 words is stalled, either by a crossbar that is never ready or by responses held back once its
@@ -369,14 +386,37 @@ compared as above.
   mask or index register read into the check copies, plus the cycles in which a read waits for
   its grant.
 
+The checks ahead of the issue have cases of their own, in which the access is issued 300
+cycles after its earliest issue. Its check report and range must come within the bound of the
+table above and before the issue, and its first request must follow the issue.
+
+- ``report_before_issue``: an indexed store of 16 elements, the same store masked with vstart
+  3, and a unit-stride load of 32 words handed over unchecked, all clean.
+- ``fault_before_issue``: an indexed load with an access fault at element 5 and an indexed
+  store misaligned at element 7, whose elements ahead of the fault are performed after the
+  issue.
+- ``trim_before_issue``: vle32ff that trims at element 10, and masked with vstart 3 at
+  element 6.
+- ``probe_before_issue``: a masked indexed store and a masked indexed load of eight elements
+  wait for their issue with their check report and range sent. Seven probes must hit the
+  words of two active elements (a load probe only against the store) and miss a masked-off
+  element, a word between two elements and a word past the last, each within the bound of
+  the table for an access that has not issued, and the last one before the issue.
+
+Every group runs a second time in the ``late_issue`` pass, whose case names begin with
+``late_issue_``. There a drawn delay is 50 to 400 cycles with a chance of 75 %, and 0 to 3
+cycles otherwise, so the checks, reports and probes of most accesses are done while they wait
+for their issue. ``+case=late_issue`` runs that pass alone, and ``+issue=late`` makes the first
+pass late as well.
+
 ``make unit-vlsu-long`` (outside CI) runs seeds 1 to 8 with 4,000 random instructions each,
 and seeds 1 and 2 on a second build of the testbench without PMP (``ENABLE_PMP`` = 0) for
 hart 14 in tile 3.
 
-``make unit-vlsu`` passes all 1,056 cases on seed 1 on 4de2267, and ``make unit-vlsu-long``
-passes all ten runs on 18cf55d, with the same unit and testbench, 4,756 cases each, seeds 1 to
-8 and seeds 1 and 2 without PMP. The unit
-reads for the checks every register of the index group that holds an element from 0 to
+With the RTL of 0f6f775 and the testbench of b28ba0b, ``make unit-vlsu`` passes all 2,144
+cases on seed 1 (1,072 in each pass), and ``make unit-vlsu-long`` passes all ten runs, 9,544
+cases each (4,772 in each pass), seeds 1 to 8 and seeds 1 and 2 without PMP. The unit reads
+for the checks every register of the index group that holds an element from 0 to
 evl - 1, also those ahead of the register that holds element vstart, and ``vlsu.rst`` counts
 one cycle for each of them in the check bound. The testbench's bound follows it. The two
 faults found on 41cd977 (a v0 read granted after done, and a wrong start address behind an
@@ -386,23 +426,32 @@ The testbench does not cover a region change while an access is in flight, rando
 while several instructions are in flight (only the ``probe_two`` and ``probe_waiting``
 cases), or the unit together with the real tri_vec and crossbar.
 
-The mutant table has six rows for tri_vlsu (M63 to M68). On the RTL of 8096372 the ``rate``
-cases of the testbench kill M63, which inverts the reset of tri_vlsu_probe, and M64, whose
-line is in tri_vlsu_walk and changes both walkers. Both fail two of the ten cases, which all
-pass on the unmutated unit.
-M66 mutated the fast check of tri_vlsu_check, which moved into the core. M68 runs the copy
-loop of tri_vlsu_operand once past the last register, where the writes fall outside every
-copy, and eqy proves it equivalent (``dv/mutants/equiv/M68.eqy``).
+The mutant table has six rows for tri_vlsu (M63, M64, M65, M67, M68 and M87). On the RTL of
+8096372 the ``rate`` cases of the testbench kill M63, which inverts the reset of
+tri_vlsu_probe, and M64, whose line is in tri_vlsu_walk and changes both walkers. Both fail two
+of the ten cases, which all pass on the unmutated unit. M66 mutated the fast check of
+tri_vlsu_check, which moved into the core. M68 runs the copy loop of tri_vlsu_operand once
+past the last register, where the writes fall outside every copy, and eqy proves it
+equivalent (``dv/mutants/equiv/M68.eqy``).
+
+M87 drops ``wait_issued_reg[tail_slot_reg]`` from ``start_now``, so an instruction starts
+once its checks are launched, before tri_vec issues it. Its row runs the
+``report_before_issue`` cases, and ``a_vlsu_start_after_issue`` fails in the first of them
+(``make mutants CI_MUTANTS=vlsu MUTANT_IDS="M67 M87"`` with the RTL of 0f6f775, killed in
+348 s).
 
 M65 and M67 survive the testbench and are proved equivalent by SymbiYosys on a miter of the
 whole tri_vlsu (``dv/mutants/equiv/tri_vlsu_miter.sv``), in which the original and the mutated
 unit get the same inputs, start in reset and have every output compared in every cycle.
-Registers without a reset and undefined constants start at zero in both copies. The engine
-first merges the registers that the two copies share by signal correspondence (ABC ``scorr``)
-and then runs ``pdr`` on what is left. ``make mutants-equiv IDS="M65 M67 M68"`` with the RTL
-of 8096372, two proofs at a time on a busy machine, proved M65 in 474 s, M68 in 269 s and
-M67 in 1,893 s. An earlier miter of the whole unit with ``pdr`` alone ran for about fifteen
-minutes on each row without a result.
+Registers without a reset and undefined constants start at zero in both copies, and
+``s_issue`` is a free input like the others. The engine first merges the registers that the
+two copies share by signal correspondence (ABC ``scorr``) and then runs ``pdr`` on what is
+left. ``make mutants-equiv IDS="M65 M67"`` with the RTL of 0f6f775, two proofs at a time on a
+busy machine, proved M65 in 563 s and M67 in 3,098 s. M68 was proved in 269 s with the RTL of
+8096372, and the files its proof reads have not changed since. An earlier miter of the whole
+unit with ``pdr`` alone ran for about fifteen minutes on each row without a result. After
+these proofs, ``make mutants CI_MUTANTS=vlsu`` kills M63, M64 and M87 and reports the three
+proofs as valid.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
   store step does, and only a load entry of tri_vlsu_rsp uses the byte count.
