@@ -426,7 +426,7 @@ The testbench does not cover a region change while an access is in flight, rando
 while several instructions are in flight (only the ``probe_two`` and ``probe_waiting``
 cases), or the unit together with the real tri_vec and crossbar.
 
-The mutant table has six rows for tri_vlsu (M63, M64, M65, M67, M68 and M87). On the RTL of
+The mutant table has six rows for tri_vlsu (M63, M64, M65, M67, M68 and M88). On the RTL of
 8096372 the ``rate`` cases of the testbench kill M63, which inverts the reset of
 tri_vlsu_probe, and M64, whose line is in tri_vlsu_walk and changes both walkers. Both fail two
 of the ten cases, which all pass on the unmutated unit. M66 mutated the fast check of
@@ -434,10 +434,10 @@ tri_vlsu_check, which moved into the core. M68 runs the copy loop of tri_vlsu_op
 past the last register, where the writes fall outside every copy, and eqy proves it
 equivalent (``dv/mutants/equiv/M68.eqy``).
 
-M87 drops ``wait_issued_reg[tail_slot_reg]`` from ``start_now``, so an instruction starts
+M88 drops ``wait_issued_reg[tail_slot_reg]`` from ``start_now``, so an instruction starts
 once its checks are launched, before tri_vec issues it. Its row runs the
 ``report_before_issue`` cases, and ``a_vlsu_start_after_issue`` fails in the first of them
-(``make mutants CI_MUTANTS=vlsu MUTANT_IDS="M67 M87"`` with the RTL of 0f6f775, killed in
+(``make mutants CI_MUTANTS=vlsu MUTANT_IDS="M67 M88"`` with the RTL of 0f6f775, killed in
 348 s).
 
 M65 and M67 survive the testbench and are proved equivalent by SymbiYosys on a miter of the
@@ -450,7 +450,7 @@ left. ``make mutants-equiv IDS="M65 M67"`` with the RTL of 0f6f775, two proofs a
 busy machine, proved M65 in 563 s and M67 in 3,098 s. M68 was proved in 269 s with the RTL of
 8096372, and the files its proof reads have not changed since. An earlier miter of the whole
 unit with ``pdr`` alone ran for about fifteen minutes on each row without a result. After
-these proofs, ``make mutants CI_MUTANTS=vlsu`` kills M63, M64 and M87 and reports the three
+these proofs, ``make mutants CI_MUTANTS=vlsu`` kills M63, M64 and M88 and reports the three
 proofs as valid.
 
 - M65 changes the byte count of a packed step that starts past its first element. Only a
