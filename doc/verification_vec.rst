@@ -184,7 +184,7 @@ The cases in CI are
 ``dv/tests/cases/vsmoke``, which ``dv/unit/vsmoke/gen_vsmoke.py`` generated with Spike. Four
 whole-group loads (vle32.v at LMUL 8) first fill the register file from ``init.hex``, and
 random ALU, multiply, divide and fixed-point instructions follow, each dispatched in a random
-three of four cycles while a credit is free. The testbench's load model takes the loads as
+three of four cycles while a credit is free (the loads take none). The testbench's load model takes the loads as
 they are handed over, gives them slots in hand-over order, and runs each once it is issued,
 in slot order, writing its eight registers. The run fails when tri_vec hands over a fifth load
 while four are not done or issues a slot that holds no load waiting for it, and at the end
