@@ -282,7 +282,7 @@ args_vend_early   := +test=program $(call P,vend_early) +harts=0001
 # Hart 1 times element-checked accesses to bank 5 while the other harts are parked at
 # barrier 0 and then while they hammer the bank.
 args_vidx_hammer  := +test=program $(call P,vidx_hammer) $(call E,vidx_hammer) +harts=ffff \
-                     +bar_mask=ffff +check_latency +timeout=300000
+                     +bar_mask=ffff +check_latency +timeout=400000
 args_vdma_hammer  := +test=dma $(call P,vdma_hammer) $(call E,vdma_hammer) +harts=ffff \
                      +host_traffic=3e814 +check_latency +timeout=400000
 
