@@ -116,8 +116,9 @@ By default the registers are read from ``trace_regs`` once the unit is idle. ``+
 stores them through the load-store model instead, and ``+readback=scalar`` reads them with
 vmv.x.s and vslidedown.vi, which also exercises those paths. ``+only=NAME`` runs one case.
 
-The testbench holds the four credits of the core and, as the core does, dispatches no vector
-memory instruction while four are pending from dispatch until done. A case fails when
+The testbench holds the four credits of the core, spends them on every instruction but loads
+and stores and, as the core does, dispatches no vector memory instruction while four are
+pending from dispatch until done. A case fails when
 
 - a scalar result, a register word or vxsat differs from Spike,
 - a credit returns beyond the queue depth, or a case named queue_full never used every credit,
@@ -472,7 +473,9 @@ that binds them (see the Coverage section of ``verification.rst``).
    * - Cover point
      - Event
    * - vec_queue_full
-     - Every entry of the instruction queue is taken
+     - Every dispatch credit is held by an instruction waiting in the queue
+   * - vec_queue_full_memory
+     - A memory instruction enters the queue while every credit is held there
    * - vec_tags_all_held
      - All eight in-flight tags of tri_vec are held
    * - vec_vlsu_four
