@@ -1307,7 +1307,11 @@ merged tree with ``make mutants-equiv``: M65 880 s, M67 847 s, M68 594 s, M14 55
 491 s, each on one core of a busy machine. M24's eqy proof was rerun alone after tri_ctrl
 gained ``PERF_HARTS`` (``make mutants-equiv IDS=M24``) and passed in 509 s on one core. M65 and M67 were
 rerun (``make mutants-equiv IDS="M65 M67"``) after ``tri_xbar_core_map.v``, which their miter
-reads, was formatted with Verible, and passed in 205 s and 216 s.
+reads, was formatted with Verible, and passed in 205 s and 216 s. Every proof reads
+``rtl/include``, so all fourteen were rerun when the queue constants of ``tri_vec_defs.vh``
+changed with the hand-over at queue entry, one or two at a time beside a layout, and all pass:
+M24 in 931 s, M67 in 1,725 s, M14 in 477 s, M65 in 467 s, M68 in 438 s, M82 in 325 s, M47 in
+152 s and the other seven in under a minute each (``dv/mutants/equiv/status.tsv``).
 
 Debug rows
 ~~~~~~~~~~

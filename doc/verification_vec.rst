@@ -447,9 +447,9 @@ unit get the same inputs, start in reset and have every output compared in every
 Registers without a reset and undefined constants start at zero in both copies, and
 ``s_issue`` is a free input like the others. The engine first merges the registers that the
 two copies share by signal correspondence (ABC ``scorr``) and then runs ``pdr`` on what is
-left. ``make mutants-equiv IDS="M65 M67"`` with the RTL of 0f6f775, two proofs at a time on a
-busy machine, proved M65 in 563 s and M67 in 3,098 s. M68 was proved in 269 s with the RTL of
-8096372, and the files its proof reads have not changed since. An earlier miter of the whole
+left. ``make mutants-equiv IDS="M67 M65 M68"`` with the final RTL of the hand-over at queue
+entry, two proofs at a time beside a layout, proved M65 in 467 s, M67 in 1,725 s and M68 in
+438 s. An earlier miter of the whole
 unit with ``pdr`` alone ran for about fifteen minutes on each row without a result. After
 these proofs, ``make mutants CI_MUTANTS=vlsu`` kills M63, M64 and M88 and reports the three
 proofs as valid.
