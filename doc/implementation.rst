@@ -576,11 +576,14 @@ says so.
      - 6ce253f
      - 4997 and 2 RAMs / 7408, 1339.2 / 1711.1 and 38.1 / 3.9 before debug (commit not
        recorded)
-   * - ``tri_core``, default, with debug mode and triggers and the check report
-     - 62,019 / 7728.5
-     - 940.3 / 1383.5
+   * - ``tri_core``, default, with debug mode and triggers, the check report and loads and
+       stores without a dispatch credit
+     - 61,289 / 7664.0
+     - 964.2 / 1395.8
      - 15.5 / 3.2
-     - 39ed1e5, current constraints (``BLOCK_F=rtl/core/tri_core.f``). 61,448 / 7648 and
+     - ac7e9fc, current constraints (``BLOCK_F=rtl/core/tri_core.f``). 61,713 / 7697.8 and
+       877.3 / 1353.3 on d38d559 before the range pointer change, 62,019 / 7728.5 and
+       940.3 / 1383.5 on 39ed1e5 before the credit change, 61,448 / 7648 and
        847.3 / 1473.5 on 84f2215 before the check report, 61,564 / 7680.8,
        987.3 / 1524.9 and 15.5 / 3.2 on 0ea82ce and again on 6ce253f, 62,007 / 7720.9 and
        943.0 / 1390.8 on 37034f7
@@ -610,22 +613,24 @@ says so.
      - 26.2 / -0.9
      - c959c27
      - 3.0 min
-   * - ``tri_vlsu``, default, with the checks ahead of older accesses
-     - 66,596 / 8469.4
-     - 979.2 / 1722.3
+   * - ``tri_vlsu``, default, with the issue after the hand-over
+     - 65,841 / 8396.5
+     - 1024.0 / 1753.8
      - 47.8 / 3.2
-     - 4f50546
-     - four instructions accepted, above the 60,000 cells of a laid-out unit. 56,220 / 7108
+     - d906767, the RTL of the current tree
+     - four instructions accepted, above the 60,000 cells of a laid-out unit. 66,596 / 8469.4
+       and 979.2 / 1722.3 on 4f50546 before the issue input, 56,220 / 7108
        and 999.1 / 1732.3 on 4408cc5 with the check walker that followed the sequencer,
        51,614 / 6608.1 and 1083.3 / 1776.7 on 6ce253f before it, 51,754 cells and
        1201.1 / 1891.9 on c959c27, in 6.1 min
-   * - ``tri_vec``, default
-     - 212,640 / 24,619.2
-     - 949.2 / 1393.2
-     - 47.8 / 3.2
-     - 9a21194, current constraints
-     - 24.5 min, eight in-flight tags (205,357 cells before them). 54.7 / 23.2 of hold on
-       7915068 with the earlier constraints
+   * - ``tri_vec``, default, with the hand-over at queue entry
+     - 214,650 / 24,896.4
+     - 896.4 / 1376.7
+     - 16.2 / 3.2
+     - a9cdd86, the RTL of the current tree, current constraints
+     - eight queue entries. 212,640 / 24,619.2 and 949.2 / 1393.2 on 9a21194 before the
+       hand-over, 24.5 min, eight in-flight tags (205,357 cells before them). 54.7 / 23.2 of
+       hold on 7915068 with the earlier constraints
    * - ``tri_tilexbar``, default, with the debug marker
      - 98,978 / 11,626.7
      - 744.4 / 1291.6
@@ -669,12 +674,14 @@ says so.
      - 28.2 / 22.9
      - not recorded
      - same source as the row above
-   * - ``tri_vec_issue``, default
-     - 17,416 / 2086.9
-     - 1101.2 / 1466.5
-     - 11.4 / 3.2
-     - 8f87eec (``BLOCK_F=rtl/vec/tri_vec_issue.f``)
-     - the own level of ``tri_vec``, with ``tri_vec_decode``, 711 pins
+   * - ``tri_vec_issue``, default, with the hand-over at queue entry
+     - 20,732 / 2512.9
+     - 1075.6 / 1456.8
+     - 8.5 / 3.2
+     - 7f4cae0, the RTL of the current tree (``BLOCK_F=rtl/vec/tri_vec_issue.f``)
+     - the own level of ``tri_vec``, with two ``tri_vec_decode``, eight queue entries.
+       17,593 / 2083.7 and 1071.9 / 1454.6 on d906767 with four, 17,416 / 2086.9 and
+       1101.2 / 1466.5 on 8f87eec before the hand-over
    * - ``tri_dma_ctrl``, default
      - 1,964 / 204.7
      - 1502.5 / 1655.0
