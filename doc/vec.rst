@@ -395,9 +395,9 @@ run. The worst path runs from ``s_vlsu_wr_slot`` through the slot's tag and the 
 949.2 ps with 212,640 cells, with the same worst path. The worst path between
 registers runs from the ALU sequencer's funct6 register into the fixed-point saturation flag
 (1042.5 ps). With the hand-over at queue entry (a9cdd86) the run gives 896.4 ps with 214,650
-cells. The worst path now runs from ``s_vlsu_rd_slot`` through the slot's queue entry, the
-ages of the entries ahead of it and their recorded writes to ``s_vlsu_rd_grant``, and the worst
-path between registers is the same as before (1027.9 ps).
+cells. The worst path now runs from ``s_vlsu_rd_slot`` to ``s_vlsu_rd_grant``, which decodes
+the slot both ways (its tag, and its queue entry with the writes of the entries ahead), and
+the worst path between registers is the same as before (1027.9 ps).
 
 Verification
 ------------
