@@ -1016,14 +1016,14 @@ its hold margin.
      - 66.2 / 43.7
      - 0 / 0
      - met, 5 min
-   * - ``tri_vec_issue``
-     - f0a4509, current, 50 ps
-     - 16,904 / 2093.1
-     - 76.2 x 76.2, 41 %
-     - 689.1 / 1233.0
-     - 79.6 / 47.6
+   * - ``tri_vec_issue`` with the hand-over at queue entry
+     - ac7e9fc (RTL of the current tree), current, 50 ps
+     - 19,599 / 2489.1
+     - 83.3 x 83.3, 40 %
+     - 684.7 / 1251.8
+     - 68.9 / 45.9
      - 0 / 0
-     - met, 27 min
+     - met, 30 min
    * - ``tri_ctrl``, ``PERF_HARTS 8``, attempt 2
      - aba3ffe, current, 50 ps
      - 39,601 / 5566.8
@@ -1136,14 +1136,14 @@ its hold margin.
      - 67.6 / 21.9
      - 0 / 0
      - met, 2 h 14 min
-   * - ``tri_vlsu`` with the checks ahead of older accesses, at 30 % use
-     - 43e8f3b, current, 50 ps
-     - 66,700 / 8742.1
-     - 172.4 x 172.4, 31 %
-     - 491.9 / 1693.0
-     - 70.3 / 44.4
+   * - ``tri_vlsu`` with the issue after the hand-over, at 30 % use
+     - e12a1ad (RTL of the current tree), current, 50 ps
+     - 65,349 / 8605.9
+     - 171.3 x 171.3, 31 %
+     - 296.2 / 1535.3
+     - 71.9 / 38.0
      - 0 / 0
-     - met, 2 h 23 min
+     - met, 3 h 6 min
    * - ``tri_dma_chan``, one DMA channel
      - 1ce45ff, current, 50 ps
      - 35,343 and 4 RAMs / 5477.2
@@ -1339,6 +1339,21 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 57.1 / 41.4
      - met
      - 3 h 13 min
+   * - ``tri_vlsu`` with the checks ahead of older accesses, before the issue input, at 30 %
+       use
+     - 43e8f3b, current, 50 ps
+     - 66,700
+     - 491.9 / 1693.0
+     - 70.3 / 44.4
+     - met
+     - 2 h 23 min
+   * - ``tri_vec_issue`` before the hand-over at queue entry
+     - f0a4509, current, 50 ps
+     - 16,904
+     - 689.1 / 1233.0
+     - 79.6 / 47.6
+     - met
+     - 27 min
 
 Hold at registered outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1426,18 +1441,20 @@ report that carries a vector access's fault. Its worst setup path at WC keeps 37
 routing, against 940.3 ps in the synthesis of the same RTL. The layout before the check
 report, on 4b5f2cc (Earlier layouts), kept 197.1 ps, and that of the release RTL on fbadc3e
 426.7 ps. ``tri_vlsu`` was laid out whole on commit 43e8f3b, with the checks ahead of older
-accesses, at 30 % use like its earlier layouts. Its 66,700 cells are above the 60,000 of a
-unit, and its detailed router reached 23.4 GB, so it ran with a 32 GB swap file on the build
-machine, which held up to about 15 GB while gate-level builds shared the machine. It keeps
-491.9 ps of setup slack at WC, against 426.2 ps in the layout with the check walker that
-followed the sequencer (d61c167, Earlier layouts). ``tri_ctrl`` was laid out at
-``PERF_HARTS`` 8 and keeps the whole of the block but half of its counters.
+accesses, at 30 % use like its earlier layouts, and again on e12a1ad with the issue input,
+whose RTL is that of the current tree. Its 65,349 cells are above the 60,000 of a unit, and
+its detailed router reached 23.3 GB, so it ran with a 32 GB swap file on the build machine. It
+keeps 296.2 ps of setup slack at WC on a path from the issue walker's element register into
+the store data copies, against 491.9 ps on 43e8f3b and 426.2 ps in the layout with the check
+walker that followed the sequencer (d61c167, Earlier layouts). ``tri_vec_issue``, the level
+of ``tri_vec`` above its laid-out units, was laid out again on ac7e9fc with the hand-over at
+queue entry and eight queue entries. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps
+the whole of the block but half of its counters.
 
 The debug module ``tri_dbg``, the register path ``tri_sysnode_regbus`` with the debug block, and
 ``tri_axi`` with the system bus port were laid out whole after the debug work, on the commits the
 table gives, whose RTL of these units is that of the current tree. So was ``tri_dma_ctrl``, the
-level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 pins, and
-``tri_vec_issue``, the level of ``tri_vec`` above its laid-out units.
+level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 pins.
 
 .. list-table:: Detailed router, from the ``make pnr`` runs of the tables above
    :header-rows: 1
@@ -1504,6 +1521,12 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
        with the machine in swap
      - 19.8 GB
      - 20,600, then 3,764, 3,005, 85, 5, 5 and 0
+   * - ``tri_vlsu`` with the issue after the hand-over (e12a1ad)
+     - 2 h 4 min, 5, beside top-level and unit simulations, synthesis runs and mutant proofs,
+       with a 32 GB swap file
+     - 23.3 GB (23,259.71 MB)
+     - 39,413, then 14,850, 14,273, 2,560, 979, 493, 333, 230, 148, 107, 99, 52, 38, 17, 7,
+       7, 1, 1, 1 and 0
    * - ``tri_vlsu`` with the checks ahead of older accesses (43e8f3b)
      - 1 h 47 min, 6, beside two gate-level builds, a CI run pinned to two CPUs and the long
        load-store suite, with the machine in swap
@@ -1525,7 +1548,12 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
      - 2 min 24 s, 4, beside four unit synthesis runs
      - 2.7 GB
      - 870, then 68, 21 and 0
-   * - ``tri_vec_issue``
+   * - ``tri_vec_issue`` with the hand-over at queue entry (ac7e9fc)
+     - 18 min, 5, beside a gate-level build, a CI run pinned to two CPUs and a layout's
+       synthesis
+     - 7.8 GB
+     - 7,452, then 1,260, 1,004, 14 and 0
+   * - ``tri_vec_issue`` before it (f0a4509)
      - 19 min 18 s, 4, beside a gate-level build on three other CPUs
      - 6.6 GB
      - 6,769, then 1,407, 1,092, 8 and 0
@@ -1671,6 +1699,10 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
        ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
        ``m_reg_dbg_valid``
      - pass
+   * - ``tri_vlsu``, routed netlist of the layout of e12a1ad, script of ac7e9fc
+     - ``buserr_valid``, ``m_check_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
+       ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
+     - pass
    * - ``tri_vlsu``, routed netlist of the layout of 43e8f3b, script of 43e8f3b
      - ``buserr_valid``, ``m_check_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
        ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
@@ -1782,6 +1814,12 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
      - ``irq_dma``, ``irq_host_dma``, ``m_ar_valid``, ``m_aw_valid``, ``m_quad_lane_valid``,
        ``m_quad_valid``, ``m_w_valid``, ``s_ch_ar_ready``, ``s_ch_aw_ready``,
        ``s_ch_quad_ready``, ``s_ch_w_ready``
+     - pass
+   * - ``tri_vec_issue``, routed netlist of the layout of ac7e9fc, script of ac7e9fc
+     - ``alu_sb_ok``, ``m_alu_valid``, ``m_md_valid``, ``m_perm_valid``, ``m_vlsu_issue``,
+       ``m_vlsu_req_valid``, ``md_sb_ok``, ``perm_rd_grant``, ``perm_wr_grant``,
+       ``s_vec_credit``, ``s_vec_idle``, ``s_vec_rsp_valid``, ``s_vec_sat``,
+       ``s_vlsu_rd_grant``, ``s_vlsu_wr_grant``, ``trace_done_valid``
      - pass
    * - ``tri_vec_issue``, f0a4509
      - ``m_alu_valid``, ``m_md_valid``, ``m_perm_valid``, ``m_vlsu_req_valid``,
