@@ -1623,9 +1623,9 @@ the build machine, and the open rows wait for it.
        met on f0a4509 (Routed blocks)
      - met by its units
    * - ``tri_vec`` top level
-     - the level that joins its laid-out submodules, now the unit ``tri_vec_issue`` (17,416
-       cells after synthesis on 8f87eec, +1101.2 / +1466.5 ps of setup at WC / BC)
-     - ``tri_vec_issue`` met on f0a4509 (Routed blocks)
+     - the level that joins its laid-out submodules, now the unit ``tri_vec_issue`` (20,732
+       cells after synthesis on 7f4cae0, +1075.6 / +1456.8 ps of setup at WC / BC)
+     - ``tri_vec_issue`` met on ac7e9fc (Routed blocks)
      - met by its units
    * - ``tri_tile``, ``tri_cluster``
      - whole
