@@ -650,8 +650,7 @@ second_fault_back:
     check_rows 0x74, 32
 
     // the same with multiplies on the load, the second waiting for the first to leave the
-    // sequencer. A fifth multiply would fill tri_vec's queue and keep the indexed store in the
-    // core.
+    // sequencer
     li t2, FORM_DELTA
     vadd.vx v16, v16, t2
     li t4, MUL_FACTOR

@@ -116,10 +116,11 @@ every block in `doc/implementation.rst`.
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,511 / 99.5% of 2,328, no exclusion; every cover point (131 of 131 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 18cf55d |
 | tri_core synthesized alone with debug and the check report | 300 ps of setup slack, 60,000 cells of a unit | +940.3 ps at WC, +1383.5 at BC, 62,019 cells | `make synth BLOCK=tri_core` | 39ed1e5 |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
-| tri_vlsu with the checks ahead of older accesses, and tri_rst_sync, synthesized alone | 300 ps of setup slack, 60,000 cells of a unit | +979.2 and +2274.1 ps at WC; 66,596 and 6 cells | `make synth` | 4f50546, c7f17d5 |
+| tri_vlsu with the issue after the hand-over, and tri_rst_sync, synthesized alone | 300 ps of setup slack, 60,000 cells of a unit | +1024.0 and +2274.1 ps at WC; 65,841 and 6 cells | `make synth` | d906767, c7f17d5 |
+| tri_vec_issue and tri_vec with the hand-over at queue entry, synthesized alone | 300 ps of setup slack | +1075.6 and +896.4 ps at WC; 20,732 and 214,650 cells | `make synth` | 7f4cae0, a9cdd86 |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
-| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus, tri_dma_ctrl and tri_vec_issue laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6, +1176.6 and +689.1 ps of setup at WC, hold +57.9, +59.4, +99.9, +66.2 and +79.6 ps at WC and +47.1, +41.9, +47.5, +43.7 and +47.6 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl and tri_vec_issue pass it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 (last two) |
+| tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl passes it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
 | tri_core with debug and the check report, and tri_vlsu with the checks ahead of older accesses, laid out whole | every net routed, no violation, no negative slack | met: +378.3 and +491.9 ps of setup at WC, +1383.3 and +1693.0 at BC, hold +61.4 and +70.3 ps at WC and +39.7 and +44.4 at BC, 61,655 and 66,700 cells; X start of both routed netlists passes (16 and 10 control outputs) | `make pnr`, `make xstart` | ad264ce, 43e8f3b |
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
 | Gate level: synthesized tri_vlsu with the checks ahead of older accesses as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of 43e8f3b |
