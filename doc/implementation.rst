@@ -2091,6 +2091,14 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
        values equal to Spike, the planted change in the first stop reported, and hart 0's 167
        state words equal to Spike
      - as above
+   * - synthesized ``tri_vlsu`` with the issue after the hand-over, from the layout run of
+       e12a1ad, 65,841 cells, testbench of 237d2fe
+     - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
+     - 36.3 / 42.2 min, 7.86 / 4.14 GB, beside a layout on five threads and a CI run
+     - PASS both. ``vmem_smoke`` 3,972 cycles, 931 commits of hart 0 match Spike, 49 of them
+       vector instructions, and its 167 state words. ``vec_mem`` 5,913 commits of each of the
+       16 harts match Spike, 844 of them vector instructions
+     - the checkers of the replaced unit
    * - synthesized ``tri_vlsu`` with the checks ahead of older accesses, from the layout run of
        43e8f3b, 66,855 cells, testbench of 43e8f3b
      - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``

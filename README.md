@@ -123,7 +123,7 @@ every block in `doc/implementation.rst`.
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl passes it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
 | tri_core with debug and the check report, and tri_vlsu with the checks ahead of older accesses, laid out whole | every net routed, no violation, no negative slack | met: +378.3 and +491.9 ps of setup at WC, +1383.3 and +1693.0 at BC, hold +61.4 and +70.3 ps at WC and +39.7 and +44.4 at BC, 61,655 and 66,700 cells; X start of both routed netlists passes (16 and 10 control outputs) | `make pnr`, `make xstart` | ad264ce, 43e8f3b |
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
-| Gate level: synthesized tri_vlsu with the checks ahead of older accesses as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of 43e8f3b |
+| Gate level: synthesized tri_vlsu with the issue after the hand-over as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of e12a1ad, testbench of 237d2fe |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 | `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,487 s (75 min) on 0f46ccd with nothing else running, and in 4,416 s on 18cf55d, whose code is the same, beside a six-thread layout and gate-level builds; test 869,355 passed, 0 failed, 1 known; coverage 99.9% of 1,511 lines, 99.5% of 2,328 branches, 131 of 131 checks; mutants 65 killed, 14 proved, 2 waived | `make ci`, run by `.ci/run` | 0f46ccd, 18cf55d |
 
