@@ -2096,8 +2096,8 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - ``gen_tile[0].u_tile.gen_core[0].g_vec.u_vlsu`` / ``vmem_smoke vec_mem``
      - 36.3 / 42.2 min, 7.86 / 4.14 GB, beside a layout on five threads and a CI run
      - PASS both. ``vmem_smoke`` 3,972 cycles, 931 commits of hart 0 match Spike, 49 of them
-       vector instructions, and its 167 state words. ``vec_mem`` 5,913 commits of each of the
-       16 harts match Spike, 844 of them vector instructions
+       vector instructions, and its 167 state words. ``vec_mem`` 49,592 cycles, 5,913 commits
+       of each of the 16 harts match Spike, 844 of them vector instructions
      - the checkers of the replaced unit
    * - synthesized ``tri_vlsu`` with the checks ahead of older accesses, from the layout run of
        43e8f3b, 66,855 cells, testbench of 43e8f3b
