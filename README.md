@@ -200,7 +200,7 @@ The documents named in the items give the details. No known issue is data corrup
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
 - `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd), within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 4f50546, whose tri_vlsu differs from the final one only in the cancelled setup of an instruction without elements and the probe's order of scans, and `make test-top-minimal` all 40 of its own on e8f84ec (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
-- tri_core with debug mode, triggers and the check report synthesizes to 62,019 cells and tri_vlsu with the checks ahead of older accesses to 66,596, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
+- tri_core with debug mode, triggers, the check report and credit-free vector loads and stores synthesizes to 61,289 cells and tri_vlsu with the issue after the hand-over to 65,841, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
 - Seeds 2 to 4 of the kernel sweep are not run: on the tree of the sweep (15b77a4) they stopped in the first cycle at the bound checkers, because the testbench then started rst_n low and the reset synchronizer kept its random start value up to the first clock. The testbench now starts the synchronizer in reset, but the sweep was not rerun (`doc/kernel.rst`).
@@ -208,10 +208,10 @@ The documents named in the items give the details. No known issue is data corrup
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
 - tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
-- Three blocks are above their cell budgets: tri_tilexbar (98,978 against 60,000 with the debug marker, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (212,640, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
+- Three blocks are above their cell budgets: tri_tilexbar (98,978 against 60,000 with the debug marker, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (214,650 with eight queue entries, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
-- Every `make synth` figure but those of tri_core on 37034f7, tri_vec on 9a21194, tri_dbg, tri_axi and tri_sysnode_regbus with debug, tri_vec_issue on 8f87eec, and tri_core, tri_bank, tri_vlsu, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
+- Every `make synth` figure but those of tri_core on ac7e9fc, tri_vec on a9cdd86, tri_vec_issue on 7f4cae0, tri_vlsu on d906767, tri_dbg, tri_axi and tri_sysnode_regbus with debug, and tri_bank, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
 - No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator. The X-start check has run only on the netlists of its table, and with every output but payload checked only on the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core. The others ran with the earlier selection of control outputs by name, which missed control outputs with other names, and their routed netlists were not kept (`doc/implementation.rst`).
