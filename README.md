@@ -211,7 +211,7 @@ The documents named in the items give the details. No known issue is data corrup
 - Three blocks are above their cell budgets: tri_tilexbar (98,978 against 60,000 with the debug marker, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (214,650 with eight queue entries, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
-- Every `make synth` figure but those of tri_core on ac7e9fc, tri_vec on a9cdd86, tri_vec_issue on 7f4cae0, tri_vlsu on d906767, tri_dbg, tri_axi and tri_sysnode_regbus with debug, and tri_bank, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
+- Every `make synth` figure but those of tri_core on 37034f7 and later, tri_vec on 9a21194 and a9cdd86, tri_dbg, tri_axi and tri_sysnode_regbus with debug, tri_vec_issue on 8f87eec and later, tri_vlsu on 4f50546 and d906767, and tri_core, tri_bank, tri_vlsu, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
 - Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
 - No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator. The X-start check has run only on the netlists of its table, and with every output but payload checked only on the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core. The others ran with the earlier selection of control outputs by name, which missed control outputs with other names, and their routed netlists were not kept (`doc/implementation.rst`).
