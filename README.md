@@ -98,7 +98,7 @@ every block in `doc/implementation.rst`.
 | Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of ad264ce and tri_vlsu of 43e8f3b, synthesized tri_core of 84f2215, script of 9e48db7 (43e8f3b for the two routed units); the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
 | Long DMA suite, 8 seeds | no failure | 8 passed, 0 failed, 115 s | `make unit-dma-long` | 1ce45ff |
-| Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 4,756 cases each | `make unit-vlsu-long` | 18cf55d |
+| Long load-store suite, 8 seeds and 2 without PMP | no failure | 10 passed, 0 failed, 9,544 cases each (every case also issued late) | `make unit-vlsu-long` | 1f20383 |
 | Long vector suite, 5 seeds and 40 core programs | no failure | 6 passed, 0 failed (3,467 to 3,470 unit cases a seed), 192 s | `make test-vec-long` | 1ce45ff |
 | Long top-level vector memory set, 12 seeds | no failure | 12 passed, 0 failed, 2,830 s | `make test-top-vec-long` | 1ce45ff |
 | Spike on the data-race-free top-level programs, final words against the model | no failure | 13 passed, 0 failed | `make -f dv/top.mk top-spike` | 1ce45ff |
@@ -113,7 +113,7 @@ every block in `doc/implementation.rst`.
 | Trap of an indexed store faulting at element 20, alone into the hammered bank / behind the vsse32.v, and vl of a vle32ff.v trimmed to 8 behind it, idle / hammered | at most the idle time plus 4 cycles (taken at the check report) | 34 / 34, 36 / 36, 18 / 18; 46 / 1,174, 80 / 1,924 and 61 / 1,832 on 7373ccb | `make test-top` (vidx_hammer) | a0b18d7 |
 | Four loads of the hammered bank, then vsuxei32.v as the fifth pending vector memory instruction and lw, idle / hammered | no bound (known limit: the fifth waits in execute until the first load is done) | 90 / 1,861; 187 / 7,428 on 0904eb0, where the lw also waited for the store's done | `make test-top` (vidx_hammer) | a0b18d7 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
-| Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,511 / 99.5% of 2,328, no exclusion; every cover point (131 of 131 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 18cf55d |
+| Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,514 / 99.5% of 2,340, no exclusion; every cover point (133 of 133 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 237d2fe |
 | tri_core synthesized alone with debug and the check report | 300 ps of setup slack, 60,000 cells of a unit | +940.3 ps at WC, +1383.5 at BC, 62,019 cells | `make synth BLOCK=tri_core` | 39ed1e5 |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
 | tri_vlsu with the issue after the hand-over, and tri_rst_sync, synthesized alone | 300 ps of setup slack, 60,000 cells of a unit | +1024.0 and +2274.1 ps at WC; 65,841 and 6 cells | `make synth` | d906767, c7f17d5 |
@@ -125,7 +125,7 @@ every block in `doc/implementation.rst`.
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
 | Gate level: synthesized tri_vlsu with the issue after the hand-over as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of e12a1ad, testbench of 237d2fe |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
-| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,487 s (75 min) on 0f46ccd with nothing else running, and in 4,416 s on 18cf55d, whose code is the same, beside a six-thread layout and gate-level builds; test 869,355 passed, 0 failed, 1 known; coverage 99.9% of 1,511 lines, 99.5% of 2,328 branches, 131 of 131 checks; mutants 65 killed, 14 proved, 2 waived | `make ci`, run by `.ci/run` | 0f46ccd, 18cf55d |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,472 s (75 min) on 237d2fe beside a five-thread layout, a gate-level build and top-level and unit suites on the other CPUs; test 870,449 passed, 0 failed, 1 known; coverage 99.9% of 1,514 lines, 99.5% of 2,340 branches, 133 of 133 checks; mutants 67 killed, 14 proved, 2 waived. Earlier: 4,487 s on 0f46ccd with nothing else running | `make ci`, run by `.ci/run` | 237d2fe, 0f46ccd |
 
 Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
 `syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
@@ -199,7 +199,7 @@ The documents named in the items give the details. No known issue is data corrup
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd), within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 4f50546, whose tri_vlsu differs from the final one only in the cancelled setup of an instruction without elements and the probe's order of scans, and `make test-top-minimal` all 40 of its own on e8f84ec (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd) and on 237d2fe beside other runs, within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 1f20383, and `make test-top-minimal` all 40 of its own on e8f84ec, before the hand-over at queue entry, whose changes that build (no vector units) does not instantiate (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode, triggers, the check report and credit-free vector loads and stores synthesizes to 61,289 cells and tri_vlsu with the issue after the hand-over to 65,841, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
