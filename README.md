@@ -87,8 +87,8 @@ every block in `doc/implementation.rst`.
 | 8-tap interpolation on 64x64 16-bit pixels, 16 harts | 60% of 64 MACs per cycle, equal to NumPy | missed: 57.5% to 62.9% on warm caches over 8 code placements and 6 seeds from random initial state, 5 of 48 runs below 60%, every output matches; the kernel case itself 60.9% | `make kernel-sweep`, `make test-top` (kernel) | 15b77a4 |
 | 16 harts x 64 atomic increments of one word | 1024 | 1024 | `make test-top` (amo_add, amo_add_ecc), `make test-top-long` (amo_lrsc, amo_lrsc_ecc) | e0db52d |
 | Line / branch coverage, both builds, and cover points | 90% each, every point hit | 100.0% of 1,348 / 99.5% of 1,990, no exclusion, 70 of 70 points | `make coverage` | e0db52d |
-| Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 65 killed, 14 proved equivalent, 2 waived of 81 | `make mutants` | feee0bb |
-| Equivalence proofs of the mutant rows | all proved | 14 of 14 proved | `make mutants-equiv` | 0ea82ce to feee0bb (same proof inputs) |
+| Mutant rows of `dv/mutants/ci_units.txt` | none surviving, at most two waived | 67 killed, 14 proved equivalent, 2 waived of 83 | `make mutants` | 237d2fe |
+| Equivalence proofs of the mutant rows | all proved | 14 of 14 proved | `make mutants-equiv` | 237d2fe (all rerun after the queue constants changed) |
 | Formal proofs | all proved | 7 of 7 | `make formal` | e0db52d |
 | Formal proofs with the three debug proofs (a halted hart issues no request, one command in flight with one fall of busy, debug reset only with nothing outstanding), all unbounded | all proved | 10 of 10 in 4 min 35 s | `make formal` | 1b8cadc |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
