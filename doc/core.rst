@@ -413,12 +413,13 @@ Dispatch
 ~~~~~~~~
 
 The core holds ``TRI_VEC_QUEUE_DEPTH`` (4) credits after reset. A vector instruction other than
-a load or store takes a credit as it leaves execute and waits in execute while none is left.
-A vector load or store takes none, because it is bounded by the four pending vector memory
-instructions (Ordering with vector memory accesses) and tri_vec keeps a queue entry for each.
-A vector instruction reaches writeback two cycles later and is presented on ``m_vec_req_*``
-for that one cycle with rs1, rs2 and the vtype, vl, vstart and vxrm it saw in execute. A vector load or store also carries the result
-of its fast check on ``m_vec_req_checked``. Each ``m_vec_credit`` pulse returns a credit.
+a load or store takes a credit as it leaves execute and waits in execute while none is left. A
+vector load or store takes none, because it is bounded by the four pending vector memory
+instructions (Ordering with vector memory accesses) and tri_vec keeps a queue entry for each. A
+vector instruction reaches writeback two cycles later and is presented on ``m_vec_req_*`` for
+that one cycle with rs1, rs2 and the vtype, vl, vstart and vxrm it saw in execute. A vector load
+or store also carries the result of its fast check on ``m_vec_req_checked``. Each
+``m_vec_credit`` pulse returns a credit.
 
 vmv.x.s, vcpop.m and vfirst.m retire without writing rd. Their rd stays busy in the scoreboard
 until ``m_vec_rsp_valid``, when the register file takes ``m_vec_rsp_data``. One of them is
@@ -488,7 +489,8 @@ bound of ``interface.rst`` (Vector memory accesses), counted from the cycle tri_
 instruction from writeback. tri_vec hands it to tri_vlsu at once, whatever older vector
 instructions wait at its issue. The bound depends on older vector instructions only where they
 write the access's mask or index registers, and neither on the requests of any access nor on
-other traffic, so the wait in execute is bounded too. The entry stays pending after its report until ``m_vec_done_valid``.
+other traffic, so the wait in execute is bounded too. The entry stays pending after its report
+until ``m_vec_done_valid``.
 
 A fault-only-first load whose report carries ``m_vec_check_trim`` sets vl to
 ``m_vec_check_vstart`` and vstart to 0, and takes no trap. Such a load counts as unchecked

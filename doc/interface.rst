@@ -1189,27 +1189,27 @@ instruction, and the trap rules above are unchanged by it, since it cannot fault
 and takes no trap. Masked-off and tail elements are not accessed and never fault. An
 instruction started with vstart above 0 begins at element vstart.
 
-The element check runs ahead of the requests of the access and of every older vector access,
-and waits for none of them. tri_vec hands a vector memory instruction to the hart's load-store
-unit in the cycle it enters tri_vec's queue, two cycles after it leaves execute, whatever older
-vector instructions still wait there to issue. The unit checks the access at once and reports
-it free of faults, or reports its first faulting element, at most 6 + n cycles after the
-hand-over. n is the number of element steps from vstart to vl - 1: one per field of
-an active element, one per masked-off element, and for a unit-stride access of one field with
-an aligned base one per word (or per run of equal mask bits in a word), 128 at most. An
-indexed access adds one per index register that holds only elements below vstart (every
-index register of elements 0 to vl - 1 when vstart is at or past vl), and each
-cycle in which one of its mask or index register reads waits adds one, whether for an older
-vector instruction that still has to write the register or for its turn at the unit's read
-port, and each cycle in which the unit still answers a probe raised before the hand-over adds
-one. Apart from that wait, which follows the older instruction's progress when the register
-is loaded from memory, the report depends neither on the traffic of the hart's other accesses
-nor on that of any other source. The hart holds every younger instruction in execute while an
-older access is not yet checked, so an access behind one is handed over only after that
-access's report. A vector load or store takes none of tri_vec's dispatch
-credits, so it never waits in execute behind older vector arithmetic. The hart keeps up to four
-vector memory instructions pending (Vector memory instructions of one hart overlap, below), so
-a fifth waits in execute until the oldest is done.
+The element check runs ahead of the requests of the access and of every older vector access, and
+waits for none of them. tri_vec hands a vector memory instruction to the hart's load-store unit
+in the cycle it enters tri_vec's queue, two cycles after it leaves execute, whatever older
+vector instructions still wait there to issue. The unit checks the access at once and reports it
+free of faults, or reports its first faulting element, at most 6 + n cycles after the hand-over.
+n is the number of element steps from vstart to vl - 1: one per field of an active element, one
+per masked-off element, and for a unit-stride access of one field with an aligned base one per
+word (or per run of equal mask bits in a word), 128 at most. An indexed access adds one per
+index register that holds only elements below vstart (every index register of elements 0 to
+vl - 1 when vstart is at or past vl). Each cycle in which one of its mask or index register reads
+waits adds one, whether for an older vector instruction that still has to write the register or
+for its turn at the unit's read port, and so does each cycle in which the unit still answers a
+probe raised before the hand-over. Apart from these waits, the first of which follows the older
+instruction's progress when the register is loaded from memory, the report depends neither on
+the traffic of the hart's other accesses nor on that of any other source.
+
+The hart holds every younger instruction in execute while an older access is not yet checked, so
+an access behind one is handed over only after that access's report. A vector load or store
+takes none of tri_vec's dispatch credits, so it never waits in execute behind older vector
+arithmetic. The hart keeps up to four vector memory instructions pending (Vector memory
+instructions of one hart overlap, below), so a fifth waits in execute until the oldest is done.
 
 The trap of a fault at element i, and the new vl of a fault-only-first load that trims, take
 effect at that report. Elements 0 to i-1 may still be in flight then. They are performed, and
@@ -1239,12 +1239,12 @@ index group, or the data source of a vrgather) waits until that register has bee
 
 The vector unit returns the core's dispatch credit when an instruction issues to its unit, not
 when it finishes, and loads and stores take none. Arithmetic behind up to four memory
-instructions therefore issues and chains on their registers as their writes land. Several readers and writers of one vector register can be in
-flight at once. Each reads the value left by the youngest older writer and writes only after
-every older reader and writer is done with that register, so the register values are those of
-program order. An instruction that ends early (a trap at element i, a fault-only-first load
-trimmed to fewer elements, vl of zero) releases every register it still holds when it ends. The
-trap rules above do not change.
+instructions therefore issues and chains on their registers as their writes land. Several
+readers and writers of one vector register can be in flight at once. Each reads the value left
+by the youngest older writer and writes only after every older reader and writer is done with
+that register, so the register values are those of program order. An instruction that ends early
+(a trap at element i, a fault-only-first load trimmed to fewer elements, vl of zero) releases
+every register it still holds when it ends. The trap rules above do not change.
 
 Latency bound
 ~~~~~~~~~~~~~
