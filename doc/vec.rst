@@ -307,22 +307,22 @@ Results for the core
 Load-store port
 ---------------
 
-A LOAD-FP or STORE-FP instruction is handed over on ``m_vlsu_req_*`` in the cycle it enters
-the queue, with the core's request fields and its fast-check result (``s_vec_req_checked`` on
+A LOAD-FP or STORE-FP instruction is handed over on ``m_vlsu_req_*`` in the cycle it enters the
+queue, with the core's request fields and its fast-check result (``s_vec_req_checked`` on
 ``m_vlsu_req_checked``). The hand-over cannot be refused, because tri_vlsu has room for the four
-memory instructions the core may keep pending. The instruction issues from the head of the
-queue in program order, as any other, once a tag is free, whether or not older load-store
-instructions are still in progress, and ``m_vlsu_issue`` tells tri_vlsu so. tri_vlsu numbers the
-instructions in hand-over order modulo four (its slots), and tri_vec remembers the queue entry
-of each slot until it issues and its tag afterwards. tri_vlsu reads store data, indices and v0
-through ``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, naming
-the slot on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``. Each access of an issued slot is granted
-by the scoreboard for the tag of that slot, and a read of a slot that has not issued as
-described under Instruction queue and issue. A write lands at the end of its grant cycle, so a younger reader of that
-register chains from the next cycle once the write carries ``s_vlsu_wr_last``. ``s_vlsu_done``
-ends the instruction of slot ``s_vlsu_done_slot`` and releases its tag and the rest of its
-reservations. Faults and byte ranges go from tri_vlsu to the core directly, and the trap rules
-are those of ``vlsu.rst``.
+memory instructions the core may keep pending. The instruction issues from the head of the queue
+in program order, as any other, once a tag is free, whether or not older load-store instructions
+are still in progress, and ``m_vlsu_issue`` tells tri_vlsu so. tri_vlsu numbers the instructions
+in hand-over order modulo four (its slots), and tri_vec remembers the queue entry of each slot
+until it issues and its tag afterwards. tri_vlsu reads store data, indices and v0 through
+``s_vlsu_rd_*`` and writes load data through ``s_vlsu_wr_*`` with byte enables, naming the slot
+on ``s_vlsu_rd_slot`` and ``s_vlsu_wr_slot``. Each access of an issued slot is granted by the
+scoreboard for the tag of that slot, and a read of a slot that has not issued is granted as
+described under Instruction queue and issue. A write lands at the end of its grant cycle, so a younger reader of
+that register chains from the next cycle once the write carries ``s_vlsu_wr_last``.
+``s_vlsu_done`` ends the instruction of slot ``s_vlsu_done_slot`` and releases its tag and the
+rest of its reservations. Faults and byte ranges go from tri_vlsu to the core directly, and the
+trap rules are those of ``vlsu.rst``.
 
 Cycle counts
 ------------
@@ -387,17 +387,17 @@ dispatch numbers of its tags and of the head entry (72 flops), because they driv
 Synthesis
 ---------
 
-``make synth BLOCK=tri_vec`` gives 973.5 ps of setup slack at the slow corner with 211,173
-cells (24,449 um\ :sup:`2`). The scoreboard indexed by queue position gave 950.6 ps with 205,357
+``make synth BLOCK=tri_vec`` gives 973.5 ps of setup slack at the slow corner with 211,173 cells
+(24,449 um\ :sup:`2`). The scoreboard indexed by queue position gave 950.6 ps with 205,357
 cells, so the eight tags cost about 5,800 cells, which is over the cell budget of that earlier
 run. The worst path runs from ``s_vlsu_wr_slot`` through the slot's tag and the scoreboard to
-``s_vlsu_wr_grant``, with 600 ps allowed on each side for tri_vlsu. On commit 7915068 the same run gives
-949.2 ps with 212,640 cells, with the same worst path. The worst path between
+``s_vlsu_wr_grant``, with 600 ps allowed on each side for tri_vlsu. On commit 7915068 the same
+run gives 949.2 ps with 212,640 cells, with the same worst path. The worst path between
 registers runs from the ALU sequencer's funct6 register into the fixed-point saturation flag
 (1042.5 ps). With the hand-over at queue entry (a9cdd86) the run gives 896.4 ps with 214,650
-cells. The worst path now runs from ``s_vlsu_rd_slot`` to ``s_vlsu_rd_grant``, which decodes
-the slot both ways (its tag, and its queue entry with the writes of the entries ahead), and
-the worst path between registers is the same as before (1027.9 ps).
+cells. The worst path now runs from ``s_vlsu_rd_slot`` to ``s_vlsu_rd_grant``, which decodes the
+slot both ways (its tag, and its queue entry with the writes of the entries ahead), and the
+worst path between registers is the same as before (1027.9 ps).
 
 Verification
 ------------

@@ -56,10 +56,10 @@ Commit comparison
 ``s_vec_req`` and follows the trace wires of ``vec.rst``. Each ``trace_wr_*`` write sets the
 value of that register for the instruction with that dispatch number, and each lane of
 ``trace_done_*`` ends the instruction with the dispatch number it carries. Instructions end in
-any order, and the monitor logs them in dispatch order once every older one has ended. The last write of a register by an instruction is its final value,
-because a younger writer waits until the older one is done with that register. With
-``+vec_log=<prefix>`` the monitor writes ``<prefix><hart>.log``, one line per instruction in
-dispatch order.
+any order, and the monitor logs them in dispatch order once every older one has ended. The last
+write of a register by an instruction is its final value, because a younger writer waits until
+the older one is done with that register. With ``+vec_log=<prefix>`` the monitor writes
+``<prefix><hart>.log``, one line per instruction in dispatch order.
 
 .. code-block:: text
 
@@ -183,13 +183,13 @@ The cases in CI are
 
 ``make unit-vsmoke`` runs ``dv/unit/vsmoke/tb_vsmoke.sv`` on the program in
 ``dv/tests/cases/vsmoke``, which ``dv/unit/vsmoke/gen_vsmoke.py`` generated with Spike. Four
-whole-group loads (vle32.v at LMUL 8) first fill the register file from ``init.hex``, and
-random ALU, multiply, divide and fixed-point instructions follow, each dispatched in a random
-three of four cycles while a credit is free (the loads take none). The testbench's load model takes the loads as
-they are handed over, gives them slots in hand-over order, and runs each once it is issued,
-in slot order, writing its eight registers. The run fails when tri_vec hands over a fifth load
-while four are not done or issues a slot that holds no load waiting for it, and at the end
-the register file must match ``expect.hex`` and the scalar results ``rsp.hex``.
+whole-group loads (vle32.v at LMUL 8) first fill the register file from ``init.hex``, and random
+ALU, multiply, divide and fixed-point instructions follow, each dispatched in a random three of
+four cycles while a credit is free (the loads take none). The testbench's load model takes the
+loads as they are handed over, gives them slots in hand-over order, and runs each once it is
+issued, in slot order, writing its eight registers. The run fails when tri_vec hands over a
+fifth load while four are not done or issues a slot that holds no load waiting for it, and at
+the end the register file must match ``expect.hex`` and the scalar results ``rsp.hex``.
 
 Mutant M87 turns the age compare of the early read grant in ``tri_vec_issue.v`` around
 (``entry_age > rd_age``), so a queue entry ahead of the access no longer holds back its v0
@@ -200,10 +200,10 @@ mask_wait_queue and mask_wait_alu at SEW 32 and 8 on the mutant, and mask_ahead 
 
 ``make test-vec-long`` (outside CI) runs every instruction on every legal vtype for
 ``VEC_UNIT_LONG_SEEDS`` seeds (5 by default), then 40 random programs of 2,000 items on tb_core.
-Until commit 610b8bb the unit seeds and the top-level long set shared one variable name, so
-the unit suite read the top-level seed list as its count, ran no unit seed and reported only
-the core programs. It now fails when it has no seed to run. On 3cabde9, and again on 1ce45ff, it passed 5 unit
-seeds (3,467 to 3,470 cases each) and the 40 programs.
+Until commit 610b8bb the unit seeds and the top-level long set shared one variable name, so the
+unit suite read the top-level seed list as its count, ran no unit seed and reported only the
+core programs. It now fails when it has no seed to run. On 3cabde9, and again on 1ce45ff, it
+passed 5 unit seeds (3,467 to 3,470 cases each) and the 40 programs.
 
 Load-store unit testbench
 -------------------------

@@ -1,14 +1,14 @@
 Vector load-store unit (tri_vlsu)
 =================================
 
-Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes vector loads
-and stores from tri_vec in order, as they enter tri_vec's queue, reads the registers it needs,
-checks and maps every element, sends word requests into the crossbar as bulk traffic and
-writes load data back in element order. Consecutive instructions overlap: each is checked as
-soon as it is accepted, while older instructions of any unit still wait or run, it starts once
-tri_vec has issued it and the address sequencer has sent the last request of the one before,
-and up to four instructions are accepted at once, sharing the 16 tags. Its ports are listed in ``units.rst``. The rules the software sees are in
-``interface.rst`` (Vector memory accesses).
+Every hart has one tri_vlsu between its tri_vec and the tile crossbar. It takes vector loads and
+stores from tri_vec in order, as they enter tri_vec's queue, reads the registers it needs,
+checks and maps every element, sends word requests into the crossbar as bulk traffic and writes
+load data back in element order. Consecutive instructions overlap: each is checked as soon as it
+is accepted, while older instructions of any unit still wait or run, it starts once tri_vec has
+issued it and the address sequencer has sent the last request of the one before, and up to four
+instructions are accepted at once, sharing the 16 tags. Its ports are listed in ``units.rst``.
+The rules the software sees are in ``interface.rst`` (Vector memory accesses).
 
 Design
 ------
@@ -49,16 +49,16 @@ We split the unit into ten modules.
 Instructions in flight
 ----------------------
 
-tri_vec hands every vector memory instruction over in the cycle it enters tri_vec's queue,
-and signals on ``s_issue`` when the instruction later leaves the head of that queue with a
-tag, in the same order and never in the cycle of the hand-over. Every instruction takes the next of four slots in turn, so the slot of
-the n-th instruction since reset is n mod 4, as tri_vec numbers them. It waits in its slot's
-entry until it starts, with its encoding, rs1, rs2, vtype, vl and vstart, and the entry notes
-its issue. ``s_req_ready`` is low while four instructions are accepted and not yet done, and
-tri_vec never hands one over then, because the core never has more than four vector memory
-instructions pending. Until an instruction is issued, the unit reads only its mask and index
-registers, for its checks and the probe, and tri_vec grants those reads once no older
-instruction, issued or still queued, has the register left to write.
+tri_vec hands every vector memory instruction over in the cycle it enters tri_vec's queue, and
+signals on ``s_issue`` when the instruction later leaves the head of that queue with a tag, in
+the same order and never in the cycle of the hand-over. Every instruction takes the next of four
+slots in turn, so the slot of the n-th instruction since reset is n mod 4, as tri_vec numbers
+them. It waits in its slot's entry until it starts, with its encoding, rs1, rs2, vtype, vl and
+vstart, and the entry notes its issue. ``s_req_ready`` is low while four instructions are
+accepted and not yet done, and tri_vec never hands one over then, because the core never has
+more than four vector memory instructions pending. Until an instruction is issued, the unit
+reads only its mask and index registers, for its checks and the probe, and tri_vec grants those
+reads once no older instruction, issued or still queued, has the register left to write.
 
 In the cycle after it is accepted an instruction sends its first reports (Reports), and an
 unchecked one is taken by the check walker, which we call launching it. The launch waits only
@@ -354,9 +354,9 @@ Cycle costs
 -----------
 
 The request figures count from the cycle tri_vec issues the instruction (cycle 0), and the
-reports from the cycle tri_vlsu accepts it. tri_vec issues an instruction at the earliest in
-the cycle after the hand-over. With the sequencer free, the instruction starts in cycle 1. The crossbar
-is always ready, register reads are granted at once and there is no mask.
+reports from the cycle tri_vlsu accepts it. tri_vec issues an instruction at the earliest in the
+cycle after the hand-over. With the sequencer free, the instruction starts in cycle 1. The
+crossbar is always ready, register reads are granted at once and there is no mask.
 
 .. list-table::
    :header-rows: 1
@@ -381,11 +381,11 @@ is always ready, register reads are granted at once and there is no mask.
      - as above
 
 A unit-stride or strided access reports its range in cycle 2 and a checked access its check
-report in cycle 2. An unchecked access presents its first request later than the table says,
-by one cycle because its issue walker waits for the check walker's first step, and by one
-cycle per mask or index register, because the sequencer reads them again after the check
-reads. A masked-off element costs one cycle, or one per run in a packed access. A packed load whose mask has holes inside a word sends one request per run of
-active elements.
+report in cycle 2. An unchecked access presents its first request later than the table says, by
+one cycle because its issue walker waits for the check walker's first step, and by one cycle per
+mask or index register, because the sequencer reads them again after the check reads. A
+masked-off element costs one cycle, or one per run in a packed access. A packed load whose mask
+has holes inside a word sends one request per run of active elements.
 
 Behind a checked unit-stride or strided access, the next one waiting in its entry starts in
 the cycle the last step of the current one leaves the sequencer. Its first step follows in the
