@@ -804,11 +804,12 @@ was chosen: 100.0 % of 1,484 lines, 99.6 % of 2,248 branches and every cover poi
 computed by running ``dv/coverage/report.sh`` over the data files of a full run (unit and core
 data of 725844e, top-level data of 4b5f2cc). On 18cf55d, with the checks ahead of older
 accesses, the CI run reaches 99.9 % of 1,511 lines, 99.5 % of 2,328 branches and all 131
-cover points, and the full set was not measured. ``make test-top-long`` runs the other 45
-cases of the default build, and ``make test-top-minimal`` every case of the build without
-vector units, SECDED and PMP, both outside CI. CI still lints and elaborates that build.
-``make test-top-long JOBS=4`` passed all 45 cases on 4f50546, and ``make test-top-minimal
-JOBS=2`` all 40 cases on e8f84ec.
+cover points, and on 237d2fe, with the hand-over at queue entry, 99.9 % of 1,514 lines,
+99.5 % of 2,340 branches and all 133 cover points. The full set was not measured. ``make
+test-top-long`` runs the other 45 cases of the default build, and ``make test-top-minimal``
+every case of the build without vector units, SECDED and PMP, both outside CI. CI still lints
+and elaborates that build. ``make test-top-long JOBS=2`` passed all 45 cases on 1f20383, and
+``make test-top-minimal JOBS=2`` all 40 cases on 2663ef9.
 
 ``TOP_CONFIG=minimal`` builds the cluster without vector units, SECDED and PMP into
 ``build/top-minimal`` and runs every test that does not inject ECC errors.

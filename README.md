@@ -199,7 +199,7 @@ The documents named in the items give the details. No known issue is data corrup
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd) and on 237d2fe beside other runs, within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 1f20383, and `make test-top-minimal` all 40 of its own on e8f84ec, before the hand-over at queue entry, whose changes that build (no vector units) does not instantiate (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd) and on 237d2fe beside other runs, within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 1f20383, and `make test-top-minimal` all 40 of its own on 2663ef9 (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode, triggers, the check report and credit-free vector loads and stores synthesizes to 61,289 cells and tri_vlsu with the issue after the hand-over to 65,841, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
