@@ -221,6 +221,7 @@ The documents named in the items give the details. No known issue is data corrup
 - The response side of tri_vlsu has a bounded check of 22 cycles, not a proof (`make formal-vlsu-rsp`, `doc/vlsu.rst`).
 - The bound of 15 refusals of a bulk request at a link's ports is argued and asserted in `make unit-net`, not proved, and no link in the cluster reaches the age limit (`doc/xbar.rst`).
 - The worst latency mix of review row 34 (two bulk sub-word writes, then an aged one) probably cannot occur, because every bulk grant restarts the bank's age counter, so `make unit-xbar` reaches its two parts only separately (`doc/design_review.rst`, `doc/xbar.rst`).
+- Coverage on 237d2fe leaves two lines of tri_vlsu_probe (88.9%) and one branch of tri_vlsu unreached: the deferred launch of the check walker, taken when an unchecked instruction is accepted while the walker or a probe still uses the check copies. No case of the CI set accepts one then (`make coverage`).
 - The tri_vlsu testbench covers no region change during an access, and probes with several instructions accepted only in its probe_two and probe_waiting cases, not in its random part (`doc/verification_vec.rst`).
 - Spike traps vector arithmetic with vstart above 0, so those cases are checked against the rule that elements below vstart keep their value, without vxsat (`doc/verification_vec.rst`).
 - Spike from PyPI places a UART inside the cluster window, so the top-level flow hands it a device tree without the UART and the core-level programs keep their data above 0x1000_1000 (`doc/verification.rst`, `doc/verification_core.rst`).
