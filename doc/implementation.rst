@@ -1120,14 +1120,15 @@ its hold margin.
      - 76.0 / 46.0
      - 0 / 0
      - met, 49 min
-   * - ``tri_core`` with debug mode, triggers and the check report
-     - ad264ce, current, 50 ps
-     - 61,655 / 7883.0
-     - 143.0 x 143.0, 41 %
-     - 378.3 / 1383.3
-     - 61.4 / 39.7
+   * - ``tri_core`` with debug mode, triggers, the check report and credit-free vector loads
+       and stores
+     - ac7e9fc (RTL of the current tree), current, 50 ps
+     - 60,731 / 7815.1
+     - 142.4 x 142.4, 41 %
+     - 320.8 / 1474.7
+     - 65.5 / 38.1
      - 0 / 0
-     - met, 1 h 46 min
+     - met, 1 h 26 min
    * - ``tri_icache``, attempt 2 at 30 % use
      - 9a21194, current, 50 ps
      - 49,720 and 1 RAM / 9232.9
@@ -1318,6 +1319,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 62.5 / 43.5
      - met
      - 84 min
+   * - ``tri_core`` with debug mode, triggers and the check report, before the credit change
+     - ad264ce, current, 50 ps
+     - 61,655
+     - 378.3 / 1383.3
+     - 61.4 / 39.7
+     - met
+     - 1 h 46 min
    * - ``tri_core`` with debug mode and triggers, before the check report
      - 4b5f2cc, current, 50 ps
      - 61,253
@@ -1436,11 +1444,12 @@ nothing but monitor wires, so synthesis removes it. The DMA is split the same wa
 channels and ``tri_dma_ctrl`` (``rtl/sys/tri_dma_ctrl.f``). Neither unit has been laid out
 yet (Blocks not laid out).
 
-``tri_core`` was laid out whole on commit ad264ce, with debug mode, triggers and the check
-report that carries a vector access's fault. Its worst setup path at WC keeps 378.3 ps after
-routing, against 940.3 ps in the synthesis of the same RTL. The layout before the check
-report, on 4b5f2cc (Earlier layouts), kept 197.1 ps, and that of the release RTL on fbadc3e
-426.7 ps. ``tri_vlsu`` was laid out whole on commit 43e8f3b, with the checks ahead of older
+``tri_core`` was laid out whole on commit ac7e9fc, with debug mode, triggers, the check report
+that carries a vector access's fault, and vector loads and stores that take no dispatch
+credit. Its worst setup path at WC, into the exception value register of execute, keeps
+320.8 ps after routing, against 964.2 ps in the synthesis of the same RTL. The layout of
+ad264ce, before the credit change, kept 378.3 ps, that before the check report, on 4b5f2cc
+(Earlier layouts), 197.1 ps, and that of the release RTL on fbadc3e 426.7 ps. ``tri_vlsu`` was laid out whole on commit 43e8f3b, with the checks ahead of older
 accesses, at 30 % use like its earlier layouts, and again on e12a1ad with the issue input,
 whose RTL is that of the current tree. Its 65,349 cells are above the 60,000 of a unit, and
 its detailed router reached 23.3 GB, so it ran with a 32 GB swap file on the build machine. It
@@ -1511,6 +1520,11 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
      - 44 min 25 s, 6, beside a CI run pinned to the other two CPUs
      - 18.3 GB
      - 19,754 after the first, then 0
+   * - ``tri_core`` with credit-free vector loads and stores (ac7e9fc)
+     - 51 min, 5, beside a CI run pinned to two CPUs, a gate-level build and top-level and
+       unit suites
+     - 19.2 GB (19,206.42 MB)
+     - 21,001, then 3,940, 3,317, 115, 4, 2 and 0
    * - ``tri_core`` with the check report (ad264ce)
      - 1 h 16 min, 4, beside two layouts' earlier steps, top-level simulations and cluster
        testbench builds
