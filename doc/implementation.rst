@@ -1725,6 +1725,12 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
      - ``buserr_valid``, ``m_clean_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
        ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
      - pass
+   * - ``tri_core``, routed netlist of the layout of ac7e9fc, script of ac7e9fc
+     - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
+       ``buserr_valid``, ``m_vec_req_valid``, ``m_vec_probe_valid``, ``pmp_cfg``, ``pmp_addr``,
+       ``pmp_machine``, ``dbg_halted``, ``dbg_running``, ``dbg_stopped``, ``dbg_resume_ack``,
+       ``dbg_done_valid``, ``dbg_fetch_valid``
+     - pass
    * - ``tri_core``, routed netlist of the layout of ad264ce, script of 39ed1e5
      - ``m_fetch_req_valid``, ``fence_i``, ``m_data_req_valid``, ``perf_event``,
        ``buserr_valid``, ``m_vec_req_valid``, ``m_vec_probe_valid``, ``pmp_cfg``, ``pmp_addr``,

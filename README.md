@@ -114,14 +114,14 @@ every block in `doc/implementation.rst`.
 | Four loads of the hammered bank, then vsuxei32.v as the fifth pending vector memory instruction and lw, idle / hammered | no bound (known limit: the fifth waits in execute until the first load is done) | 90 / 1,861; 187 / 7,428 on 0904eb0, where the lw also waited for the store's done | `make test-top` (vidx_hammer) | a0b18d7 |
 | rst_n falling between clock edges in traffic: RAM pins change only at a rising clock edge, unwritten and loaded words unchanged, written words holding a tagged value the harts could have written, ports and interrupts low in reset | pass | pass for five falls at 0.1 to 0.9 of the period, in both builds; on f964ad6 the RAM pin checker fired in the reset case | `make test-top` (reset_edge_ram, reset), `make test-top-minimal` | b920096 |
 | Line / branch coverage and cover points with debug | 90% each, every point hit | 99.9% of 1,514 / 99.5% of 2,340, no exclusion; every cover point (133 of 133 checks) with the CI set of top-level cases; on feee0bb the debug units at 100% of lines and 97.8% (tri_core_debug) to 100% of branches | `make coverage` | 237d2fe |
-| tri_core synthesized alone with debug and the check report | 300 ps of setup slack, 60,000 cells of a unit | +940.3 ps at WC, +1383.5 at BC, 62,019 cells | `make synth BLOCK=tri_core` | 39ed1e5 |
+| tri_core synthesized alone with debug, the check report and credit-free vector loads and stores | 300 ps of setup slack, 60,000 cells of a unit | +964.2 ps at WC, +1395.8 at BC, 61,289 cells | `make synth BLOCK=tri_core` | ac7e9fc |
 | tri_bank and tri_tilexbar with the debug marker, and tri_dma_ctrl, synthesized alone | 300 ps of setup slack | +1496.7, +744.4 and +1502.5 ps at WC; 4,961, 98,978 and 1,964 cells | `make synth` | 6ce253f |
 | tri_vlsu with the issue after the hand-over, and tri_rst_sync, synthesized alone | 300 ps of setup slack, 60,000 cells of a unit | +1024.0 and +2274.1 ps at WC; 65,841 and 6 cells | `make synth` | d906767, c7f17d5 |
 | tri_vec_issue and tri_vec with the hand-over at queue entry, synthesized alone | 300 ps of setup slack | +1075.6 and +896.4 ps at WC; 20,732 and 214,650 cells | `make synth` | 7f4cae0, a9cdd86 |
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl passes it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
-| tri_core with debug and the check report, and tri_vlsu with the checks ahead of older accesses, laid out whole | every net routed, no violation, no negative slack | met: +378.3 and +491.9 ps of setup at WC, +1383.3 and +1693.0 at BC, hold +61.4 and +70.3 ps at WC and +39.7 and +44.4 at BC, 61,655 and 66,700 cells; X start of both routed netlists passes (16 and 10 control outputs) | `make pnr`, `make xstart` | ad264ce, 43e8f3b |
+| tri_core with credit-free vector loads and stores, tri_vlsu with the issue after the hand-over and tri_vec_issue with the hand-over at queue entry, laid out whole | every net routed, no violation, no negative slack | met: +320.8, +296.2 and +684.7 ps of setup at WC, +1474.7, +1535.3 and +1251.8 at BC, hold +65.5, +71.9 and +68.9 ps at WC and +38.1, +38.0 and +45.9 at BC, 60,731, 65,349 and 19,599 cells; X start of the three routed netlists passes (16, 10 and 16 control outputs) | `make pnr`, `make xstart` | ac7e9fc, e12a1ad, ac7e9fc (RTL of the current tree) |
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
 | Gate level: synthesized tri_vlsu with the issue after the hand-over as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of e12a1ad, testbench of 237d2fe |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
@@ -195,7 +195,7 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with debug and the check report met its layout on ad264ce with 378.3 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), and tri_vlsu with the checks ahead of older accesses on 43e8f3b with 491.9 ps (`make pnr BLOCK=tri_vlsu`), with a swap file for its router's 23.4 GB. tri_tilexbar and tri_bank, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. tri_port_gate and the new tri_rst_sync have no layout. The tile, whose wiring between the core and tri_vlsu changed, and the cluster have not been synthesized with debug. Of the long suites only `make unit-vlsu-long` has been rerun on the debug tree, and `make model` and `make formal-vlsu-rsp` have not (`doc/implementation.rst`, `doc/verification.rst`).
+- External debug is not yet closed for release 1.1. tri_core with the check report and credit-free vector loads and stores met its layout on ac7e9fc with 320.8 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), tri_vlsu with the issue after the hand-over on e12a1ad with 296.2 ps (`make pnr BLOCK=tri_vlsu`), with a swap file for its router's 23.3 GB, and tri_vec_issue with the hand-over at queue entry on ac7e9fc with 684.7 ps (`make pnr BLOCK=tri_vec_issue BLOCK_F=rtl/vec/tri_vec_issue.f`). tri_tilexbar and tri_bank, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. tri_port_gate and the new tri_rst_sync have no layout. The tile, whose wiring between tri_vec, the core and tri_vlsu changed, and the cluster have not been synthesized with debug. No gate-level run has replaced tri_vec_issue or tri_vec since the hand-over, because tri_vec's checker reads tri_vec_issue's registers and a netlist of the whole tri_vec was not built beside the layouts. Of the long suites `make unit-vlsu-long`, `make test-top-long` and `make test-top-minimal` have been rerun on the current tree, and `make model` and `make formal-vlsu-rsp` have not (`doc/implementation.rst`, `doc/verification.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
