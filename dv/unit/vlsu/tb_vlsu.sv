@@ -98,11 +98,16 @@ module tb_vlsu;
   // A private xorshift generator keeps every run reproducible from +seed alone.
   bit [31:0] rng_state = 32'h1234_5678;
 
+  // xorshift32 step of a generator's state
+  function automatic bit [31:0] xorshift(ref bit [31:0] state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
   function automatic bit [31:0] random_word();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
+    return xorshift(rng_state);
   endfunction
 
   function automatic int random_range(int lo, int hi);
@@ -1062,10 +1067,7 @@ module tb_vlsu;
   int long_issues = 0;
 
   function automatic bit [31:0] issue_random();
-    issue_rng_state ^= issue_rng_state << 13;
-    issue_rng_state ^= issue_rng_state >> 17;
-    issue_rng_state ^= issue_rng_state << 5;
-    return issue_rng_state;
+    return xorshift(issue_rng_state);
   endfunction
 
   function automatic int issue_delay(bit first_of_case);
