@@ -2095,6 +2095,13 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - PASS, 83 s of simulation, 18 stops (6 halts, 12 steps) and 810 register values equal
        to Spike, and the planted change in the first stop reported
      - as above
+   * - routed ``tri_core`` with credit-free vector loads and stores of ac7e9fc (Routed
+       blocks), 60,731 cells, testbench and comparison of 3f80d15
+     - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
+     - 30.8 / 41.0 min, 9.56 / 3.64 GB, beside a unit suite
+     - PASS. 18 stops (6 halts, 12 steps) and 810 register values equal to Spike, the planted
+       change in the first stop reported, and hart 0's 167 state words equal to Spike
+     - as above
    * - routed ``tri_core`` with the check report of ad264ce (Routed blocks), 61,655 cells,
        testbench and comparison of 43e8f3b
      - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)

@@ -122,7 +122,7 @@ every block in `doc/implementation.rst`.
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl passes it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
 | tri_core with credit-free vector loads and stores, tri_vlsu with the issue after the hand-over and tri_vec_issue with the hand-over at queue entry, laid out whole | every net routed, no violation, no negative slack | met: +320.8, +296.2 and +684.7 ps of setup at WC, +1474.7, +1535.3 and +1251.8 at BC, hold +65.5, +71.9 and +68.9 ps at WC and +38.1, +38.0 and +45.9 at BC, 60,731, 65,349 and 19,599 cells; X start of the three routed netlists passes (16, 10 and 16 control outputs) | `make pnr`, `make xstart` | ac7e9fc, e12a1ad, ac7e9fc (RTL of the current tree) |
-| Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc and ad264ce also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc and ad264ce (the latter with the testbench of 43e8f3b) |
+| Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc, ad264ce and ac7e9fc also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc, ad264ce (with the testbench of 43e8f3b) and ac7e9fc (with the testbench of 3f80d15) |
 | Gate level: synthesized tri_vlsu with the issue after the hand-over as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of e12a1ad, testbench of 237d2fe |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
 | `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,472 s (75 min) on 237d2fe beside a five-thread layout, a gate-level build and top-level and unit suites on the other CPUs; test 870,449 passed, 0 failed, 1 known; coverage 99.9% of 1,514 lines, 99.5% of 2,340 branches, 133 of 133 checks; mutants 67 killed, 14 proved, 2 waived. Earlier: 4,487 s on 0f46ccd with nothing else running | `make ci`, run by `.ci/run` | 237d2fe, 0f46ccd |
