@@ -1618,7 +1618,8 @@ the build machine, and the open rows wait for it.
        violations. Fourteen more passes brought them to 16,010, 1,086 after the fourth, 294
        after the seventh, and 103, 100 and 99 after the last three, which ran on about one
        thread for three to ten minutes each. The run was stopped after 95 min in the router
-     - stopped. Attempt 2 at 30 % use met (Routed blocks)
+     - stopped. Attempt 2 at 30 % use met (Earlier layouts), and so did every later layout at
+       30 % use
    * - ``tri_core`` with debug mode and triggers
      - default, 62,007 cells after synthesis on 0573c90 (61,564 on 0ea82ce)
      - The run on 0573c90 placed the block, built the clock tree and routed it globally. Its
@@ -1627,7 +1628,7 @@ the build machine, and the open rows wait for it.
        counted as an attempt. Runs on 0ea82ce and 6ce253f, whose core RTL is the same, were
        stopped for time, the first in the detailed router's pin access and the second in
        synthesis, and are not counted either
-     - met on 4b5f2cc (Routed blocks)
+     - met on 4b5f2cc and ad264ce (Earlier layouts), and on ac7e9fc (Routed blocks)
    * - ``tri_dma`` level above its channels
      - the level that joins the two channels (register file, interrupts, read burst limit,
        quad arbitration and write burst order), 67,875 cells and 8 macros for the whole block
@@ -2102,7 +2103,7 @@ The ``tri_core`` and ``tri_vec`` runs on 9a21194 shared it with a layout and a C
      - PASS. 18 stops (6 halts, 12 steps) and 810 register values equal to Spike, the planted
        change in the first stop reported, and hart 0's 167 state words equal to Spike
      - as above
-   * - routed ``tri_core`` with the check report of ad264ce (Routed blocks), 61,655 cells,
+   * - routed ``tri_core`` with the check report of ad264ce (Earlier layouts), 61,655 cells,
        testbench and comparison of 43e8f3b
      - ``gen_tile[0].u_tile.gen_core[0].u_core`` / ``dbg_gate`` (``make gate-debug``)
      - 43.9 min / 161 s, 7.92 GB, beside a layout on six threads, a second gate-level build and
