@@ -179,6 +179,32 @@
 .endm
 
 // Fails with code or code + 1 unless the strided rows and the rows of bank 6 hold v16
+// Adds FORM_DELTA to every element of v16, the data of the next form
+.macro next_data
+    li t2, FORM_DELTA
+    vadd.vx v16, v16, t2
+.endm
+
+// Ends a timed form with lw of LOAD_WORD and a dependent add, keeps the figure in slot and
+// fails with code unless the load returned LOAD_VALUE
+.macro load_after slot, code
+    lw a1, 0(s2)
+    add a2, a1, a1
+    csrr t1, mcycle
+    sub t1, t1, t0
+    worst_slot \slot, t1
+    li t2, LOAD_VALUE
+    li a0, \code
+    bne a1, t2, fail
+.endm
+
+// Fails with code unless rows 0 to 31 of bank 6 hold v16
+.macro check_bank6 code
+    vmv.x.s t4, v16
+    mv t3, gp
+    check_rows \code, 32
+.endm
+
 .macro check_pair code
     vmv.x.s t4, v16
     mv t3, tp
@@ -495,8 +521,7 @@ fault_back:
     check_pair 0x52
 
     // strided store, then an indexed store to bank 6 faulting at element 20
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     li s3, 0
     fence
     csrr t0, mcycle
@@ -522,8 +547,7 @@ second_fault_back:
     check_rows 0x58, 32 - FAULT_ELEMENT
 
     // strided store, then a fault-only-first load trimmed by the register block
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     fence
     csrr t0, mcycle
     vsse32.v v16, (tp), a5
@@ -548,8 +572,7 @@ second_fault_back:
     check_rows 0x5B, 32
 
     // strided store, unit-stride load of banks 8 to 15, indexed store to bank 6, then a load
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     li t3, UNIT_WORDS
     li t4, 32
     fence
@@ -559,14 +582,7 @@ second_fault_back:
     vle32.v v2, (t3)
     vsetvli zero, t4, e32, m8, ta, ma
     vsuxei32.v v16, (gp), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(10), t1
-    li t2, LOAD_VALUE
-    li a0, 0x61
-    bne a1, t2, fail
+    load_after WORST(10), 0x61
 
     // words of the unit-stride load, then the rows of both stores
     vsetivli zero, UNIT_LENGTH, e32, m2, ta, ma
@@ -583,8 +599,7 @@ second_fault_back:
     check_pair 0x63
 
     // strided store, indexed stores to banks 6 and 7, then a load of bank 6 that neither writes
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     li t2, BANKZ_DELTA
     vadd.vx v0, v16, t2
     li t3, BANKZ
@@ -605,8 +620,7 @@ second_fault_back:
     check_three 0x67
 
     // the same with a load of row 5 of bank 6, which has to wait for the first indexed store
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     li t2, BANKZ_DELTA
     vadd.vx v0, v16, t2
     li t3, BANKZ
@@ -622,22 +636,14 @@ second_fault_back:
     check_three 0x6A
 
     // strided load of bank 5, two additions on it, indexed store to bank 6, then a load
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     fence
     csrr t0, mcycle
     vlse32.v v24, (tp), a5
     vadd.vv v0, v24, v24
     vadd.vi v0, v0, 1
     vsuxei32.v v16, (gp), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(12), t1
-    li t2, LOAD_VALUE
-    li a0, 0x71
-    bne a1, t2, fail
+    load_after WORST(12), 0x71
 
     // v0 is twice v24 plus one
     vsub.vv v0, v0, v24
@@ -645,14 +651,11 @@ second_fault_back:
     vadd.vi v0, v0, -1
     check_zero 0x72
     check_high_rows 0x73, 1
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x74, 32
+    check_bank6 0x74
 
     // the same with multiplies on the load, the second waiting for the first to leave the
     // sequencer
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     li t4, MUL_FACTOR
     fence
     csrr t0, mcycle
@@ -662,14 +665,7 @@ second_fault_back:
     vmul.vx v0, v0, t4
     vmul.vx v0, v0, t4
     vsuxei32.v v16, (gp), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(13), t1
-    li t2, LOAD_VALUE
-    li a0, 0x75
-    bne a1, t2, fail
+    load_after WORST(13), 0x75
 
     // v0 is 81 times v24
     vsll.vi v8, v24, 6
@@ -680,27 +676,17 @@ second_fault_back:
     check_zero 0x76
     indices
     check_high_rows 0x77, 2
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x78, 32
+    check_bank6 0x78
 
     // the same with two slides of the load, the second waiting for the permutation unit
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     fence
     csrr t0, mcycle
     vlse32.v v24, (tp), a5
     vslideup.vi v0, v24, 1
     vslidedown.vi v0, v24, 1
     vsuxei32.v v16, (gp), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(14), t1
-    li t2, LOAD_VALUE
-    li a0, 0x79
-    bne a1, t2, fail
+    load_after WORST(14), 0x79
 
     // v0 holds strided rows 1 to 31 and zero
     vmv.x.s t3, v16
@@ -719,13 +705,10 @@ second_fault_back:
     bnez t2, fail
     indices
     check_high_rows 0x7D, 3
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x7E, 32
+    check_bank6 0x7E
 
     // form 12 with a store to a word of bank 3 in place of the load
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     fence
     csrr t0, mcycle
     vlse32.v v24, (tp), a5
@@ -746,14 +729,11 @@ second_fault_back:
     vadd.vi v0, v0, -1
     check_zero 0x82
     check_high_rows 0x83, 4
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x84, 32
+    check_bank6 0x84
 
     // form 12 with three more additions, so that four wait in tri_vec's queue and hold every
     // dispatch credit of the core
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     fence
     csrr t0, mcycle
     vlse32.v v24, (tp), a5
@@ -763,14 +743,7 @@ second_fault_back:
     vadd.vi v0, v0, 1
     vadd.vi v0, v0, 1
     vsuxei32.v v16, (gp), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(16), t1
-    li t2, LOAD_VALUE
-    li a0, 0x85
-    bne a1, t2, fail
+    load_after WORST(16), 0x85
 
     // v0 is twice v24 plus four
     vsub.vv v0, v0, v24
@@ -778,14 +751,11 @@ second_fault_back:
     vadd.vi v0, v0, -4
     check_zero 0x86
     check_high_rows 0x87, 5
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x88, 32
+    check_bank6 0x88
 
     // four strided loads of bank 5, so that the indexed store is the fifth pending memory
     // instruction and waits in execute until the first load is done. This form has no bound.
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     fence
     csrr t0, mcycle
     vlse32.v v24, (tp), a5
@@ -793,24 +763,14 @@ second_fault_back:
     vlse32.v v24, (tp), a5
     vlse32.v v24, (tp), a5
     vsuxei32.v v16, (gp), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(17), t1
-    li t2, LOAD_VALUE
-    li a0, 0x89
-    bne a1, t2, fail
+    load_after WORST(17), 0x89
     check_high_rows 0x8A, 6
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x8B, 32
+    check_bank6 0x8B
 
     // strided loads of bank 6, of bank 5 and of bank 6 again and an indexed store to bank 6
     // fill the four pending entries, and an indexed store to bank 7 takes the first load's
     // entry once that load is done, while the load of bank 5 still waits for its grants
-    li t2, FORM_DELTA
-    vadd.vx v16, v16, t2
+    next_data
     li t3, BANKZ
     fence
     csrr t0, mcycle
@@ -819,20 +779,11 @@ second_fault_back:
     vlse32.v v24, (gp), a5
     vsuxei32.v v16, (gp), v8
     vsuxei32.v v16, (t3), v8
-    lw a1, 0(s2)
-    add a2, a1, a1
-    csrr t1, mcycle
-    sub t1, t1, t0
-    worst_slot WORST(18), t1
-    li t2, LOAD_VALUE
-    li a0, 0x8C
-    bne a1, t2, fail
+    load_after WORST(18), 0x8C
 
     // v24 holds the rows of bank 6 before this form's store
     check_high_rows 0x8D, 1
-    vmv.x.s t4, v16
-    mv t3, gp
-    check_rows 0x8E, 32
+    check_bank6 0x8E
     vmv.x.s t4, v16
     li t3, BANKZ
     check_rows 0x8F, 32
