@@ -48,6 +48,8 @@ module tri_core_vec_checker #(
     return instr[6:0] == 7'b0000111 || instr[6:0] == 7'b0100111;
   endfunction
 
+  wire memory_dispatch = m_vec_req_valid && memory_access(m_vec_req_instr);
+
   int outstanding;
   int results_due;
   int ranges_due;
@@ -62,18 +64,13 @@ module tri_core_vec_checker #(
       accesses_pending   <= 0;
       accesses_unchecked <= 0;
     end else begin
-      outstanding <= outstanding + int'(m_vec_req_valid && !memory_access(m_vec_req_instr)) -
+      outstanding <= outstanding + int'(m_vec_req_valid && !memory_dispatch) -
                      int'(m_vec_credit);
       results_due <= results_due + int'(m_vec_req_valid && scalar_result(m_vec_req_instr)) -
                      int'(m_vec_rsp_valid);
-      accesses_pending <= accesses_pending +
-                          int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
-                          int'(m_vec_done_valid);
-      ranges_due <= ranges_due + int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
-                    int'(m_vec_range_valid);
-      accesses_unchecked <= accesses_unchecked +
-                            int'(m_vec_req_valid && memory_access(m_vec_req_instr)) -
-                            int'(m_vec_check_valid);
+      accesses_pending   <= accesses_pending + int'(memory_dispatch) - int'(m_vec_done_valid);
+      ranges_due         <= ranges_due + int'(memory_dispatch) - int'(m_vec_range_valid);
+      accesses_unchecked <= accesses_unchecked + int'(memory_dispatch) - int'(m_vec_check_valid);
     end
   end
 

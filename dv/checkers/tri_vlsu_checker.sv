@@ -448,22 +448,17 @@ module tri_vlsu_report_checker (
   a_vlsu_start_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> started < issued);
 
-  // Slots issued and not yet done, numbered like the acceptances. Before its issue an
-  // instruction reads only its mask and index registers, for its checks or a probe, and never
-  // marks a read last.
+  // Slots issued and not yet done, numbered like the acceptances, so the n-th issue is that
+  // of slot n mod 4. Before its issue an instruction reads only its mask and index registers,
+  // for its checks or a probe, and never marks a read last.
   logic [3:0] issued_slot;
-  logic [1:0] issue_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued_slot <= '0;
-      issue_slot  <= '0;
     end else begin
       if (done) issued_slot[done_slot] <= 1'b0;
-      if (issue) begin
-        issued_slot[issue_slot] <= 1'b1;
-        issue_slot <= issue_slot + 2'd1;
-      end
+      if (issue) issued_slot[2'(issued)] <= 1'b1;
     end
   end
 
