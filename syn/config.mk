@@ -52,6 +52,14 @@ export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN ?= 50
 
 
+# A block of a few cells gets a fixed die, because a core sized by use would be
+# narrower than the power grid's straps and would not hold the pins.
+ifneq ($(filter $(BLOCK),tri_rst_sync tri_port_gate tri_xbar_core_map),)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 24 24
+  export CORE_AREA = 2 2 22 22
+endif
+
 # The bank is two 166.6 um tall RAMs side by side, so its core is made tall.
 ifeq ($(BLOCK),tri_bank)
   export CORE_ASPECT_RATIO = 2

@@ -3,7 +3,12 @@ current_design $::env(DESIGN_NAME)
 # CLOCK
 # ASAP7 times are in picoseconds.
 set clk_period 3000
-create_clock -name clk -period $clk_period [get_ports clk]
+set clk_port [get_ports -quiet clk]
+if { [llength $clk_port] } {
+  create_clock -name clk -period $clk_period $clk_port
+} else {
+  create_clock -name clk -period $clk_period
+}
 
 # PORT DELAYS
 # A neighbouring block uses 20% of the cycle on each side of a port.
@@ -26,18 +31,23 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set io_max_delay   [expr {0.2 * $clk_period}]
 set port_min_delay 40
 
+# A block without a register (tri_port_gate, tri_xbar_core_map) has no clock
+# tree, so its port delays refer to the ideal clock, and every path runs from
+# an input to an output within 1800 ps.
 set ref_names {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   lappend ref_names [get_full_name $pin]
 }
-if { [llength $ref_names] == 0 } {
-  error "constraint.sdc: $::env(DESIGN_NAME) has no register to refer its port delays to"
+set ref_args {}
+if { [llength $ref_names] } {
+  set ref_args [list -reference_pin [get_pins [lindex [lsort $ref_names] 0]]]
+} elseif { [llength $clk_port] } {
+  error "constraint.sdc: $::env(DESIGN_NAME) has a clock port but no register to refer its port delays to"
 }
-set ref_pin [get_pins [lindex [lsort $ref_names] 0]]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max_delay -clock clk -reference_pin $ref_pin $data_inputs
-set_input_delay -min $port_min_delay -clock clk -reference_pin $ref_pin $data_inputs
-set_output_delay -max $io_max_delay -clock clk -reference_pin $ref_pin [all_outputs]
-set_output_delay -min [expr {-$port_min_delay}] -clock clk -reference_pin $ref_pin [all_outputs]
+set_input_delay -max $io_max_delay -clock clk {*}$ref_args $data_inputs
+set_input_delay -min $port_min_delay -clock clk {*}$ref_args $data_inputs
+set_output_delay -max $io_max_delay -clock clk {*}$ref_args [all_outputs]
+set_output_delay -min [expr {-$port_min_delay}] -clock clk {*}$ref_args [all_outputs]
