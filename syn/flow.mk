@@ -1,16 +1,22 @@
-# Synthesis and layout of one block through the OpenROAD flow.
+# Synthesis and layout through the OpenROAD flow, of one block or of all.
 # Included by the Makefile; also usable alone with make -f syn/flow.mk.
 
 ROOT       ?= $(abspath .)
 BUILD      ?= $(ROOT)/build
 BLOCK_F    ?= rtl/tri_cluster.f
-FLOW_CORES ?= 2
+FLOW_CORES ?= $(shell nproc)
 TIMING_FROM ?=
 BLOCK_PARAMS ?=
 
-ifneq ($(filter synth synth-timing pnr pnr-resume pnr-check paths synth-modules module-timing xstart,$(MAKECMDGOALS)),)
+# Without BLOCK, make synth takes the full cluster and make pnr every block of
+# syn/blocks.txt.
+FULL_DESIGN   := tri_cluster
+LAYOUT_LIST   := $(ROOT)/syn/blocks.txt
+LAYOUT_BLOCKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(LAYOUT_LIST))
+
+ifneq ($(filter synth-timing pnr-resume pnr-check paths synth-modules module-timing xstart,$(MAKECMDGOALS)),)
   ifeq ($(strip $(BLOCK)),)
-    $(error name the top module, for example make synth BLOCK=tri_bank)
+    $(error name the top module, for example make synth-timing BLOCK=tri_bank)
   endif
 endif
 
@@ -65,7 +71,7 @@ define check_slack
 	  END { exit bad }' $(1)
 endef
 
-.PHONY: synth pnr pnr-resume pnr-check pnr-results paths synth-timing synth-modules module-timing xstart flow-check
+.PHONY: synth pnr pnr-all pnr-resume pnr-check pnr-results paths synth-timing synth-modules module-timing xstart flow-check
 
 flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -81,11 +87,17 @@ define time_synth
 	$(call check_slack,$(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/$(call timing_name,synth).txt,setup_ws)
 endef
 
+ifeq ($(strip $(BLOCK)),)
+synth:
+	$(MAKE) --no-print-directory -f $(ROOT)/syn/flow.mk ROOT=$(ROOT) BUILD=$(BUILD) \
+	  BLOCK=$(FULL_DESIGN) synth
+else
 synth: flow-check
 	$(call take_snapshot,$(SYN_DIR))
 	$(call flow_make,$(SYN_DIR)) synth
 	@tail -n 40 $(SYN_DIR)/reports/$(FLOW_RESULT_PATH)/synth_stat.txt
 	$(time_synth)
+endif
 
 # Times the netlist of the last make synth BLOCK=<top> again, after a change
 # of the timing script
@@ -125,11 +137,32 @@ module-timing: flow-check
 # PLACE AND ROUTE
 # pnr-check times the routed design of the last make pnr of the block again
 # and checks it, and pnr-results prints the figures of every routed block.
+ifeq ($(strip $(BLOCK)),)
+pnr: pnr-all
+else
 pnr: flow-check
 	$(call take_snapshot,$(PNR_DIR))
 	$(call flow_make,$(PNR_DIR)) finish
 	$(MAKE) --no-print-directory -f $(ROOT)/syn/flow.mk ROOT=$(ROOT) BUILD=$(BUILD) \
 	  BLOCK=$(BLOCK) pnr-check
+endif
+
+# EVERY BLOCK
+# The blocks are laid out one after another, because the largest take most of
+# the machine's memory in the detailed router. A block that fails does not stop
+# the others, and the closing check fails for every block without a met result.
+pnr-all: flow-check
+	@mkdir -p $(BUILD)/pnr-log; status=0; \
+	while read -r block file_list parameters; do \
+	  case "$$block" in ""|"#"*) continue ;; esac; \
+	  echo "pnr $$block: started $$(date -u +%H:%M:%S)"; \
+	  $(MAKE) --no-print-directory -f $(ROOT)/syn/flow.mk ROOT=$(ROOT) BUILD=$(BUILD) \
+	    BLOCK=$$block BLOCK_F=$$file_list BLOCK_PARAMS="$$parameters" FLOW_CORES=$(FLOW_CORES) \
+	    pnr > $(BUILD)/pnr-log/$$block.log 2>&1 < /dev/null || \
+	    { status=1; echo "pnr $$block: failed, see $(BUILD)/pnr-log/$$block.log"; }; \
+	done < $(LAYOUT_LIST); \
+	$(ROOT)/syn/results.sh $(addprefix $(BUILD)/pnr/,$(LAYOUT_BLOCKS)) || status=1; \
+	exit $$status
 
 # The flow keeps every finished step, so a run that stopped (a killed router,
 # for example) continues from its last finished step with the same snapshot.
