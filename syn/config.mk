@@ -107,7 +107,11 @@ endif
 # than the repair may add (RSZ-0060), although the links had reached +35.3
 # and +31.9 ps on every endpoint. The routed result is still checked against
 # zero at both corners.
-ifneq ($(filter $(BLOCK),tri_net_req_link tri_net_reg_link tri_net_sys_port),)
+# The tile's debug link end is the same: its registered fetch data and command
+# words fan out to the cores through output ports, and after the clock tree its
+# 486 hold endpoints below 50 ps all had +15.5 ps or more, yet lifting them to
+# 50 ps reached the buffer limit at +20.4 ps.
+ifneq ($(filter $(BLOCK),tri_net_req_link tri_net_reg_link tri_net_sys_port tri_tile_dbg),)
   export HOLD_SLACK_MARGIN = 20
 endif
 
