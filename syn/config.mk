@@ -91,13 +91,18 @@ endif
 # use the first layout of tri_icache left 18,876 violations after the detailed
 # router's first pass (24 min 48 s on six threads) and was stopped for time, so
 # its core is made larger to give the wires around the RAM more room.
-# The first layout of tri_vlsu at 40% use routed globally without overflow but
-# left 99 violations after 95 min and fifteen passes of the detailed router,
-# the last passes on about one thread, so it has the same room. The two-tile
-# crossbar, a block of wide multiplexers between ports on every side, starts
-# with it too.
-ifneq ($(filter $(BLOCK),tri_icache tri_vlsu tri_tilexbar),)
+ifeq ($(BLOCK),tri_icache)
   export CORE_UTILIZATION = 30
+endif
+
+# The first layout of tri_vlsu at 40% use left 99 violations after 95 min and
+# fifteen passes of the detailed router, and later layouts at 30% met, as did
+# the two-tile crossbar. The router keeps every routing window of a batch, a
+# quarter of the die, until the batch ends, so its memory grows with the die
+# area. At 30% both took 22 to 24 GB of the 24 GB build machine, so they are
+# laid out at 38%, a die of four fifths the area.
+ifneq ($(filter $(BLOCK),tri_vlsu tri_tilexbar),)
+  export CORE_UTILIZATION = 38
 endif
 
 # Most paths of the network's request link, register link and system node
