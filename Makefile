@@ -54,7 +54,7 @@ ci:
 	$(MAKE) --no-print-directory mutants
 
 help:
-	@echo "make ci | lint | elab | formal | test | coverage | mutants | test-top-long | mutants-equiv | unit-<name> | model | synth BLOCK=<top> | pnr BLOCK=<top> | pnr-results | xstart BLOCK=<top> | gate-top GATE_NETLIST=<netlist> GATE_MODULE=<module> GATE_REPLACES=<module or path> | clean"
+	@echo "make ci | lint | elab | formal | test | coverage | mutants | test-top-long | mutants-equiv | unit-<name> | model | synth [BLOCK=<top>] | pnr [BLOCK=<top>] | pnr-results | xstart BLOCK=<top> | gate-top GATE_NETLIST=<netlist> GATE_MODULE=<module> GATE_REPLACES=<module or path> | clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS)) lint-ctrl-reduced

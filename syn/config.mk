@@ -97,10 +97,9 @@ endif
 
 # The first layout of tri_vlsu at 40% use left 99 violations after 95 min and
 # fifteen passes of the detailed router, and later layouts at 30% met, as did
-# the two-tile crossbar. The router keeps every routing window of a batch, a
-# quarter of the die, until the batch ends, so its memory grows with the die
-# area. At 30% both took 22 to 24 GB of the 24 GB build machine, so they are
-# laid out at 38%, a die of four fifths the area.
+# the two-tile crossbar. At 30% both took 22 to 24 GB in the router, on a build
+# machine of 24,101 MB. At 38% tri_vlsu's first pass took 7% less memory, and
+# its router peaked at 22,230 MB.
 ifneq ($(filter $(BLOCK),tri_vlsu tri_tilexbar),)
   export CORE_UTILIZATION = 38
 endif
