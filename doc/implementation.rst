@@ -13,6 +13,9 @@ Blocks of up to 40,000 cells are laid out whole. Larger blocks are laid out by t
 each below about 60,000 cells, because 60,000 cells take about 18 GB to route on ASAP7 and the
 build machine has 23 GB. A unit above that size with no smaller parts is laid out at a reduced
 size (Settings). The tile and the cluster are synthesized and timed whole but not laid out.
+``make synth`` without ``BLOCK`` synthesizes and times the full cluster, and ``make pnr``
+without ``BLOCK`` lays out every block of ``syn/blocks.txt``, which covers every unit of the
+cluster (Layout list).
 
 Flow
 ----
@@ -27,6 +30,9 @@ Flow
    * - Command
      - What it runs
      - Fails when
+   * - ``make synth``
+     - ``make synth BLOCK=tri_cluster``, the full-size design
+     - as below
    * - ``make synth BLOCK=<top>``
      - the flow's Yosys synthesis, then ``syn/timing.tcl`` on the netlist at both corners, or at
        the one named by ``TIMING_CORNER``
@@ -46,6 +52,11 @@ Flow
      - ``syn/paths.tcl`` on that netlist, which prints the worst setup path at WC of each path
        group it defines for the block (core, cache, tile, cluster)
      - no synthesized netlist, a group that matches no object, or a group without a path
+   * - ``make pnr``
+     - ``make pnr`` of every block of ``syn/blocks.txt`` with its file list and parameters, one
+       after another, each logged to ``build/pnr-log/<top>.log``, then ``syn/results.sh`` on
+       all of them
+     - any block fails, or lacks a met result in the closing check
    * - ``make pnr BLOCK=<top>``
      - the whole flow to ``finish`` (floorplan, placement, clock tree, routing, fill, GDS), then
        ``make pnr-check``
@@ -94,7 +105,7 @@ Flow
      - parameters of the top module as name and value pairs (``"PERF_HARTS 8"``), recorded in
        ``src/revision.txt`` and printed by ``syn/results.sh``
    * - ``FLOW_CORES``
-     - 2
+     - the machine's CPUs (``nproc``)
      - threads given to OpenROAD
    * - ``TIMING_FROM``
      - empty
@@ -172,6 +183,11 @@ Settings
    * - ``CORE_UTILIZATION``
      - 40 %
      - default for every block not named below
+   * - ``DIE_AREA``, ``CORE_AREA`` for ``tri_rst_sync``, ``tri_port_gate`` and
+       ``tri_xbar_core_map``
+     - 24 x 24 um die, 2 um margin, instead of ``CORE_UTILIZATION``
+     - at 40 % use these blocks of 6 to about 500 cells would get a core narrower than the
+       power grid's straps and too short an edge for their pins
    * - ``CORE_UTILIZATION`` for ``tri_net``
      - 20 %
      - at two tiles the network has 6,122 pins, and at 40 % its die offers 4,924 pin
@@ -201,12 +217,14 @@ Settings
        before detailed routing saw as met, and with 20 ps ``tri_axi`` still lost about 22 ps in
        detailed routing (Hold at registered outputs)
    * - ``HOLD_SLACK_MARGIN`` for ``tri_net_req_link``, ``tri_net_reg_link``,
-       ``tri_net_sys_port``
+       ``tri_net_sys_port`` and ``tri_tile_dbg``
      - 20 ps
      - nearly every path of these units starts or ends at a port, and repairing all of them to
        50 ps needs more buffers than the repair may add (``RSZ-0060``), although the request
-       and register links had reached +35.3 and +31.9 ps on every endpoint. The routed
-       result is still checked against zero at both corners
+       and register links had reached +35.3 and +31.9 ps on every endpoint. ``tri_tile_dbg``
+       stopped there at +20.4 ps on its fetch data outputs, with 614 buffers on 486 endpoints
+       that had +15.5 ps or more after the clock tree. The routed result is still checked
+       against zero at both corners
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 8192, every block
      - the 128 event counters of ``tri_ctrl`` are one array of 8192 bits to Yosys. Every
@@ -302,7 +320,7 @@ register or from a register to an output port. ``constraint.sdc`` holds no timin
 
 The port delays are referred with ``-reference_pin`` to the clock pin of one flip-flop of the
 block, its reference register, which is the first edge-triggered register clock pin by name.
-The SDC stops with an error if the block has no register. On a chip the top-level clock tree
+On a chip the top-level clock tree
 brings the clock to the registers of neighbouring blocks at about the same time, and that time
 is each block's own tree latency, which changes with the corner (a two-level tree reaches its
 registers after about 75 ps at BC and 165 ps at WC). Before the clock tree the reference
@@ -313,6 +331,12 @@ its reference register, and its inputs are taken to change no earlier than that.
 the hold time of this library's flip-flops (at most 23.5 ps at WC) with room for skew between two
 leaves, and is about the clock-to-output time of the fastest flip-flop at BC (32.2 ps for
 ``DFFHQNx1``) plus an output buffer, so neither side needs many hold buffers.
+
+Two units hold no register and no clock port: ``tri_port_gate`` and ``tri_xbar_core_map``. For
+them ``clk`` is a virtual clock of the same period and the port delays refer to its ideal edge,
+because no clock tree lies between the ports. Every path of these blocks runs from an input to an
+output, so it has the 1800 ps of any such path. A block with a clock port but no register stops
+the SDC with an error.
 
 Earlier constraints
 ~~~~~~~~~~~~~~~~~~~
@@ -713,10 +737,10 @@ says so.
      - not recorded
      - run 3 (Tile)
 
-Every unit meets the 300 ps budget. ``tri_port_gate`` has no row, because ``make synth`` cannot
-time it alone: it holds no register, and ``constraint.sdc`` refers every port delay to one. It
-puts one two-input AND on each AXI READY and VALID and host interrupt between the pins and
-tri_sysnode. The area of ``tri_tilexbar`` comes from an earlier run with
+Every unit meets the 300 ps budget. ``tri_port_gate``, one two-input AND on each AXI READY and
+VALID and host interrupt between the pins and tri_sysnode, and ``tri_xbar_core_map`` hold no
+register and are timed against the virtual clock (Constraints). Their figures are those of their
+layouts (Routed blocks). The area of ``tri_tilexbar`` comes from an earlier run with
 the same cells and slack, and an earlier run of ``tri_icache`` with one cell more had
 9014 um\ :sup:`2`. In c959c27 ``tri_core`` has 73 cells fewer and 107.3 ps less setup slack, and
 ``tri_vlsu`` 2,381 cells fewer and 36.3 ps more, than in their runs before the hart number
@@ -936,6 +960,42 @@ without fill and tap cells, and the area adds the RAM macros, as ``make pnr-chec
 Utilisation is the share of the core taken by cells and macros in the flow's final report
 (``logs/asap7/<top>/base/6_report.log``) of the same run. Slack is in ps.
 
+Layout list
+~~~~~~~~~~~
+
+``make pnr`` without ``BLOCK`` lays out the blocks of ``syn/blocks.txt``, each with its file list
+and parameters, one after another, and then checks them all with ``syn/results.sh``. It fails if
+a block's run fails or if a block has no met result. The list holds every unit of the cluster:
+
+- the tile by its units: ``tri_core``, ``tri_vlsu``, ``tri_icache``, ``tri_bank``,
+  ``tri_tilexbar`` (``TILES`` 2), the debug link end ``tri_tile_dbg`` and a core's mapper
+  ``tri_xbar_core_map``, and ``tri_vec`` by ``tri_vec_issue``, ``tri_vec_alu_seq``,
+  ``tri_vec_md_seq``, ``tri_vec_perm`` and ``tri_vec_regfile`` (``WIDTH`` 64)
+- the network by its request, response and register links and its system node port
+- the system node by ``tri_axi``, ``tri_ctrl`` (``PERF_HARTS`` 8), ``tri_dbg``, ``tri_dma_chan``,
+  ``tri_dma_ctrl``, ``tri_sync``, ``tri_sysnode_host``, ``tri_sysnode_hostrsp`` and
+  ``tri_sysnode_regbus``
+- at the cluster level, the reset synchronizer ``tri_rst_sync`` and ``tri_port_gate``
+
+The levels that only join units (``tri_cluster``, ``tri_tile``, ``tri_vec``, ``tri_dma``,
+``tri_net`` and ``tri_sysnode``) are in no layout. Besides wires they hold a few gates and
+flip-flops, which on a chip are placed with the level: the tile's four event pulse registers
+and the OR of each core's fence with the cache invalidation, and the network's ready, grant and
+response hit gates. ``tri_vec_trace`` drives only monitor wires and is removed by synthesis.
+
+The blocks run one after another because the detailed router of the largest takes most of the
+build machine's memory. The router builds the routing windows of a quarter of the die as one
+batch and keeps all of them until the batch ends, so its memory follows the amount routed per
+batch, not its thread count. ``tri_vlsu`` is the largest. Laid out at 38 % use, its router
+peaked at 20,267 MB in its first pass and 22,230 MB in its second (``5_2_route.log``), against
+the 24,101 MB of the build machine, and it was killed by the kernel twice, at 16.6 and 19.7 GB,
+while other jobs took 4 to 8 GB. The 38 % use took 7 % of the first pass's memory at the same
+point (14.1 against 15.1 GB at 30 % use), less than the area, because the placer packs the cells
+to the same density in either die. The run that met set ``MALLOC_MMAP_THRESHOLD_`` and
+``MALLOC_ARENA_MAX`` in its environment, which lowered that point by a further 5 %, and
+``syn/flow.mk`` now sets both for every flow run. So the list
+runs on a 24 GB machine only with no other job of size beside it.
+
 We lay out one block at a time on a build machine shared with simulation jobs. The first runs used
 two threads at low priority. From the second attempt of ``tri_sync`` on we used six
 (``FLOW_CORES=6``), except for four in the third ``tri_axi`` and seven in the first ``tri_ctrl``,
@@ -960,14 +1020,46 @@ its hold margin.
      - Hold WC / BC
      - Unrouted / violations
      - Result, wall time
-   * - ``tri_bank``
-     - d8cf465, current, 50 ps
-     - 5039 and 2 RAMs / 7494.4
-     - 100.7 x 197.3, 41 %
-     - 928.2 / 1715.3
-     - 53.0 / 25.4
+   * - ``tri_bank`` with the debug marker
+     - fe66144, current, 50 ps
+     - 5021 and 2 RAMs / 7492.7
+     - 100.6 x 197.3, 40 %
+     - 1009.7 / 1727.9
+     - 54.4 / 26.9
+     - 0 / 0
+     - met, 1 h 3 min on one thread
+   * - ``tri_tile_dbg``
+     - d9f67bc, current, 20 ps
+     - 3141 / 396.8
+     - 30.6 x 30.6, 57 %
+     - 1673.4 / 1739.9
+     - 51.2 / 17.8
      - 0 / 0
      - met, 12 min
+   * - ``tri_xbar_core_map``
+     - dec7445, current, 50 ps
+     - 576 / 57.6
+     - 24.0 x 24.0, 16 %
+     - 904.4 / 1392.4
+     - 99.8 / 48.8
+     - 0 / 0
+     - met, 5 min
+   * - ``tri_rst_sync``
+     - dec7445, current, 50 ps
+     - 23 / 2.7
+     - 24.0 x 24.0, 2 %
+     - 2164.1 / 2289.6
+     - 72.2 / 54.9
+     - 0 / 0
+     - met, 2 min
+   * - ``tri_port_gate``
+     - dec7445, current, 50 ps
+     - 106 / 8.1
+     - 24.0 x 24.0, 3 %
+     - 1651.0 / 1729.1
+     - 95.4 / 47.5
+     - 0 / 0
+     - met, 2 min
    * - ``tri_sync``, attempt 3
      - 5de7398, current, 50 ps
      - 12,919 / 1644.8
@@ -1137,14 +1229,15 @@ its hold margin.
      - 67.6 / 21.9
      - 0 / 0
      - met, 2 h 14 min
-   * - ``tri_vlsu`` with the issue after the hand-over, at 30 % use
-     - e12a1ad (RTL of the current tree), current, 50 ps
-     - 65,349 / 8605.9
-     - 171.3 x 171.3, 31 %
-     - 296.2 / 1535.3
-     - 71.9 / 38.0
+   * - ``tri_vlsu`` with the issue after the hand-over, at 38 % use
+     - 41ac142 (RTL of the current tree), settings of ebef2f3 from the floorplan on and of
+       b1a937c for the router, current, 50 ps
+     - 64,336 / 8531.8
+     - 152.6 x 152.6, 39 %
+     - 396.5 / 1569.1
+     - 57.0 / 40.9
      - 0 / 0
-     - met, 3 h 6 min
+     - met, 4 h 13 min of steps, 3 h 24 min of them in the router
    * - ``tri_dma_chan``, one DMA channel
      - 1ce45ff, current, 50 ps
      - 35,343 and 4 RAMs / 5477.2
@@ -1153,7 +1246,7 @@ its hold margin.
      - 68.3 / 45.0
      - 0 / 0
      - met, 52 min
-   * - ``tri_tilexbar``, ``TILES 2``, at 30 % use
+   * - ``tri_tilexbar``, ``TILES 2``, at 30 % use, before the debug marker
      - aba3ffe, current, 50 ps
      - 62,951 / 7731.6
      - 162.4 x 162.4, 31 %
@@ -1162,7 +1255,9 @@ its hold margin.
      - 0 / 0
      - met, 1 h 33 min
 
-The crossbar's layout is its first attempt, on aba3ffe, whose RTL is that of the release tree.
+The crossbar's layout is its first attempt, on aba3ffe, whose RTL is that of the release tree,
+before the debug marker. With the marker it has been laid out only to global routing (Blocks
+not laid out).
 Its synthesis step gave 63,129 cells and 7530.8 um\ :sup:`2`, a little above the 60,000 cells
 of a unit, where the RTL of crossbar attempt 2 had given 53,282 (Units synthesized alone). The
 detailed router's peak of 23.7 GB is the most of any layout here (Detailed router), and the
@@ -1305,6 +1400,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 88.3 / 28.6
      - met
      - 20 min
+   * - ``tri_bank``, before the debug marker
+     - d8cf465, current, 50 ps
+     - 5039
+     - 928.2 / 1715.3
+     - 53.0 / 25.4
+     - met
+     - 12 min
    * - ``tri_bank``, before ``BANK_ID`` was removed
      - not recorded, earlier, no margin
      - 5108 and 2 RAMs
@@ -1347,6 +1449,13 @@ the earlier constraints. Each has no unrouted net and no router violation.
      - 57.1 / 41.4
      - met
      - 3 h 13 min
+   * - ``tri_vlsu`` with the issue after the hand-over, at 30 % use, with a 32 GB swap file
+     - e12a1ad, current, 50 ps
+     - 65,349
+     - 296.2 / 1535.3
+     - 71.9 / 38.0
+     - met
+     - 3 h 6 min
    * - ``tri_vlsu`` with the checks ahead of older accesses, before the issue input, at 30 %
        use
      - 43e8f3b, current, 50 ps
@@ -1452,10 +1561,12 @@ ad264ce, before the credit change, kept 378.3 ps, that before the check report, 
 (Earlier layouts), 197.1 ps, and that of the release RTL on fbadc3e 426.7 ps. ``tri_vlsu`` was laid out whole on commit 43e8f3b, with the checks ahead of older
 accesses, at 30 % use like its earlier layouts, and again on e12a1ad with the issue input,
 whose RTL is that of the current tree. Its 65,349 cells are above the 60,000 of a unit, and
-its detailed router reached 23.3 GB, so it ran with a 32 GB swap file on the build machine. It
-keeps 296.2 ps of setup slack at WC on a path from the issue walker's element register into
-the store data copies, against 491.9 ps on 43e8f3b and 426.2 ps in the layout with the check
-walker that followed the sequencer (d61c167, Earlier layouts). ``tri_vec_issue``, the level
+its detailed router reached 23.3 GB, so it ran with a 32 GB swap file on the build machine,
+keeping 296.2 ps of setup slack at WC. The block was then laid out at 38 % use without swap,
+with nothing else of size on the machine (Layout list), on the RTL of the current tree. It
+keeps 396.5 ps at WC on a path from the address walker's element register ``s_elem_reg`` into
+the store data copies of ``u_operand``, against 491.9 ps on 43e8f3b and 426.2 ps in the layout
+with the check walker that followed the sequencer (d61c167, Earlier layouts). ``tri_vec_issue``, the level
 of ``tri_vec`` above its laid-out units, was laid out again on ac7e9fc with the hand-over at
 queue entry and eight queue entries. ``tri_ctrl`` was laid out at ``PERF_HARTS`` 8 and keeps
 the whole of the block but half of its counters.
@@ -1535,6 +1646,11 @@ level of ``tri_dma`` above its two channels, whose core is sized for its 1,606 p
        with the machine in swap
      - 19.8 GB
      - 20,600, then 3,764, 3,005, 85, 5, 5 and 0
+   * - ``tri_vlsu`` at 38 % use (RTL of 41ac142)
+     - 3 h 24 min, 6, alone after a start beside a CI run, with ``MALLOC_MMAP_THRESHOLD_`` and
+       ``MALLOC_ARENA_MAX`` set
+     - 22,230 MB by the router's own count, 22.8 GB (22,763,516 KiB) for the step
+     - 37,349, then 14,152, 13,051, 1,994, 635, 226, 52, 24, 15, 15, 7, 7 and 0
    * - ``tri_vlsu`` with the issue after the hand-over (e12a1ad)
      - 2 h 4 min, 5, beside top-level and unit simulations, synthesis runs and mutant proofs,
        with a 32 GB swap file
@@ -1642,10 +1758,18 @@ the build machine, and the open rows wait for it.
        cells after synthesis on 7f4cae0, +1075.6 / +1456.8 ps of setup at WC / BC)
      - ``tri_vec_issue`` met on ac7e9fc (Routed blocks)
      - met by its units
+   * - ``tri_tilexbar`` with the debug marker
+     - ``TILES 2``, 62,854 cells after synthesis
+     - laid out at 38 % use on the settings of ebef2f3 through global routing (4,825 pins on
+       5,972 positions). The detailed router was not run, because it cannot run beside that of
+       ``tri_vlsu`` on the build machine and time ran out. The layout before the marker, at
+       30 % use on aba3ffe, met (Routed blocks) with a router peak of 23.7 GB
+     - no met result on the current RTL, so ``make pnr`` fails until it is routed
    * - ``tri_tile``, ``tri_cluster``
      - whole
      - none
-     - not laid out, far above a unit layout (1,482,451 and 6,347,118 cells)
+     - not laid out whole, far above a unit layout (1,482,451 and 6,347,118 cells). Laid out by
+       their units (Layout list)
 
 Gate-level simulation
 ---------------------
@@ -1688,6 +1812,10 @@ checked outputs fail the run. ``XSTART_NETLIST`` names another netlist (the synt
 for example), and ``XSTART_OUTPUTS`` a pattern of the outputs to check instead, for a block
 whose outputs are all register state.
 
+``tri_port_gate`` and ``tri_xbar_core_map`` have no clock or reset and their outputs follow
+their inputs, so ``make xstart``, which needs ``clk`` and ``rst_n``, stops on them and has no row
+for them.
+
 The rows that name a commit of the script ran with this selection. The others ran when it
 checked only the outputs whose names contained one of the words above, and their second column
 lists those outputs. That selection missed control outputs with other names, for example the
@@ -1713,6 +1841,22 @@ and the debug state outputs of ``tri_core``, so those rows say nothing about the
      - ``s_sysreg_req_ready``, ``m_sysreg_rsp_valid``, ``s_host_req_ready``,
        ``m_host_rsp_valid``, ``m_reg_ctrl_valid``, ``m_reg_sync_valid``, ``m_reg_dma_valid``,
        ``m_reg_dbg_valid``
+     - pass
+   * - ``tri_bank`` with the debug marker, routed netlist of the layout of fe66144, script of
+       fe66144
+     - ``s_req_ready``, ``m_rsp_valid``, ``ecc_inject_done``, ``ecc_corrected``,
+       ``ecc_uncorrectable``
+     - pass
+   * - ``tri_tile_dbg``, routed netlist of the layout of d9f67bc, script of d9f67bc
+     - the 18 outputs but ``m_dbg_fetch_addr`` (payload)
+     - pass
+   * - ``tri_rst_sync``, routed netlist of the layout of dec7445, script of dec7445
+     - ``rst_n_sync``, ``port_rst_n``
+     - pass
+   * - ``tri_vlsu``, routed netlist of the layout at 38 % use (RTL of 41ac142), script of
+       41ac142
+     - ``buserr_valid``, ``m_check_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,
+       ``m_probe_done``, ``m_range_valid``, ``m_rd_valid``, ``m_wr_valid``, ``s_req_ready``
      - pass
    * - ``tri_vlsu``, routed netlist of the layout of e12a1ad, script of ac7e9fc
      - ``buserr_valid``, ``m_check_valid``, ``m_done``, ``m_done_valid``, ``m_mem_req_valid``,

@@ -93,7 +93,7 @@ every block in `doc/implementation.rst`.
 | Formal proofs with the three debug proofs (a halted hart issues no request, one command in flight with one fall of busy, debug reset only with nothing outstanding), all unbounded | all proved | 10 of 10 in 4 min 35 s | `make formal` | 1b8cadc |
 | Bounded check of tri_vlsu's response side, 22 cycles | pass | passed with every cover reached, 140 s | `make formal-vlsu-rsp` | 1ce45ff |
 | Full cluster synthesized and timed whole: setup at WC / BC, hold at WC / BC before hold repair | 300 ps or more of setup slack | +479.8 / +1766.0 ps, +2.6 / -0.9 ps | `make synth BLOCK=tri_cluster`, `make synth-timing` (`TIMING_CORNER=WC TIMING_REG2REG=0`, then `BC`) | fb0d742 |
-| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 23 blocks and units met (below) | `make pnr`, `make pnr-results` | per block, `doc/implementation.rst` |
+| Layouts: every net routed, no router violation, no negative setup or hold slack at WC and BC | every block, whole or by units | 26 of the 27 blocks of `syn/blocks.txt` met, each laid out on its own; tri_tilexbar with the debug marker not laid out past global routing (below) | `make pnr`, `make pnr BLOCK=<top>`, `make pnr-results` | per block, `doc/implementation.rst` |
 | Gate level: a netlist in place of its RTL in top-level cases | pass | pass for nine units (below) | `make gate-top` | routed tri_bank, tri_vlsu and tri_dma_chan on the release RTL, the others on c959c27, 9a21194, 4893032 and the first cluster run; tri_core (routed, 4b5f2cc) and tri_vlsu (synthesized, d61c167) again on the current RTL |
 | Gate level: control outputs known after reset from X, in Icarus | all known | every output but payload known in the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core; with the earlier selection of control outputs by name, which missed some, all known in 22 routed blocks and units and the synthesized tri_bank | `make xstart` | layouts of f964ad6, routed tri_core of ad264ce and tri_vlsu of 43e8f3b, synthesized tri_core of 84f2215, script of 9e48db7 (43e8f3b for the two routed units); the earlier ones in `doc/implementation.rst` |
 | Protocol models | all pass | 6 of 6 (two models pass, four planted faults found) | `make model` | 1ce45ff |
@@ -121,33 +121,39 @@ every block in `doc/implementation.rst`.
 | tri_dbg, tri_axi and tri_sysnode_regbus synthesized alone | 300 ps of setup slack | +1310.7, +1534.4 and +1379.0 ps at WC | `make synth` | `doc/implementation.rst` |
 | Debug mutant rows M69 to M86 | none surviving, no new waiver | 15 killed, 3 proved equivalent (M75, M81, M82) | `make mutants` | 4085464, M77 on 6134913 |
 | tri_dbg, tri_axi with the system bus port, tri_sysnode_regbus and tri_dma_ctrl laid out whole | every net routed, no violation, no negative slack | met: +1053.1, +1410.5, +1207.6 and +1176.6 ps of setup at WC, hold +57.9, +59.4, +99.9 and +66.2 ps at WC and +47.1, +41.9, +47.5 and +43.7 ps at BC; the first three laid out again on f964ad6 with the same figures and their routed netlists pass the X-start check of every output but payload, tri_dma_ctrl passes it with the earlier selection | `make pnr`, `make xstart` | 6134913, 9ece007, 2ab68b5, f0a4509 |
-| tri_core with credit-free vector loads and stores, tri_vlsu with the issue after the hand-over and tri_vec_issue with the hand-over at queue entry, laid out whole | every net routed, no violation, no negative slack | met: +320.8, +296.2 and +684.7 ps of setup at WC, +1474.7, +1535.3 and +1251.8 at BC, hold +65.5, +71.9 and +68.9 ps at WC and +38.1, +38.0 and +45.9 at BC, 60,731, 65,349 and 19,599 cells; X start of the three routed netlists passes (16, 10 and 16 control outputs) | `make pnr`, `make xstart` | ac7e9fc, e12a1ad, ac7e9fc (RTL of the current tree) |
+| tri_core with credit-free vector loads and stores, tri_vlsu with the issue after the hand-over (at 38% use, without swap) and tri_vec_issue with the hand-over at queue entry, laid out whole | every net routed, no violation, no negative slack | met: +320.8, +396.5 and +684.7 ps of setup at WC, +1474.7, +1569.1 and +1251.8 at BC, hold +65.5, +57.0 and +68.9 ps at WC and +38.1, +40.9 and +45.9 at BC, 60,731, 64,336 and 19,599 cells; X start of the three routed netlists passes (16, 10 and 16 control outputs) | `make pnr`, `make xstart` | ac7e9fc, 41ac142 with the settings of b1a937c, ac7e9fc (RTL of the current tree) |
+| tri_bank with the debug marker, and the units first laid out in `syn/blocks.txt`: tri_tile_dbg, tri_xbar_core_map, tri_rst_sync, tri_port_gate | every net routed, no violation, no negative slack | met: +1009.7, +1673.4, +904.4, +2164.1 and +1651.0 ps of setup at WC, hold +26.9, +17.8, +48.8, +54.9 and +47.5 ps at BC; X start passes on the routed tri_bank, tri_tile_dbg and tri_rst_sync | `make pnr BLOCK=<top>`, `make xstart` | fe66144, d9f67bc, dec7445 |
 | Gate level: synthesized and routed tri_core as hart 0 in the debug case dbg_gate | every stop equal to Spike | on every netlist 18 stops (6 halts, 12 steps) and 810 register values, dpc and dcsr at each, equal to Spike; on 0573c90 and the routed 4b5f2cc, ad264ce and ac7e9fc also 167 final state words equal | `make gate-debug` | synthesized netlists of 0573c90 and 6ce253f, routed netlists of 4b5f2cc, ad264ce (with the testbench of 43e8f3b) and ac7e9fc (with the testbench of 3f80d15) |
 | Gate level: synthesized tri_vlsu with the issue after the hand-over as hart 0's load-store unit | pass | vmem_smoke and vec_mem pass, every commit of the 16 harts equal to Spike | `make gate-top` | netlist of the layout run of e12a1ad, testbench of 237d2fe |
 | `.ci/run` from a clean clone pinned to two CPUs (`taskset -c 0,1 bash .ci/run`), CI=true, empty HOME | 90 minutes | passed in 3,455 s (58 min) on e0db52d beside a layout and simulations, and in 3,891 s (65 min) on c4f1f76 beside three layouts, on the other six CPUs | `make ci`, run by `.ci/run` | e0db52d, c4f1f76 |
-| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 4,472 s (75 min) on 237d2fe beside a five-thread layout, a gate-level build and top-level and unit suites on the other CPUs; test 870,449 passed, 0 failed, 1 known; coverage 99.9% of 1,514 lines, 99.5% of 2,340 branches, 133 of 133 checks; mutants 67 killed, 14 proved, 2 waived. Earlier: 4,487 s on 0f46ccd with nothing else running | `make ci`, run by `.ci/run` | 237d2fe, 0f46ccd |
+| `.ci/run` from a clean clone with debug, CI=true, empty HOME, pinned to two CPUs | 90 minutes | passed in 5,444 s (91 min) on ebef2f3, beside two layouts and a cluster synthesis that used all eight CPUs, CPUs 0 and 1 among them; test 870,449 passed, 0 failed, 1 known; coverage 99.9% of 1,514 lines, 99.5% of 2,340 branches, 133 of 133 checks; mutants 67 killed, 14 proved, 2 waived. Earlier: 4,472 s (75 min) on 237d2fe beside a five-thread layout, a gate-level build and top-level and unit suites on the other CPUs; test 870,449 passed, 0 failed, 1 known; coverage 99.9% of 1,514 lines, 99.5% of 2,340 branches, 133 of 133 checks; mutants 67 killed, 14 proved, 2 waived; 4,487 s on 0f46ccd with nothing else running | `make ci`, run by `.ci/run` | ebef2f3, 237d2fe, 0f46ccd |
 
-Blocks of the cluster are laid out whole, at a reduced size or by their units, all from one
-`syn/config.mk` and one `syn/constraint.sdc`. Met, with every net routed, no router violation and
-no negative slack at WC and BC:
+`make pnr` without `BLOCK` lays out the 27 blocks of `syn/blocks.txt` one after another, all from
+one `syn/config.mk` and one `syn/constraint.sdc`, and fails unless every one of them is met, with
+every net routed, no router violation and no negative slack at WC and BC. The list holds every
+unit of the cluster:
 
-- whole: tri_bank, tri_sync, tri_axi, tri_core, tri_icache and tri_vlsu (the last two at 30%
-  use, after a first attempt at 40% was stopped for time in the router), and tri_dbg
+- whole: tri_bank, tri_sync, tri_axi, tri_core, tri_icache (at 30% use), tri_vlsu (at 38%),
+  tri_dbg, tri_tile_dbg, tri_xbar_core_map, tri_rst_sync and tri_port_gate (the last three on a
+  fixed 24 um die)
 - at a reduced size: tri_ctrl (`PERF_HARTS` 8), tri_vec_regfile (`WIDTH` 64) and tri_tilexbar
-  (`TILES` 2, at 30% use)
+  (`TILES` 2, at 38% use)
 - by units: tri_net (request, response and register links, system node port), the system node's
   host and register paths (tri_sysnode_host, tri_sysnode_hostrsp, tri_sysnode_regbus), tri_vec
   (tri_vec_alu_seq, tri_vec_md_seq, tri_vec_perm, tri_vec_regfile and its own level
   tri_vec_issue) and tri_dma (tri_dma_chan and its own level tri_dma_ctrl, at 11% use for its
   pins)
 
-The tile and the cluster have no layout, and tri_net as one block at two tiles missed twice.
-The routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core (ad264ce), tri_vlsu (43e8f3b),
-tri_dma_ctrl and tri_vec_issue have the RTL of the current tree, and every other routed block
-that of release 1.0. Of those, tri_bank and tri_tilexbar have changed since, for debug, and have
-not been laid out again.
-Every layout uses the current port delays but tri_vec_regfile's, which was timed again with
-them.
+The levels that only join units (the tile, the cluster, tri_vec, tri_dma, tri_net and
+tri_sysnode) hold a few glue gates and the tile's four event pulse registers besides their wires,
+and are not laid out. The whole list has not been run in one go. Each block was laid out on its
+own, on the commits of `doc/implementation.rst`. With the flow settings of this tree,
+tri_port_gate, tri_rst_sync, tri_xbar_core_map, tri_tile_dbg, tri_bank and tri_vlsu were laid out
+and met, and tri_tilexbar was laid out only to global routing (Known issues). The other 20
+layouts ran before the list, with the settings of this tree for their blocks but for the thread
+count and the allocator settings of `syn/flow.mk`, on RTL that differs from the current tree only
+in comments and in defines those blocks do not read. tri_vec_regfile was laid out with the
+earlier port delays and timed again with the current ones.
 
 The gate-level runs replaced, in turn, the routed tri_bank of the release tree (all 32 banks), the
 routed tri_vlsu of hart 0 (vmem_smoke, vec_mem) and DMA channel 0 (six DMA cases), both laid out
@@ -186,7 +192,8 @@ to 40% slower).
 | `make formal-vlsu-rsp`, `make model` | the bounded check of tri_vlsu's response side and the Murphi protocol models | no |
 | `make format`, `make format-check` | Verible on every RTL file, rewriting or reporting | no |
 | `make gate-debug GATE_NETLIST=<tri_core netlist>`, `make test-top-dbg-gate` | the debug case dbg_gate, which halts, steps and reads hart 0 through its debug ports and compares every stop with Spike, with hart 0's core a netlist or in RTL | no |
-| `make synth`, `make pnr`, `make pnr-results`, `make xstart`, `make gate-top` | synthesis, layout, X start and gate-level runs of one block (`BLOCK=`), see `doc/implementation.rst` | no |
+| `make synth`, `make pnr` | without `BLOCK`, synthesis and timing of the full cluster, and the layout of every block of `syn/blocks.txt` one after another with a closing check of all their results; with `BLOCK=`, of that block alone | no |
+| `make pnr-results`, `make xstart`, `make gate-top` | routed figures of every laid-out block, X start and gate-level runs of one block, see `doc/implementation.rst` | no |
 
 The long suites run outside CI, each under its own target above. `doc/verification.rst`
 describes the test runs, coverage and mutants.
@@ -195,24 +202,26 @@ describes the test runs, coverage and mutants.
 
 The documents named in the items give the details. No known issue is data corruption or a hang. `dv/known_failures.txt` lists the failing case named below, which `make test` reports apart.
 
-- External debug is not yet closed for release 1.1. tri_core with the check report and credit-free vector loads and stores met its layout on ac7e9fc with 320.8 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), tri_vlsu with the issue after the hand-over on e12a1ad with 296.2 ps (`make pnr BLOCK=tri_vlsu`), with a swap file for its router's 23.3 GB, and tri_vec_issue with the hand-over at queue entry on ac7e9fc with 684.7 ps (`make pnr BLOCK=tri_vec_issue BLOCK_F=rtl/vec/tri_vec_issue.f`). tri_tilexbar and tri_bank, which gained the debug marker, were synthesized again and meet timing, but have not been laid out again. tri_port_gate and the new tri_rst_sync have no layout. The tile, whose wiring between tri_vec, the core and tri_vlsu changed, and the cluster have not been synthesized with debug. No gate-level run has replaced tri_vec_issue or tri_vec since the hand-over, because tri_vec's checker reads tri_vec_issue's registers and a netlist of the whole tri_vec was not built beside the layouts. Of the long suites `make unit-vlsu-long`, `make test-top-long` and `make test-top-minimal` have been rerun on the current tree, and `make model` and `make formal-vlsu-rsp` have not (`doc/implementation.rst`, `doc/verification.rst`).
+- External debug is not yet closed for release 1.1. tri_core with the check report and credit-free vector loads and stores met its layout on ac7e9fc with 320.8 ps of setup slack at WC (`make pnr BLOCK=tri_core BLOCK_F=rtl/core/tri_core.f`), tri_vlsu with the issue after the hand-over at 38% use on the RTL of the current tree with 396.5 ps (`make pnr BLOCK=tri_vlsu`), and tri_vec_issue with the hand-over at queue entry on ac7e9fc with 684.7 ps (`make pnr BLOCK=tri_vec_issue BLOCK_F=rtl/vec/tri_vec_issue.f`). tri_bank with the debug marker met on fe66144. The tile, whose wiring between tri_vec, the core and tri_vlsu changed, and the cluster have not been synthesized with debug. No gate-level run has replaced tri_vec_issue or tri_vec since the hand-over, because tri_vec's checker reads tri_vec_issue's registers and a netlist of the whole tri_vec was not built beside the layouts. Of the long suites `make unit-vlsu-long`, `make test-top-long` and `make test-top-minimal` have been rerun on the current tree, and `make model` and `make formal-vlsu-rsp` have not (`doc/implementation.rst`, `doc/verification.rst`).
 - dbgr_reset_edge fails in its stimulus: the two halts on nops that calibrate haltreq's delay at the core disagree (1 and -1 cycles) when harts 0 to 3 share the tile cache and fetch stalls break the one-nop-per-cycle spacing. Its checks of the debug reset itself pass (`dv/known_failures.txt`).
 - An earlier form of dbgr_reset_halt, with the hart selection and mailbox reads since fixed, saw a dmcontrol write with resumereq take about 79,500 cycles to complete with no AXI traffic. The current case passes, and that stall was not traced to the testbench or the design.
 - One branch of tri_core_debug, a debug reset that arrives while a hart is entering debug mode, is reached by no top-level case. A case for it was written but not built or run (`doc/verification.rst`).
-- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd) and on 237d2fe beside other runs, within its 90-minute budget but with 15 minutes to spare. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 1f20383, and `make test-top-minimal` all 40 of its own on 2663ef9 (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
+- `.ci/run` pinned to two CPUs takes 75 minutes on an otherwise idle machine (0f46ccd) and on 237d2fe beside other runs, within its 90-minute budget but with 15 minutes to spare. On ebef2f3, beside layouts whose threads also ran on its two CPUs, it took 91 minutes, past the budget. To fit, CI runs 52 of the 97 top-level cases of the default build and none of the minimal build; the other cases run in `make test-top-long` and `make test-top-minimal`, outside CI. `make test-top-long` passed all 45 of its cases on 1f20383, and `make test-top-minimal` all 40 of its own on 2663ef9 (`doc/verification.rst`). The cluster testbench build alone takes about 32 CPU minutes. The unit testbenches are compiled at -O0 (tb_core at -O1, tb_dma and tb_vperm at -Os) and the body of the cluster testbench's main process at -O0, because GCC spent over 11 CPU minutes on that one file (`dv/top.mk`).
 - tri_core with debug mode, triggers, the check report and credit-free vector loads and stores synthesizes to 61,289 cells and tri_vlsu with the issue after the hand-over to 65,841, above the 60,000 of a laid-out unit, most of the increase in the trigger compares and in tri_vlsu's check copies and waiting entries (`make synth BLOCK=tri_core`, `make synth BLOCK=tri_vlsu`, `doc/implementation.rst`).
 - No dmstatus read of the debug cases has yet landed inside the few cycles in which a hart is marked resuming, so that state is checked through the command sent in the same burst as resumereq (`doc/verification.rst`).
 - The kernel misses its 60% target at some code placements and initial states: `make kernel-sweep` over 8 placements and 6 seeds gives 1,717 to 1,877 warm cycles (62.9% to 57.5%), 5 of 48 runs below 60%, listed in `dv/known_failures.txt` under kernel-sweep. The slowest harts' multiply-adds wait for load data, whose split between queue order, tri_vlsu's request rate and bank conflicts is not measured. Two schedule changes (claimed half rows, an earlier tap 1 load) did not help (`doc/kernel.rst`).
 - Seeds 2 to 4 of the kernel sweep are not run: on the tree of the sweep (15b77a4) they stopped in the first cycle at the bound checkers, because the testbench then started rst_n low and the reset synchronizer kept its random start value up to the first clock. The testbench now starts the synchronizer in reset, but the sweep was not rerun (`doc/kernel.rst`).
-- tri_port_gate, the AND gates of the port reset at the cluster boundary, cannot be synthesized alone, because it has no register to which the port delays of `syn/constraint.sdc` refer, so it is timed only as part of the cluster, whose synthesis has not been run since (`doc/implementation.rst`).
 - The cold kernel run reaches 12.5%, bound by instruction fetch, against no target, and `kernel.S` runs only on the cluster testbench, because Spike has no tri_sync (`doc/kernel.rst`).
+- tri_tilexbar with the debug marker (`TILES` 2, 62,854 cells after synthesis) has been laid out at 38% use only to global routing on ebef2f3's settings. Its detailed router was not run, because only one router of that size fits the build machine at a time and tri_vlsu's took the rest of the time, so `make pnr` has no met result for it, and its earlier layout at 30% (aba3ffe, before the marker) took 23.7 GB in the router (`doc/implementation.rst`).
+- The detailed router of tri_vlsu peaks at 22,230 MB of the build machine's 24,101 MB, so `make pnr` fits a 24 GB machine only with no other job of size beside it, and two runs beside other jobs were killed by the kernel. Its 65,841 cells are above the 60,000 of a unit, and it has no smaller parts to lay out alone (`doc/implementation.rst`).
+- `make synth` of the full cluster ran its Yosys steps on this tree (1 h 31 min, 3.0 GB), and the step that reads the netlist into OpenROAD was killed by the kernel at 19.4 GB beside two layouts and a CI run, so the cluster figures above are still those of fb0d742 (`doc/implementation.rst`).
 - tri_net at two tiles missed its layout twice (pin count, then hold behind a six-level clock tree), so the network is laid out by its four units, which meet (`doc/implementation.rst`).
 - tri_ctrl is laid out at `PERF_HARTS` 8, tri_vec_regfile at `WIDTH` 64 and tri_tilexbar at `TILES` 2 (63,129 cells after synthesis, a little above the 60,000 of a unit), not at the sizes the cluster builds, and the testbench of the reduced tri_ctrl is not in CI (`doc/implementation.rst`, `doc/sysnode.rst`).
 - Three blocks are above their cell budgets: tri_tilexbar (98,978 against 60,000 with the debug marker, mostly bank multiplexers and lane buffers), tri_dma (68,742 with its staging macros and quad FIFO, above the 60,000 of a unit laid out whole) and tri_vec (214,650 with eight queue entries, above the 205,357 before its eight in-flight tags, and fewer tags were not tried) (`doc/implementation.rst`).
 - In the tile's third synthesis run, with an earlier crossbar, the crossbar's ingress-to-bank path had 1,069 ps of logic against about 1,000 ps, and the tile has not been synthesized on its own since its units became kept levels, so the tile with its vector units is timed only inside the cluster netlist (`doc/implementation.rst`).
 - The cluster netlist, synthesized on fb0d742 before the network's system node paths moved into port modules, is timed one corner at a time and without a register-to-register report, because it needs more memory than the machine's 23 GB, and its reset tree and its -0.9 ps of hold before the clock tree wait for a placement that has not been run (`doc/implementation.rst`).
 - Every `make synth` figure but those of tri_core on 37034f7 and later, tri_vec on 9a21194 and a9cdd86, tri_dbg, tri_axi and tri_sysnode_regbus with debug, tri_vec_issue on 8f87eec and later, tri_vlsu on 4f50546 and d906767, and tri_core, tri_bank, tri_vlsu, tri_tilexbar and tri_dma_ctrl on 6ce253f was measured with the earlier port delays, because the change moves only port paths, by 130 ps, less than every block's margin over 300 ps, and the figures of tri_vlsu_rsp alone predate its slot field, used bits and probe compare (`doc/implementation.rst`, `doc/vlsu.rst`).
-- Three network units (request link, register link, system node port) repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
+- Three network units (request link, register link, system node port) and tri_tile_dbg repair hold to 20 ps instead of the flow's 50 ps, because their many port paths need more hold buffers than the repair may add, and they end with +17.3 ps or more at BC (`doc/implementation.rst`).
 - No flow step has run on the build without vector units, SECDED and PMP, no KLayout DRC or LVS has run on any GDS (the router's count is the only DRC figure), and no chip-level clock tree has checked the skew between blocks that the port delays allow (`doc/implementation.rst`).
 - No tile or cluster netlist has been simulated, because a tile needs about 42 GB for Verilator. The X-start check has run only on the netlists of its table, and with every output but payload checked only on the routed tri_dbg, tri_axi, tri_sysnode_regbus, tri_core and tri_vlsu and the synthesized tri_dbg, tri_sysnode_regbus and tri_core. The others ran with the earlier selection of control outputs by name, which missed control outputs with other names, and their routed netlists were not kept (`doc/implementation.rst`).
 - A gate-level run checks the hart whose tri_core or tri_vec is a netlist through the final state its program stores instead of its commits or vector register writes, so a wrong value overwritten before the end of the program goes unseen, and the replaced instance has none of its checkers (`doc/implementation.rst`).
